@@ -1,0 +1,904 @@
+Ironbridge-Sort interface specification
+=======================================
+
+Ironbridge-Sort merges up to 4,096 sorted runs of fixed-size entries into one
+sorted stream. You place job descriptors in a submission ring in memory and
+write the ring's tail index to the doorbell register. The block fetches each
+descriptor, reads the run table and the runs through its AXI4 read manager,
+merges the runs on normalized keys and writes the merged stream, a completion
+record and, on a fault, an error record through its AXI4 write manager. This
+page defines everything that is visible at the ports and registers. The
+tree-internal figures at the end are given because the bound checkers and
+proofs test them.
+
+Parameters
+----------
+
+The block is built from one configuration with the parameters below. The
+product build uses the defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Layout build
+     - Meaning
+   * - ``LEVELS``
+     - 12
+     - 8
+     - Tree levels. The block merges up to ``2**LEVELS`` runs.
+   * - ``DEEP_LEVELS``
+     - 7
+     - 7
+     - Root-ward levels whose logical FIFOs are 8 entries deep.
+   * - ``KEY_W``
+     - 132
+     - 132
+     - Normalized key width in bits.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Output ports are driven from registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 450 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset, also ARESETn of all three AXI interfaces
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``s_axil_awaddr``, ``s_axil_awprot``, ``s_axil_awvalid``, ``s_axil_awready``
+     - in/out
+     - 12, 3, 1, 1
+     - AXI4-Lite write address
+   * - ``s_axil_wdata``, ``s_axil_wstrb``, ``s_axil_wvalid``, ``s_axil_wready``
+     - in/out
+     - 32, 4, 1, 1
+     - AXI4-Lite write data
+   * - ``s_axil_bresp``, ``s_axil_bvalid``, ``s_axil_bready``
+     - out/in
+     - 2, 1, 1
+     - AXI4-Lite write response
+   * - ``s_axil_araddr``, ``s_axil_arprot``, ``s_axil_arvalid``, ``s_axil_arready``
+     - in/out
+     - 12, 3, 1, 1
+     - AXI4-Lite read address
+   * - ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``, ``s_axil_rready``
+     - out/in
+     - 32, 2, 1, 1
+     - AXI4-Lite read data
+   * - ``m_axi_rd_arid``, ``m_axi_rd_araddr``, ``m_axi_rd_arlen``, ``m_axi_rd_arsize``, ``m_axi_rd_arburst``, ``m_axi_rd_arcache``, ``m_axi_rd_arprot``, ``m_axi_rd_arvalid``, ``m_axi_rd_arready``
+     - out/in
+     - 7, 48, 8, 3, 2, 4, 3, 1, 1
+     - AXI4 read address
+   * - ``m_axi_rd_rid``, ``m_axi_rd_rdata``, ``m_axi_rd_rresp``, ``m_axi_rd_rlast``, ``m_axi_rd_rvalid``, ``m_axi_rd_rready``
+     - in/out
+     - 7, 512, 2, 1, 1, 1
+     - AXI4 read data
+   * - ``m_axi_wr_awid``, ``m_axi_wr_awaddr``, ``m_axi_wr_awlen``, ``m_axi_wr_awsize``, ``m_axi_wr_awburst``, ``m_axi_wr_awcache``, ``m_axi_wr_awprot``, ``m_axi_wr_awvalid``, ``m_axi_wr_awready``
+     - out/in
+     - 7, 48, 8, 3, 2, 4, 3, 1, 1
+     - AXI4 write address
+   * - ``m_axi_wr_wdata``, ``m_axi_wr_wstrb``, ``m_axi_wr_wlast``, ``m_axi_wr_wvalid``, ``m_axi_wr_wready``
+     - out/in
+     - 512, 64, 1, 1, 1
+     - AXI4 write data
+   * - ``m_axi_wr_bid``, ``m_axi_wr_bresp``, ``m_axi_wr_bvalid``, ``m_axi_wr_bready``
+     - in/out
+     - 7, 2, 1, 1
+     - AXI4 write response
+
+Every AR and AW request uses ``INCR`` bursts of 64-byte beats
+(``AxSIZE`` = 6), ``AxCACHE`` = ``4'b0011`` and ``AxPROT`` = ``3'b000``.
+
+Reset
+-----
+
+``rst_n`` resets every control register, counter, queue, table valid bit and
+state machine. RAM contents are not reset, and no behavior depends on them.
+While ``rst_n`` is low, every VALID and READY output of the three AXI ports is
+low and ``irq`` is low. In the first cycle after ``rst_n`` rises, every port
+accepts a transfer: ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``
+and ``m_axi_rd_rready`` may be high, and an AXI4-Lite access issued in that
+cycle completes normally. Because ``rst_n`` is also ARESETn of the attached
+interconnect and memories, a reset discards every outstanding read and write.
+A response that still arrives after the reset carries an ID that is not
+outstanding, so it is dropped and counted (``RD_STRAY`` or ``WR_STRAY``).
+
+The block has one clock domain, so there is no partial reset.
+
+Operation
+---------
+
+A job runs as follows.
+
+1. Software writes descriptors into the submission ring and writes the new
+   tail index to ``SQ_TAIL``. While ``CTRL.ENABLE`` is set and the block is
+   idle, it fetches the descriptor at ``SQ_HEAD`` and advances ``SQ_HEAD``.
+2. The descriptor is checked. A bad descriptor completes at once with
+   ``STATUS`` error, unit job engine, and moves no data.
+3. For a merge job, the run table is read in 256-byte bursts. Chunk reads for
+   each run start as its run-table entry arrives.
+4. Entries are merged in ascending (normalized key, run index) order and
+   written to the output area as one sequential stream.
+5. When the last output burst has been acknowledged and the end-of-job checks
+   pass, a completion record is written to the completion ring, ``CQ_TAIL``
+   advances and ``IRQ_STATUS.CQ`` is set.
+
+A job that ends in a fault writes an error record to the error ring
+(``EQ_TAIL`` advances and ``IRQ_STATUS.EQ`` is set) and then its completion
+record. Jobs run one at a time, in ring order.
+
+Rings
+-----
+
+Each ring is an array of ``2**SIZE`` slots of 64 bytes at a 64-byte aligned
+base address. ``HEAD`` is the consumer index and ``TAIL`` the producer index,
+both in the range 0 to ``2**SIZE - 1``. A ring is empty when ``HEAD`` equals
+``TAIL`` and full when ``TAIL + 1`` equals ``HEAD`` modulo the ring size, so a
+ring holds at most ``2**SIZE - 1`` records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - Producer
+     - Consumer
+     - When full
+   * - Submission (``SQ``)
+     - software writes ``SQ_TAIL``
+     - block advances ``SQ_HEAD``
+     - software must not overrun it
+   * - Completion (``CQ``)
+     - block advances ``CQ_TAIL``
+     - software writes ``CQ_HEAD``
+     - the block waits for a free slot before it writes the record
+   * - Error log (``EQ``)
+     - block advances ``EQ_TAIL``
+     - software writes ``EQ_HEAD``
+     - the record is dropped and ``ERR_DROPPED`` counts it
+
+Registers
+---------
+
+The AXI4-Lite port decodes 12 address bits. Registers are 32 bits wide at
+4-byte aligned addresses. A write with ``WSTRB`` other than ``4'hF`` is applied
+to the enabled bytes only. An access to an unlisted address returns ``OKAY``,
+reads zero and writes nothing. Every access completes with ``OKAY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4942_5331
+     - Block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - [3:0] ``LEVELS``, [7:4] ``DEEP_LEVELS``, [15:8] ``KEY_W``, [23:16] AXI ID width (7)
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``. [1] ``ABORT``, [2] ``PREEMPT``: writing 1 issues the command, they read 0
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY`` (a job is active), [1] ``DRAINING``, [2] ``CQ_FULL_WAIT``, [15:8] opcode of the active job, [31:16] its tag
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``CQ`` (completion record written), [1] ``EQ`` (error record written), [2] ``EQ_DROP`` (error record dropped)
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``TIMEOUT``
+     - RW
+     - 0x0010_0000
+     - Read and write response timeout in cycles. 0 disables the timeout.
+   * - 0x020
+     - ``SQ_BASE_LO``
+     - RW
+     - 0
+     - Bits [31:6] of the submission ring base. Bits [5:0] read 0.
+   * - 0x024
+     - ``SQ_BASE_HI``
+     - RW
+     - 0
+     - [15:0] bits [47:32] of the base
+   * - 0x028
+     - ``SQ_SIZE``
+     - RW
+     - 0
+     - [3:0] log2 of the slot count (1 to 15)
+   * - 0x02C
+     - ``SQ_HEAD``
+     - RO
+     - 0
+     - Index of the next descriptor to fetch
+   * - 0x030
+     - ``SQ_TAIL``
+     - RW
+     - 0
+     - Doorbell. Software writes the index after its last descriptor.
+   * - 0x040 to 0x050
+     - ``CQ_BASE_LO``, ``CQ_BASE_HI``, ``CQ_SIZE``, ``CQ_HEAD``, ``CQ_TAIL``
+     - RW, RW, RW, RW, RO
+     - 0
+     - Completion ring, laid out as the submission ring. Software writes ``CQ_HEAD``.
+   * - 0x060 to 0x070
+     - ``EQ_BASE_LO``, ``EQ_BASE_HI``, ``EQ_SIZE``, ``EQ_HEAD``, ``EQ_TAIL``
+     - RW, RW, RW, RW, RO
+     - 0
+     - Error log ring, laid out as the submission ring. Software writes ``EQ_HEAD``.
+   * - 0x100 to 0x144
+     - error counters
+     - RC
+     - 0
+     - See the counter table
+   * - 0x180 to 0x1A4
+     - performance counters
+     - RC
+     - 0
+     - See the counter table
+
+``RC`` counters are 32 bits and wrap. A write of any value clears the counter.
+When a clear and an event fall in the same cycle, the clear wins and the event
+is not counted. The 64-bit counters are read as ``_LO`` then ``_HI``. Reading
+``_LO`` copies the upper half into a holding register that ``_HI`` returns, and
+a write to either half clears both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Counter
+     - Counts
+   * - 0x100
+     - ``ECC_PAY_CORR``
+     - Payload staging words with a corrected single-bit error
+   * - 0x104
+     - ``ECC_PAY_UNCORR``
+     - Payload staging words with an uncorrectable error
+   * - 0x108
+     - ``ECC_KEY_CORR``
+     - Key slot reads with a corrected single-bit error
+   * - 0x10C
+     - ``ECC_KEY_UNCORR``
+     - Key slot reads with an uncorrectable error
+   * - 0x110
+     - ``RD_RETRY``
+     - Read bursts reissued after ``SLVERR``
+   * - 0x114
+     - ``RD_SLVERR``
+     - Read bursts that ended with ``SLVERR`` on any beat
+   * - 0x118
+     - ``RD_DECERR``
+     - Read bursts that ended with ``DECERR`` on any beat
+   * - 0x11C
+     - ``RD_TIMEOUT``
+     - Read bursts that timed out
+   * - 0x120
+     - ``RD_STRAY``
+     - R beats dropped because their ID was not outstanding or was stale
+   * - 0x124
+     - ``WR_ERR``
+     - B responses other than ``OKAY``
+   * - 0x128
+     - ``WR_TIMEOUT``
+     - Write bursts whose B response timed out
+   * - 0x12C
+     - ``WR_STRAY``
+     - B responses dropped because no burst was outstanding or it was stale
+   * - 0x130
+     - ``IN_ORDER``
+     - Input order faults
+   * - 0x134
+     - ``OUT_ORDER``
+     - Output order faults
+   * - 0x138
+     - ``ERR_DROPPED``
+     - Error records dropped on a full error ring
+   * - 0x13C
+     - ``STATE_CORR``
+     - Control RAM words with a corrected single-bit error
+   * - 0x140
+     - ``STATE_UNCORR``
+     - Control RAM words with an uncorrectable error
+   * - 0x144
+     - ``TREE_PARITY``
+     - Tree FIFO parity errors
+   * - 0x180
+     - ``JOBS_DONE``
+     - Jobs completed with status good
+   * - 0x184
+     - ``JOBS_FAILED``
+     - Jobs completed with any other status
+   * - 0x188, 0x18C
+     - ``BUSY_CYCLES_LO``, ``_HI``
+     - Cycles with ``STATUS.BUSY`` set
+   * - 0x190, 0x194
+     - ``OUT_ENTRIES_LO``, ``_HI``
+     - Entries written to the output stream
+   * - 0x198
+     - ``PRED_HOLD``
+     - Cycles in which the stall predictor held a request
+   * - 0x19C
+     - ``RD_BEATS``
+     - R beats accepted
+   * - 0x1A0
+     - ``FIRST_WRITE``
+     - Cycles from the last job's start to its first output AW handshake (not cleared by a job start)
+   * - 0x1A4
+     - ``TREE_DEFER``
+     - Requests deferred by any tree cell
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``SQ_TAIL`` written in the cycle the block advances ``SQ_HEAD``
+     - Both take effect. The block compares the new tail from the next cycle on.
+   * - Software writes ``CQ_HEAD`` in the cycle the block advances ``CQ_TAIL``
+     - Both take effect. A waiting completion sees the freed slot one cycle later.
+   * - Write to ``CTRL.ABORT`` or ``CTRL.PREEMPT`` while idle
+     - Ignored.
+   * - ``ABORT`` or ``PREEMPT`` after the job's last output burst has been acknowledged
+     - Ignored. The job completes with its own status.
+   * - ``ABORT`` and ``PREEMPT`` in the same write
+     - Treated as ``ABORT``.
+   * - ``ABORT`` during a job
+     - The job stops, its state is drained, a checkpoint is written where the job type allows, the completion status is aborted and ``CTRL.ENABLE`` is cleared, so no further descriptor is fetched.
+   * - ``PREEMPT`` during a job
+     - As ``ABORT``, but ``CTRL.ENABLE`` stays set and the next descriptor is fetched.
+   * - A fatal fault while a drain is in progress
+     - The first fault is recorded. Later faults of the same job are counted only.
+   * - Two units report a fatal fault in the same cycle
+     - The lower unit code is recorded.
+   * - Write to a ring ``BASE`` or ``SIZE`` register while ``CTRL.ENABLE`` or ``STATUS.BUSY`` is set
+     - Ignored.
+   * - ``CTRL.ENABLE`` cleared during a job
+     - The job runs to completion. No further descriptor is fetched.
+   * - A counter clear and an event in the same cycle
+     - The clear wins.
+   * - ``IRQ_STATUS`` bit written 1 in the cycle its event occurs
+     - The bit stays set.
+   * - Error ring full when an error record is due
+     - The error record is dropped and counted. The completion record still carries every field.
+   * - Completion ring full when a completion record is due
+     - The block waits with ``STATUS.CQ_FULL_WAIT`` set. It fetches no further descriptor until the record is written.
+   * - A read burst and a write burst to the same address
+     - The order is free. Software must not let a job's output area overlap its inputs, descriptors or rings.
+
+Descriptor
+----------
+
+A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0x00
+     - ``opcode`` (u8)
+     - 1 merge, 2 run formation, 3 resume. Any other value fails the descriptor.
+   * - 0x01
+     - ``entry_size`` (u8)
+     - 0 for 16 bytes, 1 for 32 bytes, 2 for 64 bytes
+   * - 0x02
+     - ``tag`` (u16)
+     - Copied into the completion and error records
+   * - 0x04
+     - ``num_runs`` (u16)
+     - Merge: runs in the run table, 1 to ``2**LEVELS``
+   * - 0x06
+     - ``num_cols`` (u8)
+     - Key columns, 1 to 4
+   * - 0x07
+     - ``flags`` (u8)
+     - Reserved, must be 0
+   * - 0x08
+     - ``src_addr`` (u64)
+     - Merge: run table address. Run formation: input array address. Resume: address of the checkpoint to load.
+   * - 0x10
+     - ``out_addr`` (u64)
+     - Output area address, 256-byte aligned
+   * - 0x18
+     - ``ckpt_addr`` (u64)
+     - Checkpoint area that this job writes, 256-byte aligned
+   * - 0x20
+     - ``col[0..3]`` (u32 each)
+     - Key column descriptors, see below. Columns at or beyond ``num_cols`` must be 0.
+   * - 0x30
+     - ``num_entries`` (u64)
+     - Run formation: entries in the input array. Otherwise 0.
+   * - 0x38
+     - ``table_out_addr`` (u64)
+     - Run formation: where the formed run table is written. Otherwise 0.
+
+A resume descriptor uses only ``opcode``, ``tag``, ``src_addr`` and
+``ckpt_addr``. Every other field is taken from the descriptor copy in the
+loaded checkpoint.
+
+Key column descriptor (u32):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [5:0]
+     - ``offset``
+     - Byte offset of the column's first byte in the entry
+   * - [8:6]
+     - ``type``
+     - 0 unsigned, 1 two's complement, 2 binary32, 3 binary64, 4 byte string
+   * - [11:9]
+     - ``width_m1``
+     - Width in bytes minus 1. Integers take 1, 2, 4 or 8 bytes, binary32 takes 4, binary64 takes 8 and a byte string 1 to 8.
+   * - [12]
+     - ``desc``
+     - 1 for descending order
+   * - [13]
+     - ``null_en``
+     - 1 if the column has a null bit
+   * - [14]
+     - ``nulls_last``
+     - 1 if nulls sort after every value
+   * - [20:15]
+     - ``null_offset``
+     - Byte offset of the null bit
+   * - [23:21]
+     - ``null_bit``
+     - Bit within that byte. The value is null when the bit is 1.
+   * - [31:24]
+     - reserved
+     - Must be 0
+
+A descriptor fails with code ``DESC_BAD`` when the opcode, entry size, run
+count or column count is out of range, a reserved field is not 0, a column
+width does not fit its type, a column or its null byte lies outside the entry,
+the column widths sum to more than 16 bytes, or an address is not aligned as
+stated. Because each column adds one null-rank bit, a key never exceeds 132
+bits.
+
+Run table
+---------
+
+The run table holds ``num_runs`` entries of 16 bytes at a 256-byte aligned
+address. It is read in bursts of up to four beats, so four runs per beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0x00
+     - ``base`` (u64)
+     - Address of the run's first entry, aligned to four entries (64, 128 or 256 bytes). Bits [63:48] must be 0.
+   * - 0x08
+     - ``length`` (u32)
+     - Entries in the run, 0 to 2**30 - 1
+   * - 0x0C
+     - reserved (u32)
+     - Must be 0
+
+A run-table entry that breaks these rules fails the job with unit job engine,
+code ``RUN_BAD`` and the run's index before its data is read. Entries of one
+run must be sorted by normalized key. The first entry found below its
+predecessor fails the job with code ``IN_ORDER``, the run and its entry
+offset. The run's chunks are read as bursts of four entries (one, two or four
+beats). A run's last chunk can hold fewer entries, and its burst is still a
+full chunk.
+
+Records
+-------
+
+The completion record and the error record have the same 64-byte layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0x00
+     - ``tag`` (u16)
+     - The descriptor's tag
+   * - 0x02
+     - ``opcode`` (u8)
+     - The descriptor's opcode
+   * - 0x03
+     - ``status`` (u8)
+     - 0 good, 1 failed, 2 aborted, 3 preempted
+   * - 0x04
+     - ``unit`` (u8)
+     - Unit of the first fatal fault, 0 when none
+   * - 0x05
+     - ``code`` (u8)
+     - Error code of that fault, 0 when none
+   * - 0x06
+     - ``flags`` (u8)
+     - [0] a checkpoint was written by this job, [1] the previous checkpoint still stands
+   * - 0x07
+     - reserved (u8)
+     - 0
+   * - 0x08
+     - ``run`` (u32)
+     - Run of the fault, 0 when none or not applicable
+   * - 0x0C
+     - ``offset`` (u32)
+     - Entry offset of the fault within its run (chunk number x 4 + slot), 0 when none
+   * - 0x10
+     - ``out_count`` (u64)
+     - Output entries written and acknowledged
+   * - 0x18
+     - ``out_sum`` (u64)
+     - Checksum of those entries
+   * - 0x20
+     - ``in_count`` (u64)
+     - Input entries counted
+   * - 0x28
+     - ``in_sum`` (u64)
+     - Checksum of those entries
+   * - 0x30
+     - ``cycles`` (u64)
+     - Cycles from descriptor fetch to the record write. Tests do not compare it.
+   * - 0x38
+     - reserved (u64)
+     - 0
+
+A good merge job has ``in_count`` equal to ``out_count`` equal to the sum of
+the run lengths, and ``in_sum`` equal to ``out_sum``.
+
+Units and error codes
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Code
+     - Name
+     - Meaning
+   * - 1 job engine
+     - 0x01
+     - ``DESC_BAD``
+     - Descriptor out of range
+   * - 1 job engine
+     - 0x02
+     - ``RUN_BAD``
+     - Run-table entry out of range (``run`` names it)
+   * - 1 job engine
+     - 0x03
+     - ``CKPT_BAD``
+     - Checkpoint failed its load check
+   * - 1 job engine
+     - 0x04
+     - ``UNSUPPORTED``
+     - Job type not available in this build
+   * - 1 job engine
+     - 0x05
+     - ``ABORTED``
+     - Stopped by ``CTRL.ABORT``
+   * - 1 job engine
+     - 0x06
+     - ``PREEMPTED``
+     - Stopped by ``CTRL.PREEMPT``
+   * - 2 read scheduler
+     - 0x10
+     - ``RD_SLVERR``
+     - Third ``SLVERR`` on one burst
+   * - 2 read scheduler
+     - 0x11
+     - ``RD_DECERR``
+     - ``DECERR`` on any beat
+   * - 2 read scheduler
+     - 0x12
+     - ``RD_TIMEOUT``
+     - A read burst exceeded ``TIMEOUT``
+   * - 2 read scheduler
+     - 0x13
+     - ``STATE_ECC``
+     - Uncorrectable error in the per-run fetch state or the ID table
+   * - 3 staging
+     - 0x20
+     - ``PAY_ECC``
+     - Uncorrectable payload word
+   * - 4 merge tree
+     - 0x21
+     - ``KEY_ECC``
+     - Uncorrectable key slot
+   * - 4 merge tree
+     - 0x30
+     - ``TREE_PARITY``
+     - Parity error in a tree FIFO
+   * - 6 write manager
+     - 0x40
+     - ``WR_RESP``
+     - B response other than ``OKAY``
+   * - 6 write manager
+     - 0x41
+     - ``WR_TIMEOUT``
+     - A B response exceeded ``TIMEOUT``
+   * - 7 integrity
+     - 0x50
+     - ``IN_ORDER``
+     - A run's entry is below its predecessor
+   * - 7 integrity
+     - 0x51
+     - ``OUT_ORDER``
+     - The output pair is below its predecessor
+   * - 7 integrity
+     - 0x52
+     - ``COUNT``
+     - Input and output entry counts differ at job end
+   * - 7 integrity
+     - 0x53
+     - ``CHECKSUM``
+     - Input and output checksums differ at job end
+
+Unit codes 5 (output assembler), 8 (checkpoint manager), 9 (run former) and
+10 (CSR block) are reserved for faults of those units. For a read fault,
+``run`` and ``offset`` name the first entry of the failed chunk. For a control
+read (descriptor, run table or checkpoint), ``run`` is 0 and ``offset`` is 0.
+
+Normalized key
+--------------
+
+Every key column becomes one null-rank bit followed by 8 x width value bits.
+The columns are concatenated with column 0 most significant, and the result is
+left-aligned in ``KEY_W`` = 132 bits with zero fill. Unsigned comparison of two
+normalized keys gives the requested order.
+
+The value bits are formed from the column's bytes, read little-endian for
+integers and floats and in memory order for byte strings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Value bits before the order step
+   * - unsigned
+     - The value as it is
+   * - two's complement
+     - The value with its sign bit (bit 8 x width - 1) inverted
+   * - binary32, binary64
+     - First -0.0 becomes +0.0 and every NaN becomes the canonical quiet NaN (0x7FC0_0000 or 0x7FF8_0000_0000_0000). A value with sign 0 then has its sign bit inverted, and a value with sign 1 has every bit inverted.
+   * - byte string
+     - Byte 0 of the column is the most significant byte
+
+The order step follows. For a descending column every value bit is inverted,
+and then a NaN's value bits are set to all ones, so NaN sorts after every
+number in both orders. An ascending canonical NaN encodes as 0xFFC0_0000 or
+0xFFF8_0000_0000_0000, which is also above every number.
+
+The null-rank bit of a column with ``null_en`` set is 0 for a null and 1 for a
+value when nulls come first, and 1 for a null and 0 for a value when
+``nulls_last`` is set. A null column has all value bits 0 in either order. A
+column without a null bit has a null-rank bit of 1.
+
+For example, one ascending binary64 column without a null bit encodes 2.5
+(0x4004_0000_0000_0000) as rank 1 followed by 0xC004_0000_0000_0000, so the
+key is ``{1'b1, 64'hC004_0000_0000_0000, 67'b0}``.
+
+Checksum
+--------
+
+The checksum of a set of entries is the sum modulo 2**64 of one CRC per entry.
+The CRC is CRC-64/XZ over the entry's 16, 32 or 64 bytes in memory order:
+polynomial 0x42F0_E1EB_A9EA_3693, reflected input and output, initial value
+and final XOR 0xFFFF_FFFF_FFFF_FFFF. The CRC of the ASCII string
+``123456789`` is 0x995D_C9BB_DF19_39FA.
+
+The input side adds the entries of a chunk when its burst completes with every
+beat ``OKAY`` and every earlier chunk of the run has been added. Slots beyond
+the end of a run are not added. A retried burst is added once. The output side
+adds an entry when it enters the write buffer, and ``out_count`` and
+``out_sum`` in a record cover the acknowledged bursts.
+
+Read traffic
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Value
+   * - Outstanding read bursts
+     - At most 128, one per ARID 0 to 127
+   * - Chunk burst
+     - 1, 2 or 4 beats for 16-, 32- or 64-byte entries, never crossing 4 KiB
+   * - Control reads
+     - Descriptor 1 beat, run table and checkpoint up to 4 beats per burst
+   * - ARID reuse
+     - An ARID is reissued only after the ``RLAST`` of its previous burst
+   * - R interleaving
+     - Beats of different IDs may interleave in any order
+   * - ``SLVERR`` on any beat
+     - The burst's data is discarded and the burst is reissued, at most twice. A third ``SLVERR`` ends the job.
+   * - ``DECERR`` on any beat
+     - Ends the job
+   * - Timeout
+     - A burst without its ``RLAST`` within ``TIMEOUT`` cycles of its AR handshake (detected within a further 256 cycles) ends the job. Its ID becomes stale. Its later beats are dropped and counted, and the ID returns to the pool on its ``RLAST``.
+   * - R beat with an ID that is not outstanding
+     - Dropped and counted in ``RD_STRAY``
+   * - ``RREADY``
+     - Low only while the staging bank of the arriving beat has no room, or during reset
+
+Write traffic
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Value
+   * - Output bursts
+     - AWID 0, 256 bytes (4 beats) at consecutive addresses from ``out_addr``. Only the final burst of a job can be shorter, with ``WSTRB`` clearing the bytes past the last entry.
+   * - Records and checkpoints
+     - AWID 1, one beat per record, up to 4 beats per checkpoint burst
+   * - AW issue
+     - Only once the whole burst is in the write buffer and checked
+   * - W order
+     - W beats follow AW order, and W never precedes its AW by more than the burst in the buffer
+   * - Outstanding write bursts
+     - At most 128 per AWID
+   * - B matching
+     - In issue order per AWID
+   * - B other than ``OKAY``
+     - Ends the job. No later burst is committed.
+   * - Timeout
+     - A burst without its B within ``TIMEOUT`` cycles ends the job. Its entry stays in the issue-order queue marked stale, so the next B on that AWID retires it and is dropped and counted in ``WR_STRAY``. Later B responses stay matched to their own bursts.
+   * - B with no outstanding burst on its AWID
+     - Dropped and counted in ``WR_STRAY``
+
+Checkpoint area
+---------------
+
+A job writes its checkpoint to ``ckpt_addr`` after an abort, a preempt or a
+fatal fault once the descriptor and run table have been checked. The area
+holds a 256-byte header, the committed counts and the arrived counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0x000
+     - descriptor copy
+     - The job's original 64-byte descriptor
+   * - 0x040
+     - ``magic`` (u32)
+     - 0x4942_5343
+   * - 0x044
+     - ``flags`` (u32)
+     - [0] valid, [1] a last committed pair is present
+   * - 0x048
+     - ``out_count`` (u64)
+     - Committed output entries
+   * - 0x050
+     - ``out_sum`` (u64)
+     - Checksum of the committed entries
+   * - 0x058
+     - ``in_count`` (u64)
+     - Input entries counted
+   * - 0x060
+     - ``in_sum`` (u64)
+     - Checksum of the counted input entries
+   * - 0x068
+     - ``last_run`` (u32)
+     - Run of the last committed entry
+   * - 0x06C
+     - ``tiles_done`` (u32)
+     - Run formation: tiles fully committed
+   * - 0x070
+     - ``last_key`` (u8 x 32)
+     - Normalized key of the last committed entry, bit 0 in byte 0, bits above 131 zero
+   * - 0x090
+     - reserved
+     - 0 up to 0x0FF
+   * - 0x100
+     - ``committed[r]`` (u32 each)
+     - Entries of run r already committed to the output, for r below ``2**LEVELS``
+   * - 0x100 + 4 x ``2**LEVELS``
+     - ``arrived[r]`` (u32 each)
+     - Length of the prefix of run r that the input totals cover
+
+Resume rules. A resume job loads the checkpoint and checks it. The sum of
+``committed[r]`` must equal ``out_count`` and ``committed[r] <= arrived[r] <=
+length`` must hold for every run, or the job fails with ``CKPT_BAD``. Run r is
+read from entry ``committed[r]``, and the output continues at ``out_addr +
+out_count x entry_size``. Input entries below ``arrived[r]`` are not added to
+the input totals again. A run with ``committed[r] > 0`` also reads entry
+``committed[r] - 1`` to seed its input-order check. The resumed job's output
+bytes and final records equal those of an uninterrupted job.
+
+A job whose end-of-job count or checksum check fails writes a checkpoint with
+every ``committed[r]``, every ``arrived[r]``, the input totals and the last
+pair cleared, so a resume recounts every input entry from the start.
+
+A run-formation checkpoint records the last fully committed tile boundary in
+``tiles_done``, with the input and output totals at that boundary. A resume
+forms the next tile again from its start.
+
+A job stopped before its loaded checkpoint has passed its check writes no new
+checkpoint, and its records set flag [1].
+
+These rules cover the checkpoint manager and the resume job, which are not in
+this build yet. A merge job that ends early in this build writes no
+checkpoint, and its records have flags 0.
+
+Performance targets
+-------------------
+
+The targets are measured by ``make test`` with a memory model of 500-cycle
+read latency and full bandwidth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Value
+   * - Steady-state merge rate, random 8-byte keys, 4,096 runs, 64-byte entries, at least 200,000 output entries
+     - at least 0.99 entries per cycle
+   * - Job start to first output write
+     - at most 24,000 cycles
+   * - Run formation over 32 tiles
+     - at least 0.85 entries per cycle
+   * - Fatal error to idle with checkpoint written
+     - at most 4,096 cycles after the last outstanding AXI response
+
+Tree timing
+-----------
+
+These figures are internal to the merge tree. The tree's bound checker
+asserts them and the formal build proves them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Requests accepted per cycle by each cell, for any sequence of channels
+     - 1
+   * - Refill round trip in cells 1 to 7: an entry pushed in response to a request served by cell k+1 in cycle t is readable by cell k in cycle t + 6 or earlier
+     - 6 cycles
+   * - Root output latency when every leaf holds keys: a root request in cycle t has its entry at the tree output by cycle t + 8
+     - 8 cycles

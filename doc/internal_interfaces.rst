@@ -1,0 +1,154 @@
+Unit interfaces
+===============
+
+The units are connected by the SystemVerilog interfaces in
+``rtl/common/if``. This page gives the rules that each side of an interface
+relies on. Field widths come from ``ibs_pkg`` and the interface parameters.
+``RUN_W`` is ``LEVELS`` and every run index below is a run of the active job.
+
+Conventions
+-----------
+
+A ``valid``/``ready`` pair transfers in a cycle where both are high. ``valid``
+never depends combinationally on ``ready`` of the same interface, and once
+raised it stays high with stable fields until the transfer. An interface
+without ``ready`` is a pulse stream that the receiver must take in every cycle.
+Fixed read latencies are ``KEYSLOT_RD_LAT`` (2) and ``PAYLOAD_RD_LAT`` (4)
+cycles from the request cycle to the cycle in which the data is valid. The key
+normalizer's latency is ``KEYNORM_LAT`` (3).
+
+Job control (``ibs_job_if``)
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Rule
+   * - ``start``
+     - One-cycle pulse. ``cfg`` is valid from this cycle until the next ``flush``. The engine raises it only while every ``*_idle`` is high.
+   * - ``stop``
+     - Level, set from the first fatal fault, abort or preempt until ``flush``. Units issue no new AR, AW or tree request, finish what is in flight and then raise their ``*_idle``.
+   * - ``flush``
+     - One-cycle pulse at the end of every job. Units drop all job state. Tables that need a clearing sweep keep ``*_idle`` low until it is done.
+   * - ``*_idle``
+     - High when the unit has no job work in flight and can take ``start``. After reset, high once any clearing sweep is done.
+   * - ``out_done``
+     - Level from the write manager, high once the end of the output stream has been seen and every output burst has its B response. Cleared by ``flush``.
+   * - ``in_count``, ``in_sum``
+     - Input totals from the read scheduler (entries added in run order at all-``OKAY`` ``RLAST``). Cleared by ``start``.
+   * - ``out_count``, ``out_sum``
+     - Acknowledged output totals from the write manager. Cleared by ``start``.
+
+Control reads (``ibs_ctrl_rd_if``)
+----------------------------------
+
+The job engine requests ``req_beats`` (1 to 4) beats at a 64-byte aligned
+``req_addr`` that do not cross a 256-byte boundary. The read scheduler returns
+the beats in order as ``rsp_valid`` pulses with ``rsp_last`` on the final beat,
+after any ``SLVERR`` retries. A burst that fails for good returns one pulse
+with ``rsp_err`` and ``rsp_last`` set and no usable data, and the read
+scheduler also reports the fault on its error interface. At most one control
+read is outstanding.
+
+Run load (``ibs_run_load_if``)
+------------------------------
+
+The engine sends one transfer per run, in run order, for runs 0 to
+``num_runs - 1``. ``first`` is the first entry to merge (0 except on resume)
+and ``arrived`` the first entry to add to the input totals (0 except on
+resume). The read scheduler issues the run's first chunk as soon as the
+transfer is taken. A run with ``first == length`` produces a chunk event with
+``count`` 0 and ``last`` set and no read.
+
+Read data into staging (``ibs_beat_if``, ``ibs_chunk_if``)
+----------------------------------------------------------
+
+``ibs_beat_if`` carries each R beat of a chunk burst with the run, the staging
+half and the beat number within the chunk (0 to 3). The beat's entries sit in
+entry slots ``beat x entries_per_beat`` upward. Staging writes the payload and
+the normalized keys of every entry in the beat, including slots outside the
+run. ``ready`` is low only while the beat's payload bank queue is full.
+
+``ibs_chunk_if`` makes a chunk visible after its burst completes with every
+beat ``OKAY``, in run order within each run, and never before the chunk's last
+beat has been transferred on ``ibs_beat_if``. ``first`` is the slot of the
+first valid entry (nonzero only for a resumed run's first chunk), ``count``
+the number of valid entries from there (0 to 4), and ``last`` marks the run's
+final chunk. Staging forwards the event to the leaf cell as ``avail`` once the
+chunk's keys are readable.
+
+Refill (``ibs_refill_if``)
+--------------------------
+
+Staging requests a refill of half ``half`` of run ``run`` when its payload half
+has been fully read by the output assembler and its key half fully popped.
+It sets ``urgent`` when the run has no unpopped key left. The read scheduler
+drops a request for a run with no chunk left to read.
+
+Key slots (``ibs_keyslot_if``)
+------------------------------
+
+Run r has key slot positions 0 to 7, where position ``4 x half + slot`` holds
+the key of entry slot ``slot`` of half ``half``. The leaf cell reads positions
+``rd_pos_a0`` and ``rd_pos_a1`` of run ``2 x rd_chan`` and ``rd_pos_b0`` and
+``rd_pos_b1`` of run ``2 x rd_chan + 1``, and receives the four raw SECDED
+codewords ``KEYSLOT_RD_LAT`` cycles later. It corrects them in its own
+pipeline. A key written in cycle t is readable by a read issued in cycle t + 1.
+
+``avail`` tells the leaf cell that ``avail_count`` keys from position
+``avail_first`` of run ``avail_run`` are readable, with ``avail_last`` when no
+further key of the run will arrive. ``avail_eot`` marks the chunk's last
+valid key as a tile end (run formation). The leaf cell owns the per-run read
+positions. Runs at or beyond ``num_runs`` are finished without any event.
+``pop`` reports every key the leaf cell pops, so staging can free the key
+half.
+
+Leaf pops (``ibs_pop_if``)
+--------------------------
+
+Every key popped by the leaf cell, with its run, position and corrected key,
+in pop order. The integrity checker uses it for the input-order check.
+
+Payload reads (``ibs_payload_rd_if``)
+-------------------------------------
+
+The output assembler requests the entry of run ``req_run`` named by
+``req_tag`` = ``{0, half, slot}`` (merge). Each request reads exactly one
+entry and counts as that entry's consumption for the half release. Staging
+returns the corrected 64-byte word that holds the entry ``PAYLOAD_RD_LAT``
+cycles later, with ``rsp_err`` for an uncorrectable word, which staging also
+reports itself. The assembler selects the entry's lane from the slot and the
+entry size. Requests are accepted in every cycle.
+
+Tree output (``ibs_tree_out_if``)
+---------------------------------
+
+The output assembler grants one entry per ``req`` pulse. The tree presents
+at most as many entries (``valid`` pulses) as it has been granted. An entry
+with ``fin`` set marks the end of the job and is presented once, after every
+real entry. ``eot`` marks a tile's last entry in run formation.
+
+Output stream (``ibs_wr_stream_if``)
+------------------------------------
+
+Packed 64-byte lines in output order, ``last`` on the final line of each
+256-byte burst, ``count`` entries in the line and ``sum``, the sum of their
+CRCs (set by the integrity checker). ``bad`` marks a line that
+holds an entry with an uncorrectable or out-of-order fault. The write manager
+issues no burst that holds a bad line or follows one. A transfer with ``eos``
+set carries no data and ends the stream.
+
+Records (``ibs_rec_wr_if``)
+---------------------------
+
+Record and checkpoint bursts with AWID 1. ``beats`` (1 to 4) is given on
+every beat, with ``last`` on the final one. ``done`` pulses when the burst's B
+response is ``OKAY`` and ``err`` when it is not or times out.
+
+Errors and events
+-----------------
+
+Each unit owns one ``ibs_err_if`` and raises ``err.valid`` for one cycle per
+fatal fault. Each unit also drives an ``evt_t`` output in which it sets only
+its own event bits. The top level ORs them into the CSR block.

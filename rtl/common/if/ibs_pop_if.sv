@@ -1,0 +1,15 @@
+// Leaf pops reported for the input-order check
+
+interface ibs_pop_if #(
+    parameter int unsigned RUN_W = 12,
+    parameter int unsigned KEY_W = 132
+);
+  logic valid;
+  logic [RUN_W-1:0] run;
+  logic [2:0] pos;
+  logic [KEY_W-1:0] key;
+
+  modport tree(output valid, output run, output pos, output key);
+
+  modport chk(input valid, input run, input pos, input key);
+endinterface

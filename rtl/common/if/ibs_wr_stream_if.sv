@@ -1,0 +1,39 @@
+// Packed output lines into the write manager
+
+interface ibs_wr_stream_if;
+  import ibs_pkg::*;
+
+  logic valid;
+  logic ready;
+  logic [AXI_DATA_W-1:0] data;
+  logic [AXI_STRB_W-1:0] strb;
+  logic [2:0] count;
+  logic [CRC_W-1:0] sum;
+  logic last;
+  logic eos;
+  logic bad;
+
+  modport src(
+      output valid,
+      input ready,
+      output data,
+      output strb,
+      output count,
+      output sum,
+      output last,
+      output eos,
+      output bad
+  );
+
+  modport snk(
+      input valid,
+      output ready,
+      input data,
+      input strb,
+      input count,
+      input sum,
+      input last,
+      input eos,
+      input bad
+  );
+endinterface

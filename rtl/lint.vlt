@@ -1,0 +1,5 @@
+`verilator_config
+// The package serves every unit, so each unit build leaves some of it unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/ibs_pkg.sv"
+// Interfaces carry fields that only some builds read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/if/*"
