@@ -129,8 +129,8 @@ A job runs as follows.
 1. Software writes descriptors into the submission ring and writes the new
    tail index to ``SQ_TAIL``. While ``CTRL.ENABLE`` is set and the block is
    idle, it fetches the descriptor at ``SQ_HEAD`` and advances ``SQ_HEAD``.
-2. The descriptor is checked. A bad descriptor completes at once with
-   ``STATUS`` error, unit job engine, and moves no data.
+2. The descriptor is checked. A bad descriptor completes at once with status
+   failed (1), unit job engine, and moves no data.
 3. For a merge job, the run table is read in 256-byte bursts. Chunk reads for
    each run start as its run-table entry arrives.
 4. Entries are merged in ascending (normalized key, run index) order and
@@ -139,9 +139,11 @@ A job runs as follows.
    pass, a completion record is written to the completion ring, ``CQ_TAIL``
    advances and ``IRQ_STATUS.CQ`` is set.
 
-A job that ends in a fault writes an error record to the error ring
-(``EQ_TAIL`` advances and ``IRQ_STATUS.EQ`` is set) and then its completion
-record. Jobs run one at a time, in ring order.
+Every job whose status is not good writes an error record to the error ring
+(``EQ_TAIL`` advances and ``IRQ_STATUS.EQ`` is set) before its completion
+record. Jobs run one at a time, in ring order. When the descriptor read itself
+fails, the job completes with tag 0 and opcode 0, and ``SQ_HEAD`` advances past
+the slot.
 
 Rings
 -----
@@ -298,10 +300,10 @@ a write to either half clears both.
      - Read bursts reissued after ``SLVERR``
    * - 0x114
      - ``RD_SLVERR``
-     - Read bursts that ended with ``SLVERR`` on any beat
+     - Read burst attempts that ended with ``SLVERR`` on any beat, retries included
    * - 0x118
      - ``RD_DECERR``
-     - Read bursts that ended with ``DECERR`` on any beat
+     - Read burst attempts that ended with ``DECERR`` on any beat
    * - 0x11C
      - ``RD_TIMEOUT``
      - Read bursts that timed out
@@ -346,7 +348,7 @@ a write to either half clears both.
      - Cycles with ``STATUS.BUSY`` set
    * - 0x190, 0x194
      - ``OUT_ENTRIES_LO``, ``_HI``
-     - Entries written to the output stream
+     - Entries taken from the merge tree into the output stream, including those of a failed job
    * - 0x198
      - ``PRED_HOLD``
      - Cycles in which the stall predictor held a request
@@ -492,9 +494,18 @@ Key column descriptor (u32):
 A descriptor fails with code ``DESC_BAD`` when the opcode, entry size, run
 count or column count is out of range, a reserved field is not 0, a column
 width does not fit its type, a column or its null byte lies outside the entry,
-the column widths sum to more than 16 bytes, or an address is not aligned as
-stated. Because each column adds one null-rank bit, a key never exceeds 132
-bits.
+the column widths sum to more than 16 bytes, an address is not aligned as
+stated or has bits set above bit 47, a column at or beyond ``num_cols`` is not
+0, or a field that the job type does not use is not 0. A column with
+``null_en`` 0 must have ``nulls_last``, ``null_offset`` and ``null_bit`` 0.
+Because each column adds one null-rank bit, a key never exceeds 132 bits.
+
+The descriptor check comes before any job-type decision. ``num_runs`` is
+checked only for merge. A resume descriptor is checked for its opcode and for
+``src_addr`` and ``ckpt_addr`` being 256-byte aligned, and its other fields
+must be 0. A run-formation descriptor needs ``src_addr`` aligned to the entry
+size and ``table_out_addr`` 256-byte aligned. A job type that this build does
+not have then completes with ``UNSUPPORTED``.
 
 Run table
 ---------
@@ -566,7 +577,7 @@ The completion record and the error record have the same 64-byte layout.
      - Entry offset of the fault within its run (chunk number x 4 + slot), 0 when none
    * - 0x10
      - ``out_count`` (u64)
-     - Output entries written and acknowledged
+     - Output entries of the bursts whose B response was ``OKAY``, up to the first burst whose B response was not ``OKAY`` or timed out
    * - 0x18
      - ``out_sum`` (u64)
      - Checksum of those entries
@@ -704,8 +715,8 @@ integers and floats and in memory order for byte strings.
      - Byte 0 of the column is the most significant byte
 
 The order step follows. For a descending column every value bit is inverted,
-and then a NaN's value bits are set to all ones, so NaN sorts after every
-number in both orders. An ascending canonical NaN encodes as 0xFFC0_0000 or
+and a NaN's value bits are then set to all ones, so NaN sorts after every
+number in both orders. An ascending NaN keeps the encoding 0xFFC0_0000 or
 0xFFF8_0000_0000_0000, which is also above every number.
 
 The null-rank bit of a column with ``null_en`` set is 0 for a null and 1 for a
@@ -784,7 +795,9 @@ Write traffic
    * - B other than ``OKAY``
      - Ends the job. No later burst is committed.
    * - Timeout
-     - A burst without its B within ``TIMEOUT`` cycles ends the job. Its entry stays in the issue-order queue marked stale, so the next B on that AWID retires it and is dropped and counted in ``WR_STRAY``. Later B responses stay matched to their own bursts.
+     - A burst without its B within ``TIMEOUT`` cycles ends the job. Its entry stays in the issue-order queue marked stale, so the next B on that AWID retires it and is dropped and counted in ``WR_STRAY``. Later B responses stay matched to their own bursts, because AXI returns B responses of one ID in order.
+   * - A B that never arrives
+     - A subordinate fault that only ``rst_n`` clears. Until then the stale entry waits for the next B on its AWID, so the first output burst of a later job can time out in turn. Records on AWID 1 are not held back.
    * - B with no outstanding burst on its AWID
      - Dropped and counted in ``WR_STRAY``
 

@@ -134,7 +134,8 @@ Output stream (``ibs_wr_stream_if``)
 
 Packed 64-byte lines in output order, ``last`` on the final line of each
 256-byte burst, ``count`` entries in the line and ``sum``, the sum of their
-CRCs (set by the integrity checker). ``bad`` marks a line that
+CRCs (set by the integrity checker). ``runs`` holds the run index of each
+entry in the line, lane 0 first. ``bad`` marks a line that
 holds an entry with an uncorrectable or out-of-order fault. The write manager
 issues no burst that holds a bad line or follows one. A transfer with ``eos``
 set carries no data and ends the stream.

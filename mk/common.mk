@@ -13,4 +13,4 @@ lint-common:
 
 test-common:
 	@$(RESULT) test-common sh -c '$(VERILATOR_SIM) $(BUILD)/common -f $(COMMON_F) \
-	  dv/unit/common/tb_common.sv --top-module tb_common -o tb && $(BUILD)/common/tb'
+	  dv/checkers/ibs_fifo_chk.sv dv/unit/common/tb_common.sv --top-module tb_common -o tb && $(BUILD)/common/tb'

@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/common/ibs_pkg.sv"
 // Interfaces carry fields that only some builds read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/if/*"
+// The register field is named ABORT; Verilator mangles the C++ keyword by itself.
+lint_off -rule SYMRSVDWORD -file "*rtl/common/if/ibs_csr_if.sv"

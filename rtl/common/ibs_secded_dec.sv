@@ -12,6 +12,8 @@ module ibs_secded_dec #(
 );
 
   logic [DATA_W-1:0] raw;
+  localparam ibs_secded_pkg::pos_table_t POS = ibs_secded_pkg::pos_table();
+
   logic [CHK_W-2:0] stored;
   logic [CHK_W-2:0] syndrome;
   logic parity;
@@ -23,7 +25,7 @@ module ibs_secded_dec #(
   always_comb begin
     syndrome = stored;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      syndrome ^= raw[i] ? (CHK_W - 1)'(ibs_secded_pkg::data_pos(i)) : '0;
+      syndrome ^= raw[i] ? (CHK_W - 1)'(POS[i]) : '0;
     end
     parity = ^cw;
   end
@@ -32,7 +34,7 @@ module ibs_secded_dec #(
   always_comb begin
     data = raw;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      if (parity && syndrome == (CHK_W - 1)'(ibs_secded_pkg::data_pos(i))) begin
+      if (parity && syndrome == (CHK_W - 1)'(POS[i])) begin
         data[i] = ~raw[i];
       end
     end

@@ -9,6 +9,8 @@ module ibs_secded_enc #(
     output logic [  CW_W-1:0] cw
 );
 
+  localparam ibs_secded_pkg::pos_table_t POS = ibs_secded_pkg::pos_table();
+
   logic [CHK_W-2:0] hamming;
   logic overall;
 
@@ -16,7 +18,7 @@ module ibs_secded_enc #(
   always_comb begin
     hamming = '0;
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      hamming ^= data[i] ? (CHK_W - 1)'(ibs_secded_pkg::data_pos(i)) : '0;
+      hamming ^= data[i] ? (CHK_W - 1)'(POS[i]) : '0;
     end
     overall = ^{hamming, data};
   end

@@ -9,6 +9,7 @@ interface ibs_wr_stream_if;
   logic [AXI_STRB_W-1:0] strb;
   logic [2:0] count;
   logic [CRC_W-1:0] sum;
+  logic [3:0][MAX_RUN_W-1:0] runs;
   logic last;
   logic eos;
   logic bad;
@@ -20,6 +21,7 @@ interface ibs_wr_stream_if;
       output strb,
       output count,
       output sum,
+      output runs,
       output last,
       output eos,
       output bad
@@ -32,6 +34,7 @@ interface ibs_wr_stream_if;
       input strb,
       input count,
       input sum,
+      input runs,
       input last,
       input eos,
       input bad

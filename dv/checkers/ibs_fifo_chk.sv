@@ -18,3 +18,13 @@ module ibs_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
 
 endmodule
+
+bind ibs_fifo ibs_fifo_chk #(
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(push),
+    .pop(pop),
+    .count(count)
+);

@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw the table once, then run each row against its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/table.tsv"
+UNITS = ROOT / "dv/mutants/units.tsv"
+FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|count|ptr|owed|full|empty|stall|credit|busy|idle|done|"
+    r"start|stop|flush|last|req|grant|pop|push|retry|stale|pending|hold|eligible|fin)\w*",
+    re.IGNORECASE,
+)
+SKIP = re.compile(
+    r"^\s*(//|$|end\b|begin\b|endcase|endmodule|module\b|import\b|input\b|output\b|inout\b|"
+    r"logic\b|localparam\b|parameter\b|typedef\b|\)|\(|`|default:\s*;|always|initial|generate|"
+    r"endgenerate|genvar|function|endfunction|task|endtask|return\b|assert|cover|assume)"
+)
+
+# Fixed operator list: name, pattern, replacement
+OPERATORS = [
+    ("eq-to-ne", re.compile(r"(?<![=!<>])==(?!=)"), "!="),
+    ("ne-to-eq", re.compile(r"!=(?!=)"), "=="),
+    ("and-to-or", re.compile(r"&&"), "||"),
+    ("or-to-and", re.compile(r"\|\|"), "&&"),
+    ("lt-to-le", re.compile(r"(?<=\s)<(?=\s)"), "<="),
+    ("gt-to-ge", re.compile(r"(?<=\s)>(?=\s)"), ">="),
+    ("inc-to-dec", re.compile(r"\+ 1(?=\b|'|;|\))"), "- 1"),
+    ("one-to-zero", re.compile(r"1'b1"), "1'b0"),
+    ("zero-to-one", re.compile(r"1'b0"), "1'b1"),
+    ("drop-not", re.compile(r"!(?=[A-Za-z_(])"), ""),
+    ("bitand-to-bitor", re.compile(r"(?<=\s)&(?=\s)"), "|"),
+    ("bitor-to-bitand", re.compile(r"(?<=\s)\|(?=\s)"), "&"),
+    ("negate-if", re.compile(r"\bif \((.*)\)(?=\s*(begin)?\s*$)"), r"if (!(\1))"),
+]
+
+
+def read_units():
+    units = []
+    with UNITS.open() as handle:
+        for row in csv.reader(handle, delimiter="\t"):
+            if not row or row[0].startswith("#"):
+                continue
+            units.append(
+                {"dir": row[0], "filelist": row[1], "top": row[2], "test": row[3], "ci": row[4] == "1"}
+            )
+    return units
+
+
+def unit_of(path, units):
+    for unit in units:
+        if path.startswith(unit["dir"] + "/"):
+            return unit
+    return None
+
+
+def candidates(units):
+    """Yield (file, line number, text, class) for every mutable statement line."""
+    for unit in units:
+        for path in sorted((ROOT / unit["dir"]).glob("*.sv")):
+            rel = path.relative_to(ROOT).as_posix()
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                code = text.split("//")[0]
+                if SKIP.match(code) or not code.strip():
+                    continue
+                if not any(op[1].search(code) for op in OPERATORS):
+                    continue
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                yield rel, number, text, kind
+
+
+def shuf(lines, count, seed):
+    """Draw count lines with shuf, seeded by a fixed byte stream."""
+    source = ROOT / "build/mutants/seed.bin"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed.encode() * 4096)[:65536])
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    units = read_units()
+    rows = list(csv.DictReader(TABLE.open(), delimiter="\t")) if TABLE.exists() else []
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": [], "data": []}
+    for rel, number, text, kind in candidates(units):
+        if (rel, str(number)) not in taken:
+            pool[kind].append(f"{rel}:{number}")
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        for pick in shuf(pool[kind], args.per_class, f"{args.seed}-{kind}"):
+            rel, number = pick.rsplit(":", 1)
+            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+            code = text.split("//")[0]
+            applicable = [op for op in OPERATORS if op[1].search(code)]
+            operator = applicable[(int(number) + len(rel)) % len(applicable)]
+            mutated = operator[1].sub(operator[2], code, count=1) + text[len(code):]
+            rows.append(
+                {
+                    "id": f"M{next_id:02d}",
+                    "file": rel,
+                    "line": number,
+                    "class": kind,
+                    "operator": operator[0],
+                    "old": text.strip(),
+                    "new": mutated.strip(),
+                    "test": unit_of(rel, units)["test"],
+                    "waiver": "",
+                }
+            )
+            next_id += 1
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"table holds {len(rows)} mutants")
+
+
+def run_one(row, unit):
+    work = ROOT / "build/mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    files = subprocess.run(
+        ["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, capture_output=True, text=True, check=True
+    ).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = work / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line-gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    build = subprocess.run(
+        ["slang", "-q", "-f", "rtl/common.f", "-f", unit["filelist"], "--top", unit["top"]],
+        cwd=work,
+        capture_output=True,
+        text=True,
+    )
+    if build.returncode != 0:
+        return row["id"], "no-build"
+    try:
+        subprocess.run(
+            ["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
+            cwd=work,
+            capture_output=True,
+            text=True,
+            timeout=1800,
+        )
+    except subprocess.TimeoutExpired:
+        return row["id"], "wall-timeout"
+    result = work / "build/results" / f"{row['test']}.result"
+    verdict = result.read_text().split()[0] if result.exists() else "MISSING"
+    if verdict == "PASS":
+        return row["id"], "survived"
+    if verdict == "FAIL":
+        return row["id"], "killed"
+    return row["id"], "no-result"
+
+
+def run(args):
+    units = {unit["dir"]: unit for unit in read_units()}
+    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    jobs = []
+    for row in rows:
+        unit = next(u for d, u in units.items() if row["file"].startswith(d + "/"))
+        if unit["ci"] or args.all:
+            jobs.append((row, unit))
+    print(f"running {len(jobs)} of {len(rows)} mutants")
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, verdict in pool.map(lambda job: run_one(*job), jobs):
+            outcome[ident] = verdict
+            print(f"{ident} {verdict}", flush=True)
+    failed = 0
+    for row, _ in jobs:
+        verdict = outcome[row["id"]]
+        if verdict == "survived" and row["waiver"]:
+            print(f"{row['id']} waived: {row['waiver']}")
+        elif verdict in ("no-build", "line-gone"):
+            print(f"{row['id']} {verdict}: the row must leave the table")
+            failed += 1
+        elif verdict != "killed":
+            failed += 1
+    killed = sum(1 for verdict in outcome.values() if verdict == "killed")
+    print(f"mutants: {killed} killed, {failed} not killed, {len(rows) - len(jobs)} not in CI yet")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--per-class", type=int, default=15)
+    draw_parser.add_argument("--seed", default="ironbridge")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--all", action="store_true")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
