@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+# NumPy cross-check of generated cases
+
+import argparse
+import os
+import struct
+import sys
+
+import numpy as np
+
+ENTRY_BYTES = {0: 16, 1: 32, 2: 64}
+POLY = np.uint64(0xC96C_5795_D787_0F42)
+ONE = np.uint64(1)
+
+
+def load_hex(path, fields):
+    lines = {}
+    with open(path) as handle:
+        for text in handle:
+            parts = text.split()
+            if len(parts) != fields:
+                raise ValueError("%s: bad line %r" % (path, text))
+            lines[int(parts[0], 16)] = [int(part, 16) for part in parts[1:]]
+    return lines
+
+
+def load_job(path):
+    job = {}
+    with open(path) as handle:
+        for text in handle:
+            parts = text.split()
+            if parts and not parts[0].startswith("#") and parts[0] not in job:
+                job[parts[0]] = parts[1:]
+    return job
+
+
+def read_bytes(lines, addr, length):
+    """Read memory from mem.hex lines, zero where no line is listed."""
+    out = bytearray()
+    while length:
+        base = addr & ~63
+        data = lines.get(base, [0])[0].to_bytes(64, "little")
+        take = min(length, 64 - (addr - base))
+        out += data[addr - base : addr - base + take]
+        addr += take
+        length -= take
+    return bytes(out)
+
+
+def expected_bytes(expect, addr, length):
+    """Return the data, match flags and write flags of expect.hex over a byte range."""
+    first = addr & ~63
+    count = (addr + length - first + 63) // 64
+    data = bytearray()
+    match = np.zeros(count * 64, dtype=bool)
+    write = np.zeros(count * 64, dtype=bool)
+    bits = np.arange(64, dtype=np.uint64)
+    for index in range(count):
+        line = expect.get(first + 64 * index, [0, 0, 0])
+        data += line[0].to_bytes(64, "little")
+        match[64 * index : 64 * index + 64] = np.uint64(line[1]) >> bits & np.uint64(1)
+        write[64 * index : 64 * index + 64] = np.uint64(line[2]) >> bits & np.uint64(1)
+    start = addr - first
+    return bytes(data[start : start + length]), match[start : start + length], \
+        write[start : start + length]
+
+
+def little_unsigned(raw):
+    value = np.zeros(raw.shape[0], dtype=np.uint64)
+    for index in range(raw.shape[1]):
+        value |= raw[:, index].astype(np.uint64) << np.uint64(8 * index)
+    return value
+
+
+def big_unsigned(raw):
+    return little_unsigned(raw[:, ::-1])
+
+
+def column_sort_keys(data, word):
+    """Sort keys of one column, most significant first: null rank, NaN flag, value."""
+    offset = word & 0x3F
+    col_type = (word >> 6) & 7
+    width = ((word >> 9) & 7) + 1
+    descending = (word >> 12) & 1
+    null_en = (word >> 13) & 1
+    nulls_last = (word >> 14) & 1
+    null_offset = (word >> 15) & 0x3F
+    null_bit = (word >> 21) & 7
+
+    raw = np.ascontiguousarray(data[:, offset : offset + width])
+    count = data.shape[0]
+    nan = np.zeros(count, dtype=bool)
+    if col_type == 0:
+        value = little_unsigned(raw)
+        value = ~value if descending else value
+    elif col_type == 1:
+        value = raw.view("<i%d" % width).reshape(count).astype(np.int64)
+        value = ~value if descending else value
+    elif col_type in (2, 3):
+        with np.errstate(invalid="ignore"):
+            value = raw.view("<f%d" % width).reshape(count).astype(np.float64)
+        nan = np.isnan(value)
+        value = np.where(nan | (value == 0.0), 0.0, value)
+        value = -value if descending else value
+    elif col_type == 4:
+        value = big_unsigned(raw)
+        value = ~value if descending else value
+    else:
+        raise ValueError("column type %d" % col_type)
+
+    null = np.zeros(count, dtype=bool)
+    if null_en:
+        null = (data[:, null_offset] >> null_bit & 1).astype(bool)
+    rank = np.where(null, 1 if nulls_last else 0, 0 if nulls_last else 1)
+    value = np.where(null, np.zeros_like(value), value)
+    nan &= ~null
+    return [rank, nan.astype(np.uint8), value]
+
+
+def crc64_rows(data):
+    """CRC-64/XZ of every row, bit by bit across all rows at once."""
+    crc = np.full(data.shape[0], np.uint64(0xFFFF_FFFF_FFFF_FFFF))
+    for column in range(data.shape[1]):
+        crc ^= data[:, column].astype(np.uint64)
+        for _ in range(8):
+            crc = np.where(crc & ONE, (crc >> ONE) ^ POLY, crc >> ONE)
+    return crc ^ np.uint64(0xFFFF_FFFF_FFFF_FFFF)
+
+
+def check_job(mem, expect, cq_base, slot, desc_addr):
+    """Check one job and return a list of problems."""
+    problems = []
+    desc = read_bytes(mem, desc_addr, 64)
+    opcode, entry_size, tag, num_runs, num_cols = struct.unpack_from("<BBHHB", desc, 0)
+    src_addr, out_addr = struct.unpack_from("<QQ", desc, 8)
+    cols = struct.unpack_from("<4I", desc, 0x20)
+    record, record_match, _ = expected_bytes(expect, cq_base + 64 * slot, 64)
+    if not record_match[:6].all():
+        return ["completion record header not compared"]
+    status, unit, code = record[3], record[4], record[5]
+
+    # Leave alone jobs that never read run data
+    if opcode != 1 or (status != 0 and unit == 1):
+        if opcode == 1 and entry_size in ENTRY_BYTES and 1 <= num_runs <= 4096:
+            _, _, write = expected_bytes(expect, out_addr, 256)
+            if write.any():
+                problems.append("job %d: output area of a job without data may be written" % slot)
+        return problems
+
+    # Gather every run in run order
+    entry_bytes = ENTRY_BYTES[entry_size]
+    blocks = []
+    runs = []
+    for run in range(num_runs):
+        base, length = struct.unpack("<QI", read_bytes(mem, src_addr + 16 * run, 12))
+        blocks.append(read_bytes(mem, base, length * entry_bytes))
+        runs += [run] * length
+    total = len(runs)
+    data = np.frombuffer(b"".join(blocks), dtype=np.uint8).reshape(total, entry_bytes)
+
+    # Sort stably on the decoded columns, then run and position
+    keys = []
+    for word in cols[:num_cols]:
+        keys += column_sort_keys(data, word)
+    position = np.arange(total)
+    order = np.lexsort([position, np.array(runs, dtype=np.int64)] + keys[::-1])
+    stream = data[order].tobytes()
+
+    expected, match, write = expected_bytes(expect, out_addr, len(stream) + 64)
+    if expected[: len(stream)] != stream:
+        first = next(i for i in range(len(stream)) if expected[i] != stream[i])
+        problems.append("job %d: output differs from the NumPy order at entry %d"
+                        % (slot, first // entry_bytes))
+    if write[len(stream) :].any():
+        problems.append("job %d: bytes past the output may be written" % slot)
+    if not write[: len(stream)].all():
+        problems.append("job %d: output bytes missing from the write mask" % slot)
+    if status == 0 and not match[: len(stream)].all():
+        problems.append("job %d: output of a good job not fully compared" % slot)
+
+    # Check counts and sums of a good job
+    if status == 0:
+        total_sum = int(crc64_rows(data).sum(dtype=np.uint64)) if total else 0
+        out_count, out_sum, in_count, in_sum = struct.unpack_from("<QQQQ", record, 0x10)
+        if (out_count, in_count) != (total, total):
+            problems.append("job %d: record counts %d/%d, NumPy %d" % (slot, out_count,
+                                                                       in_count, total))
+        if (out_sum, in_sum) != (total_sum, total_sum):
+            problems.append("job %d: record sums differ from the NumPy CRC" % slot)
+    return problems
+
+
+def check_case(case_dir):
+    job = load_job(os.path.join(case_dir, "job.txt"))
+    mem = load_hex(os.path.join(case_dir, "mem.hex"), 2)
+    expect = load_hex(os.path.join(case_dir, "expect.hex"), 4)
+    sq_base = int(job["sq_base"][0], 16)
+    cq_base = int(job["cq_base"][0], 16)
+    problems = []
+    jobs = int(job["num_desc"][0])
+    for slot in range(jobs):
+        problems += check_job(mem, expect, cq_base, slot, sq_base + 64 * slot)
+    for addr, (_, match, write) in expect.items():
+        if match & ~write:
+            problems.append("line %012x: match mask outside the write mask" % addr)
+    return jobs, problems
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("cases", nargs="+", help="case directories")
+    args = parser.parse_args()
+
+    failed = 0
+    for case_dir in args.cases:
+        if not os.path.exists(os.path.join(case_dir, "job.txt")):
+            continue
+        jobs, problems = check_case(case_dir)
+        for problem in problems:
+            print("  %s: %s" % (os.path.basename(case_dir), problem))
+        print("cross-check: %-22s %2d jobs %s" % (
+            os.path.basename(case_dir), jobs, "FAIL" if problems else "ok"))
+        failed += bool(problems)
+    if failed:
+        print("FAIL cross-check: %d case(s) disagree with the NumPy order" % failed)
+        sys.exit(1)
+    print("cross-check: every case agrees")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,530 @@
+# Ironbridge-Sort transaction-level model
+
+import struct
+from dataclasses import dataclass, field
+
+from crc64 import MASK64, crc64_xz
+from image import LINE, Expect
+from keynorm import Column, normalize, width_fits_type
+
+# Opcodes and statuses
+MERGE = 1
+RUN_FORMATION = 2
+RESUME = 3
+
+GOOD = 0
+FAILED = 1
+ABORTED = 2
+PREEMPTED = 3
+
+# Units and error codes
+UNIT_JOB = 1
+UNIT_READ = 2
+UNIT_WRITE = 6
+UNIT_INTEGRITY = 7
+
+DESC_BAD = 0x01
+RUN_BAD = 0x02
+UNSUPPORTED = 0x04
+RD_SLVERR = 0x10
+RD_DECERR = 0x11
+RD_TIMEOUT = 0x12
+WR_RESP = 0x40
+WR_TIMEOUT = 0x41
+IN_ORDER = 0x50
+
+# Counter registers
+COUNTERS = {
+    "ECC_PAY_CORR": 0x100, "ECC_PAY_UNCORR": 0x104, "ECC_KEY_CORR": 0x108,
+    "ECC_KEY_UNCORR": 0x10C, "RD_RETRY": 0x110, "RD_SLVERR": 0x114, "RD_DECERR": 0x118,
+    "RD_TIMEOUT": 0x11C, "RD_STRAY": 0x120, "WR_ERR": 0x124, "WR_TIMEOUT": 0x128,
+    "WR_STRAY": 0x12C, "IN_ORDER": 0x130, "OUT_ORDER": 0x134, "ERR_DROPPED": 0x138,
+    "STATE_CORR": 0x13C, "STATE_UNCORR": 0x140, "TREE_PARITY": 0x144,
+    "JOBS_DONE": 0x180, "JOBS_FAILED": 0x184, "OUT_ENTRIES_LO": 0x190,
+}
+
+ENTRY_BYTES = {0: 16, 1: 32, 2: 64}
+ENTRIES_PER_CHUNK = 4
+RUN_ENTRY_BYTES = 16
+TABLE_BURST = 256
+OUT_BURST = 256
+MAX_RUN_LENGTH = (1 << 30) - 1
+MAX_KEY_BYTES = 16
+DEFAULT_TIMEOUT = 0x0010_0000
+
+DESCRIPTOR_FORMAT = "<BBHHBBQQQ4IQQ"
+RECORD_FORMAT = "<HBBBBBBIIQQQQQQ"
+RECORD_FIELDS = {
+    "tag": (0x00, 2), "opcode": (0x02, 1), "status": (0x03, 1), "unit": (0x04, 1),
+    "code": (0x05, 1), "flags": (0x06, 1), "run": (0x08, 4), "offset": (0x0C, 4),
+    "out_count": (0x10, 8), "out_sum": (0x18, 8), "in_count": (0x20, 8),
+    "in_sum": (0x28, 8), "cycles": (0x30, 8),
+}
+
+
+@dataclass
+class Descriptor:
+    opcode: int = MERGE
+    entry_size: int = 0
+    tag: int = 0
+    num_runs: int = 1
+    num_cols: int = 1
+    flags: int = 0
+    src_addr: int = 0
+    out_addr: int = 0
+    ckpt_addr: int = 0
+    cols: tuple = (0, 0, 0, 0)
+    num_entries: int = 0
+    table_out_addr: int = 0
+
+    def pack(self):
+        return struct.pack(DESCRIPTOR_FORMAT, self.opcode, self.entry_size, self.tag,
+                           self.num_runs, self.num_cols, self.flags, self.src_addr,
+                           self.out_addr, self.ckpt_addr, *self.cols, self.num_entries,
+                           self.table_out_addr)
+
+    @classmethod
+    def unpack(cls, data):
+        fields = struct.unpack(DESCRIPTOR_FORMAT, data)
+        return cls(*fields[:9], tuple(fields[9:13]), *fields[13:])
+
+    def columns(self):
+        return [Column.unpack(word) for word in self.cols[: self.num_cols]]
+
+
+@dataclass
+class Record:
+    tag: int = 0
+    opcode: int = 0
+    status: int = GOOD
+    unit: int = 0
+    code: int = 0
+    flags: int = 0
+    run: int = 0
+    offset: int = 0
+    out_count: int = 0
+    out_sum: int = 0
+    in_count: int = 0
+    in_sum: int = 0
+    dont_care: tuple = ()
+
+    def pack(self):
+        return struct.pack(RECORD_FORMAT, self.tag, self.opcode, self.status, self.unit,
+                           self.code, self.flags, 0, self.run, self.offset, self.out_count,
+                           self.out_sum, self.in_count, self.in_sum, 0, 0)
+
+    def match_mask(self):
+        mask = (1 << LINE) - 1
+        for name in ("cycles",) + tuple(self.dont_care):
+            start, size = RECORD_FIELDS[name]
+            mask &= ~(((1 << size) - 1) << start)
+        return mask
+
+
+@dataclass
+class Fault:
+    kind: str
+    addr: int
+    value: int = 0
+
+    def line(self):
+        if self.kind in ("rd_slverr", "wr_bresp"):
+            return "%s %012x %d" % (self.kind, self.addr, self.value)
+        return "%s %012x" % (self.kind, self.addr)
+
+
+@dataclass
+class Options:
+    levels: int = 12
+    unsupported_runform: bool = True
+    unsupported_resume: bool = True
+
+
+@dataclass
+class JobResult:
+    descriptor: Descriptor
+    record: Record
+    stream: bytes = b""
+    stream_exact: bool = True
+    order: list = field(default_factory=list)
+    counters: dict = field(default_factory=dict)
+    notes: list = field(default_factory=list)
+    unchecked: set = field(default_factory=set)
+    table: list = field(default_factory=list)
+    merged: list = field(default_factory=list)
+
+    @property
+    def good(self):
+        return self.record.status == GOOD
+
+
+class JobFault(Exception):
+    def __init__(self, unit, code, run=0, offset=0, note=""):
+        super().__init__(note)
+        self.unit = unit
+        self.code = code
+        self.run = run
+        self.offset = offset
+        self.note = note
+
+
+def descriptor_problem(desc, options):
+    """Return why a descriptor fails with DESC_BAD, or None."""
+    if desc.opcode not in (MERGE, RUN_FORMATION, RESUME):
+        return "opcode out of range"
+    for name in ("src_addr", "out_addr", "ckpt_addr", "table_out_addr"):
+        if getattr(desc, name) >> 48:
+            return name + " has bits set above bit 47"
+    if desc.opcode == RESUME:
+        for name in ("src_addr", "ckpt_addr"):
+            if getattr(desc, name) % 256:
+                return name + " not 256-byte aligned"
+        unused = ("entry_size", "num_runs", "num_cols", "flags", "out_addr", "num_entries",
+                  "table_out_addr")
+        if any(getattr(desc, name) for name in unused) or any(desc.cols):
+            return "field unused by resume not 0"
+        return None
+    if desc.entry_size not in ENTRY_BYTES:
+        return "entry size out of range"
+    if desc.opcode == MERGE and not 1 <= desc.num_runs <= 1 << options.levels:
+        return "run count out of range"
+    if not 1 <= desc.num_cols <= 4:
+        return "column count out of range"
+    if desc.flags:
+        return "flags not 0"
+    if any(desc.cols[desc.num_cols:]):
+        return "column beyond num_cols not 0"
+    if desc.opcode == MERGE and (desc.num_entries or desc.table_out_addr):
+        return "field unused by merge not 0"
+    if desc.opcode == RUN_FORMATION and desc.num_runs:
+        return "field unused by run formation not 0"
+
+    entry_bytes = ENTRY_BYTES[desc.entry_size]
+    key_bytes = 0
+    for col in desc.columns():
+        if col.reserved:
+            return "column reserved bits not 0"
+        if not col.null_en and (col.nulls_last or col.null_offset or col.null_bit):
+            return "null fields set without null_en"
+        if not width_fits_type(col):
+            return "column width does not fit its type"
+        if col.offset + col.width > entry_bytes:
+            return "column outside the entry"
+        if col.null_en and col.null_offset >= entry_bytes:
+            return "null byte outside the entry"
+        key_bytes += col.width
+    if key_bytes > MAX_KEY_BYTES:
+        return "column widths sum to more than 16 bytes"
+
+    aligned = ["out_addr", "ckpt_addr"]
+    if desc.opcode == MERGE:
+        aligned.append("src_addr")
+    else:
+        aligned.append("table_out_addr")
+        if desc.src_addr % entry_bytes:
+            return "src_addr not aligned to the entry size"
+    for name in aligned:
+        if getattr(desc, name) % 256:
+            return name + " not 256-byte aligned"
+    return None
+
+
+def run_entry_problem(base, length, reserved, entry_bytes):
+    """Return why a run-table entry fails with RUN_BAD, or None."""
+    if base % (ENTRIES_PER_CHUNK * entry_bytes):
+        return "base not aligned to four entries"
+    if base >> 48:
+        return "base bits [63:48] not 0"
+    if length > MAX_RUN_LENGTH:
+        return "length above 2**30 - 1"
+    if reserved:
+        return "reserved word not 0"
+    return None
+
+
+def chunks(length):
+    return -(-length // ENTRIES_PER_CHUNK)
+
+
+def read_faults(memory, desc, table, faults):
+    """Apply read faults to this job's bursts. Returns counter updates or raises JobFault."""
+    counters = {}
+    entry_bytes = ENTRY_BYTES[desc.entry_size]
+    chunk_bytes = ENTRIES_PER_CHUNK * entry_bytes
+    table_end = desc.src_addr + desc.num_runs * RUN_ENTRY_BYTES
+
+    def locate(addr):
+        # Name the failed chunk by its first entry, and a control read by run 0
+        if desc.src_addr <= addr < table_end and (addr - desc.src_addr) % TABLE_BURST == 0:
+            return 0, 0
+        for run, (base, length, _) in enumerate(table):
+            if base <= addr < base + chunks(length) * chunk_bytes:
+                if (addr - base) % chunk_bytes == 0:
+                    return run, (addr - base) // chunk_bytes * ENTRIES_PER_CHUNK
+        return None
+
+    located = [(fault, locate(fault.addr)) for fault in faults if fault.kind.startswith("rd_")]
+    located = [(fault, where) for fault, where in located if where is not None]
+    fatal = None
+    for fault, (run, offset) in located:
+        if fault.kind == "rd_slverr":
+            attempts = min(fault.value, 3)
+            counters["RD_SLVERR"] = counters.get("RD_SLVERR", 0) + attempts
+            counters["RD_RETRY"] = counters.get("RD_RETRY", 0) + min(attempts, 2)
+            if attempts == 3:
+                fatal = JobFault(UNIT_READ, RD_SLVERR, run, offset, "third SLVERR")
+        elif fault.kind == "rd_decerr":
+            counters["RD_DECERR"] = counters.get("RD_DECERR", 0) + 1
+            fatal = JobFault(UNIT_READ, RD_DECERR, run, offset, "DECERR")
+        elif fault.kind == "rd_noresp":
+            counters["RD_TIMEOUT"] = counters.get("RD_TIMEOUT", 0) + 1
+            fatal = JobFault(UNIT_READ, RD_TIMEOUT, run, offset, "read timeout")
+        else:
+            raise ValueError("unknown read fault " + fault.kind)
+        if fatal and len(located) > 1:
+            raise ValueError("a job takes at most one read fault when one is fatal")
+    return counters, fatal
+
+
+def write_fault(desc, total_bytes, faults):
+    """Return (fault, burst index) for an output burst fault of this job, or (None, None)."""
+    bursts = -(-total_bytes // OUT_BURST)
+    for fault in faults:
+        if fault.kind not in ("wr_bresp", "wr_nob"):
+            continue
+        delta = fault.addr - desc.out_addr
+        if 0 <= delta < bursts * OUT_BURST and delta % OUT_BURST == 0:
+            return fault, delta // OUT_BURST
+    return None, None
+
+
+def merge_job(memory, desc, faults, options):
+    entry_bytes = ENTRY_BYTES[desc.entry_size]
+    cols = desc.columns()
+    result = JobResult(desc, Record(tag=desc.tag, opcode=desc.opcode))
+
+    # Check the run table
+    table = []
+    for run in range(desc.num_runs):
+        base, length, reserved = struct.unpack(
+            "<QII", memory.read(desc.src_addr + run * RUN_ENTRY_BYTES, RUN_ENTRY_BYTES))
+        table.append((base, length, reserved))
+    bad_run = next((run for run, entry in enumerate(table)
+                    if run_entry_problem(*entry, entry_bytes)), None)
+    table_fault = None
+    if bad_run is None:
+        counters, table_fault = read_faults(memory, desc, table, faults)
+        result.counters.update(counters)
+
+    # Gather runs and their keys
+    entries = []
+    keys = []
+    in_order = None
+    if bad_run is None:
+        for run, (base, length, _) in enumerate(table):
+            previous = None
+            for index in range(length):
+                entry = memory.read(base + index * entry_bytes, entry_bytes)
+                key = normalize(entry, cols)
+                if previous is not None and key < previous:
+                    # Which of two unsorted runs is found first depends on timing
+                    if in_order and in_order.run != run:
+                        raise ValueError("only one run of a job may be unsorted")
+                    in_order = in_order or JobFault(UNIT_INTEGRITY, IN_ORDER, run, index,
+                                                    "entry below its predecessor")
+                previous = key
+                entries.append(entry)
+                keys.append((key, run, index))
+
+    # Merge on (normalized key, run index) and keep run order for equal pairs
+    order = sorted(range(len(keys)), key=lambda i: keys[i])
+    result.order = [keys[i][1:] for i in order]
+    stream = b"".join(entries[i] for i in order)
+    result.stream = stream
+    sums = [crc64_xz(entry) for entry in entries]
+    result.table = table
+    result.merged = [keys[i] + (sums[i],) for i in order]
+    total_sum = sum(sums) & MASK64
+    total = len(entries)
+
+    # Pick the first fatal fault
+    if bad_run is not None:
+        problem = run_entry_problem(*table[bad_run], entry_bytes)
+        fatal = JobFault(UNIT_JOB, RUN_BAD, bad_run, 0, problem)
+    else:
+        fatal = table_fault
+        if in_order:
+            if fatal:
+                raise ValueError("an unsorted run and a fatal read fault in one job")
+            fatal = in_order
+            result.counters["IN_ORDER"] = 1
+            result.unchecked.add("OUT_ORDER")
+            result.notes.append("OUT_ORDER is not checked because the low entry can reach "
+                                "the output check while the job drains")
+    out_fault, burst = write_fault(desc, len(stream), faults)
+    if out_fault and fatal:
+        raise ValueError("a write fault and another fatal fault in one job")
+
+    record = result.record
+    if fatal is None and out_fault is None:
+        record.out_count = record.in_count = total
+        record.out_sum = record.in_sum = total_sum
+        result.counters["JOBS_DONE"] = 1
+        result.counters["OUT_ENTRIES_LO"] = total
+        return result
+
+    record.status = FAILED
+    result.stream_exact = False
+    result.counters["JOBS_FAILED"] = 1
+    if fatal and fatal.code == RUN_BAD:
+        record.unit, record.code, record.run = fatal.unit, fatal.code, fatal.run
+        record.dont_care = ("in_count", "in_sum")
+        result.notes.append(
+            "run %d: %s. Earlier runs may have been read, so in_count and in_sum are not "
+            "compared. The bad run never shows a key, so nothing can be output." % (
+                fatal.run, fatal.note))
+        return result
+    if fatal:
+        record.unit, record.code = fatal.unit, fatal.code
+        record.run, record.offset = fatal.run, fatal.offset
+        record.dont_care = ("out_count", "out_sum", "in_count", "in_sum")
+        result.notes.append(
+            "%s at run %d offset %d, so the record counts and sums and the output area are "
+            "timing dependent and not compared" % (fatal.note, fatal.run, fatal.offset))
+        return result
+
+    # Output burst faults name no run, and every input entry has arrived by then
+    if out_fault.kind == "wr_bresp":
+        record.unit, record.code = UNIT_WRITE, WR_RESP
+        result.counters["WR_ERR"] = 1
+    else:
+        record.unit, record.code = UNIT_WRITE, WR_TIMEOUT
+        result.counters["WR_TIMEOUT"] = 1
+    record.in_count, record.in_sum = total, total_sum
+    last_burst = burst == -(-len(stream) // OUT_BURST) - 1
+    if last_burst:
+        acked = burst * OUT_BURST // entry_bytes
+        record.out_count = acked
+        record.out_sum = sum(crc64_xz(stream[i * entry_bytes : (i + 1) * entry_bytes])
+                             for i in range(acked)) & MASK64
+        result.notes.append(
+            "%s on the last output burst, so out_count covers the %d entries of the "
+            "earlier bursts and the output area is not compared" % (out_fault.kind, acked))
+    else:
+        record.dont_care = ("out_count", "out_sum")
+        result.notes.append(
+            "%s on output burst %d, so out_count, out_sum and the output area are timing "
+            "dependent and not compared" % (out_fault.kind, burst))
+    return result
+
+
+CKPT_MAGIC = 0x4942_5343
+CKPT_HEADER = 0x100
+
+
+def checkpoint_image(result, out_count, arrived, levels=12):
+    """Checkpoint area of a merge job that committed out_count entries.
+
+    arrived[r] is the prefix of run r that the input totals cover. Every value
+    except arrived[r] follows from out_count, because the merge is stable.
+    """
+    runs = 1 << levels
+    committed = [0] * runs
+    for _, run, _, _ in result.merged[:out_count]:
+        committed[run] += 1
+    for run, (_, length, _) in enumerate(result.table):
+        if not committed[run] <= arrived[run] <= length:
+            raise ValueError("run %d: arrived count outside its bounds" % run)
+
+    out_sum = sum(crc for _, _, _, crc in result.merged[:out_count]) & MASK64
+    in_sum = sum(crc for _, run, index, crc in result.merged if index < arrived[run]) & MASK64
+    last_key, last_run = (result.merged[out_count - 1][:2] if out_count else (0, 0))
+    header = result.descriptor.pack() + struct.pack(
+        "<IIQQQQII", CKPT_MAGIC, 1 | (2 if out_count else 0), out_count, out_sum,
+        sum(arrived), in_sum, last_run, 0)
+    header += last_key.to_bytes(32, "little")
+    header += bytes(CKPT_HEADER - len(header))
+    counts = struct.pack("<%dI" % runs, *committed)
+    counts += struct.pack("<%dI" % runs, *(list(arrived) + [0] * (runs - len(arrived))))
+    return header + counts
+
+
+def run_job(memory, slot_addr, faults, options):
+    desc = Descriptor.unpack(memory.read(slot_addr, 64))
+    problem = descriptor_problem(desc, options)
+    if problem:
+        record = Record(tag=desc.tag, opcode=desc.opcode, status=FAILED, unit=UNIT_JOB,
+                        code=DESC_BAD)
+        result = JobResult(desc, record, counters={"JOBS_FAILED": 1})
+        result.notes.append("descriptor with tag 0x%04x: %s" % (desc.tag, problem))
+        return result
+    unsupported = ((desc.opcode == RUN_FORMATION and options.unsupported_runform)
+                   or (desc.opcode == RESUME and options.unsupported_resume))
+    if unsupported:
+        record = Record(tag=desc.tag, opcode=desc.opcode, status=FAILED, unit=UNIT_JOB,
+                        code=UNSUPPORTED)
+        return JobResult(desc, record, counters={"JOBS_FAILED": 1},
+                         notes=["opcode %d is not available in this build" % desc.opcode])
+    if desc.opcode != MERGE:
+        raise NotImplementedError("only merge jobs are modelled")
+    return merge_job(memory, desc, faults, options)
+
+
+@dataclass
+class Rings:
+    sq_base: int
+    sq_size: int
+    cq_base: int
+    cq_size: int
+    eq_base: int
+    eq_size: int
+
+
+def run_case(memory, rings, num_desc, faults, options):
+    """Run every descriptor of the submission ring. Returns (results, expect, counters)."""
+    expect = Expect()
+    counters = {name: 0 for name in COUNTERS}
+    results = []
+    cq_tail = 0
+    eq_tail = 0
+    cq_slots = 1 << rings.cq_size
+    eq_slots = 1 << rings.eq_size
+    if num_desc > (1 << rings.sq_size) - 1 or num_desc > cq_slots - 1:
+        raise ValueError("the rings cannot hold every job of the case")
+
+    for slot in range(num_desc):
+        result = run_job(memory, rings.sq_base + slot * 64, faults, options)
+        results.append(result)
+        for name, value in result.counters.items():
+            counters[name] += value
+
+        # Output area
+        desc = result.descriptor
+        if result.stream:
+            expect.put(desc.out_addr, result.stream, match=result.stream_exact)
+
+        # Error record, then completion record
+        record = result.record
+        data = record.pack()
+        if record.status != GOOD:
+            if (eq_tail + 1) % eq_slots == 0:
+                counters["ERR_DROPPED"] += 1
+                result.notes.append("error ring full, so the error record is dropped")
+            else:
+                expect.put_line(rings.eq_base + eq_tail * 64, data, record.match_mask(),
+                                (1 << LINE) - 1)
+                eq_tail += 1
+        expect.put_line(rings.cq_base + cq_tail * 64, data, record.match_mask(), (1 << LINE) - 1)
+        cq_tail += 1
+
+    # Drop counters that depend on timing
+    for result in results:
+        for name in result.unchecked:
+            counters.pop(name, None)
+    if any(not result.stream_exact for result in results):
+        del counters["OUT_ENTRIES_LO"]
+    if any(fault.kind == "rd_noresp" for fault in faults):
+        del counters["RD_STRAY"]
+    if any(fault.kind == "wr_nob" for fault in faults):
+        del counters["WR_STRAY"]
+    return results, expect, counters, (num_desc % (1 << rings.sq_size), cq_tail, eq_tail)
