@@ -1,0 +1,258 @@
+Read scheduler
+==============
+
+``ibs_read_sched`` turns run loads, refill requests and control reads into
+AXI4 read bursts, routes every R beat to its staging half, and keeps the
+input entry count and checksum. It sits between the job engine, the staging
+buffer and the ``m_axi_rd_*`` port. The RTL is in ``rtl/read`` and the file
+list is ``rtl/read.f``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LEVELS``
+     - 12
+     - Run index width. The unit holds state for ``2**LEVELS`` runs.
+   * - ``ID_COUNT``
+     - 128
+     - ARIDs in the pool. Only the proof build lowers it (to 4).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``job``
+     - ``ibs_job_if.rd``
+     - ``start``, ``stop``, ``flush``, ``cfg`` in, ``rd_idle``, ``in_count`` and ``in_sum`` out
+   * - ``ctrl``
+     - ``ibs_ctrl_rd_if.rd``
+     - Control reads for the job engine, one outstanding
+   * - ``load``
+     - ``ibs_run_load_if.rd``
+     - One run-table entry per run, in run order
+   * - ``refill``
+     - ``ibs_refill_if.rd``
+     - Refill requests for released staging halves
+   * - ``beat``
+     - ``ibs_beat_if.rd``
+     - R beats of chunk bursts, with run, half and beat number
+   * - ``chunk``
+     - ``ibs_chunk_if.rd``
+     - Chunk visibility, in chunk order within each run
+   * - ``err``
+     - ``ibs_err_if.src``
+     - Fatal faults, unit ``UNIT_READ``
+   * - ``evt``
+     - output
+     - ``rd_retry``, ``rd_slverr``, ``rd_decerr``, ``rd_timeout``, ``rd_stray``, ``rd_beat``, ``state_corr``, ``state_uncorr``
+   * - ``m_axi_rd_ar*``, ``m_axi_rd_r*``
+     - AXI4 read manager
+     - AR and R channels only
+
+Normal operation
+----------------
+
+Each load writes the run's fetch state (base, length, arrived count, next
+chunk, first slot and the tag of the run's latest burst) into a SECDED
+protected RAM and queues an urgent request for the run's first chunk. A
+request names only a run. The issue pipeline reads the fetch state, takes the
+run's next chunk, writes the state back and passes the burst to the AR stage,
+so every request fetches exactly one chunk and a chunk always lands in half
+``chunk mod 2``. A request for a run with no chunk left is dropped. A run
+with no entry to merge (``first == length``) gets one chunk event with count
+0 and ``last`` set, and no read.
+
+Requests are served in this order:
+
+1. the urgent queue, which holds first chunks in load order and refills with
+   ``urgent`` set;
+2. second chunks, walked in run order once every first chunk has been issued;
+3. the normal queue, which holds the other refills. It is a RAM of
+   ``2**(LEVELS+1)`` entries with a parity bit each.
+
+A burst is 1, 2 or 4 beats (``ARLEN`` 0, 1 or 3) at ``base + chunk x 64 x
+beats``. A run's last chunk and a resumed run's first chunk can be short. The
+burst is still a full chunk, and the slots outside the run are written to
+staging but not counted.
+
+Every chunk burst holds a burst tag from issue to commit. A tag indexes the
+ID table (run, half, entry offset, slot limits, address, attempt count, issue
+time and the attempt's partial count and CRC sum). There are twice as many
+tags as ARIDs. The ARID itself is taken only when the AR is loaded and is
+returned at the burst's ``RLAST``, so the next AR can reuse it two cycles
+later while the finished burst is still being added. This keeps 128 bursts in
+flight at one beat per cycle with a 500-cycle memory.
+
+R beats are registered before any lookup, so ``RREADY`` depends only on the
+room left in a six-entry beat FIFO. ``RREADY`` is high in the first cycle
+after reset. The beat path looks up the tag of the ARID, reads and corrects
+the ID-table entry, and queues the beat for staging. The beat FIFO stalls only
+while staging holds ``beat.ready`` low. After a beat leaves on ``beat``, the
+CRC-64 of each counted entry is formed and added to the tag's partial sum.
+The sum restarts at beat 0 of every attempt.
+
+An attempt that ends at an all-``OKAY`` ``RLAST`` is committed: its count and
+sum are added to ``in_count`` and ``in_sum`` and its chunk event is sent. A
+chunk whose predecessor in the same run has not been committed yet is parked
+and follows the predecessor one cycle later. A chunk event is therefore never
+sent before the chunk's last beat has gone out on ``beat``, and the input
+totals always cover an exact prefix of every run.
+
+Control reads use the same ARID pool and retry rule. Their beats are held
+until the attempt ends and are then returned in order on ``ctrl.rsp_*``.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Action
+     - Report
+   * - ``SLVERR`` on any beat, first or second attempt
+     - The attempt is discarded and the burst reissued with a fresh ARID
+     - ``rd_slverr``, then ``rd_retry`` at the reissue
+   * - Third ``SLVERR``
+     - The job ends
+     - ``ERR_RD_SLVERR`` with run and offset, ``rd_slverr``
+   * - ``DECERR`` on any beat
+     - The job ends
+     - ``ERR_RD_DECERR`` with run and offset, ``rd_decerr``
+   * - No ``RLAST`` within ``cfg.timeout`` cycles of the AR handshake
+     - The ARID becomes stale. Its late beats are dropped and the ARID returns on its ``RLAST``
+     - ``ERR_RD_TIMEOUT`` with run and offset, ``rd_timeout``
+   * - R beat whose ARID is not outstanding or is stale
+     - The beat is dropped
+     - ``rd_stray``
+   * - Single-bit error in the fetch state or the ID table
+     - Corrected
+     - ``state_corr``
+   * - Uncorrectable fetch state, ID-table entry, partial sum, issue time or queue entry
+     - The request or burst is dropped and the job ends
+     - ``ERR_STATE_ECC`` with the run, ``state_uncorr``
+
+The offset of a read fault is ``chunk x 4 + first slot``. A failed control
+read reports run 0 and offset 0 and returns one response with ``rsp_err`` and
+``rsp_last``. Chunk bursts are timed by a sweep that reads an even and an odd
+tag every cycle and passes over all 256 tags in 128 cycles, so a timeout is
+reported within ``TIMEOUT + 256`` cycles of the AR handshake. The control
+read has its own counter. A ``TIMEOUT`` of 0 turns the check off.
+
+Stop, flush and reset
+---------------------
+
+While ``job.stop`` is high, no new AR is presented, queued requests, loads
+and refills are dropped, and R beats are still accepted. An AR already on the
+bus stays until ``ARREADY``. ``rd_idle`` rises once no non-stale burst is
+outstanding and nothing is queued. A chunk parked behind a failed
+predecessor does not hold ``rd_idle`` low.
+
+``job.flush`` drops all job state. You should raise it only while
+``rd_idle`` is high. Any burst still on the bus at that point becomes stale.
+Stale ARIDs survive ``flush`` and return to the pool on their own ``RLAST``.
+``job.start`` clears the input totals and the request queues.
+
+``rst_n`` clears every queue, table valid bit and ARID. No RAM is cleared,
+so no sweep is needed and ``rd_idle`` rises one cycle after reset. A
+response that arrives after reset carries an ARID that is not outstanding and
+is dropped as stray.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Protection
+   * - Fetch state
+     - ``2**LEVELS`` x 150
+     - SECDED (141 data bits)
+   * - Normal request queue
+     - ``2**(LEVELS+1)`` x (``LEVELS`` + 1)
+     - Parity
+   * - ID table, two read copies
+     - 256 x 104
+     - SECDED (96 data bits)
+   * - Partial sums, two read copies
+     - 256 x 68
+     - Parity
+   * - Issue times, even and odd tags
+     - 2 x 128 x 34
+     - Parity
+
+Verification
+------------
+
+``make test-read`` builds the unit testbench in ``dv/unit/read`` with the
+bound checker ``dv/checkers/ibs_read_chk.sv``. The testbench has its own AXI
+read subordinate (random latency, random R interleaving and gaps, ``SLVERR``,
+``DECERR``, a burst that never answers, stray beats) and a staging sink
+(random ``beat.ready``, refills after random delays). It checks every chunk
+against memory, the chunk events in chunk order with their slot counts, and
+the input totals against a bitwise CRC-64/XZ computed in the bench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+   * - Random run tables, lengths 0 to 40, 16-, 32- and 64-byte entries
+     - Data, chunk events, ``in_count`` and ``in_sum``
+   * - Resume tables with nonzero ``first`` and ``arrived``
+     - Short first chunks, counts from ``arrived`` only
+   * - ``SLVERR`` on one and on two attempts
+     - Totals unchanged, three reissues counted
+   * - ``SLVERR`` on three attempts, ``DECERR``
+     - Error with run and offset
+   * - A burst that never answers
+     - Timeout within the bound, late beats dropped as stray, no ARID reissued before its ``RLAST``
+   * - Stray beats, reset in mid-traffic, a beat and a control read in the first cycle after reset
+     - Strays counted, next job correct
+   * - Single and double flips in the fetch state
+     - Corrected and counted, or ``ERR_STATE_ECC`` with the run
+   * - Beat rate, 1,024 runs of 64-byte entries, 500-cycle latency
+     - At least 0.99 beats per cycle
+
+The beat rate is measured with the subordinate returning the oldest ready
+burst first, at full bandwidth, and is printed as ``MEASURE read_beat_rate``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Beats per cycle, oldest ready burst first
+     - at least 0.99
+     - 1.000
+   * - Beats per cycle, each beat from a random ready burst
+     - none
+     - 0.987
+
+Random per-beat interleaving stretches every burst over many cycles, so
+each ARID returns later and the 128 IDs no longer quite cover the latency.
+The second figure comes from a single run of the testbench with the
+subordinate's ``oldest_first`` knob cleared. ``make test-read`` checks only
+the first.
+
+``make formal-read`` runs a SymbiYosys bounded proof on the build with
+``LEVELS`` = 2 and ``ID_COUNT`` = 4 (8 tags). The harness tracks every ARID
+from its AR handshake to an ``RLAST`` with that ID and asserts that no AR is
+presented with an outstanding ARID. All inputs are free, including
+``start``, ``stop``, ``flush`` and stray R beats. The proof is a bounded
+check of 24 cycles from reset. The same property runs as concurrent SVA in
+the bound checker.

@@ -1,0 +1,121 @@
+// Read scheduler checker
+
+module ibs_read_chk
+  import ibs_pkg::*;
+#(
+    parameter int unsigned ID_COUNT = RD_IDS
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [  AXI_ID_W-1:0] arid,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic [           7:0] arlen,
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic [  AXI_ID_W-1:0] rid,
+    input logic                  rlast,
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic                  beat_valid,
+    input logic                  beat_ready,
+    input logic [           1:0] beat_num,
+    input logic                  chunk_valid,
+    input logic [           1:0] chunk_first,
+    input logic [           2:0] chunk_count,
+    input logic                  rsp_valid,
+    input logic                  rsp_last,
+    input logic                  rsp_err,
+    input err_t                  err,
+    input logic [  ID_COUNT-1:0] id_busy,
+    input logic [  ID_COUNT-1:0] r_open
+);
+
+  localparam int unsigned SLOT_W = $clog2(ID_COUNT);
+
+  logic [ID_COUNT-1:0] outstanding;
+
+  // Track IDs from the AR handshake to an RLAST with that ID
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int i = 0; i < ID_COUNT; i++) begin
+        if (rvalid && rready && rlast && 32'(rid) == i) begin
+          outstanding[i] <= 1'b0;
+        end
+        if (arvalid && arready && 32'(arid) == i) begin
+          outstanding[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // No ARID reused while outstanding
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> 32'(arid) < ID_COUNT && !outstanding[SLOT_W'(arid)])
+  else $error("ARID %0d issued while outstanding", arid);
+
+  // Ports quiet in reset
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !rready);
+
+  // AR held stable until taken
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      arid
+  ) && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ));
+
+  // Chunk bursts and control reads stay inside one 256-byte block
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> araddr[5:0] == '0 && arlen < 8'd4 && 32'(araddr[7:6]) + 32'(arlen) < 4);
+
+  // Beats to staging held until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat_num
+  ));
+
+  // Chunk events name at most the four slots of a chunk
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_valid |-> 32'(chunk_first) + 32'(chunk_count) <= 4);
+
+  // A failed control read is one last response
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_err |-> rsp_last);
+
+  // Errors name this unit
+  assert property (@(posedge clk) disable iff (!rst_n) err.valid |-> err.unit == UNIT_READ);
+
+  // An ID with a burst on the bus stays out of the pool
+  assert property (@(posedge clk) disable iff (!rst_n) (r_open & ~id_busy) == '0);
+
+endmodule
+
+bind ibs_read_sched ibs_read_chk #(
+    .ID_COUNT(ID_COUNT)
+) u_read_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .arid       (m_axi_rd_arid),
+    .araddr     (m_axi_rd_araddr),
+    .arlen      (m_axi_rd_arlen),
+    .arvalid    (m_axi_rd_arvalid),
+    .arready    (m_axi_rd_arready),
+    .rid        (m_axi_rd_rid),
+    .rlast      (m_axi_rd_rlast),
+    .rvalid     (m_axi_rd_rvalid),
+    .rready     (m_axi_rd_rready),
+    .beat_valid (beat.valid),
+    .beat_ready (beat.ready),
+    .beat_num   (beat.beat),
+    .chunk_valid(chunk.valid),
+    .chunk_first(chunk.first),
+    .chunk_count(chunk.count),
+    .rsp_valid  (ctrl.rsp_valid),
+    .rsp_last   (ctrl.rsp_last),
+    .rsp_err    (ctrl.rsp_err),
+    .err        (err.err),
+    .id_busy    (id_busy),
+    .r_open     (r_open)
+);

@@ -1,0 +1,591 @@
+// Read scheduler unit testbench
+
+module tb_read;
+  import ibs_pkg::*;
+  import tb_read_pkg::*;
+
+  localparam int unsigned LEVELS = 12;
+  localparam longint unsigned WATCHDOG = 400_000;
+  localparam longint unsigned CTRL_AREA = 64'h2000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned phase_start = 0;
+
+  ibs_job_if job ();
+  ibs_ctrl_rd_if ctrl ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) load ();
+  ibs_beat_if #(.RUN_W(LEVELS)) beat ();
+  ibs_chunk_if #(.RUN_W(LEVELS)) chunk ();
+  ibs_refill_if #(.RUN_W(LEVELS)) refill ();
+  ibs_err_if err ();
+  evt_t evt;
+
+  logic [6:0] arid;
+  logic [47:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [6:0] rid;
+  logic [511:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  // Event counters and captured errors
+  int unsigned n_retry = 0;
+  int unsigned n_slverr = 0;
+  int unsigned n_decerr = 0;
+  int unsigned n_timeout = 0;
+  int unsigned n_stray = 0;
+  int unsigned n_beat = 0;
+  int unsigned n_corr = 0;
+  int unsigned n_uncorr = 0;
+  err_t errs[$];
+  longint unsigned err_cycle;
+  longint unsigned hang_ar_cycle;
+  longint unsigned hang_addr;
+
+  bit loader_busy = 0;
+
+  // Expected input totals
+  longint unsigned exp_count;
+  logic [63:0] exp_sum;
+
+  // Control responses
+  logic [511:0] rsp_beats[$];
+  bit rsp_failed;
+  bit rsp_done;
+
+  always #1 clk = ~clk;
+
+  ibs_read_sched #(
+      .LEVELS(LEVELS)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job             (job.rd),
+      .ctrl            (ctrl.rd),
+      .load            (load.rd),
+      .beat            (beat.rd),
+      .chunk           (chunk.rd),
+      .refill          (refill.rd),
+      .err             (err.src),
+      .evt             (evt),
+      .m_axi_rd_arid   (arid),
+      .m_axi_rd_araddr (araddr),
+      .m_axi_rd_arlen  (arlen),
+      .m_axi_rd_arsize (arsize),
+      .m_axi_rd_arburst(arburst),
+      .m_axi_rd_arcache(arcache),
+      .m_axi_rd_arprot (arprot),
+      .m_axi_rd_arvalid(arvalid),
+      .m_axi_rd_arready(arready),
+      .m_axi_rd_rid    (rid),
+      .m_axi_rd_rdata  (rdata),
+      .m_axi_rd_rresp  (rresp),
+      .m_axi_rd_rlast  (rlast),
+      .m_axi_rd_rvalid (rvalid),
+      .m_axi_rd_rready (rready)
+  );
+
+  tb_read_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
+  tb_read_stage_sink #(
+      .LEVELS(LEVELS)
+  ) u_sink (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (beat.valid),
+      .beat_ready   (beat.ready),
+      .beat_run     (beat.run),
+      .beat_half    (beat.half),
+      .beat_num     (beat.beat),
+      .beat_data    (beat.data),
+      .chunk_valid  (chunk.valid),
+      .chunk_run    (chunk.run),
+      .chunk_half   (chunk.half),
+      .chunk_first  (chunk.first),
+      .chunk_count  (chunk.count),
+      .chunk_last   (chunk.last),
+      .refill_valid (refill.valid),
+      .refill_ready (refill.ready),
+      .refill_run   (refill.run),
+      .refill_half  (refill.half),
+      .refill_urgent(refill.urgent)
+  );
+
+  // Count events, collect errors and control responses, run the watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      n_retry += 32'(evt.rd_retry);
+      n_slverr += 32'(evt.rd_slverr);
+      n_decerr += 32'(evt.rd_decerr);
+      n_timeout += 32'(evt.rd_timeout);
+      n_stray += 32'(evt.rd_stray);
+      n_beat += 32'(evt.rd_beat);
+      n_corr += 32'(evt.state_corr);
+      n_uncorr += 32'(evt.state_uncorr);
+      if (err.err.valid) begin
+        errs.push_back(err.err);
+        err_cycle = cycle;
+      end
+      if (ctrl.rsp_valid) begin
+        rsp_beats.push_back(ctrl.rsp_data);
+        rsp_failed = ctrl.rsp_err;
+        rsp_done   = ctrl.rsp_last;
+      end
+      if (arvalid && arready && longint'(araddr) == hang_addr) begin
+        hang_ar_cycle = cycle;
+      end
+    end
+    if (cycle - phase_start > WATCHDOG) begin
+      $display("FAIL tb_read: watchdog after %0d cycles in one phase", WATCHDOG);
+      for (int r = 0; r < num_runs; r++) begin
+        if (!u_sink.finished[r]) begin
+          $display("run %0d unfinished at chunk %0d of length %0d", r, u_sink.next_chunk[r],
+                   run_length[r]);
+        end
+      end
+      $display("IDs busy %0d, outstanding %0d, idle %0d", $countones(u_dut.id_busy),
+               $countones(u_dut.r_open), job.rd_idle);
+      $finish;
+    end
+  end
+
+  // Bring every engine-side input to rest
+  initial begin
+    job.start = 1'b0;
+    job.stop = 1'b0;
+    job.flush = 1'b0;
+    job.cfg = '0;
+    job.cfg.timeout = 32'd0;
+    ctrl.req_valid = 1'b0;
+    ctrl.req_addr = '0;
+    ctrl.req_beats = 3'd1;
+    load.valid = 1'b0;
+    load.run = '0;
+    load.base = '0;
+    load.length = '0;
+    load.first = '0;
+    load.arrived = '0;
+  end
+
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    while (!job.rd_idle) tick();
+  endtask
+
+  task automatic do_reset(int n);
+    rst_n <= 1'b0;
+    tick(n);
+    rst_n <= 1'b1;
+  endtask
+
+  // Build a run table and the expected input totals
+  task automatic make_runs(int unsigned runs, int unsigned size, int unsigned len_max, bit resume);
+    byte unsigned data[];
+    num_runs = runs;
+    esz = size;
+    exp_count = 0;
+    exp_sum = '0;
+    for (int r = 0; r < runs; r++) begin
+      run_base[r] = RUN_AREA + longint'(r) * RUN_SPACING;
+      run_length[r] = $urandom_range(len_max);
+      run_first[r] = resume ? $urandom_range(run_length[r]) : 0;
+      run_arrived[r] = resume ? run_first[r] + $urandom_range(run_length[r] - run_first[r]) : 0;
+      for (int e = run_arrived[r]; e < run_length[r]; e++) begin
+        entry_data(r, e, data);
+        exp_count++;
+        exp_sum += crc64_xz(data);
+      end
+    end
+    runs_done = 0;
+    u_sink.clear();
+  endtask
+
+  // Start the job and send one load per run, in run order
+  task automatic start_job(int unsigned timeout);
+    job.cfg.num_runs <= 13'(num_runs);
+    job.cfg.esz <= 2'(esz);
+    job.cfg.timeout <= timeout;
+    job.start <= 1'b1;
+    tick();
+    job.start <= 1'b0;
+    phase_start = cycle;
+    fork
+      begin
+        loader_busy = 1;
+        for (int r = 0; r < num_runs && !loads_halt; r++) begin
+          bit took;
+          @(negedge clk);
+          while ($urandom_range(3) == 0) @(negedge clk);
+          if (loads_halt) break;
+          load.valid = 1'b1;
+          load.run = LEVELS'(r);
+          load.base = run_base[r][47:0];
+          load.length = 30'(run_length[r]);
+          load.first = 30'(run_first[r]);
+          load.arrived = 30'(run_arrived[r]);
+          do begin
+            took = load.ready;
+            @(negedge clk);
+          end while (!took && !loads_halt);
+          load.valid = 1'b0;
+        end
+        loader_busy = 0;
+      end
+    join_none
+  endtask
+
+  // End the job the way the engine does
+  task automatic end_job(bit stopped);
+    loads_halt = 1;
+    while (loader_busy) tick();
+    loads_halt = 0;
+    if (stopped) begin
+      job.stop <= 1'b1;
+    end
+    tick(2);
+    wait_idle();
+    job.flush <= 1'b1;
+    tick();
+    job.flush <= 1'b0;
+    job.stop  <= 1'b0;
+    tick(2);
+    wait_idle();
+  endtask
+
+  // Run a job that must complete and check its totals
+  task automatic good_job(string name, int unsigned runs, int unsigned size, int unsigned len_max,
+                          bit resume);
+    $display("[%0d] %s: %0d runs of %0d-byte entries", cycle, name, runs, 16 << size);
+    make_runs(runs, size, len_max, resume);
+    start_job(0);
+    while (runs_done < num_runs && errs.size() == 0) tick();
+    tick(20);
+    if (errs.size() != 0) begin
+      fail($sformatf("%s: unexpected error code %0h run %0d", name, errs[0].code, errs[0].run));
+      errs.delete();
+    end
+    if (job.in_count != exp_count || job.in_sum != exp_sum) begin
+      fail($sformatf(
+           "%s: totals %0d/%h, expected %0d/%h", name, job.in_count, job.in_sum, exp_count, exp_sum
+           ));
+    end
+    end_job(0);
+    $display("[%0d] %s: %0d entries, checksum %h", cycle, name, exp_count, exp_sum);
+  endtask
+
+  // Run a job that must end with one read error
+  task automatic bad_job(string name, int unsigned runs, int unsigned size, int unsigned timeout,
+                         err_code_e code, int unsigned run, int unsigned offset);
+    $display("[%0d] %s", cycle, name);
+    start_job(timeout);
+    while (errs.size() == 0) tick();
+    tick(10);
+    if (errs[0].unit != UNIT_READ || errs[0].code != code || errs[0].run != run ||
+        errs[0].offset != offset) begin
+      fail($sformatf(
+           "%s: got unit %0d code %0h run %0d offset %0d, expected code %0h run %0d offset %0d",
+           name,
+           errs[0].unit,
+           errs[0].code,
+           errs[0].run,
+           errs[0].offset,
+           code,
+           run,
+           offset
+           ));
+    end
+    end_job(1);
+    errs.delete();
+  endtask
+
+  // Address of chunk c of run r
+  function automatic longint unsigned chunk_addr(int unsigned r, int unsigned c);
+    return run_base[r] + longint'(c) * 64 * chunk_beats();
+  endfunction
+
+  // Issue one control read and return its result
+  task automatic ctrl_read(longint unsigned addr, int unsigned beats, output bit failed);
+    bit took;
+    rsp_beats.delete();
+    rsp_done = 0;
+    @(negedge clk);
+    ctrl.req_valid = 1'b1;
+    ctrl.req_addr  = addr[47:0];
+    ctrl.req_beats = 3'(beats);
+    do begin
+      took = ctrl.req_ready;
+      @(negedge clk);
+    end while (!took);
+    ctrl.req_valid = 1'b0;
+    while (!rsp_done) tick();
+    failed = rsp_failed;
+    if (!failed) begin
+      if (rsp_beats.size() != beats) begin
+        fail($sformatf("control read returned %0d beats, expected %0d", rsp_beats.size(), beats));
+      end
+      foreach (rsp_beats[i]) begin
+        if (rsp_beats[i] != line_data(addr + 64 * i)) begin
+          fail($sformatf("control read beat %0d holds wrong data", i));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    bit failed;
+    int unsigned mark;
+    int unsigned victim;
+    longint unsigned window_start;
+    int unsigned beats_start;
+
+    void'($urandom(32'd20240611));
+    $display("checking the bench CRC-64/XZ");
+    begin
+      byte unsigned check[] = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
+      if (crc64_xz(check) != 64'h995D_C9BB_DF19_39FA) fail("bench CRC check value");
+    end
+
+    // Reset, then a stray beat and a control read in the first cycle after it
+    $display("[%0d] reset with a stray beat and a control read right after it", cycle);
+    stray_ids.push_back(5);
+    do_reset(8);
+    ctrl.req_valid <= 1'b1;
+    ctrl.req_addr  <= CTRL_AREA[47:0];
+    ctrl.req_beats <= 3'd2;
+    tick();
+    if (!rready) fail("RREADY low in the first cycle after reset");
+    ctrl.req_valid <= 1'b0;
+    while (!rsp_done) tick();
+    tick(4);
+    if (n_stray != 1) fail($sformatf("stray beat after reset counted %0d times", n_stray));
+    if (rsp_failed || rsp_beats.size() != 2 || rsp_beats[0] != line_data(CTRL_AREA)) begin
+      fail("control read in the first cycle after reset");
+    end
+    wait_idle();
+
+    // Random jobs of every entry size
+    good_job("merge 16-byte", 60, 0, 40, 0);
+    good_job("merge 32-byte", 60, 1, 40, 0);
+    good_job("merge 64-byte", 60, 2, 40, 0);
+    good_job("resume 32-byte", 60, 1, 40, 1);
+    good_job("resume 64-byte", 40, 2, 40, 1);
+
+    // Control reads with and without retries
+    $display("[%0d] control reads", cycle);
+    ctrl_read(CTRL_AREA + 256, 4, failed);
+    if (failed) fail("clean control read failed");
+    mark = n_retry;
+    slverr_left[CTRL_AREA+512] = 2;
+    ctrl_read(CTRL_AREA + 512, 3, failed);
+    if (failed || n_retry != mark + 2) fail("control read with two SLVERR attempts");
+    decerr_at[CTRL_AREA+768] = 1;
+    ctrl_read(CTRL_AREA + 768, 1, failed);
+    if (!failed) fail("control read with DECERR did not fail");
+    tick(4);
+    if (errs.size() != 1 || errs[0].code != ERR_RD_DECERR || errs[0].run != 0) begin
+      fail("control read DECERR not reported");
+    end
+    errs.delete();
+
+    // SLVERR on one and on two attempts of a run's last burst
+    make_runs(30, 2, 40, 0);
+    run_length[29] = 37;
+    make_runs_fix();
+    slverr_left[chunk_addr(29, 9)] = 1;
+    slverr_left[chunk_addr(7, 0)] = 2;
+    mark = n_retry;
+    good_job_prepared("SLVERR on one and two attempts");
+    if (n_retry != mark + 3) fail($sformatf("retries counted %0d, expected 3", n_retry - mark));
+
+    // A third SLVERR ends the job
+    make_runs(20, 1, 40, 0);
+    run_length[11] = 30;
+    make_runs_fix();
+    slverr_left[chunk_addr(11, 3)] = 3;
+    bad_job("SLVERR on three attempts", 20, 1, 0, ERR_RD_SLVERR, 11, 12);
+
+    // DECERR ends the job
+    make_runs(20, 0, 40, 0);
+    run_length[4] = 25;
+    make_runs_fix();
+    decerr_at[chunk_addr(4, 5)] = 1;
+    bad_job("DECERR", 20, 0, 0, ERR_RD_DECERR, 4, 20);
+    decerr_at.delete();
+
+    // A burst that never answers
+    make_runs(20, 2, 40, 0);
+    run_length[9] = 20;
+    make_runs_fix();
+    hang_addr = chunk_addr(9, 1);
+    hang_at[hang_addr] = 1;
+    hang_release = 0;
+    mark = n_stray;
+    bad_job("timeout", 20, 2, 3000, ERR_RD_TIMEOUT, 9, 4);
+    if (err_cycle > hang_ar_cycle + 3000 + 256 || err_cycle < hang_ar_cycle + 3000) begin
+      fail($sformatf("timeout reported %0d cycles after the AR", err_cycle - hang_ar_cycle));
+    end
+    $display("[%0d] timeout reported %0d cycles after its AR", cycle, err_cycle - hang_ar_cycle);
+    good_job("job with a stale ID still out", 40, 0, 40, 0);
+    hang_release = 1;
+    tick(1000);
+    if (n_stray != mark + 4) fail($sformatf("late beats counted %0d, expected 4", n_stray - mark));
+    hang_release = 0;
+    good_job("job after the late beats", 40, 1, 40, 0);
+
+    // Stray beats
+    $display("[%0d] stray beats", cycle);
+    mark = n_stray;
+    stray_ids.push_back(3);
+    stray_ids.push_back(100);
+    stray_ids.push_back(127);
+    tick(50);
+    if (n_stray != mark + 3) fail("stray beats not counted");
+
+    // Single and double flips in the fetch state
+    make_runs(16, 2, 40, 0);
+    run_length[6] = 40;
+    make_runs_fix();
+    mark = n_corr;
+    fork
+      flip_state(6, 1);
+    join_none
+    good_job_prepared("single flip in the fetch state");
+    if (n_corr == mark) fail("corrected fetch state not counted");
+    make_runs(16, 2, 40, 0);
+    run_length[6] = 40;
+    make_runs_fix();
+    mark = n_uncorr;
+    fork
+      flip_state(6, 2);
+    join_none
+    bad_job("double flip in the fetch state", 16, 2, 0, ERR_STATE_ECC, 6, 0);
+    if (n_uncorr == mark) fail("uncorrectable fetch state not counted");
+
+
+    // Reset in mid-traffic
+    make_runs(200, 2, 40, 0);
+    $display("[%0d] reset in mid-traffic", cycle);
+    start_job(0);
+    tick(1500);
+    loads_halt = 1;
+    while (loader_busy) tick();
+    do_reset(5);
+    tick(1);
+    if (!rready) fail("RREADY low in the first cycle after a mid-traffic reset");
+    tick(10);
+    wait_idle();
+    loads_halt = 0;
+    good_job("job after reset", 60, 2, 40, 0);
+
+    // Beat rate with 128 bursts in flight
+    lat_min = 500;
+    lat_max = 500;
+    r_gap_pct = 0;
+    oldest_first = 1;
+    ar_busy_pct = 0;
+    stage_busy_pct = 0;
+    refill_delay_max = 0;
+    make_runs(1024, 2, 40, 0);
+    for (int r = 0; r < 1024; r++) run_length[r] = 40;
+    make_runs_fix();
+    $display("[%0d] beat rate: 1024 runs of 40 64-byte entries, 500-cycle latency", cycle);
+    beats_start = n_beat;
+    start_job(0);
+    while (n_beat < beats_start + 2000) tick();
+    window_start = cycle;
+    beats_start  = n_beat;
+    while (n_beat < beats_start + 30000) tick();
+    $display("MEASURE read_beat_rate %0.4f beats/cycle (target >= 0.99, oldest ready burst first)",
+             real'(n_beat - beats_start) / real'(cycle - window_start));
+    if (real'(n_beat - beats_start) / real'(cycle - window_start) < 0.99) begin
+      fail("beat rate below 0.99");
+    end
+    while (runs_done < num_runs) tick();
+    tick(20);
+    if (job.in_count != exp_count || job.in_sum != exp_sum) fail("rate job totals");
+    end_job(0);
+
+    if (u_mem.ar_seen == 0) fail("no AR seen");
+    if (errors == 0) begin
+      $display("PASS tb_read: %0d chunk events, %0d beats", chunk_events, n_beat);
+    end else begin
+      $display("FAIL tb_read: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Recompute the totals after editing the run table
+  task automatic make_runs_fix();
+    byte unsigned data[];
+    exp_count = 0;
+    exp_sum   = '0;
+    for (int r = 0; r < num_runs; r++) begin
+      run_first[r]   = 0;
+      run_arrived[r] = 0;
+      for (int e = 0; e < run_length[r]; e++) begin
+        entry_data(r, e, data);
+        exp_count++;
+        exp_sum += crc64_xz(data);
+      end
+    end
+    u_sink.clear();
+  endtask
+
+  task automatic good_job_prepared(string name);
+    $display("[%0d] %s", cycle, name);
+    runs_done = 0;
+    start_job(0);
+    while (runs_done < num_runs && errs.size() == 0) tick();
+    tick(20);
+    if (errs.size() != 0) begin
+      fail($sformatf("%s: unexpected error code %0h", name, errs[0].code));
+      errs.delete();
+    end
+    if (job.in_count != exp_count || job.in_sum != exp_sum) begin
+      fail($sformatf(
+           "%s: totals %0d/%h, expected %0d/%h", name, job.in_count, job.in_sum, exp_count, exp_sum
+           ));
+    end
+    end_job(0);
+  endtask
+
+  // Flip bits of a run's fetch state once its first chunk has gone out. The
+  // flip goes straight into the RAM model through a hierarchical reference.
+  task automatic flip_state(int unsigned run, int unsigned bits);
+    while (!(arvalid && arready && longint'(araddr) == run_base[run])) tick();
+    tick(2);
+    u_dut.u_issue.u_state.g_model.mem[run][3] = ~u_dut.u_issue.u_state.g_model.mem[run][3];
+    if (bits > 1) begin
+      u_dut.u_issue.u_state.g_model.mem[run][77] = ~u_dut.u_issue.u_state.g_model.mem[run][77];
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,139 @@
+// Behavioural staging sink
+
+module tb_read_stage_sink
+  import tb_read_pkg::*;
+#(
+    parameter int unsigned LEVELS = 12
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              beat_valid,
+    output logic              beat_ready,
+    input  logic [LEVELS-1:0] beat_run,
+    input  logic              beat_half,
+    input  logic [       1:0] beat_num,
+    input  logic [     511:0] beat_data,
+    input  logic              chunk_valid,
+    input  logic [LEVELS-1:0] chunk_run,
+    input  logic              chunk_half,
+    input  logic [       1:0] chunk_first,
+    input  logic [       2:0] chunk_count,
+    input  logic              chunk_last,
+    output logic              refill_valid,
+    input  logic              refill_ready,
+    output logic [LEVELS-1:0] refill_run,
+    output logic              refill_half,
+    output logic              refill_urgent
+);
+
+  typedef struct {
+    int unsigned run;
+    bit half;
+    longint unsigned due;
+  } refill_t;
+
+  logic [511:0] held[int unsigned];
+  int unsigned next_chunk[MAX_RUNS];
+  bit finished[MAX_RUNS];
+  refill_t refills[$];
+  longint unsigned cycle = 0;
+  bit withdraw = 0;
+
+  function automatic int unsigned slot_key(int unsigned run, bit half, int unsigned beat);
+    return run * 8 + half * 4 + beat;
+  endfunction
+
+  // Forget every run of the last job
+  function automatic void clear();
+    held.delete();
+    refills.delete();
+    withdraw = 1;
+    for (int r = 0; r < MAX_RUNS; r++) begin
+      next_chunk[r] = run_first[r] / 4;
+      finished[r]   = 0;
+    end
+  endfunction
+
+  // Check one chunk against memory
+  function automatic void check_chunk(int unsigned r, bit half, int unsigned first,
+                                      int unsigned count, bit last);
+    int unsigned c;
+    int unsigned lo;
+    int unsigned limit;
+    longint unsigned addr;
+    c = next_chunk[r];
+    if (r >= num_runs || finished[r]) begin
+      fail($sformatf("chunk event for run %0d after its last", r));
+      return;
+    end
+    if (run_first[r] == run_length[r]) begin
+      if (count != 0 || !last) begin
+        fail($sformatf("run %0d is empty but got count %0d last %0d", r, count, last));
+      end
+      finished[r] = 1;
+      runs_done++;
+      return;
+    end
+    lo = c == run_first[r] / 4 ? run_first[r] % 4 : 0;
+    limit = 4 * c + 4 > run_length[r] ? run_length[r] - 4 * c : 4;
+    if (half != c % 2 || first != lo || count != limit - lo || last != (4 * c + 4 >= run_length[r])) begin
+      fail(
+          $sformatf(
+          "run %0d chunk %0d: half %0d first %0d count %0d last %0d", r, c, half, first, count, last
+          ));
+    end
+    for (int b = 0; b < chunk_beats(); b++) begin
+      addr = run_base[r] + longint'(c) * 64 * chunk_beats() + 64 * b;
+      if (!held.exists(slot_key(r, half, b))) begin
+        fail($sformatf("run %0d chunk %0d beat %0d never arrived", r, c, b));
+      end else if (held[slot_key(r, half, b)] != line_data(addr)) begin
+        fail($sformatf("run %0d chunk %0d beat %0d holds wrong data", r, c, b));
+      end
+      held.delete(slot_key(r, half, b));
+    end
+    next_chunk[r] = c + 1;
+    if (last) begin
+      finished[r] = 1;
+      runs_done++;
+    end
+  endfunction
+
+  // Take beats, check chunks and ask for refills
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      beat_ready   <= 1'b0;
+      refill_valid <= 1'b0;
+      refills.delete();
+    end else begin
+      if (beat_valid && beat_ready) begin
+        held[slot_key(32'(beat_run), beat_half, 32'(beat_num))] = beat_data;
+      end
+      beat_ready <= $urandom_range(99) >= stage_busy_pct;
+
+      if (chunk_valid) begin
+        refill_t f;
+        chunk_events++;
+        check_chunk(32'(chunk_run), chunk_half, 32'(chunk_first), 32'(chunk_count), chunk_last);
+        f.run  = 32'(chunk_run);
+        f.half = chunk_half;
+        f.due  = cycle + $urandom_range(refill_delay_max);
+        refills.push_back(f);
+      end
+
+      if ((refill_valid && refill_ready) || withdraw) begin
+        refill_valid <= 1'b0;
+        withdraw = 0;
+      end
+      if ((!refill_valid || refill_ready) && refills.size() > 0 && refills[0].due <= cycle) begin
+        refill_t f;
+        f = refills.pop_front();
+        refill_valid <= 1'b1;
+        refill_run <= LEVELS'(f.run);
+        refill_half <= f.half;
+        refill_urgent <= $urandom_range(3) == 0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# Read scheduler
+
+LINT_TARGETS += lint-read
+TEST_TARGETS += test-read
+FORMAL_TARGETS += formal-read
+
+READ_F := rtl/read.f
+READ_TB := dv/unit/read/tb_read_pkg.sv dv/unit/read/tb_read_axi_mem.sv \
+  dv/unit/read/tb_read_stage_sink.sv dv/unit/read/tb_read.sv
+READ_FORMAL := dv/formal/read/ibs_read_formal.sv
+
+lint-read:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(READ_F) $(READ_FORMAL) \
+	  --top-module ibs_read_formal
+	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) $(READ_FORMAL) --top ibs_read_formal
+
+test-read:
+	@$(RESULT) test-read sh -c '$(VERILATOR_SIM) $(BUILD)/read/tb -f $(COMMON_F) -f $(READ_F) \
+	  dv/checkers/ibs_read_chk.sv $(READ_TB) --top-module tb_read -o tb && $(BUILD)/read/tb/tb'
+
+formal-read:
+	rm -rf $(BUILD)/read/formal
+	mkdir -p $(BUILD)/read/formal
+	cat $(COMMON_F) $(READ_F) | sed 's#^#$(CURDIR)/#' > $(BUILD)/read/formal/files.f
+	echo $(CURDIR)/$(READ_FORMAL) >> $(BUILD)/read/formal/files.f
+	cp dv/formal/read/read.sby $(BUILD)/read/formal/
+	cd $(BUILD)/read/formal && $(SBY) -f read.sby

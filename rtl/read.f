@@ -1,0 +1,6 @@
+rtl/read/ibs_read_pkg.sv
+rtl/read/ibs_read_queue.sv
+rtl/read/ibs_read_issue.sv
+rtl/read/ibs_read_beats.sv
+rtl/read/ibs_read_ctrl.sv
+rtl/read/ibs_read_sched.sv

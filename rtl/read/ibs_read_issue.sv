@@ -1,0 +1,412 @@
+// Chunk request queues and issue pipeline
+
+module ibs_read_issue
+  import ibs_pkg::*;
+  import ibs_read_pkg::*;
+#(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned AR_DEPTH = 4,
+    localparam int unsigned RUNS = 2 ** LEVELS,
+    localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        start,
+    input  logic                        stop,
+    input  logic                        flush,
+    input  logic        [         12:0] num_runs,
+    input  logic        [          1:0] esz,
+    input  logic                        load_valid,
+    output logic                        load_ready,
+    input  logic        [   LEVELS-1:0] load_run,
+    input  logic        [   LINE_W-1:0] load_line,
+    input  logic        [RUN_LEN_W-1:0] load_length,
+    input  logic        [RUN_LEN_W-1:0] load_first,
+    input  logic        [RUN_LEN_W-1:0] load_arrived,
+    input  logic                        refill_valid,
+    output logic                        refill_ready,
+    input  logic        [   LEVELS-1:0] refill_run,
+    input  logic                        refill_urgent,
+    input  logic                        tag_free,
+    input  logic        [TAG_IDX_W-1:0] tag_next,
+    output logic                        tag_take,
+    output logic        [   LEVELS-1:0] take_run,
+    input  logic        [ AR_CNT_W-1:0] ar_count,
+    input  logic        [ AR_CNT_W-1:0] zero_count,
+    output logic                        burst_valid,
+    output logic        [TAG_IDX_W-1:0] burst_tag,
+    output burst_info_t                 burst_info,
+    output logic                        burst_prev_valid,
+    output logic        [TAG_IDX_W-1:0] burst_prev_tag,
+    output logic                        release_valid,
+    output logic        [TAG_IDX_W-1:0] release_tag,
+    output logic                        zero_valid,
+    output logic        [   LEVELS-1:0] zero_run,
+    output logic                        ecc_corr,
+    output logic                        ecc_uncorr,
+    output logic        [   LEVELS-1:0] ecc_run,
+    output logic                        idle
+);
+
+  localparam int unsigned URGENT_DEPTH = 16;
+
+  typedef enum logic [1:0] {
+    KIND_BURST = 2'd0,
+    KIND_ZERO  = 2'd1,
+    KIND_DROP  = 2'd2
+  } kind_e;
+
+  logic queue_rst_n;
+
+  logic load_hold;
+  logic [LEVELS-1:0] load_hold_run;
+  fetch_state_t load_hold_state;
+  logic load_go;
+
+  logic refill_hold;
+  logic [LEVELS-1:0] refill_hold_run;
+  logic refill_hold_urgent;
+  logic refill_go;
+
+  logic urgent_push;
+  logic [LEVELS:0] urgent_wdata;
+  logic urgent_pop;
+  logic [LEVELS:0] urgent_head;
+  logic urgent_full;
+  logic urgent_empty;
+
+  logic normal_push;
+  logic normal_pop;
+  logic [LEVELS:0] normal_head;
+  logic normal_full;
+  logic normal_empty;
+  logic normal_drained;
+  logic normal_bad;
+
+  logic [12:0] first_done;
+  logic [12:0] second_run;
+  logic second_ready;
+
+  logic cand_valid;
+  logic [LEVELS-1:0] cand_run;
+  logic [1:0] inflight;
+  logic hazard;
+  logic credit;
+  logic go;
+
+  logic s1_valid;
+  logic [LEVELS-1:0] s1_run;
+  logic [TAG_IDX_W-1:0] s1_tag;
+  logic [STATE_CW_W-1:0] state_rdata;
+  fetch_state_t state_dec;
+  logic state_corr;
+  logic state_uncorr;
+
+  logic s2_valid;
+  logic [LEVELS-1:0] s2_run;
+  logic [TAG_IDX_W-1:0] s2_tag;
+  fetch_state_t s2_state;
+  logic s2_corr;
+  logic s2_uncorr;
+
+  logic [1:0] first_slot;
+  logic [RUN_LEN_W-1:0] entry0;
+  logic [RUN_LEN_W-1:0] remaining;
+  logic chunk_empty;
+  logic chunk_last;
+  logic [2:0] arrived_slot;
+  burst_info_t info_next;
+  fetch_state_t state_next;
+  kind_e kind_next;
+
+  logic s3_valid;
+  kind_e s3_kind;
+  logic [LEVELS-1:0] s3_run;
+  logic [TAG_IDX_W-1:0] s3_tag;
+  burst_info_t s3_info;
+  fetch_state_t s3_state;
+  logic s3_prev_valid;
+  logic [TAG_IDX_W-1:0] s3_prev_tag;
+  logic s3_write;
+
+  logic state_we;
+  logic [LEVELS-1:0] state_waddr;
+  fetch_state_t state_wfields;
+  logic [STATE_CW_W-1:0] state_wdata;
+
+  assign queue_rst_n = rst_n && !start && !stop && !flush;
+  assign load_ready = !load_hold;
+  assign refill_ready = !refill_hold;
+
+  // Hold one load and one refill
+  assign refill_go = refill_hold && (refill_hold_urgent ? !urgent_full : !normal_full);
+  assign s3_write = s3_valid && s3_kind != KIND_DROP;
+  assign load_go = load_hold && !s3_write && !urgent_full && !(refill_go && refill_hold_urgent);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop || flush) begin
+      load_hold   <= 1'b0;
+      refill_hold <= 1'b0;
+    end else begin
+      if (load_valid && load_ready) begin
+        load_hold <= 1'b1;
+      end else if (load_go) begin
+        load_hold <= 1'b0;
+      end
+      if (refill_valid && refill_ready) begin
+        refill_hold <= 1'b1;
+      end else if (refill_go) begin
+        refill_hold <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_valid && load_ready) begin
+      load_hold_run <= load_run;
+      load_hold_state.line <= load_line;
+      load_hold_state.length <= load_length;
+      load_hold_state.arrived <= load_arrived;
+      load_hold_state.next_chunk <= load_first[RUN_LEN_W-1:2];
+      load_hold_state.first_slot <= load_first[1:0];
+      load_hold_state.started <= 1'b0;
+      load_hold_state.prev_valid <= 1'b0;
+      load_hold_state.prev_tag <= '0;
+    end
+    if (refill_valid && refill_ready) begin
+      refill_hold_run <= refill_run;
+      refill_hold_urgent <= refill_urgent;
+    end
+  end
+
+  // Urgent queue: first chunks and urgent refills
+  assign urgent_push = (refill_go && refill_hold_urgent) || load_go;
+  assign urgent_wdata = refill_go && refill_hold_urgent ? {1'b0, refill_hold_run} : {1'b1, load_hold_run};
+
+  // Unused FIFO status outputs are left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ibs_fifo #(
+      .WIDTH(LEVELS + 1),
+      .DEPTH(URGENT_DEPTH)
+  ) u_urgent (
+      .clk  (clk),
+      .rst_n(queue_rst_n),
+      .push (urgent_push),
+      .wdata(urgent_wdata),
+      .pop  (urgent_pop),
+      .rdata(urgent_head),
+      .full (urgent_full),
+      .empty(urgent_empty),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Normal queue: normal refills, with a parity bit per entry
+  assign normal_push = refill_go && !refill_hold_urgent;
+
+  ibs_read_queue #(
+      .WIDTH(LEVELS + 1),
+      .DEPTH(2 * RUNS)
+  ) u_normal (
+      .clk    (clk),
+      .rst_n  (queue_rst_n),
+      .push   (normal_push),
+      .wdata  ({^refill_hold_run, refill_hold_run}),
+      .pop    (normal_pop),
+      .rdata  (normal_head),
+      .full   (normal_full),
+      .empty  (normal_empty),
+      .drained(normal_drained)
+  );
+
+  assign normal_bad   = ^normal_head;
+
+  // Pick urgent, then second chunks, then normal refills
+  assign second_ready = first_done == num_runs && second_run < num_runs;
+
+  always_comb begin
+    cand_valid = 1'b1;
+    cand_run   = urgent_head[LEVELS-1:0];
+    if (urgent_empty) begin
+      if (second_ready) begin
+        cand_run = second_run[LEVELS-1:0];
+      end else begin
+        cand_run   = normal_head[LEVELS-1:0];
+        cand_valid = !normal_empty && !normal_bad;
+      end
+    end
+  end
+
+  // Hold a run while an older request for it is between read and write-back
+  assign inflight = 2'(s1_valid) + 2'(s2_valid) + 2'(s3_valid);
+  assign hazard = (s1_valid && s1_run == cand_run) || (s2_valid && s2_run == cand_run) ||
+      (s3_valid && s3_run == cand_run);
+  assign credit = 32'(ar_count) + 32'(inflight) < AR_DEPTH &&
+      32'(zero_count) + 32'(inflight) < AR_DEPTH;
+  assign go = !stop && !flush && tag_free && cand_valid && !hazard && credit;
+
+  assign tag_take = go;
+  assign take_run = cand_run;
+  assign urgent_pop = go && !urgent_empty;
+  assign normal_pop = (go && urgent_empty && !second_ready) ||
+      (!stop && !flush && urgent_empty && !second_ready && !normal_empty && normal_bad);
+
+  // Count first chunks and walk the second chunks
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      first_done <= '0;
+      second_run <= '0;
+    end else if (go) begin
+      if (!urgent_empty && urgent_head[LEVELS]) begin
+        first_done <= first_done + 1'b1;
+      end
+      if (urgent_empty && second_ready) begin
+        second_run <= second_run + 1'b1;
+      end
+    end
+  end
+
+  // Read the fetch state
+  ibs_ram_1r1w #(
+      .WIDTH(STATE_CW_W),
+      .DEPTH(RUNS)
+  ) u_state (
+      .clk  (clk),
+      .we   (state_we),
+      .waddr(state_waddr),
+      .wdata(state_wdata),
+      .re   (go),
+      .raddr(cand_run),
+      .rdata(state_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+    end else begin
+      s1_valid <= go;
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_run <= cand_run;
+    s1_tag <= tag_next;
+  end
+
+  // Correct the fetch state
+  ibs_secded_dec #(
+      .DATA_W(STATE_W)
+  ) u_state_dec (
+      .cw           (state_rdata),
+      .data         (state_dec),
+      .corrected    (state_corr),
+      .uncorrectable(state_uncorr)
+  );
+
+  always_ff @(posedge clk) begin
+    s2_run <= s1_run;
+    s2_tag <= s1_tag;
+    s2_state <= state_dec;
+    s2_corr <= state_corr;
+    s2_uncorr <= state_uncorr;
+  end
+
+  // Place the next chunk within the run
+  assign first_slot = s2_state.started ? 2'd0 : s2_state.first_slot;
+  assign entry0 = {s2_state.next_chunk, 2'b00};
+  assign remaining = s2_state.length - entry0;
+  assign chunk_empty = s2_state.length <= (entry0 | RUN_LEN_W'(first_slot));
+  assign chunk_last = remaining <= RUN_LEN_W'(4);
+
+  always_comb begin
+    if (s2_state.arrived[RUN_LEN_W-1:2] < s2_state.next_chunk) begin
+      arrived_slot = 3'd0;
+    end else if (s2_state.arrived[RUN_LEN_W-1:2] == s2_state.next_chunk) begin
+      arrived_slot = {1'b0, s2_state.arrived[1:0]};
+    end else begin
+      arrived_slot = 3'd4;
+    end
+  end
+
+  always_comb begin
+    info_next.run = MAX_RUN_W'(s2_run);
+    info_next.half = s2_state.next_chunk[0];
+    info_next.offset = entry0 | RUN_LEN_W'(first_slot);
+    info_next.first = first_slot;
+    info_next.limit = chunk_last ? remaining[2:0] : 3'd4;
+    info_next.count_from = arrived_slot > {1'b0, first_slot} ? arrived_slot : {1'b0, first_slot};
+    info_next.last = chunk_last;
+    info_next.line = s2_state.line + (LINE_W'(s2_state.next_chunk) << esz);
+    info_next.len = 2'((3'd1 << esz) - 3'd1);
+  end
+
+  always_comb begin
+    state_next = s2_state;
+    state_next.started = 1'b1;
+    kind_next = KIND_DROP;
+    if (!s2_uncorr && !chunk_empty) begin
+      kind_next = KIND_BURST;
+      state_next.next_chunk = s2_state.next_chunk + 1'b1;
+      state_next.prev_valid = 1'b1;
+      state_next.prev_tag = s2_tag;
+    end else if (!s2_uncorr && !s2_state.started) begin
+      kind_next = KIND_ZERO;
+      state_next.next_chunk = s2_state.next_chunk + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_kind <= kind_next;
+    s3_run <= s2_run;
+    s3_tag <= s2_tag;
+    s3_info <= info_next;
+    s3_state <= state_next;
+    s3_prev_valid <= s2_state.prev_valid;
+    s3_prev_tag <= s2_state.prev_tag;
+  end
+
+  // Write back the fetch state or a newly loaded run
+  assign state_we = s3_write || load_go;
+  assign state_waddr = s3_write ? s3_run : load_hold_run;
+  assign state_wfields = s3_write ? s3_state : load_hold_state;
+
+  ibs_secded_enc #(
+      .DATA_W(STATE_W)
+  ) u_state_enc (
+      .data(state_wfields),
+      .cw  (state_wdata)
+  );
+
+  assign burst_valid = s3_valid && s3_kind == KIND_BURST;
+  assign burst_tag = s3_tag;
+  assign burst_info = s3_info;
+  assign burst_prev_valid = s3_prev_valid;
+  assign burst_prev_tag = s3_prev_tag;
+  assign release_valid = s3_valid && s3_kind != KIND_BURST;
+  assign release_tag = s3_tag;
+  assign zero_valid = s3_valid && s3_kind == KIND_ZERO;
+  assign zero_run = s3_run;
+
+  // Report state errors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corr   <= 1'b0;
+      ecc_uncorr <= 1'b0;
+    end else begin
+      ecc_corr   <= s2_valid && s2_corr;
+      ecc_uncorr <= (s2_valid && s2_uncorr) || normal_pop && normal_bad && !go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ecc_run <= s2_valid ? s2_run : normal_head[LEVELS-1:0];
+  end
+
+  assign idle = !load_hold && !refill_hold && urgent_empty && normal_drained && !s1_valid &&
+      !s2_valid && !s3_valid;
+
+endmodule
