@@ -1,0 +1,280 @@
+Output side
+===========
+
+The output side turns the entries leaving the merge tree into AXI4 write
+bursts. Three units sit in a chain: the output assembler (``ibs_out_asm``)
+fetches each entry's payload and packs lines, the integrity checker
+(``ibs_integrity``) sums and order-checks every line on its way through, and
+the write manager (``ibs_write_mgr``) buffers whole bursts and drives the
+``m_axi_wr_*`` port. Lines pass between them on ``ibs_wr_stream_if``. The
+sources are listed in ``rtl/out.f``, and the integrity checker also needs
+``rtl/keynorm.f``.
+
+Output assembler
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - ``job``
+     - ``ibs_job_if.out``
+     - ``start``, ``stop``, ``flush``, ``cfg.esz`` in, ``out_idle`` out
+   * - ``tree``
+     - ``ibs_tree_out_if.out``
+     - One ``req`` pulse per credit, entries and the ``fin`` entry in
+   * - ``pay``
+     - ``ibs_payload_rd_if.out``
+     - One payload read per entry
+   * - ``line``
+     - ``ibs_wr_stream_if.src``
+     - Packed lines and the end-of-stream transfer
+   * - ``err``
+     - ``ibs_err_if.src``
+     - Driven to zero, the unit has no fault of its own
+   * - ``evt``
+     - ``evt_t``
+     - ``out_entry``, one pulse per entry taken from the tree
+
+The assembler holds 32 credits, each worth one entry. It sends one ``req``
+pulse per cycle while it has a credit and gets the credits back when the line
+that holds the entries leaves on ``line`` (the ``fin`` entry comes back with
+the end-of-stream transfer). Every granted entry therefore has a place in the
+32-line FIFO in front of ``line``, so backpressure never stalls the pipeline
+itself. 32 credits cover the tree's output latency, the payload read and the
+packing, so a ready sink sees one entry per cycle for every entry size.
+
+A tree entry is registered and its payload read is issued in the next cycle
+with the entry's run and tag. The word comes back ``PAYLOAD_RD_LAT`` cycles
+later, is registered, and the entry is cut out of it: lane ``slot`` for
+16-byte entries, half ``slot % 2`` for 32-byte entries and the whole word for
+64-byte entries. The entry is then written into the open line at the next
+free position, and its run index goes into ``runs`` at the same position.
+
+A full line is held until the next entry or the ``fin`` entry arrives, so that
+the assembler knows whether it is the final line. It then enters the FIFO
+with ``last`` set on the fourth line of a burst. The ``fin`` entry closes the
+open line with ``last`` set and with ``strb`` clearing the bytes past its last
+entry, so the final burst can be short. One cycle later an ``eos`` transfer
+with no data follows. A job without entries sends only the ``eos`` transfer.
+An entry whose payload word came back with ``rsp_err`` marks its line ``bad``.
+
+With ``job.stop`` high the assembler sends no more requests, drops entries
+that still arrive and clears the open line. Lines already in the FIFO still
+drain, and ``out_idle`` rises once the pipeline and the FIFO are empty.
+``job.flush`` clears the FIFO and every pipeline stage.
+
+Integrity checker
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - ``job``
+     - ``ibs_job_if.monitor``
+     - ``start``, ``flush``, ``cfg.opcode``, ``cfg.esz``, ``cfg.cols``, ``cfg.num_cols``
+   * - ``in``, ``out``
+     - ``ibs_wr_stream_if.snk``, ``.src``
+     - Lines in from the assembler and out to the write manager
+   * - ``pop``
+     - ``ibs_pop_if.chk``
+     - Every key popped by the leaf cell
+   * - ``err``
+     - ``ibs_err_if.src``
+     - ``IN_ORDER`` and ``OUT_ORDER`` faults
+   * - ``evt``
+     - ``evt_t``
+     - ``in_order``, ``out_order``
+
+Lines pass through a six-stage pipeline that never stalls, followed by a
+16-line FIFO. ``in.ready`` is high while fewer than 16 lines are held in the
+pipeline and the FIFO together, so the FIFO can never overflow. Every field
+leaves unchanged except ``sum`` and ``bad``.
+
+**Checksum.** Each entry's CRC-64/XZ is computed in the first stage (four
+16-byte, two 32-byte or one 64-byte ``ibs_crc64``, chosen by the entry size),
+and the CRCs of the ``count`` entries present are added over two further
+stages. The result is ``sum`` on the outgoing line.
+
+**Output order.** The keys are derived again from the payload by
+``ibs_key_norm``: one four-lane instance for 16-byte lines and two one-lane
+instances for the first and second entry of 32- and 64-byte lines. Three
+cycles later each entry's (key, run) pair is compared with the pair before it,
+which for the first entry of a line is the last entry of the previous line.
+The 144-bit compare is split into two 72-bit halves over two stages. A pair
+below its predecessor marks the line ``bad``, pulses ``out_order`` and reports
+``OUT_ORDER`` with the run of the first faulty entry in the line and offset 0,
+so a line with several faults counts once. Equal pairs are in order. The first
+entry of a job has no predecessor, and in run formation (``OP_RUNFORM``) the
+first entry of every 8,192-entry tile has none either. Lines that arrive
+already marked ``bad`` are passed on without an order check, because their
+payload cannot be trusted.
+
+**Input order.** Every pop is compared with the previous key popped from the
+same run. A table of ``2**LEVELS`` words in ``ibs_ram_1r1w`` holds each run's
+last key and pop count, and a flop vector of one valid bit per run, cleared by
+``job.start``, tells whether the run has popped in this job. The table is read
+when the pop arrives and written one cycle later. A pop that directly follows
+another pop of the same run reads the table in the cycle of that write, so it
+takes the key and count from the pipeline instead. The first pop of a run
+below its predecessor pulses ``in_order`` and reports ``IN_ORDER`` with the
+run and the entry offset, which is the number of earlier pops of the run in
+this job. Equal keys are in order. The check is off in run formation.
+
+When both checks fault in the same cycle, only the input-order fault is
+reported on ``err``. Both events still pulse.
+
+Write manager
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - ``job``
+     - ``ibs_job_if.wr``
+     - ``start``, ``stop``, ``flush``, ``cfg.out_addr``, ``cfg.timeout`` in, ``wr_idle``, ``out_done``, ``out_count``, ``out_sum`` out
+   * - ``stream``
+     - ``ibs_wr_stream_if.snk``
+     - Checked lines from the integrity checker
+   * - ``rec``
+     - ``ibs_rec_wr_if.wr``
+     - Record and checkpoint bursts
+   * - ``err``
+     - ``ibs_err_if.src``
+     - ``WR_RESP`` and ``WR_TIMEOUT`` faults of output bursts
+   * - ``evt``
+     - ``evt_t``
+     - ``wr_err``, ``wr_timeout``, ``wr_stray``, ``first_aw``
+   * - ``m_axi_wr_*``
+     - ports
+     - AW, W and B channels
+
+**Bursts.** Each accepted line is written into a 32-line data FIFO in a RAM
+wrapper, and its count and sum are added to the open burst. A line with
+``last`` (or an ``eos`` after an unterminated burst) closes the burst and puts
+its length, entry count and sum into a 16-entry burst queue. Only a closed
+burst can be issued, so an AW always finds its whole burst in the buffer.
+
+**AW.** Between bursts the AW register takes a record first and otherwise the
+next closed output burst. An output burst gets AWID 0, ``AWADDR`` =
+``out_addr`` plus 256 bytes per burst issued in this job and ``AWLEN`` = lines
+minus one. A record gets AWID 1, ``rec.addr`` and ``rec.beats - 1``. Every AW
+uses ``AWSIZE`` 6, ``INCR``, ``AWCACHE`` 4'b0011 and ``AWPROT`` 0. An AW is
+loaded only while its AWID has fewer than 128 bursts outstanding and the W
+order queue has room. ``first_aw`` pulses on the first output AW handshake of
+a job.
+
+**W.** Each AW handshake puts the burst (output or record, length) into a
+four-entry order queue, and the W path sends the bursts in that order. Output
+beats come from the data FIFO, and record beats are taken from ``rec`` as they
+are sent. The W register has a skid register behind it, so neither source sees
+``WREADY`` combinationally.
+
+**B.** ``BREADY`` follows ``rst_n`` directly, so it is low only during reset
+and a B in the first cycle after reset is taken. Each AWID has a tracker that
+holds its bursts in issue order with three pointers: ``head`` (oldest),
+``check`` (oldest live) and ``tail``. Bursts between ``head`` and ``check``
+are stale, which means they timed out. A B on an AWID works as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tracker state
+     - Outcome
+   * - No burst outstanding
+     - Dropped, ``wr_stray``
+   * - Oldest burst stale
+     - The stale burst is retired and the B dropped, ``wr_stray``
+   * - Oldest burst live, ``OKAY``
+     - Retired and committed (output) or ``rec.done`` (record)
+   * - Oldest burst live, not ``OKAY``
+     - Retired, ``wr_err``, ``WR_RESP`` fault (output) or ``rec.err`` (record)
+   * - B with an ID other than 0 or 1
+     - Dropped, ``wr_stray``
+
+The trackers are cleared only by reset, not by ``job.flush``, so a B that
+arrives after its burst timed out still retires the stale entry in a later job
+and every later B stays matched to its own burst.
+
+**Timeout.** Each tracker stores the issue cycle of every burst in a RAM
+wrapper and ages the oldest live burst against the timeout that was loaded at
+``job.start`` (0 turns the check off). A burst whose age reaches the timeout
+becomes stale, pulses ``wr_timeout`` and reports ``WR_TIMEOUT`` (output) or
+``rec.err`` (record). The two trackers check on alternate cycles, so two
+timeouts never fall in the same cycle. Detection lags the exact age by up to
+four cycles.
+
+**Commit.** An output burst's entry count and sum are added to
+``out_count`` and ``out_sum`` at its ``OKAY`` B. After the first ``WR_RESP``
+or ``WR_TIMEOUT`` of a job nothing more is committed. ``out_done`` rises once
+the ``eos`` transfer has been taken and every closed burst has its ``OKAY`` B.
+
+**Faults and stop.** A line marked ``bad`` stops the job's output: neither
+its burst nor any later one is issued, and the fault is reported by the unit
+that marked the line. From a ``bad`` line, a failed burst or ``job.stop`` on,
+the write manager takes and drops every incoming line and issues no new
+output AW. An AW already on the bus completes, and so does its W data.
+Records are still written after a stop. ``wr_idle`` rises once no live burst
+is outstanding on either AWID and the AW and W paths are empty. While a job
+runs without a stop, ``wr_idle`` also waits for ``out_done``.
+
+Faults of record bursts go only to ``rec.err`` and the counters, because the
+job engine owns the outcome of a record write.
+
+Limits
+------
+
+The last-key table of the input-order check stores the key and the pop count
+without SECDED, so a soft error in it can raise a false ``IN_ORDER`` fault or
+hide a real one. The input-order offsets assume that every run starts at entry
+0, which holds for merge jobs without resume. The end-of-job count and checksum
+compare is made by the job engine from ``out_count`` and ``out_sum``.
+
+Verification
+------------
+
+Each unit has its own testbench in ``dv/unit/out``, run by the targets in
+``mk/out.mk`` with the checkers of ``dv/checkers/ibs_out_chk.sv`` bound in.
+The checkers assert the valid/ready rules of the streams and the AXI port,
+the credit bound, FIFO overflow, W beat counts against ``AWLEN`` and the
+128-burst limit. Expected values come from the testbenches: a CRC-64/XZ and
+a key encoder written in the bench, and models of the tree, staging and the
+AXI subordinate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Covers
+   * - ``test-out-asm``
+     - Random entries of every size with a tree latency of 2 to 12 cycles, lane selection, line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, random backpressure, stop and a job after it, rate with a ready sink
+   * - ``test-integrity``
+     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves, lines already ``bad``, the run-formation tile boundary, input-order faults with their offsets (also on back-to-back pops of one run), the table cleared between jobs
+   * - ``test-write-mgr``
+     - W rate with a ready subordinate, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B reordering between AWIDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, records after a stop, reset in mid-traffic and transfers in the first cycle after reset
+
+Measured results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - ``out_rate_16b``, ``out_rate_32b``, ``out_rate_64b``
+     - at least 0.99 entries per cycle
+     - 0.9999 for every size
+   * - ``wr_beat_rate``: W beats per cycle over 500 bursts with a ready subordinate
+     - at least 0.99
+     - 1.0000
+   * - ``wr_drain_128``: cycles from a stop with 128 output bursts outstanding, whose B responses return together, to ``wr_idle``
+     - at most 144 cycles
+     - 132 cycles

@@ -1,0 +1,261 @@
+// Output side checkers
+
+module ibs_out_asm_chk #(
+    parameter int unsigned CREDITS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic start,
+    input logic active,
+    input logic tree_req,
+    input logic tree_valid,
+    input logic take,
+    input logic pay_req_valid,
+    input logic pay_rsp_valid,
+    input logic entry_valid,
+    input logic entry_fin,
+    input logic push,
+    input logic fifo_full,
+    input logic line_valid,
+    input logic line_ready,
+    input logic [677:0] line_fields,
+    input logic [2:0] line_count,
+    input logic [2:0] per_line,
+    input logic line_eos
+);
+  int outstanding;
+
+  // Count grants the tree has not used yet
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(tree_req) - int'(tree_valid && active);
+    end
+  end
+
+  // Never more grants than credits
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= CREDITS);
+
+  // Only granted entries arrive
+  assert property (@(posedge clk) disable iff (!rst_n || flush || start)
+      take |-> outstanding > 0 || tree_req);
+
+  // Credits leave room for every line
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !fifo_full);
+
+  // Payload answers line up with the requests
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pay_req_valid |-> ##4 pay_rsp_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush) entry_valid && !entry_fin |-> $past(
+      pay_rsp_valid
+  ));
+
+  // Stream rules
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      line_valid && !line_ready |=> line_valid && $stable(
+      line_fields
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid && !line_eos |-> line_count != '0 && line_count <= per_line);
+
+  assert property (@(posedge clk) disable iff (!rst_n) line_valid && line_eos |-> line_count == '0);
+endmodule
+
+module ibs_integrity_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic out_valid,
+    input logic out_ready,
+    input logic [693:0] out_fields,
+    input logic push,
+    input logic fifo_full,
+    input logic stage_eos,
+    input logic stage_valid,
+    input logic [1:0] esz,
+    input logic norm4_valid,
+    input logic norm_low_valid,
+    input logic norm_high_valid,
+    input logic in_fault,
+    input logic out_fault,
+    input logic err_valid
+);
+
+  // No line enters a full FIFO
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !fifo_full);
+
+  // Keys return with their line
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      stage_valid && !stage_eos && esz == ibs_pkg::ESZ_16 |-> norm4_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      stage_valid && !stage_eos && esz != ibs_pkg::ESZ_16 |-> norm_low_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      stage_valid && !stage_eos && esz == ibs_pkg::ESZ_32 |-> norm_high_valid);
+
+  // Output stream holds its line until taken
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_fields
+  ));
+
+  // A fault is always reported
+  assert property (@(posedge clk) disable iff (!rst_n) in_fault || out_fault |=> err_valid);
+endmodule
+
+module ibs_write_mgr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic awvalid,
+    input logic awready,
+    input logic [6:0] awid,
+    input logic [47:0] awaddr,
+    input logic [7:0] awlen,
+    input logic wvalid,
+    input logic wready,
+    input logic wlast,
+    input logic [575:0] wfields,
+    input logic bready,
+    input logic [7:0] out_outstanding,
+    input logic [7:0] rec_outstanding,
+    input logic data_push,
+    input logic data_full,
+    input logic burst_push,
+    input logic [4:0] burst_fill,
+    input logic order_push,
+    input logic order_full,
+    input logic rec_valid,
+    input logic rec_ready,
+    input logic rec_last,
+    input logic up_last
+);
+  int aw_beats[$];
+  int w_beat;
+
+  // Hold AW and W until the handshake
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen}
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wlast, wfields}
+  ));
+
+  // No VALID while reset is held, BREADY high outside reset
+  assert property (@(posedge clk) !rst_n |=> !awvalid && !wvalid);
+  assert property (@(posedge clk) rst_n |-> bready);
+
+  // At most 128 outstanding per AWID
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_outstanding <= 8'd128 && rec_outstanding <= 8'd128);
+
+  // No FIFO overflow
+  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> !data_full);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> burst_fill != 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full);
+
+  // Record beats end where the record says
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec_ready |-> rec_last == up_last);
+
+  // W beats follow AW order and AWLEN
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_beats.delete();
+      w_beat <= 0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_beats.push_back(int'(awlen) + 1);
+      end
+      if (wvalid && wready) begin
+        assert (aw_beats.size() > 0)
+        else $error("W beat ahead of its AW");
+        if (aw_beats.size() > 0) begin
+          assert (wlast == (w_beat + 1 == aw_beats[0]))
+          else $error("WLAST at beat %0d of %0d", w_beat, aw_beats[0]);
+          if (wlast) begin
+            void'(aw_beats.pop_front());
+            w_beat <= 0;
+          end else begin
+            w_beat <= w_beat + 1;
+          end
+        end
+      end
+    end
+  end
+endmodule
+
+bind ibs_out_asm ibs_out_asm_chk u_out_asm_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (job.flush),
+    .start        (job.start),
+    .active       (active),
+    .tree_req     (tree.req),
+    .tree_valid   (tree.valid),
+    .take         (take),
+    .pay_req_valid(pay.req_valid),
+    .pay_rsp_valid(pay.rsp_valid),
+    .entry_valid  (entry.valid),
+    .entry_fin    (entry.fin),
+    .push         (push),
+    .fifo_full    (fifo_full),
+    .line_valid   (line.valid),
+    .line_ready   (line.ready),
+    .line_fields  (head),
+    .line_count   (line.count),
+    .per_line     (per_line),
+    .line_eos     (line.eos)
+);
+
+bind ibs_integrity ibs_integrity_chk u_integrity_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (job.flush),
+    .out_valid      (out.valid),
+    .out_ready      (out.ready),
+    .out_fields     (head),
+    .push           (stage_valid[5]),
+    .fifo_full      (fifo_full),
+    .stage_eos      (stage[3].eos),
+    .stage_valid    (stage_valid[3]),
+    .esz            (job.cfg.esz),
+    .norm4_valid    (norm4_valid),
+    .norm_low_valid (norm_low_valid),
+    .norm_high_valid(norm_high_valid),
+    .in_fault       (in_fault),
+    .out_fault      (out_fault),
+    .err_valid      (err.err.valid)
+);
+
+bind ibs_write_mgr ibs_write_mgr_chk u_write_mgr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .awvalid        (m_axi_wr_awvalid),
+    .awready        (m_axi_wr_awready),
+    .awid           (m_axi_wr_awid),
+    .awaddr         (m_axi_wr_awaddr),
+    .awlen          (m_axi_wr_awlen),
+    .wvalid         (m_axi_wr_wvalid),
+    .wready         (m_axi_wr_wready),
+    .wlast          (m_axi_wr_wlast),
+    .wfields        ({m_axi_wr_wdata, m_axi_wr_wstrb}),
+    .bready         (m_axi_wr_bready),
+    .out_outstanding(out_outstanding),
+    .rec_outstanding(rec_outstanding),
+    .data_push      (line_keep),
+    .data_full      (data_full),
+    .burst_push     (close_burst),
+    .burst_fill     (burst_fill),
+    .order_push     (aw_fire),
+    .order_full     (order_full),
+    .rec_valid      (rec.valid),
+    .rec_ready      (rec.ready),
+    .rec_last       (rec.last),
+    .up_last        (up_last)
+);

@@ -1,0 +1,838 @@
+// Write manager unit test
+
+module tb_write_mgr;
+  import ibs_pkg::*;
+
+  localparam int unsigned WATCHDOG = 600000;
+  localparam logic [AXI_ADDR_W-1:0] OUT_BASE = 48'h0000_1234_5600;
+  localparam logic [AXI_ADDR_W-1:0] REC_BASE = 48'h0000_0800_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  ibs_job_if job ();
+  ibs_wr_stream_if stream ();
+  ibs_rec_wr_if rec ();
+  ibs_err_if err ();
+  evt_t evt;
+
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic inject_valid = 1'b0;
+  logic [AXI_ID_W-1:0] inject_id = '0;
+
+  ibs_write_mgr dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job             (job),
+      .stream          (stream),
+      .rec             (rec),
+      .err             (err),
+      .evt             (evt),
+      .m_axi_wr_awid   (awid),
+      .m_axi_wr_awaddr (awaddr),
+      .m_axi_wr_awlen  (awlen),
+      .m_axi_wr_awsize (awsize),
+      .m_axi_wr_awburst(awburst),
+      .m_axi_wr_awcache(awcache),
+      .m_axi_wr_awprot (awprot),
+      .m_axi_wr_awvalid(awvalid),
+      .m_axi_wr_awready(awready),
+      .m_axi_wr_wdata  (wdata),
+      .m_axi_wr_wstrb  (wstrb),
+      .m_axi_wr_wlast  (wlast),
+      .m_axi_wr_wvalid (wvalid),
+      .m_axi_wr_wready (wready),
+      .m_axi_wr_bid    (inject_valid ? inject_id : bid),
+      .m_axi_wr_bresp  (inject_valid ? RESP_OKAY : bresp),
+      .m_axi_wr_bvalid (bvalid || inject_valid),
+      .m_axi_wr_bready (bready)
+  );
+
+  always #5 clk = ~clk;
+
+  logic [CRC_W-1:0] stream_sum;
+  assign stream.sum = stream_sum;
+
+  // Stop a hung test
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL tb_write_mgr: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Subordinate settings
+  int aw_stall = 0;
+  int w_stall = 0;
+  int b_min = 2;
+  int b_max = 40;
+  int fail_burst = -1;
+  int fail_record = -1;
+  int hold_burst = -1;
+  int hold_record = -1;
+  logic b_gate = 1'b1;
+
+  // Written memory
+  logic [7:0] mem[longint];
+
+  // Accepted AWs waiting for their W beats
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int beats;
+    int serial;
+  } aw_t;
+
+  // Bursts waiting for their B
+  typedef struct {
+    int ready_at;
+    logic [1:0] resp;
+    logic held;
+    int serial;
+  } pend_t;
+
+  aw_t aw_q[$];
+  pend_t b_q[2][$];
+  int w_beat;
+  int serial[2];
+  int open_aws[2];
+  int max_open[2];
+  int late_serial[$];
+
+  // Accept AW and W with random stalls
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+    end else begin
+      awready <= $urandom_range(99) >= aw_stall;
+      wready  <= $urandom_range(99) >= w_stall;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_q.delete();
+      b_q[0].delete();
+      b_q[1].delete();
+      w_beat   = 0;
+      open_aws = '{0, 0};
+    end else begin
+      if (awvalid && awready) begin
+        aw_t aw;
+        int  index;
+        index = awid == AWID_RECORD ? 1 : 0;
+        aw.id = awid;
+        aw.addr = awaddr;
+        aw.beats = int'(awlen) + 1;
+        aw.serial = serial[index];
+        serial[index]++;
+        open_aws[index]++;
+        if (open_aws[index] > max_open[index]) begin
+          max_open[index] = open_aws[index];
+        end
+        if (awid > AWID_RECORD || awsize != AXSIZE_64B || awburst != AXBURST_INCR
+            || awcache != AXCACHE_NORMAL || awprot != AXPROT_DATA || awaddr[5:0] != 0) begin
+          $display("ERROR AW attributes id %0d size %0d burst %0d cache %0d prot %0d addr %h",
+                   awid, awsize, awburst, awcache, awprot, awaddr);
+          errors++;
+        end
+        aw_q.push_back(aw);
+      end
+      if (wvalid && wready) begin
+        if (aw_q.size() == 0) begin
+          $display("ERROR W beat without an AW");
+          errors++;
+        end else begin
+          for (int b = 0; b < AXI_STRB_W; b++) begin
+            if (wstrb[b]) begin
+              mem[longint'(aw_q[0].addr)+64*w_beat+b] = wdata[8*b+:8];
+            end
+          end
+          if (wlast != (w_beat + 1 == aw_q[0].beats)) begin
+            $display("ERROR WLAST %0b on beat %0d of %0d", wlast, w_beat, aw_q[0].beats);
+            errors++;
+          end
+          if (wlast) begin
+            pend_t p;
+            int index;
+            index = aw_q[0].id == AWID_RECORD ? 1 : 0;
+            p.ready_at = cycle + $urandom_range(b_max, b_min);
+            p.resp = RESP_OKAY;
+            if ((index == 0 && aw_q[0].serial == fail_burst)
+                || (index == 1 && aw_q[0].serial == fail_record)) begin
+              p.resp = RESP_SLVERR;
+            end
+            p.held = (index == 0 && aw_q[0].serial == hold_burst)
+                || (index == 1 && aw_q[0].serial == hold_record);
+            p.serial = aw_q[0].serial;
+            b_q[index].push_back(p);
+            void'(aw_q.pop_front());
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+    end
+  end
+
+  // Answer in order per AWID, picking randomly between the two IDs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+    end else if (!bvalid || bready) begin
+      logic ready0;
+      logic ready1;
+      int   pick;
+      bvalid <= 1'b0;
+      ready0 = b_gate && b_q[0].size() > 0 && !b_q[0][0].held && b_q[0][0].ready_at <= cycle;
+      ready1 = b_q[1].size() > 0 && !b_q[1][0].held && b_q[1][0].ready_at <= cycle;
+      pick   = -1;
+      if (ready0 && ready1) begin
+        pick = $urandom_range(1);
+      end else if (ready0) begin
+        pick = 0;
+      end else if (ready1) begin
+        pick = 1;
+      end
+      if (pick >= 0) begin
+        bvalid <= 1'b1;
+        bid <= pick == 1 ? AWID_RECORD : AWID_OUTPUT;
+        bresp <= b_q[pick][0].resp;
+        void'(b_q[pick].pop_front());
+        open_aws[pick]--;
+      end
+    end
+  end
+
+  // Time the W beats
+  int w_first;
+  int w_last;
+  int w_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && wvalid && wready) begin
+      if (w_first < 0) begin
+        w_first = cycle;
+      end
+      w_last = cycle;
+      w_beats++;
+    end
+  end
+
+  // Event and error counters
+  int   n_err;
+  int   n_timeout;
+  int   n_stray;
+  int   n_first;
+  int   n_done;
+  int   n_rec_err;
+  err_t last_err;
+  int   n_fault;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      n_err += int'(evt.wr_err);
+      n_timeout += int'(evt.wr_timeout);
+      n_stray += int'(evt.wr_stray);
+      n_first += int'(evt.first_aw);
+      n_done += int'(rec.done);
+      n_rec_err += int'(rec.err);
+      if (err.err.valid) begin
+        if (n_fault == 0) begin
+          last_err = err.err;
+        end
+        n_fault++;
+      end
+      if (evt.in_order || evt.out_order || evt.out_entry || evt.rd_beat) begin
+        $display("ERROR event bit outside the write manager");
+        errors++;
+      end
+    end
+  end
+
+  task automatic clear_counts();
+    n_err = 0;
+    n_timeout = 0;
+    n_stray = 0;
+    n_first = 0;
+    n_done = 0;
+    n_rec_err = 0;
+    n_fault = 0;
+    last_err = '0;
+  endtask
+
+  // Lines of the current job
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [2:0] count;
+    logic [CRC_W-1:0] sum;
+    logic last;
+    logic bad;
+  } line_t;
+
+  line_t lines[$];
+  int stream_gap = 0;
+  logic stream_busy;
+
+  task automatic make_lines(input int bursts, input int final_lines, input int bad_line);
+    lines.delete();
+    for (int b = 0; b < bursts; b++) begin
+      int n;
+      n = b == bursts - 1 ? final_lines : 4;
+      for (int l = 0; l < n; l++) begin
+        line_t x;
+        for (int w = 0; w < AXI_DATA_W / 32; w++) begin
+          x.data[32*w+:32] = $urandom;
+        end
+        x.count = 3'($urandom_range(4, 1));
+        x.strb  = '1;
+        if (b == bursts - 1 && l == n - 1) begin
+          x.strb = {AXI_STRB_W{1'b1}} >> (16 * (4 - int'(x.count)));
+        end
+        x.sum  = {$urandom, $urandom};
+        x.last = l == n - 1;
+        x.bad  = lines.size() == bad_line;
+        lines.push_back(x);
+      end
+    end
+  endtask
+
+  task automatic send_lines(input logic with_eos);
+    stream_busy = 1'b1;
+    foreach (lines[i]) begin
+      while ($urandom_range(
+          99
+      ) < stream_gap) begin
+        stream.valid <= 1'b0;
+        @(posedge clk);
+      end
+      stream.valid <= 1'b1;
+      stream.data  <= lines[i].data;
+      stream.strb  <= lines[i].strb;
+      stream.count <= lines[i].count;
+      stream_sum   <= lines[i].sum;
+      stream.runs  <= '0;
+      stream.last  <= lines[i].last;
+      stream.eos   <= 1'b0;
+      stream.bad   <= lines[i].bad;
+      @(negedge clk);
+      while (!stream.ready) @(negedge clk);
+      @(posedge clk);
+    end
+    stream.valid <= 1'b0;
+    if (with_eos) begin
+      stream.valid <= 1'b1;
+      stream.eos   <= 1'b1;
+      stream.count <= '0;
+      stream.last  <= 1'b0;
+      stream.bad   <= 1'b0;
+      @(negedge clk);
+      while (!stream.ready) @(negedge clk);
+      @(posedge clk);
+      stream.valid <= 1'b0;
+      stream.eos   <= 1'b0;
+    end
+    stream_busy = 1'b0;
+  endtask
+
+  // Compare written bytes with the lines sent, for whole bursts below a limit
+  task automatic check_memory(input logic [AXI_ADDR_W-1:0] base, input int upto_burst);
+    int bad_bytes;
+    bad_bytes = 0;
+    foreach (lines[i]) begin
+      if (i / 4 < upto_burst) begin
+        for (int b = 0; b < AXI_STRB_W; b++) begin
+          longint a;
+          a = longint'(base) + 64 * i + b;
+          if (lines[i].strb[b]) begin
+            if (!mem.exists(a) || mem[a] != lines[i].data[8*b+:8]) begin
+              bad_bytes++;
+            end
+          end else if (mem.exists(a)) begin
+            bad_bytes++;
+          end
+        end
+      end
+    end
+    if (bad_bytes != 0) begin
+      $display("ERROR %0d output bytes differ", bad_bytes);
+      errors++;
+    end
+  endtask
+
+  // Expected totals of the first bursts
+  task automatic totals(input int bursts, output logic [CNT_W-1:0] count,
+                        output logic [CRC_W-1:0] sum);
+    count = '0;
+    sum   = '0;
+    foreach (lines[i]) begin
+      if (i / 4 < bursts) begin
+        count += CNT_W'(lines[i].count);
+        sum += lines[i].sum;
+      end
+    end
+  endtask
+
+  task automatic start_job(input logic [AXI_ADDR_W-1:0] base, input int timeout);
+    @(posedge clk);
+    job.cfg <= '0;
+    job.cfg.opcode <= OP_MERGE;
+    job.cfg.out_addr <= base;
+    job.cfg.timeout <= 32'(timeout);
+    job.start <= 1'b1;
+    @(posedge clk);
+    job.start <= 1'b0;
+  endtask
+
+  task automatic end_job();
+    @(posedge clk);
+    job.flush <= 1'b1;
+    @(posedge clk);
+    job.flush <= 1'b0;
+    job.stop  <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  function automatic logic level(input int which);
+    return which == 0 ? job.out_done : job.wr_idle;
+  endfunction
+
+  task automatic wait_for(input string what, input int which, input int limit);
+    int n;
+    n = 0;
+    while (!level(
+        which
+    ) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (!level(which)) begin
+      $display("ERROR %s not seen within %0d cycles", what, limit);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_equal(input string what, input longint seen, input longint want);
+    if (seen != want) begin
+      $display("ERROR %s is %0d, expected %0d", what, seen, want);
+      errors++;
+    end
+  endtask
+
+  // Records driven on their own interface
+  int   rec_sent;
+
+  // Records go ahead of waiting output bursts, so at most the AW already on the bus passes one
+  logic record_waiting = 1'b0;
+  int   passed_by;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && record_waiting) begin
+      if (awid == AWID_RECORD) begin
+        if (passed_by > 1) begin
+          $display("ERROR %0d output bursts went ahead of a record", passed_by);
+          errors++;
+        end
+        record_waiting = 1'b0;
+      end else begin
+        passed_by++;
+      end
+    end
+  end
+
+  task automatic send_record(input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                             input logic [7:0] fill);
+    record_waiting = 1'b1;
+    passed_by = 0;
+    for (int b = 0; b < beats; b++) begin
+      rec.valid <= 1'b1;
+      rec.addr  <= addr;
+      rec.beats <= 3'(beats);
+      rec.last  <= b == beats - 1;
+      rec.data  <= {AXI_STRB_W{fill + 8'(b)}};
+      @(negedge clk);
+      while (!rec.ready) @(negedge clk);
+      @(posedge clk);
+    end
+    rec.valid <= 1'b0;
+    rec_sent++;
+  endtask
+
+  function automatic int record_ok(input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                                   input logic [7:0] fill);
+    for (int b = 0; b < beats; b++) begin
+      for (int i = 0; i < AXI_STRB_W; i++) begin
+        longint a;
+        a = longint'(addr) + 64 * b + i;
+        if (!mem.exists(a) || mem[a] != fill + 8'(b)) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Normal job with records mixed in
+  task automatic normal_job(input int bursts, input int final_lines, input string name);
+    logic [CNT_W-1:0] count;
+    logic [CRC_W-1:0] sum;
+    int records;
+    $display("job %s: %0d bursts, final burst of %0d lines, AW stall %0d%%, W stall %0d%%", name,
+             bursts, final_lines, aw_stall, w_stall);
+    mem.delete();
+    clear_counts();
+    rec_sent = 0;
+    make_lines(bursts, final_lines, -1);
+    start_job(OUT_BASE, 100000);
+    records = 0;
+    fork
+      send_lines(1'b1);
+      begin
+        for (int r = 0; r < 6; r++) begin
+          repeat ($urandom_range(300, 20)) @(posedge clk);
+          send_record(REC_BASE + 48'(256 * r), r % 4 + 1, 8'(16 * r));
+          records++;
+        end
+      end
+    join
+    wait_for("out_done", 0, 20000);
+    while (n_done < records) @(posedge clk);
+    totals(bursts, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
+    expect_equal("first_aw events", n_first, 1);
+    expect_equal("faults", n_fault, 0);
+    check_memory(OUT_BASE, bursts);
+    for (int r = 0; r < 6; r++) begin
+      if (!record_ok(REC_BASE + 48'(256 * r), r % 4 + 1, 8'(16 * r))) begin
+        $display("ERROR record %0d not written", r);
+        errors++;
+      end
+    end
+    wait_for("wr_idle", 1, 1000);
+    end_job();
+    $display("job %s done: %0d entries, %0d records", name, job.out_count, records);
+  endtask
+
+  initial begin
+    logic [CNT_W-1:0] count;
+    logic [CRC_W-1:0] sum;
+    int outstanding_seen;
+    int drain_start;
+    real w_rate;
+    int drain_cycles;
+
+    void'($urandom(32'd7));
+    job.start = 1'b0;
+    job.stop = 1'b0;
+    job.flush = 1'b0;
+    job.cfg = '0;
+    stream.valid = 1'b0;
+    stream.eos = 1'b0;
+    rec.valid = 1'b0;
+    serial = '{0, 0};
+    max_open = '{0, 0};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Send a B and an end marker in the first cycle after reset, then a record
+    $display("checking transfers in the first cycle after reset");
+    inject_valid <= 1'b1;
+    inject_id <= AWID_OUTPUT;
+    stream.valid <= 1'b1;
+    stream.eos <= 1'b1;
+    clear_counts();
+    @(posedge clk);
+    if (!bready || !stream.ready) begin
+      $display("ERROR BREADY or stream not ready in the first cycle after reset");
+      errors++;
+    end
+    inject_valid <= 1'b0;
+    stream.valid <= 1'b0;
+    stream.eos   <= 1'b0;
+    send_record(REC_BASE + 48'h1000, 1, 8'h5A);
+    repeat (60) @(posedge clk);
+    expect_equal("stray B after reset", n_stray, 1);
+    expect_equal("record after reset", n_done, 1);
+    wait_for("wr_idle after reset", 1, 100);
+
+    $display("checking ready subordinate");
+    normal_job(40, 4, "ready");
+
+    $display("checking the W rate with a ready subordinate");
+    mem.delete();
+    clear_counts();
+    make_lines(500, 4, -1);
+    start_job(OUT_BASE, 0);
+    w_first = -1;
+    w_beats = 0;
+    send_lines(1'b1);
+    wait_for("out_done", 0, 5000);
+    w_rate = real'(w_beats - 1) / real'(w_last - w_first);
+    $display("MEASURE wr_beat_rate %0.4f beats/cycle (target >= 0.99)", w_rate);
+    if (w_rate < 0.99) begin
+      $display("ERROR W rate below target");
+      errors++;
+    end
+    end_job();
+
+    $display("checking random AWREADY, WREADY and B latency");
+    aw_stall = 40;
+    w_stall = 30;
+    b_max = 300;
+    stream_gap = 20;
+    normal_job(60, 3, "random");
+    normal_job(9, 1, "short");
+    aw_stall = 0;
+    w_stall = 0;
+    stream_gap = 0;
+
+    $display("checking a fin-only stream");
+    mem.delete();
+    clear_counts();
+    lines.delete();
+    start_job(OUT_BASE, 0);
+    send_lines(1'b1);
+    wait_for("out_done", 0, 200);
+    expect_equal("out_count", longint'(job.out_count), 0);
+    expect_equal("first_aw events", n_first, 0);
+    end_job();
+
+    $display("checking 128 outstanding bursts");
+    mem.delete();
+    clear_counts();
+    b_gate = 1'b0;
+    b_min = 2;
+    b_max = 10;
+    max_open = '{0, 0};
+    make_lines(200, 4, -1);
+    start_job(OUT_BASE, 0);
+    fork
+      send_lines(1'b1);
+      begin
+        while (open_aws[0] < int'(WR_OUTSTANDING)) @(posedge clk);
+        repeat (300) @(posedge clk);
+        outstanding_seen = open_aws[0];
+        b_gate = 1'b1;
+      end
+    join
+    expect_equal("outstanding bursts held", outstanding_seen, WR_OUTSTANDING);
+    expect_equal("most outstanding", max_open[0], WR_OUTSTANDING);
+    wait_for("out_done", 0, 20000);
+    totals(200, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    check_memory(OUT_BASE, 200);
+    end_job();
+
+    $display("checking the drain of 128 outstanding bursts after a stop");
+    mem.delete();
+    clear_counts();
+    b_gate = 1'b0;
+    b_min  = 1;
+    b_max  = 1;
+    make_lines(128, 4, -1);
+    start_job(OUT_BASE, 0);
+    send_lines(1'b0);
+    while (open_aws[0] < int'(WR_OUTSTANDING) || b_q[0].size() < int'(WR_OUTSTANDING)) begin
+      @(posedge clk);
+    end
+    job.stop <= 1'b1;
+    @(posedge clk);
+    drain_start = cycle;
+    b_gate = 1'b1;
+    wait_for("wr_idle", 1, 2000);
+    drain_cycles = cycle - drain_start;
+    $display("MEASURE wr_drain_128 %0d cycles (target <= 144)", drain_cycles);
+    if (drain_cycles > 144) begin
+      $display("ERROR drain of 128 B responses took %0d cycles", drain_cycles);
+      errors++;
+    end
+    totals(128, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    end_job();
+    b_min = 2;
+    b_max = 10;
+
+    $display("checking a SLVERR B");
+    mem.delete();
+    clear_counts();
+    b_max = 100;
+    make_lines(30, 4, -1);
+    fail_burst = serial[0] + 12;
+    start_job(OUT_BASE, 0);
+    send_lines(1'b1);
+    repeat (600) @(posedge clk);
+    totals(12, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
+    expect_equal("wr_err events", n_err, 1);
+    expect_equal("fault unit", last_err.unit, UNIT_WRITE);
+    expect_equal("fault code", last_err.code, ERR_WR_RESP);
+    if (job.out_done) begin
+      $display("ERROR out_done after a failed burst");
+      errors++;
+    end
+    job.stop <= 1'b1;
+    wait_for("wr_idle", 1, 2000);
+    end_job();
+    fail_burst = -1;
+
+    $display("checking a bad line");
+    mem.delete();
+    clear_counts();
+    make_lines(20, 4, 4 * 7 + 2);
+    start_job(OUT_BASE, 0);
+    send_lines(1'b1);
+    repeat (400) @(posedge clk);
+    totals(7, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    check_memory(OUT_BASE, 7);
+    if (mem.exists(longint'(OUT_BASE) + 256 * 7)) begin
+      $display("ERROR burst with the bad line was written");
+      errors++;
+    end
+    if (job.out_done) begin
+      $display("ERROR out_done after a bad line");
+      errors++;
+    end
+    job.stop <= 1'b1;
+    wait_for("wr_idle", 1, 2000);
+    end_job();
+
+    $display("checking a B that never answers");
+    mem.delete();
+    clear_counts();
+    b_max = 20;
+    make_lines(10, 4, -1);
+    hold_burst = serial[0] + 9;
+    start_job(OUT_BASE, 500);
+    send_lines(1'b1);
+    repeat (1000) @(posedge clk);
+    totals(9, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    expect_equal("wr_timeout events", n_timeout, 1);
+    expect_equal("fault unit", last_err.unit, UNIT_WRITE);
+    expect_equal("fault code", last_err.code, ERR_WR_TIMEOUT);
+    job.stop <= 1'b1;
+    wait_for("wr_idle with a stale burst", 1, 100);
+    end_job();
+
+    $display("checking the late B against the next job");
+    clear_counts();
+    mem.delete();
+    make_lines(6, 2, -1);
+    start_job(OUT_BASE + 48'h10_0000, 500);
+    fork
+      send_lines(1'b1);
+      begin
+        repeat (50) @(posedge clk);
+        b_q[0][0].held = 1'b0;
+        hold_burst = -1;
+      end
+    join
+    wait_for("out_done", 0, 5000);
+    totals(6, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
+    expect_equal("wr_stray events", n_stray, 1);
+    expect_equal("faults", n_fault, 0);
+    check_memory(OUT_BASE + 48'h10_0000, 6);
+    end_job();
+
+    $display("checking records after a stop and a record error");
+    clear_counts();
+    job.stop <= 1'b1;
+    fail_record = serial[1] + 1;
+    send_record(REC_BASE, 1, 8'hA0);
+    send_record(REC_BASE + 64, 4, 8'hB0);
+    send_record(REC_BASE + 320, 2, 8'hC0);
+    repeat (200) @(posedge clk);
+    expect_equal("records done", n_done, 2);
+    expect_equal("record errors", n_rec_err, 1);
+    expect_equal("wr_err events", n_err, 1);
+    expect_equal("faults", n_fault, 0);
+    fail_record = -1;
+    job.stop <= 1'b0;
+
+    $display("checking a record B that never answers");
+    clear_counts();
+    start_job(OUT_BASE, 300);
+    lines.delete();
+    send_lines(1'b1);
+    hold_record = serial[1];
+    send_record(REC_BASE + 48'h2000, 2, 8'hD0);
+    repeat (600) @(posedge clk);
+    expect_equal("record errors", n_rec_err, 1);
+    expect_equal("wr_timeout events", n_timeout, 1);
+    expect_equal("faults", n_fault, 0);
+    wait_for("wr_idle with a stale record", 1, 100);
+    b_q[1][0].held = 1'b0;
+    hold_record = -1;
+    send_record(REC_BASE + 48'h2100, 1, 8'hE0);
+    repeat (100) @(posedge clk);
+    expect_equal("wr_stray events", n_stray, 1);
+    expect_equal("records done", n_done, 1);
+    expect_equal("record errors", n_rec_err, 1);
+    end_job();
+
+    $display("checking reset in mid-traffic");
+    mem.delete();
+    clear_counts();
+    b_max = 200;
+    aw_stall = 30;
+    make_lines(50, 4, -1);
+    start_job(OUT_BASE, 0);
+    fork
+      begin
+        send_lines(1'b1);
+      end
+      begin
+        repeat (150) @(posedge clk);
+        rst_n <= 1'b0;
+      end
+    join_any
+    disable fork;
+    stream.valid <= 1'b0;
+    rec.valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    inject_valid <= 1'b1;
+    inject_id <= AWID_RECORD;
+    @(posedge clk);
+    inject_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    expect_equal("stray B after reset", n_stray, 1);
+    aw_stall = 0;
+    normal_job(12, 4, "after_reset");
+
+    if (errors == 0) begin
+      $display("PASS tb_write_mgr");
+    end else begin
+      $display("FAIL tb_write_mgr: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,306 @@
+// Output assembler
+
+module ibs_out_asm #(
+    parameter int unsigned LEVELS = 12,
+    // The key is not needed here because the integrity checker derives it again.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned KEY_W  = 132
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+    ibs_job_if.out job,
+    ibs_tree_out_if.out tree,
+    ibs_payload_rd_if.out pay,
+    ibs_wr_stream_if.src line,
+    ibs_err_if.src err,
+    output ibs_pkg::evt_t evt
+);
+  import ibs_pkg::*;
+
+  localparam int unsigned RUN_W = LEVELS;
+  localparam int unsigned LAT = PAYLOAD_RD_LAT;
+  localparam int unsigned FIFO_DEPTH = 32;
+  localparam int unsigned CREDITS = 32;
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = AXI_DATA_W / LANES;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [2:0] count;
+    logic [LANES-1:0][MAX_RUN_W-1:0] runs;
+    logic last;
+    logic eos;
+    logic bad;
+  } line_t;
+
+  typedef struct packed {
+    logic valid;
+    logic fin;
+    logic [RUN_W-1:0] run;
+    logic [1:0] slot;
+  } meta_t;
+
+  // Job state
+  logic active;
+  logic [1:0] esz;
+  logic [2:0] per_line;
+
+  // Credits
+  logic [CREDIT_W-1:0] credits;
+  logic request;
+  logic [CREDIT_W-1:0] returned;
+
+  // Entry pipeline
+  logic take;
+  meta_t issue;
+  logic [TAG_W-1:0] issue_tag;
+  meta_t delay[LAT];
+  meta_t entry;
+  logic [AXI_DATA_W-1:0] entry_word;
+  logic entry_err;
+  logic [AXI_DATA_W-1:0] entry_data;
+
+  // Line packing
+  line_t packed_line;
+  logic [2:0] fill;
+  logic [1:0] burst_line;
+  logic eos_pending;
+  logic push;
+  logic push_eos;
+  line_t push_line;
+  logic fifo_full;
+  logic fifo_empty;
+  line_t head;
+  logic pop;
+  logic pipe_busy;
+
+  assign take = tree.valid && active && !job.stop;
+
+  // Track the job
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      active <= 1'b0;
+      esz <= ESZ_64;
+    end else if (job.start) begin
+      active <= 1'b1;
+      esz <= job.cfg.esz;
+    end else if (job.stop || (pop && head.eos)) begin
+      active <= 1'b0;
+    end
+  end
+
+  assign per_line = entries_per_beat(esz);
+
+  // Grant one tree entry per free credit
+  always_comb begin
+    returned = '0;
+    if (pop) begin
+      returned = CREDIT_W'(head.count) + CREDIT_W'(head.eos);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush || job.start) begin
+      credits <= CREDIT_W'(CREDITS);
+      request <= 1'b0;
+    end else begin
+      request <= active && !job.stop && credits != '0;
+      credits <= credits - CREDIT_W'(active && !job.stop && credits != '0) + returned;
+    end
+  end
+
+  assign tree.req = request;
+
+  // Register the tree entry and issue its payload read
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      issue.valid <= 1'b0;
+    end else begin
+      issue.valid <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue.fin  <= tree.fin;
+    issue.run  <= tree.run;
+    issue.slot <= tree.tag[1:0];
+    issue_tag  <= tree.tag;
+  end
+
+  assign pay.req_valid = issue.valid && !issue.fin;
+  assign pay.req_run   = issue.run;
+  assign pay.req_tag   = issue_tag;
+
+  // Carry the entry alongside the payload read
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      for (int i = 0; i < LAT; i++) begin
+        delay[i].valid <= 1'b0;
+      end
+      entry.valid <= 1'b0;
+    end else begin
+      delay[0].valid <= issue.valid;
+      for (int i = 1; i < LAT; i++) begin
+        delay[i].valid <= delay[i-1].valid;
+      end
+      entry.valid <= delay[LAT-1].valid && active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delay[0].fin  <= issue.fin;
+    delay[0].run  <= issue.run;
+    delay[0].slot <= issue.slot;
+    for (int i = 1; i < LAT; i++) begin
+      delay[i].fin  <= delay[i-1].fin;
+      delay[i].run  <= delay[i-1].run;
+      delay[i].slot <= delay[i-1].slot;
+    end
+    entry.fin  <= delay[LAT-1].fin;
+    entry.run  <= delay[LAT-1].run;
+    entry.slot <= delay[LAT-1].slot;
+    entry_word <= pay.rsp_data;
+    entry_err  <= pay.rsp_err && pay.rsp_valid;
+  end
+
+  // Select the entry from its payload word
+  always_comb begin
+    entry_data = '0;
+    case (esz)
+      ESZ_16:  entry_data[LANE_W-1:0] = entry_word[LANE_W*entry.slot+:LANE_W];
+      ESZ_32:  entry_data[2*LANE_W-1:0] = entry_word[2*LANE_W*entry.slot[0]+:2*LANE_W];
+      default: entry_data = entry_word;
+    endcase
+  end
+
+  // Pack entries into lines
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush || job.start || !active) begin
+      fill <= '0;
+      burst_line <= '0;
+      eos_pending <= 1'b0;
+      packed_line <= '0;
+    end else begin
+      if (push_eos) begin
+        eos_pending <= 1'b0;
+      end
+
+      if (entry.valid && entry.fin) begin
+        fill <= '0;
+        burst_line <= '0;
+        eos_pending <= 1'b1;
+      end else if (entry.valid) begin
+        if (fill == per_line) begin
+          burst_line <= burst_line + 1'b1;
+          packed_line <= '0;
+          packed_line.bad <= entry_err;
+          fill <= 3'd1;
+          place(2'd0);
+        end else begin
+          packed_line.bad <= packed_line.bad || entry_err;
+          fill <= fill + 1'b1;
+          place(fill[1:0]);
+        end
+      end
+    end
+  end
+
+  // Write one entry into its lane of the open line
+  task automatic place(input logic [1:0] position);
+    case (esz)
+      ESZ_16:  packed_line.data[LANE_W*position+:LANE_W] <= entry_data[LANE_W-1:0];
+      ESZ_32:  packed_line.data[2*LANE_W*position[0]+:2*LANE_W] <= entry_data[2*LANE_W-1:0];
+      default: packed_line.data <= entry_data;
+    endcase
+    packed_line.runs[position] <= MAX_RUN_W'(entry.run);
+  endtask
+
+  // Pick the line or end marker to push
+  always_comb begin
+    push = 1'b0;
+    push_eos = 1'b0;
+    push_line = packed_line;
+    push_line.count = fill;
+    push_line.last = 1'b0;
+    push_line.eos = 1'b0;
+    push_line.strb = strobes(fill);
+    if (active && entry.valid && fill != '0 && (entry.fin || fill == per_line)) begin
+      push = 1'b1;
+      push_line.last = entry.fin || burst_line == 2'd3;
+    end else if (active && eos_pending && !fifo_full) begin
+      push = 1'b1;
+      push_eos = 1'b1;
+      push_line = '0;
+      push_line.eos = 1'b1;
+    end
+  end
+
+  // Byte enables for the filled entries
+  function automatic logic [AXI_STRB_W-1:0] strobes(logic [2:0] entries);
+    logic [LANES-1:0] lane_on;
+    logic [AXI_STRB_W-1:0] strb;
+    for (int i = 0; i < LANES; i++) begin
+      case (esz)
+        ESZ_16:  lane_on[i] = 3'(i) < entries;
+        ESZ_32:  lane_on[i] = 3'(i / 2) < entries;
+        default: lane_on[i] = entries != '0;
+      endcase
+    end
+    for (int i = 0; i < LANES; i++) begin
+      strb[i*(AXI_STRB_W/LANES)+:AXI_STRB_W/LANES] = {(AXI_STRB_W / LANES) {lane_on[i]}};
+    end
+    return strb;
+  endfunction
+
+  ibs_out_ram_fifo #(
+      .WIDTH($bits(line_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(job.flush),
+      .push (push),
+      .wdata(push_line),
+      .full (fifo_full),
+      .pop  (pop),
+      .rdata(head),
+      .valid(line.valid),
+      .empty(fifo_empty)
+  );
+
+  assign pop = line.valid && line.ready;
+  assign line.data = head.data;
+  assign line.strb = head.strb;
+  assign line.count = head.count;
+  assign line.sum = '0;
+  assign line.runs = head.runs;
+  assign line.last = head.last;
+  assign line.eos = head.eos;
+  assign line.bad = head.bad;
+
+  // Report idle once nothing is in flight
+  always_comb begin
+    pipe_busy = issue.valid || entry.valid || eos_pending;
+    for (int i = 0; i < LAT; i++) begin
+      pipe_busy = pipe_busy || delay[i].valid;
+    end
+  end
+
+  assign job.out_idle = !active && !pipe_busy && fifo_empty;
+
+  // Count entries taken from the tree
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt <= '0;
+    end else begin
+      evt <= '0;
+      evt.out_entry <= take && !tree.fin;
+    end
+  end
+
+  assign err.err = '0;
+
+endmodule
