@@ -1,0 +1,206 @@
+Job engine and CSR block
+========================
+
+The job engine (``ibs_job_engine``) takes descriptors from the submission
+ring, checks them, starts the other units, feeds the run table to the read
+scheduler and writes the error and completion records. The CSR block
+(``ibs_csr``) holds the register map of the interface specification behind
+the AXI4-Lite port and passes the ring settings and commands to the engine.
+Both are single modules in ``rtl/job`` and ``rtl/csr``. You find the register
+offsets, fields and memory formats for driver code in ``sw/ibs_regs.h``.
+
+Job sequence
+------------
+
+The engine runs one job at a time. While ``CTRL.ENABLE`` is set, the
+submission ring holds a descriptor (``SQ_TAIL`` differs from ``SQ_HEAD``)
+and every unit reports idle, it reads the 64-byte slot at
+``sq_base + 64 * SQ_HEAD`` as one control read and advances ``SQ_HEAD`` when
+the beat returns. ``STATUS.BUSY`` is set from that read until the job has
+flushed.
+
+1. The descriptor is registered and checked over two cycles.
+2. A merge descriptor fills ``job.cfg`` (``timeout`` comes from
+   ``TIMEOUT``). When every unit is idle, ``job.start`` pulses together with
+   the ``job_start`` event for the CSR block.
+3. The run table is read in bursts of up to four beats (256 bytes). Each
+   beat holds four entries, which are checked on arrival and placed in an
+   eight-beat buffer. Entries leave the buffer in run order on the run-load
+   interface, one per cycle, with ``first`` and ``arrived`` 0, so the read
+   scheduler can issue each run's first chunk as soon as its entry arrives.
+4. The engine waits for ``job.out_done`` and compares ``in_count`` with
+   ``out_count`` and ``in_sum`` with ``out_sum``.
+5. The records are written and ``job.flush`` pulses.
+
+Only one control read is outstanding. The next run-table burst is requested
+in the cycle after the last beat of the previous one returns, provided the
+buffer has room for all of its beats. With a 500-cycle read latency a
+4,096-run table therefore takes about 256 x 504 cycles to load, and the
+loads of the first runs overlap the reads of the later ones.
+
+Descriptor checks
+-----------------
+
+The key columns are checked by ``ibs_key_check``. The engine itself checks
+the remaining fields, as listed below. A descriptor that fails completes with
+status failed, unit 1 and code ``DESC_BAD``, without ``job.start``, so no data
+moves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Fields checked
+   * - any
+     - ``opcode`` is 1, 2 or 3
+   * - merge, run formation
+     - ``entry_size`` at most 2, ``num_cols`` 1 to 4, ``flags`` 0, key
+       columns, ``out_addr`` and ``ckpt_addr`` 256-byte aligned and below
+       2\ :sup:`48`
+   * - merge
+     - ``num_runs`` 1 to ``2**LEVELS``, ``src_addr`` 256-byte aligned and
+       below 2\ :sup:`48`, ``num_entries`` and ``table_out_addr`` 0
+   * - run formation
+     - ``src_addr`` and ``table_out_addr`` below 2\ :sup:`48`, ``num_entries``
+       below 2\ :sup:`40`
+   * - resume
+     - ``src_addr`` and ``ckpt_addr`` 256-byte aligned and below 2\ :sup:`48`
+
+A run-formation or resume descriptor that passes its checks completes with
+status failed, unit 1 and code ``UNSUPPORTED``, because those job types are
+not part of this build.
+
+A run-table entry fails the job with code ``RUN_BAD`` and its run index when
+its base is not aligned to the chunk size (64, 128 or 256 bytes for 16-, 32-
+or 64-byte entries), its base has a bit set above bit 47, its length is
+2\ :sup:`30` or more, or its reserved word is not 0. The runs before it have
+already been loaded, and the failing run and every later run are not.
+
+Stopping a job
+--------------
+
+A job stops on the first of these events: a report on any ``err_*`` port,
+a bad run-table entry, ``CTRL.ABORT`` or ``CTRL.PREEMPT``. When several
+arrive in the same cycle, the lowest unit code wins, and the engine's own
+events (unit 1) win over every port. Later events of the same job are
+ignored by the engine, although the units still count them. Abort wins over
+preempt, and an abort also pulses ``enable_clr`` so the CSR block clears
+``CTRL.ENABLE``.
+
+After a stop the engine raises ``job.stop``, stops issuing run-table reads
+and loads, waits for the outstanding control read and a pending load to
+complete, and waits until every unit reports idle. The wait lasts at least
+four cycles, so every unit has seen ``job.stop`` before its idle flag is
+trusted and a read scheduler report that trails a failed control read is
+still recorded. ``STATUS.DRAINING`` is set during this wait.
+
+Commands are taken from the descriptor fetch onwards and are ignored while
+``job.out_done`` is high. An abort during the descriptor fetch completes the
+job as aborted once the descriptor has arrived, without a start. Error
+reports pass two register stages (input and choice), and ``out_done`` is
+delayed by the same two stages, so an error in the cycle in which ``out_done`` rises
+still fails the job.
+
+When the descriptor read itself fails (``rsp_err``), the record carries a
+tag and opcode of 0, and ``SQ_HEAD`` still advances past the slot. The fault
+reported by the read scheduler is recorded. If no report arrives before the
+drain ends, the record has unit 2 and code 0.
+
+Records
+-------
+
+Records follow the layout of the interface specification. ``flags`` is 0
+because this build writes no checkpoint. The totals come from ``job.in_*``
+and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
+counts from the descriptor read request to the cycle in which the record is
+presented.
+
+A job with status failed first writes its error record at
+``eq_base + 64 * EQ_TAIL``. On a full error ring the record is dropped and
+``eq_dropped`` pulses instead (``ERR_DROPPED`` and ``IRQ_STATUS.EQ_DROP``).
+The completion record follows at ``cq_base + 64 * CQ_TAIL`` and waits with
+``STATUS.CQ_FULL_WAIT`` while the completion ring is full. Aborted and
+preempted jobs write only the completion record.
+
+Each record is one beat on the record interface, and its ring tail advances
+only on ``rec.done``. When the write manager reports ``rec.err`` instead, the
+record is lost, the tail stays where it was and the write manager counts the
+response in ``WR_ERR``. The job still completes and is counted in
+``JOBS_DONE`` or ``JOBS_FAILED``.
+
+CSR block
+---------
+
+The AXI4-Lite port holds one write and one read. AW and W are registered
+separately, in either order or together, and the write takes effect in the
+cycle after both are held, when no B response is waiting. A read takes
+effect in the cycle after AR is held, when no R response is waiting. While
+B or R is held back, one more AW, W and AR can be accepted. The READY
+outputs are the inverse of the held flags gated with ``rst_n``, so they are
+low during reset and high in the first cycle after it.
+
+The following rules are not fixed by the interface specification. Your
+driver can rely on them in this build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Write to ``CTRL`` in the cycle the engine clears ``ENABLE`` after an abort
+     - The written value of ``ENABLE`` is kept.
+   * - Write to an ``RC`` counter with ``WSTRB`` 0
+     - Ignored. Any other strobe clears the whole counter.
+   * - Write to ``IRQ_STATUS``, ``IRQ_ENABLE`` or ``CTRL`` with ``WSTRB[0]`` clear
+     - Ignored.
+   * - Write to either half of a 64-bit counter
+     - Both halves and the ``_HI`` holding register are cleared.
+   * - ``FIRST_WRITE`` of a job without output
+     - Keeps the value of the last job that wrote output.
+
+The ``ERR_DROPPED`` counter and ``IRQ_STATUS.EQ_DROP`` count both the
+engine's ``eq_dropped`` and the ``err_dropped`` event bit. ``irq`` is
+registered from ``IRQ_STATUS & IRQ_ENABLE``, one cycle after the status
+changes.
+
+Verification
+------------
+
+You run the unit testbenches with ``make test-csr`` and ``make test-job``.
+Both build under Verilator with assertions on and end with a ``PASS`` or
+``FAIL`` line. The bound checkers
+``dv/checkers/ibs_csr_chk.sv`` and ``dv/checkers/ibs_job_chk.sv`` check the
+handshake rules (held VALID with stable fields, one control read, one-beat
+records, start only while idle, stop held until flush) in both benches and in
+the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``test-csr``
+     - reset value of every register and of unlisted addresses, access types
+       and write masks, byte strobes, ``CTRL`` commands and the enable race,
+       base and size lock while enabled or busy, ``IRQ_STATUS`` set against
+       W1C, every counter against its own event bit only, clear against
+       event, ``_LO``/``_HI`` snapshot across a carry, AW before W, W before
+       AW, back-to-back accesses, held B and R, a read beside a write, an
+       access in the first cycle after reset and a reset in mid-access
+   * - ``test-job``
+     - merge jobs of 1, 4, 37 and 4,096 runs with every run load compared
+       with the table in memory, 25 bad descriptors, both unsupported job
+       types, five kinds of bad run entry, a fault on each ``err_*`` port,
+       same-cycle faults, a failed descriptor read and a failed run-table
+       read, abort, preempt, both at
+       once, abort after ``out_done``, abort during the descriptor fetch, no
+       fetch while disabled, count and checksum mismatch, full completion
+       ring, full error ring, failed record write, three descriptors behind
+       one doorbell and ring wrap
+
+Every record is checked field by field against a record that the testbench
+builds from the descriptor, the planned totals and the expected outcome. The
+testbench stand-ins for the other units answer control reads from a memory
+model with random latency and gaps, accept loads and records with random
+backpressure, and keep the read scheduler busy for a few cycles after each
+flush.

@@ -1,0 +1,127 @@
+// Job engine checker
+
+module ibs_job_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic stop,
+    input logic flush,
+    input logic all_idle,
+    input logic busy,
+    input logic job_good,
+    input logic job_failed,
+    input logic ctrl_req_valid,
+    input logic ctrl_req_ready,
+    input logic [ibs_pkg::AXI_ADDR_W-1:0] ctrl_req_addr,
+    input logic [2:0] ctrl_req_beats,
+    input logic ctrl_rsp_valid,
+    input logic ctrl_rsp_last,
+    input logic load_valid,
+    input logic load_ready,
+    input logic [ibs_pkg::AXI_ADDR_W-1:0] load_base,
+    input logic [ibs_pkg::RUN_LEN_W-1:0] load_length,
+    input logic [ibs_pkg::RUN_LEN_W-1:0] load_first,
+    input logic [ibs_pkg::RUN_LEN_W-1:0] load_arrived,
+    input logic rec_valid,
+    input logic rec_ready,
+    input logic [ibs_pkg::AXI_ADDR_W-1:0] rec_addr,
+    input logic [2:0] rec_beats,
+    input logic rec_last
+);
+
+  logic ctrl_outstanding;
+
+  // Track the one control read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_outstanding <= 1'b0;
+    end else if (ctrl_req_valid && ctrl_req_ready) begin
+      ctrl_outstanding <= 1'b1;
+    end else if (ctrl_rsp_valid && ctrl_rsp_last) begin
+      ctrl_outstanding <= 1'b0;
+    end
+  end
+
+  // Control reads
+  ctrl_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_req_valid && !ctrl_req_ready |=> ctrl_req_valid && $stable(
+      ctrl_req_addr
+  ) && $stable(
+      ctrl_req_beats
+  ));
+  ctrl_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_req_valid |-> !ctrl_outstanding);
+  ctrl_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_req_valid |-> ctrl_req_beats >= 3'd1 && ctrl_req_beats <= 3'd4
+      && ctrl_req_addr[5:0] == '0 && 3'(ctrl_req_addr[7:6]) + ctrl_req_beats <= 3'd4);
+  ctrl_no_stray_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_rsp_valid |-> ctrl_outstanding);
+
+  // Run loads
+  load_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid && !load_ready |=> load_valid && $stable(
+      load_base
+  ) && $stable(
+      load_length
+  ));
+  load_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid |-> load_first == '0 && load_arrived == '0);
+
+  // Records
+  rec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_addr
+  ));
+  rec_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> rec_beats == 3'd1 && rec_last && rec_addr[5:0] == '0);
+
+  // Job control
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> all_idle && busy && !stop);
+  start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start);
+  flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush && !stop);
+  stop_until_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) stop && !flush |=> stop);
+  end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(job_good && job_failed));
+  end_with_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_good || job_failed) |-> flush);
+
+endmodule
+
+bind ibs_job_engine ibs_job_chk u_job_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(job.start),
+    .stop(job.stop),
+    .flush(job.flush),
+    .all_idle(job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle),
+    .busy(csr.busy),
+    .job_good(csr.job_good),
+    .job_failed(csr.job_failed),
+    .ctrl_req_valid(ctrl.req_valid),
+    .ctrl_req_ready(ctrl.req_ready),
+    .ctrl_req_addr(ctrl.req_addr),
+    .ctrl_req_beats(ctrl.req_beats),
+    .ctrl_rsp_valid(ctrl.rsp_valid),
+    .ctrl_rsp_last(ctrl.rsp_last),
+    .load_valid(load.valid),
+    .load_ready(load.ready),
+    .load_base(load.base),
+    .load_length(load.length),
+    .load_first(load.first),
+    .load_arrived(load.arrived),
+    .rec_valid(rec.valid),
+    .rec_ready(rec.ready),
+    .rec_addr(rec.addr),
+    .rec_beats(rec.beats),
+    .rec_last(rec.last)
+);

@@ -1,0 +1,172 @@
+// Job engine lint top
+
+module ibs_job_lint
+  import ibs_pkg::*;
+#(
+    parameter int unsigned LEVELS = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic abort_cmd,
+    input logic preempt,
+    input logic [31:0] timeout,
+    input logic [AXI_ADDR_W-1:0] sq_base,
+    input logic [3:0] sq_size,
+    input logic [15:0] sq_tail,
+    input logic [AXI_ADDR_W-1:0] cq_base,
+    input logic [3:0] cq_size,
+    input logic [15:0] cq_head,
+    input logic [AXI_ADDR_W-1:0] eq_base,
+    input logic [3:0] eq_size,
+    input logic [15:0] eq_head,
+    output logic [15:0] status_fold,
+    output logic [7:0] event_fold,
+    input logic [4:0] unit_idle,
+    input logic out_done,
+    input logic [CNT_W-1:0] in_count,
+    input logic [CRC_W-1:0] in_sum,
+    input logic [CNT_W-1:0] out_count,
+    input logic [CRC_W-1:0] out_sum,
+    output logic start,
+    output logic stop,
+    output logic flush,
+    output job_cfg_t cfg,
+    output logic ctrl_req_valid,
+    input logic ctrl_req_ready,
+    output logic [AXI_ADDR_W-1:0] ctrl_req_addr,
+    output logic [2:0] ctrl_req_beats,
+    input logic ctrl_rsp_valid,
+    input logic [AXI_DATA_W-1:0] ctrl_rsp_data,
+    input logic ctrl_rsp_last,
+    input logic ctrl_rsp_err,
+    output logic load_valid,
+    input logic load_ready,
+    output logic [LEVELS-1:0] load_run,
+    output logic [AXI_ADDR_W-1:0] load_base,
+    output logic [RUN_LEN_W-1:0] load_length,
+    output logic [RUN_LEN_W-1:0] load_first,
+    output logic [RUN_LEN_W-1:0] load_arrived,
+    output logic rec_valid,
+    input logic rec_ready,
+    output logic [AXI_ADDR_W-1:0] rec_addr,
+    output logic [AXI_DATA_W-1:0] rec_data,
+    output logic [2:0] rec_beats,
+    output logic rec_last,
+    input logic rec_done,
+    input logic rec_err,
+    input err_t [5:0] errors
+);
+
+  ibs_csr_if csr_bus ();
+  ibs_job_if job_bus ();
+  ibs_ctrl_rd_if ctrl_bus ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) load_bus ();
+  ibs_rec_wr_if rec_bus ();
+  ibs_err_if err_rd ();
+  ibs_err_if err_stg ();
+  ibs_err_if err_tree ();
+  ibs_err_if err_out ();
+  ibs_err_if err_int ();
+  ibs_err_if err_wr ();
+
+  // Register side
+  assign csr_bus.enable = enable;
+  assign csr_bus.abort = abort_cmd;
+  assign csr_bus.preempt = preempt;
+  assign csr_bus.timeout = timeout;
+  assign csr_bus.sq_base = sq_base;
+  assign csr_bus.sq_size = sq_size;
+  assign csr_bus.sq_tail = sq_tail;
+  assign csr_bus.cq_base = cq_base;
+  assign csr_bus.cq_size = cq_size;
+  assign csr_bus.cq_head = cq_head;
+  assign csr_bus.eq_base = eq_base;
+  assign csr_bus.eq_size = eq_size;
+  assign csr_bus.eq_head = eq_head;
+  assign status_fold = csr_bus.sq_head ^ csr_bus.cq_tail ^ csr_bus.eq_tail ^ csr_bus.cur_tag
+      ^ {8'd0, csr_bus.cur_opcode}
+      ^ {13'd0, csr_bus.busy, csr_bus.draining, csr_bus.cq_full_wait};
+  assign event_fold = {
+    csr_bus.job_start,
+    csr_bus.enable_clr,
+    csr_bus.cq_written,
+    csr_bus.eq_written,
+    csr_bus.eq_dropped,
+    csr_bus.job_good,
+    csr_bus.job_failed,
+    1'b0
+  };
+
+  // Unit side
+  assign job_bus.rd_idle = unit_idle[0];
+  assign job_bus.stg_idle = unit_idle[1];
+  assign job_bus.tree_idle = unit_idle[2];
+  assign job_bus.out_idle = unit_idle[3];
+  assign job_bus.wr_idle = unit_idle[4];
+  assign job_bus.out_done = out_done;
+  assign job_bus.in_count = in_count;
+  assign job_bus.in_sum = in_sum;
+  assign job_bus.out_count = out_count;
+  assign job_bus.out_sum = out_sum;
+  assign start = job_bus.start;
+  assign stop = job_bus.stop;
+  assign flush = job_bus.flush;
+  assign cfg = job_bus.cfg;
+
+  // Control reads
+  assign ctrl_req_valid = ctrl_bus.req_valid;
+  assign ctrl_bus.req_ready = ctrl_req_ready;
+  assign ctrl_req_addr = ctrl_bus.req_addr;
+  assign ctrl_req_beats = ctrl_bus.req_beats;
+  assign ctrl_bus.rsp_valid = ctrl_rsp_valid;
+  assign ctrl_bus.rsp_data = ctrl_rsp_data;
+  assign ctrl_bus.rsp_last = ctrl_rsp_last;
+  assign ctrl_bus.rsp_err = ctrl_rsp_err;
+
+  // Run loads
+  assign load_valid = load_bus.valid;
+  assign load_bus.ready = load_ready;
+  assign load_run = load_bus.run;
+  assign load_base = load_bus.base;
+  assign load_length = load_bus.length;
+  assign load_first = load_bus.first;
+  assign load_arrived = load_bus.arrived;
+
+  // Records
+  assign rec_valid = rec_bus.valid;
+  assign rec_bus.ready = rec_ready;
+  assign rec_addr = rec_bus.addr;
+  assign rec_data = rec_bus.data;
+  assign rec_beats = rec_bus.beats;
+  assign rec_last = rec_bus.last;
+  assign rec_bus.done = rec_done;
+  assign rec_bus.err = rec_err;
+
+  // Error reports
+  assign err_rd.err = errors[0];
+  assign err_stg.err = errors[1];
+  assign err_tree.err = errors[2];
+  assign err_out.err = errors[3];
+  assign err_int.err = errors[4];
+  assign err_wr.err = errors[5];
+
+  ibs_job_engine #(
+      .LEVELS(LEVELS)
+  ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_bus.engine),
+      .job(job_bus.engine),
+      .ctrl(ctrl_bus.engine),
+      .load(load_bus.engine),
+      .rec(rec_bus.src),
+      .err_rd(err_rd.dst),
+      .err_stg(err_stg.dst),
+      .err_tree(err_tree.dst),
+      .err_out(err_out.dst),
+      .err_int(err_int.dst),
+      .err_wr(err_wr.dst)
+  );
+
+endmodule

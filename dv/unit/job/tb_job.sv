@@ -1,0 +1,1110 @@
+// Job engine testbench
+
+`timescale 1ns / 1ps
+
+module tb_job;
+  import ibs_pkg::*;
+
+  localparam int unsigned LEVELS = 12;
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
+  localparam int unsigned JOB_CYCLES = 60_000;
+  localparam logic [47:0] SQ_BASE = 48'h0000_1000_0000;
+  localparam logic [47:0] CQ_BASE = 48'h0000_2000_0000;
+  localparam logic [47:0] EQ_BASE = 48'h0000_3000_0000;
+  localparam logic [47:0] TABLE_BASE = 48'h0000_4000_0000;
+  localparam int unsigned NO_PORT = 99;
+
+  // Error ports in the order of the engine ports
+  localparam int unsigned PORT_RD = 0;
+  localparam int unsigned PORT_STG = 1;
+  localparam int unsigned PORT_TREE = 2;
+  localparam int unsigned PORT_OUT = 3;
+  localparam int unsigned PORT_INT = 4;
+  localparam int unsigned PORT_WR = 5;
+
+  typedef struct {
+    int unsigned port;
+    int unsigned delay;
+    err_t report;
+  } fault_t;
+
+  // What a job is expected to produce
+  typedef struct {
+    logic [7:0] status;
+    logic [7:0] unit;
+    logic [7:0] code;
+    logic [31:0] run;
+    logic [31:0] offset;
+    bit starts;
+    int loads;
+    bit error_record;
+    bit eq_drop;
+    bit cq_wait;
+  } expect_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  ibs_csr_if csr_bus ();
+  ibs_job_if job_bus ();
+  ibs_ctrl_rd_if ctrl_bus ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) load_bus ();
+  ibs_rec_wr_if rec_bus ();
+  ibs_err_if err_rd ();
+  ibs_err_if err_stg ();
+  ibs_err_if err_tree ();
+  ibs_err_if err_out ();
+  ibs_err_if err_int ();
+  ibs_err_if err_wr ();
+  err_t err_drive[6];
+  bit rd_fault_request = 1'b0;
+
+  assign err_rd.err   = err_drive[PORT_RD];
+  assign err_stg.err  = err_drive[PORT_STG];
+  assign err_tree.err = err_drive[PORT_TREE];
+  assign err_out.err  = err_drive[PORT_OUT];
+  assign err_int.err  = err_drive[PORT_INT];
+  assign err_wr.err   = err_drive[PORT_WR];
+
+  ibs_job_engine #(
+      .LEVELS(LEVELS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_bus.engine),
+      .job(job_bus.engine),
+      .ctrl(ctrl_bus.engine),
+      .load(load_bus.engine),
+      .rec(rec_bus.src),
+      .err_rd(err_rd.dst),
+      .err_stg(err_stg.dst),
+      .err_tree(err_tree.dst),
+      .err_out(err_out.dst),
+      .err_int(err_int.dst),
+      .err_wr(err_wr.dst)
+  );
+
+  always #1 clk = ~clk;
+
+  // Memory in 64-byte lines
+  logic [511:0] memory[longint unsigned];
+
+  // Stand-in knobs
+  int unsigned ctrl_ready_pct = 70;
+  int unsigned ctrl_latency = 12;
+  int unsigned ctrl_err_at = 0;
+  int unsigned ctrl_requests = 0;
+  int unsigned load_ready_pct = 60;
+  int unsigned rec_ready_pct = 50;
+  bit rec_err_next = 1'b0;
+  int unsigned stop_idle_delay = 20;
+  int unsigned done_delay = 100;
+  int unsigned sweep_cycles = 6;
+  logic [63:0] plan_in_count;
+  logic [63:0] plan_in_sum;
+  logic [63:0] plan_out_count;
+  logic [63:0] plan_out_sum;
+  fault_t faults[$];
+  int unsigned abort_delay = 0;
+  int unsigned preempt_delay = 0;
+  bit abort_after_done = 1'b0;
+  int unsigned job_runs = 0;
+
+  // Observations
+  typedef struct {
+    int unsigned run;
+    logic [47:0] base;
+    logic [29:0] length;
+  } load_t;
+  typedef struct {
+    logic [47:0]  addr;
+    logic [511:0] data;
+  } record_t;
+  load_t loads_seen[$];
+  record_t records_seen[$];
+  int unsigned start_pulses = 0;
+  int unsigned job_start_pulses = 0;
+  int unsigned flush_pulses = 0;
+  int unsigned good_pulses = 0;
+  int unsigned failed_pulses = 0;
+  int unsigned cq_written_pulses = 0;
+  int unsigned eq_written_pulses = 0;
+  int unsigned eq_dropped_pulses = 0;
+  int unsigned enable_clr_pulses = 0;
+  int unsigned cq_wait_cycles = 0;
+  int unsigned since_start = 0;
+  bit in_job = 1'b0;
+
+  task automatic check(input string what, input logic ok);
+    checks++;
+    if (!ok) begin
+      $display("ERROR %s", what);
+      errors++;
+    end
+  endtask
+
+  task automatic check_eq(input string what, input logic [63:0] seen, input logic [63:0] expected);
+    check($sformatf("%s: seen %h expected %h", what, seen, expected), seen === expected);
+  endtask
+
+  // Watchdog and pulse monitors
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL tb_job: watchdog at cycle %0d in state %s", cycle, u_dut.state.name());
+      $fatal(1);
+    end
+    if (rst_n) begin
+      if (job_bus.start) start_pulses++;
+      if (csr_bus.job_start) job_start_pulses++;
+      if (job_bus.flush) flush_pulses++;
+      if (csr_bus.job_good) good_pulses++;
+      if (csr_bus.job_failed) failed_pulses++;
+      if (csr_bus.cq_written) cq_written_pulses++;
+      if (csr_bus.eq_written) eq_written_pulses++;
+      if (csr_bus.eq_dropped) eq_dropped_pulses++;
+      if (csr_bus.cq_full_wait) cq_wait_cycles++;
+      if (csr_bus.enable_clr) begin
+        enable_clr_pulses++;
+        csr_bus.enable = 1'b0;
+      end
+      if (job_bus.start != csr_bus.job_start) begin
+        $display("ERROR job_start differs from start");
+        errors++;
+      end
+    end
+  end
+
+  // Control read stand-in for the read scheduler
+  initial begin
+    ctrl_bus.req_ready = 1'b0;
+    ctrl_bus.rsp_valid = 1'b0;
+    ctrl_bus.rsp_data  = '0;
+    ctrl_bus.rsp_last  = 1'b0;
+    ctrl_bus.rsp_err   = 1'b0;
+    forever begin
+      logic [47:0] addr;
+      int unsigned beats;
+      @(negedge clk);
+      ctrl_bus.req_ready = rst_n && $urandom_range(99) < ctrl_ready_pct;
+      #0.5;
+      if (ctrl_bus.req_valid && ctrl_bus.req_ready) begin
+        addr  = ctrl_bus.req_addr;
+        beats = ctrl_bus.req_beats;
+        ctrl_requests++;
+        @(negedge clk);
+        ctrl_bus.req_ready = 1'b0;
+        repeat (ctrl_latency + $urandom_range(4)) @(negedge clk);
+        if (ctrl_requests == ctrl_err_at) begin
+          ctrl_bus.rsp_valid = 1'b1;
+          ctrl_bus.rsp_err   = 1'b1;
+          ctrl_bus.rsp_last  = 1'b1;
+          ctrl_bus.rsp_data  = {16{32'hDEAD_BEEF}};
+          @(negedge clk);
+          ctrl_bus.rsp_valid = 1'b0;
+          ctrl_bus.rsp_err   = 1'b0;
+          ctrl_bus.rsp_last  = 1'b0;
+          rd_fault_request   = 1'b1;
+        end else begin
+          for (int b = 0; b < beats; b++) begin
+            logic [47:0] line;
+            line = addr + 48'(64 * b);
+            ctrl_bus.rsp_valid = 1'b1;
+            ctrl_bus.rsp_last = b == beats - 1;
+            ctrl_bus.rsp_data = memory.exists(line >> 6) ? memory[line>>6] : '0;
+            @(negedge clk);
+            ctrl_bus.rsp_valid = 1'b0;
+            ctrl_bus.rsp_last  = 1'b0;
+            if ($urandom_range(3) == 0) @(negedge clk);
+          end
+        end
+      end
+    end
+  end
+
+  // Run-load stand-in
+  initial begin
+    load_bus.ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      load_bus.ready = rst_n && $urandom_range(99) < load_ready_pct;
+      #0.5;
+      if (load_bus.valid && load_bus.ready) begin
+        loads_seen.push_back('{int'(load_bus.run), load_bus.base, load_bus.length});
+      end
+    end
+  end
+
+  // Record writer stand-in
+  initial begin
+    rec_bus.ready = 1'b0;
+    rec_bus.done  = 1'b0;
+    rec_bus.err   = 1'b0;
+    forever begin
+      @(negedge clk);
+      rec_bus.ready = rst_n && $urandom_range(99) < rec_ready_pct;
+      #0.5;
+      if (rec_bus.valid && rec_bus.ready) begin
+        records_seen.push_back('{rec_bus.addr, rec_bus.data});
+        @(negedge clk);
+        rec_bus.ready = 1'b0;
+        repeat (5 + $urandom_range(20)) @(negedge clk);
+        if (rec_err_next) begin
+          rec_err_next = 1'b0;
+          rec_bus.err  = 1'b1;
+        end else begin
+          rec_bus.done = 1'b1;
+        end
+        @(negedge clk);
+        rec_bus.done = 1'b0;
+        rec_bus.err  = 1'b0;
+      end
+    end
+  end
+
+  // Unit stand-ins: idle flags, totals, out_done, faults and commands
+  initial begin
+    int unsigned stop_count;
+    int unsigned done_count;
+    int unsigned sweep_count;
+    bit stopping;
+    bit finishing;
+    stop_count = 0;
+    done_count = 0;
+    sweep_count = 0;
+    stopping = 1'b0;
+    finishing = 1'b0;
+    {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '1;
+    job_bus.out_done = 1'b0;
+    job_bus.in_count = '0;
+    job_bus.in_sum = '0;
+    job_bus.out_count = '0;
+    job_bus.out_sum = '0;
+    for (int p = 0; p < 6; p++) err_drive[p] = '0;
+    forever begin
+      @(negedge clk);
+      for (int p = 0; p < 6; p++) err_drive[p] = '0;
+      if (rd_fault_request) begin
+        rd_fault_request   = 1'b0;
+        err_drive[PORT_RD] = '{1'b1, UNIT_READ, ERR_RD_DECERR, 32'd0, 32'd0};
+      end
+      csr_bus.abort   = 1'b0;
+      csr_bus.preempt = 1'b0;
+      if (!rst_n) begin
+        in_job = 1'b0;
+        continue;
+      end
+      // Units register start, so idle drops in the following cycle
+      if (in_job && since_start == 0) begin
+        {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '0;
+      end
+      if (job_bus.start) begin
+        in_job = 1'b1;
+        since_start = 0;
+        stopping = 1'b0;
+        finishing = 1'b0;
+        job_bus.in_count = plan_in_count;
+        job_bus.in_sum = plan_in_sum;
+        job_bus.out_count = plan_out_count;
+        job_bus.out_sum = plan_out_sum;
+      end else if (in_job) begin
+        since_start++;
+      end
+
+      // Faults and commands at their planned time
+      if (in_job) begin
+        foreach (faults[i]) begin
+          if (faults[i].delay == since_start) err_drive[faults[i].port] = faults[i].report;
+        end
+        if (abort_delay != 0 && abort_delay == since_start) csr_bus.abort = 1'b1;
+        if (preempt_delay != 0 && preempt_delay == since_start) csr_bus.preempt = 1'b1;
+      end
+
+      // Drain after stop
+      if (in_job && job_bus.stop && !stopping) begin
+        stopping   = 1'b1;
+        stop_count = stop_idle_delay;
+      end
+      if (stopping && stop_count != 0) begin
+        stop_count--;
+        if (stop_count == 0) begin
+          {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle,
+           job_bus.wr_idle} = '1;
+        end
+      end
+
+      // Finish the output once every run is loaded
+      if (in_job && !stopping && !finishing && loads_seen.size() == job_runs) begin
+        finishing  = 1'b1;
+        done_count = done_delay;
+      end
+      if (finishing && done_count != 0) begin
+        done_count--;
+        if (done_count == 0) begin
+          job_bus.out_done = 1'b1;
+          {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle,
+           job_bus.wr_idle} = '1;
+        end
+      end
+      if (abort_after_done && job_bus.out_done) begin
+        csr_bus.abort   = 1'b1;
+        csr_bus.preempt = 1'b1;
+      end
+
+      // Flush ends the job, the read scheduler sweeps for a while
+      if (job_bus.flush) begin
+        in_job = 1'b0;
+        stopping = 1'b0;
+        finishing = 1'b0;
+        job_bus.out_done = 1'b0;
+        job_bus.rd_idle = 1'b0;
+        sweep_count = sweep_cycles;
+      end
+      if (sweep_count != 0) begin
+        sweep_count--;
+        if (sweep_count == 0) job_bus.rd_idle = 1'b1;
+      end
+    end
+  end
+
+  // Memory access by byte address
+  function automatic void write_line(input logic [47:0] addr, input logic [511:0] data);
+    memory[addr>>6] = data;
+  endfunction
+
+  function automatic void write_bytes(input logic [47:0] addr, input logic [127:0] data,
+                                      input int unsigned count);
+    logic [511:0] line;
+    int unsigned offset;
+    line   = memory.exists(addr >> 6) ? memory[addr>>6] : '0;
+    offset = int'(addr[5:0]);
+    for (int i = 0; i < count; i++) line[8*(offset+i)+:8] = data[8*i+:8];
+    memory[addr>>6] = line;
+  endfunction
+
+  // Descriptor built byte by byte from the memory format
+  typedef struct {
+    logic [7:0]  opcode;
+    logic [7:0]  entry_size;
+    logic [15:0] tag;
+    logic [15:0] num_runs;
+    logic [7:0]  num_cols;
+    logic [7:0]  flags;
+    logic [63:0] src_addr;
+    logic [63:0] out_addr;
+    logic [63:0] ckpt_addr;
+    logic [31:0] cols[4];
+    logic [63:0] num_entries;
+    logic [63:0] table_out_addr;
+  } desc_t;
+
+  function automatic logic [511:0] pack_desc(input desc_t d);
+    logic [511:0] line;
+    line = '0;
+    line[7:0] = d.opcode;
+    line[15:8] = d.entry_size;
+    line[31:16] = d.tag;
+    line[47:32] = d.num_runs;
+    line[55:48] = d.num_cols;
+    line[63:56] = d.flags;
+    line[64*1+:64] = d.src_addr;
+    line[64*2+:64] = d.out_addr;
+    line[64*3+:64] = d.ckpt_addr;
+    for (int i = 0; i < 4; i++) line[256+32*i+:32] = d.cols[i];
+    line[64*6+:64] = d.num_entries;
+    line[64*7+:64] = d.table_out_addr;
+    return line;
+  endfunction
+
+  // Column descriptor from its fields
+  function automatic logic [31:0] column(
+      input int unsigned offset, input int unsigned ctype, input int unsigned width,
+      input int unsigned null_offset = 0, input bit null_en = 1'b0);
+    logic [31:0] c;
+    c = '0;
+    c[5:0] = 6'(offset);
+    c[8:6] = 3'(ctype);
+    c[11:9] = 3'(width - 1);
+    c[13] = null_en;
+    c[20:15] = 6'(null_offset);
+    return c;
+  endfunction
+
+  function automatic desc_t good_merge(input int unsigned runs, input logic [15:0] tag,
+                                       input int unsigned esz = 2);
+    desc_t d;
+    d.opcode = 8'd1;
+    d.entry_size = 8'(esz);
+    d.tag = tag;
+    d.num_runs = 16'(runs);
+    d.num_cols = 8'd2;
+    d.flags = '0;
+    d.src_addr = 64'(TABLE_BASE);
+    d.out_addr = 64'h0000_5000_0000;
+    d.ckpt_addr = 64'h0000_6000_0100;
+    d.cols[0] = column(0, COL_UINT, 8);
+    d.cols[1] = column(8, COL_SINT, 4, 12, 1'b1);
+    d.cols[2] = '0;
+    d.cols[3] = '0;
+    d.num_entries = '0;
+    d.table_out_addr = '0;
+    return d;
+  endfunction
+
+  // Run table with random legal entries
+  load_t table_expected[$];
+
+  task automatic build_table(input int unsigned runs, input int unsigned esz);
+    table_expected.delete();
+    for (int r = 0; r < runs; r++) begin
+      logic [63:0] base;
+      logic [31:0] length;
+      base   = 64'({4'h7, 20'($urandom), 24'($urandom)});
+      base   = base & ~((64'd1 << (6 + esz)) - 64'd1);
+      length = 32'($urandom_range(0, 1000));
+      if (r % 17 == 3) length = 32'h3FFF_FFFF;
+      if (r % 13 == 5) length = 0;
+      write_bytes(TABLE_BASE + 48'(16 * r), {32'd0, length, base}, 16);
+      table_expected.push_back('{r, base[47:0], length[29:0]});
+    end
+  endtask
+
+  // Expected record, byte by byte from the record format
+  function automatic logic [511:0] expected_record(input desc_t d, input expect_t e);
+    logic [511:0] line;
+    line = '0;
+    line[15:0] = d.tag;
+    line[23:16] = d.opcode;
+    line[31:24] = e.status;
+    line[39:32] = e.unit;
+    line[47:40] = e.code;
+    line[95:64] = e.run;
+    line[127:96] = e.offset;
+    if (e.starts) begin
+      line[191:128] = plan_out_count;
+      line[255:192] = plan_out_sum;
+      line[319:256] = plan_in_count;
+      line[383:320] = plan_in_sum;
+    end
+    return line;
+  endfunction
+
+  function automatic expect_t expect_good(input int runs);
+    return '{ST_GOOD, 8'd0, 8'd0, 32'd0, 32'd0, 1'b1, runs, 1'b0, 1'b0, 1'b0};
+  endfunction
+
+  function automatic expect_t expect_fail(
+      input logic [7:0] unit, input logic [7:0] code, input bit starts, input int loads = -1,
+      input logic [31:0] run = 0, input logic [31:0] offset = 0);
+    return '{ST_FAILED, unit, code, run, offset, starts, loads, 1'b1, 1'b0, 1'b0};
+  endfunction
+
+  function automatic expect_t expect_stopped(input logic [7:0] status, input logic [7:0] code,
+                                             input bit starts);
+    return '{status, UNIT_JOB, code, 32'd0, 32'd0, starts, -1, 1'b0, 1'b0, 1'b0};
+  endfunction
+
+  // Reset the stand-ins between jobs
+  task automatic clear_plan();
+    faults.delete();
+    abort_delay = 0;
+    preempt_delay = 0;
+    abort_after_done = 1'b0;
+    ctrl_err_at = 0;
+    rec_err_next = 1'b0;
+    plan_in_count = {$urandom, $urandom};
+    plan_in_sum = {$urandom, $urandom};
+    plan_out_count = plan_in_count;
+    plan_out_sum = plan_in_sum;
+  endtask
+
+  // Ring slot arithmetic
+  function automatic logic [15:0] ring_next(input logic [15:0] index, input logic [3:0] size);
+    return (index + 16'd1) & 16'((17'd1 << size) - 17'd1);
+  endfunction
+
+  // Wait for the next flush with a time limit
+  task automatic wait_flush(input string name);
+    int unsigned flushes;
+    int unsigned waited;
+    flushes = flush_pulses;
+    waited  = 0;
+    while (flush_pulses == flushes && waited < JOB_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    check($sformatf("%s finished, state %s", name, u_dut.state.name()),
+          flush_pulses == flushes + 1);
+    @(negedge clk);
+  endtask
+
+  // Ring slot a number of steps ahead
+  function automatic logic [15:0] ring_next_n(input logic [15:0] index, input logic [3:0] size,
+                                              input int unsigned steps);
+    return (index + 16'(steps)) & 16'((17'd1 << size) - 17'd1);
+  endfunction
+
+  // Submit one descriptor, wait for its flush and check everything it produced
+  task automatic run_job(input string name, input desc_t d, input expect_t e,
+                         input bit desc_lost = 1'b0);
+    int unsigned starts;
+    int unsigned goods;
+    int unsigned fails;
+    int unsigned cq_writes;
+    int unsigned eq_writes;
+    int unsigned eq_drops;
+    int unsigned record_index;
+    logic [15:0] sq_slot;
+    logic [15:0] cq_slot;
+    logic [15:0] eq_slot;
+    logic [511:0] expected;
+    logic [511:0] cycles_mask;
+    desc_t expected_desc;
+    $display("job %s at cycle %0d", name, cycle);
+    loads_seen.delete();
+    records_seen.delete();
+    job_runs = int'(d.num_runs);
+    cycles_mask = ~({64'd0, 64'hFFFF_FFFF_FFFF_FFFF, 384'd0});
+    starts = start_pulses;
+    goods = good_pulses;
+    fails = failed_pulses;
+    cq_writes = cq_written_pulses;
+    eq_writes = eq_written_pulses;
+    eq_drops = eq_dropped_pulses;
+    sq_slot = csr_bus.sq_tail;
+    cq_slot = csr_bus.cq_tail;
+    eq_slot = csr_bus.eq_tail;
+    write_line(SQ_BASE + 48'({sq_slot, 6'd0}), pack_desc(d));
+    @(negedge clk);
+    csr_bus.sq_tail = ring_next(csr_bus.sq_tail, csr_bus.sq_size);
+
+    wait_flush(name);
+
+    check_eq($sformatf("%s sq_head", name), 64'(csr_bus.sq_head), 64'(csr_bus.sq_tail));
+    check_eq($sformatf("%s starts", name), 64'(start_pulses - starts), 64'(e.starts));
+    check_eq($sformatf("%s good pulse", name), 64'(good_pulses - goods), 64'(e.status == ST_GOOD));
+    check_eq($sformatf("%s failed pulse", name), 64'(failed_pulses - fails),
+             64'(e.status != ST_GOOD));
+    if (e.loads >= 0) begin
+      check_eq($sformatf("%s loads", name), 64'(loads_seen.size()), 64'(e.loads));
+    end
+    for (int i = 0; i < loads_seen.size() && i < table_expected.size(); i++) begin
+      check($sformatf("%s load %0d", name, i),
+            loads_seen[i].run == table_expected[i].run
+            && loads_seen[i].base == table_expected[i].base
+            && loads_seen[i].length == table_expected[i].length);
+    end
+
+    // Records in ring order
+    record_index = 0;
+    check_eq($sformatf("%s records", name), 64'(records_seen.size()),
+             64'((e.error_record && !e.eq_drop) + 1));
+    check_eq($sformatf("%s eq drops", name), 64'(eq_dropped_pulses - eq_drops), 64'(e.eq_drop));
+    expected_desc = d;
+    if (desc_lost) begin
+      expected_desc.tag = '0;
+      expected_desc.opcode = '0;
+    end
+    if (e.error_record && !e.eq_drop && records_seen.size() > 0) begin
+      expected = expected_record(expected_desc, e);
+      check_eq($sformatf("%s error record addr", name), 64'(records_seen[0].addr),
+               64'(EQ_BASE + 48'({eq_slot, 6'd0})));
+      for (int b = 0; b < 8; b++) begin
+        check_eq($sformatf("%s error record word %0d", name, b),
+                 records_seen[0].data[64*b+:64] & cycles_mask[64*b+:64], expected[64*b+:64]);
+      end
+      check_eq($sformatf("%s eq_tail", name), 64'(csr_bus.eq_tail), 64'(ring_next(
+               eq_slot, csr_bus.eq_size)));
+      check_eq($sformatf("%s eq_written", name), 64'(eq_written_pulses - eq_writes), 64'd1);
+      record_index = 1;
+    end else begin
+      check_eq($sformatf("%s eq_tail kept", name), 64'(csr_bus.eq_tail), 64'(eq_slot));
+    end
+    if (records_seen.size() > record_index) begin
+      expected = expected_record(expected_desc, e);
+      check_eq($sformatf("%s completion addr", name), 64'(records_seen[record_index].addr),
+               64'(CQ_BASE + 48'({cq_slot, 6'd0})));
+      for (int b = 0; b < 8; b++) begin
+        check_eq($sformatf("%s completion word %0d", name, b),
+                 records_seen[record_index].data[64*b+:64] & cycles_mask[64*b+:64],
+                 expected[64*b+:64]);
+      end
+      check($sformatf("%s cycles counted", name), records_seen[record_index].data[447:384] > 0);
+    end
+    check_eq($sformatf("%s cq_tail", name), 64'(csr_bus.cq_tail), 64'(ring_next(
+             cq_slot, csr_bus.cq_size)));
+    check_eq($sformatf("%s cq_written", name), 64'(cq_written_pulses - cq_writes), 64'd1);
+    check($sformatf("%s idle after flush", name), !csr_bus.busy);
+
+    // Software takes the records
+    csr_bus.cq_head = csr_bus.cq_tail;
+    csr_bus.eq_head = csr_bus.eq_tail;
+  endtask
+
+  // Jobs
+  task automatic test_good_merge();
+    desc_t d;
+    $display("checking good merge jobs");
+    for (int k = 0; k < 4; k++) begin
+      int unsigned runs;
+      int unsigned esz;
+      runs = k == 0 ? 37 : k == 1 ? 1 : k == 2 ? 4 : 4096;
+      esz  = k % 3;
+      clear_plan();
+      build_table(runs, esz);
+      d = good_merge(runs, 16'(16'h100 + k), esz);
+      run_job($sformatf("merge %0d runs", runs), d, expect_good(runs));
+      check_eq("cfg opcode", 64'(job_bus.cfg.opcode), 64'(OP_MERGE));
+      check_eq("cfg esz", 64'(job_bus.cfg.esz), 64'(esz));
+      check_eq("cfg tag", 64'(job_bus.cfg.tag), 64'(d.tag));
+      check_eq("cfg num_runs", 64'(job_bus.cfg.num_runs), 64'(runs));
+      check_eq("cfg num_cols", 64'(job_bus.cfg.num_cols), 64'd2);
+      check_eq("cfg col 1", 64'(job_bus.cfg.cols[1]), 64'(d.cols[1]));
+      check_eq("cfg src", 64'(job_bus.cfg.src_addr), d.src_addr);
+      check_eq("cfg out", 64'(job_bus.cfg.out_addr), d.out_addr);
+      check_eq("cfg ckpt", 64'(job_bus.cfg.ckpt_addr), d.ckpt_addr);
+      check_eq("cfg timeout", 64'(job_bus.cfg.timeout), 64'(csr_bus.timeout));
+    end
+  endtask
+
+  task automatic test_bad_descriptors();
+    desc_t d;
+    desc_t base;
+    $display("checking bad descriptors");
+    clear_plan();
+    build_table(8, 2);
+    base = good_merge(8, 16'h200);
+    for (int k = 0; k < 25; k++) begin
+      string what;
+      d = base;
+      d.tag = 16'(16'h200 + k);
+      unique case (k)
+        0: begin
+          d.opcode = 8'd0;
+          what = "opcode 0";
+        end
+        1: begin
+          d.opcode = 8'd4;
+          what = "opcode 4";
+        end
+        2: begin
+          d.entry_size = 8'd3;
+          what = "entry size 3";
+        end
+        3: begin
+          d.num_runs = 16'd0;
+          what = "no runs";
+        end
+        4: begin
+          d.num_runs = 16'd4097;
+          what = "too many runs";
+        end
+        5: begin
+          d.num_cols = 8'd0;
+          what = "no columns";
+        end
+        6: begin
+          d.num_cols = 8'd5;
+          what = "five columns";
+        end
+        7: begin
+          d.flags = 8'h01;
+          what = "flags";
+        end
+        8: begin
+          d.src_addr[7] = 1'b1;
+          what = "run table misaligned";
+        end
+        9: begin
+          d.out_addr[6] = 1'b1;
+          what = "output misaligned";
+        end
+        10: begin
+          d.ckpt_addr[3] = 1'b1;
+          what = "checkpoint misaligned";
+        end
+        11: begin
+          d.src_addr[48] = 1'b1;
+          what = "run table above 48 bits";
+        end
+        12: begin
+          d.cols[2] = column(16, COL_UINT, 1);
+          what = "column beyond num_cols";
+        end
+        13: begin
+          d.cols[0][24] = 1'b1;
+          what = "column reserved bits";
+        end
+        14: begin
+          d.cols[0] = column(0, COL_UINT, 3);
+          what = "integer width 3";
+        end
+        15: begin
+          d.cols[0] = column(0, COL_F32, 8);
+          what = "binary32 width 8";
+        end
+        16: begin
+          d.cols[0] = column(60, COL_UINT, 8);
+          what = "column past entry";
+        end
+        17: begin
+          d.entry_size = 8'd0;
+          d.cols[1] = column(8, COL_SINT, 4, 20, 1'b1);
+          what = "null byte past entry";
+        end
+        18: begin
+          d.num_cols = 8'd3;
+          d.cols[2] = column(16, COL_BYTES, 8);
+          d.cols[1] = column(8, COL_UINT, 8);
+          what = "widths over 16 bytes";
+        end
+        19: begin
+          d.cols[0] = column(0, 5, 8);
+          what = "column type 5";
+        end
+        20: begin
+          d.num_entries = 64'd5;
+          what = "num_entries on merge";
+        end
+        21: begin
+          d.table_out_addr = 64'h100;
+          what = "table_out_addr on merge";
+        end
+        22: begin
+          d.opcode = 8'd2;
+          d.out_addr[2] = 1'b1;
+          what = "run formation misaligned";
+        end
+        23: begin
+          d.num_cols = 8'd4;
+          for (int c = 0; c < 4; c++) d.cols[c] = column(8 * c, COL_UINT, 8);
+          what = "four 8-byte columns";
+        end
+        default: begin
+          d.opcode = 8'd3;
+          d.src_addr[4] = 1'b1;
+          what = "resume misaligned";
+        end
+      endcase
+      run_job($sformatf("bad descriptor, %s", what), d, expect_fail(UNIT_JOB, ERR_DESC_BAD, 1'b0));
+    end
+  endtask
+
+  task automatic test_unsupported();
+    desc_t d;
+    $display("checking unsupported job types");
+    clear_plan();
+    d = good_merge(8, 16'h300);
+    d.opcode = 8'd2;
+    d.num_entries = 64'd100_000;
+    d.table_out_addr = 64'h0000_7000_0000;
+    run_job("run formation", d, expect_fail(UNIT_JOB, ERR_UNSUPPORTED, 1'b0));
+    d = good_merge(8, 16'h301);
+    d.opcode = 8'd3;
+    d.src_addr = 64'h0000_6000_0000;
+    d.entry_size = 8'hFF;
+    d.num_cols = 8'hFF;
+    run_job("resume", d, expect_fail(UNIT_JOB, ERR_UNSUPPORTED, 1'b0));
+  endtask
+
+  task automatic test_bad_runs();
+    desc_t d;
+    $display("checking bad run-table entries");
+    for (int k = 0; k < 5; k++) begin
+      int unsigned bad_run;
+      logic [127:0] entry;
+      clear_plan();
+      build_table(40, k == 4 ? 2 : 1);
+      bad_run = k == 0 ? 0 : 3 + 7 * k;
+      entry   = {32'd0, 2'd0, table_expected[bad_run].length, 16'd0, table_expected[bad_run].base};
+      unique case (k)
+        0: entry[5] = 1'b1;
+        1: entry[64+30] = 1'b1;
+        2: entry[96] = 1'b1;
+        3: entry[48] = 1'b1;
+        default: entry[6] = 1'b1;
+      endcase
+      write_bytes(TABLE_BASE + 48'(16 * bad_run), entry, 16);
+      d = good_merge(40, 16'(16'h400 + k), k == 4 ? 2 : 1);
+      run_job($sformatf("bad run %0d kind %0d", bad_run, k), d, expect_fail(
+              UNIT_JOB, ERR_RUN_BAD, 1'b1, bad_run, bad_run));
+    end
+  endtask
+
+  task automatic test_unit_errors();
+    desc_t d;
+    expect_t e;
+    logic [7:0] unit_codes[6] = '{
+        UNIT_READ,
+        UNIT_STAGING,
+        UNIT_TREE,
+        UNIT_OUT,
+        UNIT_INTEGRITY,
+        UNIT_WRITE
+    };
+    logic [7:0] error_codes[6] = '{
+        ERR_RD_TIMEOUT,
+        ERR_PAY_ECC,
+        ERR_TREE_PARITY,
+        8'h60,
+        ERR_IN_ORDER,
+        ERR_WR_RESP
+    };
+    $display("checking unit errors");
+    for (int p = 0; p < 6; p++) begin
+      clear_plan();
+      build_table(24, 2);
+      faults.push_back('{p, 30, '{1'b1, unit_codes[p], error_codes[p], 32'(p + 7), 32'(4 * p + 1)}
+                       });
+      faults.push_back('{(p + 1) % 6, 40, '{1'b1, UNIT_READ, ERR_RD_DECERR, 32'd1, 32'd1}});
+      d = good_merge(24, 16'(16'h500 + p));
+      e = expect_fail(unit_codes[p], error_codes[p], 1'b1, -1, 32'(p + 7), 32'(4 * p + 1));
+      run_job($sformatf("error on port %0d", p), d, e);
+    end
+
+    // Two faults in one cycle, the lower unit code wins
+    clear_plan();
+    build_table(24, 2);
+    faults.push_back('{PORT_TREE, 25, '{1'b1, UNIT_TREE, ERR_KEY_ECC, 32'd9, 32'd2}});
+    faults.push_back('{PORT_STG, 25, '{1'b1, UNIT_STAGING, ERR_PAY_ECC, 32'd5, 32'd3}});
+    faults.push_back('{PORT_INT, 25, '{1'b1, UNIT_INTEGRITY, ERR_OUT_ORDER, 32'd1, 32'd0}});
+    d = good_merge(24, 16'h510);
+    run_job("two faults in one cycle", d, expect_fail(UNIT_STAGING, ERR_PAY_ECC, 1'b1, -1, 5, 3));
+    clear_plan();
+    faults.push_back('{PORT_INT, 25, '{1'b1, UNIT_INTEGRITY, ERR_OUT_ORDER, 32'd1, 32'd0}});
+    faults.push_back('{PORT_WR, 25, '{1'b1, UNIT_WRITE, ERR_WR_TIMEOUT, 32'd0, 32'd0}});
+    d = good_merge(24, 16'h511);
+    run_job("write before integrity", d, expect_fail(UNIT_WRITE, ERR_WR_TIMEOUT, 1'b1));
+
+    // Read fault on the descriptor
+    clear_plan();
+    ctrl_err_at = ctrl_requests + 1;
+    d = good_merge(64, 16'h513);
+    run_job("descriptor read fault", d, expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b0, 0), 1'b1);
+
+    // Read fault on a run-table burst
+    clear_plan();
+    build_table(64, 2);
+    ctrl_err_at = ctrl_requests + 3;
+    d = good_merge(64, 16'h512);
+    e = expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b1);
+    run_job("run-table read fault", d, e);
+  endtask
+
+  task automatic test_commands();
+    desc_t   d;
+    expect_t e;
+    $display("checking abort and preempt");
+    clear_plan();
+    build_table(300, 2);
+    abort_delay = 40;
+    d = good_merge(300, 16'h600);
+    e = expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b1);
+    run_job("abort", d, e);
+    check("abort cleared enable", !csr_bus.enable);
+    check_eq("enable_clr pulses", 64'(enable_clr_pulses), 64'd1);
+
+    // No fetch while disabled
+    clear_plan();
+    d = good_merge(8, 16'h601);
+    write_line(SQ_BASE + 48'({csr_bus.sq_tail, 6'd0}), pack_desc(d));
+    csr_bus.sq_tail = ring_next(csr_bus.sq_tail, csr_bus.sq_size);
+    repeat (200) @(negedge clk);
+    check("no fetch while disabled", csr_bus.sq_head != csr_bus.sq_tail && !csr_bus.busy);
+    csr_bus.enable = 1'b1;
+    build_table(8, 2);
+    job_runs = 8;
+    loads_seen.delete();
+    records_seen.delete();
+    wait_flush("queued job");
+    check("queued job ran after enable", csr_bus.sq_head == csr_bus.sq_tail);
+    csr_bus.cq_head = csr_bus.cq_tail;
+    csr_bus.eq_head = csr_bus.eq_tail;
+
+    clear_plan();
+    build_table(300, 2);
+    preempt_delay = 35;
+    d = good_merge(300, 16'h602);
+    e = expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b1);
+    run_job("preempt", d, e);
+    check("preempt kept enable", csr_bus.enable);
+    check_eq("enable_clr pulses after preempt", 64'(enable_clr_pulses), 64'd1);
+
+    clear_plan();
+    abort_delay = 30;
+    preempt_delay = 30;
+    d = good_merge(300, 16'h603);
+    e = expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b1);
+    run_job("abort and preempt together", d, e);
+    check("abort with preempt cleared enable", !csr_bus.enable);
+    csr_bus.enable = 1'b1;
+
+    clear_plan();
+    build_table(12, 2);
+    abort_after_done = 1'b1;
+    d = good_merge(12, 16'h604);
+    run_job("abort after out_done", d, expect_good(12));
+    check("late abort kept enable", csr_bus.enable);
+
+    // Abort while the descriptor is fetched
+    clear_plan();
+    build_table(12, 2);
+    ctrl_latency = 60;
+    fork
+      begin
+        while (!(csr_bus.busy && !csr_bus.draining)) @(negedge clk);
+        repeat (5) @(negedge clk);
+        #0.5 csr_bus.abort = 1'b1;
+      end
+    join_none
+    d = good_merge(12, 16'h605);
+    e = expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0);
+    run_job("abort during fetch", d, e);
+    ctrl_latency   = 12;
+    csr_bus.enable = 1'b1;
+  endtask
+
+  task automatic test_integrity();
+    desc_t d;
+    $display("checking end-of-job totals");
+    clear_plan();
+    build_table(9, 0);
+    plan_out_count = plan_in_count + 1;
+    d = good_merge(9, 16'h700, 0);
+    run_job("count mismatch", d, expect_fail(UNIT_INTEGRITY, ERR_COUNT, 1'b1, 9));
+    clear_plan();
+    plan_out_sum = plan_in_sum ^ 64'h10;
+    d = good_merge(9, 16'h701, 0);
+    run_job("checksum mismatch", d, expect_fail(UNIT_INTEGRITY, ERR_CHECKSUM, 1'b1, 9));
+  endtask
+
+  task automatic test_rings();
+    desc_t d;
+    expect_t e;
+    logic [15:0] head;
+    $display("checking full rings");
+
+    // Completion ring full, the record waits for a free slot
+    clear_plan();
+    build_table(10, 2);
+    head = ring_next(csr_bus.cq_tail, csr_bus.cq_size);
+    csr_bus.cq_head = head;
+    cq_wait_cycles = 0;
+    fork
+      begin
+        while (cq_wait_cycles < 300) @(negedge clk);
+        check("no completion record while full", records_seen.size() == 0);
+        csr_bus.cq_head = ring_next(head, csr_bus.cq_size);
+      end
+    join_none
+    d = good_merge(10, 16'h800);
+    run_job("completion ring full", d, expect_good(10));
+    check("completion waited", cq_wait_cycles >= 300);
+
+    // Error ring full, the record is dropped
+    clear_plan();
+    build_table(10, 2);
+    csr_bus.eq_head = ring_next(csr_bus.eq_tail, csr_bus.eq_size);
+    faults.push_back('{PORT_TREE, 20, '{1'b1, UNIT_TREE, ERR_TREE_PARITY, 32'd3, 32'd0}});
+    d = good_merge(10, 16'h801);
+    e = expect_fail(UNIT_TREE, ERR_TREE_PARITY, 1'b1, -1, 3, 0);
+    e.eq_drop = 1'b1;
+    run_job("error ring full", d, e);
+    csr_bus.eq_head = csr_bus.eq_tail;
+
+    // A failed record write leaves the tail
+    clear_plan();
+    build_table(10, 2);
+    rec_err_next = 1'b1;
+    d = good_merge(10, 16'h802);
+    begin
+      logic [15:0] tail;
+      tail = csr_bus.cq_tail;
+      job_runs = 10;
+      write_line(SQ_BASE + 48'({csr_bus.sq_tail, 6'd0}), pack_desc(d));
+      loads_seen.delete();
+      records_seen.delete();
+      csr_bus.sq_tail = ring_next(csr_bus.sq_tail, csr_bus.sq_size);
+      wait_flush("failed record write");
+      check_eq("cq_tail after failed write", 64'(csr_bus.cq_tail), 64'(tail));
+      check_eq("one record attempt", 64'(records_seen.size()), 64'd1);
+    end
+
+    // Three descriptors behind one doorbell run in ring order
+    clear_plan();
+    build_table(6, 0);
+    loads_seen.delete();
+    records_seen.delete();
+    job_runs = 6;
+    for (int k = 0; k < 3; k++) begin
+      d = good_merge(6, 16'(16'h820 + k), 0);
+      write_line(SQ_BASE + 48'({ring_next_n(csr_bus.sq_tail, csr_bus.sq_size, k), 6'd0}), pack_desc(
+                 d));
+    end
+    @(negedge clk);
+    csr_bus.sq_tail = ring_next_n(csr_bus.sq_tail, csr_bus.sq_size, 3);
+    for (int k = 0; k < 3; k++) begin
+      wait_flush($sformatf("queued job %0d", k));
+      loads_seen.delete();
+    end
+    check_eq("queued records", 64'(records_seen.size()), 64'd3);
+    for (int k = 0; k < 3 && k < records_seen.size(); k++) begin
+      check_eq($sformatf("queued record %0d tag", k), 64'(records_seen[k].data[15:0]),
+               64'(16'h820 + k));
+      check_eq($sformatf("queued record %0d status", k), 64'(records_seen[k].data[31:24]),
+               64'(ST_GOOD));
+    end
+    check_eq("sq_head after queue", 64'(csr_bus.sq_head), 64'(csr_bus.sq_tail));
+    csr_bus.cq_head = csr_bus.cq_tail;
+
+    // Many jobs around a small ring
+    for (int k = 0; k < 6; k++) begin
+      clear_plan();
+      build_table(5, 1);
+      d = good_merge(5, 16'(16'h810 + k), 1);
+      run_job($sformatf("wrap %0d", k), d, expect_good(5));
+      csr_bus.cq_head = csr_bus.cq_tail;
+    end
+  endtask
+
+  initial begin
+    csr_bus.enable  = 1'b0;
+    csr_bus.abort   = 1'b0;
+    csr_bus.preempt = 1'b0;
+    csr_bus.timeout = 32'h0000_4321;
+    csr_bus.sq_base = SQ_BASE;
+    csr_bus.sq_size = 4'd2;
+    csr_bus.sq_tail = '0;
+    csr_bus.cq_base = CQ_BASE;
+    csr_bus.cq_size = 4'd2;
+    csr_bus.cq_head = '0;
+    csr_bus.eq_base = EQ_BASE;
+    csr_bus.eq_size = 4'd3;
+    csr_bus.eq_head = '0;
+    void'($urandom(32'h1B5_0001));
+    $display("tb_job: reset");
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    csr_bus.enable = 1'b1;
+    test_good_merge();
+    test_bad_descriptors();
+    test_unsupported();
+    test_bad_runs();
+    test_unit_errors();
+    test_commands();
+    test_integrity();
+    test_rings();
+    repeat (10) @(negedge clk);
+    if (errors == 0 && checks > 0) begin
+      $display("PASS tb_job: %0d checks", checks);
+      $finish;
+    end else begin
+      $display("FAIL tb_job: %0d errors in %0d checks", errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/csr/ibs_csr.sv

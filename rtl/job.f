@@ -1,0 +1,1 @@
+rtl/job/ibs_job_engine.sv
