@@ -1,0 +1,250 @@
+Staging buffer and key normalizer
+=================================
+
+The staging buffer (``ibs_staging``) holds every run's two chunk halves while
+they are merged. Each R beat from the read scheduler is written into the
+payload banks with SECDED, and its entries pass through a four-lane key
+normalizer (``ibs_key_norm``) into the run's key slots. The leaf cell reads
+the key slots, the output assembler reads the payload, and staging releases a
+half to the read scheduler once both have finished with it. The key column
+check (``ibs_key_check``) is the combinational part of descriptor validation
+that the job engine uses for the key columns.
+
+The unit is split into four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ibs_staging``
+     - Normalizer instance, chunk event delay, refill queues, error and event outputs
+   * - ``ibs_staging_pay``
+     - Payload banks, write queues, read pipeline with SECDED correction
+   * - ``ibs_staging_keys``
+     - Key slot banks with their encoders and read muxes
+   * - ``ibs_staging_half``
+     - Per-run chunk numbers, per-half use counts, release detection, clearing sweep
+
+You must build with ``LEVELS`` of at least 3, because the payload bank select
+uses run bits 2 to 0.
+
+Payload banks
+-------------
+
+A run's half holds four 512-bit words, and every 128-bit quarter of a word
+carries its own (137,128) SECDED code, so a stored word is 548 bits. The word
+of an entry follows from the entry size: a 16-byte entry is always in word 0,
+a 32-byte entry in word ``slot / 2`` and a 64-byte entry in word ``slot``.
+Beat ``b`` of a chunk is written to word ``b``.
+
+There are eight single-port banks of ``2**LEVELS`` words. The bank and the
+address within it are formed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - Bank
+     - ``{run[2], (word + run[1:0]) mod 4}``
+   * - Address
+     - ``{run[LEVELS-1:3], run[1:0], half}``
+
+The beats of one burst land in different banks, and because the run bits take
+part in the select, 16-byte jobs (one word per half) still spread over all
+eight banks.
+
+Payload reads have priority and are accepted in every cycle. Each bank has a
+write queue of four slots. An arriving beat goes into a free slot of its
+bank's queue, or into the slot that already holds the same word, so one word
+is never queued twice. A bank writes one queued word in every cycle in which
+it is not read. ``beat.ready`` is low only while the arriving beat's bank queue
+is full, and during reset.
+
+Because reads have priority, a word can still be queued when its entry is
+read. The read therefore compares its address with the queue of its bank and
+takes the queued word when one matches.
+
+The read pipeline returns the corrected word on ``pay.rsp_valid`` exactly
+``PAYLOAD_RD_LAT`` (4) cycles after the request:
+
+#. bank read and queue compare,
+#. RAM or queue word selected,
+#. four quarters decoded,
+#. response registered.
+
+A word with any uncorrectable quarter sets ``rsp_err``. One cycle after the
+response, staging pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``,
+``ERR_PAY_ECC``, the run and the entry offset on ``err``. A word with only
+corrected quarters pulses ``evt.ecc_pay_corr`` instead. Reads do not write the
+corrected word back.
+
+Key slots
+---------
+
+Each run has eight key positions (``4 x half + slot``). They sit in sixteen
+1R1W banks of ``2**(LEVELS-1)`` codewords of 141 bits, one bank per run parity
+and position, addressed by ``run[LEVELS-1:1]``. A beat writes up to four
+positions of one run, and a leaf read touches at most two positions of the
+even run and two of the odd run, so no bank ever sees two reads or two writes
+in one cycle.
+
+The normalizer takes the beat in the cycle it is accepted (cycle t) and
+delivers its keys in t + 3. They are encoded with (141,132) SECDED and written
+in that cycle, so a read issued in t + 4 returns them. Reads return raw
+codewords ``KEYSLOT_RD_LAT`` (2) cycles after ``rd_en``. If both positions of
+one run are equal, the same codeword is returned twice.
+
+A chunk event is forwarded to ``keys.avail`` exactly four cycles later, which
+covers a last beat accepted in the same cycle as the event. ``avail_first``
+is ``4 x half + first`` and ``avail_eot`` is always 0.
+
+Half release
+------------
+
+Staging counts the chunk events of each run to know the chunk number held by
+each half. The count starts at 0 for every run at each job. The chunk number
+gives the entry offset of a payload error (``chunk x 4 + slot``), and its low
+eight bits serve as a tag that tells the current chunk of a half from the
+previous one.
+
+Each payload read and each key pop adds one to the use count of its half, and
+a count that reaches the half's valid count marks that side done. The half is
+released when the second side is done, whichever that is. The two sides keep
+separate tables and each reads the other's done table, so a release is issued
+exactly once even when both sides finish within two cycles of each other. A
+half whose chunk carried ``last`` is not sent back, because the run has no
+chunk left to read. Every other release becomes a refill request with
+``urgent`` set when the run's other half holds no unpopped key.
+
+Releases enter one of two 32-entry queues (one per side), which feed a
+registered ``refill`` output at one request per cycle. A full queue is not
+expected, because each half can be pending only once and the read scheduler
+takes one request per cycle. The bound checker asserts that no queue
+overflows.
+
+The tables below are kept per half, each as a 1R1W bank of ``2**LEVELS``
+words per half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Bits
+     - Written by
+     - Read by
+   * - Chunk count per run
+     - 28
+     - chunk events
+     - chunk events
+   * - Chunk held, payload view
+     - 33
+     - chunk events
+     - payload reads
+   * - Chunk held, key view
+     - 13
+     - chunk events
+     - pops
+   * - Payload use count
+     - 12
+     - payload reads
+     - payload reads
+   * - Key use count
+     - 12
+     - pops
+     - pops
+   * - Keys done
+     - 9
+     - pops
+     - payload reads
+   * - Payload done
+     - 9
+     - payload reads
+     - pops
+
+Flush and reset
+---------------
+
+``job.flush`` and reset start a sweep that clears every half-state table over
+``2**LEVELS`` cycles. ``job.stg_idle`` stays low during the sweep and while any
+payload write, normalizer stage, delayed chunk event or refill request is in
+flight. Payload and key contents are not cleared.
+
+Key normalizer
+--------------
+
+``ibs_key_norm`` implements the normalized key of the interface specification.
+Lane i takes entry i of the 64-byte word (16-byte entries at byte 16i,
+32-byte entries at byte 32i for lanes 0 and 1, a 64-byte entry in lane 0).
+With ``LANES`` = 1, the entry is taken from the low bytes. ``out_valid`` follows
+``in_valid`` by exactly ``KEYNORM_LAT`` (3) cycles. The column settings travel
+down the pipeline with the data, so you may change them in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - byte select indices for every column byte and null byte
+   * - 2
+     - one 64:1 byte mux per column byte, bytes placed most significant first
+   * - 3
+     - float canonicalization, sign and order inversion, null rank, packing
+       into 132 bits
+
+Packing places column c at bit ``8 x (width of earlier columns) + c`` from the
+top, so the shift reduces to a fixed c-bit shift followed by a byte shift.
+
+``ibs_key_check`` returns ``ok`` when ``num_cols`` is 1 to 4, the entry size is
+0 to 2, every used column has zero reserved bits, a type of 0 to 4 with a width
+that fits the type, lies inside the entry together with its null byte (when
+``null_en`` is set), every unused column is all zero, and the widths sum to at
+most 16 bytes.
+
+Verification
+------------
+
+Run ``make lint-keynorm lint-staging test-keynorm test-staging``. The staging
+unit is linted through a harness (``dv/unit/staging/ibs_staging_lint.sv``)
+that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test-keynorm``
+     - 36 hand-computed vectors covering every type, both orders and every null
+       mode, with -0.0, +0.0, NaN encodings, infinities and denormals. Binary64
+       key order against real-number order. 3,000 random vectors against a
+       bench reference model in every lane. Every vector of
+       ``dv/tests/cases/keynorm/vectors.txt`` (a missing file fails the test).
+       ``ibs_key_check`` on 18 good and bad column sets.
+   * - ``test-staging``
+     - Random runs with 16-, 32- and 64-byte entries, interleaved bursts with
+       shuffled beats, short first and last chunks and an empty run. Key
+       codewords decoded against the reference model, payload words, avail
+       fields, urgent flag, and one refill per released half after its last
+       use. Last pop from three cycles before to three cycles after the last
+       payload read, and a half read entirely before its keys are popped.
+       A key read in the cycle its ``avail`` arrives, after a beat and chunk
+       event in one cycle. Bank queue backpressure with reads of still-queued
+       words. Single and
+       double payload flips, planted in the bank array. Reset during traffic.
+
+``test-staging`` runs the bench at ``LEVELS`` = 8 and at ``LEVELS`` = 12. Its
+16-byte rate case sends one beat and one payload read in every cycle, to runs
+in random order, for as many cycles as there are runs (256 and 4,096). It
+reports ``MEASURE staging_16b_rate``, with a target of 1.0 beats per cycle and
+no stall. Both sizes measure 1.000.
+
+Limitations
+-----------
+
+The chunk count of a run starts at 0, so for a run that resumes from a
+checkpoint the reported entry offset counts from the resumed first chunk.
+Carrying the chunk number on ``ibs_chunk_if`` would remove this. The use
+counts tell chunks apart by an eight-bit tag, which is safe because
+consecutive chunks in one half differ by two.

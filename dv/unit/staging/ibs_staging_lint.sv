@@ -1,0 +1,131 @@
+// Staging lint harness
+
+module ibs_staging_lint #(
+    parameter int unsigned LEVELS = 12
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        start,
+    input  logic                                        stop,
+    input  logic                                        flush,
+    input  ibs_pkg::job_cfg_t                           cfg,
+    output logic                                        stg_idle,
+    input  logic                                        beat_valid,
+    output logic                                        beat_ready,
+    input  logic              [             LEVELS-1:0] beat_run,
+    input  logic                                        beat_half,
+    input  logic              [                    1:0] beat_beat,
+    input  logic              [ibs_pkg::AXI_DATA_W-1:0] beat_data,
+    input  logic                                        chunk_valid,
+    input  logic              [             LEVELS-1:0] chunk_run,
+    input  logic                                        chunk_half,
+    input  logic              [                    1:0] chunk_first,
+    input  logic              [                    2:0] chunk_count,
+    input  logic                                        chunk_last,
+    output logic                                        refill_valid,
+    input  logic                                        refill_ready,
+    output logic              [             LEVELS-1:0] refill_run,
+    output logic                                        refill_half,
+    output logic                                        refill_urgent,
+    input  logic                                        rd_en,
+    input  logic              [             LEVELS-2:0] rd_chan,
+    input  logic              [                   11:0] rd_pos,
+    output logic              [                  563:0] rd_cw,
+    input  logic                                        pop_valid,
+    input  logic              [             LEVELS-1:0] pop_run,
+    input  logic              [                    2:0] pop_pos,
+    output logic                                        avail_valid,
+    output logic              [             LEVELS-1:0] avail_run,
+    output logic              [                    2:0] avail_first,
+    output logic              [                    2:0] avail_count,
+    output logic                                        avail_last,
+    output logic                                        avail_eot,
+    input  logic                                        pay_req_valid,
+    input  logic              [             LEVELS-1:0] pay_req_run,
+    input  logic              [                    3:0] pay_req_tag,
+    output logic                                        pay_rsp_valid,
+    output logic              [ibs_pkg::AXI_DATA_W-1:0] pay_rsp_data,
+    output logic                                        pay_rsp_err,
+    output ibs_pkg::err_t                               err_out,
+    output ibs_pkg::evt_t                               evt
+);
+
+  ibs_job_if job ();
+  ibs_beat_if #(.RUN_W(LEVELS)) beat_bus ();
+  ibs_chunk_if #(.RUN_W(LEVELS)) chunk ();
+  ibs_refill_if #(.RUN_W(LEVELS)) refill ();
+  ibs_keyslot_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(132)
+  ) keys ();
+  ibs_payload_rd_if #(.RUN_W(LEVELS)) pay ();
+  ibs_err_if err_bus ();
+
+  // Job control
+  assign job.start = start;
+  assign job.stop = stop;
+  assign job.flush = flush;
+  assign job.cfg = cfg;
+  assign stg_idle = job.stg_idle;
+
+  // Beats and chunks
+  assign beat_bus.valid = beat_valid;
+  assign beat_ready = beat_bus.ready;
+  assign beat_bus.run = beat_run;
+  assign beat_bus.half = beat_half;
+  assign beat_bus.beat = beat_beat;
+  assign beat_bus.data = beat_data;
+  assign chunk.valid = chunk_valid;
+  assign chunk.run = chunk_run;
+  assign chunk.half = chunk_half;
+  assign chunk.first = chunk_first;
+  assign chunk.count = chunk_count;
+  assign chunk.last = chunk_last;
+
+  // Refill
+  assign refill_valid = refill.valid;
+  assign refill.ready = refill_ready;
+  assign refill_run = refill.run;
+  assign refill_half = refill.half;
+  assign refill_urgent = refill.urgent;
+
+  // Key slots
+  assign keys.rd_en = rd_en;
+  assign keys.rd_chan = rd_chan;
+  assign {keys.rd_pos_a0, keys.rd_pos_a1, keys.rd_pos_b0, keys.rd_pos_b1} = rd_pos;
+  assign rd_cw = {keys.rd_cw_a0, keys.rd_cw_a1, keys.rd_cw_b0, keys.rd_cw_b1};
+  assign keys.pop_valid = pop_valid;
+  assign keys.pop_run = pop_run;
+  assign keys.pop_pos = pop_pos;
+  assign avail_valid = keys.avail_valid;
+  assign avail_run = keys.avail_run;
+  assign avail_first = keys.avail_first;
+  assign avail_count = keys.avail_count;
+  assign avail_last = keys.avail_last;
+  assign avail_eot = keys.avail_eot;
+
+  // Payload reads and errors
+  assign pay.req_valid = pay_req_valid;
+  assign pay.req_run = pay_req_run;
+  assign pay.req_tag = pay_req_tag;
+  assign pay_rsp_valid = pay.rsp_valid;
+  assign pay_rsp_data = pay.rsp_data;
+  assign pay_rsp_err = pay.rsp_err;
+  assign err_out = err_bus.err;
+
+  ibs_staging #(
+      .LEVELS(LEVELS)
+  ) u_staging (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .job   (job),
+      .beat  (beat_bus),
+      .chunk (chunk),
+      .refill(refill),
+      .keys  (keys),
+      .pay   (pay),
+      .err   (err_bus),
+      .evt   (evt)
+  );
+
+endmodule

@@ -1,0 +1,34 @@
+# Staging buffer and key normalizer
+
+LINT_TARGETS += lint-staging lint-keynorm
+TEST_TARGETS += test-staging test-keynorm
+
+KEYNORM_F := rtl/keynorm.f
+STAGING_F := rtl/staging.f
+
+lint-keynorm:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) --top-module ibs_key_norm
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) --top-module ibs_key_norm -GLANES=1
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) --top-module ibs_key_check
+	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) --top ibs_key_norm
+	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) --top ibs_key_check
+
+lint-staging:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top-module ibs_staging_lint
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top-module ibs_staging_lint -GLEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top ibs_staging_lint
+	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top ibs_staging_lint -G LEVELS=8
+
+test-keynorm:
+	@$(RESULT) test-keynorm sh -c '$(VERILATOR_SIM) $(BUILD)/keynorm -f $(COMMON_F) -f $(KEYNORM_F) \
+	  dv/unit/keynorm/ibs_keynorm_ref_pkg.sv dv/unit/keynorm/tb_keynorm.sv --top-module tb_keynorm -o tb && \
+	  $(BUILD)/keynorm/tb'
+
+STAGING_TB = -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/keynorm/ibs_keynorm_ref_pkg.sv \
+  dv/checkers/ibs_staging_chk.sv dv/unit/staging/tb_staging.sv --top-module tb_staging -o tb
+
+test-staging:
+	@$(RESULT) test-staging sh -c 'echo "== staging, LEVELS=8" && \
+	  $(VERILATOR_SIM) $(BUILD)/staging/l8 $(STAGING_TB) -GLEVELS=8 && $(BUILD)/staging/l8/tb && \
+	  echo "== staging, LEVELS=12" && \
+	  $(VERILATOR_SIM) $(BUILD)/staging/l12 $(STAGING_TB) -GLEVELS=12 && $(BUILD)/staging/l12/tb'
