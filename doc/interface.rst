@@ -139,9 +139,9 @@ A job runs as follows.
    pass, a completion record is written to the completion ring, ``CQ_TAIL``
    advances and ``IRQ_STATUS.CQ`` is set.
 
-Every job whose status is not good writes an error record to the error ring
+Every job with status failed writes an error record to the error ring
 (``EQ_TAIL`` advances and ``IRQ_STATUS.EQ`` is set) before its completion
-record. Jobs run one at a time, in ring order. When the descriptor read itself
+record. An aborted or preempted job writes only its completion record. Jobs run one at a time, in ring order. When the descriptor read itself
 fails, the job completes with tag 0 and opcode 0, and ``SQ_HEAD`` advances past
 the slot.
 
@@ -271,7 +271,8 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - 0
      - See the counter table
 
-``RC`` counters are 32 bits and wrap. A write of any value clears the counter.
+``RC`` counters are 32 bits and wrap. A write of any value with a nonzero
+``WSTRB`` clears the whole counter, and a write with ``WSTRB`` 0 is ignored.
 When a clear and an event fall in the same cycle, the clear wins and the event
 is not counted. The 64-bit counters are read as ``_LO`` then ``_HI``. Reading
 ``_LO`` copies the upper half into a holding register that ``_HI`` returns, and
@@ -392,6 +393,12 @@ Where requests meet
      - Ignored.
    * - ``CTRL.ENABLE`` cleared during a job
      - The job runs to completion. No further descriptor is fetched.
+   * - A write to ``CTRL`` in the cycle the block clears ``ENABLE`` after an abort
+     - The written ``ENABLE`` value is kept.
+   * - ``ABORT`` or ``PREEMPT`` while the descriptor is being fetched
+     - The job completes as aborted or preempted without starting.
+   * - A record write whose B response is not ``OKAY`` or times out
+     - The record is lost and its ring's tail does not advance. ``WR_ERR`` or ``WR_TIMEOUT`` counts it.
    * - A counter clear and an event in the same cycle
      - The clear wins.
    * - ``IRQ_STATUS`` bit written 1 in the cycle its event occurs

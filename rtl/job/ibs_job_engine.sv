@@ -127,6 +127,7 @@ module ibs_job_engine #(
   // Descriptor and its checks
   desc_t desc;
   logic key_ok;
+  logic src_entry_aligned;
   logic opcode_ok;
   logic common_ok;
   logic merge_ok;
@@ -206,6 +207,15 @@ module ibs_job_engine #(
       .ok(key_ok)
   );
 
+  // Run-formation input is aligned to one entry
+  always_comb begin
+    unique case (desc.entry_size[1:0])
+      ESZ_16:  src_entry_aligned = desc.src_addr[3:0] == '0;
+      ESZ_32:  src_entry_aligned = desc.src_addr[4:0] == '0;
+      default: src_entry_aligned = desc.src_addr[5:0] == '0;
+    endcase
+  end
+
   // Register the descriptor checks
   always_ff @(posedge clk) begin
     if (state == S_CHECK) begin
@@ -220,11 +230,15 @@ module ibs_job_engine #(
           && desc.src_addr[63:AXI_ADDR_W] == '0 && desc.src_addr[7:0] == '0
           && desc.num_entries == '0
           && desc.table_out_addr == '0;
-      runform_ok <= desc.src_addr[63:AXI_ADDR_W] == '0
-          && desc.table_out_addr[63:AXI_ADDR_W] == '0
+      runform_ok <= desc.num_runs == '0
+          && desc.src_addr[63:AXI_ADDR_W] == '0 && src_entry_aligned
+          && desc.table_out_addr[63:AXI_ADDR_W] == '0 && desc.table_out_addr[7:0] == '0
           && desc.num_entries[63:40] == '0;
       resume_ok <= desc.src_addr[63:AXI_ADDR_W] == '0 && desc.src_addr[7:0] == '0
-          && desc.ckpt_addr[63:AXI_ADDR_W] == '0 && desc.ckpt_addr[7:0] == '0;
+          && desc.ckpt_addr[63:AXI_ADDR_W] == '0 && desc.ckpt_addr[7:0] == '0
+          && desc.entry_size == '0 && desc.num_runs == '0 && desc.num_cols == '0
+          && desc.flags == '0 && desc.out_addr == '0 && desc.cols == '0
+          && desc.num_entries == '0 && desc.table_out_addr == '0;
     end
   end
 

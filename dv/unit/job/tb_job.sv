@@ -799,15 +799,23 @@ module tb_job;
     clear_plan();
     d = good_merge(8, 16'h300);
     d.opcode = 8'd2;
+    d.num_runs = '0;
     d.num_entries = 64'd100_000;
     d.table_out_addr = 64'h0000_7000_0000;
     run_job("run formation", d, expect_fail(UNIT_JOB, ERR_UNSUPPORTED, 1'b0));
+
+    // Resume takes every other field from the checkpoint, so they must be 0
     d = good_merge(8, 16'h301);
     d.opcode = 8'd3;
     d.src_addr = 64'h0000_6000_0000;
-    d.entry_size = 8'hFF;
-    d.num_cols = 8'hFF;
+    d.entry_size = '0;
+    d.num_runs = '0;
+    d.num_cols = '0;
+    d.out_addr = '0;
+    for (int c = 0; c < MAX_COLS; c++) d.cols[c] = '0;
     run_job("resume", d, expect_fail(UNIT_JOB, ERR_UNSUPPORTED, 1'b0));
+    d.num_cols = 8'd1;
+    run_job("resume with a column count", d, expect_fail(UNIT_JOB, ERR_DESC_BAD, 1'b0));
   endtask
 
   task automatic test_bad_runs();
