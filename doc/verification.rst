@@ -1,0 +1,752 @@
+Ironbridge-Sort verification
+============================
+
+Reference model
+---------------
+
+The reference model is a Python transaction-level model of the block in
+``dv/model/``. It is written from the interface specification alone and runs
+whole jobs: it reads descriptors from the submission ring, checks them, reads
+the run table and the runs, normalizes every key, merges on (normalized key,
+run index) and produces the output bytes, the completion and error records,
+the ring indices and the counter values that you can expect after the last
+job. It needs only ``python3`` and NumPy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``keynorm.py``
+     - Column descriptors and the normalized key
+   * - ``crc64.py``
+     - CRC-64/XZ and the entry checksum
+   * - ``model.py``
+     - Descriptor and run-table checks, merge, faults, records, checkpoint image
+   * - ``image.py``
+     - ``mem.hex`` and ``expect.hex`` reading and writing
+   * - ``gen_cases.py``
+     - Case generator with fixed seeds
+   * - ``gen_keynorm.py``
+     - Key normalizer vectors
+   * - ``cross_check.py``
+     - Independent NumPy implementation that checks the case files
+   * - ``selftest.py``, ``check_cases.py``
+     - Self-checks and the ``test-model`` flow
+
+The model has build options in ``model.Options``. Run-formation and resume
+jobs complete with status failed, unit 1 and code ``UNSUPPORTED`` while
+``unsupported_runform`` and ``unsupported_resume`` are set, which is the
+default for this build. A failed merge job writes no checkpoint in this build,
+so the checkpoint area is never in a write mask. ``checkpoint_image()`` already
+gives the checkpoint contents for a committed output count and the arrived
+counts, for use once the checkpoint manager lands.
+
+Running it
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``make cases``
+     - Regenerates the committed cases in ``dv/tests/cases/`` and the key normalizer vectors
+   * - ``make cases-large``
+     - Writes the performance cases to ``build/cases/``, about 80 MB
+   * - ``make test-model``
+     - Runs the self-checks, regenerates every case into ``build/model/``, compares it with the committed files and cross-checks every case with NumPy
+
+You can regenerate one case with ``python3 dv/model/gen_cases.py --only
+<name>``. After you change the model or a case, you must run ``make cases``
+and commit the result, because ``test-model`` fails when a committed file
+differs from a fresh run.
+
+Independent check
+~~~~~~~~~~~~~~~~~
+
+``cross_check.py`` reads only the case files. For every merge job that reads
+run data it decodes each key column with NumPy (integers through little-endian
+views, floats as ``float64`` with -0.0 folded into +0.0 and a separate NaN key,
+byte strings as big-endian integers, descending by negation or bit inversion,
+and a null-rank key), sorts stably with ``np.lexsort`` on (columns, run,
+position) and compares the result with the output bytes in ``expect.hex``. For
+a good job it also checks the record counts and sums against its own bitwise
+CRC. It does not use the model's key encoder. The self-checks plant four
+encoder faults (descending NaN, sign bit, -0.0 and null rank) and confirm that
+the cross-check reports each one.
+
+Case format
+~~~~~~~~~~~
+
+A case is a directory with three files. Addresses are 12 hex digits and
+64-byte aligned. A 64-byte line is printed as the 512-bit little-endian number,
+most significant digit first, so byte 0 is the last two digits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Line format
+     - Meaning
+   * - ``mem.hex``
+     - ``<addr> <data>``
+     - Initial memory. Lines not listed read as zero.
+   * - ``expect.hex``
+     - ``<addr> <data> <match> <write>``
+     - Memory after the last job. ``match`` and ``write`` are byte masks (bit i is byte i). Bytes in ``match`` must equal ``data``, bytes in ``write`` may be written, and a byte outside every ``write`` mask must never be written.
+   * - ``job.txt``
+     - ``<key> <value>...``
+     - Ring setup, expected ring indices, memory-model settings, faults and checks. Lines starting with ``#`` are comments.
+
+``job.txt`` holds the keys below. Addresses are hex and every other number is
+decimal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``sq_base``, ``sq_size``, ``cq_base``, ``cq_size``, ``eq_base``, ``eq_size``
+     - Ring base addresses and log2 sizes
+   * - ``timeout``
+     - Value for ``TIMEOUT``, or ``default``
+   * - ``num_desc``
+     - Descriptors placed in SQ slots 0 to ``num_desc - 1``
+   * - ``expect_sq_head``, ``expect_cq_tail``, ``expect_eq_tail``
+     - Ring indices after the last completion
+   * - ``max_cycles``
+     - Watchdog for the whole case
+   * - ``rd_latency``, ``rd_gap_pct``, ``rd_interleave``, ``ar_ready_pct``, ``aw_ready_pct``, ``w_ready_pct``, ``b_latency``
+     - Memory-model settings
+   * - ``rd_slverr <addr> <attempts>``
+     - The read burst at ``addr`` answers ``SLVERR`` on its last beat for that many attempts
+   * - ``rd_decerr <addr>``, ``rd_noresp <addr>``
+     - The read burst at ``addr`` answers ``DECERR``, or its first attempt never answers
+   * - ``wr_bresp <addr> <resp>``, ``wr_nob <addr>``
+     - The write burst at ``addr`` gets that B response, or no B response
+   * - ``expect_counter <reg> <value>``
+     - Counter value read after the last completion
+   * - ``measure_rate <min>``
+     - Output entries per cycle from the first to the last output W handshake
+   * - ``measure_first_write <max>``
+     - Cycles from the doorbell write to the first output AW handshake
+   * - ``notes <text>``
+     - What the case covers and which fields are not compared
+
+Every case places the submission ring at ``0x10000``, the completion ring at
+``0x20000`` and the error ring at ``0x30000``. Job n has its run table at
+``0x100_0000 + n x 0x1_0000``, its runs at ``0x1_0000_0000 + n x 0x100_0000``,
+its output at ``0x2_0000_0000 + n x 0x100_0000`` and its checkpoint area at
+``0x3_0000_0000 + n x 0x10_0000``, so every job also exercises address bits
+above 32. The slots past the end of a run's last chunk hold random bytes,
+which must not reach the output or the checksums.
+
+What is compared
+~~~~~~~~~~~~~~~~
+
+Every completion and error record byte is compared except ``cycles``. A good
+job's output is compared byte for byte, and the bytes past its last entry must
+not be written. For a failed job, the output area is in the write mask but not
+compared, because the bursts written before the fault depend on timing. The
+record counts and sums of a failed job are compared only where the
+specification fixes them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - ``out_count``, ``out_sum``
+     - ``in_count``, ``in_sum``
+   * - Good
+     - all entries
+     - all entries
+   * - ``DESC_BAD``, ``UNSUPPORTED``
+     - 0
+     - 0
+   * - ``RUN_BAD``
+     - 0
+     - not compared
+   * - Read fault, ``IN_ORDER``
+     - not compared
+     - not compared
+   * - ``WR_RESP`` or ``WR_TIMEOUT`` on the last output burst
+     - entries of the earlier bursts
+     - all entries
+   * - ``WR_RESP`` on an earlier output burst
+     - not compared
+     - all entries
+
+The case notes say which fields were left out. Counters are compared where the
+model knows them exactly: every ECC, parity and error counter, ``JOBS_DONE``,
+``JOBS_FAILED``, and ``OUT_ENTRIES_LO`` when no merge job failed after moving
+data. ``OUT_ORDER`` is left out after an ``IN_ORDER`` fault, and the stray
+counters are left out when a response never arrives.
+
+Cases
+~~~~~
+
+The committed cases are in ``dv/tests/cases/``. The large cases are written
+by ``make cases-large``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``merge_1run``, ``merge_2runs``, ``merge_7runs``
+     - One, two and seven runs, with equal keys across runs, read gaps and interleaving
+     - Good
+   * - ``merge_4096runs``
+     - 4,096 short runs of 16-byte entries, including empty and one-entry runs
+     - Good
+   * - ``runs_len0_len1``
+     - Runs of zero and one entry, a job whose runs are all empty, a single one-entry run
+     - Three good jobs
+   * - ``all_equal_4096``
+     - Every key equal across 4,096 runs, with run and position in the payload
+     - Good, output in run order
+   * - ``types_16b``, ``types_32b``, ``types_64b``
+     - Every column type, order and null mode, with NaN, -0.0 and +0.0 in ascending and descending float columns
+     - Good
+   * - ``two_jobs``
+     - Two merge descriptors back to back
+     - Two good jobs
+   * - ``bad_desc``
+     - One descriptor of every ``DESC_BAD`` kind, then a good merge
+     - ``DESC_BAD`` for each, then good
+   * - ``bad_run_entry``
+     - Four jobs, each with one bad run-table entry, then a good merge
+     - ``RUN_BAD`` naming the run, no output written
+   * - ``unsorted_run``
+     - Entry 13 of run 5 below entry 12
+     - ``IN_ORDER``, run 5, offset 13
+   * - ``slverr_last_4095_x1``, ``_x2``
+     - ``SLVERR`` on the last beat of the last burst of run 4095, once or twice
+     - Good, ``RD_RETRY`` 1 or 2
+   * - ``slverr_last_4095_x3``
+     - The same burst answers ``SLVERR`` three times
+     - ``RD_SLVERR``, run 4095, offset 8
+   * - ``decerr_run``
+     - ``DECERR`` on chunk 2 of run 17
+     - ``RD_DECERR``, run 17, offset 8
+   * - ``ctrl_read_faults``
+     - ``SLVERR`` twice on the first run-table burst of job 0, ``DECERR`` on the second run-table burst of job 1
+     - Job 0 good, job 1 ``RD_DECERR`` with run 0 and offset 0
+   * - ``rd_noresp``
+     - Chunk 1 of run 9 never answers, ``TIMEOUT`` 20,000, then a second job
+     - ``RD_TIMEOUT``, run 9, offset 4, then good
+   * - ``wr_bresp_err``
+     - ``SLVERR`` on output burst 3 of job 0, ``DECERR`` on the last burst of job 1, job 2 clean
+     - ``WR_RESP`` twice, then good
+   * - ``wr_nob``
+     - The last output burst gets no B response, ``TIMEOUT`` 20,000
+     - ``WR_TIMEOUT``
+   * - ``unsupported_runform``, ``unsupported_resume``
+     - A run-formation or resume descriptor, then a merge
+     - ``UNSUPPORTED``, then good
+   * - ``eq_full``
+     - Two bad descriptors with an error ring that holds one record, then a merge
+     - Second error record dropped, ``ERR_DROPPED`` 1
+   * - ``perf_4096x64b``
+     - 4,096 runs of 50 random 8-byte keys, 64-byte entries, 204,800 entries
+     - Good, at least 0.99 entries per cycle, first write within 24,000 cycles
+   * - ``perf_4096x16b``
+     - The same with 16-byte entries
+     - Good, at least 0.99 entries per cycle
+
+Key normalizer vectors
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/cases/keynorm/vectors.txt`` holds one vector per line:
+``<esz> <num_cols> <col0> <col1> <col2> <col3> <entry> <key>``. ``esz`` is
+the ``entry_size`` code, the columns are the u32 column descriptors in 8 hex
+digits, ``entry`` is the 64-byte word in the line format above and ``key`` is
+the 132-bit normalized key in 33 hex digits. The vectors sweep every type,
+width, order and null mode over the special values of each type (zeros of both
+signs, several NaN encodings, infinities, denormals, integer limits), then
+columns that end at the last entry byte, 132-bit keys of four columns and
+2,500 random layouts. Only valid column layouts are used.
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``tb_top`` in ``dv/tb/`` runs one case directory
+against ``ibs_top`` under Verilator. It was written from the interface
+specification and the port list of ``ibs_top``, without reference to the unit
+RTL. It contains the parts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``tb_pkg.sv``
+     - Sparse memory of 64-byte lines, write record, memory-model settings, fault table and run statistics
+   * - ``tb_axi_rd_sub.sv``
+     - AXI4 read subordinate model
+   * - ``tb_axi_wr_sub.sv``
+     - AXI4 write subordinate model
+   * - ``tb_axil_drv.sv``
+     - AXI4-Lite manager driver tasks
+   * - ``tb_top.sv``
+     - Harness: case loading, reset sequences, CSR programming, completion wait and checks
+   * - ``make_smoke_cases.py``
+     - Writes the hand-built ``tb_smoke_*`` cases from the specification alone
+   * - ``dv/checkers/ibs_axi_chk.sv``, ``ibs_axil_chk.sv``
+     - Protocol checkers, bound to ``ibs_top``
+
+Running a case
+~~~~~~~~~~~~~~
+
+Every directory in ``dv/tests/cases/`` that holds a ``job.txt`` gets its own
+target ``test-top-<case>``. The bench is built once into ``build/tb/`` and
+shared by every target, so ``make -j`` runs the cases in parallel. The build
+log is ``build/results/build-top.log``. If the build fails, every top-level
+test fails with a pointer to that log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Case
+     - What it adds
+   * - ``test-top-<case>``
+     - ``dv/tests/cases/<case>``
+     - The case as written
+   * - ``test-top-perf-64b``
+     - ``build/cases/perf_4096x64b``
+     - Depends on ``cases-large``. Fails if the case directory is missing.
+   * - ``test-top-perf-16b``
+     - ``build/cases/perf_4096x16b``
+     - As above
+   * - ``test-top-reset-mid``
+     - ``tb_smoke_merge1``
+     - A reset in mid-traffic, then the case from scratch
+   * - ``test-top-reset-first``
+     - ``tb_smoke_merge1``
+     - An AXI-Lite read and write in the first cycle after the initial reset
+
+You can run the binary by hand as well:
+
+.. code-block:: sh
+
+   make tb-build
+   build/tb/tb_top +verilator+rand+reset+2 +verilator+seed+1 +case=dv/tests/cases/merge_1run
+
+The plusargs are ``+case=<dir>`` (required), ``+reset_at=<cycles>``,
+``+reset_first`` and ``+name=<label>``, which replaces the case name in the
+``PASS``, ``FAIL`` and ``MEASURE`` lines. ``+verilator+rand+reset+2`` gives
+every register and RAM a random initial value from the seed, because the
+model is built with ``--x-initial unique``. Each target uses a fixed seed.
+Set ``TB_SEED`` to run the case targets with another seed, and ``TB_RTL_F`` to
+build the bench against another file list, for example a stand-in top level.
+
+Smoke cases
+~~~~~~~~~~~
+
+Three small cases are written by ``dv/tb/make_smoke_cases.py`` from the
+specification alone, with their own CRC-64/XZ, so the bench can be checked
+without the reference model. Run the script again after you change it and
+commit the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``tb_smoke_desc_bad``
+     - One descriptor with opcode 7
+     - Error and completion record with status failed, unit 1, code ``DESC_BAD``, ``JOBS_FAILED`` 1
+   * - ``tb_smoke_merge1``
+     - One run of four 16-byte entries with an unsigned 8-byte key
+     - Good, output equal to the run, first write measured
+   * - ``tb_smoke_retry``
+     - The same job with ``SLVERR`` twice on the only chunk, random READY, read gaps and interleaving
+     - Good, ``RD_RETRY`` 2 and ``RD_SLVERR`` 2
+
+Sequence
+~~~~~~~~
+
+The harness parses ``job.txt`` and fails on an unknown key, a missing
+required key or a malformed number. It loads ``mem.hex`` into the memory
+model and reads ``expect.hex``. Numbers in ``job.txt`` are read as described
+in the case format, and a ``0x`` prefix is also accepted. It then runs these
+steps, printing each one with its cycle number:
+
+1. Hold ``rst_n`` low for 16 cycles and check that every VALID and READY
+   output and ``irq`` are low.
+2. Check ``ID`` and ``CONFIG``, program the three rings, read them back, and
+   write ``TIMEOUT`` one 16-bit half at a time with ``WSTRB`` 4'b0011 and
+   4'b1100 (for ``timeout default`` the reset value is checked instead).
+3. Set ``IRQ_ENABLE`` to 7 and ``CTRL.ENABLE``, then write ``SQ_TAIL``. The
+   doorbell cycle is the cycle in which both its AW and W handshakes are done.
+4. Poll ``CQ_TAIL`` until it equals ``expect_cq_tail``. Between polls the
+   harness waits up to 128 cycles and wakes early on ``irq``, which it
+   services by reading ``IRQ_STATUS`` and writing the value back.
+5. Wait for ``STATUS.BUSY`` to clear and for every write burst to be answered,
+   then 256 more cycles.
+6. Check ``SQ_HEAD``, ``CQ_TAIL``, ``EQ_TAIL`` and every ``expect_counter``.
+   Check that ``irq`` matches ``IRQ_STATUS`` and falls once the status is
+   cleared, and that at least one interrupt was seen when a completion was
+   expected.
+7. Compare every ``match`` byte of ``expect.hex`` with memory and check that
+   no byte outside the ``write`` masks was written, even with its old value.
+8. Print the ``MEASURE`` lines and ``PASS <case>``.
+
+Any failed check prints an ``ERROR`` line with its cycle and makes the run end
+with ``FAIL <case>: <count> errors``. The watchdog restarts after loading,
+at the doorbell and before the final checks, and fails the run when one of
+these phases takes more than ``max_cycles``. A failed concurrent assertion
+stops the simulation at once, and the make target then prints the ``FAIL``
+line.
+
+AXI-Lite writes rotate through three channel orders (AW and W together, AW
+first, W first), so every register write sequence covers all of them. The
+driver raises and samples its signals on the falling clock edge. Because
+every block output is a register, a VALID and READY pair seen high there
+completes on the next rising edge, and the driver needs no clocking block.
+
+Memory models
+~~~~~~~~~~~~~
+
+The read and write models share one sparse memory in ``tb_pkg``. Both models
+drop every burst and queued response while ``rst_n`` is low, because
+``rst_n`` is also the ARESETn of the memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Effect
+   * - ``rd_latency``
+     - 500
+     - Cycles from the AR handshake to the earliest first beat
+   * - ``rd_gap_pct``
+     - 0
+     - Chance in percent that no beat is offered in a cycle
+   * - ``rd_interleave``
+     - 0
+     - 0 returns bursts whole in AR order, 1 picks a random ready burst for every beat
+   * - ``ar_ready_pct``, ``aw_ready_pct``, ``w_ready_pct``
+     - 100
+     - Chance in percent that the READY is high in a cycle
+   * - ``b_latency``
+     - 50
+     - Cycles from the last W beat to the earliest B
+
+Once its latency has passed, a burst is answered at one beat per cycle while
+``RREADY`` is high. The read model holds up to 128 bursts, one per ID, and
+counts attempts per ``ARADDR``, so ``rd_slverr`` answers ``SLVERR`` on the
+last beat of the first n attempts and ``rd_noresp`` withholds only the first
+attempt. A ``DECERR`` burst answers ``DECERR`` with zero data on every beat.
+The write model pairs W beats with AW in order, also when W arrives first,
+applies ``WSTRB``, records every written byte and answers B in completion
+order. A ``wr_nob`` burst is written but never answered. Both models check
+each request and report a violation as an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request check
+     - Rule
+   * - Size and burst
+     - ``AxSIZE`` 6, ``INCR``, ``AxCACHE`` 4'b0011, ``AxPROT`` 0
+   * - Length and alignment
+     - ``AxLEN`` at most 3, 64-byte aligned, no 4 KiB crossing
+   * - IDs
+     - No AR on an outstanding ID, ``AWID`` 0 or 1
+   * - W
+     - ``WLAST`` exactly on beat ``AWLEN``
+
+The output statistics count W beats of ``AWID`` 0 bursts at their handshake
+cycle. The rate is the number of those beats times the entries per beat of
+the first descriptor, divided by the cycles from the first to the last of
+them, so a short final beat counts as full.
+
+Protocol checkers
+~~~~~~~~~~~~~~~~~
+
+``ibs_axi_chk`` and ``ibs_axil_chk`` are bound to every ``ibs_top`` and hold
+concurrent assertions only. Rules that the bench drives (R, B and the
+AXI-Lite requests) are checked as well, so a model fault cannot hide a design
+fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``*_valid_low_in_reset``
+     - ARVALID, AWVALID, WVALID, BVALID and RVALID are low in the cycle after every reset edge
+   * - ``ready_low_in_reset``, ``irq_low_in_reset``
+     - Every READY output and ``irq`` are low from the second reset cycle on
+   * - ``*_stable``
+     - A VALID stays high with a stable payload until its READY
+   * - ``ar_id_free``
+     - No AR names an ID whose ``RLAST`` has not been seen
+   * - ``ar_format``, ``aw_format``, ``*_no_4k_cross``
+     - The request checks above
+   * - ``rd_outstanding_max``, ``wr_outstanding_max``
+     - At most 128 reads in flight, and at most 128 write bursts per ``AWID``
+   * - ``w_last_on_length``, ``aw_length_matches_w``
+     - Each W burst, paired with its AW in order, has ``AWLEN + 1`` beats and ``WLAST`` on the last
+   * - ``b_for_complete_burst``
+     - A B only for an ``AWID`` with an AW and its last W beat done and not yet answered
+   * - ``r_id_outstanding`` (in the read model)
+     - An R beat only for an outstanding ID
+   * - ``b_after_aw_and_w``, ``r_after_ar``
+     - AXI-Lite responses follow their requests
+   * - ``b_okay``, ``r_okay``
+     - Every AXI-Lite access completes with ``OKAY``
+
+Reset tests
+~~~~~~~~~~~
+
+``test-top-reset-mid`` starts the case and waits at least 1,000 cycles after
+the doorbell (``RESET_AT``) and then for a cycle with a read or write burst
+outstanding, in which it asserts ``rst_n``. Every VALID and READY output and
+``irq`` must be low in the second and in the last reset cycle. In the first
+cycle after reset, the harness issues an AXI-Lite read of ``ID`` and a write
+of ``IRQ_ENABLE``. That cycle is the one that follows the first rising edge
+with ``rst_n`` high. Both accesses must be accepted in that cycle, ``RREADY``
+must be high in it, and ``ID`` and the written value must read back. The
+memory is then reloaded from ``mem.hex``, the write record is cleared and the
+case runs from scratch to ``PASS``. ``test-top-reset-first`` does the same
+first-cycle access after the initial reset and then runs the case.
+
+Both reset targets use ``tb_smoke_merge1`` with their own seeds (3 and 7), so
+they also start from other random initial RAM and register contents than the
+case targets, which all use seed 1.
+
+Top-level results
+~~~~~~~~~~~~~~~~~
+
+The full set of top-level targets was run with ``make -j8 -k`` on the product
+build (``LEVELS`` 12). Of 31 targets, 26 passed. The five failures below are
+differences between the design and the case files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Seen
+   * - ``test-top-perf-64b``
+     - Output and records correct. Rate 0.912 entries per cycle (target 0.99), first write after 136,539 cycles (target 24,000). About 17 read bursts are outstanding during the first 120,000 cycles.
+   * - ``test-top-perf-16b``
+     - Output and records correct. Rate 0.914 entries per cycle, first write after 136,535 cycles.
+   * - ``test-top-rd_noresp``
+     - The job after the timed-out job also ends with ``RD_TIMEOUT`` (``RD_TIMEOUT`` counter 2, expected 1).
+   * - ``test-top-bad_desc``
+     - Jobs 22 and 23 (null fields set without ``null_en``) run as good merges, and the case expects ``DESC_BAD``. The descriptor rules in the interface specification do not name this condition, so the specification must decide which side is fixed.
+   * - ``test-top-reset-first``
+     - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
+
+Merge tree testbench
+--------------------
+
+The merge tree has its own testbench in ``dv/unit/tree``. It is written from
+the interface specification and the ports of ``ibs_tree`` alone. The bench
+plays staging on ``ibs_keyslot_if`` and the output assembler on
+``ibs_tree_out_if``, drives ``ibs_job_if`` as the job engine does, and compares
+every root entry with a reference list that it computes itself. The tree's
+bound checker (``dv/checkers/ibs_tree_chk.sv``) and the FIFO checker are
+compiled in when they exist, so their assertions run in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``tb_tree_pkg.sv``
+     - Job image (runs, chunks, keys, injected bit flips) and the progress counters that the bench modules share
+   * - ``tb_tree_ref.sv``
+     - Reference list: a stable merge sort of every key on (tile, key, run, entry index)
+   * - ``tb_tree_leaves.sv``
+     - Staging model: key slots, read port, chunk announcements, refills, pop checks
+   * - ``tb_tree_root.sv``
+     - Output assembler model: credits, root entry checks
+   * - ``tb_tree.sv``
+     - Top level, job generators, tests, measurements
+
+Running it
+~~~~~~~~~~
+
+Each test is a make target with a fixed seed. You can run one with, for
+example, ``make test-tree-rate``. The verdict goes to
+``build/results/<target>.result`` and the log next to it. Tests that use the
+same tree size share one Verilator build under ``build/tree-tb/``. To run a
+binary by hand, pass ``+test=<name>``, ``+seed=<n>`` and, where it applies,
+``+jobs=<n>`` or ``+length=<n>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - LEVELS
+     - Stimulus
+   * - ``test-tree-basic``
+     - 3
+     - 16 random jobs, 6 jobs with every key equal, then 16 random jobs with ``KEY_W`` 4
+   * - ``test-tree-l8``, ``test-tree-l12``
+     - 8, 12
+     - Random jobs with starved leaves, zero-length and short runs, runs that start mid-chunk and run counts below ``2**LEVELS``
+   * - ``test-tree-equal``
+     - 12
+     - Every key equal across all 4,096 leaves, once with starved leaves and once with immediate refills
+   * - ``test-tree-deep``
+     - 12
+     - For each cell k from 1 to 7, the leaves below channel 0 of cell k hold every small key, so cell k sees an unbroken run of requests to channel 0
+   * - ``test-tree-backpressure``
+     - 8
+     - Random request gaps and pauses of up to 300 cycles, with 1 to 16 credits
+   * - ``test-tree-ecc``
+     - 8
+     - Single-bit flips in 4% of keys, then one double-bit flip in a refilled chunk, then a clean job
+   * - ``test-tree-abort``
+     - 8, 3
+     - ``stop`` during the initial fill, after a third of the entries, 5 entries before the end and during leaf starvation, a reset in mid-traffic, each followed by a clean job
+   * - ``test-tree-rate``
+     - 12
+     - 4,096 runs of 48 random 8-byte keys, immediate refills, the root requesting whenever a credit is free
+   * - ``test-tree-local``
+     - 3, 8
+     - Run formation with one full tile, two full tiles, three tiles with a short last one, seven tiles and a single group of 5 entries
+
+Staging model
+~~~~~~~~~~~~~
+
+A merge run is cut into chunks of four entries by entry index, and chunk n of
+the run goes into key half n mod 2, so the first chunk always lands in half 0.
+A run that starts mid-chunk, as after a resume, keeps its slot positions. Each
+key is written as an ``ibs_secded_enc`` codeword, and the chunk is announced
+with ``avail`` in the same cycle, because a key written in cycle t is readable
+by a read in cycle t + 1. The model announces at most one chunk per cycle.
+First chunks, and chunks of runs with no unpopped key, go ahead of other
+chunks, as in the read scheduler. A half is refilled with the run's next chunk
+once every key in it has been popped on ``keys.pop_*``, after a delay that the
+test draws (0 in the rate and deep tests, up to 1,500 cycles in the starvation
+tests). A zero-length run gets one ``avail`` with count 0 and ``last`` set.
+Runs at or beyond ``num_runs`` get no event.
+
+Reads are answered ``KEYSLOT_RD_LAT`` cycles after the request. In cycles
+without read data the model drives random codewords, and every slot holds
+random bits before its first write, since the tree must not depend on slot
+contents that were never announced.
+
+The root model sends ``req`` pulses while fewer than 16 credits are
+outstanding (1 to 16 in the backpressure test). The ``fin`` entry uses a
+credit like any other entry.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Reference
+     - Root entry n equals entry n of the reference list in key, run, tag and ``eot``. The tag is ``{0, half, slot}`` of the key's position.
+   * - Run sequence
+     - Every root entry is the next unconsumed entry of its run (stability, nothing lost or duplicated)
+   * - Pair order
+     - (key, run) never decreases within a tile
+   * - Credits
+     - An entry is presented only against a ``req`` from an earlier cycle
+   * - End of job
+     - One ``fin`` entry after exactly every real entry, and no entry after it
+   * - Pops
+     - ``keys.pop_*`` names each run's positions in entry order, only for announced keys that the tree has read since they were written. Every key is popped before it leaves the root.
+   * - Pop reports
+     - ``pop`` names the same positions in order and carries the key as written, corrected when one bit was flipped
+   * - Key ECC
+     - With single flips, ``ecc_key_corr`` pulses at least once per flipped key. Without flips it never pulses, and ``ecc_key_uncorr`` and ``err`` stay quiet.
+   * - Key ECC, double flip
+     - Exactly one ``err`` report with unit 4, code ``KEY_ECC`` (0x21) and the run, and at least one ``ecc_key_uncorr`` pulse
+   * - Events
+     - The tree drives no ``evt_t`` bit of another unit
+   * - Idle
+     - ``tree_idle`` rises within 5,000 cycles of ``stop`` and within 8 x ``2**LEVELS`` + 2,000 cycles of ``flush`` or reset. While it is high after a stop, a flush or a reset, no entry, pop or pop report appears.
+   * - Progress
+     - A job fails after 40,000 cycles without a pop or a root entry
+
+After an uncorrectable error the bench raises ``stop`` and stops comparing root
+entries, because the damaged key may still leave the root. Entries that leave
+after an ordinary ``stop`` are still compared with the reference.
+
+Measurements
+~~~~~~~~~~~~
+
+The rate test measures from root entry 10% to root entry 90% of the job. The
+deep test measures each cell's run from a quarter of the small keys to 95% of
+them, starting no earlier than 2 x ``2**LEVELS`` cycles after the first entry,
+when every run has been announced. ``pred_hold_rate`` is the number of
+``pred_hold`` pulses per cycle in the same window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Target
+   * - ``tree_rate``
+     - at least 0.99 entries per cycle
+   * - ``pred_hold_rate``
+     - below 0.005 holds per cycle
+   * - ``deep_rate_cell1`` to ``deep_rate_cell7``
+     - at least 0.99 entries per cycle
+
+Run formation
+~~~~~~~~~~~~~
+
+The bench sets ``opcode`` to ``OP_RUNFORM`` and ``num_runs`` to
+``2**LEVELS``. A tile holds 4 x ``2**(LEVELS-1)`` entries. Each group of 16 is
+sorted, and positions 4i to 4i + 3 of a tile go to leaf i of the tile's half
+(the left half for even tiles). Each leaf gets one chunk per tile, with
+``eot`` set and its positions alternating between key halves from tile to
+tile. The chunk of tile t + 2 is announced only after the ``eot`` entry of
+tile t has left the root. A leaf's chunk in the last tile of its half carries
+``last``. A leaf that the short last tile does not reach gets a count-0
+``avail`` with ``last`` when that tile is announced, and with a single tile the
+right half gets these at job start. The expected stream is each tile's entries
+sorted on (key, leaf), tile after tile, with ``eot`` on the last entry of each
+tile.
+
+The specification leaves the following open, and the bench assumes:
+
+- ``avail_first`` is the key slot position (4 x half + slot) of the first valid key.
+- The tag in run formation is also ``{0, half, slot}`` of the key slot position.
+- An ``ecc_key_corr`` pulse may come once per decode, so only a lower bound is checked.
+
+Results
+~~~~~~~
+
+Results on the current tree RTL, with the seeds in ``mk/tree_tb.mk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Verdict
+     - Measured
+   * - ``test-tree-basic``, ``test-tree-l8``, ``test-tree-l12``, ``test-tree-equal``
+     - pass
+     -
+   * - ``test-tree-backpressure``, ``test-tree-ecc``, ``test-tree-abort``, ``test-tree-local``
+     - pass
+     -
+   * - ``test-tree-rate``
+     - fail
+     - ``tree_rate`` 0.9950, ``pred_hold_rate`` 0.00501
+   * - ``test-tree-deep``
+     - fail
+     - cells 1 to 7: 0.9950, 0.9850, 0.9364, 0.8375, 0.6570, 0.4751, 0.3298
+
+In the deep test the tree records many deferrals although every leaf is
+refilled at once (30,500 for cell 7), so the loss comes from the tree and not
+from the leaves. Note that below cell 7 the traffic of one deep channel
+reaches only 2**(8-k) channels of cell 8, so the depth-2 levels and the stall
+predictor bound what cells 5 to 7 can sustain in this pattern.

@@ -1,0 +1,151 @@
+// AXI4 write subordinate model
+
+module tb_axi_wr_sub (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [  6:0] awid,
+    input  logic [ 47:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  2:0] awsize,
+    input  logic [  1:0] awburst,
+    input  logic [  3:0] awcache,
+    input  logic [  2:0] awprot,
+    input  logic         awvalid,
+    output logic         awready,
+    input  logic [511:0] wdata,
+    input  logic [ 63:0] wstrb,
+    input  logic         wlast,
+    input  logic         wvalid,
+    output logic         wready,
+    output logic [  6:0] bid,
+    output logic [  1:0] bresp,
+    output logic         bvalid,
+    input  logic         bready
+);
+  import tb_pkg::*;
+  import ibs_pkg::*;
+
+  typedef struct {
+    logic [6:0] id;
+    addr_t addr;
+    int unsigned len;
+  } aw_t;
+
+  typedef struct {
+    line_t data;
+    mask_t strb;
+    bit last;
+    longint unsigned cycle;
+  } w_t;
+
+  typedef struct {
+    logic [6:0] id;
+    logic [1:0] resp;
+    longint unsigned due;
+  } b_t;
+
+  aw_t aw_queue[$];
+  w_t w_queue[$];
+  b_t b_queue[$];
+  int unsigned w_beat;
+
+  function automatic void check_aw();
+    addr_t last = awaddr + 48'(64 * (int'(awlen) + 1)) - 48'd1;
+    if (awsize != AXSIZE_64B) error($sformatf("AW id %0d: AWSIZE %0d", awid, awsize));
+    if (awburst != AXBURST_INCR) error($sformatf("AW id %0d: AWBURST %0d", awid, awburst));
+    if (awcache != AXCACHE_NORMAL) error($sformatf("AW id %0d: AWCACHE %h", awid, awcache));
+    if (awprot != AXPROT_DATA) error($sformatf("AW id %0d: AWPROT %h", awid, awprot));
+    if (awlen > 8'd3) error($sformatf("AW id %0d: AWLEN %0d above 3", awid, awlen));
+    if (awaddr[5:0] != 6'd0)
+      error($sformatf("AW id %0d: address %h not 64-byte aligned", awid, awaddr));
+    if (awaddr[47:12] != last[47:12])
+      error($sformatf("AW id %0d: burst at %h crosses 4 KiB", awid, awaddr));
+    if (awid > AWID_RECORD) error($sformatf("AW id %0d is neither output nor record", awid));
+  endfunction
+
+  // Pair W beats with their AW and write them to memory
+  function automatic void drain_beats();
+    while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+      aw_t aw = aw_queue[0];
+      w_t  w = w_queue.pop_front();
+      bit  last = (w_beat + 1 == aw.len);
+      if (w.last != last)
+        error($sformatf(
+              "WLAST %0d on beat %0d of a %0d-beat burst at %h", w.last, w_beat, aw.len, aw.addr));
+      mem_write(aw.addr + 48'(64 * w_beat), w.data, w.strb);
+      if (aw.id == AWID_OUTPUT) begin
+        if (first_out_w < 0) first_out_w = longint'(w.cycle);
+        last_out_w = longint'(w.cycle);
+        out_w_beats++;
+      end
+      w_beat++;
+      if (last) begin
+        b_t b;
+        void'(aw_queue.pop_front());
+        w_beat = 0;
+        b.id   = aw.id;
+        b.resp = wr_bresp_addr.exists(aw.addr) ? wr_bresp_addr[aw.addr] : RESP_OKAY;
+        b.due  = cycle + ((b_latency > 0) ? b_latency - 1 : 0);
+        if (wr_nob_addr.exists(aw.addr)) begin
+          progress($sformatf("write model: B for %h withheld", aw.addr));
+          wr_outstanding--;
+        end else begin
+          b_queue.push_back(b);
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
+      w_beat = 0;
+      wr_outstanding = 0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      bid <= '0;
+      bresp <= RESP_OKAY;
+    end else begin
+
+      // Take AW and W handshakes
+      if (awvalid && awready) begin
+        aw_t aw;
+        check_aw();
+        aw.id   = awid;
+        aw.addr = awaddr;
+        aw.len  = int'(awlen) + 1;
+        aw_queue.push_back(aw);
+        wr_outstanding++;
+        if (awid == AWID_OUTPUT && first_out_aw < 0) first_out_aw = longint'(cycle);
+      end
+      if (wvalid && wready) begin
+        w_t w;
+        w.data  = wdata;
+        w.strb  = wstrb;
+        w.last  = wlast;
+        w.cycle = cycle;
+        w_queue.push_back(w);
+      end
+      drain_beats();
+      awready <= ($urandom_range(99) < aw_ready_pct);
+      wready  <= ($urandom_range(99) < w_ready_pct);
+
+      // Send the oldest due B
+      if (bvalid && bready) wr_outstanding--;
+      if (!bvalid || bready) begin
+        if (b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+          bvalid <= 1'b1;
+          bid <= b_queue[0].id;
+          bresp <= b_queue[0].resp;
+          void'(b_queue.pop_front());
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,52 @@
+# Top-level testbench
+
+TB_RTL_F ?= rtl/ibs.f
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/tb_top
+TB_OK := $(TB_DIR)/tb_top.ok
+TB_SRCS := dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv dv/tb/tb_axil_drv.sv dv/tb/tb_top.sv
+TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+TB_DEPS := $(TB_SRCS) $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
+TB_SEED ?= 1
+
+TOP_CASES := $(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt))
+TOP_CASE_TARGETS := $(addprefix test-top-,$(TOP_CASES))
+PERF_64B_CASE ?= $(BUILD)/cases/perf_4096x64b
+PERF_16B_CASE ?= $(BUILD)/cases/perf_4096x16b
+RESET_CASE ?= dv/tests/cases/tb_smoke_merge1
+RESET_AT ?= 1000
+
+TEST_TARGETS += $(TOP_CASE_TARGETS) test-top-perf-64b test-top-perf-16b test-top-reset-mid test-top-reset-first
+
+.PHONY: tb-build $(TOP_CASE_TARGETS) test-top-perf-64b test-top-perf-16b test-top-reset-mid test-top-reset-first
+
+tb-build: $(TB_OK)
+
+# A failed build leaves no .ok file, so every top-level test then reports it
+$(TB_OK): $(TB_DEPS)
+	@mkdir -p $(TB_DIR)
+	-@rm -f $@
+	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
+	  --timescale 1ns/1ps --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
+
+# Run one case directory through the prebuilt bench
+define tb_case
+	@$(RESULT) $(1) sh -c 'test -f $(TB_OK) || { echo "FAIL $(1): testbench build failed, see build-top.log"; exit 1; }; \
+	  test -f $(2)/job.txt || { echo "FAIL $(1): case $(2) is missing"; exit 1; }; \
+	  $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(or $(4),$(TB_SEED)) +case=$(2) $(3) || { echo "FAIL $(1): simulation exited with an error"; exit 1; }'
+endef
+
+$(TOP_CASE_TARGETS): test-top-%: $(TB_OK)
+	$(call tb_case,$@,dv/tests/cases/$*,)
+
+test-top-perf-64b: cases-large $(TB_OK)
+	$(call tb_case,$@,$(PERF_64B_CASE),)
+
+test-top-perf-16b: cases-large $(TB_OK)
+	$(call tb_case,$@,$(PERF_16B_CASE),)
+
+test-top-reset-mid: $(TB_OK)
+	$(call tb_case,$@,$(RESET_CASE),+reset_at=$(RESET_AT) +name=reset_mid,3)
+
+test-top-reset-first: $(TB_OK)
+	$(call tb_case,$@,$(RESET_CASE),+reset_first +name=reset_first,7)
