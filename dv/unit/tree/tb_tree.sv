@@ -1,0 +1,589 @@
+// Merge tree testbench
+
+module tb_tree #(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned DEEP_LEVELS = 7,
+    parameter int unsigned KEY_W = 132
+);
+  import ibs_pkg::*;
+  import tb_tree_pkg::*;
+
+  localparam int unsigned RUNS = 1 << LEVELS;
+  localparam int unsigned HALF_LEAVES = RUNS / 2;
+  localparam int unsigned TILE_ENTRIES = 4 * HALF_LEAVES;
+  localparam int unsigned CW_W = KEY_W + ibs_secded_pkg::chk_bits(KEY_W);
+  localparam int unsigned IDLE_LIMIT = 8 * RUNS + 2000;
+  localparam int unsigned STOP_LIMIT = 5000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic active = 1'b0;
+  logic quiet = 1'b0;
+  evt_t evt;
+  evt_t tree_events;
+  err_t errs_seen[$];
+  longint max_cycles = 20_000_000;
+  int progress_limit = 40_000;
+  int root_credits = 16;
+
+  ibs_job_if job ();
+  ibs_keyslot_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) keys ();
+  ibs_tree_out_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) out ();
+  ibs_pop_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) pop ();
+  ibs_err_if err ();
+
+  ibs_tree #(
+      .LEVELS(LEVELS),
+      .DEEP_LEVELS(DEEP_LEVELS),
+      .KEY_W(KEY_W)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job),
+      .keys (keys),
+      .out  (out),
+      .pop  (pop),
+      .err  (err),
+      .evt  (evt)
+  );
+
+  tb_tree_leaves #(
+      .LEVELS(LEVELS),
+      .KEY_W (KEY_W)
+  ) u_leaves (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start (job.start),
+      .active(active),
+      .stop  (job.stop),
+      .keys  (keys),
+      .pop   (pop)
+  );
+
+  tb_tree_root #(
+      .LEVELS(LEVELS),
+      .KEY_W (KEY_W)
+  ) u_root (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (job.start),
+      .active(active),
+      .stop  (job.stop),
+      .out   (out)
+  );
+
+  always #1 clk = ~clk;
+
+  // Count events and watch for activity that no job allows
+  initial begin
+    tree_events = '0;
+    tree_events.tree_defer = 1'b1;
+    tree_events.pred_hold = 1'b1;
+    tree_events.tree_parity = 1'b1;
+    tree_events.ecc_key_corr = 1'b1;
+    tree_events.ecc_key_uncorr = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (evt.pred_hold) hold_count++;
+      if (evt.tree_defer) defer_count++;
+      if (evt.ecc_key_corr) corr_count++;
+      if (evt.ecc_key_uncorr) uncorr_count++;
+      if ((evt & ~tree_events) != '0)
+        error($sformatf("tree drives event bits %h of other units", evt & ~tree_events));
+      if (err.err.valid) errs_seen.push_back(err.err);
+      if (quiet && (out.valid || keys.pop_valid || pop.valid)) begin
+        error("tree output or pop while idle after stop or flush");
+      end
+      if (cycle > max_cycles) begin
+        $display("FAIL tb_tree: cycle limit %0d reached", max_cycles);
+        $finish;
+      end
+    end
+  end
+
+  function automatic void set_leaves(int delay, int starve, int starve_len, int first_delay);
+    delay_max = delay;
+    starve_pct = starve;
+    starve_max = starve_len;
+    first_delay_max = first_delay;
+  endfunction
+
+  function automatic void set_root(int pct, int cap, int pause_rate, int pause_len);
+    req_pct = pct;
+    credit_cap = cap;
+    pause_permille = pause_rate;
+    pause_max = pause_len;
+  endfunction
+
+  // Random sorted runs, some short, some starting mid-chunk as after a resume
+  function automatic void make_merge_job(int runs, key_mode_e mode, int short_pct, int min_len,
+                                         int max_len, int offset_pct);
+    clear_job();
+    runs_used = runs;
+    for (int r = 0; r < runs; r++) begin
+      key_t keys[$];
+      int length;
+      int slot0 = 0;
+      if ($urandom_range(99) < short_pct) length = $urandom_range(4);
+      else length = $urandom_range(max_len, min_len);
+      if ($urandom_range(99) < offset_pct) slot0 = $urandom_range(3);
+      repeat (length) keys.push_back(random_key(mode));
+      sort_keys(keys);
+      add_run(r, keys, slot0);
+    end
+  endfunction
+
+  // Leaves below channel 0 of the given cell hold every small key
+  function automatic void make_deep_job(int level, int winner_len, int loser_len);
+    int width = 1 << (LEVELS - level + 1);
+    clear_job();
+    runs_used = RUNS;
+    for (int r = 0; r < RUNS; r++) begin
+      key_t keys[$];
+      int length = (r < width) ? winner_len : loser_len;
+      repeat (length) begin
+        key_t key = random_key(KEYS_FULL);
+        key[KEY_W-1] = (r >= width);
+        keys.push_back(key);
+      end
+      sort_keys(keys);
+      add_run(r, keys, 0);
+    end
+  endfunction
+
+  // Run formation: groups of 16 sorted, four keys per leaf, tiles alternate halves
+  function automatic void make_local_job(int total, key_mode_e mode);
+    key_t all[$];
+    int tiles = (total + TILE_ENTRIES - 1) / TILE_ENTRIES;
+    repeat (total) all.push_back(random_key(mode));
+    for (int group = 0; group < total; group += 16) begin
+      key_t keys[$];
+      for (int i = group; i < group + 16 && i < total; i++) keys.push_back(all[i]);
+      sort_keys(keys);
+      foreach (keys[i]) all[group+i] = keys[i];
+    end
+
+    clear_job();
+    local_mode = 1;
+    runs_used  = RUNS;
+    tile_total = tiles;
+    for (int leaf = 0; leaf < RUNS; leaf++) begin
+      int half = leaf / HALF_LEAVES;
+      int lane = leaf % HALF_LEAVES;
+      int final_tile = (tiles - 1 - half >= 0) ? half + 2 * ((tiles - 1 - half) / 2) : -1;
+      key_t none[$];
+      begin_run(leaf);
+      if (final_tile < 0) add_chunk(leaf, none, 0, 1, 0, half);
+      for (int tile = half; tile <= final_tile; tile += 2) begin
+        key_t keys[$];
+        int low = tile * TILE_ENTRIES + 4 * lane;
+        for (int i = low; i < low + 4 && i < total; i++) keys.push_back(all[i]);
+        if (keys.size() == 0) begin
+          add_chunk(leaf, none, 0, 1, 0, tile);
+          break;
+        end
+        add_chunk(leaf, keys, 0, tile == final_tile, 1, tile);
+      end
+    end
+  endfunction
+
+  // Flip one bit in about pct percent of keys
+  function automatic int add_single_flips(int pct);
+    int count = 0;
+    foreach (entries[i]) begin
+      if ($urandom_range(99) < pct) begin
+        entries[i].flip_a = 8'($urandom_range(CW_W - 1));
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Flip two bits of a key that arrives by refill, halfway through the root stream
+  function automatic int add_double_flip();
+    entry_t chosen;
+    int candidates[$];
+    int index;
+    int bit_a = $urandom_range(CW_W - 1);
+    int bit_b = (bit_a + 1 + $urandom_range(CW_W - 2)) % CW_W;
+    tb_tree_ref::build_expected();
+    foreach (expected[i]) if (expected[i].index >= 8) candidates.push_back(i);
+    if (candidates.size() == 0) candidates.push_back(expected.size() / 2);
+    chosen = expected[candidates[candidates.size()/2]];
+    index = run_base[chosen.run] + int'(chosen.index);
+    entries[index].flip_a = 8'(bit_a);
+    entries[index].flip_b = 8'(bit_b);
+    return int'(chosen.run);
+  endfunction
+
+  task automatic wait_idle(string when, int limit);
+    int waited = 0;
+    while (!job.tree_idle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        error($sformatf("tree_idle still low %0d cycles %s", limit, when));
+        return;
+      end
+    end
+  endtask
+
+  task automatic reset_tree();
+    rst_n <= 1'b0;
+    job.start <= 1'b0;
+    job.stop <= 1'b0;
+    job.flush <= 1'b0;
+    job.cfg <= '0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    wait_idle("after reset", IDLE_LIMIT);
+    quiet = 1'b1;
+  endtask
+
+  function automatic void show_stuck();
+    int shown = 0;
+    $display("state: %0d of %0d entries out, fin %0d, tree_idle %0d", out_count, expected.size(),
+             fin_seen, job.tree_idle);
+    for (int r = 0; r < runs_used && shown < 8; r++) begin
+      if (popped[r] < run_len[r]) begin
+        $display("  run %0d: %0d of %0d popped, %0d announced, %0d out", r, popped[r], run_len[r],
+                 announced[r], consumed[r]);
+        shown++;
+      end
+    end
+  endfunction
+
+  // Run one job to its fin entry, or stop it after a number of cycles or entries
+  task automatic run_job(string name, int stop_cycles = -1, int stop_entries = -1,
+                         int error_run = -1, bit by_reset = 0);
+    longint started;
+    bit stopping = 0;
+    longint stop_cycle = 0;
+    bit complete;
+    int flips = total_flips(0);
+    int doubles = total_flips(1);
+
+    tb_tree_ref::build_expected();
+    if (tb_tree_ref::self_check() != 0) error("reference list is not a sorted permutation");
+    $display("job %s: %0d runs, %0d entries, %0d tiles, %0d single and %0d double flips", name,
+             runs_used, expected.size(), tile_total, flips, doubles);
+    clear_progress();
+    errs_seen.delete();
+
+    wait_idle("before start", IDLE_LIMIT);
+    job.cfg <= '0;
+    job.cfg.opcode <= local_mode ? OP_RUNFORM : OP_MERGE;
+    job.cfg.num_runs <= 13'(runs_used);
+    @(posedge clk);
+    job.start <= 1'b1;
+    active <= 1'b1;
+    quiet = 1'b0;
+    @(posedge clk);
+    job.start <= 1'b0;
+    started = cycle;
+
+    while (!fin_seen) begin
+      @(posedge clk);
+      if (!stopping && ((stop_cycles >= 0 && cycle - started >= stop_cycles) ||
+                        (stop_entries >= 0 && out_count >= stop_entries))) begin
+        stopping   = 1;
+        stop_cycle = cycle;
+        if (by_reset) begin
+          $display("  reset after %0d cycles and %0d entries", cycle - started, out_count);
+          rst_n  <= 1'b0;
+          active <= 1'b0;
+          repeat (4) @(posedge clk);
+          rst_n <= 1'b1;
+          @(posedge clk);
+          wait_idle("after reset", IDLE_LIMIT);
+          quiet = 1'b1;
+          repeat (64) @(posedge clk);
+          return;
+        end
+        $display("  stop after %0d cycles and %0d entries", cycle - started, out_count);
+        job.stop <= 1'b1;
+      end
+      if (errs_seen.size() > 0 && !stopping) begin
+        $display("  error report after %0d entries: unit %0d code %h run %0d", out_count,
+                 errs_seen[0].unit, errs_seen[0].code, errs_seen[0].run);
+        stopping = 1;
+        stop_cycle = cycle;
+        check_outputs = 0;
+        job.stop <= 1'b1;
+      end
+      if (stopping && cycle - stop_cycle > 2 && job.tree_idle) break;
+      if (stopping && cycle - stop_cycle > STOP_LIMIT) begin
+        error($sformatf("tree_idle still low %0d cycles after stop", STOP_LIMIT));
+        break;
+      end
+      if (cycle - last_progress > progress_limit) begin
+        error($sformatf("no pop or output for %0d cycles", progress_limit));
+        show_stuck();
+        break;
+      end
+      if ((cycle - started) % 50000 == 0) begin
+        $display("  cycle %0d: %0d of %0d entries out", cycle - started, out_count,
+                 expected.size());
+      end
+    end
+    complete = fin_seen && !stopping;
+
+    // Nothing may follow the fin entry or an idle tree
+    if (stopping && job.tree_idle) quiet = 1'b1;
+    repeat (64) @(posedge clk);
+
+    if (complete) begin
+      $display("  fin after %0d cycles, %0d deferrals, %0d predictor holds, %0d corrections",
+               fin_cycle - started, defer_count, hold_count, corr_count);
+      if (out_count != expected.size())
+        error($sformatf("%0d of %0d entries out", out_count, expected.size()));
+      for (int r = 0; r < RUNS; r++) begin
+        if (popped[r] != run_len[r] || reported[r] != run_len[r] || consumed[r] != run_len[r]) begin
+          error($sformatf(
+                "run %0d: %0d entries, %0d popped, %0d reported, %0d out",
+                r,
+                run_len[r],
+                popped[r],
+                reported[r],
+                consumed[r]
+                ));
+        end
+      end
+      if (flips == 0 && corr_count != 0)
+        error($sformatf("%0d corrections without a flipped key", corr_count));
+      if (corr_count < flips)
+        error($sformatf("%0d corrections for %0d flipped keys", corr_count, flips));
+    end
+    if (error_run >= 0) begin
+      if (errs_seen.size() != 1) begin
+        error($sformatf("%0d error reports for one double-bit key error", errs_seen.size()));
+      end else if (errs_seen[0].unit != UNIT_TREE || errs_seen[0].code != ERR_KEY_ECC ||
+                   errs_seen[0].run != 32'(error_run)) begin
+        error($sformatf(
+              "error report unit %0d code %h run %0d, expected unit %0d code %h run %0d",
+              errs_seen[0].unit,
+              errs_seen[0].code,
+              errs_seen[0].run,
+              UNIT_TREE,
+              ERR_KEY_ECC,
+              error_run
+              ));
+      end
+      if (uncorr_count == 0) error("no ecc_key_uncorr event for a double-bit key error");
+    end else begin
+      foreach (errs_seen[i]) begin
+        error($sformatf(
+              "unexpected error report unit %0d code %h run %0d",
+              errs_seen[i].unit,
+              errs_seen[i].code,
+              errs_seen[i].run
+              ));
+      end
+      if (uncorr_count != 0)
+        error($sformatf("%0d ecc_key_uncorr events without a double flip", uncorr_count));
+    end
+
+    // End the job
+    job.flush <= 1'b1;
+    job.stop <= 1'b0;
+    active <= 1'b0;
+    @(posedge clk);
+    job.flush <= 1'b0;
+    quiet = 1'b1;
+    @(posedge clk);
+    wait_idle("after flush", IDLE_LIMIT);
+  endtask
+
+  // Rate of root entries between two output indices
+  function automatic real window_rate(int first, int last);
+    if (last <= first || last >= out_cycle.size()) return 0.0;
+    return real'(last - first) / real'(out_cycle[last] - out_cycle[first]);
+  endfunction
+
+  function automatic real window_holds(int first, int last);
+    if (last <= first || last >= out_cycle.size()) return 1.0;
+    return real'(hold_at_out[last] - hold_at_out[first]) / real'(out_cycle[last] - out_cycle[first]);
+  endfunction
+
+  task automatic test_random(int jobs);
+    key_mode_e modes[3] = '{KEYS_UINT64, KEYS_NARROW, KEYS_FULL};
+    for (int j = 0; j < jobs; j++) begin
+      int runs = (j % 3 == 1) ? $urandom_range(RUNS, 1) : RUNS;
+      int max_len = (LEVELS <= 3) ? 40 : (LEVELS <= 8 ? 24 : 12);
+      set_leaves(12, 4, 1500, 300);
+      set_root(85, 16, 2, 40);
+      make_merge_job(runs, modes[j%3], 35, 5, max_len, 15);
+      run_job($sformatf("random %0d", j));
+    end
+  endtask
+
+  task automatic test_equal(int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      if (j % 2 == 0) set_leaves(8, 5, 1200, 200);
+      else set_leaves(0, 0, 0, 0);
+      set_root(100, 16, 0, 0);
+      make_merge_job(RUNS, KEYS_EQUAL, 30, 0, 12, 10);
+      run_job($sformatf("equal keys %0d", j));
+    end
+  endtask
+
+  task automatic test_deep();
+    for (int level = 1; level <= int'(DEEP_LEVELS) && level <= int'(LEVELS); level++) begin
+      int  width = 1 << (LEVELS - level + 1);
+      int  announce = RUNS + width;
+      int  winner_len = 3 * announce / width;
+      int  winners;
+      int  first;
+      int  last;
+      real rate;
+      if (winner_len < 8) winner_len = 8;
+      winners = width * winner_len;
+      set_leaves(0, 0, 0, 0);
+      set_root(100, root_credits, 0, 0);
+      make_deep_job(level, winner_len, 1);
+      run_job($sformatf("cell %0d channel 0 wins with %0d leaves", level, width));
+
+      // Skip the initial announcements of one chunk per cycle
+      first = winners / 4;
+      while (first < out_cycle.size() && out_cycle[first] < out_cycle[0] + announce) first++;
+      last = winners * 19 / 20;
+      if (first >= last) error($sformatf("cell %0d has no measurement window", level));
+      rate = window_rate(first, last);
+      $display("MEASURE deep_rate_cell%0d %.4f entries/cycle (target 0.99)", level, rate);
+      if (rate < 0.99)
+        error($sformatf("cell %0d run of requests to channel 0 sustains %.4f", level, rate));
+    end
+  endtask
+
+  task automatic test_backpressure(int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      int cap = (j == 0) ? 1 : $urandom_range(16, 2);
+      set_leaves(6, 3, 600, 100);
+      set_root($urandom_range(80, 20), cap, 20, 300);
+      make_merge_job(RUNS, (j % 2) ? KEYS_NARROW : KEYS_UINT64, 30, 5, 20, 10);
+      run_job($sformatf("backpressure %0d with %0d credits", j, cap));
+    end
+  endtask
+
+  task automatic test_ecc();
+    int flips;
+    int bad_run;
+    set_leaves(6, 2, 400, 100);
+    set_root(90, 16, 0, 0);
+    make_merge_job(RUNS, KEYS_UINT64, 20, 5, 16, 10);
+    flips = add_single_flips(4);
+    if (flips == 0) entries[entries.size()/2].flip_a = 8'(CW_W - 1);
+    run_job("single-bit flips");
+
+    make_merge_job(RUNS, KEYS_FULL, 20, 5, 16, 10);
+    bad_run = add_double_flip();
+    run_job("double-bit flip", -1, -1, bad_run);
+
+    make_merge_job(RUNS, KEYS_NARROW, 20, 5, 16, 10);
+    run_job("clean job after the error");
+  endtask
+
+  task automatic test_abort();
+    int stop_points [5] = '{3, -1, -1, (LEVELS <= 3) ? 60 : 2000, -1};
+    int stop_entries[5] = '{-1, -1, -1, -1, -1};
+    set_root(90, 16, 0, 0);
+    for (int j = 0; j < 5; j++) begin
+      set_leaves(8, 4, 800, 200);
+      make_merge_job(RUNS, KEYS_UINT64, 25, 5, 20, 10);
+      tb_tree_ref::build_expected();
+      if (j == 1) stop_entries[j] = expected.size() / 3;
+      if (j == 2) stop_entries[j] = expected.size() - 5;
+      if (j == 4) stop_entries[j] = expected.size() / 2;
+      if (j < 4) run_job($sformatf("abort %0d", j), stop_points[j], stop_entries[j]);
+      else run_job("reset in mid-traffic", -1, stop_entries[j], -1, 1);
+
+      make_merge_job(RUNS, KEYS_NARROW, 25, 5, 12, 10);
+      run_job($sformatf("clean job after abort %0d", j));
+    end
+  endtask
+
+  task automatic test_rate(int length);
+    int  first;
+    int  last;
+    real rate;
+    real holds;
+    set_leaves(0, 0, 0, 0);
+    set_root(100, root_credits, 0, 0);
+    make_merge_job(RUNS, KEYS_UINT64, 0, length, length, 0);
+    run_job("rate");
+    first = expected.size() / 10;
+    last  = expected.size() * 9 / 10;
+    rate  = window_rate(first, last);
+    holds = window_holds(first, last);
+    $display("  window of %0d entries from entry %0d", last - first, first);
+    $display("MEASURE tree_rate %.4f entries/cycle (target 0.99)", rate);
+    $display("MEASURE pred_hold_rate %.5f holds/cycle (target < 0.005)", holds);
+    if (rate < 0.99) error($sformatf("merge rate %.4f below 0.99", rate));
+    if (holds >= 0.005) error($sformatf("predictor hold rate %.5f not below 0.005", holds));
+  endtask
+
+  task automatic test_local();
+    int sizes[5] = '{TILE_ENTRIES, 2 * TILE_ENTRIES, 3 * TILE_ENTRIES - 7, 6 * TILE_ENTRIES + 9, 5};
+    key_mode_e modes[3] = '{KEYS_UINT64, KEYS_NARROW, KEYS_FULL};
+    for (int j = 0; j < 5; j++) begin
+      set_leaves(3, 2, 300, 20);
+      set_root(90, 16, 2, 30);
+      make_local_job(sizes[j], modes[j%3]);
+      run_job($sformatf("run formation %0d", j));
+    end
+  endtask
+
+  initial begin
+    string test;
+    int seed;
+    int jobs;
+    int length;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 3;
+    if (!$value$plusargs("length=%d", length)) length = 40;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("credits=%d", root_credits));
+    void'($urandom(seed));
+    key_w  = KEY_W;
+    errors = 0;
+    cycle  = 0;
+    set_leaves(0, 0, 0, 0);
+    set_root(0, 1, 0, 0);
+    clear_job();
+    clear_progress();
+    $display("tree test %s, LEVELS %0d, DEEP_LEVELS %0d, KEY_W %0d, seed %0d", test, LEVELS,
+             DEEP_LEVELS, KEY_W, seed);
+
+    reset_tree();
+    case (test)
+      "random": test_random(jobs);
+      "equal": test_equal(jobs);
+      "deep": test_deep();
+      "backpressure": test_backpressure(jobs);
+      "ecc": test_ecc();
+      "abort": test_abort();
+      "rate": test_rate(length);
+      "local": test_local();
+      default: error($sformatf("unknown test %s", test));
+    endcase
+
+    if (errors == 0) $display("PASS tb_tree %s LEVELS %0d", test, LEVELS);
+    else $display("FAIL tb_tree %s LEVELS %0d: %0d errors", test, LEVELS, errors);
+    $finish;
+  end
+
+endmodule
