@@ -1,0 +1,278 @@
+Merge tree
+==========
+
+The merge tree turns the staged keys of up to ``2**LEVELS`` sorted runs into
+one stream in (key, run) order. It has one cell per level. Cell 1 is the root,
+cell ``LEVELS`` is the leaf and reads the staging key slots, and every cell in
+between keeps the input FIFOs of its level in one shared memory. The design
+follows "Large Utility Sorting on FPGAs", sections II.C to II.G: logical FIFOs
+in shared RAM, refill requests passed from cell to cell, finished flags, a
+speculative compare and a predicting boundary stage between deep and shallow
+levels.
+
+The unit is ``ibs_tree`` (``rtl/tree.f``). It instantiates ``ibs_tree_cell``
+once per level, an ``ibs_tree_store`` beside every cell except the leaf, an
+``ibs_tree_leaf_src`` beside the leaf and one ``ibs_stall_predictor`` between
+cell ``DEEP_LEVELS`` and cell ``DEEP_LEVELS + 1``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - ``job``
+     - ``ibs_job_if.tree``
+     - ``start``, ``stop``, ``flush``, ``cfg.num_runs``, ``cfg.opcode`` in, ``tree_idle`` out
+   * - ``keys``
+     - ``ibs_keyslot_if.tree``
+     - Key slot reads, frees (``pop_*``) and arrivals (``avail_*``)
+   * - ``out``
+     - ``ibs_tree_out_if.tree``
+     - One entry per ``req`` pulse, then one entry with ``fin`` set
+   * - ``pop``
+     - ``ibs_pop_if.tree``
+     - Every leaf pop with its run, position and corrected key
+   * - ``err``
+     - ``ibs_err_if.src``
+     - ``KEY_ECC`` and ``TREE_PARITY`` faults
+   * - ``evt``
+     - ``evt_t``
+     - ``ecc_key_corr``, ``ecc_key_uncorr``, ``tree_parity``, ``pred_hold``, ``tree_defer``
+
+Parameters are ``LEVELS`` (12 product, 8 layout, 3 formal), ``DEEP_LEVELS``
+(7, 7, 1) and ``KEY_W`` (132, 132, 4).
+
+Entries and storage
+-------------------
+
+A tree entry is ``{parity, key, run, tag, fin, eot}``, which is
+``KEY_W + LEVELS + 7`` bits (151 in the product). The tag is
+``{0, half, slot}`` of the key slot the entry came from. Parity is even parity
+over the rest of the entry. It is written with every stored entry and checked
+when the entry is popped.
+
+Cell k owns the ``2**k`` input FIFOs that cell k+1 pushes into. Cells 1 to
+``DEEP_LEVELS`` have depth 8, the others depth 2. Each store splits its FIFOs
+over ``ibs_ram_1r1w`` banks by input side (even or odd input) and by slot
+modulo 4 (depth 8) or modulo 2 (depth 2). A read therefore fetches the first
+three (deep) or two (shallow) entries of both inputs in one cycle, while the
+single push of the cycle goes to one bank. Read pointers, counts and
+finished flags are flop tables beside the banks. A push is counted at the end
+of its write cycle, so a read never sees a slot whose write collides with it
+and no bypass is needed.
+
+Requests and the cell pipeline
+------------------------------
+
+A request to cell k names output channel c, whose inputs are 2c and 2c+1. In
+every cycle the cell admits one item, in this priority:
+
+#. the fill sweep, which visits every channel once per job,
+#. a retry from the requeue queue,
+#. a retry from the wake queue,
+#. a request from the cell above (from ``out.req`` at the root).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Internal cell
+     - Leaf
+   * - R
+     - Pointer lookup, bank reads issued
+     - Position lookup, ``keys.rd_*`` issued
+   * - wait
+     - (none)
+     - Two cycles of ``KEYSLOT_RD_LAT``, then SECDED correction
+   * - C1
+     - Six (deep) or three (shallow) pair compares, each split into two 72-bit halves
+     - Three pair compares
+   * - C2
+     - Halves combined, winner picked, pop and push decided
+     - Same
+   * - out
+     - Push to the cell above and refill request to the cell below, both registered
+     - Push, ``keys.pop`` and ``pop``, all registered
+
+The read in stage R does not see the pops of the two items still in C1 and
+C2 (four at the leaf). Stage C2 counts those pops on the same channel and
+selects the pair that is one or two pops ahead (A1:B0, A0:B1, A2:B0, A1:B1 or
+A0:B2), so back-to-back requests to one channel need no stall. If the head
+that the count points at was not visible to the read, the item cannot be
+served in this pass.
+
+Requests between cells are covered by credits. A cell admits an item only
+while it holds a credit for the request queue (8 entries) of the cell below.
+It returns the credit itself when the item pushes nothing downward, and the
+cell below returns it when it takes the request.
+
+Deferral and retries
+--------------------
+
+A request whose pair has an input that is neither visible nor finished is
+deferred. The channel's owed count goes up by one and ``evt.tree_defer``
+pulses. A channel is eligible for a retry while its owed count is nonzero and
+both inputs show a head or are finished. A channel enters a retry queue when:
+
+* a push (or, at the leaf, an ``avail`` event) touches it while it is eligible,
+* a deferral is recorded and both inputs are ready, counting a push in the same cycle,
+* a served retry leaves its owed count nonzero.
+
+A queued flag per channel keeps each channel in the queues at most once, so
+each queue holds one entry per channel (flops up to 64 channels,
+``ibs_ram_1r1w`` above). A retry that finds its owed count at zero does
+nothing.
+
+Finished entries and tile ends
+------------------------------
+
+Runs at or beyond ``num_runs`` are finished from the start. A run is also
+finished once ``avail_last`` has been seen and every visible key is popped. A
+cell whose two inputs are both finished pushes a finished entry, which sets
+the finished flag of that FIFO and takes no slot. The channel's owed count is
+cleared at the same time, and every later request for it pushes the finished
+entry again, which changes nothing. The root presents a
+finished entry on ``out`` once, for the first request after both root inputs
+are finished, and then stops admitting work.
+
+In run formation a popped entry with ``eot`` set marks its input exhausted,
+and an exhausted input compares as finished. When the other input is already
+exhausted or finished, both marks are cleared and the pushed entry carries
+``eot``. With ``OP_RUNFORM`` the root does not compare. It outputs from the
+current half until it pops an ``eot`` entry and then switches halves. If the
+current half is finished, it takes the other one.
+
+Fill, stop and flush
+--------------------
+
+On ``job.start`` every owed count is set to the depth of the FIFO it feeds
+(the root's owed count starts at 0), and the fill sweep runs bottom up: the
+leaf sweeps its channels first, and each cell starts when the cell below has
+finished. Channels with two finished inputs push their finished entries, and
+the others fill themselves through retries as chunks arrive.
+
+With ``job.stop`` high no cell admits new work. Items already in a pipeline
+finish, including their ``keys.pop`` reports. ``tree_idle`` rises once every
+pipeline is empty. ``job.flush`` clears every table, queue and credit in one
+cycle, so ``tree_idle`` is high again in the cycle after the flush. After a
+reset the tree is idle at once.
+
+Stall predictor
+---------------
+
+Requests from cell ``DEEP_LEVELS`` to cell ``DEEP_LEVELS + 1`` pass through
+``ibs_stall_predictor``. It keeps the channels it released in each of the last
+``WINDOW`` cycles and holds the oldest request while two releases to the same
+channel are already in the window, which is what a depth-2 FIFO covers. The
+window is 8 cycles when a shallow cell feeds another shallow cell (the refill
+of a shallow FIFO fed by the leaf becomes readable 9 cycles after the request
+reached it) and 4 cycles when only the leaf is below. Requests are released in
+order, and every held cycle counts in ``evt.pred_hold``.
+
+Faults and events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Report
+     - Event
+   * - Single-bit key slot error in a popped key
+     - Corrected
+     - ``ecc_key_corr``
+   * - Double-bit key slot error in a popped key
+     - ``UNIT_TREE``, ``ERR_KEY_ECC``
+     - ``ecc_key_uncorr``
+   * - Parity error in a popped tree entry
+     - ``UNIT_TREE``, ``ERR_TREE_PARITY``
+     - ``tree_parity``
+
+A key ECC report names the run and, as ``offset``, the number of entries
+popped from that run earlier in the job, so it is the entry offset for a run
+that starts at entry 0. The leaf keeps this count per run in an
+``ibs_ram_1r1w`` with a valid bit per run, which is cleared with the other
+tables. A parity report names the run of the entry and holds its key slot
+position (the tag, 0 to 7) as ``offset``, because cells above the leaf do not
+track positions within a run. Only popped entries are checked, so each fault
+is reported once. If two cells fault in the same cycle, only one report is
+kept. Each event bit is the OR over all cells, so two deferrals in one cycle
+count once.
+
+Timing figures
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Items admitted per cycle by each cell, for any sequence of channels
+     - 1
+   * - Request in stage R to push in the cell above, internal cell
+     - 3 cycles
+   * - Request in stage R to push in the cell above, leaf
+     - 5 cycles
+   * - Refill round trip in cells 1 to ``DEEP_LEVELS``: an entry pushed for a request that cell k+1 admits in cycle t is readable by cell k in cycle t + 4
+     - 4 cycles
+   * - Same for a cell whose child is the leaf (cell 7 in the layout build)
+     - 6 cycles
+   * - Root output latency: an ``out.req`` in cycle t, with both root heads present and no retry pending at the root, gives ``out.valid`` in cycle t + 3
+     - 3 cycles
+
+Verification
+------------
+
+The bound checker ``dv/checkers/ibs_tree_chk.sv`` binds into ``ibs_tree`` and
+reaches every level by hierarchical name. It asserts:
+
+* ``out.valid`` only for granted requests, the finished entry once and last,
+* sorted output on (key, run) in merge mode and every run in tag order,
+* no FIFO overflow, no pop of an empty FIFO or an empty leaf run, no real entry after a finished one,
+* owed counts never above the depth of the FIFO above, admission only with a credit,
+* no channel left eligible without a retry (wake, deferral recheck and requeue),
+* the serve and refill timing above,
+* no request deferral in a shallow cell while the tree is settled,
+* the root output latency above.
+
+The tree is settled when every leaf run holds two keys or is finished,
+nothing is owed, queued or swept in the cells at and below
+``DEEP_LEVELS + 1`` and their request queues are empty, and this has held for
+``3 x (LEVELS - DEEP_LEVELS) + 6`` cycles, which covers a request already
+below the boundary.
+
+``make formal-tree`` runs four SymbiYosys proofs on ``LEVELS`` = 3,
+``DEEP_LEVELS`` = 1 and ``KEY_W`` = 4 through the wrapper
+``dv/formal/tree/ibs_tree_formal.sv``. The environment starts one merge job of
+up to four runs with one chunk of up to four keys each, delivered in any order
+and at any time. Every proof is bounded model checking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth
+   * - ``sorted``
+     - Output sorted on (key, run), every run in its own order
+     - 26
+   * - ``conserve``
+     - Every entry once with its own key, only granted entries, the finished entry after all of them
+     - 26
+   * - ``fifo``
+     - No FIFO overflow or empty pop, no shallow deferral once settled
+     - 34
+   * - ``latency``
+     - Root output latency of 3 cycles
+     - 30
+
+The first root output is reachable at about step 17, the fourth at step 26
+and the sixth at step 32, so the proofs cover the fill and the first outputs
+of a job. A settled
+tree that receives a root request is first reachable at step 28, which leaves
+the ``fifo`` proof six steps of settled operation. Each proof uses ``abc
+bmc3`` and must finish within 600 seconds, or ``make formal-tree`` fails.

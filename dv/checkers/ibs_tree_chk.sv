@@ -1,0 +1,298 @@
+// Merge tree checker
+
+module ibs_tree_chk #(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned DEEP_LEVELS = 7,
+    parameter int unsigned KEY_W = 132
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       job_start,
+    input logic                       job_flush,
+    input logic                       active,
+    input logic                       local_mode,
+    input logic                       out_req,
+    input logic                       out_valid,
+    input logic          [ KEY_W-1:0] out_key,
+    input logic          [LEVELS-1:0] out_run,
+    input logic          [       3:0] out_tag,
+    input logic                       out_fin,
+    input ibs_pkg::evt_t              evt
+);
+
+  import ibs_pkg::*;
+
+  localparam int unsigned NRUN = 2 ** LEVELS;
+  localparam int unsigned ROOT_LAT = 3;
+  localparam int unsigned SETTLE = 3 * (LEVELS - DEEP_LEVELS) + 6;
+
+  logic off;
+  assign off = !rst_n || job_flush;
+
+  // Track grants, order and the end of the job
+  logic [31:0] granted;
+  logic fin_done;
+  logic have_prev;
+  logic [KEY_W+LEVELS-1:0] prev_pair;
+  logic run_seen[NRUN];
+  logic [2:0] next_pos[NRUN];
+
+  always_ff @(posedge clk) begin
+    if (off) begin
+      granted   <= '0;
+      fin_done  <= 1'b0;
+      have_prev <= 1'b0;
+      prev_pair <= '0;
+      for (int unsigned r = 0; r < NRUN; r++) begin
+        run_seen[r] <= 1'b0;
+        next_pos[r] <= '0;
+      end
+    end else begin
+      granted <= granted + 32'(out_req && (active || job_start)) - 32'(out_valid);
+      if (out_valid && out_fin) begin
+        fin_done <= 1'b1;
+      end
+      if (out_valid && !out_fin) begin
+        have_prev <= 1'b1;
+        prev_pair <= {out_key, out_run};
+        run_seen[out_run] <= 1'b1;
+        next_pos[out_run] <= out_tag[2:0] + 3'd1;
+      end
+    end
+  end
+
+  // Present only granted entries
+  a_granted :
+  assert property (@(posedge clk) disable iff (off) out_valid |-> granted != '0);
+
+  // Present the finished entry once and nothing after it
+  a_fin_last :
+  assert property (@(posedge clk) disable iff (off) out_valid |-> !fin_done);
+
+  // Leave in (key, run) order
+  a_sorted :
+  assert property (@(posedge clk) disable iff (off)
+      out_valid && !out_fin && have_prev && !local_mode |-> {out_key, out_run} >= prev_pair);
+
+  // Keep every run in its own order
+  a_stable :
+  assert property (@(posedge clk) disable iff (off)
+      out_valid && !out_fin && run_seen[out_run] |-> out_tag[2:0] == next_pos[out_run]);
+
+  // Drive only the tree event bits
+  a_evt_bits :
+  assert property (@(posedge clk) disable iff (off) (evt & ~('0 | evt_t
+'{
+      ecc_key_corr: 1'b1,
+      ecc_key_uncorr: 1'b1,
+      tree_parity: 1'b1,
+      pred_hold: 1'b1,
+      tree_defer: 1'b1,
+      default: 1'b0
+  }
+  )) == '0);
+
+  // Settle once every leaf is ready and nothing is owed or queued below the boundary
+
+  logic leaf_ready;
+  logic [LEVELS:1] lower_quiet;
+  logic quiet_now;
+  logic [7:0] settled_for;
+  logic settled;
+
+  always_comb begin
+    leaf_ready = 1'b1;
+    for (int unsigned r = 0; r < NRUN; r++) begin
+      if (g_level[LEVELS].g_leaf.u_src.avail[r] < 4'd2 && 13'(r) < g_level[LEVELS].g_leaf.u_src.num_runs
+          && !(g_level[LEVELS].g_leaf.u_src.last[r] && g_level[LEVELS].g_leaf.u_src.avail[r] == '0)) begin
+        leaf_ready = 1'b0;
+      end
+    end
+  end
+
+  assign quiet_now = leaf_ready && &lower_quiet;
+
+  always_ff @(posedge clk) begin
+    if (off || job_start || !quiet_now) begin
+      settled_for <= '0;
+    end else if (settled_for != 8'hFF) begin
+      settled_for <= settled_for + 1'b1;
+    end
+  end
+
+  assign settled = settled_for >= 8'(SETTLE);
+
+  // Return the root entry in a fixed time once the root holds both heads
+  logic root_ready;
+  assign root_ready = (g_level[1].g_store.u_store.count[0] != '0 || g_level[1].g_store.u_store.fin[0])
+      && (g_level[1].g_store.u_store.count[1] != '0 || g_level[1].g_store.u_store.fin[1])
+      && g_level[1].u_cell.owed[0] == '0 && g_level[1].u_cell.rq_empty && g_level[1].u_cell.wq_empty
+      && !g_level[1].u_cell.sweeping && g_level[1].u_cell.credits != '0;
+
+  a_root_latency :
+  assert property (@(posedge clk) disable iff (off)
+      out_req && granted == '0 && root_ready && !fin_done |-> ##ROOT_LAT out_valid);
+
+  for (genvar k = 1; k <= LEVELS; k++) begin : g_chk
+    localparam bit ROOT = k == 1;
+    localparam bit LEAF = k == LEVELS;
+    localparam bit SHALLOW = k > DEEP_LEVELS;
+    localparam int unsigned SRC_LAT = LEAF ? KEYSLOT_RD_LAT + 1 : 1;
+    localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? 8 : 2;
+    localparam int unsigned DEPTH = k <= DEEP_LEVELS ? 8 : 2;
+    localparam int unsigned NCH = 2 ** (k > 1 ? k - 1 : 1);
+    localparam int unsigned IN_W = (k > 1 ? k - 1 : 1) + 1;
+
+    // Mark a level quiet when nothing is owed, queued or waiting
+    logic owed_zero;
+    always_comb begin
+      owed_zero = 1'b1;
+      for (int unsigned c = 0; c < NCH; c++) begin
+        if (g_level[k].u_cell.owed[c] != '0) begin
+          owed_zero = 1'b0;
+        end
+      end
+    end
+
+    if (k > DEEP_LEVELS) begin : g_quiet
+      assign lower_quiet[k] = owed_zero && g_level[k].u_cell.rq_empty
+          && g_level[k].u_cell.wq_empty && !g_level[k].u_cell.sweeping
+          && g_level[k].u_cell.g_queue_in.q_empty;
+    end else begin : g_loud
+      assign lower_quiet[k] = 1'b1;
+    end
+
+    // Keep owed counts within the FIFO above
+    if (!ROOT) begin : g_owed
+      a_owed_bound :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].u_cell.c2.valid |->
+          g_level[k].u_cell.owed[g_level[k].u_cell.c2.chan] <= 4'(OWED_INIT));
+    end
+
+    // Admit only with a credit for the cell below
+    if (!LEAF) begin : g_credit
+      a_credit :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].u_cell.rd_valid |-> g_level[k].u_cell.credits != '0);
+    end
+
+    // Leave no channel eligible without a retry
+    a_requeue_defer :
+    assert property (@(posedge clk) disable iff (off)
+        g_level[k].u_cell.defer && g_level[k].u_cell.ready_a_now
+        && g_level[k].u_cell.ready_b_now |=>
+        g_level[k].u_cell.queued[$past(
+        g_level[k].u_cell.c2.chan
+    )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
+        g_level[k].u_cell.c2.chan
+    ));
+
+    a_requeue_retry :
+    assert property (@(posedge clk) disable iff (off)
+        g_level[k].u_cell.c2.retry && g_level[k].u_cell.serve
+        && g_level[k].u_cell.owed[g_level[k].u_cell.c2.chan] > 1 |=>
+        g_level[k].u_cell.queued[$past(
+        g_level[k].u_cell.c2.chan
+    )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
+        g_level[k].u_cell.c2.chan
+    ));
+
+    a_wake :
+    assert property (@(posedge clk) disable iff (off)
+        g_level[k].u_cell.wake_valid
+        && g_level[k].u_cell.owed[g_level[k].u_cell.wake_chan] != '0
+        && (g_level[k].u_cell.wake_a_ok || g_level[k].u_cell.exh_a[g_level[k].u_cell.wake_chan])
+        && (g_level[k].u_cell.wake_b_ok || g_level[k].u_cell.exh_b[g_level[k].u_cell.wake_chan])
+        |=> g_level[k].u_cell.queued[$past(
+        g_level[k].u_cell.wake_chan
+    )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
+        g_level[k].u_cell.wake_chan
+    ));
+
+    // Serve in fixed time after the read
+    a_serve_time :
+    assert property (@(posedge clk) disable iff (off) g_level[k].u_cell.serve |-> $past(
+        g_level[k].u_cell.rd_valid, SRC_LAT + 1
+    ));
+
+    a_serve_push :
+    assert property (@(posedge clk) disable iff (off)
+        g_level[k].u_cell.serve |=> g_level[k].u_cell.push_valid);
+
+    // Defer no request below the boundary on a settled tree
+    if (SHALLOW && !LEAF) begin : g_no_defer
+      a_no_defer :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].u_cell.defer && !g_level[k].u_cell.c2.retry |-> !settled);
+    end
+
+    if (!LEAF) begin : g_store
+      logic [IN_W-1:0] push_idx;
+      logic [IN_W-1:0] pop_idx;
+      assign push_idx = g_level[k].g_store.u_store.push_idx;
+      assign pop_idx  = g_level[k].g_store.u_store.pop_idx;
+
+      // Keep every logical FIFO within its depth
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].g_store.u_store.push_store |->
+          g_level[k].g_store.u_store.count[push_idx] < 4'(DEPTH)
+          || g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx);
+
+      // Pop only a FIFO that holds entries
+      a_no_underflow :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].g_store.u_store.pop_valid |->
+          g_level[k].g_store.u_store.count[pop_idx] != '0);
+
+      // Push nothing after a finished entry
+      a_fin_tail :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].g_store.u_store.push_store |-> !g_level[k].g_store.u_store.fin[push_idx]);
+
+      // Count a push for the next read, which makes the refill round trip four cycles
+      // (read, compare, decide and push in the cell below, then visible here)
+      logic [IN_W-1:0] last_idx;
+      logic [3:0] last_count;
+      logic last_push;
+      always_ff @(posedge clk) begin
+        last_idx <= push_idx;
+        last_count <= 4'(g_level[k].g_store.u_store.count[push_idx]);
+        last_push <= g_level[k].g_store.u_store.push_store
+            && !(g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx);
+      end
+
+      a_refill_visible :
+      assert property (@(posedge clk) disable iff (off)
+          last_push |-> 4'(g_level[k].g_store.u_store.count[last_idx]) == last_count + 1'b1);
+    end else begin : g_leaf
+      // Pop only visible keys
+      a_leaf_underflow :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].g_leaf.u_src.pop_valid |->
+          g_level[k].g_leaf.u_src.avail[g_level[k].g_leaf.u_src.pop_idx] != '0);
+    end
+  end
+
+endmodule
+
+bind ibs_tree ibs_tree_chk #(
+    .LEVELS     (LEVELS),
+    .DEEP_LEVELS(DEEP_LEVELS),
+    .KEY_W      (KEY_W)
+) u_tree_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .job_start (job.start),
+    .job_flush (job.flush),
+    .active    (active),
+    .local_mode(local_mode),
+    .out_req   (out.req),
+    .out_valid (out.valid),
+    .out_key   (out.key),
+    .out_run   (out.run),
+    .out_tag   (out.tag),
+    .out_fin   (out.fin),
+    .evt       (evt)
+);

@@ -1,0 +1,27 @@
+# Merge tree
+
+LINT_TARGETS += lint-tree
+FORMAL_TARGETS += formal-tree
+
+TREE_F := rtl/tree.f
+TREE_WRAP := dv/formal/tree/ibs_tree_formal.sv
+TREE_BUILDS := 3,1,4 8,7,132 12,7,132
+TREE_PROOFS := sorted conserve fifo latency
+
+lint-tree:
+	@for b in $(TREE_BUILDS); do \
+	  set -- $$(echo $$b | tr , ' '); \
+	  echo "lint-tree: LEVELS=$$1 DEEP_LEVELS=$$2 KEY_W=$$3"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(TREE_F) $(TREE_WRAP) \
+	    --top-module ibs_tree_formal -GLEVELS=$$1 -GDEEP_LEVELS=$$2 -GKEY_W=$$3 || exit 1; \
+	  $(SLANG) -q -f $(COMMON_F) -f $(TREE_F) $(TREE_WRAP) --top ibs_tree_formal \
+	    -G LEVELS=$$1 -G DEEP_LEVELS=$$2 -G KEY_W=$$3 || exit 1; \
+	done
+
+formal-tree:
+	@mkdir -p $(BUILD)/tree/formal
+	@for p in $(TREE_PROOFS); do \
+	  echo "formal-tree: proof $$p"; \
+	  timeout 600 $(SBY) -f -d $(BUILD)/tree/formal/$$p dv/formal/tree/tree_$$p.sby || exit 1; \
+	done
+	@echo "formal-tree: all proofs passed"

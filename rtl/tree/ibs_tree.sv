@@ -1,0 +1,394 @@
+// Merge tree sequencer
+
+module ibs_tree #(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned DEEP_LEVELS = 7,
+    parameter int unsigned KEY_W = 132
+) (
+    input logic clk,
+    input logic rst_n,
+    ibs_job_if.tree job,
+    ibs_keyslot_if.tree keys,
+    ibs_tree_out_if.tree out,
+    ibs_pop_if.tree pop,
+    ibs_err_if.src err,
+    output ibs_pkg::evt_t evt
+);
+
+  import ibs_pkg::*;
+
+  localparam int unsigned ENT_W = KEY_W + LEVELS + 7;
+  localparam int unsigned DEEP_DEPTH = 8;
+  localparam int unsigned SHALLOW_DEPTH = 2;
+  localparam int unsigned REQ_DEPTH = 8;
+  localparam int unsigned LEAF_LAT = KEYSLOT_RD_LAT + 1;
+  localparam int unsigned RUN_LSB = 6;
+  localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
+
+  // The last shallow cell sees a refill from the leaf 9 cycles after its own
+  // request, so the window spans 8 cycles. With only the leaf below the
+  // boundary it covers the leaf's four pops in flight.
+  localparam int unsigned PRED_WINDOW = LEVELS > DEEP_LEVELS + 1 ? 8 : 4;
+
+  // Job state
+
+  logic active;
+  logic local_mode;
+  logic [12:0] num_runs;
+  logic start_q;
+  logic fin_seen;
+  logic running;
+  logic any_busy;
+  logic clear;
+
+  assign clear   = job.flush;
+  assign running = active && !job.stop && !fin_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      active <= 1'b0;
+      local_mode <= 1'b0;
+      num_runs <= '0;
+      start_q <= 1'b0;
+      fin_seen <= 1'b0;
+    end else begin
+      start_q <= job.start;
+      if (job.start) begin
+        active <= 1'b1;
+        local_mode <= job.cfg.opcode == OP_RUNFORM;
+        num_runs <= job.cfg.num_runs;
+      end
+      if (out.valid && out.fin) begin
+        fin_seen <= 1'b1;
+      end
+    end
+  end
+
+  assign job.tree_idle = !active || ((job.stop || fin_seen) && !any_busy);
+
+  // Level-to-level wiring, sized for the widest level
+
+  logic req_valid[LEVELS+1];
+  logic [LEVELS-1:0] req_chan[LEVELS+1];
+  logic req_take[LEVELS+1];
+  logic ref_valid[LEVELS+1];
+  logic [LEVELS-1:0] ref_chan[LEVELS+1];
+  logic ref_take[LEVELS+1];
+  logic push_valid[LEVELS+2];
+  logic [LEVELS-1:0] push_chan[LEVELS+2];
+  logic [ENT_W-1:0] push_ent[LEVELS+2];
+  logic sweep_go[LEVELS+2];
+  logic sweep_done[LEVELS+1];
+  logic busy[LEVELS+1];
+  err_t cell_err[LEVELS+1];
+  logic [LEVELS:1] evt_defer;
+  logic [LEVELS:1] evt_parity;
+  logic [LEVELS:1] evt_corr;
+  logic [LEVELS:1] evt_uncorr;
+  logic pred_hold;
+  logic [31:0] leaf_offset;
+  err_t leaf_err;
+
+  assign sweep_go[LEVELS+1] = 1'b0;
+
+  for (genvar k = 1; k <= LEVELS; k++) begin : g_level
+    localparam bit ROOT = k == 1;
+    localparam bit LEAF = k == LEVELS;
+    localparam bit DEEP = k <= DEEP_LEVELS;
+    localparam int unsigned LOOK = DEEP && !LEAF ? 3 : 2;
+    localparam int unsigned LOOK_W = $clog2(LOOK + 1);
+    localparam int unsigned CH_W = k > 1 ? k - 1 : 1;
+    localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? DEEP_DEPTH : SHALLOW_DEPTH;
+
+    logic                         rd_valid;
+    logic [  CH_W-1:0]            rd_chan;
+    logic [  LOOK-1:0][ENT_W-1:0] snap_a;
+    logic [  LOOK-1:0][ENT_W-1:0] snap_b;
+    logic [LOOK_W-1:0]            snap_cnt_a;
+    logic [LOOK_W-1:0]            snap_cnt_b;
+    logic [  LOOK-1:0]            snap_corr_a;
+    logic [  LOOK-1:0]            snap_corr_b;
+    logic [  LOOK-1:0]            snap_bad_a;
+    logic [  LOOK-1:0]            snap_bad_b;
+    logic [  CH_W-1:0]            q_chan;
+    logic                         q_a_some;
+    logic                         q_a_fin;
+    logic                         q_b_some;
+    logic                         q_b_fin;
+    logic                         pop_valid;
+    logic [    CH_W:0]            pop_idx;
+    logic [ KEY_W-1:0]            pop_key;
+    logic                         wake_valid;
+    logic [  CH_W-1:0]            wake_chan;
+    logic                         wake_a_ok;
+    logic                         wake_b_ok;
+    logic [  CH_W-1:0]            cell_push_chan;
+    logic [    CH_W:0]            cell_ref_chan;
+
+    // Sweep bottom up
+    assign sweep_go[k] = LEAF ? start_q : sweep_done[k+1];
+
+    ibs_tree_cell #(
+        .LEVELS   (LEVELS),
+        .LEVEL    (k),
+        .KEY_W    (KEY_W),
+        .LOOK     (LOOK),
+        .SRC_LAT  (LEAF ? LEAF_LAT : 1),
+        .OWED_INIT(ROOT ? 0 : OWED_INIT),
+        .OWED_W   (ROOT ? 16 : 4),
+        .REQ_DEPTH(REQ_DEPTH),
+        .CREDITS  (REQ_DEPTH)
+    ) u_cell (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (job.start),
+        .clear      (clear),
+        .run        (running),
+        .local_mode (local_mode),
+        .sweep_go   (sweep_go[k]),
+        .sweep_done (sweep_done[k]),
+        .busy       (busy[k]),
+        .req_valid  (req_valid[k]),
+        .req_chan   (CH_W'(req_chan[k])),
+        .req_take   (req_take[k]),
+        .push_valid (push_valid[k]),
+        .push_chan  (cell_push_chan),
+        .push_ent   (push_ent[k]),
+        .ref_valid  (ref_valid[k]),
+        .ref_chan   (cell_ref_chan),
+        .ref_take   (ref_take[k]),
+        .rd_valid   (rd_valid),
+        .rd_chan    (rd_chan),
+        .snap_a     (snap_a),
+        .snap_b     (snap_b),
+        .snap_cnt_a (snap_cnt_a),
+        .snap_cnt_b (snap_cnt_b),
+        .snap_corr_a(snap_corr_a),
+        .snap_corr_b(snap_corr_b),
+        .snap_bad_a (snap_bad_a),
+        .snap_bad_b (snap_bad_b),
+        .q_chan     (q_chan),
+        .q_a_some   (q_a_some),
+        .q_a_fin    (q_a_fin),
+        .q_b_some   (q_b_some),
+        .q_b_fin    (q_b_fin),
+        .pop_valid  (pop_valid),
+        .pop_idx    (pop_idx),
+        .pop_key    (pop_key),
+        .wake_valid (wake_valid),
+        .wake_chan  (wake_chan),
+        .wake_a_ok  (wake_a_ok),
+        .wake_b_ok  (wake_b_ok),
+        .err        (cell_err[k]),
+        .evt_defer  (evt_defer[k]),
+        .evt_parity (evt_parity[k]),
+        .evt_corr   (evt_corr[k]),
+        .evt_uncorr (evt_uncorr[k])
+    );
+
+    assign push_chan[k] = LEVELS'(cell_push_chan);
+    assign ref_chan[k]  = LEVELS'(cell_ref_chan);
+
+    if (LEAF) begin : g_leaf
+      ibs_tree_leaf_src #(
+          .LEVELS(LEVELS),
+          .KEY_W (KEY_W),
+          .ENT_W (ENT_W)
+      ) u_src (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .clear         (clear),
+          .num_runs      (num_runs),
+          .rd_valid      (rd_valid),
+          .rd_chan       (rd_chan),
+          .snap_a        (snap_a),
+          .snap_b        (snap_b),
+          .snap_cnt_a    (snap_cnt_a),
+          .snap_cnt_b    (snap_cnt_b),
+          .snap_corr_a   (snap_corr_a),
+          .snap_corr_b   (snap_corr_b),
+          .snap_bad_a    (snap_bad_a),
+          .snap_bad_b    (snap_bad_b),
+          .q_chan        (q_chan),
+          .q_a_some      (q_a_some),
+          .q_a_fin       (q_a_fin),
+          .q_b_some      (q_b_some),
+          .q_b_fin       (q_b_fin),
+          .pop_valid     (pop_valid),
+          .pop_idx       (pop_idx),
+          .pop_key       (pop_key),
+          .wake_valid    (wake_valid),
+          .wake_chan     (wake_chan),
+          .wake_a_ok     (wake_a_ok),
+          .wake_b_ok     (wake_b_ok),
+          .rd_en         (keys.rd_en),
+          .rd_chan_o     (keys.rd_chan),
+          .rd_pos_a0     (keys.rd_pos_a0),
+          .rd_pos_a1     (keys.rd_pos_a1),
+          .rd_pos_b0     (keys.rd_pos_b0),
+          .rd_pos_b1     (keys.rd_pos_b1),
+          .rd_cw_a0      (keys.rd_cw_a0),
+          .rd_cw_a1      (keys.rd_cw_a1),
+          .rd_cw_b0      (keys.rd_cw_b0),
+          .rd_cw_b1      (keys.rd_cw_b1),
+          .slot_pop_valid(keys.pop_valid),
+          .slot_pop_run  (keys.pop_run),
+          .slot_pop_pos  (keys.pop_pos),
+          .avail_valid   (keys.avail_valid && (active || job.start)),
+          .avail_run     (keys.avail_run),
+          .avail_first   (keys.avail_first),
+          .avail_count   (keys.avail_count),
+          .avail_last    (keys.avail_last),
+          .avail_eot     (keys.avail_eot),
+          .leaf_pop_valid(pop.valid),
+          .leaf_pop_run  (pop.run),
+          .leaf_pop_pos  (pop.pos),
+          .leaf_pop_key  (pop.key),
+          .pop_offset    (leaf_offset)
+      );
+    end else begin : g_store
+      ibs_tree_store #(
+          .LEVEL  (k),
+          .ENT_W  (ENT_W),
+          .FIN_BIT(1),
+          .DEPTH  (DEEP ? DEEP_DEPTH : SHALLOW_DEPTH),
+          .LOOK   (LOOK)
+      ) u_store (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .clear     (clear),
+          .rd_valid  (rd_valid),
+          .rd_chan   (rd_chan),
+          .snap_a    (snap_a),
+          .snap_b    (snap_b),
+          .snap_cnt_a(snap_cnt_a),
+          .snap_cnt_b(snap_cnt_b),
+          .q_chan    (q_chan),
+          .q_a_some  (q_a_some),
+          .q_a_fin   (q_a_fin),
+          .q_b_some  (q_b_some),
+          .q_b_fin   (q_b_fin),
+          .pop_valid (pop_valid),
+          .pop_idx   (pop_idx),
+          .push_valid(push_valid[k+1]),
+          .push_idx  ((CH_W + 1)'(push_chan[k+1])),
+          .push_ent  (push_ent[k+1]),
+          .wake_valid(wake_valid),
+          .wake_chan (wake_chan),
+          .wake_a_ok (wake_a_ok),
+          .wake_b_ok (wake_b_ok)
+      );
+
+      assign snap_corr_a = '0;
+      assign snap_corr_b = '0;
+      assign snap_bad_a  = '0;
+      assign snap_bad_b  = '0;
+
+      logic unused_src;
+      assign unused_src = ^pop_key;
+    end
+  end
+
+  // Requests between levels
+
+  // Take root requests only inside a job
+  assign req_valid[1] = out.req && (active || job.start);
+  assign req_chan[1]  = '0;
+
+  for (genvar k = 2; k <= LEVELS; k++) begin : g_link
+    if (k == DEEP_LEVELS + 1) begin : g_pred
+      logic [k-2:0] pred_chan;
+
+      ibs_stall_predictor #(
+          .CH_W   (k - 1),
+          .WINDOW (PRED_WINDOW),
+          .COVER  (SHALLOW_DEPTH),
+          .DEPTH  (REQ_DEPTH),
+          .CREDITS(REQ_DEPTH)
+      ) u_pred (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear),
+          .in_valid (ref_valid[k-1]),
+          .in_chan  ((k - 1)'(ref_chan[k-1])),
+          .in_take  (ref_take[k-1]),
+          .out_valid(req_valid[k]),
+          .out_chan (pred_chan),
+          .out_take (req_take[k]),
+          .hold     (pred_hold)
+      );
+
+      assign req_chan[k] = LEVELS'(pred_chan);
+    end else begin : g_direct
+      assign req_valid[k]  = ref_valid[k-1];
+      assign req_chan[k]   = ref_chan[k-1];
+      assign ref_take[k-1] = req_take[k];
+    end
+  end
+
+  if (DEEP_LEVELS >= LEVELS) begin : g_no_pred
+    assign pred_hold = 1'b0;
+  end
+
+  assign ref_take[LEVELS] = 1'b0;
+  assign push_valid[LEVELS+1] = 1'b0;
+  assign push_chan[LEVELS+1] = '0;
+  assign push_ent[LEVELS+1] = '0;
+  assign sweep_done[0] = 1'b0;
+
+  // Tree output from the root push
+
+  assign out.valid = push_valid[1];
+  assign out.key = push_ent[1][KEY_LSB+:KEY_W];
+  assign out.run = push_ent[1][RUN_LSB+:LEVELS];
+  assign out.tag = push_ent[1][5:2];
+  assign out.fin = push_ent[1][1];
+  assign out.eot = push_ent[1][0];
+
+  // Faults and events
+
+  always_comb begin
+    any_busy = 1'b0;
+    for (int unsigned k = 1; k <= LEVELS; k++) begin
+      any_busy = any_busy || busy[k];
+    end
+  end
+
+  // Hold the leaf fault one cycle for its popped count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leaf_err <= '0;
+    end else begin
+      leaf_err <= cell_err[LEVELS];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.err <= '0;
+      evt <= '0;
+    end else begin
+      err.err <= '0;
+      for (int k = LEVELS - 1; k >= 1; k--) begin
+        if (cell_err[k].valid) begin
+          err.err <= cell_err[k];
+        end
+      end
+      if (leaf_err.valid) begin
+        err.err <= leaf_err;
+        err.err.offset <= leaf_offset;
+      end
+      evt <= '0;
+      evt.ecc_key_corr <= |evt_corr;
+      evt.ecc_key_uncorr <= |evt_uncorr;
+      evt.tree_parity <= |evt_parity;
+      evt.tree_defer <= |evt_defer;
+      evt.pred_hold <= pred_hold;
+    end
+  end
+
+  logic unused;
+  assign unused = ^{job.cfg, req_take[1], ref_valid[LEVELS], ref_chan[LEVELS],
+                    push_chan[1], sweep_done[1]};
+
+endmodule

@@ -1,0 +1,701 @@
+// Merge tree cell
+
+module ibs_tree_cell #(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned LEVEL = 1,
+    parameter int unsigned KEY_W = 132,
+    parameter int unsigned LOOK = 3,
+    parameter int unsigned SRC_LAT = 1,
+    parameter int unsigned OWED_INIT = 8,
+    parameter int unsigned OWED_W = 4,
+    parameter int unsigned REQ_DEPTH = 8,
+    parameter int unsigned CREDITS = 8,
+    localparam bit ROOT = LEVEL == 1,
+    localparam bit LEAF = LEVEL == LEVELS,
+    localparam int unsigned ENT_W = KEY_W + LEVELS + 7,
+    localparam int unsigned CH_W = LEVEL > 1 ? LEVEL - 1 : 1,
+    localparam int unsigned IN_W = CH_W + 1,
+    localparam int unsigned LOOK_W = $clog2(LOOK + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job control
+    input  logic start,
+    input  logic clear,
+    input  logic run,
+    input  logic local_mode,
+    input  logic sweep_go,
+    output logic sweep_done,
+    output logic busy,
+
+    // Requests from the cell above, or out.req pulses at the root
+    input  logic            req_valid,
+    input  logic [CH_W-1:0] req_chan,
+    output logic            req_take,
+
+    // Pushes into the cell above, or the tree output at the root
+    output logic             push_valid,
+    output logic [ CH_W-1:0] push_chan,
+    output logic [ENT_W-1:0] push_ent,
+
+    // Refill requests to the cell below
+    output logic            ref_valid,
+    output logic [IN_W-1:0] ref_chan,
+    input  logic            ref_take,
+
+    // Input source read
+    output logic                         rd_valid,
+    output logic [  CH_W-1:0]            rd_chan,
+    input  logic [  LOOK-1:0][ENT_W-1:0] snap_a,
+    input  logic [  LOOK-1:0][ENT_W-1:0] snap_b,
+    input  logic [LOOK_W-1:0]            snap_cnt_a,
+    input  logic [LOOK_W-1:0]            snap_cnt_b,
+    input  logic [  LOOK-1:0]            snap_corr_a,
+    input  logic [  LOOK-1:0]            snap_corr_b,
+    input  logic [  LOOK-1:0]            snap_bad_a,
+    input  logic [  LOOK-1:0]            snap_bad_b,
+
+    // Input source live state
+    output logic [CH_W-1:0] q_chan,
+    input  logic            q_a_some,
+    input  logic            q_a_fin,
+    input  logic            q_b_some,
+    input  logic            q_b_fin,
+
+    // Input source pop
+    output logic             pop_valid,
+    output logic [ IN_W-1:0] pop_idx,
+    output logic [KEY_W-1:0] pop_key,
+
+    // Input source wake
+    input logic            wake_valid,
+    input logic [CH_W-1:0] wake_chan,
+    input logic            wake_a_ok,
+    input logic            wake_b_ok,
+
+    // Faults and events
+    output ibs_pkg::err_t err,
+    output logic          evt_defer,
+    output logic          evt_parity,
+    output logic          evt_corr,
+    output logic          evt_uncorr
+);
+
+  import ibs_pkg::*;
+
+  localparam int unsigned NCH = 2 ** CH_W;
+  localparam int unsigned PEND = SRC_LAT + 1;
+  localparam int unsigned PEND_W = $clog2(PEND + 1);
+  localparam int unsigned EOT_BIT = 0;
+  localparam int unsigned FIN_BIT = 1;
+  localparam int unsigned TAG_LSB = 2;
+  localparam int unsigned RUN_LSB = 6;
+  localparam int unsigned PAR_BIT = ENT_W - 1;
+  localparam int unsigned CMP_W = KEY_W + LEVELS;
+  localparam int unsigned HI_W = CMP_W / 2;
+  localparam int unsigned LO_W = CMP_W - HI_W;
+  localparam int unsigned CRED_W = $clog2(CREDITS + 1);
+  localparam int unsigned PENDING_W = 16;
+
+  typedef struct packed {
+    logic valid;
+    logic retry;
+    logic [CH_W-1:0] chan;
+  } item_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0] chan;
+    logic pop_a;
+    logic pop_b;
+  } hist_t;
+
+  // Channel tables
+
+  logic [OWED_W-1:0] owed[NCH];
+  logic queued[NCH];
+  logic exh_a[NCH];
+  logic exh_b[NCH];
+  logic cur_half;
+  logic fin_sent;
+
+  // Admission
+
+  logic [CRED_W-1:0] credits;
+  logic cred_ok;
+  logic sweeping;
+  logic [CH_W-1:0] sweep_chan;
+
+  logic rq_empty;
+  logic rq_take;
+  logic [CH_W-1:0] rq_chan;
+  logic wq_empty;
+  logic wq_take;
+  logic [CH_W-1:0] wq_chan;
+
+  logic in_avail;
+  logic [CH_W-1:0] in_chan;
+  logic in_take;
+
+  logic sweep_take;
+  item_t r_item;
+
+  assign cred_ok = LEAF || credits != '0;
+
+  // Pick the next item, sweep and retries ahead of requests
+  always_comb begin
+    sweep_take = 1'b0;
+    rq_take = 1'b0;
+    wq_take = 1'b0;
+    in_take = 1'b0;
+    r_item = '0;
+    if (run && cred_ok) begin
+      if (sweeping) begin
+        sweep_take = 1'b1;
+        r_item = '{valid: 1'b1, retry: 1'b1, chan: sweep_chan};
+      end else if (!rq_empty) begin
+        rq_take = 1'b1;
+        r_item  = '{valid: 1'b1, retry: 1'b1, chan: rq_chan};
+      end else if (!wq_empty) begin
+        wq_take = 1'b1;
+        r_item  = '{valid: 1'b1, retry: 1'b1, chan: wq_chan};
+      end else if (in_avail) begin
+        in_take = 1'b1;
+        r_item  = '{valid: 1'b1, retry: 1'b0, chan: in_chan};
+      end
+    end
+  end
+
+  assign rd_valid = r_item.valid;
+  assign rd_chan  = r_item.chan;
+  assign req_take = in_take;
+
+  // Sweep every channel once per job
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sweeping   <= 1'b0;
+      sweep_chan <= '0;
+      sweep_done <= 1'b0;
+    end else begin
+      sweep_done <= 1'b0;
+      if (sweep_go) begin
+        sweeping   <= 1'b1;
+        sweep_chan <= '0;
+      end else if (sweep_take) begin
+        sweep_chan <= sweep_chan + 1'b1;
+        if (sweep_chan == CH_W'(NCH - 1)) begin
+          sweeping   <= 1'b0;
+          sweep_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Incoming requests, a count at the root and a queue elsewhere
+  if (ROOT) begin : g_root_in
+    logic [PENDING_W-1:0] pending;
+
+    assign in_avail = pending != '0 || req_valid;
+    assign in_chan  = '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        pending <= '0;
+      end else begin
+        pending <= pending + PENDING_W'(req_valid) - PENDING_W'(in_take);
+      end
+    end
+
+    logic unused_chan;
+    assign unused_chan = ^req_chan;
+  end else begin : g_queue_in
+    logic q_empty;
+    logic [CH_W-1:0] q_head;
+    logic q_push;
+    logic q_pop;
+    logic q_full;
+    logic [$clog2(REQ_DEPTH+1)-1:0] q_count;
+
+    assign in_avail = !q_empty || req_valid;
+    assign in_chan = q_empty ? req_chan : q_head;
+    assign q_pop = in_take && !q_empty;
+    assign q_push = req_valid && !(in_take && q_empty);
+
+    ibs_fifo #(
+        .WIDTH(CH_W),
+        .DEPTH(REQ_DEPTH)
+    ) u_req_q (
+        .clk  (clk),
+        .rst_n(rst_n && !clear),
+        .push (q_push),
+        .wdata(req_chan),
+        .pop  (q_pop),
+        .rdata(q_head),
+        .full (q_full),
+        .empty(q_empty),
+        .count(q_count)
+    );
+
+    logic unused_q;
+    assign unused_q = q_full ^ ^q_count;
+  end
+
+  // Pipeline from read to compare
+
+  item_t pipe[SRC_LAT];
+  item_t c1;
+  item_t c2;
+  hist_t hist[PEND];
+  logic [PEND-1:0] c1_same;
+  logic [PEND-1:0] c2_same;
+
+  assign c1 = pipe[SRC_LAT-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned s = 0; s < SRC_LAT; s++) begin
+        pipe[s] <= '0;
+      end
+      c2 <= '0;
+      c2_same <= '0;
+    end else begin
+      pipe[0] <= r_item;
+      for (int unsigned s = 1; s < SRC_LAT; s++) begin
+        pipe[s] <= pipe[s-1];
+      end
+      c2 <= c1;
+      c2_same <= c1_same;
+    end
+  end
+
+  // Match the channel against decisions still unseen by the read
+  always_comb begin
+    c1_same[0] = c2.valid && c2.chan == c1.chan;
+    for (int unsigned x = 1; x < PEND; x++) begin
+      c1_same[x] = (hist[x-1].pop_a || hist[x-1].pop_b) && hist[x-1].chan == c1.chan;
+    end
+  end
+
+  // Split compares of every lookahead pair
+  logic [LOOK-1:0][LOOK-1:0] lt_hi_d;
+  logic [LOOK-1:0][LOOK-1:0] eq_hi_d;
+  logic [LOOK-1:0][LOOK-1:0] lt_lo_d;
+  logic [LOOK-1:0][LOOK-1:0] lt_hi_q;
+  logic [LOOK-1:0][LOOK-1:0] eq_hi_q;
+  logic [LOOK-1:0][LOOK-1:0] lt_lo_q;
+
+  for (genvar i = 0; i < LOOK; i++) begin : g_cmp_a
+    for (genvar j = 0; j < LOOK; j++) begin : g_cmp_b
+      if (i + j < LOOK) begin : g_pair
+        logic [CMP_W-1:0] va;
+        logic [CMP_W-1:0] vb;
+        assign va = snap_a[i][RUN_LSB+:CMP_W];
+        assign vb = snap_b[j][RUN_LSB+:CMP_W];
+        assign lt_hi_d[i][j] = va[CMP_W-1-:HI_W] < vb[CMP_W-1-:HI_W];
+        assign eq_hi_d[i][j] = va[CMP_W-1-:HI_W] == vb[CMP_W-1-:HI_W];
+        assign lt_lo_d[i][j] = va[LO_W-1:0] < vb[LO_W-1:0];
+      end else begin : g_none
+        assign lt_hi_d[i][j] = 1'b0;
+        assign eq_hi_d[i][j] = 1'b0;
+        assign lt_lo_d[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // Parity of every read entry
+  logic [LOOK-1:0] dpar_a_d;
+  logic [LOOK-1:0] dpar_b_d;
+  logic [LOOK-1:0] bad_a_d;
+  logic [LOOK-1:0] bad_b_d;
+
+  always_comb begin
+    for (int unsigned o = 0; o < LOOK; o++) begin
+      dpar_a_d[o] = ^snap_a[o][PAR_BIT-1:0];
+      dpar_b_d[o] = ^snap_b[o][PAR_BIT-1:0];
+      bad_a_d[o]  = LEAF ? 1'b0 : dpar_a_d[o] != snap_a[o][PAR_BIT];
+      bad_b_d[o]  = LEAF ? 1'b0 : dpar_b_d[o] != snap_b[o][PAR_BIT];
+    end
+  end
+
+  // Register the compare stage
+  logic [LOOK-1:0][ENT_W-1:0] ent_a_q;
+  logic [LOOK-1:0][ENT_W-1:0] ent_b_q;
+  logic [LOOK_W-1:0] cnt_a_q;
+  logic [LOOK_W-1:0] cnt_b_q;
+  logic [LOOK-1:0] dpar_a_q;
+  logic [LOOK-1:0] dpar_b_q;
+  logic [LOOK-1:0] par_bad_a_q;
+  logic [LOOK-1:0] par_bad_b_q;
+  logic [LOOK-1:0] corr_a_q;
+  logic [LOOK-1:0] corr_b_q;
+  logic [LOOK-1:0] ecc_bad_a_q;
+  logic [LOOK-1:0] ecc_bad_b_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_a_q <= '0;
+      ent_b_q <= '0;
+      cnt_a_q <= '0;
+      cnt_b_q <= '0;
+      lt_hi_q <= '0;
+      eq_hi_q <= '0;
+      lt_lo_q <= '0;
+      dpar_a_q <= '0;
+      dpar_b_q <= '0;
+      par_bad_a_q <= '0;
+      par_bad_b_q <= '0;
+      corr_a_q <= '0;
+      corr_b_q <= '0;
+      ecc_bad_a_q <= '0;
+      ecc_bad_b_q <= '0;
+    end else begin
+      ent_a_q <= snap_a;
+      ent_b_q <= snap_b;
+      cnt_a_q <= snap_cnt_a;
+      cnt_b_q <= snap_cnt_b;
+      lt_hi_q <= lt_hi_d;
+      eq_hi_q <= eq_hi_d;
+      lt_lo_q <= lt_lo_d;
+      dpar_a_q <= dpar_a_d;
+      dpar_b_q <= dpar_b_d;
+      par_bad_a_q <= bad_a_d;
+      par_bad_b_q <= bad_b_d;
+      corr_a_q <= snap_corr_a;
+      corr_b_q <= snap_corr_b;
+      ecc_bad_a_q <= snap_bad_a;
+      ecc_bad_b_q <= snap_bad_b;
+    end
+  end
+
+  // Decision
+
+  logic [PEND_W-1:0] pend_a;
+  logic [PEND_W-1:0] pend_b;
+  logic head_a_ok;
+  logic head_b_ok;
+  logic pair_ok;
+  logic done_a;
+  logic done_b;
+  logic a_lt_b;
+  logic [ENT_W-1:0] head_a;
+  logic [ENT_W-1:0] head_b;
+  logic head_a_dpar;
+  logic head_b_dpar;
+  logic head_a_pbad;
+  logic head_b_pbad;
+  logic head_a_corr;
+  logic head_b_corr;
+  logic head_a_ebad;
+  logic head_b_ebad;
+
+  logic stale;
+  logic both_fin;
+  logic take_a;
+  logic can_serve;
+  logic serve;
+  logic fin_push;
+  logic defer;
+  logic recover;
+  logic [ENT_W-1:0] win_ent;
+  logic win_dpar;
+  logic win_eot;
+  logic other_done;
+  logic pass_eot;
+  logic ready_a_now;
+  logic ready_b_now;
+  logic requeue;
+  logic wake_enq;
+
+  assign q_chan = c2.chan;
+
+  // Count pops still in flight on this channel
+  always_comb begin
+    pend_a = '0;
+    pend_b = '0;
+    for (int unsigned x = 0; x < PEND; x++) begin
+      pend_a = pend_a + PEND_W'(c2_same[x] && hist[x].pop_a);
+      pend_b = pend_b + PEND_W'(c2_same[x] && hist[x].pop_b);
+    end
+  end
+
+  // Select the heads behind the pending pops
+  always_comb begin
+    head_a = '0;
+    head_b = '0;
+    head_a_dpar = 1'b0;
+    head_b_dpar = 1'b0;
+    head_a_pbad = 1'b0;
+    head_b_pbad = 1'b0;
+    head_a_corr = 1'b0;
+    head_b_corr = 1'b0;
+    head_a_ebad = 1'b0;
+    head_b_ebad = 1'b0;
+    a_lt_b = 1'b0;
+    for (int unsigned o = 0; o < LOOK; o++) begin
+      if (pend_a == PEND_W'(o)) begin
+        head_a = ent_a_q[o];
+        head_a_dpar = dpar_a_q[o];
+        head_a_pbad = par_bad_a_q[o];
+        head_a_corr = corr_a_q[o];
+        head_a_ebad = ecc_bad_a_q[o];
+      end
+      if (pend_b == PEND_W'(o)) begin
+        head_b = ent_b_q[o];
+        head_b_dpar = dpar_b_q[o];
+        head_b_pbad = par_bad_b_q[o];
+        head_b_corr = corr_b_q[o];
+        head_b_ebad = ecc_bad_b_q[o];
+      end
+    end
+    for (int unsigned i = 0; i < LOOK; i++) begin
+      for (int unsigned j = 0; j < LOOK; j++) begin
+        if (i + j < LOOK && pend_a == PEND_W'(i) && pend_b == PEND_W'(j)) begin
+          a_lt_b = lt_hi_q[i][j] || (eq_hi_q[i][j] && lt_lo_q[i][j]);
+        end
+      end
+    end
+  end
+
+  assign head_a_ok = PEND_W'(pend_a) < PEND_W'(cnt_a_q);
+  assign head_b_ok = PEND_W'(pend_b) < PEND_W'(cnt_b_q);
+  assign pair_ok = (PEND_W + 1)'(pend_a) + (PEND_W + 1)'(pend_b) < (PEND_W + 1)'(LOOK);
+  assign done_a = q_a_fin || exh_a[c2.chan];
+  assign done_b = q_b_fin || exh_b[c2.chan];
+  assign both_fin = q_a_fin && q_b_fin;
+  assign stale = c2.retry && owed[c2.chan] == '0 || ROOT && fin_sent;
+
+  // Pick the winner side and check that its data is here
+  always_comb begin
+    take_a = 1'b0;
+    can_serve = 1'b0;
+    recover = 1'b0;
+    if (ROOT && local_mode) begin
+      take_a = !cur_half;
+      if (cur_half ? q_b_fin : q_a_fin) begin
+        take_a = cur_half;
+      end
+      can_serve = take_a ? head_a_ok : head_b_ok;
+    end else if (done_a && done_b) begin
+      recover = 1'b1;
+    end else if (done_b) begin
+      take_a = 1'b1;
+      can_serve = head_a_ok;
+    end else if (done_a) begin
+      take_a = 1'b0;
+      can_serve = head_b_ok;
+    end else begin
+      take_a = a_lt_b;
+      can_serve = head_a_ok && head_b_ok && pair_ok;
+    end
+  end
+
+  assign fin_push = c2.valid && !stale && both_fin;
+  assign serve = c2.valid && !stale && !both_fin && can_serve;
+  assign defer = c2.valid && !stale && !both_fin && !can_serve;
+
+  assign win_ent = take_a ? head_a : head_b;
+  assign win_dpar = take_a ? head_a_dpar : head_b_dpar;
+  assign win_eot = win_ent[EOT_BIT];
+  assign other_done = take_a ? done_b : done_a;
+  assign pass_eot = ROOT && local_mode ? win_eot : win_eot && other_done;
+
+  // Pop the winner
+  assign pop_valid = serve;
+  assign pop_idx = {c2.chan, !take_a};
+  assign pop_key = win_ent[RUN_LSB+LEVELS+:KEY_W];
+
+  // Inputs ready again, counting a push landing now
+  assign ready_a_now = q_a_some || q_a_fin || exh_a[c2.chan] ||
+      (wake_valid && wake_chan == c2.chan && wake_a_ok);
+  assign ready_b_now = q_b_some || q_b_fin || exh_b[c2.chan] ||
+      (wake_valid && wake_chan == c2.chan && wake_b_ok);
+
+  // Queue the channel again after a served retry or a deferral that can go now
+  assign requeue = !queued[c2.chan] && (
+      (c2.retry && serve && owed[c2.chan] > OWED_W'(1)) ||
+      (defer && ready_a_now && ready_b_now));
+  assign wake_enq = wake_valid && owed[wake_chan] != '0 && !queued[wake_chan]
+      && (wake_a_ok || exh_a[wake_chan]) && (wake_b_ok || exh_b[wake_chan])
+      && !(requeue && wake_chan == c2.chan);
+
+  // Decision history for the pending-pop count
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned x = 0; x < PEND; x++) begin
+        hist[x] <= '0;
+      end
+    end else begin
+      hist[0] <= '{chan: c2.chan, pop_a: serve && take_a, pop_b: serve && !take_a};
+      for (int unsigned x = 1; x < PEND; x++) begin
+        hist[x] <= hist[x-1];
+      end
+    end
+  end
+
+  // Retry queues
+
+  ibs_tree_retry_q #(
+      .CH_W(CH_W),
+      .NCH (NCH)
+  ) u_requeue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .push   (requeue),
+      .push_ch(c2.chan),
+      .pop    (rq_take),
+      .head_ch(rq_chan),
+      .empty  (rq_empty)
+  );
+
+  ibs_tree_retry_q #(
+      .CH_W(CH_W),
+      .NCH (NCH)
+  ) u_wakeq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .push   (wake_enq),
+      .push_ch(wake_chan),
+      .pop    (wq_take),
+      .head_ch(wq_chan),
+      .empty  (wq_empty)
+  );
+
+  // Update channel tables
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned c = 0; c < NCH; c++) begin
+        owed[c]   <= '0;
+        queued[c] <= 1'b0;
+        exh_a[c]  <= 1'b0;
+        exh_b[c]  <= 1'b0;
+      end
+      cur_half <= 1'b0;
+      fin_sent <= 1'b0;
+    end else if (start) begin
+      for (int unsigned c = 0; c < NCH; c++) begin
+        owed[c] <= ROOT ? '0 : OWED_W'(OWED_INIT);
+      end
+    end else begin
+      // Clear the owed count when both inputs are finished, one finished entry serves them all
+      if (c2.valid && !stale) begin
+        if (fin_push) begin
+          owed[c2.chan] <= '0;
+        end else if (c2.retry && serve) begin
+          owed[c2.chan] <= owed[c2.chan] - 1'b1;
+        end else if (!c2.retry && defer) begin
+          owed[c2.chan] <= owed[c2.chan] + 1'b1;
+        end
+      end
+      if (rq_take) begin
+        queued[rq_chan] <= 1'b0;
+      end
+      if (wq_take) begin
+        queued[wq_chan] <= 1'b0;
+      end
+      if (requeue) begin
+        queued[c2.chan] <= 1'b1;
+      end
+      if (wake_enq) begin
+        queued[wake_chan] <= 1'b1;
+      end
+      if (defer && recover) begin
+        exh_a[c2.chan] <= 1'b0;
+        exh_b[c2.chan] <= 1'b0;
+      end
+      if (serve && win_eot && !(ROOT && local_mode)) begin
+        if (other_done) begin
+          exh_a[c2.chan] <= 1'b0;
+          exh_b[c2.chan] <= 1'b0;
+        end else if (take_a) begin
+          exh_a[c2.chan] <= 1'b1;
+        end else begin
+          exh_b[c2.chan] <= 1'b1;
+        end
+      end
+      if (ROOT && local_mode && serve && win_eot) begin
+        cur_half <= take_a;
+      end
+      if (ROOT && fin_push) begin
+        fin_sent <= 1'b1;
+      end
+    end
+  end
+
+  // Credits for the queue of the cell below
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      credits <= CRED_W'(CREDITS);
+    end else begin
+      credits <= credits - CRED_W'(r_item.valid && !LEAF)
+          + CRED_W'(c2.valid && !serve && !LEAF) + CRED_W'(ref_take && !LEAF);
+    end
+  end
+
+  // Push the winner, or a finished entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid <= 1'b0;
+      push_chan  <= '0;
+      push_ent   <= '0;
+      ref_valid  <= 1'b0;
+      ref_chan   <= '0;
+    end else begin
+      push_valid <= serve || fin_push;
+      push_chan  <= c2.chan;
+      if (fin_push) begin
+        push_ent <= '0;
+        push_ent[FIN_BIT] <= 1'b1;
+        push_ent[PAR_BIT] <= 1'b1;
+      end else begin
+        push_ent <= win_ent;
+        push_ent[EOT_BIT] <= pass_eot;
+        push_ent[PAR_BIT] <= win_dpar ^ win_eot ^ pass_eot;
+      end
+      ref_valid <= serve && !LEAF;
+      ref_chan  <= pop_idx;
+    end
+  end
+
+  // Report faults on the popped entry
+  logic win_pbad;
+  logic win_ebad;
+  logic win_corr;
+
+  assign win_pbad = take_a ? head_a_pbad : head_b_pbad;
+  assign win_ebad = take_a ? head_a_ebad : head_b_ebad;
+  assign win_corr = take_a ? head_a_corr : head_b_corr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err <= '0;
+      evt_defer <= 1'b0;
+      evt_parity <= 1'b0;
+      evt_corr <= 1'b0;
+      evt_uncorr <= 1'b0;
+    end else begin
+      err <= '0;
+      if (serve && (win_pbad || win_ebad)) begin
+        err.valid <= 1'b1;
+        err.unit <= UNIT_TREE;
+        err.code <= win_ebad ? ERR_KEY_ECC : ERR_TREE_PARITY;
+        err.run <= 32'(win_ent[RUN_LSB+:LEVELS]);
+        err.offset <= 32'(win_ent[TAG_LSB+:TAG_W]);
+      end
+      evt_defer  <= !c2.retry && defer;
+      evt_parity <= serve && win_pbad;
+      evt_corr   <= serve && win_corr;
+      evt_uncorr <= serve && win_ebad;
+    end
+  end
+
+  // Work in flight
+  always_comb begin
+    busy = c2.valid || push_valid || ref_valid;
+    for (int unsigned s = 0; s < SRC_LAT; s++) begin
+      busy = busy || pipe[s].valid;
+    end
+  end
+
+endmodule

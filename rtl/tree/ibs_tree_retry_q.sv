@@ -1,0 +1,104 @@
+// Retry channel queue
+
+module ibs_tree_retry_q #(
+    parameter int unsigned CH_W = 4,
+    parameter int unsigned NCH  = 16
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            clear,
+    input  logic            push,
+    input  logic [CH_W-1:0] push_ch,
+    input  logic            pop,
+    output logic [CH_W-1:0] head_ch,
+    output logic            empty
+);
+
+  localparam int unsigned FLOP_MAX = 64;
+
+  if (NCH <= FLOP_MAX) begin : g_flop
+    logic full;
+    logic [$clog2(NCH+1)-1:0] count;
+
+    ibs_fifo #(
+        .WIDTH(CH_W),
+        .DEPTH(NCH)
+    ) u_fifo (
+        .clk  (clk),
+        .rst_n(rst_n && !clear),
+        .push (push),
+        .wdata(push_ch),
+        .pop  (pop),
+        .rdata(head_ch),
+        .full (full),
+        .empty(empty),
+        .count(count)
+    );
+
+    logic unused;
+    assign unused = full ^ ^count;
+  end else begin : g_ram
+    localparam int unsigned A_W = $clog2(NCH);
+
+    logic [A_W-1:0] wr_ptr;
+    logic [A_W-1:0] rd_ptr;
+    logic [A_W:0] stored;
+    logic head_valid;
+    logic [CH_W-1:0] head;
+    logic fetching;
+    logic fetch;
+    logic to_head;
+    logic to_ram;
+    logic [CH_W-1:0] rdata;
+
+    assign empty   = !head_valid;
+    assign head_ch = head;
+    assign fetch   = stored != '0 && !fetching && (!head_valid || pop);
+    assign to_head = push && stored == '0 && !fetching && (!head_valid || pop);
+    assign to_ram  = push && !to_head;
+
+    ibs_ram_1r1w #(
+        .WIDTH(CH_W),
+        .DEPTH(NCH)
+    ) u_ram (
+        .clk  (clk),
+        .we   (to_ram),
+        .waddr(wr_ptr),
+        .wdata(push_ch),
+        .re   (fetch),
+        .raddr(rd_ptr),
+        .rdata(rdata)
+    );
+
+    // Keep the head register filled from the RAM
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        wr_ptr <= '0;
+        rd_ptr <= '0;
+        stored <= '0;
+        head_valid <= 1'b0;
+        head <= '0;
+        fetching <= 1'b0;
+      end else begin
+        fetching <= fetch;
+        if (to_ram) begin
+          wr_ptr <= wr_ptr + 1'b1;
+        end
+        if (fetch) begin
+          rd_ptr <= rd_ptr + 1'b1;
+        end
+        stored <= stored + (A_W + 1)'(to_ram) - (A_W + 1)'(fetch);
+        if (fetching) begin
+          head_valid <= 1'b1;
+          head <= rdata;
+        end else if (to_head) begin
+          head_valid <= 1'b1;
+          head <= push_ch;
+        end else if (pop) begin
+          head_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
