@@ -909,7 +909,7 @@ Tree timing
 -----------
 
 These figures are internal to the merge tree. The tree's bound checker
-asserts them and the formal build proves them.
+asserts them and the formal build proves them at its depth.
 
 .. list-table::
    :header-rows: 1
@@ -918,7 +918,7 @@ asserts them and the formal build proves them.
      - Value
    * - Requests accepted per cycle by each cell, for any sequence of channels
      - 1
-   * - Refill round trip in cells 1 to 7: an entry pushed in response to a request served by cell k+1 in cycle t is readable by cell k in cycle t + 6 or earlier
-     - 6 cycles
-   * - Root output latency when every leaf holds keys: a root request in cycle t has its entry at the tree output by cycle t + 8
-     - 8 cycles
+   * - Refill round trip in cells 1 to 7: a request that cell k+1 admits in cycle t gives an entry that cell k can read in cycle t + 4 (t + 6 when cell k+1 is the leaf cell)
+     - 4 cycles
+   * - Root output latency: a root request in cycle t, with both root heads present and no retry pending, gives its entry at the tree output in cycle t + 3
+     - 3 cycles
