@@ -9,7 +9,7 @@ SBY ?= sby
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-VERILATOR_SIM = VERILATOR=$(VERILATOR) scripts/verilate.sh --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_SIM = env VERILATOR=$(VERILATOR) scripts/verilate.sh --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(JOBS) \
   --Mdir
 RESULT = scripts/result.sh $(BUILD)/results

@@ -165,13 +165,59 @@ Stall predictor
 ---------------
 
 Requests from cell ``DEEP_LEVELS`` to cell ``DEEP_LEVELS + 1`` pass through
-``ibs_stall_predictor``. It keeps the channels it released in each of the last
-``WINDOW`` cycles and holds the oldest request while two releases to the same
-channel are already in the window, which is what a depth-2 FIFO covers. The
-window is 8 cycles when a shallow cell feeds another shallow cell (the refill
-of a shallow FIFO fed by the leaf becomes readable 9 cycles after the request
-reached it) and 4 cycles when only the leaf is below. Requests are released in
-order, and every held cycle counts in ``evt.pred_hold``.
+``ibs_stall_predictor``. It keeps the channel of its release in each of the
+last ``WINDOW`` cycles, and it releases a request only while fewer than two
+releases to the same channel are in the window, which is what a depth-2 FIFO
+covers. Waiting requests sit in an 8-entry queue. In every cycle the oldest
+request whose channel is clear is released, and the new request from cell
+``DEEP_LEVELS`` competes as the youngest entry. Requests to different channels
+are independent, so a blocked channel does not hold back the others. A cycle
+in which requests wait, the cell below has a credit and none can be released
+counts in ``evt.pred_hold``.
+
+The window is 8 cycles when a shallow cell feeds another shallow cell and 4
+cycles when only the leaf is below. The refill of a shallow FIFO fed by the
+leaf becomes readable 9 cycles after the request reached the cell that owns
+the FIFO (3 cycles to the leaf, 5 in the leaf, 1 to count the push). Below the
+boundary every request is admitted as it arrives, so two requests keep their
+spacing on the way down and can reach the same leaf channel, which makes the
+9 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
+only 7. With only the leaf below, the window covers the four leaf pops that a
+leaf read cannot see.
+
+Rate of one deep channel
+------------------------
+
+When every entry of a job comes through channel 0 of deep cell k, every
+request at the boundary names one of the ``2**(DEEP_LEVELS + 1 - k)`` channels
+of cell ``DEEP_LEVELS + 1`` below it. The predictor releases at most two
+requests per channel in any ``WINDOW + 1`` cycles, so the sustainable root
+rate in entries per cycle is
+
+.. code-block:: text
+
+   r(k) = min(1, 2 * 2**(DEEP_LEVELS + 1 - k) / (WINDOW + 1))
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell k (product build)
+     - Boundary channels
+     - Sustainable rate
+   * - 1 to 5
+     - 128 to 8
+     - 1
+   * - 6
+     - 4
+     - 8/9 (0.889)
+   * - 7
+     - 2
+     - 4/9 (0.444)
+
+Note that a run of requests to one channel of cell 6 or 7 cannot reach 0.99
+entries per cycle for every key pattern. The predictor cannot know at release
+time which leaf channel a request will reach, so it must allow for two
+requests to one boundary channel following the same path to the leaf.
 
 Faults and events
 -----------------

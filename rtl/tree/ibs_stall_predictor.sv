@@ -26,6 +26,8 @@ module ibs_stall_predictor #(
 
   localparam int unsigned CRED_W = $clog2(CREDITS + 1);
   localparam int unsigned HIT_W = $clog2(WINDOW + 1);
+  localparam int unsigned CAND = DEPTH + 1;
+  localparam int unsigned SEL_W = $clog2(CAND);
 
   typedef struct packed {
     logic valid;
@@ -33,49 +35,75 @@ module ibs_stall_predictor #(
   } slot_t;
 
   slot_t window[WINDOW];
+  slot_t queue[DEPTH];
+  slot_t cand[CAND];
+  logic [CAND-1:0] cand_ok;
   logic [CRED_W-1:0] credits;
-  logic [HIT_W-1:0] hits;
-  logic q_empty;
-  logic q_full;
-  logic [CH_W-1:0] q_head;
-  logic [$clog2(DEPTH+1)-1:0] q_count;
-  logic cand_valid;
-  logic [CH_W-1:0] cand_chan;
+  logic [SEL_W-1:0] pick;
+  logic found;
   logic release_now;
+  logic from_queue;
 
-  assign cand_valid = !q_empty || in_valid;
-  assign cand_chan  = q_empty ? in_chan : q_head;
-
-  // Count releases to the same channel inside the window
+  // Queue entries oldest first, then the new request
   always_comb begin
-    hits = '0;
-    for (int unsigned x = 0; x < WINDOW; x++) begin
-      hits = hits + HIT_W'(window[x].valid && window[x].chan == cand_chan);
+    for (int unsigned x = 0; x < DEPTH; x++) begin
+      cand[x] = queue[x];
+    end
+    cand[DEPTH] = '{valid: in_valid, chan: in_chan};
+  end
+
+  // Clear a candidate whose channel has fewer than COVER releases in the window
+  always_comb begin
+    for (int unsigned x = 0; x < CAND; x++) begin
+      logic [HIT_W-1:0] hits;
+      hits = '0;
+      for (int unsigned w = 0; w < WINDOW; w++) begin
+        hits = hits + HIT_W'(window[w].valid && window[w].chan == cand[x].chan);
+      end
+      cand_ok[x] = cand[x].valid && hits < HIT_W'(COVER);
     end
   end
 
-  assign release_now = cand_valid && credits != '0 && hits < HIT_W'(COVER);
-  assign hold = cand_valid && credits != '0 && !release_now;
+  // Pick the oldest clear candidate
+  always_comb begin
+    found = 1'b0;
+    pick  = '0;
+    for (int x = CAND - 1; x >= 0; x--) begin
+      if (cand_ok[x]) begin
+        found = 1'b1;
+        pick  = SEL_W'(x);
+      end
+    end
+  end
+
+  assign release_now = found && credits != '0;
+  assign from_queue = release_now && pick != SEL_W'(DEPTH);
+  assign hold = (queue[0].valid || in_valid) && credits != '0 && !release_now;
 
   assign out_valid = release_now;
-  assign out_chan = cand_chan;
+  assign out_chan = cand[pick].chan;
   assign in_take = release_now;
 
-  // Hold requests in arrival order
-  ibs_fifo #(
-      .WIDTH(CH_W),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .clk  (clk),
-      .rst_n(rst_n && !clear),
-      .push (in_valid && !(q_empty && release_now)),
-      .wdata(in_chan),
-      .pop  (!q_empty && release_now),
-      .rdata(q_head),
-      .full (q_full),
-      .empty(q_empty),
-      .count(q_count)
-  );
+  // Close the gap of a released entry and append the new request
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned x = 0; x < DEPTH; x++) begin
+        queue[x] <= '0;
+      end
+    end else begin
+      logic appended;
+      appended = !in_valid || (release_now && !from_queue);
+      for (int unsigned x = 0; x < DEPTH; x++) begin
+        slot_t kept;
+        kept = from_queue && SEL_W'(x) >= pick ? (x + 1 < DEPTH ? queue[x+1] : '0) : queue[x];
+        if (!kept.valid && !appended) begin
+          kept = '{valid: 1'b1, chan: in_chan};
+          appended = 1'b1;
+        end
+        queue[x] <= kept;
+      end
+    end
+  end
 
   // Slide the window and track credits of the cell below
   always_ff @(posedge clk) begin
@@ -85,15 +113,12 @@ module ibs_stall_predictor #(
       end
       credits <= CRED_W'(CREDITS);
     end else begin
-      window[0] <= '{valid: release_now, chan: cand_chan};
+      window[0] <= '{valid: release_now, chan: out_chan};
       for (int unsigned x = 1; x < WINDOW; x++) begin
         window[x] <= window[x-1];
       end
       credits <= credits - CRED_W'(release_now) + CRED_W'(out_take);
     end
   end
-
-  logic unused;
-  assign unused = q_full ^ ^q_count;
 
 endmodule
