@@ -44,12 +44,17 @@ Control reads (``ibs_ctrl_rd_if``)
 ----------------------------------
 
 The job engine requests ``req_beats`` (1 to 4) beats at a 64-byte aligned
-``req_addr`` that do not cross a 256-byte boundary. The read scheduler returns
-the beats in order as ``rsp_valid`` pulses with ``rsp_last`` on the final beat,
-after any ``SLVERR`` retries. A burst that fails for good returns one pulse
-with ``rsp_err`` and ``rsp_last`` set and no usable data, and the read
-scheduler also reports the fault on its error interface. At most one control
-read is outstanding.
+``req_addr`` that do not cross a 256-byte boundary, with a tag ``req_tag``.
+Up to ``CTRL_TAGS`` (16) control reads can be outstanding. The engine issues
+tags in increasing order modulo ``CTRL_TAGS`` and reuses a tag only after that
+read's ``rsp_last``. The read scheduler returns the reads in request order,
+each only once its final attempt has completed with every beat ``OKAY``. Its
+beats follow each other in beat order, with ``rsp_tag`` on every beat and
+``rsp_last`` on the final one, and never interleave with another read's.
+A read that fails for good returns one pulse with ``rsp_err`` and ``rsp_last``
+set and no usable data, and the read scheduler also reports the fault on its
+error interface. The run table is fetched with many reads outstanding, so its
+1,024 beats do not cost 256 round trips.
 
 Run load (``ibs_run_load_if``)
 ------------------------------

@@ -23,20 +23,34 @@ flushed.
 2. A merge descriptor fills ``job.cfg`` (``timeout`` comes from
    ``TIMEOUT``). When every unit is idle, ``job.start`` pulses together with
    the ``job_start`` event for the CSR block.
-3. The run table is read in bursts of up to four beats (256 bytes). Each
-   beat holds four entries, which are checked on arrival and placed in an
-   eight-beat buffer. Entries leave the buffer in run order on the run-load
-   interface, one per cycle, with ``first`` and ``arrived`` 0, so the read
-   scheduler can issue each run's first chunk as soon as its entry arrives.
+3. The run table is read in bursts of up to four beats (256 bytes) with up
+   to 16 reads outstanding. Each beat holds four entries, which are checked
+   on arrival and placed in a 64-beat buffer. Entries leave the buffer in run
+   order on the run-load interface, one per cycle, with ``first`` and
+   ``arrived`` 0, so the read scheduler can issue each run's first chunk as
+   soon as its entry arrives.
 4. The engine waits for ``job.out_done`` and compares ``in_count`` with
    ``out_count`` and ``in_sum`` with ``out_sum``.
 5. The records are written and ``job.flush`` pulses.
 
-Only one control read is outstanding. The next run-table burst is requested
-in the cycle after the last beat of the previous one returns, provided the
-buffer has room for all of its beats. With a 500-cycle read latency a
-4,096-run table therefore takes about 256 x 504 cycles to load, and the
-loads of the first runs overlap the reads of the later ones.
+Run-table fetch
+---------------
+
+Every control read, the descriptor read included, carries a tag from a
+4-bit counter that advances by one per request and is not cleared between
+jobs. The engine counts each read from the cycle it raises ``req_valid`` to
+its ``rsp_last`` and raises a new one only while fewer than 16 are counted.
+Because the read scheduler returns reads in request order, a tag is issued
+again only after the read that last carried it has returned. A new run-table burst can be raised in the
+cycle in which the previous request is accepted.
+
+The beat buffer is an ``ibs_ram_1r1w`` of 64 words of four checked entries.
+A burst is issued only when the beats already buffered plus the beats of
+every burst in flight leave room for all of its beats, so the buffer never
+overflows and a beat is never refused. The read port output register holds
+the head beat, and the next word is read in the cycle in which the head
+leaves. With a 500-cycle read latency, a 4,096-run table is loaded in about
+16 round trips instead of 256.
 
 Descriptor checks
 -----------------
@@ -88,8 +102,11 @@ preempt, and an abort also pulses ``enable_clr`` so the CSR block clears
 ``CTRL.ENABLE``.
 
 After a stop the engine raises ``job.stop``, stops issuing run-table reads
-and loads, waits for the outstanding control read and a pending load to
-complete, and waits until every unit reports idle. The wait lasts at least
+and loads, waits for every control read in flight to return its ``rsp_last``
+and for a pending load to complete, and waits until every unit reports idle.
+Responses that arrive after the stop are counted and otherwise ignored, so
+a failed run-table read fails the job with the read scheduler's report while
+the reads behind it still return. The wait lasts at least
 four cycles, so every unit has seen ``job.stop`` before its idle flag is
 trusted and a read scheduler report that trails a failed control read is
 still recorded. ``STATUS.DRAINING`` is set during this wait.
@@ -170,8 +187,9 @@ You run the unit testbenches with ``make test-csr`` and ``make test-job``.
 Both build under Verilator with assertions on and end with a ``PASS`` or
 ``FAIL`` line. The bound checkers
 ``dv/checkers/ibs_csr_chk.sv`` and ``dv/checkers/ibs_job_chk.sv`` check the
-handshake rules (held VALID with stable fields, one control read, one-beat
-records, start only while idle, stop held until flush) in both benches and in
+handshake rules (held VALID with stable fields, at most 16 control reads
+with tags in request order, one-beat records, start only while idle, stop
+held until flush) in both benches and in
 the top-level testbench.
 
 .. list-table::
@@ -189,10 +207,13 @@ the top-level testbench.
        access in the first cycle after reset and a reset in mid-access
    * - ``test-job``
      - merge jobs of 1, 4, 37 and 4,096 runs with every run load compared
-       with the table in memory, 25 bad descriptors, both unsupported job
+       with the table in memory, 16 control reads outstanding in the
+       4,096-run job, the table load time at a 500-cycle read latency
+       (``MEASURE job_table_load_cycles``, below 10,000 cycles), 25 bad
+       descriptors, both unsupported job
        types, five kinds of bad run entry, a fault on each ``err_*`` port,
-       same-cycle faults, a failed descriptor read and a failed run-table
-       read, abort, preempt, both at
+       same-cycle faults, a failed descriptor read, a failed run-table
+       read with and without reads in flight behind it, abort, preempt, both at
        once, abort after ``out_done``, abort during the descriptor fetch, no
        fetch while disabled, count and checksum mismatch, full completion
        ring, full error ring, failed record write, three descriptors behind
@@ -200,7 +221,9 @@ the top-level testbench.
 
 Every record is checked field by field against a record that the testbench
 builds from the descriptor, the planned totals and the expected outcome. The
-testbench stand-ins for the other units answer control reads from a memory
-model with random latency and gaps, accept loads and records with random
+testbench stand-in for the read scheduler accepts control reads with random
+``req_ready``, checks their tags and returns each read whole and in request
+order after a random latency of 40 to 70 cycles. The other stand-ins accept
+loads and records with random
 backpressure, and keep the read scheduler busy for a few cycles after each
 flush.

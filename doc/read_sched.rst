@@ -37,7 +37,7 @@ Ports
      - ``start``, ``stop``, ``flush``, ``cfg`` in, ``rd_idle``, ``in_count`` and ``in_sum`` out
    * - ``ctrl``
      - ``ibs_ctrl_rd_if.rd``
-     - Control reads for the job engine, one outstanding
+     - Control reads for the job engine, up to ``CTRL_TAGS`` (16) outstanding
    * - ``load``
      - ``ibs_run_load_if.rd``
      - One run-table entry per run, in run order
@@ -90,9 +90,12 @@ Every chunk burst holds a burst tag from issue to commit. A tag indexes the
 ID table (run, half, entry offset, slot limits, address, attempt count, issue
 time and the attempt's partial count and CRC sum). There are twice as many
 tags as ARIDs. The ARID itself is taken only when the AR is loaded and is
-returned at the burst's ``RLAST``, so the next AR can reuse it two cycles
-later while the finished burst is still being added. This keeps 128 bursts in
-flight at one beat per cycle with a 500-cycle memory.
+returned at the burst's ``RLAST``. The lowest free ARID and the lowest free tag
+are picked one cycle ahead into registers, so neither pick is in series with
+the AR or issue logic. When every ARID is busy, an ARID returned at ``RLAST``
+becomes the candidate directly, and the next AR can reuse it two cycles later
+while the finished burst is still being added. This keeps 128 bursts in flight
+at one beat per cycle with a 500-cycle memory.
 
 R beats are registered before any lookup, so ``RREADY`` depends only on the
 room left in a six-entry beat FIFO. ``RREADY`` is high in the first cycle
@@ -100,7 +103,10 @@ after reset. The beat path looks up the tag of the ARID, reads and corrects
 the ID-table entry, and queues the beat for staging. The beat FIFO stalls only
 while staging holds ``beat.ready`` low. After a beat leaves on ``beat``, the
 CRC-64 of each counted entry is formed and added to the tag's partial sum.
-The sum restarts at beat 0 of every attempt.
+The 32- and 64-byte CRCs take two stages. The first forms one XOR tree per
+16-byte lane, and the second combines the lanes with the CRC of an all-zero
+entry, which is valid because the CRC is affine in its data. The sum restarts
+at beat 0 of every attempt.
 
 An attempt that ends at an all-``OKAY`` ``RLAST`` is committed: its count and
 sum are added to ``in_count`` and ``in_sum`` and its chunk event is sent. A
@@ -109,8 +115,16 @@ and follows the predecessor one cycle later. A chunk event is therefore never
 sent before the chunk's last beat has gone out on ``beat``, and the input
 totals always cover an exact prefix of every run.
 
-Control reads use the same ARID pool and retry rule. Their beats are held
-until the attempt ends and are then returned in order on ``ctrl.rsp_*``.
+Control reads use the same ARID pool and retry rule. Each accepted request
+takes one of 16 slots, in request order, and ``req_ready`` stays high while a
+slot is free. A slot holds the request, its ``req_tag``, the attempt count,
+the ARID and the time of the AR handshake. Slots waiting for an AR are offered
+to the AR stage lowest first, after chunk retries and ahead of new chunks, so
+the reads can go out in any order. Their beats are written to a buffer of 16 x
+4 lines (``ibs_ram_1r1w``, 64 x 512) at slot and beat number. The oldest slot
+is returned on ``ctrl.rsp_*`` once its final attempt has ended with every beat
+``OKAY``, one beat per cycle with ``rsp_tag`` on every beat. The next slot
+follows in the next cycle if it is also complete.
 
 Errors
 ------
@@ -145,16 +159,26 @@ Errors
 
 The offset of a read fault is ``chunk x 4 + first slot``. A failed control
 read reports run 0 and offset 0 and returns one response with ``rsp_err`` and
-``rsp_last``. Chunk bursts are timed by a sweep that reads an even and an odd
-tag every cycle and passes over all 256 tags in 128 cycles, so a timeout is
-reported within ``TIMEOUT + 256`` cycles of the AR handshake. The control
-read has its own counter. A ``TIMEOUT`` of 0 turns the check off.
+``rsp_last`` in its place in request order. Chunk bursts are timed by a sweep
+that reads an even and an odd tag every cycle and passes over all 256 tags in
+128 cycles, so a timeout is reported within ``TIMEOUT + 256`` cycles of the AR
+handshake. Control reads have their own sweep over the 16 slots and are
+reported within ``TIMEOUT + 20`` cycles. A burst is timed only between its AR
+handshake and its ``RLAST``, so the time it waits for ``ARREADY`` or an ARID
+never counts. A ``TIMEOUT`` of 0 turns the check off.
+
+Once a fault has been reported, no further chunk is committed until the next
+``start`` or ``flush``. A chunk issued after its predecessor has failed for
+good is not chained to it, and committing it would break the chunk order.
 
 Stop, flush and reset
 ---------------------
 
 While ``job.stop`` is high, no new AR is presented, queued requests, loads
-and refills are dropped, and R beats are still accepted. An AR already on the
+and refills are dropped, and R beats are still accepted. Control reads that
+are waiting for an AR are returned with ``rsp_err`` and no fault is reported.
+A control read already on the bus completes, and a ``SLVERR`` on it is not
+retried. An AR already on the
 bus stays until ``ARREADY``. ``rd_idle`` rises once no non-stale burst is
 outstanding and nothing is queued. A chunk parked behind a failed
 predecessor does not hold ``rd_idle`` low.
@@ -193,17 +217,24 @@ Memories
    * - Issue times, even and odd tags
      - 2 x 128 x 34
      - Parity
+   * - Control read beats
+     - 64 x 512
+     - None
 
 Verification
 ------------
 
 ``make test-read`` builds the unit testbench in ``dv/unit/read`` with the
-bound checker ``dv/checkers/ibs_read_chk.sv``. The testbench has its own AXI
+bound checker ``dv/checkers/ibs_read_chk.sv`` and runs it once for every seed
+in ``READ_SEEDS`` (1, 2 and 3 by default). Every run starts from random flop
+and RAM contents (``+verilator+rand+reset+2`` with ``+verilator+seed`` set to
+the seed), and the seed also changes the stimulus. The testbench has its own AXI
 read subordinate (random latency, random R interleaving and gaps, ``SLVERR``,
 ``DECERR``, a burst that never answers, stray beats) and a staging sink
 (random ``beat.ready``, refills after random delays). It checks every chunk
-against memory, the chunk events in chunk order with their slot counts, and
-the input totals against a bitwise CRC-64/XZ computed in the bench.
+against memory, the chunk events in chunk order with their slot counts, the
+input totals against a bitwise CRC-64/XZ computed in the bench, and every
+control response against memory, its tag and the request order.
 
 .. list-table::
    :header-rows: 1
@@ -218,36 +249,46 @@ the input totals against a bitwise CRC-64/XZ computed in the bench.
      - Totals unchanged, three reissues counted
    * - ``SLVERR`` on three attempts, ``DECERR``
      - Error with run and offset
+   * - 64 pipelined control reads of 1 to 4 beats, 13 of them retried
+     - Data, tags and request order, 19 reissues, no error
    * - A burst that never answers
-     - Timeout within the bound, late beats dropped as stray, no ARID reissued before its ``RLAST``
+     - Timeout within the bound, late beats dropped as stray, no ARID reissued before its ``RLAST``, next job with ``TIMEOUT`` set correct
+   * - A control read that never answers
+     - One ``ERR_RD_TIMEOUT`` within the bound, later control reads and a job with ``TIMEOUT`` set correct
    * - Stray beats, reset in mid-traffic, a beat and a control read in the first cycle after reset
-     - Strays counted, next job correct
+     - Strays counted, control read good at the reset ``TIMEOUT``, next job correct
    * - Single and double flips in the fetch state
      - Corrected and counted, or ``ERR_STATE_ECC`` with the run
+   * - Run table, 256 control reads of 4 beats, 500-cycle latency
+     - At most 10,000 cycles
    * - Beat rate, 1,024 runs of 64-byte entries, 500-cycle latency
-     - At least 0.99 beats per cycle
+     - At least 0.99 beats per cycle with the oldest ready burst first
 
-The beat rate is measured with the subordinate returning the oldest ready
-burst first, at full bandwidth, and is printed as ``MEASURE read_beat_rate``.
+The figures are printed as ``MEASURE`` lines, and the range shown covers
+seeds 1 to 3. The interleaved rate has no target and is not checked.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - ``MEASURE`` name
+     - Figure
      - Target
      - Measured
-   * - Beats per cycle, oldest ready burst first
+   * - ``read_beat_rate``
+     - Beats per cycle, oldest ready burst first
      - at least 0.99
      - 1.000
-   * - Beats per cycle, each beat from a random ready burst
+   * - ``read_beat_rate_interleaved``
+     - Beats per cycle, each beat from a random ready burst
      - none
-     - 0.987
+     - 0.986 to 0.989
+   * - ``read_ctrl_table_cycles``
+     - Cycles for 1,024 beats of control reads
+     - at most 10,000
+     - 8,316
 
-Random per-beat interleaving stretches every burst over many cycles, so
-each ARID returns later and the 128 IDs no longer quite cover the latency.
-The second figure comes from a single run of the testbench with the
-subordinate's ``oldest_first`` knob cleared. ``make test-read`` checks only
-the first.
+Random per-beat interleaving stretches every burst over many cycles, so each
+ARID returns later and the 128 IDs no longer quite cover the latency.
 
 ``make formal-read`` runs a SymbiYosys bounded proof on the build with
 ``LEVELS`` = 2 and ``ID_COUNT`` = 4 (8 tags). The harness tracks every ARID

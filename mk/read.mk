@@ -14,9 +14,17 @@ lint-read:
 	  --top-module ibs_read_formal
 	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) $(READ_FORMAL) --top ibs_read_formal
 
+READ_SEEDS ?= 1 2 3
+
+# Every seed starts from its own random flop and RAM contents
 test-read:
+	@mkdir -p $(BUILD)/read/tb
 	@$(RESULT) test-read sh -c '$(VERILATOR_SIM) $(BUILD)/read/tb -f $(COMMON_F) -f $(READ_F) \
-	  dv/checkers/ibs_read_chk.sv $(READ_TB) --top-module tb_read -o tb && $(BUILD)/read/tb/tb'
+	  dv/checkers/ibs_read_chk.sv $(READ_TB) --top-module tb_read -o tb && \
+	  for seed in $(READ_SEEDS); do \
+	    echo "running seed $$seed"; \
+	    $(BUILD)/read/tb/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	  done'
 
 formal-read:
 	rm -rf $(BUILD)/read/formal

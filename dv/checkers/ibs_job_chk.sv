@@ -14,8 +14,10 @@ module ibs_job_chk (
     input logic ctrl_req_ready,
     input logic [ibs_pkg::AXI_ADDR_W-1:0] ctrl_req_addr,
     input logic [2:0] ctrl_req_beats,
+    input logic [ibs_pkg::CTRL_TAG_W-1:0] ctrl_req_tag,
     input logic ctrl_rsp_valid,
     input logic ctrl_rsp_last,
+    input logic [ibs_pkg::CTRL_TAG_W-1:0] ctrl_rsp_tag,
     input logic load_valid,
     input logic load_ready,
     input logic [ibs_pkg::AXI_ADDR_W-1:0] load_base,
@@ -29,16 +31,31 @@ module ibs_job_chk (
     input logic rec_last
 );
 
-  logic ctrl_outstanding;
+  localparam int unsigned PENDING_W = $clog2(ibs_pkg::CTRL_TAGS + 1);
 
-  // Track the one control read
+  logic [PENDING_W-1:0] ctrl_outstanding;
+  logic [ibs_pkg::CTRL_TAG_W-1:0] issue_tag;
+  logic [ibs_pkg::CTRL_TAG_W-1:0] return_tag;
+  logic ctrl_take;
+  logic ctrl_done;
+
+  assign ctrl_take = ctrl_req_valid && ctrl_req_ready;
+  assign ctrl_done = ctrl_rsp_valid && ctrl_rsp_last;
+
+  // Track accepted control reads and their tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_outstanding <= 1'b0;
-    end else if (ctrl_req_valid && ctrl_req_ready) begin
-      ctrl_outstanding <= 1'b1;
-    end else if (ctrl_rsp_valid && ctrl_rsp_last) begin
-      ctrl_outstanding <= 1'b0;
+      ctrl_outstanding <= '0;
+      issue_tag <= '0;
+      return_tag <= '0;
+    end else begin
+      ctrl_outstanding <= ctrl_outstanding + PENDING_W'(ctrl_take) - PENDING_W'(ctrl_done);
+      if (ctrl_take) begin
+        issue_tag <= issue_tag + 1'b1;
+      end
+      if (ctrl_done) begin
+        return_tag <= return_tag + 1'b1;
+      end
     end
   end
 
@@ -49,15 +66,22 @@ module ibs_job_chk (
       ctrl_req_addr
   ) && $stable(
       ctrl_req_beats
+  ) && $stable(
+      ctrl_req_tag
   ));
-  ctrl_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_req_valid |-> !ctrl_outstanding);
+  ctrl_tag_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_req_valid |-> ctrl_outstanding < PENDING_W'(ibs_pkg::CTRL_TAGS));
+  ctrl_tag_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_req_valid |-> ctrl_req_tag == issue_tag);
+  ctrl_rsp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_rsp_valid |-> ctrl_rsp_tag == return_tag);
   ctrl_req_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrl_req_valid |-> ctrl_req_beats >= 3'd1 && ctrl_req_beats <= 3'd4
       && ctrl_req_addr[5:0] == '0 && 3'(ctrl_req_addr[7:6]) + ctrl_req_beats <= 3'd4);
   ctrl_no_stray_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_rsp_valid |-> ctrl_outstanding);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_rsp_valid |-> ctrl_outstanding != '0);
 
   // Run loads
   load_held :
@@ -111,8 +135,10 @@ bind ibs_job_engine ibs_job_chk u_job_chk (
     .ctrl_req_ready(ctrl.req_ready),
     .ctrl_req_addr(ctrl.req_addr),
     .ctrl_req_beats(ctrl.req_beats),
+    .ctrl_req_tag(ctrl.req_tag),
     .ctrl_rsp_valid(ctrl.rsp_valid),
     .ctrl_rsp_last(ctrl.rsp_last),
+    .ctrl_rsp_tag(ctrl.rsp_tag),
     .load_valid(load.valid),
     .load_ready(load.ready),
     .load_base(load.base),

@@ -25,6 +25,7 @@ module ibs_read_chk
     input logic                  rsp_valid,
     input logic                  rsp_last,
     input logic                  rsp_err,
+    input logic [CTRL_TAG_W-1:0] rsp_tag,
     input err_t                  err,
     input logic [  ID_COUNT-1:0] id_busy,
     input logic [  ID_COUNT-1:0] r_open
@@ -84,6 +85,12 @@ module ibs_read_chk
   // A failed control read is one last response
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_err |-> rsp_last);
 
+  // Beats of one control read follow each other under one tag
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_last |=> rsp_valid && $stable(
+      rsp_tag
+  ));
+
   // Errors name this unit
   assert property (@(posedge clk) disable iff (!rst_n) err.valid |-> err.unit == UNIT_READ);
 
@@ -115,6 +122,7 @@ bind ibs_read_sched ibs_read_chk #(
     .rsp_valid  (ctrl.rsp_valid),
     .rsp_last   (ctrl.rsp_last),
     .rsp_err    (ctrl.rsp_err),
+    .rsp_tag    (ctrl.rsp_tag),
     .err        (err.err),
     .id_busy    (id_busy),
     .r_open     (r_open)

@@ -43,6 +43,8 @@ package ibs_pkg;
   localparam int unsigned RD_IDS = 128;
   localparam int unsigned WR_OUTSTANDING = 128;
   localparam int unsigned RD_RETRIES = 2;
+  localparam int unsigned CTRL_TAGS = 16;
+  localparam int unsigned CTRL_TAG_W = $clog2(CTRL_TAGS);
 
   // Entry sizes
   typedef enum logic [1:0] {

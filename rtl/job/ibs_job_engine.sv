@@ -24,8 +24,10 @@ module ibs_job_engine #(
   localparam int unsigned RUNS_PER_BEAT = 4;
   localparam int unsigned TABLE_BURST_BEATS = 4;
   localparam int unsigned TABLE_BURST_BYTES = TABLE_BURST_BEATS * BEAT_BYTES;
-  localparam int unsigned BEAT_BUF_DEPTH = 8;
+  localparam int unsigned BEAT_BUF_DEPTH = CTRL_TAGS * TABLE_BURST_BEATS;
+  localparam int unsigned BEAT_BUF_ADDR_W = $clog2(BEAT_BUF_DEPTH);
   localparam int unsigned BEAT_BUF_CNT_W = $clog2(BEAT_BUF_DEPTH + 1);
+  localparam int unsigned CTRL_PENDING_W = $clog2(CTRL_TAGS + 1);
   localparam int unsigned RING_IDX_W = 16;
   localparam int unsigned ERR_PORTS = 6;
   localparam logic [15:0] MAX_RUNS = 16'(1 << LEVELS);
@@ -139,7 +141,11 @@ module ibs_job_engine #(
   logic ctrl_req_valid;
   logic [AXI_ADDR_W-1:0] ctrl_req_addr;
   logic [2:0] ctrl_req_beats;
-  logic ctrl_busy;
+  logic [CTRL_TAG_W-1:0] ctrl_req_tag;
+  logic [CTRL_TAG_W-1:0] ctrl_next_tag;
+  logic [CTRL_PENDING_W-1:0] ctrl_pending;
+  logic ctrl_raise;
+  logic desc_fetch;
   logic ctrl_last;
 
   // Run-table fetch and load
@@ -153,8 +159,13 @@ module ibs_job_engine #(
   logic beat_push;
   logic beat_pop;
   logic beat_empty;
-  logic [BEAT_BUF_CNT_W-1:0] beat_count;
-  logic [BEAT_BUF_CNT_W:0] beat_space;
+  logic beat_read;
+  logic beat_clear;
+  logic head_valid;
+  logic [BEAT_BUF_ADDR_W-1:0] beat_waddr;
+  logic [BEAT_BUF_ADDR_W-1:0] beat_raddr;
+  logic [BEAT_BUF_CNT_W-1:0] beat_stored;
+  logic [BEAT_BUF_CNT_W-1:0] beat_reserved;
   logic [1:0] load_slot;
   logic [RUN_COUNT_W-1:0] load_run;
   logic load_valid;
@@ -270,43 +281,44 @@ module ibs_job_engine #(
   end
 
   // Buffer run-table beats
-  // Table bursts are issued only with room for every beat, so full is never consulted.
-  /* verilator lint_off PINCONNECTEMPTY */
-  ibs_fifo #(
+  ibs_ram_1r1w #(
       .WIDTH($bits(run_beat_t)),
       .DEPTH(BEAT_BUF_DEPTH)
   ) u_beat_buf (
       .clk  (clk),
-      .rst_n(rst_n),
-      .push (beat_push),
+      .we   (beat_push),
+      .waddr(beat_waddr),
       .wdata(parsed_beat),
-      .pop  (beat_pop),
-      .rdata(head_beat),
-      .full (),
-      .empty(beat_empty),
-      .count(beat_count)
+      .re   (beat_read),
+      .raddr(beat_raddr),
+      .rdata(head_beat)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
+  // The RAM output register is the head of the buffer. It holds between reads, so the next
+  // word is read only when the head is empty or leaves in this cycle.
   assign beat_push = state == S_RUN && !stop_pending && ctrl.rsp_valid && !ctrl.rsp_err;
+  assign beat_read = beat_stored != '0 && (!head_valid || beat_pop);
+  assign beat_empty = !head_valid;
+  assign beat_clear = state == S_FLUSH;
   assign head_entry = head_beat[load_slot];
-  assign beat_space = (BEAT_BUF_CNT_W + 1)'(BEAT_BUF_DEPTH) - (BEAT_BUF_CNT_W + 1)'(beat_count)
-      - (BEAT_BUF_CNT_W + 1)'(beat_push);
   assign ctrl_last = ctrl.rsp_valid && ctrl.rsp_last;
   assign table_next_beats = table_beats_left >= RUN_COUNT_W'(TABLE_BURST_BEATS) ?
       3'(TABLE_BURST_BEATS) : 3'(table_beats_left);
 
-  // The next table burst is raised in the cycle after the previous burst's last beat.
+  // Raise the next table burst while a tag is free and the buffer can take every beat of the
+  // bursts in flight, counted from issue.
   assign table_issue = state == S_RUN && !stop_pending && table_beats_left != '0
-      && !ctrl_req_valid && (!ctrl_busy || ctrl_last)
-      && beat_space >= (BEAT_BUF_CNT_W + 1)'(table_next_beats);
+      && (!ctrl_req_valid || ctrl.req_ready)
+      && ctrl_pending < CTRL_PENDING_W'(CTRL_TAGS)
+      && BEAT_BUF_CNT_W'(BEAT_BUF_DEPTH) - beat_reserved >= BEAT_BUF_CNT_W'(table_next_beats);
+  assign desc_fetch = state == S_IDLE && csr.enable && sq_pending && all_idle;
+  assign ctrl_raise = table_issue || desc_fetch;
 
   assign load_advance = state == S_RUN && !stop_pending && !beat_empty
       && !head_entry.bad && load_run < RUN_COUNT_W'(job.cfg.num_runs)
       && (!load_valid || load.ready);
-  assign beat_pop = (state == S_DRAIN && !beat_empty)
-      || (load_advance && (load_slot == 2'(RUNS_PER_BEAT - 1)
-          || load_run + 1'b1 == RUN_COUNT_W'(job.cfg.num_runs)));
+  assign beat_pop = load_advance && (load_slot == 2'(RUNS_PER_BEAT - 1)
+      || load_run + 1'b1 == RUN_COUNT_W'(job.cfg.num_runs));
   assign loads_done = load_run == RUN_COUNT_W'(job.cfg.num_runs) && !load_valid;
 
   // Gather error reports
@@ -406,7 +418,13 @@ module ibs_job_engine #(
       cq_tail <= '0;
       eq_tail <= '0;
       ctrl_req_valid <= 1'b0;
-      ctrl_busy <= 1'b0;
+      ctrl_next_tag <= '0;
+      ctrl_pending <= '0;
+      head_valid <= 1'b0;
+      beat_waddr <= '0;
+      beat_raddr <= '0;
+      beat_stored <= '0;
+      beat_reserved <= '0;
       table_beats_left <= '0;
       load_slot <= '0;
       load_run <= '0;
@@ -462,13 +480,15 @@ module ibs_job_engine #(
         csr.enable_clr <= 1'b1;
       end
 
-      // Track the outstanding control read
+      // Count control reads from raise to last response
       if (ctrl.req_valid && ctrl.req_ready) begin
         ctrl_req_valid <= 1'b0;
-        ctrl_busy <= 1'b1;
-      end else if (ctrl_last) begin
-        ctrl_busy <= 1'b0;
       end
+      if (ctrl_raise) begin
+        ctrl_req_tag  <= ctrl_next_tag;
+        ctrl_next_tag <= ctrl_next_tag + 1'b1;
+      end
+      ctrl_pending <= ctrl_pending + CTRL_PENDING_W'(ctrl_raise) - CTRL_PENDING_W'(ctrl_last);
 
       // Issue run-table bursts
       if (table_issue) begin
@@ -477,6 +497,29 @@ module ibs_job_engine #(
         ctrl_req_beats <= table_next_beats;
         table_addr <= table_addr + AXI_ADDR_W'(TABLE_BURST_BYTES);
         table_beats_left <= table_beats_left - RUN_COUNT_W'(table_next_beats);
+      end
+
+      // Track buffer words and reserved beats
+      if (beat_clear) begin
+        head_valid <= 1'b0;
+        beat_waddr <= '0;
+        beat_raddr <= '0;
+        beat_stored <= '0;
+        beat_reserved <= '0;
+      end else begin
+        if (beat_push) begin
+          beat_waddr <= beat_waddr + 1'b1;
+        end
+        if (beat_read) begin
+          beat_raddr <= beat_raddr + 1'b1;
+          head_valid <= 1'b1;
+        end else if (beat_pop) begin
+          head_valid <= 1'b0;
+        end
+        beat_stored <= beat_stored + BEAT_BUF_CNT_W'(beat_push) - BEAT_BUF_CNT_W'(beat_read);
+        beat_reserved <= beat_reserved
+            + (table_issue ? BEAT_BUF_CNT_W'(table_next_beats) : '0)
+            - BEAT_BUF_CNT_W'(beat_pop);
       end
       if (state == S_RUN && ctrl.rsp_valid && ctrl.rsp_err) begin
         read_failed <= 1'b1;
@@ -497,7 +540,7 @@ module ibs_job_engine #(
 
       unique case (state)
         S_IDLE: begin
-          if (csr.enable && sq_pending && all_idle) begin
+          if (desc_fetch) begin
             ctrl_req_valid <= 1'b1;
             ctrl_req_addr <= csr.sq_base + AXI_ADDR_W'({sq_head, 6'd0});
             ctrl_req_beats <= 3'd1;
@@ -571,16 +614,17 @@ module ibs_job_engine #(
           if (stop_pending) begin
             job.stop <= 1'b1;
             state <= S_DRAIN;
-          end else if (!capture && out_done_q[1] && loads_done && !ctrl_busy && !ctrl_req_valid
+          end else if (!capture && out_done_q[1] && loads_done && ctrl_pending == '0
               && table_beats_left == '0) begin
             state <= S_COMPARE;
           end
         end
 
         // Stay at least four cycles, so the units see stop before idle is trusted and a
-        // late read-fault report still arrives.
+        // late read-fault report still arrives. Every control read in flight must return first,
+        // because its tag is reused by the next job.
         S_DRAIN: begin
-          if (drain_age[3] && all_idle && !ctrl_busy && !ctrl_req_valid && !load_valid) begin
+          if (drain_age[3] && all_idle && ctrl_pending == '0 && !load_valid) begin
             if (!reason.valid && !capture) begin
               reason <= '{1'b1, ST_FAILED, UNIT_READ, ERR_NONE, 32'd0, 32'd0};
             end
@@ -688,6 +732,7 @@ module ibs_job_engine #(
   assign ctrl.req_valid = ctrl_req_valid;
   assign ctrl.req_addr = ctrl_req_addr;
   assign ctrl.req_beats = ctrl_req_beats;
+  assign ctrl.req_tag = ctrl_req_tag;
   assign load.valid = load_valid;
   assign load.first = '0;
   assign load.arrived = '0;

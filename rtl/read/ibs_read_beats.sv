@@ -38,6 +38,7 @@ module ibs_read_beats
     output logic                      end_stale,
     output logic                      end_ctrl,
     output logic                      ctrl_valid,
+    output logic     [CTRL_TAG_W-1:0] ctrl_tag,
     output logic     [           1:0] ctrl_beat,
     output logic     [AXI_DATA_W-1:0] ctrl_data,
     output logic                      ctrl_last,
@@ -155,8 +156,16 @@ module ibs_read_beats
   logic [3:0] c1_mask;
   logic [AXI_DATA_W-1:0] c1_data;
   logic [CRC_W-1:0] crc16[4];
-  logic [CRC_W-1:0] crc32[2];
-  logic [CRC_W-1:0] crc64;
+  logic [CRC_W-1:0] part32[4];
+  logic [CRC_W-1:0] part64[4];
+  logic [CRC_W-1:0] zero32;
+  logic [CRC_W-1:0] zero64;
+  logic [CRC_W-1:0] lane_part[4];
+
+  logic cp_valid;
+  beat_meta_t cp_meta;
+  logic [3:0] cp_mask;
+  logic [CRC_W-1:0] cp_part[4];
   logic [CRC_W-1:0] lane_crc[4];
 
   logic c2_valid;
@@ -348,6 +357,7 @@ module ibs_read_beats
 
   // Control beats leave here
   assign ctrl_valid = r2_valid && r2_ctrl;
+  assign ctrl_tag = CTRL_TAG_W'(r2_tag);
   assign ctrl_beat = r2_beat;
   assign ctrl_data = r2_data;
   assign ctrl_last = r2_last;
@@ -401,12 +411,14 @@ module ibs_read_beats
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c1_valid <= 1'b0;
+      cp_valid <= 1'b0;
       c2_valid <= 1'b0;
       c3_valid <= 1'b0;
       c4_valid <= 1'b0;
     end else begin
       c1_valid <= fifo_pop;
-      c2_valid <= c1_valid;
+      cp_valid <= c1_valid;
+      c2_valid <= cp_valid;
       c3_valid <= c2_valid;
       c4_valid <= c3_valid;
     end
@@ -425,39 +437,74 @@ module ibs_read_beats
     end
   end
 
-  for (genvar j = 0; j < 4; j++) begin : g_crc16
+  for (genvar j = 0; j < 4; j++) begin : g_crc
     ibs_crc64 #(
         .BYTES(16)
-    ) u_crc (
+    ) u_crc16 (
         .data(c1_data[128*j+:128]),
         .crc (crc16[j])
     );
-  end
 
-  for (genvar j = 0; j < 2; j++) begin : g_crc32
     ibs_crc64 #(
         .BYTES(32)
-    ) u_crc (
-        .data(c1_data[256*j+:256]),
-        .crc (crc32[j])
+    ) u_part32 (
+        .data(c1_data[256*(j/2)+:256] & (256'({128{1'b1}}) << (128 * (j % 2)))),
+        .crc (part32[j])
+    );
+
+    ibs_crc64 #(
+        .BYTES(64)
+    ) u_part64 (
+        .data(c1_data & (512'({128{1'b1}}) << (128 * j))),
+        .crc (part64[j])
     );
   end
 
   ibs_crc64 #(
-      .BYTES(64)
-  ) u_crc64 (
-      .data(c1_data),
-      .crc (crc64)
+      .BYTES(32)
+  ) u_zero32 (
+      .data('0),
+      .crc (zero32)
   );
 
+  ibs_crc64 #(
+      .BYTES(64)
+  ) u_zero64 (
+      .data('0),
+      .crc (zero64)
+  );
+
+  // Split the 32- and 64-byte CRCs into one XOR tree per 16-byte lane. A CRC
+  // is affine, so the lane results are XORed together with the CRC of zeros in
+  // the next stage. This keeps every stage to one 128-bit tree.
   always_comb begin
     for (int j = 0; j < 4; j++) begin
       case (esz)
-        ESZ_16:  lane_crc[j] = crc16[j];
-        ESZ_32:  lane_crc[j] = j < 2 ? crc32[j%2] : '0;
-        default: lane_crc[j] = j == 0 ? crc64 : '0;
+        ESZ_16:  lane_part[j] = crc16[j];
+        ESZ_32:  lane_part[j] = part32[j];
+        default: lane_part[j] = part64[j];
       endcase
-      if (!c1_mask[j]) begin
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cp_meta <= c1_meta;
+    cp_mask <= c1_mask;
+    for (int j = 0; j < 4; j++) begin
+      cp_part[j] <= lane_part[j];
+    end
+  end
+
+  // Combine the lane parts and drop the uncounted lanes
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      case (esz)
+        ESZ_16: lane_crc[j] = cp_part[j];
+        ESZ_32: lane_crc[j] = j < 2 ? cp_part[2*(j%2)] ^ cp_part[2*(j%2)+1] ^ zero32 : '0;
+        default:
+        lane_crc[j] = j == 0 ? cp_part[0] ^ cp_part[1] ^ cp_part[2] ^ cp_part[3] ^ zero64 : '0;
+      endcase
+      if (!cp_mask[j]) begin
         lane_crc[j] = '0;
       end
     end
@@ -465,8 +512,8 @@ module ibs_read_beats
 
   // Add the lanes in two steps
   always_ff @(posedge clk) begin
-    c2_meta  <= c1_meta;
-    c2_count <= 3'(c1_mask[0]) + 3'(c1_mask[1]) + 3'(c1_mask[2]) + 3'(c1_mask[3]);
+    c2_meta  <= cp_meta;
+    c2_count <= 3'(cp_mask[0]) + 3'(cp_mask[1]) + 3'(cp_mask[2]) + 3'(cp_mask[3]);
     for (int j = 0; j < 4; j++) begin
       c2_lane[j] <= lane_crc[j];
     end
@@ -568,7 +615,8 @@ module ibs_read_beats
   assign done_run = c5_run;
   assign done_offset = c5_offset;
 
-  assign idle = !r0_valid && !r1_valid && !r2_valid && fifo_empty && !c1_valid && !c2_valid &&
+  assign idle = !r0_valid && !r1_valid && !r2_valid && fifo_empty && !c1_valid && !cp_valid &&
+      !c2_valid &&
       !c3_valid && !c4_valid && !c5_valid;
 
 endmodule

@@ -64,6 +64,8 @@ module ibs_read_sched
   id_mask_t is_ctrl;
   logic id_free;
   logic [AXI_ID_W-1:0] id_next;
+  logic id_pick_valid;
+  logic [AXI_ID_W-1:0] id_pick;
   id_mask_t id_alloc;
   id_mask_t id_release;
 
@@ -81,6 +83,8 @@ module ibs_read_sched
   logic [AXI_ID_W-1:0] tag_id[TAGS];
   logic tag_free;
   logic [TAG_IDX_W-1:0] tag_next;
+  logic tag_pick_valid;
+  logic [TAG_IDX_W-1:0] tag_pick;
   tag_mask_t tag_alloc;
   tag_mask_t tag_release;
 
@@ -137,6 +141,7 @@ module ibs_read_sched
   logic end_stale;
   logic end_ctrl;
   logic ctrl_beat_valid;
+  logic [CTRL_TAG_W-1:0] ctrl_beat_tag;
   logic [1:0] ctrl_beat_num;
   logic [AXI_DATA_W-1:0] ctrl_beat_data;
   logic ctrl_beat_last;
@@ -226,6 +231,7 @@ module ibs_read_sched
   logic [LINE_W-1:0] ctrl_line;
   logic [1:0] ctrl_len;
   logic ctrl_send_retry;
+  logic [CTRL_TAG_W-1:0] ctrl_slot;
   logic [AXI_ID_W-1:0] ctrl_id;
   logic ctrl_expired;
   logic ctrl_fail;
@@ -238,32 +244,69 @@ module ibs_read_sched
   logic [CNT_W-1:0] in_count;
   logic [CRC_W-1:0] in_sum;
   err_t err_next;
+  logic job_failed;
   evt_t evt_next;
 
   assign stop  = job.stop;
   assign flush = job.flush;
   assign esz   = job.cfg.esz;
 
-  // Pick the lowest free ARID and the lowest free tag
+  // Pick the lowest free ARID and tag a cycle ahead. The held candidate is
+  // left out of the pick so the next one is ready when it is taken. With the
+  // pool empty, an ARID returned at RLAST becomes the candidate directly, to
+  // keep reuse as quick as an unregistered pick.
   always_comb begin
-    id_free = 1'b0;
-    id_next = '0;
+    id_mask_t taken;
+    taken = id_busy;
+    if (id_free) begin
+      taken[SLOT_W'(id_next)] = 1'b1;
+    end
+    id_pick_valid = 1'b0;
+    id_pick = '0;
     for (int i = ID_COUNT - 1; i >= 0; i--) begin
-      if (!id_busy[i]) begin
-        id_free = 1'b1;
-        id_next = AXI_ID_W'(i);
+      if (!taken[i]) begin
+        id_pick_valid = 1'b1;
+        id_pick = AXI_ID_W'(i);
       end
     end
   end
 
   always_comb begin
-    tag_free = 1'b0;
-    tag_next = '0;
+    tag_mask_t taken;
+    taken = tag_busy;
+    if (tag_free) begin
+      taken[TAG_SEL_W'(tag_next)] = 1'b1;
+    end
+    tag_pick_valid = 1'b0;
+    tag_pick = '0;
     for (int i = TAGS - 1; i >= 0; i--) begin
-      if (!tag_busy[i]) begin
-        tag_free = 1'b1;
-        tag_next = TAG_IDX_W'(i);
+      if (!taken[i]) begin
+        tag_pick_valid = 1'b1;
+        tag_pick = TAG_IDX_W'(i);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_free  <= 1'b0;
+      tag_free <= 1'b0;
+    end else begin
+      if (!id_free || ar_load) begin
+        id_free <= id_pick_valid || end_valid;
+      end
+      if (!tag_free || issue_take) begin
+        tag_free <= tag_pick_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!id_free || ar_load) begin
+      id_next <= id_pick_valid ? id_pick : end_id;
+    end
+    if (!tag_free || issue_take) begin
+      tag_next <= tag_pick;
     end
   end
 
@@ -384,7 +427,7 @@ module ibs_read_sched
       if (use_retry) begin
         ar_req_q <= retry_hold_req;
       end else if (use_ctrl) begin
-        ar_req_q <= {TAG_IDX_W'(0), ctrl_line, ctrl_len};
+        ar_req_q <= {TAG_IDX_W'(ctrl_slot), ctrl_line, ctrl_len};
       end else begin
         ar_req_q <= arq_head;
       end
@@ -405,57 +448,58 @@ module ibs_read_sched
       .LEVELS  (LEVELS),
       .ID_COUNT(ID_COUNT)
   ) u_beats (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .esz         (esz),
-      .rid         (m_axi_rd_rid),
-      .rdata       (m_axi_rd_rdata),
-      .rresp       (m_axi_rd_rresp),
-      .rlast       (m_axi_rd_rlast),
-      .rvalid      (m_axi_rd_rvalid),
-      .rready      (rready),
-      .ar_fire     (ar_fire),
-      .ar_id       (ar_id_q),
-      .r_open      (r_open),
-      .stale       (stale),
-      .is_ctrl     (is_ctrl),
-      .map_we      (ar_load),
-      .map_id      (id_next),
-      .map_tag     (use_retry ? retry_hold_req.tag : arq_head.tag),
-      .info_we     (burst_valid),
-      .info_waddr  (burst_tag),
-      .info_wdata  (info_wdata),
-      .accepted    (accepted),
-      .stray       (stray),
-      .end_valid   (end_valid),
-      .end_id      (end_id),
-      .end_tag     (end_tag),
-      .end_stale   (end_stale),
-      .end_ctrl    (end_ctrl),
-      .ctrl_valid  (ctrl_beat_valid),
-      .ctrl_beat   (ctrl_beat_num),
-      .ctrl_data   (ctrl_beat_data),
-      .ctrl_last   (ctrl_beat_last),
+      .clk(clk),
+      .rst_n(rst_n),
+      .esz(esz),
+      .rid(m_axi_rd_rid),
+      .rdata(m_axi_rd_rdata),
+      .rresp(m_axi_rd_rresp),
+      .rlast(m_axi_rd_rlast),
+      .rvalid(m_axi_rd_rvalid),
+      .rready(rready),
+      .ar_fire(ar_fire),
+      .ar_id(ar_id_q),
+      .r_open(r_open),
+      .stale(stale),
+      .is_ctrl(is_ctrl),
+      .map_we(ar_load),
+      .map_id(id_next),
+      .map_tag(use_retry ? retry_hold_req.tag : use_ctrl ? TAG_IDX_W'(ctrl_slot) : arq_head.tag),
+      .info_we(burst_valid),
+      .info_waddr(burst_tag),
+      .info_wdata(info_wdata),
+      .accepted(accepted),
+      .stray(stray),
+      .end_valid(end_valid),
+      .end_id(end_id),
+      .end_tag(end_tag),
+      .end_stale(end_stale),
+      .end_ctrl(end_ctrl),
+      .ctrl_valid(ctrl_beat_valid),
+      .ctrl_tag(ctrl_beat_tag),
+      .ctrl_beat(ctrl_beat_num),
+      .ctrl_data(ctrl_beat_data),
+      .ctrl_last(ctrl_beat_last),
       .ctrl_outcome(ctrl_beat_outcome),
-      .beat_valid  (beat.valid),
-      .beat_ready  (beat.ready),
-      .beat_run    (beat.run),
-      .beat_half   (beat.half),
-      .beat_num    (beat.beat),
-      .beat_data   (beat.data),
-      .done_valid  (done_valid),
-      .done_tag    (done_tag),
+      .beat_valid(beat.valid),
+      .beat_ready(beat.ready),
+      .beat_run(beat.run),
+      .beat_half(beat.half),
+      .beat_num(beat.beat),
+      .beat_data(beat.data),
+      .done_valid(done_valid),
+      .done_tag(done_tag),
       .done_outcome(done_outcome),
-      .done_run    (done_run),
-      .done_offset (done_offset),
-      .sum_re      (sum_re),
-      .sum_raddr   (l0_tag),
-      .sum_rdata   (sum_rdata),
-      .info_corr   (info_corr),
-      .info_uncorr (info_uncorr),
-      .sum_bad     (sum_bad),
-      .bad_run     (bad_run),
-      .idle        (beats_idle)
+      .done_run(done_run),
+      .done_offset(done_offset),
+      .sum_re(sum_re),
+      .sum_raddr(l0_tag),
+      .sum_rdata(sum_rdata),
+      .info_corr(info_corr),
+      .info_uncorr(info_uncorr),
+      .sum_bad(sum_bad),
+      .bad_run(bad_run),
+      .idle(beats_idle)
   );
 
   assign m_axi_rd_rready = rready && rst_n;
@@ -592,7 +636,10 @@ module ibs_read_sched
   end
 
   assign l2_index = TAG_SEL_W'(l2_tag);
-  assign commit_go = l2_valid && l2_kind == LOOK_COMMIT && !l2_uncorr;
+  // Commit nothing once the job has failed. A chunk issued after its
+  // predecessor failed for good is not chained, and would otherwise be shown
+  // to staging out of order.
+  assign commit_go = l2_valid && l2_kind == LOOK_COMMIT && !l2_uncorr && !job_failed;
   assign succ_of_commit = succ_tag[l2_index];
 
   // Add a committed chunk to the job totals and show it to staging
@@ -750,18 +797,25 @@ module ibs_read_sched
       .req_ready   (ctrl.req_ready),
       .req_line    (ctrl.req_addr[AXI_ADDR_W-1:6]),
       .req_beats   (ctrl.req_beats),
+      .req_tag     (ctrl.req_tag),
       .rsp_valid   (ctrl.rsp_valid),
       .rsp_data    (ctrl.rsp_data),
       .rsp_last    (ctrl.rsp_last),
       .rsp_err     (ctrl.rsp_err),
+      .rsp_tag     (ctrl.rsp_tag),
       .send        (ctrl_send),
       .send_line   (ctrl_line),
       .send_len    (ctrl_len),
       .send_retry  (ctrl_send_retry),
+      .send_slot   (ctrl_slot),
       .sent        (ar_load && use_ctrl),
       .sent_id     (id_next),
       .fired       (ar_fire && ar_ctrl_q),
+      .fired_slot  (CTRL_TAG_W'(ar_req_q.tag)),
+      .ended       (end_valid && end_ctrl && !end_stale),
+      .ended_slot  (CTRL_TAG_W'(end_tag)),
       .beat_valid  (ctrl_beat_valid),
+      .beat_slot   (ctrl_beat_tag),
       .beat_num    (ctrl_beat_num),
       .beat_data   (ctrl_beat_data),
       .beat_last   (ctrl_beat_last),
@@ -965,6 +1019,14 @@ module ibs_read_sched
       err.err <= '0;
     end else begin
       err.err <= err_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.start || flush) begin
+      job_failed <= 1'b0;
+    end else if (err_next.valid) begin
+      job_failed <= 1'b1;
     end
   end
 

@@ -17,6 +17,7 @@ module ibs_read_formal
     input logic                  ctrl_req_valid,
     input logic [AXI_ADDR_W-1:0] ctrl_req_addr,
     input logic [           2:0] ctrl_req_beats,
+    input logic [CTRL_TAG_W-1:0] ctrl_req_tag,
     input logic                  load_valid,
     input logic [    LEVELS-1:0] load_run,
     input logic [AXI_ADDR_W-1:0] load_base,
@@ -95,6 +96,7 @@ module ibs_read_formal
     ctrl_bus.req_valid = ctrl_req_valid;
     ctrl_bus.req_addr = ctrl_req_addr;
     ctrl_bus.req_beats = ctrl_req_beats;
+    ctrl_bus.req_tag = ctrl_req_tag;
     load_bus.valid = load_valid;
     load_bus.run = load_run;
     load_bus.base = load_base;

@@ -36,10 +36,12 @@ module ibs_job_lint
     input logic ctrl_req_ready,
     output logic [AXI_ADDR_W-1:0] ctrl_req_addr,
     output logic [2:0] ctrl_req_beats,
+    output logic [CTRL_TAG_W-1:0] ctrl_req_tag,
     input logic ctrl_rsp_valid,
     input logic [AXI_DATA_W-1:0] ctrl_rsp_data,
     input logic ctrl_rsp_last,
     input logic ctrl_rsp_err,
+    input logic [CTRL_TAG_W-1:0] ctrl_rsp_tag,
     output logic load_valid,
     input logic load_ready,
     output logic [LEVELS-1:0] load_run,
@@ -119,10 +121,12 @@ module ibs_job_lint
   assign ctrl_bus.req_ready = ctrl_req_ready;
   assign ctrl_req_addr = ctrl_bus.req_addr;
   assign ctrl_req_beats = ctrl_bus.req_beats;
+  assign ctrl_req_tag = ctrl_bus.req_tag;
   assign ctrl_bus.rsp_valid = ctrl_rsp_valid;
   assign ctrl_bus.rsp_data = ctrl_rsp_data;
   assign ctrl_bus.rsp_last = ctrl_rsp_last;
   assign ctrl_bus.rsp_err = ctrl_rsp_err;
+  assign ctrl_bus.rsp_tag = ctrl_rsp_tag;
 
   // Run loads
   assign load_valid = load_bus.valid;

@@ -13,6 +13,8 @@ module tb_job;
   localparam logic [47:0] EQ_BASE = 48'h0000_3000_0000;
   localparam logic [47:0] TABLE_BASE = 48'h0000_4000_0000;
   localparam int unsigned NO_PORT = 99;
+  localparam int unsigned TABLE_LATENCY = 500;
+  localparam int unsigned TABLE_LOAD_TARGET = 10_000;
 
   // Error ports in the order of the engine ports
   localparam int unsigned PORT_RD = 0;
@@ -94,7 +96,8 @@ module tb_job;
 
   // Stand-in knobs
   int unsigned ctrl_ready_pct = 70;
-  int unsigned ctrl_latency = 12;
+  int unsigned ctrl_latency = 40;
+  int unsigned ctrl_jitter = 30;
   int unsigned ctrl_err_at = 0;
   int unsigned ctrl_requests = 0;
   int unsigned load_ready_pct = 60;
@@ -171,6 +174,10 @@ module tb_job;
         enable_clr_pulses++;
         csr_bus.enable = 1'b0;
       end
+      if (job_bus.flush && ctrl_outstanding != 0) begin
+        $display("ERROR flush with %0d control reads outstanding", ctrl_outstanding);
+        errors++;
+      end
       if (job_bus.start != csr_bus.job_start) begin
         $display("ERROR job_start differs from start");
         errors++;
@@ -179,48 +186,91 @@ module tb_job;
   end
 
   // Control read stand-in for the read scheduler
+  typedef struct {
+    logic [47:0] addr;
+    int unsigned beats;
+    logic [CTRL_TAG_W-1:0] tag;
+    longint unsigned due;
+    bit fail;
+  } ctrl_read_t;
+
+  ctrl_read_t ctrl_queue[$];
+  logic [CTRL_TAG_W-1:0] ctrl_expect_tag = '0;
+  int unsigned ctrl_outstanding = 0;
+  int unsigned ctrl_outstanding_max = 0;
+  longint unsigned ctrl_last_due = 0;
+
+  // Accept requests and schedule their return in request order
   initial begin
     ctrl_bus.req_ready = 1'b0;
-    ctrl_bus.rsp_valid = 1'b0;
-    ctrl_bus.rsp_data  = '0;
-    ctrl_bus.rsp_last  = 1'b0;
-    ctrl_bus.rsp_err   = 1'b0;
     forever begin
-      logic [47:0] addr;
-      int unsigned beats;
       @(negedge clk);
       ctrl_bus.req_ready = rst_n && $urandom_range(99) < ctrl_ready_pct;
       #0.5;
       if (ctrl_bus.req_valid && ctrl_bus.req_ready) begin
-        addr  = ctrl_bus.req_addr;
-        beats = ctrl_bus.req_beats;
+        ctrl_read_t read;
         ctrl_requests++;
-        @(negedge clk);
-        ctrl_bus.req_ready = 1'b0;
-        repeat (ctrl_latency + $urandom_range(4)) @(negedge clk);
-        if (ctrl_requests == ctrl_err_at) begin
+        read.addr  = ctrl_bus.req_addr;
+        read.beats = ctrl_bus.req_beats;
+        read.tag   = ctrl_bus.req_tag;
+        read.due   = cycle + ctrl_latency + $urandom_range(ctrl_jitter);
+        if (read.due <= ctrl_last_due) read.due = ctrl_last_due + 1;
+        ctrl_last_due = read.due;
+        read.fail = ctrl_requests == ctrl_err_at;
+        if (read.tag !== ctrl_expect_tag) begin
+          $display("ERROR control read tag %0d, expected %0d", read.tag, ctrl_expect_tag);
+          errors++;
+        end
+        ctrl_expect_tag++;
+        ctrl_queue.push_back(read);
+        ctrl_outstanding++;
+        if (ctrl_outstanding > ctrl_outstanding_max) ctrl_outstanding_max = ctrl_outstanding;
+        if (ctrl_outstanding > CTRL_TAGS) begin
+          $display("ERROR %0d control reads outstanding", ctrl_outstanding);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Return each read whole once it is due, beats back to back
+  initial begin
+    forever begin
+      ctrl_bus.rsp_valid = 1'b0;
+      ctrl_bus.rsp_err   = 1'b0;
+      ctrl_bus.rsp_last  = 1'b0;
+      ctrl_bus.rsp_tag   = '0;
+      ctrl_bus.rsp_data  = '0;
+      @(negedge clk);
+      if (!rst_n) begin
+        ctrl_queue.delete();
+        ctrl_outstanding = 0;
+        continue;
+      end
+      while (ctrl_queue.size() != 0 && ctrl_queue[0].due <= cycle) begin
+        ctrl_read_t read;
+        read = ctrl_queue.pop_front();
+        if (read.fail) begin
           ctrl_bus.rsp_valid = 1'b1;
           ctrl_bus.rsp_err   = 1'b1;
           ctrl_bus.rsp_last  = 1'b1;
+          ctrl_bus.rsp_tag   = read.tag;
           ctrl_bus.rsp_data  = {16{32'hDEAD_BEEF}};
           @(negedge clk);
-          ctrl_bus.rsp_valid = 1'b0;
-          ctrl_bus.rsp_err   = 1'b0;
-          ctrl_bus.rsp_last  = 1'b0;
-          rd_fault_request   = 1'b1;
+          ctrl_bus.rsp_err = 1'b0;
+          rd_fault_request = 1'b1;
         end else begin
-          for (int b = 0; b < beats; b++) begin
+          for (int b = 0; b < read.beats; b++) begin
             logic [47:0] line;
-            line = addr + 48'(64 * b);
+            line = read.addr + 48'(64 * b);
             ctrl_bus.rsp_valid = 1'b1;
-            ctrl_bus.rsp_last = b == beats - 1;
+            ctrl_bus.rsp_last = b == read.beats - 1;
+            ctrl_bus.rsp_tag = read.tag;
             ctrl_bus.rsp_data = memory.exists(line >> 6) ? memory[line>>6] : '0;
             @(negedge clk);
-            ctrl_bus.rsp_valid = 1'b0;
-            ctrl_bus.rsp_last  = 1'b0;
-            if ($urandom_range(3) == 0) @(negedge clk);
           end
         end
+        ctrl_outstanding--;
       end
     end
   end
@@ -655,8 +705,13 @@ module tb_job;
       esz  = k % 3;
       clear_plan();
       build_table(runs, esz);
+      ctrl_outstanding_max = 0;
       d = good_merge(runs, 16'(16'h100 + k), esz);
       run_job($sformatf("merge %0d runs", runs), d, expect_good(runs));
+      $display("merge %0d runs: up to %0d control reads outstanding", runs, ctrl_outstanding_max);
+      if (runs == 4096) begin
+        check_eq("control reads outstanding", 64'(ctrl_outstanding_max), 64'(CTRL_TAGS));
+      end
       check_eq("cfg opcode", 64'(job_bus.cfg.opcode), 64'(OP_MERGE));
       check_eq("cfg esz", 64'(job_bus.cfg.esz), 64'(esz));
       check_eq("cfg tag", 64'(job_bus.cfg.tag), 64'(d.tag));
@@ -900,6 +955,16 @@ module tb_job;
     d = good_merge(64, 16'h512);
     e = expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b1);
     run_job("run-table read fault", d, e);
+
+    // Read fault with many table reads in flight behind it
+    clear_plan();
+    build_table(4096, 1);
+    ctrl_err_at = ctrl_requests + 10;
+    ctrl_outstanding_max = 0;
+    d = good_merge(4096, 16'h514, 1);
+    run_job("run-table read fault in flight", d, e);
+    check("reads in flight behind the fault", ctrl_outstanding_max > 8);
+    check("no load past the failed read", loads_seen.size() <= 8 * 16);
   endtask
 
   task automatic test_commands();
@@ -971,8 +1036,42 @@ module tb_job;
     d = good_merge(12, 16'h605);
     e = expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0);
     run_job("abort during fetch", d, e);
-    ctrl_latency   = 12;
+    ctrl_latency   = 40;
     csr_bus.enable = 1'b1;
+  endtask
+
+  // Table fetch time at a read latency close to the AXI port's
+  task automatic test_table_rate();
+    desc_t d;
+    longint unsigned started;
+    longint unsigned loaded;
+    $display("checking run-table fetch rate");
+    clear_plan();
+    build_table(4096, 2);
+    ctrl_latency = TABLE_LATENCY;
+    ctrl_jitter = 8;
+    ctrl_ready_pct = 100;
+    load_ready_pct = 100;
+    started = 0;
+    loaded = 0;
+    fork
+      begin
+        while (!job_bus.start) @(negedge clk);
+        started = cycle;
+        while (loads_seen.size() < 4096) @(negedge clk);
+        loaded = cycle;
+      end
+    join_none
+    d = good_merge(4096, 16'h900, 2);
+    run_job("table fetch rate", d, expect_good(4096));
+    $display("MEASURE job_table_load_cycles %0d cycles (target < %0d)", loaded - started,
+             TABLE_LOAD_TARGET);
+    check("4096-run table loaded in time",
+          loaded > started && loaded - started < TABLE_LOAD_TARGET);
+    ctrl_latency = 40;
+    ctrl_jitter = 30;
+    ctrl_ready_pct = 70;
+    load_ready_pct = 60;
   endtask
 
   task automatic test_integrity();
@@ -1103,6 +1202,7 @@ module tb_job;
     test_bad_runs();
     test_unit_errors();
     test_commands();
+    test_table_rate();
     test_integrity();
     test_rings();
     repeat (10) @(negedge clk);

@@ -7,6 +7,14 @@ module tb_read;
   localparam int unsigned LEVELS = 12;
   localparam longint unsigned WATCHDOG = 400_000;
   localparam longint unsigned CTRL_AREA = 64'h2000_0000;
+  localparam int unsigned RESET_TIMEOUT = 32'h0010_0000;
+
+  typedef struct {
+    logic [511:0] data;
+    logic [CTRL_TAG_W-1:0] tag;
+    bit last;
+    bit err;
+  } rsp_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -59,9 +67,11 @@ module tb_read;
   logic [63:0] exp_sum;
 
   // Control responses
-  logic [511:0] rsp_beats[$];
-  bit rsp_failed;
-  bit rsp_done;
+  rsp_t rsp_q[$];
+  int unsigned rsp_reads = 0;
+  bit rsp_open = 0;
+  logic [CTRL_TAG_W-1:0] rsp_open_tag;
+  int unsigned seed = 1;
 
   always #1 clk = ~clk;
 
@@ -152,16 +162,28 @@ module tb_read;
         err_cycle = cycle;
       end
       if (ctrl.rsp_valid) begin
-        rsp_beats.push_back(ctrl.rsp_data);
-        rsp_failed = ctrl.rsp_err;
-        rsp_done   = ctrl.rsp_last;
+        rsp_t r;
+        r.data = ctrl.rsp_data;
+        r.tag  = ctrl.rsp_tag;
+        r.last = ctrl.rsp_last;
+        r.err  = ctrl.rsp_err;
+        rsp_q.push_back(r);
+        if (rsp_open && ctrl.rsp_tag != rsp_open_tag) begin
+          fail($sformatf("control response tag %0d inside read %0d", ctrl.rsp_tag, rsp_open_tag));
+        end
+        rsp_open = !ctrl.rsp_last;
+        rsp_open_tag = ctrl.rsp_tag;
+        rsp_reads += 32'(ctrl.rsp_last);
+      end else if (rsp_open) begin
+        fail("control response beats not consecutive");
+        rsp_open = 0;
       end
       if (arvalid && arready && longint'(araddr) == hang_addr) begin
         hang_ar_cycle = cycle;
       end
     end
     if (cycle - phase_start > WATCHDOG) begin
-      $display("FAIL tb_read: watchdog after %0d cycles in one phase", WATCHDOG);
+      $display("FAIL tb_read seed %0d: watchdog after %0d cycles in one phase", seed, WATCHDOG);
       for (int r = 0; r < num_runs; r++) begin
         if (!u_sink.finished[r]) begin
           $display("run %0d unfinished at chunk %0d of length %0d", r, u_sink.next_chunk[r],
@@ -170,7 +192,7 @@ module tb_read;
       end
       $display("IDs busy %0d, outstanding %0d, idle %0d", $countones(u_dut.id_busy),
                $countones(u_dut.r_open), job.rd_idle);
-      $finish;
+      $fatal(1, "watchdog");
     end
   end
 
@@ -180,10 +202,11 @@ module tb_read;
     job.stop = 1'b0;
     job.flush = 1'b0;
     job.cfg = '0;
-    job.cfg.timeout = 32'd0;
+    job.cfg.timeout = RESET_TIMEOUT;
     ctrl.req_valid = 1'b0;
     ctrl.req_addr = '0;
     ctrl.req_beats = 3'd1;
+    ctrl.req_tag = '0;
     load.valid = 1'b0;
     load.run = '0;
     load.base = '0;
@@ -282,10 +305,10 @@ module tb_read;
 
   // Run a job that must complete and check its totals
   task automatic good_job(string name, int unsigned runs, int unsigned size, int unsigned len_max,
-                          bit resume);
+                          bit resume, int unsigned timeout = 0);
     $display("[%0d] %s: %0d runs of %0d-byte entries", cycle, name, runs, 16 << size);
     make_runs(runs, size, len_max, resume);
-    start_job(0);
+    start_job(timeout);
     while (runs_done < num_runs && errs.size() == 0) tick();
     tick(20);
     if (errs.size() != 0) begin
@@ -331,32 +354,91 @@ module tb_read;
     return run_base[r] + longint'(c) * 64 * chunk_beats();
   endfunction
 
+  // Check one returned read against memory, taking its beats off the queue
+  task automatic check_read(string name, longint unsigned addr, int unsigned beats,
+                            logic [CTRL_TAG_W-1:0] tag, output bit failed);
+    int unsigned n;
+    n = 0;
+    failed = 0;
+    while (rsp_q.size() > 0) begin
+      rsp_t r;
+      r = rsp_q.pop_front();
+      if (r.tag != tag) begin
+        fail($sformatf("%s: response tag %0d, expected %0d", name, r.tag, tag));
+      end
+      if (r.err) begin
+        failed = 1;
+        if (!r.last) fail($sformatf("%s: failed read without rsp_last", name));
+      end else if (n >= beats) begin
+        fail($sformatf("%s: more than %0d beats", name, beats));
+      end else if (r.data != line_data(addr + 64 * n)) begin
+        fail($sformatf("%s: beat %0d holds wrong data", name, n));
+      end
+      n++;
+      if (r.last) break;
+    end
+    if (!failed && n != beats) begin
+      fail($sformatf("%s: returned %0d beats, expected %0d", name, n, beats));
+    end
+  endtask
+
   // Issue one control read and return its result
   task automatic ctrl_read(longint unsigned addr, int unsigned beats, output bit failed);
     bit took;
-    rsp_beats.delete();
-    rsp_done = 0;
+    int unsigned mark;
+    rsp_q.delete();
+    mark = rsp_reads;
     @(negedge clk);
     ctrl.req_valid = 1'b1;
     ctrl.req_addr  = addr[47:0];
     ctrl.req_beats = 3'(beats);
+    ctrl.req_tag   = ctrl.req_tag + 1'b1;
     do begin
       took = ctrl.req_ready;
       @(negedge clk);
     end while (!took);
     ctrl.req_valid = 1'b0;
-    while (!rsp_done) tick();
-    failed = rsp_failed;
-    if (!failed) begin
-      if (rsp_beats.size() != beats) begin
-        fail($sformatf("control read returned %0d beats, expected %0d", rsp_beats.size(), beats));
-      end
-      foreach (rsp_beats[i]) begin
-        if (rsp_beats[i] != line_data(addr + 64 * i)) begin
-          fail($sformatf("control read beat %0d holds wrong data", i));
-        end
-      end
+    while (rsp_reads == mark) tick();
+    check_read("control read", addr, beats, ctrl.req_tag, failed);
+  endtask
+
+  // Keep up to CTRL_TAGS control reads in flight and check them in request order
+  task automatic ctrl_stream(string name, int unsigned reads, longint unsigned base,
+                             bit random_beats, output longint unsigned cycles);
+    longint unsigned addr[$];
+    int unsigned beats[$];
+    int unsigned mark;
+    longint unsigned begin_cycle;
+    bit failed;
+    mark = rsp_reads;
+    rsp_q.delete();
+    begin_cycle = cycle;
+    phase_start = cycle;
+    for (int i = 0; i < reads; i++) begin
+      addr.push_back(base + 256 * longint'(i));
+      beats.push_back(random_beats ? $urandom_range(1, 4) : 4);
     end
+    fork
+      for (int i = 0; i < reads; i++) begin
+        bit took;
+        while (i - (rsp_reads - mark) >= CTRL_TAGS) @(negedge clk);
+        ctrl.req_valid = 1'b1;
+        ctrl.req_addr  = addr[i][47:0];
+        ctrl.req_beats = 3'(beats[i]);
+        ctrl.req_tag   = CTRL_TAG_W'(i);
+        do begin
+          took = ctrl.req_ready;
+          @(negedge clk);
+        end while (!took);
+        ctrl.req_valid = 1'b0;
+      end
+    join_none
+    for (int i = 0; i < reads; i++) begin
+      while (rsp_reads - mark <= i) tick();
+      check_read(name, addr[i], beats[i], CTRL_TAG_W'(i), failed);
+      if (failed) fail($sformatf("%s: read %0d failed", name, i));
+    end
+    cycles = cycle - begin_cycle;
   endtask
 
   initial begin
@@ -365,30 +447,35 @@ module tb_read;
     int unsigned victim;
     longint unsigned window_start;
     int unsigned beats_start;
+    longint unsigned ctrl_cycles;
 
-    void'($urandom(32'd20240611));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(32'd20240611 + seed));
+    $display("seed %0d, random initial state", seed);
     $display("checking the bench CRC-64/XZ");
     begin
       byte unsigned check[] = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
       if (crc64_xz(check) != 64'h995D_C9BB_DF19_39FA) fail("bench CRC check value");
     end
 
-    // Reset, then a stray beat and a control read in the first cycle after it
+    // Reset, then a stray beat and a control read in the first cycle after it. The
+    // timeout keeps its reset value, so a stale timer from the initial state shows here.
     $display("[%0d] reset with a stray beat and a control read right after it", cycle);
     stray_ids.push_back(5);
     do_reset(8);
     ctrl.req_valid <= 1'b1;
     ctrl.req_addr  <= CTRL_AREA[47:0];
     ctrl.req_beats <= 3'd2;
+    ctrl.req_tag   <= '0;
     tick();
     if (!rready) fail("RREADY low in the first cycle after reset");
     ctrl.req_valid <= 1'b0;
-    while (!rsp_done) tick();
+    while (rsp_reads == 0) tick();
     tick(4);
     if (n_stray != 1) fail($sformatf("stray beat after reset counted %0d times", n_stray));
-    if (rsp_failed || rsp_beats.size() != 2 || rsp_beats[0] != line_data(CTRL_AREA)) begin
-      fail("control read in the first cycle after reset");
-    end
+    check_read("control read after reset", CTRL_AREA, 2, '0, failed);
+    if (failed || errs.size() != 0) fail("control read in the first cycle after reset failed");
+    errs.delete();
     wait_idle();
 
     // Random jobs of every entry size
@@ -418,12 +505,14 @@ module tb_read;
     // SLVERR on one and on two attempts of a run's last burst
     make_runs(30, 2, 40, 0);
     run_length[29] = 37;
+    run_length[7]  = 12;
     make_runs_fix();
     slverr_left[chunk_addr(29, 9)] = 1;
     slverr_left[chunk_addr(7, 0)] = 2;
     mark = n_retry;
     good_job_prepared("SLVERR on one and two attempts");
     if (n_retry != mark + 3) fail($sformatf("retries counted %0d, expected 3", n_retry - mark));
+    slverr_left.delete();
 
     // A third SLVERR ends the job
     make_runs(20, 1, 40, 0);
@@ -440,6 +529,15 @@ module tb_read;
     bad_job("DECERR", 20, 0, 0, ERR_RD_DECERR, 4, 20);
     decerr_at.delete();
 
+    // Pipelined control reads, some retried, returned in request order
+    $display("[%0d] 64 pipelined control reads", cycle);
+    mark = n_retry;
+    for (int i = 0; i < 64; i += 5) slverr_left[CTRL_AREA+'h1_0000+256*i] = 1 + i % 2;
+    ctrl_stream("pipelined control reads", 64, CTRL_AREA + 'h1_0000, 1, ctrl_cycles);
+    if (n_retry != mark + 19) fail($sformatf("control retries %0d, expected 19", n_retry - mark));
+    if (errs.size() != 0) fail("pipelined control reads reported an error");
+    errs.delete();
+
     // A burst that never answers
     make_runs(20, 2, 40, 0);
     run_length[9] = 20;
@@ -453,12 +551,46 @@ module tb_read;
       fail($sformatf("timeout reported %0d cycles after the AR", err_cycle - hang_ar_cycle));
     end
     $display("[%0d] timeout reported %0d cycles after its AR", cycle, err_cycle - hang_ar_cycle);
-    good_job("job with a stale ID still out", 40, 0, 40, 0);
+    good_job("job with a stale ID still out", 40, 0, 40, 0, 3000);
     hang_release = 1;
     tick(1000);
     if (n_stray != mark + 4) fail($sformatf("late beats counted %0d, expected 4", n_stray - mark));
     hang_release = 0;
     good_job("job after the late beats", 40, 1, 40, 0);
+
+    // A control read that never answers, then reads and a job long after it
+    $display("[%0d] control read timeout", cycle);
+    job.cfg.timeout <= 3000;
+    hang_addr = CTRL_AREA + 'h8000;
+    hang_at[hang_addr] = 1;
+    mark = n_stray;
+    beats_start = n_timeout;
+    ctrl_read(hang_addr, 2, failed);
+    tick(4);
+    if (!failed) fail("control read that never answers did not fail");
+    if (errs.size() != 1 || errs[0].unit != UNIT_READ || errs[0].code != ERR_RD_TIMEOUT ||
+        errs[0].run != 0 || errs[0].offset != 0) begin
+      fail("control read timeout not reported as RD_TIMEOUT on run 0");
+    end else if (err_cycle > hang_ar_cycle + 3000 + CTRL_TAGS + 4 || err_cycle < hang_ar_cycle + 3000) begin
+      fail($sformatf("control timeout reported %0d cycles after the AR", err_cycle - hang_ar_cycle
+           ));
+    end
+    $display("[%0d] control timeout reported %0d cycles after its AR", cycle,
+             err_cycle - hang_ar_cycle);
+    errs.delete();
+    tick(4000);
+    ctrl_read(CTRL_AREA + 'h8100, 3, failed);
+    if (failed) fail("control read after a control timeout failed");
+    good_job("job with a stale control ID still out", 40, 2, 40, 0, 3000);
+    if (n_timeout != beats_start + 1) begin
+      fail($sformatf("timeouts counted %0d, expected 1", n_timeout - beats_start));
+    end
+    hang_release = 1;
+    tick(1000);
+    if (n_stray != mark + 2)
+      fail($sformatf("late control beats counted %0d, expected 2", n_stray - mark));
+    hang_release = 0;
+    job.cfg.timeout <= 0;
 
     // Stray beats
     $display("[%0d] stray beats", cycle);
@@ -513,33 +645,51 @@ module tb_read;
     ar_busy_pct = 0;
     stage_busy_pct = 0;
     refill_delay_max = 0;
-    make_runs(1024, 2, 40, 0);
-    for (int r = 0; r < 1024; r++) run_length[r] = 40;
-    make_runs_fix();
-    $display("[%0d] beat rate: 1024 runs of 40 64-byte entries, 500-cycle latency", cycle);
-    beats_start = n_beat;
-    start_job(0);
-    while (n_beat < beats_start + 2000) tick();
-    window_start = cycle;
-    beats_start  = n_beat;
-    while (n_beat < beats_start + 30000) tick();
-    $display("MEASURE read_beat_rate %0.4f beats/cycle (target >= 0.99, oldest ready burst first)",
-             real'(n_beat - beats_start) / real'(cycle - window_start));
-    if (real'(n_beat - beats_start) / real'(cycle - window_start) < 0.99) begin
-      fail("beat rate below 0.99");
+    $display("[%0d] run table: 256 control reads of 4 beats, 500-cycle latency", cycle);
+    ctrl_stream("run table", 256, CTRL_AREA + 'h10_0000, 0, ctrl_cycles);
+    $display("MEASURE read_ctrl_table_cycles %0d cycles (1024 beats, 500-cycle latency)",
+             ctrl_cycles);
+    if (ctrl_cycles > 10000) fail("run table took more than 10000 cycles");
+
+    for (int pass = 0; pass < 2; pass++) begin
+      oldest_first = pass == 0;
+      make_runs(1024, 2, 40, 0);
+      for (int r = 0; r < 1024; r++) run_length[r] = 40;
+      make_runs_fix();
+      $display("[%0d] beat rate: 1024 runs of 40 64-byte entries, 500-cycle latency, %s", cycle,
+               oldest_first ? "oldest ready burst first" : "random beat interleaving");
+      beats_start = n_beat;
+      start_job(0);
+      while (n_beat < beats_start + 2000) tick();
+      window_start = cycle;
+      beats_start  = n_beat;
+      while (n_beat < beats_start + 30000) tick();
+      if (oldest_first) begin
+        $display(
+            "MEASURE read_beat_rate %0.4f beats/cycle (target >= 0.99, oldest ready burst first)",
+            real'(n_beat - beats_start) / real'(cycle - window_start));
+        if (real'(n_beat - beats_start) / real'(cycle - window_start) < 0.99) begin
+          fail("beat rate below 0.99");
+        end
+      end else begin
+        $display(
+            "MEASURE read_beat_rate_interleaved %0.4f beats/cycle (no target, random beat interleaving)",
+            real'(n_beat - beats_start) / real'(cycle - window_start));
+      end
+      while (runs_done < num_runs) tick();
+      tick(20);
+      if (job.in_count != exp_count || job.in_sum != exp_sum) fail("rate job totals");
+      end_job(0);
     end
-    while (runs_done < num_runs) tick();
-    tick(20);
-    if (job.in_count != exp_count || job.in_sum != exp_sum) fail("rate job totals");
-    end_job(0);
 
     if (u_mem.ar_seen == 0) fail("no AR seen");
     if (errors == 0) begin
-      $display("PASS tb_read: %0d chunk events, %0d beats", chunk_events, n_beat);
+      $display("PASS tb_read seed %0d: %0d chunk events, %0d beats", seed, chunk_events, n_beat);
+      $finish;
     end else begin
-      $display("FAIL tb_read: %0d errors", errors);
+      $display("FAIL tb_read seed %0d: %0d errors", seed, errors);
+      $fatal(1, "tb_read failed");
     end
-    $finish;
   end
 
   // Recompute the totals after editing the run table
