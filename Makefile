@@ -30,7 +30,7 @@ lint: $(LINT_TARGETS)
 test:
 	@rm -rf $(BUILD)/results
 	@mkdir -p $(BUILD)/results
-	-@$(MAKE) --no-print-directory -k $(TEST_TARGETS)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_TARGETS)
 	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(TEST_TARGETS)
 
 elab: $(ELAB_TARGETS)

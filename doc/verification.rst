@@ -1,6 +1,59 @@
 Ironbridge-Sort verification
 ============================
 
+The block is verified at three levels: unit testbenches for every unit, the
+merge tree's own testbench and proofs, and a top-level testbench that runs
+cases produced by the reference model. Every test is self-checking on fixed
+seeds, runs with assertions on and from random initial state, and ends on a
+cycle watchdog. ``make test`` runs them all and prints one verdict per
+target, and ``dv/known_issues.txt`` lists the targets that are allowed to fail
+with their reasons.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature or case
+     - Target
+   * - Merges of 1, 2, 7 and 4,096 runs, runs of length 0 and 1, all keys equal over 4,096 runs
+     - ``test-top-merge_*``, ``test-top-runs_len0_len1``, ``test-top-all_equal_4096``, ``test-tree-equal``
+   * - Every key type, width, order and null mode, NaN, -0.0 and +0.0 (R10)
+     - ``test-keynorm``, ``test-top-types_16b``, ``_32b``, ``_64b``
+   * - Descriptor and run-table checks
+     - ``test-top-bad_desc``, ``test-top-bad_run_entry``, ``test-job``
+   * - Unsorted run reported with its offset
+     - ``test-top-unsorted_run``, ``test-integrity``
+   * - ``SLVERR`` retried once and twice, a third ``SLVERR`` (R5)
+     - ``test-top-slverr_last_4095_x1``, ``_x2``, ``_x3``, ``test-read``
+   * - ``DECERR``, failed control reads
+     - ``test-top-decerr_run``, ``test-top-ctrl_read_faults``
+   * - A read and a B response that never answer (R4, S3)
+     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``
+   * - B error on an output burst, full error ring
+     - ``test-top-wr_bresp_err``, ``test-top-eq_full``
+   * - Unsupported job types
+     - ``test-top-unsupported_runform``, ``test-top-unsupported_resume``
+   * - Reset in mid-traffic and an access in the first cycle after reset
+     - ``test-top-reset-mid``, ``test-top-reset-first``, unit benches
+   * - Protocol rules on all three AXI ports
+     - ``dv/checkers/ibs_axi_chk.sv`` and ``ibs_axil_chk.sv`` in every top-level test
+   * - SECDED on staging payload and key slots, corrected and uncorrectable
+     - ``test-staging``, ``test-tree-ecc``
+   * - SECDED on the fetch state and ID table (S1)
+     - ``test-read``
+   * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
+     - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
+   * - Local mode and tile ends (R2, R8)
+     - ``test-tree-local``
+   * - Bank spread for 16-byte entries (R11)
+     - ``test-staging``, ``test-top-perf-16b``
+   * - Merge rate and first output write (R7)
+     - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-tree-rate``
+   * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5), run formation
+     - not built, so not tested
+
 Reference model
 ---------------
 

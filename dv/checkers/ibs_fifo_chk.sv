@@ -1,7 +1,7 @@
 // FIFO checker
 
 module ibs_fifo_chk #(
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned DEPTH = 4,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic             clk,
@@ -22,9 +22,9 @@ endmodule
 bind ibs_fifo ibs_fifo_chk #(
     .DEPTH(DEPTH)
 ) u_fifo_chk (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n),
-    .push(push),
-    .pop(pop),
+    .push (push),
+    .pop  (pop),
     .count(count)
 );

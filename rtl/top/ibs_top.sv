@@ -1,0 +1,285 @@
+// Ironbridge-Sort top level
+
+module ibs_top
+  import ibs_pkg::*;
+#(
+    parameter int unsigned LEVELS = LEVELS_DEF,
+    parameter int unsigned DEEP_LEVELS = DEEP_LEVELS_DEF,
+    parameter int unsigned KEY_W = KEY_W_DEF
+) (
+    input logic clk,
+    input logic rst_n,
+    output logic irq,
+
+    // AXI4-Lite subordinate
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+
+    // AXI4 read manager
+    output logic [  AXI_ID_W-1:0] m_axi_rd_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_rd_araddr,
+    output logic [           7:0] m_axi_rd_arlen,
+    output logic [           2:0] m_axi_rd_arsize,
+    output logic [           1:0] m_axi_rd_arburst,
+    output logic [           3:0] m_axi_rd_arcache,
+    output logic [           2:0] m_axi_rd_arprot,
+    output logic                  m_axi_rd_arvalid,
+    input  logic                  m_axi_rd_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rd_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rd_rdata,
+    input  logic [           1:0] m_axi_rd_rresp,
+    input  logic                  m_axi_rd_rlast,
+    input  logic                  m_axi_rd_rvalid,
+    output logic                  m_axi_rd_rready,
+
+    // AXI4 write manager
+    output logic [  AXI_ID_W-1:0] m_axi_wr_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_wr_awaddr,
+    output logic [           7:0] m_axi_wr_awlen,
+    output logic [           2:0] m_axi_wr_awsize,
+    output logic [           1:0] m_axi_wr_awburst,
+    output logic [           3:0] m_axi_wr_awcache,
+    output logic [           2:0] m_axi_wr_awprot,
+    output logic                  m_axi_wr_awvalid,
+    input  logic                  m_axi_wr_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wr_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wr_wstrb,
+    output logic                  m_axi_wr_wlast,
+    output logic                  m_axi_wr_wvalid,
+    input  logic                  m_axi_wr_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_wr_bid,
+    input  logic [           1:0] m_axi_wr_bresp,
+    input  logic                  m_axi_wr_bvalid,
+    output logic                  m_axi_wr_bready
+);
+
+  // Unit connections
+  ibs_csr_if csr_link ();
+  ibs_job_if job_link ();
+  ibs_ctrl_rd_if ctrl_link ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) load_link ();
+  ibs_beat_if #(.RUN_W(LEVELS)) beat_link ();
+  ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
+  ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_keyslot_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) key_link ();
+  ibs_pop_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) pop_link ();
+  ibs_tree_out_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) root_link ();
+  ibs_payload_rd_if #(.RUN_W(LEVELS)) payload_link ();
+  ibs_wr_stream_if packed_link ();
+  ibs_wr_stream_if checked_link ();
+  ibs_rec_wr_if record_link ();
+  ibs_err_if read_err ();
+  ibs_err_if staging_err ();
+  ibs_err_if tree_err ();
+  ibs_err_if out_err ();
+  ibs_err_if integrity_err ();
+  ibs_err_if write_err ();
+
+  evt_t read_evt;
+  evt_t staging_evt;
+  evt_t tree_evt;
+  evt_t out_evt;
+  evt_t integrity_evt;
+  evt_t write_evt;
+  evt_t all_evt;
+
+  // Gather counter events
+  assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt;
+
+  // Registers
+  ibs_csr #(
+      .LEVELS(LEVELS),
+      .DEEP_LEVELS(DEEP_LEVELS),
+      .KEY_W(KEY_W)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_link.csr),
+      .evt(all_evt),
+      .irq(irq),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready)
+  );
+
+  // Job sequencing
+  ibs_job_engine #(
+      .LEVELS(LEVELS)
+  ) u_job_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_link.engine),
+      .job(job_link.engine),
+      .ctrl(ctrl_link.engine),
+      .load(load_link.engine),
+      .rec(record_link.src),
+      .err_rd(read_err.dst),
+      .err_stg(staging_err.dst),
+      .err_tree(tree_err.dst),
+      .err_out(out_err.dst),
+      .err_int(integrity_err.dst),
+      .err_wr(write_err.dst)
+  );
+
+  // Read side
+  ibs_read_sched #(
+      .LEVELS(LEVELS)
+  ) u_read_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.rd),
+      .ctrl(ctrl_link.rd),
+      .load(load_link.rd),
+      .beat(beat_link.rd),
+      .chunk(chunk_link.rd),
+      .refill(refill_link.rd),
+      .err(read_err.src),
+      .evt(read_evt),
+      .m_axi_rd_arid(m_axi_rd_arid),
+      .m_axi_rd_araddr(m_axi_rd_araddr),
+      .m_axi_rd_arlen(m_axi_rd_arlen),
+      .m_axi_rd_arsize(m_axi_rd_arsize),
+      .m_axi_rd_arburst(m_axi_rd_arburst),
+      .m_axi_rd_arcache(m_axi_rd_arcache),
+      .m_axi_rd_arprot(m_axi_rd_arprot),
+      .m_axi_rd_arvalid(m_axi_rd_arvalid),
+      .m_axi_rd_arready(m_axi_rd_arready),
+      .m_axi_rd_rid(m_axi_rd_rid),
+      .m_axi_rd_rdata(m_axi_rd_rdata),
+      .m_axi_rd_rresp(m_axi_rd_rresp),
+      .m_axi_rd_rlast(m_axi_rd_rlast),
+      .m_axi_rd_rvalid(m_axi_rd_rvalid),
+      .m_axi_rd_rready(m_axi_rd_rready)
+  );
+
+  ibs_staging #(
+      .LEVELS(LEVELS)
+  ) u_staging (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.stg),
+      .beat(beat_link.stg),
+      .chunk(chunk_link.stg),
+      .refill(refill_link.stg),
+      .keys(key_link.stg),
+      .pay(payload_link.stg),
+      .err(staging_err.src),
+      .evt(staging_evt)
+  );
+
+  // Merge tree
+  ibs_tree #(
+      .LEVELS(LEVELS),
+      .DEEP_LEVELS(DEEP_LEVELS),
+      .KEY_W(KEY_W)
+  ) u_tree (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.tree),
+      .keys(key_link.tree),
+      .out(root_link.tree),
+      .pop(pop_link.tree),
+      .err(tree_err.src),
+      .evt(tree_evt)
+  );
+
+  // Write side
+  ibs_out_asm #(
+      .LEVELS(LEVELS),
+      .KEY_W(KEY_W)
+  ) u_out_asm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.out),
+      .tree(root_link.out),
+      .pay(payload_link.out),
+      .line(packed_link.src),
+      .err(out_err.src),
+      .evt(out_evt)
+  );
+
+  ibs_integrity #(
+      .LEVELS(LEVELS),
+      .KEY_W(KEY_W)
+  ) u_integrity (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.monitor),
+      .in(packed_link.snk),
+      .out(checked_link.src),
+      .pop(pop_link.chk),
+      .err(integrity_err.src),
+      .evt(integrity_evt)
+  );
+
+  ibs_write_mgr u_write_mgr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.wr),
+      .stream(checked_link.snk),
+      .rec(record_link.wr),
+      .err(write_err.src),
+      .evt(write_evt),
+      .m_axi_wr_awid(m_axi_wr_awid),
+      .m_axi_wr_awaddr(m_axi_wr_awaddr),
+      .m_axi_wr_awlen(m_axi_wr_awlen),
+      .m_axi_wr_awsize(m_axi_wr_awsize),
+      .m_axi_wr_awburst(m_axi_wr_awburst),
+      .m_axi_wr_awcache(m_axi_wr_awcache),
+      .m_axi_wr_awprot(m_axi_wr_awprot),
+      .m_axi_wr_awvalid(m_axi_wr_awvalid),
+      .m_axi_wr_awready(m_axi_wr_awready),
+      .m_axi_wr_wdata(m_axi_wr_wdata),
+      .m_axi_wr_wstrb(m_axi_wr_wstrb),
+      .m_axi_wr_wlast(m_axi_wr_wlast),
+      .m_axi_wr_wvalid(m_axi_wr_wvalid),
+      .m_axi_wr_wready(m_axi_wr_wready),
+      .m_axi_wr_bid(m_axi_wr_bid),
+      .m_axi_wr_bresp(m_axi_wr_bresp),
+      .m_axi_wr_bvalid(m_axi_wr_bvalid),
+      .m_axi_wr_bready(m_axi_wr_bready)
+  );
+
+endmodule
