@@ -16,8 +16,8 @@ UNITS = ROOT / "dv/mutants/units.tsv"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|state|valid|ready|count|ptr|owed|full|empty|stall|credit|busy|idle|done|"
-    r"start|stop|flush|last|req|grant|pop|push|retry|stale|pending|hold|eligible|fin)\w*",
+    r"(\bif\b|\bcase\b|state|valid|ready|count|ptr|owed|full|empty|stall|credit|busy|idle|done|"
+    r"start|stop|flush|last|req|grant|pop|push|retry|stale|pending|hold|eligible|fin\b|_en\b|\bwe\b)",
     re.IGNORECASE,
 )
 SKIP = re.compile(
@@ -45,37 +45,38 @@ OPERATORS = [
 
 
 def read_units():
+    """Path prefixes that own RTL files, each with its test and whether CI runs it."""
     units = []
     with UNITS.open() as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if not row or row[0].startswith("#"):
                 continue
-            units.append(
-                {"dir": row[0], "filelist": row[1], "top": row[2], "test": row[3], "ci": row[4] == "1"}
-            )
+            units.append({"prefix": row[0], "test": row[1], "ci": row[2] == "1"})
     return units
 
 
 def unit_of(path, units):
+    """Longest matching prefix wins."""
+    best = None
     for unit in units:
-        if path.startswith(unit["dir"] + "/"):
-            return unit
-    return None
+        if path.startswith(unit["prefix"]) and (best is None or len(unit["prefix"]) > len(best["prefix"])):
+            best = unit
+    return best
 
 
 def candidates(units):
     """Yield (file, line number, text, class) for every mutable statement line."""
-    for unit in units:
-        for path in sorted((ROOT / unit["dir"]).glob("*.sv")):
-            rel = path.relative_to(ROOT).as_posix()
-            for number, text in enumerate(path.read_text().splitlines(), start=1):
-                code = text.split("//")[0]
-                if SKIP.match(code) or not code.strip():
-                    continue
-                if not any(op[1].search(code) for op in OPERATORS):
-                    continue
-                kind = "control" if CONTROL_WORDS.search(code) else "data"
-                yield rel, number, text, kind
+    files = sorted({p for unit in units for p in ROOT.glob(unit["prefix"] + "*.sv")})
+    for path in files:
+        rel = path.relative_to(ROOT).as_posix()
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0]
+            if SKIP.match(code) or not code.strip():
+                continue
+            if not any(op[1].search(code) for op in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            yield rel, number, text, kind
 
 
 def shuf(lines, count, seed):
@@ -153,7 +154,7 @@ def run_one(row, unit):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     build = subprocess.run(
-        ["slang", "-q", "-f", "rtl/common.f", "-f", unit["filelist"], "--top", unit["top"]],
+        ["slang", "-q", "-f", "rtl/ibs.f", "--top", "ibs_top"],
         cwd=work,
         capture_output=True,
         text=True,
@@ -180,11 +181,11 @@ def run_one(row, unit):
 
 
 def run(args):
-    units = {unit["dir"]: unit for unit in read_units()}
+    units = read_units()
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
     jobs = []
     for row in rows:
-        unit = next(u for d, u in units.items() if row["file"].startswith(d + "/"))
+        unit = unit_of(row["file"], units)
         if unit["ci"] or args.all:
             jobs.append((row, unit))
     print(f"running {len(jobs)} of {len(rows)} mutants")
