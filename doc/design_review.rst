@@ -20,84 +20,84 @@ the test or run that covers it, or says that none exists yet.
      - Every root request names channel 0. A two-stage compare that reads only head and second entries cannot serve a third request in a row, so the root manages two requests in three cycles.
      - critical
      - Cells 1 to 7 read three entries per input and precompare the five pairs one and two pops ahead. The refill round trip of those cells is at most six cycles.
-     - pending
+     - ``test-tree-rate``, ``test-tree-deep`` (cells 5 to 7 are a known issue), ``formal-tree``, ``test-top-perf-64b``
    * - R2
      - In local mode the root switches to the other tree half after the last tile, which is empty and never finished, so the job never ends.
      - critical
      - Unused leaves of the last tile and every leaf behind its last flagged entry are flagged finished.
-     - pending
+     - ``test-tree-local`` for the tree side. The run former is not built, so no run-formation job runs yet.
    * - R3
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - pending
+     - None yet. The checkpoint manager and resume job are not built.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
      - Timed-out IDs are stale. The drain stops waiting, late beats are dropped and counted, and the ID returns on its own ``RLAST``. B responses get the same age check. ``rst_n`` is ARESETn of all three interfaces.
-     - pending
+     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``. The checkpoint part waits for the checkpoint manager.
    * - R5
      - Beats 0 to 2 of the last burst of run 4095 are ``OKAY`` and beat 3 is ``SLVERR``. The retry succeeds but the input totals already hold the first attempt, so the good job fails its end check.
      - major
      - Each burst keeps a partial count and sum, restarted per attempt and added only at an all-``OKAY`` ``RLAST``, in run order.
-     - pending
+     - ``test-top-slverr_last_4095_x1``, ``_x2``, ``_x3``, ``test-read``
    * - R6
      - A leaf channel owes two entries and its inputs land four cycles apart, so only one retry is queued and the FIFO stays one short for thousands of cycles. A push racing a late deferral leaves the channel hung.
      - major
      - Retry eligibility is a level, a served retry re-queues the channel, and recording a deferral re-checks the inputs.
-     - pending
+     - ``test-tree-basic`` (random leaf starvation, runs of length 0 to 4), the tree checker's retry assertion, ``formal-tree``
    * - R7
      - Second chunks fetched strictly after all first chunks arrive too late for the runs near 4,095, and the root stalls, cutting the rate to about 0.95.
      - major
      - Urgent and normal request queues. First chunks and chunks for runs with no staged key left are urgent.
-     - pending
+     - ``test-top-perf-64b``. The first write meets its target and the rate does not, see the known issues.
    * - R8
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
      - The tile end is a flag on the last entry with per-input exhausted marks.
-     - pending
+     - ``test-tree-local``. The run-formation rate waits for the run former.
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - pending
+     - None yet. The resume job is not built.
    * - R10
      - A descending binary64 column sorts NaN first.
      - major
      - After the descending inversion a NaN's value bits are set to all ones.
-     - pending
+     - ``test-keynorm``, ``test-top-types_16b``, ``_32b``, ``_64b``
    * - R11
      - A 16-byte job uses one payload word per half, so a bank chosen from the beat position alone puts every access on one single-port bank.
      - minor
      - The payload bank select includes run-index bits.
-     - pending
+     - ``test-staging`` (``staging_16b_rate``), ``test-top-perf-16b``
    * - R12
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - pending
+     - ``test-write-mgr`` (``wr_drain_128``). The commit queue waits for the checkpoint manager.
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
      - Every fetch-state word carries SECDED and the ID table is protected. An uncorrectable error ends the job with ``STATE_ECC``.
-     - pending
+     - ``test-read`` (single and double flips in the fetch state and the ID table)
    * - S2
      - A preempted run-formation job cannot resume from per-run committed counts, because a leaf holds a tile, not a run in memory.
      - critical
      - A run-formation checkpoint records the last fully committed tile boundary with the totals at that boundary, and a resume forms the next tile again.
-     - pending
+     - None yet. The rule is in the interface specification and the run former is not built.
    * - S3
      - After a write timeout the late B of the stale burst is credited to a later burst, so a checkpoint or record can be reported before its own B, or every later B is held behind a lost one.
      - critical
      - Outstanding writes are tracked in issue order per AWID with timed-out entries marked stale, and records and checkpoints use AWID 1.
-     - pending
+     - ``test-write-mgr`` (late B after a timeout), ``test-top-wr_nob``
    * - S4
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
      - A failed end-of-job check also clears every arrived count, the input totals and the last committed pair.
-     - pending
+     - None yet. The rule is in the interface specification and the checkpoint manager is not built.
    * - S5
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - pending
+     - None yet. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.

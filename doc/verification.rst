@@ -803,3 +803,20 @@ refilled at once (30,500 for cell 7), so the loss comes from the tree and not
 from the leaves. Note that below cell 7 the traffic of one deep channel
 reaches only 2**(8-k) channels of cell 8, so the depth-2 levels and the stall
 predictor bound what cells 5 to 7 can sustain in this pattern.
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` lists 30 deliberate test bugs: one-line faults in
+the RTL, each with its old text, new text and the test that must catch it.
+They are never switches in the product. ``scripts/mutants.py draw`` drew the
+lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
+paths, and picked each fault from a fixed operator list. ``make mutants``
+applies each row to a copy of the tree under ``build/mutants/`` and runs its
+test there. A row counts as killed only when its test fails, which includes
+the testbench's cycle watchdog. A build error or a wall-clock time-out is not
+a kill.
+
+A unit's rows join CI once the unit's own tests pass, as set in
+``dv/mutants/units.tsv``. The merge tree's rows are not in CI yet, because
+``test-tree-deep`` fails. ``make mutants-all`` runs every row.

@@ -77,6 +77,7 @@ module tb_axi_wr_sub (
         if (first_out_w < 0) first_out_w = longint'(w.cycle);
         last_out_w = longint'(w.cycle);
         out_w_beats++;
+        out_w_cycles.push_back(longint'(w.cycle));
       end
       w_beat++;
       if (last) begin

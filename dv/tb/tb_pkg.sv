@@ -40,6 +40,7 @@ package tb_pkg;
   longint first_out_w = -1;
   longint last_out_w = -1;
   longint unsigned out_w_beats = 0;
+  longint out_w_cycles[$];
   int unsigned rd_outstanding = 0;
   int unsigned wr_outstanding = 0;
 
@@ -90,6 +91,7 @@ package tb_pkg;
     first_out_w  = -1;
     last_out_w   = -1;
     out_w_beats  = 0;
+    out_w_cycles.delete();
   endfunction
 
 endpackage

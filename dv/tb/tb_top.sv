@@ -759,6 +759,16 @@ module tb_top #(
       end
       $display("MEASURE %s_rate %.4f entries/cycle (target >= %.4f)", case_name, rate, rate_min);
       if (rate < rate_min) error($sformatf("merge rate %.4f below %.4f", rate, rate_min));
+
+      // Report the middle 80% of the output beats too, without a verdict
+      if (out_w_cycles.size() >= 10) begin
+        int unsigned low = out_w_cycles.size() / 10;
+        int unsigned high = out_w_cycles.size() - 1 - low;
+        real middle = real'(high - low) * real'(64 / entry_bytes_first)
+            / real'(out_w_cycles[high] - out_w_cycles[low]);
+        $display("MEASURE %s_rate_middle %.4f entries/cycle (middle 80%% of output beats, no verdict)",
+                 case_name, middle);
+      end
     end
     if (first_write_enabled) begin
       longint delay = (first_out_aw < 0) ? -1 : first_out_aw - longint'(doorbell_cycle);
