@@ -1,8 +1,8 @@
 // Two-port RAM wrapper, one read and one write port
 
 module ibs_ram_1r1w #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 1024,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 1024,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -14,19 +14,42 @@ module ibs_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Map large memories onto ASAP7 macros in the layout build
+`ifdef IBS_ASAP7
+  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
+  if (USE_MACRO) begin : g_macro
+    ibs_ram_tile #(
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .ONE_PORT(1'b0)
+    ) u_tile (
+        .clk  (clk),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+  end else begin : g_model
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Write port
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
     end
-  end
 
-  // Read port, old data on a same-address collision
-  always_ff @(posedge clk) begin
-    if (re) begin
-      rdata <= mem[raddr];
+    // Read port, old data on a same-address collision
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
     end
   end
 

@@ -1,8 +1,8 @@
 // Single-port RAM wrapper
 
 module ibs_ram_1rw #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 1024,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 1024,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -13,15 +13,38 @@ module ibs_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Map large memories onto ASAP7 macros in the layout build
+`ifdef IBS_ASAP7
+  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Read or write one word
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+  if (USE_MACRO) begin : g_macro
+    ibs_ram_tile #(
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .ONE_PORT(1'b1)
+    ) u_tile (
+        .clk  (clk),
+        .we   (en && we),
+        .waddr(addr),
+        .wdata(wdata),
+        .re   (en && !we),
+        .raddr(addr),
+        .rdata(rdata)
+    );
+  end else begin : g_model
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Read or write one word
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
       end
     end
   end

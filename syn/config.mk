@@ -1,0 +1,54 @@
+# Ironbridge-Sort on ASAP7
+
+IBS_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+IBS_SRC ?= $(abspath $(IBS_SYN_DIR)/..)
+IBS_LEVELS ?= 8
+IBS_TOP ?= ibs_top
+IBS_PARAMS ?= LEVELS $(IBS_LEVELS)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(IBS_TOP)
+export DESIGN_NICKNAME = $(IBS_TOP)
+
+# Design sources
+export VERILOG_FILES = $(shell $(IBS_SYN_DIR)/flist.sh $(IBS_SRC) rtl/ibs.f) \
+  $(IBS_SRC)/rtl/common/ibs_ram_tile.sv
+export VERILOG_DEFINES = -D IBS_ASAP7
+export VERILOG_TOP_PARAMS = $(IBS_PARAMS)
+export SDC_FILE = $(IBS_SYN_DIR)/ibs.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The full-size per-run tables are updated by loops of 4,096 iterations,
+# above the default unroll limit of 4,000 in read_slang.
+export SYNTH_SLANG_ARGS = --unroll-limit=16384
+export ADDER_MAP_FILE :=
+
+# Two register arrays are inferred as memories although every slot is read
+# in parallel (u_staging.u_pay.slot_data at 17,536 bits, u_integrity.stage
+# at 5,552 bits), so the limit is raised to let them map to flops. Memories
+# behind the RAM wrappers still go to macros from 4,097 bits up.
+export SYNTH_MEMORY_MAX_BITS = 18432
+
+# Memory macros
+IBS_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+  fakeram7_256x34 fakeram7_256x32 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+IBS_PLATFORM = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS = $(foreach macro,$(IBS_MACROS),$(IBS_PLATFORM)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(IBS_MACROS),$(IBS_PLATFORM)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100

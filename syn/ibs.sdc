@@ -1,0 +1,23 @@
+# Ironbridge-Sort timing constraints
+
+# Core clock, 450 MHz in picoseconds
+set clock_period 2222
+create_clock -name core_clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Port budgets
+set input_max [expr {0.30 * $clock_period}]
+set input_min [expr {0.05 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set output_min [expr {0.02 * $clock_period}]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+
+set_input_delay -clock core_clk -max $input_max $data_inputs
+set_input_delay -clock core_clk -min $input_min $data_inputs
+set_output_delay -clock core_clk -max $output_max [all_outputs]
+set_output_delay -clock core_clk -min $output_min [all_outputs]
+
+# Port electrical environment
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
