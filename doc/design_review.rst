@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and kept only faults they
-could show. A second reading of the plan added cases S1 to S5. Every fault
+could show. A second reading of the plan added cases S1 to S5, and the
+top-level rate measurement added P1. Every fault
 below was fixed in the plan or the specification, and the last column names
 the test or run that covers it, or says that none exists yet.
 
@@ -101,3 +102,8 @@ the test or run that covers it, or says that none exists yet.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
      - None yet. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.
+   * - P1
+     - 4,096 runs of random keys at 64 or 16 bytes. A run's payload half is released only when its last entry leaves the root, about 9,700 cycles after its key entered the tree, so a run holds at most eight entries between read and output while about 2.4 of them sit in the tree. Leaves run dry often enough that the merge rate stays near 0.96.
+     - major
+     - None yet. It needs an architecture change (more staging per run, or fewer entries held in the tree), which gets its own review.
+     - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues)

@@ -60,16 +60,36 @@ SymbiYosys proofs.
 
 ## Results
 
+Every figure below comes from `make test` (the target that prints it is
+named) on the product build with `LEVELS` 12, a memory model of 500-cycle read
+latency and full bandwidth.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate, 4,096 runs, 64-byte entries | 0.99 entries/cycle | not measured yet | `make test` |
-| Job start to first output write | 24,000 cycles | not measured yet | `make test` |
-| Merge rate, 16-byte entries | 0.99 entries/cycle | not measured yet | `make test` |
+| Merge rate, 4,096 runs, 64-byte entries, 204,800 entries, whole output | 0.99 entries/cycle | 0.912 (missed) | `make test` (`test-top-perf-64b`) |
+| Same run, middle 80% of the output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,011 | `make test` (`test-top-perf-64b`) |
+| Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.914 (missed) | `make test` (`test-top-perf-16b`) |
+| Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
+| Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles | 0.85 entries/cycle | not built | |
 | Fatal error to idle with checkpoint | 4,096 cycles | not built | |
-| Clock, ASAP7 slow corner | 450 MHz | not run | `make pnr` |
+| Clock, ASAP7 slow corner | 450 MHz | not run to completion, see `doc/implementation.rst` | `make synth`, `make pnr` |
+
+`make test` runs 52 targets and 49 pass. The three that fail are listed in
+`dv/known_issues.txt` and do not fail the run.
 
 ## Known issues
 
-See `dv/known_issues.txt` for failing tests and the list below for missing
-features and unmet targets.
+- The merge rate at 4,096 runs is about 0.91 over the whole output and 0.96
+  in steady state, against 0.99 (`test-top-perf-64b`, `test-top-perf-16b`).
+- With every key under one deep channel, cells 5 to 7 of the tree fall short
+  of one entry per cycle (`test-tree-deep`). Cells 6 and 7 are capped by the
+  depth-2 FIFOs below the boundary.
+- The run former, the checkpoint manager, checkpoint writes and the resume job
+  are not built. Run-formation and resume descriptors complete with
+  `UNSUPPORTED`, and a stopped merge job writes no checkpoint.
+- The coverage target and the whole-block synthesis and layout sign-off have
+  not been run to completion.
+- The leaf cell keeps its per-run tables in flops and selects from them with a
+  4,096-way mux in one cycle, which is too deep for 450 MHz.
