@@ -52,7 +52,29 @@ Test plan
    * - Merge rate and first output write (R7)
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-tree-rate``
    * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5), run formation
-     - not built, so not tested
+     - Not built, so not tested. The planned cases are below.
+
+The checkpoint manager, the resume job and the run former are not built yet.
+Their tests are planned as follows, and the reference model generates their
+cases with ``make cases-future``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planned case
+     - Checks
+   * - Run formation of exactly one tile, of 32 tiles, and with a short last tile (R2, R8)
+     - The job completes with its run table, and the rate over 32 tiles is measured
+   * - Abort during initial fill, mid-job, and at the final output burst, then resume (R3)
+     - Output bytes and records equal those of an uninterrupted job
+   * - Preempt and ``DECERR`` while a checkpoint loads, then resume from the original checkpoint (R9)
+     - Identical output, and a checkpoint with bad sums fails with ``CKPT_BAD``
+   * - A 32-tile run-formation job preempted after five tiles and 3,000 entries of the sixth (S2)
+     - The resume restarts at the tile-5 boundary and the output is identical
+   * - A chunk corrupted with ``OKAY``, a preempt before its entries are committed, and a resume that fails its checksum (S4)
+     - The zero-commit checkpoint clears the arrived counts and input totals, and the next resume succeeds
+   * - A fatal error with 128 bursts of 16-byte entries outstanding whose B responses return together (R12, S5)
+     - Idle with the checkpoint written within 4,096 cycles of the last response
 
 Reference model
 ---------------
