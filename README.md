@@ -74,7 +74,7 @@ latency and full bandwidth.
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles | 0.85 entries/cycle | not built | |
 | Fatal error to idle with checkpoint | 4,096 cycles | not built | |
-| Clock, ASAP7 slow corner | 450 MHz | not run to completion, see `doc/implementation.rst` | `make synth`, `make pnr` |
+| Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
 `make test` runs 52 targets and 49 pass. The three that fail are listed in
 `dv/known_issues.txt` and do not fail the run.
@@ -91,5 +91,9 @@ latency and full bandwidth.
   `UNSUPPORTED`, and a stopped merge job writes no checkpoint.
 - The coverage target and the whole-block synthesis and layout sign-off have
   not been run to completion.
-- The leaf cell keeps its per-run tables in flops and selects from them with a
-  4,096-way mux in one cycle, which is too deep for 450 MHz.
+- The merge tree keeps its per-run and per-channel tables in flops, and the
+  leaf cell selects from them with a 4,096-way mux in one cycle, which is too
+  deep for 450 MHz. These tables also keep whole-block synthesis from
+  finishing (`make synth`, `make pnr`), so there is no whole-block timing yet.
+  Only `ibs_key_norm` and one tree cell have been timed, without negative
+  slack (`doc/implementation.rst`).
