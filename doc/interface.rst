@@ -511,7 +511,16 @@ The descriptor check comes before any job-type decision. ``num_runs`` is
 checked only for merge. A resume descriptor is checked for its opcode and for
 ``src_addr`` and ``ckpt_addr`` being 256-byte aligned, and its other fields
 must be 0. A run-formation descriptor needs ``src_addr`` aligned to the entry
-size and ``table_out_addr`` 256-byte aligned. A job type that this build does
+size and ``table_out_addr`` 256-byte aligned.
+
+A run-formation job writes run t of its ``ceil(num_entries / 8,192)`` runs at
+``out_addr + t x 8,192 x entry size``, so the runs form one output stream.
+After the last output burst has been acknowledged it writes one run-table
+entry per run (base, length, reserved 0) at ``table_out_addr``, and no bytes
+past the last entry. A good run-formation job has ``out_count`` and
+``in_count`` equal to ``num_entries``, and both sums cover those entries. The
+run table is not counted. A job with ``num_entries`` 0 completes good and
+writes no output and no run table. A job type that this build does
 not have then completes with ``UNSUPPORTED``.
 
 Run table
@@ -871,12 +880,26 @@ the input totals again. A run with ``committed[r] > 0`` also reads entry
 bytes and final records equal those of an uninterrupted job.
 
 A job whose end-of-job count or checksum check fails writes a checkpoint with
-every ``committed[r]``, every ``arrived[r]``, the input totals and the last
-pair cleared, so a resume recounts every input entry from the start.
+every ``committed[r]``, every ``arrived[r]``, every count and sum and the last
+pair cleared, so a resume recounts every input entry from the start. The
+descriptor copy, the magic and flag [0] are kept.
 
 A run-formation checkpoint records the last fully committed tile boundary in
-``tiles_done``, with the input and output totals at that boundary. A resume
-forms the next tile again from its start.
+``tiles_done``, with the input and output totals at that boundary. Tiles below
+``tiles_done`` have ``committed[t]`` and ``arrived[t]`` equal to their length,
+and later tiles have 0. ``out_count`` and ``in_count`` equal ``tiles_done x
+8,192``, and the last pair is the last entry of tile ``tiles_done - 1``. A
+resume forms the next tile again from its start.
+
+The header is checked first, then the run-table entries (``RUN_BAD``), then
+the counts against the run lengths (``CKPT_BAD``). A resume also fails with
+``CKPT_BAD`` when the magic is wrong, flag [0] is clear, the descriptor copy is
+not a valid merge or run-formation descriptor, a count for a run at or beyond
+``num_runs`` is not 0, or a run-formation checkpoint's counts are not exactly
+its finished tiles. A resume that fails ``CKPT_BAD`` or ``RUN_BAD`` sets record
+flag [1], and its counts and sums are 0. A resumed job's records carry the
+resume descriptor's ``tag`` and ``opcode``, and every other field equals that
+of the uninterrupted job.
 
 A job stopped before its loaded checkpoint has passed its check writes no new
 checkpoint, and its records set flag [1].

@@ -112,10 +112,54 @@ job. It needs only ``python3`` and NumPy.
 The model has build options in ``model.Options``. Run-formation and resume
 jobs complete with status failed, unit 1 and code ``UNSUPPORTED`` while
 ``unsupported_runform`` and ``unsupported_resume`` are set, which is the
-default for this build. A failed merge job writes no checkpoint in this build,
-so the checkpoint area is never in a write mask. ``checkpoint_image()`` already
-gives the checkpoint contents for a committed output count and the arrived
-counts, for use once the checkpoint manager lands.
+default for this build. A failed merge job then writes no checkpoint, so the
+checkpoint area is never in a write mask. The committed cases are generated
+with both options set.
+
+With the options cleared the model runs both job types. A run-formation job
+sorts every tile of 8,192 input entries on (normalized key, input position),
+writes the tiles as one stream from ``out_addr`` and then writes the formed run
+table. A resume job loads the checkpoint, checks it and continues the original
+job from its committed counts. A failed merge job then puts its checkpoint
+area in the write mask without comparing it, because its counts depend on
+timing, and sets flag [0] of its records.
+
+A checkpoint is built by ``merge_checkpoint()`` or ``runform_checkpoint()``
+from the uninterrupted job and a stop point, which must be one of
+``stop_points()``: a whole number of 256-byte output bursts, short of the last
+burst. The arrived count of a run depends on timing in hardware, so the caller
+picks it from ``arrived_choices()``, which lists every chunk boundary from the
+committed count up to the run length, and the run length itself. A
+run-formation checkpoint falls back to the last finished tile.
+
+Where the interface specification is silent, the model takes the readings
+below. Each is also given in the case notes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Question
+     - Reading in the model
+   * - Where run t of a run-formation job is placed
+     - At ``out_addr + t x 8,192 x entry size``, so the runs form one stream and the final burst is the only short one
+   * - When the formed run table is written
+     - After the last output entry, as ``ceil(N / 8,192)`` entries of 16 bytes (base, length, reserved 0). Bytes past the last entry are not written.
+   * - Run-formation completion record
+     - ``out_count`` and ``in_count`` are N, and both sums cover the N entries. The run table is not counted.
+   * - ``num_entries`` of 0
+     - No range is checked. The job completes good without writing output or a run table.
+   * - Committed and arrived counts of a run-formation checkpoint
+     - Tile t below ``tiles_done`` has both counts equal to its length, and every later tile has 0. ``out_count`` and ``in_count`` are ``tiles_done x 8,192``, and the last pair is the last entry of tile ``tiles_done - 1``.
+   * - Further load checks
+     - The magic, flag [0] and the descriptor copy (opcode merge or run formation, passing the descriptor check) are checked first, then the committed sum. A run-formation checkpoint must also hold exactly its finished tiles. Every failure gives ``CKPT_BAD``.
+   * - Check order in a resume
+     - Header checks, then the run-table entries (``RUN_BAD``), then the bounds against the run lengths (``CKPT_BAD``). A count past ``num_runs`` must be 0.
+   * - Records of a resume
+     - ``tag`` and ``opcode`` come from the resume descriptor and every other field equals that of the uninterrupted job
+   * - Records of a resume that fails its load check
+     - Status failed, unit 1, ``CKPT_BAD``, counts and sums 0 and flag [1] set
+   * - Resume whose totals differ at job end
+     - The job fails with ``COUNT`` or ``CHECKSUM`` and writes a checkpoint with the descriptor copy, the magic, flag [0] and every count, sum and pair cleared
 
 Running it
 ~~~~~~~~~~
@@ -129,8 +173,10 @@ Running it
      - Regenerates the committed cases in ``dv/tests/cases/`` and the key normalizer vectors
    * - ``make cases-large``
      - Writes the performance cases to ``build/cases/``, about 80 MB
+   * - ``make cases-future``
+     - Writes the run-formation and resume cases to ``build/cases-future/``, about 70 MB
    * - ``make test-model``
-     - Runs the self-checks, regenerates every case into ``build/model/``, compares it with the committed files and cross-checks every case with NumPy
+     - Runs the self-checks, regenerates every case into ``build/model/``, compares it with the committed files and cross-checks every case with NumPy, the future cases included
 
 You can regenerate one case with ``python3 dv/model/gen_cases.py --only
 <name>``. After you change the model or a case, you must run ``make cases``
@@ -150,6 +196,51 @@ a good job it also checks the record counts and sums against its own bitwise
 CRC. It does not use the model's key encoder. The self-checks plant four
 encoder faults (descending NaN, sign bit, -0.0 and null rank) and confirm that
 the cross-check reports each one.
+
+For a run-formation job it sorts every tile of 8,192 input entries with one
+stable ``np.argsort`` per decoded key, least significant first, and compares
+the output stream and the run table. For a resume it takes the descriptor copy
+from the loaded checkpoint, checks that the committed counts are the first
+``out_count`` entries of its own order, that the checkpoint totals match its
+own CRC over the committed and arrived entries and that ``mem.hex`` already
+holds the committed entries. It then compares the rest of the stream and the
+record totals with those of the uninterrupted job. A run-formation or resume
+job that fails on input it finds consistent is reported.
+
+The self-checks also resume three small merge jobs from every burst boundary
+with the least, the most and random legal arrived counts, resume a fourth job
+with every legal combination, and compare the result with the uninterrupted
+job byte for byte and field for field. They check that six broken checkpoints
+give ``CKPT_BAD``, that a commit moved between runs fails the end-of-job check,
+and that a run-formation job of 21,384 entries resumes correctly from inside
+tile 0, from the tile-1 boundary and from inside tile 1.
+
+Future cases
+~~~~~~~~~~~~
+
+``make cases-future`` writes the cases below. They are not in
+``dv/tests/cases/`` because this build completes their jobs with
+``UNSUPPORTED``. A resume case leaves memory as the aborted job left it: the
+checkpoint at the original job's ``ckpt_addr`` and the committed output at its
+``out_addr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``runform_1tile``
+     - One full tile of 64-byte entries (R2)
+   * - ``runform_32tiles``
+     - 32 full tiles of 16-byte entries, with ``measure_rate 0.85`` (R2, R8)
+   * - ``runform_short_last``
+     - Two full tiles and one of 777 entries, then a job of 5 entries (R2)
+   * - ``resume_fill``, ``resume_mid``, ``resume_final``
+     - A merge of 64 runs aborted with nothing committed, half way, and with only the final burst left (R3, R9)
+   * - ``resume_ckpt_bad``
+     - Three checkpoints that fail their check, then a good resume
+   * - ``runform_preempt_resume``
+     - A 32-tile job preempted after five tiles and 3,000 entries of the sixth, resumed from the tile-5 boundary
 
 Case format
 ~~~~~~~~~~~
@@ -236,7 +327,7 @@ specification fixes them.
    * - Good
      - all entries
      - all entries
-   * - ``DESC_BAD``, ``UNSUPPORTED``
+   * - ``DESC_BAD``, ``UNSUPPORTED``, ``CKPT_BAD``
      - 0
      - 0
    * - ``RUN_BAD``

@@ -18,6 +18,7 @@ def main():
     parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--build", default="build/model")
     parser.add_argument("--large", default="build/cases")
+    parser.add_argument("--future", default="build/cases-future")
     args = parser.parse_args()
     problems = []
 
@@ -39,9 +40,10 @@ def main():
             problems.append("%s differs from a fresh run of the generator" % committed)
     print("check: %d committed files compared with a fresh run" % len(compared))
 
-    # Cross-check the committed and the large cases against NumPy
+    # Cross-check the committed, large and future cases against NumPy
     directories = [os.path.join(args.cases, name) for name in gen_cases.SMALL]
     directories += [os.path.join(args.large, name) for name in gen_cases.LARGE]
+    directories += [os.path.join(args.future, name) for name in gen_cases.FUTURE]
     for directory in directories:
         if not os.path.exists(os.path.join(directory, "job.txt")):
             problems.append("%s is missing" % directory)

@@ -9,6 +9,7 @@ import sys
 import numpy as np
 
 ENTRY_BYTES = {0: 16, 1: 32, 2: 64}
+TILE_ENTRIES = 8192
 POLY = np.uint64(0xC96C_5795_D787_0F42)
 ONE = np.uint64(1)
 
@@ -127,27 +128,18 @@ def crc64_rows(data):
     return crc ^ np.uint64(0xFFFF_FFFF_FFFF_FFFF)
 
 
-def check_job(mem, expect, cq_base, slot, desc_addr):
-    """Check one job and return a list of problems."""
-    problems = []
-    desc = read_bytes(mem, desc_addr, 64)
-    opcode, entry_size, tag, num_runs, num_cols = struct.unpack_from("<BBHHB", desc, 0)
-    src_addr, out_addr = struct.unpack_from("<QQ", desc, 8)
+def sort_keys(data, cols, num_cols):
+    keys = []
+    for word in cols[:num_cols]:
+        keys += column_sort_keys(data, word)
+    return keys
+
+
+def merge_input(mem, desc):
+    """Rows of every run in run order, and the merge order on (columns, run, position)."""
+    entry_size, _, num_runs, num_cols = struct.unpack_from("<BHHB", desc, 1)
+    src_addr = struct.unpack_from("<Q", desc, 8)[0]
     cols = struct.unpack_from("<4I", desc, 0x20)
-    record, record_match, _ = expected_bytes(expect, cq_base + 64 * slot, 64)
-    if not record_match[:6].all():
-        return ["completion record header not compared"]
-    status, unit, code = record[3], record[4], record[5]
-
-    # Leave alone jobs that never read run data
-    if opcode != 1 or (status != 0 and unit == 1):
-        if opcode == 1 and entry_size in ENTRY_BYTES and 1 <= num_runs <= 4096:
-            _, _, write = expected_bytes(expect, out_addr, 256)
-            if write.any():
-                problems.append("job %d: output area of a job without data may be written" % slot)
-        return problems
-
-    # Gather every run in run order
     entry_bytes = ENTRY_BYTES[entry_size]
     blocks = []
     runs = []
@@ -155,32 +147,119 @@ def check_job(mem, expect, cq_base, slot, desc_addr):
         base, length = struct.unpack("<QI", read_bytes(mem, src_addr + 16 * run, 12))
         blocks.append(read_bytes(mem, base, length * entry_bytes))
         runs += [run] * length
-    total = len(runs)
-    data = np.frombuffer(b"".join(blocks), dtype=np.uint8).reshape(total, entry_bytes)
+    runs = np.array(runs, dtype=np.int64)
+    data = np.frombuffer(b"".join(blocks), dtype=np.uint8).reshape(len(runs), entry_bytes)
+    order = np.lexsort([np.arange(len(runs)), runs] + sort_keys(data, cols, num_cols)[::-1])
+    starts = np.concatenate([[0], np.cumsum(np.bincount(runs, minlength=num_runs))])
+    return data, order, runs, np.arange(len(runs)) - starts[runs]
 
-    # Sort stably on the decoded columns, then run and position
-    keys = []
-    for word in cols[:num_cols]:
-        keys += column_sort_keys(data, word)
-    position = np.arange(total)
-    order = np.lexsort([position, np.array(runs, dtype=np.int64)] + keys[::-1])
+
+def runform_input(mem, desc):
+    """Input rows and the tile-by-tile order, each tile sorted by stable argsorts."""
+    entry_size, _, _, num_cols = struct.unpack_from("<BHHB", desc, 1)
+    src_addr = struct.unpack_from("<Q", desc, 8)[0]
+    cols = struct.unpack_from("<4I", desc, 0x20)
+    total = struct.unpack_from("<Q", desc, 0x30)[0]
+    entry_bytes = ENTRY_BYTES[entry_size]
+    data = np.frombuffer(read_bytes(mem, src_addr, total * entry_bytes),
+                         dtype=np.uint8).reshape(total, entry_bytes)
+    keys = sort_keys(data, cols, num_cols)
+    tiles = []
+    for first in range(0, total, TILE_ENTRIES):
+        index = np.arange(first, min(first + TILE_ENTRIES, total))
+        for key in keys[::-1]:
+            index = index[np.argsort(key[index], kind="stable")]
+        tiles.append(index)
+    order = np.concatenate(tiles) if tiles else np.zeros(0, dtype=np.int64)
+    return data, order, np.arange(total) // TILE_ENTRIES, np.arange(total) % TILE_ENTRIES
+
+
+def check_job(mem, expect, cq_base, slot, desc_addr):
+    """Check one job and return a list of problems."""
+    problems = []
+    desc = read_bytes(mem, desc_addr, 64)
+    opcode, entry_size, tag, num_runs, num_cols = struct.unpack_from("<BBHHB", desc, 0)
+    out_addr = struct.unpack_from("<Q", desc, 0x10)[0]
+    record, record_match, _ = expected_bytes(expect, cq_base + 64 * slot, 64)
+    if not record_match[:6].all():
+        return ["completion record header not compared"]
+    status, unit, code = record[3], record[4], record[5]
+
+    # Leave alone jobs that never read run data
+    if opcode not in (1, 2, 3) or (status != 0 and unit == 1):
+        if opcode == 1 and entry_size in ENTRY_BYTES and 1 <= num_runs <= 4096:
+            _, _, write = expected_bytes(expect, out_addr, 256)
+            if write.any():
+                problems.append("job %d: output area of a job without data may be written" % slot)
+        return problems
+
+    # Take the original descriptor and the committed count from a resumed checkpoint
+    committed = 0
+    job = desc
+    if opcode == 3:
+        ckpt_addr = struct.unpack_from("<Q", desc, 8)[0]
+        header = read_bytes(mem, ckpt_addr, 0x100)
+        job = header[:64]
+        committed = struct.unpack_from("<Q", header, 0x48)[0]
+        tiles_done = struct.unpack_from("<I", header, 0x6C)[0]
+    job_opcode, entry_size = job[0], job[1]
+    out_addr = struct.unpack_from("<Q", job, 0x10)[0]
+    entry_bytes = ENTRY_BYTES[entry_size]
+    data, order, groups, within = (runform_input if job_opcode == 2 else merge_input)(mem, job)
+    total = len(order)
     stream = data[order].tobytes()
+    crcs = crc64_rows(data)
 
-    expected, match, write = expected_bytes(expect, out_addr, len(stream) + 64)
-    if expected[: len(stream)] != stream:
-        first = next(i for i in range(len(stream)) if expected[i] != stream[i])
+    # Check the checkpoint against the NumPy order and CRC
+    if opcode == 3:
+        counts = np.bincount(groups[order[:committed]], minlength=4096)
+        stored = np.frombuffer(read_bytes(mem, ckpt_addr + 0x100, 8 * 4096), dtype="<u4")
+        arrived = stored[4096:].astype(np.int64)
+        covered = within < arrived[groups]
+        sums = struct.unpack_from("<QQQ", header, 0x50)
+        found = (int(crcs[order[:committed]].sum(dtype=np.uint64)), int(covered.sum()),
+                 int(crcs[covered].sum(dtype=np.uint64)))
+        if job_opcode == 2 and committed != tiles_done * TILE_ENTRIES:
+            problems.append("job %d: checkpoint does not stop at a tile boundary" % slot)
+        if not (counts[:4096] == stored[:4096]).all():
+            problems.append("job %d: committed counts are not a prefix of the NumPy order" % slot)
+        if (counts[:4096] > arrived).any() or sums != found:
+            problems.append("job %d: checkpoint totals differ from NumPy" % slot)
+        if read_bytes(mem, out_addr, committed * entry_bytes) != stream[: committed * entry_bytes]:
+            problems.append("job %d: committed output in mem.hex differs from NumPy" % slot)
+    if status != 0 and opcode != 1 and not problems:
+        problems.append("job %d: fails with unit %d code 0x%02x on input that NumPy finds "
+                        "consistent" % (slot, unit, code))
+
+    # Compare the bytes that this job writes
+    start = committed * entry_bytes
+    expected, match, write = expected_bytes(expect, out_addr + start, len(stream) - start + 64)
+    if expected[: len(stream) - start] != stream[start:]:
+        first = next(i for i in range(len(stream) - start) if expected[i] != stream[start + i])
         problems.append("job %d: output differs from the NumPy order at entry %d"
-                        % (slot, first // entry_bytes))
-    if write[len(stream) :].any():
+                        % (slot, committed + first // entry_bytes))
+    if write[len(stream) - start :].any():
         problems.append("job %d: bytes past the output may be written" % slot)
-    if not write[: len(stream)].all():
+    if not write[: len(stream) - start].all():
         problems.append("job %d: output bytes missing from the write mask" % slot)
-    if status == 0 and not match[: len(stream)].all():
+    if status == 0 and not match[: len(stream) - start].all():
         problems.append("job %d: output of a good job not fully compared" % slot)
+
+    # Check the formed run table
+    if job_opcode == 2:
+        table_addr = struct.unpack_from("<Q", job, 0x38)[0]
+        table = b"".join(struct.pack("<QII", out_addr + first * entry_bytes,
+                                     min(TILE_ENTRIES, total - first), 0)
+                         for first in range(0, total, TILE_ENTRIES))
+        expected, match, write = expected_bytes(expect, table_addr, len(table) + 16)
+        if expected[: len(table)] != table or not match[: len(table)].all():
+            problems.append("job %d: formed run table differs from NumPy" % slot)
+        if write[len(table) :].any():
+            problems.append("job %d: bytes past the run table may be written" % slot)
 
     # Check counts and sums of a good job
     if status == 0:
-        total_sum = int(crc64_rows(data).sum(dtype=np.uint64)) if total else 0
+        total_sum = int(crcs.sum(dtype=np.uint64)) if total else 0
         out_count, out_sum, in_count, in_sum = struct.unpack_from("<QQQQ", record, 0x10)
         if (out_count, in_count) != (total, total):
             problems.append("job %d: record counts %d/%d, NumPy %d" % (slot, out_count,

@@ -25,6 +25,7 @@ UNIT_INTEGRITY = 7
 
 DESC_BAD = 0x01
 RUN_BAD = 0x02
+CKPT_BAD = 0x03
 UNSUPPORTED = 0x04
 RD_SLVERR = 0x10
 RD_DECERR = 0x11
@@ -32,6 +33,8 @@ RD_TIMEOUT = 0x12
 WR_RESP = 0x40
 WR_TIMEOUT = 0x41
 IN_ORDER = 0x50
+COUNT = 0x52
+CHECKSUM = 0x53
 
 # Counter registers
 COUNTERS = {
@@ -51,6 +54,7 @@ OUT_BURST = 256
 MAX_RUN_LENGTH = (1 << 30) - 1
 MAX_KEY_BYTES = 16
 DEFAULT_TIMEOUT = 0x0010_0000
+TILE_ENTRIES = 8192
 
 DESCRIPTOR_FORMAT = "<BBHHBBQQQ4IQQ"
 RECORD_FORMAT = "<HBBBBBBIIQQQQQQ"
@@ -152,6 +156,8 @@ class JobResult:
     unchecked: set = field(default_factory=set)
     table: list = field(default_factory=list)
     merged: list = field(default_factory=list)
+    out_addr: int = None
+    writes: list = field(default_factory=list)
 
     @property
     def good(self):
@@ -418,35 +424,275 @@ def merge_job(memory, desc, faults, options):
     return result
 
 
+def runform_job(memory, desc, options):
+    entry_bytes = ENTRY_BYTES[desc.entry_size]
+    cols = desc.columns()
+    total = desc.num_entries
+    result = JobResult(desc, Record(tag=desc.tag, opcode=desc.opcode))
+
+    # Read the input array once
+    data = memory.read(desc.src_addr, total * entry_bytes)
+    entries = [data[index * entry_bytes : (index + 1) * entry_bytes] for index in range(total)]
+    keys = [normalize(entry, cols) for entry in entries]
+    sums = [crc64_xz(entry) for entry in entries]
+
+    # Sort every tile on (normalized key, input position)
+    for tile, first in enumerate(range(0, total, TILE_ENTRIES)):
+        last = min(first + TILE_ENTRIES, total)
+        order = sorted(range(first, last), key=lambda position: (keys[position], position))
+        result.table.append((desc.out_addr + first * entry_bytes, last - first, 0))
+        result.merged += [(keys[p], tile, p - first, sums[p]) for p in order]
+        result.order += [(tile, p) for p in order]
+    result.stream = b"".join(entries[position] for _, position in result.order)
+
+    # Append the formed run table
+    if result.table:
+        table = b"".join(struct.pack("<QII", *entry) for entry in result.table)
+        result.writes.append((desc.table_out_addr, table, True))
+    result.notes.append("%d input entries form %d run(s), run t at out_addr + t x %d x %d, "
+                        "and the run table at table_out_addr" % (
+                            total, len(result.table), TILE_ENTRIES, entry_bytes))
+
+    record = result.record
+    record.out_count = record.in_count = total
+    record.out_sum = record.in_sum = sum(sums) & MASK64
+    result.counters["JOBS_DONE"] = 1
+    result.counters["OUT_ENTRIES_LO"] = total
+    return result
+
+
 CKPT_MAGIC = 0x4942_5343
 CKPT_HEADER = 0x100
+CKPT_FORMAT = "<IIQQQQII"
+CKPT_VALID = 1
+CKPT_LAST_PAIR = 2
+
+RECORD_CKPT_WRITTEN = 1
+RECORD_CKPT_STANDS = 2
+
+def checkpoint_bytes(levels):
+    return CKPT_HEADER + 8 * (1 << levels)
 
 
-def checkpoint_image(result, out_count, arrived, levels=12):
-    """Checkpoint area of a merge job that committed out_count entries.
+@dataclass
+class Checkpoint:
+    descriptor: Descriptor
+    magic: int = CKPT_MAGIC
+    flags: int = CKPT_VALID
+    out_count: int = 0
+    out_sum: int = 0
+    in_count: int = 0
+    in_sum: int = 0
+    last_run: int = 0
+    tiles_done: int = 0
+    last_key: int = 0
+    committed: list = field(default_factory=list)
+    arrived: list = field(default_factory=list)
 
-    arrived[r] is the prefix of run r that the input totals cover. Every value
-    except arrived[r] follows from out_count, because the merge is stable.
-    """
-    runs = 1 << levels
-    committed = [0] * runs
+    def pack(self, levels=12):
+        runs = 1 << levels
+        if len(self.committed) > runs or len(self.arrived) > runs:
+            raise ValueError("more counts than the checkpoint holds")
+        header = self.descriptor.pack() + struct.pack(
+            CKPT_FORMAT, self.magic, self.flags, self.out_count, self.out_sum, self.in_count,
+            self.in_sum, self.last_run, self.tiles_done)
+        header += self.last_key.to_bytes(32, "little")
+        header += bytes(CKPT_HEADER - len(header))
+        committed = list(self.committed) + [0] * (runs - len(self.committed))
+        arrived = list(self.arrived) + [0] * (runs - len(self.arrived))
+        return header + struct.pack("<%dI" % runs, *committed) + struct.pack("<%dI" % runs,
+                                                                              *arrived)
+
+    @classmethod
+    def unpack(cls, data, levels=12):
+        runs = 1 << levels
+        fields = struct.unpack_from(CKPT_FORMAT, data, 0x40)
+        return cls(Descriptor.unpack(data[:64]), *fields,
+                   int.from_bytes(data[0x70:0x90], "little"),
+                   list(struct.unpack_from("<%dI" % runs, data, CKPT_HEADER)),
+                   list(struct.unpack_from("<%dI" % runs, data, CKPT_HEADER + 4 * runs)))
+
+
+def stop_points(result):
+    """Committed output counts at which an abort can leave a checkpoint."""
+    entry_bytes = ENTRY_BYTES[result.descriptor.entry_size]
+    return range(0, len(result.merged), OUT_BURST // entry_bytes)
+
+
+def arrived_choices(length, committed):
+    """Legal arrived counts of one run, from its committed count up to its length."""
+    return [count for count in range(committed, length + 1)
+            if count % ENTRIES_PER_CHUNK == 0 or count == length]
+
+
+def committed_counts(result, out_count):
+    committed = [0] * len(result.table)
     for _, run, _, _ in result.merged[:out_count]:
         committed[run] += 1
-    for run, (_, length, _) in enumerate(result.table):
-        if not committed[run] <= arrived[run] <= length:
-            raise ValueError("run %d: arrived count outside its bounds" % run)
+    return committed
 
-    out_sum = sum(crc for _, _, _, crc in result.merged[:out_count]) & MASK64
-    in_sum = sum(crc for _, run, index, crc in result.merged if index < arrived[run]) & MASK64
-    last_key, last_run = (result.merged[out_count - 1][:2] if out_count else (0, 0))
-    header = result.descriptor.pack() + struct.pack(
-        "<IIQQQQII", CKPT_MAGIC, 1 | (2 if out_count else 0), out_count, out_sum,
-        sum(arrived), in_sum, last_run, 0)
-    header += last_key.to_bytes(32, "little")
-    header += bytes(CKPT_HEADER - len(header))
-    counts = struct.pack("<%dI" % runs, *committed)
-    counts += struct.pack("<%dI" % runs, *(list(arrived) + [0] * (runs - len(arrived))))
-    return header + counts
+
+def merge_checkpoint(result, out_count, arrived):
+    """Checkpoint of a merge job stopped after out_count committed entries.
+
+    arrived[r] depends on timing in hardware, so the caller picks it from
+    arrived_choices(). Every other field follows from out_count, because the
+    merge is stable.
+    """
+    if out_count not in stop_points(result):
+        raise ValueError("%d is not a burst boundary before the last burst" % out_count)
+    committed = committed_counts(result, out_count)
+    for run, (_, length, _) in enumerate(result.table):
+        if arrived[run] not in arrived_choices(length, committed[run]):
+            raise ValueError("run %d: arrived count %d is not legal" % (run, arrived[run]))
+
+    done = result.merged[:out_count]
+    last_key, last_run = done[-1][:2] if done else (0, 0)
+    in_sum = sum(crc for _, run, index, crc in result.merged if index < arrived[run])
+    return Checkpoint(result.descriptor, flags=CKPT_VALID | (CKPT_LAST_PAIR if done else 0),
+                      out_count=out_count, out_sum=sum(item[3] for item in done) & MASK64,
+                      in_count=sum(arrived), in_sum=in_sum & MASK64, last_run=last_run,
+                      last_key=last_key, committed=committed, arrived=list(arrived))
+
+
+def runform_checkpoint(result, out_count):
+    """Checkpoint of a run-formation job stopped after out_count committed entries.
+
+    The checkpoint falls back to the last whole tile, and its committed and
+    arrived counts are the lengths of the finished tiles.
+    """
+    if out_count not in stop_points(result):
+        raise ValueError("%d is not a burst boundary before the last burst" % out_count)
+    tiles_done = out_count // TILE_ENTRIES
+    boundary = tiles_done * TILE_ENTRIES
+    done = result.merged[:boundary]
+    total = sum(item[3] for item in done) & MASK64
+    committed = [length if tile < tiles_done else 0
+                 for tile, (_, length, _) in enumerate(result.table)]
+    last_key, last_run = done[-1][:2] if done else (0, 0)
+    return Checkpoint(result.descriptor, flags=CKPT_VALID | (CKPT_LAST_PAIR if done else 0),
+                      out_count=boundary, out_sum=total, in_count=boundary, in_sum=total,
+                      last_run=last_run, tiles_done=tiles_done, last_key=last_key,
+                      committed=committed, arrived=list(committed))
+
+
+def checkpoint_image(result, out_count, arrived=None, levels=12):
+    if result.descriptor.opcode == RUN_FORMATION:
+        return runform_checkpoint(result, out_count).pack(levels)
+    return merge_checkpoint(result, out_count, arrived).pack(levels)
+
+
+def header_problem(ckpt, options):
+    """Return why a loaded checkpoint fails before its run lengths are known, or None."""
+    if ckpt.magic != CKPT_MAGIC:
+        return "magic 0x%08x" % ckpt.magic
+    if not ckpt.flags & CKPT_VALID:
+        return "valid flag clear"
+    desc = ckpt.descriptor
+    if desc.opcode not in (MERGE, RUN_FORMATION):
+        return "descriptor copy has opcode %d" % desc.opcode
+    problem = descriptor_problem(desc, options)
+    if problem:
+        return "descriptor copy: " + problem
+    if sum(ckpt.committed) != ckpt.out_count:
+        return "committed counts sum to %d, out_count is %d" % (sum(ckpt.committed),
+                                                               ckpt.out_count)
+    return None
+
+
+def bounds_problem(ckpt, lengths):
+    """Return why committed[r] <= arrived[r] <= length fails, or None."""
+    for run, (committed, arrived) in enumerate(zip(ckpt.committed, ckpt.arrived)):
+        length = lengths[run] if run < len(lengths) else 0
+        if not committed <= arrived <= length:
+            return "run %d: committed %d, arrived %d, length %d" % (run, committed, arrived,
+                                                                   length)
+    if ckpt.descriptor.opcode == RUN_FORMATION:
+        whole = [length if tile < ckpt.tiles_done else 0 for tile, length in enumerate(lengths)]
+        if ckpt.tiles_done > len(lengths) or ckpt.committed[: len(whole)] != whole:
+            return "committed counts are not the %d finished tiles" % ckpt.tiles_done
+    return None
+
+
+def resume_job(memory, desc, options):
+    result = JobResult(desc, Record(tag=desc.tag, opcode=desc.opcode))
+    record = result.record
+
+    # Load and check the checkpoint
+    image = memory.read(desc.src_addr, checkpoint_bytes(options.levels))
+    ckpt = Checkpoint.unpack(image, options.levels)
+    problem = header_problem(ckpt, options)
+    full = None
+    if problem is None:
+        original = ckpt.descriptor
+        if original.opcode == MERGE:
+            full = merge_job(memory, original, [], options)
+        else:
+            full = runform_job(memory, original, options)
+        if full.record.code == RUN_BAD:
+            full.record.tag, full.record.opcode = desc.tag, desc.opcode
+            full.record.flags = RECORD_CKPT_STANDS
+            full.descriptor = desc
+            full.stream = b""
+            return full
+        problem = bounds_problem(ckpt, [length for _, length, _ in full.table])
+    if problem:
+        record.status, record.unit, record.code = FAILED, UNIT_JOB, CKPT_BAD
+        record.flags = RECORD_CKPT_STANDS
+        result.counters["JOBS_FAILED"] = 1
+        result.notes.append("checkpoint at %012x fails its check: %s" % (desc.src_addr, problem))
+        return result
+    if not full.good:
+        raise NotImplementedError("resume of a job that fails is not modelled")
+
+    # Take every entry past the committed prefix of its run or tile
+    original = ckpt.descriptor
+    entry_bytes = ENTRY_BYTES[original.entry_size]
+    kept = [place for place, (_, run, index, _) in enumerate(full.merged)
+            if index >= ckpt.committed[run]]
+    result.stream = b"".join(full.stream[place * entry_bytes : (place + 1) * entry_bytes]
+                             for place in kept)
+    result.out_addr = original.out_addr + ckpt.out_count * entry_bytes
+    result.order = [full.order[place] for place in kept]
+    result.merged = [full.merged[place] for place in kept]
+    result.table = full.table
+    result.writes = full.writes
+
+    # Seed the totals from the header and count input only past arrived[r]
+    fresh = [crc for _, run, index, crc in full.merged if index >= ckpt.arrived[run]]
+    record.out_count = ckpt.out_count + len(kept)
+    record.out_sum = (ckpt.out_sum + sum(item[3] for item in result.merged)) & MASK64
+    record.in_count = ckpt.in_count + len(fresh)
+    record.in_sum = (ckpt.in_sum + sum(fresh)) & MASK64
+    result.counters["OUT_ENTRIES_LO"] = len(kept)
+    result.notes.append("resume of opcode %d from %d committed entries (%d tiles done), output "
+                        "continues at %012x" % (original.opcode, ckpt.out_count,
+                                                ckpt.tiles_done, result.out_addr))
+
+    # Check the totals at job end
+    if record.in_count != record.out_count or record.in_sum != record.out_sum:
+        record.status, record.unit = FAILED, UNIT_INTEGRITY
+        record.code = COUNT if record.in_count != record.out_count else CHECKSUM
+        record.flags = RECORD_CKPT_WRITTEN
+        cleared = Checkpoint(original)
+        result.writes = result.writes + [(desc.ckpt_addr, cleared.pack(options.levels), True)]
+        result.counters["JOBS_FAILED"] = 1
+        result.notes.append("the end-of-job check fails, so a checkpoint with nothing "
+                            "committed is written")
+        return result
+    result.counters["JOBS_DONE"] = 1
+    return result
+
+
+def add_fault_checkpoint(result, options):
+    """Put the checkpoint of a failed job in the write mask, with timing-dependent contents."""
+    record = result.record
+    if record.status == GOOD or record.unit == UNIT_JOB:
+        return
+    record.flags |= RECORD_CKPT_WRITTEN
+    result.writes.append((result.descriptor.ckpt_addr, bytes(checkpoint_bytes(options.levels)),
+                          False))
+    result.notes.append("the checkpoint is written, and its counts depend on timing")
 
 
 def run_job(memory, slot_addr, faults, options):
@@ -465,9 +711,17 @@ def run_job(memory, slot_addr, faults, options):
                         code=UNSUPPORTED)
         return JobResult(desc, record, counters={"JOBS_FAILED": 1},
                          notes=["opcode %d is not available in this build" % desc.opcode])
-    if desc.opcode != MERGE:
-        raise NotImplementedError("only merge jobs are modelled")
-    return merge_job(memory, desc, faults, options)
+    if desc.opcode == RUN_FORMATION:
+        result = runform_job(memory, desc, options)
+    elif desc.opcode == RESUME:
+        result = resume_job(memory, desc, options)
+    else:
+        result = merge_job(memory, desc, faults, options)
+
+    # Only a build with the checkpoint manager writes a checkpoint on a fault
+    if not options.unsupported_resume and desc.opcode == MERGE:
+        add_fault_checkpoint(result, options)
+    return result
 
 
 @dataclass
@@ -501,7 +755,10 @@ def run_case(memory, rings, num_desc, faults, options):
         # Output area
         desc = result.descriptor
         if result.stream:
-            expect.put(desc.out_addr, result.stream, match=result.stream_exact)
+            out_addr = desc.out_addr if result.out_addr is None else result.out_addr
+            expect.put(out_addr, result.stream, match=result.stream_exact)
+        for addr, data, match in result.writes:
+            expect.put(addr, data, match=match)
 
         # Error record, then completion record
         record = result.record

@@ -3,6 +3,7 @@
 
 import math
 import os
+import itertools
 import random
 import struct
 import sys
@@ -65,13 +66,174 @@ def cross_check_catches(mutant, case_name):
     saved = keynorm.encode_column
     keynorm.encode_column = mutant(saved)
     try:
-        case = gen_cases.SMALL[case_name](case_name)
+        future = case_name in gen_cases.FUTURE
+        case = (gen_cases.FUTURE if future else gen_cases.SMALL)[case_name](case_name)
         with tempfile.TemporaryDirectory() as directory:
-            case.write(directory, model.Options())
+            case.write(directory, FULL if future else model.Options())
             _, problems = cross_check.check_case(directory)
     finally:
         keynorm.encode_column = saved
     return bool(problems)
+
+
+FULL = model.Options(unsupported_runform=False, unsupported_resume=False)
+RESUME_SLOT = 0x8000
+RESUME_CKPT = 0x2_0000_0000
+
+
+def place_merge(memory, rng, lengths, entry_size, cols, job):
+    """Write sorted runs, their run table and a merge descriptor. Returns the descriptor."""
+    entry_bytes = model.ENTRY_BYTES[entry_size]
+    table_addr = 0x10_0000 + job * 0x1_0000
+    addr = 0x1000_0000 + job * 0x100_0000
+    for run, length in enumerate(lengths):
+        entries = gen_cases.make_run(rng, length, entry_size, cols)
+        memory.write(addr, b"".join(entries))
+        memory.write(table_addr + 16 * run, struct.pack("<QII", addr, length, 0))
+        addr += -(-length // 4) * 4 * entry_bytes
+    return model.Descriptor(entry_size=entry_size, num_runs=len(lengths), num_cols=len(cols),
+                            src_addr=table_addr, out_addr=0x4000_0000 + job * 0x100_0000,
+                            ckpt_addr=0x6000_0000 + job * 0x10_0000,
+                            cols=tuple([col.pack() for col in cols] + [0] * (4 - len(cols))))
+
+
+def run_resume(memory, image):
+    """Load a checkpoint image and run a resume job through the descriptor check."""
+    memory.write(RESUME_CKPT, image)
+    desc = model.Descriptor(opcode=model.RESUME, tag=0x5E5, num_runs=0, num_cols=0,
+                            src_addr=RESUME_CKPT, ckpt_addr=RESUME_CKPT + 0x10_0000)
+    memory.write(RESUME_SLOT, desc.pack())
+    return model.run_job(memory, RESUME_SLOT, [], FULL)
+
+
+def same_as_uninterrupted(full, resumed, out_count):
+    """True when the prefix and the resumed output give the uninterrupted bytes and record."""
+    desc = full.descriptor
+    entry_bytes = model.ENTRY_BYTES[desc.entry_size]
+    record = model.Record(**resumed.record.__dict__)
+    record.tag, record.opcode = full.record.tag, full.record.opcode
+    return (full.stream[: out_count * entry_bytes] + resumed.stream == full.stream
+            and resumed.out_addr == desc.out_addr + out_count * entry_bytes
+            and record == full.record and resumed.writes == full.writes)
+
+
+def check_resume(rng):
+    jobs = [([7, 0, 9, 33, 20], 0, [Column(0, UNSIGNED, 1)]),
+            ([10, 3, 25], 2, [Column(8, SIGNED, 2, desc=1)]),
+            ([rng.randint(0, 30) for _ in range(6)], 1, [Column(4, BYTES, 2),
+                                                        Column(0, UNSIGNED, 1)])]
+    for job, (lengths, entry_size, cols) in enumerate(jobs):
+        memory = Memory()
+        full = model.merge_job(memory, place_merge(memory, rng, lengths, entry_size, cols, job),
+                               [], FULL)
+
+        # Resume from every burst boundary with the least, the most and random arrivals
+        stops = list(model.stop_points(full))
+        agree = 0
+        for out_count in stops:
+            committed = model.committed_counts(full, out_count)
+            choices = [model.arrived_choices(length, done)
+                       for (_, length, _), done in zip(full.table, committed)]
+            picks = [[options[0] for options in choices], [options[-1] for options in choices]]
+            picks += [[rng.choice(options) for options in choices] for _ in range(3)]
+            agree += all(same_as_uninterrupted(full, run_resume(
+                memory, model.checkpoint_image(full, out_count, arrived)), out_count)
+                for arrived in picks)
+        check(agree == len(stops), "merge job %d resumed from all %d burst boundaries"
+              % (job, len(stops)))
+
+    # Try every legal arrival at every stop of one small job
+    memory = Memory()
+    full = model.merge_job(memory, place_merge(memory, rng, [5, 6, 3], 2,
+                                               [Column(0, UNSIGNED, 1)], 4), [], FULL)
+    tried = 0
+    agree = 0
+    for out_count in model.stop_points(full):
+        committed = model.committed_counts(full, out_count)
+        for arrived in itertools.product(*[model.arrived_choices(length, done) for
+                                           (_, length, _), done in zip(full.table, committed)]):
+            tried += 1
+            agree += same_as_uninterrupted(full, run_resume(
+                memory, model.checkpoint_image(full, out_count, list(arrived))), out_count)
+    check(agree == tried, "every legal arrival (%d) gives the same resume" % tried)
+
+
+def check_ckpt_bad(rng):
+    memory = Memory()
+    full = model.merge_job(memory, place_merge(memory, rng, [20, 14, 9], 0,
+                                               [Column(0, UNSIGNED, 2)], 0), [], FULL)
+    good = model.merge_checkpoint(full, 16, [20, 14, 9])
+
+    def broken(change):
+        ckpt = model.Checkpoint(**{name: (list(value) if isinstance(value, list) else value)
+                                   for name, value in good.__dict__.items()})
+        change(ckpt)
+        return ckpt.pack()
+
+    def move_commit(ckpt):
+        ckpt.committed[0] -= 1
+        ckpt.committed[1] += 1
+
+    def over_arrival(ckpt):
+        ckpt.committed[2] = 1
+        ckpt.arrived[2] = 0
+        ckpt.committed[0] -= 1
+
+    kinds = [("committed sum differs from out_count", lambda c: setattr(c, "out_count", 15)),
+             ("committed above arrived", over_arrival),
+             ("arrived above length", lambda c: c.arrived.__setitem__(1, 15)),
+             ("count on a run past num_runs", lambda c: c.arrived.append(1)),
+             ("bad magic", lambda c: setattr(c, "magic", 0x4942_5344)),
+             ("valid flag clear", lambda c: setattr(c, "flags", 2))]
+    for label, change in kinds:
+        result = run_resume(memory, broken(change))
+        record = result.record
+        check(record.status == model.FAILED and record.code == model.CKPT_BAD
+              and record.unit == model.UNIT_JOB and record.flags == 2 and not result.stream,
+              "CKPT_BAD for " + label)
+
+    # A commit moved between runs passes the load check and fails at job end
+    result = run_resume(memory, broken(move_commit))
+    check(result.record.code in (model.COUNT, model.CHECKSUM)
+          and result.record.unit == model.UNIT_INTEGRITY, "moved commit fails the job-end check")
+    result = run_resume(memory, good.pack())
+    check(result.good and same_as_uninterrupted(full, result, 16), "unchanged checkpoint resumes")
+
+
+def check_runform(rng):
+    memory = Memory()
+    cols = [Column(3, UNSIGNED, 1)]
+    total = 2 * model.TILE_ENTRIES + 5000
+    data = rng.randbytes(16 * total)
+    memory.write(0x1000_0000, data)
+    desc = model.Descriptor(opcode=model.RUN_FORMATION, num_runs=0, src_addr=0x1000_0000,
+                            out_addr=0x4000_0000, ckpt_addr=0x6000_0000,
+                            cols=(cols[0].pack(), 0, 0, 0), num_entries=total,
+                            table_out_addr=0x5000_0000)
+    memory.write(RESUME_SLOT + 64, desc.pack())
+    full = model.run_job(memory, RESUME_SLOT + 64, [], FULL)
+
+    # Check every tile against the raw key byte and the input positions
+    sorted_tiles = 0
+    for tile, (base, length, _) in enumerate(full.table):
+        first = tile * model.TILE_ENTRIES
+        positions = [position for _, position in full.order[first : first + length]]
+        pairs = [(data[16 * p + 3], p) for p in positions]
+        sorted_tiles += (pairs == sorted(pairs) and sorted(positions) == list(
+            range(first, first + length)) and base == desc.out_addr + 16 * first)
+    table = b"".join(struct.pack("<QII", 0x4000_0000 + 16 * 8192 * t, length, 0)
+                     for t, length in enumerate((8192, 8192, 5000)))
+    check(sorted_tiles == 3 and full.writes == [(0x5000_0000, table, True)]
+          and full.good and full.record.out_count == total, "run formation of 2.6 tiles")
+
+    # Stop in tile 0, at the tile-1 boundary and inside tile 1
+    for out_count in (4096, model.TILE_ENTRIES, model.TILE_ENTRIES + 3008):
+        ckpt = model.runform_checkpoint(full, out_count)
+        boundary = ckpt.tiles_done * model.TILE_ENTRIES
+        resumed = run_resume(memory, ckpt.pack())
+        check(resumed.good and same_as_uninterrupted(full, resumed, boundary),
+              "run formation resumed from tile %d after %d entries" % (ckpt.tiles_done,
+                                                                       out_count))
 
 
 def main():
@@ -137,25 +299,22 @@ def main():
         check(Memory.load(path).read(0x1_0000_0030, 100) == bytes(range(100)),
               "memory image round trip")
 
-    # Check a checkpoint taken after ten committed entries
+    # Check a checkpoint taken after one committed burst
     memory = Memory()
-    runs = [gen_cases.make_run(rng, length, 0, [Column(0, UNSIGNED, 1)]) for length in (7, 0, 9)]
-    table = [(0x1000 + 0x100 * run, len(entries), 0) for run, entries in enumerate(runs)]
-    for (base, _, _), entries in zip(table, runs):
-        memory.write(base, b"".join(entries))
-    for run, (base, length, _) in enumerate(table):
-        memory.write(0x800 + 16 * run, struct.pack("<QII", base, length, 0))
-    desc = model.Descriptor(num_runs=3, src_addr=0x800, out_addr=0x4000,
-                            cols=(Column(0, UNSIGNED, 1).pack(), 0, 0, 0))
+    desc = place_merge(memory, rng, [17, 0, 9], 0, [Column(0, UNSIGNED, 1)], 0)
     result = model.merge_job(memory, desc, [], options)
-    image = model.checkpoint_image(result, 10, [7, 0, 9], levels=2)
+    image = model.checkpoint_image(result, 16, [17, 0, 9], levels=2)
     committed = struct.unpack_from("<4I", image, 0x100)
     magic, flags, out_count = struct.unpack_from("<IIQ", image, 0x40)
     check(len(image) == 0x100 + 32 and image[:64] == desc.pack() and magic == 0x4942_5343
-          and flags == 3 and out_count == 10 and sum(committed) == 10
-          and struct.unpack_from("<4I", image, 0x110) == (7, 0, 9, 0), "checkpoint layout")
+          and flags == 3 and out_count == 16 and sum(committed) == 16
+          and struct.unpack_from("<4I", image, 0x110) == (17, 0, 9, 0), "checkpoint layout")
     last_key = int.from_bytes(image[0x70:0x90], "little")
-    check(last_key == result.merged[9][0] and last_key >> 132 == 0, "checkpoint last key")
+    check(last_key == result.merged[15][0] and last_key >> 132 == 0, "checkpoint last key")
+
+    check_resume(rng)
+    check_ckpt_bad(rng)
+    check_runform(rng)
 
     # Check that the cross-check sees a broken encoder
     def no_descending_nan(encode):
@@ -193,6 +352,10 @@ def main():
     check(cross_check_catches(signed_as_unsigned, "merge_7runs"), "cross-check sees sign bit")
     check(cross_check_catches(minus_zero_kept, "types_32b"), "cross-check sees -0.0")
     check(cross_check_catches(nulls_swapped, "types_16b"), "cross-check sees null rank")
+    check(cross_check_catches(signed_as_unsigned, "runform_1tile"),
+          "cross-check sees sign bit in run formation")
+    check(cross_check_catches(signed_as_unsigned, "resume_ckpt_bad"),
+          "cross-check sees sign bit in a resume")
 
     if failures:
         print("FAIL selftest: %d check(s) failed" % len(failures))
