@@ -14,9 +14,13 @@ lint-top:
 	$(SLANG) -q -f $(TOP_F) --top ibs_top
 	$(SLANG) -q -f $(TOP_F) --top ibs_top -G LEVELS=8
 
+# The leaf cell clears and updates its 4,096-entry per-run tables in loops, so
+# read_slang needs a higher unroll limit than its default of 4,000.
+ELAB_SLANG := read_slang --unroll-limit=16384 -f $(TOP_F) --top ibs_top
+
 elab-top:
 	@mkdir -p $(BUILD)/elab
 	@echo "== yosys elaboration, product build"
-	$(YOSYS) -q -l $(BUILD)/elab/product.log -p 'read_slang -f $(TOP_F) --top ibs_top; tcl syn/elab_check.tcl'
+	$(YOSYS) -q -l $(BUILD)/elab/product.log -p '$(ELAB_SLANG); tcl syn/elab_check.tcl'
 	@echo "== yosys elaboration, layout build"
-	$(YOSYS) -q -l $(BUILD)/elab/layout.log -p 'read_slang -f $(TOP_F) --top ibs_top -G LEVELS=8; tcl syn/elab_check.tcl'
+	$(YOSYS) -q -l $(BUILD)/elab/layout.log -p '$(ELAB_SLANG) -G LEVELS=8; tcl syn/elab_check.tcl'
