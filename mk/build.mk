@@ -3,6 +3,8 @@
 LINT_TARGETS += lint-top
 ELAB_TARGETS += elab-top
 
+.PHONY: elab-top elab-full
+
 TOP_F := rtl/ibs.f
 
 lint-top:
@@ -20,7 +22,12 @@ ELAB_SLANG := read_slang --unroll-limit=16384 -f $(TOP_F) --top ibs_top
 
 elab-top:
 	@mkdir -p $(BUILD)/elab
-	@echo "== yosys elaboration, product build"
-	$(YOSYS) -q -l $(BUILD)/elab/product.log -p '$(ELAB_SLANG); tcl syn/elab_check.tcl'
 	@echo "== yosys elaboration, layout build"
 	$(YOSYS) -q -l $(BUILD)/elab/layout.log -p '$(ELAB_SLANG) -G LEVELS=8; tcl syn/elab_check.tcl'
+
+# The product build takes over 25 minutes in read_slang because of the leaf
+# cell's flop tables, so it runs outside CI.
+elab-full:
+	@mkdir -p $(BUILD)/elab
+	@echo "== yosys elaboration, product build"
+	$(YOSYS) -q -l $(BUILD)/elab/product.log -p '$(ELAB_SLANG); tcl syn/elab_check.tcl'
