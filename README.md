@@ -55,8 +55,12 @@ Python 3 with NumPy. The test command is
 make lint test elab
 ```
 
-and `.ci/run` runs it together with `make mutants`. `make formal` runs the
-SymbiYosys proofs.
+and `.ci/run` runs it together with `make mutants`. `make elab` checks the
+layout build (`LEVELS` 8) for latches, loops and undriven or multiply driven
+nets. The same check on the product build, `make elab-full`, spends over 25
+minutes reading the design, so it runs outside CI. `make formal` runs the
+SymbiYosys proofs (bounded, each stating its depth), also outside CI.
+`make synth` and `make pnr` run the ASAP7 flow (`doc/implementation.rst`).
 
 ## Results
 
