@@ -25,7 +25,7 @@ elab-top:
 	@echo "== yosys elaboration, layout build"
 	$(YOSYS) -q -l $(BUILD)/elab/layout.log -p '$(ELAB_SLANG) -G LEVELS=8; tcl syn/elab_check.tcl'
 
-# The product build takes over 25 minutes in read_slang because of the leaf
+# The product build spends over 40 minutes in read_slang because of the leaf
 # cell's flop tables, so it runs outside CI.
 elab-full:
 	@mkdir -p $(BUILD)/elab

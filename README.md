@@ -57,8 +57,9 @@ make lint test elab
 
 and `.ci/run` runs it together with `make mutants`. `make elab` checks the
 layout build (`LEVELS` 8) for latches, loops and undriven or multiply driven
-nets. The same check on the product build, `make elab-full`, spends over 25
-minutes reading the design, so it runs outside CI. `make formal` runs the
+nets. The same check on the product build, `make elab-full`, had not finished
+reading the design after 40 minutes in the one run made, so it runs outside CI
+and its result is not known. `make formal` runs the
 SymbiYosys proofs (bounded, each stating its depth), also outside CI.
 `make synth` and `make pnr` run the ASAP7 flow (`doc/implementation.rst`).
 
@@ -93,8 +94,9 @@ latency and full bandwidth.
 - The run former, the checkpoint manager, checkpoint writes and the resume job
   are not built. Run-formation and resume descriptors complete with
   `UNSUPPORTED`, and a stopped merge job writes no checkpoint.
-- The coverage target and the whole-block synthesis and layout sign-off have
-  not been run to completion.
+- The coverage and formal targets are not in CI yet, the product-size
+  elaboration has not finished, and the whole-block synthesis and layout
+  sign-off have not been run to completion.
 - The merge tree keeps its per-run and per-channel tables in flops, and the
   leaf cell selects from them with a 4,096-way mux in one cycle, which is too
   deep for 450 MHz. These tables also keep whole-block synthesis from
