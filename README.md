@@ -23,7 +23,8 @@ fetched from SECDED-protected staging as each key leaves the root.
 
 ## Features
 
-- Merge of up to 4,096 sorted runs at one entry per cycle, stable on (key, run index).
+- Merge of up to 4,096 sorted runs, stable on (key, run index). The tree sustains one entry per
+  cycle on its own, and the whole block reaches about 0.96 in steady state (see the results).
 - Entries of 16, 32 or 64 bytes with up to four key columns: unsigned and two's-complement
   integers, IEEE 754 binary32 and binary64 (with -0.0 equal to +0.0 and NaN last), and byte
   strings, each ascending or descending with an optional null bit.
@@ -34,7 +35,7 @@ fetched from SECDED-protected staging as each key leaves the root.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
 
 The run former, the checkpoint manager and the resume job are specified in
-`doc/interface.rst` but not built yet; see the known issues.
+`doc/interface.rst` but not built yet, as the known issues say.
 
 ## Layout
 
