@@ -132,7 +132,7 @@ def draw(args):
     print(f"table holds {len(rows)} mutants")
 
 
-def run_one(row, unit):
+def run_one(row):
     work = ROOT / "build/mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -185,17 +185,16 @@ def run(args):
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
     jobs = []
     for row in rows:
-        unit = unit_of(row["file"], units)
-        if unit["ci"] or args.all:
-            jobs.append((row, unit))
+        if unit_of(row["file"], units)["ci"] or args.all:
+            jobs.append(row)
     print(f"running {len(jobs)} of {len(rows)} mutants")
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict in pool.map(lambda job: run_one(*job), jobs):
+        for ident, verdict in pool.map(run_one, jobs):
             outcome[ident] = verdict
             print(f"{ident} {verdict}", flush=True)
     failed = 0
-    for row, _ in jobs:
+    for row in jobs:
         verdict = outcome[row["id"]]
         if verdict == "survived" and row["waiver"]:
             print(f"{row['id']} waived: {row['waiver']}")
