@@ -18,7 +18,6 @@ READ_SEEDS ?= 1 2 3
 
 # Every seed starts from its own random flop and RAM contents
 test-read:
-	@mkdir -p $(BUILD)/read/tb
 	@$(RESULT) test-read sh -c '$(VERILATOR_SIM) $(BUILD)/read/tb -f $(COMMON_F) -f $(READ_F) \
 	  dv/checkers/ibs_read_chk.sv $(READ_TB) --top-module tb_read -o tb && \
 	  for seed in $(READ_SEEDS); do \
