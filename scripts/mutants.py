@@ -100,9 +100,11 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     pool = {"control": [], "data": []}
     for rel, number, text, kind in candidates(units):
+        if args.under and not rel.startswith(args.under):
+            continue
         if (rel, str(number)) not in taken:
             pool[kind].append(f"{rel}:{number}")
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind in ("control", "data"):
         for pick in shuf(pool[kind], args.per_class, f"{args.seed}-{kind}"):
             rel, number = pick.rsplit(":", 1)
@@ -185,6 +187,8 @@ def run(args):
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
     jobs = []
     for row in rows:
+        if args.only and not row["file"].startswith(args.only):
+            continue
         if unit_of(row["file"], units)["ci"] or args.all:
             jobs.append(row)
     print(f"running {len(jobs)} of {len(rows)} mutants")
@@ -214,9 +218,11 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--per-class", type=int, default=15)
     draw_parser.add_argument("--seed", default="ironbridge")
+    draw_parser.add_argument("--under", default="", help="draw only from files below this path")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--all", action="store_true")
+    run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
