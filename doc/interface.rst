@@ -260,12 +260,22 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - RW, RW, RW, RW, RO
      - 0
      - Error log ring, laid out as the submission ring. Software writes ``EQ_HEAD``.
-   * - 0x100 to 0x144
+   * - 0x080
+     - ``CKPT_INFO``
+     - RO
+     - 0
+     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. [2] ``LOADING``: a checkpoint is being loaded. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] are cleared by a job start.
+   * - 0x084
+     - ``RF_STATUS``
+     - RO
+     - 0
+     - [0] ``ACTIVE``: a run-formation job is forming tiles. [31:16] tiles fully committed by the current or last run-formation job, cleared by its start
+   * - 0x100 to 0x150
      - error counters
      - RC
      - 0
      - See the counter table
-   * - 0x180 to 0x1A4
+   * - 0x180 to 0x1B0
      - performance counters
      - RC
      - 0
@@ -338,6 +348,15 @@ a write to either half clears both.
    * - 0x144
      - ``TREE_PARITY``
      - Tree FIFO parity errors
+   * - 0x148
+     - ``CKPT_CORR``
+     - Commit-queue and count-table words with a corrected single-bit error
+   * - 0x14C
+     - ``CKPT_UNCORR``
+     - Commit-queue and count-table words with an uncorrectable error
+   * - 0x150
+     - ``TREE_TABLE``
+     - Tree pointer, count and flag table words that failed their check
    * - 0x180
      - ``JOBS_DONE``
      - Jobs completed with status good
@@ -362,6 +381,15 @@ a write to either half clears both.
    * - 0x1A4
      - ``TREE_DEFER``
      - Requests deferred by any tree cell
+   * - 0x1A8
+     - ``CKPT_WRITTEN``
+     - Checkpoints written
+   * - 0x1AC
+     - ``CKPT_CYCLES``
+     - Cycles from the last outstanding AXI response of the last stopped job to the end of its completion record's B response (not cleared by a job start)
+   * - 0x1B0
+     - ``RF_TILES``
+     - Run-formation tiles whose output bursts have all been acknowledged
 
 Where requests meet
 -------------------
@@ -675,6 +703,10 @@ Units and error codes
      - 0x30
      - ``TREE_PARITY``
      - Parity error in a tree FIFO
+   * - 4 merge tree
+     - 0x31
+     - ``TREE_TABLE``
+     - A word of a tree pointer, count or flag table failed its check. ``run`` is the run for a leaf table and the channel for a cell table, and ``offset`` is the cell's level (1 at the root).
    * - 6 write manager
      - 0x40
      - ``WR_RESP``
@@ -699,9 +731,21 @@ Units and error codes
      - 0x53
      - ``CHECKSUM``
      - Input and output checksums differ at job end
+   * - 7 integrity
+     - 0x54
+     - ``ORDER_ECC``
+     - Uncorrectable word in the per-run last-key table (``run`` and ``offset`` name the entry being checked)
+   * - 8 checkpoint manager
+     - 0x60
+     - ``CKPT_ECC``
+     - Uncorrectable word in the commit queue or a count table. ``run`` is the first run of the word, 0 for the commit queue.
+   * - 9 run former
+     - 0x70
+     - ``RF_ECC``
+     - Uncorrectable word in the group assembly buffer. ``run`` is the tile and ``offset`` the entry's position within it.
 
-Unit codes 5 (output assembler), 8 (checkpoint manager), 9 (run former) and
-10 (CSR block) are reserved for faults of those units. For a read fault,
+Unit codes 5 (output assembler) and 10 (CSR block) are reserved for faults of
+those units. For a read fault,
 ``run`` and ``offset`` name the first entry of the failed chunk. For a control
 read (descriptor, run table or checkpoint), ``run`` is 0 and ``offset`` is 0.
 

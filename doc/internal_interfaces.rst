@@ -75,12 +75,20 @@ entry slots ``beat x entries_per_beat`` upward. Staging writes the payload and
 the normalized keys of every entry in the beat, including slots outside the
 run. ``ready`` is low only while the beat's payload bank queue is full.
 
+A beat with ``seed`` set carries the seed entry of a resumed run (entry
+``first - 1`` of the run load) in slot ``seed_slot``. Staging sends that
+entry's normalized key to the integrity checker on ``ibs_seed_if`` before the
+run's first chunk becomes visible. A beat with ``seed_only`` set belongs to a
+burst read only for its seed, and staging writes neither its payload nor its
+keys.
+
 ``ibs_chunk_if`` makes a chunk visible after its burst completes with every
 beat ``OKAY``, in run order within each run, and never before the chunk's last
 beat has been transferred on ``ibs_beat_if``. ``first`` is the slot of the
 first valid entry (nonzero only for a resumed run's first chunk), ``count``
-the number of valid entries from there (0 to 4), and ``last`` marks the run's
-final chunk. Staging forwards the event to the leaf cell as ``avail`` once the
+the number of valid entries from there (0 to 4), ``last`` marks the run's
+final chunk and ``number`` is the chunk's index within the run, so entry
+``4 x number + slot`` is the entry's offset. Staging forwards the event to the leaf cell as ``avail`` once the
 chunk's keys are readable.
 
 Refill (``ibs_refill_if``)
@@ -106,14 +114,15 @@ pipeline. A key written in cycle t is readable by a read issued in cycle t + 1.
 further key of the run will arrive. ``avail_eot`` marks the chunk's last
 valid key as a tile end (run formation). The leaf cell owns the per-run read
 positions. Runs at or beyond ``num_runs`` are finished without any event.
-``pop`` reports every key the leaf cell pops, so staging can free the key
-half.
+``avail_chunk`` is the chunk number of the half, which the leaf cell keeps
+to name the entry offset of a key fault. ``pop`` reports every key the leaf
+cell pops, so staging can free the key half.
 
 Leaf pops (``ibs_pop_if``)
 --------------------------
 
-Every key popped by the leaf cell, with its run, position and corrected key,
-in pop order. The integrity checker uses it for the input-order check.
+Every key popped by the leaf cell, with its run, position, entry offset
+within the run and corrected key, in pop order. The integrity checker uses it for the input-order check.
 
 Payload reads (``ibs_payload_rd_if``)
 -------------------------------------
@@ -123,7 +132,7 @@ The output assembler requests the entry of run ``req_run`` named by
 entry and counts as that entry's consumption for the half release. Staging
 returns the corrected 64-byte word that holds the entry ``PAYLOAD_RD_LAT``
 cycles later, with ``rsp_err`` for an uncorrectable word, which staging also
-reports itself. The assembler selects the entry's lane from the slot and the
+reports itself, and ``rsp_offset``, the entry's offset within its run. The assembler selects the entry's lane from the slot and the
 entry size. Requests are accepted in every cycle.
 
 Tree output (``ibs_tree_out_if``)
@@ -140,7 +149,9 @@ Output stream (``ibs_wr_stream_if``)
 Packed 64-byte lines in output order, ``last`` on the final line of each
 256-byte burst, ``count`` entries in the line and ``sum``, the sum of their
 CRCs (set by the integrity checker). ``runs`` holds the run index of each
-entry in the line, lane 0 first. ``bad`` marks a line that
+entry in the line, lane 0 first, and ``offsets`` its entry offset within the
+run. ``key`` is the normalized key of the line's last entry, which the
+checkpoint manager keeps as the last committed pair. ``bad`` marks a line that
 holds an entry with an uncorrectable or out-of-order fault. The write manager
 issues no burst that holds a bad line or follows one. A transfer with ``eos``
 set carries no data and ends the stream.
@@ -151,6 +162,23 @@ Records (``ibs_rec_wr_if``)
 Record and checkpoint bursts with AWID 1. ``beats`` (1 to 4) is given on
 every beat, with ``last`` on the final one. ``done`` pulses when the burst's B
 response is ``OKAY`` and ``err`` when it is not or times out.
+
+Seeds and arrived counts (``ibs_seed_if``, ``ibs_arrive_if``)
+--------------------------------------------------------------
+
+``ibs_seed_if`` carries the normalized seed key of each resumed run from
+staging to the integrity checker, which stores it as the run's previous key.
+``ibs_arrive_if`` pulses once for each chunk added to the input totals, with
+the new length of the run's counted prefix, so the checkpoint manager's
+arrived-count table always matches the totals.
+
+Resume seeds (``ibs_job_if.seed``)
+----------------------------------
+
+``seed`` is valid from ``start`` to ``flush``. For a resumed job it holds the
+loaded checkpoint's output and input totals, the last committed pair and
+``tiles_done``, and every unit that keeps a total or an order check starts
+from it. For any other job it is zero.
 
 Errors and events
 -----------------

@@ -14,6 +14,8 @@ rtl/common/if/ibs_wr_stream_if.sv
 rtl/common/if/ibs_rec_wr_if.sv
 rtl/common/if/ibs_err_if.sv
 rtl/common/if/ibs_csr_if.sv
+rtl/common/if/ibs_seed_if.sv
+rtl/common/if/ibs_arrive_if.sv
 rtl/common/ibs_ram_1rw.sv
 rtl/common/ibs_ram_1r1w.sv
 rtl/common/ibs_secded_enc.sv

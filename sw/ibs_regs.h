@@ -28,6 +28,8 @@
 #define IBS_REG_EQ_SIZE         0x068u
 #define IBS_REG_EQ_HEAD         0x06Cu
 #define IBS_REG_EQ_TAIL         0x070u
+#define IBS_REG_CKPT_INFO       0x080u
+#define IBS_REG_RF_STATUS       0x084u
 
 /* Error counters, cleared by any write */
 #define IBS_REG_ECC_PAY_CORR    0x100u
@@ -48,6 +50,9 @@
 #define IBS_REG_STATE_CORR      0x13Cu
 #define IBS_REG_STATE_UNCORR    0x140u
 #define IBS_REG_TREE_PARITY     0x144u
+#define IBS_REG_CKPT_CORR       0x148u
+#define IBS_REG_CKPT_UNCORR     0x14Cu
+#define IBS_REG_TREE_TABLE      0x150u
 
 /* Performance counters, cleared by any write */
 #define IBS_REG_JOBS_DONE       0x180u
@@ -60,6 +65,9 @@
 #define IBS_REG_RD_BEATS        0x19Cu
 #define IBS_REG_FIRST_WRITE     0x1A0u
 #define IBS_REG_TREE_DEFER      0x1A4u
+#define IBS_REG_CKPT_WRITTEN    0x1A8u
+#define IBS_REG_CKPT_CYCLES     0x1ACu
+#define IBS_REG_RF_TILES        0x1B0u
 
 /* Register values and fields */
 #define IBS_ID_VALUE            0x49425331u
@@ -78,6 +86,14 @@
 #define IBS_STATUS_CQ_FULL_WAIT     (1u << 2)
 #define IBS_STATUS_OPCODE(v)        (((v) >> 8) & 0xFFu)
 #define IBS_STATUS_TAG(v)           (((v) >> 16) & 0xFFFFu)
+
+#define IBS_CKPT_INFO_WRITTEN       (1u << 0)
+#define IBS_CKPT_INFO_STANDS        (1u << 1)
+#define IBS_CKPT_INFO_LOADING       (1u << 2)
+#define IBS_CKPT_INFO_WRITING       (1u << 3)
+
+#define IBS_RF_STATUS_ACTIVE        (1u << 0)
+#define IBS_RF_STATUS_TILES(v)      (((v) >> 16) & 0xFFFFu)
 
 #define IBS_IRQ_CQ                  (1u << 0)
 #define IBS_IRQ_EQ                  (1u << 1)
@@ -154,12 +170,16 @@
 #define IBS_ERR_PAY_ECC             0x20u
 #define IBS_ERR_KEY_ECC             0x21u
 #define IBS_ERR_TREE_PARITY         0x30u
+#define IBS_ERR_TREE_TABLE          0x31u
 #define IBS_ERR_WR_RESP             0x40u
 #define IBS_ERR_WR_TIMEOUT          0x41u
 #define IBS_ERR_IN_ORDER            0x50u
 #define IBS_ERR_OUT_ORDER           0x51u
 #define IBS_ERR_COUNT               0x52u
 #define IBS_ERR_CHECKSUM            0x53u
+#define IBS_ERR_ORDER_ECC           0x54u
+#define IBS_ERR_CKPT_ECC            0x60u
+#define IBS_ERR_RF_ECC              0x70u
 
 /* Checkpoint area */
 #define IBS_CKPT_MAGIC              0x49425343u

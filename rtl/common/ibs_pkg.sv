@@ -101,6 +101,19 @@ package ibs_pkg;
     logic [31:0] timeout;
   } job_cfg_t;
 
+  // Totals and last committed pair that a resumed job starts from, zero otherwise
+  typedef struct packed {
+    logic valid;
+    logic [CNT_W-1:0] out_count;
+    logic [CRC_W-1:0] out_sum;
+    logic [CNT_W-1:0] in_count;
+    logic [CRC_W-1:0] in_sum;
+    logic last_valid;
+    logic [MAX_RUN_W-1:0] last_run;
+    logic [KEY_W_DEF-1:0] last_key;
+    logic [31:0] tiles_done;
+  } job_seed_t;
+
   // Record status
   typedef enum logic [7:0] {
     ST_GOOD = 8'd0,
@@ -140,12 +153,16 @@ package ibs_pkg;
     ERR_PAY_ECC = 8'h20,
     ERR_KEY_ECC = 8'h21,
     ERR_TREE_PARITY = 8'h30,
+    ERR_TREE_TABLE = 8'h31,
     ERR_WR_RESP = 8'h40,
     ERR_WR_TIMEOUT = 8'h41,
     ERR_IN_ORDER = 8'h50,
     ERR_OUT_ORDER = 8'h51,
     ERR_COUNT = 8'h52,
-    ERR_CHECKSUM = 8'h53
+    ERR_CHECKSUM = 8'h53,
+    ERR_ORDER_ECC = 8'h54,
+    ERR_CKPT_ECC = 8'h60,
+    ERR_RF_ECC = 8'h70
   } err_code_e;
 
   // Fatal error report
@@ -159,6 +176,11 @@ package ibs_pkg;
 
   // Counter events, one pulse per event, each bit driven by one unit
   typedef struct packed {
+    logic rf_tile;
+    logic ckpt_written;
+    logic tree_table;
+    logic ckpt_uncorr;
+    logic ckpt_corr;
     logic first_aw;
     logic tree_defer;
     logic rd_beat;
@@ -216,6 +238,8 @@ package ibs_pkg;
   localparam logic [11:0] REG_EQ_SIZE = 12'h068;
   localparam logic [11:0] REG_EQ_HEAD = 12'h06C;
   localparam logic [11:0] REG_EQ_TAIL = 12'h070;
+  localparam logic [11:0] REG_CKPT_INFO = 12'h080;
+  localparam logic [11:0] REG_RF_STATUS = 12'h084;
   localparam logic [11:0] REG_CNT_BASE = 12'h100;
   localparam logic [11:0] REG_PERF_BASE = 12'h180;
   localparam logic [31:0] TIMEOUT_RESET = 32'h0010_0000;

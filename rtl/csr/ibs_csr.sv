@@ -32,7 +32,7 @@ module ibs_csr #(
 );
   import ibs_pkg::*;
 
-  localparam int unsigned ERR_COUNTERS = 18;
+  localparam int unsigned ERR_COUNTERS = 21;
   localparam int unsigned ERR_INDEX_W = 5;
   localparam int unsigned BASE_LO_W = 26;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
@@ -49,6 +49,8 @@ module ibs_csr #(
   localparam logic [11:0] REG_RD_BEATS = 12'h19C;
   localparam logic [11:0] REG_FIRST_WRITE = 12'h1A0;
   localparam logic [11:0] REG_TREE_DEFER = 12'h1A4;
+  localparam logic [11:0] REG_CKPT_WRITTEN = 12'h1A8;
+  localparam logic [11:0] REG_RF_TILES = 12'h1B0;
   localparam logic [11:0] REG_CNT_LAST = REG_CNT_BASE + 12'(4 * (ERR_COUNTERS - 1));
 
   localparam logic [31:0] CONFIG_VALUE = {
@@ -95,6 +97,8 @@ module ibs_csr #(
   logic [31:0] first_write_run;
   logic first_write_timing;
   logic [31:0] tree_defer;
+  logic [31:0] ckpt_written;
+  logic [31:0] rf_tiles;
 
   // Write channel
   logic aw_held;
@@ -319,6 +323,9 @@ module ibs_csr #(
 
   // Error counter events, in address order
   assign err_event = {
+    evt.tree_table,
+    evt.ckpt_uncorr,
+    evt.ckpt_corr,
     evt.tree_parity,
     evt.state_uncorr,
     evt.state_corr,
@@ -373,6 +380,8 @@ module ibs_csr #(
       first_write_run <= '0;
       first_write_timing <= 1'b0;
       tree_defer <= '0;
+      ckpt_written <= '0;
+      rf_tiles <= '0;
     end else begin
       if (write_any && write_addr == REG_JOBS_DONE) begin
         jobs_done <= '0;
@@ -426,6 +435,18 @@ module ibs_csr #(
         tree_defer <= '0;
       end else if (evt.tree_defer) begin
         tree_defer <= tree_defer + 32'd1;
+      end
+
+      if (write_any && write_addr == REG_CKPT_WRITTEN) begin
+        ckpt_written <= '0;
+      end else if (evt.ckpt_written) begin
+        ckpt_written <= ckpt_written + 32'd1;
+      end
+
+      if (write_any && write_addr == REG_RF_TILES) begin
+        rf_tiles <= '0;
+      end else if (evt.rf_tile) begin
+        rf_tiles <= rf_tiles + 32'd1;
       end
 
       // Time the first output AW of each job
@@ -487,6 +508,8 @@ module ibs_csr #(
         REG_RD_BEATS: read_value = rd_beats;
         REG_FIRST_WRITE: read_value = first_write;
         REG_TREE_DEFER: read_value = tree_defer;
+        REG_CKPT_WRITTEN: read_value = ckpt_written;
+        REG_RF_TILES: read_value = rf_tiles;
         default: read_value = '0;
       endcase
     end

@@ -409,6 +409,7 @@ module ibs_job_engine #(
   end
 
   assign job_failed_end = reason.valid;
+  assign job.seed = '0;
 
   // Main sequence
   always_ff @(posedge clk) begin

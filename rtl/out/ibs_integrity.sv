@@ -333,6 +333,8 @@ module ibs_integrity #(
   assign out.count = head.count;
   assign out.sum = head.checksum;
   assign out.runs = head.runs;
+  assign out.key = '0;
+  assign out.offsets = '0;
   assign out.last = head.last;
   assign out.eos = head.eos;
   assign out.bad = head.bad;

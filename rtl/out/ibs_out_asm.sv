@@ -277,6 +277,8 @@ module ibs_out_asm #(
   assign line.count = head.count;
   assign line.sum = '0;
   assign line.runs = head.runs;
+  assign line.key = '0;
+  assign line.offsets = '0;
   assign line.last = head.last;
   assign line.eos = head.eos;
   assign line.bad = head.bad;

@@ -248,6 +248,10 @@ module ibs_read_sched
   evt_t evt_next;
 
   assign stop  = job.stop;
+  assign beat.seed = 1'b0;
+  assign beat.seed_slot = '0;
+  assign beat.seed_only = 1'b0;
+  assign chunk.number = '0;
   assign flush = job.flush;
   assign esz   = job.cfg.esz;
 

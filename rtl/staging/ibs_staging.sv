@@ -154,6 +154,8 @@ module ibs_staging #(
   assign keys.avail_count = avail_data[AVAIL_DELAY-1].count;
   assign keys.avail_last  = avail_data[AVAIL_DELAY-1].last;
   assign keys.avail_eot   = 1'b0;
+  assign keys.avail_chunk = '0;
+  assign pay.rsp_offset = '0;
 
   // Track halves and release them
   logic sweeping;

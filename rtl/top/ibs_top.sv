@@ -112,6 +112,10 @@ module ibs_top
   // Gather counter events
   assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt;
 
+  // Units not in this build report idle
+  assign job_link.ckpt_idle = 1'b1;
+  assign job_link.rf_idle = 1'b1;
+
   // Registers
   ibs_csr #(
       .LEVELS(LEVELS),

@@ -42,6 +42,7 @@ module ibs_tree #(
   logic clear;
 
   assign clear   = job.flush;
+  assign pop.offset = '0;
   assign running = active && !job.stop && !fin_seen;
 
   always_ff @(posedge clk) begin

@@ -11,8 +11,31 @@ interface ibs_beat_if #(
   logic half;
   logic [1:0] beat;
   logic [AXI_DATA_W-1:0] data;
+  logic seed;
+  logic [1:0] seed_slot;
+  logic seed_only;
 
-  modport rd(output valid, input ready, output run, output half, output beat, output data);
+  modport rd(
+      output valid,
+      input ready,
+      output run,
+      output half,
+      output beat,
+      output data,
+      output seed,
+      output seed_slot,
+      output seed_only
+  );
 
-  modport stg(input valid, output ready, input run, input half, input beat, input data);
+  modport stg(
+      input valid,
+      output ready,
+      input run,
+      input half,
+      input beat,
+      input data,
+      input seed,
+      input seed_slot,
+      input seed_only
+  );
 endinterface

@@ -9,8 +9,25 @@ interface ibs_chunk_if #(
   logic [1:0] first;
   logic [2:0] count;
   logic last;
+  logic [ibs_pkg::RUN_LEN_W-3:0] number;
 
-  modport rd(output valid, output run, output half, output first, output count, output last);
+  modport rd(
+      output valid,
+      output run,
+      output half,
+      output first,
+      output count,
+      output last,
+      output number
+  );
 
-  modport stg(input valid, input run, input half, input first, input count, input last);
+  modport stg(
+      input valid,
+      input run,
+      input half,
+      input first,
+      input count,
+      input last,
+      input number
+  );
 endinterface

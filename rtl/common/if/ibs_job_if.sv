@@ -8,6 +8,7 @@ interface ibs_job_if;
   logic stop;
   logic flush;
   job_cfg_t cfg;
+  job_seed_t seed;
 
   // Units to engine
   logic rd_idle;
@@ -15,6 +16,8 @@ interface ibs_job_if;
   logic tree_idle;
   logic out_idle;
   logic wr_idle;
+  logic ckpt_idle;
+  logic rf_idle;
   logic out_done;
   logic [CNT_W-1:0] in_count;
   logic [CRC_W-1:0] in_sum;
@@ -26,11 +29,14 @@ interface ibs_job_if;
       output stop,
       output flush,
       output cfg,
+      output seed,
       input rd_idle,
       input stg_idle,
       input tree_idle,
       input out_idle,
       input wr_idle,
+      input ckpt_idle,
+      input rf_idle,
       input out_done,
       input in_count,
       input in_sum,
@@ -43,33 +49,40 @@ interface ibs_job_if;
       input stop,
       input flush,
       input cfg,
+      input seed,
       output rd_idle,
       output in_count,
       output in_sum
   );
 
-  modport stg(input start, input stop, input flush, input cfg, output stg_idle);
+  modport stg(input start, input stop, input flush, input cfg, input seed, output stg_idle);
 
-  modport tree(input start, input stop, input flush, input cfg, output tree_idle);
+  modport tree(input start, input stop, input flush, input cfg, input seed, output tree_idle);
 
-  modport out(input start, input stop, input flush, input cfg, output out_idle);
+  modport out(input start, input stop, input flush, input cfg, input seed, output out_idle);
 
   modport wr(
       input start,
       input stop,
       input flush,
       input cfg,
+      input seed,
       output wr_idle,
       output out_done,
       output out_count,
       output out_sum
   );
 
+  modport ckpt(input start, input stop, input flush, input cfg, input seed, output ckpt_idle);
+
+  modport rf(input start, input stop, input flush, input cfg, input seed, output rf_idle);
+
   modport monitor(
       input start,
       input stop,
       input flush,
       input cfg,
+      input seed,
       input rd_idle,
       input stg_idle,
       input tree_idle,

@@ -30,6 +30,7 @@ interface ibs_keyslot_if #(
   logic [2:0] avail_count;
   logic avail_last;
   logic avail_eot;
+  logic [ibs_pkg::RUN_LEN_W-3:0] avail_chunk;
 
   modport tree(
       output rd_en,
@@ -50,7 +51,8 @@ interface ibs_keyslot_if #(
       input avail_first,
       input avail_count,
       input avail_last,
-      input avail_eot
+      input avail_eot,
+      input avail_chunk
   );
 
   modport stg(
@@ -72,6 +74,7 @@ interface ibs_keyslot_if #(
       output avail_first,
       output avail_count,
       output avail_last,
-      output avail_eot
+      output avail_eot,
+      output avail_chunk
   );
 endinterface

@@ -12,6 +12,7 @@ interface ibs_payload_rd_if #(
   logic rsp_valid;
   logic [AXI_DATA_W-1:0] rsp_data;
   logic rsp_err;
+  logic [RUN_LEN_W-1:0] rsp_offset;
 
   modport out(
       output req_valid,
@@ -19,7 +20,8 @@ interface ibs_payload_rd_if #(
       output req_tag,
       input rsp_valid,
       input rsp_data,
-      input rsp_err
+      input rsp_err,
+      input rsp_offset
   );
 
   modport stg(
@@ -28,6 +30,7 @@ interface ibs_payload_rd_if #(
       input req_tag,
       output rsp_valid,
       output rsp_data,
-      output rsp_err
+      output rsp_err,
+      output rsp_offset
   );
 endinterface

@@ -8,8 +8,9 @@ interface ibs_pop_if #(
   logic [RUN_W-1:0] run;
   logic [2:0] pos;
   logic [KEY_W-1:0] key;
+  logic [ibs_pkg::RUN_LEN_W-1:0] offset;
 
-  modport tree(output valid, output run, output pos, output key);
+  modport tree(output valid, output run, output pos, output key, output offset);
 
-  modport chk(input valid, input run, input pos, input key);
+  modport chk(input valid, input run, input pos, input key, input offset);
 endinterface

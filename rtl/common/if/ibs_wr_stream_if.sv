@@ -10,6 +10,8 @@ interface ibs_wr_stream_if;
   logic [2:0] count;
   logic [CRC_W-1:0] sum;
   logic [3:0][MAX_RUN_W-1:0] runs;
+  logic [KEY_W_DEF-1:0] key;
+  logic [3:0][RUN_LEN_W-1:0] offsets;
   logic last;
   logic eos;
   logic bad;
@@ -22,6 +24,8 @@ interface ibs_wr_stream_if;
       output count,
       output sum,
       output runs,
+      output key,
+      output offsets,
       output last,
       output eos,
       output bad
@@ -35,6 +39,8 @@ interface ibs_wr_stream_if;
       input count,
       input sum,
       input runs,
+      input key,
+      input offsets,
       input last,
       input eos,
       input bad

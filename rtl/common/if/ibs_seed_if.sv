@@ -1,0 +1,14 @@
+// Seed keys of resumed runs for the input-order check
+
+interface ibs_seed_if #(
+    parameter int unsigned RUN_W = 12,
+    parameter int unsigned KEY_W = 132
+);
+  logic valid;
+  logic [RUN_W-1:0] run;
+  logic [KEY_W-1:0] key;
+
+  modport stg(output valid, output run, output key);
+
+  modport chk(input valid, input run, input key);
+endinterface
