@@ -28,6 +28,7 @@ package ibs_pkg;
   localparam int unsigned KEYSLOT_RD_LAT = 2;
   localparam int unsigned PAYLOAD_RD_LAT = 4;
   localparam int unsigned KEYNORM_LAT = 3;
+  localparam int unsigned RF_TAG_LAT = 2;
 
   // AXI constants
   localparam logic [2:0] AXSIZE_64B = 3'd6;
