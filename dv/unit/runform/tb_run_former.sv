@@ -355,7 +355,8 @@ module tb_run_former #(
 
     if (!rst_n) begin
       load.ready <= 1'b0;
-      if (was_reset && (load.valid || rf.avail_valid || rf.wr_valid || err.err.valid)) begin
+      if (was_reset && (load.valid || rf.avail_valid || rf.wr_valid || err.err.valid ||
+                        tag.rsp_valid)) begin
         fail("output active during reset");
       end
     end else begin
@@ -459,6 +460,7 @@ module tb_run_former #(
         for (int i = 0; i < 4; i++) slots[base+i] = rf.wr_key[i];
         wrote[rf.wr_run] = 1;
       end
+      if ((rf.avail_valid || rf.wr_valid) && !running) fail("leaf write outside a job");
       if (rf.avail_valid && running) begin
         last_progress = now;
         take_avail();
