@@ -6,8 +6,32 @@ ring, checks them, starts the other units, feeds the run table to the read
 scheduler and writes the error and completion records. The CSR block
 (``ibs_csr``) holds the register map of the interface specification behind
 the AXI4-Lite port and passes the ring settings and commands to the engine.
-Both are single modules in ``rtl/job`` and ``rtl/csr``. You find the register
-offsets, fields and memory formats for driver code in ``sw/ibs_regs.h``.
+You find the register offsets, fields and memory formats for driver code in
+``sw/ibs_regs.h``.
+
+The engine is split into the modules below, all in ``rtl/job``. The types
+they share (descriptor, run-table entry, record and stop reason) are in
+``ibs_job_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ibs_job_engine``
+     - Job sequencer: ring indices, descriptor fetch request, job state
+       machine, stop capture and error collection, end-of-job compare
+   * - ``ibs_job_desc``
+     - Descriptor register and descriptor checks
+   * - ``ibs_job_loader``
+     - Every control read (tags and the count in flight), the run-table beat
+       buffer and the run-load interface
+   * - ``ibs_job_record``
+     - Record formatting and the error and completion ring writes
+
+The run-formation job adds its own module beside the loader. Both then drive
+a run-load interface of their own, and a small multiplexer in
+``ibs_job_engine`` selects the one that serves the current job type.
 
 Job sequence
 ------------

@@ -920,11 +920,12 @@ predictor bound what cells 5 to 7 can sustain in this pattern.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists 30 deliberate test bugs: one-line faults in
+``dv/mutants/table.tsv`` lists 29 deliberate test bugs: one-line faults in
 the RTL, each with its old text, new text and the test that must catch it.
-They are never switches in the product. ``scripts/mutants.py draw`` drew the
+They are never switches in the product. ``scripts/mutants.py draw`` drew 30
 lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
-paths, and picked each fault from a fixed operator list. ``make mutants``
+paths, and picked each fault from a fixed operator list. Row M21 left the
+table when the job engine split removed its line. ``make mutants``
 applies each row to a copy of the tree under ``build/mutants/`` and runs its
 test there. A row counts as killed only when its test fails, which includes
 the testbench's cycle watchdog. A build error or a wall-clock time-out is not
