@@ -142,7 +142,7 @@ module ibs_job_engine
       .fetch(desc_fetch),
       .fetch_addr(csr.sq_base + AXI_ADDR_W'({sq_head, 6'd0})),
       .esz(job.cfg.esz),
-      .num_runs(job.cfg.num_runs),
+      .num_runs(job.cfg.num_runs[LEVELS:0]),
       .table_base(job.cfg.src_addr),
       .table_start(table_start),
       .active(load_active),
