@@ -302,10 +302,10 @@ a write to either half clears both.
      - Payload staging words with an uncorrectable error
    * - 0x108
      - ``ECC_KEY_CORR``
-     - Key slot reads with a corrected single-bit error
+     - Key slot and group assembly buffer reads with a corrected single-bit error
    * - 0x10C
      - ``ECC_KEY_UNCORR``
-     - Key slot reads with an uncorrectable error
+     - Key slot and group assembly buffer reads with an uncorrectable error
    * - 0x110
      - ``RD_RETRY``
      - Read bursts reissued after ``SLVERR``
@@ -746,7 +746,10 @@ Units and error codes
 
 Unit codes 5 (output assembler) and 10 (CSR block) are reserved for faults of
 those units. For a read fault,
-``run`` and ``offset`` name the first entry of the failed chunk. For a control
+``run`` and ``offset`` name the first entry of the failed chunk. In a run-formation job
+every chunk is loaded as its own run, so ``run`` names the leaf (0 to
+``2**LEVELS - 1``) that the chunk was loaded into and ``offset`` counts from
+the chunk's first entry. ``RF_ECC`` follows its own rule in the table. For a control
 read (descriptor, run table or checkpoint), ``run`` is 0 and ``offset`` is 0.
 
 Normalized key

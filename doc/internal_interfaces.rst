@@ -172,6 +172,26 @@ staging to the integrity checker, which stores it as the run's previous key.
 the new length of the run's counted prefix, so the checkpoint manager's
 arrived-count table always matches the totals.
 
+Run formation (``ibs_rf_if``, ``ibs_rf_tag_if``)
+------------------------------------------------
+
+In a run-formation job staging passes the normalized keys of every R beat on
+``rf.key_*`` (leaf run, half and beat number, four lanes as for the key
+slots) to the run former instead of writing them into the key slots, and
+sends ``rf.chunk_*`` at the time it would otherwise announce the chunk to
+the tree, so the event follows the chunk's last key by at least one cycle.
+The run former writes the sorted keys of one leaf on ``rf.wr_*``, four keys
+into key half ``wr_half``, and staging writes them as a 16-byte-entry beat.
+``rf.avail_*`` follows each write by one cycle, and staging forwards it to
+the tree as ``keys.avail_*``, including ``avail_eot``. Empty leaves are
+announced with ``avail_count`` 0, ``avail_last`` set and no write.
+
+The output assembler sends the run and key slot position of each tree
+entry on ``tag.req_*`` and receives, ``RF_TAG_LAT`` (2) cycles later, the
+run, half and slot of the entry's payload, from which it issues the payload
+read. The run former also drives the run loads of a run-formation job, which
+the job engine passes to the read scheduler in place of its own.
+
 Resume seeds (``ibs_job_if.seed``)
 ----------------------------------
 

@@ -215,6 +215,39 @@ cycle and never overrun the placement, each non-empty announcement follows
 its key write, empty announcements carry ``last``, a fault is reported once,
 and the outputs are quiet from the first cycle of reset.
 
-The former is not yet connected at the top level, so no whole-block
-run-formation job has run. The 0.85 entries per cycle target over 32 tiles is
-a whole-block figure and has not been measured.
+At the top level, three targets run cases from the reference model
+(``make cases-future`` writes them, each target generates its own):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Job
+     - Result
+   * - ``test-top-runform-1tile``
+     - One full tile of 64-byte entries
+     - pass
+   * - ``test-top-runform-short-last``
+     - Two full tiles and one of 777 entries, then a job of 5 entries
+     - pass
+   * - ``test-top-runform-32tiles``
+     - 32 tiles of 16-byte entries, rate target 0.85 entries per cycle
+     - output and records correct, rate 0.528 (missed)
+
+The 32-tile rate is far below the 0.85 target. The snapshots of that run show
+the read side busy while no output is written and the reverse, so the
+formation of a tile and the merge of the previous one do not overlap as
+planned. The cause has not been found yet.
+
+Job engine
+----------
+
+``ibs_job_runform`` in the job engine counts committed tiles and writes the
+formed run table. A tile is committed once the acknowledged output count
+reaches its end. Each commit pulses ``rf_tile`` for ``RF_TILES``, and the count
+of committed tiles, seeded with ``tiles_done`` of a resumed job, is shown in
+``RF_STATUS`` until the next run-formation job starts. After the end-of-job
+count and checksum checks pass, the run table is written on the record port
+in bursts of up to four beats of four entries, with byte strobes that leave
+every byte past the last entry unwritten. A write error on the table fails the
+job with unit write manager and code ``WR_RESP``.

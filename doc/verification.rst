@@ -51,12 +51,14 @@ Test plan
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-tree-rate``
-   * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5), run formation
+   * - Run formation (R2, R8)
+     - ``test-run-former``, ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``
+   * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5)
      - Not built, so not tested. The planned cases are below.
 
-The checkpoint manager, the resume job and the run former are not built yet.
-Their tests are planned as follows, and the reference model generates their
-cases with ``make cases-future``.
+The checkpoint manager and the resume job are not built yet. Their tests, and
+the run-formation cases still to come, are planned as follows, and the
+reference model generates their cases with ``make cases-future``.
 
 .. list-table::
    :header-rows: 1

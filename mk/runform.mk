@@ -28,3 +28,25 @@ test-run-former:
 	  echo "== run former, LEVELS=12" && \
 	  $(VERILATOR_SIM) $(BUILD)/runform/l12 $(RUNFORM_TB) -GLEVELS=12 && \
 	  $(BUILD)/runform/l12/tb +seed=3'
+
+# Whole-block run-formation jobs on cases from the reference model
+RF_TOP_DIR := $(BUILD)/cases-future
+RF_TOP_TB := $(BUILD)/tb/tb_top.ok
+RF_TOP_TARGETS := test-top-runform-1tile test-top-runform-short-last test-top-runform-32tiles
+
+TEST_TARGETS += $(RF_TOP_TARGETS)
+
+.PHONY: $(RF_TOP_TARGETS)
+
+$(RF_TOP_DIR)/%/job.txt: $(MODEL_SRCS)
+	@mkdir -p $(RF_TOP_DIR)
+	$(PYTHON) dv/model/gen_cases.py --future --only $* --out $(RF_TOP_DIR)
+
+test-top-runform-1tile: $(RF_TOP_DIR)/runform_1tile/job.txt $(RF_TOP_TB)
+	$(call tb_case,$@,$(RF_TOP_DIR)/runform_1tile,)
+
+test-top-runform-short-last: $(RF_TOP_DIR)/runform_short_last/job.txt $(RF_TOP_TB)
+	$(call tb_case,$@,$(RF_TOP_DIR)/runform_short_last,)
+
+test-top-runform-32tiles: $(RF_TOP_DIR)/runform_32tiles/job.txt $(RF_TOP_TB)
+	$(call tb_case,$@,$(RF_TOP_DIR)/runform_32tiles,)

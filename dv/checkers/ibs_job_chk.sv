@@ -145,9 +145,9 @@ bind ibs_job_engine ibs_job_chk u_job_chk (
     .load_length(load.length),
     .load_first(load.first),
     .load_arrived(load.arrived),
-    .rec_valid(rec.valid),
-    .rec_ready(rec.ready),
-    .rec_addr(rec.addr),
-    .rec_beats(rec.beats),
-    .rec_last(rec.last)
+    .rec_valid(record_rec.valid),
+    .rec_ready(record_rec.ready),
+    .rec_addr(record_rec.addr),
+    .rec_beats(record_rec.beats),
+    .rec_last(record_rec.last)
 );

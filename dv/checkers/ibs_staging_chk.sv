@@ -71,7 +71,7 @@ bind ibs_staging ibs_staging_chk #(
     .chunk_valid  (chunk.valid),
     .chunk_count  (chunk.count),
     .chunk_last   (chunk.last),
-    .avail_valid  (keys.avail_valid),
+    .avail_valid  (avail_valid[AVAIL_DELAY-1]),
     .pay_req_valid(pay.req_valid),
     .pay_rsp_valid(pay.rsp_valid),
     .pay_rel_valid(pay_rel_valid),

@@ -498,6 +498,7 @@ module ibs_csr #(
         REG_EQ_SIZE: read_value = {28'd0, eq_size};
         REG_EQ_HEAD: read_value = {16'd0, eq_head};
         REG_EQ_TAIL: read_value = {16'd0, csr.eq_tail};
+        REG_RF_STATUS: read_value = {csr.rf_tiles, 15'd0, csr.rf_active};
         REG_JOBS_DONE: read_value = jobs_done;
         REG_JOBS_FAILED: read_value = jobs_failed;
         REG_BUSY_CYCLES_LO: read_value = busy_cycles[31:0];

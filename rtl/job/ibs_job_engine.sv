@@ -12,18 +12,21 @@ module ibs_job_engine
     ibs_job_if.engine job,
     ibs_ctrl_rd_if.engine ctrl,
     ibs_run_load_if.engine load,
+    ibs_run_load_if.rd rf_load,
     ibs_rec_wr_if.src rec,
     ibs_err_if.dst err_rd,
     ibs_err_if.dst err_stg,
     ibs_err_if.dst err_tree,
     ibs_err_if.dst err_out,
     ibs_err_if.dst err_int,
-    ibs_err_if.dst err_wr
+    ibs_err_if.dst err_wr,
+    ibs_err_if.dst err_rf,
+    output logic rf_tile
 );
 
   localparam int unsigned RUN_COUNT_W = LEVELS + 1;
   localparam int unsigned CTRL_PENDING_W = $clog2(CTRL_TAGS + 1);
-  localparam int unsigned ERR_PORTS = 6;
+  localparam int unsigned ERR_PORTS = 7;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -36,6 +39,7 @@ module ibs_job_engine
     S_DRAIN,
     S_COMPARE,
     S_VERDICT,
+    S_TABLE,
     S_RECORD,
     S_FLUSH
   } state_e;
@@ -75,8 +79,9 @@ module ibs_job_engine
   // Stop capture
   err_t err_in[ERR_PORTS];
   err_t err_q[ERR_PORTS];
-  err_t pair_pick[3];
+  err_t pair_pick[4];
   err_t pair_join;
+  err_t pair_late;
   err_t err_pick;
   err_t err_first;
   reason_t reason;
@@ -128,9 +133,12 @@ module ibs_job_engine
   );
 
   // Control reads and run loads
+  ibs_run_load_if #(.RUN_W(LEVELS)) merge_load ();
+
   assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && all_idle;
   assign load_active = state == S_RUN && !stop_pending;
-  assign table_start = state == S_START && !stop_pending && !capture && all_idle;
+  assign table_start = state == S_START && !stop_pending && !capture && all_idle &&
+      desc.opcode == OP_MERGE;
 
   ibs_job_loader #(
       .LEVELS(LEVELS)
@@ -138,7 +146,7 @@ module ibs_job_engine
       .clk(clk),
       .rst_n(rst_n),
       .ctrl(ctrl),
-      .load(load),
+      .load(merge_load),
       .fetch(desc_fetch),
       .fetch_addr(csr.sq_base + AXI_ADDR_W'({sq_head, 6'd0})),
       .esz(job.cfg.esz),
@@ -155,6 +163,61 @@ module ibs_job_engine
       .run_bad_index(run_bad_index)
   );
 
+  // The run former issues the loads of a run-formation job
+  logic runform;
+
+  assign runform = job.cfg.opcode == OP_RUNFORM;
+  assign load.valid = runform ? rf_load.valid : merge_load.valid;
+  assign load.run = runform ? rf_load.run : merge_load.run;
+  assign load.base = runform ? rf_load.base : merge_load.base;
+  assign load.length = runform ? rf_load.length : merge_load.length;
+  assign load.first = runform ? rf_load.first : merge_load.first;
+  assign load.arrived = runform ? rf_load.arrived : merge_load.arrived;
+  assign merge_load.ready = load.ready && !runform;
+  assign rf_load.ready = load.ready && runform;
+
+  // Commit tiles and write the formed run table
+  ibs_rec_wr_if record_rec ();
+  ibs_rec_wr_if table_rec ();
+  logic table_done_rf;
+  logic table_err;
+  logic [31:0] rf_tiles;
+
+  ibs_job_runform #(
+      .LEVELS(LEVELS)
+  ) u_runform (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(job.start && runform),
+      .flush(job.flush),
+      .esz(job.cfg.esz),
+      .num_entries(job.cfg.num_entries),
+      .out_addr(job.cfg.out_addr),
+      .table_addr(job.cfg.table_out_addr),
+      .seed_tiles(job.seed.tiles_done),
+      .out_count(job.out_count),
+      .tiles_done(rf_tiles),
+      .tile_commit(rf_tile),
+      .table_request(state == S_TABLE),
+      .table_done(table_done_rf),
+      .table_err(table_err),
+      .rec(table_rec)
+  );
+
+  // Records and the run table share the record port
+  assign rec.valid = state == S_TABLE ? table_rec.valid : record_rec.valid;
+  assign rec.addr = state == S_TABLE ? table_rec.addr : record_rec.addr;
+  assign rec.data = state == S_TABLE ? table_rec.data : record_rec.data;
+  assign rec.strb = state == S_TABLE ? table_rec.strb : record_rec.strb;
+  assign rec.beats = state == S_TABLE ? table_rec.beats : record_rec.beats;
+  assign rec.last = state == S_TABLE ? table_rec.last : record_rec.last;
+  assign table_rec.ready = rec.ready && state == S_TABLE;
+  assign table_rec.done = rec.done && state == S_TABLE;
+  assign table_rec.err = rec.err && state == S_TABLE;
+  assign record_rec.ready = rec.ready && state != S_TABLE;
+  assign record_rec.done = rec.done && state != S_TABLE;
+  assign record_rec.err = rec.err && state != S_TABLE;
+
   // Gather error reports
   assign err_in[0] = err_rd.err;
   assign err_in[1] = err_stg.err;
@@ -162,6 +225,7 @@ module ibs_job_engine
   assign err_in[3] = err_out.err;
   assign err_in[4] = err_wr.err;
   assign err_in[5] = err_int.err;
+  assign err_in[6] = err_rf.err;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ERR_PORTS; i++) begin
@@ -175,6 +239,7 @@ module ibs_job_engine
 
   // Pick the lowest unit code over two register stages
   always_comb begin
+    pair_pick[3] = err_q[6];
     for (int i = 0; i < 3; i++) begin
       if (err_q[2*i].valid && (!err_q[2*i+1].valid || err_q[2*i].unit <= err_q[2*i+1].unit)) begin
         pair_pick[i] = err_q[2*i];
@@ -187,10 +252,15 @@ module ibs_job_engine
     end else begin
       pair_join = pair_pick[1];
     end
-    if (pair_join.valid && (!pair_pick[2].valid || pair_join.unit <= pair_pick[2].unit)) begin
+    if (pair_pick[2].valid && (!pair_pick[3].valid || pair_pick[2].unit <= pair_pick[3].unit)) begin
+      pair_late = pair_pick[2];
+    end else begin
+      pair_late = pair_pick[3];
+    end
+    if (pair_join.valid && (!pair_late.valid || pair_join.unit <= pair_late.unit)) begin
       err_pick = pair_join;
     end else begin
-      err_pick = pair_pick[2];
+      err_pick = pair_late;
     end
   end
 
@@ -200,7 +270,7 @@ module ibs_job_engine
     capture_abort = 1'b0;
     if (state == S_DECIDE && !desc_ok) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_DESC_BAD, 32'd0, 32'd0};
-    end else if (state == S_DECIDE && desc.opcode != OP_MERGE) begin
+    end else if (state == S_DECIDE && !(desc.opcode inside {OP_MERGE, OP_RUNFORM})) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_UNSUPPORTED, 32'd0, 32'd0};
     end else if (state == S_RUN && !stop_pending && run_bad) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_RUN_BAD, 32'(run_bad_index), 32'd0};
@@ -226,7 +296,7 @@ module ibs_job_engine
   ibs_job_record u_record (
       .clk(clk),
       .rst_n(rst_n),
-      .rec(rec),
+      .rec(record_rec),
       .request(state == S_RECORD),
       .reason(reason),
       .tag(desc.tag),
@@ -288,7 +358,8 @@ module ibs_job_engine
       csr.job_good <= 1'b0;
       csr.job_failed <= 1'b0;
 
-      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle;
+      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle &&
+          job.rf_idle;
       out_done_q <= {out_done_q[0], job.out_done};
       err_first <= err_pick;
       drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
@@ -361,7 +432,7 @@ module ibs_job_engine
           job.cfg.opcode <= desc.opcode;
           job.cfg.esz <= desc.entry_size[1:0];
           job.cfg.tag <= desc.tag;
-          job.cfg.num_runs <= desc.num_runs[12:0];
+          job.cfg.num_runs <= desc.opcode == OP_RUNFORM ? 13'(2 ** LEVELS) : desc.num_runs[12:0];
           job.cfg.num_cols <= desc.num_cols[2:0];
           job.cfg.cols <= desc.cols;
           job.cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
@@ -392,8 +463,8 @@ module ibs_job_engine
           if (stop_pending) begin
             job.stop <= 1'b1;
             state <= S_DRAIN;
-          end else if (!capture && out_done_q[1] && loads_done && ctrl_pending == '0
-              && table_done) begin
+          end else if (!capture && out_done_q[1] && ctrl_pending == '0
+              && (runform || (loads_done && table_done))) begin
             state <= S_COMPARE;
           end
         end
@@ -422,7 +493,16 @@ module ibs_job_engine
           end else if (!sum_eq) begin
             reason <= '{1'b1, ST_FAILED, UNIT_INTEGRITY, ERR_CHECKSUM, 32'd0, 32'd0};
           end
-          state <= S_RECORD;
+          state <= count_eq && sum_eq && runform ? S_TABLE : S_RECORD;
+        end
+
+        S_TABLE: begin
+          if (table_done_rf) begin
+            if (table_err) begin
+              reason <= '{1'b1, ST_FAILED, UNIT_WRITE, ERR_WR_RESP, 32'd0, 32'd0};
+            end
+            state <= S_RECORD;
+          end
         end
 
         S_RECORD: begin
@@ -460,5 +540,11 @@ module ibs_job_engine
   assign csr.sq_head = sq_head;
   assign csr.cq_tail = cq_tail;
   assign csr.eq_tail = eq_tail;
+  assign csr.rf_active = state == S_RUN && runform && !stop_pending;
+  assign csr.rf_tiles = rf_tiles[15:0];
+
+  // RF_STATUS holds the low half of the tile count
+  logic unused_tiles;
+  assign unused_tiles = ^rf_tiles[31:16];
 
 endmodule

@@ -137,6 +137,7 @@ module ibs_job_record
   assign rec.valid = rec_valid;
   assign rec.addr  = rec_addr;
   assign rec.data  = rec_data;
+  assign rec.strb  = '1;
   assign rec.beats = 3'd1;
   assign rec.last  = 1'b1;
 

@@ -12,6 +12,7 @@ module ibs_out_asm #(
     ibs_job_if.out job,
     ibs_tree_out_if.out tree,
     ibs_payload_rd_if.out pay,
+    ibs_rf_tag_if.out tag,
     ibs_wr_stream_if.src line,
     ibs_err_if.src err,
     output ibs_pkg::evt_t evt
@@ -114,20 +115,53 @@ module ibs_out_asm #(
 
   assign tree.req = request;
 
+  // In run formation, look up where the payload of a placed key landed
+  logic runform;
+  logic [RF_TAG_LAT-1:0] lookup_valid;
+  logic [RF_TAG_LAT-1:0] lookup_fin;
+  logic [RF_TAG_LAT-1:0][RUN_W-1:0] lookup_run;
+  logic [RF_TAG_LAT-1:0][1:0] lookup_slot;
+
+  assign runform = job.cfg.opcode == OP_RUNFORM;
+  assign tag.req_valid = take && runform;
+  assign tag.req_run = tree.run;
+  assign tag.req_pos = tree.tag[2:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      lookup_valid <= '0;
+    end else begin
+      lookup_valid <= {lookup_valid[RF_TAG_LAT-2:0], take && runform};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_fin  <= {lookup_fin[RF_TAG_LAT-2:0], tree.fin};
+    lookup_run  <= {lookup_run[RF_TAG_LAT-2:0], tree.run};
+    lookup_slot <= {lookup_slot[RF_TAG_LAT-2:0], tree.tag[1:0]};
+  end
+
   // Register the tree entry and issue its payload read
   always_ff @(posedge clk) begin
     if (!rst_n || job.flush) begin
       issue.valid <= 1'b0;
     end else begin
-      issue.valid <= take;
+      issue.valid <= runform ? lookup_valid[RF_TAG_LAT-1] : take;
     end
   end
 
   always_ff @(posedge clk) begin
-    issue.fin  <= tree.fin;
-    issue.run  <= tree.run;
-    issue.slot <= tree.tag[1:0];
-    issue_tag  <= tree.tag;
+    if (runform) begin
+      issue.fin  <= lookup_fin[RF_TAG_LAT-1];
+      issue.run  <= lookup_fin[RF_TAG_LAT-1] ? lookup_run[RF_TAG_LAT-1] : tag.rsp_run;
+      issue.slot <= lookup_fin[RF_TAG_LAT-1] ? lookup_slot[RF_TAG_LAT-1] : tag.rsp_slot;
+      issue_tag  <= {1'b0, tag.rsp_half, tag.rsp_slot};
+    end else begin
+      issue.fin  <= tree.fin;
+      issue.run  <= tree.run;
+      issue.slot <= tree.tag[1:0];
+      issue_tag  <= tree.tag;
+    end
   end
 
   assign pay.req_valid = issue.valid && !issue.fin;

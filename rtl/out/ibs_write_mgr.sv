@@ -357,7 +357,7 @@ module ibs_write_mgr (
       if (order_head.record) begin
         up_valid = rec.valid;
         up_beat.data = rec.data;
-        up_beat.strb = '1;
+        up_beat.strb = rec.strb;
       end else begin
         up_valid = data_valid;
       end

@@ -13,8 +13,7 @@ module ibs_run_former #(
            ibs_run_load_if.engine load,
     input  logic                  root_eot,
            ibs_err_if.src         err,
-    output ibs_pkg::evt_t         evt,
-    output logic                  active
+    output ibs_pkg::evt_t         evt
 );
   import ibs_pkg::*;
 
@@ -87,6 +86,7 @@ module ibs_run_former #(
   end
 
   // Job state
+  logic  active;
   logic  halted;
   tile_t tiles_out;
 

@@ -10,6 +10,7 @@ module ibs_staging #(
            ibs_chunk_if.stg      chunk,
            ibs_refill_if.stg     refill,
            ibs_keyslot_if.stg    keys,
+           ibs_rf_if.stg         rf,
            ibs_payload_rd_if.stg pay,
            ibs_err_if.src        err,
     output ibs_pkg::evt_t        evt
@@ -99,17 +100,27 @@ module ibs_staging #(
     meta_beat <= {meta_beat[KEYNORM_LAT-2:0], beat.beat};
   end
 
+  // Run formation sends the keys to the run former and takes its sorted keys back
+  logic runform;
+
+  assign runform = job.cfg.opcode == OP_RUNFORM;
+  assign rf.key_valid = norm_valid && runform;
+  assign rf.key_run = meta_run[KEYNORM_LAT-1];
+  assign rf.key_half = meta_half[KEYNORM_LAT-1];
+  assign rf.key_beat = meta_beat[KEYNORM_LAT-1];
+  assign rf.key = norm_key;
+
   ibs_staging_keys #(
       .LEVELS(LEVELS),
       .KEY_W (KEY_W)
   ) u_keys (
       .clk      (clk),
-      .esz      (job.cfg.esz),
-      .wr_valid (norm_valid),
-      .wr_run   (meta_run[KEYNORM_LAT-1]),
-      .wr_half  (meta_half[KEYNORM_LAT-1]),
-      .wr_beat  (meta_beat[KEYNORM_LAT-1]),
-      .wr_key   (norm_key),
+      .esz      (runform ? ESZ_16 : job.cfg.esz),
+      .wr_valid (runform ? rf.wr_valid : norm_valid),
+      .wr_run   (runform ? rf.wr_run : meta_run[KEYNORM_LAT-1]),
+      .wr_half  (runform ? rf.wr_half : meta_half[KEYNORM_LAT-1]),
+      .wr_beat  (runform ? 2'd0 : meta_beat[KEYNORM_LAT-1]),
+      .wr_key   (runform ? rf.wr_key : norm_key),
       .rd_en    (keys.rd_en),
       .rd_chan  (keys.rd_chan),
       .rd_pos_a0(keys.rd_pos_a0),
@@ -148,12 +159,18 @@ module ibs_staging #(
     };
   end
 
-  assign keys.avail_valid = avail_valid[AVAIL_DELAY-1];
-  assign keys.avail_run   = avail_data[AVAIL_DELAY-1].run;
-  assign keys.avail_first = {avail_data[AVAIL_DELAY-1].half, avail_data[AVAIL_DELAY-1].first};
-  assign keys.avail_count = avail_data[AVAIL_DELAY-1].count;
-  assign keys.avail_last  = avail_data[AVAIL_DELAY-1].last;
-  assign keys.avail_eot   = 1'b0;
+  assign rf.chunk_valid = avail_valid[AVAIL_DELAY-1] && runform;
+  assign rf.chunk_run = avail_data[AVAIL_DELAY-1].run;
+  assign rf.chunk_half = avail_data[AVAIL_DELAY-1].half;
+  assign rf.chunk_count = avail_data[AVAIL_DELAY-1].count;
+
+  assign keys.avail_valid = runform ? rf.avail_valid : avail_valid[AVAIL_DELAY-1];
+  assign keys.avail_run = runform ? rf.avail_run : avail_data[AVAIL_DELAY-1].run;
+  assign keys.avail_first = runform ? rf.avail_first :
+      {avail_data[AVAIL_DELAY-1].half, avail_data[AVAIL_DELAY-1].first};
+  assign keys.avail_count = runform ? rf.avail_count : avail_data[AVAIL_DELAY-1].count;
+  assign keys.avail_last = runform ? rf.avail_last : avail_data[AVAIL_DELAY-1].last;
+  assign keys.avail_eot = runform && rf.avail_eot;
   assign keys.avail_chunk = '0;
   assign pay.rsp_offset = '0;
 

@@ -100,6 +100,14 @@ module ibs_top
   ibs_err_if out_err ();
   ibs_err_if integrity_err ();
   ibs_err_if write_err ();
+  ibs_err_if runform_err ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) rf_load_link ();
+  ibs_rf_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) rf_link ();
+  ibs_rf_tag_if #(.RUN_W(LEVELS)) rf_tag_link ();
+  logic rf_tile;
 
   evt_t read_evt;
   evt_t staging_evt;
@@ -107,14 +115,21 @@ module ibs_top
   evt_t out_evt;
   evt_t integrity_evt;
   evt_t write_evt;
+  evt_t runform_evt;
+  evt_t job_evt;
   evt_t all_evt;
 
   // Gather counter events
-  assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt;
+  always_comb begin
+    job_evt = '0;
+    job_evt.rf_tile = rf_tile;
+  end
+
+  assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt |
+      runform_evt | job_evt;
 
   // Units not in this build report idle
   assign job_link.ckpt_idle = 1'b1;
-  assign job_link.rf_idle = 1'b1;
 
   // Registers
   ibs_csr #(
@@ -158,13 +173,16 @@ module ibs_top
       .job(job_link.engine),
       .ctrl(ctrl_link.engine),
       .load(load_link.engine),
+      .rf_load(rf_load_link.rd),
       .rec(record_link.src),
       .err_rd(read_err.dst),
       .err_stg(staging_err.dst),
       .err_tree(tree_err.dst),
       .err_out(out_err.dst),
       .err_int(integrity_err.dst),
-      .err_wr(write_err.dst)
+      .err_wr(write_err.dst),
+      .err_rf(runform_err.dst),
+      .rf_tile(rf_tile)
   );
 
   // Read side
@@ -208,6 +226,7 @@ module ibs_top
       .chunk(chunk_link.stg),
       .refill(refill_link.stg),
       .keys(key_link.stg),
+      .rf(rf_link.stg),
       .pay(payload_link.stg),
       .err(staging_err.src),
       .evt(staging_evt)
@@ -229,6 +248,22 @@ module ibs_top
       .evt(tree_evt)
   );
 
+  // Run formation
+  ibs_run_former #(
+      .LEVELS(LEVELS),
+      .KEY_W(KEY_W)
+  ) u_run_former (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.rf),
+      .rf(rf_link.rf),
+      .tag(rf_tag_link.rf),
+      .load(rf_load_link.engine),
+      .root_eot(root_link.valid && root_link.eot),
+      .err(runform_err.src),
+      .evt(runform_evt)
+  );
+
   // Write side
   ibs_out_asm #(
       .LEVELS(LEVELS),
@@ -239,6 +274,7 @@ module ibs_top
       .job(job_link.out),
       .tree(root_link.out),
       .pay(payload_link.out),
+      .tag(rf_tag_link.out),
       .line(packed_link.src),
       .err(out_err.src),
       .evt(out_evt)

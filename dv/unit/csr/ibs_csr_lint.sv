@@ -12,6 +12,8 @@ module ibs_csr_lint (
     input logic [15:0] sq_head,
     input logic [15:0] cq_tail,
     input logic [15:0] eq_tail,
+    input logic rf_active,
+    input logic [15:0] rf_tiles,
     input logic job_start,
     input logic enable_clr,
     input logic cq_written,
@@ -54,6 +56,8 @@ module ibs_csr_lint (
   assign csr_bus.sq_head = sq_head;
   assign csr_bus.cq_tail = cq_tail;
   assign csr_bus.eq_tail = eq_tail;
+  assign csr_bus.rf_active = rf_active;
+  assign csr_bus.rf_tiles = rf_tiles;
   assign csr_bus.job_start = job_start;
   assign csr_bus.enable_clr = enable_clr;
   assign csr_bus.cq_written = cq_written;

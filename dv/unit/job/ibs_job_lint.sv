@@ -22,7 +22,7 @@ module ibs_job_lint
     input logic [15:0] eq_head,
     output logic [15:0] status_fold,
     output logic [7:0] event_fold,
-    input logic [4:0] unit_idle,
+    input logic [5:0] unit_idle,
     input logic out_done,
     input logic [CNT_W-1:0] in_count,
     input logic [CRC_W-1:0] in_sum,
@@ -57,7 +57,14 @@ module ibs_job_lint
     output logic rec_last,
     input logic rec_done,
     input logic rec_err,
-    input err_t [5:0] errors
+    input err_t [5:0] errors,
+    input logic rf_load_valid,
+    output logic rf_load_ready,
+    input logic [LEVELS-1:0] rf_load_run,
+    input logic [AXI_ADDR_W-1:0] rf_load_base,
+    input logic [RUN_LEN_W-1:0] rf_load_length,
+    input err_t rf_error,
+    output logic rf_tile
 );
 
   ibs_csr_if csr_bus ();
@@ -71,6 +78,17 @@ module ibs_job_lint
   ibs_err_if err_out ();
   ibs_err_if err_int ();
   ibs_err_if err_wr ();
+  ibs_err_if err_rf ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) rf_load_bus ();
+
+  assign rf_load_bus.valid = rf_load_valid;
+  assign rf_load_ready = rf_load_bus.ready;
+  assign rf_load_bus.run = rf_load_run;
+  assign rf_load_bus.base = rf_load_base;
+  assign rf_load_bus.length = rf_load_length;
+  assign rf_load_bus.first = '0;
+  assign rf_load_bus.arrived = '0;
+  assign err_rf.err = rf_error;
 
   // Register side
   assign csr_bus.enable = enable;
@@ -106,6 +124,7 @@ module ibs_job_lint
   assign job_bus.tree_idle = unit_idle[2];
   assign job_bus.out_idle = unit_idle[3];
   assign job_bus.wr_idle = unit_idle[4];
+  assign job_bus.rf_idle = unit_idle[5];
   assign job_bus.out_done = out_done;
   assign job_bus.in_count = in_count;
   assign job_bus.in_sum = in_sum;
@@ -164,13 +183,16 @@ module ibs_job_lint
       .job(job_bus.engine),
       .ctrl(ctrl_bus.engine),
       .load(load_bus.engine),
+      .rf_load(rf_load_bus.rd),
       .rec(rec_bus.src),
       .err_rd(err_rd.dst),
       .err_stg(err_stg.dst),
       .err_tree(err_tree.dst),
       .err_out(err_out.dst),
       .err_int(err_int.dst),
-      .err_wr(err_wr.dst)
+      .err_wr(err_wr.dst),
+      .err_rf(err_rf.dst),
+      .rf_tile(rf_tile)
   );
 
 endmodule

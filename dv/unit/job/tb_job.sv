@@ -61,6 +61,19 @@ module tb_job;
   ibs_err_if err_out ();
   ibs_err_if err_int ();
   ibs_err_if err_wr ();
+  ibs_err_if err_rf ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) rf_load_bus ();
+  logic rf_tile;
+
+  // No run former in this bench
+  assign rf_load_bus.valid = 1'b0;
+  assign rf_load_bus.run = '0;
+  assign rf_load_bus.base = '0;
+  assign rf_load_bus.length = '0;
+  assign rf_load_bus.first = '0;
+  assign rf_load_bus.arrived = '0;
+  assign err_rf.err = '0;
+  assign job_bus.rf_idle = 1'b1;
   err_t err_drive[6];
   bit rd_fault_request = 1'b0;
 
@@ -80,13 +93,16 @@ module tb_job;
       .job(job_bus.engine),
       .ctrl(ctrl_bus.engine),
       .load(load_bus.engine),
+      .rf_load(rf_load_bus.rd),
       .rec(rec_bus.src),
       .err_rd(err_rd.dst),
       .err_stg(err_stg.dst),
       .err_tree(err_tree.dst),
       .err_out(err_out.dst),
       .err_int(err_int.dst),
-      .err_wr(err_wr.dst)
+      .err_wr(err_wr.dst),
+      .err_rf(err_rf.dst),
+      .rf_tile(rf_tile)
   );
 
   always #1 clk = ~clk;
@@ -852,13 +868,6 @@ module tb_job;
     desc_t d;
     $display("checking unsupported job types");
     clear_plan();
-    d = good_merge(8, 16'h300);
-    d.opcode = 8'd2;
-    d.num_runs = '0;
-    d.num_entries = 64'd100_000;
-    d.table_out_addr = 64'h0000_7000_0000;
-    run_job("run formation", d, expect_fail(UNIT_JOB, ERR_UNSUPPORTED, 1'b0));
-
     // Resume takes every other field from the checkpoint, so they must be 0
     d = good_merge(8, 16'h301);
     d.opcode = 8'd3;

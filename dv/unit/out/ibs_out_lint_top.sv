@@ -40,6 +40,7 @@ module ibs_out_lint_top
     input logic [AXI_DATA_W-1:0] rec_data,
     input logic [2:0] rec_beats,
     input logic rec_last,
+    input logic [ibs_pkg::AXI_STRB_W-1:0] rec_strb,
     output logic rec_done,
     output logic rec_err,
     output err_t asm_err,
@@ -124,12 +125,21 @@ module ibs_out_lint_top
   assign rec.data = rec_data;
   assign rec.beats = rec_beats;
   assign rec.last = rec_last;
+  assign rec.strb = rec_strb;
   assign rec_done = rec.done;
   assign rec_err = rec.err;
   assign asm_err = asm_err_if.err;
   assign chk_err = chk_err_if.err;
   assign wr_err = wr_err_if.err;
   assign evt = asm_evt | chk_evt | wr_evt;
+
+  // Run-formation payload lookups are not exercised here
+  ibs_rf_tag_if #(.RUN_W(LEVELS)) tag ();
+
+  assign tag.rsp_valid = 1'b0;
+  assign tag.rsp_run   = '0;
+  assign tag.rsp_half  = 1'b0;
+  assign tag.rsp_slot  = '0;
 
   ibs_out_asm #(
       .LEVELS(LEVELS),
@@ -140,6 +150,7 @@ module ibs_out_lint_top
       .job  (job),
       .tree (tree),
       .pay  (pay),
+      .tag  (tag),
       .line (line),
       .err  (asm_err_if),
       .evt  (asm_evt)

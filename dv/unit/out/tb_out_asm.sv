@@ -22,6 +22,14 @@ module tb_out_asm;
   ibs_err_if err ();
   evt_t evt;
 
+  // Run-formation payload lookups are not exercised here
+  ibs_rf_tag_if #(.RUN_W(LEVELS)) tag ();
+
+  assign tag.rsp_valid = 1'b0;
+  assign tag.rsp_run   = '0;
+  assign tag.rsp_half  = 1'b0;
+  assign tag.rsp_slot  = '0;
+
   ibs_out_asm #(
       .LEVELS(LEVELS),
       .KEY_W (KEY_W)
@@ -31,6 +39,7 @@ module tb_out_asm;
       .job  (job),
       .tree (tree),
       .pay  (pay),
+      .tag  (tag),
       .line (line),
       .err  (err),
       .evt  (evt)

@@ -472,6 +472,7 @@ module tb_write_mgr;
       rec.addr  <= addr;
       rec.beats <= 3'(beats);
       rec.last  <= b == beats - 1;
+      rec.strb  <= '1;
       rec.data  <= {AXI_STRB_W{fill + 8'(b)}};
       @(negedge clk);
       while (!rec.ready) @(negedge clk);

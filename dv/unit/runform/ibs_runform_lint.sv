@@ -46,8 +46,7 @@ module ibs_runform_lint #(
     output logic               [ ibs_pkg::RUN_LEN_W-1:0]        load_arrived,
     input  logic                                                root_eot,
     output ibs_pkg::err_t                                       err_out,
-    output ibs_pkg::evt_t                                       evt,
-    output logic                                                active
+    output ibs_pkg::evt_t                                       evt
 );
 
   ibs_job_if job ();
@@ -114,8 +113,7 @@ module ibs_runform_lint #(
       .load    (load),
       .root_eot(root_eot),
       .err     (err_bus),
-      .evt     (evt),
-      .active  (active)
+      .evt     (evt)
   );
 
 endmodule

@@ -48,7 +48,6 @@ module tb_run_former #(
   logic was_reset = 1'b1;
   logic root_eot;
   evt_t evt;
-  logic active;
 
   ibs_job_if job ();
   ibs_rf_if #(
@@ -74,8 +73,7 @@ module tb_run_former #(
       .load    (load),
       .root_eot(root_eot),
       .err     (err),
-      .evt     (evt),
-      .active  (active)
+      .evt     (evt)
   );
 
   // Job under test

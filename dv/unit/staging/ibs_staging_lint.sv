@@ -113,6 +113,23 @@ module ibs_staging_lint #(
   assign pay_rsp_err = pay.rsp_err;
   assign err_out = err_bus.err;
 
+  // Run formation is not exercised here
+  ibs_rf_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(132)
+  ) rf ();
+
+  assign rf.wr_valid = 1'b0;
+  assign rf.wr_run = '0;
+  assign rf.wr_half = 1'b0;
+  assign rf.wr_key = '0;
+  assign rf.avail_valid = 1'b0;
+  assign rf.avail_run = '0;
+  assign rf.avail_first = '0;
+  assign rf.avail_count = '0;
+  assign rf.avail_last = 1'b0;
+  assign rf.avail_eot = 1'b0;
+
   ibs_staging #(
       .LEVELS(LEVELS)
   ) u_staging (
@@ -123,6 +140,7 @@ module ibs_staging_lint #(
       .chunk (chunk),
       .refill(refill),
       .keys  (keys),
+      .rf    (rf),
       .pay   (pay),
       .err   (err_bus),
       .evt   (evt)

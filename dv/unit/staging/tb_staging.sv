@@ -58,6 +58,23 @@ module tb_staging #(
   ibs_payload_rd_if #(.RUN_W(LEVELS)) pay ();
   ibs_err_if err_bus ();
 
+  // Run formation is not exercised here
+  ibs_rf_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(132)
+  ) rf ();
+
+  assign rf.wr_valid = 1'b0;
+  assign rf.wr_run = '0;
+  assign rf.wr_half = 1'b0;
+  assign rf.wr_key = '0;
+  assign rf.avail_valid = 1'b0;
+  assign rf.avail_run = '0;
+  assign rf.avail_first = '0;
+  assign rf.avail_count = '0;
+  assign rf.avail_last = 1'b0;
+  assign rf.avail_eot = 1'b0;
+
   ibs_staging #(
       .LEVELS(LEVELS)
   ) dut (
@@ -68,6 +85,7 @@ module tb_staging #(
       .chunk (chunk_bus),
       .refill(refill_bus),
       .keys  (keys),
+      .rf    (rf),
       .pay   (pay),
       .err   (err_bus),
       .evt   (evt)

@@ -27,6 +27,8 @@ interface ibs_csr_if;
   logic [15:0] sq_head;
   logic [15:0] cq_tail;
   logic [15:0] eq_tail;
+  logic rf_active;
+  logic [15:0] rf_tiles;
 
   // Events
   logic job_start;
@@ -59,6 +61,8 @@ interface ibs_csr_if;
       input sq_head,
       input cq_tail,
       input eq_tail,
+      input rf_active,
+      input rf_tiles,
       input job_start,
       input enable_clr,
       input cq_written,
@@ -90,6 +94,8 @@ interface ibs_csr_if;
       output sq_head,
       output cq_tail,
       output eq_tail,
+      output rf_active,
+      output rf_tiles,
       output job_start,
       output enable_clr,
       output cq_written,

@@ -7,6 +7,7 @@ interface ibs_rec_wr_if;
   logic ready;
   logic [AXI_ADDR_W-1:0] addr;
   logic [AXI_DATA_W-1:0] data;
+  logic [AXI_STRB_W-1:0] strb;
   logic [2:0] beats;
   logic last;
 
@@ -18,6 +19,7 @@ interface ibs_rec_wr_if;
       input ready,
       output addr,
       output data,
+      output strb,
       output beats,
       output last,
       input done,
@@ -29,6 +31,7 @@ interface ibs_rec_wr_if;
       output ready,
       input addr,
       input data,
+      input strb,
       input beats,
       input last,
       output done,

@@ -33,9 +33,12 @@ fetched from SECDED-protected staging as each key leaves the root.
 - Input order, output order, entry counts and an order-independent CRC-64 checksum checked
   end to end.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
+- Run formation: unsorted input is sorted in groups of 16 by a pipelined sorting network
+  and merged by the tree in local mode into runs of 8,192 entries, followed by the run table
+  for the next merge pass (`doc/run_former.rst`).
 
-The run former, the checkpoint manager and the resume job are specified in
-`doc/interface.rst` but not built yet, as the known issues say.
+The checkpoint manager and the resume job are specified in `doc/interface.rst`
+but not built yet, as the known issues say.
 
 ## Layout
 
@@ -78,7 +81,7 @@ latency and full bandwidth.
 | Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.914 (missed) | `make test` (`test-top-perf-16b`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
-| Run formation over 32 tiles | 0.85 entries/cycle | not built | |
+| Run formation over 32 tiles, 16-byte entries | 0.85 entries/cycle | 0.528 (missed) | `make test` (`test-top-runform-32tiles`) |
 | Fatal error to idle with checkpoint | 4,096 cycles | not built | |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
@@ -92,9 +95,12 @@ latency and full bandwidth.
 - With every key under one deep channel, cells 5 to 7 of the tree fall short
   of one entry per cycle (`test-tree-deep`). Cells 6 and 7 are capped by the
   depth-2 FIFOs below the boundary.
-- The run former, the checkpoint manager, checkpoint writes and the resume job
-  are not built. Run-formation and resume descriptors complete with
-  `UNSUPPORTED`, and a stopped merge job writes no checkpoint.
+- Run formation over 32 tiles reaches 0.528 entries per cycle against 0.85
+  (`test-top-runform-32tiles`), because tile formation and the merge of the
+  previous tile do not overlap as planned.
+- The checkpoint manager, checkpoint writes and the resume job are not built.
+  Resume descriptors complete with `UNSUPPORTED`, and a stopped merge or
+  run-formation job writes no checkpoint.
 - The coverage and formal targets are not in CI yet, the product-size
   elaboration has not finished, and the whole-block synthesis and layout
   sign-off have not been run to completion.
