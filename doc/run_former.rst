@@ -234,10 +234,12 @@ At the top level, three targets run cases from the reference model
      - 32 tiles of 16-byte entries, rate target 0.85 entries per cycle
      - output and records correct, rate 0.528 (missed)
 
-The 32-tile rate is far below the 0.85 target. The snapshots of that run show
-the read side busy while no output is written and the reverse, so the
-formation of a tile and the merge of the previous one do not overlap as
-planned. The cause has not been found yet.
+The 32-tile rate is far below the 0.85 target. A probe on the root output in
+``runform_short_last`` (not part of the repository) showed that the root
+outputs nothing from a complete tree half until the other half also shows a
+head. Each tile therefore waits until the next one has been formed, and the
+next one can only be loaded once the tile before it has left the root, so
+formation and merge run one after the other (about 16,400 cycles per tile).
 
 Job engine
 ----------

@@ -96,8 +96,8 @@ latency and full bandwidth.
   of one entry per cycle (`test-tree-deep`). Cells 6 and 7 are capped by the
   depth-2 FIFOs below the boundary.
 - Run formation over 32 tiles reaches 0.528 entries per cycle against 0.85
-  (`test-top-runform-32tiles`), because tile formation and the merge of the
-  previous tile do not overlap as planned.
+  (`test-top-runform-32tiles`). In local mode the root waits for a head from
+  both tree halves, so tile formation and merge do not overlap.
 - The checkpoint manager, checkpoint writes and the resume job are not built.
   Resume descriptors complete with `UNSUPPORTED`, and a stopped merge or
   run-formation job writes no checkpoint.
