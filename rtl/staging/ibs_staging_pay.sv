@@ -46,7 +46,7 @@ module ibs_staging_pay #(
   // Write queues
   logic [BANKS-1:0][WQ_DEPTH-1:0] slot_valid;
   bank_addr_t [BANKS-1:0][WQ_DEPTH-1:0] slot_addr;
-  pay_cw_t slot_data[BANKS][WQ_DEPTH];
+  pay_cw_t [BANKS-1:0][WQ_DEPTH-1:0] slot_data;
 
   logic [BANK_W-1:0] wr_bank;
   bank_addr_t wr_addr;
@@ -129,10 +129,16 @@ module ibs_staging_pay #(
     end
   end
 
+  // Keep the queue data packed and written per slot. As an unpacked array
+  // Yosys infers it as a 17,536-bit memory outside the RAM wrappers.
   always_ff @(posedge clk) begin
-    if (wr_fire) begin
-      slot_addr[wr_bank][wr_slot] <= wr_addr;
-      slot_data[wr_bank][wr_slot] <= wr_cw;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned s = 0; s < WQ_DEPTH; s++) begin
+        if (wr_fire && wr_bank == BANK_W'(b) && wr_slot == SLOT_W'(s)) begin
+          slot_addr[b][s] <= wr_addr;
+          slot_data[b][s] <= wr_cw;
+        end
+      end
     end
   end
 
