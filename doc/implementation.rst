@@ -82,13 +82,24 @@ libraries use picoseconds.
    * - Constraint
      - Value
    * - Clock ``core_clk``
-     - 2,222 ps (450 MHz), 50 ps uncertainty
+     - 2,222 ps (450 MHz), 50 ps uncertainty, 280 ps ideal latency until the clock tree is built
+   * - Virtual clock ``port_clk``
+     - 2,222 ps, 280 ps source latency, reference for every port delay
    * - Input delay, maximum and minimum
      - 667 ps and 111 ps (30 % and 5 % of the period)
    * - Output delay, maximum and minimum
      - 667 ps and 44 ps (30 % and 2 % of the period)
    * - Input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 2 fF
+
+The block that drives an input launches it from its own clock tree, which is
+about as deep as the tree of this block (280 ps at the WC corner after clock
+tree synthesis of ``ibs_key_norm``). Port delays are therefore referred to
+``port_clk``, which carries that insertion delay as source latency. The
+minimum input delay then starts 280 ps after the ideal edge, as it does in
+silicon, and hold repair does not pad input paths. Before clock tree
+synthesis, ``core_clk`` carries the same 280 ps as ideal latency, so port
+paths keep their full budget in the synthesis timing.
 
 The synthesis timing report leaves out paths from ``rst_n``. The reset net is
 unbuffered until placement, so its paths are only meaningful in the layout
@@ -198,9 +209,3 @@ size spends over 30 minutes in the front end. Most of that time goes into
 the per-run and per-channel tables of the merge tree (``ibs_tree_leaf_src``,
 ``ibs_tree_cell``, ``ibs_tree_store``), which are built from flops with a
 loop over every entry. These tables should move into RAM wrappers.
-
-Input ports have a minimum delay of 5 % of the period against the ideal
-clock, while the clock tree adds about 280 ps at every register. The hold
-repair therefore pads every input path, which is where the hold buffers of
-``ibs_key_norm`` come from. Raising the minimum input delay to include the
-clock insertion delay of the driving block would remove most of them.

@@ -42,46 +42,74 @@ proc logic_depth {path_end} {
   return $depth
 }
 
+# Tell port paths from register-to-register paths
+proc is_port_path {path_end} {
+  set start_pin [get_property $path_end startpoint]
+  set end_pin [get_property $path_end endpoint]
+  return [expr {[$start_pin is_top_level_port] || [$end_pin is_top_level_port]}]
+}
+
 puts "== collecting the worst path to every endpoint"
 set path_ends [find_timing_paths -path_delay max -group_path_count 1000000 \
   -endpoint_path_count 1 -sort_by_slack]
 puts "endpoints timed: [llength $path_ends]"
 
-set units {}
+# Sort the paths by kind and by unit, the unit of an output path being its start
+set kept {register {} port {}}
+set failing {register {} port {}}
+set worst {register {} port {}}
 foreach path_end $path_ends {
-  set end_name [get_full_name [get_property $path_end endpoint]]
-  set unit [unit_of $end_name]
-  if {![dict exists $units $unit]} {
-    dict set units $unit {}
+  set kind [expr {[is_port_path $path_end] ? "port" : "register"}]
+  set end_pin [get_property $path_end endpoint]
+  if {[$end_pin is_top_level_port]} {
+    set unit [unit_of [get_full_name [get_property $path_end startpoint]]]
+  } else {
+    set unit [unit_of [get_full_name $end_pin]]
   }
-  set kept [dict get $units $unit]
-  if {[llength $kept] < $paths_per_unit} {
-    dict lappend units $unit $path_end
+  set slack [get_property $path_end slack]
+  if {![dict exists $worst $kind $unit]} {
+    dict set worst $kind $unit $slack
+    dict set kept $kind $unit {}
+  }
+  if {[llength [dict get $kept $kind $unit]] < $paths_per_unit} {
+    dict set kept $kind $unit [concat [dict get $kept $kind $unit] [list $path_end]]
+  }
+  if {$slack < 0} {
+    dict set failing $kind $unit [expr {[dict exists $failing $kind $unit] ? \
+      [dict get $failing $kind $unit] + 1 : 1}]
   }
 }
 
-puts "== worst setup paths by unit (endpoint unit, slack in ps)"
-puts [format "%-14s %9s %6s  %s" unit slack depth "start -> end"]
-foreach unit [lsort [dict keys $units]] {
-  foreach path_end [dict get $units $unit] {
-    set slack [get_property $path_end slack]
-    set start_name [get_full_name [get_property $path_end startpoint]]
-    set end_name [get_full_name [get_property $path_end endpoint]]
-    puts [format "%-14s %9.1f %6d  %s -> %s" $unit $slack [logic_depth $path_end] \
-      $start_name $end_name]
+# Print the worst paths of each kind by unit
+foreach {kind title} {register "register to register" port "port paths"} {
+  puts "== worst setup paths by unit, $title (slack in ps)"
+  puts [format "%-14s %9s %6s  %s" unit slack depth "start -> end"]
+  foreach unit [lsort [dict keys [dict get $kept $kind]]] {
+    foreach path_end [dict get $kept $kind $unit] {
+      set start_name [get_full_name [get_property $path_end startpoint]]
+      set end_name [get_full_name [get_property $path_end endpoint]]
+      puts [format "%-14s %9.1f %6d  %s -> %s" $unit [get_property $path_end slack] \
+        [logic_depth $path_end] $start_name $end_name]
+    }
   }
 }
 
-puts "== failing endpoints by unit"
-set failing {}
-foreach path_end $path_ends {
-  if {[get_property $path_end slack] >= 0} {
-    break
+# Summarize each unit
+puts "== worst setup slack and failing endpoints by unit"
+puts [format "%-14s %12s %8s %12s %8s" unit "reg slack" failing "port slack" failing]
+set units [lsort -unique [concat [dict keys [dict get $worst register]] \
+  [dict keys [dict get $worst port]]]]
+foreach unit $units {
+  set row [list $unit]
+  foreach kind {register port} {
+    if {[dict exists $worst $kind $unit]} {
+      lappend row [format "%.1f" [dict get $worst $kind $unit]]
+    } else {
+      lappend row "-"
+    }
+    lappend row [expr {[dict exists $failing $kind $unit] ? [dict get $failing $kind $unit] : 0}]
   }
-  dict incr failing [unit_of [get_full_name [get_property $path_end endpoint]]]
-}
-foreach unit [lsort [dict keys $failing]] {
-  puts [format "%-14s %6d" $unit [dict get $failing $unit]]
+  puts [format "%-14s %12s %8s %12s %8s" {*}$row]
 }
 
 puts "== worst path in full"
