@@ -4,6 +4,10 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD := $(abspath $(BUILD)/syn)
 SYN_CONFIG := $(abspath syn/config.mk)
 SYN_LEVELS ?= 12
+SYN_TOP ?= ibs_top
+SYN_PARAMS ?= LEVELS $(SYN_LEVELS)
+SYN_BLACKBOXES ?=
+SYN_DIR = $(SYN_BUILD)/synth$(if $(filter ibs_top,$(SYN_TOP)),,-$(SYN_TOP))
 PNR_LEVELS ?= 8
 PNR_TARGET ?= finish
 PNR_TOP ?= ibs_top
@@ -24,17 +28,17 @@ endef
 .PHONY: synth pnr
 
 synth:
-	$(call syn_snapshot,$(SYN_BUILD)/synth)
-	@echo "== yosys synthesis, LEVELS=$(SYN_LEVELS)"
-	cd $(SYN_BUILD)/synth && $(SYN_ORFS) WORK_HOME=$(SYN_BUILD)/synth \
-	  IBS_SRC=$(SYN_BUILD)/synth/src IBS_LEVELS=$(SYN_LEVELS) synth
-	@cd $(SYN_BUILD)/synth && $(SYN_ORFS) WORK_HOME=$(SYN_BUILD)/synth \
-	  IBS_SRC=$(SYN_BUILD)/synth/src print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' >libs.txt
+	$(call syn_snapshot,$(SYN_DIR))
+	@echo "== yosys synthesis of $(SYN_TOP) ($(SYN_PARAMS))"
+	cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
+	  IBS_TOP=$(SYN_TOP) IBS_PARAMS="$(SYN_PARAMS)" IBS_BLACKBOXES="$(SYN_BLACKBOXES)" synth
+	@cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
+	  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' >libs.txt
 	@echo "== OpenSTA at the WC corner"
-	cd $(SYN_BUILD)/synth && IBS_LIBS="$$(cat libs.txt)" IBS_SDC=$(abspath syn/ibs.sdc) \
-	  IBS_TOP=ibs_top IBS_NETLIST=results/asap7/ibs_top/base/1_2_yosys.v IBS_PATHS=$(SYN_PATHS) \
-	  sta -no_init -no_splash -exit $(abspath syn/timing.tcl) 2>&1 | tee timing.rpt
-	@grep -q '^worst setup slack' $(SYN_BUILD)/synth/timing.rpt
+	cd $(SYN_DIR) && IBS_LIBS="$$(cat libs.txt)" IBS_SDC=$(abspath syn/ibs.sdc) \
+	  IBS_TOP=$(SYN_TOP) IBS_NETLIST=results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
+	  IBS_PATHS=$(SYN_PATHS) sta -no_init -no_splash -exit $(abspath syn/timing.tcl) 2>&1 | tee timing.rpt
+	@grep -q '^worst setup slack' $(SYN_DIR)/timing.rpt
 
 pnr:
 	$(call syn_snapshot,$(PNR_DIR))

@@ -26,6 +26,9 @@ export SYNTH_ARGS = -noabc
 export SYNTH_SLANG_ARGS = --unroll-limit=16384
 export ADDER_MAP_FILE :=
 
+# Units left as black boxes, to time the rest of the block without them
+export SYNTH_BLACKBOXES = $(IBS_BLACKBOXES)
+
 # Two register arrays are inferred as memories although every slot is read
 # in parallel (u_staging.u_pay.slot_data at 17,536 bits, u_integrity.stage
 # at 5,552 bits), so the limit is raised to let them map to flops. Memories
