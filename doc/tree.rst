@@ -35,13 +35,13 @@ Ports
      - One entry per ``req`` pulse, then one entry with ``fin`` set
    * - ``pop``
      - ``ibs_pop_if.tree``
-     - Every leaf pop with its run, position and corrected key
+     - Every leaf pop with its run, position, entry offset and corrected key
    * - ``err``
      - ``ibs_err_if.src``
-     - ``KEY_ECC`` and ``TREE_PARITY`` faults
+     - ``KEY_ECC``, ``TREE_PARITY`` and ``TREE_TABLE`` faults
    * - ``evt``
      - ``evt_t``
-     - ``ecc_key_corr``, ``ecc_key_uncorr``, ``tree_parity``, ``pred_hold``, ``tree_defer``
+     - ``ecc_key_corr``, ``ecc_key_uncorr``, ``tree_parity``, ``tree_table``, ``pred_hold``, ``tree_defer``
 
 Parameters are ``LEVELS`` (12 product, 8 layout, 3 formal), ``DEEP_LEVELS``
 (7, 7, 1) and ``KEY_W`` (132, 132, 4).
@@ -237,14 +237,18 @@ Faults and events
    * - Parity error in a popped tree entry
      - ``UNIT_TREE``, ``ERR_TREE_PARITY``
      - ``tree_parity``
+   * - Parity error in a leaf table word
+     - ``UNIT_TREE``, ``ERR_TREE_TABLE``, run, ``offset`` = ``LEVELS``
+     - ``tree_table``
 
-A key ECC report names the run and, as ``offset``, the number of entries
-popped from that run earlier in the job, so it is the entry offset for a run
-that starts at entry 0. The leaf keeps this count per run in an
-``ibs_ram_1r1w`` with a valid bit per run, which is cleared with the other
-tables. A parity report names the run of the entry and holds its key slot
-position (the tag, 0 to 7) as ``offset``, because cells above the leaf do not
-track positions within a run. Only popped entries are checked, so each fault
+A key ECC report names the run and, as ``offset``, the entry offset
+``4 x chunk + slot``. The leaf keeps ``keys.avail_chunk`` for both halves of
+every run in an ``ibs_ram_1r1w`` (one word per run half, with even parity),
+writes it when the chunk arrives and reads it when a key of that half is
+popped. The same offset goes out on ``pop.offset`` with every pop report. A
+parity report names the run of the entry and holds its key slot position
+(the tag, 0 to 7) as ``offset``, because cells above the leaf do not track
+positions within a run. Only popped entries are checked, so each fault
 is reported once. If two cells fault in the same cycle, only one report is
 kept. Each event bit is the OR over all cells, so two deferrals in one cycle
 count once.

@@ -86,6 +86,7 @@ module ibs_tree_chk #(
       ecc_key_corr: 1'b1,
       ecc_key_uncorr: 1'b1,
       tree_parity: 1'b1,
+      tree_table: 1'b1,
       pred_hold: 1'b1,
       tree_defer: 1'b1,
       default: 1'b0

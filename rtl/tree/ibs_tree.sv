@@ -42,7 +42,6 @@ module ibs_tree #(
   logic clear;
 
   assign clear   = job.flush;
-  assign pop.offset = '0;
   assign running = active && !job.stop && !fin_seen;
 
   always_ff @(posedge clk) begin
@@ -87,8 +86,7 @@ module ibs_tree #(
   logic [LEVELS:1] evt_corr;
   logic [LEVELS:1] evt_uncorr;
   logic pred_hold;
-  logic [31:0] leaf_offset;
-  err_t leaf_err;
+  logic leaf_table_bad;
 
   assign sweep_go[LEVELS+1] = 1'b0;
 
@@ -119,6 +117,7 @@ module ibs_tree #(
     logic                         pop_valid;
     logic [    CH_W:0]            pop_idx;
     logic [ KEY_W-1:0]            pop_key;
+    logic [ TAG_W-1:0]            pop_tag;
     logic                         wake_valid;
     logic [  CH_W-1:0]            wake_chan;
     logic                         wake_a_ok;
@@ -176,6 +175,7 @@ module ibs_tree #(
         .pop_valid  (pop_valid),
         .pop_idx    (pop_idx),
         .pop_key    (pop_key),
+        .pop_tag    (pop_tag),
         .wake_valid (wake_valid),
         .wake_chan  (wake_chan),
         .wake_a_ok  (wake_a_ok),
@@ -196,57 +196,63 @@ module ibs_tree #(
           .KEY_W (KEY_W),
           .ENT_W (ENT_W)
       ) u_src (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .clear         (clear),
-          .num_runs      (num_runs),
-          .rd_valid      (rd_valid),
-          .rd_chan       (rd_chan),
-          .snap_a        (snap_a),
-          .snap_b        (snap_b),
-          .snap_cnt_a    (snap_cnt_a),
-          .snap_cnt_b    (snap_cnt_b),
-          .snap_corr_a   (snap_corr_a),
-          .snap_corr_b   (snap_corr_b),
-          .snap_bad_a    (snap_bad_a),
-          .snap_bad_b    (snap_bad_b),
-          .q_chan        (q_chan),
-          .q_a_some      (q_a_some),
-          .q_a_fin       (q_a_fin),
-          .q_b_some      (q_b_some),
-          .q_b_fin       (q_b_fin),
-          .pop_valid     (pop_valid),
-          .pop_idx       (pop_idx),
-          .pop_key       (pop_key),
-          .wake_valid    (wake_valid),
-          .wake_chan     (wake_chan),
-          .wake_a_ok     (wake_a_ok),
-          .wake_b_ok     (wake_b_ok),
-          .rd_en         (keys.rd_en),
-          .rd_chan_o     (keys.rd_chan),
-          .rd_pos_a0     (keys.rd_pos_a0),
-          .rd_pos_a1     (keys.rd_pos_a1),
-          .rd_pos_b0     (keys.rd_pos_b0),
-          .rd_pos_b1     (keys.rd_pos_b1),
-          .rd_cw_a0      (keys.rd_cw_a0),
-          .rd_cw_a1      (keys.rd_cw_a1),
-          .rd_cw_b0      (keys.rd_cw_b0),
-          .rd_cw_b1      (keys.rd_cw_b1),
-          .slot_pop_valid(keys.pop_valid),
-          .slot_pop_run  (keys.pop_run),
-          .slot_pop_pos  (keys.pop_pos),
-          .avail_valid   (keys.avail_valid && (active || job.start)),
-          .avail_run     (keys.avail_run),
-          .avail_first   (keys.avail_first),
-          .avail_count   (keys.avail_count),
-          .avail_last    (keys.avail_last),
-          .avail_eot     (keys.avail_eot),
-          .leaf_pop_valid(pop.valid),
-          .leaf_pop_run  (pop.run),
-          .leaf_pop_pos  (pop.pos),
-          .leaf_pop_key  (pop.key),
-          .pop_offset    (leaf_offset)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .clear          (clear),
+          .num_runs       (num_runs),
+          .rd_valid       (rd_valid),
+          .rd_chan        (rd_chan),
+          .snap_a         (snap_a),
+          .snap_b         (snap_b),
+          .snap_cnt_a     (snap_cnt_a),
+          .snap_cnt_b     (snap_cnt_b),
+          .snap_corr_a    (snap_corr_a),
+          .snap_corr_b    (snap_corr_b),
+          .snap_bad_a     (snap_bad_a),
+          .snap_bad_b     (snap_bad_b),
+          .q_chan         (q_chan),
+          .q_a_some       (q_a_some),
+          .q_a_fin        (q_a_fin),
+          .q_b_some       (q_b_some),
+          .q_b_fin        (q_b_fin),
+          .pop_valid      (pop_valid),
+          .pop_idx        (pop_idx),
+          .pop_key        (pop_key),
+          .pop_pos        (pop_tag[2:0]),
+          .wake_valid     (wake_valid),
+          .wake_chan      (wake_chan),
+          .wake_a_ok      (wake_a_ok),
+          .wake_b_ok      (wake_b_ok),
+          .rd_en          (keys.rd_en),
+          .rd_chan_o      (keys.rd_chan),
+          .rd_pos_a0      (keys.rd_pos_a0),
+          .rd_pos_a1      (keys.rd_pos_a1),
+          .rd_pos_b0      (keys.rd_pos_b0),
+          .rd_pos_b1      (keys.rd_pos_b1),
+          .rd_cw_a0       (keys.rd_cw_a0),
+          .rd_cw_a1       (keys.rd_cw_a1),
+          .rd_cw_b0       (keys.rd_cw_b0),
+          .rd_cw_b1       (keys.rd_cw_b1),
+          .slot_pop_valid (keys.pop_valid),
+          .slot_pop_run   (keys.pop_run),
+          .slot_pop_pos   (keys.pop_pos),
+          .avail_valid    (keys.avail_valid && (active || job.start)),
+          .avail_run      (keys.avail_run),
+          .avail_first    (keys.avail_first),
+          .avail_count    (keys.avail_count),
+          .avail_last     (keys.avail_last),
+          .avail_eot      (keys.avail_eot),
+          .avail_chunk    (keys.avail_chunk),
+          .leaf_pop_valid (pop.valid),
+          .leaf_pop_run   (pop.run),
+          .leaf_pop_pos   (pop.pos),
+          .leaf_pop_key   (pop.key),
+          .leaf_pop_offset(pop.offset),
+          .table_bad      (leaf_table_bad)
       );
+
+      logic unused_tag;
+      assign unused_tag = pop_tag[3];
     end else begin : g_store
       ibs_tree_store #(
           .LEVEL  (k),
@@ -286,7 +292,7 @@ module ibs_tree #(
       assign snap_bad_b  = '0;
 
       logic unused_src;
-      assign unused_src = ^pop_key;
+      assign unused_src = ^{pop_key, pop_tag};
     end
   end
 
@@ -355,15 +361,7 @@ module ibs_tree #(
     end
   end
 
-  // Hold the leaf fault one cycle for its popped count
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      leaf_err <= '0;
-    end else begin
-      leaf_err <= cell_err[LEVELS];
-    end
-  end
-
+  // Report one fault per cycle, the leaf first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.err <= '0;
@@ -375,14 +373,22 @@ module ibs_tree #(
           err.err <= cell_err[k];
         end
       end
-      if (leaf_err.valid) begin
-        err.err <= leaf_err;
-        err.err.offset <= leaf_offset;
+      if (cell_err[LEVELS].valid) begin
+        err.err <= cell_err[LEVELS];
+        err.err.offset <= 32'(pop.offset);
+      end
+      if (leaf_table_bad) begin
+        err.err.valid <= 1'b1;
+        err.err.unit <= UNIT_TREE;
+        err.err.code <= ERR_TREE_TABLE;
+        err.err.run <= 32'(pop.run);
+        err.err.offset <= 32'(LEVELS);
       end
       evt <= '0;
       evt.ecc_key_corr <= |evt_corr;
       evt.ecc_key_uncorr <= |evt_uncorr;
       evt.tree_parity <= |evt_parity;
+      evt.tree_table <= leaf_table_bad;
       evt.tree_defer <= |evt_defer;
       evt.pred_hold <= pred_hold;
     end

@@ -64,9 +64,10 @@ module ibs_tree_cell #(
     input  logic            q_b_fin,
 
     // Input source pop
-    output logic             pop_valid,
-    output logic [ IN_W-1:0] pop_idx,
-    output logic [KEY_W-1:0] pop_key,
+    output logic                      pop_valid,
+    output logic [          IN_W-1:0] pop_idx,
+    output logic [         KEY_W-1:0] pop_key,
+    output logic [ibs_pkg::TAG_W-1:0] pop_tag,
 
     // Input source wake
     input logic            wake_valid,
@@ -503,6 +504,7 @@ module ibs_tree_cell #(
   assign pop_valid = serve;
   assign pop_idx = {c2.chan, !take_a};
   assign pop_key = win_ent[RUN_LSB+LEVELS+:KEY_W];
+  assign pop_tag = win_ent[TAG_LSB+:TAG_W];
 
   // Inputs ready again, counting a push landing now
   assign ready_a_now = q_a_some || q_a_fin || exh_a[c2.chan] ||

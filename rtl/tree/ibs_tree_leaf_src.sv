@@ -37,6 +37,7 @@ module ibs_tree_leaf_src #(
     input logic              pop_valid,
     input logic [LEVELS-1:0] pop_idx,
     input logic [ KEY_W-1:0] pop_key,
+    input logic [       2:0] pop_pos,
 
     // Channel touched by an arriving chunk
     output logic            wake_valid,
@@ -45,34 +46,36 @@ module ibs_tree_leaf_src #(
     output logic            wake_b_ok,
 
     // Key slot reads, frees and arrivals
-    output logic              rd_en,
-    output logic [  CH_W-1:0] rd_chan_o,
-    output logic [       2:0] rd_pos_a0,
-    output logic [       2:0] rd_pos_a1,
-    output logic [       2:0] rd_pos_b0,
-    output logic [       2:0] rd_pos_b1,
-    input  logic [  CW_W-1:0] rd_cw_a0,
-    input  logic [  CW_W-1:0] rd_cw_a1,
-    input  logic [  CW_W-1:0] rd_cw_b0,
-    input  logic [  CW_W-1:0] rd_cw_b1,
-    output logic              slot_pop_valid,
-    output logic [LEVELS-1:0] slot_pop_run,
-    output logic [       2:0] slot_pop_pos,
-    input  logic              avail_valid,
-    input  logic [LEVELS-1:0] avail_run,
-    input  logic [       2:0] avail_first,
-    input  logic [       2:0] avail_count,
-    input  logic              avail_last,
-    input  logic              avail_eot,
+    output logic                          rd_en,
+    output logic [              CH_W-1:0] rd_chan_o,
+    output logic [                   2:0] rd_pos_a0,
+    output logic [                   2:0] rd_pos_a1,
+    output logic [                   2:0] rd_pos_b0,
+    output logic [                   2:0] rd_pos_b1,
+    input  logic [              CW_W-1:0] rd_cw_a0,
+    input  logic [              CW_W-1:0] rd_cw_a1,
+    input  logic [              CW_W-1:0] rd_cw_b0,
+    input  logic [              CW_W-1:0] rd_cw_b1,
+    output logic                          slot_pop_valid,
+    output logic [            LEVELS-1:0] slot_pop_run,
+    output logic [                   2:0] slot_pop_pos,
+    input  logic                          avail_valid,
+    input  logic [            LEVELS-1:0] avail_run,
+    input  logic [                   2:0] avail_first,
+    input  logic [                   2:0] avail_count,
+    input  logic                          avail_last,
+    input  logic                          avail_eot,
+    input  logic [ibs_pkg::RUN_LEN_W-3:0] avail_chunk,
 
     // Leaf pops for the input-order check
-    output logic              leaf_pop_valid,
-    output logic [LEVELS-1:0] leaf_pop_run,
-    output logic [       2:0] leaf_pop_pos,
-    output logic [ KEY_W-1:0] leaf_pop_key,
+    output logic                          leaf_pop_valid,
+    output logic [            LEVELS-1:0] leaf_pop_run,
+    output logic [                   2:0] leaf_pop_pos,
+    output logic [             KEY_W-1:0] leaf_pop_key,
+    output logic [ibs_pkg::RUN_LEN_W-1:0] leaf_pop_offset,
 
-    // Entries popped from the run before a pop, two cycles after it
-    output logic [31:0] pop_offset
+    // Chunk table word that failed parity, with the pop report
+    output logic table_bad
 );
 
   localparam int unsigned NRUN = 2 ** LEVELS;
@@ -263,69 +266,27 @@ module ibs_tree_leaf_src #(
     end
   end
 
-  // Count pops per run, a valid bit per run stands in for clearing the RAM
-  localparam int unsigned OFF_W = ibs_pkg::RUN_LEN_W;
+  // Chunk number of every run half, with even parity
+  localparam int unsigned CHUNK_W = ibs_pkg::RUN_LEN_W - 2;
 
-  logic off_valid[NRUN];
-  logic read_valid;
-  logic [LEVELS-1:0] read_run;
-  logic read_hit;
-  logic read_seen;
-  logic [OFF_W-1:0] ram_count;
-  logic count_valid;
-  logic [LEVELS-1:0] count_run;
-  logic [OFF_W-1:0] count_now;
-  logic count_hit;
-  logic count_seen;
-  logic [OFF_W-1:0] write_value;
-  logic [OFF_W-1:0] write_value_q;
+  logic [CHUNK_W:0] chunk_word;
+  logic [1:0] pop_slot_q;
 
   ibs_ram_1r1w #(
-      .WIDTH(OFF_W),
-      .DEPTH(NRUN)
-  ) u_offset (
+      .WIDTH(CHUNK_W + 1),
+      .DEPTH(2 * NRUN)
+  ) u_chunk (
       .clk  (clk),
-      .we   (count_valid),
-      .waddr(count_run),
-      .wdata(write_value),
-      .re   (read_valid),
-      .raddr(read_run),
-      .rdata(ram_count)
+      .we   (avail_valid),
+      .waddr({avail_run, avail_first[2]}),
+      .wdata({^avail_chunk, avail_chunk}),
+      .re   (pop_valid),
+      .raddr({pop_idx, pop_pos[2]}),
+      .rdata(chunk_word)
   );
 
-  // Forward the count written in the read cycle, since the RAM returns old data then
-  assign count_now = count_hit ? write_value_q : count_seen ? ram_count : '0;
-  assign write_value = count_now + 1'b1;
-  assign pop_offset = 32'(count_now);
-  assign read_hit = count_valid && count_run == read_run;
-  assign read_seen = off_valid[read_run];
-
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      read_valid <= 1'b0;
-      read_run <= '0;
-      count_valid <= 1'b0;
-      count_run <= '0;
-      count_hit <= 1'b0;
-      count_seen <= 1'b0;
-      write_value_q <= '0;
-      for (int unsigned r = 0; r < NRUN; r++) begin
-        off_valid[r] <= 1'b0;
-      end
-    end else begin
-      read_valid <= pop_valid;
-      read_run <= pop_idx;
-      count_valid <= read_valid;
-      count_run <= read_run;
-      count_hit <= read_valid && read_hit;
-      count_seen <= read_seen;
-      write_value_q <= write_value;
-      if (count_valid) begin
-        off_valid[count_run] <= 1'b1;
-      end
-    end
-  end
+  assign leaf_pop_offset = {chunk_word[CHUNK_W-1:0], pop_slot_q};
+  assign table_bad = leaf_pop_valid && ^chunk_word;
 
   // Report pops to staging and the integrity checker
   always_ff @(posedge clk) begin
@@ -337,14 +298,16 @@ module ibs_tree_leaf_src #(
       leaf_pop_run   <= '0;
       leaf_pop_pos   <= '0;
       leaf_pop_key   <= '0;
+      pop_slot_q     <= '0;
     end else begin
       slot_pop_valid <= pop_valid;
       slot_pop_run   <= pop_idx;
-      slot_pop_pos   <= rd_pos[pop_idx];
+      slot_pop_pos   <= pop_pos;
       leaf_pop_valid <= pop_valid;
       leaf_pop_run   <= pop_idx;
-      leaf_pop_pos   <= rd_pos[pop_idx];
+      leaf_pop_pos   <= pop_pos;
       leaf_pop_key   <= pop_key;
+      pop_slot_q     <= pop_pos[1:0];
     end
   end
 

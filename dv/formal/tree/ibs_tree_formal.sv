@@ -96,6 +96,7 @@ module ibs_tree_formal #(
   assign keys.avail_count = avail_count;
   assign keys.avail_last = avail_last;
   assign keys.avail_eot = avail_eot;
+  assign keys.avail_chunk = '0;
 
   assign tout.req = out_req;
   assign out_valid = tout.valid;

@@ -89,6 +89,7 @@ module tb_tree #(
     tree_events.tree_defer = 1'b1;
     tree_events.pred_hold = 1'b1;
     tree_events.tree_parity = 1'b1;
+    tree_events.tree_table = 1'b1;
     tree_events.ecc_key_corr = 1'b1;
     tree_events.ecc_key_uncorr = 1'b1;
   end
@@ -225,6 +226,7 @@ module tb_tree #(
     index = run_base[chosen.run] + int'(chosen.index);
     entries[index].flip_a = 8'(bit_a);
     entries[index].flip_b = 8'(bit_b);
+    error_offset = int'(chosen.offset);
     return int'(chosen.run);
   endfunction
 
@@ -371,15 +373,18 @@ module tb_tree #(
       if (errs_seen.size() != 1) begin
         error($sformatf("%0d error reports for one double-bit key error", errs_seen.size()));
       end else if (errs_seen[0].unit != UNIT_TREE || errs_seen[0].code != ERR_KEY_ECC ||
-                   errs_seen[0].run != 32'(error_run)) begin
+                   errs_seen[0].run != 32'(error_run) ||
+                   errs_seen[0].offset != 32'(error_offset)) begin
         error($sformatf(
-              "error report unit %0d code %h run %0d, expected unit %0d code %h run %0d",
+              "error report unit %0d code %h run %0d offset %0d, expected %0d %h %0d %0d",
               errs_seen[0].unit,
               errs_seen[0].code,
               errs_seen[0].run,
+              errs_seen[0].offset,
               UNIT_TREE,
               ERR_KEY_ECC,
-              error_run
+              error_run,
+              error_offset
               ));
       end
       if (uncorr_count == 0) error("no ecc_key_uncorr event for a double-bit key error");

@@ -147,7 +147,8 @@ module tb_tree_leaves #(
     try_schedule(run);
   endfunction
 
-  function automatic void check_report(int run, int pos, logic [KEY_W-1:0] key);
+  function automatic void check_report(int run, int pos, logic [KEY_W-1:0] key,
+                                       logic [ibs_pkg::RUN_LEN_W-1:0] offset);
     entry_t entry;
     if (run >= runs_used || reported[run] >= run_len[run]) begin
       error($sformatf("pop report of run %0d position %0d, run has no key left", run, pos));
@@ -157,6 +158,15 @@ module tb_tree_leaves #(
     if (int'(entry.tag[2:0]) != pos) begin
       error($sformatf(
             "pop report of run %0d position %0d, expected position %0d", run, pos, entry.tag[2:0]));
+    end
+    if (32'(offset) != entry.offset) begin
+      error($sformatf(
+            "pop report of run %0d entry %0d offset %0d, expected %0d",
+            run,
+            reported[run],
+            offset,
+            entry.offset
+            ));
     end
     if (entry.flip_b == NO_FLIP && key != entry.key[KEY_W-1:0]) begin
       error($sformatf(
@@ -228,7 +238,7 @@ module tb_tree_leaves #(
 
       // Check pops and pop reports
       if (keys.pop_valid) check_pop(int'(keys.pop_run), int'(keys.pop_pos));
-      if (pop.valid) check_report(int'(pop.run), int'(pop.pos), pop.key);
+      if (pop.valid) check_report(int'(pop.run), int'(pop.pos), pop.key, pop.offset);
 
       if (start) begin
         begin_job();
@@ -256,6 +266,7 @@ module tb_tree_leaves #(
         keys.avail_count <= pick_chunk.count;
         keys.avail_last  <= pick_chunk.last;
         keys.avail_eot   <= pick_chunk.eot;
+        keys.avail_chunk <= pick_chunk.number;
         pick_valid = 0;
       end
 

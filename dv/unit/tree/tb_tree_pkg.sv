@@ -22,6 +22,7 @@ package tb_tree_pkg;
     key_t key;
     logic [15:0] run;
     logic [31:0] index;
+    logic [31:0] offset;
     logic [3:0] tag;
     logic eot;
     logic [7:0] flip_a;
@@ -36,6 +37,7 @@ package tb_tree_pkg;
     logic last;
     logic eot;
     logic [15:0] tile;
+    logic [27:0] number;
   } chunk_t;
 
   // Job image
@@ -47,6 +49,8 @@ package tb_tree_pkg;
   int run_len[MAX_RUNS];
   int chunk_base[MAX_RUNS];
   int chunk_num[MAX_RUNS];
+  int number_base[MAX_RUNS];
+  int error_offset;
   entry_t entries[$];
   chunk_t chunks[$];
   entry_t expected[$];
@@ -129,6 +133,7 @@ package tb_tree_pkg;
       run_len[r] = 0;
       chunk_base[r] = 0;
       chunk_num[r] = 0;
+      number_base[r] = 0;
     end
   endfunction
 
@@ -137,6 +142,8 @@ package tb_tree_pkg;
     run_len[run] = 0;
     chunk_base[run] = chunks.size();
     chunk_num[run] = 0;
+    // Spread chunk numbers over the field without using the random stream
+    number_base[run] = (run * 7919 + 13) % 1_000_003;
   endfunction
 
   // Append one chunk to a run, keys sorted, slot0 is the first valid slot
@@ -146,9 +153,10 @@ package tb_tree_pkg;
     chunk.entry = 32'(run_len[run]);
     chunk.first = 3'(4 * half + slot0);
     chunk.count = 3'(keys.size());
-    chunk.last  = last;
-    chunk.eot   = eot;
-    chunk.tile  = 16'(tile);
+    chunk.last = last;
+    chunk.eot = eot;
+    chunk.tile = 16'(tile);
+    chunk.number = 28'(number_base[run] + chunk_num[run]);
     chunks.push_back(chunk);
     chunk_num[run]++;
     foreach (keys[i]) begin
@@ -158,6 +166,7 @@ package tb_tree_pkg;
       entry.run = 16'(run);
       entry.index = 32'(run_len[run]);
       entry.tag = 4'(4 * half + slot0 + i);
+      entry.offset = 32'(4 * (number_base[run] + chunk_num[run] - 1) + slot0 + i);
       entry.eot = 0;
       entry.flip_a = NO_FLIP;
       entry.flip_b = NO_FLIP;
