@@ -19,8 +19,6 @@ module ibs_read_beats
     input  logic                      rlast,
     input  logic                      rvalid,
     output logic                      rready,
-    input  logic                      ar_fire,
-    input  logic     [  AXI_ID_W-1:0] ar_id,
     input  logic     [  ID_COUNT-1:0] r_open,
     input  logic     [  ID_COUNT-1:0] stale,
     input  logic     [  ID_COUNT-1:0] is_ctrl,
@@ -32,8 +30,9 @@ module ibs_read_beats
     input  logic     [ INFO_CW_W-1:0] info_wdata,
     output logic                      accepted,
     output logic                      stray,
+    output logic                      free_valid,
+    output logic     [  AXI_ID_W-1:0] free_id,
     output logic                      end_valid,
-    output logic     [  AXI_ID_W-1:0] end_id,
     output logic     [ TAG_IDX_W-1:0] end_tag,
     output logic                      end_stale,
     output logic                      end_ctrl,
@@ -49,6 +48,9 @@ module ibs_read_beats
     output logic                      beat_half,
     output logic     [           1:0] beat_num,
     output logic     [AXI_DATA_W-1:0] beat_data,
+    output logic                      beat_seed,
+    output logic     [           1:0] beat_seed_slot,
+    output logic                      beat_seed_only,
     output logic                      done_valid,
     output logic     [ TAG_IDX_W-1:0] done_tag,
     output outcome_e                  done_outcome,
@@ -73,6 +75,9 @@ module ibs_read_beats
     logic half;
     logic [1:0] beat;
     logic [3:0] mask;
+    logic seed;
+    logic [1:0] seed_slot;
+    logic seed_only;
     logic last;
     outcome_e outcome;
     logic [RUN_LEN_W-1:0] offset;
@@ -100,18 +105,20 @@ module ibs_read_beats
   logic take;
 
   logic r0_valid;
-  logic [AXI_ID_W-1:0] r0_id;
   logic [AXI_DATA_W-1:0] r0_data;
   logic [1:0] r0_resp;
   logic r0_last;
-  logic r0_early;
-  logic [SLOT_W-1:0] r0_slot;
   logic [TAG_IDX_W-1:0] r0_tag;
-  logic r0_known;
   logic r0_open;
   logic r0_stale;
   logic r0_ctrl;
+  logic [1:0] r0_beat;
+  logic r0_slverr;
+  logic r0_decerr;
   outcome_e r0_outcome;
+
+  logic [SLOT_W-1:0] port_slot;
+  logic port_open;
 
   logic r1_valid;
   logic r1_ctrl;
@@ -140,6 +147,9 @@ module ibs_read_beats
   logic [RUN_LEN_W-1:0] r2_offset;
   logic [2:0] r2_limit;
   logic [2:0] r2_count_from;
+  logic r2_seed;
+  logic [1:0] r2_seed_slot;
+  logic r2_seed_only;
   logic r2_corr;
   logic r2_uncorr;
   logic [3:0] r2_mask;
@@ -219,37 +229,41 @@ module ibs_read_beats
     end
   end
 
+  // Return the ARID to the pool at the RLAST handshake. The beat carries its
+  // burst's context from here on, because the ID can be on AR again next cycle.
+  // This is the only path from the R inputs that does not start at a flop.
+  assign port_slot = SLOT_W'(rid);
+  assign port_open = 32'(rid) < ID_COUNT && r_open[port_slot];
+  assign free_valid = take && rlast && port_open;
+  assign free_id = rid;
+
   always_ff @(posedge clk) begin
     if (take) begin
-      r0_id <= rid;
       r0_data <= rdata;
       r0_resp <= rresp;
       r0_last <= rlast;
-      r0_early <= ar_fire && ar_id == rid;
+      r0_open <= port_open;
+      r0_stale <= port_open && stale[port_slot];
+      r0_ctrl <= is_ctrl[port_slot];
+      r0_tag <= tag_of[port_slot];
+      r0_beat <= beat_count[port_slot];
+      r0_slverr <= slverr_seen[port_slot];
+      r0_decerr <= decerr_seen[port_slot];
     end
   end
 
-  // Classify the beat by its ID
-  assign r0_slot  = SLOT_W'(r0_id);
-  assign r0_known = 32'(r0_id) < ID_COUNT;
-  // A beat taken in the cycle of its ID's AR handshake cannot belong to that burst
-  assign r0_open  = r0_known && r_open[r0_slot] && !r0_early;
-  assign r0_stale = r0_known && stale[r0_slot];
-  assign r0_ctrl  = r0_known && is_ctrl[r0_slot];
-  assign r0_tag   = tag_of[r0_slot];
-
+  // Classify the beat
   always_comb begin
     r0_outcome = OUT_OKAY;
-    if (decerr_seen[r0_slot] || r0_resp == RESP_DECERR) begin
+    if (r0_decerr || r0_resp == RESP_DECERR) begin
       r0_outcome = OUT_DECERR;
-    end else if (slverr_seen[r0_slot] || r0_resp == RESP_SLVERR) begin
+    end else if (r0_slverr || r0_resp == RESP_SLVERR) begin
       r0_outcome = OUT_SLVERR;
     end
   end
 
   assign stray = r0_valid && (!r0_open || r0_stale);
   assign end_valid = r0_valid && r0_open && r0_last;
-  assign end_id = r0_id;
   assign end_tag = r0_tag;
   assign end_stale = r0_stale;
   assign end_ctrl = r0_ctrl;
@@ -269,18 +283,18 @@ module ibs_read_beats
       end
       slverr_seen <= '0;
       decerr_seen <= '0;
-    end else if (r0_valid && r0_open) begin
-      if (r0_last) begin
-        beat_count[r0_slot]  <= '0;
-        slverr_seen[r0_slot] <= 1'b0;
-        decerr_seen[r0_slot] <= 1'b0;
+    end else if (take && port_open) begin
+      if (rlast) begin
+        beat_count[port_slot]  <= '0;
+        slverr_seen[port_slot] <= 1'b0;
+        decerr_seen[port_slot] <= 1'b0;
       end else begin
-        beat_count[r0_slot] <= beat_count[r0_slot] + 1'b1;
-        if (r0_resp == RESP_SLVERR) begin
-          slverr_seen[r0_slot] <= 1'b1;
+        beat_count[port_slot] <= beat_count[port_slot] + 1'b1;
+        if (rresp == RESP_SLVERR) begin
+          slverr_seen[port_slot] <= 1'b1;
         end
-        if (r0_resp == RESP_DECERR) begin
-          decerr_seen[r0_slot] <= 1'b1;
+        if (rresp == RESP_DECERR) begin
+          decerr_seen[port_slot] <= 1'b1;
         end
       end
     end
@@ -313,7 +327,7 @@ module ibs_read_beats
   always_ff @(posedge clk) begin
     r1_ctrl <= r0_ctrl;
     r1_tag <= r0_tag;
-    r1_beat <= beat_count[r0_slot];
+    r1_beat <= r0_beat;
     r1_last <= r0_last;
     r1_outcome <= r0_outcome;
     r1_data <= r0_data;
@@ -340,6 +354,9 @@ module ibs_read_beats
     r2_offset <= info_dec.offset;
     r2_limit <= info_dec.limit;
     r2_count_from <= info_dec.count_from;
+    r2_seed <= info_dec.seed;
+    r2_seed_slot <= info_dec.seed_slot;
+    r2_seed_only <= info_dec.seed_only;
     r2_corr <= info_dec_corr;
     r2_uncorr <= info_dec_uncorr;
   end
@@ -374,6 +391,9 @@ module ibs_read_beats
     push_entry.half = r2_half;
     push_entry.beat = r2_beat;
     push_entry.mask = r2_mask;
+    push_entry.seed = r2_seed && (r2_seed_slot >> (2'd2 - esz)) == r2_beat;
+    push_entry.seed_slot = r2_seed_slot;
+    push_entry.seed_only = r2_seed_only;
     push_entry.last = r2_last;
     push_entry.outcome = r2_uncorr ? OUT_BROKEN : r2_outcome;
     push_entry.offset = r2_offset;
@@ -406,6 +426,9 @@ module ibs_read_beats
   assign beat_half  = head.half;
   assign beat_num   = head.beat;
   assign beat_data  = head.data;
+  assign beat_seed  = head.seed;
+  assign beat_seed_slot = head.seed_slot;
+  assign beat_seed_only = head.seed_only;
 
   // CRC every lane of the beat
   always_ff @(posedge clk) begin

@@ -42,6 +42,7 @@ module ibs_read_issue
     output logic        [TAG_IDX_W-1:0] release_tag,
     output logic                        zero_valid,
     output logic        [   LEVELS-1:0] zero_run,
+    output logic        [  CHUNK_W-1:0] zero_chunk,
     output logic                        ecc_corr,
     output logic                        ecc_uncorr,
     output logic        [   LEVELS-1:0] ecc_run,
@@ -61,7 +62,10 @@ module ibs_read_issue
   logic load_hold;
   logic [LEVELS-1:0] load_hold_run;
   fetch_state_t load_hold_state;
+  logic load_seed;
+  logic load_written;
   logic load_go;
+  logic load_done;
 
   logic refill_hold;
   logic [LEVELS-1:0] refill_hold_run;
@@ -69,9 +73,9 @@ module ibs_read_issue
   logic refill_go;
 
   logic urgent_push;
-  logic [LEVELS:0] urgent_wdata;
+  logic [LEVELS+1:0] urgent_wdata;
   logic urgent_pop;
-  logic [LEVELS:0] urgent_head;
+  logic [LEVELS+1:0] urgent_head;
   logic urgent_full;
   logic urgent_empty;
 
@@ -89,12 +93,14 @@ module ibs_read_issue
 
   logic cand_valid;
   logic [LEVELS-1:0] cand_run;
+  logic cand_seed;
   logic [1:0] inflight;
   logic hazard;
   logic credit;
   logic go;
 
   logic s1_valid;
+  logic s1_seed;
   logic [LEVELS-1:0] s1_run;
   logic [TAG_IDX_W-1:0] s1_tag;
   logic [STATE_CW_W-1:0] state_rdata;
@@ -103,6 +109,7 @@ module ibs_read_issue
   logic state_uncorr;
 
   logic s2_valid;
+  logic s2_seed;
   logic [LEVELS-1:0] s2_run;
   logic [TAG_IDX_W-1:0] s2_tag;
   fetch_state_t s2_state;
@@ -110,6 +117,7 @@ module ibs_read_issue
   logic s2_uncorr;
 
   logic [1:0] first_slot;
+  logic [CHUNK_W-1:0] seed_chunk;
   logic [RUN_LEN_W-1:0] entry0;
   logic [RUN_LEN_W-1:0] remaining;
   logic chunk_empty;
@@ -142,6 +150,7 @@ module ibs_read_issue
   assign refill_go = refill_hold && (refill_hold_urgent ? !urgent_full : !normal_full);
   assign s3_write = s3_valid && s3_kind != KIND_DROP;
   assign load_go = load_hold && !s3_write && !urgent_full && !(refill_go && refill_hold_urgent);
+  assign load_done = load_go && !load_seed;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || stop || flush) begin
@@ -150,7 +159,7 @@ module ibs_read_issue
     end else begin
       if (load_valid && load_ready) begin
         load_hold <= 1'b1;
-      end else if (load_go) begin
+      end else if (load_done) begin
         load_hold <= 1'b0;
       end
       if (refill_valid && refill_ready) begin
@@ -173,20 +182,30 @@ module ibs_read_issue
       load_hold_state.prev_valid <= 1'b0;
       load_hold_state.prev_tag <= '0;
     end
+    // A resumed run whose first entry opens a chunk reads the chunk before it
+    // for the seed entry, queued one cycle ahead of the first chunk
+    if (load_valid && load_ready) begin
+      load_seed <= load_first != '0 && load_first[1:0] == 2'd0 && load_first < load_length;
+      load_written <= 1'b0;
+    end else if (load_go) begin
+      load_seed <= 1'b0;
+      load_written <= 1'b1;
+    end
     if (refill_valid && refill_ready) begin
       refill_hold_run <= refill_run;
       refill_hold_urgent <= refill_urgent;
     end
   end
 
-  // Urgent queue: first chunks and urgent refills
+  // Urgent queue: seed reads, first chunks and urgent refills
   assign urgent_push = (refill_go && refill_hold_urgent) || load_go;
-  assign urgent_wdata = refill_go && refill_hold_urgent ? {1'b0, refill_hold_run} : {1'b1, load_hold_run};
+  assign urgent_wdata = refill_go && refill_hold_urgent ? {2'b00, refill_hold_run} :
+      {load_seed, !load_seed, load_hold_run};
 
   // Unused FIFO status outputs are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   ibs_fifo #(
-      .WIDTH(LEVELS + 1),
+      .WIDTH(LEVELS + 2),
       .DEPTH(URGENT_DEPTH)
   ) u_urgent (
       .clk  (clk),
@@ -227,6 +246,7 @@ module ibs_read_issue
   always_comb begin
     cand_valid = 1'b1;
     cand_run   = urgent_head[LEVELS-1:0];
+    cand_seed  = !urgent_empty && urgent_head[LEVELS+1];
     if (urgent_empty) begin
       if (second_ready) begin
         cand_run = second_run[LEVELS-1:0];
@@ -257,7 +277,8 @@ module ibs_read_issue
       first_done <= '0;
       second_run <= '0;
     end else if (go) begin
-      if (!urgent_empty && urgent_head[LEVELS]) begin
+      // Count first loads only, so reloads leave the second-chunk walk alone
+      if (!urgent_empty && urgent_head[LEVELS] && first_done != num_runs) begin
         first_done <= first_done + 1'b1;
       end
       if (urgent_empty && second_ready) begin
@@ -293,6 +314,7 @@ module ibs_read_issue
   end
 
   always_ff @(posedge clk) begin
+    s1_seed <= cand_seed;
     s1_run <= cand_run;
     s1_tag <= tag_next;
   end
@@ -308,6 +330,7 @@ module ibs_read_issue
   );
 
   always_ff @(posedge clk) begin
+    s2_seed <= s1_seed;
     s2_run <= s1_run;
     s2_tag <= s1_tag;
     s2_state <= state_dec;
@@ -332,6 +355,8 @@ module ibs_read_issue
     end
   end
 
+  assign seed_chunk = s2_state.next_chunk - 1'b1;
+
   always_comb begin
     info_next.run = MAX_RUN_W'(s2_run);
     info_next.half = s2_state.next_chunk[0];
@@ -340,15 +365,38 @@ module ibs_read_issue
     info_next.limit = chunk_last ? remaining[2:0] : 3'd4;
     info_next.count_from = arrived_slot > {1'b0, first_slot} ? arrived_slot : {1'b0, first_slot};
     info_next.last = chunk_last;
+    info_next.seed = !s2_state.started && first_slot != 2'd0;
+    info_next.seed_slot = first_slot - 2'd1;
+    info_next.seed_only = 1'b0;
     info_next.line = s2_state.line + (LINE_W'(s2_state.next_chunk) << esz);
     info_next.len = 2'((3'd1 << esz) - 3'd1);
+    if (s2_seed) begin
+      info_next.half = seed_chunk[0];
+      info_next.offset = {seed_chunk, 2'd3};
+      info_next.first = 2'd3;
+      info_next.limit = 3'd4;
+      info_next.count_from = 3'd4;
+      info_next.last = 1'b0;
+      info_next.seed = 1'b1;
+      info_next.seed_slot = 2'd3;
+      info_next.seed_only = 1'b1;
+      info_next.line = s2_state.line + (LINE_W'(seed_chunk) << esz);
+    end
   end
 
+  // A seed read links the first chunk behind it and leaves the run unstarted
   always_comb begin
     state_next = s2_state;
     state_next.started = 1'b1;
     kind_next = KIND_DROP;
-    if (!s2_uncorr && !chunk_empty) begin
+    if (s2_seed) begin
+      state_next.started = s2_state.started;
+      if (!s2_uncorr && !s2_state.started) begin
+        kind_next = KIND_BURST;
+        state_next.prev_valid = 1'b1;
+        state_next.prev_tag = s2_tag;
+      end
+    end else if (!s2_uncorr && !chunk_empty) begin
       kind_next = KIND_BURST;
       state_next.next_chunk = s2_state.next_chunk + 1'b1;
       state_next.prev_valid = 1'b1;
@@ -370,7 +418,7 @@ module ibs_read_issue
   end
 
   // Write back the fetch state or a newly loaded run
-  assign state_we = s3_write || load_go;
+  assign state_we = s3_write || (load_go && !load_written);
   assign state_waddr = s3_write ? s3_run : load_hold_run;
   assign state_wfields = s3_write ? s3_state : load_hold_state;
 
@@ -390,6 +438,7 @@ module ibs_read_issue
   assign release_tag = s3_tag;
   assign zero_valid = s3_valid && s3_kind == KIND_ZERO;
   assign zero_run = s3_run;
+  assign zero_chunk = s3_info.offset[RUN_LEN_W-1:2];
 
   // Report state errors
   always_ff @(posedge clk) begin

@@ -14,6 +14,7 @@ module ibs_read_sched
            ibs_run_load_if.rd                           load,
            ibs_beat_if.rd                               beat,
            ibs_chunk_if.rd                              chunk,
+           ibs_arrive_if.rd                             arrive,
            ibs_refill_if.rd                             refill,
            ibs_err_if.src                               err,
     output ibs_pkg::evt_t                               evt,
@@ -66,6 +67,10 @@ module ibs_read_sched
   logic [AXI_ID_W-1:0] id_next;
   logic id_pick_valid;
   logic [AXI_ID_W-1:0] id_pick;
+  logic id_cand_valid;
+  logic [AXI_ID_W-1:0] id_cand;
+  logic free_valid;
+  logic [AXI_ID_W-1:0] free_id;
   id_mask_t id_alloc;
   id_mask_t id_release;
 
@@ -104,6 +109,7 @@ module ibs_read_sched
   logic [TAG_IDX_W-1:0] release_tag;
   logic zero_valid;
   logic [LEVELS-1:0] zero_run;
+  logic [CHUNK_W-1:0] zero_chunk;
   logic issue_ecc_corr;
   logic issue_ecc_uncorr;
   logic [LEVELS-1:0] issue_ecc_run;
@@ -136,7 +142,6 @@ module ibs_read_sched
   logic accepted;
   logic stray;
   logic end_valid;
-  logic [AXI_ID_W-1:0] end_id;
   logic [TAG_IDX_W-1:0] end_tag;
   logic end_stale;
   logic end_ctrl;
@@ -172,7 +177,7 @@ module ibs_read_sched
   logic [TAG_IDX_W-1:0] retry_head;
   logic retry_empty;
   logic zero_pop;
-  logic [LEVELS-1:0] zero_head;
+  logic [LEVELS+CHUNK_W-1:0] zero_head;
   logic zero_empty;
   logic [AR_CNT_W-1:0] zero_count;
   logic chain_valid;
@@ -187,7 +192,7 @@ module ibs_read_sched
   logic l1_valid;
   look_e l1_kind;
   logic [TAG_IDX_W-1:0] l1_tag;
-  logic [LEVELS-1:0] l1_run;
+  logic [LEVELS+CHUNK_W-1:0] l1_zero;
   logic [INFO_CW_W-1:0] info_b_rdata;
   burst_info_t info_b_dec;
   logic info_b_corr;
@@ -196,7 +201,7 @@ module ibs_read_sched
   look_e l2_kind;
   logic [TAG_IDX_W-1:0] l2_tag;
   logic [TAG_SEL_W-1:0] l2_index;
-  logic [LEVELS-1:0] l2_run;
+  logic [LEVELS+CHUNK_W-1:0] l2_zero;
   // The first counted slot matters only on the beat path.
   /* verilator lint_off UNUSEDSIGNAL */
   burst_info_t l2_info;
@@ -248,17 +253,13 @@ module ibs_read_sched
   evt_t evt_next;
 
   assign stop  = job.stop;
-  assign beat.seed = 1'b0;
-  assign beat.seed_slot = '0;
-  assign beat.seed_only = 1'b0;
-  assign chunk.number = '0;
   assign flush = job.flush;
   assign esz   = job.cfg.esz;
 
   // Pick the lowest free ARID and tag a cycle ahead. The held candidate is
-  // left out of the pick so the next one is ready when it is taken. With the
-  // pool empty, an ARID returned at RLAST becomes the candidate directly, to
-  // keep reuse as quick as an unregistered pick.
+  // left out of the pick so the next one is ready when it is taken. With no
+  // candidate held, an ARID returned by an RLAST handshake goes straight to
+  // the AR register, so it is on the bus again in the next cycle.
   always_comb begin
     id_mask_t taken;
     taken = id_busy;
@@ -291,13 +292,16 @@ module ibs_read_sched
     end
   end
 
+  assign id_cand_valid = id_free || free_valid;
+  assign id_cand = id_free ? id_next : free_id;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_free  <= 1'b0;
       tag_free <= 1'b0;
     end else begin
       if (!id_free || ar_load) begin
-        id_free <= id_pick_valid || end_valid;
+        id_free <= id_pick_valid || (free_valid && !(ar_load && !id_free));
       end
       if (!tag_free || issue_take) begin
         tag_free <= tag_pick_valid;
@@ -307,7 +311,7 @@ module ibs_read_sched
 
   always_ff @(posedge clk) begin
     if (!id_free || ar_load) begin
-      id_next <= id_pick_valid ? id_pick : end_id;
+      id_next <= id_pick_valid ? id_pick : free_id;
     end
     if (!tag_free || issue_take) begin
       tag_next <= tag_pick;
@@ -351,6 +355,7 @@ module ibs_read_sched
       .release_tag     (release_tag),
       .zero_valid      (zero_valid),
       .zero_run        (zero_run),
+      .zero_chunk      (zero_chunk),
       .ecc_corr        (issue_ecc_corr),
       .ecc_uncorr      (issue_ecc_uncorr),
       .ecc_run         (issue_ecc_run),
@@ -408,7 +413,7 @@ module ibs_read_sched
   assign use_retry = retry_hold;
   assign use_ctrl  = !retry_hold && ctrl_send;
   assign ar_source = retry_hold || ctrl_send || !arq_empty;
-  assign ar_load   = (!ar_valid_q || m_axi_rd_arready) && !stop && id_free && ar_source;
+  assign ar_load   = (!ar_valid_q || m_axi_rd_arready) && !stop && id_cand_valid && ar_source;
   assign ar_fire   = ar_valid_q && m_axi_rd_arready;
   assign arq_pop   = arq_drop || (ar_load && !use_retry && !use_ctrl);
   assign ar_index  = TAG_SEL_W'(ar_req_q.tag);
@@ -425,7 +430,7 @@ module ibs_read_sched
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      ar_id_q <= id_next;
+      ar_id_q <= id_cand;
       ar_retry_q <= use_retry || (use_ctrl && ctrl_send_retry);
       ar_ctrl_q <= use_ctrl;
       if (use_retry) begin
@@ -461,21 +466,20 @@ module ibs_read_sched
       .rlast(m_axi_rd_rlast),
       .rvalid(m_axi_rd_rvalid),
       .rready(rready),
-      .ar_fire(ar_fire),
-      .ar_id(ar_id_q),
       .r_open(r_open),
       .stale(stale),
       .is_ctrl(is_ctrl),
       .map_we(ar_load),
-      .map_id(id_next),
+      .map_id(id_cand),
       .map_tag(use_retry ? retry_hold_req.tag : use_ctrl ? TAG_IDX_W'(ctrl_slot) : arq_head.tag),
       .info_we(burst_valid),
       .info_waddr(burst_tag),
       .info_wdata(info_wdata),
       .accepted(accepted),
       .stray(stray),
+      .free_valid(free_valid),
+      .free_id(free_id),
       .end_valid(end_valid),
-      .end_id(end_id),
       .end_tag(end_tag),
       .end_stale(end_stale),
       .end_ctrl(end_ctrl),
@@ -491,6 +495,9 @@ module ibs_read_sched
       .beat_half(beat.half),
       .beat_num(beat.beat),
       .beat_data(beat.data),
+      .beat_seed(beat.seed),
+      .beat_seed_slot(beat.seed_slot),
+      .beat_seed_only(beat.seed_only),
       .done_valid(done_valid),
       .done_tag(done_tag),
       .done_outcome(done_outcome),
@@ -550,13 +557,13 @@ module ibs_read_sched
   );
 
   ibs_fifo #(
-      .WIDTH(LEVELS),
+      .WIDTH(LEVELS + CHUNK_W),
       .DEPTH(AR_DEPTH)
   ) u_zero_q (
       .clk  (clk),
       .rst_n(rst_n && !flush),
       .push (zero_valid && !flush),
-      .wdata(zero_run),
+      .wdata({zero_run, zero_chunk}),
       .pop  (zero_pop),
       .rdata(zero_head),
       .full (),
@@ -616,7 +623,7 @@ module ibs_read_sched
   always_ff @(posedge clk) begin
     l1_kind <= l0_kind;
     l1_tag  <= l0_tag;
-    l1_run  <= zero_head;
+    l1_zero <= zero_head;
   end
 
   ibs_secded_dec #(
@@ -631,7 +638,7 @@ module ibs_read_sched
   always_ff @(posedge clk) begin
     l2_kind <= l1_kind;
     l2_tag <= l1_tag;
-    l2_run <= l1_run;
+    l2_zero <= l1_zero;
     l2_info <= info_b_dec;
     l2_corr <= info_b_corr && l1_kind != LOOK_ZERO;
     l2_uncorr <= (info_b_uncorr && l1_kind != LOOK_ZERO) || (l1_kind == LOOK_COMMIT && ^sum_rdata);
@@ -648,9 +655,12 @@ module ibs_read_sched
 
   // Add a committed chunk to the job totals and show it to staging
   always_ff @(posedge clk) begin
-    if (!rst_n || job.start) begin
+    if (!rst_n) begin
       in_count <= '0;
       in_sum   <= '0;
+    end else if (job.start) begin
+      in_count <= job.seed.in_count;
+      in_sum   <= job.seed.in_sum;
     end else if (commit_go) begin
       in_count <= in_count + CNT_W'(l2_count);
       in_sum   <= in_sum + l2_sum;
@@ -664,24 +674,40 @@ module ibs_read_sched
     if (!rst_n) begin
       chunk.valid <= 1'b0;
     end else begin
-      chunk.valid <= commit_go || (l2_valid && l2_kind == LOOK_ZERO);
+      chunk.valid <= (commit_go && !l2_info.seed_only) || (l2_valid && l2_kind == LOOK_ZERO);
     end
   end
 
   always_ff @(posedge clk) begin
     if (l2_kind == LOOK_ZERO) begin
-      chunk.run   <= l2_run;
-      chunk.half  <= 1'b0;
-      chunk.first <= 2'd0;
-      chunk.count <= 3'd0;
-      chunk.last  <= 1'b1;
+      chunk.run    <= l2_zero[CHUNK_W+:LEVELS];
+      chunk.half   <= 1'b0;
+      chunk.first  <= 2'd0;
+      chunk.count  <= 3'd0;
+      chunk.last   <= 1'b1;
+      chunk.number <= l2_zero[CHUNK_W-1:0];
     end else begin
-      chunk.run   <= LEVELS'(l2_info.run);
-      chunk.half  <= l2_info.half;
-      chunk.first <= l2_info.first;
-      chunk.count <= l2_info.limit - {1'b0, l2_info.first};
-      chunk.last  <= l2_info.last;
+      chunk.run    <= LEVELS'(l2_info.run);
+      chunk.half   <= l2_info.half;
+      chunk.first  <= l2_info.first;
+      chunk.count  <= l2_info.limit - {1'b0, l2_info.first};
+      chunk.last   <= l2_info.last;
+      chunk.number <= l2_info.offset[RUN_LEN_W-1:2];
     end
+  end
+
+  // Report the new counted prefix of every chunk that adds entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive.valid <= 1'b0;
+    end else begin
+      arrive.valid <= commit_go && l2_info.count_from < l2_info.limit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arrive.run   <= LEVELS'(l2_info.run);
+    arrive.count <= {l2_info.offset[RUN_LEN_W-1:2], 2'd0} + RUN_LEN_W'(l2_info.limit);
   end
 
   // Hand on a successor that finished while waiting
@@ -813,7 +839,7 @@ module ibs_read_sched
       .send_retry  (ctrl_send_retry),
       .send_slot   (ctrl_slot),
       .sent        (ar_load && use_ctrl),
-      .sent_id     (id_next),
+      .sent_id     (id_cand),
       .fired       (ar_fire && ar_ctrl_q),
       .fired_slot  (CTRL_TAG_W'(ar_req_q.tag)),
       .ended       (end_valid && end_ctrl && !end_stale),
@@ -838,10 +864,10 @@ module ibs_read_sched
     id_alloc   = '0;
     id_release = '0;
     if (ar_load) begin
-      id_alloc[SLOT_W'(id_next)] = 1'b1;
+      id_alloc[SLOT_W'(id_cand)] = 1'b1;
     end
-    if (end_valid) begin
-      id_release[SLOT_W'(end_id)] = 1'b1;
+    if (free_valid) begin
+      id_release[SLOT_W'(free_id)] = 1'b1;
     end
   end
 
@@ -854,19 +880,21 @@ module ibs_read_sched
     end else begin
       id_busy <= (id_busy & ~id_release) | id_alloc;
       if (ar_load) begin
-        is_ctrl[SLOT_W'(id_next)] <= use_ctrl;
-        stale[SLOT_W'(id_next)]   <= 1'b0;
+        is_ctrl[SLOT_W'(id_cand)] <= use_ctrl;
+        stale[SLOT_W'(id_cand)]   <= 1'b0;
       end
       if (ar_fire) begin
         r_open[SLOT_W'(ar_id_q)] <= 1'b1;
       end
-      if (end_valid) begin
-        r_open[SLOT_W'(end_id)] <= 1'b0;
+      if (free_valid) begin
+        r_open[SLOT_W'(free_id)] <= 1'b0;
       end
-      if (expire_chunk || time_bad) begin
+      // An ID freed by RLAST in the cycle its deadline passes may already be
+      // taken again, so the new burst must not inherit the stale mark.
+      if ((expire_chunk || time_bad) && !(ar_load && id_cand == tag_id[hit_index])) begin
         stale[SLOT_W'(tag_id[hit_index])] <= 1'b1;
       end
-      if (ctrl_expired) begin
+      if (ctrl_expired && !(ar_load && id_cand == ctrl_id)) begin
         stale[SLOT_W'(ctrl_id)] <= 1'b1;
       end
       if (flush) begin
@@ -969,10 +997,11 @@ module ibs_read_sched
     if (issue_take) begin
       tag_run[TAG_SEL_W'(tag_next)] <= MAX_RUN_W'(issue_run);
     end
+    if (retry_push) begin
+      attempt[done_index] <= attempt[done_index] + 1'b1;
+    end
     if (burst_valid) begin
       attempt[TAG_SEL_W'(burst_tag)] <= '0;
-    end else if (retry_push) begin
-      attempt[done_index] <= attempt[done_index] + 1'b1;
     end
     if (ar_fire && !ar_ctrl_q) begin
       tag_id[ar_index] <= ar_id_q;

@@ -78,6 +78,7 @@ module ibs_top
   ibs_beat_if #(.RUN_W(LEVELS)) beat_link ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
@@ -178,6 +179,7 @@ module ibs_top
       .load(load_link.rd),
       .beat(beat_link.rd),
       .chunk(chunk_link.rd),
+      .arrive(arrive_link.rd),
       .refill(refill_link.rd),
       .err(read_err.src),
       .evt(read_evt),

@@ -49,6 +49,7 @@ module ibs_read_formal
   ibs_run_load_if #(.RUN_W(LEVELS)) load_bus ();
   ibs_beat_if #(.RUN_W(LEVELS)) beat_bus ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_bus ();
+  ibs_arrive_if #(.RUN_W(LEVELS)) arrive_bus ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_bus ();
   ibs_err_if err_bus ();
 
@@ -83,6 +84,7 @@ module ibs_read_formal
     job_bus.stop = stop;
     job_bus.flush = flush;
     job_bus.cfg = '0;
+    job_bus.seed = '0;
     job_bus.cfg.num_runs = num_runs;
     job_bus.cfg.esz = esz;
     job_bus.cfg.timeout = timeout;
@@ -121,6 +123,7 @@ module ibs_read_formal
       .load            (load_bus.rd),
       .beat            (beat_bus.rd),
       .chunk           (chunk_bus.rd),
+      .arrive          (arrive_bus.rd),
       .refill          (refill_bus.rd),
       .err             (err_bus.src),
       .evt             (evt),

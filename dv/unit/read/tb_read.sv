@@ -26,6 +26,7 @@ module tb_read;
   ibs_run_load_if #(.RUN_W(LEVELS)) load ();
   ibs_beat_if #(.RUN_W(LEVELS)) beat ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk ();
+  ibs_arrive_if #(.RUN_W(LEVELS)) arrive ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill ();
   ibs_err_if err ();
   evt_t evt;
@@ -62,6 +63,22 @@ module tb_read;
 
   bit loader_busy = 0;
 
+  // Counted prefix of every run, from the arrive pulses
+  int unsigned prefix[MAX_RUNS];
+  int unsigned arrive_pulses = 0;
+
+  // ARID loop figures over the rate window
+  bit loop_on = 0;
+  longint unsigned ar_at[128];
+  longint unsigned rlast_at[128];
+  bit rlast_seen[128];
+  longint unsigned loop_bursts;
+  longint unsigned loop_bus_sum;
+  longint unsigned loop_gap_sum;
+  longint unsigned loop_gap_max;
+  longint unsigned loop_rready_low;
+  longint unsigned loop_r_empty;
+
   // Expected input totals
   longint unsigned exp_count;
   logic [63:0] exp_sum;
@@ -85,6 +102,7 @@ module tb_read;
       .load            (load.rd),
       .beat            (beat.rd),
       .chunk           (chunk.rd),
+      .arrive          (arrive.rd),
       .refill          (refill.rd),
       .err             (err.src),
       .evt             (evt),
@@ -132,12 +150,16 @@ module tb_read;
       .beat_half    (beat.half),
       .beat_num     (beat.beat),
       .beat_data    (beat.data),
+      .beat_seed    (beat.seed),
+      .beat_seed_slot(beat.seed_slot),
+      .beat_seed_only(beat.seed_only),
       .chunk_valid  (chunk.valid),
       .chunk_run    (chunk.run),
       .chunk_half   (chunk.half),
       .chunk_first  (chunk.first),
       .chunk_count  (chunk.count),
       .chunk_last   (chunk.last),
+      .chunk_number (chunk.number),
       .refill_valid (refill.valid),
       .refill_ready (refill.ready),
       .refill_run   (refill.run),
@@ -178,8 +200,40 @@ module tb_read;
         fail("control response beats not consecutive");
         rsp_open = 0;
       end
+      if (arrive.valid) begin
+        int unsigned r;
+        r = 32'(arrive.run);
+        arrive_pulses++;
+        if (32'(arrive.count) <= prefix[r] || 32'(arrive.count) <= run_arrived[r] ||
+            32'(arrive.count) > run_length[r] ||
+            (32'(arrive.count) % 4 != 0 && 32'(arrive.count) != run_length[r])) begin
+          fail($sformatf("run %0d: arrived prefix %0d after %0d (arrived %0d, length %0d)", r,
+                         arrive.count, prefix[r], run_arrived[r], run_length[r]));
+        end
+        prefix[r] = 32'(arrive.count);
+      end
       if (arvalid && arready && longint'(araddr) == hang_addr) begin
         hang_ar_cycle = cycle;
+      end
+      if (loop_on) begin
+        loop_rready_low += longint'(!rready);
+        loop_r_empty += longint'(!rvalid);
+        if (arvalid && arready && rlast_seen[arid]) begin
+          loop_gap_sum += cycle - rlast_at[arid];
+          if (cycle - rlast_at[arid] > loop_gap_max) loop_gap_max = cycle - rlast_at[arid];
+        end
+        if (rvalid && rready && rlast && ar_at[rid] != 0) begin
+          loop_bursts++;
+          loop_bus_sum += cycle - ar_at[rid];
+        end
+      end
+      if (arvalid && arready) begin
+        ar_at[arid] = cycle;
+        rlast_seen[arid] = 0;
+      end
+      if (rvalid && rready && rlast) begin
+        rlast_at[rid] = cycle;
+        rlast_seen[rid] = 1;
       end
     end
     if (cycle - phase_start > WATCHDOG) begin
@@ -203,6 +257,7 @@ module tb_read;
     job.flush = 1'b0;
     job.cfg = '0;
     job.cfg.timeout = RESET_TIMEOUT;
+    job.seed = '0;
     ctrl.req_valid = 1'b0;
     ctrl.req_addr = '0;
     ctrl.req_beats = 3'd1;
@@ -248,6 +303,7 @@ module tb_read;
       end
     end
     runs_done = 0;
+    foreach (prefix[r]) prefix[r] = 0;
     u_sink.clear();
   endtask
 
@@ -308,6 +364,7 @@ module tb_read;
                           bit resume, int unsigned timeout = 0);
     $display("[%0d] %s: %0d runs of %0d-byte entries", cycle, name, runs, 16 << size);
     make_runs(runs, size, len_max, resume);
+    if (resume) seed_totals();
     start_job(timeout);
     while (runs_done < num_runs && errs.size() == 0) tick();
     tick(20);
@@ -320,8 +377,11 @@ module tb_read;
            "%s: totals %0d/%h, expected %0d/%h", name, job.in_count, job.in_sum, exp_count, exp_sum
            ));
     end
+    check_prefixes(name);
     end_job(0);
-    $display("[%0d] %s: %0d entries, checksum %h", cycle, name, exp_count, exp_sum);
+    job.seed = '0;
+    $display("[%0d] %s: %0d entries, checksum %h, %0d arrive pulses", cycle, name, exp_count,
+             exp_sum, arrive_pulses);
   endtask
 
   // Run a job that must end with one read error
@@ -484,6 +544,40 @@ module tb_read;
     good_job("merge 64-byte", 60, 2, 40, 0);
     good_job("resume 32-byte", 60, 1, 40, 1);
     good_job("resume 64-byte", 40, 2, 40, 1);
+
+    // Every placement of a resumed run's first entry and seed, in every entry size
+    for (int size = 0; size < 3; size++) begin
+      resume_table(size);
+      good_job_prepared($sformatf("resume seeds, %0d-byte", 16 << size));
+    end
+
+    // SLVERR on two attempts of seed-only bursts and of a first chunk holding the seed
+    resume_table(2);
+    mark = n_retry;
+    slverr_left[chunk_addr(0, 0)] = 2;
+    slverr_left[chunk_addr(9, 1)] = 1;
+    slverr_left[chunk_addr(3, 1)] = 2;
+    good_job_prepared("SLVERR on seed reads");
+    if (n_retry != mark + 5) fail($sformatf("seed retries counted %0d, expected 5", n_retry - mark));
+    slverr_left.delete();
+
+    // Runs loaded again within one job start afresh
+    make_runs(40, 1, 30, 0);
+    $display("[%0d] reload: 40 runs of 32-byte entries", cycle);
+    start_job(0);
+    while (runs_done < num_runs && errs.size() == 0) tick();
+    while (u_sink.refills.size() > 0 || refill.valid) tick();
+    tick(8);
+    reload_runs("reload", 12);
+    tick(20);
+    if (errs.size() != 0) fail("reload: unexpected error");
+    if (job.in_count != exp_count || job.in_sum != exp_sum) begin
+      fail($sformatf("reload: totals %0d/%h, expected %0d/%h", job.in_count, job.in_sum, exp_count,
+                     exp_sum));
+    end
+    check_prefixes("reload");
+    errs.delete();
+    end_job(0);
 
     // Control reads with and without retries
     $display("[%0d] control reads", cycle);
@@ -663,19 +757,28 @@ module tb_read;
       while (n_beat < beats_start + 2000) tick();
       window_start = cycle;
       beats_start  = n_beat;
+      loop_bursts = 0;
+      loop_bus_sum = 0;
+      loop_gap_sum = 0;
+      loop_gap_max = 0;
+      loop_rready_low = 0;
+      loop_r_empty = 0;
+      loop_on = 1;
       while (n_beat < beats_start + 30000) tick();
-      if (oldest_first) begin
-        $display(
-            "MEASURE read_beat_rate %0.4f beats/cycle (target >= 0.99, oldest ready burst first)",
-            real'(n_beat - beats_start) / real'(cycle - window_start));
-        if (real'(n_beat - beats_start) / real'(cycle - window_start) < 0.99) begin
-          fail("beat rate below 0.99");
-        end
-      end else begin
-        $display(
-            "MEASURE read_beat_rate_interleaved %0.4f beats/cycle (no target, random beat interleaving)",
-            real'(n_beat - beats_start) / real'(cycle - window_start));
+      loop_on = 0;
+      $display("[%0d] %0d bursts, AR to RLAST %0.1f cycles, RLAST to next AR %0.1f (max %0d)",
+               cycle, loop_bursts, real'(loop_bus_sum) / real'(loop_bursts),
+               real'(loop_gap_sum) / real'(loop_bursts), loop_gap_max);
+      $display("[%0d] RREADY low %0d cycles, RVALID low %0d cycles of %0d", cycle,
+               loop_rready_low, loop_r_empty, cycle - window_start);
+      $display("MEASURE read_beat_rate%s %0.4f beats/cycle (target >= 0.99, %s)",
+               oldest_first ? "" : "_interleaved",
+               real'(n_beat - beats_start) / real'(cycle - window_start),
+               oldest_first ? "oldest ready burst first" : "random beat interleaving");
+      if (real'(n_beat - beats_start) / real'(cycle - window_start) < 0.99) begin
+        fail("beat rate below 0.99");
       end
+      if (loop_rready_low != 0) fail("RREADY low in steady state");
       while (runs_done < num_runs) tick();
       tick(20);
       if (job.in_count != exp_count || job.in_sum != exp_sum) fail("rate job totals");
@@ -706,7 +809,18 @@ module tb_read;
         exp_sum += crc64_xz(data);
       end
     end
+    foreach (prefix[r]) prefix[r] = 0;
     u_sink.clear();
+  endtask
+
+  // Every run with entries at or beyond its arrived count ends with its full length counted
+  task automatic check_prefixes(string name);
+    for (int r = 0; r < num_runs; r++) begin
+      if (run_length[r] > run_arrived[r] && prefix[r] != run_length[r]) begin
+        fail($sformatf("%s: run %0d counted prefix %0d, length %0d", name, r, prefix[r],
+                       run_length[r]));
+      end
+    end
   endtask
 
   task automatic good_job_prepared(string name);
@@ -724,7 +838,96 @@ module tb_read;
            "%s: totals %0d/%h, expected %0d/%h", name, job.in_count, job.in_sum, exp_count, exp_sum
            ));
     end
+    check_prefixes(name);
     end_job(0);
+    job.seed = '0;
+  endtask
+
+  // Start the input totals from a checkpoint's
+  task automatic seed_totals();
+    job.seed.valid = 1'b1;
+    job.seed.in_count = {$urandom(), $urandom()} >> 20;
+    job.seed.in_sum = {$urandom(), $urandom()};
+    exp_count += job.seed.in_count;
+    exp_sum += job.seed.in_sum;
+  endtask
+
+  // Recount the totals of a resume table after editing it
+  task automatic recount();
+    byte unsigned data[];
+    exp_count = 0;
+    exp_sum   = '0;
+    for (int r = 0; r < num_runs; r++) begin
+      for (int e = run_arrived[r]; e < run_length[r]; e++) begin
+        entry_data(r, e, data);
+        exp_count++;
+        exp_sum += crc64_xz(data);
+      end
+    end
+    foreach (prefix[r]) prefix[r] = 0;
+    u_sink.clear();
+  endtask
+
+  // Resume table with every placement of the first entry and of the seed
+  task automatic resume_table(int unsigned size);
+    make_runs(32, size, 40, 1);
+    for (int r = 0; r < 32; r++) begin
+      run_length[r] = 12 + r % 20;
+      case (r % 8)
+        0: run_first[r] = 4;
+        1: run_first[r] = 8;
+        2: run_first[r] = 5;
+        3: run_first[r] = 7;
+        4: run_first[r] = run_length[r];
+        5: run_first[r] = 0;
+        6: run_first[r] = 1;
+        default: run_first[r] = run_length[r] - 1;
+      endcase
+      run_arrived[r] = run_first[r] + (r % 3 == 0 ? 0 : $urandom_range(run_length[r] - run_first[r]));
+    end
+    recount();
+    seed_totals();
+  endtask
+
+  // Load some runs of a finished job again, each as a new run with its own table entry
+  task automatic reload_runs(string name, int unsigned count);
+    byte unsigned data[];
+    int unsigned picked[$];
+    $display("[%0d] %s: %0d runs loaded again", cycle, name, count);
+    for (int r = 0; r < num_runs && picked.size() < count; r += 1 + $urandom_range(2)) begin
+      picked.push_back(r);
+    end
+    foreach (picked[i]) begin
+      int unsigned r = picked[i];
+      run_base[r] = RUN_AREA + longint'(r) * RUN_SPACING + 64'h8000;
+      run_length[r] = $urandom_range(1, 24);
+      run_first[r] = i % 3 == 1 && run_length[r] > 4 ? 4 : 0;
+      run_arrived[r] = run_first[r];
+      prefix[r] = 0;
+      for (int e = run_arrived[r]; e < run_length[r]; e++) begin
+        entry_data(r, e, data);
+        exp_count++;
+        exp_sum += crc64_xz(data);
+      end
+      u_sink.restart(r);
+    end
+    foreach (picked[i]) begin
+      bit took;
+      int unsigned r = picked[i];
+      @(negedge clk);
+      load.valid = 1'b1;
+      load.run = LEVELS'(r);
+      load.base = run_base[r][47:0];
+      load.length = 30'(run_length[r]);
+      load.first = 30'(run_first[r]);
+      load.arrived = 30'(run_arrived[r]);
+      do begin
+        took = load.ready;
+        @(negedge clk);
+      end while (!took);
+      load.valid = 1'b0;
+    end
+    while (runs_done < num_runs && errs.size() == 0) tick();
   endtask
 
   // Flip bits of a run's fetch state once its first chunk has gone out. The

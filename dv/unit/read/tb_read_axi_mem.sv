@@ -58,7 +58,9 @@ module tb_read_axi_mem
         b.addr = araddr;
         b.beats = arlen + 1;
         b.sent = 0;
-        b.ready_at = cycle + lat_min + $urandom_range(lat_max - lat_min);
+        // A beat is offered after the edge in which it falls due, so one cycle
+        // less makes the latency the distance between the two handshakes.
+        b.ready_at = cycle + lat_min + $urandom_range(lat_max - lat_min) - 1;
         b.err_beat = $urandom_range(arlen);
         b.err_resp = 2'b00;
         b.hang = 0;

@@ -13,12 +13,16 @@ module tb_read_stage_sink
     input  logic              beat_half,
     input  logic [       1:0] beat_num,
     input  logic [     511:0] beat_data,
+    input  logic              beat_seed,
+    input  logic [       1:0] beat_seed_slot,
+    input  logic              beat_seed_only,
     input  logic              chunk_valid,
     input  logic [LEVELS-1:0] chunk_run,
     input  logic              chunk_half,
     input  logic [       1:0] chunk_first,
     input  logic [       2:0] chunk_count,
     input  logic              chunk_last,
+    input  logic [      27:0] chunk_number,
     output logic              refill_valid,
     input  logic              refill_ready,
     output logic [LEVELS-1:0] refill_run,
@@ -35,6 +39,7 @@ module tb_read_stage_sink
   logic [511:0] held[int unsigned];
   int unsigned next_chunk[MAX_RUNS];
   bit finished[MAX_RUNS];
+  bit seed_seen[MAX_RUNS];
   refill_t refills[$];
   longint unsigned cycle = 0;
   bit withdraw = 0;
@@ -51,12 +56,46 @@ module tb_read_stage_sink
     for (int r = 0; r < MAX_RUNS; r++) begin
       next_chunk[r] = run_first[r] / 4;
       finished[r]   = 0;
+      seed_seen[r]  = 0;
     end
+  endfunction
+
+  // Expect a run again after a reload
+  function automatic void restart(int unsigned r);
+    next_chunk[r] = run_first[r] / 4;
+    finished[r] = 0;
+    seed_seen[r] = 0;
+    if (runs_done > 0) runs_done--;
+  endfunction
+
+  // Check a beat marked as carrying the seed entry of a resumed run
+  function automatic void check_seed(int unsigned r, int unsigned beat, int unsigned slot,
+                                     logic [511:0] data, bit only);
+    int unsigned e;
+    int unsigned c;
+    int unsigned per_beat;
+    logic [511:0] line;
+    e = run_first[r] - 1;
+    c = e / 4;
+    per_beat = 4 / chunk_beats();
+    if (run_first[r] == 0 || run_first[r] >= run_length[r] || slot != e % 4 ||
+        beat != slot / per_beat || only != (run_first[r] % 4 == 0)) begin
+      fail($sformatf("run %0d: seed beat %0d slot %0d only %0d for first %0d", r, beat, slot, only,
+                     run_first[r]));
+      return;
+    end
+    if (next_chunk[r] != run_first[r] / 4 || finished[r]) begin
+      fail($sformatf("run %0d: seed beat after its first chunk", r));
+    end
+    // A failed attempt may deliver a bad seed, so only the last one before the
+    // first chunk has to be right
+    line = line_data(run_base[r] + longint'(c) * 64 * chunk_beats() + 64 * beat);
+    seed_seen[r] = data == line;
   endfunction
 
   // Check one chunk against memory
   function automatic void check_chunk(int unsigned r, bit half, int unsigned first,
-                                      int unsigned count, bit last);
+                                      int unsigned count, bit last, int unsigned number);
     int unsigned c;
     int unsigned lo;
     int unsigned limit;
@@ -65,6 +104,10 @@ module tb_read_stage_sink
     if (r >= num_runs || finished[r]) begin
       fail($sformatf("chunk event for run %0d after its last", r));
       return;
+    end
+    if (number != c) fail($sformatf("run %0d: chunk number %0d, expected %0d", r, number, c));
+    if (run_first[r] > 0 && run_first[r] < run_length[r] && c == run_first[r] / 4 && !seed_seen[r]) begin
+      fail($sformatf("run %0d: first chunk shown without a good seed entry", r));
     end
     if (run_first[r] == run_length[r]) begin
       if (count != 0 || !last) begin
@@ -107,14 +150,18 @@ module tb_read_stage_sink
       refills.delete();
     end else begin
       if (beat_valid && beat_ready) begin
-        held[slot_key(32'(beat_run), beat_half, 32'(beat_num))] = beat_data;
+        if (beat_seed) begin
+          check_seed(32'(beat_run), 32'(beat_num), 32'(beat_seed_slot), beat_data, beat_seed_only);
+        end
+        if (!beat_seed_only) held[slot_key(32'(beat_run), beat_half, 32'(beat_num))] = beat_data;
       end
       beat_ready <= $urandom_range(99) >= stage_busy_pct;
 
       if (chunk_valid) begin
         refill_t f;
         chunk_events++;
-        check_chunk(32'(chunk_run), chunk_half, 32'(chunk_first), 32'(chunk_count), chunk_last);
+        check_chunk(32'(chunk_run), chunk_half, 32'(chunk_first), 32'(chunk_count), chunk_last,
+                    32'(chunk_number));
         f.run  = 32'(chunk_run);
         f.half = chunk_half;
         f.due  = cycle + $urandom_range(refill_delay_max);

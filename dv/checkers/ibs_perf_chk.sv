@@ -1,0 +1,382 @@
+// Merge rate breakdown
+
+module ibs_perf_chk
+  import ibs_pkg::*;
+#(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned ID_COUNT = RD_IDS,
+    parameter int unsigned TAGS = 2 * RD_IDS
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     job_start,
+    input logic        [      12:0] num_runs,
+    input logic        [AXI_ID_W-1:0] arid,
+    input logic                     arvalid,
+    input logic                     arready,
+    input logic        [       7:0] arlen,
+    input logic        [AXI_ID_W-1:0] rid,
+    input logic                     rvalid,
+    input logic                     rready,
+    input logic                     rlast,
+    input logic                     load_take,
+    input logic        [LEVELS-1:0] load_run,
+    input logic                     refill_take,
+    input logic        [LEVELS-1:0] refill_run,
+    input logic                     avail_valid,
+    input logic        [LEVELS-1:0] avail_run,
+    input logic        [       2:0] avail_count,
+    input logic                     avail_last,
+    input logic                     pop_valid,
+    input logic        [LEVELS-1:0] pop_run,
+    input logic                     root_req,
+    input logic                     root_valid,
+    input logic                     root_fin,
+    input logic                     pred_hold,
+    input logic                     beat_valid,
+    input logic                     beat_ready,
+    input logic        [ID_COUNT-1:0] id_busy,
+    input logic                     request_waiting,
+    input logic                     chunk_ar,
+    input logic        [       7:0] chunk_ar_tag,
+    input logic        [MAX_RUN_W-1:0] tag_run[TAGS]
+);
+
+  localparam int unsigned RUNS = 2 ** LEVELS;
+  localparam int unsigned REPORT_MIN = 50_000;
+
+  typedef enum byte {
+    CAUSE_BUSY,
+    CAUSE_OUTPUT,
+    CAUSE_PREDICTOR,
+    CAUSE_NO_ARID,
+    CAUSE_STAGING,
+    CAUSE_IN_FLIGHT,
+    CAUSE_NO_REQUEST,
+    CAUSE_QUEUED,
+    CAUSE_OTHER,
+    CAUSE_COUNT
+  } cause_e;
+
+  typedef struct {
+    longint unsigned at;
+    int unsigned loop;
+    int unsigned gap;
+    int unsigned bus;
+  } ar_sample_t;
+
+  // Per-run leaf and request state
+  int vis[RUNS];
+  int pend_req[RUNS];
+  int pend_ar[RUNS];
+  bit last_seen[RUNS];
+  int n_flight;
+  int n_queued;
+  int n_unrequested;
+
+  // Per-ID bus state
+  longint unsigned ar_at[ID_COUNT];
+  longint unsigned rlast_at[ID_COUNT];
+  bit seen_ar[ID_COUNT];
+  bit seen_rlast[ID_COUNT];
+  bit open_id[ID_COUNT];
+  int unsigned beats_done[ID_COUNT];
+  int unsigned beats_all[ID_COUNT];
+  longint unsigned lat_min;
+
+  longint unsigned now = 0;
+  int credit;
+  bit active;
+  longint unsigned root_cycles[$];
+  cause_e cause_at[$];
+  byte in_use_at[$];
+  bit ar_lost_at[$];
+  bit r_wait_at[$];
+  ar_sample_t samples[$];
+
+  function automatic int leaf_class(int unsigned r);
+    if (r >= 32'(num_runs) || vis[r] > 0 || last_seen[r]) return 0;
+    if (pend_ar[r] > 0) return 1;
+    if (pend_req[r] > 0) return 2;
+    return 3;
+  endfunction
+
+  function automatic void count_leaf(int unsigned r, int sign);
+    case (leaf_class(r))
+      1: n_flight += sign;
+      2: n_queued += sign;
+      3: n_unrequested += sign;
+      default: ;
+    endcase
+  endfunction
+
+  // Start every job from empty leaves with nothing requested
+  task automatic clear_job();
+    for (int r = 0; r < RUNS; r++) begin
+      vis[r] = 0;
+      pend_req[r] = 0;
+      pend_ar[r] = 0;
+      last_seen[r] = 0;
+    end
+    n_flight = 0;
+    n_queued = 0;
+    n_unrequested = 32'(num_runs);
+    credit = 0;
+    active = 1;
+    root_cycles.delete();
+    cause_at.delete();
+    in_use_at.delete();
+    ar_lost_at.delete();
+    r_wait_at.delete();
+    samples.delete();
+  endtask
+
+  // Print the breakdown over the middle 80% of the root entries
+  task automatic report();
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned first;
+    longint unsigned span;
+    longint unsigned causes[CAUSE_COUNT];
+    longint unsigned in_use_sum;
+    longint unsigned ar_lost;
+    longint unsigned r_wait;
+    longint unsigned loops;
+    longint unsigned loop_sum;
+    longint unsigned loop_max;
+    longint unsigned gap_sum;
+    longint unsigned bus_sum;
+    string names[CAUSE_COUNT];
+    names = '{
+        "entry out",
+        "write or output back-pressure",
+        "predictor hold",
+        "no free ARID",
+        "payload write held by staging",
+        "leaf empty, refill in flight",
+        "leaf empty, refill not requested",
+        "leaf empty, request queued with an ARID free",
+        "other (tree pipeline)"
+    };
+    if (root_cycles.size() < REPORT_MIN) return;
+    first = root_cycles[0];
+    low = root_cycles[root_cycles.size() / 10];
+    high = root_cycles[root_cycles.size() - 1 - root_cycles.size() / 10];
+    span = high - low;
+    foreach (causes[i]) causes[i] = 0;
+    in_use_sum = 0;
+    ar_lost = 0;
+    r_wait = 0;
+    for (longint unsigned c = low; c < high; c++) begin
+      causes[cause_at[c-first]]++;
+      in_use_sum += longint'(in_use_at[c-first]);
+      ar_lost += longint'(ar_lost_at[c-first]);
+      r_wait += longint'(r_wait_at[c-first]);
+    end
+    loops = 0;
+    loop_sum = 0;
+    loop_max = 0;
+    gap_sum = 0;
+    bus_sum = 0;
+    foreach (samples[i]) begin
+      if (samples[i].at >= low && samples[i].at < high) begin
+        loops++;
+        loop_sum += longint'(samples[i].loop);
+        gap_sum += longint'(samples[i].gap);
+        bus_sum += longint'(samples[i].bus);
+        if (longint'(samples[i].loop) > loop_max) loop_max = longint'(samples[i].loop);
+      end
+    end
+    $display("perf: steady-state window cycles %0d to %0d (%0d cycles, middle 80%% of %0d root entries)",
+             low, high, span, root_cycles.size());
+    if (loops > 0) begin
+      $display("MEASURE perf_arid_loop %0.1f cycles mean, %0d max (AR to next AR of one ID, %0d loops)",
+               real'(loop_sum) / real'(loops), loop_max, loops);
+      $display("perf: ARID loop parts: AR to RLAST %0.1f, RLAST to next AR %0.1f, first-beat latency %0d",
+               real'(bus_sum) / real'(loops), real'(gap_sum) / real'(loops), lat_min);
+    end
+    $display("MEASURE perf_ids_in_use %0.1f mean (ARIDs between AR and RLAST)",
+             real'(in_use_sum) / real'(span));
+    $display("perf: cycles with AR idle while an ARID is free and a request waits: %0d", ar_lost);
+    $display("perf: cycles with a due beat waiting for the R channel: %0d", r_wait);
+    $display("perf: root output by cause over the window:");
+    for (int i = 0; i < CAUSE_COUNT; i++) begin
+      $display("perf:   %-46s %8d cycles  %6.3f%%", names[i], causes[i],
+               100.0 * real'(causes[i]) / real'(span));
+    end
+  endtask
+
+  // Follow leaves, requests, bursts and the root, one cycle at a time
+  always @(posedge clk) begin
+    now++;
+    if (!rst_n) begin
+      active = 0;
+      lat_min = 0;
+      foreach (open_id[i]) begin
+        open_id[i] = 0;
+        seen_ar[i] = 0;
+        seen_rlast[i] = 0;
+      end
+    end else begin
+      int unsigned in_use;
+      int unsigned due_waiting;
+      cause_e cause;
+
+      if (job_start) clear_job();
+
+      // Requests taken by the read scheduler
+      if (load_take) begin
+        count_leaf(32'(load_run), -1);
+        pend_req[load_run]++;
+        count_leaf(32'(load_run), 1);
+      end
+      if (refill_take && !last_seen[refill_run]) begin
+        count_leaf(32'(refill_run), -1);
+        pend_req[refill_run]++;
+        count_leaf(32'(refill_run), 1);
+      end
+
+      // First attempts of chunk bursts on the bus
+      if (chunk_ar) begin
+        int unsigned r;
+        r = 32'(tag_run[chunk_ar_tag]);
+        if (r < RUNS && !last_seen[r]) begin
+          count_leaf(r, -1);
+          pend_ar[r]++;
+          count_leaf(r, 1);
+        end
+      end
+
+      // Keys made visible and popped
+      if (avail_valid) begin
+        count_leaf(32'(avail_run), -1);
+        vis[avail_run] += int'(avail_count);
+        if (pend_req[avail_run] > 0) pend_req[avail_run]--;
+        if (pend_ar[avail_run] > 0) pend_ar[avail_run]--;
+        if (avail_last) last_seen[avail_run] = 1;
+        count_leaf(32'(avail_run), 1);
+      end
+      if (pop_valid) begin
+        count_leaf(32'(pop_run), -1);
+        vis[pop_run]--;
+        count_leaf(32'(pop_run), 1);
+      end
+
+      // Bus side of every ARID
+      if (arvalid && arready) begin
+        if (seen_ar[arid] && seen_rlast[arid]) begin
+          ar_sample_t s;
+          s.at = now;
+          s.loop = 32'(now - ar_at[arid]);
+          s.gap = 32'(now - rlast_at[arid]);
+          s.bus = 32'(rlast_at[arid] - ar_at[arid]);
+          if (active) samples.push_back(s);
+        end
+        ar_at[arid] = now;
+        seen_ar[arid] = 1;
+        seen_rlast[arid] = 0;
+        open_id[arid] = 1;
+        beats_done[arid] = 0;
+        beats_all[arid] = 32'(arlen) + 1;
+      end
+      in_use = 0;
+      due_waiting = 0;
+      for (int i = 0; i < ID_COUNT; i++) begin
+        if (open_id[i]) begin
+          in_use++;
+          if (lat_min != 0 && now >= ar_at[i] + lat_min + longint'(beats_done[i]) &&
+              !(rvalid && rready && 32'(rid) == i)) begin
+            due_waiting++;
+          end
+        end
+      end
+      if (rvalid && rready && open_id[rid]) begin
+        if (beats_done[rid] == 0 && (lat_min == 0 || now - ar_at[rid] < lat_min)) begin
+          lat_min = now - ar_at[rid];
+        end
+        beats_done[rid]++;
+        if (rlast) begin
+          open_id[rid] = 0;
+          seen_rlast[rid] = 1;
+          rlast_at[rid] = now;
+        end
+      end
+
+      // Grants from the output assembler
+      credit += int'(root_req) - int'(root_valid);
+
+      // Name the reason for every cycle without a root entry
+      if (root_valid) begin
+        cause = CAUSE_BUSY;
+      end else if (credit <= 0) begin
+        cause = CAUSE_OUTPUT;
+      end else if (pred_hold) begin
+        cause = CAUSE_PREDICTOR;
+      end else if (n_queued > 0 && id_busy == '1) begin
+        cause = CAUSE_NO_ARID;
+      end else if (beat_valid && !beat_ready) begin
+        cause = CAUSE_STAGING;
+      end else if (n_flight > 0) begin
+        cause = CAUSE_IN_FLIGHT;
+      end else if (n_unrequested > 0) begin
+        cause = CAUSE_NO_REQUEST;
+      end else if (n_queued > 0) begin
+        cause = CAUSE_QUEUED;
+      end else begin
+        cause = CAUSE_OTHER;
+      end
+
+      if (active && (root_cycles.size() > 0 || (root_valid && !root_fin))) begin
+        cause_at.push_back(cause);
+        in_use_at.push_back(byte'(in_use));
+        ar_lost_at.push_back(!(arvalid && arready) && id_busy != '1 && request_waiting);
+        r_wait_at.push_back(due_waiting > 0);
+      end
+      if (active && root_valid && !root_fin) root_cycles.push_back(now);
+
+      if (active && root_valid && root_fin) begin
+        report();
+        active = 0;
+      end
+    end
+  end
+
+endmodule
+
+bind ibs_top ibs_perf_chk #(
+    .LEVELS(LEVELS)
+) u_perf_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start      (job_link.start),
+    .num_runs       (job_link.cfg.num_runs),
+    .arid           (m_axi_rd_arid),
+    .arvalid        (m_axi_rd_arvalid),
+    .arready        (m_axi_rd_arready),
+    .arlen          (m_axi_rd_arlen),
+    .rid            (m_axi_rd_rid),
+    .rvalid         (m_axi_rd_rvalid),
+    .rready         (m_axi_rd_rready),
+    .rlast          (m_axi_rd_rlast),
+    .load_take      (load_link.valid && load_link.ready),
+    .load_run       (load_link.run),
+    .refill_take    (refill_link.valid && refill_link.ready),
+    .refill_run     (refill_link.run),
+    .avail_valid    (key_link.avail_valid),
+    .avail_run      (key_link.avail_run),
+    .avail_count    (key_link.avail_count),
+    .avail_last     (key_link.avail_last),
+    .pop_valid      (key_link.pop_valid),
+    .pop_run        (key_link.pop_run),
+    .root_req       (root_link.req),
+    .root_valid     (root_link.valid),
+    .root_fin       (root_link.fin),
+    .pred_hold      (tree_evt.pred_hold),
+    .beat_valid     (beat_link.valid),
+    .beat_ready     (beat_link.ready),
+    .id_busy        (u_read_sched.id_busy),
+    .request_waiting(!u_read_sched.arq_empty || u_read_sched.retry_hold),
+    .chunk_ar       (u_read_sched.ar_fire && !u_read_sched.ar_ctrl_q && !u_read_sched.ar_retry_q),
+    .chunk_ar_tag   (u_read_sched.ar_req_q.tag),
+    .tag_run        (u_read_sched.tag_run)
+);
