@@ -3,4 +3,7 @@ rtl/read/ibs_read_queue.sv
 rtl/read/ibs_read_issue.sv
 rtl/read/ibs_read_beats.sv
 rtl/read/ibs_read_ctrl.sv
+rtl/read/ibs_read_ids.sv
+rtl/read/ibs_read_tags.sv
+rtl/read/ibs_read_timer.sv
 rtl/read/ibs_read_sched.sv

@@ -374,9 +374,9 @@ bind ibs_top ibs_perf_chk #(
     .pred_hold      (tree_evt.pred_hold),
     .beat_valid     (beat_link.valid),
     .beat_ready     (beat_link.ready),
-    .id_busy        (u_read_sched.id_busy),
+    .id_busy        (u_read_sched.u_ids.id_busy),
     .request_waiting(!u_read_sched.arq_empty || u_read_sched.retry_hold),
     .chunk_ar       (u_read_sched.ar_fire && !u_read_sched.ar_ctrl_q && !u_read_sched.ar_retry_q),
     .chunk_ar_tag   (u_read_sched.ar_req_q.tag),
-    .tag_run        (u_read_sched.tag_run)
+    .tag_run        (u_read_sched.u_tags.tag_run)
 );

@@ -124,6 +124,6 @@ bind ibs_read_sched ibs_read_chk #(
     .rsp_err    (ctrl.rsp_err),
     .rsp_tag    (ctrl.rsp_tag),
     .err        (err.err),
-    .id_busy    (id_busy),
+    .id_busy    (u_ids.id_busy),
     .r_open     (r_open)
 );

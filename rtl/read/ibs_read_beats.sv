@@ -422,11 +422,11 @@ module ibs_read_beats
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign beat_valid = !fifo_empty && head.to_stage;
-  assign beat_run   = LEVELS'(head.run);
-  assign beat_half  = head.half;
-  assign beat_num   = head.beat;
-  assign beat_data  = head.data;
-  assign beat_seed  = head.seed;
+  assign beat_run = LEVELS'(head.run);
+  assign beat_half = head.half;
+  assign beat_num = head.beat;
+  assign beat_data = head.data;
+  assign beat_seed = head.seed;
   assign beat_seed_slot = head.seed_slot;
   assign beat_seed_only = head.seed_only;
 

@@ -315,8 +315,8 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s1_seed <= cand_seed;
-    s1_run <= cand_run;
-    s1_tag <= tag_next;
+    s1_run  <= cand_run;
+    s1_tag  <= tag_next;
   end
 
   // Correct the fetch state

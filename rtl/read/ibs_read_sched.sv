@@ -36,9 +36,7 @@ module ibs_read_sched
 );
 
   localparam int unsigned TAGS = 2 * ID_COUNT;
-  localparam int unsigned SLOT_W = $clog2(ID_COUNT);
   localparam int unsigned TAG_SEL_W = $clog2(TAGS);
-  localparam int unsigned SWEEP_W = TAG_SEL_W - 1;
   localparam int unsigned AR_DEPTH = 4;
   localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1);
 
@@ -58,40 +56,24 @@ module ibs_read_sched
     LOOK_TIMEOUT = 2'd3
   } look_e;
 
-  // ARID pool
-  id_mask_t id_busy;
+  // ARID pool and burst tags
   id_mask_t r_open;
   id_mask_t stale;
   id_mask_t is_ctrl;
-  logic id_free;
-  logic [AXI_ID_W-1:0] id_next;
-  logic id_pick_valid;
-  logic [AXI_ID_W-1:0] id_pick;
   logic id_cand_valid;
   logic [AXI_ID_W-1:0] id_cand;
   logic free_valid;
   logic [AXI_ID_W-1:0] free_id;
-  id_mask_t id_alloc;
-  id_mask_t id_release;
-
-  // Burst tags, which hold a chunk from issue to commit
-  tag_mask_t tag_busy;
   tag_mask_t tag_open;
-  tag_mask_t pred_pending;
-  tag_mask_t parked;
-  tag_mask_t succ_valid;
-  tag_mask_t rlast_pend;
-  tag_mask_t orphan;
-  logic [TAG_IDX_W-1:0] succ_tag[TAGS];
-  logic [MAX_RUN_W-1:0] tag_run[TAGS];
-  logic [1:0] attempt[TAGS];
   logic [AXI_ID_W-1:0] tag_id[TAGS];
   logic tag_free;
   logic [TAG_IDX_W-1:0] tag_next;
-  logic tag_pick_valid;
-  logic [TAG_IDX_W-1:0] tag_pick;
-  tag_mask_t tag_alloc;
-  tag_mask_t tag_release;
+  logic done_orphan;
+  logic done_pred_pending;
+  logic [1:0] done_attempt;
+  logic commit_succ_valid;
+  logic commit_succ_parked;
+  logic [MAX_RUN_W-1:0] time_bad_run;
 
   logic stop;
   logic flush;
@@ -114,8 +96,6 @@ module ibs_read_sched
   logic issue_ecc_uncorr;
   logic [LEVELS-1:0] issue_ecc_run;
   logic issue_idle;
-  logic link;
-  logic [TAG_SEL_W-1:0] prev_index;
   logic [INFO_CW_W-1:0] info_wdata;
 
   // AR path
@@ -214,19 +194,6 @@ module ibs_read_sched
   logic [TAG_IDX_W-1:0] succ_of_commit;
 
   // Timeout sweep over the tags
-  logic [TIME_W-1:0] now;
-  logic [SWEEP_W-1:0] sweep_index;
-  logic [TIME_W:0] time_rdata[2];
-  logic t1_valid;
-  logic [SWEEP_W-1:0] t1_index;
-  logic [1:0] t1_fresh;
-  logic t2_valid;
-  logic [SWEEP_W-1:0] t2_index;
-  logic [1:0] t2_fresh;
-  logic [TIME_W-1:0] t2_age[2];
-  logic [1:0] t2_perr;
-  logic [1:0] t2_live;
-  logic [1:0] t2_expired;
   logic [TAG_SEL_W-1:0] hit_index;
   logic expire_chunk;
   logic time_bad;
@@ -256,67 +223,79 @@ module ibs_read_sched
   assign flush = job.flush;
   assign esz   = job.cfg.esz;
 
-  // Pick the lowest free ARID and tag a cycle ahead. The held candidate is
-  // left out of the pick so the next one is ready when it is taken. With no
-  // candidate held, an ARID returned by an RLAST handshake goes straight to
-  // the AR register, so it is on the bus again in the next cycle.
-  always_comb begin
-    id_mask_t taken;
-    taken = id_busy;
-    if (id_free) begin
-      taken[SLOT_W'(id_next)] = 1'b1;
-    end
-    id_pick_valid = 1'b0;
-    id_pick = '0;
-    for (int i = ID_COUNT - 1; i >= 0; i--) begin
-      if (!taken[i]) begin
-        id_pick_valid = 1'b1;
-        id_pick = AXI_ID_W'(i);
-      end
-    end
-  end
+  // ARID pool
+  ibs_read_ids #(
+      .ID_COUNT(ID_COUNT)
+  ) u_ids (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .ar_load         (ar_load),
+      .ar_load_ctrl    (use_ctrl),
+      .ar_fire         (ar_fire),
+      .ar_pending_chunk(ar_valid_q && !ar_ctrl_q),
+      .ar_id           (ar_id_q),
+      .free_valid      (free_valid),
+      .free_id         (free_id),
+      .expire_valid    (expire_chunk || time_bad),
+      .expire_id       (tag_id[hit_index]),
+      .ctrl_expired    (ctrl_expired),
+      .ctrl_id         (ctrl_id),
+      .cand_valid      (id_cand_valid),
+      .cand            (id_cand),
+      .r_open          (r_open),
+      .stale           (stale),
+      .is_ctrl         (is_ctrl)
+  );
 
-  always_comb begin
-    tag_mask_t taken;
-    taken = tag_busy;
-    if (tag_free) begin
-      taken[TAG_SEL_W'(tag_next)] = 1'b1;
-    end
-    tag_pick_valid = 1'b0;
-    tag_pick = '0;
-    for (int i = TAGS - 1; i >= 0; i--) begin
-      if (!taken[i]) begin
-        tag_pick_valid = 1'b1;
-        tag_pick = TAG_IDX_W'(i);
-      end
-    end
-  end
-
-  assign id_cand_valid = id_free || free_valid;
-  assign id_cand = id_free ? id_next : free_id;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      id_free  <= 1'b0;
-      tag_free <= 1'b0;
-    end else begin
-      if (!id_free || ar_load) begin
-        id_free <= id_pick_valid || (free_valid && !(ar_load && !id_free));
-      end
-      if (!tag_free || issue_take) begin
-        tag_free <= tag_pick_valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!id_free || ar_load) begin
-      id_next <= id_pick_valid ? id_pick : free_id;
-    end
-    if (!tag_free || issue_take) begin
-      tag_next <= tag_pick;
-    end
-  end
+  // Burst tags
+  ibs_read_tags #(
+      .LEVELS(LEVELS),
+      .TAGS  (TAGS)
+  ) u_tags (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .issue_take        (issue_take),
+      .issue_run         (issue_run),
+      .release_valid     (release_valid),
+      .release_tag       (release_tag),
+      .burst_valid       (burst_valid),
+      .burst_tag         (burst_tag),
+      .burst_run         (burst_info.run),
+      .burst_prev_valid  (burst_prev_valid),
+      .burst_prev_tag    (burst_prev_tag),
+      .ar_fire_chunk     (ar_fire && !ar_ctrl_q),
+      .ar_tag            (ar_index),
+      .ar_id             (ar_id_q),
+      .end_open          (end_valid && !end_ctrl && !end_stale),
+      .end_tag           (end_tag),
+      .done_valid        (done_valid),
+      .done_tag          (done_index),
+      .done_fail         (done_outcome != OUT_OKAY && !retry_push),
+      .done_park         (done_live && done_outcome == OUT_OKAY && !commit_push),
+      .retry_push        (retry_push),
+      .commit_go         (commit_go),
+      .commit_tag        (l2_index),
+      .drop_hold         (stop && retry_hold),
+      .drop_hold_tag     (retry_hold_req.tag),
+      .drop_queued       (arq_drop),
+      .drop_queued_tag   (arq_head.tag),
+      .drop_retry        (stop && !retry_empty),
+      .drop_retry_tag    (retry_head),
+      .look_tag          (hit_index),
+      .free              (tag_free),
+      .next              (tag_next),
+      .open              (tag_open),
+      .done_orphan       (done_orphan),
+      .done_pred_pending (done_pred_pending),
+      .done_attempt      (done_attempt),
+      .commit_succ_valid (commit_succ_valid),
+      .commit_succ       (succ_of_commit),
+      .commit_succ_parked(commit_succ_parked),
+      .tag_id            (tag_id),
+      .look_run          (time_bad_run)
+  );
 
   ibs_read_issue #(
       .LEVELS  (LEVELS),
@@ -362,11 +341,6 @@ module ibs_read_sched
       .idle            (issue_idle)
   );
 
-  // Chain a chunk behind its predecessor when that one is not added yet
-  assign prev_index = TAG_SEL_W'(burst_prev_tag);
-  assign link = burst_prev_valid && 32'(burst_prev_tag) < TAGS && burst_prev_tag != burst_tag &&
-      tag_busy[prev_index] && tag_run[prev_index] == burst_info.run &&
-      !(commit_go && l2_tag == burst_prev_tag);
 
   ibs_secded_enc #(
       .DATA_W(INFO_W)
@@ -515,14 +489,13 @@ module ibs_read_sched
 
   assign m_axi_rd_rready = rready && rst_n;
   assign done_index = TAG_SEL_W'(done_tag);
-  assign done_live = done_valid && !flush && !orphan[done_index];
+  assign done_live = done_valid && !flush && !done_orphan;
 
   // Queue finished attempts
   assign commit_push = done_live && done_outcome == OUT_OKAY &&
-      (!pred_pending[done_index] ||
-       (commit_go && succ_valid[l2_index] && succ_of_commit == done_tag));
+      (!done_pred_pending || (commit_go && commit_succ_valid && succ_of_commit == done_tag));
   assign retry_push = done_live && done_outcome == OUT_SLVERR && !stop &&
-      attempt[done_index] < 2'(RD_RETRIES);
+      done_attempt < 2'(RD_RETRIES);
 
   // Unused FIFO status outputs are left open.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -646,12 +619,11 @@ module ibs_read_sched
     l2_sum <= sum_rdata.sum;
   end
 
-  assign l2_index = TAG_SEL_W'(l2_tag);
+  assign l2_index  = TAG_SEL_W'(l2_tag);
   // Commit nothing once the job has failed. A chunk issued after its
   // predecessor failed for good is not chained, and would otherwise be shown
   // to staging out of order.
   assign commit_go = l2_valid && l2_kind == LOOK_COMMIT && !l2_uncorr && !job_failed;
-  assign succ_of_commit = succ_tag[l2_index];
 
   // Add a committed chunk to the job totals and show it to staging
   always_ff @(posedge clk) begin
@@ -714,7 +686,7 @@ module ibs_read_sched
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       chain_valid <= 1'b0;
-    end else if (commit_go && succ_valid[l2_index] && parked[TAG_SEL_W'(succ_of_commit)]) begin
+    end else if (commit_go && commit_succ_valid && commit_succ_parked) begin
       chain_valid <= 1'b1;
     end else if (chain_valid) begin
       chain_valid <= 1'b0;
@@ -742,80 +714,26 @@ module ibs_read_sched
     end
   end
 
-  // Sweep the issue times of the tags
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now <= '0;
-      sweep_index <= '0;
-      t1_valid <= 1'b0;
-      t2_valid <= 1'b0;
-    end else begin
-      now <= now + 1'b1;
-      sweep_index <= sweep_index + 1'b1;
-      t1_valid <= 1'b1;
-      t2_valid <= t1_valid;
-    end
-  end
-
-  // Keep even and odd tags in separate banks so the sweep covers every tag in 128 cycles
-  for (genvar b = 0; b < 2; b++) begin : g_time
-    ibs_ram_1r1w #(
-        .WIDTH(TIME_W + 1),
-        .DEPTH(TAGS / 2)
-    ) u_time (
-        .clk  (clk),
-        .we   (ar_fire && !ar_ctrl_q && ar_index[0] == 1'(b)),
-        .waddr(ar_index[TAG_SEL_W-1:1]),
-        .wdata({^now, now}),
-        .re   (1'b1),
-        .raddr(sweep_index),
-        .rdata(time_rdata[b])
-    );
-
-    always_ff @(posedge clk) begin
-      t1_fresh[b] <= !(ar_fire && !ar_ctrl_q && ar_index == {sweep_index, 1'(b)});
-      t2_fresh[b] <= t1_fresh[b] && !(ar_fire && !ar_ctrl_q && ar_index == {t1_index, 1'(b)});
-      t2_age[b]   <= now - time_rdata[b][TIME_W-1:0];
-      t2_perr[b]  <= ^time_rdata[b];
-    end
-
-    assign t2_live[b] = t2_valid && t2_fresh[b] && tag_open[{t2_index, 1'(b)}] &&
-        !stale[SLOT_W'(tag_id[{t2_index, 1'(b)}])];
-    assign t2_expired[b] = t2_live[b] && !t2_perr[b] && job.cfg.timeout != '0 &&
-        t2_age[b] > TIME_W'(job.cfg.timeout);
-  end
-
-  always_ff @(posedge clk) begin
-    t1_index <= sweep_index;
-    t2_index <= t1_index;
-  end
-
-  // Handle one tag per cycle, the other waits for the next pass
-  always_comb begin
-    hit_index = {t2_index, 1'b0};
-    if (!t2_expired[0] && (t2_expired[1] || !(t2_live[0] && t2_perr[0]))) begin
-      hit_index = {t2_index, 1'b1};
-    end
-  end
-
-  assign expire_chunk = t2_expired[hit_index[0]] && !to_pending;
-  assign time_bad = t2_live[hit_index[0]] && t2_perr[hit_index[0]] && !t2_expired[hit_index[0]];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      to_pending <= 1'b0;
-    end else if (expire_chunk) begin
-      to_pending <= 1'b1;
-    end else if (!chain_valid) begin
-      to_pending <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (expire_chunk) begin
-      to_tag <= TAG_IDX_W'(hit_index);
-    end
-  end
+  // Time the chunk bursts
+  ibs_read_timer #(
+      .ID_COUNT(ID_COUNT)
+  ) u_timer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .timeout      (job.cfg.timeout),
+      .ar_fire_chunk(ar_fire && !ar_ctrl_q),
+      .ar_tag       (ar_index),
+      .tag_open     (tag_open),
+      .stale        (stale),
+      .tag_id       (tag_id),
+      .hold         (chain_valid),
+      .expire       (expire_chunk),
+      .time_bad     (time_bad),
+      .hit_tag      (hit_index),
+      .pending      (to_pending),
+      .pending_tag  (to_tag)
+  );
 
   // Control reads
   ibs_read_ctrl u_ctrl (
@@ -859,154 +777,6 @@ module ibs_read_sched
       .idle        (ctrl_idle)
   );
 
-  // Take ARIDs at AR load and return them at RLAST
-  always_comb begin
-    id_alloc   = '0;
-    id_release = '0;
-    if (ar_load) begin
-      id_alloc[SLOT_W'(id_cand)] = 1'b1;
-    end
-    if (free_valid) begin
-      id_release[SLOT_W'(free_id)] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      id_busy <= '0;
-      r_open  <= '0;
-      stale   <= '0;
-      is_ctrl <= '0;
-    end else begin
-      id_busy <= (id_busy & ~id_release) | id_alloc;
-      if (ar_load) begin
-        is_ctrl[SLOT_W'(id_cand)] <= use_ctrl;
-        stale[SLOT_W'(id_cand)]   <= 1'b0;
-      end
-      if (ar_fire) begin
-        r_open[SLOT_W'(ar_id_q)] <= 1'b1;
-      end
-      if (free_valid) begin
-        r_open[SLOT_W'(free_id)] <= 1'b0;
-      end
-      // An ID freed by RLAST in the cycle its deadline passes may already be
-      // taken again, so the new burst must not inherit the stale mark.
-      if ((expire_chunk || time_bad) && !(ar_load && id_cand == tag_id[hit_index])) begin
-        stale[SLOT_W'(tag_id[hit_index])] <= 1'b1;
-      end
-      if (ctrl_expired && !(ar_load && id_cand == ctrl_id)) begin
-        stale[SLOT_W'(ctrl_id)] <= 1'b1;
-      end
-      if (flush) begin
-        stale <= stale | (r_open & ~is_ctrl);
-        if (ar_valid_q && !ar_ctrl_q) begin
-          stale[SLOT_W'(ar_id_q)] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Take tags at issue and return them at commit or at a final failure
-  always_comb begin
-    tag_alloc   = '0;
-    tag_release = '0;
-    if (issue_take) begin
-      tag_alloc[TAG_SEL_W'(tag_next)] = 1'b1;
-    end
-    if (release_valid) begin
-      tag_release[TAG_SEL_W'(release_tag)] = 1'b1;
-    end
-    if (commit_go) begin
-      tag_release[l2_index] = 1'b1;
-    end
-    if (done_valid && !flush &&
-        (orphan[done_index] || (done_outcome != OUT_OKAY && !retry_push))) begin
-      tag_release[done_index] = 1'b1;
-    end
-    if (stop && retry_hold) begin
-      tag_release[TAG_SEL_W'(retry_hold_req.tag)] = 1'b1;
-    end
-    if (arq_drop) begin
-      tag_release[TAG_SEL_W'(arq_head.tag)] = 1'b1;
-    end
-    if (stop && !retry_empty) begin
-      tag_release[TAG_SEL_W'(retry_head)] = 1'b1;
-    end
-    if (flush) begin
-      tag_release = tag_release | (tag_busy & ~rlast_pend);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_busy <= '0;
-      tag_open <= '0;
-      rlast_pend <= '0;
-      orphan <= '0;
-    end else begin
-      tag_busy <= (tag_busy & ~tag_release) | tag_alloc;
-      if (ar_fire && !ar_ctrl_q) begin
-        tag_open[ar_index] <= 1'b1;
-      end
-      // Skip stale ARIDs, whose tag may already belong to a newer burst
-      if (end_valid && !end_ctrl && !end_stale) begin
-        tag_open[TAG_SEL_W'(end_tag)]   <= 1'b0;
-        rlast_pend[TAG_SEL_W'(end_tag)] <= 1'b1;
-      end
-      if (done_valid) begin
-        rlast_pend[done_index] <= 1'b0;
-        orphan[done_index] <= 1'b0;
-      end
-      if (flush) begin
-        orphan   <= orphan | rlast_pend;
-        tag_open <= '0;
-      end
-    end
-  end
-
-  // Chunk order within a run
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      pred_pending <= '0;
-      parked <= '0;
-      succ_valid <= '0;
-    end else begin
-      if (burst_valid) begin
-        pred_pending[TAG_SEL_W'(burst_tag)] <= link;
-        parked[TAG_SEL_W'(burst_tag)] <= 1'b0;
-        succ_valid[TAG_SEL_W'(burst_tag)] <= 1'b0;
-        if (link) begin
-          succ_valid[prev_index] <= 1'b1;
-        end
-      end
-      if (done_live && done_outcome == OUT_OKAY && !commit_push) begin
-        parked[done_index] <= 1'b1;
-      end
-      if (commit_go && succ_valid[l2_index]) begin
-        succ_valid[l2_index] <= 1'b0;
-        pred_pending[TAG_SEL_W'(succ_of_commit)] <= 1'b0;
-        parked[TAG_SEL_W'(succ_of_commit)] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (burst_valid && link) begin
-      succ_tag[prev_index] <= burst_tag;
-    end
-    if (issue_take) begin
-      tag_run[TAG_SEL_W'(tag_next)] <= MAX_RUN_W'(issue_run);
-    end
-    if (retry_push) begin
-      attempt[done_index] <= attempt[done_index] + 1'b1;
-    end
-    if (burst_valid) begin
-      attempt[TAG_SEL_W'(burst_tag)] <= '0;
-    end
-    if (ar_fire && !ar_ctrl_q) begin
-      tag_id[ar_index] <= ar_id_q;
-    end
-  end
 
   // Report the fault with the highest priority this cycle
   always_comb begin
@@ -1040,7 +810,7 @@ module ibs_read_sched
     end else if (time_bad) begin
       err_next.valid = 1'b1;
       err_next.code  = ERR_STATE_ECC;
-      err_next.run   = 32'(tag_run[hit_index]);
+      err_next.run   = 32'(time_bad_run);
     end
     if (err_next.valid) begin
       err_next.unit = UNIT_READ;

@@ -244,7 +244,7 @@ module tb_read;
                    run_length[r]);
         end
       end
-      $display("IDs busy %0d, outstanding %0d, idle %0d", $countones(u_dut.id_busy),
+      $display("IDs busy %0d, outstanding %0d, idle %0d", $countones(u_dut.u_ids.id_busy),
                $countones(u_dut.r_open), job.rd_idle);
       $fatal(1, "watchdog");
     end
