@@ -31,7 +31,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - None yet. The checkpoint manager and resume job are not built.
+     - ``test-integrity`` and ``test-staging`` for the seeded order checks alone. The checkpoint manager and resume job are not built.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical

@@ -73,14 +73,16 @@ Read data into staging (``ibs_beat_if``, ``ibs_chunk_if``)
 half and the beat number within the chunk (0 to 3). The beat's entries sit in
 entry slots ``beat x entries_per_beat`` upward. Staging writes the payload and
 the normalized keys of every entry in the beat, including slots outside the
-run. ``ready`` is low only while the beat's payload bank queue is full.
+run. ``ready`` is low only while the beat's payload bank queue is full, or
+for a beat with ``seed`` set while ``ibs_seed_if.ready`` is low.
 
 A beat with ``seed`` set carries the seed entry of a resumed run (entry
 ``first - 1`` of the run load) in slot ``seed_slot``. Staging sends that
 entry's normalized key to the integrity checker on ``ibs_seed_if`` before the
 run's first chunk becomes visible. A beat with ``seed_only`` set belongs to a
 burst read only for its seed, and staging writes neither its payload nor its
-keys.
+keys. The seed beat must be transferred no later than the last beat of the
+run's first chunk, and the first chunk's event must not come before it.
 
 ``ibs_chunk_if`` makes a chunk visible after its burst completes with every
 beat ``OKAY``, in run order within each run, and never before the chunk's last
@@ -151,7 +153,10 @@ Packed 64-byte lines in output order, ``last`` on the final line of each
 CRCs (set by the integrity checker). ``runs`` holds the run index of each
 entry in the line, lane 0 first, and ``offsets`` its entry offset within the
 run. ``key`` is the normalized key of the line's last entry, which the
-checkpoint manager keeps as the last committed pair. ``bad`` marks a line that
+checkpoint manager keeps as the last committed pair. On the checked stream it
+is the key that the integrity checker derived again from the payload. ``eot``
+marks a line whose last entry carries the tile-end flag (run formation), and a
+tile end always closes its line. ``bad`` marks a line that
 holds an entry with an uncorrectable or out-of-order fault. The write manager
 issues no burst that holds a bad line or follows one. A transfer with ``eos``
 set carries no data and ends the stream.
@@ -168,6 +173,9 @@ Seeds and arrived counts (``ibs_seed_if``, ``ibs_arrive_if``)
 
 ``ibs_seed_if`` carries the normalized seed key of each resumed run from
 staging to the integrity checker, which stores it as the run's previous key.
+``valid`` is a pulse that the checker takes in every cycle. The checker keeps
+``ready`` high only while it can take every seed whose beat staging accepts in
+that cycle, so staging accepts a seed beat only while ``ready`` is high.
 ``ibs_arrive_if`` pulses once for each chunk added to the input totals, with
 the new length of the run's counted prefix, so the checkpoint manager's
 arrived-count table always matches the totals.

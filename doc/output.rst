@@ -24,10 +24,10 @@ Output assembler
      - ``start``, ``stop``, ``flush``, ``cfg.esz`` in, ``out_idle`` out
    * - ``tree``
      - ``ibs_tree_out_if.out``
-     - One ``req`` pulse per credit, entries and the ``fin`` entry in
+     - One ``req`` pulse per credit, entries with their key and ``eot``, and the ``fin`` entry in
    * - ``pay``
      - ``ibs_payload_rd_if.out``
-     - One payload read per entry
+     - One payload read per entry, with the entry's offset in its run on the response
    * - ``line``
      - ``ibs_wr_stream_if.src``
      - Packed lines and the end-of-stream transfer
@@ -51,7 +51,10 @@ with the entry's run and tag. The word comes back ``PAYLOAD_RD_LAT`` cycles
 later, is registered, and the entry is cut out of it: lane ``slot`` for
 16-byte entries, half ``slot % 2`` for 32-byte entries and the whole word for
 64-byte entries. The entry is then written into the open line at the next
-free position, and its run index goes into ``runs`` at the same position.
+free position. Its run index goes into ``runs`` and the ``rsp_offset`` of its
+payload response into ``offsets``, both at the same position. The line's
+``key`` is the tree key of the last entry placed, and ``eot`` is set when that
+entry carries the tile-end flag.
 
 A full line is held until the next entry or the ``fin`` entry arrives, so that
 the assembler knows whether it is the final line. It then enters the FIFO
@@ -60,6 +63,12 @@ open line with ``last`` set and with ``strb`` clearing the bytes past its last
 entry, so the final burst can be short. One cycle later an ``eos`` transfer
 with no data follows. A job without entries sends only the ``eos`` transfer.
 An entry whose payload word came back with ``rsp_err`` marks its line ``bad``.
+
+In run formation every tile except the last holds 8,192 entries, a multiple
+of four, and a resumed run-formation job restarts at a tile boundary. A tile
+end therefore always closes its line, and ``eot`` on a line means that its
+last entry ends a tile. The bound checker asserts that no entry is placed
+behind a tile end in the same line.
 
 With ``job.stop`` high the assembler sends no more requests, drops entries
 that still arrive and clears the open line. Lines already in the FIFO still
@@ -77,16 +86,19 @@ Integrity checker
      - Use
    * - ``job``
      - ``ibs_job_if.monitor``
-     - ``start``, ``flush``, ``cfg.opcode``, ``cfg.esz``, ``cfg.cols``, ``cfg.num_cols``
+     - ``start``, ``flush``, ``cfg.opcode``, ``cfg.esz``, ``cfg.cols``, ``cfg.num_cols``, ``seed.last_valid``, ``seed.last_key``, ``seed.last_run``
    * - ``in``, ``out``
      - ``ibs_wr_stream_if.snk``, ``.src``
      - Lines in from the assembler and out to the write manager
    * - ``pop``
      - ``ibs_pop_if.chk``
-     - Every key popped by the leaf cell
+     - Every key popped by the leaf cell, with its entry offset
+   * - ``seed``
+     - ``ibs_seed_if.chk``
+     - Seed keys of resumed runs from staging
    * - ``err``
      - ``ibs_err_if.src``
-     - ``IN_ORDER`` and ``OUT_ORDER`` faults
+     - ``IN_ORDER``, ``OUT_ORDER`` and ``ORDER_ECC`` faults
    * - ``evt``
      - ``evt_t``
      - ``in_order``, ``out_order``
@@ -94,7 +106,9 @@ Integrity checker
 Lines pass through a six-stage pipeline that never stalls, followed by a
 16-line FIFO. ``in.ready`` is high while fewer than 16 lines are held in the
 pipeline and the FIFO together, so the FIFO can never overflow. Every field
-leaves unchanged except ``sum`` and ``bad``.
+leaves unchanged except ``sum``, ``key`` and ``bad``. The pipeline is a packed
+array of flops, because each stage is read in every cycle and must not be
+mapped to a memory.
 
 **Checksum.** Each entry's CRC-64/XZ is computed in the first stage (four
 16-byte, two 32-byte or one 64-byte ``ibs_crc64``, chosen by the entry size),
@@ -108,23 +122,70 @@ cycles later each entry's (key, run) pair is compared with the pair before it,
 which for the first entry of a line is the last entry of the previous line.
 The 144-bit compare is split into two 72-bit halves over two stages. A pair
 below its predecessor marks the line ``bad``, pulses ``out_order`` and reports
-``OUT_ORDER`` with the run of the first faulty entry in the line and offset 0,
-so a line with several faults counts once. Equal pairs are in order. The first
-entry of a job has no predecessor, and in run formation (``OP_RUNFORM``) the
-first entry of every 8,192-entry tile has none either. Lines that arrive
-already marked ``bad`` are passed on without an order check, because their
-payload cannot be trusted.
+``OUT_ORDER`` with the run and the entry offset (from ``offsets``) of the first
+faulty entry in the line, so a line with several faults counts once. Equal
+pairs are in order. The re-derived key of the line's last entry replaces
+``key`` on the outgoing line, and the checkpoint manager keeps it as the last
+committed pair.
 
-**Input order.** Every pop is compared with the previous key popped from the
-same run. A table of ``2**LEVELS`` words in ``ibs_ram_1r1w`` holds each run's
-last key and pop count, and a flop vector of one valid bit per run, cleared by
-``job.start``, tells whether the run has popped in this job. The table is read
-when the pop arrives and written one cycle later. A pop that directly follows
-another pop of the same run reads the table in the cycle of that write, so it
-takes the key and count from the pipeline instead. The first pop of a run
-below its predecessor pulses ``in_order`` and reports ``IN_ORDER`` with the
-run and the entry offset, which is the number of earlier pops of the run in
-this job. Equal keys are in order. The check is off in run formation.
+The first entry of a job has no predecessor, except in a resumed merge job,
+where ``job.seed.last_valid`` makes the last committed pair
+(``seed.last_key``, ``seed.last_run``) its predecessor. In run formation
+(``OP_RUNFORM``) the predecessor is forgotten after every line with ``eot``,
+so each tile is checked on its own, and the committed pair of a resumed
+run-formation job is not used, because such a job restarts at a tile
+boundary. Lines that arrive already marked ``bad`` are passed on without an
+order check, because their payload cannot be trusted.
+
+**Input order.** The input-order check (``ibs_integrity_in``) compares every
+pop with the previous key of the same run. The last key of every run is kept
+in a table of ``2**LEVELS`` words of 141 bits in ``ibs_ram_1r1w``, each a key
+with its (141,132) SECDED code. A run that has not popped in this job holds
+key 0, which no key is below, so no valid bit per run is needed. The pop
+pipeline works as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the pop
+     - Work
+   * - 1
+     - Pop registered, table read issued, seed queue searched
+   * - 2
+     - Word returned and corrected, the pop's own key written to the table
+   * - 3
+     - Predecessor selected: the table write of cycle 1, a queued seed or the corrected word
+   * - 4
+     - Key compared with the predecessor in two 66-bit halves
+   * - 5
+     - Fault registered, reported on ``err`` one cycle later
+
+The table is written one cycle after it is read, so a pop sees every earlier
+pop except the one directly before it. The write in its read cycle is
+therefore forwarded, whether it came from a pop or a seed. A single-bit error
+in the word is corrected without any report, and the pop rewrites the word in
+any case. An uncorrectable word reports ``ORDER_ECC`` with the run and the
+pop's entry offset, and no order compare is made for that pop. A key below its
+predecessor pulses ``in_order`` and reports ``IN_ORDER`` with the run and the
+entry offset from ``pop.offset``. Equal keys are in order. Both checks are off
+in run formation, but pops still write the table.
+
+**Clearing.** Reset and ``job.flush`` start a sweep that writes key 0 with its
+code (an all-zero word) to every table word, one per cycle, over ``2**LEVELS``
+cycles. Staging runs a sweep of the same length from the same events and keeps
+``stg_idle`` low until it ends, so the next ``job.start`` always finds the
+table clear. The bound checker asserts this.
+
+**Seeds.** A resumed run with ``committed[r] > 0`` gets its seed key (the key
+of entry ``committed[r] - 1``) from staging on ``seed``. Seeds are registered
+and then wait in an eight-entry queue, which writes its oldest seed into the
+table in every cycle without a pop write. A pop whose run has a queued seed
+takes the seed as its predecessor and invalidates the queue entry, so a seed
+that has not reached the table yet still counts and is never written over a
+later key. ``seed.ready`` is high while the queue holds fewer than three
+seeds, which leaves room for the five seeds that can be on their way from
+staging's normalizer. Staging sends each seed before the run's first chunk
+becomes visible, so the seed always arrives before the run's first pop.
 
 When both checks fault in the same cycle, only the input-order fault is
 reported on ``err``. Both events still pulse.
@@ -232,11 +293,11 @@ job engine owns the outcome of a record write.
 Limits
 ------
 
-The last-key table of the input-order check stores the key and the pop count
-without SECDED, so a soft error in it can raise a false ``IN_ORDER`` fault or
-hide a real one. The input-order offsets assume that every run starts at entry
-0, which holds for merge jobs without resume. The end-of-job count and checksum
-compare is made by the job engine from ``out_count`` and ``out_sum``.
+A seed that reached the checker after the first pop of its run would be
+written over that pop's key. Staging and the read scheduler rule this out by
+sending the seed before the run's first chunk becomes visible, and no checker
+asserts it. The end-of-job count and checksum compare is made by the job
+engine from ``out_count`` and ``out_sum``.
 
 Verification
 ------------
@@ -255,9 +316,9 @@ AXI subordinate.
    * - Target
      - Covers
    * - ``test-out-asm``
-     - Random entries of every size with a tree latency of 2 to 12 cycles, lane selection, line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, random backpressure, stop and a job after it, rate with a ready sink
+     - Random entries of every size with a tree latency of 2 to 12 cycles, lane selection, line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, entry offsets from the payload responses, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink
    * - ``test-integrity``
-     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves, lines already ``bad``, the run-formation tile boundary, input-order faults with their offsets (also on back-to-back pops of one run), the table cleared between jobs
+     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and while pops stream, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset), the table cleared between jobs
    * - ``test-write-mgr``
      - W rate with a ready subordinate, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B reordering between AWIDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, records after a stop, reset in mid-traffic and transfers in the first cycle after reset
 

@@ -24,7 +24,7 @@ The unit is split into four modules.
    * - ``ibs_staging_keys``
      - Key slot banks with their encoders and read muxes
    * - ``ibs_staging_half``
-     - Per-run chunk numbers, per-half use counts, release detection, clearing sweep
+     - Per-half chunk numbers, per-half use counts, release detection, clearing sweep
 
 You must build with ``LEVELS`` of at least 3, because the payload bank select
 uses run bits 2 to 0.
@@ -74,9 +74,11 @@ The read pipeline returns the corrected word on ``pay.rsp_valid`` exactly
 #. four quarters decoded,
 #. response registered.
 
-A word with any uncorrectable quarter sets ``rsp_err``. One cycle after the
-response, staging pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``,
-``ERR_PAY_ECC``, the run and the entry offset on ``err``. A word with only
+Every response carries ``rsp_offset``, the entry's offset in its run
+(``4 x chunk + slot``, from the chunk number the half holds). A word with any
+uncorrectable quarter sets ``rsp_err``. One cycle after the response, staging
+pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``, ``ERR_PAY_ECC``,
+the run and the same entry offset on ``err``. A word with only
 corrected quarters pulses ``evt.ecc_pay_corr`` instead. Reads do not write the
 corrected word back.
 
@@ -98,16 +100,32 @@ one run are equal, the same codeword is returned twice.
 
 A chunk event is forwarded to ``keys.avail`` exactly four cycles later, which
 covers a last beat accepted in the same cycle as the event. ``avail_first``
-is ``4 x half + first`` and ``avail_eot`` is always 0.
+is ``4 x half + first``, ``avail_chunk`` is the event's ``number`` and
+``avail_eot`` is always 0.
+
+Resume seeds
+------------
+
+A beat with ``beat.seed`` set carries the seed entry of a resumed run in slot
+``seed_slot``. Its keys are normalized like those of any beat, and three
+cycles later the key of the seed slot's lane goes to the integrity checker on
+``seed`` with the beat's run. A beat with ``seed_only`` set belongs to a burst
+read only for its seed, so neither its payload nor its keys are written.
+
+The checker can hold seeds back. A beat with ``seed`` set is taken only while
+``seed.ready`` is high, which is the one case besides a full bank queue in
+which ``beat.ready`` is low. The seed therefore leaves staging at most
+``KEYNORM_LAT`` cycles after its beat, and one cycle before the chunk event of
+that beat could reach ``keys.avail``. The read scheduler must send the seed
+beat no later than the last beat of the run's first chunk.
 
 Half release
 ------------
 
-Staging counts the chunk events of each run to know the chunk number held by
-each half. The count starts at 0 for every run at each job. The chunk number
-gives the entry offset of a payload error (``chunk x 4 + slot``), and its low
-eight bits serve as a tag that tells the current chunk of a half from the
-previous one.
+Each chunk event writes its ``number`` into the half it fills. The chunk
+number gives the entry offset of every payload response (``chunk x 4 + slot``),
+also in a resumed job, and its low eight bits serve as a tag that tells the
+current chunk of a half from the previous one.
 
 Each payload read and each key pop adds one to the use count of its half, and
 a count that reaches the half's valid count marks that side done. The half is
@@ -134,10 +152,6 @@ words per half.
      - Bits
      - Written by
      - Read by
-   * - Chunk count per run
-     - 28
-     - chunk events
-     - chunk events
    * - Chunk held, payload view
      - 33
      - chunk events
@@ -169,7 +183,25 @@ Flush and reset
 ``job.flush`` and reset start a sweep that clears every half-state table over
 ``2**LEVELS`` cycles. ``job.stg_idle`` stays low during the sweep and while any
 payload write, normalizer stage, delayed chunk event or refill request is in
-flight. Payload and key contents are not cleared.
+flight. Payload and key contents are not cleared. The integrity checker's
+last-key table is cleared by a sweep of the same length from the same events,
+and relies on ``stg_idle`` to keep the next job from starting before its
+sweep ends.
+
+Planting a payload fault
+------------------------
+
+A testbench can plant an uncorrectable error in a staging payload slot in the
+middle of a job by flipping two bits of one 137-bit quarter of the stored
+word. The stored words are the array ``mem`` of each bank's RAM model,
+``u_staging.u_pay.g_bank[b].u_ram.g_model.mem[a]``, where ``b`` and ``a``
+follow from the run, half and word by the bank table above. Quarter q holds
+data bits ``137 x q`` to ``137 x q + 127``. Flip the bits after the beat has
+been written (the bank queue drains within a few cycles of the beat) and
+before the entry is read, and the next read of any entry in that word returns
+``rsp_err`` and reports ``PAY_ECC``. The model exists in every simulation
+build, because only the layout build (``IBS_ASAP7``) maps the banks to
+macros. ``test-staging`` plants its payload faults this way.
 
 Key normalizer
 --------------
@@ -231,8 +263,12 @@ that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
        payload read, and a half read entirely before its keys are popped.
        A key read in the cycle its ``avail`` arrives, after a beat and chunk
        event in one cycle. Bank queue backpressure with reads of still-queued
-       words. Single and
-       double payload flips, planted in the bank array. Reset during traffic.
+       words. Entry offsets on every payload response and chunk numbers on
+       ``avail``. Single and double payload flips, planted in the bank array.
+       Seed keys of every entry size from a first chunk's beat and from
+       seed-only bursts (which must leave the half's payload and keys as they
+       were), and a seed beat held while ``seed.ready`` is low. Reset during
+       traffic.
 
 ``test-staging`` runs the bench at ``LEVELS`` = 8 and at ``LEVELS`` = 12. Its
 16-byte rate case sends one beat and one payload read in every cycle, to runs
@@ -243,8 +279,5 @@ no stall. Both sizes measure 1.000.
 Limitations
 -----------
 
-The chunk count of a run starts at 0, so for a run that resumes from a
-checkpoint the reported entry offset counts from the resumed first chunk.
-Carrying the chunk number on ``ibs_chunk_if`` would remove this. The use
-counts tell chunks apart by an eight-bit tag, which is safe because
+The use counts tell chunks apart by an eight-bit tag, which is safe because
 consecutive chunks in one half differ by two.

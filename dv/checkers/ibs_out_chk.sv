@@ -1,7 +1,8 @@
 // Output side checkers
 
 module ibs_out_asm_chk #(
-    parameter int unsigned CREDITS = 32
+    parameter int unsigned CREDITS = 32,
+    parameter int unsigned LINE_W  = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,10 +20,13 @@ module ibs_out_asm_chk #(
     input logic fifo_full,
     input logic line_valid,
     input logic line_ready,
-    input logic [677:0] line_fields,
+    input logic [LINE_W-1:0] line_fields,
     input logic [2:0] line_count,
     input logic [2:0] per_line,
-    input logic line_eos
+    input logic line_eos,
+    input logic place,
+    input logic place_eot,
+    input logic [2:0] fill
 );
   int outstanding;
 
@@ -63,15 +67,35 @@ module ibs_out_asm_chk #(
       line_valid && !line_eos |-> line_count != '0 && line_count <= per_line);
 
   assert property (@(posedge clk) disable iff (!rst_n) line_valid && line_eos |-> line_count == '0);
+
+  // A tile end closes its line, or only the job end follows it
+  logic eot_open;
+  logic line_full;
+
+  assign line_full = fill == per_line ? per_line == 3'd1 : fill + 3'd1 == per_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      eot_open <= 1'b0;
+    end else if (place) begin
+      eot_open <= place_eot && !line_full;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush) eot_open |-> !place);
 endmodule
 
-module ibs_integrity_chk (
+module ibs_integrity_chk #(
+    parameter int unsigned LINE_W = 1
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic start,
+    input logic sweeping,
     input logic out_valid,
     input logic out_ready,
-    input logic [693:0] out_fields,
+    input logic [LINE_W-1:0] out_fields,
     input logic push,
     input logic fifo_full,
     input logic stage_eos,
@@ -81,6 +105,7 @@ module ibs_integrity_chk (
     input logic norm_low_valid,
     input logic norm_high_valid,
     input logic in_fault,
+    input logic ecc_fault,
     input logic out_fault,
     input logic err_valid
 );
@@ -105,7 +130,11 @@ module ibs_integrity_chk (
   ));
 
   // A fault is always reported
-  assert property (@(posedge clk) disable iff (!rst_n) in_fault || out_fault |=> err_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_fault || ecc_fault || out_fault |=>
+      err_valid);
+
+  // The last-key table is clear before a job starts
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !sweeping);
 endmodule
 
 module ibs_write_mgr_chk (
@@ -190,7 +219,9 @@ module ibs_write_mgr_chk (
   end
 endmodule
 
-bind ibs_out_asm ibs_out_asm_chk u_out_asm_chk (
+bind ibs_out_asm ibs_out_asm_chk #(
+    .LINE_W($bits(head))
+) u_out_asm_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (job.flush),
@@ -210,16 +241,23 @@ bind ibs_out_asm ibs_out_asm_chk u_out_asm_chk (
     .line_fields  (head),
     .line_count   (line.count),
     .per_line     (per_line),
-    .line_eos     (line.eos)
+    .line_eos     (line.eos),
+    .place        (entry.valid && !entry.fin),
+    .place_eot    (entry.eot),
+    .fill         (fill)
 );
 
-bind ibs_integrity ibs_integrity_chk u_integrity_chk (
+bind ibs_integrity ibs_integrity_chk #(
+    .LINE_W($bits(head))
+) u_integrity_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (job.flush),
     .out_valid      (out.valid),
     .out_ready      (out.ready),
     .out_fields     (head),
+    .start          (job.start),
+    .sweeping       (in_sweeping),
     .push           (stage_valid[5]),
     .fifo_full      (fifo_full),
     .stage_eos      (stage[3].eos),
@@ -229,6 +267,7 @@ bind ibs_integrity ibs_integrity_chk u_integrity_chk (
     .norm_low_valid (norm_low_valid),
     .norm_high_valid(norm_high_valid),
     .in_fault       (in_fault),
+    .ecc_fault      (ecc_fault),
     .out_fault      (out_fault),
     .err_valid      (err.err.valid)
 );

@@ -9,6 +9,8 @@ module ibs_staging_chk #(
     input logic              beat_valid,
     input logic              beat_ready,
     input logic              bank_ready,
+    input logic              beat_seed,
+    input logic              seed_ready,
     input logic              chunk_valid,
     input logic [       2:0] chunk_count,
     input logic              chunk_last,
@@ -28,8 +30,9 @@ module ibs_staging_chk #(
 );
   import ibs_pkg::*;
 
-  // Beats stall only on a full bank queue
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |-> !bank_ready);
+  // Beats stall only on a full bank queue or a seed the checker cannot take
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |->
+      !bank_ready || (beat_seed && !seed_ready));
 
   // Chunk events
   assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> chunk_count <= 3'd4);
@@ -68,6 +71,8 @@ bind ibs_staging ibs_staging_chk #(
     .beat_valid   (beat.valid),
     .beat_ready   (beat.ready),
     .bank_ready   (pay_wr_ready),
+    .beat_seed    (beat.seed),
+    .seed_ready   (seed.ready),
     .chunk_valid  (chunk.valid),
     .chunk_count  (chunk.count),
     .chunk_last   (chunk.last),

@@ -10,6 +10,7 @@ module ibs_integrity #(
     ibs_wr_stream_if.snk in,
     ibs_wr_stream_if.src out,
     ibs_pop_if.chk pop,
+    ibs_seed_if.chk seed,
     ibs_err_if.src err,
     output ibs_pkg::evt_t evt
 );
@@ -19,14 +20,9 @@ module ibs_integrity #(
   localparam int unsigned LANE_W = AXI_DATA_W / LANES;
   localparam int unsigned PAIR_W = KEY_W + MAX_RUN_W;
   localparam int unsigned HALF_W = PAIR_W / 2;
-  localparam int unsigned KEY_HALF_W = KEY_W / 2;
   localparam int unsigned STAGES = 6;
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned HELD_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned TILE_W = 13;
-  localparam int unsigned RUNS = 2 ** LEVELS;
-  localparam int unsigned WORDS = (RUNS + 63) / 64;
-  localparam int unsigned COUNT_W = RUN_LEN_W;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -34,23 +30,21 @@ module ibs_integrity #(
     logic [2:0] count;
     logic [CRC_W-1:0] checksum;
     logic [LANES-1:0][MAX_RUN_W-1:0] runs;
+    logic [LANES-1:0][RUN_LEN_W-1:0] offsets;
+    logic [KEY_W-1:0] key;
     logic last;
+    logic eot;
     logic eos;
     logic bad;
   } line_t;
 
-  typedef struct packed {
-    logic [COUNT_W-1:0] count;
-    logic [KEY_W-1:0]   key;
-  } last_t;
-
-  // Line pipeline
+  // Line pipeline, kept in flops rather than a memory because every stage is read at once
   logic in_fire;
   logic [HELD_W-1:0] held;
   logic [STAGES-1:0] stage_valid;
-  line_t stage[STAGES];
-  logic tile_start[STAGES];
-  logic [TILE_W-1:0] tile_pos;
+  line_t [STAGES-1:0] stage;
+  logic [STAGES-1:0] tile_start;
+  logic after_eot;
   // FIFO and normalizer status kept for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_full;
@@ -58,6 +52,7 @@ module ibs_integrity #(
   logic norm4_valid;
   logic norm_low_valid;
   logic norm_high_valid;
+  logic in_sweeping;
   /* verilator lint_on UNUSEDSIGNAL */
   line_t head;
   logic out_fire;
@@ -83,32 +78,21 @@ module ibs_integrity #(
   logic [LANES-1:0] low_lt;
   logic [LANES-1:0] order_fault;
   logic [LANES-1:0][MAX_RUN_W-1:0] fault_runs;
+  logic [LANES-1:0][RUN_LEN_W-1:0] fault_offsets;
   logic line_fault;
   logic [MAX_RUN_W-1:0] fault_run;
+  logic [RUN_LEN_W-1:0] fault_offset;
   logic out_fault;
   logic [MAX_RUN_W-1:0] out_fault_run;
+  logic [RUN_LEN_W-1:0] out_fault_offset;
+  logic [KEY_W-1:0] line_key;
 
   // Input order
-  logic pop_valid[4];
-  logic [LEVELS-1:0] pop_run[4];
-  logic [KEY_W-1:0] pop_key[3];
-  logic [COUNT_W-1:0] pop_count;
-  logic [COUNT_W-1:0] pop_offset;
-  logic [COUNT_W-1:0] written_count;
-  logic [COUNT_W-1:0] offset_q[2];
-  logic [KEY_W-1:0] prior_key;
-  logic [KEY_W-1:0] prior_key_q;
-  logic prior_valid;
-  logic prior_valid_q[2];
-  logic [WORDS-1:0][63:0] seen;
-  logic [63:0] seen_word;
-  last_t last_read;
-  logic bypass;
-  logic key_high_lt;
-  logic key_high_eq;
-  logic key_low_lt;
+  logic runform;
   logic in_fault;
-  logic check_inputs;
+  logic ecc_fault;
+  logic [LEVELS-1:0] in_fault_run;
+  logic [RUN_LEN_W-1:0] in_fault_offset;
 
   // Admit a line only if the output FIFO can hold it
   assign in.ready = held < HELD_W'(FIFO_DEPTH);
@@ -138,24 +122,28 @@ module ibs_integrity #(
     stage[0].count <= in.count;
     stage[0].checksum <= '0;
     stage[0].runs <= in.runs;
+    stage[0].offsets <= in.offsets;
+    stage[0].key <= in.key;
     stage[0].last <= in.last;
+    stage[0].eot <= in.eot;
     stage[0].eos <= in.eos;
     stage[0].bad <= in.bad;
-    tile_start[0] <= tile_pos == '0;
+    tile_start[0] <= after_eot;
     for (int s = 1; s < STAGES; s++) begin
       stage[s] <= stage[s-1];
       tile_start[s] <= tile_start[s-1];
     end
     stage[4].checksum <= crc_sum;
+    stage[4].key <= line_key;
     stage[5].bad <= stage[4].bad || line_fault;
   end
 
-  // Count entries within the run-formation tile
+  // Forget the predecessor after a tile end
   always_ff @(posedge clk) begin
     if (!rst_n || job.start) begin
-      tile_pos <= '0;
+      after_eot <= 1'b0;
     end else if (in_fire && !in.eos) begin
-      tile_pos <= tile_pos + TILE_W'(in.count);
+      after_eot <= in.eot;
     end
   end
 
@@ -271,19 +259,26 @@ module ibs_integrity #(
       low_lt[i] <= pair[i][HALF_W-1:0] < previous[HALF_W-1:0];
     end
     fault_runs <= stage[3].runs;
+    fault_offsets <= stage[3].offsets;
   end
 
-  // Keep the last pair of every line
+  // Keep the last pair of every line, starting from the committed pair on resume
+  assign line_key = pair[2'(stage[3].count-1'b1)][PAIR_W-1:MAX_RUN_W];
+
   always_ff @(posedge clk) begin
-    if (!rst_n || job.start) begin
+    if (!rst_n) begin
       last_valid <= 1'b0;
+    end else if (job.start) begin
+      last_valid <= job.seed.last_valid && !runform;
     end else if (stage_valid[3] && !stage[3].eos && stage[3].count != '0) begin
       last_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[3] && !stage[3].eos && stage[3].count != '0) begin
+    if (job.start) begin
+      last_pair <= {job.seed.last_key, job.seed.last_run};
+    end else if (stage_valid[3] && !stage[3].eos && stage[3].count != '0) begin
       last_pair <= pair[2'(stage[3].count-1'b1)];
     end
   end
@@ -291,11 +286,13 @@ module ibs_integrity #(
   // Resolve the compare and name the first faulty entry
   always_comb begin
     order_fault = order_check & (high_lt | (high_eq & low_lt));
-    line_fault  = order_fault != '0;
-    fault_run   = '0;
+    line_fault = order_fault != '0;
+    fault_run = '0;
+    fault_offset = '0;
     for (int i = LANES - 1; i >= 0; i--) begin
       if (order_fault[i]) begin
         fault_run = fault_runs[i];
+        fault_offset = fault_offsets[i];
       end
     end
   end
@@ -310,6 +307,7 @@ module ibs_integrity #(
 
   always_ff @(posedge clk) begin
     out_fault_run <= fault_run;
+    out_fault_offset <= fault_offset;
   end
 
   ibs_out_ram_fifo #(
@@ -333,92 +331,32 @@ module ibs_integrity #(
   assign out.count = head.count;
   assign out.sum = head.checksum;
   assign out.runs = head.runs;
-  assign out.key = '0;
-  assign out.offsets = '0;
+  assign out.key = head.key;
+  assign out.offsets = head.offsets;
   assign out.last = head.last;
+  assign out.eot = head.eot;
   assign out.eos = head.eos;
   assign out.bad = head.bad;
 
-  // Register each pop and read its run's last key
-  assign check_inputs = job.cfg.opcode != OP_RUNFORM;
+  // Check input order, except in run formation
+  assign runform = job.cfg.opcode == OP_RUNFORM;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || job.flush) begin
-      for (int s = 0; s < 4; s++) begin
-        pop_valid[s] <= 1'b0;
-      end
-    end else begin
-      pop_valid[0] <= pop.valid;
-      for (int s = 1; s < 4; s++) begin
-        pop_valid[s] <= pop_valid[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pop_run[0] <= pop.run;
-    pop_key[0] <= pop.key;
-    for (int s = 1; s < 4; s++) begin
-      pop_run[s] <= pop_run[s-1];
-    end
-    pop_key[1] <= pop_key[0];
-    pop_key[2] <= pop_key[1];
-    seen_word  <= seen[pop_run[0]>>6];
-  end
-
-  ibs_ram_1r1w #(
-      .WIDTH($bits(last_t)),
-      .DEPTH(RUNS)
-  ) u_last (
-      .clk  (clk),
-      .we   (pop_valid[1]),
-      .waddr(pop_run[1]),
-      .wdata({pop_count, pop_key[1]}),
-      .re   (pop_valid[0]),
-      .raddr(pop_run[0]),
-      .rdata(last_read)
+  ibs_integrity_in #(
+      .LEVELS(LEVELS),
+      .KEY_W (KEY_W)
+  ) u_in (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (job.flush),
+      .check       (!runform),
+      .pop         (pop),
+      .seed        (seed),
+      .sweeping    (in_sweeping),
+      .order_fault (in_fault),
+      .ecc_fault   (ecc_fault),
+      .fault_run   (in_fault_run),
+      .fault_offset(in_fault_offset)
   );
-
-  // Forward the pop one ahead, because the RAM read ran beside its write
-  assign bypass = pop_valid[2] && pop_run[2] == pop_run[1];
-
-  always_comb begin
-    if (bypass) begin
-      prior_key   = pop_key[2];
-      prior_valid = 1'b1;
-      pop_offset  = written_count;
-    end else begin
-      prior_key   = last_read.key;
-      prior_valid = seen_word[6'(pop_run[1])];
-      pop_offset  = prior_valid ? last_read.count : '0;
-    end
-    pop_count = pop_offset + 1'b1;
-  end
-
-  // Mark runs that have popped in this job
-  always_ff @(posedge clk) begin
-    if (!rst_n || job.start) begin
-      seen <= '0;
-    end else if (pop_valid[1]) begin
-      seen[pop_run[1]>>6][6'(pop_run[1])] <= 1'b1;
-    end
-  end
-
-  // Compare the key with its predecessor, upper and lower halves apart
-  always_ff @(posedge clk) begin
-    written_count <= pop_count;
-    prior_key_q <= prior_key;
-    prior_valid_q[0] <= prior_valid;
-    prior_valid_q[1] <= prior_valid_q[0];
-    offset_q[0] <= pop_offset;
-    offset_q[1] <= offset_q[0];
-    key_high_lt <= pop_key[2][KEY_W-1:KEY_HALF_W] < prior_key_q[KEY_W-1:KEY_HALF_W];
-    key_high_eq <= pop_key[2][KEY_W-1:KEY_HALF_W] == prior_key_q[KEY_W-1:KEY_HALF_W];
-    key_low_lt <= pop_key[2][KEY_HALF_W-1:0] < prior_key_q[KEY_HALF_W-1:0];
-  end
-
-  assign in_fault = pop_valid[3] && prior_valid_q[1] && check_inputs
-      && (key_high_lt || (key_high_eq && key_low_lt));
 
   // Report faults, input order first
   always_ff @(posedge clk) begin
@@ -427,18 +365,18 @@ module ibs_integrity #(
       evt <= '0;
     end else begin
       err.err <= '0;
-      if (in_fault) begin
+      if (in_fault || ecc_fault) begin
         err.err.valid <= 1'b1;
         err.err.unit <= UNIT_INTEGRITY;
-        err.err.code <= ERR_IN_ORDER;
-        err.err.run <= 32'(pop_run[3]);
-        err.err.offset <= 32'(offset_q[1]);
+        err.err.code <= ecc_fault ? ERR_ORDER_ECC : ERR_IN_ORDER;
+        err.err.run <= 32'(in_fault_run);
+        err.err.offset <= 32'(in_fault_offset);
       end else if (out_fault) begin
         err.err.valid <= 1'b1;
         err.err.unit <= UNIT_INTEGRITY;
         err.err.code <= ERR_OUT_ORDER;
         err.err.run <= 32'(out_fault_run);
-        err.err.offset <= '0;
+        err.err.offset <= 32'(out_fault_offset);
       end
       evt <= '0;
       evt.in_order <= in_fault;

@@ -2,10 +2,7 @@
 
 module ibs_out_asm #(
     parameter int unsigned LEVELS = 12,
-    // The key is not needed here because the integrity checker derives it again.
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned KEY_W  = 132
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +28,10 @@ module ibs_out_asm #(
     logic [AXI_STRB_W-1:0] strb;
     logic [2:0] count;
     logic [LANES-1:0][MAX_RUN_W-1:0] runs;
+    logic [LANES-1:0][RUN_LEN_W-1:0] offsets;
+    logic [KEY_W_DEF-1:0] key;
     logic last;
+    logic eot;
     logic eos;
     logic bad;
   } line_t;
@@ -39,8 +39,10 @@ module ibs_out_asm #(
   typedef struct packed {
     logic valid;
     logic fin;
+    logic eot;
     logic [RUN_W-1:0] run;
     logic [1:0] slot;
+    logic [KEY_W-1:0] key;
   } meta_t;
 
   // Job state
@@ -60,6 +62,7 @@ module ibs_out_asm #(
   meta_t delay[LAT];
   meta_t entry;
   logic [AXI_DATA_W-1:0] entry_word;
+  logic [RUN_LEN_W-1:0] entry_offset;
   logic entry_err;
   logic [AXI_DATA_W-1:0] entry_data;
 
@@ -125,8 +128,10 @@ module ibs_out_asm #(
 
   always_ff @(posedge clk) begin
     issue.fin  <= tree.fin;
+    issue.eot  <= tree.eot;
     issue.run  <= tree.run;
     issue.slot <= tree.tag[1:0];
+    issue.key  <= tree.key;
     issue_tag  <= tree.tag;
   end
 
@@ -152,18 +157,25 @@ module ibs_out_asm #(
 
   always_ff @(posedge clk) begin
     delay[0].fin  <= issue.fin;
+    delay[0].eot  <= issue.eot;
     delay[0].run  <= issue.run;
     delay[0].slot <= issue.slot;
+    delay[0].key  <= issue.key;
     for (int i = 1; i < LAT; i++) begin
       delay[i].fin  <= delay[i-1].fin;
+      delay[i].eot  <= delay[i-1].eot;
       delay[i].run  <= delay[i-1].run;
       delay[i].slot <= delay[i-1].slot;
+      delay[i].key  <= delay[i-1].key;
     end
-    entry.fin  <= delay[LAT-1].fin;
-    entry.run  <= delay[LAT-1].run;
-    entry.slot <= delay[LAT-1].slot;
-    entry_word <= pay.rsp_data;
-    entry_err  <= pay.rsp_err && pay.rsp_valid;
+    entry.fin    <= delay[LAT-1].fin;
+    entry.eot    <= delay[LAT-1].eot;
+    entry.run    <= delay[LAT-1].run;
+    entry.slot   <= delay[LAT-1].slot;
+    entry.key    <= delay[LAT-1].key;
+    entry_word   <= pay.rsp_data;
+    entry_offset <= pay.rsp_offset;
+    entry_err    <= pay.rsp_err && pay.rsp_valid;
   end
 
   // Select the entry from its payload word
@@ -216,6 +228,9 @@ module ibs_out_asm #(
       default: packed_line.data <= entry_data;
     endcase
     packed_line.runs[position] <= MAX_RUN_W'(entry.run);
+    packed_line.offsets[position] <= entry_offset;
+    packed_line.key <= KEY_W_DEF'(entry.key);
+    packed_line.eot <= entry.eot;
   endtask
 
   // Pick the line or end marker to push
@@ -277,9 +292,10 @@ module ibs_out_asm #(
   assign line.count = head.count;
   assign line.sum = '0;
   assign line.runs = head.runs;
-  assign line.key = '0;
-  assign line.offsets = '0;
+  assign line.key = head.key;
+  assign line.offsets = head.offsets;
   assign line.last = head.last;
+  assign line.eot = head.eot;
   assign line.eos = head.eos;
   assign line.bad = head.bad;
 

@@ -11,13 +11,14 @@ module ibs_staging #(
            ibs_refill_if.stg     refill,
            ibs_keyslot_if.stg    keys,
            ibs_payload_rd_if.stg pay,
+           ibs_seed_if.stg       seed,
            ibs_err_if.src        err,
     output ibs_pkg::evt_t        evt
 );
   import ibs_pkg::*;
 
   localparam int unsigned KEY_W = 132;
-  localparam int unsigned CHUNK_W = 28;
+  localparam int unsigned CHUNK_W = RUN_LEN_W - 2;
   localparam int unsigned REFILL_DEPTH = 32;
   // Keys of a beat taken in cycle t are written in t + KEYNORM_LAT and readable one cycle later
   localparam int unsigned AVAIL_DELAY = KEYNORM_LAT + 1;
@@ -41,15 +42,15 @@ module ibs_staging #(
     endcase
   end
 
-  // Hold RREADY low during reset
-  assign beat.ready = rst_n && pay_wr_ready;
+  // Hold RREADY low during reset, and hold a seed beat until the checker can take its key
+  assign beat.ready = rst_n && pay_wr_ready && (!beat.seed || seed.ready);
 
   ibs_staging_pay #(
       .LEVELS(LEVELS)
   ) u_pay (
       .clk       (clk),
       .rst_n     (rst_n),
-      .wr_valid  (beat.valid),
+      .wr_valid  (beat.valid && !beat.seed_only),
       .wr_ready  (pay_wr_ready),
       .wr_run    (beat.run),
       .wr_half   (beat.half),
@@ -75,6 +76,10 @@ module ibs_staging #(
   logic [KEYNORM_LAT-1:0][LEVELS-1:0] meta_run;
   logic [KEYNORM_LAT-1:0] meta_half;
   logic [KEYNORM_LAT-1:0][1:0] meta_beat;
+  logic [KEYNORM_LAT-1:0] meta_seed;
+  logic [KEYNORM_LAT-1:0][1:0] meta_seed_lane;
+  logic [KEYNORM_LAT-1:0] meta_seed_only;
+  logic [1:0] seed_lane;
 
   assign beat_fire = beat.valid && beat.ready;
 
@@ -94,10 +99,34 @@ module ibs_staging #(
   );
 
   always_ff @(posedge clk) begin
-    meta_run  <= {meta_run[KEYNORM_LAT-2:0], beat.run};
+    meta_run <= {meta_run[KEYNORM_LAT-2:0], beat.run};
     meta_half <= {meta_half[KEYNORM_LAT-2:0], beat.half};
     meta_beat <= {meta_beat[KEYNORM_LAT-2:0], beat.beat};
+    meta_seed_lane <= {meta_seed_lane[KEYNORM_LAT-2:0], seed_lane};
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      meta_seed <= '0;
+      meta_seed_only <= '0;
+    end else begin
+      meta_seed <= {meta_seed[KEYNORM_LAT-2:0], beat_fire && beat.seed};
+      meta_seed_only <= {meta_seed_only[KEYNORM_LAT-2:0], beat_fire && beat.seed_only};
+    end
+  end
+
+  // Send the seed entry's key to the input-order check
+  always_comb begin
+    case (job.cfg.esz)
+      ESZ_16:  seed_lane = beat.seed_slot;
+      ESZ_32:  seed_lane = {1'b0, beat.seed_slot[0]};
+      default: seed_lane = 2'd0;
+    endcase
+  end
+
+  assign seed.valid = norm_valid && meta_seed[KEYNORM_LAT-1];
+  assign seed.run   = meta_run[KEYNORM_LAT-1];
+  assign seed.key   = norm_key[meta_seed_lane[KEYNORM_LAT-1]];
 
   ibs_staging_keys #(
       .LEVELS(LEVELS),
@@ -105,7 +134,7 @@ module ibs_staging #(
   ) u_keys (
       .clk      (clk),
       .esz      (job.cfg.esz),
-      .wr_valid (norm_valid),
+      .wr_valid (norm_valid && !meta_seed_only[KEYNORM_LAT-1]),
       .wr_run   (meta_run[KEYNORM_LAT-1]),
       .wr_half  (meta_half[KEYNORM_LAT-1]),
       .wr_beat  (meta_beat[KEYNORM_LAT-1]),
@@ -129,6 +158,7 @@ module ibs_staging #(
     logic [1:0] first;
     logic [2:0] count;
     logic last;
+    logic [CHUNK_W-1:0] number;
   } avail_t;
 
   logic   [AVAIL_DELAY-1:0] avail_valid;
@@ -144,7 +174,8 @@ module ibs_staging #(
 
   always_ff @(posedge clk) begin
     avail_data <= {
-      avail_data[AVAIL_DELAY-2:0], {chunk.run, chunk.half, chunk.first, chunk.count, chunk.last}
+      avail_data[AVAIL_DELAY-2:0],
+      {chunk.run, chunk.half, chunk.first, chunk.count, chunk.last, chunk.number}
     };
   end
 
@@ -154,8 +185,7 @@ module ibs_staging #(
   assign keys.avail_count = avail_data[AVAIL_DELAY-1].count;
   assign keys.avail_last  = avail_data[AVAIL_DELAY-1].last;
   assign keys.avail_eot   = 1'b0;
-  assign keys.avail_chunk = '0;
-  assign pay.rsp_offset = '0;
+  assign keys.avail_chunk = avail_data[AVAIL_DELAY-1].number;
 
   // Track halves and release them
   logic sweeping;
@@ -182,6 +212,7 @@ module ibs_staging #(
       .chunk_half    (chunk.half),
       .chunk_count   (chunk.count),
       .chunk_last    (chunk.last),
+      .chunk_number  (chunk.number),
       .pop_valid     (keys.pop_valid),
       .pop_run       (keys.pop_run),
       .pop_half      (keys.pop_pos[2]),
@@ -274,7 +305,7 @@ module ibs_staging #(
   assign refill.half = refill_out.half;
   assign refill.urgent = refill_out.urgent;
 
-  // Payload error report, one cycle after the response
+  // Name the entry of every payload response, and report an uncorrectable one a cycle later
   logic [PAYLOAD_RD_LAT-1:0][LEVELS-1:0] rd_meta_run;
   logic [PAYLOAD_RD_LAT-1:0][1:0] rd_meta_slot;
   logic [PAYLOAD_RD_LAT-1:1][CHUNK_W-1:0] rd_meta_chunk;
@@ -285,6 +316,8 @@ module ibs_staging #(
     rd_meta_chunk <= {rd_meta_chunk[PAYLOAD_RD_LAT-2:1], rd_chunk};
   end
 
+  assign pay.rsp_offset = {rd_meta_chunk[PAYLOAD_RD_LAT-1], rd_meta_slot[PAYLOAD_RD_LAT-1]};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.err <= '0;
@@ -294,7 +327,7 @@ module ibs_staging #(
       err.err.unit <= UNIT_STAGING;
       err.err.code <= ERR_PAY_ECC;
       err.err.run <= 32'(rd_meta_run[PAYLOAD_RD_LAT-1]);
-      err.err.offset <= 32'({rd_meta_chunk[PAYLOAD_RD_LAT-1], rd_meta_slot[PAYLOAD_RD_LAT-1]});
+      err.err.offset <= 32'(pay.rsp_offset);
       evt <= '0;
       evt.ecc_pay_corr <= pay_rsp_corr;
       evt.ecc_pay_uncorr <= pay_rsp_uncorr;

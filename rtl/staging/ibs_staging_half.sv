@@ -14,6 +14,7 @@ module ibs_staging_half #(
     input  logic               chunk_half,
     input  logic [        2:0] chunk_count,
     input  logic               chunk_last,
+    input  logic [CHUNK_W-1:0] chunk_number,
     input  logic               pop_valid,
     input  logic [ LEVELS-1:0] pop_run,
     input  logic               pop_half,
@@ -78,41 +79,19 @@ module ibs_staging_half #(
     end
   end
 
-  // Count chunks per run
+  // Register each chunk event
   logic c1_valid;
   run_t c1_run;
   logic c1_half;
   logic [2:0] c1_count;
   logic c1_last;
-  logic c2_valid;
-  run_t c2_run;
-  logic [CHUNK_W-1:0] c2_next;
-  logic [CHUNK_W-1:0] next_rdata;
   logic [CHUNK_W-1:0] c1_chunk;
-
-  ibs_ram_1r1w #(
-      .WIDTH(CHUNK_W),
-      .DEPTH(2 ** LEVELS)
-  ) u_next (
-      .clk  (clk),
-      .we   (sweeping || c1_valid),
-      .waddr(sweeping ? sweep_addr : c1_run),
-      .wdata(sweeping ? '0 : c1_chunk + 1'b1),
-      .re   (chunk_valid),
-      .raddr(chunk_run),
-      .rdata(next_rdata)
-  );
-
-  // Forward the count written last cycle, the RAM still returns the old one
-  assign c1_chunk = c2_valid && c2_run == c1_run ? c2_next : next_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweeping) begin
       c1_valid <= 1'b0;
-      c2_valid <= 1'b0;
     end else begin
       c1_valid <= chunk_valid;
-      c2_valid <= c1_valid;
     end
   end
 
@@ -121,8 +100,7 @@ module ibs_staging_half #(
     c1_half  <= chunk_half;
     c1_count <= chunk_count;
     c1_last  <= chunk_last;
-    c2_run   <= c1_run;
-    c2_next  <= c1_chunk + 1'b1;
+    c1_chunk <= chunk_number;
   end
 
   // Keep the tables in one bank per half

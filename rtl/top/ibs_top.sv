@@ -91,6 +91,10 @@ module ibs_top
       .KEY_W(KEY_W)
   ) root_link ();
   ibs_payload_rd_if #(.RUN_W(LEVELS)) payload_link ();
+  ibs_seed_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) seed_link ();
   ibs_wr_stream_if packed_link ();
   ibs_wr_stream_if checked_link ();
   ibs_rec_wr_if record_link ();
@@ -209,6 +213,7 @@ module ibs_top
       .refill(refill_link.stg),
       .keys(key_link.stg),
       .pay(payload_link.stg),
+      .seed(seed_link.stg),
       .err(staging_err.src),
       .evt(staging_evt)
   );
@@ -254,6 +259,7 @@ module ibs_top
       .in(packed_link.snk),
       .out(checked_link.src),
       .pop(pop_link.chk),
+      .seed(seed_link.chk),
       .err(integrity_err.src),
       .evt(integrity_evt)
   );

@@ -30,10 +30,17 @@ module ibs_out_lint_top
     input logic pay_rsp_valid,
     input logic [AXI_DATA_W-1:0] pay_rsp_data,
     input logic pay_rsp_err,
+    input logic [RUN_LEN_W-1:0] pay_rsp_offset,
     input logic pop_valid,
     input logic [LEVELS-1:0] pop_run,
     input logic [2:0] pop_pos,
     input logic [KEY_W-1:0] pop_key,
+    input logic [RUN_LEN_W-1:0] pop_offset,
+    input logic seed_valid,
+    input logic [LEVELS-1:0] seed_run,
+    input logic [KEY_W-1:0] seed_key,
+    output logic seed_ready,
+    input job_seed_t job_seed,
     input logic rec_valid,
     output logic rec_ready,
     input logic [AXI_ADDR_W-1:0] rec_addr,
@@ -76,6 +83,10 @@ module ibs_out_lint_top
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
   ) pop ();
+  ibs_seed_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) seed ();
   ibs_wr_stream_if line ();
   ibs_wr_stream_if checked ();
   ibs_rec_wr_if rec ();
@@ -91,6 +102,7 @@ module ibs_out_lint_top
   assign job.stop = job_stop;
   assign job.flush = job_flush;
   assign job.cfg = job_cfg;
+  assign job.seed = job_seed;
   assign job.rd_idle = 1'b1;
   assign job.stg_idle = 1'b1;
   assign job.tree_idle = 1'b1;
@@ -114,10 +126,16 @@ module ibs_out_lint_top
   assign pay.rsp_valid = pay_rsp_valid;
   assign pay.rsp_data = pay_rsp_data;
   assign pay.rsp_err = pay_rsp_err;
+  assign pay.rsp_offset = pay_rsp_offset;
   assign pop.valid = pop_valid;
   assign pop.run = pop_run;
   assign pop.pos = pop_pos;
   assign pop.key = pop_key;
+  assign pop.offset = pop_offset;
+  assign seed.valid = seed_valid;
+  assign seed.run = seed_run;
+  assign seed.key = seed_key;
+  assign seed_ready = seed.ready;
   assign rec.valid = rec_valid;
   assign rec_ready = rec.ready;
   assign rec.addr = rec_addr;
@@ -155,6 +173,7 @@ module ibs_out_lint_top
       .in   (line),
       .out  (checked),
       .pop  (pop),
+      .seed (seed),
       .err  (chk_err_if),
       .evt  (chk_evt)
   );

@@ -21,6 +21,10 @@ module tb_integrity #(
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
   ) pop ();
+  ibs_seed_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) seed ();
   ibs_err_if err ();
   evt_t evt;
 
@@ -34,6 +38,7 @@ module tb_integrity #(
       .in   (in_line),
       .out  (out_line),
       .pop  (pop),
+      .seed (seed),
       .err  (err),
       .evt  (evt)
   );
@@ -137,6 +142,8 @@ module tb_integrity #(
     logic [7:0] bytes[];
     logic [KEY_W-1:0] key;
     logic [MAX_RUN_W-1:0] run;
+    logic [RUN_LEN_W-1:0] offset;
+    logic eot;
   } entry_t;
 
   entry_t entries[$];
@@ -159,6 +166,8 @@ module tb_integrity #(
     x.bytes[5] = 8'($urandom_range(1));
     x.bytes[6] = 8'($urandom_range(key_range));
     x.run = MAX_RUN_W'($urandom_range(15));
+    x.offset = RUN_LEN_W'($urandom);
+    x.eot = 1'b0;
     x.key = key_of(x.bytes);
     return x;
   endfunction
@@ -168,18 +177,29 @@ module tb_integrity #(
     return {a.key, a.run} < {b.key, b.run};
   endfunction
 
-  task automatic make_sorted(input int n, input int key_range, input int tile);
+  // Sorted tiles of the given sizes, each ending with a tile-end flag in run formation
+  task automatic make_sorted(input int n, input int key_range, input int tiles[$],
+                             input logic runform);
     entry_t pool[$];
+    int first;
+    int t;
     entries.delete();
-    for (int first = 0; first < n; first += tile) begin
+    first = 0;
+    t = 0;
+    while (first < n) begin
+      int size;
+      size = t < tiles.size() ? tiles[t] : n;
       pool.delete();
-      for (int i = first; i < n && i < first + tile; i++) begin
+      for (int i = first; i < n && i < first + size; i++) begin
         pool.push_back(random_entry(key_range));
       end
       pool.sort() with ({item.key, item.run});
+      pool[pool.size()-1].eot = runform;
       foreach (pool[i]) begin
         entries.push_back(pool[i]);
       end
+      first += size;
+      t++;
     end
   endtask
 
@@ -190,15 +210,22 @@ module tb_integrity #(
     logic [2:0] count;
     logic [CRC_W-1:0] checksum;
     logic [3:0][MAX_RUN_W-1:0] runs;
+    logic [3:0][RUN_LEN_W-1:0] offsets;
+    logic [KEY_W-1:0] key;
     logic last;
+    logic eot;
     logic bad_in;
     logic bad_out;
     int fault_run;
+    int fault_offset;
   } line_t;
 
   line_t lines[$];
   int expected_faults;
   logic [MAX_RUN_W-1:0] first_fault_run;
+  int first_fault_offset;
+  logic seed_pair;
+  entry_t seed_entry;
 
   task automatic make_lines(input logic runform, input int bad_in_line);
     int per_line;
@@ -216,21 +243,30 @@ module tb_integrity #(
       l.count = '0;
       l.checksum = '0;
       l.runs = '0;
+      l.offsets = '0;
+      l.eot = 1'b0;
       l.bad_out = 1'b0;
       l.fault_run = -1;
+      l.fault_offset = -1;
       for (int e = 0; e < per_line && k < entries.size(); e++) begin
-        logic has_prior;
-        has_prior = k > 0 && !(runform && k % TILE == 0);
+        logic   has_prior;
+        entry_t prior;
+        has_prior = k > 0 ? !entries[k-1].eot : seed_pair && !runform;
+        prior = k > 0 ? entries[k-1] : seed_entry;
         for (int b = 0; b < size; b++) begin
           l.data[8*(e*size+b)+:8] = entries[k].bytes[b];
           l.strb[e*size+b] = 1'b1;
         end
         l.checksum += crc64(entries[k].bytes, 0, size);
         l.runs[e] = entries[k].run;
+        l.offsets[e] = entries[k].offset;
+        l.key = entries[k].key;
+        l.eot = entries[k].eot;
         l.count++;
-        if (has_prior && pair_less(entries[k], entries[k-1]) && lines.size() != bad_in_line) begin
+        if (has_prior && pair_less(entries[k], prior) && lines.size() != bad_in_line) begin
           if (!l.bad_out) begin
             l.fault_run = int'(entries[k].run);
+            l.fault_offset = int'(entries[k].offset);
           end
           l.bad_out = 1'b1;
         end
@@ -241,6 +277,7 @@ module tb_integrity #(
       if (l.bad_out) begin
         if (expected_faults == 0) begin
           first_fault_run = MAX_RUN_W'(l.fault_run);
+          first_fault_offset = l.fault_offset;
         end
         expected_faults++;
       end
@@ -258,13 +295,16 @@ module tb_integrity #(
         @(posedge clk);
       end
       in_line.valid <= 1'b1;
-      in_line.data  <= lines[i].data;
-      in_line.strb  <= lines[i].strb;
+      in_line.data <= lines[i].data;
+      in_line.strb <= lines[i].strb;
       in_line.count <= lines[i].count;
-      in_line.runs  <= lines[i].runs;
-      in_line.last  <= lines[i].last;
-      in_line.eos   <= 1'b0;
-      in_line.bad   <= lines[i].bad_in;
+      in_line.runs <= lines[i].runs;
+      in_line.offsets <= lines[i].offsets;
+      in_line.key <= '0;
+      in_line.last <= lines[i].last;
+      in_line.eot <= lines[i].eot;
+      in_line.eos <= 1'b0;
+      in_line.bad <= lines[i].bad_in;
       @(negedge clk);
       while (!in_line.ready) @(negedge clk);
       @(posedge clk);
@@ -273,6 +313,7 @@ module tb_integrity #(
     in_line.eos   <= 1'b1;
     in_line.count <= '0;
     in_line.last  <= 1'b0;
+    in_line.eot   <= 1'b0;
     in_line.bad   <= 1'b0;
     @(negedge clk);
     while (!in_line.ready) @(negedge clk);
@@ -308,8 +349,13 @@ module tb_integrity #(
         line_t l;
         l = lines[received];
         if (out_line.data != l.data || out_line.strb != l.strb || out_line.count != l.count
-            || out_line.runs != l.runs || out_line.last != l.last) begin
+            || out_line.runs != l.runs || out_line.offsets != l.offsets
+            || out_line.last != l.last || out_line.eot != l.eot) begin
           $display("ERROR line %0d changed on its way through", received);
+          errors++;
+        end
+        if (out_line.key != l.key) begin
+          $display("ERROR line %0d key %h, expected %h", received, out_line.key, l.key);
           errors++;
         end
         if (out_line.sum != l.checksum) begin
@@ -368,31 +414,42 @@ module tb_integrity #(
     job.cfg.esz <= esz;
     job.cfg.cols <= cols;
     job.cfg.num_cols <= num_cols;
+    job.seed <= '0;
+    if (seed_pair) begin
+      job.seed.valid <= 1'b1;
+      job.seed.last_valid <= 1'b1;
+      job.seed.last_key <= seed_entry.key;
+      job.seed.last_run <= seed_entry.run;
+    end
     job.start <= 1'b1;
     @(posedge clk);
     job.start <= 1'b0;
   endtask
 
+  // End the job and wait out the table's clearing sweep
   task automatic end_job();
     repeat (4) @(posedge clk);
     job.flush <= 1'b1;
     @(posedge clk);
     job.flush <= 1'b0;
-    @(posedge clk);
+    job.seed  <= '0;
+    seed_pair = 1'b0;
+    repeat (2 ** LEVELS + 2) @(posedge clk);
   endtask
 
   // Run one job through the line path
   task automatic line_job(input string name, input logic [1:0] size, input int n,
                           input int key_range, input int swaps, input int bad_in_line,
-                          input logic runform);
+                          input logic runform, input int tiles[$] = {});
     esz = size;
     $display("job %s: %0d entries of %0d bytes, %0d swaps", name, n, entry_bytes(size), swaps);
     clear_counts();
-    make_sorted(n, key_range, runform ? TILE : n);
+    make_sorted(n, key_range, tiles, runform);
     for (int s = 0; s < swaps; s++) begin
       int k;
       entry_t t;
-      k = $urandom_range(n - 2);
+      // Swap only a strictly ordered neighbour pair, so every swap plants a fault
+      do k = $urandom_range(n - 2); while (!pair_less(entries[k], entries[k+1]) || entries[k].eot);
       t = entries[k];
       entries[k] = entries[k+1];
       entries[k+1] = t;
@@ -406,6 +463,7 @@ module tb_integrity #(
     send_lines();
     while (!eos_seen) @(posedge clk);
     repeat (6) @(posedge clk);
+    $display("  %0d faults expected, %0d reported", expected_faults, n_fault);
     expect_equal("lines", received, lines.size());
     expect_equal("out_order events", n_out_order, expected_faults);
     expect_equal("fault reports", n_fault, expected_faults);
@@ -413,98 +471,262 @@ module tb_integrity #(
       expect_equal("fault unit", first_err.unit, UNIT_INTEGRITY);
       expect_equal("fault code", first_err.code, ERR_OUT_ORDER);
       expect_equal("fault run", first_err.run, first_fault_run);
+      expect_equal("fault offset", first_err.offset, first_fault_offset);
     end
     end_job();
   endtask
 
-  // Pops for the input-order check
+  // Pops, seeds and table bit flips for the input-order check
+  typedef enum {
+    EV_POP,
+    EV_SEED,
+    EV_FLIP
+  } ev_kind_e;
+
   typedef struct {
+    ev_kind_e kind;
     logic [LEVELS-1:0] run;
-    logic [KEY_W-1:0]  key;
-  } pop_t;
+    logic [KEY_W-1:0] key;
+    int offset;
+    int bits;
+  } event_t;
 
-  pop_t pops[$];
-  int fault_pop_run;
-  int fault_pop_offset;
+  event_t events[$];
+  int queue_hits;
+  int register_hits;
+  int want_faults;
+  int want_in_order;
+  err_t want_err;
 
-  // Runs with nondecreasing keys, interleaved at random, one fault planted if asked
+  // Runs with nondecreasing keys from a random first offset, interleaved at random
   task automatic make_pops(input int runs, input int per_run, input int fault_run,
-                           input int fault_offset, input logic back_to_back);
+                           input int fault_offset, input logic back_to_back, input logic seeded);
     logic [KEY_W-1:0] last_key[int];
     int left[int];
     int done_count[int];
+    int base[int];
     int total;
     int previous;
-    pops.delete();
+    events.delete();
     for (int r = 0; r < runs; r++) begin
       last_key[r] = KEY_W'(1000 + $urandom_range(100));
       left[r] = per_run;
       done_count[r] = 0;
+      base[r] = seeded ? 1 + $urandom_range(5000) : 0;
     end
     total = runs * per_run;
     previous = -1;
     for (int i = 0; i < total; i++) begin
-      int   r;
-      pop_t p;
+      int r;
+      event_t e;
       do begin
         r = $urandom_range(runs - 1);
         if (back_to_back && previous >= 0 && left[previous] > 0 && $urandom_range(1) == 1) begin
           r = previous;
         end
       end while (left[r] == 0);
-      p.run = LEVELS'(r * 263 % (2 ** LEVELS));
-      if (done_count[r] == fault_offset && r == fault_run) begin
-        p.key = last_key[r] - 1;
-      end else begin
-        p.key = last_key[r] + KEY_W'($urandom_range(2));
+      e.kind = EV_POP;
+      e.run  = LEVELS'(r * 263 % (2 ** LEVELS));
+      e.bits = 0;
+      if (seeded && done_count[r] == 0) begin
+        event_t s;
+        s.kind = EV_SEED;
+        s.run = e.run;
+        s.key = last_key[r];
+        s.offset = base[r] - 1;
+        s.bits = 0;
+        // Send some seeds a few pops early, so that they wait in the checker's queue
+        events.insert(events.size() - $urandom_range(events.size() < 6 ? events.size() : 6), s);
       end
-      last_key[r] = p.key;
-      pops.push_back(p);
+      if (done_count[r] == fault_offset && r == fault_run) begin
+        e.key = last_key[r] - 1;
+      end else begin
+        e.key = last_key[r] + KEY_W'($urandom_range(2));
+      end
+      e.offset = base[r] + done_count[r];
+      last_key[r] = e.key;
+      events.push_back(e);
       left[r]--;
       done_count[r]++;
       previous = r;
     end
-    fault_pop_run = fault_run * 263 % (2 ** LEVELS);
-    fault_pop_offset = fault_offset;
   endtask
 
-  task automatic send_pops(input int gap);
-    foreach (pops[i]) begin
+  // Flip table bits of a run between two of its pops
+  task automatic plant_flip(input int index, input int bits);
+    event_t f;
+    int k;
+    k = index;
+    while (k < events.size() && events[k].kind != EV_POP) k++;
+    f.kind = EV_FLIP;
+    f.run = events[k].run;
+    f.key = '0;
+    f.offset = 0;
+    f.bits = bits;
+    events.insert(k, f);
+  endtask
+
+  // Expected faults, from the events alone
+  task automatic expect_pops(input logic check);
+    logic [KEY_W-1:0] prior[int];
+    logic damaged[int];
+    want_faults = 0;
+    want_in_order = 0;
+    want_err = '0;
+    foreach (events[i]) begin
+      int   r;
+      err_t e;
+      r = int'(events[i].run);
+      if (!prior.exists(r)) begin
+        prior[r]   = '0;
+        damaged[r] = 1'b0;
+      end
+      e = '0;
+      case (events[i].kind)
+        EV_SEED: prior[r] = events[i].key;
+        EV_FLIP: damaged[r] = events[i].bits >= 2;
+        default: begin
+          e.unit = UNIT_INTEGRITY;
+          e.run = 32'(r);
+          e.offset = 32'(events[i].offset);
+          if (check && damaged[r]) begin
+            e.code = ERR_ORDER_ECC;
+          end else if (check && events[i].key < prior[r]) begin
+            e.code = ERR_IN_ORDER;
+          end
+          if (e.code == ERR_IN_ORDER) begin
+            want_in_order++;
+          end
+          if (e.code != 0) begin
+            if (want_faults == 0) begin
+              want_err = e;
+            end
+            want_faults++;
+          end
+          prior[r]   = events[i].key;
+          damaged[r] = 1'b0;
+        end
+      endcase
+    end
+  endtask
+
+  // Count pops whose seed had not reached the table yet
+  always @(posedge clk) begin
+    if (rst_n && dut.u_in.pop_valid[0]) begin
+      queue_hits += int'(dut.u_in.seed_hit != '0);
+      register_hits += int'(dut.u_in.seed_in_hit);
+    end
+  end
+
+  // Flip bits of one stored word, as a fault in the RAM would
+  task automatic flip_word(input logic [LEVELS-1:0] run, input int bits);
+    logic [140:0] word;
+    int first;
+    word  = dut.u_in.u_last.g_model.mem[run];
+    first = $urandom_range(140 - bits);
+    for (int b = 0; b < bits; b++) begin
+      word[first+b] = ~word[first+b];
+    end
+    dut.u_in.u_last.g_model.mem[run] = word;
+  endtask
+
+  // Send a seed in the same cycle as the pop that follows it, the closest the checker allows
+  task automatic send_events(input int gap);
+    logic   seed_pending;
+    event_t pending;
+    seed_pending = 1'b0;
+    foreach (events[i]) begin
       while ($urandom_range(
           99
       ) < gap) begin
-        pop.valid <= 1'b0;
+        pop.valid  <= 1'b0;
+        seed.valid <= 1'b0;
         @(posedge clk);
       end
-      pop.valid <= 1'b1;
-      pop.run   <= pops[i].run;
-      pop.pos   <= 3'(i);
-      pop.key   <= pops[i].key;
-      @(posedge clk);
+      if (events[i].kind == EV_SEED) begin
+        if (seed_pending) begin
+          send_seed(pending);
+        end
+        pending = events[i];
+        seed_pending = 1'b1;
+      end else if (events[i].kind == EV_FLIP) begin
+        if (seed_pending) begin
+          send_seed(pending);
+          seed_pending = 1'b0;
+        end
+        pop.valid <= 1'b0;
+        repeat (8) @(posedge clk);
+        flip_word(events[i].run, events[i].bits);
+      end else begin
+        if (seed_pending) begin
+          wait_seed_ready();
+          seed.valid <= 1'b1;
+          seed.run   <= pending.run;
+          seed.key   <= pending.key;
+          seed_pending = 1'b0;
+        end
+        pop.valid  <= 1'b1;
+        pop.run    <= events[i].run;
+        pop.pos    <= 3'(i);
+        pop.key    <= events[i].key;
+        pop.offset <= RUN_LEN_W'(events[i].offset);
+        @(posedge clk);
+        seed.valid <= 1'b0;
+      end
     end
+    pop.valid  <= 1'b0;
+    seed.valid <= 1'b0;
+  endtask
+
+  task automatic wait_seed_ready();
+    @(negedge clk);
+    while (!seed.ready) begin
+      pop.valid <= 1'b0;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic send_seed(input event_t e);
     pop.valid <= 1'b0;
+    wait_seed_ready();
+    seed.valid <= 1'b1;
+    seed.run   <= e.run;
+    seed.key   <= e.key;
+    @(posedge clk);
+    seed.valid <= 1'b0;
   endtask
 
   task automatic pop_job(input string name, input logic [7:0] opcode, input int runs,
                          input int per_run, input int fault_run, input int fault_offset,
-                         input logic back_to_back, input int gap);
-    int want;
-    $display("job %s: %0d runs of %0d pops, fault in run %0d at offset %0d", name, runs, per_run,
-             fault_run, fault_offset);
+                         input logic back_to_back, input int gap, input logic seeded,
+                         input int flips);
+    $display("job %s: %0d runs of %0d pops, fault in run %0d at pop %0d, %0s, %0d flips", name,
+             runs, per_run, fault_run, fault_offset, seeded ? "seeded" : "unseeded", flips);
     clear_counts();
     lines.delete();
-    make_pops(runs, per_run, fault_run, fault_offset, back_to_back);
+    make_pops(runs, per_run, fault_run, fault_offset, back_to_back, seeded);
+    for (int f = 0; f < flips; f++) begin
+      plant_flip(int'($urandom_range(events.size() - 1)), f % 2 == 0 ? 1 : 2);
+    end
+    expect_pops(opcode != OP_RUNFORM);
+    queue_hits = 0;
+    register_hits = 0;
     start_job(opcode);
-    send_pops(gap);
-    repeat (10) @(posedge clk);
-    want = fault_run >= 0 && opcode != OP_RUNFORM ? 1 : 0;
-    expect_equal("in_order events", n_in_order, want);
-    expect_equal("fault reports", n_fault, want);
-    if (want == 1) begin
-      expect_equal("fault unit", first_err.unit, UNIT_INTEGRITY);
-      expect_equal("fault code", first_err.code, ERR_IN_ORDER);
-      expect_equal("fault run", first_err.run, fault_pop_run);
-      expect_equal("fault offset", first_err.offset, fault_pop_offset);
+    send_events(gap);
+    repeat (12) @(posedge clk);
+    $display("  %0d faults expected, %0d reported, seeds taken from the queue %0d, register %0d",
+             want_faults, n_fault, queue_hits, register_hits);
+    if (seeded && gap == 0 && (queue_hits == 0 || register_hits == 0)) begin
+      $display("ERROR no pop found its seed still queued");
+      errors++;
+    end
+    expect_equal("in_order events", n_in_order, want_in_order);
+    expect_equal("fault reports", n_fault, want_faults);
+    if (want_faults > 0) begin
+      expect_equal("fault unit", first_err.unit, want_err.unit);
+      expect_equal("fault code", first_err.code, want_err.code);
+      expect_equal("fault run", first_err.run, want_err.run);
+      expect_equal("fault offset", first_err.offset, want_err.offset);
     end
     end_job();
   endtask
@@ -518,13 +740,16 @@ module tb_integrity #(
     in_line.valid = 1'b0;
     in_line.eos = 1'b0;
     pop.valid = 1'b0;
+    seed.valid = 1'b0;
+    job.seed = '0;
+    seed_pair = 1'b0;
     cols = '0;
     cols[0] = column(COL_UINT, 0, 2, 1'b0, 1'b0, 0, 0, 1'b0);
     cols[1] = column(COL_BYTES, 4, 3, 1'b1, 1'b1, 8, 0, 1'b1);
     num_cols = 3'd2;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
+    repeat (2 ** LEVELS + 2) @(posedge clk);
 
     $display("checking a build with LEVELS = %0d", LEVELS);
     $display("checking sums and order with no faults");
@@ -552,18 +777,44 @@ module tb_integrity #(
     $display("checking a line already marked bad");
     line_job("bad_in", ESZ_16, 200, 15, 0, 7, 1'b0);
 
-    $display("checking a run-formation tile boundary");
-    line_job("tiles", ESZ_16, 2 * TILE, 15, 0, -1, 1'b1);
+    $display("checking run-formation tiles, which end on a tile-end flag");
+    line_job("tiles", ESZ_16, 2 * TILE, 15, 0, -1, 1'b1, '{TILE, TILE});
+    line_job("short_tiles", ESZ_32, 300, 15, 0, -1, 1'b1, '{64, 2, 100, 34});
+    line_job("tile_swaps", ESZ_16, 400, 200, 3, -1, 1'b1, '{100, 8, 200});
+    line_job("no_tile_end", ESZ_64, 120, 15, 0, -1, 1'b0, '{50, 70});
+
+    $display("checking the committed pair of a resumed job");
+    seed_pair = 1'b1;
+    seed_entry = random_entry(0);
+    seed_entry.key = '0;
+    line_job("seed_below", ESZ_16, 300, 15, 0, -1, 1'b0);
+    seed_pair = 1'b1;
+    seed_entry.key = '1;
+    line_job("seed_above", ESZ_32, 300, 15, 0, -1, 1'b0);
+    seed_pair = 1'b1;
+    seed_entry.key = '1;
+    line_job("seed_runform", ESZ_16, 64, 15, 0, -1, 1'b1, '{64});
 
     $display("checking input order");
-    pop_job("in_ok", OP_MERGE, 40, 50, -1, 0, 1'b0, 20);
-    pop_job("in_fault", OP_MERGE, 40, 50, 17, 23, 1'b0, 0);
-    pop_job("in_back_to_back", OP_MERGE, 3, 200, 1, 120, 1'b1, 0);
-    pop_job("in_first_pop", OP_MERGE, 5, 20, 2, 1, 1'b1, 0);
-    pop_job("in_runform", OP_RUNFORM, 8, 50, 3, 10, 1'b1, 0);
+    pop_job("in_ok", OP_MERGE, 40, 50, -1, 0, 1'b0, 20, 1'b0, 0);
+    pop_job("in_fault", OP_MERGE, 40, 50, 17, 23, 1'b0, 0, 1'b0, 0);
+    pop_job("in_back_to_back", OP_MERGE, 3, 200, 1, 120, 1'b1, 0, 1'b0, 0);
+    pop_job("in_first_pop", OP_MERGE, 5, 20, 2, 1, 1'b1, 0, 1'b0, 0);
+    pop_job("in_runform", OP_RUNFORM, 8, 50, 3, 10, 1'b1, 0, 1'b0, 0);
+
+    $display("checking resume seeds");
+    pop_job("seed_ok", OP_MERGE, 60, 20, -1, 0, 1'b1, 0, 1'b1, 0);
+    pop_job("seed_below_first", OP_MERGE, 60, 20, 31, 0, 1'b1, 0, 1'b1, 0);
+    pop_job("seed_later", OP_MERGE, 60, 20, 7, 9, 1'b0, 30, 1'b1, 0);
+
+    $display("checking bit flips in the last-key table");
+    pop_job("flip_ok", OP_MERGE, 20, 30, -1, 0, 1'b1, 10, 1'b0, 1);
+    pop_job("flip_double", OP_MERGE, 20, 30, -1, 0, 1'b1, 10, 1'b0, 2);
+    pop_job("flip_seeded", OP_MERGE, 20, 30, -1, 0, 1'b1, 0, 1'b1, 6);
+    pop_job("flip_runform", OP_RUNFORM, 20, 30, -1, 0, 1'b1, 0, 1'b0, 2);
 
     $display("checking the table clears between jobs");
-    pop_job("in_again", OP_MERGE, 40, 50, -1, 0, 1'b1, 0);
+    pop_job("in_again", OP_MERGE, 40, 50, -1, 0, 1'b1, 0, 1'b0, 0);
 
     if (errors == 0) begin
       $display("PASS tb_integrity");

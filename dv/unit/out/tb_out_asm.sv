@@ -59,6 +59,10 @@ module tb_out_asm;
   // Entries in output order
   logic [LEVELS-1:0] entry_run[$];
   logic [TAG_W-1:0] entry_tag[$];
+  logic [KEY_W-1:0] entry_key[$];
+  logic [RUN_LEN_W-1:0] entry_offset[$];
+  logic entry_eot[$];
+  int tile_size;
 
   // Payload byte of a staging word
   function automatic logic [7:0] word_byte(logic [LEVELS-1:0] run, logic half, int b);
@@ -83,6 +87,7 @@ module tb_out_asm;
       tree.valid <= 1'b0;
       tree.fin   <= 1'b0;
       tree.eot   <= 1'b0;
+      tree.key   <= '0;
       if (tree.req) begin
         grant_time.push_back(cycle);
       end
@@ -92,7 +97,6 @@ module tb_out_asm;
           ) >= tree_gap) begin
         void'(grant_time.pop_front());
         tree.valid <= 1'b1;
-        tree.key   <= '0;
         if (sent == total) begin
           tree.fin <= 1'b1;
           tree.run <= '0;
@@ -100,6 +104,8 @@ module tb_out_asm;
         end else begin
           tree.run <= entry_run[sent];
           tree.tag <= entry_tag[sent];
+          tree.key <= entry_key[sent];
+          tree.eot <= entry_eot[sent];
         end
         sent <= sent + 1;
       end
@@ -134,6 +140,7 @@ module tb_out_asm;
             word_byte(req_run_q[PAYLOAD_RD_LAT-2], req_tag_q[PAYLOAD_RD_LAT-2][2], b);
       end
       pay.rsp_err <= 1'b0;
+      pay.rsp_offset <= entry_offset[req_index_q[PAYLOAD_RD_LAT-2]];
       if (req_valid_q[PAYLOAD_RD_LAT-2] && req_index_q[PAYLOAD_RD_LAT-2] == bad_entry) begin
         pay.rsp_err <= 1'b1;
       end
@@ -222,6 +229,19 @@ module tb_out_asm;
                  entry_run[n]);
         errors++;
       end
+      if (line.offsets[e] != entry_offset[n]) begin
+        $display("ERROR line %0d entry %0d offset %0d, expected %0d", line_index, e,
+                 line.offsets[e], entry_offset[n]);
+        errors++;
+      end
+      if (e == expected_count - 1 && line.key != KEY_W_DEF'(entry_key[n])) begin
+        $display("ERROR line %0d key %h, expected %h", line_index, line.key, entry_key[n]);
+        errors++;
+      end
+      if (e == expected_count - 1 && line.eot != entry_eot[n]) begin
+        $display("ERROR line %0d tile end %0b, expected %0b", line_index, line.eot, entry_eot[n]);
+        errors++;
+      end
       if (n == bad_entry) begin
         expected_bad = 1'b1;
       end
@@ -261,9 +281,15 @@ module tb_out_asm;
     data_seed = $urandom;
     entry_run.delete();
     entry_tag.delete();
+    entry_key.delete();
+    entry_offset.delete();
+    entry_eot.delete();
     for (int i = 0; i < entries; i++) begin
       entry_run.push_back(LEVELS'($urandom));
       entry_tag.push_back(TAG_W'($urandom_range(7)));
+      entry_key.push_back({4'($urandom), 64'({$urandom, $urandom}), 64'({$urandom, $urandom})});
+      entry_offset.push_back(RUN_LEN_W'($urandom));
+      entry_eot.push_back(tile_size > 0 && (i % tile_size == tile_size - 1 || i == total - 1));
     end
     line_index = 0;
     checked = 0;
@@ -322,9 +348,15 @@ module tb_out_asm;
     data_seed = $urandom;
     entry_run.delete();
     entry_tag.delete();
+    entry_key.delete();
+    entry_offset.delete();
+    entry_eot.delete();
     for (int i = 0; i < total; i++) begin
       entry_run.push_back(LEVELS'($urandom));
       entry_tag.push_back(TAG_W'($urandom_range(7)));
+      entry_key.push_back({4'($urandom), 64'({$urandom, $urandom}), 64'({$urandom, $urandom})});
+      entry_offset.push_back(RUN_LEN_W'($urandom));
+      entry_eot.push_back(tile_size > 0 && (i % tile_size == tile_size - 1 || i == total - 1));
     end
     line_index = 0;
     checked = 0;
@@ -371,6 +403,7 @@ module tb_out_asm;
     feeding = 1'b0;
     bad_entry = -1;
     total = 0;
+    tile_size = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -400,6 +433,15 @@ module tb_out_asm;
     $display("checking an uncorrectable payload word");
     run_job(ESZ_16, 100, 10, 20, 37, "payerr16", "");
     run_job(ESZ_64, 100, 10, 20, 64, "payerr64", "");
+
+    $display("checking tile ends");
+    tile_size = 8;
+    run_job(ESZ_16, 100, 10, 20, -1, "tiles16", "");
+    tile_size = 6;
+    run_job(ESZ_32, 61, 10, 20, -1, "tiles32", "");
+    tile_size = 3;
+    run_job(ESZ_64, 40, 10, 20, -1, "tiles64", "");
+    tile_size = 0;
 
     stop_job();
 

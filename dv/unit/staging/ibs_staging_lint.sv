@@ -16,12 +16,16 @@ module ibs_staging_lint #(
     input  logic                                        beat_half,
     input  logic              [                    1:0] beat_beat,
     input  logic              [ibs_pkg::AXI_DATA_W-1:0] beat_data,
+    input  logic                                        beat_seed,
+    input  logic              [                    1:0] beat_seed_slot,
+    input  logic                                        beat_seed_only,
     input  logic                                        chunk_valid,
     input  logic              [             LEVELS-1:0] chunk_run,
     input  logic                                        chunk_half,
     input  logic              [                    1:0] chunk_first,
     input  logic              [                    2:0] chunk_count,
     input  logic                                        chunk_last,
+    input  logic              [ ibs_pkg::RUN_LEN_W-3:0] chunk_number,
     output logic                                        refill_valid,
     input  logic                                        refill_ready,
     output logic              [             LEVELS-1:0] refill_run,
@@ -40,12 +44,18 @@ module ibs_staging_lint #(
     output logic              [                    2:0] avail_count,
     output logic                                        avail_last,
     output logic                                        avail_eot,
+    output logic              [ ibs_pkg::RUN_LEN_W-3:0] avail_chunk,
     input  logic                                        pay_req_valid,
     input  logic              [             LEVELS-1:0] pay_req_run,
     input  logic              [                    3:0] pay_req_tag,
     output logic                                        pay_rsp_valid,
     output logic              [ibs_pkg::AXI_DATA_W-1:0] pay_rsp_data,
     output logic                                        pay_rsp_err,
+    output logic              [ ibs_pkg::RUN_LEN_W-1:0] pay_rsp_offset,
+    output logic                                        seed_valid,
+    output logic              [             LEVELS-1:0] seed_run,
+    output logic              [                  131:0] seed_key,
+    input  logic                                        seed_ready,
     output ibs_pkg::err_t                               err_out,
     output ibs_pkg::evt_t                               evt
 );
@@ -60,6 +70,10 @@ module ibs_staging_lint #(
   ) keys ();
   ibs_payload_rd_if #(.RUN_W(LEVELS)) pay ();
   ibs_err_if err_bus ();
+  ibs_seed_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(132)
+  ) seed ();
 
   // Job control
   assign job.start = start;
@@ -75,12 +89,16 @@ module ibs_staging_lint #(
   assign beat_bus.half = beat_half;
   assign beat_bus.beat = beat_beat;
   assign beat_bus.data = beat_data;
+  assign beat_bus.seed = beat_seed;
+  assign beat_bus.seed_slot = beat_seed_slot;
+  assign beat_bus.seed_only = beat_seed_only;
   assign chunk.valid = chunk_valid;
   assign chunk.run = chunk_run;
   assign chunk.half = chunk_half;
   assign chunk.first = chunk_first;
   assign chunk.count = chunk_count;
   assign chunk.last = chunk_last;
+  assign chunk.number = chunk_number;
 
   // Refill
   assign refill_valid = refill.valid;
@@ -103,6 +121,7 @@ module ibs_staging_lint #(
   assign avail_count = keys.avail_count;
   assign avail_last = keys.avail_last;
   assign avail_eot = keys.avail_eot;
+  assign avail_chunk = keys.avail_chunk;
 
   // Payload reads and errors
   assign pay.req_valid = pay_req_valid;
@@ -111,6 +130,11 @@ module ibs_staging_lint #(
   assign pay_rsp_valid = pay.rsp_valid;
   assign pay_rsp_data = pay.rsp_data;
   assign pay_rsp_err = pay.rsp_err;
+  assign pay_rsp_offset = pay.rsp_offset;
+  assign seed_valid = seed.valid;
+  assign seed_run = seed.run;
+  assign seed_key = seed.key;
+  assign seed.ready = seed_ready;
   assign err_out = err_bus.err;
 
   ibs_staging #(
@@ -124,6 +148,7 @@ module ibs_staging_lint #(
       .refill(refill),
       .keys  (keys),
       .pay   (pay),
+      .seed  (seed),
       .err   (err_bus),
       .evt   (evt)
   );

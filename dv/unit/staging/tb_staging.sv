@@ -36,6 +36,7 @@ module tb_staging #(
     bit expect_err;
     bit expect_corr;
     bit data_known;
+    int unsigned offset;
   } pay_exp_t;
 
   typedef struct {
@@ -57,6 +58,10 @@ module tb_staging #(
   ) keys ();
   ibs_payload_rd_if #(.RUN_W(LEVELS)) pay ();
   ibs_err_if err_bus ();
+  ibs_seed_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(132)
+  ) seed ();
 
   ibs_staging #(
       .LEVELS(LEVELS)
@@ -69,6 +74,7 @@ module tb_staging #(
       .refill(refill_bus),
       .keys  (keys),
       .pay   (pay),
+      .seed  (seed),
       .err   (err_bus),
       .evt   (evt)
   );
@@ -100,6 +106,11 @@ module tb_staging #(
   chunk_t chunk_queue[$];
   int unsigned avail_seen[RUNS][2];
   logic [2:0] avail_fields[RUNS][2][3];
+  int unsigned avail_number[RUNS][2];
+  int unsigned half_number[RUNS][2];
+  logic [LEVELS+131:0] seeds_expected[$];
+  logic [LEVELS+131:0] seeds_seen[$];
+  bit seed_hold = 0;
   longint unsigned last_use[RUNS][2];
   int unsigned refill_seen[RUNS][2];
   bit refill_urgent[RUNS][2];
@@ -144,6 +155,11 @@ module tb_staging #(
     end
   end
 
+  // Seed keys, taken when ready is high
+  always @(negedge clk) begin
+    seed.ready <= rst_n && !seed_hold && $urandom_range(9) < 6;
+  end
+
   // Refill requests, taken when ready is high
   always @(negedge clk) begin
     refill_bus.ready <= rst_n && (refill_always_ready || $urandom_range(9) < 7);
@@ -166,7 +182,8 @@ module tb_staging #(
       p.expect_corr = pay_next_corr;
       p.data_known = pay_data_known;
       if (pay.req_valid) begin
-        p.data = pay_model[pay.req_run][pay.req_tag[2]][word_of(pay.req_tag[1:0])];
+        p.data   = pay_model[pay.req_run][pay.req_tag[2]][word_of(pay.req_tag[1:0])];
+        p.offset = 4 * half_number[pay.req_run][pay.req_tag[2]] + int'(pay.req_tag[1:0]);
       end
       pay_pipe.push_back(p);
       if (pay_pipe.size() > PAYLOAD_RD_LAT) begin
@@ -182,6 +199,11 @@ module tb_staging #(
           end
           if (!p.expect_err && pay.rsp_data !== p.data) begin
             error($sformatf("run %0d tag %0d payload mismatch", p.run, p.tag));
+          end
+          if (pay.rsp_offset !== RUN_LEN_W'(p.offset)) begin
+            error($sformatf(
+                  "run %0d tag %0d offset %0d, expected %0d", p.run, p.tag, pay.rsp_offset, p.offset
+                  ));
           end
         end
       end
@@ -217,6 +239,7 @@ module tb_staging #(
         avail_fields[keys.avail_run][keys.avail_first[2]][0] = {1'b0, keys.avail_first[1:0]};
         avail_fields[keys.avail_run][keys.avail_first[2]][1] = keys.avail_count;
         avail_fields[keys.avail_run][keys.avail_first[2]][2] = {2'b0, keys.avail_last};
+        avail_number[keys.avail_run][keys.avail_first[2]] = int'(keys.avail_chunk);
         if (keys.avail_eot) error("avail_eot set in a merge job");
       end
       if (refill_bus.valid && refill_bus.ready) begin
@@ -229,6 +252,7 @@ module tb_staging #(
         if (beat_bus.ready) beats_taken++;
         else beat_stall_cycles++;
       end
+      if (seed.valid) seeds_seen.push_back({seed.run, seed.key});
       if (evt.ecc_pay_corr) corr_events++;
       if (evt.ecc_pay_uncorr) uncorr_events++;
       if (err_bus.err.valid) begin
@@ -257,13 +281,19 @@ module tb_staging #(
         avail_seen[r][h] = 0;
         refill_seen[r][h] = 0;
         last_use[r][h] = 0;
+        half_number[r][h] = 0;
       end
     end
+    seeds_expected.delete();
+    seeds_seen.delete();
     refill_total = 0;
   endtask
 
   task automatic idle_bus();
     beat_bus.valid = 0;
+    beat_bus.seed = 0;
+    beat_bus.seed_slot = 0;
+    beat_bus.seed_only = 0;
     chunk_bus.valid = 0;
     keys.rd_en = 0;
     keys.pop_valid = 0;
@@ -346,6 +376,7 @@ module tb_staging #(
 
   // Record a chunk's payload and keys in the model once its beats are sent
   task automatic model_chunk(chunk_t c);
+    half_number[c.run][c.half] = c.index;
     for (int unsigned b = 0; b < beats_per_chunk(); b++) begin
       pay_model[c.run][c.half][b] = c.words[b];
       for (int unsigned l = 0; l < entries_per_word(); l++) begin
@@ -425,6 +456,7 @@ module tb_staging #(
         chunk_bus.first = 2'(c.first);
         chunk_bus.count = 3'(c.count);
         chunk_bus.last = c.last;
+        chunk_bus.number = (RUN_LEN_W - 2)'(c.index);
       end
     end
   endtask
@@ -491,7 +523,8 @@ module tb_staging #(
     end
     if (avail_fields[c.run][c.half][0] != 3'(c.first) ||
         avail_fields[c.run][c.half][1] != 3'(c.count) ||
-        avail_fields[c.run][c.half][2] != 3'(c.last)) begin
+        avail_fields[c.run][c.half][2] != 3'(c.last) ||
+        avail_number[c.run][c.half] != c.index) begin
       error($sformatf("avail fields of run %0d chunk %0d", c.run, c.index));
     end
     for (int unsigned s = c.first; s < c.first + c.count; s++) begin
@@ -880,6 +913,127 @@ module tb_staging #(
     end
   endtask
 
+  // Normalized key of one slot of a chunk
+  function automatic logic [131:0] slot_key(chunk_t c, int unsigned slot);
+    entry_t e;
+    int unsigned b;
+    int unsigned l;
+    b = slot / entries_per_word();
+    l = slot % entries_per_word();
+    for (int unsigned i = 0; i < 64; i++) e[i] = c.words[b][8*(((16<<esz)*l+i)%64)+:8];
+    return normalize(e, cols, num_cols);
+  endfunction
+
+  // Send one chunk's beats in order, marking the beat that carries the seed slot
+  task automatic send_seeded(chunk_t c, int seed_slot, bit seed_only);
+    for (int unsigned b = 0; b < beats_per_chunk(); b++) begin
+      bit carries;
+      carries = seed_slot >= 0 && b == seed_slot / entries_per_word();
+      @(negedge clk);
+      beat_bus.valid = 1;
+      beat_bus.run = LEVELS'(c.run);
+      beat_bus.half = 1'(c.half);
+      beat_bus.beat = 2'(b);
+      beat_bus.data = c.words[b];
+      beat_bus.seed = carries;
+      beat_bus.seed_slot = 2'(seed_slot);
+      beat_bus.seed_only = seed_only;
+      @(posedge clk);
+      while (!beat_bus.ready) @(posedge clk);
+      if (carries) seeds_expected.push_back({LEVELS'(c.run), slot_key(c, seed_slot)});
+      @(negedge clk);
+      beat_bus.valid = 0;
+      beat_bus.seed = 0;
+      beat_bus.seed_only = 0;
+    end
+  endtask
+
+  // Seed keys of resumed runs, in a first chunk and in a burst read only for its seed
+  task automatic seed_case(logic [1:0] size);
+    col_t c[4];
+    int unsigned n;
+    chunk_t resumed[$];
+    chunk_t held[$];
+    int unsigned stalled;
+
+    $display("resume seeds, %0d-byte entries", 16 << size);
+    n = pick_cols(size, c);
+    new_job(size, n, c);
+
+    // Seed in the slot before the run's first entry
+    for (int unsigned r = 0; r < 12; r++) begin
+      chunk_t ch;
+      int unsigned first;
+      first = 1 + $urandom_range(2);
+      ch = make_chunk(3 * r + 1, 2 + $urandom_range(40), first, 4 - first, r % 3 == 0);
+      avail_seen[ch.run][ch.half] = ch.index / 2;
+      model_chunk(ch);
+      send_seeded(ch, first - 1, 0);
+      chunk_queue.push_back(ch);
+      resumed.push_back(ch);
+    end
+    foreach (resumed[i]) consume(resumed[i]);
+
+    // Seed-only bursts write neither payload nor keys over the chunk already in the half
+    for (int unsigned r = 0; r < 6; r++) begin
+      chunk_t ch;
+      chunk_t seed_burst;
+      ch = make_chunk(3 * r + 2, 2 * $urandom_range(20), 0, 4, 0);
+      avail_seen[ch.run][ch.half] = ch.index / 2;
+      model_chunk(ch);
+      send_seeded(ch, -1, 0);
+      seed_burst = make_chunk(ch.run, ch.index, 0, 4, 0);
+      send_seeded(seed_burst, 3, 1);
+      chunk_queue.push_back(ch);
+      held.push_back(ch);
+    end
+    foreach (held[i]) consume(held[i]);
+
+    // A seed beat waits while the checker cannot take its key
+    seed_hold = 1;
+    @(negedge clk);
+    begin
+      chunk_t ch;
+      ch = make_chunk(200 % RUNS, 5, 3, 1, 1);
+      avail_seen[ch.run][ch.half] = ch.index / 2;
+      model_chunk(ch);
+      fork
+        send_seeded(ch, 2, 0);
+        begin
+          stalled = 0;
+          repeat (20) begin
+            @(posedge clk);
+            if (beat_bus.valid && beat_bus.seed && !beat_bus.ready) stalled++;
+          end
+          seed_hold = 0;
+        end
+      join
+      chunk_queue.push_back(ch);
+      consume(ch);
+    end
+    if (stalled < 10)
+      error($sformatf("seed beat stalled %0d of 20 cycles with ready low", stalled));
+    repeat (KEYNORM_LAT + 4) @(negedge clk);
+
+    if (seeds_seen.size() != seeds_expected.size()) begin
+      error($sformatf("%0d seeds seen, expected %0d", seeds_seen.size(), seeds_expected.size()));
+    end else begin
+      foreach (seeds_seen[i]) begin
+        if (seeds_seen[i] !== seeds_expected[i]) begin
+          error($sformatf(
+                "seed %0d is run %0d key %h, expected run %0d key %h",
+                i,
+                seeds_seen[i][LEVELS+131:132],
+                seeds_seen[i][131:0],
+                seeds_expected[i][LEVELS+131:132],
+                seeds_expected[i][131:0]
+                ));
+        end
+      end
+    end
+    $display("checked %0d seeds", seeds_seen.size());
+  endtask
+
   // One beat in and one payload read out in every cycle with 16-byte entries
   task automatic rate_case();
     col_t c[4];
@@ -1033,6 +1187,9 @@ module tb_staging #(
     tight_case();
     backpressure_case();
     ecc_case();
+    seed_case(ESZ_16);
+    seed_case(ESZ_32);
+    seed_case(ESZ_64);
     rate_case();
     reset_case();
     traffic(ESZ_32, 20, "32-byte traffic after reset");

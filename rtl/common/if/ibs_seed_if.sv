@@ -7,8 +7,9 @@ interface ibs_seed_if #(
   logic valid;
   logic [RUN_W-1:0] run;
   logic [KEY_W-1:0] key;
+  logic ready;
 
-  modport stg(output valid, output run, output key);
+  modport stg(output valid, output run, output key, input ready);
 
-  modport chk(input valid, input run, input key);
+  modport chk(input valid, input run, input key, output ready);
 endinterface

@@ -13,6 +13,7 @@ interface ibs_wr_stream_if;
   logic [KEY_W_DEF-1:0] key;
   logic [3:0][RUN_LEN_W-1:0] offsets;
   logic last;
+  logic eot;
   logic eos;
   logic bad;
 
@@ -27,6 +28,7 @@ interface ibs_wr_stream_if;
       output key,
       output offsets,
       output last,
+      output eot,
       output eos,
       output bad
   );
@@ -42,6 +44,7 @@ interface ibs_wr_stream_if;
       input key,
       input offsets,
       input last,
+      input eot,
       input eos,
       input bad
   );
