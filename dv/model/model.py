@@ -614,7 +614,7 @@ def bounds_problem(ckpt, lengths):
     return None
 
 
-def resume_job(memory, desc, options):
+def resume_job(memory, desc, faults, options):
     result = JobResult(desc, Record(tag=desc.tag, opcode=desc.opcode))
     record = result.record
 
@@ -626,7 +626,7 @@ def resume_job(memory, desc, options):
     if problem is None:
         original = ckpt.descriptor
         if original.opcode == MERGE:
-            full = merge_job(memory, original, [], options)
+            full = merge_job(memory, original, faults, options)
         else:
             full = runform_job(memory, original, options)
         if full.record.code == RUN_BAD:
@@ -642,12 +642,12 @@ def resume_job(memory, desc, options):
         result.counters["JOBS_FAILED"] = 1
         result.notes.append("checkpoint at %012x fails its check: %s" % (desc.src_addr, problem))
         return result
-    if not full.good:
-        raise NotImplementedError("resume of a job that fails is not modelled")
-
-    # Take every entry past the committed prefix of its run or tile
     original = ckpt.descriptor
     entry_bytes = ENTRY_BYTES[original.entry_size]
+    if not full.good:
+        return failed_resume(result, full, ckpt, entry_bytes, options)
+
+    # Take every entry past the committed prefix of its run or tile
     kept = [place for place, (_, run, index, _) in enumerate(full.merged)
             if index >= ckpt.committed[run]]
     result.stream = b"".join(full.stream[place * entry_bytes : (place + 1) * entry_bytes]
@@ -684,10 +684,36 @@ def resume_job(memory, desc, options):
     return result
 
 
+def failed_resume(result, full, ckpt, entry_bytes, options):
+    """Records of a resume whose continued job meets a fatal fault past the committed point."""
+    record = result.record
+    fault = full.record
+    if fault.code in (WR_RESP, WR_TIMEOUT):
+        raise ValueError("output burst faults of a resumed job are placed by the testbench")
+    record.status, record.unit, record.code = FAILED, fault.unit, fault.code
+    record.run, record.offset = fault.run, fault.offset
+    if fault.code == IN_ORDER and fault.offset < ckpt.committed[fault.run]:
+        raise ValueError("the unsorted entry lies inside the committed prefix")
+    record.dont_care = ("out_count", "out_sum", "in_count", "in_sum")
+    result.stream_exact = False
+    result.unchecked = full.unchecked
+    result.table = full.table
+    kept = [place for place, (_, run, index, _) in enumerate(full.merged)
+            if index >= ckpt.committed[run]]
+    result.stream = bytes(len(kept) * entry_bytes)
+    result.out_addr = full.descriptor.out_addr + ckpt.out_count * entry_bytes
+    result.counters = {name: value for name, value in full.counters.items()
+                       if name != "OUT_ENTRIES_LO"}
+    result.notes.append("the resumed job fails with unit %d code 0x%02x at run %d offset %d, "
+                        "so its totals and output are timing dependent" % (
+                            record.unit, record.code, record.run, record.offset))
+    return result
+
+
 def add_fault_checkpoint(result, options):
     """Put the checkpoint of a failed job in the write mask, with timing-dependent contents."""
     record = result.record
-    if record.status == GOOD or record.unit == UNIT_JOB:
+    if record.status == GOOD or record.unit == UNIT_JOB or record.flags & RECORD_CKPT_WRITTEN:
         return
     record.flags |= RECORD_CKPT_WRITTEN
     result.writes.append((result.descriptor.ckpt_addr, bytes(checkpoint_bytes(options.levels)),
@@ -714,12 +740,12 @@ def run_job(memory, slot_addr, faults, options):
     if desc.opcode == RUN_FORMATION:
         result = runform_job(memory, desc, options)
     elif desc.opcode == RESUME:
-        result = resume_job(memory, desc, options)
+        result = resume_job(memory, desc, faults, options)
     else:
         result = merge_job(memory, desc, faults, options)
 
     # Only a build with the checkpoint manager writes a checkpoint on a fault
-    if not options.unsupported_resume and desc.opcode == MERGE:
+    if not options.unsupported_resume and desc.opcode in (MERGE, RESUME):
         add_fault_checkpoint(result, options)
     return result
 

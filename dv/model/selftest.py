@@ -199,6 +199,17 @@ def check_ckpt_bad(rng):
     result = run_resume(memory, good.pack())
     check(result.good and same_as_uninterrupted(full, result, 16), "unchanged checkpoint resumes")
 
+    # A read fault past the committed point fails the resume and names its chunk
+    memory.write(RESUME_CKPT, good.pack())
+    base = full.table[0][0]
+    fault = model.Fault("rd_decerr", base + 4 * 16 * 4)
+    result = model.run_job(memory, RESUME_SLOT, [fault], FULL)
+    record = result.record
+    check(record.status == model.FAILED and record.unit == model.UNIT_READ
+          and record.code == model.RD_DECERR and (record.run, record.offset) == (0, 16)
+          and record.tag == 0x5E5 and record.flags == model.RECORD_CKPT_WRITTEN
+          and not result.stream_exact, "read fault in a resumed job names run 0 offset 16")
+
 
 def check_runform(rng):
     memory = Memory()
