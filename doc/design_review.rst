@@ -31,12 +31,12 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - None yet. The checkpoint manager and resume job are not built.
+     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). They fail until the checkpoint manager and resume job land (known issues).
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
      - Timed-out IDs are stale. The drain stops waiting, late beats are dropped and counted, and the ID returns on its own ``RLAST``. B responses get the same age check. ``rst_n`` is ARESETn of all three interfaces.
-     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``. The checkpoint part waits for the checkpoint manager.
+     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``. The checkpoint part: ``test-top-ckpt_codes_resumed`` (a read that never answers in a resumed job ends it with record and checkpoint, then the next resume is good) and ``test-top-ckpt_slverr_4095`` (budget measured). A B that never answers with the checkpoint budget measured has no test yet.
    * - R5
      - Beats 0 to 2 of the last burst of run 4095 are ``OKAY`` and beat 3 is ``SLVERR``. The retry succeeds but the input totals already hold the first attempt, so the good job fails its end check.
      - major
@@ -61,7 +61,7 @@ the test or run that covers it, or says that none exists yet.
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - None yet. The resume job is not built.
+     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` (``CKPT_BAD`` for bad header fields and counts). They fail until the resume job lands (known issues).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major
@@ -76,7 +76,7 @@ the test or run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``). The commit queue waits for the checkpoint manager.
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, budget measured), failing until the checkpoint manager lands.
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
@@ -96,12 +96,12 @@ the test or run that covers it, or says that none exists yet.
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
      - A failed end-of-job check also clears every arrived count, the input totals and the last committed pair.
-     - None yet. The rule is in the interface specification and the checkpoint manager is not built.
+     - ``test-top-ckpt_corrupt_chunk``, ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume). They fail until the checkpoint manager lands.
    * - S5
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - None yet. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.
+     - ``test-top-ckpt_slverr_4095`` and ``test-top-ckpt_budget_preempt`` measure the budget at the ports and read ``CKPT_CYCLES``. Every plan checks the arrived counts against the input totals. They fail until the checkpoint manager lands.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. A run's payload half is released only when its last entry leaves the root, about 9,700 cycles after its key entered the tree, so a run holds at most eight entries between read and output while about 2.4 of them sit in the tree. Leaves run dry often enough that the merge rate stays near 0.96.
      - major

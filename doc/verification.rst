@@ -51,12 +51,31 @@ Test plan
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-tree-rate``
-   * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5), run formation
+   * - Abort and preempt at 20 points drawn over a 4,096-run job, each stop resumed by the next job (R3)
+     - ``test-top-ckpt_points_a``, ``_b``, ``_c``, ``_d``
+   * - Abort during the initial fill, preempt and ``DECERR`` while a resume loads its checkpoint, an abort during a checkpoint write, abort at the final output burst, resume of a resumed job (R3, R9)
+     - ``test-top-ckpt_edges``
+   * - Resume from a checkpoint that the model wrote, checked by the testbench first
+     - ``test-top-ckpt_model_start``
+   * - A corrupt checkpoint (each checked header field, a count above its run length, counts past ``num_runs``), and ``in_count`` and ``in_sum`` that fail the job-end check (R9, S4)
+     - ``test-top-ckpt_bad``
+   * - A chunk corrupted under ``OKAY`` and counted before a preempt, a resume that fails its checksum, then a good resume (S4)
+     - ``test-top-ckpt_corrupt_chunk``
+   * - Three ``SLVERR`` on the last burst of run 4095 with reads and writes outstanding, then resume (R4, R5, S5)
+     - ``test-top-ckpt_slverr_4095``, with the checkpoint budget measured
+   * - Preempt with 128 output bursts of 16-byte entries awaiting their B response (R12, S5)
+     - ``test-top-ckpt_budget_preempt``, with the checkpoint budget measured
+   * - Read and write faults in resumed jobs name unit, run and entry offset (R4)
+     - ``test-top-ckpt_codes_resumed``
+   * - Reset during a checkpoint write and an access in the first cycle after it
+     - ``test-top-ckpt_reset_write``
+   * - A double-bit error in a staging slot mid-job, double-bit flips in the count tables
+     - Not written. The top-level testbench has no documented way to reach the staging and count-table RAMs yet.
+   * - Run formation (R2, R8, S2)
      - Not built, so not tested. The planned cases are below.
 
-The checkpoint manager, the resume job and the run former are not built yet.
-Their tests are planned as follows, and the reference model generates their
-cases with ``make cases-future``.
+The run former is not built yet. Its tests are planned as follows, and the
+reference model generates their cases with ``make cases-future``.
 
 .. list-table::
    :header-rows: 1
@@ -65,16 +84,8 @@ cases with ``make cases-future``.
      - Checks
    * - Run formation of exactly one tile, of 32 tiles, and with a short last tile (R2, R8)
      - The job completes with its run table, and the rate over 32 tiles is measured
-   * - Abort during initial fill, mid-job, and at the final output burst, then resume (R3)
-     - Output bytes and records equal those of an uninterrupted job
-   * - Preempt and ``DECERR`` while a checkpoint loads, then resume from the original checkpoint (R9)
-     - Identical output, and a checkpoint with bad sums fails with ``CKPT_BAD``
    * - A 32-tile run-formation job preempted after five tiles and 3,000 entries of the sixth (S2)
      - The resume restarts at the tile-5 boundary and the output is identical
-   * - A chunk corrupted with ``OKAY``, a preempt before its entries are committed, and a resume that fails its checksum (S4)
-     - The zero-commit checkpoint clears the arrived counts and input totals, and the next resume succeeds
-   * - A fatal error with 128 bursts of 16-byte entries outstanding whose B responses return together (R12, S5)
-     - Idle with the checkpoint written within 4,096 cycles of the last response
 
 Reference model
 ---------------
@@ -160,6 +171,8 @@ below. Each is also given in the case notes.
      - Status failed, unit 1, ``CKPT_BAD``, counts and sums 0 and flag [1] set
    * - Resume whose totals differ at job end
      - The job fails with ``COUNT`` or ``CHECKSUM`` and writes a checkpoint with the descriptor copy, the magic, flag [0] and every count, sum and pair cleared
+   * - Resume whose continued job meets a read fault or an unsorted run
+     - The record names the fault's unit, code, run and entry offset with the resume's tag and opcode, sets flag [0], and its totals and output are not compared
 
 Running it
 ~~~~~~~~~~
@@ -668,6 +681,116 @@ fault.
      - AXI-Lite responses follow their requests
    * - ``b_okay``, ``r_okay``
      - Every AXI-Lite access completes with ``OKAY``
+
+Checkpoint plans
+~~~~~~~~~~~~~~~~
+
+A case whose ``job.txt`` has ``ckpt_attempts`` runs as a plan of jobs, one
+after another. Job 0 is the merge in submission slot 0, or with
+``ckpt_start`` a resume of a checkpoint that the model placed in memory. Every
+later job is a resume that the testbench writes into the next slot (opcode 3,
+tag ``0x300 + n``) and submits alone. It loads the last checkpoint written
+and writes its own to the other of two areas, ``ckpt_addr`` of the merge and
+``0x8_0000`` above it, so a resume never overwrites the checkpoint it loads.
+When a job ends without writing a checkpoint, the next one loads the same
+checkpoint again. A reset in the plan discards the rings, and the next job is
+the original merge from a freshly loaded memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``ckpt_attempts <n>``
+     - Jobs in the plan. The last must complete good.
+   * - ``ckpt_totals <out_count> <out_sum> <in_count> <in_sum>``
+     - Totals of the uninterrupted job, sums in hex
+   * - ``ckpt_start <addr>``
+     - Job 0 resumes the checkpoint at ``addr``, which the testbench checks first
+   * - ``ckpt_stop <job> <abort|preempt|reset> <trigger> <value>``
+     - A command issued when the trigger below fires. A job can have several, taken in order.
+   * - ``ckpt_expect <job> <status> <unit> <code> <run> <offset> <flags>``
+     - Expected record fields. Status 23 accepts aborted or preempted with their code.
+   * - ``ckpt_flip <job> <offset> <mask>``
+     - XOR one byte of the checkpoint that the job loads, restored after the job
+   * - ``ckpt_arm <job> <fault> <addr> [<value>]``
+     - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``wr_bresp``) present only during the job. ``load+<offset>`` names an address in the checkpoint being loaded.
+   * - ``ckpt_budget <job>``
+     - Measure the checkpoint budget of the job
+   * - ``rd_corrupt <addr> <byte>``
+     - The first read of the burst at ``addr`` flips bit 0 of that byte and still answers ``OKAY``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trigger
+     - Fires when
+   * - ``cycles <n>``
+     - n cycles have passed since the job's doorbell
+   * - ``rd_beats <n>``
+     - n R beats of the job have been accepted
+   * - ``out_at <offset>``
+     - An output AW at or past ``out_addr + offset`` has been accepted
+   * - ``final_burst``
+     - The AW of the final output burst has been accepted
+   * - ``out_pending <n>``
+     - n output bursts await their B response
+   * - ``ckpt_load <n>``
+     - n AR requests into the checkpoint being loaded have been accepted
+   * - ``ckpt_write <n>``
+     - n AW requests into the job's own checkpoint area have been accepted
+
+``order.txt`` lists every run length (``length <run> <length>``) and every
+entry of the uninterrupted output in order (``entry <run> <index> <crc>
+<key>``). A ``corrupt <run> <index> <crc>`` line gives the CRC of an entry as
+its corrupted first read delivers it. ``cross_check.py`` compares the order,
+the CRCs, the totals and any starting checkpoint with NumPy.
+
+After each job the testbench checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Record
+     - Tag and opcode of the submitted descriptor, and status, unit, code, run, offset and flags as planned. A good job has the uninterrupted totals. A ``CKPT_BAD`` job has counts and sums 0.
+   * - Error record
+     - A failed job writes one, equal to its completion record except ``cycles``
+   * - Registers
+     - ``EQ_TAIL`` after each job, and ``CKPT_INFO`` bits [1:0] equal to record flags [1:0]
+   * - Checkpoint written
+     - Flag [0] set exactly when the job wrote AW requests into its checkpoint area. The descriptor copy, magic, flags, reserved bytes and ``tiles_done`` 0. The committed counts equal the run counts of the first ``out_count`` entries of the uninterrupted order, so they sum to ``out_count``, and ``out_sum`` and the last pair follow from the same prefix. ``committed[r] <= arrived[r] <= length``, every arrived count is a chunk boundary or the run length, ``in_count`` is their sum and ``in_sum`` the CRC sum of the arrived entries. Counts past ``num_runs`` are 0, and the committed output is already in memory.
+   * - Checkpoint after a failed job-end check
+     - Descriptor copy, magic and flags 1 kept, every count, sum and the last pair 0
+   * - Record against checkpoint
+     - A stopped or failed job that wrote a checkpoint reports the same four totals in its record, except after a failed job-end check
+   * - Nothing written
+     - A ``CKPT_BAD`` job issues no output AW and no checkpoint AW
+   * - End of plan
+     - ``CKPT_WRITTEN`` equals the checkpoints written since the last reset, the ring indices match, and memory holds the uninterrupted output with nothing outside the write masks written
+
+The checkpoint budget is measured at the ports, from the last ``RLAST`` or
+output B handshake to the B handshake of the job's completion record, and
+compared with ``CKPT_CYCLES``. The target is 4,096 cycles, and the two
+figures must agree within 8 cycles. The targets print ``MEASURE
+<case>_ckpt_budget``.
+
+Where the interface specification is silent, the plans take these readings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Question
+     - Reading in the testbench
+   * - An ``ABORT`` during the checkpoint write of a preempted job
+     - Either stop may be recorded, and the checkpoint must be complete and valid
+   * - Record totals of a job stopped before its loaded checkpoint passed its check
+     - Not compared. The job must write no checkpoint and set record flag [1].
+   * - A reset during a checkpoint write
+     - The half-written checkpoint is not resumed. The job runs again from the start.
+   * - ``ABORT`` with ``ENABLE``
+     - The testbench writes ``CTRL`` as 2 for an abort and 5 for a preempt, and sets ``ENABLE`` again before each doorbell
 
 Reset tests
 ~~~~~~~~~~~

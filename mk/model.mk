@@ -17,6 +17,7 @@ FUTURE_DONE := $(FUTURE_DIR)/.generated
 cases:
 	$(PYTHON) $(MODEL_DIR)/gen_keynorm.py --out $(CASES_DIR)/keynorm/vectors.txt
 	$(PYTHON) $(MODEL_DIR)/gen_cases.py --out $(CASES_DIR)
+	$(PYTHON) $(MODEL_DIR)/gen_ckpt.py --out $(CASES_DIR)
 
 cases-large: $(LARGE_DONE)
 

@@ -6,7 +6,7 @@ TB_BIN := $(TB_DIR)/tb_top
 TB_OK := $(TB_DIR)/tb_top.ok
 TB_SRCS := dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv dv/tb/tb_axil_drv.sv dv/tb/tb_top.sv
 TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
-TB_DEPS := $(TB_SRCS) $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
+TB_DEPS := $(TB_SRCS) dv/tb/tb_ckpt.svh $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_SEED ?= 1
 
 TOP_CASES := $(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt))
@@ -27,7 +27,7 @@ $(TB_OK): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
 	-@rm -f $@
 	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
-	  --timescale 1ns/1ps --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
+	  --timescale 1ns/1ps -Idv/tb --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
 
 # Run one case directory through the prebuilt bench
 define tb_case

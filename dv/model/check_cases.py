@@ -9,6 +9,7 @@ import sys
 
 import cross_check
 import gen_cases
+import gen_ckpt
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
@@ -29,9 +30,14 @@ def main():
                    check=True)
     subprocess.run([sys.executable, os.path.join(HERE, "gen_cases.py"), "--out", fresh],
                    check=True)
+    subprocess.run([sys.executable, os.path.join(HERE, "gen_ckpt.py"), "--out", fresh],
+                   check=True)
     compared = [os.path.join("keynorm", "vectors.txt")]
     for name in gen_cases.SMALL:
         compared += [os.path.join(name, file) for file in ("mem.hex", "expect.hex", "job.txt")]
+    for name in gen_ckpt.CKPT:
+        compared += [os.path.join(name, file)
+                     for file in ("mem.hex", "expect.hex", "job.txt", "order.txt")]
     for path in compared:
         committed = os.path.join(args.cases, path)
         if not os.path.exists(committed):
@@ -42,13 +48,17 @@ def main():
 
     # Cross-check the committed, large and future cases against NumPy
     directories = [os.path.join(args.cases, name) for name in gen_cases.SMALL]
+    directories += [os.path.join(args.cases, name) for name in gen_ckpt.CKPT]
     directories += [os.path.join(args.large, name) for name in gen_cases.LARGE]
     directories += [os.path.join(args.future, name) for name in gen_cases.FUTURE]
     for directory in directories:
         if not os.path.exists(os.path.join(directory, "job.txt")):
             problems.append("%s is missing" % directory)
             continue
-        jobs, found = cross_check.check_case(directory)
+        if os.path.exists(os.path.join(directory, "order.txt")):
+            jobs, found = cross_check.check_ckpt_case(directory)
+        else:
+            jobs, found = cross_check.check_case(directory)
         print("cross-check: %-22s %2d jobs %s" % (os.path.basename(directory), jobs,
                                                    "FAIL" if found else "ok"))
         problems += ["%s: %s" % (os.path.basename(directory), text) for text in found]

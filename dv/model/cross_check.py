@@ -285,6 +285,68 @@ def check_case(case_dir):
     return jobs, problems
 
 
+def check_ckpt_case(case_dir):
+    """Check the output order and totals that a checkpoint plan compares against."""
+    job = load_job(os.path.join(case_dir, "job.txt"))
+    mem = load_hex(os.path.join(case_dir, "mem.hex"), 2)
+    expect = load_hex(os.path.join(case_dir, "expect.hex"), 4)
+    start = int(job["ckpt_start"][0], 16) if "ckpt_start" in job else None
+    desc = read_bytes(mem, int(job["sq_base"][0], 16) if start is None else start, 64)
+    out_addr = struct.unpack_from("<Q", desc, 0x10)[0]
+    entry_bytes = ENTRY_BYTES[desc[1]]
+    data, order, runs, within = merge_input(mem, desc)
+    crcs = crc64_rows(data)
+    problems = []
+
+    # Check a checkpoint that the model left for the first resume
+    if start is not None:
+        header = read_bytes(mem, start, 0x100)
+        committed, out_sum, in_count, in_sum = struct.unpack_from("<QQQQ", header, 0x48)
+        stored = np.frombuffer(read_bytes(mem, start + 0x100, 8 * 4096), dtype="<u4")
+        arrived = stored[4096:].astype(np.int64)
+        covered = within < arrived[runs]
+        counts = np.bincount(runs[order[:committed]], minlength=4096)
+        if not (counts == stored[:4096]).all() or (counts > arrived).any():
+            problems.append("starting checkpoint is not a prefix of the NumPy order")
+        if (out_sum, in_count, in_sum) != (int(crcs[order[:committed]].sum(dtype=np.uint64)),
+                                           int(covered.sum()),
+                                           int(crcs[covered].sum(dtype=np.uint64))):
+            problems.append("starting checkpoint totals differ from NumPy")
+        if read_bytes(mem, out_addr, committed * entry_bytes) != data[
+                order[:committed]].tobytes():
+            problems.append("committed output in mem.hex differs from NumPy")
+
+    # Compare order.txt with the NumPy order and CRC
+    lengths = {}
+    entries = []
+    with open(os.path.join(case_dir, "order.txt")) as handle:
+        for text in handle:
+            parts = text.split()
+            if parts[0] == "length":
+                lengths[int(parts[1])] = int(parts[2])
+            elif parts[0] == "entry":
+                entries.append((int(parts[1]), int(parts[2]), int(parts[3], 16)))
+    found = list(zip(runs[order].tolist(), within[order].tolist(),
+                     [int(crc) for crc in crcs[order]]))
+    if entries != found:
+        problems.append("order.txt differs from the NumPy order")
+    if [lengths.get(run, -1) for run in range(len(lengths))] != np.bincount(
+            runs, minlength=len(lengths)).tolist():
+        problems.append("order.txt run lengths differ from the run table")
+
+    # Compare the expected output and the uninterrupted totals
+    stream = data[order].tobytes()
+    expected, match, _ = expected_bytes(expect, out_addr, len(stream))
+    if expected[: len(stream)] != stream or not match[: len(stream)].all():
+        problems.append("expected output differs from the NumPy order")
+    total = int(crcs.sum(dtype=np.uint64)) if len(crcs) else 0
+    totals = job["ckpt_totals"]
+    if (int(totals[0]), int(totals[1], 16), int(totals[2]), int(totals[3], 16)) != (
+            len(order), total, len(order), total):
+        problems.append("ckpt_totals differ from the NumPy count and CRC")
+    return int(job["ckpt_attempts"][0]), problems
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("cases", nargs="+", help="case directories")
@@ -294,7 +356,8 @@ def main():
     for case_dir in args.cases:
         if not os.path.exists(os.path.join(case_dir, "job.txt")):
             continue
-        jobs, problems = check_case(case_dir)
+        check = check_ckpt_case if os.path.exists(os.path.join(case_dir, "order.txt")) else check_case
+        jobs, problems = check(case_dir)
         for problem in problems:
             print("  %s: %s" % (os.path.basename(case_dir), problem))
         print("cross-check: %-22s %2d jobs %s" % (

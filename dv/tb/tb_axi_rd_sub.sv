@@ -32,6 +32,7 @@ module tb_axi_rd_sub (
     bit slverr;
     bit decerr;
     bit noresp;
+    int corrupt;
   } burst_t;
 
   burst_t burst[IDS];
@@ -72,6 +73,7 @@ module tb_axi_rd_sub (
     entry.slverr = rd_slverr_attempts.exists(araddr) && attempt <= rd_slverr_attempts[araddr];
     entry.decerr = rd_decerr_addr.exists(araddr);
     entry.noresp = rd_noresp_addr.exists(araddr) && attempt == 1;
+    entry.corrupt = (rd_corrupt_byte.exists(araddr) && attempt == 1) ? int'(rd_corrupt_byte[araddr]) : -1;
     burst[arid] = entry;
     busy[arid] = 1'b1;
     issue_order.push_back(arid);
@@ -145,12 +147,18 @@ module tb_axi_rd_sub (
         end else begin
           burst_t entry;
           bit last;
+          line_t data;
           entry = burst[id];
           last = (entry.beat + 1 == entry.len);
           current = last ? -1 : id;
           rvalid <= 1'b1;
           rid <= 7'(id);
-          rdata <= entry.decerr ? '0 : mem_read(entry.addr + 48'(64 * entry.beat));
+          data = entry.decerr ? '0 : mem_read(entry.addr + 48'(64 * entry.beat));
+
+          // Flip one bit on the first attempt and still answer OKAY
+          if (entry.corrupt >= 0 && entry.corrupt / 64 == int'(entry.beat))
+            data[8*(entry.corrupt%64)] = ~data[8*(entry.corrupt%64)];
+          rdata <= data;
           rlast <= last;
           if (entry.decerr) rresp <= RESP_DECERR;
           else if (entry.slverr && last) rresp <= RESP_SLVERR;

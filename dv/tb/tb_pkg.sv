@@ -32,6 +32,7 @@ package tb_pkg;
   bit rd_noresp_addr[addr_t];
   logic [1:0] wr_bresp_addr[addr_t];
   bit wr_nob_addr[addr_t];
+  int unsigned rd_corrupt_byte[addr_t];
 
   // Run statistics
   longint unsigned cycle = 0;

@@ -475,7 +475,7 @@ module tb_top #(
           first_write_max = parse_num(tokens[1], 1'b0, key);
         end
         "notes": ;
-        default: fail_now($sformatf("job.txt: unknown key '%s'", key));
+        default: if (!ckpt_parse(tokens, line)) fail_now($sformatf("job.txt: unknown key '%s'", key));
       endcase
     end
     $fclose(fd);
@@ -611,6 +611,18 @@ module tb_top #(
 
   // Program the rings and ring the doorbell
   task automatic start_jobs();
+    start_jobs_program();
+
+    // Ring the doorbell
+    first_out_aw = -1;
+    u_axil.write(REG_SQ_TAIL, num_desc % (1 << sq_size));
+    doorbell_cycle = u_axil.write_accept_cycle;
+    watch($sformatf("the job (CQ_TAIL expected %0d)", expect_cq_tail));
+    progress($sformatf(
+             "doorbell in cycle %0d: SQ_TAIL = %0d", doorbell_cycle, num_desc % (1 << sq_size)));
+  endtask
+
+  task automatic start_jobs_program();
     logic [31:0] data;
     csr_expect(REG_ID, REG_ID_VALUE, "ID");
     csr_read(REG_CONFIG, data);
@@ -644,15 +656,7 @@ module tb_top #(
     csr_write(REG_IRQ_ENABLE, 32'h7);
     csr_write(REG_CTRL, 32'h1);
     csr_expect(REG_CTRL, 32'h1, "CTRL");
-    irq_events   = 0;
-
-    // Ring the doorbell
-    first_out_aw = -1;
-    u_axil.write(REG_SQ_TAIL, num_desc % (1 << sq_size));
-    doorbell_cycle = u_axil.write_accept_cycle;
-    watch($sformatf("the job (CQ_TAIL expected %0d)", expect_cq_tail));
-    progress($sformatf(
-             "doorbell in cycle %0d: SQ_TAIL = %0d", doorbell_cycle, num_desc % (1 << sq_size)));
+    irq_events = 0;
   endtask
 
   // Poll CQ_TAIL and service the interrupt until the last record is in
@@ -789,6 +793,8 @@ module tb_top #(
     return path.substr(0, last);
   endfunction
 
+  `include "tb_ckpt.svh"
+
   initial begin
     int  reset_at;
     bit  reset_first;
@@ -810,6 +816,16 @@ module tb_top #(
     entry_bytes_first = (esz == 0) ? 16 : (esz == 1) ? 32 : (esz == 2) ? 64 : 0;
 
     apply_reset(reset_first);
+
+    // Run a checkpoint plan instead of the static case
+    if (ckpt_mode) begin
+      ckpt_load_order();
+      run_ckpt_plan();
+      if (errors != 0) fail_now($sformatf("%0d errors", errors));
+      $display("PASS %s", case_name);
+      $fflush();
+      $finish;
+    end
 
     // Interrupt a first run of the case with a reset while bursts are in flight
     if (reset_at > 0) begin

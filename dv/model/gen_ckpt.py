@@ -1,0 +1,426 @@
+#!/usr/bin/env python3
+# Checkpoint and resume case generator
+
+import argparse
+import os
+import sys
+import time
+
+from crc64 import crc64_xz
+from gen_cases import Case, aborted_merge, random_runs, u64_key
+from image import LINE, Expect
+from keynorm import BYTES, UNSIGNED, Column, normalize
+from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DEFAULT_TIMEOUT, ENTRY_BYTES, FAILED,
+                   GOOD, PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
+                   RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
+                   WR_RESP, Options, checkpoint_bytes, merge_job)
+
+GENERATOR = "python3 dv/model/gen_ckpt.py"
+FULL = Options(unsupported_runform=False, unsupported_resume=False)
+
+# Second checkpoint area, so a resume never overwrites the checkpoint it loads
+AREA_B_OFFSET = 0x8_0000
+
+# Record codes of a stopped job, and "either stop" for a second command in one job
+CODE_ABORTED = 0x05
+CODE_PREEMPTED = 0x06
+STOPPED_EITHER = 23
+
+# Checkpoint byte offsets for planted faults
+OFF_OPCODE = 0x000
+OFF_DESC_FLAGS = 0x007
+OFF_MAGIC = 0x040
+OFF_FLAGS = 0x044
+OFF_OUT_COUNT = 0x048
+OFF_IN_COUNT = 0x058
+OFF_IN_SUM = 0x060
+OFF_COUNTS = 0x100
+
+
+class Attempt:
+    def __init__(self, expect, stops=(), flips=(), arms=(), budget=False):
+        self.expect = expect
+        self.stops = list(stops)
+        self.flips = list(flips)
+        self.arms = list(arms)
+        self.budget = budget
+
+    @property
+    def reset(self):
+        return any(stop[0] == "reset" for stop in self.stops)
+
+
+def stopped(kind, flags=RECORD_CKPT_WRITTEN):
+    status, code = (ABORTED, CODE_ABORTED) if kind == "abort" else (PREEMPTED, CODE_PREEMPTED)
+    return (status, UNIT_JOB, code, 0, 0, flags)
+
+
+def failed(unit, code, run=0, offset=0, flags=RECORD_CKPT_WRITTEN):
+    return (FAILED, unit, code, run, offset, flags)
+
+
+GOOD_RECORD = (GOOD, 0, 0, 0, 0, 0)
+
+
+class CkptCase:
+    """One merge job, then resumes that the testbench submits one after another."""
+
+    def __init__(self, name, seed):
+        self.case = Case(name, seed, ring_sizes=(5, 5, 5))
+        self.attempts = []
+        self.corrupt = None
+        self.start = None
+        self.result = None
+        self.desc = None
+        self.table = None
+
+    @property
+    def rng(self):
+        return self.case.rng
+
+    def merge(self, runs, entry_size, cols):
+        self.desc, self.table = self.case.add_merge(runs, entry_size, cols)
+        self.result = merge_job(self.case.memory, self.desc, [], FULL)
+        if not self.result.good:
+            raise ValueError("the uninterrupted job must complete good")
+
+    # Addresses and sizes of the job
+    @property
+    def entry_bytes(self):
+        return ENTRY_BYTES[self.desc.entry_size]
+
+    @property
+    def stream_bytes(self):
+        return len(self.result.stream)
+
+    def last_chunk(self, run):
+        base, length, _ = self.table[run]
+        chunk = (length - 1) // 4
+        return base + chunk * 4 * self.entry_bytes, chunk * 4
+
+    def final_burst(self):
+        return self.desc.out_addr + (self.stream_bytes - 1) // 256 * 256
+
+    def out_at(self, fraction):
+        return int(self.stream_bytes * fraction) // 256 * 256
+
+    def add(self, attempt):
+        self.attempts.append(attempt)
+
+    def write(self, out_dir):
+        case = self.case
+        result = self.result
+        os.makedirs(out_dir, exist_ok=True)
+        case.memory.dump(os.path.join(out_dir, "mem.hex"))
+
+        # Uninterrupted output, and room for records and both checkpoint areas
+        expect = Expect()
+        expect.put(self.desc.out_addr, result.stream)
+        size = checkpoint_bytes(FULL.levels)
+        expect.put(self.desc.ckpt_addr, bytes(size), match=False)
+        expect.put(self.desc.ckpt_addr + AREA_B_OFFSET, bytes(size), match=False)
+        sq = cq = eq = 0
+        for attempt in self.attempts:
+            sq += 1
+            if attempt.reset:
+                sq = cq = eq = 0
+                continue
+            expect.put(case.rings.cq_base + cq * LINE, bytes(LINE), match=False)
+            cq += 1
+            if attempt.expect[0] == FAILED:
+                expect.put(case.rings.eq_base + eq * LINE, bytes(LINE), match=False)
+                eq += 1
+        expect.dump(os.path.join(out_dir, "expect.hex"))
+        if self.attempts[-1].expect != GOOD_RECORD:
+            raise ValueError("the last attempt must complete good")
+
+        # Output order with run, index, CRC and key of every entry
+        lines = ["length %d %d" % (run, length) for run, (_, length, _) in enumerate(self.table)]
+        lines += ["entry %d %d %016x %033x" % (run, index, crc, key)
+                  for key, run, index, crc in result.merged]
+        if self.corrupt:
+            lines.append("corrupt %d %d %016x" % self.corrupt)
+        with open(os.path.join(out_dir, "order.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+
+        record = result.record
+        lines = ["# generated by: %s --only %s" % (GENERATOR, case.name)]
+        lines += ["sq_base %012x" % case.rings.sq_base, "sq_size %d" % case.rings.sq_size,
+                  "cq_base %012x" % case.rings.cq_base, "cq_size %d" % case.rings.cq_size,
+                  "eq_base %012x" % case.rings.eq_base, "eq_size %d" % case.rings.eq_size,
+                  "timeout %s" % ("default" if case.timeout is None else case.timeout),
+                  "num_desc 1", "expect_sq_head %d" % sq, "expect_cq_tail %d" % cq,
+                  "expect_eq_tail %d" % eq, "max_cycles %d" % self.max_cycles()]
+        lines += ["%s %s" % item for item in case.settings.items()]
+        lines += [fault.line() for fault in case.faults]
+        if self.start is not None:
+            lines.append("ckpt_start %012x" % self.start)
+        lines += ["ckpt_attempts %d" % len(self.attempts),
+                  "ckpt_totals %d %016x %d %016x" % (record.out_count, record.out_sum,
+                                                     record.in_count, record.in_sum)]
+        for number, attempt in enumerate(self.attempts):
+            for stop in attempt.stops:
+                lines.append("ckpt_stop %d %s %s %d" % ((number,) + tuple(stop)))
+            for offset, mask in attempt.flips:
+                lines.append("ckpt_flip %d %03x %02x" % (number, offset, mask))
+            for arm in attempt.arms:
+                lines.append("ckpt_arm %d %s" % (number, arm.line()))
+            if attempt.budget:
+                lines.append("ckpt_budget %d" % number)
+            if not attempt.reset:
+                lines.append("ckpt_expect %d %d %d %d %d %d %d" % ((number,) + attempt.expect))
+        lines += ["notes " + note for note in case.notes]
+        with open(os.path.join(out_dir, "job.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+
+    def max_cycles(self):
+        # The watchdog runs per attempt, so one attempt's worst case is enough
+        cycles = 60_000 + 4 * len(self.result.merged) + 20 * self.desc.num_runs
+        if self.case.timeout is not None:
+            cycles += 2 * self.case.timeout
+        return cycles
+
+
+class Arm:
+    def __init__(self, kind, addr, value=None):
+        self.kind = kind
+        self.addr = addr
+        self.value = value
+
+    def line(self):
+        addr = self.addr if isinstance(self.addr, str) else "%012x" % self.addr
+        if self.value is None:
+            return "%s %s" % (self.kind, addr)
+        return "%s %s %d" % (self.kind, addr, self.value)
+
+
+def max_key_tail(case, runs, run, cols, count=4):
+    """Give the last entries of a run the largest key, so they are committed last."""
+    top = (1 << (8 * cols[0].width)) - 1
+    entries = runs[run]
+    for index in range(max(0, len(entries) - count), len(entries)):
+        entry = bytearray(entries[index])
+        entry[cols[0].offset : cols[0].offset + cols[0].width] = top.to_bytes(
+            cols[0].width, "little")
+        entries[index] = bytes(entry)
+
+
+# Case definitions
+
+def case_stop_points(name, seed, stops):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4), Column(4, BYTES, 2)]
+    lengths = [plan.rng.choice([0, 1, 1, 2, 2, 3, 4, 6]) for _ in range(4096)]
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+    plan.case.settings.update(rd_interleave=1, b_latency=200)
+
+    # Draw the stop points over the whole output and chain the resumes
+    points = sorted(plan.rng.randrange(0, plan.stream_bytes) // 256 * 256 for _ in range(stops))
+    for point in points:
+        kind = plan.rng.choice(["abort", "preempt"])
+        plan.add(Attempt(stopped(kind), stops=[(kind, "out_at", point)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a merge of 4096 runs stopped at %d output offsets drawn with seed "
+                           "%d, each stop resumed by the next job" % (stops, seed))
+    return plan
+
+
+def case_model_start(name):
+    plan = CkptCase(name, 609)
+    cols = [Column(0, UNSIGNED, 4), Column(4, BYTES, 3, desc=1)]
+    lengths = [plan.rng.randint(0, 60) for _ in range(64)]
+    plan.desc, result, ckpt = aborted_merge(plan.case, lengths, 1, cols,
+                                            lambda stops: stops[len(stops) // 3],
+                                            lambda choices: plan.rng.choice(choices))
+    plan.table = result.table
+    plan.result = result
+
+    # Leave memory as a stopped job left it
+    entry_bytes = ENTRY_BYTES[plan.desc.entry_size]
+    plan.case.memory.write(plan.desc.ckpt_addr, ckpt.pack(FULL.levels))
+    plan.case.memory.write(plan.desc.out_addr, result.stream[: ckpt.out_count * entry_bytes])
+    plan.start = plan.desc.ckpt_addr
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.7))]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("the model writes a checkpoint with %d of %d entries committed and "
+                           "%d counted on input, which the testbench checks before the first "
+                           "resume" % (ckpt.out_count, len(result.merged), ckpt.in_count))
+    return plan
+
+
+def case_edges(name):
+    plan = CkptCase(name, 602)
+    cols = [Column(0, UNSIGNED, 4), Column(4, BYTES, 3, desc=1)]
+    lengths = [plan.rng.randint(0, 60) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.settings.update(b_latency=400)
+    plan.add(Attempt(stopped("abort"), stops=[("abort", "rd_beats", 40)]))
+    plan.add(Attempt(stopped("preempt", RECORD_CKPT_STANDS),
+                     stops=[("preempt", "ckpt_load", 1)]))
+    plan.add(Attempt(failed(UNIT_READ, RD_DECERR, flags=RECORD_CKPT_STANDS),
+                     arms=[Arm("rd_decerr", "load+%x" % (OFF_COUNTS + 0x400))]))
+    plan.add(Attempt((STOPPED_EITHER, UNIT_JOB, 0, 0, 0, RECORD_CKPT_WRITTEN),
+                     stops=[("preempt", "out_at", plan.out_at(0.5)),
+                            ("abort", "ckpt_write", 2)]))
+    plan.add(Attempt(stopped("abort"), stops=[("abort", "final_burst", 0)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("abort during the initial fill, preempt while the resume loads its "
+                           "checkpoint, DECERR on a count line of the checkpoint it loads, "
+                           "preempt mid-job with an abort during its checkpoint "
+                           "write, abort at the final output burst, then a resume of the "
+                           "resumed job")
+    return plan
+
+
+def case_slverr_4095(name):
+    plan = CkptCase(name, 603)
+    cols = u64_key()
+    lengths = [plan.rng.randint(1, 4) for _ in range(4096)]
+    lengths[4095] = 200
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+    addr, offset = plan.last_chunk(4095)
+    plan.case.faults.append(Arm("rd_slverr", addr, 3))
+    plan.case.settings.update(b_latency=300)
+    plan.add(Attempt(failed(UNIT_READ, RD_SLVERR, 4095, offset), budget=True))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("three SLVERRs on the last burst of run 4095 end the job with reads "
+                           "and writes outstanding, the fourth read of the burst succeeds in "
+                           "the resume")
+    return plan
+
+
+def case_bad(name):
+    plan = CkptCase(name, 604)
+    cols = [Column(8, UNSIGNED, 8)]
+    lengths = [plan.rng.randint(0, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+    runs = 1 << FULL.levels
+    last_arrived = OFF_COUNTS + 4 * runs + 4 * 63
+    flips = [
+        ("magic", OFF_MAGIC, 0x01),
+        ("valid flag", OFF_FLAGS, 0x01),
+        ("descriptor copy opcode 7", OFF_OPCODE, 0x06),
+        ("descriptor copy reserved flags", OFF_DESC_FLAGS, 0x80),
+        ("out_count off the committed sum", OFF_OUT_COUNT, 0x01),
+        ("arrived count of run 63 above its length", last_arrived + 3, 0x40),
+        ("arrived count of run 64, past num_runs", OFF_COUNTS + 4 * runs + 4 * 64, 0x01),
+        ("committed count of run 64, past num_runs", OFF_COUNTS + 4 * 64, 0x01),
+    ]
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.4))]))
+    for label, offset, mask in flips:
+        plan.add(Attempt(failed(UNIT_JOB, CKPT_BAD, flags=RECORD_CKPT_STANDS),
+                         flips=[(offset, mask)]))
+        plan.case.notes.append("checkpoint with a bad %s fails with CKPT_BAD" % label)
+    plan.add(Attempt(failed(UNIT_INTEGRITY, COUNT), flips=[(OFF_IN_COUNT, 0x01)]))
+    plan.add(Attempt(failed(UNIT_INTEGRITY, CHECKSUM), flips=[(OFF_IN_SUM, 0x01)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("in_count and in_sum pass the load check and fail the job-end check, "
+                           "each writing a checkpoint with nothing committed")
+    return plan
+
+
+def case_corrupt_chunk(name):
+    plan = CkptCase(name, 605)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(10, 40) for _ in range(64)]
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    max_key_tail(plan.case, runs, 63, cols, count=len(runs[63]))
+    plan.merge(runs, 1, cols)
+
+    # Flip one payload bit outside the key of entry 0 of run 63, on its first read only
+    base = plan.table[63][0]
+    entry = bytearray(plan.case.memory.read(base, plan.entry_bytes))
+    entry[20] ^= 0x01
+    plan.corrupt = (63, 0, crc64_xz(bytes(entry)))
+    plan.case.faults.append(Arm("rd_corrupt", base, 20))
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
+    plan.add(Attempt(failed(UNIT_INTEGRITY, CHECKSUM)))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("chunk 0 of run 63 is read once with one payload bit flipped under "
+                           "OKAY and is counted on input before the preempt, so the resume "
+                           "that reads it clean fails its checksum and the next resume is good")
+    return plan
+
+
+def case_budget_preempt(name):
+    plan = CkptCase(name, 606)
+    cols = u64_key()
+    plan.merge(random_runs(plan.rng, [16] * 1024, 0, cols), 0, cols)
+    plan.case.settings.update(b_latency=3000)
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_pending", 128)], budget=True))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("preempt with 128 output bursts of 16-byte entries awaiting their B "
+                           "response, so the commit queue holds 2048 entries")
+    return plan
+
+
+def case_reset_write(name):
+    plan = CkptCase(name, 607)
+    cols = u64_key()
+    lengths = [plan.rng.randint(0, 50) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+    plan.add(Attempt(None, stops=[("preempt", "out_at", plan.out_at(0.5)),
+                                  ("reset", "ckpt_write", 2)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("reset during the checkpoint write of a preempted job, with a "
+                           "register access in the first cycle after it, then the job again "
+                           "from the start")
+    return plan
+
+
+def case_codes_resumed(name):
+    plan = CkptCase(name, 608)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(8, 40) for _ in range(64)]
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    for run in (17, 23, 40):
+        max_key_tail(plan.case, runs, run, cols)
+    plan.merge(runs, 1, cols)
+    plan.case.timeout = 20_000
+    faults = [(17, "rd_slverr", 3, RD_SLVERR), (23, "rd_decerr", None, RD_DECERR),
+              (40, "rd_noresp", None, RD_TIMEOUT)]
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
+    for run, kind, value, code in faults:
+        addr, offset = plan.last_chunk(run)
+        plan.add(Attempt(failed(UNIT_READ, code, run, offset), arms=[Arm(kind, addr, value)]))
+    plan.add(Attempt(failed(UNIT_WRITE, WR_RESP), arms=[Arm("wr_bresp", plan.final_burst(), 2)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("resumed jobs meet a third SLVERR, a DECERR and a read timeout on the "
+                           "last chunk of runs 17, 23 and 40 and an SLVERR B on the final output "
+                           "burst, each naming its unit, run and entry offset")
+    return plan
+
+
+CKPT = {
+    "ckpt_points_a": lambda name: case_stop_points(name, 611, 5),
+    "ckpt_points_b": lambda name: case_stop_points(name, 612, 5),
+    "ckpt_points_c": lambda name: case_stop_points(name, 613, 5),
+    "ckpt_points_d": lambda name: case_stop_points(name, 614, 5),
+    "ckpt_model_start": case_model_start,
+    "ckpt_edges": case_edges,
+    "ckpt_slverr_4095": case_slverr_4095,
+    "ckpt_bad": case_bad,
+    "ckpt_corrupt_chunk": case_corrupt_chunk,
+    "ckpt_budget_preempt": case_budget_preempt,
+    "ckpt_reset_write": case_reset_write,
+    "ckpt_codes_resumed": case_codes_resumed,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="dv/tests/cases")
+    parser.add_argument("--only", action="append", help="case name, can repeat")
+    args = parser.parse_args()
+    for name in args.only or list(CKPT):
+        if name not in CKPT:
+            sys.exit("FAIL unknown case " + name)
+        start = time.time()
+        plan = CKPT[name](name)
+        plan.write(os.path.join(args.out, name))
+        print("cases: %-22s %2d jobs %7d entries  %.1f s" % (
+            name, len(plan.attempts), len(plan.result.merged), time.time() - start))
+
+
+if __name__ == "__main__":
+    main()

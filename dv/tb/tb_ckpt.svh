@@ -1,0 +1,729 @@
+// Checkpoint and resume plans
+
+  localparam int unsigned CKPT_RUNS = 1 << LEVELS;
+  localparam int unsigned CKPT_BYTES = 256 + 8 * CKPT_RUNS;
+  localparam addr_t CKPT_AREA_B_OFFSET = 48'h8_0000;
+  localparam logic [31:0] CKPT_MAGIC = 32'h4942_5343;
+  localparam int unsigned CKPT_BUDGET = 4096;
+  localparam int unsigned CKPT_CYCLES_SLACK = 8;
+  localparam logic [11:0] REG_CKPT_WRITTEN = 12'h1A8;
+  localparam logic [11:0] REG_CKPT_CYCLES = 12'h1AC;
+  localparam int unsigned STOPPED_EITHER = 23;
+
+  typedef struct {
+    string kind;
+    string trigger;
+    longint unsigned value;
+  } ckpt_stop_t;
+
+  typedef struct {
+    int unsigned offset;
+    logic [7:0] mask;
+  } ckpt_flip_t;
+
+  typedef struct {
+    string kind;
+    addr_t addr;
+    bit in_load;
+    int unsigned value;
+  } ckpt_arm_t;
+
+  typedef struct {
+    bit given;
+    int unsigned status;
+    int unsigned unit;
+    int unsigned code;
+    int unsigned run;
+    int unsigned offset;
+    int unsigned flags;
+  } ckpt_expect_t;
+
+  typedef struct {
+    ckpt_stop_t stops[$];
+    ckpt_flip_t flips[$];
+    ckpt_arm_t arms[$];
+    ckpt_expect_t outcome;
+    bit budget;
+  } ckpt_attempt_t;
+
+  typedef struct {
+    logic [15:0] tag;
+    logic [7:0] opcode;
+    logic [7:0] status;
+    logic [7:0] unit;
+    logic [7:0] code;
+    logic [7:0] flags;
+    logic [31:0] run;
+    logic [31:0] offset;
+    logic [63:0] out_count;
+    logic [63:0] out_sum;
+    logic [63:0] in_count;
+    logic [63:0] in_sum;
+  } record_t;
+
+  // Plan from job.txt and order.txt
+  bit ckpt_mode = 1'b0;
+  int unsigned ckpt_attempt_count;
+  ckpt_attempt_t ckpt_plan[int];
+  logic [63:0] total_out_count;
+  logic [63:0] total_out_sum;
+  logic [63:0] total_in_count;
+  logic [63:0] total_in_sum;
+  int unsigned run_length[int];
+  logic [63:0] run_crc[int][$];
+  int unsigned order_run[$];
+  logic [63:0] order_crc[$];
+  logic [131:0] order_key[$];
+  bit corrupt_given = 1'b0;
+  int unsigned corrupt_run;
+  int unsigned corrupt_index;
+  logic [63:0] corrupt_crc;
+  line_t original_desc;
+  bit start_given = 1'b0;
+  addr_t start_area;
+  line_t expect_data[addr_t];
+
+  // Port monitor state of the current attempt
+  addr_t load_lo;
+  addr_t load_hi;
+  addr_t write_lo;
+  addr_t write_hi;
+  addr_t record_addr;
+  longint unsigned attempt_rd_beats;
+  longint unsigned load_ars;
+  longint unsigned ckpt_aws;
+  longint unsigned out_aws;
+  longint unsigned out_pending;
+  addr_t out_aw_top;
+  bit out_aw_seen;
+  addr_t record_aw_queue[$];
+  longint last_data_resp = -1;
+  longint record_b_cycle = -1;
+
+  function automatic void ckpt_clear_monitor();
+    attempt_rd_beats = 0;
+    load_ars = 0;
+    ckpt_aws = 0;
+    out_aws = 0;
+    out_aw_top = '0;
+    out_aw_seen = 1'b0;
+    last_data_resp = -1;
+    record_b_cycle = -1;
+  endfunction
+
+  // Watch the AXI ports for triggers and the budget
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_aw_queue.delete();
+      out_pending = 0;
+    end else begin
+      if (m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr >= load_lo
+          && m_axi_rd_araddr < load_hi)
+        load_ars++;
+      if (m_axi_rd_rvalid && m_axi_rd_rready) begin
+        attempt_rd_beats++;
+        if (m_axi_rd_rlast) last_data_resp = longint'(cycle);
+      end
+      if (m_axi_wr_awvalid && m_axi_wr_awready) begin
+        if (m_axi_wr_awid == AWID_OUTPUT) begin
+          out_aws++;
+          out_pending++;
+          if (!out_aw_seen || m_axi_wr_awaddr > out_aw_top) out_aw_top = m_axi_wr_awaddr;
+          out_aw_seen = 1'b1;
+        end else begin
+          record_aw_queue.push_back(m_axi_wr_awaddr);
+          if (m_axi_wr_awaddr >= write_lo && m_axi_wr_awaddr < write_hi) ckpt_aws++;
+        end
+      end
+      if (m_axi_wr_bvalid && m_axi_wr_bready) begin
+        if (m_axi_wr_bid == AWID_OUTPUT) begin
+          if (out_pending > 0) out_pending--;
+          last_data_resp = longint'(cycle);
+        end else if (record_aw_queue.size() > 0) begin
+          if (record_aw_queue.pop_front() == record_addr) record_b_cycle = longint'(cycle);
+        end
+      end
+    end
+  end
+
+  // Take one plan line from job.txt, or return 0 for a key that is not a plan key
+  function automatic bit ckpt_parse(token_q tokens, string line);
+    string key = tokens[0];
+    int unsigned number;
+    case (key)
+      "ckpt_attempts": begin
+        need_args(tokens, 1, line);
+        ckpt_attempt_count = 32'(parse_num(tokens[1], 1'b0, key));
+        ckpt_mode = 1'b1;
+        return 1'b1;
+      end
+      "ckpt_totals": begin
+        need_args(tokens, 4, line);
+        total_out_count = parse_num(tokens[1], 1'b0, key);
+        total_out_sum = parse_num(tokens[2], 1'b1, key);
+        total_in_count = parse_num(tokens[3], 1'b0, key);
+        total_in_sum = parse_num(tokens[4], 1'b1, key);
+        return 1'b1;
+      end
+      "ckpt_start": begin
+        need_args(tokens, 1, line);
+        start_given = 1'b1;
+        start_area = 48'(parse_num(tokens[1], 1'b1, key));
+        return 1'b1;
+      end
+      "rd_corrupt": begin
+        need_args(tokens, 2, line);
+        rd_corrupt_byte[48'(parse_num(tokens[1], 1'b1, key))] = 32'(parse_num(tokens[2], 1'b0, key));
+        return 1'b1;
+      end
+      default: ;
+    endcase
+    if (key.len() < 5 || key.substr(0, 4) != "ckpt_") return 1'b0;
+    if (tokens.size() < 2) fail_now($sformatf("job.txt: '%s' needs an attempt number", key));
+    number = 32'(parse_num(tokens[1], 1'b0, key));
+    case (key)
+      "ckpt_stop": begin
+        ckpt_stop_t stop;
+        need_args(tokens, 4, line);
+        stop.kind = tokens[2];
+        stop.trigger = tokens[3];
+        stop.value = parse_num(tokens[4], 1'b0, key);
+        if (stop.kind != "abort" && stop.kind != "preempt" && stop.kind != "reset")
+          fail_now($sformatf("job.txt: unknown stop '%s'", stop.kind));
+        ckpt_plan[number].stops.push_back(stop);
+      end
+      "ckpt_flip": begin
+        ckpt_flip_t flip;
+        need_args(tokens, 3, line);
+        flip.offset = 32'(parse_num(tokens[2], 1'b1, key));
+        flip.mask = 8'(parse_num(tokens[3], 1'b1, key));
+        ckpt_plan[number].flips.push_back(flip);
+      end
+      "ckpt_arm": begin
+        ckpt_arm_t arm;
+        if (tokens.size() != 4 && tokens.size() != 5)
+          fail_now("job.txt: 'ckpt_arm' takes an attempt, a fault, an address and a value");
+        arm.kind = tokens[2];
+
+        // Place a fault relative to the checkpoint that the job loads
+        arm.in_load = tokens[3].len() > 5 && tokens[3].substr(0, 4) == "load+";
+        if (arm.in_load) arm.addr = 48'(parse_num(tokens[3].substr(5, tokens[3].len() - 1), 1'b1, key));
+        else arm.addr = 48'(parse_num(tokens[3], 1'b1, key));
+        arm.value = (tokens.size() == 5) ? 32'(parse_num(tokens[4], 1'b0, key)) : 0;
+        ckpt_plan[number].arms.push_back(arm);
+      end
+      "ckpt_budget": begin
+        need_args(tokens, 1, line);
+        ckpt_plan[number].budget = 1'b1;
+      end
+      "ckpt_expect": begin
+        ckpt_expect_t outcome;
+        need_args(tokens, 7, line);
+        outcome.given = 1'b1;
+        outcome.status = 32'(parse_num(tokens[2], 1'b0, key));
+        outcome.unit = 32'(parse_num(tokens[3], 1'b0, key));
+        outcome.code = 32'(parse_num(tokens[4], 1'b0, key));
+        outcome.run = 32'(parse_num(tokens[5], 1'b0, key));
+        outcome.offset = 32'(parse_num(tokens[6], 1'b0, key));
+        outcome.flags = 32'(parse_num(tokens[7], 1'b0, key));
+        ckpt_plan[number].outcome = outcome;
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Load order.txt, the uninterrupted output order
+  function automatic void ckpt_load_order();
+    string path = {case_dir, "/order.txt"};
+    string line;
+    int fd = $fopen(path, "r");
+    if (fd == 0) fail_now($sformatf("cannot open %s", path));
+    while ($fgets(
+        line, fd
+    )) begin
+      token_q tokens = split(line);
+      if (tokens.size() == 0) continue;
+      if (tokens[0] == "length" && tokens.size() == 3) begin
+        int unsigned run = 32'(parse_num(tokens[1], 1'b0, "order.txt"));
+        run_length[run] = 32'(parse_num(tokens[2], 1'b0, "order.txt"));
+        run_crc[run] = {};
+      end else if (tokens[0] == "entry" && tokens.size() == 5) begin
+        int unsigned run = 32'(parse_num(tokens[1], 1'b0, "order.txt"));
+        int unsigned index = 32'(parse_num(tokens[2], 1'b0, "order.txt"));
+        logic [63:0] crc = 64'(parse_num(tokens[3], 1'b1, "order.txt"));
+        if (!run_length.exists(run) || index != run_crc[run].size())
+          fail_now($sformatf("order.txt: entry %0d of run %0d out of order", index, run));
+        run_crc[run].push_back(crc);
+        order_run.push_back(run);
+        order_crc.push_back(crc);
+        order_key.push_back(132'(parse_hex(tokens[4], "order.txt key")));
+      end else if (tokens[0] == "corrupt" && tokens.size() == 4) begin
+        corrupt_given = 1'b1;
+        corrupt_run = 32'(parse_num(tokens[1], 1'b0, "order.txt"));
+        corrupt_index = 32'(parse_num(tokens[2], 1'b0, "order.txt"));
+        corrupt_crc = 64'(parse_num(tokens[3], 1'b1, "order.txt"));
+      end else begin
+        fail_now($sformatf("order.txt: bad line '%s'", line));
+      end
+    end
+    $fclose(fd);
+    if (64'(order_run.size()) != total_out_count)
+      fail_now($sformatf("order.txt holds %0d entries, ckpt_totals %0d", order_run.size(),
+                         total_out_count));
+    foreach (expect_lines[i]) expect_data[expect_lines[i].addr] = expect_lines[i].data;
+    original_desc = mem_read(start_given ? start_area : sq_base);
+    progress($sformatf("loaded the output order: %0d entries of %0d runs", order_run.size(),
+                       run_length.size()));
+  endfunction
+
+  // Read little-endian fields from memory
+  function automatic logic [63:0] mem_field(addr_t addr, int unsigned bytes);
+    logic [63:0] value = '0;
+    for (int i = bytes - 1; i >= 0; i--) value = {value[55:0], mem_byte(addr + 48'(i))};
+    return value;
+  endfunction
+
+  function automatic record_t read_record(addr_t addr);
+    record_t record;
+    record.tag = 16'(mem_field(addr, 2));
+    record.opcode = mem_byte(addr + 48'h02);
+    record.status = mem_byte(addr + 48'h03);
+    record.unit = mem_byte(addr + 48'h04);
+    record.code = mem_byte(addr + 48'h05);
+    record.flags = mem_byte(addr + 48'h06);
+    record.run = 32'(mem_field(addr + 48'h08, 4));
+    record.offset = 32'(mem_field(addr + 48'h0C, 4));
+    record.out_count = mem_field(addr + 48'h10, 8);
+    record.out_sum = mem_field(addr + 48'h18, 8);
+    record.in_count = mem_field(addr + 48'h20, 8);
+    record.in_sum = mem_field(addr + 48'h28, 8);
+    return record;
+  endfunction
+
+  function automatic string record_text(record_t record);
+    return $sformatf(
+        "tag 0x%04h opcode %0d status %0d unit %0d code 0x%02h flags %0d run %0d offset %0d out %0d/%h in %0d/%h",
+        record.tag, record.opcode, record.status, record.unit, record.code, record.flags,
+        record.run, record.offset, record.out_count, record.out_sum, record.in_count,
+        record.in_sum);
+  endfunction
+
+  function automatic int unsigned entry_bytes_of_job();
+    return (original_desc[15:8] == 8'd0) ? 16 : (original_desc[15:8] == 8'd1) ? 32 : 64;
+  endfunction
+
+  // Check a checkpoint against the uninterrupted order
+  function automatic void check_checkpoint(addr_t area, int attempt, bit cleared);
+    line_t copy = mem_read(area);
+    logic [31:0] magic = 32'(mem_field(area + 48'h40, 4));
+    logic [31:0] flags = 32'(mem_field(area + 48'h44, 4));
+    logic [63:0] out_count = mem_field(area + 48'h48, 8);
+    logic [63:0] out_sum = mem_field(area + 48'h50, 8);
+    logic [63:0] in_count = mem_field(area + 48'h58, 8);
+    logic [63:0] in_sum = mem_field(area + 48'h60, 8);
+    logic [31:0] last_run = 32'(mem_field(area + 48'h68, 4));
+    logic [31:0] tiles_done = 32'(mem_field(area + 48'h6C, 4));
+    logic [255:0] last_key = '0;
+    int unsigned num_runs = 32'(original_desc[47:32]);
+    int unsigned entry_bytes = entry_bytes_of_job();
+    logic [63:0] committed_sum = '0;
+    logic [63:0] arrived_sum = '0;
+    logic [63:0] expect_out_sum = '0;
+    logic [63:0] expect_in_sum = '0;
+    int unsigned prefix[int];
+    int unsigned problems = errors;
+    string where = $sformatf("checkpoint of job %0d at %h", attempt, area);
+
+    for (int i = 31; i >= 0; i--) last_key = {last_key[247:0], mem_byte(area + 48'h70 + 48'(i))};
+    if (copy !== original_desc) error($sformatf("%s: descriptor copy differs", where));
+    if (magic !== CKPT_MAGIC) error($sformatf("%s: magic 0x%08h", where, magic));
+    if (tiles_done !== 0) error($sformatf("%s: tiles_done %0d in a merge", where, tiles_done));
+    for (int i = 'h90; i < 'h100; i++) begin
+      if (mem_byte(area + 48'(i)) !== 8'd0) begin
+        error($sformatf("%s: reserved byte 0x%03h not 0", where, i));
+        break;
+      end
+    end
+
+    // A failed job-end check leaves nothing committed and nothing counted
+    if (cleared) begin
+      if (flags !== 32'd1 || out_count !== 0 || out_sum !== 0 || in_count !== 0 || in_sum !== 0
+          || last_run !== 0 || last_key !== 0)
+        error($sformatf("%s: header not cleared after a failed job-end check", where));
+      for (int run = 0; run < int'(CKPT_RUNS); run++) begin
+        if (mem_field(area + 48'h100 + 48'(4 * run), 4) !== 0
+            || mem_field(area + 48'h100 + 48'(4 * (CKPT_RUNS + run)), 4) !== 0) begin
+          error($sformatf("%s: run %0d has a count after a failed job-end check", where, run));
+          break;
+        end
+      end
+      progress($sformatf("%s: cleared checkpoint checked", where));
+      return;
+    end
+
+    if (flags !== {30'd0, out_count != 0, 1'b1})
+      error($sformatf("%s: flags 0x%h with out_count %0d", where, flags, out_count));
+    if (out_count > total_out_count) begin
+      error($sformatf("%s: out_count %0d above the job's %0d entries", where, out_count,
+                      total_out_count));
+      return;
+    end
+
+    // Committed counts must be the prefix of the uninterrupted order
+    for (int n = 0; n < int'(out_count); n++) begin
+      if (prefix.exists(order_run[n])) prefix[order_run[n]]++;
+      else prefix[order_run[n]] = 1;
+      expect_out_sum += order_crc[n];
+    end
+    if (out_count > 0) begin
+      if (last_run !== order_run[out_count-1] || last_key !== 256'(order_key[out_count-1]))
+        error($sformatf("%s: last pair is run %0d, expected run %0d", where, last_run,
+                        order_run[out_count-1]));
+    end else if (last_run !== 0 || last_key !== 0) begin
+      error($sformatf("%s: last pair set with nothing committed", where));
+    end
+    if (out_sum !== expect_out_sum) error($sformatf("%s: out_sum %h, expected %h", where, out_sum,
+                                                    expect_out_sum));
+
+    for (int run = 0; run < int'(CKPT_RUNS); run++) begin
+      logic [31:0] committed = 32'(mem_field(area + 48'h100 + 48'(4 * run), 4));
+      logic [31:0] arrived = 32'(mem_field(area + 48'h100 + 48'(4 * (CKPT_RUNS + run)), 4));
+      int unsigned length = (run < int'(num_runs)) ? run_length[run] : 0;
+      int unsigned expect_committed = prefix.exists(run) ? prefix[run] : 0;
+      committed_sum += 64'(committed);
+      arrived_sum += 64'(arrived);
+      if (committed != expect_committed) begin
+        if (errors - problems < MAX_MISMATCH_PRINT)
+          error($sformatf("%s: committed[%0d] = %0d, the output prefix holds %0d", where, run,
+                          committed, expect_committed));
+        continue;
+      end
+      if (!(committed <= arrived && arrived <= length)) begin
+        if (errors - problems < MAX_MISMATCH_PRINT)
+          error($sformatf("%s: run %0d has committed %0d, arrived %0d, length %0d", where, run,
+                          committed, arrived, length));
+        continue;
+      end
+      if (arrived % 4 != 0 && arrived != length)
+        error($sformatf("%s: arrived[%0d] = %0d is neither a chunk boundary nor the length",
+                        where, run, arrived));
+      for (int index = 0; index < int'(arrived); index++) begin
+        bit first_read = corrupt_given && attempt == 0 && run == int'(corrupt_run)
+            && index == int'(corrupt_index);
+        expect_in_sum += first_read ? corrupt_crc : run_crc[run][index];
+      end
+    end
+    if (committed_sum !== out_count)
+      error($sformatf("%s: committed counts sum to %0d, out_count %0d", where, committed_sum,
+                      out_count));
+    if (arrived_sum !== in_count)
+      error($sformatf("%s: arrived counts sum to %0d, in_count %0d", where, arrived_sum, in_count));
+    if (in_sum !== expect_in_sum)
+      error($sformatf("%s: in_sum %h, the arrived entries give %h", where, in_sum, expect_in_sum));
+
+    // The committed output must already be in memory
+    for (longint unsigned byte_index = 0; byte_index < out_count * entry_bytes; byte_index += 64) begin
+      addr_t addr = addr_t'(original_desc[191:128]) + 48'(byte_index);
+      if (!expect_data.exists(addr) || mem_read(addr) !== expect_data[addr]) begin
+        error($sformatf("%s: committed output line %h differs from the model", where, addr));
+        break;
+      end
+    end
+    progress($sformatf("%s: %0d committed, %0d counted on input, %0d errors", where, out_count,
+                       in_count, errors - problems));
+  endfunction
+
+  // Build a resume descriptor in the next submission slot
+  function automatic void put_resume(int attempt, int unsigned slot, addr_t load, addr_t store);
+    line_t desc = '0;
+    desc[7:0] = 8'd3;
+    desc[31:16] = 16'h300 + 16'(attempt);
+    desc[127:64] = 64'(load);
+    desc[255:192] = 64'(store);
+    mem_lines[sq_base + 48'(64 * slot)] = desc;
+  endfunction
+
+  function automatic bit stop_due(ckpt_stop_t stop, longint unsigned start);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    longint unsigned final_offset = (total_out_count * entry_bytes_of_job() - 1) / 256 * 256;
+    case (stop.trigger)
+      "cycles": return cycle - start >= stop.value;
+      "rd_beats": return attempt_rd_beats >= stop.value;
+      "out_at": return out_aw_seen && out_aw_top >= out_addr + 48'(stop.value);
+      "final_burst": return out_aw_seen && out_aw_top >= out_addr + 48'(final_offset);
+      "out_pending": return out_pending >= stop.value;
+      "ckpt_load": return load_ars >= stop.value;
+      "ckpt_write": return ckpt_aws >= stop.value;
+      default: fail_now($sformatf("job.txt: unknown trigger '%s'", stop.trigger));
+    endcase
+    return 1'b0;
+  endfunction
+
+  task automatic service_irq();
+    logic [31:0] status;
+    csr_read(REG_IRQ_STATUS, status);
+    if (status[2:0] == 3'd0) error("irq high with IRQ_STATUS clear");
+    irq_events++;
+    csr_write(REG_IRQ_STATUS, status);
+  endtask
+
+  task automatic wait_cq_tail(int unsigned target);
+    logic [31:0] tail;
+    longint unsigned next_report = cycle + REPORT_EVERY;
+    forever begin
+      csr_read(REG_CQ_TAIL, tail);
+      if (tail == target) break;
+      for (int i = 0; i < POLL_GAP && !irq; i++) @(negedge clk);
+      if (irq) service_irq();
+      if (cycle >= next_report) begin
+        progress($sformatf("waiting: CQ_TAIL %0d of %0d, %0d reads and %0d writes outstanding",
+                           tail, target, rd_outstanding, wr_outstanding));
+        next_report = cycle + REPORT_EVERY;
+      end
+    end
+  endtask
+
+  task automatic arm_faults(ckpt_attempt_t plan, bit arm);
+    foreach (plan.arms[i]) begin
+      ckpt_arm_t fault = plan.arms[i];
+      if (fault.in_load) fault.addr += load_lo;
+      u_rd_mem.attempt_count.delete(fault.addr);
+      case (fault.kind)
+        "rd_slverr":
+        if (arm) rd_slverr_attempts[fault.addr] = fault.value;
+        else rd_slverr_attempts.delete(fault.addr);
+        "rd_decerr":
+        if (arm) rd_decerr_addr[fault.addr] = 1'b1;
+        else rd_decerr_addr.delete(fault.addr);
+        "rd_noresp":
+        if (arm) rd_noresp_addr[fault.addr] = 1'b1;
+        else rd_noresp_addr.delete(fault.addr);
+        "wr_bresp":
+        if (arm) wr_bresp_addr[fault.addr] = 2'(fault.value);
+        else wr_bresp_addr.delete(fault.addr);
+        default: fail_now($sformatf("job.txt: unknown armed fault '%s'", fault.kind));
+      endcase
+    end
+  endtask
+
+  task automatic apply_flips(ckpt_attempt_t plan, addr_t area);
+    foreach (plan.flips[i]) begin
+      addr_t addr = area + 48'(plan.flips[i].offset);
+      line_t data = mem_read(addr);
+      data[8*addr[5:0]+:8] ^= plan.flips[i].mask;
+      mem_lines[line_of(addr)] = data;
+    end
+  endtask
+
+  // Check a completion record against the plan
+  function automatic void check_record(int attempt, bit fresh, record_t record,
+                                       ckpt_expect_t outcome);
+    logic [15:0] tag = fresh ? original_desc[31:16] : 16'h300 + 16'(attempt);
+    logic [7:0] opcode = fresh ? original_desc[7:0] : 8'd3;
+    string text = record_text(record);
+    progress($sformatf("job %0d record: %s", attempt, text));
+    if (record.tag !== tag || record.opcode !== opcode)
+      error($sformatf("job %0d: record tag 0x%04h opcode %0d, expected 0x%04h and %0d", attempt,
+                      record.tag, record.opcode, tag, opcode));
+    if (outcome.status == STOPPED_EITHER) begin
+      if (!(record.status == 8'd2 && record.code == 8'h05)
+          && !(record.status == 8'd3 && record.code == 8'h06))
+        error($sformatf("job %0d: status %0d code 0x%02h, expected aborted or preempted",
+                        attempt, record.status, record.code));
+    end else if (record.status !== 8'(outcome.status) || record.code !== 8'(outcome.code)) begin
+      error($sformatf("job %0d: status %0d code 0x%02h, expected status %0d code 0x%02h",
+                      attempt, record.status, record.code, outcome.status, outcome.code));
+    end
+    if (record.unit !== 8'(outcome.unit) || record.run !== outcome.run
+        || record.offset !== outcome.offset)
+      error($sformatf("job %0d: unit %0d run %0d offset %0d, expected %0d, %0d and %0d", attempt,
+                      record.unit, record.run, record.offset, outcome.unit, outcome.run,
+                      outcome.offset));
+    if (record.flags !== 8'(outcome.flags))
+      error($sformatf("job %0d: record flags %0d, expected %0d", attempt, record.flags,
+                      outcome.flags));
+    if (outcome.status == 0 && (record.out_count !== total_out_count
+        || record.out_sum !== total_out_sum || record.in_count !== total_in_count
+        || record.in_sum !== total_in_sum))
+      error($sformatf("job %0d: totals differ from the uninterrupted job (out %0d/%h in %0d/%h)",
+                      attempt, total_out_count, total_out_sum, total_in_count, total_in_sum));
+    if (outcome.code == 8'h03 && (record.out_count !== 0 || record.out_sum !== 0
+        || record.in_count !== 0 || record.in_sum !== 0))
+      error($sformatf("job %0d: CKPT_BAD record has nonzero counts or sums", attempt));
+  endfunction
+
+  // Compare the record totals with the checkpoint that the job wrote
+  function automatic void check_record_totals(int attempt, record_t record, addr_t area);
+    if (record.out_count !== mem_field(area + 48'h48, 8) || record.out_sum !== mem_field(
+            area + 48'h50, 8) || record.in_count !== mem_field(area + 48'h58, 8)
+        || record.in_sum !== mem_field(area + 48'h60, 8))
+      error($sformatf("job %0d: record totals differ from its checkpoint", attempt));
+  endfunction
+
+  // Measure the fatal-error budget at the ports and against CKPT_CYCLES
+  task automatic report_budget(int attempt);
+    logic [31:0] counted;
+    longint measured;
+    csr_read(REG_CKPT_CYCLES, counted);
+    if (record_b_cycle < 0 || last_data_resp < 0) begin
+      error($sformatf("job %0d: budget not measured, record B %0d, last response %0d", attempt,
+                      record_b_cycle, last_data_resp));
+      return;
+    end
+    measured = record_b_cycle - last_data_resp;
+    $display("MEASURE %s_ckpt_budget %0d cycles at the ports, CKPT_CYCLES %0d (target <= %0d)",
+             case_name, measured, counted, CKPT_BUDGET);
+    if (measured > longint'(CKPT_BUDGET))
+      error($sformatf("checkpoint budget %0d cycles above %0d", measured, CKPT_BUDGET));
+    if (counted > CKPT_BUDGET) error($sformatf("CKPT_CYCLES %0d above %0d", counted, CKPT_BUDGET));
+    if (longint'(counted) > measured + CKPT_CYCLES_SLACK
+        || longint'(counted) + CKPT_CYCLES_SLACK < measured)
+      error($sformatf("CKPT_CYCLES %0d and the port measurement %0d differ by more than %0d",
+                      counted, measured, CKPT_CYCLES_SLACK));
+  endtask
+
+  // Run every job of the plan, one after another
+  task automatic run_ckpt_plan();
+    addr_t area_a = addr_t'(original_desc[255:192]);
+    addr_t area_b = area_a + CKPT_AREA_B_OFFSET;
+    addr_t current = start_area;
+    bit have_ckpt = start_given;
+    bit fresh = !start_given;
+    int unsigned sq_index = 0;
+    int unsigned cq_index = 0;
+    int unsigned eq_index = 0;
+    int unsigned written = 0;
+    int unsigned ring = 1 << sq_size;
+
+    // Hold the checker to a checkpoint that the model wrote
+    if (start_given) check_checkpoint(start_area, -1, 1'b0);
+
+    start_jobs_program();
+    for (int attempt = 0; attempt < int'(ckpt_attempt_count); attempt++) begin
+      ckpt_attempt_t plan;
+      addr_t store;
+      record_t record;
+      bit was_reset = 1'b0;
+      logic [31:0] info;
+      logic [31:0] status;
+
+      if (ckpt_plan.exists(attempt)) plan = ckpt_plan[attempt];
+      if (!plan.outcome.given && plan.stops.size() == 0)
+        fail_now($sformatf("job.txt: job %0d has no ckpt_expect", attempt));
+
+      // Submit the original job or a resume of the last good checkpoint
+      if (fresh) begin
+        store = area_a;
+        load_lo = '0;
+        load_hi = '0;
+      end else begin
+        if (!have_ckpt) fail_now($sformatf("job %0d: no checkpoint to resume from", attempt));
+        store = (current == area_a) ? area_b : area_a;
+        put_resume(attempt, sq_index % ring, current, store);
+        load_lo = current;
+        load_hi = current + 48'(CKPT_BYTES);
+        apply_flips(plan, current);
+      end
+      write_lo = store;
+      write_hi = store + 48'(CKPT_BYTES);
+      record_addr = cq_base + 48'(64 * (cq_index % (1 << cq_size)));
+      arm_faults(plan, 1'b1);
+      ckpt_clear_monitor();
+      csr_write(REG_CTRL, 32'h1);
+      u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
+      doorbell_cycle = u_axil.write_accept_cycle;
+      watch($sformatf("job %0d", attempt));
+      progress($sformatf("job %0d: %s, doorbell SQ_TAIL = %0d", attempt,
+                         fresh ? "original merge" : $sformatf("resume of %h into %h", current,
+                                                              store), (sq_index + 1) % ring));
+
+      // Issue the planned commands as their triggers come
+      foreach (plan.stops[i]) begin
+        ckpt_stop_t stop = plan.stops[i];
+        while (!stop_due(stop, doorbell_cycle) && record_b_cycle < 0) @(negedge clk);
+        if (!stop_due(stop, doorbell_cycle)) begin
+          error($sformatf("job %0d completed before its %s at %s %0d", attempt, stop.kind,
+                          stop.trigger, stop.value));
+          break;
+        end
+        progress($sformatf("job %0d: %s at %s %0d, %0d reads and %0d output bursts outstanding",
+                           attempt, stop.kind, stop.trigger, stop.value, rd_outstanding,
+                           out_pending));
+        if (stop.kind == "abort") begin
+          csr_write(REG_CTRL, 32'h2);
+        end else if (stop.kind == "preempt") begin
+          csr_write(REG_CTRL, 32'h5);
+        end else begin
+          apply_reset(1'b1);
+          clear_run_state();
+          load_mem();
+          start_jobs_program();
+          was_reset = 1'b1;
+          break;
+        end
+      end
+      if (was_reset) begin
+        arm_faults(plan, 1'b0);
+        fresh = 1'b1;
+        have_ckpt = 1'b0;
+        sq_index = 0;
+        cq_index = 0;
+        eq_index = 0;
+        written = 0;
+        continue;
+      end
+
+      // Wait for the record and check it
+      wait_cq_tail((cq_index + 1) % (1 << cq_size));
+      do csr_read(REG_STATUS, status); while (status[0]);
+      while (record_b_cycle < 0) @(negedge clk);
+      record = read_record(record_addr);
+      check_record(attempt, fresh, record, plan.outcome);
+      if (plan.outcome.status == 1) begin
+        addr_t error_addr = eq_base + 48'(64 * (eq_index % (1 << eq_size)));
+        line_t error_line = mem_read(error_addr);
+        line_t done_line = mem_read(record_addr);
+        if (error_line[383:0] !== done_line[383:0] || error_line[511:448] !== done_line[511:448])
+          error($sformatf("job %0d: error record differs from the completion record", attempt));
+        eq_index++;
+      end
+      csr_expect(REG_EQ_TAIL, eq_index % (1 << eq_size), "EQ_TAIL");
+      csr_read(REG_CKPT_INFO, info);
+      if (info[1:0] !== record.flags[1:0])
+        error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info,
+                        record.flags));
+      if (plan.budget) report_budget(attempt);
+
+      // Check the written checkpoint, or that nothing was written
+      if (record.flags[0]) begin
+        bit cleared = record.status == 8'd1 && record.unit == 8'd7
+            && (record.code == 8'h52 || record.code == 8'h53);
+        if (ckpt_aws == 0) error($sformatf("job %0d: flags say written, no checkpoint AW", attempt));
+        check_checkpoint(store, attempt, cleared);
+        if (!cleared) check_record_totals(attempt, record, store);
+        current = store;
+        have_ckpt = 1'b1;
+        written++;
+      end else if (ckpt_aws != 0) begin
+        error($sformatf("job %0d: %0d checkpoint writes without record flag [0]", attempt,
+                        ckpt_aws));
+      end
+      if (plan.outcome.code == 8'h03 && out_aws != 0)
+        error($sformatf("job %0d: CKPT_BAD job wrote %0d output bursts", attempt, out_aws));
+
+      if (!fresh) apply_flips(plan, load_lo);
+      arm_faults(plan, 1'b0);
+      fresh = 1'b0;
+      sq_index++;
+      cq_index++;
+    end
+
+    // Let the write model drain, then check rings, counters and memory
+    while (wr_outstanding != 0) @(negedge clk);
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    watch("the final checks");
+    csr_expect(REG_CKPT_WRITTEN, written, "CKPT_WRITTEN");
+    check_registers();
+    check_memory();
+  endtask
