@@ -57,7 +57,7 @@ Test plan
      - ``test-top-ckpt_edges``
    * - Resume from a checkpoint that the model wrote, checked by the testbench first
      - ``test-top-ckpt_model_start``
-   * - A corrupt checkpoint (each checked header field, a count above its run length, counts past ``num_runs``), and ``in_count`` and ``in_sum`` that fail the job-end check (R9, S4)
+   * - A corrupt checkpoint (each checked header field, a count above its run length, counts past ``num_runs``), and ``in_count``, ``in_sum`` and ``out_sum`` that fail the job-end check (R9, S4)
      - ``test-top-ckpt_bad``
    * - A chunk corrupted under ``OKAY`` and counted before a preempt, a resume that fails its checksum, then a good resume (S4)
      - ``test-top-ckpt_corrupt_chunk``
@@ -65,12 +65,14 @@ Test plan
      - ``test-top-ckpt_slverr_4095``, with the checkpoint budget measured
    * - Preempt with 128 output bursts of 16-byte entries awaiting their B response (R12, S5)
      - ``test-top-ckpt_budget_preempt``, with the checkpoint budget measured
-   * - Read and write faults in resumed jobs name unit, run and entry offset (R4)
+   * - Read faults, an unsorted entry and a B error in resumed jobs name unit, run and entry offset (R4)
      - ``test-top-ckpt_codes_resumed``
    * - Reset during a checkpoint write and an access in the first cycle after it
      - ``test-top-ckpt_reset_write``
-   * - A double-bit error in a staging slot mid-job, double-bit flips in the count tables
-     - Not written. The top-level testbench has no documented way to reach the staging and count-table RAMs yet.
+   * - A double-bit error in a staging slot mid-job, then resume
+     - ``test-top-ckpt_pay_ecc``
+   * - Double-bit flips in the committed-count and arrived-count tables
+     - Not written. The top-level testbench has no documented way to reach the count-table RAMs yet.
    * - Run formation (R2, R8, S2)
      - Not built, so not tested. The planned cases are below.
 
@@ -717,6 +719,8 @@ the original merge from a freshly loaded memory.
      - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``wr_bresp``) present only during the job. ``load+<offset>`` names an address in the checkpoint being loaded.
    * - ``ckpt_budget <job>``
      - Measure the checkpoint budget of the job
+   * - ``ckpt_pay_flip <job> <addr> <run> <index>``
+     - 16 cycles after the burst at ``addr`` completes with ``OKAY``, flip two bits of the staging payload quarter that holds entry ``index`` of ``run``, at the bank and row that ``doc/staging.rst`` gives
    * - ``rd_corrupt <addr> <byte>``
      - The first read of the burst at ``addr`` flips bit 0 of that byte and still answers ``OKAY``
 

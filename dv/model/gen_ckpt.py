@@ -11,7 +11,7 @@ from gen_cases import Case, aborted_merge, random_runs, u64_key
 from image import LINE, Expect
 from keynorm import BYTES, UNSIGNED, Column, normalize
 from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DEFAULT_TIMEOUT, ENTRY_BYTES, FAILED,
-                   GOOD, PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
+                   GOOD, IN_ORDER, PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
                    RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
                    WR_RESP, Options, checkpoint_bytes, merge_job)
 
@@ -20,6 +20,9 @@ FULL = Options(unsupported_runform=False, unsupported_resume=False)
 
 # Second checkpoint area, so a resume never overwrites the checkpoint it loads
 AREA_B_OFFSET = 0x8_0000
+
+UNIT_STAGING = 3
+PAY_ECC = 0x20
 
 # Record codes of a stopped job, and "either stop" for a second command in one job
 CODE_ABORTED = 0x05
@@ -32,14 +35,16 @@ OFF_DESC_FLAGS = 0x007
 OFF_MAGIC = 0x040
 OFF_FLAGS = 0x044
 OFF_OUT_COUNT = 0x048
+OFF_OUT_SUM = 0x050
 OFF_IN_COUNT = 0x058
 OFF_IN_SUM = 0x060
 OFF_COUNTS = 0x100
 
 
 class Attempt:
-    def __init__(self, expect, stops=(), flips=(), arms=(), budget=False):
+    def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None):
         self.expect = expect
+        self.pay_flip = pay_flip
         self.stops = list(stops)
         self.flips = list(flips)
         self.arms = list(arms)
@@ -165,6 +170,8 @@ class CkptCase:
                 lines.append("ckpt_flip %d %03x %02x" % (number, offset, mask))
             for arm in attempt.arms:
                 lines.append("ckpt_arm %d %s" % (number, arm.line()))
+            if attempt.pay_flip:
+                lines.append("ckpt_pay_flip %d %012x %d %d" % ((number,) + attempt.pay_flip))
             if attempt.budget:
                 lines.append("ckpt_budget %d" % number)
             if not attempt.reset:
@@ -313,8 +320,10 @@ def case_bad(name):
         plan.case.notes.append("checkpoint with a bad %s fails with CKPT_BAD" % label)
     plan.add(Attempt(failed(UNIT_INTEGRITY, COUNT), flips=[(OFF_IN_COUNT, 0x01)]))
     plan.add(Attempt(failed(UNIT_INTEGRITY, CHECKSUM), flips=[(OFF_IN_SUM, 0x01)]))
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.6))]))
+    plan.add(Attempt(failed(UNIT_INTEGRITY, CHECKSUM), flips=[(OFF_OUT_SUM, 0x80)]))
     plan.add(Attempt(GOOD_RECORD))
-    plan.case.notes.append("in_count and in_sum pass the load check and fail the job-end check, "
+    plan.case.notes.append("in_count, in_sum and out_sum pass the load check and fail the job-end check, "
                            "each writing a checkpoint with nothing committed")
     return plan
 
@@ -339,6 +348,23 @@ def case_corrupt_chunk(name):
     plan.case.notes.append("chunk 0 of run 63 is read once with one payload bit flipped under "
                            "OKAY and is counted on input before the preempt, so the resume "
                            "that reads it clean fails its checksum and the next resume is good")
+    return plan
+
+
+def case_pay_ecc(name):
+    plan = CkptCase(name, 610)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(20, 40) for _ in range(64)]
+    lengths[10] = 40
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+
+    # Plant the double-bit error in entry 21 of run 10 once chunk 5 has landed
+    base = plan.table[10][0]
+    flip = (base + 5 * 4 * plan.entry_bytes, 10, 21)
+    plan.add(Attempt(failed(UNIT_STAGING, PAY_ECC, 10, 21), pay_flip=flip))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a double-bit error in the staging word of entry 21 of run 10 ends "
+                           "the job with PAY_ECC and a checkpoint, and the resume is good")
     return plan
 
 
@@ -373,7 +399,7 @@ def case_codes_resumed(name):
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(8, 40) for _ in range(64)]
     runs = random_runs(plan.rng, lengths, 1, cols)
-    for run in (17, 23, 40):
+    for run in (17, 23, 40, 51):
         max_key_tail(plan.case, runs, run, cols)
     plan.merge(runs, 1, cols)
     plan.case.timeout = 20_000
@@ -383,11 +409,17 @@ def case_codes_resumed(name):
     for run, kind, value, code in faults:
         addr, offset = plan.last_chunk(run)
         plan.add(Attempt(failed(UNIT_READ, code, run, offset), arms=[Arm(kind, addr, value)]))
+
+    # Lower the key of the last entry of run 51 on its read, below its equal predecessor
+    addr, offset = plan.last_chunk(51)
+    last = lengths[51] - 1
+    plan.add(Attempt(failed(UNIT_INTEGRITY, IN_ORDER, 51, last),
+                     arms=[Arm("rd_corrupt", addr, (last - offset) * plan.entry_bytes)]))
     plan.add(Attempt(failed(UNIT_WRITE, WR_RESP), arms=[Arm("wr_bresp", plan.final_burst(), 2)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("resumed jobs meet a third SLVERR, a DECERR and a read timeout on the "
-                           "last chunk of runs 17, 23 and 40 and an SLVERR B on the final output "
-                           "burst, each naming its unit, run and entry offset")
+                           "last chunk of runs 17, 23 and 40, a key of run 51 read below its "
+                           "predecessor and an SLVERR B on the final output burst, each naming its unit, run and entry offset")
     return plan
 
 
@@ -402,6 +434,7 @@ CKPT = {
     "ckpt_bad": case_bad,
     "ckpt_corrupt_chunk": case_corrupt_chunk,
     "ckpt_budget_preempt": case_budget_preempt,
+    "ckpt_pay_ecc": case_pay_ecc,
     "ckpt_reset_write": case_reset_write,
     "ckpt_codes_resumed": case_codes_resumed,
 }

@@ -39,6 +39,14 @@
   } ckpt_expect_t;
 
   typedef struct {
+    bit given;
+    addr_t addr;
+    int unsigned run;
+    int unsigned index;
+  } pay_flip_t;
+
+  typedef struct {
+    pay_flip_t pay_flip;
     ckpt_stop_t stops[$];
     ckpt_flip_t flips[$];
     ckpt_arm_t arms[$];
@@ -97,6 +105,9 @@
   addr_t out_aw_top;
   bit out_aw_seen;
   addr_t record_aw_queue[$];
+  addr_t ar_addr_of_id[128];
+  pay_flip_t pay_flip;
+  longint pay_flip_due = -1;
   longint last_data_resp = -1;
   longint record_b_cycle = -1;
 
@@ -120,9 +131,15 @@
       if (m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr >= load_lo
           && m_axi_rd_araddr < load_hi)
         load_ars++;
+      if (m_axi_rd_arvalid && m_axi_rd_arready) ar_addr_of_id[m_axi_rd_arid] = m_axi_rd_araddr;
       if (m_axi_rd_rvalid && m_axi_rd_rready) begin
         attempt_rd_beats++;
-        if (m_axi_rd_rlast) last_data_resp = longint'(cycle);
+        if (m_axi_rd_rlast) begin
+          last_data_resp = longint'(cycle);
+          if (pay_flip.given && pay_flip_due < 0 && ar_addr_of_id[m_axi_rd_rid] == pay_flip.addr
+              && m_axi_rd_rresp == RESP_OKAY)
+            pay_flip_due = longint'(cycle) + PAY_FLIP_DELAY;
+        end
       end
       if (m_axi_wr_awvalid && m_axi_wr_awready) begin
         if (m_axi_wr_awid == AWID_OUTPUT) begin
@@ -143,6 +160,67 @@
           if (record_aw_queue.pop_front() == record_addr) record_b_cycle = longint'(cycle);
         end
       end
+    end
+  end
+
+  // Flip two bits of one payload quarter once its chunk has landed. The
+  // staging RAM layout is the one doc/staging.rst gives for testbenches.
+  localparam int unsigned PAY_FLIP_DELAY = 16;
+  localparam int unsigned PAY_QUARTER_BITS = 137;
+
+  function automatic void flip_payload(pay_flip_t flip);
+    int unsigned slot = flip.index % 4;
+    int unsigned half = (flip.index / 4) % 2;
+    int unsigned entry_bytes = entry_bytes_of_job();
+    int unsigned word = (entry_bytes == 16) ? 0 : (entry_bytes == 32) ? slot / 2 : slot;
+    int unsigned quarter = (entry_bytes == 16) ? slot : (entry_bytes == 32) ? 2 * (slot % 2) : 0;
+    int unsigned bank = ((flip.run >> 2) % 2) * 4 + (word + flip.run % 4) % 4;
+    int unsigned row = ((flip.run >> 3) << 3) | ((flip.run % 4) << 1) | half;
+    int unsigned low = PAY_QUARTER_BITS * quarter + 5;
+    int unsigned high = PAY_QUARTER_BITS * quarter + 90;
+    case (bank)
+      0: begin
+        u_dut.u_staging.u_pay.g_bank[0].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[0].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+      1: begin
+        u_dut.u_staging.u_pay.g_bank[1].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[1].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+      2: begin
+        u_dut.u_staging.u_pay.g_bank[2].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[2].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+      3: begin
+        u_dut.u_staging.u_pay.g_bank[3].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[3].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+      4: begin
+        u_dut.u_staging.u_pay.g_bank[4].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[4].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+      5: begin
+        u_dut.u_staging.u_pay.g_bank[5].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[5].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+      6: begin
+        u_dut.u_staging.u_pay.g_bank[6].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[6].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+      default: begin
+        u_dut.u_staging.u_pay.g_bank[7].u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[7].u_ram.g_model.mem[row][high] ^= 1'b1;
+      end
+    endcase
+    progress($sformatf("double-bit flip in payload bank %0d row %0d quarter %0d (run %0d entry %0d)",
+                       bank, row, quarter, flip.run, flip.index));
+  endfunction
+
+  always @(negedge clk) begin
+    if (pay_flip_due >= 0 && longint'(cycle) >= pay_flip_due) begin
+      flip_payload(pay_flip);
+      pay_flip_due = -1;
+      pay_flip.given = 1'b0;
     end
   end
 
@@ -211,6 +289,13 @@
         else arm.addr = 48'(parse_num(tokens[3], 1'b1, key));
         arm.value = (tokens.size() == 5) ? 32'(parse_num(tokens[4], 1'b0, key)) : 0;
         ckpt_plan[number].arms.push_back(arm);
+      end
+      "ckpt_pay_flip": begin
+        need_args(tokens, 4, line);
+        ckpt_plan[number].pay_flip.given = 1'b1;
+        ckpt_plan[number].pay_flip.addr = 48'(parse_num(tokens[2], 1'b1, key));
+        ckpt_plan[number].pay_flip.run = 32'(parse_num(tokens[3], 1'b0, key));
+        ckpt_plan[number].pay_flip.index = 32'(parse_num(tokens[4], 1'b0, key));
       end
       "ckpt_budget": begin
         need_args(tokens, 1, line);
@@ -502,6 +587,9 @@
         "wr_bresp":
         if (arm) wr_bresp_addr[fault.addr] = 2'(fault.value);
         else wr_bresp_addr.delete(fault.addr);
+        "rd_corrupt":
+        if (arm) rd_corrupt_byte[fault.addr] = fault.value;
+        else rd_corrupt_byte.delete(fault.addr);
         default: fail_now($sformatf("job.txt: unknown armed fault '%s'", fault.kind));
       endcase
     end
@@ -630,6 +718,8 @@
       record_addr = cq_base + 48'(64 * (cq_index % (1 << cq_size)));
       arm_faults(plan, 1'b1);
       ckpt_clear_monitor();
+      pay_flip = plan.pay_flip;
+      pay_flip_due = -1;
       csr_write(REG_CTRL, 32'h1);
       u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
       doorbell_cycle = u_axil.write_accept_cycle;
@@ -712,6 +802,9 @@
       if (plan.outcome.code == 8'h03 && out_aws != 0)
         error($sformatf("job %0d: CKPT_BAD job wrote %0d output bursts", attempt, out_aws));
 
+      if (plan.pay_flip.given && pay_flip.given)
+        error($sformatf("job %0d: the chunk for the payload flip never landed", attempt));
+      pay_flip.given = 1'b0;
       if (!fresh) apply_flips(plan, load_lo);
       arm_faults(plan, 1'b0);
       fresh = 1'b0;
