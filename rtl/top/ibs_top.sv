@@ -78,6 +78,7 @@ module ibs_top
   ibs_beat_if #(.RUN_W(LEVELS)) beat_link ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
@@ -91,6 +92,10 @@ module ibs_top
       .KEY_W(KEY_W)
   ) root_link ();
   ibs_payload_rd_if #(.RUN_W(LEVELS)) payload_link ();
+  ibs_seed_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) seed_link ();
   ibs_wr_stream_if packed_link ();
   ibs_wr_stream_if checked_link ();
   ibs_rec_wr_if record_link ();
@@ -178,6 +183,7 @@ module ibs_top
       .load(load_link.rd),
       .beat(beat_link.rd),
       .chunk(chunk_link.rd),
+      .arrive(arrive_link.rd),
       .refill(refill_link.rd),
       .err(read_err.src),
       .evt(read_evt),
@@ -209,6 +215,7 @@ module ibs_top
       .refill(refill_link.stg),
       .keys(key_link.stg),
       .pay(payload_link.stg),
+      .seed(seed_link.stg),
       .err(staging_err.src),
       .evt(staging_evt)
   );
@@ -254,6 +261,7 @@ module ibs_top
       .in(packed_link.snk),
       .out(checked_link.src),
       .pop(pop_link.chk),
+      .seed(seed_link.chk),
       .err(integrity_err.src),
       .evt(integrity_evt)
   );
