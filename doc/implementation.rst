@@ -36,13 +36,31 @@ The variables ``SYN_LEVELS``, ``PNR_LEVELS``, ``PNR_TARGET`` (for example
 ``grt`` to stop after global routing) and ``SYN_PATHS`` (paths listed per
 unit) can be set on the command line.
 
+The timing report groups paths by the first-level instance of their endpoint,
+or of their startpoint for a path that ends at an output. For each unit it
+lists the worst register-to-register paths apart from the worst port paths,
+then gives one summary table with the worst slack and the count of failing
+endpoints of each kind. The depth column counts the cells between the
+launching and the capturing point.
+
+``make synth`` can also work on one unit or leave units out. Set ``SYN_TOP``
+and ``SYN_PARAMS`` for a unit with plain ports, and ``SYN_BLACKBOXES`` to a
+list of modules that are kept as black boxes, for example::
+
+   make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"
+   make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
+
+A black box cuts every path through it, so a run with black boxes says
+nothing about the paths of the units it leaves out. A unit run works in
+``build/syn/synth-<unit>``.
+
 The whole block at ``LEVELS=8`` is well past 40,000 cells, so the layout can
 also be run unit by unit from the same configuration and SDC. Set
 ``PNR_TOP`` to a unit with plain ports and ``PNR_PARAMS`` to its parameters
 as name and value pairs, for example::
 
    make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=
-   make pnr PNR_TOP=ibs_tree_cell PNR_PARAMS="LEVELS 8 LEVEL 4"
+   make pnr PNR_TOP=ibs_read_issue PNR_PARAMS="LEVELS 12"
 
 A unit run works in ``build/syn/pnr-<unit>``. Neither ``synth`` nor ``pnr`` is part of
 ``make test``, because they take far longer than the CI budget.
@@ -67,8 +85,6 @@ Flow settings
      - ``MACRO_PLACE_HALO = 2 2``
    * - Floorplan
      - ``CORE_UTILIZATION = 30``, ``PLACE_DENSITY = 0.55``
-   * - Memory limit
-     - ``SYNTH_MEMORY_MAX_BITS = 18432`` (see below)
 
 Timing constraints
 ------------------
@@ -127,11 +143,12 @@ synchronous SRAM: the output changes only on a read, and a read of the word
 being written returns the old word. ``make test-ram-tile`` runs seven memory
 shapes from the design through the tiling against a reference model.
 
-Two register arrays are inferred by Yosys as memories over 4,096 bits although
-every slot is read in parallel: ``slot_data`` in ``ibs_staging_pay`` (17,536
-bits) and ``stage`` in ``ibs_integrity`` (5,552 bits). The memory limit is
-raised to 18,432 bits so that they map to flops. Note that this also lets any
-new array of that size through without a macro.
+The flow keeps its default memory limit of 4,096 bits, so synthesis stops
+with an error when Yosys infers a larger memory outside the wrappers. Note
+that Yosys infers a memory from an unpacked register array that is written at
+a variable index, even when every entry is read in parallel. Such arrays
+(``slot_data`` in ``ibs_staging_pay``, ``stage`` in ``ibs_integrity``) are
+declared packed and written per entry.
 
 Results
 -------

@@ -29,12 +29,6 @@ export ADDER_MAP_FILE :=
 # Units left as black boxes, to time the rest of the block without them
 export SYNTH_BLACKBOXES = $(IBS_BLACKBOXES)
 
-# Two register arrays are inferred as memories although every slot is read
-# in parallel (u_staging.u_pay.slot_data at 17,536 bits, u_integrity.stage
-# at 5,552 bits), so the limit is raised to let them map to flops. Memories
-# behind the RAM wrappers still go to macros from 4,097 bits up.
-export SYNTH_MEMORY_MAX_BITS = 18432
-
 # Memory macros
 IBS_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
   fakeram7_256x34 fakeram7_256x32 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
