@@ -985,7 +985,29 @@ asserts them and the formal build proves them at its depth.
      - Value
    * - Requests accepted per cycle by each cell, for any sequence of channels
      - 1
-   * - Refill round trip in cells 1 to 7: a request that cell k+1 admits in cycle t gives an entry that cell k can read in cycle t + 4 (t + 6 when cell k+1 is the leaf cell)
+   * - Refill round trip in cells 1 to 7: a request that cell k+1 admits in cycle t gives an entry that cell k can read in cycle t + 4 (t + 7 when cell k+1 is the leaf cell)
      - 4 cycles
    * - Root output latency: a root request in cycle t, with both root heads present and no retry pending, gives its entry at the tree output in cycle t + 3
      - 3 cycles
+
+When every key of a job lies below channel 0 of deep cell k, the root rate is
+bounded by
+
+.. code-block:: text
+
+   r(k) = min(1, 2 * 2**(DEEP_LEVELS + 1 - k) / (WINDOW + 1))
+
+entries per cycle, where ``WINDOW`` is the stall predictor window (9 in the
+product build). ``test-tree-deep`` checks every cell k against r(k) less 0.01.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell k (product build)
+     - r(k)
+   * - 1 to 5
+     - 1
+   * - 6
+     - 0.8
+   * - 7
+     - 0.4

@@ -84,7 +84,10 @@ every cycle the cell admits one item, in this priority:
      - Leaf
    * - R
      - Pointer lookup, bank reads issued
-     - Position lookup, ``keys.rd_*`` issued
+     - Run table read issued
+   * - T
+     - (none)
+     - Read positions formed from the table words, ``keys.rd_*`` issued
    * - wait
      - (none)
      - Two cycles of ``KEYSLOT_RD_LAT``, then SECDED correction
@@ -99,7 +102,7 @@ every cycle the cell admits one item, in this priority:
      - Push, ``keys.pop`` and ``pop``, all registered
 
 The read in stage R does not see the pops of the two items still in C1 and
-C2 (four at the leaf). Stage C2 counts those pops on the same channel and
+C2 (five at the leaf). Stage C2 counts those pops on the same channel and
 selects the pair that is one or two pops ahead (A1:B0, A0:B1, A2:B0, A1:B1 or
 A0:B2), so back-to-back requests to one channel need no stall. If the head
 that the count points at was not visible to the read, the item cannot be
@@ -126,6 +129,64 @@ A queued flag per channel keeps each channel in the queues at most once, so
 each queue holds one entry per channel (flops up to 64 channels,
 ``ibs_ram_1r1w`` above). A retry that finds its owed count at zero does
 nothing.
+
+Leaf run tables
+---------------
+
+The leaf keeps the state of its runs in ``ibs_ram_1r1w`` words, one word per
+channel holding both of its runs. Each run half of a word carries its own
+even parity bit. The state is split by writer, so no word is changed by two
+paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Written by
+     - Fields per run
+   * - Arrival
+     - ``avail``, one cycle after the event
+     - Keys arrived (modulo 16), start position, seen, last, tile-end valid and slot of each half
+   * - Pop
+     - The pop in stage C2
+     - Keys popped (modulo 16)
+   * - Chunk
+     - ``avail``, in the cycle of the event
+     - Chunk number of each half (one word per run half)
+
+The visible count of a run is the arrived count less the popped count, and
+its read position is the start position plus the popped count (modulo 8).
+The start position is taken from the first ``avail`` of the run in a job, so
+later chunks of a run must continue its position sequence, as staging
+delivers them.
+
+Each of the arrival and pop tables has one copy per read port, and every
+write goes to all copies:
+
+* the item port, read in stage R for the channel being admitted,
+* the live port, read one cycle before C2 for the channel entering C2, which
+  gives the visible and finished state of both runs to the decision,
+* the arrival port, read in the cycle of ``avail``, which the arrival adds to
+  and writes back one cycle later, and which also forms the wake of the
+  channel.
+
+A read returns the old word when its address is written in the same cycle.
+The live and arrival ports therefore take the word written in their read
+cycle from a register of the write port. The item port takes no bypass,
+because pops not yet written are counted by the cell as pending pops and an
+arrival not yet written only delays a key by one retry. The wake uses a pop
+count that can be a few pops old. That can only make an input look ready,
+which costs at most one retry and never loses a wake.
+
+The leaf sweeps every table word to zero after reset and after
+``job.flush``, one channel per cycle, and holds ``tree_idle`` low until the
+sweep is done. The tree is idle again within ``2**(LEVELS - 1) + 2`` cycles after a
+flush (2,050 in the product build). The chunk table is written before any
+key of its half can be popped, so it needs no sweep.
+
+A word that fails its parity check on any port ends the job with
+``UNIT_TREE``, ``ERR_TREE_TABLE``, the run of the failed half and ``offset``
+set to ``LEVELS``, and pulses ``evt.tree_table``.
 
 Finished entries and tile ends
 ------------------------------
@@ -157,9 +218,9 @@ the others fill themselves through retries as chunks arrive.
 
 With ``job.stop`` high no cell admits new work. Items already in a pipeline
 finish, including their ``keys.pop`` reports. ``tree_idle`` rises once every
-pipeline is empty. ``job.flush`` clears every table, queue and credit in one
-cycle, so ``tree_idle`` is high again in the cycle after the flush. After a
-reset the tree is idle at once.
+pipeline is empty. ``job.flush`` clears every flop table, queue and credit in
+one cycle and starts the leaf sweep, and ``tree_idle`` rises when the sweep
+ends. The same sweep runs after a reset.
 
 Stall predictor
 ---------------
@@ -168,21 +229,22 @@ Requests from cell ``DEEP_LEVELS`` to cell ``DEEP_LEVELS + 1`` pass through
 ``ibs_stall_predictor``. It keeps the channel of its release in each of the
 last ``WINDOW`` cycles, and it releases a request only while fewer than two
 releases to the same channel are in the window, which is what a depth-2 FIFO
-covers. Waiting requests sit in an 8-entry queue. In every cycle the oldest
+covers. Waiting requests sit in a 16-entry queue, and cell ``DEEP_LEVELS``
+holds one credit per queue entry. In every cycle the oldest
 request whose channel is clear is released, and the new request from cell
 ``DEEP_LEVELS`` competes as the youngest entry. Requests to different channels
 are independent, so a blocked channel does not hold back the others. A cycle
 in which requests wait, the cell below has a credit and none can be released
 counts in ``evt.pred_hold``.
 
-The window is 8 cycles when a shallow cell feeds another shallow cell and 4
+The window is 9 cycles when a shallow cell feeds another shallow cell and 5
 cycles when only the leaf is below. The refill of a shallow FIFO fed by the
-leaf becomes readable 9 cycles after the request reached the cell that owns
-the FIFO (3 cycles to the leaf, 5 in the leaf, 1 to count the push). Below the
+leaf becomes readable 10 cycles after the request reached the cell that owns
+the FIFO (3 cycles to the leaf, 6 in the leaf, 1 to count the push). Below the
 boundary every request is admitted as it arrives, so two requests keep their
 spacing on the way down and can reach the same leaf channel, which makes the
-9 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
-only 7. With only the leaf below, the window covers the four leaf pops that a
+10 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
+only 7. With only the leaf below, the window covers the five leaf pops that a
 leaf read cannot see.
 
 Rate of one deep channel
@@ -191,33 +253,23 @@ Rate of one deep channel
 When every entry of a job comes through channel 0 of deep cell k, every
 request at the boundary names one of the ``2**(DEEP_LEVELS + 1 - k)`` channels
 of cell ``DEEP_LEVELS + 1`` below it. The predictor releases at most two
-requests per channel in any ``WINDOW + 1`` cycles, so the sustainable root
-rate in entries per cycle is
-
-.. code-block:: text
-
-   r(k) = min(1, 2 * 2**(DEEP_LEVELS + 1 - k) / (WINDOW + 1))
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cell k (product build)
-     - Boundary channels
-     - Sustainable rate
-   * - 1 to 5
-     - 128 to 8
-     - 1
-   * - 6
-     - 4
-     - 8/9 (0.889)
-   * - 7
-     - 2
-     - 4/9 (0.444)
-
-Note that a run of requests to one channel of cell 6 or 7 cannot reach 0.99
+requests per channel in any ``WINDOW + 1`` cycles, so the root rate cannot
+exceed ``2 * 2**(DEEP_LEVELS + 1 - k) / (WINDOW + 1)`` entries per cycle.
+That is the bound r(k) in the tree timing section of ``doc/interface.rst``.
+A run of requests to one channel of cell 6 or 7 therefore cannot reach 0.99
 entries per cycle for every key pattern. The predictor cannot know at release
 time which leaf channel a request will reach, so it must allow for two
 requests to one boundary channel following the same path to the leaf.
+
+The bound also assumes that every boundary channel always has a request
+waiting. With random keys the share of each boundary channel drifts, and a
+channel that has to supply more than two releases per window for a while
+drains the depth-8 FIFOs above it. The predictor therefore needs enough
+waiting requests to find one for a clear channel. With an 8-entry queue and 8
+credits in cell ``DEEP_LEVELS``, cell 5 reached only 0.949 entries per cycle in
+``test-tree-deep`` against its bound of 1, and with 16 of each it reaches
+0.996. Cells 6 and 7 stay below r(k) less 0.01 (0.711 and 0.373), as
+``dv/known_issues.txt`` records.
 
 Faults and events
 -----------------
@@ -266,11 +318,11 @@ Timing figures
    * - Request in stage R to push in the cell above, internal cell
      - 3 cycles
    * - Request in stage R to push in the cell above, leaf
-     - 5 cycles
+     - 6 cycles
    * - Refill round trip in cells 1 to ``DEEP_LEVELS``: an entry pushed for a request that cell k+1 admits in cycle t is readable by cell k in cycle t + 4
      - 4 cycles
    * - Same for a cell whose child is the leaf (cell 7 in the layout build)
-     - 6 cycles
+     - 7 cycles
    * - Root output latency: an ``out.req`` in cycle t, with both root heads present and no retry pending at the root, gives ``out.valid`` in cycle t + 3
      - 3 cycles
 
@@ -283,6 +335,7 @@ reaches every level by hierarchical name. It asserts:
 * ``out.valid`` only for granted requests, the finished entry once and last,
 * sorted output on (key, run) in merge mode and every run in tag order,
 * no FIFO overflow, no pop of an empty FIFO or an empty leaf run, no real entry after a finished one,
+* every leaf pop at the read position of its run, against a flop model of the leaf tables kept in the checker,
 * owed counts never above the depth of the FIFO above, admission only with a credit,
 * no channel left eligible without a retry (wake, deferral recheck and requeue),
 * the serve and refill timing above,
@@ -292,14 +345,48 @@ reaches every level by hierarchical name. It asserts:
 The tree is settled when every leaf run holds two keys or is finished,
 nothing is owed, queued or swept in the cells at and below
 ``DEEP_LEVELS + 1`` and their request queues are empty, and this has held for
-``3 x (LEVELS - DEEP_LEVELS) + 6`` cycles, which covers a request already
+``3 x (LEVELS - DEEP_LEVELS) + 7`` cycles, which covers a request already
 below the boundary.
+
+Table fault injection
+---------------------
+
+You can flip a bit of a leaf table read from a testbench by forcing the read
+data of one wrapper copy for one cycle. From the top of the block
+(``ibs_top``) the wrappers are
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table read
+     - Path below ``ibs_top``
+   * - Arrival, item port
+     - ``u_tree.g_level[LEVELS].g_leaf.u_src.u_table.g_copy[0].u_arrive.rdata``
+   * - Pop, item port
+     - ``u_tree.g_level[LEVELS].g_leaf.u_src.u_table.g_copy[0].u_pop.rdata``
+   * - Arrival and pop, live port
+     - same with ``g_copy[1]``
+   * - Arrival and pop, arrival port
+     - same with ``g_copy[2]``
+   * - Chunk
+     - ``u_tree.g_level[LEVELS].g_leaf.u_src.u_chunk.rdata``
+
+Bit 0 of an arrival or pop word belongs to the even run of the channel, and
+the upper half of the word to the odd run. Force the value in a cycle in which
+the port's read is used (``keys.rd_en`` for the item port, every cycle for the
+live port, the cycle after ``keys.avail_valid`` for the arrival port, the
+cycle of ``pop.valid`` for the chunk table) and release it at the next clock
+edge. The wrapper path is the same in the layout build, because the port
+belongs to ``ibs_ram_1r1w`` whether or not a macro sits behind it.
+``test-tree-table`` flips each of these reads once and expects the job to end
+with ``TREE_TABLE`` for the run whose half was flipped.
 
 ``make formal-tree`` runs four SymbiYosys proofs on ``LEVELS`` = 3,
 ``DEEP_LEVELS`` = 1 and ``KEY_W`` = 4 through the wrapper
 ``dv/formal/tree/ibs_tree_formal.sv``. The environment starts one merge job of
 up to four runs with one chunk of up to four keys each, delivered in any order
-and at any time. Every proof is bounded model checking.
+and at any time. The job starts in step 5, once the leaf has swept its four
+table words after reset. Every proof is bounded model checking.
 
 .. list-table::
    :header-rows: 1
@@ -309,20 +396,20 @@ and at any time. Every proof is bounded model checking.
      - Depth
    * - ``sorted``
      - Output sorted on (key, run), every run in its own order
-     - 26
+     - 31
    * - ``conserve``
      - Every entry once with its own key, only granted entries, the finished entry after all of them
-     - 26
+     - 31
    * - ``fifo``
      - No FIFO overflow or empty pop, no shallow deferral once settled
-     - 34
+     - 39
    * - ``latency``
      - Root output latency of 3 cycles
-     - 30
+     - 35
 
-The first root output is reachable at about step 17, the fourth at step 26
-and the sixth at step 32, so the proofs cover the fill and the first outputs
-of a job. A settled
-tree that receives a root request is first reachable at step 28, which leaves
-the ``fifo`` proof six steps of settled operation. Each proof uses ``abc
-bmc3`` and must finish within 600 seconds, or ``make formal-tree`` fails.
+The depths are those of the earlier flop-table build plus five steps, four
+for the later start and one for the longer leaf pipeline, so the proofs cover
+the same part of a job: the fill and the first outputs. The step at which
+each event is first reachable has not been measured again on this build.
+Each proof uses ``abc bmc3`` and must finish within 600 seconds, or ``make
+formal-tree`` fails.

@@ -24,7 +24,7 @@ module ibs_tree_chk #(
 
   localparam int unsigned NRUN = 2 ** LEVELS;
   localparam int unsigned ROOT_LAT = 3;
-  localparam int unsigned SETTLE = 3 * (LEVELS - DEEP_LEVELS) + 6;
+  localparam int unsigned SETTLE = 3 * (LEVELS - DEEP_LEVELS) + 7;
 
   logic off;
   assign off = !rst_n || job_flush;
@@ -93,6 +93,40 @@ module ibs_tree_chk #(
   }
   )) == '0);
 
+  // Mirror the leaf run state from arrivals and pops
+  logic [3:0] leaf_avail[NRUN];
+  logic leaf_last[NRUN];
+  logic [2:0] leaf_pos[NRUN];
+
+  always_ff @(posedge clk) begin
+    if (off) begin
+      for (int unsigned r = 0; r < NRUN; r++) begin
+        leaf_avail[r] <= '0;
+        leaf_last[r]  <= 1'b0;
+        leaf_pos[r]   <= '0;
+      end
+    end else begin
+      for (int unsigned r = 0; r < NRUN; r++) begin
+        logic add;
+        logic sub;
+        add = g_level[LEVELS].g_leaf.u_src.avail_valid
+            && g_level[LEVELS].g_leaf.u_src.avail_run == LEVELS'(r);
+        sub = g_level[LEVELS].g_leaf.u_src.pop_valid
+            && g_level[LEVELS].g_leaf.u_src.pop_idx == LEVELS'(r);
+        leaf_avail[r] <= leaf_avail[r]
+            + (add ? 4'(g_level[LEVELS].g_leaf.u_src.avail_count) : 4'd0) - 4'(sub);
+        if (sub) begin
+          leaf_pos[r] <= leaf_pos[r] + 3'd1;
+        end else if (add && leaf_avail[r] == '0) begin
+          leaf_pos[r] <= g_level[LEVELS].g_leaf.u_src.avail_first;
+        end
+        if (add && g_level[LEVELS].g_leaf.u_src.avail_last) begin
+          leaf_last[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Settle once every leaf is ready and nothing is owed or queued below the boundary
 
   logic leaf_ready;
@@ -104,8 +138,8 @@ module ibs_tree_chk #(
   always_comb begin
     leaf_ready = 1'b1;
     for (int unsigned r = 0; r < NRUN; r++) begin
-      if (g_level[LEVELS].g_leaf.u_src.avail[r] < 4'd2 && 13'(r) < g_level[LEVELS].g_leaf.u_src.num_runs
-          && !(g_level[LEVELS].g_leaf.u_src.last[r] && g_level[LEVELS].g_leaf.u_src.avail[r] == '0)) begin
+      if (leaf_avail[r] < 4'd2 && 13'(r) < g_level[LEVELS].g_leaf.u_src.num_runs
+          && !(leaf_last[r] && leaf_avail[r] == '0)) begin
         leaf_ready = 1'b0;
       end
     end
@@ -138,7 +172,7 @@ module ibs_tree_chk #(
     localparam bit ROOT = k == 1;
     localparam bit LEAF = k == LEVELS;
     localparam bit SHALLOW = k > DEEP_LEVELS;
-    localparam int unsigned SRC_LAT = LEAF ? KEYSLOT_RD_LAT + 1 : 1;
+    localparam int unsigned SRC_LAT = LEAF ? KEYSLOT_RD_LAT + 2 : 1;
     localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? 8 : 2;
     localparam int unsigned DEPTH = k <= DEEP_LEVELS ? 8 : 2;
     localparam int unsigned NCH = 2 ** (k > 1 ? k - 1 : 1);
@@ -198,6 +232,15 @@ module ibs_tree_chk #(
     )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
         g_level[k].u_cell.c2.chan
     ));
+
+    // Take a retry only for a channel marked queued, so no queue holds a stale copy
+    a_retry_queued :
+    assert property (@(posedge clk) disable iff (off)
+        g_level[k].u_cell.rq_take |-> g_level[k].u_cell.queued[g_level[k].u_cell.rq_chan]);
+
+    a_wake_queued :
+    assert property (@(posedge clk) disable iff (off)
+        g_level[k].u_cell.wq_take |-> g_level[k].u_cell.queued[g_level[k].u_cell.wq_chan]);
 
     a_wake :
     assert property (@(posedge clk) disable iff (off)
@@ -264,15 +307,40 @@ module ibs_tree_chk #(
             && !(g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx);
       end
 
+      // Requeue a deferred channel only when both of its inputs can go
+      logic [IN_W-1:0] defer_a;
+      logic [IN_W-1:0] defer_b;
+      logic can_go_a;
+      logic can_go_b;
+      assign defer_a = {g_level[k].u_cell.c2.chan, 1'b0};
+      assign defer_b = {g_level[k].u_cell.c2.chan, 1'b1};
+      assign can_go_a = g_level[k].g_store.u_store.count[defer_a] != '0
+          || g_level[k].g_store.u_store.fin[defer_a]
+          || g_level[k].u_cell.exh_a[g_level[k].u_cell.c2.chan]
+          || g_level[k].g_store.u_store.push_valid && push_idx == defer_a;
+      assign can_go_b = g_level[k].g_store.u_store.count[defer_b] != '0
+          || g_level[k].g_store.u_store.fin[defer_b]
+          || g_level[k].u_cell.exh_b[g_level[k].u_cell.c2.chan]
+          || g_level[k].g_store.u_store.push_valid && push_idx == defer_b;
+
+      a_requeue_ready :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].u_cell.defer && g_level[k].u_cell.requeue |-> can_go_a && can_go_b);
+
       a_refill_visible :
       assert property (@(posedge clk) disable iff (off)
           last_push |-> 4'(g_level[k].g_store.u_store.count[last_idx]) == last_count + 1'b1);
     end else begin : g_leaf
-      // Pop only visible keys
+      // Pop only visible keys, at the run's read position
       a_leaf_underflow :
       assert property (@(posedge clk) disable iff (off)
           g_level[k].g_leaf.u_src.pop_valid |->
-          g_level[k].g_leaf.u_src.avail[g_level[k].g_leaf.u_src.pop_idx] != '0);
+          leaf_avail[g_level[k].g_leaf.u_src.pop_idx] != '0);
+
+      a_leaf_position :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].g_leaf.u_src.pop_valid |->
+          g_level[k].g_leaf.u_src.pop_pos == leaf_pos[g_level[k].g_leaf.u_src.pop_idx]);
     end
   end
 

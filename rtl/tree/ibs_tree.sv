@@ -21,14 +21,15 @@ module ibs_tree #(
   localparam int unsigned DEEP_DEPTH = 8;
   localparam int unsigned SHALLOW_DEPTH = 2;
   localparam int unsigned REQ_DEPTH = 8;
-  localparam int unsigned LEAF_LAT = KEYSLOT_RD_LAT + 1;
+  localparam int unsigned PRED_DEPTH = 16;
+  localparam int unsigned LEAF_LAT = KEYSLOT_RD_LAT + 2;
   localparam int unsigned RUN_LSB = 6;
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
 
-  // The last shallow cell sees a refill from the leaf 9 cycles after its own
-  // request, so the window spans 8 cycles. With only the leaf below the
-  // boundary it covers the leaf's four pops in flight.
-  localparam int unsigned PRED_WINDOW = LEVELS > DEEP_LEVELS + 1 ? 8 : 4;
+  // The last shallow cell sees a refill from the leaf 10 cycles after its own
+  // request, so the window spans 9 cycles. With only the leaf below the
+  // boundary it covers the leaf's five pops in flight.
+  localparam int unsigned PRED_WINDOW = LEVELS > DEEP_LEVELS + 1 ? 9 : 5;
 
   // Job state
 
@@ -40,6 +41,7 @@ module ibs_tree #(
   logic running;
   logic any_busy;
   logic clear;
+  logic leaf_clearing;
 
   assign clear   = job.flush;
   assign running = active && !job.stop && !fin_seen;
@@ -64,7 +66,7 @@ module ibs_tree #(
     end
   end
 
-  assign job.tree_idle = !active || ((job.stop || fin_seen) && !any_busy);
+  assign job.tree_idle = !leaf_clearing && (!active || ((job.stop || fin_seen) && !any_busy));
 
   // Level-to-level wiring, sized for the widest level
 
@@ -77,7 +79,7 @@ module ibs_tree #(
   logic push_valid[LEVELS+2];
   logic [LEVELS-1:0] push_chan[LEVELS+2];
   logic [ENT_W-1:0] push_ent[LEVELS+2];
-  logic sweep_go[LEVELS+2];
+  logic sweep_go[LEVELS+1];
   logic sweep_done[LEVELS+1];
   logic busy[LEVELS+1];
   err_t cell_err[LEVELS+1];
@@ -87,8 +89,7 @@ module ibs_tree #(
   logic [LEVELS:1] evt_uncorr;
   logic pred_hold;
   logic leaf_table_bad;
-
-  assign sweep_go[LEVELS+1] = 1'b0;
+  logic [LEVELS-1:0] leaf_table_run;
 
   for (genvar k = 1; k <= LEVELS; k++) begin : g_level
     localparam bit ROOT = k == 1;
@@ -110,6 +111,7 @@ module ibs_tree #(
     logic [  LOOK-1:0]            snap_bad_a;
     logic [  LOOK-1:0]            snap_bad_b;
     logic [  CH_W-1:0]            q_chan;
+    logic [  CH_W-1:0]            q_next_chan;
     logic                         q_a_some;
     logic                         q_a_fin;
     logic                         q_b_some;
@@ -137,7 +139,7 @@ module ibs_tree #(
         .OWED_INIT(ROOT ? 0 : OWED_INIT),
         .OWED_W   (ROOT ? 16 : 4),
         .REQ_DEPTH(REQ_DEPTH),
-        .CREDITS  (REQ_DEPTH)
+        .CREDITS  (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH)
     ) u_cell (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -168,6 +170,7 @@ module ibs_tree #(
         .snap_bad_a (snap_bad_a),
         .snap_bad_b (snap_bad_b),
         .q_chan     (q_chan),
+        .q_next_chan(q_next_chan),
         .q_a_some   (q_a_some),
         .q_a_fin    (q_a_fin),
         .q_b_some   (q_b_some),
@@ -200,6 +203,7 @@ module ibs_tree #(
           .rst_n          (rst_n),
           .clear          (clear),
           .num_runs       (num_runs),
+          .clearing       (leaf_clearing),
           .rd_valid       (rd_valid),
           .rd_chan        (rd_chan),
           .snap_a         (snap_a),
@@ -210,7 +214,7 @@ module ibs_tree #(
           .snap_corr_b    (snap_corr_b),
           .snap_bad_a     (snap_bad_a),
           .snap_bad_b     (snap_bad_b),
-          .q_chan         (q_chan),
+          .q_next_chan    (q_next_chan),
           .q_a_some       (q_a_some),
           .q_a_fin        (q_a_fin),
           .q_b_some       (q_b_some),
@@ -248,11 +252,12 @@ module ibs_tree #(
           .leaf_pop_pos   (pop.pos),
           .leaf_pop_key   (pop.key),
           .leaf_pop_offset(pop.offset),
-          .table_bad      (leaf_table_bad)
+          .table_bad      (leaf_table_bad),
+          .table_run      (leaf_table_run)
       );
 
-      logic unused_tag;
-      assign unused_tag = pop_tag[3];
+      logic unused_leaf;
+      assign unused_leaf = ^{pop_tag[3], q_chan};
     end else begin : g_store
       ibs_tree_store #(
           .LEVEL  (k),
@@ -292,7 +297,7 @@ module ibs_tree #(
       assign snap_bad_b  = '0;
 
       logic unused_src;
-      assign unused_src = ^{pop_key, pop_tag};
+      assign unused_src = ^{pop_key, pop_tag, q_next_chan};
     end
   end
 
@@ -310,7 +315,7 @@ module ibs_tree #(
           .CH_W   (k - 1),
           .WINDOW (PRED_WINDOW),
           .COVER  (SHALLOW_DEPTH),
-          .DEPTH  (REQ_DEPTH),
+          .DEPTH  (PRED_DEPTH),
           .CREDITS(REQ_DEPTH)
       ) u_pred (
           .clk      (clk),
@@ -381,7 +386,7 @@ module ibs_tree #(
         err.err.valid <= 1'b1;
         err.err.unit <= UNIT_TREE;
         err.err.code <= ERR_TREE_TABLE;
-        err.err.run <= 32'(pop.run);
+        err.err.run <= 32'(leaf_table_run);
         err.err.offset <= 32'(LEVELS);
       end
       evt <= '0;

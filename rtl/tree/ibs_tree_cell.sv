@@ -56,8 +56,9 @@ module ibs_tree_cell #(
     input  logic [  LOOK-1:0]            snap_bad_a,
     input  logic [  LOOK-1:0]            snap_bad_b,
 
-    // Input source live state
+    // Input source live state, now and for the next cycle
     output logic [CH_W-1:0] q_chan,
+    output logic [CH_W-1:0] q_next_chan,
     input  logic            q_a_some,
     input  logic            q_a_fin,
     input  logic            q_b_some,
@@ -408,6 +409,7 @@ module ibs_tree_cell #(
   logic wake_enq;
 
   assign q_chan = c2.chan;
+  assign q_next_chan = c1.chan;
 
   // Count pops still in flight on this channel
   always_comb begin

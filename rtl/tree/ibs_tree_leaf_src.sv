@@ -13,6 +13,7 @@ module ibs_tree_leaf_src #(
     input logic rst_n,
     input logic clear,
     input logic [12:0] num_runs,
+    output logic clearing,
 
     // Read of both runs of one channel
     input  logic                         rd_valid,
@@ -26,8 +27,8 @@ module ibs_tree_leaf_src #(
     output logic [  LOOK-1:0]            snap_bad_a,
     output logic [  LOOK-1:0]            snap_bad_b,
 
-    // Live state of one channel
-    input  logic [CH_W-1:0] q_chan,
+    // Live state of the channel in the decision stage, addressed a cycle ahead
+    input  logic [CH_W-1:0] q_next_chan,
     output logic            q_a_some,
     output logic            q_a_fin,
     output logic            q_b_some,
@@ -74,8 +75,9 @@ module ibs_tree_leaf_src #(
     output logic [             KEY_W-1:0] leaf_pop_key,
     output logic [ibs_pkg::RUN_LEN_W-1:0] leaf_pop_offset,
 
-    // Chunk table word that failed parity, with the pop report
-    output logic table_bad
+    // Run table word that failed parity
+    output logic              table_bad,
+    output logic [LEVELS-1:0] table_run
 );
 
   localparam int unsigned NRUN = 2 ** LEVELS;
@@ -83,15 +85,17 @@ module ibs_tree_leaf_src #(
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
   localparam int unsigned LAT = ibs_pkg::KEYSLOT_RD_LAT;
 
-  // Read positions, visible counts and tile ends per run
-  logic [2:0] rd_pos[NRUN];
-  logic [3:0] avail[NRUN];
-  logic last[NRUN];
-  logic eot_valid[NRUN];
-  logic [2:0] eot_pos[NRUN];
-
-  logic [LEVELS-1:0] run_a;
-  logic [LEVELS-1:0] run_b;
+  logic              item_valid;
+  logic [  CH_W-1:0] item_chan;
+  logic [       2:0] item_pos_a;
+  logic [       2:0] item_pos_b;
+  logic [LOOK_W-1:0] item_cnt_a;
+  logic [LOOK_W-1:0] item_cnt_b;
+  logic [  LOOK-1:0] item_eot_a;
+  logic [  LOOK-1:0] item_eot_b;
+  logic              run_bad;
+  logic [LEVELS-1:0] run_bad_run;
+  logic              chunk_bad;
 
   typedef struct packed {
     logic [LEVELS-1:0] run_a;
@@ -112,29 +116,63 @@ module ibs_tree_leaf_src #(
   logic bad_dec[4];
   logic [CW_W-1:0] cw_in[4];
 
-  assign run_a = {rd_chan, 1'b0};
-  assign run_b = {rd_chan, 1'b1};
+  ibs_tree_leaf_table #(
+      .LEVELS(LEVELS)
+  ) u_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .num_runs   (num_runs),
+      .clearing   (clearing),
+      .rd_valid   (rd_valid),
+      .rd_chan    (rd_chan),
+      .item_valid (item_valid),
+      .item_chan  (item_chan),
+      .item_pos_a (item_pos_a),
+      .item_pos_b (item_pos_b),
+      .item_cnt_a (item_cnt_a),
+      .item_cnt_b (item_cnt_b),
+      .item_eot_a (item_eot_a),
+      .item_eot_b (item_eot_b),
+      .next_chan  (q_next_chan),
+      .q_a_some   (q_a_some),
+      .q_a_fin    (q_a_fin),
+      .q_b_some   (q_b_some),
+      .q_b_fin    (q_b_fin),
+      .pop_valid  (pop_valid),
+      .pop_idx    (pop_idx),
+      .avail_valid(avail_valid),
+      .avail_run  (avail_run),
+      .avail_first(avail_first),
+      .avail_count(avail_count),
+      .avail_last (avail_last),
+      .avail_eot  (avail_eot),
+      .wake_valid (wake_valid),
+      .wake_chan  (wake_chan),
+      .wake_a_ok  (wake_a_ok),
+      .wake_b_ok  (wake_b_ok),
+      .table_bad  (run_bad),
+      .table_run  (run_bad_run)
+  );
 
-  // Issue the key slot read
-  assign rd_en = rd_valid;
-  assign rd_chan_o = rd_chan;
-  assign rd_pos_a0 = rd_pos[run_a];
-  assign rd_pos_a1 = rd_pos[run_a] + 3'd1;
-  assign rd_pos_b0 = rd_pos[run_b];
-  assign rd_pos_b1 = rd_pos[run_b] + 3'd1;
+  // Issue the key slot read once the positions are back
+  assign rd_en = item_valid;
+  assign rd_chan_o = item_chan;
+  assign rd_pos_a0 = item_pos_a;
+  assign rd_pos_a1 = item_pos_a + 3'd1;
+  assign rd_pos_b0 = item_pos_b;
+  assign rd_pos_b1 = item_pos_b + 3'd1;
 
   // Capture what the read can see
   always_comb begin
-    snap_now.run_a = run_a;
-    snap_now.run_b = run_b;
-    snap_now.pos_a = rd_pos[run_a];
-    snap_now.pos_b = rd_pos[run_b];
-    snap_now.cnt_a = avail[run_a] > 4'd2 ? 2'd2 : 2'(avail[run_a]);
-    snap_now.cnt_b = avail[run_b] > 4'd2 ? 2'd2 : 2'(avail[run_b]);
-    for (int unsigned o = 0; o < LOOK; o++) begin
-      snap_now.eot_a[o] = eot_valid[run_a] && eot_pos[run_a] == rd_pos[run_a] + 3'(o);
-      snap_now.eot_b[o] = eot_valid[run_b] && eot_pos[run_b] == rd_pos[run_b] + 3'(o);
-    end
+    snap_now.run_a = {item_chan, 1'b0};
+    snap_now.run_b = {item_chan, 1'b1};
+    snap_now.pos_a = item_pos_a;
+    snap_now.pos_b = item_pos_b;
+    snap_now.cnt_a = item_cnt_a;
+    snap_now.cnt_b = item_cnt_b;
+    snap_now.eot_a = item_eot_a;
+    snap_now.eot_b = item_eot_b;
   end
 
   // Carry the capture alongside the read
@@ -208,64 +246,6 @@ module ibs_tree_leaf_src #(
     snap_cnt_b = s.cnt_b;
   end
 
-  // Live state, runs past num_runs are finished
-  function automatic logic run_fin(logic [LEVELS-1:0] run);
-    return 13'(run) >= num_runs || (last[run] && avail[run] == '0);
-  endfunction
-
-  assign q_a_some = avail[{q_chan, 1'b0}] != '0;
-  assign q_b_some = avail[{q_chan, 1'b1}] != '0;
-  assign q_a_fin = run_fin({q_chan, 1'b0});
-  assign q_b_fin = run_fin({q_chan, 1'b1});
-
-  // Wake the channel of an arriving chunk
-  assign wake_valid = avail_valid;
-  assign wake_chan = avail_run[LEVELS-1:1];
-  assign wake_a_ok = (!avail_run[0] && (avail_count != '0 || avail_last))
-      || avail[{avail_run[LEVELS-1:1], 1'b0}] != '0 || run_fin(
-      {avail_run[LEVELS-1:1], 1'b0}
-  );
-  assign wake_b_ok = (avail_run[0] && (avail_count != '0 || avail_last))
-      || avail[{avail_run[LEVELS-1:1], 1'b1}] != '0 || run_fin(
-      {avail_run[LEVELS-1:1], 1'b1}
-  );
-
-  // Per-run tables
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int unsigned r = 0; r < NRUN; r++) begin
-        rd_pos[r] <= '0;
-        avail[r] <= '0;
-        last[r] <= 1'b0;
-        eot_valid[r] <= 1'b0;
-        eot_pos[r] <= '0;
-      end
-    end else begin
-      for (int unsigned r = 0; r < NRUN; r++) begin
-        logic add;
-        logic sub;
-        add = avail_valid && avail_run == LEVELS'(r);
-        sub = pop_valid && pop_idx == LEVELS'(r);
-        avail[r] <= avail[r] + (add ? 4'(avail_count) : 4'd0) - 4'(sub);
-        if (sub) begin
-          rd_pos[r] <= rd_pos[r] + 3'd1;
-          if (eot_valid[r] && eot_pos[r] == rd_pos[r]) begin
-            eot_valid[r] <= 1'b0;
-          end
-        end else if (add && avail[r] == '0) begin
-          rd_pos[r] <= avail_first;
-        end
-        if (add && avail_last) begin
-          last[r] <= 1'b1;
-        end
-        if (add && avail_eot && avail_count != '0) begin
-          eot_valid[r] <= 1'b1;
-          eot_pos[r]   <= avail_first + avail_count - 3'd1;
-        end
-      end
-    end
-  end
-
   // Chunk number of every run half, with even parity
   localparam int unsigned CHUNK_W = ibs_pkg::RUN_LEN_W - 2;
 
@@ -286,7 +266,11 @@ module ibs_tree_leaf_src #(
   );
 
   assign leaf_pop_offset = {chunk_word[CHUNK_W-1:0], pop_slot_q};
-  assign table_bad = leaf_pop_valid && ^chunk_word;
+  assign chunk_bad = leaf_pop_valid && ^chunk_word;
+
+  // Name the run of a failed table word, the chunk table first
+  assign table_bad = chunk_bad || run_bad;
+  assign table_run = chunk_bad ? leaf_pop_run : run_bad_run;
 
   // Report pops to staging and the integrity checker
   always_ff @(posedge clk) begin

@@ -131,7 +131,10 @@ module ibs_tree_formal #(
   import ibs_pkg::*;
 
   localparam int unsigned NRUN = 2 ** LEVELS;
-  localparam int unsigned SETTLE = 3 * (LEVELS - DEEP_LEVELS) + 6;
+  localparam int unsigned SETTLE = 3 * (LEVELS - DEEP_LEVELS) + 7;
+
+  // Start once the leaf has swept its run tables after reset
+  localparam logic [5:0] F_START = 6'(2 ** (LEVELS - 1) + 1);
   localparam int unsigned ROOT_LAT = 3;
 
   // Count steps and reset in the first one
@@ -213,7 +216,7 @@ module ibs_tree_formal #(
   // Constrain the environment
   always @(posedge clk) begin
     assume (f_first ? !rst_n : rst_n);
-    assume (job_start == (f_step == 6'd1));
+    assume (job_start == (f_step == F_START));
     assume (!job_stop);
     assume (!job_flush);
     assume (job_cfg.opcode == OP_MERGE);
@@ -232,7 +235,7 @@ module ibs_tree_formal #(
       end
     end
     if (avail_valid) begin
-      assume (f_step > 6'd1);
+      assume (f_step > F_START);
       assume (4'(avail_run) < f_runs);
       assume (f_sent[avail_run] < f_chunks[avail_run]);
       assume (avail_first == (f_sent[avail_run] == 2'd0 ? 3'd0 : 3'd4));
@@ -310,6 +313,27 @@ module ibs_tree_formal #(
 `endif
 
 `ifdef PROOF_FIFO
+  // Mirror the leaf run state from arrivals and pops
+  logic [NRUN-1:0][3:0] f_avail;
+  logic [NRUN-1:0] f_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f_avail <= '0;
+      f_last  <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NRUN; r++) begin
+        f_avail[r] <= f_avail[r]
+            + (avail_valid && avail_run == LEVELS'(r) ? 4'(avail_count) : 4'd0)
+            - 4'(u_tree.g_level[LEVELS].g_leaf.u_src.pop_valid
+            && u_tree.g_level[LEVELS].g_leaf.u_src.pop_idx == LEVELS'(r));
+        if (avail_valid && avail_run == LEVELS'(r) && avail_last) begin
+          f_last[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Settle once every leaf is ready and nothing is owed or queued below the boundary
   logic f_leaf_ready;
   logic f_lower_quiet;
@@ -318,9 +342,7 @@ module ibs_tree_formal #(
   always_comb begin
     f_leaf_ready = 1'b1;
     for (int unsigned r = 0; r < NRUN; r++) begin
-      if (u_tree.g_level[LEVELS].g_leaf.u_src.avail[r] < 4'd2 && 4'(r) < f_runs
-          && !(u_tree.g_level[LEVELS].g_leaf.u_src.last[r]
-          && u_tree.g_level[LEVELS].g_leaf.u_src.avail[r] == '0)) begin
+      if (f_avail[r] < 4'd2 && 4'(r) < f_runs && !(f_last[r] && f_avail[r] == '0)) begin
         f_leaf_ready = 1'b0;
       end
     end
@@ -379,8 +401,7 @@ module ibs_tree_formal #(
 
   always @(posedge clk) begin
     if (!f_first && u_tree.g_level[LEVELS].g_leaf.u_src.pop_valid) begin
-      assert (u_tree.g_level[LEVELS].g_leaf.u_src.avail[
-          u_tree.g_level[LEVELS].g_leaf.u_src.pop_idx] != '0);
+      assert (f_avail[u_tree.g_level[LEVELS].g_leaf.u_src.pop_idx] != '0);
     end
   end
 `endif

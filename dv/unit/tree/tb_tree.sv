@@ -25,6 +25,9 @@ module tb_tree #(
   longint max_cycles = 20_000_000;
   int progress_limit = 40_000;
   int root_credits = 16;
+  int table_events;
+  int flip_run;
+  logic [63:0] flip_word;
 
   ibs_job_if job ();
   ibs_keyslot_if #(
@@ -101,6 +104,7 @@ module tb_tree #(
       if (evt.tree_defer) defer_count++;
       if (evt.ecc_key_corr) corr_count++;
       if (evt.ecc_key_uncorr) uncorr_count++;
+      if (evt.tree_table) table_events++;
       if ((evt & ~tree_events) != '0)
         error($sformatf("tree drives event bits %h of other units", evt & ~tree_events));
       if (err.err.valid) errs_seen.push_back(err.err);
@@ -284,6 +288,7 @@ module tb_tree #(
              runs_used, expected.size(), tile_total, flips, doubles);
     clear_progress();
     errs_seen.delete();
+    table_events = 0;
 
     wait_idle("before start", IDLE_LIMIT);
     job.cfg <= '0;
@@ -369,7 +374,26 @@ module tb_tree #(
       if (corr_count < flips)
         error($sformatf("%0d corrections for %0d flipped keys", corr_count, flips));
     end
-    if (error_run >= 0) begin
+    if (error_run >= 0 && error_table) begin
+      // A table fault can be seen again by a later read of the same word
+      if (errs_seen.size() == 0) begin
+        error("no error report for a flipped table bit");
+      end else if (errs_seen[0].unit != UNIT_TREE || errs_seen[0].code != ERR_TREE_TABLE ||
+                   errs_seen[0].run != 32'(flip_run) || errs_seen[0].offset != 32'(LEVELS)) begin
+        error($sformatf(
+              "error report unit %0d code %h run %0d offset %0d, expected %0d %h %0d %0d",
+              errs_seen[0].unit,
+              errs_seen[0].code,
+              errs_seen[0].run,
+              errs_seen[0].offset,
+              UNIT_TREE,
+              ERR_TREE_TABLE,
+              flip_run,
+              LEVELS
+              ));
+      end
+      if (table_events == 0) error("no tree_table event for a flipped table bit");
+    end else if (error_run >= 0) begin
       if (errs_seen.size() != 1) begin
         error($sformatf("%0d error reports for one double-bit key error", errs_seen.size()));
       end else if (errs_seen[0].unit != UNIT_TREE || errs_seen[0].code != ERR_KEY_ECC ||
@@ -445,8 +469,15 @@ module tb_tree #(
     end
   endtask
 
-  task automatic test_deep();
-    for (int level = 1; level <= int'(DEEP_LEVELS) && level <= int'(LEVELS); level++) begin
+  // Rate bound r(k) of the specification, with its predictor window
+  function automatic real deep_bound(int level);
+    int  window = (LEVELS > DEEP_LEVELS + 1) ? 9 : 5;
+    real bound = 2.0 * real'(1 << (DEEP_LEVELS + 1 - level)) / real'(window + 1);
+    return bound > 1.0 ? 1.0 : bound;
+  endfunction
+
+  task automatic test_deep(int from);
+    for (int level = from; level <= int'(DEEP_LEVELS) && level <= int'(LEVELS); level++) begin
       int  width = 1 << (LEVELS - level + 1);
       int  announce = RUNS + width;
       int  winner_len = 3 * announce / width;
@@ -454,6 +485,7 @@ module tb_tree #(
       int  first;
       int  last;
       real rate;
+      real bound;
       if (winner_len < 8) winner_len = 8;
       winners = width * winner_len;
       set_leaves(0, 0, 0, 0);
@@ -466,9 +498,10 @@ module tb_tree #(
       while (first < out_cycle.size() && out_cycle[first] < out_cycle[0] + announce) first++;
       last = winners * 19 / 20;
       if (first >= last) error($sformatf("cell %0d has no measurement window", level));
-      rate = window_rate(first, last);
-      $display("MEASURE deep_rate_cell%0d %.4f entries/cycle (target 0.99)", level, rate);
-      if (rate < 0.99)
+      rate  = window_rate(first, last);
+      bound = deep_bound(level) - 0.01;
+      $display("MEASURE deep_rate_cell%0d %.4f entries/cycle (target %.3f)", level, rate, bound);
+      if (rate < bound)
         error($sformatf("cell %0d run of requests to channel 0 sustains %.4f", level, rate));
     end
   endtask
@@ -499,6 +532,90 @@ module tb_tree #(
 
     make_merge_job(RUNS, KEYS_NARROW, 20, 5, 16, 10);
     run_job("clean job after the error");
+  endtask
+
+  // Flip bit 0 of one leaf table read for one cycle. The paths below are the
+  // documented hooks; bit 0 of a run table word belongs to the even run.
+  `define TB_LEAF u_dut.g_level[LEVELS].g_leaf.u_src
+  `define TB_FLIP(path) \
+    begin \
+      flip_word = 64'(path) ^ 64'd1; \
+      force path = flip_word[$bits(path)-1:0]; \
+      @(posedge clk); \
+      release path; \
+    end
+
+  task automatic flip_table(int port, int skip);
+    int seen = 0;
+    int chan;
+    forever begin
+      @(negedge clk);
+      if (!active) continue;
+      case (port)
+        0, 1: begin
+          if (!keys.rd_en) continue;
+          chan = int'(keys.rd_chan);
+        end
+        2, 3: begin
+          if (!keys.avail_valid) continue;
+          chan = int'(keys.avail_run) / 2;
+        end
+        default: begin
+          if (!pop.valid) continue;
+          chan = -1;
+        end
+      endcase
+      if (seen++ < skip) continue;
+      case (port)
+        0: begin
+          flip_run = 2 * chan;
+          `TB_FLIP(`TB_LEAF.u_table.g_copy[0].u_arrive.rdata)
+        end
+        1: begin
+          // The live read of this item returns four cycles later
+          repeat (3) @(negedge clk);
+          flip_run = 2 * chan;
+          @(negedge clk);
+          `TB_FLIP(`TB_LEAF.u_table.g_copy[1].u_pop.rdata)
+        end
+        2: begin
+          @(negedge clk);
+          flip_run = 2 * chan;
+          `TB_FLIP(`TB_LEAF.u_table.g_copy[2].u_arrive.rdata)
+        end
+        3: begin
+          @(negedge clk);
+          flip_run = 2 * chan;
+          `TB_FLIP(`TB_LEAF.u_table.g_copy[2].u_pop.rdata)
+        end
+        default: begin
+          flip_run = int'(pop.run);
+          `TB_FLIP(`TB_LEAF.u_chunk.rdata)
+        end
+      endcase
+      return;
+    end
+  endtask
+
+  task automatic test_table();
+    string names[5] = '{"item arrival", "live pop", "arrival arrival", "arrival pop", "chunk"};
+    set_root(90, 16, 0, 0);
+    for (int port = 0; port < 5; port++) begin
+      set_leaves(4, 2, 300, 50);
+      make_merge_job(RUNS, KEYS_UINT64, 10, 8, 16, 10);
+      flip_run = -1;
+      fork
+        flip_table(port, 200 + 37 * port);
+      join_none
+      $display("flip a bit in the %s table read", names[port]);
+      error_table = 1;
+      run_job($sformatf("table flip %0d", port), -1, -1, RUNS);
+      error_table = 0;
+      disable fork;
+      if (flip_run < 0) error("no table read to flip");
+      make_merge_job(RUNS, KEYS_NARROW, 25, 5, 12, 10);
+      run_job($sformatf("clean job after table flip %0d", port));
+    end
   endtask
 
   task automatic test_abort();
@@ -556,10 +673,12 @@ module tb_tree #(
     int seed;
     int jobs;
     int length;
+    int from;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 3;
     if (!$value$plusargs("length=%d", length)) length = 40;
+    if (!$value$plusargs("from=%d", from)) from = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("credits=%d", root_credits));
     void'($urandom(seed));
@@ -577,10 +696,11 @@ module tb_tree #(
     case (test)
       "random": test_random(jobs);
       "equal": test_equal(jobs);
-      "deep": test_deep();
+      "deep": test_deep(from);
       "backpressure": test_backpressure(jobs);
       "ecc": test_ecc();
       "abort": test_abort();
+      "table": test_table();
       "rate": test_rate(length);
       "local": test_local();
       default: error($sformatf("unknown test %s", test));

@@ -159,7 +159,8 @@ module tb_tree_leaves #(
       error($sformatf(
             "pop report of run %0d position %0d, expected position %0d", run, pos, entry.tag[2:0]));
     end
-    if (32'(offset) != entry.offset) begin
+    // A flipped chunk table word gives a wrong offset with its fault report
+    if (32'(offset) != entry.offset && !error_table) begin
       error($sformatf(
             "pop report of run %0d entry %0d offset %0d, expected %0d",
             run,

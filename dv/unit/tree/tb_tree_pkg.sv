@@ -51,6 +51,7 @@ package tb_tree_pkg;
   int chunk_num[MAX_RUNS];
   int number_base[MAX_RUNS];
   int error_offset;
+  bit error_table;
   entry_t entries[$];
   chunk_t chunks[$];
   entry_t expected[$];

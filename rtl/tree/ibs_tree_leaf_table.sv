@@ -1,0 +1,415 @@
+// Leaf run tables
+
+module ibs_tree_leaf_table #(
+    parameter  int unsigned LEVELS = 12,
+    localparam int unsigned CH_W   = LEVELS - 1,
+    localparam int unsigned LOOK   = 2
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        clear,
+    input  logic [12:0] num_runs,
+    output logic        clearing,
+
+    // Item read, answered one cycle later
+    input  logic            rd_valid,
+    input  logic [CH_W-1:0] rd_chan,
+    output logic            item_valid,
+    output logic [CH_W-1:0] item_chan,
+    output logic [     2:0] item_pos_a,
+    output logic [     2:0] item_pos_b,
+    output logic [     1:0] item_cnt_a,
+    output logic [     1:0] item_cnt_b,
+    output logic [LOOK-1:0] item_eot_a,
+    output logic [LOOK-1:0] item_eot_b,
+
+    // Live state of the channel in the decision stage, addressed a cycle ahead
+    input  logic [CH_W-1:0] next_chan,
+    output logic            q_a_some,
+    output logic            q_a_fin,
+    output logic            q_b_some,
+    output logic            q_b_fin,
+
+    // Pop decided in the same stage
+    input logic              pop_valid,
+    input logic [LEVELS-1:0] pop_idx,
+
+    // Arrivals, and the channel they touch one cycle later
+    input  logic              avail_valid,
+    input  logic [LEVELS-1:0] avail_run,
+    input  logic [       2:0] avail_first,
+    input  logic [       2:0] avail_count,
+    input  logic              avail_last,
+    input  logic              avail_eot,
+    output logic              wake_valid,
+    output logic [  CH_W-1:0] wake_chan,
+    output logic              wake_a_ok,
+    output logic              wake_b_ok,
+
+    // Word that failed parity
+    output logic              table_bad,
+    output logic [LEVELS-1:0] table_run
+);
+
+  localparam int unsigned NCH = 2 ** CH_W;
+  localparam int unsigned PORTS = 3;
+  localparam int unsigned PORT_ITEM = 0;
+  localparam int unsigned PORT_LIVE = 1;
+  localparam int unsigned PORT_ARRIVE = 2;
+
+  // Arrival side of a run, written only by arrivals
+  typedef struct packed {
+    logic [3:0] count;
+    logic [2:0] start;
+    logic seen;
+    logic last;
+    logic [1:0] eot_valid;
+    logic [1:0][1:0] eot_slot;
+  } arrive_t;
+
+  typedef struct packed {
+    logic parity;
+    arrive_t f;
+  } arrive_half_t;
+
+  // Pop side of a run, written only by pops
+  typedef struct packed {
+    logic parity;
+    logic [3:0] count;
+  } pop_half_t;
+
+  typedef arrive_half_t [1:0] arrive_word_t;
+  typedef pop_half_t [1:0] pop_word_t;
+
+  localparam int unsigned ARRIVE_W = $bits(arrive_word_t);
+  localparam int unsigned POP_W = $bits(pop_word_t);
+
+  // Write ports shared by every copy
+  logic arrive_we;
+  logic [CH_W-1:0] arrive_waddr;
+  arrive_word_t arrive_wdata;
+  logic pop_we;
+  logic [CH_W-1:0] pop_waddr;
+  pop_word_t pop_wdata;
+
+  logic [PORTS-1:0] port_re;
+  logic [PORTS-1:0][CH_W-1:0] port_raddr;
+  arrive_word_t arrive_rdata[PORTS];
+  pop_word_t pop_rdata[PORTS];
+
+  assign port_re[PORT_ITEM] = rd_valid;
+  assign port_raddr[PORT_ITEM] = rd_chan;
+  assign port_re[PORT_LIVE] = 1'b1;
+  assign port_raddr[PORT_LIVE] = next_chan;
+  assign port_re[PORT_ARRIVE] = avail_valid;
+  assign port_raddr[PORT_ARRIVE] = avail_run[LEVELS-1:1];
+
+  // Keep one copy of each table per read port
+  for (genvar p = 0; p < PORTS; p++) begin : g_copy
+    ibs_ram_1r1w #(
+        .WIDTH(ARRIVE_W),
+        .DEPTH(NCH)
+    ) u_arrive (
+        .clk  (clk),
+        .we   (arrive_we),
+        .waddr(arrive_waddr),
+        .wdata(arrive_wdata),
+        .re   (port_re[p]),
+        .raddr(port_raddr[p]),
+        .rdata(arrive_rdata[p])
+    );
+
+    ibs_ram_1r1w #(
+        .WIDTH(POP_W),
+        .DEPTH(NCH)
+    ) u_pop (
+        .clk  (clk),
+        .we   (pop_we),
+        .waddr(pop_waddr),
+        .wdata(pop_wdata),
+        .re   (port_re[p]),
+        .raddr(port_raddr[p]),
+        .rdata(pop_rdata[p])
+    );
+  end
+
+  // Sweep every word to zero after reset and flush
+  logic [CH_W-1:0] sweep_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      clearing   <= 1'b1;
+      sweep_addr <= '0;
+    end else if (clearing) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == CH_W'(NCH - 1)) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
+
+  // Register every write for the reads issued in its cycle, which see old data
+  logic arrive_we_q;
+  logic [CH_W-1:0] arrive_waddr_q;
+  arrive_word_t arrive_wdata_q;
+  logic pop_we_q;
+  logic [CH_W-1:0] pop_waddr_q;
+  pop_word_t pop_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_we_q <= 1'b0;
+      arrive_waddr_q <= '0;
+      arrive_wdata_q <= '0;
+      pop_we_q <= 1'b0;
+      pop_waddr_q <= '0;
+      pop_wdata_q <= '0;
+    end else begin
+      arrive_we_q <= arrive_we;
+      arrive_waddr_q <= arrive_waddr;
+      arrive_wdata_q <= arrive_wdata;
+      pop_we_q <= pop_we;
+      pop_waddr_q <= pop_waddr;
+      pop_wdata_q <= pop_wdata;
+    end
+  end
+
+  function automatic logic arrive_bad(arrive_word_t word);
+    return (word[0].parity != ^word[0].f) || (word[1].parity != ^word[1].f);
+  endfunction
+
+  function automatic logic pop_bad(pop_word_t word);
+    return (word[0].parity != ^word[0].count) || (word[1].parity != ^word[1].count);
+  endfunction
+
+  function automatic logic [3:0] visible(logic [3:0] arrived, logic [3:0] popped);
+    return arrived - popped;
+  endfunction
+
+  function automatic logic half_fin(logic last, logic [3:0] arrived, logic [3:0] popped,
+                                    logic [LEVELS-1:0] run);
+    return 13'(run) >= num_runs || (last && visible(arrived, popped) == '0);
+  endfunction
+
+  // Item stage
+
+  logic [CH_W-1:0] item_addr_q;
+  logic item_check_q;
+  arrive_word_t item_arrive;
+  pop_word_t item_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      item_valid  <= 1'b0;
+      item_addr_q <= '0;
+    end else begin
+      item_valid  <= rd_valid;
+      item_addr_q <= rd_chan;
+    end
+  end
+
+  // Pops not yet written are counted by the cell, so the item read takes no bypass
+  assign item_arrive = arrive_rdata[PORT_ITEM];
+  assign item_pop = pop_rdata[PORT_ITEM];
+  assign item_chan = item_addr_q;
+  assign item_check_q = item_valid;
+
+  always_comb begin
+    logic [2:0] pos  [2];
+    logic [3:0] count[2];
+    for (int unsigned s = 0; s < 2; s++) begin
+      pos[s]   = item_arrive[s].f.start + item_pop[s].count[2:0];
+      count[s] = visible(item_arrive[s].f.count, item_pop[s].count);
+    end
+    item_pos_a = pos[0];
+    item_pos_b = pos[1];
+    item_cnt_a = count[0] > 4'd2 ? 2'd2 : 2'(count[0]);
+    item_cnt_b = count[1] > 4'd2 ? 2'd2 : 2'(count[1]);
+    for (int unsigned o = 0; o < LOOK; o++) begin
+      logic [2:0] at_a;
+      logic [2:0] at_b;
+      at_a = pos[0] + 3'(o);
+      at_b = pos[1] + 3'(o);
+      item_eot_a[o] = item_arrive[0].f.eot_valid[at_a[2]]
+          && item_arrive[0].f.eot_slot[at_a[2]] == at_a[1:0];
+      item_eot_b[o] = item_arrive[1].f.eot_valid[at_b[2]]
+          && item_arrive[1].f.eot_slot[at_b[2]] == at_b[1:0];
+    end
+  end
+
+  // Live stage
+
+  logic [CH_W-1:0] live_chan;
+  logic live_check_q;
+  arrive_word_t live_arrive;
+  pop_word_t live_pop;
+  pop_word_t pop_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_chan <= '0;
+      live_check_q <= 1'b0;
+    end else begin
+      live_chan <= next_chan;
+      live_check_q <= !clearing;
+    end
+  end
+
+  // Forward the writes made while the live read was in flight
+  assign live_arrive = arrive_we_q && arrive_waddr_q == live_chan ? arrive_wdata_q
+      : arrive_rdata[PORT_LIVE];
+  assign live_pop = pop_we_q && pop_waddr_q == live_chan ? pop_wdata_q : pop_rdata[PORT_LIVE];
+
+  assign q_a_some = visible(live_arrive[0].f.count, live_pop[0].count) != '0;
+  assign q_b_some = visible(live_arrive[1].f.count, live_pop[1].count) != '0;
+  assign q_a_fin = half_fin(
+      live_arrive[0].f.last, live_arrive[0].f.count, live_pop[0].count, {live_chan, 1'b0}
+  );
+  assign q_b_fin = half_fin(
+      live_arrive[1].f.last, live_arrive[1].f.count, live_pop[1].count, {live_chan, 1'b1}
+  );
+
+  // Count the pop on its own side
+  always_comb begin
+    pop_next = live_pop;
+    pop_next[pop_idx[0]].count = live_pop[pop_idx[0]].count + 1'b1;
+    pop_next[pop_idx[0]].parity = ^pop_next[pop_idx[0]].count;
+  end
+
+  // Arrival stage
+
+  logic arrive_valid_q;
+  logic [LEVELS-1:0] arrive_run_q;
+  logic [2:0] arrive_first_q;
+  logic [2:0] arrive_count_q;
+  logic arrive_last_q;
+  logic arrive_eot_q;
+  arrive_word_t arrive_now;
+  pop_word_t arrive_pop;
+  arrive_word_t arrive_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      arrive_valid_q <= 1'b0;
+      arrive_run_q   <= '0;
+      arrive_first_q <= '0;
+      arrive_count_q <= '0;
+      arrive_last_q  <= 1'b0;
+      arrive_eot_q   <= 1'b0;
+    end else begin
+      arrive_valid_q <= avail_valid;
+      arrive_run_q   <= avail_run;
+      arrive_first_q <= avail_first;
+      arrive_count_q <= avail_count;
+      arrive_last_q  <= avail_last;
+      arrive_eot_q   <= avail_eot;
+    end
+  end
+
+  // A stale pop count only makes the wake more eager, which costs a retry at most
+  assign arrive_now = arrive_we_q && arrive_waddr_q == arrive_run_q[LEVELS-1:1] ? arrive_wdata_q
+      : arrive_rdata[PORT_ARRIVE];
+  assign arrive_pop = pop_rdata[PORT_ARRIVE];
+
+  // Add the chunk to its side
+  always_comb begin
+    arrive_half_t half;
+    logic [1:0] eot_at;
+    half   = arrive_now[arrive_run_q[0]];
+    eot_at = arrive_first_q[1:0] + arrive_count_q[1:0] - 2'd1;
+    if (!half.f.seen) begin
+      half.f.seen  = 1'b1;
+      half.f.start = arrive_first_q;
+    end
+    half.f.count = half.f.count + 4'(arrive_count_q);
+    half.f.last = half.f.last || arrive_last_q;
+    half.f.eot_valid[arrive_first_q[2]] = arrive_eot_q && arrive_count_q != '0;
+    half.f.eot_slot[arrive_first_q[2]] = eot_at;
+    half.parity = ^half.f;
+    arrive_next = arrive_now;
+    arrive_next[arrive_run_q[0]] = half;
+  end
+
+  // Wake the channel, counting the chunk itself
+  logic [1:0] side_ready;
+  logic chunk_ready;
+
+  assign chunk_ready = arrive_count_q != '0 || arrive_last_q;
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      side_ready[side] = (arrive_run_q[0] == 1'(side) && chunk_ready) || visible(
+        arrive_now[side].f.count, arrive_pop[side].count
+      ) != '0 || half_fin(
+        arrive_now[side].f.last,
+        arrive_now[side].f.count,
+        arrive_pop[side].count,
+        {arrive_run_q[LEVELS-1:1], 1'(side)}
+      );
+    end
+  end
+
+  assign wake_valid = arrive_valid_q;
+  assign wake_chan  = arrive_run_q[LEVELS-1:1];
+  assign wake_a_ok  = side_ready[0];
+  assign wake_b_ok  = side_ready[1];
+
+  // Write ports, the sweep first
+  always_comb begin
+    if (clearing) begin
+      arrive_we = 1'b1;
+      arrive_waddr = sweep_addr;
+      arrive_wdata = '0;
+      pop_we = 1'b1;
+      pop_waddr = sweep_addr;
+      pop_wdata = '0;
+    end else begin
+      arrive_we = arrive_valid_q;
+      arrive_waddr = arrive_run_q[LEVELS-1:1];
+      arrive_wdata = arrive_next;
+      pop_we = pop_valid;
+      pop_waddr = pop_idx[LEVELS-1:1];
+      pop_wdata = pop_next;
+    end
+  end
+
+  // Check parity on every read that is used
+  logic item_bad;
+  logic live_bad;
+  logic wake_bad;
+
+  assign item_bad = item_check_q && (arrive_bad(item_arrive) || pop_bad(item_pop));
+  assign live_bad = live_check_q && (arrive_bad(
+      arrive_rdata[PORT_LIVE]
+  ) || pop_bad(
+      pop_rdata[PORT_LIVE]
+  ));
+  assign wake_bad = arrive_valid_q && (arrive_bad(
+      arrive_rdata[PORT_ARRIVE]
+  ) || pop_bad(
+      pop_rdata[PORT_ARRIVE]
+  ));
+
+  function automatic logic odd_bad(arrive_half_t arrived, pop_half_t popped);
+    return (arrived.parity != ^arrived.f) || (popped.parity != ^popped.count);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_bad <= 1'b0;
+      table_run <= '0;
+    end else begin
+      table_bad <= item_bad || live_bad || wake_bad;
+      if (wake_bad) begin
+        table_run <= {wake_chan, odd_bad(arrive_rdata[PORT_ARRIVE][1], pop_rdata[PORT_ARRIVE][1])};
+      end
+      if (live_bad) begin
+        table_run <= {live_chan, odd_bad(arrive_rdata[PORT_LIVE][1], pop_rdata[PORT_LIVE][1])};
+      end
+      if (item_bad) begin
+        table_run <= {item_chan, odd_bad(item_arrive[1], item_pop[1])};
+      end
+    end
+  end
+
+endmodule
