@@ -348,6 +348,13 @@ nothing is owed, queued or swept in the cells at and below
 ``3 x (LEVELS - DEEP_LEVELS) + 7`` cycles, which covers a request already
 below the boundary.
 
+The random tests (``test-tree-basic``, ``test-tree-l8``, ``test-tree-l12``)
+also count two leaf table hazards and fail if either never occurs: a pop and
+an arrival on one run in the same cycle, and an item read 1, 2 and 3 cycles
+after a write to its word. The abort tests start a job right after a flush
+in mid-fill, while the tables still hold the stopped job's state until the
+sweep clears them.
+
 Table fault injection
 ---------------------
 
@@ -378,7 +385,7 @@ live port, the cycle after ``keys.avail_valid`` for the arrival port, the
 cycle of ``pop.valid`` for the chunk table) and release it at the next clock
 edge. The wrapper path is the same in the layout build, because the port
 belongs to ``ibs_ram_1r1w`` whether or not a macro sits behind it.
-``test-tree-table`` flips each of these reads once and expects the job to end
+``test-tree-table`` flips five of these reads, one per job, and expects the job to end
 with ``TREE_TABLE`` for the run whose half was flipped.
 
 ``make formal-tree`` runs four SymbiYosys proofs on ``LEVELS`` = 3,

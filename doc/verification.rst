@@ -781,6 +781,9 @@ binary by hand, pass ``+test=<name>``, ``+seed=<n>`` and, where it applies,
    * - ``test-tree-local``
      - 3, 8
      - Run formation with one full tile, two full tiles, three tiles with a short last one, seven tiles and a single group of 5 entries
+   * - ``test-tree-table``
+     - 8
+     - One bit flipped in a leaf table read (the arrival word on the item port, the pop word on the live port, both words on the arrival port, the chunk word), each job expected to end with ``TREE_TABLE`` for the flipped run, each followed by a clean job
 
 Staging model
 ~~~~~~~~~~~~~

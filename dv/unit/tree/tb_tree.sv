@@ -15,6 +15,9 @@ module tb_tree #(
   localparam int unsigned IDLE_LIMIT = 8 * RUNS + 2000;
   localparam int unsigned STOP_LIMIT = 5000;
 
+  // Leaf source, whose table read data are the documented fault hooks
+  `define TB_LEAF u_dut.g_level[LEVELS].g_leaf.u_src
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic active = 1'b0;
@@ -447,6 +450,33 @@ module tb_tree #(
     return real'(hold_at_out[last] - hold_at_out[first]) / real'(out_cycle[last] - out_cycle[first]);
   endfunction
 
+  // Count leaf table hazards, which the random jobs must reach
+  localparam int unsigned HAZARD_AGE = 3;
+
+  int hazard_same_run;
+  int hazard_after[HAZARD_AGE];
+  int write_chan[HAZARD_AGE];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int age = 0; age < HAZARD_AGE; age++) write_chan[age] = -1;
+    end else begin
+      if (`TB_LEAF.pop_valid && `TB_LEAF.avail_valid && `TB_LEAF.pop_idx == `TB_LEAF.avail_run)
+        hazard_same_run++;
+      if (`TB_LEAF.u_table.rd_valid) begin
+        for (int age = 0; age < HAZARD_AGE; age++) begin
+          if (write_chan[age] == int'(`TB_LEAF.u_table.rd_chan)) hazard_after[age]++;
+        end
+      end
+      for (int age = HAZARD_AGE - 1; age > 0; age--) write_chan[age] = write_chan[age-1];
+      write_chan[0] = -1;
+      if (`TB_LEAF.u_table.pop_we && !`TB_LEAF.u_table.clearing)
+        write_chan[0] = int'(`TB_LEAF.u_table.pop_waddr);
+      else if (`TB_LEAF.u_table.arrive_we && !`TB_LEAF.u_table.clearing)
+        write_chan[0] = int'(`TB_LEAF.u_table.arrive_waddr);
+    end
+  end
+
   task automatic test_random(int jobs);
     key_mode_e modes[3] = '{KEYS_UINT64, KEYS_NARROW, KEYS_FULL};
     for (int j = 0; j < jobs; j++) begin
@@ -456,6 +486,17 @@ module tb_tree #(
       set_root(85, 16, 2, 40);
       make_merge_job(runs, modes[j%3], 35, 5, max_len, 15);
       run_job($sformatf("random %0d", j));
+    end
+
+    // Age 0 holds the write of the cycle before the read
+    $display("leaf hazards: %0d pops with an arrival on the same run, item reads 1 to 3 cycles"
+             , hazard_same_run);
+    $display("  after a write to their word: %0d %0d %0d", hazard_after[0], hazard_after[1],
+             hazard_after[2]);
+    if (hazard_same_run == 0) error("no pop and arrival on one run in the same cycle");
+    for (int age = 0; age < HAZARD_AGE; age++) begin
+      if (hazard_after[age] == 0)
+        error($sformatf("no item read %0d cycles after a write", age + 1));
     end
   endtask
 
@@ -536,7 +577,6 @@ module tb_tree #(
 
   // Flip bit 0 of one leaf table read for one cycle. The paths below are the
   // documented hooks; bit 0 of a run table word belongs to the even run.
-  `define TB_LEAF u_dut.g_level[LEVELS].g_leaf.u_src
   `define TB_FLIP(path) \
     begin \
       flip_word = 64'(path) ^ 64'd1; \
