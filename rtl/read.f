@@ -6,4 +6,5 @@ rtl/read/ibs_read_ctrl.sv
 rtl/read/ibs_read_ids.sv
 rtl/read/ibs_read_tags.sv
 rtl/read/ibs_read_timer.sv
+rtl/read/ibs_read_commit.sv
 rtl/read/ibs_read_sched.sv

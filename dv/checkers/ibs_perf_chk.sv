@@ -73,6 +73,11 @@ module ibs_perf_chk
   int n_flight;
   int n_queued;
   int n_unrequested;
+  longint unsigned req_at[RUNS][$];
+  longint unsigned wait_sum;
+  longint unsigned wait_max;
+  longint unsigned waits;
+  bit lost_next;
 
   // Per-ID bus state
   longint unsigned ar_at[ID_COUNT];
@@ -89,7 +94,8 @@ module ibs_perf_chk
   bit active;
   longint unsigned root_cycles[$];
   cause_e cause_at[$];
-  byte in_use_at[$];
+  shortint in_use_at[$];
+  bit pool_empty_at[$];
   bit ar_lost_at[$];
   bit r_wait_at[$];
   ar_sample_t samples[$];
@@ -121,11 +127,16 @@ module ibs_perf_chk
     n_flight = 0;
     n_queued = 0;
     n_unrequested = 32'(num_runs);
+    foreach (req_at[r]) req_at[r].delete();
+    wait_sum = 0;
+    wait_max = 0;
+    waits = 0;
     credit = 0;
     active = 1;
     root_cycles.delete();
     cause_at.delete();
     in_use_at.delete();
+    pool_empty_at.delete();
     ar_lost_at.delete();
     r_wait_at.delete();
     samples.delete();
@@ -139,6 +150,7 @@ module ibs_perf_chk
     longint unsigned span;
     longint unsigned causes[CAUSE_COUNT];
     longint unsigned in_use_sum;
+    longint unsigned pool_empty;
     longint unsigned ar_lost;
     longint unsigned r_wait;
     longint unsigned loops;
@@ -165,11 +177,13 @@ module ibs_perf_chk
     span = high - low;
     foreach (causes[i]) causes[i] = 0;
     in_use_sum = 0;
+    pool_empty = 0;
     ar_lost = 0;
     r_wait = 0;
     for (longint unsigned c = low; c < high; c++) begin
       causes[cause_at[c-first]]++;
       in_use_sum += longint'(in_use_at[c-first]);
+      pool_empty += longint'(pool_empty_at[c-first]);
       ar_lost += longint'(ar_lost_at[c-first]);
       r_wait += longint'(r_wait_at[c-first]);
     end
@@ -197,7 +211,13 @@ module ibs_perf_chk
     end
     $display("MEASURE perf_ids_in_use %0.1f mean (ARIDs between AR and RLAST)",
              real'(in_use_sum) / real'(span));
-    $display("perf: cycles with AR idle while an ARID is free and a request waits: %0d", ar_lost);
+    $display("perf: cycles with every ARID taken: %0d", pool_empty);
+    $display("perf: cycles with AR idle after a cycle in which an ARID was free and a request waited: %0d",
+             ar_lost);
+    if (waits > 0) begin
+      $display("perf: request to AR handshake %0.1f cycles mean, %0d max (whole job, %0d chunks)",
+               real'(wait_sum) / real'(waits), wait_max, waits);
+    end
     $display("perf: cycles with a due beat waiting for the R channel: %0d", r_wait);
     $display("perf: root output by cause over the window:");
     for (int i = 0; i < CAUSE_COUNT; i++) begin
@@ -226,11 +246,13 @@ module ibs_perf_chk
 
       // Requests taken by the read scheduler
       if (load_take) begin
+        req_at[load_run].push_back(now);
         count_leaf(32'(load_run), -1);
         pend_req[load_run]++;
         count_leaf(32'(load_run), 1);
       end
       if (refill_take && !last_seen[refill_run]) begin
+        req_at[refill_run].push_back(now);
         count_leaf(32'(refill_run), -1);
         pend_req[refill_run]++;
         count_leaf(32'(refill_run), 1);
@@ -240,6 +262,13 @@ module ibs_perf_chk
       if (chunk_ar) begin
         int unsigned r;
         r = 32'(tag_run[chunk_ar_tag]);
+        if (r < RUNS && req_at[r].size() > 0) begin
+          longint unsigned delay;
+          delay = now - req_at[r].pop_front();
+          wait_sum += delay;
+          waits++;
+          if (delay > wait_max) wait_max = delay;
+        end
         if (r < RUNS && !last_seen[r]) begin
           count_leaf(r, -1);
           pend_ar[r]++;
@@ -328,11 +357,13 @@ module ibs_perf_chk
 
       if (active && (root_cycles.size() > 0 || (root_valid && !root_fin))) begin
         cause_at.push_back(cause);
-        in_use_at.push_back(byte'(in_use));
-        ar_lost_at.push_back(!(arvalid && arready) && id_busy != '1 && request_waiting);
+        in_use_at.push_back(shortint'(in_use));
+        pool_empty_at.push_back(id_busy == '1);
+        ar_lost_at.push_back(!arvalid && lost_next);
         r_wait_at.push_back(due_waiting > 0);
       end
       if (active && root_valid && !root_fin) root_cycles.push_back(now);
+      lost_next = id_busy != '1 && request_waiting;
 
       if (active && root_valid && root_fin) begin
         report();

@@ -36,6 +36,13 @@ package ibs_read_pkg;
     logic [1:0] len;
   } burst_info_t;
 
+  // Chunk burst waiting for the AR channel
+  typedef struct packed {
+    logic [TAG_IDX_W-1:0] tag;
+    logic [LINE_W-1:0] line;
+    logic [1:0] len;
+  } request_t;
+
   // Running total of one attempt
   typedef struct packed {
     logic parity;

@@ -43,18 +43,6 @@ module ibs_read_sched
   typedef logic [ID_COUNT-1:0] id_mask_t;
   typedef logic [TAGS-1:0] tag_mask_t;
 
-  typedef struct packed {
-    logic [TAG_IDX_W-1:0] tag;
-    logic [LINE_W-1:0] line;
-    logic [1:0] len;
-  } request_t;
-
-  typedef enum logic [1:0] {
-    LOOK_COMMIT  = 2'd0,
-    LOOK_ZERO    = 2'd1,
-    LOOK_RETRY   = 2'd2,
-    LOOK_TIMEOUT = 2'd3
-  } look_e;
 
   // ARID pool and burst tags
   id_mask_t r_open;
@@ -149,49 +137,23 @@ module ibs_read_sched
 
   // Completion and lookups
   logic commit_push;
-  logic commit_pop;
-  logic [TAG_IDX_W-1:0] commit_head;
-  logic commit_empty;
   logic retry_push;
-  logic retry_pop;
   logic [TAG_IDX_W-1:0] retry_head;
   logic retry_empty;
-  logic zero_pop;
-  logic [LEVELS+CHUNK_W-1:0] zero_head;
-  logic zero_empty;
   logic [AR_CNT_W-1:0] zero_count;
   logic chain_valid;
-  logic [TAG_IDX_W-1:0] chain_tag;
   logic to_pending;
   logic [TAG_IDX_W-1:0] to_tag;
-  logic retry_busy;
-
-  logic l0_valid;
-  look_e l0_kind;
-  logic [TAG_IDX_W-1:0] l0_tag;
-  logic l1_valid;
-  look_e l1_kind;
-  logic [TAG_IDX_W-1:0] l1_tag;
-  logic [LEVELS+CHUNK_W-1:0] l1_zero;
-  logic [INFO_CW_W-1:0] info_b_rdata;
-  burst_info_t info_b_dec;
-  logic info_b_corr;
-  logic info_b_uncorr;
-  logic l2_valid;
-  look_e l2_kind;
-  logic [TAG_IDX_W-1:0] l2_tag;
+  logic [TAG_IDX_W-1:0] sum_raddr;
   logic [TAG_SEL_W-1:0] l2_index;
-  logic [LEVELS+CHUNK_W-1:0] l2_zero;
-  // The first counted slot matters only on the beat path.
-  /* verilator lint_off UNUSEDSIGNAL */
-  burst_info_t l2_info;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic l2_corr;
-  logic l2_uncorr;
-  logic [2:0] l2_count;
-  logic [CRC_W-1:0] l2_sum;
   logic commit_go;
   logic [TAG_IDX_W-1:0] succ_of_commit;
+  logic look_timeout;
+  logic look_corr;
+  logic look_uncorr;
+  logic [MAX_RUN_W-1:0] look_run;
+  logic [RUN_LEN_W-1:0] look_offset;
+  logic commit_idle;
 
   // Timeout sweep over the tags
   logic [TAG_SEL_W-1:0] hit_index;
@@ -213,8 +175,6 @@ module ibs_read_sched
   logic ctrl_idle;
 
   // Totals, errors and events
-  logic [CNT_W-1:0] in_count;
-  logic [CRC_W-1:0] in_sum;
   err_t err_next;
   logic job_failed;
   evt_t evt_next;
@@ -349,18 +309,6 @@ module ibs_read_sched
       .cw  (info_wdata)
   );
 
-  ibs_ram_1r1w #(
-      .WIDTH(INFO_CW_W),
-      .DEPTH(TAGS)
-  ) u_info_b (
-      .clk  (clk),
-      .we   (burst_valid),
-      .waddr(TAG_SEL_W'(burst_tag)),
-      .wdata(info_wdata),
-      .re   (l0_valid),
-      .raddr(TAG_SEL_W'(l0_tag)),
-      .rdata(info_b_rdata)
-  );
 
   // Chunk bursts wait here for an ARID and the AR channel
   assign arq_drop = stop && !arq_empty;
@@ -478,7 +426,7 @@ module ibs_read_sched
       .done_run(done_run),
       .done_offset(done_offset),
       .sum_re(sum_re),
-      .sum_raddr(l0_tag),
+      .sum_raddr(sum_raddr),
       .sum_rdata(sum_rdata),
       .info_corr(info_corr),
       .info_uncorr(info_uncorr),
@@ -491,228 +439,61 @@ module ibs_read_sched
   assign done_index = TAG_SEL_W'(done_tag);
   assign done_live = done_valid && !flush && !done_orphan;
 
-  // Queue finished attempts
-  assign commit_push = done_live && done_outcome == OUT_OKAY &&
-      (!done_pred_pending || (commit_go && commit_succ_valid && succ_of_commit == done_tag));
-  assign retry_push = done_live && done_outcome == OUT_SLVERR && !stop &&
-      done_attempt < 2'(RD_RETRIES);
-
-  // Unused FIFO status outputs are left open.
-  /* verilator lint_off PINCONNECTEMPTY */
-  ibs_fifo #(
-      .WIDTH(TAG_IDX_W),
-      .DEPTH(TAGS)
-  ) u_commit_q (
-      .clk  (clk),
-      .rst_n(rst_n && !flush),
-      .push (commit_push),
-      .wdata(done_tag),
-      .pop  (commit_pop),
-      .rdata(commit_head),
-      .full (),
-      .empty(commit_empty),
-      .count()
+  // Commit finished bursts in chunk order
+  ibs_read_commit #(
+      .LEVELS  (LEVELS),
+      .TAGS    (TAGS),
+      .AR_DEPTH(AR_DEPTH)
+  ) u_commit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (job.start),
+      .stop              (stop),
+      .flush             (flush),
+      .seed_count        (job.seed.in_count),
+      .seed_sum          (job.seed.in_sum),
+      .job_failed        (job_failed),
+      .info_we           (burst_valid),
+      .info_waddr        (burst_tag),
+      .info_wdata        (info_wdata),
+      .done_live         (done_live),
+      .done_tag          (done_tag),
+      .done_outcome      (done_outcome),
+      .done_attempt      (done_attempt),
+      .done_pred_pending (done_pred_pending),
+      .commit_succ_valid (commit_succ_valid),
+      .commit_succ       (succ_of_commit),
+      .commit_succ_parked(commit_succ_parked),
+      .zero_valid        (zero_valid),
+      .zero_run          (zero_run),
+      .zero_chunk        (zero_chunk),
+      .zero_count        (zero_count),
+      .sum_re            (sum_re),
+      .sum_raddr         (sum_raddr),
+      .sum_rdata         (sum_rdata),
+      .to_pending        (to_pending),
+      .to_tag            (to_tag),
+      .retry_taken       (ar_load && use_retry),
+      .commit_push       (commit_push),
+      .retry_push        (retry_push),
+      .commit_go         (commit_go),
+      .commit_tag        (l2_index),
+      .chain_valid       (chain_valid),
+      .retry_hold        (retry_hold),
+      .retry_hold_req    (retry_hold_req),
+      .retry_empty       (retry_empty),
+      .retry_head        (retry_head),
+      .look_timeout      (look_timeout),
+      .look_corr         (look_corr),
+      .look_uncorr       (look_uncorr),
+      .look_run          (look_run),
+      .look_offset       (look_offset),
+      .in_count          (job.in_count),
+      .in_sum            (job.in_sum),
+      .chunk             (chunk),
+      .arrive            (arrive),
+      .idle              (commit_idle)
   );
-
-  ibs_fifo #(
-      .WIDTH(TAG_IDX_W),
-      .DEPTH(TAGS)
-  ) u_retry_q (
-      .clk  (clk),
-      .rst_n(rst_n && !flush),
-      .push (retry_push),
-      .wdata(done_tag),
-      .pop  (retry_pop),
-      .rdata(retry_head),
-      .full (),
-      .empty(retry_empty),
-      .count()
-  );
-
-  ibs_fifo #(
-      .WIDTH(LEVELS + CHUNK_W),
-      .DEPTH(AR_DEPTH)
-  ) u_zero_q (
-      .clk  (clk),
-      .rst_n(rst_n && !flush),
-      .push (zero_valid && !flush),
-      .wdata({zero_run, zero_chunk}),
-      .pop  (zero_pop),
-      .rdata(zero_head),
-      .full (),
-      .empty(zero_empty),
-      .count(zero_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Look up one tag per cycle for a commit, retry or timeout report
-  assign retry_busy = retry_hold || (l1_valid && l1_kind == LOOK_RETRY) ||
-      (l2_valid && l2_kind == LOOK_RETRY);
-
-  always_comb begin
-    l0_valid = 1'b1;
-    l0_kind = LOOK_COMMIT;
-    l0_tag = commit_head;
-    commit_pop = 1'b0;
-    retry_pop = 1'b0;
-    zero_pop = 1'b0;
-    if (chain_valid) begin
-      l0_tag = chain_tag;
-    end else if (to_pending) begin
-      l0_kind = LOOK_TIMEOUT;
-      l0_tag  = to_tag;
-    end else if (!retry_empty && !retry_busy && !stop) begin
-      l0_kind   = LOOK_RETRY;
-      l0_tag    = retry_head;
-      retry_pop = 1'b1;
-    end else if (!zero_empty) begin
-      l0_kind  = LOOK_ZERO;
-      zero_pop = 1'b1;
-    end else if (!commit_empty) begin
-      commit_pop = 1'b1;
-    end else begin
-      l0_valid = 1'b0;
-    end
-    if (flush) begin
-      l0_valid = 1'b0;
-    end
-    if (stop && !retry_empty) begin
-      retry_pop = 1'b1;
-    end
-  end
-
-  assign sum_re = l0_valid && l0_kind == LOOK_COMMIT;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      l1_valid <= 1'b0;
-      l2_valid <= 1'b0;
-    end else begin
-      l1_valid <= l0_valid;
-      l2_valid <= l1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    l1_kind <= l0_kind;
-    l1_tag  <= l0_tag;
-    l1_zero <= zero_head;
-  end
-
-  ibs_secded_dec #(
-      .DATA_W(INFO_W)
-  ) u_info_b_dec (
-      .cw           (info_b_rdata),
-      .data         (info_b_dec),
-      .corrected    (info_b_corr),
-      .uncorrectable(info_b_uncorr)
-  );
-
-  always_ff @(posedge clk) begin
-    l2_kind <= l1_kind;
-    l2_tag <= l1_tag;
-    l2_zero <= l1_zero;
-    l2_info <= info_b_dec;
-    l2_corr <= info_b_corr && l1_kind != LOOK_ZERO;
-    l2_uncorr <= (info_b_uncorr && l1_kind != LOOK_ZERO) || (l1_kind == LOOK_COMMIT && ^sum_rdata);
-    l2_count <= sum_rdata.count;
-    l2_sum <= sum_rdata.sum;
-  end
-
-  assign l2_index  = TAG_SEL_W'(l2_tag);
-  // Commit nothing once the job has failed. A chunk issued after its
-  // predecessor failed for good is not chained, and would otherwise be shown
-  // to staging out of order.
-  assign commit_go = l2_valid && l2_kind == LOOK_COMMIT && !l2_uncorr && !job_failed;
-
-  // Add a committed chunk to the job totals and show it to staging
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_count <= '0;
-      in_sum   <= '0;
-    end else if (job.start) begin
-      in_count <= job.seed.in_count;
-      in_sum   <= job.seed.in_sum;
-    end else if (commit_go) begin
-      in_count <= in_count + CNT_W'(l2_count);
-      in_sum   <= in_sum + l2_sum;
-    end
-  end
-
-  assign job.in_count = in_count;
-  assign job.in_sum   = in_sum;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      chunk.valid <= 1'b0;
-    end else begin
-      chunk.valid <= (commit_go && !l2_info.seed_only) || (l2_valid && l2_kind == LOOK_ZERO);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l2_kind == LOOK_ZERO) begin
-      chunk.run    <= l2_zero[CHUNK_W+:LEVELS];
-      chunk.half   <= 1'b0;
-      chunk.first  <= 2'd0;
-      chunk.count  <= 3'd0;
-      chunk.last   <= 1'b1;
-      chunk.number <= l2_zero[CHUNK_W-1:0];
-    end else begin
-      chunk.run    <= LEVELS'(l2_info.run);
-      chunk.half   <= l2_info.half;
-      chunk.first  <= l2_info.first;
-      chunk.count  <= l2_info.limit - {1'b0, l2_info.first};
-      chunk.last   <= l2_info.last;
-      chunk.number <= l2_info.offset[RUN_LEN_W-1:2];
-    end
-  end
-
-  // Report the new counted prefix of every chunk that adds entries
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arrive.valid <= 1'b0;
-    end else begin
-      arrive.valid <= commit_go && l2_info.count_from < l2_info.limit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    arrive.run   <= LEVELS'(l2_info.run);
-    arrive.count <= {l2_info.offset[RUN_LEN_W-1:2], 2'd0} + RUN_LEN_W'(l2_info.limit);
-  end
-
-  // Hand on a successor that finished while waiting
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      chain_valid <= 1'b0;
-    end else if (commit_go && commit_succ_valid && commit_succ_parked) begin
-      chain_valid <= 1'b1;
-    end else if (chain_valid) begin
-      chain_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    chain_tag <= succ_of_commit;
-  end
-
-  // Hold a retry until an ARID is free
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || stop) begin
-      retry_hold <= 1'b0;
-    end else if (l2_valid && l2_kind == LOOK_RETRY && !l2_uncorr) begin
-      retry_hold <= 1'b1;
-    end else if (ar_load && use_retry) begin
-      retry_hold <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l2_valid && l2_kind == LOOK_RETRY) begin
-      retry_hold_req <= {l2_tag, l2_info.line, l2_info.len};
-    end
-  end
 
   // Time the chunk bursts
   ibs_read_timer #(
@@ -787,11 +568,11 @@ module ibs_read_sched
       err_next.code = done_outcome == OUT_DECERR ? ERR_RD_DECERR : ERR_RD_SLVERR;
       err_next.run = 32'(done_run);
       err_next.offset = 32'(done_offset);
-    end else if (l2_valid && l2_kind == LOOK_TIMEOUT && !l2_uncorr) begin
+    end else if (look_timeout) begin
       err_next.valid = 1'b1;
       err_next.code = ERR_RD_TIMEOUT;
-      err_next.run = 32'(l2_info.run);
-      err_next.offset = 32'(l2_info.offset);
+      err_next.run = 32'(look_run);
+      err_next.offset = 32'(look_offset);
     end else if (ctrl_fail) begin
       err_next.valid = 1'b1;
       err_next.code  = ctrl_fail_code;
@@ -803,10 +584,10 @@ module ibs_read_sched
       err_next.valid = 1'b1;
       err_next.code  = ERR_STATE_ECC;
       err_next.run   = 32'(bad_run);
-    end else if (l2_valid && l2_uncorr && l2_kind != LOOK_ZERO) begin
+    end else if (look_uncorr) begin
       err_next.valid = 1'b1;
       err_next.code  = ERR_STATE_ECC;
-      err_next.run   = 32'(l2_info.run);
+      err_next.run   = 32'(look_run);
     end else if (time_bad) begin
       err_next.valid = 1'b1;
       err_next.code  = ERR_STATE_ECC;
@@ -842,9 +623,8 @@ module ibs_read_sched
     evt_next.rd_slverr = (done_live && done_outcome == OUT_SLVERR) || ctrl_slverr;
     evt_next.rd_decerr = (done_live && done_outcome == OUT_DECERR) || ctrl_decerr;
     evt_next.rd_timeout = expire_chunk || ctrl_expired;
-    evt_next.state_corr = issue_ecc_corr || info_corr || (l2_valid && l2_corr);
-    evt_next.state_uncorr = issue_ecc_uncorr || info_uncorr || sum_bad ||
-        (l2_valid && l2_uncorr && l2_kind != LOOK_ZERO) || time_bad;
+    evt_next.state_corr = issue_ecc_corr || info_corr || look_corr;
+    evt_next.state_uncorr = issue_ecc_uncorr || info_uncorr || sum_bad || look_uncorr || time_bad;
   end
 
   always_ff @(posedge clk) begin
@@ -861,8 +641,7 @@ module ibs_read_sched
       job.rd_idle <= 1'b0;
     end else begin
       job.rd_idle <= !(|(r_open & ~stale)) && issue_idle && beats_idle && arq_empty &&
-          !ar_valid_q && !retry_hold && retry_empty && commit_empty && zero_empty && !l1_valid &&
-          !l2_valid && !chain_valid && !to_pending && ctrl_idle;
+          !ar_valid_q && commit_idle && !to_pending && ctrl_idle;
     end
   end
 
