@@ -958,6 +958,16 @@ Performance targets
 The targets are measured by ``make test`` with a memory model of 500-cycle
 read latency and full bandwidth.
 
+The steady-state merge rate is taken over the middle 80% of the job's output
+W beats. The window starts at output beat ``n / 10`` and ends at beat
+``n - 1 - n / 10``, where ``n`` is the number of output data beats of the
+job. The rate is the number of entries carried by beats ``n / 10 + 1`` to
+``n - 1 - n / 10``, divided by the cycles from the handshake of the first
+window beat to that of the last. The 0.99 target is judged over this window
+only. The rate over the whole output, from the first to the last output data
+beat, is reported beside it and has no target, because it includes the
+initial fill and the drain.
+
 .. list-table::
    :header-rows: 1
 

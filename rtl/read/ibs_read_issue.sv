@@ -32,9 +32,11 @@ module ibs_read_issue
     output logic                        tag_take,
     output logic        [   LEVELS-1:0] take_run,
     input  logic        [ AR_CNT_W-1:0] ar_count,
+    input  logic        [ AR_CNT_W-1:0] ar_urgent_count,
     input  logic        [ AR_CNT_W-1:0] zero_count,
     output logic                        burst_valid,
     output logic        [TAG_IDX_W-1:0] burst_tag,
+    output logic                        burst_urgent,
     output burst_info_t                 burst_info,
     output logic                        burst_prev_valid,
     output logic        [TAG_IDX_W-1:0] burst_prev_tag,
@@ -100,6 +102,7 @@ module ibs_read_issue
   logic go;
 
   logic s1_valid;
+  logic s1_urgent;
   logic s1_seed;
   logic [LEVELS-1:0] s1_run;
   logic [TAG_IDX_W-1:0] s1_tag;
@@ -109,6 +112,7 @@ module ibs_read_issue
   logic state_uncorr;
 
   logic s2_valid;
+  logic s2_urgent;
   logic s2_seed;
   logic [LEVELS-1:0] s2_run;
   logic [TAG_IDX_W-1:0] s2_tag;
@@ -128,6 +132,7 @@ module ibs_read_issue
   kind_e kind_next;
 
   logic s3_valid;
+  logic s3_urgent;
   kind_e s3_kind;
   logic [LEVELS-1:0] s3_run;
   logic [TAG_IDX_W-1:0] s3_tag;
@@ -261,7 +266,8 @@ module ibs_read_issue
   assign inflight = 2'(s1_valid) + 2'(s2_valid) + 2'(s3_valid);
   assign hazard = (s1_valid && s1_run == cand_run) || (s2_valid && s2_run == cand_run) ||
       (s3_valid && s3_run == cand_run);
-  assign credit = 32'(ar_count) + 32'(inflight) < AR_DEPTH &&
+  // Urgent bursts have their own AR queue, so they never wait behind normal ones for an ARID
+  assign credit = 32'(urgent_empty ? ar_count : ar_urgent_count) + 32'(inflight) < AR_DEPTH &&
       32'(zero_count) + 32'(inflight) < AR_DEPTH;
   assign go = !stop && !flush && tag_free && cand_valid && !hazard && credit;
 
@@ -314,6 +320,7 @@ module ibs_read_issue
   end
 
   always_ff @(posedge clk) begin
+    s1_urgent <= !urgent_empty;
     s1_seed <= cand_seed;
     s1_run  <= cand_run;
     s1_tag  <= tag_next;
@@ -330,6 +337,7 @@ module ibs_read_issue
   );
 
   always_ff @(posedge clk) begin
+    s2_urgent <= s1_urgent;
     s2_seed <= s1_seed;
     s2_run <= s1_run;
     s2_tag <= s1_tag;
@@ -408,6 +416,7 @@ module ibs_read_issue
   end
 
   always_ff @(posedge clk) begin
+    s3_urgent <= s2_urgent;
     s3_kind <= kind_next;
     s3_run <= s2_run;
     s3_tag <= s2_tag;
@@ -431,6 +440,7 @@ module ibs_read_issue
 
   assign burst_valid = s3_valid && s3_kind == KIND_BURST;
   assign burst_tag = s3_tag;
+  assign burst_urgent = s3_urgent;
   assign burst_info = s3_info;
   assign burst_prev_valid = s3_prev_valid;
   assign burst_prev_tag = s3_prev_tag;

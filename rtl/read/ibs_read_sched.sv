@@ -43,7 +43,6 @@ module ibs_read_sched
   typedef logic [ID_COUNT-1:0] id_mask_t;
   typedef logic [TAGS-1:0] tag_mask_t;
 
-
   // ARID pool and burst tags
   id_mask_t r_open;
   id_mask_t stale;
@@ -90,7 +89,15 @@ module ibs_read_sched
   logic arq_pop;
   request_t arq_head;
   logic arq_empty;
-  logic [AR_CNT_W-1:0] arq_count;
+  logic normal_pop;
+  request_t normal_head;
+  logic normal_empty;
+  logic [AR_CNT_W-1:0] normal_count;
+  logic urgent_pop;
+  request_t urgent_head;
+  logic urgent_empty;
+  logic [AR_CNT_W-1:0] urgent_count;
+  logic burst_urgent;
   logic arq_drop;
   logic retry_hold;
   request_t retry_hold_req;
@@ -283,10 +290,12 @@ module ibs_read_sched
       .tag_next        (tag_next),
       .tag_take        (issue_take),
       .take_run        (issue_run),
-      .ar_count        (arq_count),
+      .ar_count        (normal_count),
+      .ar_urgent_count (urgent_count),
       .zero_count      (zero_count),
       .burst_valid     (burst_valid),
       .burst_tag       (burst_tag),
+      .burst_urgent    (burst_urgent),
       .burst_info      (burst_info),
       .burst_prev_valid(burst_prev_valid),
       .burst_prev_tag  (burst_prev_tag),
@@ -301,7 +310,6 @@ module ibs_read_sched
       .idle            (issue_idle)
   );
 
-
   ibs_secded_enc #(
       .DATA_W(INFO_W)
   ) u_info_enc (
@@ -309,25 +317,43 @@ module ibs_read_sched
       .cw  (info_wdata)
   );
 
-
-  // Chunk bursts wait here for an ARID and the AR channel
+  // Chunk bursts wait here for an ARID and the AR channel, urgent ones first
+  assign arq_empty = urgent_empty && normal_empty;
+  assign arq_head = urgent_empty ? normal_head : urgent_head;
   assign arq_drop = stop && !arq_empty;
+  assign urgent_pop = arq_pop && !urgent_empty;
+  assign normal_pop = arq_pop && urgent_empty;
 
   // Unused FIFO status outputs are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   ibs_fifo #(
       .WIDTH($bits(request_t)),
       .DEPTH(AR_DEPTH)
-  ) u_arq (
+  ) u_arq_urgent (
       .clk  (clk),
       .rst_n(rst_n && !flush),
-      .push (burst_valid && !flush),
+      .push (burst_valid && burst_urgent && !flush),
       .wdata({burst_tag, burst_info.line, burst_info.len}),
-      .pop  (arq_pop),
-      .rdata(arq_head),
+      .pop  (urgent_pop),
+      .rdata(urgent_head),
       .full (),
-      .empty(arq_empty),
-      .count(arq_count)
+      .empty(urgent_empty),
+      .count(urgent_count)
+  );
+
+  ibs_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(AR_DEPTH)
+  ) u_arq_normal (
+      .clk  (clk),
+      .rst_n(rst_n && !flush),
+      .push (burst_valid && !burst_urgent && !flush),
+      .wdata({burst_tag, burst_info.line, burst_info.len}),
+      .pop  (normal_pop),
+      .rdata(normal_head),
+      .full (),
+      .empty(normal_empty),
+      .count(normal_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -557,7 +583,6 @@ module ibs_read_sched
       .decerr      (ctrl_decerr),
       .idle        (ctrl_idle)
   );
-
 
   // Report the fault with the highest priority this cycle
   always_comb begin
