@@ -66,6 +66,17 @@ resume). The read scheduler issues the run's first chunk as soon as the
 transfer is taken. A run with ``first == length`` produces a chunk event with
 ``count`` 0 and ``last`` set and no read.
 
+In run formation a run index is loaded again within one job. A reload must
+follow the chunk event with ``last`` set of the run's previous load. The read
+scheduler treats every load as a new run: its fetch state is replaced, its
+first chunk is urgent, its chunk numbers start from ``first / 4`` and its
+chunks are not chained to those of the previous load. A refill request for a
+run with no chunk left is dropped. When a load holds more than one chunk,
+staging must have no refill request outstanding for the run when it is
+reloaded, because such a request would fetch the new load's second chunk
+early. Only the first ``num_runs`` loads count toward the walk over second
+chunks at job start.
+
 Read data into staging (``ibs_beat_if``, ``ibs_chunk_if``)
 ----------------------------------------------------------
 
@@ -80,7 +91,9 @@ A beat with ``seed`` set carries the seed entry of a resumed run (entry
 entry's normalized key to the integrity checker on ``ibs_seed_if`` before the
 run's first chunk becomes visible. A beat with ``seed_only`` set belongs to a
 burst read only for its seed, and staging writes neither its payload nor its
-keys.
+keys. A burst retried after ``SLVERR`` delivers its seed beat again, and the
+seed beat of a failed attempt can hold bad data, so the last seed beat before
+the run's first chunk event is the one that counts.
 
 ``ibs_chunk_if`` makes a chunk visible after its burst completes with every
 beat ``OKAY``, in run order within each run, and never before the chunk's last
@@ -170,7 +183,11 @@ Seeds and arrived counts (``ibs_seed_if``, ``ibs_arrive_if``)
 staging to the integrity checker, which stores it as the run's previous key.
 ``ibs_arrive_if`` pulses once for each chunk added to the input totals, with
 the new length of the run's counted prefix, so the checkpoint manager's
-arrived-count table always matches the totals.
+arrived-count table always matches the totals. The pulse comes in the same
+cycle as the chunk event. A chunk that adds no entry (wholly below
+``arrived``) and a seed-only burst send no pulse, so the table keeps the
+loaded arrived count for them. A run's pulses come in chunk order with
+increasing counts, and start again after a reload.
 
 Resume seeds (``ibs_job_if.seed``)
 ----------------------------------

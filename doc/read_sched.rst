@@ -7,6 +7,28 @@ input entry count and checksum. It sits between the job engine, the staging
 buffer and the ``m_axi_rd_*`` port. The RTL is in ``rtl/read`` and the file
 list is ``rtl/read.f``.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ibs_read_sched``
+     - AR stage and AR queues, error and event reporting, wiring
+   * - ``ibs_read_issue``
+     - Loads, refills, the urgent and normal request queues, fetch state and the issue pipeline
+   * - ``ibs_read_ids``
+     - ARID pool
+   * - ``ibs_read_tags``
+     - Burst tags, the per-tag table and the chunk order within a run
+   * - ``ibs_read_beats``
+     - R beat routing, beat FIFO and per-burst sums
+   * - ``ibs_read_commit``
+     - Commit, retry and zero-chunk queues, commit in chunk order, input totals
+   * - ``ibs_read_timer``
+     - Timeout sweep over the burst tags
+   * - ``ibs_read_ctrl``
+     - Control reads for the job engine
+
 Parameters
 ----------
 
@@ -34,7 +56,7 @@ Ports
      - Use
    * - ``job``
      - ``ibs_job_if.rd``
-     - ``start``, ``stop``, ``flush``, ``cfg`` in, ``rd_idle``, ``in_count`` and ``in_sum`` out
+     - ``start``, ``stop``, ``flush``, ``cfg``, ``seed`` in, ``rd_idle``, ``in_count`` and ``in_sum`` out
    * - ``ctrl``
      - ``ibs_ctrl_rd_if.rd``
      - Control reads for the job engine, up to ``CTRL_TAGS`` (16) outstanding
@@ -46,10 +68,13 @@ Ports
      - Refill requests for released staging halves
    * - ``beat``
      - ``ibs_beat_if.rd``
-     - R beats of chunk bursts, with run, half and beat number
+     - R beats of chunk bursts, with run, half, beat number and the seed marks
    * - ``chunk``
      - ``ibs_chunk_if.rd``
-     - Chunk visibility, in chunk order within each run
+     - Chunk visibility, in chunk order within each run, with the chunk number
+   * - ``arrive``
+     - ``ibs_arrive_if.rd``
+     - New counted prefix of a run, one pulse per chunk added to the input totals
    * - ``err``
      - ``ibs_err_if.src``
      - Fatal faults, unit ``UNIT_READ``
@@ -87,33 +112,46 @@ burst is still a full chunk, and the slots outside the run are written to
 staging but not counted.
 
 Every chunk burst holds a burst tag from issue to commit. A tag indexes the
-ID table (run, half, entry offset, slot limits, address, attempt count, issue
-time and the attempt's partial count and CRC sum). There are twice as many
-tags as ARIDs. The ARID itself is taken only when the AR is loaded and is
-returned at the burst's ``RLAST``. The lowest free ARID and the lowest free tag
-are picked one cycle ahead into registers, so neither pick is in series with
-the AR or issue logic. When every ARID is busy, an ARID returned at ``RLAST``
-becomes the candidate directly, and the next AR can reuse it two cycles later
-while the finished burst is still being added. This keeps 128 bursts in flight
-at one beat per cycle with a 500-cycle memory.
+ID table (run, half, entry offset, slot limits, seed marks, address, attempt
+count, issue time and the attempt's partial count and CRC sum). There are
+twice as many tags as ARIDs. An issued burst waits for an ARID in one of two
+four-entry AR queues. Bursts issued from the urgent request queue (first
+chunks, seed reads and urgent refills) go into the urgent AR queue, which the
+AR stage serves first, so an urgent burst never waits behind normal ones for
+an ARID. Order among the AR stage's sources is chunk retries, control reads,
+urgent bursts and normal bursts.
 
-R beats are registered before any lookup, so ``RREADY`` depends only on the
-room left in a six-entry beat FIFO. ``RREADY`` is high in the first cycle
-after reset. The beat path looks up the tag of the ARID, reads and corrects
-the ID-table entry, and queues the beat for staging. The beat FIFO stalls only
-while staging holds ``beat.ready`` low. After a beat leaves on ``beat``, the
+The ARID is taken when the AR is loaded and is returned in the cycle of the
+burst's ``RLAST`` handshake. The lowest free ARID is picked one cycle ahead
+into a register. When no candidate is held, an ARID returned by ``RLAST``
+goes straight into the AR register, so it is presented on ``ARID`` again in
+the next cycle. This return path is the only logic fed by the R inputs that
+does not start at a flop (``RID`` selects one of 128 outstanding bits). From
+the handshake on, the beat carries its burst's tag, control and stale marks,
+beat count and error marks down the beat pipeline, because the ARID may
+already belong to a new burst.
+
+R beats are registered before the ID-table lookup, so ``RREADY`` depends only
+on the room left in a six-entry beat FIFO. ``RREADY`` is high in the first
+cycle after reset. The beat path reads and corrects the ID-table entry of the
+beat's tag and queues the beat for staging. The beat FIFO stalls only while
+staging holds ``beat.ready`` low. After a beat leaves on ``beat``, the
 CRC-64 of each counted entry is formed and added to the tag's partial sum.
 The 32- and 64-byte CRCs take two stages. The first forms one XOR tree per
 16-byte lane, and the second combines the lanes with the CRC of an all-zero
 entry, which is valid because the CRC is affine in its data. The sum restarts
 at beat 0 of every attempt.
 
-An attempt that ends at an all-``OKAY`` ``RLAST`` is committed: its count and
-sum are added to ``in_count`` and ``in_sum`` and its chunk event is sent. A
-chunk whose predecessor in the same run has not been committed yet is parked
+An attempt that ends at an all-``OKAY`` ``RLAST`` is committed. Its count and
+sum are added to ``in_count`` and ``in_sum`` and its chunk event is sent with
+``number`` set to the chunk's index within the run. A chunk that adds at least
+one entry also pulses ``arrive`` in the same cycle, with ``count`` set to the
+new length of the run's counted prefix (4 x chunk + the chunk's last slot + 1).
+A chunk whose predecessor in the same run has not been committed yet is parked
 and follows the predecessor one cycle later. A chunk event is therefore never
 sent before the chunk's last beat has gone out on ``beat``, and the input
-totals always cover an exact prefix of every run.
+totals always cover an exact prefix of every run. ``job.start`` loads
+``in_count`` and ``in_sum`` from ``job.seed``, which is zero except on resume.
 
 Control reads use the same ARID pool and retry rule. Each accepted request
 takes one of 16 slots, in request order, and ``req_ready`` stays high while a
@@ -125,6 +163,67 @@ the reads can go out in any order. Their beats are written to a buffer of 16 x
 is returned on ``ctrl.rsp_*`` once its final attempt has ended with every beat
 ``OKAY``, one beat per cycle with ``rsp_tag`` on every beat. The next slot
 follows in the next cycle if it is also complete.
+
+Resume and reload
+-----------------
+
+A load with ``first`` > 0 and ``first`` < ``length`` also reads entry
+``first - 1``, which only seeds the run's input-order check. The beat that
+carries it has ``beat.seed`` set and ``beat.seed_slot`` = (``first`` - 1) mod 4.
+When ``first`` is not a multiple of 4, the seed lies in the run's first chunk
+and its beat is an ordinary beat of that burst. Otherwise the load queues two
+urgent requests. The first reads chunk ``first / 4 - 1`` as a seed-only burst,
+whose beats all have ``beat.seed_only`` set and are not written to staging.
+It counts nothing, sends no chunk event and no ``arrive`` pulse, and the run's
+first chunk is chained behind it, so that chunk becomes visible only after
+the seed burst has completed with every beat ``OKAY``. A retried seed burst
+delivers its seed beat again. A failed attempt's seed beat can hold bad data,
+so staging must let the last seed beat before the run's first chunk event
+win. Entries below ``arrived`` are read but not counted, and the seed entry is
+never counted.
+
+Every load starts its run afresh, with new fetch state, the first chunk
+urgent, chunk numbers from ``first / 4`` and no link to the chunks of the
+run's previous load. A run formation job reloads a run index once its previous
+load has sent its last chunk event. The walk over second chunks at job start
+counts only the first ``num_runs`` loads, so reloads do not disturb it. A
+refill request for a run with no chunk left is dropped when it is issued, so a
+late refill for the previous load is harmless when every load is one chunk
+long. With longer loads, no refill may be outstanding for the run when it is
+reloaded (``doc/internal_interfaces.rst``).
+
+ARID loop
+---------
+
+With 128 ARIDs of one 256-byte burst each, the 64-byte merge reaches 0.99
+entries per cycle only if an ARID returns to the AR channel within 517
+cycles, on average, of its previous AR handshake. The loop consists of these
+parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+     - Set by
+   * - AR handshake to the first beat's handshake
+     - 500
+     - Memory latency
+   * - First to last beat
+     - 3 and up
+     - Four beats, plus any wait for the R channel
+   * - ``RLAST`` handshake to the ARID back in the pool
+     - 0
+     - Returned combinationally
+   * - Pool to the next AR handshake
+     - 1
+     - ``ARVALID`` and ``ARID`` come from flops. The AR is loaded in the cycle of the ``RLAST`` handshake and presented in the next.
+
+The read scheduler therefore adds one cycle to the loop, and it is the
+shortest loop that keeps ``m_axi_rd_ar*`` registered. The rest of the loop is
+the memory's. ``RREADY`` stays high in steady state, because the beat FIFO
+drains at one beat per cycle whenever staging takes beats. Any further time is
+spent with the ARID in the pool, waiting for a chunk request.
 
 Errors
 ------
@@ -157,7 +256,8 @@ Errors
      - The request or burst is dropped and the job ends
      - ``ERR_STATE_ECC`` with the run, ``state_uncorr``
 
-The offset of a read fault is ``chunk x 4 + first slot``. A failed control
+The offset of a read fault is ``chunk x 4 + first slot``, and ``first - 1``
+for a seed-only burst. A failed control
 read reports run 0 and offset 0 and returns one response with ``rsp_err`` and
 ``rsp_last`` in its place in request order. Chunk bursts are timed by a sweep
 that reads an even and an odd tag every cycle and passes over all 256 tags in
@@ -209,8 +309,8 @@ Memories
      - ``2**(LEVELS+1)`` x (``LEVELS`` + 1)
      - Parity
    * - ID table, two read copies
-     - 256 x 104
-     - SECDED (96 data bits)
+     - 256 x 108
+     - SECDED (100 data bits)
    * - Partial sums, two read copies
      - 256 x 68
      - Parity
@@ -231,9 +331,13 @@ and RAM contents (``+verilator+rand+reset+2`` with ``+verilator+seed`` set to
 the seed), and the seed also changes the stimulus. The testbench has its own AXI
 read subordinate (random latency, random R interleaving and gaps, ``SLVERR``,
 ``DECERR``, a burst that never answers, stray beats) and a staging sink
-(random ``beat.ready``, refills after random delays). It checks every chunk
-against memory, the chunk events in chunk order with their slot counts, the
-input totals against a bitwise CRC-64/XZ computed in the bench, and every
+(random ``beat.ready``, refills after random delays). The subordinate's
+latency is the distance between the AR handshake and the first beat's
+handshake. The bench checks every chunk against memory, the chunk events in
+chunk order with their slot counts and numbers, every seed beat (run, slot,
+beat, ``seed_only`` and, for the last one before the run's first chunk event,
+its data), every ``arrive`` pulse against the run's arrived count and length,
+the input totals against a bitwise CRC-64/XZ computed in the bench, and every
 control response against memory, its tag and the request order.
 
 .. list-table::
@@ -243,8 +347,14 @@ control response against memory, its tag and the request order.
      - Check
    * - Random run tables, lengths 0 to 40, 16-, 32- and 64-byte entries
      - Data, chunk events, ``in_count`` and ``in_sum``
-   * - Resume tables with nonzero ``first`` and ``arrived``
-     - Short first chunks, counts from ``arrived`` only
+   * - Resume tables with nonzero ``first`` and ``arrived`` and seeded totals
+     - Short first chunks, counts from ``arrived`` and ``job.seed`` only
+   * - Resume tables with ``first`` 0, 1, 4, 5, 7, 8, ``length - 1`` and ``length``, each entry size
+     - Seed beats in the first chunk and seed-only bursts, counted prefixes
+   * - ``SLVERR`` on two attempts of a seed-only burst, on one attempt of another, and on two attempts of a first chunk holding the seed
+     - Five reissues, seeds good before the first chunk, totals unchanged
+   * - 12 of 40 runs loaded again after their last chunk event, some with ``first`` 4
+     - Reloaded runs start afresh, chunk numbers, seeds, totals and prefixes
    * - ``SLVERR`` on one and on two attempts
      - Totals unchanged, three reissues counted
    * - ``SLVERR`` on three attempts, ``DECERR``
@@ -261,11 +371,11 @@ control response against memory, its tag and the request order.
      - Corrected and counted, or ``ERR_STATE_ECC`` with the run
    * - Run table, 256 control reads of 4 beats, 500-cycle latency
      - At most 10,000 cycles
-   * - Beat rate, 1,024 runs of 64-byte entries, 500-cycle latency
-     - At least 0.99 beats per cycle with the oldest ready burst first
+   * - Beat rate, 1,024 runs of 64-byte entries, 500-cycle latency, oldest ready burst first and random per-beat interleaving
+     - At least 0.99 beats per cycle in both, ``RREADY`` never low in the window
 
 The figures are printed as ``MEASURE`` lines, and the range shown covers
-seeds 1 to 3. The interleaved rate has no target and is not checked.
+seeds 1 to 3 (``make test-read``).
 
 .. list-table::
    :header-rows: 1
@@ -280,15 +390,19 @@ seeds 1 to 3. The interleaved rate has no target and is not checked.
      - 1.000
    * - ``read_beat_rate_interleaved``
      - Beats per cycle, each beat from a random ready burst
-     - none
-     - 0.986 to 0.989
+     - at least 0.99
+     - 0.9907 to 0.9932
    * - ``read_ctrl_table_cycles``
      - Cycles for 1,024 beats of control reads
      - at most 10,000
      - 8,316
 
-Random per-beat interleaving stretches every burst over many cycles, so each
-ARID returns later and the 128 IDs no longer quite cover the latency.
+Random per-beat interleaving stretches every burst over several cycles, so
+each ARID returns later. Over the window the bench also prints the mean time
+from AR to ``RLAST`` (511 cycles oldest first, 515 to 517 interleaved) and
+from ``RLAST`` to the next AR with the same ID (1 cycle). ``RREADY`` was never
+low in the window, and the interleaved rate is limited only by the time the
+subordinate takes to finish each burst.
 
 ``make formal-read`` runs a SymbiYosys bounded proof on the build with
 ``LEVELS`` = 2 and ``ID_COUNT`` = 4 (8 tags). The harness tracks every ARID

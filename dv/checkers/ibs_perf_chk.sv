@@ -78,6 +78,10 @@ module ibs_perf_chk
   longint unsigned wait_max;
   longint unsigned waits;
   bit lost_next;
+  longint unsigned late_refills;
+  longint unsigned early_refills;
+  longint unsigned lead_sum;
+  longint unsigned empties;
 
   // Per-ID bus state
   longint unsigned ar_at[ID_COUNT];
@@ -131,6 +135,10 @@ module ibs_perf_chk
     wait_sum = 0;
     wait_max = 0;
     waits = 0;
+    late_refills = 0;
+    early_refills = 0;
+    lead_sum = 0;
+    empties = 0;
     credit = 0;
     active = 1;
     root_cycles.delete();
@@ -214,6 +222,12 @@ module ibs_perf_chk
     $display("perf: cycles with every ARID taken: %0d", pool_empty);
     $display("perf: cycles with AR idle after a cycle in which an ARID was free and a request waited: %0d",
              ar_lost);
+    $display("perf: refills requested with the leaf already empty: %0d, with keys left: %0d (whole job)",
+             late_refills, early_refills);
+    if (empties > 0) begin
+      $display("perf: a leaf emptied with its refill requested %0.1f cycles earlier, on average (%0d times)",
+               real'(lead_sum) / real'(empties), empties);
+    end
     if (waits > 0) begin
       $display("perf: request to AR handshake %0.1f cycles mean, %0d max (whole job, %0d chunks)",
                real'(wait_sum) / real'(waits), wait_max, waits);
@@ -252,6 +266,8 @@ module ibs_perf_chk
         count_leaf(32'(load_run), 1);
       end
       if (refill_take && !last_seen[refill_run]) begin
+        if (vis[refill_run] == 0) late_refills++;
+        else early_refills++;
         req_at[refill_run].push_back(now);
         count_leaf(32'(refill_run), -1);
         pend_req[refill_run]++;
@@ -288,6 +304,10 @@ module ibs_perf_chk
       if (pop_valid) begin
         count_leaf(32'(pop_run), -1);
         vis[pop_run]--;
+        if (vis[pop_run] == 0 && !last_seen[pop_run] && req_at[pop_run].size() > 0) begin
+          empties++;
+          lead_sum += now - req_at[pop_run][0];
+        end
         count_leaf(32'(pop_run), 1);
       end
 
