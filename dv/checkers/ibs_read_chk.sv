@@ -22,6 +22,7 @@ module ibs_read_chk
     input logic                  chunk_valid,
     input logic [           1:0] chunk_first,
     input logic [           2:0] chunk_count,
+    input logic                  arrive_valid,
     input logic                  rsp_valid,
     input logic                  rsp_last,
     input logic                  rsp_err,
@@ -82,6 +83,9 @@ module ibs_read_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       chunk_valid |-> 32'(chunk_first) + 32'(chunk_count) <= 4);
 
+  // Arrived counts move only with a chunk event
+  assert property (@(posedge clk) disable iff (!rst_n) arrive_valid |-> chunk_valid);
+
   // A failed control read is one last response
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_err |-> rsp_last);
 
@@ -102,28 +106,29 @@ endmodule
 bind ibs_read_sched ibs_read_chk #(
     .ID_COUNT(ID_COUNT)
 ) u_read_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .arid       (m_axi_rd_arid),
-    .araddr     (m_axi_rd_araddr),
-    .arlen      (m_axi_rd_arlen),
-    .arvalid    (m_axi_rd_arvalid),
-    .arready    (m_axi_rd_arready),
-    .rid        (m_axi_rd_rid),
-    .rlast      (m_axi_rd_rlast),
-    .rvalid     (m_axi_rd_rvalid),
-    .rready     (m_axi_rd_rready),
-    .beat_valid (beat.valid),
-    .beat_ready (beat.ready),
-    .beat_num   (beat.beat),
-    .chunk_valid(chunk.valid),
-    .chunk_first(chunk.first),
-    .chunk_count(chunk.count),
-    .rsp_valid  (ctrl.rsp_valid),
-    .rsp_last   (ctrl.rsp_last),
-    .rsp_err    (ctrl.rsp_err),
-    .rsp_tag    (ctrl.rsp_tag),
-    .err        (err.err),
-    .id_busy    (u_ids.id_busy),
-    .r_open     (r_open)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .arid        (m_axi_rd_arid),
+    .araddr      (m_axi_rd_araddr),
+    .arlen       (m_axi_rd_arlen),
+    .arvalid     (m_axi_rd_arvalid),
+    .arready     (m_axi_rd_arready),
+    .rid         (m_axi_rd_rid),
+    .rlast       (m_axi_rd_rlast),
+    .rvalid      (m_axi_rd_rvalid),
+    .rready      (m_axi_rd_rready),
+    .beat_valid  (beat.valid),
+    .beat_ready  (beat.ready),
+    .beat_num    (beat.beat),
+    .chunk_valid (chunk.valid),
+    .chunk_first (chunk.first),
+    .chunk_count (chunk.count),
+    .arrive_valid(arrive.valid),
+    .rsp_valid   (ctrl.rsp_valid),
+    .rsp_last    (ctrl.rsp_last),
+    .rsp_err     (ctrl.rsp_err),
+    .rsp_tag     (ctrl.rsp_tag),
+    .err         (err.err),
+    .id_busy     (u_ids.id_busy),
+    .r_open      (r_open)
 );
