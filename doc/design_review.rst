@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and kept only faults they
 could show. A second reading of the plan added cases S1 to S5, and the
-top-level rate measurement added P1. Every fault
+top-level rate measurement added P1, whose figures come from the idle-cycle
+breakdown of the performance tests. Every fault
 below was fixed in the plan or the specification, and the last column names
 the test or run that covers it, or says that none exists yet.
 
@@ -103,7 +104,7 @@ the test or run that covers it, or says that none exists yet.
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
      - None yet. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.
    * - P1
-     - 4,096 runs of random keys at 64 or 16 bytes. A run's payload half is released only when its last entry leaves the root, about 9,700 cycles after its key entered the tree, so a run holds at most eight entries between read and output while about 2.4 of them sit in the tree. Leaves run dry often enough that the merge rate stays near 0.96.
+     - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
-     - None yet. It needs an architecture change (more staging per run, or fewer entries held in the tree), which gets its own review.
-     - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues)
+     - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The rest needs refills requested early enough to cover the read latency (an earlier half release or more staging per run), an architecture change that gets its own review.
+     - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues, breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``

@@ -225,6 +225,50 @@ the memory's. ``RREADY`` stays high in steady state, because the beat FIFO
 drains at one beat per cycle whenever staging takes beats. Any further time is
 spent with the ARID in the pool, waiting for a chunk request.
 
+The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
+top level over the steady-state window of every job of 50,000 entries or
+more, together with a count of the idle root cycles by cause. The figures
+below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 64-byte entries
+     - 16-byte entries
+   * - ARID loop, AR handshake to the next AR handshake of the same ID
+     - 535.4 cycles mean, 2,963 max
+     - 533.7 cycles mean, 3,650 max
+   * - AR handshake to ``RLAST`` handshake
+     - 514.1 cycles
+     - 500.0 cycles
+   * - ``RLAST`` handshake to the next AR handshake of the same ID
+     - 21.3 cycles
+     - 33.7 cycles
+   * - ARIDs between AR and ``RLAST``
+     - 122.5 mean
+     - 119.5 mean
+   * - Window cycles with every ARID taken
+     - 52%
+     - 27%
+   * - Refill request to AR handshake, whole job
+     - 37.4 cycles mean
+     - 20.9 cycles mean
+   * - Root idle with a leaf's refill waiting for an ARID
+     - 0.58%
+     - 0.34%
+   * - Root idle with a leaf's refill on the bus or not yet visible
+     - 3.21%
+     - 3.30%
+   * - Merge rate over the steady-state window
+     - 0.9621
+     - 0.9637
+
+The ARIDs therefore spend their loop on the bus or waiting for requests, and
+the merge rate is set by how early the refills are requested. About 18% of
+the refills arrive at the read scheduler only after their run's leaf has
+popped every staged key, and such a leaf waits for the whole read latency.
+
 Errors
 ------
 
