@@ -7,39 +7,39 @@ module ibs_perf_chk
     parameter int unsigned ID_COUNT = RD_IDS,
     parameter int unsigned TAGS = 2 * RD_IDS
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     job_start,
-    input logic        [      12:0] num_runs,
-    input logic        [AXI_ID_W-1:0] arid,
-    input logic                     arvalid,
-    input logic                     arready,
-    input logic        [       7:0] arlen,
-    input logic        [AXI_ID_W-1:0] rid,
-    input logic                     rvalid,
-    input logic                     rready,
-    input logic                     rlast,
-    input logic                     load_take,
-    input logic        [LEVELS-1:0] load_run,
-    input logic                     refill_take,
-    input logic        [LEVELS-1:0] refill_run,
-    input logic                     avail_valid,
-    input logic        [LEVELS-1:0] avail_run,
-    input logic        [       2:0] avail_count,
-    input logic                     avail_last,
-    input logic                     pop_valid,
-    input logic        [LEVELS-1:0] pop_run,
-    input logic                     root_req,
-    input logic                     root_valid,
-    input logic                     root_fin,
-    input logic                     pred_hold,
-    input logic                     beat_valid,
-    input logic                     beat_ready,
-    input logic        [ID_COUNT-1:0] id_busy,
-    input logic                     request_waiting,
-    input logic                     chunk_ar,
-    input logic        [       7:0] chunk_ar_tag,
-    input logic        [MAX_RUN_W-1:0] tag_run[TAGS]
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 job_start,
+    input logic [         12:0] num_runs,
+    input logic [ AXI_ID_W-1:0] arid,
+    input logic                 arvalid,
+    input logic                 arready,
+    input logic [          7:0] arlen,
+    input logic [ AXI_ID_W-1:0] rid,
+    input logic                 rvalid,
+    input logic                 rready,
+    input logic                 rlast,
+    input logic                 load_take,
+    input logic [   LEVELS-1:0] load_run,
+    input logic                 refill_take,
+    input logic [   LEVELS-1:0] refill_run,
+    input logic                 avail_valid,
+    input logic [   LEVELS-1:0] avail_run,
+    input logic [          2:0] avail_count,
+    input logic                 avail_last,
+    input logic                 pop_valid,
+    input logic [   LEVELS-1:0] pop_run,
+    input logic                 root_req,
+    input logic                 root_valid,
+    input logic                 root_fin,
+    input logic                 pred_hold,
+    input logic                 beat_valid,
+    input logic                 beat_ready,
+    input logic [ ID_COUNT-1:0] id_busy,
+    input logic                 request_waiting,
+    input logic                 chunk_ar,
+    input logic [          7:0] chunk_ar_tag,
+    input logic [MAX_RUN_W-1:0] tag_run        [TAGS]
 );
 
   localparam int unsigned RUNS = 2 ** LEVELS;
@@ -66,17 +66,17 @@ module ibs_perf_chk
   } ar_sample_t;
 
   // Per-run leaf and request state
-  int vis[RUNS];
-  int pend_req[RUNS];
-  int pend_ar[RUNS];
+  int visible[RUNS];
+  int requested[RUNS];
+  int reading[RUNS];
   bit last_seen[RUNS];
-  int n_flight;
-  int n_queued;
-  int n_unrequested;
-  longint unsigned req_at[RUNS][$];
-  longint unsigned wait_sum;
-  longint unsigned wait_max;
-  longint unsigned waits;
+  int leaves_reading;
+  int leaves_queued;
+  int leaves_unrequested;
+  longint unsigned requested_at[RUNS][$];
+  longint unsigned request_wait_sum;
+  longint unsigned request_wait_max;
+  longint unsigned request_waits;
   bit lost_next;
   longint unsigned late_refills;
   longint unsigned early_refills;
@@ -91,7 +91,7 @@ module ibs_perf_chk
   bit open_id[ID_COUNT];
   int unsigned beats_done[ID_COUNT];
   int unsigned beats_all[ID_COUNT];
-  longint unsigned lat_min;
+  longint unsigned latency_min;
 
   longint unsigned now = 0;
   int credit;
@@ -105,17 +105,19 @@ module ibs_perf_chk
   ar_sample_t samples[$];
 
   function automatic int leaf_class(int unsigned r);
-    if (r >= 32'(num_runs) || vis[r] > 0 || last_seen[r]) return 0;
-    if (pend_ar[r] > 0) return 1;
-    if (pend_req[r] > 0) return 2;
+    if (r >= 32'(num_runs) || visible[r] > 0 || last_seen[r]) return 0;
+    if (reading[r] > 0) return 1;
+    if (requested[r] > 0) return 2;
     return 3;
   endfunction
 
   function automatic void count_leaf(int unsigned r, int sign);
-    case (leaf_class(r))
-      1: n_flight += sign;
-      2: n_queued += sign;
-      3: n_unrequested += sign;
+    case (leaf_class(
+        r
+    ))
+      1: leaves_reading += sign;
+      2: leaves_queued += sign;
+      3: leaves_unrequested += sign;
       default: ;
     endcase
   endfunction
@@ -123,18 +125,18 @@ module ibs_perf_chk
   // Start every job from empty leaves with nothing requested
   task automatic clear_job();
     for (int r = 0; r < RUNS; r++) begin
-      vis[r] = 0;
-      pend_req[r] = 0;
-      pend_ar[r] = 0;
+      visible[r]   = 0;
+      requested[r] = 0;
+      reading[r]   = 0;
       last_seen[r] = 0;
     end
-    n_flight = 0;
-    n_queued = 0;
-    n_unrequested = 32'(num_runs);
-    foreach (req_at[r]) req_at[r].delete();
-    wait_sum = 0;
-    wait_max = 0;
-    waits = 0;
+    leaves_reading = 0;
+    leaves_queued = 0;
+    leaves_unrequested = 32'(num_runs);
+    foreach (requested_at[r]) requested_at[r].delete();
+    request_wait_sum = 0;
+    request_wait_max = 0;
+    request_waits = 0;
     late_refills = 0;
     early_refills = 0;
     lead_sum = 0;
@@ -180,9 +182,9 @@ module ibs_perf_chk
     };
     if (root_cycles.size() < REPORT_MIN) return;
     first = root_cycles[0];
-    low = root_cycles[root_cycles.size() / 10];
-    high = root_cycles[root_cycles.size() - 1 - root_cycles.size() / 10];
-    span = high - low;
+    low   = root_cycles[root_cycles.size()/10];
+    high  = root_cycles[root_cycles.size()-1-root_cycles.size()/10];
+    span  = high - low;
     foreach (causes[i]) causes[i] = 0;
     in_use_sum = 0;
     pool_empty = 0;
@@ -209,28 +211,34 @@ module ibs_perf_chk
         if (longint'(samples[i].loop) > loop_max) loop_max = longint'(samples[i].loop);
       end
     end
-    $display("perf: steady-state window cycles %0d to %0d (%0d cycles, middle 80%% of %0d root entries)",
-             low, high, span, root_cycles.size());
+    $display(
+        "perf: steady-state window cycles %0d to %0d (%0d cycles, middle 80%% of %0d root entries)",
+        low, high, span, root_cycles.size());
     if (loops > 0) begin
-      $display("MEASURE perf_arid_loop %0.1f cycles mean, %0d max (AR to next AR of one ID, %0d loops)",
-               real'(loop_sum) / real'(loops), loop_max, loops);
-      $display("perf: ARID loop parts: AR to RLAST %0.1f, RLAST to next AR %0.1f, first-beat latency %0d",
-               real'(bus_sum) / real'(loops), real'(gap_sum) / real'(loops), lat_min);
+      $display(
+          "MEASURE perf_arid_loop %0.1f cycles mean, %0d max (AR to next AR of one ID, %0d loops)",
+          real'(loop_sum) / real'(loops), loop_max, loops);
+      $display(
+          "perf: ARID loop parts: AR to RLAST %0.1f, RLAST to next AR %0.1f, first-beat latency %0d",
+          real'(bus_sum) / real'(loops), real'(gap_sum) / real'(loops), latency_min);
     end
     $display("MEASURE perf_ids_in_use %0.1f mean (ARIDs between AR and RLAST)",
              real'(in_use_sum) / real'(span));
     $display("perf: cycles with every ARID taken: %0d", pool_empty);
-    $display("perf: cycles with AR idle after a cycle in which an ARID was free and a request waited: %0d",
-             ar_lost);
-    $display("perf: refills requested with the leaf already empty: %0d, with keys left: %0d (whole job)",
-             late_refills, early_refills);
+    $display(
+        "perf: cycles with AR idle after a cycle in which an ARID was free and a request waited: %0d",
+        ar_lost);
+    $display(
+        "perf: refills requested with the leaf already empty: %0d, with keys left: %0d (whole job)",
+        late_refills, early_refills);
     if (empties > 0) begin
-      $display("perf: a leaf emptied with its refill requested %0.1f cycles earlier, on average (%0d times)",
-               real'(lead_sum) / real'(empties), empties);
+      $display(
+          "perf: a leaf emptied with its refill requested %0.1f cycles earlier, on average (%0d times)",
+          real'(lead_sum) / real'(empties), empties);
     end
-    if (waits > 0) begin
+    if (request_waits > 0) begin
       $display("perf: request to AR handshake %0.1f cycles mean, %0d max (whole job, %0d chunks)",
-               real'(wait_sum) / real'(waits), wait_max, waits);
+               real'(request_wait_sum) / real'(request_waits), request_wait_max, request_waits);
     end
     $display("perf: cycles with a due beat waiting for the R channel: %0d", r_wait);
     $display("perf: root output by cause over the window:");
@@ -245,7 +253,7 @@ module ibs_perf_chk
     now++;
     if (!rst_n) begin
       active = 0;
-      lat_min = 0;
+      latency_min = 0;
       foreach (open_id[i]) begin
         open_id[i] = 0;
         seen_ar[i] = 0;
@@ -253,24 +261,24 @@ module ibs_perf_chk
       end
     end else begin
       int unsigned in_use;
-      int unsigned due_waiting;
+      int unsigned beats_due;
       cause_e cause;
 
       if (job_start) clear_job();
 
       // Requests taken by the read scheduler
       if (load_take) begin
-        req_at[load_run].push_back(now);
+        requested_at[load_run].push_back(now);
         count_leaf(32'(load_run), -1);
-        pend_req[load_run]++;
+        requested[load_run]++;
         count_leaf(32'(load_run), 1);
       end
       if (refill_take && !last_seen[refill_run]) begin
-        if (vis[refill_run] == 0) late_refills++;
+        if (visible[refill_run] == 0) late_refills++;
         else early_refills++;
-        req_at[refill_run].push_back(now);
+        requested_at[refill_run].push_back(now);
         count_leaf(32'(refill_run), -1);
-        pend_req[refill_run]++;
+        requested[refill_run]++;
         count_leaf(32'(refill_run), 1);
       end
 
@@ -278,16 +286,16 @@ module ibs_perf_chk
       if (chunk_ar) begin
         int unsigned r;
         r = 32'(tag_run[chunk_ar_tag]);
-        if (r < RUNS && req_at[r].size() > 0) begin
+        if (r < RUNS && requested_at[r].size() > 0) begin
           longint unsigned delay;
-          delay = now - req_at[r].pop_front();
-          wait_sum += delay;
-          waits++;
-          if (delay > wait_max) wait_max = delay;
+          delay = now - requested_at[r].pop_front();
+          request_wait_sum += delay;
+          request_waits++;
+          if (delay > request_wait_max) request_wait_max = delay;
         end
         if (r < RUNS && !last_seen[r]) begin
           count_leaf(r, -1);
-          pend_ar[r]++;
+          reading[r]++;
           count_leaf(r, 1);
         end
       end
@@ -295,18 +303,18 @@ module ibs_perf_chk
       // Keys made visible and popped
       if (avail_valid) begin
         count_leaf(32'(avail_run), -1);
-        vis[avail_run] += int'(avail_count);
-        if (pend_req[avail_run] > 0) pend_req[avail_run]--;
-        if (pend_ar[avail_run] > 0) pend_ar[avail_run]--;
+        visible[avail_run] += int'(avail_count);
+        if (requested[avail_run] > 0) requested[avail_run]--;
+        if (reading[avail_run] > 0) reading[avail_run]--;
         if (avail_last) last_seen[avail_run] = 1;
         count_leaf(32'(avail_run), 1);
       end
       if (pop_valid) begin
         count_leaf(32'(pop_run), -1);
-        vis[pop_run]--;
-        if (vis[pop_run] == 0 && !last_seen[pop_run] && req_at[pop_run].size() > 0) begin
+        visible[pop_run]--;
+        if (visible[pop_run] == 0 && !last_seen[pop_run] && requested_at[pop_run].size() > 0) begin
           empties++;
-          lead_sum += now - req_at[pop_run][0];
+          lead_sum += now - requested_at[pop_run][0];
         end
         count_leaf(32'(pop_run), 1);
       end
@@ -315,10 +323,10 @@ module ibs_perf_chk
       if (arvalid && arready) begin
         if (seen_ar[arid] && seen_rlast[arid]) begin
           ar_sample_t s;
-          s.at = now;
+          s.at   = now;
           s.loop = 32'(now - ar_at[arid]);
-          s.gap = 32'(now - rlast_at[arid]);
-          s.bus = 32'(rlast_at[arid] - ar_at[arid]);
+          s.gap  = 32'(now - rlast_at[arid]);
+          s.bus  = 32'(rlast_at[arid] - ar_at[arid]);
           if (active) samples.push_back(s);
         end
         ar_at[arid] = now;
@@ -329,19 +337,19 @@ module ibs_perf_chk
         beats_all[arid] = 32'(arlen) + 1;
       end
       in_use = 0;
-      due_waiting = 0;
+      beats_due = 0;
       for (int i = 0; i < ID_COUNT; i++) begin
         if (open_id[i]) begin
           in_use++;
-          if (lat_min != 0 && now >= ar_at[i] + lat_min + longint'(beats_done[i]) &&
+          if (latency_min != 0 && now >= ar_at[i] + latency_min + longint'(beats_done[i]) &&
               !(rvalid && rready && 32'(rid) == i)) begin
-            due_waiting++;
+            beats_due++;
           end
         end
       end
       if (rvalid && rready && open_id[rid]) begin
-        if (beats_done[rid] == 0 && (lat_min == 0 || now - ar_at[rid] < lat_min)) begin
-          lat_min = now - ar_at[rid];
+        if (beats_done[rid] == 0 && (latency_min == 0 || now - ar_at[rid] < latency_min)) begin
+          latency_min = now - ar_at[rid];
         end
         beats_done[rid]++;
         if (rlast) begin
@@ -361,15 +369,15 @@ module ibs_perf_chk
         cause = CAUSE_OUTPUT;
       end else if (pred_hold) begin
         cause = CAUSE_PREDICTOR;
-      end else if (n_queued > 0 && id_busy == '1) begin
+      end else if (leaves_queued > 0 && id_busy == '1) begin
         cause = CAUSE_NO_ARID;
       end else if (beat_valid && !beat_ready) begin
         cause = CAUSE_STAGING;
-      end else if (n_flight > 0) begin
+      end else if (leaves_reading > 0) begin
         cause = CAUSE_IN_FLIGHT;
-      end else if (n_unrequested > 0) begin
+      end else if (leaves_unrequested > 0) begin
         cause = CAUSE_NO_REQUEST;
-      end else if (n_queued > 0) begin
+      end else if (leaves_queued > 0) begin
         cause = CAUSE_QUEUED;
       end else begin
         cause = CAUSE_OTHER;
@@ -380,7 +388,7 @@ module ibs_perf_chk
         in_use_at.push_back(shortint'(in_use));
         pool_empty_at.push_back(id_busy == '1);
         ar_lost_at.push_back(!arvalid && lost_next);
-        r_wait_at.push_back(due_waiting > 0);
+        r_wait_at.push_back(beats_due > 0);
       end
       if (active && root_valid && !root_fin) root_cycles.push_back(now);
       lost_next = id_busy != '1 && request_waiting;

@@ -159,14 +159,27 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || stop || flush) begin
-      load_hold   <= 1'b0;
-      refill_hold <= 1'b0;
+      load_hold    <= 1'b0;
+      load_seed    <= 1'b0;
+      load_written <= 1'b0;
+      refill_hold  <= 1'b0;
     end else begin
       if (load_valid && load_ready) begin
         load_hold <= 1'b1;
       end else if (load_done) begin
         load_hold <= 1'b0;
       end
+
+      // A resumed run whose first entry opens a chunk reads the chunk before
+      // it for the seed entry, queued one cycle ahead of the first chunk
+      if (load_valid && load_ready) begin
+        load_seed <= load_first != '0 && load_first[1:0] == 2'd0 && load_first < load_length;
+        load_written <= 1'b0;
+      end else if (load_go) begin
+        load_seed <= 1'b0;
+        load_written <= 1'b1;
+      end
+
       if (refill_valid && refill_ready) begin
         refill_hold <= 1'b1;
       end else if (refill_go) begin
@@ -186,15 +199,6 @@ module ibs_read_issue
       load_hold_state.started <= 1'b0;
       load_hold_state.prev_valid <= 1'b0;
       load_hold_state.prev_tag <= '0;
-    end
-    // A resumed run whose first entry opens a chunk reads the chunk before it
-    // for the seed entry, queued one cycle ahead of the first chunk
-    if (load_valid && load_ready) begin
-      load_seed <= load_first != '0 && load_first[1:0] == 2'd0 && load_first < load_length;
-      load_written <= 1'b0;
-    end else if (load_go) begin
-      load_seed <= 1'b0;
-      load_written <= 1'b1;
     end
     if (refill_valid && refill_ready) begin
       refill_hold_run <= refill_run;
@@ -322,8 +326,8 @@ module ibs_read_issue
   always_ff @(posedge clk) begin
     s1_urgent <= !urgent_empty;
     s1_seed <= cand_seed;
-    s1_run  <= cand_run;
-    s1_tag  <= tag_next;
+    s1_run <= cand_run;
+    s1_tag <= tag_next;
   end
 
   // Correct the fetch state
