@@ -32,7 +32,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - None yet. The checkpoint manager and resume job are not built.
+     - ``test-read`` for the read side (input totals from the seed, counting from the arrived count, seed entries, arrived-count pulses). The checkpoint manager and resume job are not built, so no resume runs end to end yet.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -102,7 +102,7 @@ the test or run that covers it, or says that none exists yet.
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - None yet. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.
+     - ``test-read`` checks the arrived-count pulses that feed the table. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
