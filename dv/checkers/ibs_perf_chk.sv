@@ -174,7 +174,7 @@ module ibs_perf_chk
         "write or output back-pressure",
         "predictor hold",
         "no free ARID",
-        "payload write held by staging",
+        "payload read conflict (beat held by staging)",
         "leaf empty, refill in flight",
         "leaf empty, refill not requested",
         "leaf empty, request queued with an ARID free",
