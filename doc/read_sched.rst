@@ -439,13 +439,14 @@ seeds 1 to 3 (``make test-read``).
    * - ``read_ctrl_table_cycles``
      - Cycles for 1,024 beats of control reads
      - at most 10,000
-     - 8,316
+     - 8,300
 
 Random per-beat interleaving stretches every burst over several cycles, so
 each ARID returns later. Over the window the bench also prints the mean time
-from AR to ``RLAST`` (511 cycles oldest first, 515 to 517 interleaved) and
-from ``RLAST`` to the next AR with the same ID (1 cycle). ``RREADY`` was never
-low in the window, and the interleaved rate is limited only by the time the
+from AR to ``RLAST`` (511 cycles oldest first, 514 to 516 interleaved) and
+from ``RLAST`` to the next AR with the same ID (1 cycle), and it fails if
+that mean exceeds 1.05 cycles or ``RREADY`` is low in the window. ``RREADY``
+was never low, and the interleaved rate is limited only by the time the
 subordinate takes to finish each burst.
 
 ``make formal-read`` runs a SymbiYosys bounded proof on the build with

@@ -90,7 +90,6 @@ module ibs_perf_chk
   bit seen_rlast[ID_COUNT];
   bit open_id[ID_COUNT];
   int unsigned beats_done[ID_COUNT];
-  int unsigned beats_all[ID_COUNT];
   longint unsigned latency_min;
 
   longint unsigned now = 0;
@@ -334,7 +333,6 @@ module ibs_perf_chk
         seen_rlast[arid] = 0;
         open_id[arid] = 1;
         beats_done[arid] = 0;
-        beats_all[arid] = 32'(arlen) + 1;
       end
       in_use = 0;
       beats_due = 0;

@@ -357,7 +357,7 @@ module ibs_read_sched
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Retries go first, then control reads, then chunks
+  // Retries go first, then control reads, then urgent and normal chunks
   assign use_retry = retry_hold;
   assign use_ctrl  = !retry_hold && ctrl_send;
   assign ar_source = retry_hold || ctrl_send || !arq_empty;

@@ -771,10 +771,17 @@ module tb_read;
                real'(loop_gap_sum) / real'(loop_bursts), loop_gap_max);
       $display("[%0d] RREADY low %0d cycles, RVALID low %0d cycles of %0d", cycle,
                loop_rready_low, loop_r_empty, cycle - window_start);
-      $display("MEASURE read_beat_rate%s %0.4f beats/cycle (target >= 0.99, %s)",
-               oldest_first ? "" : "_interleaved",
-               real'(n_beat - beats_start) / real'(cycle - window_start),
-               oldest_first ? "oldest ready burst first" : "random beat interleaving");
+      if (real'(loop_gap_sum) / real'(loop_bursts) > 1.05) begin
+        fail("ARIDs take more than one cycle from RLAST to the next AR");
+      end
+      if (oldest_first) begin
+        $display("MEASURE read_beat_rate %0.4f beats/cycle (target >= 0.99, oldest ready burst first)",
+                 real'(n_beat - beats_start) / real'(cycle - window_start));
+      end else begin
+        $display(
+            "MEASURE read_beat_rate_interleaved %0.4f beats/cycle (target >= 0.99, random beat interleaving)",
+            real'(n_beat - beats_start) / real'(cycle - window_start));
+      end
       if (real'(n_beat - beats_start) / real'(cycle - window_start) < 0.99) begin
         fail("beat rate below 0.99");
       end
