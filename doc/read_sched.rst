@@ -100,8 +100,8 @@ with no entry to merge (``first == length``) gets one chunk event with count
 
 Requests are served in this order:
 
-1. the urgent queue, which holds first chunks in load order and refills with
-   ``urgent`` set;
+1. the urgent queue, which holds seed reads and first chunks in load order
+   and refills with ``urgent`` set;
 2. second chunks, walked in run order once every first chunk has been issued;
 3. the normal queue, which holds the other refills. It is a RAM of
    ``2**(LEVELS+1)`` entries with a parity bit each.
