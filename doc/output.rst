@@ -154,7 +154,7 @@ pipeline works as follows.
    * - 2
      - Word returned and corrected, the pop's own key written to the table
    * - 3
-     - Predecessor selected: the table write of cycle 1, a queued seed or the corrected word
+     - Predecessor selected: a queued seed, the table write of cycle 1 or the corrected word, in that order
    * - 4
      - Key compared with the predecessor in two 66-bit halves
    * - 5
@@ -182,7 +182,11 @@ and then wait in an eight-entry queue, which writes its oldest seed into the
 table in every cycle without a pop write. A pop whose run has a queued seed
 takes the seed as its predecessor and invalidates the queue entry, so a seed
 that has not reached the table yet still counts and is never written over a
-later key. ``seed.ready`` is high while the queue holds fewer than three
+later key. A burst retried after ``SLVERR`` sends its seed again, and a failed
+attempt's seed can hold bad data. A new seed therefore invalidates any queued
+seed of the same run, and a queued seed takes precedence over a seed written
+in the read cycle, so the last seed sent for a run is the one its first pop
+sees. ``seed.ready`` is high while the queue holds fewer than three
 seeds, which leaves room for the five seeds that can be on their way from
 staging's normalizer. Staging sends each seed before the run's first chunk
 becomes visible, so the seed always arrives before the run's first pop.
@@ -318,7 +322,7 @@ AXI subordinate.
    * - ``test-out-asm``
      - Random entries of every size with a tree latency of 2 to 12 cycles, lane selection, line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, entry offsets from the payload responses, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink
    * - ``test-integrity``
-     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and while pops stream, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset), the table cleared between jobs
+     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset), the table cleared between jobs
    * - ``test-write-mgr``
      - W rate with a ready subordinate, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B reordering between AWIDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, records after a stop, reset in mid-traffic and transfers in the first cycle after reset
 

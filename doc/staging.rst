@@ -124,8 +124,10 @@ Half release
 
 Each chunk event writes its ``number`` into the half it fills. The chunk
 number gives the entry offset of every payload response (``chunk x 4 + slot``),
-also in a resumed job, and its low eight bits serve as a tag that tells the
-current chunk of a half from the previous one.
+also in a resumed job. Staging also counts the chunk events of each run, from
+0 at every job, and the low eight bits of that count serve as a tag that tells
+the current chunk of a half from the previous one. The tag does not use the
+received chunk number, so the release logic does not depend on it.
 
 Each payload read and each key pop adds one to the use count of its half, and
 a count that reaches the half's valid count marks that side done. The half is
@@ -152,8 +154,12 @@ words per half.
      - Bits
      - Written by
      - Read by
+   * - Chunk count per run
+     - 8
+     - chunk events
+     - chunk events
    * - Chunk held, payload view
-     - 33
+     - 41
      - chunk events
      - payload reads
    * - Chunk held, key view

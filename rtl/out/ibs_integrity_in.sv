@@ -129,13 +129,16 @@ module ibs_integrity_in #(
     seed_in.key <= seed.key;
   end
 
-  // Find a queued seed for the run being read
+  // Find a queued seed for the run being read, at most one per run
   always_comb begin
     seed_in_hit  = seed_in.valid && seed_in.run == pop_run[0];
-    seed_hit_key = seed_in_hit ? seed_in.key : '0;
+    seed_hit_key = '0;
     for (int i = 0; i < SEED_DEPTH; i++) begin
       seed_hit[i] = seed_q[i].valid && seed_q[i].run == pop_run[0];
       seed_hit_key |= seed_hit[i] ? seed_q[i].key : '0;
+    end
+    if (seed_in_hit) begin
+      seed_hit_key = seed_in.key;
     end
   end
 
@@ -151,8 +154,9 @@ module ibs_integrity_in #(
         seed_q[i].valid <= 1'b0;
       end
     end else begin
+      // Drop a seed once its run has popped, or when a retried burst sends the run's seed again
       for (int i = 0; i < SEED_DEPTH; i++) begin
-        if (pop_valid[0] && seed_hit[i]) begin
+        if ((pop_valid[0] && seed_hit[i]) || (seed_in.valid && seed_q[i].run == seed_in.run)) begin
           seed_q[i].valid <= 1'b0;
         end
       end
@@ -233,10 +237,11 @@ module ibs_integrity_in #(
   always_ff @(posedge clk) begin
     table_key <= read_key;
     table_uncorr <= read_uncorr && !write_hit_q && !queue_hit_q;
-    if (write_hit_q) begin
-      table_key <= write_key_q;
-    end else if (queue_hit_q) begin
+    // A queued seed is newer than a seed drained in the read cycle, which a retried burst can leave
+    if (queue_hit_q) begin
       table_key <= queue_key_q;
+    end else if (write_hit_q) begin
+      table_key <= write_key_q;
     end
   end
 

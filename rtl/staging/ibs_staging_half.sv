@@ -40,6 +40,7 @@ module ibs_staging_half #(
     logic valid;
     logic last;
     logic [2:0] count;
+    tag_t tag;
     logic [CHUNK_W-1:0] chunk;
   } pay_half_t;
 
@@ -79,19 +80,42 @@ module ibs_staging_half #(
     end
   end
 
-  // Register each chunk event
+  // Count chunks per run for the tags, which must not depend on the chunk numbers received
   logic c1_valid;
   run_t c1_run;
   logic c1_half;
   logic [2:0] c1_count;
   logic c1_last;
   logic [CHUNK_W-1:0] c1_chunk;
+  logic c2_valid;
+  run_t c2_run;
+  tag_t c2_next;
+  tag_t next_rdata;
+  tag_t c1_tag;
+
+  ibs_ram_1r1w #(
+      .WIDTH(TAG_W),
+      .DEPTH(2 ** LEVELS)
+  ) u_next (
+      .clk  (clk),
+      .we   (sweeping || c1_valid),
+      .waddr(sweeping ? sweep_addr : c1_run),
+      .wdata(sweeping ? '0 : c1_tag + 1'b1),
+      .re   (chunk_valid),
+      .raddr(chunk_run),
+      .rdata(next_rdata)
+  );
+
+  // Forward the count written last cycle, the RAM still returns the old one
+  assign c1_tag = c2_valid && c2_run == c1_run ? c2_next : next_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweeping) begin
       c1_valid <= 1'b0;
+      c2_valid <= 1'b0;
     end else begin
       c1_valid <= chunk_valid;
+      c2_valid <= c1_valid;
     end
   end
 
@@ -101,6 +125,8 @@ module ibs_staging_half #(
     c1_count <= chunk_count;
     c1_last  <= chunk_last;
     c1_chunk <= chunk_number;
+    c2_run   <= c1_run;
+    c2_next  <= c1_tag + 1'b1;
   end
 
   // Keep the tables in one bank per half
@@ -140,7 +166,7 @@ module ibs_staging_half #(
         .clk  (clk),
         .we   (sweeping || chunk_we),
         .waddr(sweeping ? sweep_addr : c1_run),
-        .wdata(sweeping ? '0 : {1'b1, c1_last, c1_count, c1_chunk}),
+        .wdata(sweeping ? '0 : {1'b1, c1_last, c1_count, c1_tag, c1_chunk}),
         .re   (rd_valid),
         .raddr(rd_run),
         .rdata(pay_half[h])
@@ -153,7 +179,7 @@ module ibs_staging_half #(
         .clk  (clk),
         .we   (sweeping || chunk_we),
         .waddr(sweeping ? sweep_addr : c1_run),
-        .wdata(sweeping ? '0 : {1'b1, c1_last, c1_count, c1_chunk[TAG_W-1:0]}),
+        .wdata(sweeping ? '0 : {1'b1, c1_last, c1_count, c1_tag}),
         .re   (pop_valid),
         .raddr(pop_run),
         .rdata(key_half[h])
@@ -296,10 +322,10 @@ module ibs_staging_half #(
   assign p1_hp = pay_half[p1_half];
   assign p1_other_valid = pay_half[!p1_half].valid;
   assign p1_other_count = pay_half[!p1_half].count;
-  assign p1_other_tag = pay_half[!p1_half].chunk[TAG_W-1:0];
+  assign p1_other_tag = pay_half[!p1_half].tag;
   assign p1_kd = key_done[p1_half];
   assign p1_other_kd = key_done[!p1_half];
-  assign p1_tag = p1_hp.chunk[TAG_W-1:0];
+  assign p1_tag = p1_hp.tag;
   assign p1_write = p1_valid && p1_hp.valid;
   assign rd_chunk = p1_hp.chunk;
 

@@ -535,8 +535,18 @@ module tb_integrity #(
         s.key = last_key[r];
         s.offset = base[r] - 1;
         s.bits = 0;
-        // Send some seeds a few pops early, so that they wait in the checker's queue
-        events.insert(events.size() - $urandom_range(events.size() < 6 ? events.size() : 6), s);
+        // Send some seeds a few pops early, so that they wait in the checker's queue. A retried
+        // burst sends a run's seed twice, the first time possibly with bad data.
+        if ($urandom_range(3) == 0) begin
+          event_t stale;
+          stale = s;
+          stale.key = {1'b1, KEY_W'($urandom)} >> 1;
+          events.insert(events.size() - $urandom_range(events.size() < 6 ? events.size() : 6),
+                        stale);
+          events.push_back(s);
+        end else begin
+          events.insert(events.size() - $urandom_range(events.size() < 6 ? events.size() : 6), s);
+        end
       end
       if (done_count[r] == fault_offset && r == fault_run) begin
         e.key = last_key[r] - 1;
@@ -557,7 +567,9 @@ module tb_integrity #(
     event_t f;
     int k;
     k = index;
-    while (k < events.size() && events[k].kind != EV_POP) k++;
+    // Keep to one flip per stored word, because three flipped bits are beyond SECDED
+    while (k < events.size() && (events[k].kind != EV_POP || events[k-1].kind == EV_FLIP)) k++;
+    if (k >= events.size()) return;
     f.kind = EV_FLIP;
     f.run = events[k].run;
     f.key = '0;
