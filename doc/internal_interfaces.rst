@@ -133,7 +133,7 @@ The output assembler requests the entry of run ``req_run`` named by
 ``req_tag`` = ``{0, half, slot}`` (merge). Each request reads exactly one
 entry and counts as that entry's consumption for the half release. Staging
 returns the corrected 64-byte word that holds the entry ``PAYLOAD_RD_LAT``
-cycles later, with ``rsp_err`` for an uncorrectable word, which staging also
+cycles later, with ``rsp_err`` when a quarter that holds the entry is uncorrectable, which staging also
 reports itself, and ``rsp_offset``, the entry's offset within its run. The assembler selects the entry's lane from the slot and the
 entry size. Requests are accepted in every cycle.
 

@@ -75,12 +75,28 @@ The read pipeline returns the corrected word on ``pay.rsp_valid`` exactly
 #. response registered.
 
 Every response carries ``rsp_offset``, the entry's offset in its run
-(``4 x chunk + slot``, from the chunk number the half holds). A word with any
-uncorrectable quarter sets ``rsp_err``. One cycle after the response, staging
-pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``, ``ERR_PAY_ECC``,
-the run and the same entry offset on ``err``. A word with only
-corrected quarters pulses ``evt.ecc_pay_corr`` instead. Reads do not write the
-corrected word back.
+(``4 x chunk + slot``, from the chunk number the half holds). Only the
+quarters that hold the requested entry are judged, so a fault is reported
+with its own entry and counted once even though every entry of the word reads
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry size
+     - Quarters of slot s
+   * - 16 bytes
+     - s
+   * - 32 bytes
+     - 2 x (s mod 2) and 2 x (s mod 2) + 1
+   * - 64 bytes
+     - 0 to 3
+
+An uncorrectable quarter of the entry sets ``rsp_err``. One cycle after the
+response, staging pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``,
+``ERR_PAY_ECC``, the run and the same entry offset on ``err``. An entry with
+only corrected quarters pulses ``evt.ecc_pay_corr`` instead. Reads do not
+write the corrected word back.
 
 Key slots
 ---------
@@ -204,8 +220,8 @@ word. The stored words are the array ``mem`` of each bank's RAM model,
 follow from the run, half and word by the bank table above. Quarter q holds
 data bits ``137 x q`` to ``137 x q + 127``. Flip the bits after the beat has
 been written (the bank queue drains within a few cycles of the beat) and
-before the entry is read, and the next read of any entry in that word returns
-``rsp_err`` and reports ``PAY_ECC``. The model exists in every simulation
+before the entry is read, and the read of the entry that owns the quarter
+(see the table of quarters above) returns ``rsp_err`` and reports ``PAY_ECC``. The model exists in every simulation
 build, because only the layout build (``IBS_ASAP7``) maps the banks to
 macros. ``test-staging`` plants its payload faults this way.
 
@@ -270,7 +286,9 @@ that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
        A key read in the cycle its ``avail`` arrives, after a beat and chunk
        event in one cycle. Bank queue backpressure with reads of still-queued
        words. Entry offsets on every payload response and chunk numbers on
-       ``avail``. Single and double payload flips, planted in the bank array.
+       ``avail``. Single and double payload flips, planted in the bank array,
+       with 16- and 32-byte entries reported only by the entry that owns the
+       damaged quarter.
        Seed keys of every entry size from a first chunk's beat and from
        seed-only bursts (which must leave the half's payload and keys as they
        were), and a seed beat held while ``seed.ready`` is low. Reset during

@@ -31,6 +31,9 @@ module ibs_staging #(
   logic pay_wr_ready;
   logic pay_wr_idle;
   logic [1:0] rd_word;
+  logic [3:0] pay_quarter_corr;
+  logic [3:0] pay_quarter_uncorr;
+  logic [3:0] rsp_quarters;
   logic pay_rsp_corr;
   logic pay_rsp_uncorr;
 
@@ -62,12 +65,11 @@ module ibs_staging #(
       .rd_word   (rd_word),
       .rsp_valid (pay.rsp_valid),
       .rsp_data  (pay.rsp_data),
-      .rsp_corr  (pay_rsp_corr),
-      .rsp_uncorr(pay_rsp_uncorr),
+      .rsp_corr  (pay_quarter_corr),
+      .rsp_uncorr(pay_quarter_uncorr),
       .wr_idle   (pay_wr_idle)
   );
 
-  assign pay.rsp_err = pay_rsp_uncorr;
 
   // Normalize and store keys
   logic beat_fire;
@@ -317,6 +319,19 @@ module ibs_staging #(
   end
 
   assign pay.rsp_offset = {rd_meta_chunk[PAYLOAD_RD_LAT-1], rd_meta_slot[PAYLOAD_RD_LAT-1]};
+
+  // Judge only the quarters of the entry read, so a fault names its own entry and counts once
+  always_comb begin
+    case (job.cfg.esz)
+      ESZ_16:  rsp_quarters = 4'b0001 << rd_meta_slot[PAYLOAD_RD_LAT-1];
+      ESZ_32:  rsp_quarters = rd_meta_slot[PAYLOAD_RD_LAT-1][0] ? 4'b1100 : 4'b0011;
+      default: rsp_quarters = 4'b1111;
+    endcase
+  end
+
+  assign pay_rsp_uncorr = |(pay_quarter_uncorr & rsp_quarters);
+  assign pay_rsp_corr = |(pay_quarter_corr & rsp_quarters) && !pay_rsp_uncorr;
+  assign pay.rsp_err = pay_rsp_uncorr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

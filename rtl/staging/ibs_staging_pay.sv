@@ -18,8 +18,8 @@ module ibs_staging_pay #(
     input  logic [                    1:0] rd_word,
     output logic                           rsp_valid,
     output logic [ibs_pkg::AXI_DATA_W-1:0] rsp_data,
-    output logic                           rsp_corr,
-    output logic                           rsp_uncorr,
+    output logic [                    3:0] rsp_corr,
+    output logic [                    3:0] rsp_uncorr,
     output logic                           wr_idle
 );
   import ibs_pkg::*;
@@ -165,8 +165,8 @@ module ibs_staging_pay #(
   pay_cw_t p2_cw;
   logic p3_valid;
   logic [AXI_DATA_W-1:0] p3_data;
-  logic p3_corr;
-  logic p3_uncorr;
+  logic [QUARTERS-1:0] p3_corr;
+  logic [QUARTERS-1:0] p3_uncorr;
   logic [QUARTERS-1:0] dec_corr;
   logic [QUARTERS-1:0] dec_uncorr;
   logic [AXI_DATA_W-1:0] dec_data;
@@ -199,8 +199,8 @@ module ibs_staging_pay #(
 
   always_ff @(posedge clk) begin
     p3_data   <= dec_data;
-    p3_corr   <= |dec_corr && !(|dec_uncorr);
-    p3_uncorr <= |dec_uncorr;
+    p3_corr   <= dec_corr;
+    p3_uncorr <= dec_uncorr;
     rsp_data  <= p3_data;
   end
 
@@ -210,15 +210,15 @@ module ibs_staging_pay #(
       p2_valid   <= 1'b0;
       p3_valid   <= 1'b0;
       rsp_valid  <= 1'b0;
-      rsp_corr   <= 1'b0;
-      rsp_uncorr <= 1'b0;
+      rsp_corr   <= '0;
+      rsp_uncorr <= '0;
     end else begin
       p1_valid   <= rd_valid;
       p2_valid   <= p1_valid;
       p3_valid   <= p2_valid;
       rsp_valid  <= p3_valid;
-      rsp_corr   <= p3_valid && p3_corr;
-      rsp_uncorr <= p3_valid && p3_uncorr;
+      rsp_corr   <= p3_valid ? p3_corr : '0;
+      rsp_uncorr <= p3_valid ? p3_uncorr : '0;
     end
   end
 

@@ -121,6 +121,7 @@ module tb_staging #(
   key_exp_t key_next;
   bit pay_next_err = 0;
   bit pay_next_corr = 0;
+  bit pay_lane_only = 0;
   bit pay_data_known = 1;
   int unsigned corr_events = 0;
   int unsigned uncorr_events = 0;
@@ -197,7 +198,18 @@ module tb_staging #(
                   "run %0d tag %0d rsp_err %b, expected %b", p.run, p.tag, pay.rsp_err, p.expect_err
                   ));
           end
-          if (!p.expect_err && pay.rsp_data !== p.data) begin
+          if (!p.expect_err && pay_lane_only) begin
+            logic [AXI_DATA_W-1:0] lane;
+            int unsigned bytes;
+            bytes = 16 << esz;
+            lane  = '0;
+            for (int unsigned b = 0; b < 8 * bytes; b++) begin
+              lane[8*bytes*(p.tag%entries_per_word())+b] = 1'b1;
+            end
+            if ((pay.rsp_data & lane) !== (p.data & lane)) begin
+              error($sformatf("run %0d tag %0d entry mismatch", p.run, p.tag));
+            end
+          end else if (!p.expect_err && pay.rsp_data !== p.data) begin
             error($sformatf("run %0d tag %0d payload mismatch", p.run, p.tag));
           end
           if (pay.rsp_offset !== RUN_LEN_W'(p.offset)) begin
@@ -1034,6 +1046,75 @@ module tb_staging #(
     $display("checked %0d seeds", seeds_seen.size());
   endtask
 
+  // A fault in one entry's quarters names that entry only, for 16- and 32-byte entries
+  task automatic ecc_lane_case(logic [1:0] size);
+    col_t c[4];
+    int unsigned n;
+    int unsigned run;
+    int unsigned target;
+    int unsigned word;
+    int unsigned quarter;
+    int unsigned bank;
+    int unsigned addr;
+    int unsigned corr_before;
+    int unsigned uncorr_before;
+    int unsigned reports_before;
+    chunk_t ch;
+    chunk_t list[$];
+
+    $display("payload ECC per entry, %0d-byte entries", 16 << size);
+    n = pick_cols(size, c);
+    new_job(size, n, c);
+    run = 77;
+    target = size == ESZ_16 ? 3 : 1;
+    ch = make_chunk(run, 3, 0, 4, 1);
+    avail_seen[run][1] = 1;
+    list = '{ch};
+    load(list);
+    consume(ch, 0);
+    repeat (20) @(negedge clk);
+
+    // Double flip in the target entry's first quarter, single flip in slot 0's quarter
+    word = word_of(2'(target));
+    quarter = size == ESZ_16 ? target : 2;
+    addr = ((run >> 3) << 3) | ((run % 4) << 1) | 1;
+    bank = ((run >> 2) % 2) * 4 + (word + run) % 4;
+    flip(bank, addr, 137 * quarter + 5);
+    flip(bank, addr, 137 * quarter + 90);
+    flip(bank, addr, 7);
+    corr_before = corr_events;
+    uncorr_before = uncorr_events;
+    reports_before = err_reports;
+
+    // Other entries of the word hold the damaged quarter, so only the entry's own bytes are compared
+    pay_lane_only = 1;
+    for (int unsigned slot = 0; slot < 4; slot++) begin
+      pay_next_err = slot == target;
+      read_payload(run, 1, slot);
+    end
+    pay_next_err = 0;
+    repeat (10) @(negedge clk);
+    pay_lane_only = 0;
+
+    if (corr_events - corr_before != 1) begin
+      error($sformatf("%0d corrected-word events, expected 1", corr_events - corr_before));
+    end
+    if (uncorr_events - uncorr_before != 1) begin
+      error($sformatf("%0d uncorrectable events, expected 1", uncorr_events - uncorr_before));
+    end
+    if (err_reports - reports_before != 1) begin
+      error($sformatf("%0d error reports, expected 1", err_reports - reports_before));
+    end else if (last_err.run != run || last_err.offset != 3 * 4 + target) begin
+      error($sformatf(
+            "error report run %0d offset %0d, expected run %0d offset %0d",
+            last_err.run,
+            last_err.offset,
+            run,
+            3 * 4 + target
+            ));
+    end
+  endtask
+
   // One beat in and one payload read out in every cycle with 16-byte entries
   task automatic rate_case();
     col_t c[4];
@@ -1187,6 +1268,8 @@ module tb_staging #(
     tight_case();
     backpressure_case();
     ecc_case();
+    ecc_lane_case(ESZ_16);
+    ecc_lane_case(ESZ_32);
     seed_case(ESZ_16);
     seed_case(ESZ_32);
     seed_case(ESZ_64);
