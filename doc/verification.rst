@@ -41,6 +41,10 @@ Test plan
      - ``dv/checkers/ibs_axi_chk.sv`` and ``ibs_axil_chk.sv`` in every top-level test
    * - SECDED on staging payload and key slots, corrected and uncorrectable
      - ``test-staging``, ``test-tree-ecc``
+   * - SECDED on the integrity checker's last-key table (``ORDER_ECC``)
+     - ``test-integrity``
+   * - Entry offsets in the records of ``IN_ORDER``, ``OUT_ORDER``, ``ORDER_ECC`` and ``PAY_ECC``, per-tile output order, resume seeds of both order checks
+     - ``test-integrity``, ``test-staging``, ``test-out-asm`` (unit benches only, the resume job is not built)
    * - SECDED on the fetch state and ID table (S1)
      - ``test-read``
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
