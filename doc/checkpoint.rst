@@ -1,33 +1,123 @@
 Checkpoint and resume
 =====================
 
-The checkpoint manager is not built yet. This page fixes the rules it will be
-built and tested to, beside the memory format in the interface specification.
+The checkpoint manager (``ibs_ckpt`` in ``rtl/ckpt``) keeps, for every run of
+the current job, how many entries are committed to the output and how many
+are covered by the input totals. When a job stops early, the job engine asks
+it to write these counts with a header to the checkpoint area. The memory
+format is in the interface specification.
+
+Commit queue
+------------
+
+The write manager passes every line it accepts for output to the manager
+(``ckpt_line``), with the run and entry offset of each entry, the entry count
+and the normalized key of the line's last entry. It marks the end of each
+output burst (``ckpt_close``) and pulses ``ckpt_commit`` for each burst whose
+B response is ``OKAY``, in issue order, until the first burst that fails or
+times out. The lines wait in the commit queue, an ``ibs_out_ram_fifo`` of
+1,024 words, until their burst is committed. A burst that is never committed
+leaves its lines in the queue, and they are dropped at the next job start.
+
+Each queue word holds one line in two SECDED codewords (entries, and count,
+burst end and key). The word is corrected on its way to the drain stage.
 
 Committed and arrived counts
----------------------------
+----------------------------
 
-Two tables of 256 lines of 512 bits hold the per-run counts for 4,096 runs, 16
-runs to a line. The committed-count table advances as output bursts are
-acknowledged, from the commit queue, at two entries per cycle or more. The
-arrived-count table has a write enable per 32-bit lane and is written when a
-chunk is added to the input totals, so it always equals the prefix that the
-totals cover. Both tables are read at one line per cycle when the checkpoint is
-written, so the counts take 512 beats.
+Both tables hold 4,096 counts of 32 bits as 256 lines of 16 lanes. Each lane
+is its own ``ibs_ram_1r1w`` of 256 words of 39 bits (32 data bits and 7 SECDED
+check bits), so every lane can be written at its own line in the same cycle.
+Run r is in lane ``r mod 16`` of line ``r / 16``.
+
+The committed count of a run is the offset of its last committed entry plus
+one, so the drain writes the count directly and never reads the table. The
+drain takes one queue word per cycle. An entry that a later entry of the same
+run overwrites within the word is skipped, and entries of different runs in
+the same lane are written in separate cycles. A word therefore drains in one
+cycle unless two of its runs share a lane.
+
+The arrived-count table is written from ``ibs_arrive_if``, one lane per pulse,
+with the new length of the run's counted prefix. Both tables are cleared by a
+sweep of 256 cycles after reset and after every job flush, during which
+``ckpt_idle`` is low, so the next job cannot start before the tables are
+zero.
+
+The table RAMs are at the paths below, below ``ibs_top``. A testbench can flip
+bits in the simulation model (``g_model.mem``) to plant errors. The data bits
+of a lane word are bits 31 to 0, the Hamming bits 37 to 32 and the overall
+parity bit 38.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Path
+     - Word
+   * - Committed counts, lane l
+     - ``u_ckpt.u_committed.g_lane[l].u_ram.g_model.mem[line]``
+     - 39 bits, run ``16 x line + l``
+   * - Arrived counts, lane l
+     - ``u_ckpt.u_arrived.g_lane[l].u_ram.g_model.mem[line]``
+     - 39 bits, run ``16 x line + l``
+   * - Commit queue
+     - ``u_ckpt.u_queue.u_ram.g_model.mem[slot]``
+     - Entries codeword (177 bits) above the line codeword (145 bits)
+
+Writing the checkpoint
+----------------------
+
+The job engine asks for a checkpoint after a drain, once every unit is idle,
+for a job that started and whose run table had no bad entry. It asks for a
+cleared checkpoint when the end-of-job count or checksum check fails. The
+manager then works through these steps:
+
+1. It drains the commit queue until every committed burst has reached the
+   committed-count table.
+2. It writes the header as one 4-beat burst at ``ckpt_addr``.
+3. It reads both tables at one line per cycle and writes them as 128 bursts
+   of 4 beats, committed counts first.
+4. It waits for the B response of every burst and reports ``write_done``.
+
+The header's totals are the write manager's acknowledged ``out_count`` and
+``out_sum`` and the read scheduler's ``in_count`` and ``in_sum``. The last
+committed pair is the key and run of the last entry of the last committed
+burst. A cleared checkpoint keeps the descriptor copy, the magic and flag [0]
+and writes every other field and count as 0.
+
+Checkpoint bursts go out through the job engine's record port with AWID 1.
+The record flag [0] and ``CKPT_INFO.WRITTEN`` are set when every burst had an
+``OKAY`` response and every table word could be read. ``CKPT_WRITTEN`` counts
+these checkpoints.
+
+Errors
+------
+
+A corrected word in the queue or in a table raises ``ckpt_corr``, and an
+uncorrectable word raises ``ckpt_uncorr``. An uncorrectable queue word is
+reported as ``CKPT_ECC`` with run 0, which stops the job, and the checkpoint is
+then written cleared because the committed counts are no longer known. An
+uncorrectable table word is reported as ``CKPT_ECC`` with the first run of
+its line. The table is read only while a checkpoint is written, when the job
+has already stopped, so the report is counted but the record keeps the first
+fault. The manager then rewrites header beat 1 with flag [0] clear after the
+tables, so a resume rejects the checkpoint with ``CKPT_BAD``.
 
 Budget
 ------
 
 The checkpoint must be written, and the block idle, within 4,096 cycles of the
-last outstanding AXI response.
+last outstanding AXI response. ``CKPT_CYCLES`` holds the time of the last
+stopped job, counted from the first cycle of the drain in which every unit is
+idle to the B response of its completion record.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cycles
-   * - Drain a full commit queue of 2,048 entries at two per cycle
-     - 1,024
+   * - Drain a full commit queue of 2,048 entries (one lane per entry at worst)
+     - 2,048
    * - Header and count lines (4 + 512 beats)
      - 516
    * - B response of the last checkpoint burst (memory model latency)
@@ -35,24 +125,44 @@ last outstanding AXI response.
    * - Error and completion records and their B response
      - about 560
    * - Total
-     - about 2,600
+     - about 3,600
 
-The commit-queue drain and the count writes overlap only where the table line
-being written has no pending update, so the figure above assumes no overlap.
-
-Special cases
+Run formation
 -------------
-
-A job whose end-of-job count or checksum check fails writes a checkpoint with
-every committed count, every arrived count, the input totals and the last
-committed pair set to zero, so a resume recounts every input entry.
 
 A run-formation job checkpoints the last fully committed tile boundary
 (``tiles_done``) with the input and output totals at that boundary. Per-run
 committed counts cannot describe a partly merged tile, because a leaf holds
 sorted keys of a tile rather than a run in memory. A resume forms the tile
-after the boundary again from its start.
+after the boundary again from its start. The header takes ``tiles_done`` from
+``job.seed``, and the run former is to supply the boundary totals.
 
-Write responses of the checkpoint and of the records use AWID 1, so a lost B
-on the output AWID never holds them back. A write that times out stays in the
-issue-order queue of its AWID marked stale, and its late B is dropped.
+Verification
+------------
+
+``make test-ckpt`` runs the unit testbench ``dv/unit/ckpt/tb_ckpt.sv`` with
+the bound checker ``dv/checkers/ibs_ckpt_chk.sv``. A reference model in the
+testbench applies each committed burst's entries and compares the whole
+written image (header, 4,096 committed and 4,096 arrived counts) with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - Commit order and B error
+     - 60 random bursts over 64 runs, commits interleaved with pushes, then 15 bursts left uncommitted as after a failed B response
+   * - Burst closed at the end of the stream
+     - The final burst closed without a line
+   * - Drain rate
+     - 64 bursts of lines with four lanes each, at least two entries per drain cycle, and the table beats at one per cycle (``MEASURE ckpt_drain_entries_per_cycle``, ``MEASURE ckpt_table_beat_cycles``)
+   * - Lane conflicts
+     - Runs sharing a lane and entries overwritten within a line
+   * - Cleared checkpoint
+     - Every count, total and pair zero, flag [0] set
+   * - Burst error
+     - A checkpoint burst with an error response gives no ``write_ok`` and no ``ckpt_written``
+   * - SECDED
+     - One flipped bit in a committed-count word and in two queue words is corrected, two flipped bits in an arrived-count word give ``CKPT_ECC`` with run 192 and flag [0] clear, and two in a queue word give ``CKPT_ECC`` with run 0 and a cleared checkpoint
+   * - Reset in mid-write
+     - Reset after 100 table beats, then the sweep and a clean checkpoint

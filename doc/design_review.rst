@@ -31,7 +31,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - None yet. The checkpoint manager and resume job are not built.
+     - ``test-ckpt`` for the checkpoint image. The resume job is not built, so no test covers the seeding.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -76,7 +76,7 @@ the test or run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``). The commit queue waits for the checkpoint manager.
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate)
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
@@ -96,12 +96,12 @@ the test or run that covers it, or says that none exists yet.
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
      - A failed end-of-job check also clears every arrived count, the input totals and the last committed pair.
-     - None yet. The rule is in the interface specification and the checkpoint manager is not built.
+     - ``test-ckpt`` (cleared checkpoint), ``test-job`` (count and checksum mismatch ask for a cleared checkpoint). A resume after it waits for the resume job.
    * - S5
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - None yet. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.
+     - ``test-ckpt`` (table beats at one per cycle, arrived counts in every image). The read scheduler does not drive ``ibs_arrive_if`` yet, so the top-level arrived counts are 0.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. A run's payload half is released only when its last entry leaves the root, about 9,700 cycles after its key entered the tree, so a run holds at most eight entries between read and output while about 2.4 of them sit in the tree. Leaves run dry often enough that the merge rate stays near 0.96.
      - major

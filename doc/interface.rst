@@ -415,6 +415,8 @@ Where requests meet
      - As ``ABORT``, but ``CTRL.ENABLE`` stays set and the next descriptor is fetched.
    * - A fatal fault while a drain is in progress
      - The first fault is recorded. Later faults of the same job are counted only.
+   * - ``ABORT`` or ``PREEMPT`` after a job has stopped (during its drain, checkpoint write or records)
+     - Ignored. The job completes with its first stop, ``CTRL.ENABLE`` is unchanged, and the checkpoint is written in full.
    * - Two units report a fatal fault in the same cycle
      - The lower unit code is recorded.
    * - Write to a ring ``BASE`` or ``SIZE`` register while ``CTRL.ENABLE`` or ``STATUS.BUSY`` is set
@@ -948,9 +950,20 @@ of the uninterrupted job.
 A job stopped before its loaded checkpoint has passed its check writes no new
 checkpoint, and its records set flag [1].
 
-These rules cover the checkpoint manager and the resume job, which are not in
-this build yet. A merge job that ends early in this build writes no
-checkpoint, and its records have flags 0.
+A stopped job writes its checkpoint when it was started and no run-table
+entry failed its check, also when it stopped while the run table was still
+being read, because a resume checks the whole table again. A job that fails
+with ``DESC_BAD``, ``RUN_BAD`` or a failed descriptor read writes none.
+
+When a count-table word is uncorrectable while the checkpoint is written, the
+block writes the rest of the checkpoint and then rewrites header bytes 0x040
+to 0x07F with flag [0] clear, so a resume fails with ``CKPT_BAD``. The record
+keeps the job's first fault and its flag [0] is clear. An uncorrectable
+commit-queue word stops the job with ``CKPT_ECC`` (run 0), and the checkpoint
+is written cleared as after a failed end-of-job check.
+
+The resume job is not in this build yet. A resume descriptor that passes its
+checks completes with ``UNSUPPORTED``.
 
 Performance targets
 -------------------

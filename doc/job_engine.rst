@@ -117,7 +117,8 @@ already been loaded, and the failing run and every later run are not.
 Stopping a job
 --------------
 
-A job stops on the first of these events: a report on any ``err_*`` port,
+A job stops on the first of these events: a report on any ``err_*`` port
+(the checkpoint manager's ``err_ckpt`` included),
 a bad run-table entry, ``CTRL.ABORT`` or ``CTRL.PREEMPT``. When several
 arrive in the same cycle, the lowest unit code wins, and the engine's own
 events (unit 1) win over every port. Later events of the same job are
@@ -135,6 +136,15 @@ four cycles, so every unit has seen ``job.stop`` before its idle flag is
 trusted and a read scheduler report that trails a failed control read is
 still recorded. ``STATUS.DRAINING`` is set during this wait.
 
+A job that was started and had no bad run-table entry then pulses
+``ckpt_write_req`` and waits for ``ckpt_write_done`` with
+``CKPT_INFO.WRITING`` set. A job whose end-of-job count or checksum check
+fails asks for a cleared checkpoint (``ckpt_write_clear``) in the same way.
+During the checkpoint the record port carries the checkpoint manager's
+bursts and their ``done`` and ``err`` go to it alone. The records follow.
+``CKPT_CYCLES`` takes the cycles from the first drain cycle with every unit
+idle to the completion record's response.
+
 Commands are taken from the descriptor fetch onwards and are ignored while
 ``job.out_done`` is high. An abort during the descriptor fetch completes the
 job as aborted once the descriptor has arrived, without a start. Error
@@ -150,8 +160,9 @@ drain ends, the record has unit 2 and code 0.
 Records
 -------
 
-Records follow the layout of the interface specification. ``flags`` is 0
-because this build writes no checkpoint. The totals come from ``job.in_*``
+Records follow the layout of the interface specification. ``flags`` [0] is
+set when the job wrote a checkpoint that the checkpoint manager reported as
+written, and [1] is 0 because this build has no resume job. The totals come from ``job.in_*``
 and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
 counts from the descriptor read request to the cycle in which the record is
 presented.

@@ -4,6 +4,7 @@
 -f rtl/staging.f
 -f rtl/tree.f
 -f rtl/out.f
+-f rtl/ckpt.f
 -f rtl/job.f
 -f rtl/csr.f
 rtl/top/ibs_top.sv

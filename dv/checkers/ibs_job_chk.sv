@@ -28,7 +28,8 @@ module ibs_job_chk (
     input logic rec_ready,
     input logic [ibs_pkg::AXI_ADDR_W-1:0] rec_addr,
     input logic [2:0] rec_beats,
-    input logic rec_last
+    input logic rec_last,
+    input logic ckpt_writing
 );
 
   localparam int unsigned PENDING_W = $clog2(ibs_pkg::CTRL_TAGS + 1);
@@ -103,7 +104,7 @@ module ibs_job_chk (
   ));
   rec_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid |-> rec_beats == 3'd1 && rec_last && rec_addr[5:0] == '0);
+      rec_valid && !ckpt_writing |-> rec_beats == 3'd1 && rec_last && rec_addr[5:0] == '0);
 
   // Job control
   start_when_idle :
@@ -149,5 +150,6 @@ bind ibs_job_engine ibs_job_chk u_job_chk (
     .rec_ready(rec.ready),
     .rec_addr(rec.addr),
     .rec_beats(rec.beats),
-    .rec_last(rec.last)
+    .rec_last(rec.last),
+    .ckpt_writing(csr.ckpt_info[3])
 );

@@ -50,6 +50,7 @@ module ibs_csr #(
   localparam logic [11:0] REG_FIRST_WRITE = 12'h1A0;
   localparam logic [11:0] REG_TREE_DEFER = 12'h1A4;
   localparam logic [11:0] REG_CKPT_WRITTEN = 12'h1A8;
+  localparam logic [11:0] REG_CKPT_CYCLES = 12'h1AC;
   localparam logic [11:0] REG_RF_TILES = 12'h1B0;
   localparam logic [11:0] REG_CNT_LAST = REG_CNT_BASE + 12'(4 * (ERR_COUNTERS - 1));
 
@@ -98,6 +99,7 @@ module ibs_csr #(
   logic first_write_timing;
   logic [31:0] tree_defer;
   logic [31:0] ckpt_written;
+  logic [31:0] ckpt_cycles;
   logic [31:0] rf_tiles;
 
   // Write channel
@@ -381,6 +383,7 @@ module ibs_csr #(
       first_write_timing <= 1'b0;
       tree_defer <= '0;
       ckpt_written <= '0;
+      ckpt_cycles <= '0;
       rf_tiles <= '0;
     end else begin
       if (write_any && write_addr == REG_JOBS_DONE) begin
@@ -441,6 +444,12 @@ module ibs_csr #(
         ckpt_written <= '0;
       end else if (evt.ckpt_written) begin
         ckpt_written <= ckpt_written + 32'd1;
+      end
+
+      if (write_any && write_addr == REG_CKPT_CYCLES) begin
+        ckpt_cycles <= '0;
+      end else if (csr.ckpt_cycles_valid) begin
+        ckpt_cycles <= csr.ckpt_cycles;
       end
 
       if (write_any && write_addr == REG_RF_TILES) begin
@@ -509,6 +518,8 @@ module ibs_csr #(
         REG_FIRST_WRITE: read_value = first_write;
         REG_TREE_DEFER: read_value = tree_defer;
         REG_CKPT_WRITTEN: read_value = ckpt_written;
+        REG_CKPT_CYCLES: read_value = ckpt_cycles;
+        REG_CKPT_INFO: read_value = {28'd0, csr.ckpt_info};
         REG_RF_TILES: read_value = rf_tiles;
         default: read_value = '0;
       endcase

@@ -18,12 +18,22 @@ module ibs_job_engine
     ibs_err_if.dst err_tree,
     ibs_err_if.dst err_out,
     ibs_err_if.dst err_int,
-    ibs_err_if.dst err_wr
+    ibs_err_if.dst err_wr,
+    ibs_err_if.dst err_ckpt,
+
+    // Checkpoint writes
+    ibs_rec_wr_if.wr ckpt_rec,
+    output logic ckpt_write_req,
+    output logic ckpt_write_clear,
+    output logic [AXI_DATA_W-1:0] ckpt_desc,
+    input logic ckpt_write_done,
+    input logic ckpt_write_ok
 );
 
   localparam int unsigned RUN_COUNT_W = LEVELS + 1;
   localparam int unsigned CTRL_PENDING_W = $clog2(CTRL_TAGS + 1);
-  localparam int unsigned ERR_PORTS = 6;
+  localparam int unsigned ERR_PORTS = 7;
+  localparam int unsigned ERR_PICK = 8;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -36,6 +46,7 @@ module ibs_job_engine
     S_DRAIN,
     S_COMPARE,
     S_VERDICT,
+    S_CKPT,
     S_RECORD,
     S_FLUSH
   } state_e;
@@ -75,8 +86,9 @@ module ibs_job_engine
   // Stop capture
   err_t err_in[ERR_PORTS];
   err_t err_q[ERR_PORTS];
-  err_t pair_pick[3];
-  err_t pair_join;
+  err_t err_padded[ERR_PICK];
+  err_t pair_pick[ERR_PICK/2];
+  err_t pair_join[ERR_PICK/4];
   err_t err_pick;
   err_t err_first;
   reason_t reason;
@@ -91,6 +103,13 @@ module ibs_job_engine
   logic all_idle;
   logic [1:0] out_done_q;
   logic [3:0] drain_age;
+  logic table_failed;
+
+  // Checkpoint
+  logic ckpt_written;
+  logic stop_timing;
+  logic [31:0] stop_cycles;
+  ibs_rec_wr_if record_rec ();
 
   // End-of-job compare and records
   logic count_eq;
@@ -142,7 +161,7 @@ module ibs_job_engine
       .fetch(desc_fetch),
       .fetch_addr(csr.sq_base + AXI_ADDR_W'({sq_head, 6'd0})),
       .esz(job.cfg.esz),
-      .num_runs(job.cfg.num_runs),
+      .num_runs(RUN_COUNT_W'(job.cfg.num_runs)),
       .table_base(job.cfg.src_addr),
       .table_start(table_start),
       .active(load_active),
@@ -162,6 +181,7 @@ module ibs_job_engine
   assign err_in[3] = err_out.err;
   assign err_in[4] = err_wr.err;
   assign err_in[5] = err_int.err;
+  assign err_in[6] = err_ckpt.err;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ERR_PORTS; i++) begin
@@ -175,22 +195,29 @@ module ibs_job_engine
 
   // Pick the lowest unit code over two register stages
   always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      if (err_q[2*i].valid && (!err_q[2*i+1].valid || err_q[2*i].unit <= err_q[2*i+1].unit)) begin
-        pair_pick[i] = err_q[2*i];
+    for (int i = 0; i < ERR_PICK; i++) begin
+      err_padded[i] = i < ERR_PORTS ? err_q[i] : '0;
+    end
+    for (int i = 0; i < ERR_PICK / 2; i++) begin
+      if (err_padded[2*i].valid && (!err_padded[2*i+1].valid
+          || err_padded[2*i].unit <= err_padded[2*i+1].unit)) begin
+        pair_pick[i] = err_padded[2*i];
       end else begin
-        pair_pick[i] = err_q[2*i+1];
+        pair_pick[i] = err_padded[2*i+1];
       end
     end
-    if (pair_pick[0].valid && (!pair_pick[1].valid || pair_pick[0].unit <= pair_pick[1].unit)) begin
-      pair_join = pair_pick[0];
-    end else begin
-      pair_join = pair_pick[1];
+    for (int i = 0; i < ERR_PICK / 4; i++) begin
+      if (pair_pick[2*i].valid && (!pair_pick[2*i+1].valid
+          || pair_pick[2*i].unit <= pair_pick[2*i+1].unit)) begin
+        pair_join[i] = pair_pick[2*i];
+      end else begin
+        pair_join[i] = pair_pick[2*i+1];
+      end
     end
-    if (pair_join.valid && (!pair_pick[2].valid || pair_join.unit <= pair_pick[2].unit)) begin
-      err_pick = pair_join;
+    if (pair_join[0].valid && (!pair_join[1].valid || pair_join[0].unit <= pair_join[1].unit)) begin
+      err_pick = pair_join[0];
     end else begin
-      err_pick = pair_pick[2];
+      err_pick = pair_join[1];
     end
   end
 
@@ -226,9 +253,10 @@ module ibs_job_engine
   ibs_job_record u_record (
       .clk(clk),
       .rst_n(rst_n),
-      .rec(rec),
+      .rec(record_rec.src),
       .request(state == S_RECORD),
       .reason(reason),
+      .flags({6'd0, 1'b0, ckpt_written}),
       .tag(desc.tag),
       .opcode(desc.opcode),
       .cycles(cycles),
@@ -251,6 +279,20 @@ module ibs_job_engine
   assign job_failed_end = reason.valid;
   assign job.seed = '0;
 
+  // Hand the record port to the checkpoint writer while it runs
+  assign rec.valid = state == S_CKPT ? ckpt_rec.valid : record_rec.valid;
+  assign rec.addr = state == S_CKPT ? ckpt_rec.addr : record_rec.addr;
+  assign rec.data = state == S_CKPT ? ckpt_rec.data : record_rec.data;
+  assign rec.beats = state == S_CKPT ? ckpt_rec.beats : record_rec.beats;
+  assign rec.last = state == S_CKPT ? ckpt_rec.last : record_rec.last;
+  assign ckpt_rec.ready = state == S_CKPT && rec.ready;
+  assign ckpt_rec.done = state == S_CKPT && rec.done;
+  assign ckpt_rec.err = state == S_CKPT && rec.err;
+  assign record_rec.ready = state != S_CKPT && rec.ready;
+  assign record_rec.done = state != S_CKPT && rec.done;
+  assign record_rec.err = state != S_CKPT && rec.err;
+  assign ckpt_desc = AXI_DATA_W'(desc);
+
   // Main sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -265,6 +307,13 @@ module ibs_job_engine
       out_done_q <= '0;
       err_first <= '0;
       drain_age <= '0;
+      table_failed <= 1'b0;
+      ckpt_written <= 1'b0;
+      ckpt_write_req <= 1'b0;
+      ckpt_write_clear <= 1'b0;
+      stop_timing <= 1'b0;
+      stop_cycles <= '0;
+      csr.ckpt_cycles_valid <= 1'b0;
       job.start <= 1'b0;
       job.stop <= 1'b0;
       job.flush <= 1'b0;
@@ -287,8 +336,11 @@ module ibs_job_engine
       csr.eq_dropped <= 1'b0;
       csr.job_good <= 1'b0;
       csr.job_failed <= 1'b0;
+      csr.ckpt_cycles_valid <= 1'b0;
+      ckpt_write_req <= 1'b0;
 
-      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle;
+      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle
+          && job.ckpt_idle;
       out_done_q <= {out_done_q[0], job.out_done};
       err_first <= err_pick;
       drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
@@ -306,6 +358,17 @@ module ibs_job_engine
       end
       if (capture && capture_abort) begin
         csr.enable_clr <= 1'b1;
+      end
+      if (capture && own_event.valid && own_event.code == ERR_RUN_BAD) begin
+        table_failed <= 1'b1;
+      end
+
+      // Time a stop from the first cycle with every unit idle to the last record
+      if (state == S_DRAIN && (!all_idle || !stop_timing)) begin
+        stop_timing <= 1'b1;
+        stop_cycles <= '0;
+      end else if (stop_timing) begin
+        stop_cycles <= stop_cycles + 32'd1;
       end
 
       if (state == S_RUN && ctrl.rsp_valid && ctrl.rsp_err) begin
@@ -328,8 +391,9 @@ module ibs_job_engine
       unique case (state)
         S_IDLE: begin
           if (desc_fetch) begin
+            ckpt_written <= 1'b0;
             cycles <= '0;
-            state  <= S_FETCH;
+            state <= S_FETCH;
           end
         end
 
@@ -406,7 +470,13 @@ module ibs_job_engine
             if (!reason.valid && !capture) begin
               reason <= '{1'b1, ST_FAILED, UNIT_READ, ERR_NONE, 32'd0, 32'd0};
             end
-            state <= S_RECORD;
+            if (started && !table_failed) begin
+              ckpt_write_req <= 1'b1;
+              ckpt_write_clear <= 1'b0;
+              state <= S_CKPT;
+            end else begin
+              state <= S_RECORD;
+            end
           end
         end
 
@@ -422,11 +492,27 @@ module ibs_job_engine
           end else if (!sum_eq) begin
             reason <= '{1'b1, ST_FAILED, UNIT_INTEGRITY, ERR_CHECKSUM, 32'd0, 32'd0};
           end
-          state <= S_RECORD;
+          if (!count_eq || !sum_eq) begin
+            ckpt_write_req <= 1'b1;
+            ckpt_write_clear <= 1'b1;
+            state <= S_CKPT;
+          end else begin
+            state <= S_RECORD;
+          end
+        end
+
+        S_CKPT: begin
+          if (ckpt_write_done) begin
+            ckpt_written <= ckpt_write_ok;
+            state <= S_RECORD;
+          end
         end
 
         S_RECORD: begin
           if (records_done) begin
+            stop_timing <= 1'b0;
+            csr.ckpt_cycles_valid <= stop_timing;
+            csr.ckpt_cycles <= stop_cycles + 32'd1;
             csr.job_good <= !job_failed_end;
             csr.job_failed <= job_failed_end;
             job.flush <= 1'b1;
@@ -438,6 +524,7 @@ module ibs_job_engine
           job.stop <= 1'b0;
           started <= 1'b0;
           read_failed <= 1'b0;
+          table_failed <= 1'b0;
           reason <= '0;
           csr.cur_opcode <= '0;
           csr.cur_tag <= '0;
@@ -457,6 +544,7 @@ module ibs_job_engine
   assign csr.busy = state != S_IDLE;
   assign csr.draining = state == S_DRAIN;
   assign csr.cq_full_wait = cq_wait;
+  assign csr.ckpt_info = {state == S_CKPT, 1'b0, 1'b0, ckpt_written};
   assign csr.sq_head = sq_head;
   assign csr.cq_tail = cq_tail;
   assign csr.eq_tail = eq_tail;

@@ -11,6 +11,7 @@ module ibs_job_record
     // Record contents
     input logic request,
     input reason_t reason,
+    input logic [7:0] flags,
     input logic [15:0] tag,
     input logic [7:0] opcode,
     input logic [63:0] cycles,
@@ -58,6 +59,7 @@ module ibs_job_record
     record.code = reason.code;
     record.run = reason.run;
     record.offset = reason.offset;
+    record.flags = flags;
     record.cycles = cycles;
     if (started) begin
       record.out_count = out_count;

@@ -8,6 +8,9 @@ module ibs_write_mgr (
     ibs_rec_wr_if.wr rec,
     ibs_err_if.src err,
     output ibs_pkg::evt_t evt,
+    output logic ckpt_line,
+    output logic ckpt_close,
+    output logic ckpt_commit,
     output logic [ibs_pkg::AXI_ID_W-1:0] m_axi_wr_awid,
     output logic [ibs_pkg::AXI_ADDR_W-1:0] m_axi_wr_awaddr,
     output logic [7:0] m_axi_wr_awlen,
@@ -480,6 +483,11 @@ module ibs_write_mgr (
       .outstanding   (rec_outstanding),
       .live          (rec_live)
   );
+
+  // Feed the checkpoint commit queue
+  assign ckpt_line   = line_keep;
+  assign ckpt_close  = close_burst;
+  assign ckpt_commit = out_retire && out_okay && !failed && active;
 
   // Commit acknowledged bursts until the first failure
   always_ff @(posedge clk) begin

@@ -100,6 +100,9 @@ module ibs_top
   ibs_err_if out_err ();
   ibs_err_if integrity_err ();
   ibs_err_if write_err ();
+  ibs_err_if ckpt_err ();
+  ibs_rec_wr_if ckpt_record_link ();
+  ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
 
   evt_t read_evt;
   evt_t staging_evt;
@@ -107,14 +110,30 @@ module ibs_top
   evt_t out_evt;
   evt_t integrity_evt;
   evt_t write_evt;
+  evt_t ckpt_evt;
   evt_t all_evt;
 
+  // Checkpoint feed and requests
+  logic ckpt_line;
+  logic ckpt_close;
+  logic ckpt_commit;
+  logic ckpt_write_req;
+  logic ckpt_write_clear;
+  logic [AXI_DATA_W-1:0] ckpt_desc;
+  logic ckpt_write_done;
+  logic ckpt_write_ok;
+
   // Gather counter events
-  assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt;
+  assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt
+      | ckpt_evt;
 
   // Units not in this build report idle
-  assign job_link.ckpt_idle = 1'b1;
   assign job_link.rf_idle = 1'b1;
+
+  // Arrived counts until the read scheduler drives them
+  assign arrive_link.valid = 1'b0;
+  assign arrive_link.run = '0;
+  assign arrive_link.count = '0;
 
   // Registers
   ibs_csr #(
@@ -164,7 +183,43 @@ module ibs_top
       .err_tree(tree_err.dst),
       .err_out(out_err.dst),
       .err_int(integrity_err.dst),
-      .err_wr(write_err.dst)
+      .err_wr(write_err.dst),
+      .err_ckpt(ckpt_err.dst),
+      .ckpt_rec(ckpt_record_link.wr),
+      .ckpt_write_req(ckpt_write_req),
+      .ckpt_write_clear(ckpt_write_clear),
+      .ckpt_desc(ckpt_desc),
+      .ckpt_write_done(ckpt_write_done),
+      .ckpt_write_ok(ckpt_write_ok)
+  );
+
+  // Checkpoints
+  ibs_ckpt #(
+      .LEVELS(LEVELS)
+  ) u_ckpt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.ckpt),
+      .arrive(arrive_link.ckpt),
+      .line_push(ckpt_line),
+      .line_count(checked_link.count),
+      .line_runs(checked_link.runs),
+      .line_offsets(checked_link.offsets),
+      .line_key(checked_link.key),
+      .burst_close(ckpt_close),
+      .burst_commit(ckpt_commit),
+      .write_req(ckpt_write_req),
+      .write_clear(ckpt_write_clear),
+      .desc_line(ckpt_desc),
+      .out_count(job_link.out_count),
+      .out_sum(job_link.out_sum),
+      .in_count(job_link.in_count),
+      .in_sum(job_link.in_sum),
+      .write_done(ckpt_write_done),
+      .write_ok(ckpt_write_ok),
+      .rec(ckpt_record_link.src),
+      .err(ckpt_err.src),
+      .evt(ckpt_evt)
   );
 
   // Read side
@@ -266,6 +321,9 @@ module ibs_top
       .rec(record_link.wr),
       .err(write_err.src),
       .evt(write_evt),
+      .ckpt_line(ckpt_line),
+      .ckpt_close(ckpt_close),
+      .ckpt_commit(ckpt_commit),
       .m_axi_wr_awid(m_axi_wr_awid),
       .m_axi_wr_awaddr(m_axi_wr_awaddr),
       .m_axi_wr_awlen(m_axi_wr_awlen),

@@ -12,6 +12,9 @@ module ibs_csr_lint (
     input logic [15:0] sq_head,
     input logic [15:0] cq_tail,
     input logic [15:0] eq_tail,
+    input logic [3:0] ckpt_info,
+    input logic [31:0] ckpt_cycles,
+    input logic ckpt_cycles_valid,
     input logic job_start,
     input logic enable_clr,
     input logic cq_written,
@@ -54,6 +57,9 @@ module ibs_csr_lint (
   assign csr_bus.sq_head = sq_head;
   assign csr_bus.cq_tail = cq_tail;
   assign csr_bus.eq_tail = eq_tail;
+  assign csr_bus.ckpt_info = ckpt_info;
+  assign csr_bus.ckpt_cycles = ckpt_cycles;
+  assign csr_bus.ckpt_cycles_valid = ckpt_cycles_valid;
   assign csr_bus.job_start = job_start;
   assign csr_bus.enable_clr = enable_clr;
   assign csr_bus.cq_written = cq_written;

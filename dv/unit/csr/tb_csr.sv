@@ -153,6 +153,9 @@ module tb_csr;
     csr_bus.eq_dropped = 1'b0;
     csr_bus.job_good = 1'b0;
     csr_bus.job_failed = 1'b0;
+    csr_bus.ckpt_info = '0;
+    csr_bus.ckpt_cycles = '0;
+    csr_bus.ckpt_cycles_valid = 1'b0;
   endtask
 
   task automatic reset_dut(input int cycles);
@@ -392,6 +395,23 @@ module tb_csr;
     read_check(REG_SQ_HEAD, 32'h11);
     read_check(REG_CQ_TAIL, 32'h22);
     read_check(REG_EQ_TAIL, 32'h33);
+
+    // Checkpoint status and the stop-to-record time
+    $display("checking CKPT_INFO and CKPT_CYCLES");
+    csr_bus.ckpt_info = 4'b1001;
+    axil_write(REG_CKPT_INFO, 32'h0);
+    read_check(REG_CKPT_INFO, 32'h9, "CKPT_INFO mirrors the engine");
+    csr_bus.ckpt_info = '0;
+    read_check(12'h1AC, 32'h0, "CKPT_CYCLES after reset");
+    @(negedge clk);
+    csr_bus.ckpt_cycles = 32'd2345;
+    csr_bus.ckpt_cycles_valid = 1'b1;
+    @(negedge clk);
+    csr_bus.ckpt_cycles_valid = 1'b0;
+    csr_bus.ckpt_cycles = 32'd7;
+    read_check(12'h1AC, 32'd2345, "CKPT_CYCLES holds the last stop");
+    axil_write(12'h1AC, 32'h1);
+    read_check(12'h1AC, 32'h0, "CKPT_CYCLES cleared by a write");
     read_check(REG_STATUS, 32'h0);
     axil_write(12'h0FC, 32'hFFFF_FFFF);
     read_check(12'h0FC, 32'h0, "unlisted after write");

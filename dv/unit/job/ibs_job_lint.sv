@@ -57,7 +57,24 @@ module ibs_job_lint
     output logic rec_last,
     input logic rec_done,
     input logic rec_err,
-    input err_t [5:0] errors
+    input err_t [6:0] errors,
+    output logic ckpt_write_req,
+    output logic ckpt_write_clear,
+    output logic [AXI_DATA_W-1:0] ckpt_desc,
+    input logic ckpt_write_done,
+    input logic ckpt_write_ok,
+    input logic ckpt_rec_valid,
+    input logic [AXI_ADDR_W-1:0] ckpt_rec_addr,
+    input logic [AXI_DATA_W-1:0] ckpt_rec_data,
+    input logic [2:0] ckpt_rec_beats,
+    input logic ckpt_rec_last,
+    output logic ckpt_rec_ready,
+    output logic ckpt_rec_done,
+    output logic ckpt_rec_err,
+    input logic ckpt_idle,
+    output logic [3:0] ckpt_info,
+    output logic [31:0] ckpt_cycles,
+    output logic ckpt_cycles_valid
 );
 
   ibs_csr_if csr_bus ();
@@ -71,6 +88,8 @@ module ibs_job_lint
   ibs_err_if err_out ();
   ibs_err_if err_int ();
   ibs_err_if err_wr ();
+  ibs_err_if err_ckpt ();
+  ibs_rec_wr_if ckpt_rec_bus ();
 
   // Register side
   assign csr_bus.enable = enable;
@@ -106,6 +125,8 @@ module ibs_job_lint
   assign job_bus.tree_idle = unit_idle[2];
   assign job_bus.out_idle = unit_idle[3];
   assign job_bus.wr_idle = unit_idle[4];
+  assign job_bus.ckpt_idle = ckpt_idle;
+  assign job_bus.rf_idle = 1'b1;
   assign job_bus.out_done = out_done;
   assign job_bus.in_count = in_count;
   assign job_bus.in_sum = in_sum;
@@ -154,6 +175,20 @@ module ibs_job_lint
   assign err_out.err = errors[3];
   assign err_int.err = errors[4];
   assign err_wr.err = errors[5];
+  assign err_ckpt.err = errors[6];
+
+  // Checkpoint side
+  assign ckpt_rec_bus.valid = ckpt_rec_valid;
+  assign ckpt_rec_bus.addr = ckpt_rec_addr;
+  assign ckpt_rec_bus.data = ckpt_rec_data;
+  assign ckpt_rec_bus.beats = ckpt_rec_beats;
+  assign ckpt_rec_bus.last = ckpt_rec_last;
+  assign ckpt_rec_ready = ckpt_rec_bus.ready;
+  assign ckpt_rec_done = ckpt_rec_bus.done;
+  assign ckpt_rec_err = ckpt_rec_bus.err;
+  assign ckpt_info = csr_bus.ckpt_info;
+  assign ckpt_cycles = csr_bus.ckpt_cycles;
+  assign ckpt_cycles_valid = csr_bus.ckpt_cycles_valid;
 
   ibs_job_engine #(
       .LEVELS(LEVELS)
@@ -170,7 +205,14 @@ module ibs_job_lint
       .err_tree(err_tree.dst),
       .err_out(err_out.dst),
       .err_int(err_int.dst),
-      .err_wr(err_wr.dst)
+      .err_wr(err_wr.dst),
+      .err_ckpt(err_ckpt.dst),
+      .ckpt_rec(ckpt_rec_bus.wr),
+      .ckpt_write_req(ckpt_write_req),
+      .ckpt_write_clear(ckpt_write_clear),
+      .ckpt_desc(ckpt_desc),
+      .ckpt_write_done(ckpt_write_done),
+      .ckpt_write_ok(ckpt_write_ok)
   );
 
 endmodule

@@ -23,6 +23,9 @@ module tb_job;
   localparam int unsigned PORT_OUT = 3;
   localparam int unsigned PORT_INT = 4;
   localparam int unsigned PORT_WR = 5;
+  localparam int unsigned PORT_CKPT = 6;
+  localparam int unsigned ERR_PORTS = 7;
+  localparam int unsigned CKPT_WRITE_CYCLES = 40;
 
   typedef struct {
     int unsigned port;
@@ -61,7 +64,16 @@ module tb_job;
   ibs_err_if err_out ();
   ibs_err_if err_int ();
   ibs_err_if err_wr ();
-  err_t err_drive[6];
+  ibs_err_if err_ckpt ();
+  ibs_rec_wr_if ckpt_rec_bus ();
+  logic ckpt_write_req;
+  logic ckpt_write_clear;
+  logic [511:0] ckpt_desc;
+  logic ckpt_write_done = 1'b0;
+  logic ckpt_write_ok = 1'b0;
+  int unsigned ckpt_requests = 0;
+  int unsigned ckpt_clears = 0;
+  err_t err_drive[ERR_PORTS];
   bit rd_fault_request = 1'b0;
 
   assign err_rd.err   = err_drive[PORT_RD];
@@ -70,6 +82,7 @@ module tb_job;
   assign err_out.err  = err_drive[PORT_OUT];
   assign err_int.err  = err_drive[PORT_INT];
   assign err_wr.err   = err_drive[PORT_WR];
+  assign err_ckpt.err = err_drive[PORT_CKPT];
 
   ibs_job_engine #(
       .LEVELS(LEVELS)
@@ -86,7 +99,14 @@ module tb_job;
       .err_tree(err_tree.dst),
       .err_out(err_out.dst),
       .err_int(err_int.dst),
-      .err_wr(err_wr.dst)
+      .err_wr(err_wr.dst),
+      .err_ckpt(err_ckpt.dst),
+      .ckpt_rec(ckpt_rec_bus.wr),
+      .ckpt_write_req(ckpt_write_req),
+      .ckpt_write_clear(ckpt_write_clear),
+      .ckpt_desc(ckpt_desc),
+      .ckpt_write_done(ckpt_write_done),
+      .ckpt_write_ok(ckpt_write_ok)
   );
 
   always #1 clk = ~clk;
@@ -288,6 +308,31 @@ module tb_job;
     end
   end
 
+  // Checkpoint manager stand-in, idle and writing no bursts
+  assign job_bus.ckpt_idle = 1'b1;
+  assign job_bus.rf_idle = 1'b1;
+  assign ckpt_rec_bus.valid = 1'b0;
+  assign ckpt_rec_bus.addr = '0;
+  assign ckpt_rec_bus.data = '0;
+  assign ckpt_rec_bus.beats = 3'd4;
+  assign ckpt_rec_bus.last = 1'b0;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && ckpt_write_req) begin
+        ckpt_requests++;
+        if (ckpt_write_clear) ckpt_clears++;
+        check("checkpoint descriptor copy", ckpt_desc == 512'(u_dut.desc));
+        repeat (CKPT_WRITE_CYCLES) @(negedge clk);
+        ckpt_write_ok   = 1'b1;
+        ckpt_write_done = 1'b1;
+        @(negedge clk);
+        ckpt_write_done = 1'b0;
+      end
+    end
+  end
+
   // Record writer stand-in
   initial begin
     rec_bus.ready = 1'b0;
@@ -333,10 +378,10 @@ module tb_job;
     job_bus.in_sum = '0;
     job_bus.out_count = '0;
     job_bus.out_sum = '0;
-    for (int p = 0; p < 6; p++) err_drive[p] = '0;
+    for (int p = 0; p < ERR_PORTS; p++) err_drive[p] = '0;
     forever begin
       @(negedge clk);
-      for (int p = 0; p < 6; p++) err_drive[p] = '0;
+      for (int p = 0; p < ERR_PORTS; p++) err_drive[p] = '0;
       if (rd_fault_request) begin
         rd_fault_request   = 1'b0;
         err_drive[PORT_RD] = '{1'b1, UNIT_READ, ERR_RD_DECERR, 32'd0, 32'd0};
@@ -531,6 +576,7 @@ module tb_job;
     line[31:24] = e.status;
     line[39:32] = e.unit;
     line[47:40] = e.code;
+    line[48] = e.starts && e.status != ST_GOOD && !(e.unit == UNIT_JOB && e.code == ERR_RUN_BAD);
     line[95:64] = e.run;
     line[127:96] = e.offset;
     if (e.starts) begin
@@ -613,7 +659,11 @@ module tb_job;
     logic [511:0] expected;
     logic [511:0] cycles_mask;
     desc_t expected_desc;
+    int unsigned ckpt_asked;
+    int unsigned ckpt_cleared;
     $display("job %s at cycle %0d", name, cycle);
+    ckpt_asked   = ckpt_requests;
+    ckpt_cleared = ckpt_clears;
     loads_seen.delete();
     records_seen.delete();
     job_runs = int'(d.num_runs);
@@ -635,6 +685,11 @@ module tb_job;
 
     check_eq($sformatf("%s sq_head", name), 64'(csr_bus.sq_head), 64'(csr_bus.sq_tail));
     check_eq($sformatf("%s starts", name), 64'(start_pulses - starts), 64'(e.starts));
+    check_eq(
+        $sformatf("%s checkpoint requests", name), 64'(ckpt_requests - ckpt_asked),
+        64'(e.starts && e.status != ST_GOOD && !(e.unit == UNIT_JOB && e.code == ERR_RUN_BAD)));
+    check_eq($sformatf("%s cleared checkpoints", name), 64'(ckpt_clears - ckpt_cleared),
+             64'(e.unit == UNIT_INTEGRITY && (e.code == ERR_COUNT || e.code == ERR_CHECKSUM)));
     check_eq($sformatf("%s good pulse", name), 64'(good_pulses - goods), 64'(e.status == ST_GOOD));
     check_eq($sformatf("%s failed pulse", name), 64'(failed_pulses - fails),
              64'(e.status != ST_GOOD));
@@ -900,29 +955,31 @@ module tb_job;
   task automatic test_unit_errors();
     desc_t d;
     expect_t e;
-    logic [7:0] unit_codes[6] = '{
+    logic [7:0] unit_codes[ERR_PORTS] = '{
         UNIT_READ,
         UNIT_STAGING,
         UNIT_TREE,
         UNIT_OUT,
         UNIT_INTEGRITY,
-        UNIT_WRITE
+        UNIT_WRITE,
+        UNIT_CKPT
     };
-    logic [7:0] error_codes[6] = '{
+    logic [7:0] error_codes[ERR_PORTS] = '{
         ERR_RD_TIMEOUT,
         ERR_PAY_ECC,
         ERR_TREE_PARITY,
         8'h60,
         ERR_IN_ORDER,
-        ERR_WR_RESP
+        ERR_WR_RESP,
+        ERR_CKPT_ECC
     };
     $display("checking unit errors");
-    for (int p = 0; p < 6; p++) begin
+    for (int p = 0; p < ERR_PORTS; p++) begin
       clear_plan();
       build_table(24, 2);
       faults.push_back('{p, 30, '{1'b1, unit_codes[p], error_codes[p], 32'(p + 7), 32'(4 * p + 1)}
                        });
-      faults.push_back('{(p + 1) % 6, 40, '{1'b1, UNIT_READ, ERR_RD_DECERR, 32'd1, 32'd1}});
+      faults.push_back('{(p + 1) % ERR_PORTS, 40, '{1'b1, UNIT_READ, ERR_RD_DECERR, 32'd1, 32'd1}});
       d = good_merge(24, 16'(16'h500 + p));
       e = expect_fail(unit_codes[p], error_codes[p], 1'b1, -1, 32'(p + 7), 32'(4 * p + 1));
       run_job($sformatf("error on port %0d", p), d, e);

@@ -63,7 +63,10 @@ module ibs_out_lint_top
     input logic [AXI_ID_W-1:0] m_axi_wr_bid,
     input logic [1:0] m_axi_wr_bresp,
     input logic m_axi_wr_bvalid,
-    output logic m_axi_wr_bready
+    output logic m_axi_wr_bready,
+    output logic ckpt_line,
+    output logic ckpt_close,
+    output logic ckpt_commit
 );
 
   ibs_job_if job ();
@@ -167,6 +170,9 @@ module ibs_out_lint_top
       .rec             (rec),
       .err             (wr_err_if),
       .evt             (wr_evt),
+      .ckpt_line       (ckpt_line),
+      .ckpt_close      (ckpt_close),
+      .ckpt_commit     (ckpt_commit),
       .m_axi_wr_awid   (m_axi_wr_awid),
       .m_axi_wr_awaddr (m_axi_wr_awaddr),
       .m_axi_wr_awlen  (m_axi_wr_awlen),

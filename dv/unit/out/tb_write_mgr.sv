@@ -37,6 +37,29 @@ module tb_write_mgr;
   logic bvalid;
   logic bready;
   logic inject_valid = 1'b0;
+  logic ckpt_line;
+  logic ckpt_close;
+  logic ckpt_commit;
+
+  // Entries the checkpoint feed commits, summed burst by burst in issue order
+  longint unsigned feed_open = 0;
+  longint unsigned feed_bursts[$];
+  longint unsigned feed_committed = 0;
+
+  always @(posedge clk) begin
+    if (job.start) begin
+      feed_open = 0;
+      feed_bursts.delete();
+      feed_committed = 0;
+    end else begin
+      if (ckpt_line) feed_open += stream.count;
+      if (ckpt_close) begin
+        feed_bursts.push_back(feed_open);
+        feed_open = 0;
+      end
+      if (ckpt_commit && feed_bursts.size() != 0) feed_committed += feed_bursts.pop_front();
+    end
+  end
   logic [AXI_ID_W-1:0] inject_id = '0;
 
   ibs_write_mgr dut (
@@ -47,6 +70,9 @@ module tb_write_mgr;
       .rec             (rec),
       .err             (err),
       .evt             (evt),
+      .ckpt_line       (ckpt_line),
+      .ckpt_close      (ckpt_close),
+      .ckpt_commit     (ckpt_commit),
       .m_axi_wr_awid   (awid),
       .m_axi_wr_awaddr (awaddr),
       .m_axi_wr_awlen  (awlen),
@@ -521,6 +547,7 @@ module tb_write_mgr;
     totals(bursts, count, sum);
     expect_equal("out_count", longint'(job.out_count), longint'(count));
     expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
+    expect_equal("checkpoint feed entries", longint'(feed_committed), longint'(count));
     expect_equal("first_aw events", n_first, 1);
     expect_equal("faults", n_fault, 0);
     check_memory(OUT_BASE, bursts);

@@ -27,6 +27,8 @@ interface ibs_csr_if;
   logic [15:0] sq_head;
   logic [15:0] cq_tail;
   logic [15:0] eq_tail;
+  logic [3:0] ckpt_info;
+  logic [31:0] ckpt_cycles;
 
   // Events
   logic job_start;
@@ -36,6 +38,7 @@ interface ibs_csr_if;
   logic eq_dropped;
   logic job_good;
   logic job_failed;
+  logic ckpt_cycles_valid;
 
   modport csr(
       output enable,
@@ -59,13 +62,16 @@ interface ibs_csr_if;
       input sq_head,
       input cq_tail,
       input eq_tail,
+      input ckpt_info,
+      input ckpt_cycles,
       input job_start,
       input enable_clr,
       input cq_written,
       input eq_written,
       input eq_dropped,
       input job_good,
-      input job_failed
+      input job_failed,
+      input ckpt_cycles_valid
   );
 
   modport engine(
@@ -90,12 +96,15 @@ interface ibs_csr_if;
       output sq_head,
       output cq_tail,
       output eq_tail,
+      output ckpt_info,
+      output ckpt_cycles,
       output job_start,
       output enable_clr,
       output cq_written,
       output eq_written,
       output eq_dropped,
       output job_good,
-      output job_failed
+      output job_failed,
+      output ckpt_cycles_valid
   );
 endinterface

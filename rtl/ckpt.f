@@ -1,0 +1,2 @@
+rtl/ckpt/ibs_ckpt_table.sv
+rtl/ckpt/ibs_ckpt.sv

@@ -34,8 +34,11 @@ fetched from SECDED-protected staging as each key leaves the root.
   end to end.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
 
-The run former, the checkpoint manager and the resume job are specified in
-`doc/interface.rst` but not built yet, as the known issues say.
+- A checkpoint of committed and arrived counts per run, written after an abort, a preempt or
+  a fatal fault.
+
+The run former and the resume job are specified in `doc/interface.rst` but not built yet,
+as the known issues say.
 
 ## Layout
 
@@ -79,7 +82,7 @@ latency and full bandwidth.
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles | 0.85 entries/cycle | not built | |
-| Fatal error to idle with checkpoint | 4,096 cycles | not built | |
+| Fatal error to idle with checkpoint | 4,096 cycles | not measured | |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
 `make test` runs 52 targets and 49 pass. The three that fail are listed in
@@ -92,9 +95,9 @@ latency and full bandwidth.
 - With every key under one deep channel, cells 5 to 7 of the tree fall short
   of one entry per cycle (`test-tree-deep`). Cells 6 and 7 are capped by the
   depth-2 FIFOs below the boundary.
-- The run former, the checkpoint manager, checkpoint writes and the resume job
-  are not built. Run-formation and resume descriptors complete with
-  `UNSUPPORTED`, and a stopped merge job writes no checkpoint.
+- The run former and the resume job are not built. Run-formation and resume
+  descriptors complete with `UNSUPPORTED`. The read scheduler does not drive
+  the arrived counts yet, so a checkpoint holds arrived counts of 0.
 - The coverage and formal targets are not in CI yet, the product-size
   elaboration has not finished, and the whole-block synthesis and layout
   sign-off have not been run to completion.
