@@ -54,7 +54,7 @@ Test plan
    * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5), run formation
      - Not built, so not tested. The planned cases are below.
 
-The checkpoint manager, the resume job and the run former are not built yet.
+The resume job and the run former are not built yet.
 Their tests are planned as follows, and the reference model generates their
 cases with ``make cases-future``.
 
@@ -112,9 +112,9 @@ job. It needs only ``python3`` and NumPy.
 The model has build options in ``model.Options``. Run-formation and resume
 jobs complete with status failed, unit 1 and code ``UNSUPPORTED`` while
 ``unsupported_runform`` and ``unsupported_resume`` are set, which is the
-default for this build. A failed merge job then writes no checkpoint, so the
-checkpoint area is never in a write mask. The committed cases are generated
-with both options set.
+default for this build. ``ckpt_manager`` (set by default) makes a failed merge
+job write its checkpoint, as described below. The committed cases are
+generated with the default options.
 
 With the options cleared the model runs both job types. A run-formation job
 sorts every tile of 8,192 input entries on (normalized key, input position),
@@ -920,12 +920,13 @@ predictor bound what cells 5 to 7 can sustain in this pattern.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists 29 deliberate test bugs: one-line faults in
+``dv/mutants/table.tsv`` lists 35 deliberate test bugs: one-line faults in
 the RTL, each with its old text, new text and the test that must catch it.
 They are never switches in the product. ``scripts/mutants.py draw`` drew 30
 lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
 paths, and picked each fault from a fixed operator list. Row M21 left the
-table when the job engine split removed its line. ``make mutants``
+table when the job engine split removed its line. Rows M31 to M36 were drawn
+for ``rtl/ckpt`` with three per class. ``make mutants``
 applies each row to a copy of the tree under ``build/mutants/`` and runs its
 test there. A row counts as killed only when its test fails, which includes
 the testbench's cycle watchdog. A build error or a wall-clock time-out is not

@@ -44,6 +44,8 @@ module ibs_ckpt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) write_req |-> !write_busy);
   done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) write_done |=> !write_done);
+  done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write_done |-> $past(write_busy));
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> ckpt_idle);
 

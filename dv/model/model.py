@@ -142,6 +142,7 @@ class Options:
     levels: int = 12
     unsupported_runform: bool = True
     unsupported_resume: bool = True
+    ckpt_manager: bool = True
 
 
 @dataclass
@@ -719,7 +720,7 @@ def run_job(memory, slot_addr, faults, options):
         result = merge_job(memory, desc, faults, options)
 
     # Only a build with the checkpoint manager writes a checkpoint on a fault
-    if not options.unsupported_resume and desc.opcode == MERGE:
+    if (options.ckpt_manager or not options.unsupported_resume) and desc.opcode == MERGE:
         add_fault_checkpoint(result, options)
     return result
 

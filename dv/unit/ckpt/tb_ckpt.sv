@@ -199,6 +199,7 @@ module tb_ckpt;
     job.seed = '0;
     arrive.valid = 1'b0;
     step(5);
+    check("write_done low in reset", !write_done);
     rst_n = 1'b1;
     step(1);
     check("ckpt_idle low during the reset sweep", !job.ckpt_idle);
