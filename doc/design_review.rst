@@ -32,7 +32,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-read`` for the read side (input totals from the seed, counting from the arrived count, seed entries, arrived-count pulses). The checkpoint manager and resume job are not built, so no resume runs end to end yet.
+     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-read`` for the read side (input totals from the seed, counting from the arrived count, seed entries, arrived-count pulses). The checkpoint manager and resume job are not built, so no resume runs end to end yet. ``test-ckpt`` for the checkpoint image. The resume job is not built, so no test covers the seeding.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -77,7 +77,7 @@ the test or run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, budget measured), failing until the checkpoint manager lands.
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, budget measured), failing until the checkpoint manager lands. ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate)
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
@@ -97,12 +97,12 @@ the test or run that covers it, or says that none exists yet.
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
      - A failed end-of-job check also clears every arrived count, the input totals and the last committed pair.
-     - ``test-top-ckpt_corrupt_chunk``, ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume). They fail until the checkpoint manager lands.
+     - ``test-top-ckpt_corrupt_chunk``, ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume). They fail until the checkpoint manager lands. ``test-ckpt`` (cleared checkpoint), ``test-job`` (count and checksum mismatch ask for a cleared checkpoint). A resume after it waits for the resume job.
    * - S5
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - ``test-top-ckpt_slverr_4095`` and ``test-top-ckpt_budget_preempt`` measure the budget at the ports and read ``CKPT_CYCLES``. Every plan checks the arrived counts against the input totals. They fail until the checkpoint manager lands. ``test-read`` checks the arrived-count pulses that feed the table. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built.
+     - ``test-top-ckpt_slverr_4095`` and ``test-top-ckpt_budget_preempt`` measure the budget at the ports and read ``CKPT_CYCLES``. Every plan checks the arrived counts against the input totals. They fail until the checkpoint manager lands. ``test-read`` checks the arrived-count pulses that feed the table. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built. ``test-ckpt`` (table beats at one per cycle, arrived counts in every image). The read scheduler does not drive ``ibs_arrive_if`` yet, so the top-level arrived counts are 0.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
