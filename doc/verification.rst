@@ -63,7 +63,7 @@ Test plan
      - ``test-top-ckpt_corrupt_chunk``
    * - Three ``SLVERR`` on the last burst of run 4095 with reads and writes outstanding, then resume (R4, R5, S5)
      - ``test-top-ckpt_slverr_4095``, with the checkpoint budget measured
-   * - Preempt with 128 output bursts of 16-byte entries awaiting their B response (R12, S5)
+   * - Preempt with 128 output bursts of 16-byte entries whose held B responses then return together (R12, S5)
      - ``test-top-ckpt_budget_preempt``, with the checkpoint budget measured
    * - Read faults, an unsorted entry and a B error in resumed jobs name unit, run and entry offset (R4)
      - ``test-top-ckpt_codes_resumed``
@@ -618,6 +618,9 @@ drop every burst and queued response while ``rst_n`` is low, because
    * - ``b_latency``
      - 50
      - Cycles from the last W beat to the earliest B
+   * - ``b_hold_output``
+     - 0
+     - 1 holds every output B response until a checkpoint plan issues its first command, then they return together
 
 Once its latency has passed, a burst is answered at one beat per cycle while
 ``RREADY`` is high. The read model holds up to 128 bursts, one per ID, and

@@ -372,11 +372,12 @@ def case_budget_preempt(name):
     plan = CkptCase(name, 606)
     cols = u64_key()
     plan.merge(random_runs(plan.rng, [16] * 1024, 0, cols), 0, cols)
-    plan.case.settings.update(b_latency=3000)
+    plan.case.settings.update(b_hold_output=1)
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_pending", 128)], budget=True))
     plan.add(Attempt(GOOD_RECORD))
-    plan.case.notes.append("preempt with 128 output bursts of 16-byte entries awaiting their B "
-                           "response, so the commit queue holds 2048 entries")
+    plan.case.notes.append("output B responses are held until 128 bursts of 16-byte entries "
+                           "await them, so the commit queue holds 2048 entries, then the preempt "
+                           "is written and the held responses return together")
     return plan
 
 

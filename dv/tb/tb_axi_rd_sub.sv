@@ -73,7 +73,8 @@ module tb_axi_rd_sub (
     entry.slverr = rd_slverr_attempts.exists(araddr) && attempt <= rd_slverr_attempts[araddr];
     entry.decerr = rd_decerr_addr.exists(araddr);
     entry.noresp = rd_noresp_addr.exists(araddr) && attempt == 1;
-    entry.corrupt = (rd_corrupt_byte.exists(araddr) && attempt == 1) ? int'(rd_corrupt_byte[araddr]) : -1;
+    entry.corrupt = (rd_corrupt_byte.exists(araddr) && attempt == 1) ?
+        int'(rd_corrupt_byte[araddr]) : -1;
     burst[arid] = entry;
     busy[arid] = 1'b1;
     issue_order.push_back(arid);

@@ -137,7 +137,8 @@ module tb_axi_wr_sub (
       // Send the oldest due B
       if (bvalid && bready) wr_outstanding--;
       if (!bvalid || bready) begin
-        if (b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+        if (b_queue.size() > 0 && b_queue[0].due <= cycle
+            && !(b_hold_output && b_queue[0].id == AWID_OUTPUT)) begin
           bvalid <= 1'b1;
           bid <= b_queue[0].id;
           bresp <= b_queue[0].resp;

@@ -18,7 +18,7 @@
 
   typedef struct {
     int unsigned offset;
-    logic [7:0] mask;
+    logic [7:0]  mask;
   } ckpt_flip_t;
 
   typedef struct {
@@ -56,11 +56,11 @@
 
   typedef struct {
     logic [15:0] tag;
-    logic [7:0] opcode;
-    logic [7:0] status;
-    logic [7:0] unit;
-    logic [7:0] code;
-    logic [7:0] flags;
+    logic [7:0]  opcode;
+    logic [7:0]  status;
+    logic [7:0]  unit;
+    logic [7:0]  code;
+    logic [7:0]  flags;
     logic [31:0] run;
     logic [31:0] offset;
     logic [63:0] out_count;
@@ -212,14 +212,20 @@
         u_dut.u_staging.u_pay.g_bank[7].u_ram.g_model.mem[row][high] ^= 1'b1;
       end
     endcase
-    progress($sformatf("double-bit flip in payload bank %0d row %0d quarter %0d (run %0d entry %0d)",
-                       bank, row, quarter, flip.run, flip.index));
+    progress($sformatf(
+             "double-bit flip in payload bank %0d row %0d quarter %0d (run %0d entry %0d)",
+             bank,
+             row,
+             quarter,
+             flip.run,
+             flip.index
+             ));
   endfunction
 
   always @(negedge clk) begin
     if (pay_flip_due >= 0 && longint'(cycle) >= pay_flip_due) begin
       flip_payload(pay_flip);
-      pay_flip_due = -1;
+      pay_flip_due   = -1;
       pay_flip.given = 1'b0;
     end
   end
@@ -246,12 +252,13 @@
       "ckpt_start": begin
         need_args(tokens, 1, line);
         start_given = 1'b1;
-        start_area = 48'(parse_num(tokens[1], 1'b1, key));
+        start_area  = 48'(parse_num(tokens[1], 1'b1, key));
         return 1'b1;
       end
       "rd_corrupt": begin
         need_args(tokens, 2, line);
-        rd_corrupt_byte[48'(parse_num(tokens[1], 1'b1, key))] = 32'(parse_num(tokens[2], 1'b0, key));
+        rd_corrupt_byte[48'(parse_num(tokens[1], 1'b1, key))] =
+            32'(parse_num(tokens[2], 1'b0, key));
         return 1'b1;
       end
       default: ;
@@ -274,7 +281,7 @@
         ckpt_flip_t flip;
         need_args(tokens, 3, line);
         flip.offset = 32'(parse_num(tokens[2], 1'b1, key));
-        flip.mask = 8'(parse_num(tokens[3], 1'b1, key));
+        flip.mask   = 8'(parse_num(tokens[3], 1'b1, key));
         ckpt_plan[number].flips.push_back(flip);
       end
       "ckpt_arm": begin
@@ -285,7 +292,8 @@
 
         // Place a fault relative to the checkpoint that the job loads
         arm.in_load = tokens[3].len() > 5 && tokens[3].substr(0, 4) == "load+";
-        if (arm.in_load) arm.addr = 48'(parse_num(tokens[3].substr(5, tokens[3].len() - 1), 1'b1, key));
+        if (arm.in_load)
+          arm.addr = 48'(parse_num(tokens[3].substr(5, tokens[3].len() - 1), 1'b1, key));
         else arm.addr = 48'(parse_num(tokens[3], 1'b1, key));
         arm.value = (tokens.size() == 5) ? 32'(parse_num(tokens[4], 1'b0, key)) : 0;
         ckpt_plan[number].arms.push_back(arm);
@@ -293,8 +301,8 @@
       "ckpt_pay_flip": begin
         need_args(tokens, 4, line);
         ckpt_plan[number].pay_flip.given = 1'b1;
-        ckpt_plan[number].pay_flip.addr = 48'(parse_num(tokens[2], 1'b1, key));
-        ckpt_plan[number].pay_flip.run = 32'(parse_num(tokens[3], 1'b0, key));
+        ckpt_plan[number].pay_flip.addr  = 48'(parse_num(tokens[2], 1'b1, key));
+        ckpt_plan[number].pay_flip.run   = 32'(parse_num(tokens[3], 1'b0, key));
         ckpt_plan[number].pay_flip.index = 32'(parse_num(tokens[4], 1'b0, key));
       end
       "ckpt_budget": begin
@@ -345,21 +353,22 @@
         order_key.push_back(132'(parse_hex(tokens[4], "order.txt key")));
       end else if (tokens[0] == "corrupt" && tokens.size() == 4) begin
         corrupt_given = 1'b1;
-        corrupt_run = 32'(parse_num(tokens[1], 1'b0, "order.txt"));
+        corrupt_run   = 32'(parse_num(tokens[1], 1'b0, "order.txt"));
         corrupt_index = 32'(parse_num(tokens[2], 1'b0, "order.txt"));
-        corrupt_crc = 64'(parse_num(tokens[3], 1'b1, "order.txt"));
+        corrupt_crc   = 64'(parse_num(tokens[3], 1'b1, "order.txt"));
       end else begin
         fail_now($sformatf("order.txt: bad line '%s'", line));
       end
     end
     $fclose(fd);
     if (64'(order_run.size()) != total_out_count)
-      fail_now($sformatf("order.txt holds %0d entries, ckpt_totals %0d", order_run.size(),
-                         total_out_count));
+      fail_now($sformatf(
+               "order.txt holds %0d entries, ckpt_totals %0d", order_run.size(), total_out_count));
     foreach (expect_lines[i]) expect_data[expect_lines[i].addr] = expect_lines[i].data;
     original_desc = mem_read(start_given ? start_area : sq_base);
-    progress($sformatf("loaded the output order: %0d entries of %0d runs", order_run.size(),
-                       run_length.size()));
+    progress($sformatf(
+             "loaded the output order: %0d entries of %0d runs", order_run.size(), run_length.size()
+             ));
   endfunction
 
   // Read little-endian fields from memory
@@ -389,9 +398,19 @@
   function automatic string record_text(record_t record);
     return $sformatf(
         "tag 0x%04h opcode %0d status %0d unit %0d code 0x%02h flags %0d run %0d offset %0d out %0d/%h in %0d/%h",
-        record.tag, record.opcode, record.status, record.unit, record.code, record.flags,
-        record.run, record.offset, record.out_count, record.out_sum, record.in_count,
-        record.in_sum);
+        record.tag,
+        record.opcode,
+        record.status,
+        record.unit,
+        record.code,
+        record.flags,
+        record.run,
+        record.offset,
+        record.out_count,
+        record.out_sum,
+        record.in_count,
+        record.in_sum
+    );
   endfunction
 
   function automatic int unsigned entry_bytes_of_job();
@@ -437,8 +456,11 @@
           || last_run !== 0 || last_key !== 0)
         error($sformatf("%s: header not cleared after a failed job-end check", where));
       for (int run = 0; run < int'(CKPT_RUNS); run++) begin
-        if (mem_field(area + 48'h100 + 48'(4 * run), 4) !== 0
-            || mem_field(area + 48'h100 + 48'(4 * (CKPT_RUNS + run)), 4) !== 0) begin
+        if (mem_field(
+                area + 48'h100 + 48'(4 * run), 4
+            ) !== 0 || mem_field(
+                area + 48'h100 + 48'(4 * (CKPT_RUNS + run)), 4
+            ) !== 0) begin
           error($sformatf("%s: run %0d has a count after a failed job-end check", where, run));
           break;
         end
@@ -450,8 +472,8 @@
     if (flags !== {30'd0, out_count != 0, 1'b1})
       error($sformatf("%s: flags 0x%h with out_count %0d", where, flags, out_count));
     if (out_count > total_out_count) begin
-      error($sformatf("%s: out_count %0d above the job's %0d entries", where, out_count,
-                      total_out_count));
+      error($sformatf(
+            "%s: out_count %0d above the job's %0d entries", where, out_count, total_out_count));
       return;
     end
 
@@ -463,13 +485,14 @@
     end
     if (out_count > 0) begin
       if (last_run !== order_run[out_count-1] || last_key !== 256'(order_key[out_count-1]))
-        error($sformatf("%s: last pair is run %0d, expected run %0d", where, last_run,
-                        order_run[out_count-1]));
+        error($sformatf(
+              "%s: last pair is run %0d, expected run %0d", where, last_run, order_run[out_count-1]
+              ));
     end else if (last_run !== 0 || last_key !== 0) begin
       error($sformatf("%s: last pair set with nothing committed", where));
     end
-    if (out_sum !== expect_out_sum) error($sformatf("%s: out_sum %h, expected %h", where, out_sum,
-                                                    expect_out_sum));
+    if (out_sum !== expect_out_sum)
+      error($sformatf("%s: out_sum %h, expected %h", where, out_sum, expect_out_sum));
 
     for (int run = 0; run < int'(CKPT_RUNS); run++) begin
       logic [31:0] committed = 32'(mem_field(area + 48'h100 + 48'(4 * run), 4));
@@ -480,19 +503,32 @@
       arrived_sum += 64'(arrived);
       if (committed != expect_committed) begin
         if (errors - problems < MAX_MISMATCH_PRINT)
-          error($sformatf("%s: committed[%0d] = %0d, the output prefix holds %0d", where, run,
-                          committed, expect_committed));
+          error($sformatf(
+                "%s: committed[%0d] = %0d, the output prefix holds %0d",
+                where,
+                run,
+                committed,
+                expect_committed
+                ));
         continue;
       end
       if (!(committed <= arrived && arrived <= length)) begin
         if (errors - problems < MAX_MISMATCH_PRINT)
-          error($sformatf("%s: run %0d has committed %0d, arrived %0d, length %0d", where, run,
-                          committed, arrived, length));
+          error($sformatf(
+                "%s: run %0d has committed %0d, arrived %0d, length %0d",
+                where,
+                run,
+                committed,
+                arrived,
+                length
+                ));
         continue;
       end
       if (arrived % 4 != 0 && arrived != length)
-        error($sformatf("%s: arrived[%0d] = %0d is neither a chunk boundary nor the length",
-                        where, run, arrived));
+        error(
+            $sformatf(
+            "%s: arrived[%0d] = %0d is neither a chunk boundary nor the length", where, run, arrived
+            ));
       for (int index = 0; index < int'(arrived); index++) begin
         bit first_read = corrupt_given && attempt == 0 && run == int'(corrupt_run)
             && index == int'(corrupt_index);
@@ -500,23 +536,30 @@
       end
     end
     if (committed_sum !== out_count)
-      error($sformatf("%s: committed counts sum to %0d, out_count %0d", where, committed_sum,
-                      out_count));
+      error($sformatf(
+            "%s: committed counts sum to %0d, out_count %0d", where, committed_sum, out_count));
     if (arrived_sum !== in_count)
       error($sformatf("%s: arrived counts sum to %0d, in_count %0d", where, arrived_sum, in_count));
     if (in_sum !== expect_in_sum)
       error($sformatf("%s: in_sum %h, the arrived entries give %h", where, in_sum, expect_in_sum));
 
     // The committed output must already be in memory
-    for (longint unsigned byte_index = 0; byte_index < out_count * entry_bytes; byte_index += 64) begin
+    for (
+        longint unsigned byte_index = 0; byte_index < out_count * entry_bytes; byte_index += 64
+    ) begin
       addr_t addr = addr_t'(original_desc[191:128]) + 48'(byte_index);
       if (!expect_data.exists(addr) || mem_read(addr) !== expect_data[addr]) begin
         error($sformatf("%s: committed output line %h differs from the model", where, addr));
         break;
       end
     end
-    progress($sformatf("%s: %0d committed, %0d counted on input, %0d errors", where, out_count,
-                       in_count, errors - problems));
+    progress($sformatf(
+             "%s: %0d committed, %0d counted on input, %0d errors",
+             where,
+             out_count,
+             in_count,
+             errors - problems
+             ));
   endfunction
 
   // Build a resume descriptor in the next submission slot
@@ -526,7 +569,7 @@
     desc[31:16] = 16'h300 + 16'(attempt);
     desc[127:64] = 64'(load);
     desc[255:192] = 64'(store);
-    mem_lines[sq_base + 48'(64 * slot)] = desc;
+    mem_lines[sq_base+48'(64*slot)] = desc;
   endfunction
 
   function automatic bit stop_due(ckpt_stop_t stop, longint unsigned start);
@@ -562,8 +605,13 @@
       for (int i = 0; i < POLL_GAP && !irq; i++) @(negedge clk);
       if (irq) service_irq();
       if (cycle >= next_report) begin
-        progress($sformatf("waiting: CQ_TAIL %0d of %0d, %0d reads and %0d writes outstanding",
-                           tail, target, rd_outstanding, wr_outstanding));
+        progress($sformatf(
+                 "waiting: CQ_TAIL %0d of %0d, %0d reads and %0d writes outstanding",
+                 tail,
+                 target,
+                 rd_outstanding,
+                 wr_outstanding
+                 ));
         next_report = cycle + REPORT_EVERY;
       end
     end
@@ -612,30 +660,59 @@
     string text = record_text(record);
     progress($sformatf("job %0d record: %s", attempt, text));
     if (record.tag !== tag || record.opcode !== opcode)
-      error($sformatf("job %0d: record tag 0x%04h opcode %0d, expected 0x%04h and %0d", attempt,
-                      record.tag, record.opcode, tag, opcode));
+      error($sformatf(
+            "job %0d: record tag 0x%04h opcode %0d, expected 0x%04h and %0d",
+            attempt,
+            record.tag,
+            record.opcode,
+            tag,
+            opcode
+            ));
     if (outcome.status == STOPPED_EITHER) begin
       if (!(record.status == 8'd2 && record.code == 8'h05)
           && !(record.status == 8'd3 && record.code == 8'h06))
-        error($sformatf("job %0d: status %0d code 0x%02h, expected aborted or preempted",
-                        attempt, record.status, record.code));
+        error($sformatf(
+              "job %0d: status %0d code 0x%02h, expected aborted or preempted",
+              attempt,
+              record.status,
+              record.code
+              ));
     end else if (record.status !== 8'(outcome.status) || record.code !== 8'(outcome.code)) begin
-      error($sformatf("job %0d: status %0d code 0x%02h, expected status %0d code 0x%02h",
-                      attempt, record.status, record.code, outcome.status, outcome.code));
+      error($sformatf(
+            "job %0d: status %0d code 0x%02h, expected status %0d code 0x%02h",
+            attempt,
+            record.status,
+            record.code,
+            outcome.status,
+            outcome.code
+            ));
     end
     if (record.unit !== 8'(outcome.unit) || record.run !== outcome.run
         || record.offset !== outcome.offset)
-      error($sformatf("job %0d: unit %0d run %0d offset %0d, expected %0d, %0d and %0d", attempt,
-                      record.unit, record.run, record.offset, outcome.unit, outcome.run,
-                      outcome.offset));
+      error($sformatf(
+            "job %0d: unit %0d run %0d offset %0d, expected %0d, %0d and %0d",
+            attempt,
+            record.unit,
+            record.run,
+            record.offset,
+            outcome.unit,
+            outcome.run,
+            outcome.offset
+            ));
     if (record.flags !== 8'(outcome.flags))
-      error($sformatf("job %0d: record flags %0d, expected %0d", attempt, record.flags,
-                      outcome.flags));
+      error($sformatf(
+            "job %0d: record flags %0d, expected %0d", attempt, record.flags, outcome.flags));
     if (outcome.status == 0 && (record.out_count !== total_out_count
         || record.out_sum !== total_out_sum || record.in_count !== total_in_count
         || record.in_sum !== total_in_sum))
-      error($sformatf("job %0d: totals differ from the uninterrupted job (out %0d/%h in %0d/%h)",
-                      attempt, total_out_count, total_out_sum, total_in_count, total_in_sum));
+      error($sformatf(
+            "job %0d: totals differ from the uninterrupted job (out %0d/%h in %0d/%h)",
+            attempt,
+            total_out_count,
+            total_out_sum,
+            total_in_count,
+            total_in_sum
+            ));
     if (outcome.code == 8'h03 && (record.out_count !== 0 || record.out_sum !== 0
         || record.in_count !== 0 || record.in_sum !== 0))
       error($sformatf("job %0d: CKPT_BAD record has nonzero counts or sums", attempt));
@@ -643,9 +720,15 @@
 
   // Compare the record totals with the checkpoint that the job wrote
   function automatic void check_record_totals(int attempt, record_t record, addr_t area);
-    if (record.out_count !== mem_field(area + 48'h48, 8) || record.out_sum !== mem_field(
-            area + 48'h50, 8) || record.in_count !== mem_field(area + 48'h58, 8)
-        || record.in_sum !== mem_field(area + 48'h60, 8))
+    if (record.out_count !== mem_field(
+            area + 48'h48, 8
+        ) || record.out_sum !== mem_field(
+            area + 48'h50, 8
+        ) || record.in_count !== mem_field(
+            area + 48'h58, 8
+        ) || record.in_sum !== mem_field(
+            area + 48'h60, 8
+        ))
       error($sformatf("job %0d: record totals differ from its checkpoint", attempt));
   endfunction
 
@@ -655,8 +738,12 @@
     longint measured;
     csr_read(REG_CKPT_CYCLES, counted);
     if (record_b_cycle < 0 || last_data_resp < 0) begin
-      error($sformatf("job %0d: budget not measured, record B %0d, last response %0d", attempt,
-                      record_b_cycle, last_data_resp));
+      error($sformatf(
+            "job %0d: budget not measured, record B %0d, last response %0d",
+            attempt,
+            record_b_cycle,
+            last_data_resp
+            ));
       return;
     end
     measured = record_b_cycle - last_data_resp;
@@ -667,8 +754,12 @@
     if (counted > CKPT_BUDGET) error($sformatf("CKPT_CYCLES %0d above %0d", counted, CKPT_BUDGET));
     if (longint'(counted) > measured + CKPT_CYCLES_SLACK
         || longint'(counted) + CKPT_CYCLES_SLACK < measured)
-      error($sformatf("CKPT_CYCLES %0d and the port measurement %0d differ by more than %0d",
-                      counted, measured, CKPT_CYCLES_SLACK));
+      error($sformatf(
+            "CKPT_CYCLES %0d and the port measurement %0d differ by more than %0d",
+            counted,
+            measured,
+            CKPT_CYCLES_SLACK
+            ));
   endtask
 
   // Run every job of the plan, one after another
@@ -702,7 +793,7 @@
 
       // Submit the original job or a resume of the last good checkpoint
       if (fresh) begin
-        store = area_a;
+        store   = area_a;
         load_lo = '0;
         load_hi = '0;
       end else begin
@@ -724,26 +815,45 @@
       u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
       doorbell_cycle = u_axil.write_accept_cycle;
       watch($sformatf("job %0d", attempt));
-      progress($sformatf("job %0d: %s, doorbell SQ_TAIL = %0d", attempt,
-                         fresh ? "original merge" : $sformatf("resume of %h into %h", current,
-                                                              store), (sq_index + 1) % ring));
+      progress($sformatf(
+               "job %0d: %s, doorbell SQ_TAIL = %0d",
+               attempt,
+               fresh ? "original merge" : $sformatf(
+                   "resume of %h into %h", current, store
+               ),
+               (sq_index + 1) % ring
+               ));
 
       // Issue the planned commands as their triggers come
       foreach (plan.stops[i]) begin
         ckpt_stop_t stop = plan.stops[i];
         while (!stop_due(stop, doorbell_cycle) && record_b_cycle < 0) @(negedge clk);
         if (!stop_due(stop, doorbell_cycle)) begin
-          error($sformatf("job %0d completed before its %s at %s %0d", attempt, stop.kind,
-                          stop.trigger, stop.value));
+          error($sformatf(
+                "job %0d completed before its %s at %s %0d",
+                attempt,
+                stop.kind,
+                stop.trigger,
+                stop.value
+                ));
           break;
         end
-        progress($sformatf("job %0d: %s at %s %0d, %0d reads and %0d output bursts outstanding",
-                           attempt, stop.kind, stop.trigger, stop.value, rd_outstanding,
-                           out_pending));
+        progress($sformatf(
+                 "job %0d: %s at %s %0d, %0d reads and %0d output bursts outstanding",
+                 attempt,
+                 stop.kind,
+                 stop.trigger,
+                 stop.value,
+                 rd_outstanding,
+                 out_pending
+                 ));
+        // Release held output B responses together once the command is in
         if (stop.kind == "abort") begin
           csr_write(REG_CTRL, 32'h2);
+          b_hold_output = 1'b0;
         end else if (stop.kind == "preempt") begin
           csr_write(REG_CTRL, 32'h5);
+          b_hold_output = 1'b0;
         end else begin
           apply_reset(1'b1);
           clear_run_state();
@@ -769,6 +879,8 @@
       do csr_read(REG_STATUS, status); while (status[0]);
       while (record_b_cycle < 0) @(negedge clk);
       record = read_record(record_addr);
+      if (!plan.outcome.given)
+        fail_now($sformatf("job %0d completed without its planned reset", attempt));
       check_record(attempt, fresh, record, plan.outcome);
       if (plan.outcome.status == 1) begin
         addr_t error_addr = eq_base + 48'(64 * (eq_index % (1 << eq_size)));
@@ -781,23 +893,24 @@
       csr_expect(REG_EQ_TAIL, eq_index % (1 << eq_size), "EQ_TAIL");
       csr_read(REG_CKPT_INFO, info);
       if (info[1:0] !== record.flags[1:0])
-        error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info,
-                        record.flags));
+        error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info, record.flags
+              ));
       if (plan.budget) report_budget(attempt);
 
       // Check the written checkpoint, or that nothing was written
       if (record.flags[0]) begin
         bit cleared = record.status == 8'd1 && record.unit == 8'd7
             && (record.code == 8'h52 || record.code == 8'h53);
-        if (ckpt_aws == 0) error($sformatf("job %0d: flags say written, no checkpoint AW", attempt));
+        if (ckpt_aws == 0)
+          error($sformatf("job %0d: flags say written, no checkpoint AW", attempt));
         check_checkpoint(store, attempt, cleared);
         if (!cleared) check_record_totals(attempt, record, store);
-        current = store;
+        current   = store;
         have_ckpt = 1'b1;
         written++;
       end else if (ckpt_aws != 0) begin
-        error($sformatf("job %0d: %0d checkpoint writes without record flag [0]", attempt,
-                        ckpt_aws));
+        error($sformatf("job %0d: %0d checkpoint writes without record flag [0]", attempt, ckpt_aws
+              ));
       end
       if (plan.outcome.code == 8'h03 && out_aws != 0)
         error($sformatf("job %0d: CKPT_BAD job wrote %0d output bursts", attempt, out_aws));

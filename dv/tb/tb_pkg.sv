@@ -25,6 +25,7 @@ package tb_pkg;
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct = 100;
   int unsigned b_latency = 50;
+  bit b_hold_output = 1'b0;
 
   // Fault table, keyed by burst address
   int unsigned rd_slverr_attempts[addr_t];

@@ -435,6 +435,10 @@ module tb_top #(
           need_args(tokens, 1, line);
           b_latency = 32'(parse_num(tokens[1], 1'b0, key));
         end
+        "b_hold_output": begin
+          need_args(tokens, 1, line);
+          b_hold_output = parse_num(tokens[1], 1'b0, key) != 0;
+        end
         "rd_slverr": begin
           need_args(tokens, 2, line);
           rd_slverr_attempts[48'(parse_num(tokens[1], 1'b1, key))] =
@@ -475,7 +479,8 @@ module tb_top #(
           first_write_max = parse_num(tokens[1], 1'b0, key);
         end
         "notes": ;
-        default: if (!ckpt_parse(tokens, line)) fail_now($sformatf("job.txt: unknown key '%s'", key));
+        default:
+        if (!ckpt_parse(tokens, line)) fail_now($sformatf("job.txt: unknown key '%s'", key));
       endcase
     end
     $fclose(fd);
@@ -770,8 +775,9 @@ module tb_top #(
         int unsigned high = out_w_cycles.size() - 1 - low;
         real middle = real'(high - low) * real'(64 / entry_bytes_first)
             / real'(out_w_cycles[high] - out_w_cycles[low]);
-        $display("MEASURE %s_rate_middle %.4f entries/cycle (middle 80%% of output beats, no verdict)",
-                 case_name, middle);
+        $display(
+            "MEASURE %s_rate_middle %.4f entries/cycle (middle 80%% of output beats, no verdict)",
+            case_name, middle);
       end
     end
     if (first_write_enabled) begin
