@@ -841,6 +841,32 @@ differences between the design and the case files.
    * - ``test-top-reset-first``
      - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
 
+The 14 checkpoint plans (``test-top-ckpt_*``) were run with ``make -j2 -k``
+on the product build of main at commit ``c400515``, which has no checkpoint
+manager and no resume job. Every plan fails at its first job and is listed in
+``dv/known_issues.txt``. What each first job showed is below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Seen in job 0
+   * - ``test-top-ckpt_points_a`` to ``_d``, ``_edges``, ``_bad``, ``_corrupt_chunk``, ``_codes_resumed``
+     - The planned abort or preempt is recorded with the right status, unit 1 and code, but record flag [0] is 0 and no checkpoint is written, so no resume can follow
+   * - ``test-top-ckpt_model_start``
+     - The resume of the model's checkpoint completes with ``UNSUPPORTED``. The bench's checkpoint checks passed on that checkpoint with 0 errors, and reported every field of a copy with four planted faults.
+   * - ``test-top-ckpt_slverr_4095``
+     - ``RD_SLVERR`` with run 4095 and offset 196 as expected, no checkpoint. 631 cycles at the ports from the last response to the record's B, ``CKPT_CYCLES`` 0.
+   * - ``test-top-ckpt_budget_preempt``
+     - Preempt with 128 output bursts (2,048 entries) held, record ``out_count`` 2,048, no checkpoint. 77 cycles at the ports, ``CKPT_CYCLES`` 0.
+   * - ``test-top-ckpt_pay_ecc``
+     - ``PAY_ECC`` with unit 3 and run 10, but offset 20 where the flipped entry is 21 (chunk 5, slot 1). No checkpoint.
+   * - ``test-top-ckpt_reset_write``
+     - No checkpoint write comes, so the planned reset never fires and the preempted job completes
+
+The budget figures above cover records only, because no checkpoint is
+written. They are not results against the 4,096-cycle target.
+
 Merge tree testbench
 --------------------
 
