@@ -798,6 +798,8 @@ Where the interface specification is silent, the plans take these readings.
      - The half-written checkpoint is not resumed. The job runs again from the start.
    * - ``ABORT`` with ``ENABLE``
      - The testbench writes ``CTRL`` as 2 for an abort and 5 for a preempt, and sets ``ENABLE`` again before each doorbell
+   * - Descriptor copy in a checkpoint that a resume writes
+     - The merge descriptor from the loaded checkpoint, because a resume descriptor would fail the next load check
 
 Reset tests
 ~~~~~~~~~~~
