@@ -57,6 +57,8 @@ Test plan
      - ``test-top-ckpt_edges``
    * - Resume from a checkpoint that the model wrote, checked by the testbench first
      - ``test-top-ckpt_model_start``
+   * - Resume from model checkpoints with nothing committed, half way and with only the final burst left, and three checkpoints that fail their check (R3, R9)
+     - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
    * - A corrupt checkpoint (each checked header field, a count above its run length, counts past ``num_runs``), and ``in_count``, ``in_sum`` and ``out_sum`` that fail the job-end check (R9, S4)
      - ``test-top-ckpt_bad``
    * - A chunk corrupted under ``OKAY`` and counted before a preempt, a resume that fails its checksum, then a good resume (S4)
@@ -128,6 +130,11 @@ jobs complete with status failed, unit 1 and code ``UNSUPPORTED`` while
 default for this build. A failed merge job then writes no checkpoint, so the
 checkpoint area is never in a write mask. The committed cases are generated
 with both options set.
+
+When the checkpoint manager and the resume job are in the build, the
+committed cases must be generated with ``unsupported_resume`` cleared, because
+a failed merge then writes a checkpoint and sets record flag [0], and
+``unsupported_resume`` then has to expect a resume that runs.
 
 With the options cleared the model runs both job types. A run-formation job
 sorts every tile of 8,192 input entries on (normalized key, input position),
@@ -235,7 +242,8 @@ Future cases
 
 ``make cases-future`` writes the cases below. They are not in
 ``dv/tests/cases/`` because this build completes their jobs with
-``UNSUPPORTED``. A resume case leaves memory as the aborted job left it: the
+``UNSUPPORTED``. The four resume cases run in ``make test`` as
+``test-top-resume_*`` all the same. A resume case leaves memory as the aborted job left it: the
 checkpoint at the original job's ``ckpt_addr`` and the committed output at its
 ``out_addr``.
 
@@ -508,6 +516,9 @@ test fails with a pointer to that log.
    * - ``test-top-reset-first``
      - ``tb_smoke_merge1``
      - An AXI-Lite read and write in the first cycle after the initial reset
+   * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
+     - ``build/cases-future/resume_*``
+     - Depends on ``cases-future``. The resume cases of the model, run as written.
 
 You can run the binary by hand as well:
 

@@ -16,9 +16,14 @@ PERF_16B_CASE ?= $(BUILD)/cases/perf_4096x16b
 RESET_CASE ?= dv/tests/cases/tb_smoke_merge1
 RESET_AT ?= 1000
 
+RESUME_CASES := resume_fill resume_mid resume_final resume_ckpt_bad
+RESUME_TARGETS := $(addprefix test-top-,$(RESUME_CASES))
+
 TEST_TARGETS += $(TOP_CASE_TARGETS) test-top-perf-64b test-top-perf-16b test-top-reset-mid test-top-reset-first
+TEST_TARGETS += $(RESUME_TARGETS)
 
 .PHONY: tb-build $(TOP_CASE_TARGETS) test-top-perf-64b test-top-perf-16b test-top-reset-mid test-top-reset-first
+.PHONY: $(RESUME_TARGETS)
 
 tb-build: $(TB_OK)
 
@@ -50,3 +55,7 @@ test-top-reset-mid: $(TB_OK)
 
 test-top-reset-first: $(TB_OK)
 	$(call tb_case,$@,$(RESET_CASE),+reset_first +name=reset_first,7)
+
+# Resume from checkpoints that the model wrote
+$(RESUME_TARGETS): test-top-%: cases-future $(TB_OK)
+	$(call tb_case,$@,$(FUTURE_DIR)/$*,)
