@@ -31,7 +31,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). They fail until the checkpoint manager and resume job land (known issues).
+     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). They fail until the checkpoint manager and resume job land (known issues).
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -61,7 +61,7 @@ the test or run that covers it, or says that none exists yet.
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` (``CKPT_BAD`` for bad header fields and counts). They fail until the resume job lands (known issues).
+     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts). They fail until the resume job lands (known issues).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major

@@ -854,7 +854,8 @@ differences between the design and the case files.
    * - ``test-top-reset-first``
      - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
 
-The 14 checkpoint plans (``test-top-ckpt_*``) were run with ``make -j2 -k``
+The 14 checkpoint plans (``test-top-ckpt_*``) and the four model resume
+cases (``test-top-resume_*``) were run with ``make -j2 -k``
 on the product build of main at commit ``c400515``, which has no checkpoint
 manager and no resume job. Every plan fails at its first job and is listed in
 ``dv/known_issues.txt``. What each first job showed is below.
@@ -876,6 +877,8 @@ manager and no resume job. Every plan fails at its first job and is listed in
      - ``PAY_ECC`` with unit 3 and run 10, but offset 20 where the flipped entry is 21 (chunk 5, slot 1). No checkpoint.
    * - ``test-top-ckpt_reset_write``
      - No checkpoint write comes, so the planned reset never fires and the preempted job completes
+   * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
+     - Every resume descriptor completes with ``UNSUPPORTED``
 
 The budget figures above cover records only, because no checkpoint is
 written. They are not results against the 4,096-cycle target.
