@@ -854,7 +854,7 @@ differences between the design and the case files.
    * - ``test-top-reset-first``
      - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
 
-The 14 checkpoint plans (``test-top-ckpt_*``) and the four model resume
+The 13 checkpoint plans (``test-top-ckpt_*``) and the four model resume
 cases (``test-top-resume_*``) were run with ``make -j2 -k``
 on the product build of main at commit ``c400515``, which has no checkpoint
 manager and no resume job. Every plan fails at its first job and is listed in
