@@ -71,7 +71,7 @@ Test plan
      - ``test-top-ckpt_codes_resumed``
    * - Reset during a checkpoint write and an access in the first cycle after it
      - ``test-top-ckpt_reset_write``
-   * - A double-bit error in a staging slot mid-job, then resume
+   * - A double-bit error in a staging slot mid-job and another in the resumed job, then a good resume
      - ``test-top-ckpt_pay_ecc``
    * - Double-bit flips in the committed-count and arrived-count tables
      - Not written. The top-level testbench has no documented way to reach the count-table RAMs yet.

@@ -355,16 +355,24 @@ def case_pay_ecc(name):
     plan = CkptCase(name, 610)
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(20, 40) for _ in range(64)]
-    lengths[10] = 40
-    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    lengths[10] = lengths[12] = 40
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    max_key_tail(plan.case, runs, 12, cols, count=8)
+    plan.merge(runs, 1, cols)
 
     # Plant the double-bit error in entry 21 of run 10 once chunk 5 has landed
     base = plan.table[10][0]
     flip = (base + 5 * 4 * plan.entry_bytes, 10, 21)
     plan.add(Attempt(failed(UNIT_STAGING, PAY_ECC, 10, 21), pay_flip=flip))
+
+    # Plant another in the resumed job, in a chunk that is output last
+    base = plan.table[12][0]
+    flip = (base + 9 * 4 * plan.entry_bytes, 12, 37)
+    plan.add(Attempt(failed(UNIT_STAGING, PAY_ECC, 12, 37), pay_flip=flip))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("a double-bit error in the staging word of entry 21 of run 10 ends "
-                           "the job with PAY_ECC and a checkpoint, and the resume is good")
+                           "the job with PAY_ECC and a checkpoint, one in entry 37 of run 12 "
+                           "ends the resumed job the same way, and the next resume is good")
     return plan
 
 
