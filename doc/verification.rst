@@ -730,7 +730,7 @@ the original merge from a freshly loaded memory.
    * - ``ckpt_flip <job> <offset> <mask>``
      - XOR one byte of the checkpoint that the job loads, restored after the job
    * - ``ckpt_arm <job> <fault> <addr> [<value>]``
-     - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``wr_bresp``) present only during the job. ``load+<offset>`` names an address in the checkpoint being loaded.
+     - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``rd_corrupt``, ``wr_bresp``) present only during the job, with the attempt count of its address restarted. ``load+<offset>`` names an address in the checkpoint being loaded.
    * - ``ckpt_budget <job>``
      - Measure the checkpoint budget of the job
    * - ``ckpt_pay_flip <job> <addr> <run> <index>``
@@ -749,7 +749,7 @@ the original merge from a freshly loaded memory.
      - n R beats of the job have been accepted
    * - ``out_at <offset>``
      - An output AW at or past ``out_addr + offset`` has been accepted
-   * - ``final_burst``
+   * - ``final_burst 0``
      - The AW of the final output burst has been accepted
    * - ``out_pending <n>``
      - n output bursts await their B response
