@@ -776,7 +776,7 @@ After each job the testbench checks the following.
    * - Error record
      - A failed job writes one, equal to its completion record except ``cycles``
    * - Registers
-     - ``EQ_TAIL`` after each job, and ``CKPT_INFO`` bits [1:0] equal to record flags [1:0]
+     - ``EQ_TAIL`` after each job, and ``CKPT_INFO`` bits [1:0] equal to record flags [1:0]. When a ``ckpt_load`` or ``ckpt_write`` trigger fires, ``CKPT_INFO.LOADING`` or ``WRITING`` is read and must be set.
    * - Checkpoint written
      - Flag [0] set exactly when the job wrote AW requests into its checkpoint area. The descriptor copy, magic, flags, reserved bytes and ``tiles_done`` 0. The committed counts equal the run counts of the first ``out_count`` entries of the uninterrupted order, so they sum to ``out_count``, and ``out_sum`` and the last pair follow from the same prefix. ``committed[r] <= arrived[r] <= length``, every arrived count is a chunk boundary or the run length, ``in_count`` is their sum and ``in_sum`` the CRC sum of the arrived entries. Counts past ``num_runs`` are 0, and the committed output is already in memory.
    * - Checkpoint after a failed job-end check

@@ -847,6 +847,21 @@
                  rd_outstanding,
                  out_pending
                  ));
+        // Check the loading and writing bits while they must be set
+        if (stop.trigger == "ckpt_load" || stop.trigger == "ckpt_write") begin
+          int unsigned bit_index = (stop.trigger == "ckpt_load") ? 2 : 3;
+          csr_read(REG_CKPT_INFO, info);
+          if (!info[bit_index])
+            error($sformatf(
+                  "job %0d: CKPT_INFO 0x%h without bit %0d at %s %0d",
+                  attempt,
+                  info,
+                  bit_index,
+                  stop.trigger,
+                  stop.value
+                  ));
+        end
+
         // Release held output B responses together once the command is in
         if (stop.kind == "abort") begin
           csr_write(REG_CTRL, 32'h2);
