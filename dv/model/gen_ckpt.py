@@ -9,9 +9,9 @@ import time
 from crc64 import crc64_xz
 from gen_cases import Case, aborted_merge, random_runs, u64_key
 from image import LINE, Expect
-from keynorm import BYTES, UNSIGNED, Column, normalize
-from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DEFAULT_TIMEOUT, ENTRY_BYTES, FAILED,
-                   GOOD, IN_ORDER, PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
+from keynorm import BYTES, UNSIGNED, Column
+from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
+                   PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
                    RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
                    WR_RESP, Options, checkpoint_bytes, merge_job)
 
@@ -201,7 +201,7 @@ class Arm:
         return "%s %s %d" % (self.kind, addr, self.value)
 
 
-def max_key_tail(case, runs, run, cols, count=4):
+def max_key_tail(runs, run, cols, count=4):
     """Give the last entries of a run the largest key, so they are committed last."""
     top = (1 << (8 * cols[0].width)) - 1
     entries = runs[run]
@@ -333,7 +333,7 @@ def case_corrupt_chunk(name):
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(10, 40) for _ in range(64)]
     runs = random_runs(plan.rng, lengths, 1, cols)
-    max_key_tail(plan.case, runs, 63, cols, count=len(runs[63]))
+    max_key_tail(runs, 63, cols, count=len(runs[63]))
     plan.merge(runs, 1, cols)
 
     # Flip one payload bit outside the key of entry 0 of run 63, on its first read only
@@ -357,7 +357,7 @@ def case_pay_ecc(name):
     lengths = [plan.rng.randint(20, 40) for _ in range(64)]
     lengths[10] = lengths[12] = 40
     runs = random_runs(plan.rng, lengths, 1, cols)
-    max_key_tail(plan.case, runs, 12, cols, count=8)
+    max_key_tail(runs, 12, cols, count=8)
     plan.merge(runs, 1, cols)
 
     # Plant the double-bit error in entry 21 of run 10 once chunk 5 has landed
@@ -409,7 +409,7 @@ def case_codes_resumed(name):
     lengths = [plan.rng.randint(8, 40) for _ in range(64)]
     runs = random_runs(plan.rng, lengths, 1, cols)
     for run in (17, 23, 40, 51):
-        max_key_tail(plan.case, runs, run, cols)
+        max_key_tail(runs, run, cols)
     plan.merge(runs, 1, cols)
     plan.case.timeout = 20_000
     faults = [(17, "rd_slverr", 3, RD_SLVERR), (23, "rd_decerr", None, RD_DECERR),
