@@ -27,12 +27,15 @@ TEST_TARGETS += $(RESUME_TARGETS)
 
 tb-build: $(TB_OK)
 
-# A failed build leaves no .ok file, so every top-level test then reports it
+# A failed build leaves no .ok file, so every top-level test then reports it.
+# The .ok file takes the start time, so a source edited during the build is rebuilt.
 $(TB_OK): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
 	-@rm -f $@
+	@touch $(TB_DIR)/build.start
 	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
-	  --timescale 1ns/1ps -Idv/tb --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
+	  --timescale 1ns/1ps -Idv/tb --top-module tb_top -o tb_top && touch -r $(TB_DIR)/build.start $(TB_OK) \
+	  && echo "PASS build-top"'
 
 # Run one case directory through the prebuilt bench
 define tb_case
