@@ -67,7 +67,7 @@ Test plan
      - ``test-top-ckpt_slverr_4095``, with the checkpoint budget measured
    * - Preempt with 128 output bursts of 16-byte entries whose held B responses then return together (R12, S5)
      - ``test-top-ckpt_budget_preempt``, with the checkpoint budget measured
-   * - Read faults, an unsorted entry and a B error in resumed jobs name unit, run and entry offset (R4)
+   * - Read faults, an unsorted entry, a B error and a bad run-table entry in resumed jobs name unit, run and entry offset (R4)
      - ``test-top-ckpt_codes_resumed``
    * - Reset during a checkpoint write and an access in the first cycle after it
      - ``test-top-ckpt_reset_write``
@@ -729,6 +729,8 @@ the original merge from a freshly loaded memory.
      - Expected record fields. Status 23 accepts aborted or preempted with their code.
    * - ``ckpt_flip <job> <offset> <mask>``
      - XOR one byte of the checkpoint that the job loads, restored after the job
+   * - ``ckpt_poke <job> <addr> <mask>``
+     - XOR one byte of memory during the job, restored after it
    * - ``ckpt_arm <job> <fault> <addr> [<value>]``
      - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``rd_corrupt``, ``wr_bresp``) present only during the job, with the attempt count of its address restarted. ``load+<offset>`` names an address in the checkpoint being loaded.
    * - ``ckpt_budget <job>``
@@ -784,7 +786,7 @@ After each job the testbench checks the following.
    * - Record against checkpoint
      - A stopped or failed job that wrote a checkpoint reports the same four totals in its record, except after a failed job-end check
    * - Nothing written
-     - A ``CKPT_BAD`` job issues no output AW and no checkpoint AW
+     - A ``CKPT_BAD`` job, or a resume that fails ``RUN_BAD``, issues no output AW and no checkpoint AW and reports counts and sums 0
    * - End of plan
      - ``CKPT_WRITTEN`` equals the checkpoints written since the last reset, the ring indices match, and memory holds the uninterrupted output with nothing outside the write masks written
 

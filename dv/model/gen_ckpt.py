@@ -11,7 +11,7 @@ from gen_cases import Case, aborted_merge, random_runs, u64_key
 from image import LINE, Expect
 from keynorm import BYTES, UNSIGNED, Column
 from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
-                   PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
+                   PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS, RUN_BAD,
                    RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
                    WR_RESP, Options, checkpoint_bytes, merge_job)
 
@@ -42,8 +42,10 @@ OFF_COUNTS = 0x100
 
 
 class Attempt:
-    def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None):
+    def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None,
+                 pokes=()):
         self.expect = expect
+        self.pokes = list(pokes)
         self.pay_flip = pay_flip
         self.stops = list(stops)
         self.flips = list(flips)
@@ -168,6 +170,8 @@ class CkptCase:
                 lines.append("ckpt_stop %d %s %s %d" % ((number,) + tuple(stop)))
             for offset, mask in attempt.flips:
                 lines.append("ckpt_flip %d %03x %02x" % (number, offset, mask))
+            for addr, mask in attempt.pokes:
+                lines.append("ckpt_poke %d %012x %02x" % (number, addr, mask))
             for arm in attempt.arms:
                 lines.append("ckpt_arm %d %s" % (number, arm.line()))
             if attempt.pay_flip:
@@ -425,10 +429,14 @@ def case_codes_resumed(name):
     plan.add(Attempt(failed(UNIT_INTEGRITY, IN_ORDER, 51, last),
                      arms=[Arm("rd_corrupt", addr, (last - offset) * plan.entry_bytes)]))
     plan.add(Attempt(failed(UNIT_WRITE, WR_RESP), arms=[Arm("wr_bresp", plan.final_burst(), 2)]))
+
+    # Set the reserved word of run 30's run-table entry for one resume
+    plan.add(Attempt(failed(UNIT_JOB, RUN_BAD, 30, flags=RECORD_CKPT_STANDS),
+                     pokes=[(plan.desc.src_addr + 16 * 30 + 12, 0x01)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("resumed jobs meet a third SLVERR, a DECERR and a read timeout on the "
                            "last chunk of runs 17, 23 and 40, a key of run 51 read below its "
-                           "predecessor and an SLVERR B on the final output burst, each naming its unit, run and entry offset")
+                           "predecessor, an SLVERR B on the final output burst and a bad run-table entry, each naming its unit, run and entry offset")
     return plan
 
 

@@ -22,6 +22,11 @@
   } ckpt_flip_t;
 
   typedef struct {
+    addr_t addr;
+    logic [7:0] mask;
+  } ckpt_poke_t;
+
+  typedef struct {
     string kind;
     addr_t addr;
     bit in_load;
@@ -49,6 +54,7 @@
     pay_flip_t pay_flip;
     ckpt_stop_t stops[$];
     ckpt_flip_t flips[$];
+    ckpt_poke_t pokes[$];
     ckpt_arm_t arms[$];
     ckpt_expect_t outcome;
     bit budget;
@@ -276,6 +282,13 @@
         if (stop.kind != "abort" && stop.kind != "preempt" && stop.kind != "reset")
           fail_now($sformatf("job.txt: unknown stop '%s'", stop.kind));
         ckpt_plan[number].stops.push_back(stop);
+      end
+      "ckpt_poke": begin
+        ckpt_poke_t poke;
+        need_args(tokens, 3, line);
+        poke.addr = 48'(parse_num(tokens[2], 1'b1, key));
+        poke.mask = 8'(parse_num(tokens[3], 1'b1, key));
+        ckpt_plan[number].pokes.push_back(poke);
       end
       "ckpt_flip": begin
         ckpt_flip_t flip;
@@ -652,6 +665,14 @@
     end
   endtask
 
+  task automatic apply_pokes(ckpt_attempt_t plan);
+    foreach (plan.pokes[i]) begin
+      line_t data = mem_read(plan.pokes[i].addr);
+      data[8*plan.pokes[i].addr[5:0]+:8] ^= plan.pokes[i].mask;
+      mem_lines[line_of(plan.pokes[i].addr)] = data;
+    end
+  endtask
+
   // Check a completion record against the plan
   function automatic void check_record(int attempt, bit fresh, record_t record,
                                        ckpt_expect_t outcome);
@@ -713,9 +734,10 @@
             total_in_count,
             total_in_sum
             ));
-    if (outcome.code == 8'h03 && (record.out_count !== 0 || record.out_sum !== 0
-        || record.in_count !== 0 || record.in_sum !== 0))
-      error($sformatf("job %0d: CKPT_BAD record has nonzero counts or sums", attempt));
+    if ((outcome.code == 8'h03 || (!fresh && outcome.code == 8'h02)) && (record.out_count !== 0
+        || record.out_sum !== 0 || record.in_count !== 0 || record.in_sum !== 0))
+      error($sformatf(
+            "job %0d: CKPT_BAD or RUN_BAD record of a resume has nonzero counts or sums", attempt));
   endfunction
 
   // Compare the record totals with the checkpoint that the job wrote
@@ -808,6 +830,7 @@
       write_hi = store + 48'(CKPT_BYTES);
       record_addr = cq_base + 48'(64 * (cq_index % (1 << cq_size)));
       arm_faults(plan, 1'b1);
+      apply_pokes(plan);
       ckpt_clear_monitor();
       pay_flip = plan.pay_flip;
       pay_flip_due = -1;
@@ -927,13 +950,15 @@
         error($sformatf("job %0d: %0d checkpoint writes without record flag [0]", attempt, ckpt_aws
               ));
       end
-      if (plan.outcome.code == 8'h03 && out_aws != 0)
-        error($sformatf("job %0d: CKPT_BAD job wrote %0d output bursts", attempt, out_aws));
+      if ((plan.outcome.code == 8'h03 || (!fresh && plan.outcome.code == 8'h02)) && out_aws != 0)
+        error($sformatf(
+              "job %0d: job that failed its load check wrote %0d output bursts", attempt, out_aws));
 
       if (plan.pay_flip.given && pay_flip.given)
         error($sformatf("job %0d: the chunk for the payload flip never landed", attempt));
       pay_flip.given = 1'b0;
       if (!fresh) apply_flips(plan, load_lo);
+      apply_pokes(plan);
       arm_faults(plan, 1'b0);
       fresh = 1'b0;
       sq_index++;
