@@ -53,7 +53,7 @@ Test plan
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-tree-rate``
    * - Abort and preempt at 20 points drawn over a 4,096-run job, each stop resumed by the next job (R3)
      - ``test-top-ckpt_points_a``, ``_b``, ``_c``, ``_d``
-   * - Abort during the initial fill, preempt and ``DECERR`` while a resume loads its checkpoint, an abort during a checkpoint write, abort at the final output burst, resume of a resumed job (R3, R9)
+   * - Abort during the initial fill, preempt and ``DECERR`` while a resume loads its checkpoint, an abort during a checkpoint write (ignored), abort at the final output burst, resume of a resumed job (R3, R9)
      - ``test-top-ckpt_edges``
    * - Resume from a checkpoint that the model wrote, checked by the testbench first
      - ``test-top-ckpt_model_start``
@@ -73,8 +73,8 @@ Test plan
      - ``test-top-ckpt_reset_write``
    * - A double-bit error in a staging slot mid-job and another in the resumed job, then a good resume
      - ``test-top-ckpt_pay_ecc``
-   * - Double-bit flips in the committed-count and arrived-count tables
-     - Not written. The top-level testbench has no documented way to reach the count-table RAMs yet.
+   * - Double-bit flips in the committed-count and arrived-count tables while a job is stopped, and a resume of the invalid checkpoint
+     - ``test-top-ckpt_table_ecc``
    * - Run formation (R2, R8, S2)
      - Not built, so not tested. The planned cases are below.
 
@@ -131,10 +131,12 @@ default for this build. A failed merge job then writes no checkpoint, so the
 checkpoint area is never in a write mask. The committed cases are generated
 with both options set.
 
-When the checkpoint manager and the resume job are in the build, the
-committed cases must be generated with ``unsupported_resume`` cleared, because
-a failed merge then writes a checkpoint and sets record flag [0], and
-``unsupported_resume`` then has to expect a resume that runs.
+The committed cases use ``SMALL_OPTIONS`` in ``gen_cases.py``. Once the
+checkpoint manager is in the build, its ``checkpoints`` option must be set and
+the cases regenerated with ``make cases``, because a failed merge then writes a
+checkpoint and sets record flag [0]. Once the resume job is in the build,
+``unsupported_resume`` is cleared as well, and ``unsupported_resume`` then
+expects a resume that runs.
 
 With the options cleared the model runs both job types. A run-formation job
 sorts every tile of 8,192 input entries on (normalized key, input position),
@@ -726,7 +728,9 @@ the original merge from a freshly loaded memory.
    * - ``ckpt_stop <job> <abort|preempt|reset> <trigger> <value>``
      - A command issued when the trigger below fires. A job can have several, taken in order.
    * - ``ckpt_expect <job> <status> <unit> <code> <run> <offset> <flags>``
-     - Expected record fields. Status 23 accepts aborted or preempted with their code.
+     - Expected record fields
+   * - ``ckpt_fresh <job>``
+     - The job is the original merge again instead of a resume
    * - ``ckpt_flip <job> <offset> <mask>``
      - XOR one byte of the checkpoint that the job loads, restored after the job
    * - ``ckpt_poke <job> <addr> <mask>``
@@ -737,6 +741,8 @@ the original merge from a freshly loaded memory.
      - Measure the checkpoint budget of the job
    * - ``ckpt_pay_flip <job> <addr> <run> <index>``
      - 16 cycles after the burst at ``addr`` completes with ``OKAY``, flip two bits of the staging payload quarter that holds entry ``index`` of ``run``, at the bank and row that ``doc/staging.rst`` gives
+   * - ``ckpt_table_flip <job> <committed|arrived> <run>``
+     - Right after the job's first command, flip bits 3 and 17 of the run's lane word in that count table, at the path that ``doc/checkpoint.rst`` gives. The checkpoint must then carry flag [0] clear, ``CKPT_UNCORR`` must be nonzero, and the next resume loads that checkpoint. The bench compiles the flip only when ``rtl/ckpt/ibs_ckpt.sv`` exists, and a plan that needs it fails otherwise.
    * - ``rd_corrupt <addr> <byte>``
      - The first read of the burst at ``addr`` flips bit 0 of that byte and still answers ``OKAY``
 
@@ -803,14 +809,14 @@ Where the interface specification is silent, the plans take these readings.
 
    * - Question
      - Reading in the testbench
-   * - An ``ABORT`` during the checkpoint write of a preempted job
-     - Either stop may be recorded, and the checkpoint must be complete and valid
    * - Record totals of a job stopped before its loaded checkpoint passed its check
      - Not compared. The job must write no checkpoint and set record flag [1].
    * - A reset during a checkpoint write
      - The half-written checkpoint is not resumed. The job runs again from the start.
    * - ``ABORT`` with ``ENABLE``
      - The testbench writes ``CTRL`` as 2 for an abort and 5 for a preempt, and sets ``ENABLE`` again before each doorbell
+   * - ``CKPT_WRITTEN`` after a count-table error
+     - Not compared, because a checkpoint with flag [0] clear may or may not count as written
    * - Descriptor copy in a checkpoint that a resume writes
      - The merge descriptor from the loaded checkpoint, because a resume descriptor would fail the next load check
 
@@ -856,7 +862,7 @@ differences between the design and the case files.
    * - ``test-top-reset-first``
      - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
 
-The 13 checkpoint plans (``test-top-ckpt_*``) and the four model resume
+The 13 checkpoint plans (``test-top-ckpt_*``, before ``ckpt_table_ecc``) and the four model resume
 cases (``test-top-resume_*``) were run with ``make -j2 -k``
 on the product build of main at commit ``c400515``, which has no checkpoint
 manager and no resume job. Every plan fails at its first job and is listed in

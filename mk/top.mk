@@ -9,6 +9,9 @@ TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TB_DEPS := $(TB_SRCS) dv/tb/tb_ckpt.svh $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_SEED ?= 1
 
+# Plant count-table errors only in a build that has the checkpoint manager
+TB_DEFINES := $(if $(wildcard rtl/ckpt/ibs_ckpt.sv),+define+IBS_TB_CKPT_TABLES)
+
 TOP_CASES := $(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt))
 TOP_CASE_TARGETS := $(addprefix test-top-,$(TOP_CASES))
 PERF_64B_CASE ?= $(BUILD)/cases/perf_4096x64b
@@ -34,7 +37,7 @@ $(TB_OK): $(TB_DEPS)
 	-@rm -f $@
 	@touch $(TB_DIR)/build.start
 	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
-	  --timescale 1ns/1ps -Idv/tb --top-module tb_top -o tb_top && touch -r $(TB_DIR)/build.start $(TB_OK) \
+	  --timescale 1ns/1ps -Idv/tb $(TB_DEFINES) --top-module tb_top -o tb_top && touch -r $(TB_DIR)/build.start $(TB_OK) \
 	  && echo "PASS build-top"'
 
 # Run one case directory through the prebuilt bench

@@ -24,10 +24,9 @@ AREA_B_OFFSET = 0x8_0000
 UNIT_STAGING = 3
 PAY_ECC = 0x20
 
-# Record codes of a stopped job, and "either stop" for a second command in one job
+# Record codes of a stopped job
 CODE_ABORTED = 0x05
 CODE_PREEMPTED = 0x06
-STOPPED_EITHER = 23
 
 # Checkpoint byte offsets for planted faults
 OFF_OPCODE = 0x000
@@ -43,8 +42,10 @@ OFF_COUNTS = 0x100
 
 class Attempt:
     def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None,
-                 pokes=()):
+                 pokes=(), table_flip=None, fresh=False):
         self.expect = expect
+        self.table_flip = table_flip
+        self.fresh = fresh
         self.pokes = list(pokes)
         self.pay_flip = pay_flip
         self.stops = list(stops)
@@ -176,6 +177,10 @@ class CkptCase:
                 lines.append("ckpt_arm %d %s" % (number, arm.line()))
             if attempt.pay_flip:
                 lines.append("ckpt_pay_flip %d %012x %d %d" % ((number,) + attempt.pay_flip))
+            if attempt.table_flip:
+                lines.append("ckpt_table_flip %d %s %d" % ((number,) + attempt.table_flip))
+            if attempt.fresh:
+                lines.append("ckpt_fresh %d" % number)
             if attempt.budget:
                 lines.append("ckpt_budget %d" % number)
             if not attempt.reset:
@@ -270,9 +275,8 @@ def case_edges(name):
                      stops=[("preempt", "ckpt_load", 1)]))
     plan.add(Attempt(failed(UNIT_READ, RD_DECERR, flags=RECORD_CKPT_STANDS),
                      arms=[Arm("rd_decerr", "load+%x" % (OFF_COUNTS + 0x400))]))
-    plan.add(Attempt((STOPPED_EITHER, UNIT_JOB, 0, 0, 0, RECORD_CKPT_WRITTEN),
-                     stops=[("preempt", "out_at", plan.out_at(0.5)),
-                            ("abort", "ckpt_write", 2)]))
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5)),
+                                                ("abort", "ckpt_write", 2)]))
     plan.add(Attempt(stopped("abort"), stops=[("abort", "final_burst", 0)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("abort during the initial fill, preempt while the resume loads its "
@@ -380,6 +384,27 @@ def case_pay_ecc(name):
     return plan
 
 
+def case_table_ecc(name):
+    plan = CkptCase(name, 611)
+    cols = u64_key()
+    lengths = [plan.rng.randint(0, 50) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+
+    # Flip count-table words of runs past num_runs, whose counts stay 0
+    no_checkpoint = stopped("preempt", 0)
+    plan.add(Attempt(no_checkpoint, stops=[("preempt", "out_at", plan.out_at(0.5))],
+                     table_flip=("committed", 100)))
+    plan.add(Attempt(failed(UNIT_JOB, CKPT_BAD, flags=RECORD_CKPT_STANDS)))
+    plan.add(Attempt(no_checkpoint, stops=[("preempt", "out_at", plan.out_at(0.3))],
+                     table_flip=("arrived", 200), fresh=True))
+    plan.add(Attempt(GOOD_RECORD, fresh=True))
+    plan.case.notes.append("a double-bit flip in the committed count of run 100 while the job is "
+                           "stopped leaves a checkpoint with flag [0] clear that a resume "
+                           "rejects, then the same for the arrived count of run 200, and the "
+                           "job runs again from the start")
+    return plan
+
+
 def case_budget_preempt(name):
     plan = CkptCase(name, 606)
     cols = u64_key()
@@ -452,6 +477,7 @@ CKPT = {
     "ckpt_corrupt_chunk": case_corrupt_chunk,
     "ckpt_budget_preempt": case_budget_preempt,
     "ckpt_pay_ecc": case_pay_ecc,
+    "ckpt_table_ecc": case_table_ecc,
     "ckpt_reset_write": case_reset_write,
     "ckpt_codes_resumed": case_codes_resumed,
 }

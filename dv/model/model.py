@@ -142,6 +142,7 @@ class Options:
     levels: int = 12
     unsupported_runform: bool = True
     unsupported_resume: bool = True
+    checkpoints: bool = False
 
 
 @dataclass
@@ -745,7 +746,7 @@ def run_job(memory, slot_addr, faults, options):
         result = merge_job(memory, desc, faults, options)
 
     # Only a build with the checkpoint manager writes a checkpoint on a fault
-    if not options.unsupported_resume and desc.opcode in (MERGE, RESUME):
+    if (options.checkpoints or not options.unsupported_resume) and desc.opcode in (MERGE, RESUME):
         add_fault_checkpoint(result, options)
     return result
 

@@ -8,7 +8,7 @@
   localparam int unsigned CKPT_CYCLES_SLACK = 8;
   localparam logic [11:0] REG_CKPT_WRITTEN = 12'h1A8;
   localparam logic [11:0] REG_CKPT_CYCLES = 12'h1AC;
-  localparam int unsigned STOPPED_EITHER = 23;
+  localparam logic [11:0] REG_CKPT_UNCORR = 12'h14C;
 
   typedef struct {
     string kind;
@@ -51,7 +51,15 @@
   } pay_flip_t;
 
   typedef struct {
+    bit given;
+    bit arrived;
+    int unsigned run;
+  } table_flip_t;
+
+  typedef struct {
     pay_flip_t pay_flip;
+    table_flip_t table_flip;
+    bit fresh;
     ckpt_stop_t stops[$];
     ckpt_flip_t flips[$];
     ckpt_poke_t pokes[$];
@@ -236,6 +244,47 @@
     end
   end
 
+  // Flip two bits of one count-table lane word. The lane RAMs exist only in
+  // a build with the checkpoint manager, which mk/top.mk detects.
+  localparam int unsigned TABLE_LANES = 16;
+
+  event table_flip_event;
+  int unsigned table_flip_line;
+  int unsigned table_flip_lane;
+  bit table_flip_arrived;
+
+`ifdef IBS_TB_CKPT_TABLES
+  for (genvar lane = 0; lane < TABLE_LANES; lane++) begin : g_table_flip
+    always @(table_flip_event) begin
+      if (table_flip_lane == lane && table_flip_arrived) begin
+        u_dut.u_ckpt.u_arrived.g_lane[lane].u_ram.g_model.mem[table_flip_line][3] ^= 1'b1;
+        u_dut.u_ckpt.u_arrived.g_lane[lane].u_ram.g_model.mem[table_flip_line][17] ^= 1'b1;
+      end else if (table_flip_lane == lane) begin
+        u_dut.u_ckpt.u_committed.g_lane[lane].u_ram.g_model.mem[table_flip_line][3] ^= 1'b1;
+        u_dut.u_ckpt.u_committed.g_lane[lane].u_ram.g_model.mem[table_flip_line][17] ^= 1'b1;
+      end
+    end
+  end
+`endif
+
+  task automatic flip_count_table(table_flip_t flip);
+`ifndef IBS_TB_CKPT_TABLES
+    fail_now("the count-table RAMs are not in this build");
+`endif
+    table_flip_line = flip.run / TABLE_LANES;
+    table_flip_lane = flip.run % TABLE_LANES;
+    table_flip_arrived = flip.arrived;
+    ->table_flip_event;
+    @(negedge clk);
+    progress($sformatf(
+             "double-bit flip in the %s count of run %0d (line %0d, lane %0d)",
+             flip.arrived ? "arrived" : "committed",
+             flip.run,
+             table_flip_line,
+             table_flip_lane
+             ));
+  endtask
+
   // Take one plan line from job.txt, or return 0 for a key that is not a plan key
   function automatic bit ckpt_parse(token_q tokens, string line);
     string key = tokens[0];
@@ -317,6 +366,18 @@
         ckpt_plan[number].pay_flip.addr  = 48'(parse_num(tokens[2], 1'b1, key));
         ckpt_plan[number].pay_flip.run   = 32'(parse_num(tokens[3], 1'b0, key));
         ckpt_plan[number].pay_flip.index = 32'(parse_num(tokens[4], 1'b0, key));
+      end
+      "ckpt_table_flip": begin
+        need_args(tokens, 3, line);
+        if (tokens[2] != "committed" && tokens[2] != "arrived")
+          fail_now($sformatf("job.txt: unknown count table '%s'", tokens[2]));
+        ckpt_plan[number].table_flip.given = 1'b1;
+        ckpt_plan[number].table_flip.arrived = tokens[2] == "arrived";
+        ckpt_plan[number].table_flip.run = 32'(parse_num(tokens[3], 1'b0, key));
+      end
+      "ckpt_fresh": begin
+        need_args(tokens, 1, line);
+        ckpt_plan[number].fresh = 1'b1;
       end
       "ckpt_budget": begin
         need_args(tokens, 1, line);
@@ -689,16 +750,7 @@
             tag,
             opcode
             ));
-    if (outcome.status == STOPPED_EITHER) begin
-      if (!(record.status == 8'd2 && record.code == 8'h05)
-          && !(record.status == 8'd3 && record.code == 8'h06))
-        error($sformatf(
-              "job %0d: status %0d code 0x%02h, expected aborted or preempted",
-              attempt,
-              record.status,
-              record.code
-              ));
-    end else if (record.status !== 8'(outcome.status) || record.code !== 8'(outcome.code)) begin
+    if (record.status !== 8'(outcome.status) || record.code !== 8'(outcome.code)) begin
       error($sformatf(
             "job %0d: status %0d code 0x%02h, expected status %0d code 0x%02h",
             attempt,
@@ -790,6 +842,8 @@
     addr_t area_b = area_a + CKPT_AREA_B_OFFSET;
     addr_t current = start_area;
     bit have_ckpt = start_given;
+    bit current_invalid = 1'b0;
+    bit table_flipped = 1'b0;
     bit fresh = !start_given;
     int unsigned sq_index = 0;
     int unsigned cq_index = 0;
@@ -803,6 +857,7 @@
     start_jobs_program();
     for (int attempt = 0; attempt < int'(ckpt_attempt_count); attempt++) begin
       ckpt_attempt_t plan;
+      bit flip_done = 1'b0;
       addr_t store;
       record_t record;
       bit was_reset = 1'b0;
@@ -814,6 +869,10 @@
         fail_now($sformatf("job.txt: job %0d has no ckpt_expect", attempt));
 
       // Submit the original job or a resume of the last good checkpoint
+      if (plan.fresh && !fresh) begin
+        mem_lines[sq_base+48'(64*(sq_index%ring))] = original_desc;
+        fresh = 1'b1;
+      end
       if (fresh) begin
         store   = area_a;
         load_lo = '0;
@@ -900,6 +959,13 @@
           was_reset = 1'b1;
           break;
         end
+
+        // Plant the count-table error once the job has stopped
+        if (plan.table_flip.given && !flip_done) begin
+          flip_count_table(plan.table_flip);
+          flip_done = 1'b1;
+          table_flipped = 1'b1;
+        end
       end
       if (was_reset) begin
         arm_faults(plan, 1'b0);
@@ -935,8 +1001,23 @@
               ));
       if (plan.budget) report_budget(attempt);
 
-      // Check the written checkpoint, or that nothing was written
-      if (record.flags[0]) begin
+      // A count-table error leaves a checkpoint that a resume must reject
+      if (plan.table_flip.given) begin
+        logic [31:0] uncorr;
+        csr_read(REG_CKPT_UNCORR, uncorr);
+        if (uncorr == 0)
+          error($sformatf("job %0d: CKPT_UNCORR 0 after a count-table flip", attempt));
+        if (ckpt_aws == 0) error($sformatf("job %0d: no checkpoint written", attempt));
+        if (mem_field(store + 48'h44, 4) & 64'h1)
+          error($sformatf("job %0d: checkpoint flag [0] set after a count-table error", attempt));
+        if (record.flags[0]) error($sformatf("job %0d: record flag [0] set", attempt));
+        current = store;
+        have_ckpt = 1'b1;
+        current_invalid = 1'b1;
+        progress($sformatf(
+                 "job %0d: checkpoint at %h marked invalid, CKPT_UNCORR %0d", attempt, store, uncorr
+                 ));
+      end else if (record.flags[0]) begin
         bit cleared = record.status == 8'd1 && record.unit == 8'd7
             && (record.code == 8'h52 || record.code == 8'h53);
         if (ckpt_aws == 0)
@@ -946,6 +1027,7 @@
         current   = store;
         have_ckpt = 1'b1;
         written++;
+        current_invalid = 1'b0;
       end else if (ckpt_aws != 0) begin
         error($sformatf("job %0d: %0d checkpoint writes without record flag [0]", attempt, ckpt_aws
               ));
@@ -957,6 +1039,7 @@
       if (plan.pay_flip.given && pay_flip.given)
         error($sformatf("job %0d: the chunk for the payload flip never landed", attempt));
       pay_flip.given = 1'b0;
+      if (!fresh && current_invalid && plan.outcome.code == 8'h03) have_ckpt = 1'b0;
       if (!fresh) apply_flips(plan, load_lo);
       apply_pokes(plan);
       arm_faults(plan, 1'b0);
@@ -969,7 +1052,7 @@
     while (wr_outstanding != 0) @(negedge clk);
     repeat (SETTLE_CYCLES) @(negedge clk);
     watch("the final checks");
-    csr_expect(REG_CKPT_WRITTEN, written, "CKPT_WRITTEN");
+    if (!table_flipped) csr_expect(REG_CKPT_WRITTEN, written, "CKPT_WRITTEN");
     check_registers();
     check_memory();
   endtask
