@@ -127,16 +127,14 @@ job. It needs only ``python3`` and NumPy.
 The model has build options in ``model.Options``. Run-formation and resume
 jobs complete with status failed, unit 1 and code ``UNSUPPORTED`` while
 ``unsupported_runform`` and ``unsupported_resume`` are set, which is the
-default for this build. A failed merge job then writes no checkpoint, so the
-checkpoint area is never in a write mask. The committed cases are generated
-with both options set.
+default for this build. The committed cases are generated with both options
+set.
 
-The committed cases use ``SMALL_OPTIONS`` in ``gen_cases.py``. Once the
-checkpoint manager is in the build, its ``checkpoints`` option must be set and
-the cases regenerated with ``make cases``, because a failed merge then writes a
-checkpoint and sets record flag [0]. Once the resume job is in the build,
-``unsupported_resume`` is cleared as well, and ``unsupported_resume`` then
-expects a resume that runs.
+The option ``ckpt_manager``, set by default, makes a failed merge job write
+its checkpoint (its area in the write mask, record flag [0]) while resume
+stays unsupported. Once the resume job is in the build, the committed cases
+must be generated with ``unsupported_resume`` cleared, and
+``unsupported_resume`` then expects a resume that runs.
 
 With the options cleared the model runs both job types. A run-formation job
 sorts every tile of 8,192 input entries on (normalized key, input position),

@@ -618,9 +618,6 @@ LARGE = {
 
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
 
-# Options of the committed cases, which follow the build in main
-SMALL_OPTIONS = Options()
-
 
 def unsorted_entries(rng, count, entry_size, cols, pools=None, null_rate=0.0):
     entries = []
@@ -777,7 +774,7 @@ def main():
             sys.exit("FAIL unknown case " + name)
         start = time.time()
         case = builder(name)
-        results = case.write(os.path.join(args.out, name), FULL if future else SMALL_OPTIONS, future)
+        results = case.write(os.path.join(args.out, name), FULL if future else Options(), future)
         good = sum(result.good for result in results)
         print("cases: %-22s %2d jobs (%d good) %7d entries  %.1f s" % (
             name, len(results), good, sum(len(r.order) for r in results), time.time() - start))

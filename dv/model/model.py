@@ -142,7 +142,7 @@ class Options:
     levels: int = 12
     unsupported_runform: bool = True
     unsupported_resume: bool = True
-    checkpoints: bool = False
+    ckpt_manager: bool = True
 
 
 @dataclass
@@ -708,6 +708,7 @@ def failed_resume(result, full, ckpt, entry_bytes, options):
     result.notes.append("the resumed job fails with unit %d code 0x%02x at run %d offset %d, "
                         "so its totals and output are timing dependent" % (
                             record.unit, record.code, record.run, record.offset))
+    add_fault_checkpoint(result, options)
     return result
 
 
@@ -746,7 +747,7 @@ def run_job(memory, slot_addr, faults, options):
         result = merge_job(memory, desc, faults, options)
 
     # Only a build with the checkpoint manager writes a checkpoint on a fault
-    if (options.checkpoints or not options.unsupported_resume) and desc.opcode in (MERGE, RESUME):
+    if (options.ckpt_manager or not options.unsupported_resume) and desc.opcode == MERGE:
         add_fault_checkpoint(result, options)
     return result
 
