@@ -860,6 +860,15 @@ differences between the design and the case files.
    * - ``test-top-reset-first``
      - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
 
+A later run covered the 27 case targets in ``dv/tests/cases/`` other than the
+checkpoint plans, and the two reset targets, on branch ``vckpt`` at commit
+``ec3315a`` (main at ``ee33554`` merged, no checkpoint manager). 22 passed,
+``test-top-bad_desc`` and ``test-top-reset-first`` among them. The seven
+failed-merge cases (``ctrl_read_faults``, ``decerr_run``, ``rd_noresp``,
+``slverr_last_4095_x3``, ``unsorted_run``, ``wr_bresp_err``, ``wr_nob``)
+failed only on record flag [0], because they now expect the checkpoint that a
+failed merge writes. The performance targets were not run again.
+
 The 13 checkpoint plans (``test-top-ckpt_*``, before ``ckpt_table_ecc``) and the four model resume
 cases (``test-top-resume_*``) were run with ``make -j2 -k``
 on the product build of main at commit ``c400515``, which has no checkpoint
