@@ -32,7 +32,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-read`` for the read side (input totals from the seed, counting from the arrived count, seed entries, arrived-count pulses). The checkpoint manager and resume job are not built, so no resume runs end to end yet. ``test-ckpt`` for the checkpoint image. The resume job is not built, so no test covers the seeding.
+     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). They fail until the checkpoint manager and resume job land (known issues). ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -62,7 +62,7 @@ the test or run that covers it, or says that none exists yet.
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` (``CKPT_BAD`` for bad header fields and counts). They fail until the resume job lands (known issues).
+     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts). They fail until the resume job lands (known issues).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major
@@ -77,7 +77,7 @@ the test or run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, budget measured), failing until the checkpoint manager lands. ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate)
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, budget measured), failing until the checkpoint manager lands. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit.
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical

@@ -57,26 +57,28 @@ Test plan
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-tree-rate``
    * - Abort and preempt at 20 points drawn over a 4,096-run job, each stop resumed by the next job (R3)
      - ``test-top-ckpt_points_a``, ``_b``, ``_c``, ``_d``
-   * - Abort during the initial fill, preempt and ``DECERR`` while a resume loads its checkpoint, an abort during a checkpoint write, abort at the final output burst, resume of a resumed job (R3, R9)
+   * - Abort during the initial fill, preempt and ``DECERR`` while a resume loads its checkpoint, an abort during a checkpoint write (ignored), abort at the final output burst, resume of a resumed job (R3, R9)
      - ``test-top-ckpt_edges``
    * - Resume from a checkpoint that the model wrote, checked by the testbench first
      - ``test-top-ckpt_model_start``
+   * - Resume from model checkpoints with nothing committed, half way and with only the final burst left, and three checkpoints that fail their check (R3, R9)
+     - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
    * - A corrupt checkpoint (each checked header field, a count above its run length, counts past ``num_runs``), and ``in_count``, ``in_sum`` and ``out_sum`` that fail the job-end check (R9, S4)
      - ``test-top-ckpt_bad``
    * - A chunk corrupted under ``OKAY`` and counted before a preempt, a resume that fails its checksum, then a good resume (S4)
      - ``test-top-ckpt_corrupt_chunk``
    * - Three ``SLVERR`` on the last burst of run 4095 with reads and writes outstanding, then resume (R4, R5, S5)
      - ``test-top-ckpt_slverr_4095``, with the checkpoint budget measured
-   * - Preempt with 128 output bursts of 16-byte entries awaiting their B response (R12, S5)
+   * - Preempt with 128 output bursts of 16-byte entries whose held B responses then return together (R12, S5)
      - ``test-top-ckpt_budget_preempt``, with the checkpoint budget measured
-   * - Read faults, an unsorted entry and a B error in resumed jobs name unit, run and entry offset (R4)
+   * - Read faults, an unsorted entry, a B error and a bad run-table entry in resumed jobs name unit, run and entry offset (R4)
      - ``test-top-ckpt_codes_resumed``
    * - Reset during a checkpoint write and an access in the first cycle after it
      - ``test-top-ckpt_reset_write``
-   * - A double-bit error in a staging slot mid-job, then resume
+   * - A double-bit error in a staging slot mid-job and another in the resumed job, then a good resume
      - ``test-top-ckpt_pay_ecc``
-   * - Double-bit flips in the committed-count and arrived-count tables
-     - Not written. The top-level testbench has no documented way to reach the count-table RAMs yet.
+   * - Double-bit flips in the committed-count and arrived-count tables while a job is stopped, and a resume of the invalid checkpoint
+     - ``test-top-ckpt_table_ecc``
    * - Run formation (R2, R8, S2)
      - Not built, so not tested. The planned cases are below.
 
@@ -130,9 +132,14 @@ job. It needs only ``python3`` and NumPy.
 The model has build options in ``model.Options``. Run-formation and resume
 jobs complete with status failed, unit 1 and code ``UNSUPPORTED`` while
 ``unsupported_runform`` and ``unsupported_resume`` are set, which is the
-default for this build. ``ckpt_manager`` (set by default) makes a failed merge
-job write its checkpoint, as described below. The committed cases are
-generated with the default options.
+default for this build. The committed cases are generated with both options
+set.
+
+The option ``ckpt_manager``, set by default, makes a failed merge job write
+its checkpoint (its area in the write mask, record flag [0]) while resume
+stays unsupported. Once the resume job is in the build, the committed cases
+must be generated with ``unsupported_resume`` cleared, and
+``unsupported_resume`` then expects a resume that runs.
 
 With the options cleared the model runs both job types. A run-formation job
 sorts every tile of 8,192 input entries on (normalized key, input position),
@@ -240,7 +247,8 @@ Future cases
 
 ``make cases-future`` writes the cases below. They are not in
 ``dv/tests/cases/`` because this build completes their jobs with
-``UNSUPPORTED``. A resume case leaves memory as the aborted job left it: the
+``UNSUPPORTED``. The four resume cases run in ``make test`` as
+``test-top-resume_*`` all the same. A resume case leaves memory as the aborted job left it: the
 checkpoint at the original job's ``ckpt_addr`` and the committed output at its
 ``out_addr``.
 
@@ -513,6 +521,9 @@ test fails with a pointer to that log.
    * - ``test-top-reset-first``
      - ``tb_smoke_merge1``
      - An AXI-Lite read and write in the first cycle after the initial reset
+   * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
+     - ``build/cases-future/resume_*``
+     - Depends on ``cases-future``. The resume cases of the model, run as written.
 
 You can run the binary by hand as well:
 
@@ -623,6 +634,9 @@ drop every burst and queued response while ``rst_n`` is low, because
    * - ``b_latency``
      - 50
      - Cycles from the last W beat to the earliest B
+   * - ``b_hold_output``
+     - 0
+     - 1 holds every output B response until a checkpoint plan issues its first command, then they return together
 
 Once its latency has passed, a burst is answered at one beat per cycle while
 ``RREADY`` is high. The read model holds up to 128 bursts, one per ID, and
@@ -717,15 +731,21 @@ the original merge from a freshly loaded memory.
    * - ``ckpt_stop <job> <abort|preempt|reset> <trigger> <value>``
      - A command issued when the trigger below fires. A job can have several, taken in order.
    * - ``ckpt_expect <job> <status> <unit> <code> <run> <offset> <flags>``
-     - Expected record fields. Status 23 accepts aborted or preempted with their code.
+     - Expected record fields
+   * - ``ckpt_fresh <job>``
+     - The job is the original merge again instead of a resume
    * - ``ckpt_flip <job> <offset> <mask>``
      - XOR one byte of the checkpoint that the job loads, restored after the job
+   * - ``ckpt_poke <job> <addr> <mask>``
+     - XOR one byte of memory during the job, restored after it
    * - ``ckpt_arm <job> <fault> <addr> [<value>]``
-     - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``wr_bresp``) present only during the job. ``load+<offset>`` names an address in the checkpoint being loaded.
+     - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``rd_corrupt``, ``wr_bresp``) present only during the job, with the attempt count of its address restarted. ``load+<offset>`` names an address in the checkpoint being loaded.
    * - ``ckpt_budget <job>``
      - Measure the checkpoint budget of the job
    * - ``ckpt_pay_flip <job> <addr> <run> <index>``
      - 16 cycles after the burst at ``addr`` completes with ``OKAY``, flip two bits of the staging payload quarter that holds entry ``index`` of ``run``, at the bank and row that ``doc/staging.rst`` gives
+   * - ``ckpt_table_flip <job> <committed|arrived> <run>``
+     - Right after the job's first command, flip bits 3 and 17 of the run's lane word in that count table, at the path that ``doc/checkpoint.rst`` gives. The checkpoint must then carry flag [0] clear, ``CKPT_UNCORR`` must be nonzero, and the next resume loads that checkpoint. The bench compiles the flip only when ``rtl/ckpt/ibs_ckpt.sv`` exists, and a plan that needs it fails otherwise.
    * - ``rd_corrupt <addr> <byte>``
      - The first read of the burst at ``addr`` flips bit 0 of that byte and still answers ``OKAY``
 
@@ -740,7 +760,7 @@ the original merge from a freshly loaded memory.
      - n R beats of the job have been accepted
    * - ``out_at <offset>``
      - An output AW at or past ``out_addr + offset`` has been accepted
-   * - ``final_burst``
+   * - ``final_burst 0``
      - The AW of the final output burst has been accepted
    * - ``out_pending <n>``
      - n output bursts await their B response
@@ -767,7 +787,7 @@ After each job the testbench checks the following.
    * - Error record
      - A failed job writes one, equal to its completion record except ``cycles``
    * - Registers
-     - ``EQ_TAIL`` after each job, and ``CKPT_INFO`` bits [1:0] equal to record flags [1:0]
+     - ``EQ_TAIL`` after each job, and ``CKPT_INFO`` bits [1:0] equal to record flags [1:0]. When a ``ckpt_load`` or ``ckpt_write`` trigger fires, ``CKPT_INFO.LOADING`` or ``WRITING`` is read and must be set.
    * - Checkpoint written
      - Flag [0] set exactly when the job wrote AW requests into its checkpoint area. The descriptor copy, magic, flags, reserved bytes and ``tiles_done`` 0. The committed counts equal the run counts of the first ``out_count`` entries of the uninterrupted order, so they sum to ``out_count``, and ``out_sum`` and the last pair follow from the same prefix. ``committed[r] <= arrived[r] <= length``, every arrived count is a chunk boundary or the run length, ``in_count`` is their sum and ``in_sum`` the CRC sum of the arrived entries. Counts past ``num_runs`` are 0, and the committed output is already in memory.
    * - Checkpoint after a failed job-end check
@@ -775,7 +795,7 @@ After each job the testbench checks the following.
    * - Record against checkpoint
      - A stopped or failed job that wrote a checkpoint reports the same four totals in its record, except after a failed job-end check
    * - Nothing written
-     - A ``CKPT_BAD`` job issues no output AW and no checkpoint AW
+     - A ``CKPT_BAD`` job, or a resume that fails ``RUN_BAD``, issues no output AW and no checkpoint AW and reports counts and sums 0
    * - End of plan
      - ``CKPT_WRITTEN`` equals the checkpoints written since the last reset, the ring indices match, and memory holds the uninterrupted output with nothing outside the write masks written
 
@@ -792,14 +812,16 @@ Where the interface specification is silent, the plans take these readings.
 
    * - Question
      - Reading in the testbench
-   * - An ``ABORT`` during the checkpoint write of a preempted job
-     - Either stop may be recorded, and the checkpoint must be complete and valid
    * - Record totals of a job stopped before its loaded checkpoint passed its check
      - Not compared. The job must write no checkpoint and set record flag [1].
    * - A reset during a checkpoint write
      - The half-written checkpoint is not resumed. The job runs again from the start.
    * - ``ABORT`` with ``ENABLE``
      - The testbench writes ``CTRL`` as 2 for an abort and 5 for a preempt, and sets ``ENABLE`` again before each doorbell
+   * - ``CKPT_WRITTEN`` after a count-table error
+     - Not compared, because a checkpoint with flag [0] clear may or may not count as written
+   * - Descriptor copy in a checkpoint that a resume writes
+     - The merge descriptor from the loaded checkpoint, because a resume descriptor would fail the next load check
 
 Reset tests
 ~~~~~~~~~~~
@@ -842,6 +864,44 @@ differences between the design and the case files.
      - Jobs 22 and 23 (null fields set without ``null_en``) run as good merges, and the case expects ``DESC_BAD``. The descriptor rules in the interface specification do not name this condition, so the specification must decide which side is fixed.
    * - ``test-top-reset-first``
      - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
+
+A later run covered the 27 case targets in ``dv/tests/cases/`` other than the
+checkpoint plans, and the two reset targets, on branch ``vckpt`` at commit
+``ec3315a`` (main at ``ee33554`` merged, no checkpoint manager). 22 passed,
+``test-top-bad_desc`` and ``test-top-reset-first`` among them. The seven
+failed-merge cases (``ctrl_read_faults``, ``decerr_run``, ``rd_noresp``,
+``slverr_last_4095_x3``, ``unsorted_run``, ``wr_bresp_err``, ``wr_nob``)
+failed only on record flag [0], because they now expect the checkpoint that a
+failed merge writes. The performance targets were not run again.
+
+The 13 checkpoint plans (``test-top-ckpt_*``, before ``ckpt_table_ecc``) and the four model resume
+cases (``test-top-resume_*``) were run with ``make -j2 -k``
+on the product build of main at commit ``c400515``, which has no checkpoint
+manager and no resume job. Every plan fails at its first job and is listed in
+``dv/known_issues.txt``. What each first job showed is below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Seen in job 0
+   * - ``test-top-ckpt_points_a`` to ``_d``, ``_edges``, ``_bad``, ``_corrupt_chunk``, ``_codes_resumed``
+     - The planned abort or preempt is recorded with the right status, unit 1 and code, but record flag [0] is 0 and no checkpoint is written, so no resume can follow
+   * - ``test-top-ckpt_model_start``
+     - The resume of the model's checkpoint completes with ``UNSUPPORTED``. The bench's checkpoint checks passed on that checkpoint with 0 errors, and reported every field of a copy with four planted faults.
+   * - ``test-top-ckpt_slverr_4095``
+     - ``RD_SLVERR`` with run 4095 and offset 196 as expected, no checkpoint. 631 cycles at the ports from the last response to the record's B, ``CKPT_CYCLES`` 0.
+   * - ``test-top-ckpt_budget_preempt``
+     - Preempt with 128 output bursts (2,048 entries) held, record ``out_count`` 2,048, no checkpoint. 77 cycles at the ports, ``CKPT_CYCLES`` 0.
+   * - ``test-top-ckpt_pay_ecc``
+     - ``PAY_ECC`` with unit 3 and run 10, but offset 20 where the flipped entry is 21 (chunk 5, slot 1). No checkpoint.
+   * - ``test-top-ckpt_reset_write``
+     - No checkpoint write comes, so the planned reset never fires and the preempted job completes
+   * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
+     - Every resume descriptor completes with ``UNSUPPORTED``
+
+The budget figures above cover records only, because no checkpoint is
+written. They are not results against the 4,096-cycle target.
 
 Merge tree testbench
 --------------------
