@@ -107,7 +107,6 @@ module ibs_top
   ibs_err_if write_err ();
   ibs_err_if ckpt_err ();
   ibs_rec_wr_if ckpt_record_link ();
-  ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
 
   evt_t read_evt;
   evt_t staging_evt;
@@ -134,11 +133,6 @@ module ibs_top
 
   // Units not in this build report idle
   assign job_link.rf_idle = 1'b1;
-
-  // Arrived counts until the read scheduler drives them
-  assign arrive_link.valid = 1'b0;
-  assign arrive_link.run = '0;
-  assign arrive_link.count = '0;
 
   // Registers
   ibs_csr #(
