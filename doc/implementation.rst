@@ -36,13 +36,31 @@ The variables ``SYN_LEVELS``, ``PNR_LEVELS``, ``PNR_TARGET`` (for example
 ``grt`` to stop after global routing) and ``SYN_PATHS`` (paths listed per
 unit) can be set on the command line.
 
+The timing report groups paths by the first-level instance of their endpoint,
+or of their startpoint for a path that ends at an output. For each unit it
+lists the worst register-to-register paths apart from the worst port paths,
+then gives one summary table with the worst slack and the count of failing
+endpoints of each kind. The depth column counts the cells between the
+launching and the capturing point.
+
+``make synth`` can also work on one unit or leave units out. Set ``SYN_TOP``
+and ``SYN_PARAMS`` for a unit with plain ports, and ``SYN_BLACKBOXES`` to a
+list of modules that are kept as black boxes, for example::
+
+   make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"
+   make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
+
+A black box cuts every path through it, so a run with black boxes says
+nothing about the paths of the units it leaves out. A unit run works in
+``build/syn/synth-<unit>``.
+
 The whole block at ``LEVELS=8`` is well past 40,000 cells, so the layout can
 also be run unit by unit from the same configuration and SDC. Set
 ``PNR_TOP`` to a unit with plain ports and ``PNR_PARAMS`` to its parameters
 as name and value pairs, for example::
 
    make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=
-   make pnr PNR_TOP=ibs_tree_cell PNR_PARAMS="LEVELS 8 LEVEL 4"
+   make pnr PNR_TOP=ibs_read_issue PNR_PARAMS="LEVELS 12"
 
 A unit run works in ``build/syn/pnr-<unit>``. Neither ``synth`` nor ``pnr`` is part of
 ``make test``, because they take far longer than the CI budget.
@@ -67,8 +85,6 @@ Flow settings
      - ``MACRO_PLACE_HALO = 2 2``
    * - Floorplan
      - ``CORE_UTILIZATION = 30``, ``PLACE_DENSITY = 0.55``
-   * - Memory limit
-     - ``SYNTH_MEMORY_MAX_BITS = 18432`` (see below)
 
 Timing constraints
 ------------------
@@ -82,13 +98,24 @@ libraries use picoseconds.
    * - Constraint
      - Value
    * - Clock ``core_clk``
-     - 2,222 ps (450 MHz), 50 ps uncertainty
+     - 2,222 ps (450 MHz), 50 ps uncertainty, 280 ps ideal latency until the clock tree is built
+   * - Virtual clock ``port_clk``
+     - 2,222 ps, 280 ps source latency, reference for every port delay
    * - Input delay, maximum and minimum
      - 667 ps and 111 ps (30 % and 5 % of the period)
    * - Output delay, maximum and minimum
      - 667 ps and 44 ps (30 % and 2 % of the period)
    * - Input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 2 fF
+
+The block that drives an input launches it from its own clock tree, which is
+about as deep as the tree of this block (280 ps at the WC corner after clock
+tree synthesis of ``ibs_key_norm``). Port delays are therefore referred to
+``port_clk``, which carries that insertion delay as source latency. The
+minimum input delay then starts 280 ps after the ideal edge, as it does in
+silicon, and hold repair does not pad input paths. Before clock tree
+synthesis, ``core_clk`` carries the same 280 ps as ideal latency, so port
+paths keep their full budget in the synthesis timing.
 
 The synthesis timing report leaves out paths from ``rst_n``. The reset net is
 unbuffered until placement, so its paths are only meaningful in the layout
@@ -116,11 +143,12 @@ synchronous SRAM: the output changes only on a read, and a read of the word
 being written returns the old word. ``make test-ram-tile`` runs seven memory
 shapes from the design through the tiling against a reference model.
 
-Two register arrays are inferred by Yosys as memories over 4,096 bits although
-every slot is read in parallel: ``slot_data`` in ``ibs_staging_pay`` (17,536
-bits) and ``stage`` in ``ibs_integrity`` (5,552 bits). The memory limit is
-raised to 18,432 bits so that they map to flops. Note that this also lets any
-new array of that size through without a macro.
+The flow keeps its default memory limit of 4,096 bits, so synthesis stops
+with an error when Yosys infers a larger memory outside the wrappers. Note
+that Yosys infers a memory from an unpacked register array that is written at
+a variable index, even when every entry is read in parallel. Such arrays
+(``slot_data`` in ``ibs_staging_pay``, ``stage`` in ``ibs_integrity``) are
+declared packed and written per entry.
 
 Results
 -------
@@ -198,9 +226,3 @@ size spends over 30 minutes in the front end. Most of that time goes into
 the per-run and per-channel tables of the merge tree (``ibs_tree_leaf_src``,
 ``ibs_tree_cell``, ``ibs_tree_store``), which are built from flops with a
 loop over every entry. These tables should move into RAM wrappers.
-
-Input ports have a minimum delay of 5 % of the period against the ideal
-clock, while the clock tree adds about 280 ps at every register. The hold
-repair therefore pads every input path, which is where the hold buffers of
-``ibs_key_norm`` come from. Raising the minimum input delay to include the
-clock insertion delay of the driving block would remove most of them.

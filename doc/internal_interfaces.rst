@@ -66,6 +66,17 @@ resume). The read scheduler issues the run's first chunk as soon as the
 transfer is taken. A run with ``first == length`` produces a chunk event with
 ``count`` 0 and ``last`` set and no read.
 
+In run formation a run index is loaded again within one job. A reload must
+follow the chunk event with ``last`` set of the run's previous load. The read
+scheduler treats every load as a new run: its fetch state is replaced, its
+first chunk is urgent, its chunk numbers start from ``first / 4`` and its
+chunks are not chained to those of the previous load. A refill request for a
+run with no chunk left is dropped. When a load holds more than one chunk,
+staging must have no refill request outstanding for the run when it is
+reloaded, because such a request would fetch the new load's second chunk
+early. Only the first ``num_runs`` loads count toward the walk over second
+chunks at job start.
+
 Read data into staging (``ibs_beat_if``, ``ibs_chunk_if``)
 ----------------------------------------------------------
 
@@ -73,14 +84,18 @@ Read data into staging (``ibs_beat_if``, ``ibs_chunk_if``)
 half and the beat number within the chunk (0 to 3). The beat's entries sit in
 entry slots ``beat x entries_per_beat`` upward. Staging writes the payload and
 the normalized keys of every entry in the beat, including slots outside the
-run. ``ready`` is low only while the beat's payload bank queue is full.
+run. ``ready`` is low only while the beat's payload bank queue is full, or
+for a beat with ``seed`` set while ``ibs_seed_if.ready`` is low.
 
 A beat with ``seed`` set carries the seed entry of a resumed run (entry
 ``first - 1`` of the run load) in slot ``seed_slot``. Staging sends that
 entry's normalized key to the integrity checker on ``ibs_seed_if`` before the
 run's first chunk becomes visible. A beat with ``seed_only`` set belongs to a
 burst read only for its seed, and staging writes neither its payload nor its
-keys.
+keys. The seed beat must be transferred no later than the last beat of the
+run's first chunk, and the first chunk's event must not come before it. A burst retried after ``SLVERR`` delivers its seed beat again, and the
+seed beat of a failed attempt can hold bad data, so the last seed beat before
+the run's first chunk event is the one that counts.
 
 ``ibs_chunk_if`` makes a chunk visible after its burst completes with every
 beat ``OKAY``, in run order within each run, and never before the chunk's last
@@ -131,7 +146,7 @@ The output assembler requests the entry of run ``req_run`` named by
 ``req_tag`` = ``{0, half, slot}`` (merge). Each request reads exactly one
 entry and counts as that entry's consumption for the half release. Staging
 returns the corrected 64-byte word that holds the entry ``PAYLOAD_RD_LAT``
-cycles later, with ``rsp_err`` for an uncorrectable word, which staging also
+cycles later, with ``rsp_err`` when a quarter that holds the entry is uncorrectable, which staging also
 reports itself, and ``rsp_offset``, the entry's offset within its run. The assembler selects the entry's lane from the slot and the
 entry size. Requests are accepted in every cycle.
 
@@ -151,7 +166,10 @@ Packed 64-byte lines in output order, ``last`` on the final line of each
 CRCs (set by the integrity checker). ``runs`` holds the run index of each
 entry in the line, lane 0 first, and ``offsets`` its entry offset within the
 run. ``key`` is the normalized key of the line's last entry, which the
-checkpoint manager keeps as the last committed pair. ``bad`` marks a line that
+checkpoint manager keeps as the last committed pair. On the checked stream it
+is the key that the integrity checker derived again from the payload. ``eot``
+marks a line whose last entry carries the tile-end flag (run formation), and a
+tile end always closes its line. ``bad`` marks a line that
 holds an entry with an uncorrectable or out-of-order fault. The write manager
 issues no burst that holds a bad line or follows one. A transfer with ``eos``
 set carries no data and ends the stream.
@@ -168,9 +186,16 @@ Seeds and arrived counts (``ibs_seed_if``, ``ibs_arrive_if``)
 
 ``ibs_seed_if`` carries the normalized seed key of each resumed run from
 staging to the integrity checker, which stores it as the run's previous key.
+``valid`` is a pulse that the checker takes in every cycle. The checker keeps
+``ready`` high only while it can take every seed whose beat staging accepts in
+that cycle, so staging accepts a seed beat only while ``ready`` is high.
 ``ibs_arrive_if`` pulses once for each chunk added to the input totals, with
 the new length of the run's counted prefix, so the checkpoint manager's
-arrived-count table always matches the totals.
+arrived-count table always matches the totals. The pulse comes in the same
+cycle as the chunk event. A chunk that adds no entry (wholly below
+``arrived``) and a seed-only burst send no pulse, so the table keeps the
+loaded arrived count for them. A run's pulses come in chunk order with
+increasing counts, and start again after a reload.
 
 Run formation (``ibs_rf_if``, ``ibs_rf_tag_if``)
 ------------------------------------------------

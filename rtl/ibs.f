@@ -5,6 +5,7 @@
 -f rtl/tree.f
 -f rtl/out.f
 -f rtl/runform.f
+-f rtl/ckpt.f
 -f rtl/job.f
 -f rtl/csr.f
 rtl/top/ibs_top.sv

@@ -20,13 +20,23 @@ module ibs_job_engine
     ibs_err_if.dst err_out,
     ibs_err_if.dst err_int,
     ibs_err_if.dst err_wr,
+    ibs_err_if.dst err_ckpt,
     ibs_err_if.dst err_rf,
-    output logic rf_tile
+    output logic rf_tile,
+
+    // Checkpoint writes
+    ibs_rec_wr_if.wr ckpt_rec,
+    output logic ckpt_write_req,
+    output logic ckpt_write_clear,
+    output logic [AXI_DATA_W-1:0] ckpt_desc,
+    input logic ckpt_write_done,
+    input logic ckpt_write_ok
 );
 
   localparam int unsigned RUN_COUNT_W = LEVELS + 1;
   localparam int unsigned CTRL_PENDING_W = $clog2(CTRL_TAGS + 1);
-  localparam int unsigned ERR_PORTS = 7;
+  localparam int unsigned ERR_PORTS = 8;
+  localparam int unsigned ERR_PICK = 8;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -39,6 +49,7 @@ module ibs_job_engine
     S_DRAIN,
     S_COMPARE,
     S_VERDICT,
+    S_CKPT,
     S_TABLE,
     S_RECORD,
     S_FLUSH
@@ -79,9 +90,9 @@ module ibs_job_engine
   // Stop capture
   err_t err_in[ERR_PORTS];
   err_t err_q[ERR_PORTS];
-  err_t pair_pick[4];
-  err_t pair_join;
-  err_t pair_late;
+  err_t err_padded[ERR_PICK];
+  err_t pair_pick[ERR_PICK/2];
+  err_t pair_join[ERR_PICK/4];
   err_t err_pick;
   err_t err_first;
   reason_t reason;
@@ -96,6 +107,13 @@ module ibs_job_engine
   logic all_idle;
   logic [1:0] out_done_q;
   logic [3:0] drain_age;
+  logic table_failed;
+
+  // Checkpoint
+  logic ckpt_written;
+  logic stop_timing;
+  logic [31:0] stop_cycles;
+  ibs_rec_wr_if record_rec ();
 
   // End-of-job compare and records
   logic count_eq;
@@ -177,7 +195,6 @@ module ibs_job_engine
   assign rf_load.ready = load.ready && runform;
 
   // Commit tiles and write the formed run table
-  ibs_rec_wr_if record_rec ();
   ibs_rec_wr_if table_rec ();
   logic table_done_rf;
   logic table_err;
@@ -204,20 +221,6 @@ module ibs_job_engine
       .rec(table_rec)
   );
 
-  // Records and the run table share the record port
-  assign rec.valid = state == S_TABLE ? table_rec.valid : record_rec.valid;
-  assign rec.addr = state == S_TABLE ? table_rec.addr : record_rec.addr;
-  assign rec.data = state == S_TABLE ? table_rec.data : record_rec.data;
-  assign rec.strb = state == S_TABLE ? table_rec.strb : record_rec.strb;
-  assign rec.beats = state == S_TABLE ? table_rec.beats : record_rec.beats;
-  assign rec.last = state == S_TABLE ? table_rec.last : record_rec.last;
-  assign table_rec.ready = rec.ready && state == S_TABLE;
-  assign table_rec.done = rec.done && state == S_TABLE;
-  assign table_rec.err = rec.err && state == S_TABLE;
-  assign record_rec.ready = rec.ready && state != S_TABLE;
-  assign record_rec.done = rec.done && state != S_TABLE;
-  assign record_rec.err = rec.err && state != S_TABLE;
-
   // Gather error reports
   assign err_in[0] = err_rd.err;
   assign err_in[1] = err_stg.err;
@@ -225,7 +228,8 @@ module ibs_job_engine
   assign err_in[3] = err_out.err;
   assign err_in[4] = err_wr.err;
   assign err_in[5] = err_int.err;
-  assign err_in[6] = err_rf.err;
+  assign err_in[6] = err_ckpt.err;
+  assign err_in[7] = err_rf.err;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ERR_PORTS; i++) begin
@@ -239,28 +243,29 @@ module ibs_job_engine
 
   // Pick the lowest unit code over two register stages
   always_comb begin
-    pair_pick[3] = err_q[6];
-    for (int i = 0; i < 3; i++) begin
-      if (err_q[2*i].valid && (!err_q[2*i+1].valid || err_q[2*i].unit <= err_q[2*i+1].unit)) begin
-        pair_pick[i] = err_q[2*i];
+    for (int i = 0; i < ERR_PICK; i++) begin
+      err_padded[i] = i < ERR_PORTS ? err_q[i] : '0;
+    end
+    for (int i = 0; i < ERR_PICK / 2; i++) begin
+      if (err_padded[2*i].valid && (!err_padded[2*i+1].valid
+          || err_padded[2*i].unit <= err_padded[2*i+1].unit)) begin
+        pair_pick[i] = err_padded[2*i];
       end else begin
-        pair_pick[i] = err_q[2*i+1];
+        pair_pick[i] = err_padded[2*i+1];
       end
     end
-    if (pair_pick[0].valid && (!pair_pick[1].valid || pair_pick[0].unit <= pair_pick[1].unit)) begin
-      pair_join = pair_pick[0];
-    end else begin
-      pair_join = pair_pick[1];
+    for (int i = 0; i < ERR_PICK / 4; i++) begin
+      if (pair_pick[2*i].valid && (!pair_pick[2*i+1].valid
+          || pair_pick[2*i].unit <= pair_pick[2*i+1].unit)) begin
+        pair_join[i] = pair_pick[2*i];
+      end else begin
+        pair_join[i] = pair_pick[2*i+1];
+      end
     end
-    if (pair_pick[2].valid && (!pair_pick[3].valid || pair_pick[2].unit <= pair_pick[3].unit)) begin
-      pair_late = pair_pick[2];
+    if (pair_join[0].valid && (!pair_join[1].valid || pair_join[0].unit <= pair_join[1].unit)) begin
+      err_pick = pair_join[0];
     end else begin
-      pair_late = pair_pick[3];
-    end
-    if (pair_join.valid && (!pair_late.valid || pair_join.unit <= pair_late.unit)) begin
-      err_pick = pair_join;
-    end else begin
-      err_pick = pair_late;
+      err_pick = pair_join[1];
     end
   end
 
@@ -296,9 +301,10 @@ module ibs_job_engine
   ibs_job_record u_record (
       .clk(clk),
       .rst_n(rst_n),
-      .rec(record_rec),
+      .rec(record_rec.src),
       .request(state == S_RECORD),
       .reason(reason),
+      .flags({6'd0, 1'b0, ckpt_written}),
       .tag(desc.tag),
       .opcode(desc.opcode),
       .cycles(cycles),
@@ -321,6 +327,42 @@ module ibs_job_engine
   assign job_failed_end = reason.valid;
   assign job.seed = '0;
 
+  // Hand the record port to the checkpoint writer or the run table while they run
+  always_comb begin
+    rec.valid = record_rec.valid;
+    rec.addr = record_rec.addr;
+    rec.data = record_rec.data;
+    rec.strb = record_rec.strb;
+    rec.beats = record_rec.beats;
+    rec.last = record_rec.last;
+    if (state == S_CKPT) begin
+      rec.valid = ckpt_rec.valid;
+      rec.addr = ckpt_rec.addr;
+      rec.data = ckpt_rec.data;
+      rec.strb = ckpt_rec.strb;
+      rec.beats = ckpt_rec.beats;
+      rec.last = ckpt_rec.last;
+    end else if (state == S_TABLE) begin
+      rec.valid = table_rec.valid;
+      rec.addr = table_rec.addr;
+      rec.data = table_rec.data;
+      rec.strb = table_rec.strb;
+      rec.beats = table_rec.beats;
+      rec.last = table_rec.last;
+    end
+  end
+
+  assign ckpt_rec.ready = state == S_CKPT && rec.ready;
+  assign ckpt_rec.done = state == S_CKPT && rec.done;
+  assign ckpt_rec.err = state == S_CKPT && rec.err;
+  assign table_rec.ready = state == S_TABLE && rec.ready;
+  assign table_rec.done = state == S_TABLE && rec.done;
+  assign table_rec.err = state == S_TABLE && rec.err;
+  assign record_rec.ready = !(state inside {S_CKPT, S_TABLE}) && rec.ready;
+  assign record_rec.done = !(state inside {S_CKPT, S_TABLE}) && rec.done;
+  assign record_rec.err = !(state inside {S_CKPT, S_TABLE}) && rec.err;
+  assign ckpt_desc = AXI_DATA_W'(desc);
+
   // Main sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -335,6 +377,13 @@ module ibs_job_engine
       out_done_q <= '0;
       err_first <= '0;
       drain_age <= '0;
+      table_failed <= 1'b0;
+      ckpt_written <= 1'b0;
+      ckpt_write_req <= 1'b0;
+      ckpt_write_clear <= 1'b0;
+      stop_timing <= 1'b0;
+      stop_cycles <= '0;
+      csr.ckpt_cycles_valid <= 1'b0;
       job.start <= 1'b0;
       job.stop <= 1'b0;
       job.flush <= 1'b0;
@@ -357,9 +406,11 @@ module ibs_job_engine
       csr.eq_dropped <= 1'b0;
       csr.job_good <= 1'b0;
       csr.job_failed <= 1'b0;
+      csr.ckpt_cycles_valid <= 1'b0;
+      ckpt_write_req <= 1'b0;
 
-      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle &&
-          job.rf_idle;
+      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle
+          && job.ckpt_idle && job.rf_idle;
       out_done_q <= {out_done_q[0], job.out_done};
       err_first <= err_pick;
       drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
@@ -377,6 +428,17 @@ module ibs_job_engine
       end
       if (capture && capture_abort) begin
         csr.enable_clr <= 1'b1;
+      end
+      if (capture && own_event.valid && own_event.code == ERR_RUN_BAD) begin
+        table_failed <= 1'b1;
+      end
+
+      // Time a stop from the first cycle with every unit idle to the last record
+      if (state == S_DRAIN && (!all_idle || !stop_timing)) begin
+        stop_timing <= 1'b1;
+        stop_cycles <= '0;
+      end else if (stop_timing) begin
+        stop_cycles <= stop_cycles + 32'd1;
       end
 
       if (state == S_RUN && ctrl.rsp_valid && ctrl.rsp_err) begin
@@ -399,8 +461,9 @@ module ibs_job_engine
       unique case (state)
         S_IDLE: begin
           if (desc_fetch) begin
+            ckpt_written <= 1'b0;
             cycles <= '0;
-            state  <= S_FETCH;
+            state <= S_FETCH;
           end
         end
 
@@ -477,7 +540,13 @@ module ibs_job_engine
             if (!reason.valid && !capture) begin
               reason <= '{1'b1, ST_FAILED, UNIT_READ, ERR_NONE, 32'd0, 32'd0};
             end
-            state <= S_RECORD;
+            if (started && !table_failed) begin
+              ckpt_write_req <= 1'b1;
+              ckpt_write_clear <= 1'b0;
+              state <= S_CKPT;
+            end else begin
+              state <= S_RECORD;
+            end
           end
         end
 
@@ -493,7 +562,13 @@ module ibs_job_engine
           end else if (!sum_eq) begin
             reason <= '{1'b1, ST_FAILED, UNIT_INTEGRITY, ERR_CHECKSUM, 32'd0, 32'd0};
           end
-          state <= count_eq && sum_eq && runform ? S_TABLE : S_RECORD;
+          if (!count_eq || !sum_eq) begin
+            ckpt_write_req <= 1'b1;
+            ckpt_write_clear <= 1'b1;
+            state <= S_CKPT;
+          end else begin
+            state <= runform ? S_TABLE : S_RECORD;
+          end
         end
 
         S_TABLE: begin
@@ -505,8 +580,18 @@ module ibs_job_engine
           end
         end
 
+        S_CKPT: begin
+          if (ckpt_write_done) begin
+            ckpt_written <= ckpt_write_ok;
+            state <= S_RECORD;
+          end
+        end
+
         S_RECORD: begin
           if (records_done) begin
+            stop_timing <= 1'b0;
+            csr.ckpt_cycles_valid <= stop_timing;
+            csr.ckpt_cycles <= stop_cycles + 32'd1;
             csr.job_good <= !job_failed_end;
             csr.job_failed <= job_failed_end;
             job.flush <= 1'b1;
@@ -518,6 +603,7 @@ module ibs_job_engine
           job.stop <= 1'b0;
           started <= 1'b0;
           read_failed <= 1'b0;
+          table_failed <= 1'b0;
           reason <= '0;
           csr.cur_opcode <= '0;
           csr.cur_tag <= '0;
@@ -537,6 +623,7 @@ module ibs_job_engine
   assign csr.busy = state != S_IDLE;
   assign csr.draining = state == S_DRAIN;
   assign csr.cq_full_wait = cq_wait;
+  assign csr.ckpt_info = {state == S_CKPT, 1'b0, 1'b0, ckpt_written};
   assign csr.sq_head = sq_head;
   assign csr.cq_tail = cq_tail;
   assign csr.eq_tail = eq_tail;

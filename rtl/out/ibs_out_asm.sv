@@ -2,10 +2,7 @@
 
 module ibs_out_asm #(
     parameter int unsigned LEVELS = 12,
-    // The key is not needed here because the integrity checker derives it again.
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned KEY_W  = 132
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +29,10 @@ module ibs_out_asm #(
     logic [AXI_STRB_W-1:0] strb;
     logic [2:0] count;
     logic [LANES-1:0][MAX_RUN_W-1:0] runs;
+    logic [LANES-1:0][RUN_LEN_W-1:0] offsets;
+    logic [KEY_W_DEF-1:0] key;
     logic last;
+    logic eot;
     logic eos;
     logic bad;
   } line_t;
@@ -40,8 +40,10 @@ module ibs_out_asm #(
   typedef struct packed {
     logic valid;
     logic fin;
+    logic eot;
     logic [RUN_W-1:0] run;
     logic [1:0] slot;
+    logic [KEY_W-1:0] key;
   } meta_t;
 
   // Job state
@@ -61,6 +63,7 @@ module ibs_out_asm #(
   meta_t delay[LAT];
   meta_t entry;
   logic [AXI_DATA_W-1:0] entry_word;
+  logic [RUN_LEN_W-1:0] entry_offset;
   logic entry_err;
   logic [AXI_DATA_W-1:0] entry_data;
 
@@ -121,6 +124,8 @@ module ibs_out_asm #(
   logic [RF_TAG_LAT-1:0] lookup_fin;
   logic [RF_TAG_LAT-1:0][RUN_W-1:0] lookup_run;
   logic [RF_TAG_LAT-1:0][1:0] lookup_slot;
+  logic [RF_TAG_LAT-1:0] lookup_eot;
+  logic [RF_TAG_LAT-1:0][KEY_W-1:0] lookup_key;
 
   assign runform = job.cfg.opcode == OP_RUNFORM;
   assign tag.req_valid = take && runform;
@@ -139,6 +144,8 @@ module ibs_out_asm #(
     lookup_fin  <= {lookup_fin[RF_TAG_LAT-2:0], tree.fin};
     lookup_run  <= {lookup_run[RF_TAG_LAT-2:0], tree.run};
     lookup_slot <= {lookup_slot[RF_TAG_LAT-2:0], tree.tag[1:0]};
+    lookup_eot  <= {lookup_eot[RF_TAG_LAT-2:0], tree.eot};
+    lookup_key  <= {lookup_key[RF_TAG_LAT-2:0], tree.key};
   end
 
   // Register the tree entry and issue its payload read
@@ -153,13 +160,17 @@ module ibs_out_asm #(
   always_ff @(posedge clk) begin
     if (runform) begin
       issue.fin  <= lookup_fin[RF_TAG_LAT-1];
+      issue.eot  <= lookup_eot[RF_TAG_LAT-1];
       issue.run  <= lookup_fin[RF_TAG_LAT-1] ? lookup_run[RF_TAG_LAT-1] : tag.rsp_run;
       issue.slot <= lookup_fin[RF_TAG_LAT-1] ? lookup_slot[RF_TAG_LAT-1] : tag.rsp_slot;
+      issue.key  <= lookup_key[RF_TAG_LAT-1];
       issue_tag  <= {1'b0, tag.rsp_half, tag.rsp_slot};
     end else begin
       issue.fin  <= tree.fin;
+      issue.eot  <= tree.eot;
       issue.run  <= tree.run;
       issue.slot <= tree.tag[1:0];
+      issue.key  <= tree.key;
       issue_tag  <= tree.tag;
     end
   end
@@ -186,18 +197,25 @@ module ibs_out_asm #(
 
   always_ff @(posedge clk) begin
     delay[0].fin  <= issue.fin;
+    delay[0].eot  <= issue.eot;
     delay[0].run  <= issue.run;
     delay[0].slot <= issue.slot;
+    delay[0].key  <= issue.key;
     for (int i = 1; i < LAT; i++) begin
       delay[i].fin  <= delay[i-1].fin;
+      delay[i].eot  <= delay[i-1].eot;
       delay[i].run  <= delay[i-1].run;
       delay[i].slot <= delay[i-1].slot;
+      delay[i].key  <= delay[i-1].key;
     end
-    entry.fin  <= delay[LAT-1].fin;
-    entry.run  <= delay[LAT-1].run;
-    entry.slot <= delay[LAT-1].slot;
-    entry_word <= pay.rsp_data;
-    entry_err  <= pay.rsp_err && pay.rsp_valid;
+    entry.fin    <= delay[LAT-1].fin;
+    entry.eot    <= delay[LAT-1].eot;
+    entry.run    <= delay[LAT-1].run;
+    entry.slot   <= delay[LAT-1].slot;
+    entry.key    <= delay[LAT-1].key;
+    entry_word   <= pay.rsp_data;
+    entry_offset <= pay.rsp_offset;
+    entry_err    <= pay.rsp_err && pay.rsp_valid;
   end
 
   // Select the entry from its payload word
@@ -250,6 +268,9 @@ module ibs_out_asm #(
       default: packed_line.data <= entry_data;
     endcase
     packed_line.runs[position] <= MAX_RUN_W'(entry.run);
+    packed_line.offsets[position] <= entry_offset;
+    packed_line.key <= KEY_W_DEF'(entry.key);
+    packed_line.eot <= entry.eot;
   endtask
 
   // Pick the line or end marker to push
@@ -311,9 +332,10 @@ module ibs_out_asm #(
   assign line.count = head.count;
   assign line.sum = '0;
   assign line.runs = head.runs;
-  assign line.key = '0;
-  assign line.offsets = '0;
+  assign line.key = head.key;
+  assign line.offsets = head.offsets;
   assign line.last = head.last;
+  assign line.eot = head.eot;
   assign line.eos = head.eos;
   assign line.bad = head.bad;
 

@@ -12,13 +12,14 @@ module ibs_staging #(
            ibs_keyslot_if.stg    keys,
            ibs_rf_if.stg         rf,
            ibs_payload_rd_if.stg pay,
+           ibs_seed_if.stg       seed,
            ibs_err_if.src        err,
     output ibs_pkg::evt_t        evt
 );
   import ibs_pkg::*;
 
   localparam int unsigned KEY_W = 132;
-  localparam int unsigned CHUNK_W = 28;
+  localparam int unsigned CHUNK_W = RUN_LEN_W - 2;
   localparam int unsigned REFILL_DEPTH = 32;
   // Keys of a beat taken in cycle t are written in t + KEYNORM_LAT and readable one cycle later
   localparam int unsigned AVAIL_DELAY = KEYNORM_LAT + 1;
@@ -31,6 +32,9 @@ module ibs_staging #(
   logic pay_wr_ready;
   logic pay_wr_idle;
   logic [1:0] rd_word;
+  logic [3:0] pay_quarter_corr;
+  logic [3:0] pay_quarter_uncorr;
+  logic [3:0] rsp_quarters;
   logic pay_rsp_corr;
   logic pay_rsp_uncorr;
 
@@ -42,15 +46,15 @@ module ibs_staging #(
     endcase
   end
 
-  // Hold RREADY low during reset
-  assign beat.ready = rst_n && pay_wr_ready;
+  // Hold RREADY low during reset, and hold a seed beat until the checker can take its key
+  assign beat.ready = rst_n && pay_wr_ready && (!beat.seed || seed.ready);
 
   ibs_staging_pay #(
       .LEVELS(LEVELS)
   ) u_pay (
       .clk       (clk),
       .rst_n     (rst_n),
-      .wr_valid  (beat.valid),
+      .wr_valid  (beat.valid && !beat.seed_only),
       .wr_ready  (pay_wr_ready),
       .wr_run    (beat.run),
       .wr_half   (beat.half),
@@ -62,12 +66,11 @@ module ibs_staging #(
       .rd_word   (rd_word),
       .rsp_valid (pay.rsp_valid),
       .rsp_data  (pay.rsp_data),
-      .rsp_corr  (pay_rsp_corr),
-      .rsp_uncorr(pay_rsp_uncorr),
+      .rsp_corr  (pay_quarter_corr),
+      .rsp_uncorr(pay_quarter_uncorr),
       .wr_idle   (pay_wr_idle)
   );
 
-  assign pay.rsp_err = pay_rsp_uncorr;
 
   // Normalize and store keys
   logic beat_fire;
@@ -76,6 +79,10 @@ module ibs_staging #(
   logic [KEYNORM_LAT-1:0][LEVELS-1:0] meta_run;
   logic [KEYNORM_LAT-1:0] meta_half;
   logic [KEYNORM_LAT-1:0][1:0] meta_beat;
+  logic [KEYNORM_LAT-1:0] meta_seed;
+  logic [KEYNORM_LAT-1:0][1:0] meta_seed_lane;
+  logic [KEYNORM_LAT-1:0] meta_seed_only;
+  logic [1:0] seed_lane;
 
   assign beat_fire = beat.valid && beat.ready;
 
@@ -95,10 +102,34 @@ module ibs_staging #(
   );
 
   always_ff @(posedge clk) begin
-    meta_run  <= {meta_run[KEYNORM_LAT-2:0], beat.run};
+    meta_run <= {meta_run[KEYNORM_LAT-2:0], beat.run};
     meta_half <= {meta_half[KEYNORM_LAT-2:0], beat.half};
     meta_beat <= {meta_beat[KEYNORM_LAT-2:0], beat.beat};
+    meta_seed_lane <= {meta_seed_lane[KEYNORM_LAT-2:0], seed_lane};
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      meta_seed <= '0;
+      meta_seed_only <= '0;
+    end else begin
+      meta_seed <= {meta_seed[KEYNORM_LAT-2:0], beat_fire && beat.seed};
+      meta_seed_only <= {meta_seed_only[KEYNORM_LAT-2:0], beat_fire && beat.seed_only};
+    end
+  end
+
+  // Send the seed entry's key to the input-order check
+  always_comb begin
+    case (job.cfg.esz)
+      ESZ_16:  seed_lane = beat.seed_slot;
+      ESZ_32:  seed_lane = {1'b0, beat.seed_slot[0]};
+      default: seed_lane = 2'd0;
+    endcase
+  end
+
+  assign seed.valid = norm_valid && meta_seed[KEYNORM_LAT-1];
+  assign seed.run   = meta_run[KEYNORM_LAT-1];
+  assign seed.key   = norm_key[meta_seed_lane[KEYNORM_LAT-1]];
 
   // Run formation sends the keys to the run former and takes its sorted keys back
   logic runform;
@@ -116,7 +147,7 @@ module ibs_staging #(
   ) u_keys (
       .clk      (clk),
       .esz      (runform ? ESZ_16 : job.cfg.esz),
-      .wr_valid (runform ? rf.wr_valid : norm_valid),
+      .wr_valid (runform ? rf.wr_valid : norm_valid && !meta_seed_only[KEYNORM_LAT-1]),
       .wr_run   (runform ? rf.wr_run : meta_run[KEYNORM_LAT-1]),
       .wr_half  (runform ? rf.wr_half : meta_half[KEYNORM_LAT-1]),
       .wr_beat  (runform ? 2'd0 : meta_beat[KEYNORM_LAT-1]),
@@ -140,6 +171,7 @@ module ibs_staging #(
     logic [1:0] first;
     logic [2:0] count;
     logic last;
+    logic [CHUNK_W-1:0] number;
   } avail_t;
 
   logic   [AVAIL_DELAY-1:0] avail_valid;
@@ -155,7 +187,8 @@ module ibs_staging #(
 
   always_ff @(posedge clk) begin
     avail_data <= {
-      avail_data[AVAIL_DELAY-2:0], {chunk.run, chunk.half, chunk.first, chunk.count, chunk.last}
+      avail_data[AVAIL_DELAY-2:0],
+      {chunk.run, chunk.half, chunk.first, chunk.count, chunk.last, chunk.number}
     };
   end
 
@@ -171,8 +204,7 @@ module ibs_staging #(
   assign keys.avail_count = runform ? rf.avail_count : avail_data[AVAIL_DELAY-1].count;
   assign keys.avail_last = runform ? rf.avail_last : avail_data[AVAIL_DELAY-1].last;
   assign keys.avail_eot = runform && rf.avail_eot;
-  assign keys.avail_chunk = '0;
-  assign pay.rsp_offset = '0;
+  assign keys.avail_chunk = runform ? '0 : avail_data[AVAIL_DELAY-1].number;
 
   // Track halves and release them
   logic sweeping;
@@ -199,6 +231,7 @@ module ibs_staging #(
       .chunk_half    (chunk.half),
       .chunk_count   (chunk.count),
       .chunk_last    (chunk.last),
+      .chunk_number  (chunk.number),
       .pop_valid     (keys.pop_valid),
       .pop_run       (keys.pop_run),
       .pop_half      (keys.pop_pos[2]),
@@ -291,7 +324,7 @@ module ibs_staging #(
   assign refill.half = refill_out.half;
   assign refill.urgent = refill_out.urgent;
 
-  // Payload error report, one cycle after the response
+  // Name the entry of every payload response, and report an uncorrectable one a cycle later
   logic [PAYLOAD_RD_LAT-1:0][LEVELS-1:0] rd_meta_run;
   logic [PAYLOAD_RD_LAT-1:0][1:0] rd_meta_slot;
   logic [PAYLOAD_RD_LAT-1:1][CHUNK_W-1:0] rd_meta_chunk;
@@ -302,6 +335,21 @@ module ibs_staging #(
     rd_meta_chunk <= {rd_meta_chunk[PAYLOAD_RD_LAT-2:1], rd_chunk};
   end
 
+  assign pay.rsp_offset = {rd_meta_chunk[PAYLOAD_RD_LAT-1], rd_meta_slot[PAYLOAD_RD_LAT-1]};
+
+  // Judge only the quarters of the entry read, so a fault names its own entry and counts once
+  always_comb begin
+    case (job.cfg.esz)
+      ESZ_16:  rsp_quarters = 4'b0001 << rd_meta_slot[PAYLOAD_RD_LAT-1];
+      ESZ_32:  rsp_quarters = rd_meta_slot[PAYLOAD_RD_LAT-1][0] ? 4'b1100 : 4'b0011;
+      default: rsp_quarters = 4'b1111;
+    endcase
+  end
+
+  assign pay_rsp_uncorr = |(pay_quarter_uncorr & rsp_quarters);
+  assign pay_rsp_corr = |(pay_quarter_corr & rsp_quarters) && !pay_rsp_uncorr;
+  assign pay.rsp_err = pay_rsp_uncorr;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.err <= '0;
@@ -311,7 +359,7 @@ module ibs_staging #(
       err.err.unit <= UNIT_STAGING;
       err.err.code <= ERR_PAY_ECC;
       err.err.run <= 32'(rd_meta_run[PAYLOAD_RD_LAT-1]);
-      err.err.offset <= 32'({rd_meta_chunk[PAYLOAD_RD_LAT-1], rd_meta_slot[PAYLOAD_RD_LAT-1]});
+      err.err.offset <= 32'(pay.rsp_offset);
       evt <= '0;
       evt.ecc_pay_corr <= pay_rsp_corr;
       evt.ecc_pay_uncorr <= pay_rsp_uncorr;

@@ -18,8 +18,8 @@ module ibs_staging_pay #(
     input  logic [                    1:0] rd_word,
     output logic                           rsp_valid,
     output logic [ibs_pkg::AXI_DATA_W-1:0] rsp_data,
-    output logic                           rsp_corr,
-    output logic                           rsp_uncorr,
+    output logic [                    3:0] rsp_corr,
+    output logic [                    3:0] rsp_uncorr,
     output logic                           wr_idle
 );
   import ibs_pkg::*;
@@ -46,7 +46,7 @@ module ibs_staging_pay #(
   // Write queues
   logic [BANKS-1:0][WQ_DEPTH-1:0] slot_valid;
   bank_addr_t [BANKS-1:0][WQ_DEPTH-1:0] slot_addr;
-  pay_cw_t slot_data[BANKS][WQ_DEPTH];
+  pay_cw_t [BANKS-1:0][WQ_DEPTH-1:0] slot_data;
 
   logic [BANK_W-1:0] wr_bank;
   bank_addr_t wr_addr;
@@ -129,10 +129,16 @@ module ibs_staging_pay #(
     end
   end
 
+  // Keep the queue data packed and written per slot. As an unpacked array
+  // Yosys infers it as a 17,536-bit memory outside the RAM wrappers.
   always_ff @(posedge clk) begin
-    if (wr_fire) begin
-      slot_addr[wr_bank][wr_slot] <= wr_addr;
-      slot_data[wr_bank][wr_slot] <= wr_cw;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned s = 0; s < WQ_DEPTH; s++) begin
+        if (wr_fire && wr_bank == BANK_W'(b) && wr_slot == SLOT_W'(s)) begin
+          slot_addr[b][s] <= wr_addr;
+          slot_data[b][s] <= wr_cw;
+        end
+      end
     end
   end
 
@@ -165,8 +171,8 @@ module ibs_staging_pay #(
   pay_cw_t p2_cw;
   logic p3_valid;
   logic [AXI_DATA_W-1:0] p3_data;
-  logic p3_corr;
-  logic p3_uncorr;
+  logic [QUARTERS-1:0] p3_corr;
+  logic [QUARTERS-1:0] p3_uncorr;
   logic [QUARTERS-1:0] dec_corr;
   logic [QUARTERS-1:0] dec_uncorr;
   logic [AXI_DATA_W-1:0] dec_data;
@@ -199,8 +205,8 @@ module ibs_staging_pay #(
 
   always_ff @(posedge clk) begin
     p3_data   <= dec_data;
-    p3_corr   <= |dec_corr && !(|dec_uncorr);
-    p3_uncorr <= |dec_uncorr;
+    p3_corr   <= dec_corr;
+    p3_uncorr <= dec_uncorr;
     rsp_data  <= p3_data;
   end
 
@@ -210,15 +216,15 @@ module ibs_staging_pay #(
       p2_valid   <= 1'b0;
       p3_valid   <= 1'b0;
       rsp_valid  <= 1'b0;
-      rsp_corr   <= 1'b0;
-      rsp_uncorr <= 1'b0;
+      rsp_corr   <= '0;
+      rsp_uncorr <= '0;
     end else begin
       p1_valid   <= rd_valid;
       p2_valid   <= p1_valid;
       p3_valid   <= p2_valid;
       rsp_valid  <= p3_valid;
-      rsp_corr   <= p3_valid && p3_corr;
-      rsp_uncorr <= p3_valid && p3_uncorr;
+      rsp_corr   <= p3_valid ? p3_corr : '0;
+      rsp_uncorr <= p3_valid ? p3_uncorr : '0;
     end
   end
 

@@ -78,6 +78,7 @@ module ibs_top
   ibs_beat_if #(.RUN_W(LEVELS)) beat_link ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
@@ -91,6 +92,10 @@ module ibs_top
       .KEY_W(KEY_W)
   ) root_link ();
   ibs_payload_rd_if #(.RUN_W(LEVELS)) payload_link ();
+  ibs_seed_if #(
+      .RUN_W(LEVELS),
+      .KEY_W(KEY_W)
+  ) seed_link ();
   ibs_wr_stream_if packed_link ();
   ibs_wr_stream_if checked_link ();
   ibs_rec_wr_if record_link ();
@@ -108,6 +113,8 @@ module ibs_top
   ) rf_link ();
   ibs_rf_tag_if #(.RUN_W(LEVELS)) rf_tag_link ();
   logic rf_tile;
+  ibs_err_if ckpt_err ();
+  ibs_rec_wr_if ckpt_record_link ();
 
   evt_t read_evt;
   evt_t staging_evt;
@@ -117,7 +124,18 @@ module ibs_top
   evt_t write_evt;
   evt_t runform_evt;
   evt_t job_evt;
+  evt_t ckpt_evt;
   evt_t all_evt;
+
+  // Checkpoint feed and requests
+  logic ckpt_line;
+  logic ckpt_close;
+  logic ckpt_commit;
+  logic ckpt_write_req;
+  logic ckpt_write_clear;
+  logic [AXI_DATA_W-1:0] ckpt_desc;
+  logic ckpt_write_done;
+  logic ckpt_write_ok;
 
   // Gather counter events
   always_comb begin
@@ -125,11 +143,8 @@ module ibs_top
     job_evt.rf_tile = rf_tile;
   end
 
-  assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt |
-      runform_evt | job_evt;
-
-  // Units not in this build report idle
-  assign job_link.ckpt_idle = 1'b1;
+  assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt
+      | ckpt_evt | runform_evt | job_evt;
 
   // Registers
   ibs_csr #(
@@ -182,7 +197,43 @@ module ibs_top
       .err_int(integrity_err.dst),
       .err_wr(write_err.dst),
       .err_rf(runform_err.dst),
-      .rf_tile(rf_tile)
+      .rf_tile(rf_tile),
+      .err_ckpt(ckpt_err.dst),
+      .ckpt_rec(ckpt_record_link.wr),
+      .ckpt_write_req(ckpt_write_req),
+      .ckpt_write_clear(ckpt_write_clear),
+      .ckpt_desc(ckpt_desc),
+      .ckpt_write_done(ckpt_write_done),
+      .ckpt_write_ok(ckpt_write_ok)
+  );
+
+  // Checkpoints
+  ibs_ckpt #(
+      .LEVELS(LEVELS)
+  ) u_ckpt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_link.ckpt),
+      .arrive(arrive_link.ckpt),
+      .line_push(ckpt_line),
+      .line_count(checked_link.count),
+      .line_runs(checked_link.runs),
+      .line_offsets(checked_link.offsets),
+      .line_key(checked_link.key),
+      .burst_close(ckpt_close),
+      .burst_commit(ckpt_commit),
+      .write_req(ckpt_write_req),
+      .write_clear(ckpt_write_clear),
+      .desc_line(ckpt_desc),
+      .out_count(job_link.out_count),
+      .out_sum(job_link.out_sum),
+      .in_count(job_link.in_count),
+      .in_sum(job_link.in_sum),
+      .write_done(ckpt_write_done),
+      .write_ok(ckpt_write_ok),
+      .rec(ckpt_record_link.src),
+      .err(ckpt_err.src),
+      .evt(ckpt_evt)
   );
 
   // Read side
@@ -196,6 +247,7 @@ module ibs_top
       .load(load_link.rd),
       .beat(beat_link.rd),
       .chunk(chunk_link.rd),
+      .arrive(arrive_link.rd),
       .refill(refill_link.rd),
       .err(read_err.src),
       .evt(read_evt),
@@ -228,6 +280,7 @@ module ibs_top
       .keys(key_link.stg),
       .rf(rf_link.stg),
       .pay(payload_link.stg),
+      .seed(seed_link.stg),
       .err(staging_err.src),
       .evt(staging_evt)
   );
@@ -290,6 +343,7 @@ module ibs_top
       .in(packed_link.snk),
       .out(checked_link.src),
       .pop(pop_link.chk),
+      .seed(seed_link.chk),
       .err(integrity_err.src),
       .evt(integrity_evt)
   );
@@ -302,6 +356,9 @@ module ibs_top
       .rec(record_link.wr),
       .err(write_err.src),
       .evt(write_evt),
+      .ckpt_line(ckpt_line),
+      .ckpt_close(ckpt_close),
+      .ckpt_commit(ckpt_commit),
       .m_axi_wr_awid(m_axi_wr_awid),
       .m_axi_wr_awaddr(m_axi_wr_awaddr),
       .m_axi_wr_awlen(m_axi_wr_awlen),

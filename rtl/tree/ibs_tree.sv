@@ -21,14 +21,15 @@ module ibs_tree #(
   localparam int unsigned DEEP_DEPTH = 8;
   localparam int unsigned SHALLOW_DEPTH = 2;
   localparam int unsigned REQ_DEPTH = 8;
-  localparam int unsigned LEAF_LAT = KEYSLOT_RD_LAT + 1;
+  localparam int unsigned PRED_DEPTH = 16;
+  localparam int unsigned LEAF_LAT = KEYSLOT_RD_LAT + 2;
   localparam int unsigned RUN_LSB = 6;
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
 
-  // The last shallow cell sees a refill from the leaf 9 cycles after its own
-  // request, so the window spans 8 cycles. With only the leaf below the
-  // boundary it covers the leaf's four pops in flight.
-  localparam int unsigned PRED_WINDOW = LEVELS > DEEP_LEVELS + 1 ? 8 : 4;
+  // The last shallow cell sees a refill from the leaf 10 cycles after its own
+  // request, so the window spans 9 cycles. With only the leaf below the
+  // boundary it covers the leaf's five pops in flight.
+  localparam int unsigned PRED_WINDOW = LEVELS > DEEP_LEVELS + 1 ? 9 : 5;
 
   // Job state
 
@@ -40,9 +41,9 @@ module ibs_tree #(
   logic running;
   logic any_busy;
   logic clear;
+  logic leaf_clearing;
 
   assign clear   = job.flush;
-  assign pop.offset = '0;
   assign running = active && !job.stop && !fin_seen;
 
   always_ff @(posedge clk) begin
@@ -65,7 +66,7 @@ module ibs_tree #(
     end
   end
 
-  assign job.tree_idle = !active || ((job.stop || fin_seen) && !any_busy);
+  assign job.tree_idle = !leaf_clearing && (!active || ((job.stop || fin_seen) && !any_busy));
 
   // Level-to-level wiring, sized for the widest level
 
@@ -78,7 +79,7 @@ module ibs_tree #(
   logic push_valid[LEVELS+2];
   logic [LEVELS-1:0] push_chan[LEVELS+2];
   logic [ENT_W-1:0] push_ent[LEVELS+2];
-  logic sweep_go[LEVELS+2];
+  logic sweep_go[LEVELS+1];
   logic sweep_done[LEVELS+1];
   logic busy[LEVELS+1];
   err_t cell_err[LEVELS+1];
@@ -87,10 +88,8 @@ module ibs_tree #(
   logic [LEVELS:1] evt_corr;
   logic [LEVELS:1] evt_uncorr;
   logic pred_hold;
-  logic [31:0] leaf_offset;
-  err_t leaf_err;
-
-  assign sweep_go[LEVELS+1] = 1'b0;
+  logic leaf_table_bad;
+  logic [LEVELS-1:0] leaf_table_run;
 
   for (genvar k = 1; k <= LEVELS; k++) begin : g_level
     localparam bit ROOT = k == 1;
@@ -112,6 +111,7 @@ module ibs_tree #(
     logic [  LOOK-1:0]            snap_bad_a;
     logic [  LOOK-1:0]            snap_bad_b;
     logic [  CH_W-1:0]            q_chan;
+    logic [  CH_W-1:0]            q_next_chan;
     logic                         q_a_some;
     logic                         q_a_fin;
     logic                         q_b_some;
@@ -119,6 +119,7 @@ module ibs_tree #(
     logic                         pop_valid;
     logic [    CH_W:0]            pop_idx;
     logic [ KEY_W-1:0]            pop_key;
+    logic [ TAG_W-1:0]            pop_tag;
     logic                         wake_valid;
     logic [  CH_W-1:0]            wake_chan;
     logic                         wake_a_ok;
@@ -138,7 +139,7 @@ module ibs_tree #(
         .OWED_INIT(ROOT ? 0 : OWED_INIT),
         .OWED_W   (ROOT ? 16 : 4),
         .REQ_DEPTH(REQ_DEPTH),
-        .CREDITS  (REQ_DEPTH)
+        .CREDITS  (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH)
     ) u_cell (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -169,6 +170,7 @@ module ibs_tree #(
         .snap_bad_a (snap_bad_a),
         .snap_bad_b (snap_bad_b),
         .q_chan     (q_chan),
+        .q_next_chan(q_next_chan),
         .q_a_some   (q_a_some),
         .q_a_fin    (q_a_fin),
         .q_b_some   (q_b_some),
@@ -176,6 +178,7 @@ module ibs_tree #(
         .pop_valid  (pop_valid),
         .pop_idx    (pop_idx),
         .pop_key    (pop_key),
+        .pop_tag    (pop_tag),
         .wake_valid (wake_valid),
         .wake_chan  (wake_chan),
         .wake_a_ok  (wake_a_ok),
@@ -196,57 +199,65 @@ module ibs_tree #(
           .KEY_W (KEY_W),
           .ENT_W (ENT_W)
       ) u_src (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .clear         (clear),
-          .num_runs      (num_runs),
-          .rd_valid      (rd_valid),
-          .rd_chan       (rd_chan),
-          .snap_a        (snap_a),
-          .snap_b        (snap_b),
-          .snap_cnt_a    (snap_cnt_a),
-          .snap_cnt_b    (snap_cnt_b),
-          .snap_corr_a   (snap_corr_a),
-          .snap_corr_b   (snap_corr_b),
-          .snap_bad_a    (snap_bad_a),
-          .snap_bad_b    (snap_bad_b),
-          .q_chan        (q_chan),
-          .q_a_some      (q_a_some),
-          .q_a_fin       (q_a_fin),
-          .q_b_some      (q_b_some),
-          .q_b_fin       (q_b_fin),
-          .pop_valid     (pop_valid),
-          .pop_idx       (pop_idx),
-          .pop_key       (pop_key),
-          .wake_valid    (wake_valid),
-          .wake_chan     (wake_chan),
-          .wake_a_ok     (wake_a_ok),
-          .wake_b_ok     (wake_b_ok),
-          .rd_en         (keys.rd_en),
-          .rd_chan_o     (keys.rd_chan),
-          .rd_pos_a0     (keys.rd_pos_a0),
-          .rd_pos_a1     (keys.rd_pos_a1),
-          .rd_pos_b0     (keys.rd_pos_b0),
-          .rd_pos_b1     (keys.rd_pos_b1),
-          .rd_cw_a0      (keys.rd_cw_a0),
-          .rd_cw_a1      (keys.rd_cw_a1),
-          .rd_cw_b0      (keys.rd_cw_b0),
-          .rd_cw_b1      (keys.rd_cw_b1),
-          .slot_pop_valid(keys.pop_valid),
-          .slot_pop_run  (keys.pop_run),
-          .slot_pop_pos  (keys.pop_pos),
-          .avail_valid   (keys.avail_valid && (active || job.start)),
-          .avail_run     (keys.avail_run),
-          .avail_first   (keys.avail_first),
-          .avail_count   (keys.avail_count),
-          .avail_last    (keys.avail_last),
-          .avail_eot     (keys.avail_eot),
-          .leaf_pop_valid(pop.valid),
-          .leaf_pop_run  (pop.run),
-          .leaf_pop_pos  (pop.pos),
-          .leaf_pop_key  (pop.key),
-          .pop_offset    (leaf_offset)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .clear          (clear),
+          .num_runs       (num_runs),
+          .clearing       (leaf_clearing),
+          .rd_valid       (rd_valid),
+          .rd_chan        (rd_chan),
+          .snap_a         (snap_a),
+          .snap_b         (snap_b),
+          .snap_cnt_a     (snap_cnt_a),
+          .snap_cnt_b     (snap_cnt_b),
+          .snap_corr_a    (snap_corr_a),
+          .snap_corr_b    (snap_corr_b),
+          .snap_bad_a     (snap_bad_a),
+          .snap_bad_b     (snap_bad_b),
+          .q_next_chan    (q_next_chan),
+          .q_a_some       (q_a_some),
+          .q_a_fin        (q_a_fin),
+          .q_b_some       (q_b_some),
+          .q_b_fin        (q_b_fin),
+          .pop_valid      (pop_valid),
+          .pop_idx        (pop_idx),
+          .pop_key        (pop_key),
+          .pop_pos        (pop_tag[2:0]),
+          .wake_valid     (wake_valid),
+          .wake_chan      (wake_chan),
+          .wake_a_ok      (wake_a_ok),
+          .wake_b_ok      (wake_b_ok),
+          .rd_en          (keys.rd_en),
+          .rd_chan_o      (keys.rd_chan),
+          .rd_pos_a0      (keys.rd_pos_a0),
+          .rd_pos_a1      (keys.rd_pos_a1),
+          .rd_pos_b0      (keys.rd_pos_b0),
+          .rd_pos_b1      (keys.rd_pos_b1),
+          .rd_cw_a0       (keys.rd_cw_a0),
+          .rd_cw_a1       (keys.rd_cw_a1),
+          .rd_cw_b0       (keys.rd_cw_b0),
+          .rd_cw_b1       (keys.rd_cw_b1),
+          .slot_pop_valid (keys.pop_valid),
+          .slot_pop_run   (keys.pop_run),
+          .slot_pop_pos   (keys.pop_pos),
+          .avail_valid    (keys.avail_valid && (active || job.start)),
+          .avail_run      (keys.avail_run),
+          .avail_first    (keys.avail_first),
+          .avail_count    (keys.avail_count),
+          .avail_last     (keys.avail_last),
+          .avail_eot      (keys.avail_eot),
+          .avail_chunk    (keys.avail_chunk),
+          .leaf_pop_valid (pop.valid),
+          .leaf_pop_run   (pop.run),
+          .leaf_pop_pos   (pop.pos),
+          .leaf_pop_key   (pop.key),
+          .leaf_pop_offset(pop.offset),
+          .table_bad      (leaf_table_bad),
+          .table_run      (leaf_table_run)
       );
+
+      logic unused_leaf;
+      assign unused_leaf = ^{pop_tag[3], q_chan};
     end else begin : g_store
       ibs_tree_store #(
           .LEVEL  (k),
@@ -286,7 +297,7 @@ module ibs_tree #(
       assign snap_bad_b  = '0;
 
       logic unused_src;
-      assign unused_src = ^pop_key;
+      assign unused_src = ^{pop_key, pop_tag, q_next_chan};
     end
   end
 
@@ -304,7 +315,7 @@ module ibs_tree #(
           .CH_W   (k - 1),
           .WINDOW (PRED_WINDOW),
           .COVER  (SHALLOW_DEPTH),
-          .DEPTH  (REQ_DEPTH),
+          .DEPTH  (PRED_DEPTH),
           .CREDITS(REQ_DEPTH)
       ) u_pred (
           .clk      (clk),
@@ -355,15 +366,7 @@ module ibs_tree #(
     end
   end
 
-  // Hold the leaf fault one cycle for its popped count
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      leaf_err <= '0;
-    end else begin
-      leaf_err <= cell_err[LEVELS];
-    end
-  end
-
+  // Report one fault per cycle, the leaf first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.err <= '0;
@@ -375,14 +378,22 @@ module ibs_tree #(
           err.err <= cell_err[k];
         end
       end
-      if (leaf_err.valid) begin
-        err.err <= leaf_err;
-        err.err.offset <= leaf_offset;
+      if (cell_err[LEVELS].valid) begin
+        err.err <= cell_err[LEVELS];
+        err.err.offset <= 32'(pop.offset);
+      end
+      if (leaf_table_bad) begin
+        err.err.valid <= 1'b1;
+        err.err.unit <= UNIT_TREE;
+        err.err.code <= ERR_TREE_TABLE;
+        err.err.run <= 32'(leaf_table_run);
+        err.err.offset <= 32'(LEVELS);
       end
       evt <= '0;
       evt.ecc_key_corr <= |evt_corr;
       evt.ecc_key_uncorr <= |evt_uncorr;
       evt.tree_parity <= |evt_parity;
+      evt.tree_table <= leaf_table_bad;
       evt.tree_defer <= |evt_defer;
       evt.pred_hold <= pred_hold;
     end

@@ -56,17 +56,19 @@ module ibs_tree_cell #(
     input  logic [  LOOK-1:0]            snap_bad_a,
     input  logic [  LOOK-1:0]            snap_bad_b,
 
-    // Input source live state
+    // Input source live state, now and for the next cycle
     output logic [CH_W-1:0] q_chan,
+    output logic [CH_W-1:0] q_next_chan,
     input  logic            q_a_some,
     input  logic            q_a_fin,
     input  logic            q_b_some,
     input  logic            q_b_fin,
 
     // Input source pop
-    output logic             pop_valid,
-    output logic [ IN_W-1:0] pop_idx,
-    output logic [KEY_W-1:0] pop_key,
+    output logic                      pop_valid,
+    output logic [          IN_W-1:0] pop_idx,
+    output logic [         KEY_W-1:0] pop_key,
+    output logic [ibs_pkg::TAG_W-1:0] pop_tag,
 
     // Input source wake
     input logic            wake_valid,
@@ -407,6 +409,7 @@ module ibs_tree_cell #(
   logic wake_enq;
 
   assign q_chan = c2.chan;
+  assign q_next_chan = c1.chan;
 
   // Count pops still in flight on this channel
   always_comb begin
@@ -503,6 +506,7 @@ module ibs_tree_cell #(
   assign pop_valid = serve;
   assign pop_idx = {c2.chan, !take_a};
   assign pop_key = win_ent[RUN_LSB+LEVELS+:KEY_W];
+  assign pop_tag = win_ent[TAG_LSB+:TAG_W];
 
   // Inputs ready again, counting a push landing now
   assign ready_a_now = q_a_some || q_a_fin || exh_a[c2.chan] ||

@@ -14,6 +14,9 @@ module ibs_csr_lint (
     input logic [15:0] eq_tail,
     input logic rf_active,
     input logic [15:0] rf_tiles,
+    input logic [3:0] ckpt_info,
+    input logic [31:0] ckpt_cycles,
+    input logic ckpt_cycles_valid,
     input logic job_start,
     input logic enable_clr,
     input logic cq_written,
@@ -58,6 +61,9 @@ module ibs_csr_lint (
   assign csr_bus.eq_tail = eq_tail;
   assign csr_bus.rf_active = rf_active;
   assign csr_bus.rf_tiles = rf_tiles;
+  assign csr_bus.ckpt_info = ckpt_info;
+  assign csr_bus.ckpt_cycles = ckpt_cycles;
+  assign csr_bus.ckpt_cycles_valid = ckpt_cycles_valid;
   assign csr_bus.job_start = job_start;
   assign csr_bus.enable_clr = enable_clr;
   assign csr_bus.cq_written = cq_written;

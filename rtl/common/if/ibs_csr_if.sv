@@ -29,6 +29,8 @@ interface ibs_csr_if;
   logic [15:0] eq_tail;
   logic rf_active;
   logic [15:0] rf_tiles;
+  logic [3:0] ckpt_info;
+  logic [31:0] ckpt_cycles;
 
   // Events
   logic job_start;
@@ -38,6 +40,7 @@ interface ibs_csr_if;
   logic eq_dropped;
   logic job_good;
   logic job_failed;
+  logic ckpt_cycles_valid;
 
   modport csr(
       output enable,
@@ -63,13 +66,16 @@ interface ibs_csr_if;
       input eq_tail,
       input rf_active,
       input rf_tiles,
+      input ckpt_info,
+      input ckpt_cycles,
       input job_start,
       input enable_clr,
       input cq_written,
       input eq_written,
       input eq_dropped,
       input job_good,
-      input job_failed
+      input job_failed,
+      input ckpt_cycles_valid
   );
 
   modport engine(
@@ -96,12 +102,15 @@ interface ibs_csr_if;
       output eq_tail,
       output rf_active,
       output rf_tiles,
+      output ckpt_info,
+      output ckpt_cycles,
       output job_start,
       output enable_clr,
       output cq_written,
       output eq_written,
       output eq_dropped,
       output job_good,
-      output job_failed
+      output job_failed,
+      output ckpt_cycles_valid
   );
 endinterface

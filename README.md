@@ -36,9 +36,11 @@ fetched from SECDED-protected staging as each key leaves the root.
 - Run formation: unsorted input is sorted in groups of 16 by a pipelined sorting network
   and merged by the tree in local mode into runs of 8,192 entries, followed by the run table
   for the next merge pass (`doc/run_former.rst`).
+- A checkpoint of committed and arrived counts per run, written after an abort, a preempt or
+  a fatal fault.
 
-The checkpoint manager and the resume job are specified in `doc/interface.rst`
-but not built yet, as the known issues say.
+The resume job is specified in `doc/interface.rst` but not built yet, as the
+known issues say.
 
 ## Layout
 
@@ -82,7 +84,7 @@ latency and full bandwidth.
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles, 16-byte entries | 0.85 entries/cycle | 0.528 (missed) | `make test` (`test-top-runform-32tiles`) |
-| Fatal error to idle with checkpoint | 4,096 cycles | not built | |
+| Fatal error to idle with checkpoint | 4,096 cycles | not measured | |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
 `make test` runs 52 targets and 49 pass. The three that fail are listed in
@@ -98,9 +100,10 @@ latency and full bandwidth.
 - Run formation over 32 tiles reaches 0.528 entries per cycle against 0.85
   (`test-top-runform-32tiles`). In local mode the root waits for a head from
   both tree halves, so tile formation and merge do not overlap.
-- The checkpoint manager, checkpoint writes and the resume job are not built.
-  Resume descriptors complete with `UNSUPPORTED`, and a stopped merge or
-  run-formation job writes no checkpoint.
+- The resume job is not built. Resume descriptors complete with `UNSUPPORTED`.
+  The read scheduler does not drive the arrived counts yet, so a checkpoint
+  holds arrived counts of 0. A stopped run-formation job writes a merge-style
+  checkpoint, not the tile-boundary checkpoint that its resume needs.
 - The coverage and formal targets are not in CI yet, the product-size
   elaboration has not finished, and the whole-block synthesis and layout
   sign-off have not been run to completion.
