@@ -253,3 +253,8 @@ count and checksum checks pass, the run table is written on the record port
 in bursts of up to four beats of four entries, with byte strobes that leave
 every byte past the last entry unwritten. A write error on the table fails the
 job with unit write manager and code ``WR_RESP``.
+
+The tile count and the commit pulse are not yet connected to the checkpoint
+manager. A stopped run-formation job therefore gets the same per-run
+checkpoint as a merge job, not the tile-boundary checkpoint that the
+interface specification asks for, and a run-formation job cannot be resumed.
