@@ -93,9 +93,10 @@ entry's normalized key to the integrity checker on ``ibs_seed_if`` before the
 run's first chunk becomes visible. A beat with ``seed_only`` set belongs to a
 burst read only for its seed, and staging writes neither its payload nor its
 keys. The seed beat must be transferred no later than the last beat of the
-run's first chunk, and the first chunk's event must not come before it. A burst retried after ``SLVERR`` delivers its seed beat again, and the
-seed beat of a failed attempt can hold bad data, so the last seed beat before
-the run's first chunk event is the one that counts.
+run's first chunk, and the first chunk's event must not come before it. A
+burst retried after ``SLVERR`` delivers its seed beat again, and the seed beat
+of a failed attempt can hold bad data, so the last seed beat before the run's
+first chunk event is the one that counts.
 
 ``ibs_chunk_if`` makes a chunk visible after its burst completes with every
 beat ``OKAY``, in run order within each run, and never before the chunk's last
