@@ -152,12 +152,10 @@ pipeline works as follows.
    * - 1
      - Pop registered, table read issued, seed queue searched
    * - 2
-     - Word returned and corrected, the pop's own key written to the table
+     - Word returned and corrected, predecessor selected (a queued seed, the table write of cycle 1 or the corrected word, in that order), the pop's own key written to the table
    * - 3
-     - Predecessor selected: a queued seed, the table write of cycle 1 or the corrected word, in that order
-   * - 4
      - Key compared with the predecessor in two 66-bit halves
-   * - 5
+   * - 4
      - Fault registered, reported on ``err`` one cycle later
 
 The table is written one cycle after it is read, so a pop sees every earlier
