@@ -93,6 +93,8 @@ module ibs_integrity_chk #(
     input logic flush,
     input logic start,
     input logic sweeping,
+    input logic seed_push,
+    input logic seed_full,
     input logic out_valid,
     input logic out_ready,
     input logic [LINE_W-1:0] out_fields,
@@ -135,6 +137,9 @@ module ibs_integrity_chk #(
 
   // The last-key table is clear before a job starts
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !sweeping);
+
+  // Seed ready leaves room for every seed in flight
+  assert property (@(posedge clk) disable iff (!rst_n || flush) seed_push |-> !seed_full);
 endmodule
 
 module ibs_write_mgr_chk (
@@ -258,6 +263,8 @@ bind ibs_integrity ibs_integrity_chk #(
     .out_fields     (head),
     .start          (job.start),
     .sweeping       (in_sweeping),
+    .seed_push      (u_in.seed_in.valid),
+    .seed_full      (u_in.seed_count == 4'd8 && !u_in.seed_drain),
     .push           (stage_valid[5]),
     .fifo_full      (fifo_full),
     .stage_eos      (stage[3].eos),
