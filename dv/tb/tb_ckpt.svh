@@ -560,7 +560,12 @@
     if (out_count > 0) begin
       if (last_run !== order_run[out_count-1] || last_key !== 256'(order_key[out_count-1]))
         error($sformatf(
-              "%s: last pair is run %0d, expected run %0d", where, last_run, order_run[out_count-1]
+              "%s: last pair is run %0d key %h, expected run %0d key %h",
+              where,
+              last_run,
+              last_key[131:0],
+              order_run[out_count-1],
+              order_key[out_count-1]
               ));
     end else if (last_run !== 0 || last_key !== 0) begin
       error($sformatf("%s: last pair set with nothing committed", where));
