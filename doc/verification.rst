@@ -898,6 +898,29 @@ manager and no resume job. Every plan fails at its first job and is listed in
 The budget figures above cover records only, because no checkpoint is
 written. They are not results against the 4,096-cycle target.
 
+Eight checkpoint targets and ``test-top-decerr_run`` were also run on a
+build of branch ``ckpt`` at ``b03ac03``, which has the checkpoint manager but
+no resume job, with this bench and these cases copied over it.
+``test-top-ckpt_reset_write`` and ``test-top-decerr_run`` passed. The others
+fail at the first resume (``UNSUPPORTED``) and show the checkpoint faults
+below, each reported to the checkpoint manager's designer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured or seen
+   * - ``test-top-ckpt_slverr_4095``
+     - Checkpoint budget 1,717 cycles at the ports (target 4,096), ``CKPT_CYCLES`` 1,703
+   * - ``test-top-ckpt_budget_preempt``
+     - Checkpoint budget 1,077 cycles at the ports with 2,048 entries in the commit queue (target 4,096), ``CKPT_CYCLES`` 1,059
+   * - ``test-top-ckpt_table_ecc``
+     - Both count-table errors give a checkpoint with flag [0] clear, record flag [0] clear and ``CKPT_UNCORR`` counting them. The rerun of the merge is good.
+   * - Every plan that writes a checkpoint
+     - Committed counts of 1 where the output prefix holds more, arrived counts of 0 against a nonzero ``in_count``, and a last key that differs from the model's
+   * - ``test-top-ckpt_slverr_4095``, ``test-top-ckpt_budget_preempt``
+     - ``CKPT_CYCLES`` 14 and 18 cycles below the port measurement, outside the 8 cycles allowed
+
 Merge tree testbench
 --------------------
 
