@@ -898,8 +898,7 @@ manager and no resume job. Every plan fails at its first job and is listed in
 The budget figures above cover records only, because no checkpoint is
 written. They are not results against the 4,096-cycle target.
 
-Twelve checkpoint targets (all but ``ckpt_points_c`` and ``_d``) and
-``test-top-decerr_run`` were also run on a
+All 14 checkpoint targets and ``test-top-decerr_run`` were also run on a
 build of branch ``ckpt`` at ``b03ac03``, which has the checkpoint manager but
 no resume job, with this bench and these cases copied over it.
 ``test-top-ckpt_reset_write`` and ``test-top-decerr_run`` passed. The others
