@@ -475,6 +475,10 @@ module tb_top #(
           first_write_max = parse_num(tokens[1], 1'b0, key);
         end
         "notes": ;
+        "stop", "report_rate", "stage_ecc2": begin
+          string problem = u_dut.u_port_mon.parse_key(line);
+          if (problem != "") fail_now($sformatf("job.txt: %s", problem));
+        end
         default: fail_now($sformatf("job.txt: unknown key '%s'", key));
       endcase
     end
@@ -663,7 +667,8 @@ module tb_top #(
     forever begin
       csr_read(REG_CQ_TAIL, tail);
       if (tail == expect_cq_tail) break;
-      for (int i = 0; i < POLL_GAP && !irq; i++) @(negedge clk);
+      for (int i = 0; i < POLL_GAP && !irq && !u_dut.u_port_mon.stop_due; i++) @(negedge clk);
+      if (u_dut.u_port_mon.stop_due) csr_write(REG_CTRL, u_dut.u_port_mon.take_stop());
       if (irq) begin
         csr_read(REG_IRQ_STATUS, status);
         if (status[2:0] == 3'd0) error("irq high with IRQ_STATUS clear");
@@ -770,6 +775,8 @@ module tb_top #(
                  case_name, middle);
       end
     end
+    if (rate_enabled || u_dut.u_port_mon.report_rate)
+      u_dut.u_port_mon.report(case_name, entry_bytes_first);
     if (first_write_enabled) begin
       longint delay = (first_out_aw < 0) ? -1 : first_out_aw - longint'(doorbell_cycle);
       $display("MEASURE %s_first_write %0d cycles (target <= %0d)", case_name, delay,
