@@ -46,7 +46,11 @@ Test plan
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
      - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
    * - Local mode and tile ends (R2, R8)
-     - ``test-tree-local``
+     - ``test-tree-local``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``, ``test-top-rf-perf-16b``
+   * - Run formation: input lengths, key types, stability, preempt and resume, faults, two passes
+     - ``test-top-rf_*``, ``test-model-runform``
+   * - Read-port figures, presorted disjoint runs, few distinct keys
+     - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
    * - Bank spread for 16-byte entries (R11)
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
@@ -297,6 +301,12 @@ decimal.
      - Output entries per cycle from the first to the last output W handshake
    * - ``measure_first_write <max>``
      - Cycles from the doorbell write to the first output AW handshake
+   * - ``report_rate``
+     - Prints the output rate as ``measure_rate`` does, without a verdict
+   * - ``stop <abort|preempt> <out|aw|ar> <value>``
+     - Writes ``CTRL`` with ``ENABLE`` and the command once that many output W beats have been seen (``out``, decimal) or once an AW or AR handshake names the address (``aw``, ``ar``, hex). Several lines fire one after another in file order.
+   * - ``stage_ecc2 <addr>``
+     - Two bits flip in the staged payload of the read burst at ``addr``
    * - ``notes <text>``
      - What the case covers and which fields are not compared
 
@@ -710,6 +720,109 @@ differences between the design and the case files.
      - Jobs 22 and 23 (null fields set without ``null_en``) run as good merges, and the case expects ``DESC_BAD``. The descriptor rules in the interface specification do not name this condition, so the specification must decide which side is fixed.
    * - ``test-top-reset-first``
      - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
+
+Run-formation and read-port cases
+---------------------------------
+
+``dv/model/gen_runform_cases.py`` writes the cases below into
+``build/cases-runform/`` (``make cases-runform``, and ``make
+cases-runform-large`` for the two 32-tile cases). Each case gets a target
+``test-top-<case>`` that runs it in ``tb_top``, and ``test-model-runform``
+checks every case with NumPy. The expected values come from the reference
+model with run formation and resume enabled. A job can read what an earlier
+job of its case wrote, so a merge can run over a formed run table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``rf_lengths``
+     - Run formation of 0, 1, 15, 16 and 17 entries at all three entry sizes
+     - Good, no output and no run table for 0 entries
+   * - ``rf_tile_edges``
+     - 8,191, 8,192 and 8,193 entries, and two tiles and 777 entries (R2)
+     - Good, the last group of every short tile is partial
+   * - ``rf_types_16b``, ``_32b``, ``_64b``
+     - Every column type, order and null mode, NaN, -0.0 and +0.0 in both orders
+     - Good
+   * - ``rf_equal_tile``
+     - Every key equal over a full tile and a second tile of 100 entries
+     - Good, each tile in input order
+   * - ``rf_preempt_mid``
+     - 6 tiles and 1,000 entries, preempted 3,000 entries into tile 3, then resumed
+     - Preempted with a checkpoint at tile 3, then good with the uninterrupted output
+   * - ``rf_preempt_boundary``
+     - The same, preempted when the last output beat of tile 1 is written
+     - Preempted with a checkpoint at tile 2, then good
+   * - ``rf_preempt_table``
+     - Preempt at the AW of the run-table write
+     - Good, the preempt is ignored
+   * - ``rf_slverr_x3``
+     - An input burst of tile 3 answers ``SLVERR`` three times, then a resume
+     - ``RD_SLVERR`` with a checkpoint, then good
+   * - ``rf_stage_ecc2``
+     - Two bits flip in the staged payload of an input burst of tile 2, then a resume
+     - ``PAY_ECC`` with a checkpoint, then good
+   * - ``rf_two_pass``
+     - Run formation of 3 tiles and 1,234 entries, then a merge of the run table it wrote
+     - The merge output is the stable sort of the whole input
+   * - ``rf_perf_64b``, ``rf_perf_16b``
+     - 32 tiles of random 8-byte keys at 64 and 16 bytes, 500-cycle read latency
+     - Good, at least 0.85 entries per cycle, ``RF_TILES`` 32
+   * - ``merge_disjoint``
+     - 64 presorted runs of 24 entries, every key of run r below every key of run r + 1
+     - Good, rate reported without a target
+   * - ``merge_few_keys``
+     - 4,096 runs of 6 entries over three distinct keys
+     - Good, rate reported without a target
+
+A preempted job completes with status preempted, unit 1 and code
+``PREEMPTED`` and writes no error record. Its record counts and sums depend on
+when the preempt lands, so they are not compared. The checkpoint boundary
+is exact in the two preempt cases, because the trigger falls well inside a
+tile or after its last beat, so the checkpoint is compared byte for byte.
+After a fault the boundary depends on timing and only the resume judges the
+checkpoint. The case then also checks ``RF_TILES`` and ``CKPT_WRITTEN``,
+which count every tile once over the failed job and its resume.
+
+The interface specification leaves two points open, and the cases read them
+as follows.
+
+- The run table is written after the last output burst has been
+  acknowledged, so a preempt during that write is ignored and the job
+  completes good.
+- The ``run`` and ``offset`` fields of a read or staging fault in run
+  formation are not defined, so they are not compared.
+
+``stage_ecc2`` needs a staging fault injector in the bench, which does not
+exist yet, so ``rf_stage_ecc2`` fails at the ``job.txt`` parse. The fault
+address names a burst of four entries. Input bursts of other sizes would not
+meet the ``rd_slverr`` address in ``rf_slverr_x3``, so both fault cases use
+64-byte entries, whose chunk is the 256-byte maximum burst.
+
+Read-port figures
+~~~~~~~~~~~~~~~~~
+
+``dv/tb/tb_port_mon.sv`` is bound to ``ibs_top`` and watches the AXI read port.
+In every case with ``measure_rate`` or ``report_rate`` it prints the figures
+below over the window from the first AR handshake to the last ``RLAST``. An
+ID is in use from its AR handshake to its ``RLAST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MEASURE`` line
+     - Meaning
+   * - ``<case>_rd_id_reuse_mean``, ``_max``
+     - Cycles from an AR handshake to the next AR handshake with the same ID
+   * - ``<case>_rd_ids_in_use_mean``
+     - IDs in use, averaged over the cycles of the window
+   * - ``<case>_rd_ar_idle_id_free``
+     - Cycles with ``ARVALID`` low while fewer than 128 IDs are in use
+   * - ``<case>_rd_rvalid_no_rready``
+     - Cycles with ``RVALID`` high and ``RREADY`` low
 
 Merge tree testbench
 --------------------

@@ -1,0 +1,417 @@
+#!/usr/bin/env python3
+# Run-formation and read-port case generator
+
+import argparse
+import copy
+import os
+import struct
+import sys
+import time
+
+from crc64 import MASK64
+from gen_cases import (DATA_BASE, DATA_STRIDE, FULL, OUT_BASE, OUT_STRIDE, TABLE_BASE,
+                       TABLE_STRIDE, Case, random_runs, tagged_run, type_layouts,
+                       unsorted_entries, value_pool)
+from image import LINE, Expect
+from keynorm import BINARY32, BINARY64, BYTES, SIGNED, UNSIGNED, Column
+from model import (COUNTERS, ENTRY_BYTES, FAILED, GOOD, MERGE, PREEMPTED, RD_SLVERR,
+                   RECORD_CKPT_WRITTEN, TILE_ENTRIES, UNIT_JOB, UNIT_READ, Descriptor, Fault,
+                   run_job, runform_checkpoint)
+
+GENERATOR = "python3 dv/model/gen_runform_cases.py"
+
+# Codes and counters that the shared model does not name
+PREEMPTED_CODE = 0x06
+UNIT_STAGING = 3
+PAY_ECC = 0x20
+EXTRA_COUNTERS = {"CKPT_WRITTEN": 0x1A8, "RF_TILES": 0x1B0}
+TIMING_FIELDS = ("out_count", "out_sum", "in_count", "in_sum")
+
+
+def tiles_of(count):
+    return -(-count // TILE_ENTRIES)
+
+
+class RunformCase(Case):
+    """A case whose jobs may be stopped live and may read what earlier jobs wrote."""
+
+    def __init__(self, name, seed, ring_sizes=(4, 4, 4)):
+        super().__init__(name, seed, ring_sizes)
+        self.stops = {}
+        self.extra_counters = {}
+
+    def stop_job(self, desc, kind, checkpoint_at=None, fault=None):
+        """Mark the last submitted job as stopped by a preempt or a fatal fault.
+
+        checkpoint_at is an output count inside the tile at which the
+        checkpoint boundary is known, or None when it depends on timing.
+        """
+        self.stops[self.slots - 1] = (desc, kind, checkpoint_at, fault)
+
+    def add_resume_of(self, desc):
+        resume = Descriptor(opcode=3, tag=0x300 + self.slots, num_runs=0, num_cols=0,
+                            src_addr=desc.ckpt_addr, ckpt_addr=desc.ckpt_addr + 0x8_0000)
+        self.add_descriptor(resume)
+        return resume
+
+    def add_merge_of_table(self, runform_desc, tiles):
+        """Submit a merge over the run table that a run-formation job writes."""
+        desc = Descriptor(opcode=MERGE, entry_size=runform_desc.entry_size,
+                          tag=0x100 + len(self.jobs), num_runs=tiles,
+                          num_cols=runform_desc.num_cols, src_addr=runform_desc.table_out_addr,
+                          out_addr=self.region(OUT_BASE, OUT_STRIDE),
+                          ckpt_addr=runform_desc.ckpt_addr + 0x8_0000,
+                          cols=runform_desc.cols)
+        self.add_descriptor(desc)
+        self.jobs.append((desc, None))
+        return desc
+
+    def run_jobs(self):
+        """Model every job on a copy of memory that also takes each job's writes."""
+        memory = copy.deepcopy(self.memory)
+        expect = Expect()
+        counters = {name: 0 for name in list(COUNTERS) + list(EXTRA_COUNTERS)}
+        unchecked = set()
+        results = []
+        cq_tail = eq_tail = 0
+        eq_slots = 1 << self.rings.eq_size
+        for slot in range(self.slots):
+            result = run_job(memory, self.rings.sq_base + slot * 64, self.faults, FULL)
+            desc = result.descriptor
+            if desc.opcode == 2 and result.good:
+                counters["RF_TILES"] += tiles_of(desc.num_entries)
+            if slot in self.stops:
+                self.apply_stop(slot, result, memory, counters, unchecked)
+            results.append(result)
+            for name, value in result.counters.items():
+                counters[name] += value
+
+            # Output, run table and checkpoint, also into the model memory
+            out_addr = desc.out_addr if result.out_addr is None else result.out_addr
+            if result.stream:
+                expect.put(out_addr, result.stream, match=result.stream_exact)
+                memory.write(out_addr, result.stream)
+            for addr, data, match in result.writes:
+                expect.put(addr, data, match=match)
+                memory.write(addr, data)
+
+            # Error record unless stopped by a command, then the completion record
+            record = result.record
+            data = record.pack()
+            if record.status == FAILED:
+                if (eq_tail + 1) % eq_slots == 0:
+                    counters["ERR_DROPPED"] += 1
+                else:
+                    expect.put_line(self.rings.eq_base + eq_tail * 64, data,
+                                    record.match_mask(), (1 << LINE) - 1)
+                    eq_tail += 1
+            expect.put_line(self.rings.cq_base + cq_tail * 64, data, record.match_mask(),
+                            (1 << LINE) - 1)
+            cq_tail += 1
+        for name, value in self.extra_counters.items():
+            counters[name] += value
+        for name in unchecked:
+            counters.pop(name, None)
+        return results, expect, counters, (self.slots % (1 << self.rings.sq_size), cq_tail,
+                                           eq_tail)
+
+    def apply_stop(self, slot, result, memory, counters, unchecked):
+        desc, kind, checkpoint_at, fault = self.stops[slot]
+        record = result.record
+        if kind == "preempt":
+            record.status, record.unit, record.code = PREEMPTED, UNIT_JOB, PREEMPTED_CODE
+            record.dont_care = TIMING_FIELDS
+        else:
+            record.status = FAILED
+            record.unit, record.code = fault
+            record.dont_care = ("run", "offset") + TIMING_FIELDS
+        record.flags = RECORD_CKPT_WRITTEN
+        counters["JOBS_DONE"] -= 1
+        counters["JOBS_FAILED"] += 1
+        counters["CKPT_WRITTEN"] += 1
+        unchecked.add("OUT_ENTRIES_LO")
+
+        # Keep the job's RF_TILES share, because the resume forms exactly the tiles it left
+        entry_bytes = ENTRY_BYTES[desc.entry_size]
+        if checkpoint_at is None:
+            ckpt = runform_checkpoint(result, 0)
+            result.writes = [(desc.ckpt_addr, ckpt.pack(), False)]
+            where = "at a tile boundary that depends on timing, so it is not compared"
+        else:
+            burst = 256 // entry_bytes
+            ckpt = runform_checkpoint(result, checkpoint_at - checkpoint_at % burst)
+            result.writes = [(desc.ckpt_addr, ckpt.pack(), True)]
+            where = "at tile %d" % ckpt.tiles_done
+        memory.write(desc.ckpt_addr, ckpt.pack())
+        result.notes.append("%s, checkpoint %s. The resume rewrites every tile from the "
+                            "checkpoint on, so the whole output is compared after it" % (
+                                "preempted" if kind == "preempt" else "fatal fault", where))
+
+    def write(self, out_dir, options=FULL, future=True):
+        results, expect, counters, tails = self.run_jobs()
+        os.makedirs(out_dir, exist_ok=True)
+        self.memory.dump(os.path.join(out_dir, "mem.hex"))
+        expect.dump(os.path.join(out_dir, "expect.hex"))
+
+        registers = dict(COUNTERS, **EXTRA_COUNTERS)
+        lines = ["# generated by: %s --only %s" % (GENERATOR, self.name)]
+        lines += ["sq_base %012x" % self.rings.sq_base, "sq_size %d" % self.rings.sq_size,
+                  "cq_base %012x" % self.rings.cq_base, "cq_size %d" % self.rings.cq_size,
+                  "eq_base %012x" % self.rings.eq_base, "eq_size %d" % self.rings.eq_size,
+                  "timeout %s" % ("default" if self.timeout is None else self.timeout),
+                  "num_desc %d" % self.slots, "expect_sq_head %d" % tails[0],
+                  "expect_cq_tail %d" % tails[1], "expect_eq_tail %d" % tails[2],
+                  "max_cycles %d" % self.max_cycles(results)]
+        lines += ["%s %s" % item for item in self.settings.items()]
+        lines += [fault.line() for fault in self.faults]
+        lines += ["expect_counter %03x %d" % (registers[name], value)
+                  for name, value in counters.items()]
+        lines += self.checks
+        lines += ["notes " + note for note in self.notes]
+        for slot, result in enumerate(results):
+            for note in result.notes:
+                lines.append("notes job %d: %s" % (slot, note))
+        with open(os.path.join(out_dir, "job.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        return results
+
+    def max_cycles(self, results):
+        # Every tile waits one read latency before its merge starts
+        cycles = super().max_cycles(results)
+        for result in results:
+            if result.descriptor.opcode == 2:
+                cycles += 4 * tiles_of(result.descriptor.num_entries) * 1_000
+        return cycles
+
+
+def out_beats(count, entry_size):
+    return count * ENTRY_BYTES[entry_size] // 64
+
+
+def burst_of(desc, position):
+    """Address of the four-entry input burst that holds an input position."""
+    entry_bytes = ENTRY_BYTES[desc.entry_size]
+    return desc.src_addr + position // 4 * 4 * entry_bytes
+
+
+# Case definitions
+
+def case_rf_perf(name, entry_size, seed):
+    case = RunformCase(name, seed)
+    cols = [Column(0, UNSIGNED, 8)]
+    case.add_runform(unsorted_entries(case.rng, 32 * TILE_ENTRIES, entry_size, cols),
+                     entry_size, cols)
+    case.settings.update(rd_latency=500)
+    case.checks.append("measure_rate 0.85")
+    case.notes.append("run formation of 32 tiles of random 8-byte keys, %d-byte entries"
+                      % ENTRY_BYTES[entry_size])
+    return case
+
+
+def case_rf_lengths(name):
+    case = RunformCase(name, 501, ring_sizes=(4, 4, 4))
+    cols = [Column(4, SIGNED, 4, desc=1), Column(0, UNSIGNED, 2)]
+    for count, entry_size in ((0, 0), (1, 1), (15, 2), (16, 0), (17, 1)):
+        pools = [value_pool(case.rng, cols[0], 8), list(range(20))]
+        case.add_runform(unsorted_entries(case.rng, count, entry_size, cols, pools),
+                         entry_size, cols)
+    case.settings.update(rd_interleave=1, rd_gap_pct=10)
+    case.notes.append("run formation of 0, 1, 15, 16 and 17 entries at 16, 32 and 64 bytes")
+    return case
+
+
+def case_rf_tile_edges(name):
+    case = RunformCase(name, 502)
+    cols = [Column(8, UNSIGNED, 8)]
+    for count, entry_size in ((8191, 2), (8192, 0), (8193, 1), (2 * 8192 + 777, 0)):
+        case.add_runform(unsorted_entries(case.rng, count, entry_size, cols), entry_size, cols)
+    case.settings.update(rd_interleave=1)
+    case.notes.append("run formation of 8191, 8192 and 8193 entries and of two tiles and 777 "
+                      "entries, so every last tile ends in a partial group except 8192")
+    return case
+
+
+def case_rf_types(name, entry_size, seed):
+    case = RunformCase(name, seed, ring_sizes=(5, 5, 4))
+    entry_bytes = ENTRY_BYTES[entry_size]
+
+    # Floats with NaN, both zeros and infinities in both orders
+    for desc in (1, 0):
+        cols = [Column(0, BINARY64, 8, desc=desc)]
+        pools = [[struct.unpack("<Q", struct.pack("<d", value))[0]
+                  for value in (2.5, -1.0, 0.0, -0.0, float("inf"), -float("inf"))]
+                 + [0x7FF8_0000_0000_0000, 0xFFF8_0000_0000_0000, 0x7FF0_0000_0000_0001]]
+        case.add_runform(unsorted_entries(case.rng, 700, entry_size, cols, pools),
+                         entry_size, cols)
+    cols = [Column(entry_bytes - 4, BINARY32, 4, desc=1, null_en=1, null_offset=6),
+            Column(0, BINARY32, 4)]
+    pools = [[0x0000_0000, 0x8000_0000, 0x7FC0_0000, 0xFF80_0001, 0x3F80_0000, 0xBF80_0000]] * 2
+    case.add_runform(unsorted_entries(case.rng, 900, entry_size, cols, pools, 0.2),
+                     entry_size, cols)
+
+    # Every type, order and null mode
+    for cols in type_layouts(case.rng, entry_size):
+        pools = [value_pool(case.rng, col, 6) for col in cols]
+        count = case.rng.randint(200, 1200)
+        case.add_runform(unsorted_entries(case.rng, count, entry_size, cols, pools, 0.25),
+                         entry_size, cols)
+    case.settings.update(rd_latency=200, rd_interleave=1, rd_gap_pct=10, aw_ready_pct=80)
+    case.notes.append("run formation with every column type, order and null mode, NaN, -0.0 "
+                      "and +0.0 in ascending and descending float columns")
+    return case
+
+
+def case_rf_equal_tile(name):
+    case = RunformCase(name, 503)
+    cols = [Column(0, UNSIGNED, 8)]
+    entries = tagged_run(case.rng, 0, TILE_ENTRIES + 100, 2, 0x0123_4567_89AB_CDEF)
+    case.add_runform(entries, 2, cols)
+    case.notes.append("every key equal over a whole tile and a second short tile, so each "
+                      "tile leaves in input order")
+    return case
+
+
+def case_rf_preempt(name, seed, where):
+    case = RunformCase(name, seed)
+    cols = [Column(8, UNSIGNED, 8), Column(0, BINARY32, 4)]
+    entry_size = 0
+    count = 6 * TILE_ENTRIES + 1000
+    desc = case.add_runform(unsorted_entries(case.rng, count, entry_size, cols), entry_size,
+                            cols)
+    if where == "mid":
+        at = 3 * TILE_ENTRIES + 3000
+        case.checks.append("stop preempt out %d" % out_beats(at, entry_size))
+        case.stop_job(desc, "preempt", checkpoint_at=at)
+        what = "3000 entries into tile 3"
+    else:
+        at = 2 * TILE_ENTRIES
+        case.checks.append("stop preempt out %d" % out_beats(at, entry_size))
+        case.stop_job(desc, "preempt", checkpoint_at=at)
+        what = "as the last output beat of tile 1 is written"
+    case.add_resume_of(desc)
+    case.notes.append("a run formation of %d entries is preempted %s and resumed, and the "
+                      "output must equal the uninterrupted one" % (count, what))
+    return case
+
+
+def case_rf_preempt_table(name):
+    case = RunformCase(name, 511)
+    cols = [Column(0, UNSIGNED, 8)]
+    desc = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 50, 0, cols), 0, cols)
+    case.checks.append("stop preempt aw %012x" % desc.table_out_addr)
+    case.notes.append("a preempt while the run table is written comes after the last output "
+                      "burst has been acknowledged, so it is ignored and the job completes good")
+    return case
+
+
+def case_rf_slverr(name):
+    case = RunformCase(name, 512)
+    cols = [Column(0, UNSIGNED, 8)]
+    desc = case.add_runform(unsorted_entries(case.rng, 5 * TILE_ENTRIES + 300, 2, cols), 2, cols)
+    case.faults.append(Fault("rd_slverr", burst_of(desc, 3 * TILE_ENTRIES + 2000), 3))
+    case.stop_job(desc, "fault", fault=(UNIT_READ, RD_SLVERR))
+    case.add_resume_of(desc)
+    case.extra_counters = {"RD_SLVERR": 3, "RD_RETRY": 2}
+    case.notes.append("an input burst of tile 3 answers SLVERR three times, the job fails with "
+                      "a checkpoint, and the resume reads the burst again and completes good")
+    return case
+
+
+def case_rf_stage_ecc2(name):
+    case = RunformCase(name, 513)
+    cols = [Column(0, UNSIGNED, 8)]
+    desc = case.add_runform(unsorted_entries(case.rng, 4 * TILE_ENTRIES + 64, 2, cols), 2, cols)
+    case.checks.append("stage_ecc2 %012x" % burst_of(desc, 2 * TILE_ENTRIES + 1000))
+    case.stop_job(desc, "fault", fault=(UNIT_STAGING, PAY_ECC))
+    case.add_resume_of(desc)
+    case.notes.append("two bits flip in the staged payload of an input burst of tile 2, the job "
+                      "fails with a checkpoint, and the resume completes good")
+    return case
+
+
+def case_rf_two_pass(name):
+    case = RunformCase(name, 514)
+    cols = [Column(8, SIGNED, 4), Column(0, BYTES, 3, desc=1, null_en=1, null_offset=30)]
+    pools = [value_pool(case.rng, cols[0], 60), [case.rng.getrandbits(24) for _ in range(40)]]
+    count = 3 * TILE_ENTRIES + 1234
+    desc = case.add_runform(unsorted_entries(case.rng, count, 1, cols, pools, 0.05), 1, cols)
+    case.add_merge_of_table(desc, tiles_of(count))
+    case.notes.append("run formation of %d entries, then a merge of the run table it wrote, "
+                      "which gives the stable sort of the whole input" % count)
+    return case
+
+
+def case_merge_disjoint(name):
+    case = RunformCase(name, 521)
+    cols = [Column(0, UNSIGNED, 8)]
+    runs = []
+    for run in range(64):
+        keys = sorted(case.rng.randrange(run << 40, (run + 1) << 40) for _ in range(24))
+        runs.append([key.to_bytes(8, "little") + case.rng.randbytes(56) for key in keys])
+    case.add_merge(runs, 2, cols)
+    case.settings.update(rd_latency=500)
+    case.checks.append("report_rate")
+    case.notes.append("64 presorted disjoint runs of 24 entries, every key of run r below every "
+                      "key of run r + 1")
+    return case
+
+
+def case_merge_few_keys(name):
+    case = RunformCase(name, 522)
+    cols = [Column(0, UNSIGNED, 2)]
+    pools = [[7, 300, 4000]]
+    lengths = [6] * 4096
+    case.add_merge(random_runs(case.rng, lengths, 0, cols, pools), 0, cols)
+    case.settings.update(rd_latency=500)
+    case.checks.append("report_rate")
+    case.notes.append("4096 runs of 6 entries over three distinct keys")
+    return case
+
+
+SMALL = {
+    "rf_lengths": case_rf_lengths,
+    "rf_tile_edges": case_rf_tile_edges,
+    "rf_types_16b": lambda name: case_rf_types(name, 0, 531),
+    "rf_types_32b": lambda name: case_rf_types(name, 1, 532),
+    "rf_types_64b": lambda name: case_rf_types(name, 2, 533),
+    "rf_equal_tile": case_rf_equal_tile,
+    "rf_preempt_mid": lambda name: case_rf_preempt(name, 541, "mid"),
+    "rf_preempt_boundary": lambda name: case_rf_preempt(name, 542, "boundary"),
+    "rf_preempt_table": case_rf_preempt_table,
+    "rf_slverr_x3": case_rf_slverr,
+    "rf_stage_ecc2": case_rf_stage_ecc2,
+    "rf_two_pass": case_rf_two_pass,
+    "merge_disjoint": case_merge_disjoint,
+    "merge_few_keys": case_merge_few_keys,
+}
+
+LARGE = {
+    "rf_perf_64b": lambda name: case_rf_perf(name, 2, 551),
+    "rf_perf_16b": lambda name: case_rf_perf(name, 0, 552),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/cases-runform")
+    parser.add_argument("--large", action="store_true", help="write the 32-tile rate cases")
+    parser.add_argument("--only", action="append", help="case name, can repeat")
+    args = parser.parse_args()
+
+    table = LARGE if args.large else SMALL
+    names = args.only or list(table)
+    for name in names:
+        builder = SMALL.get(name) or LARGE.get(name)
+        if builder is None:
+            sys.exit("FAIL unknown case " + name)
+        start = time.time()
+        case = builder(name)
+        results = case.write(os.path.join(args.out, name))
+        good = sum(result.good for result in results)
+        print("cases: %-22s %2d jobs (%d good) %7d entries  %.1f s" % (
+            name, len(results), good, sum(len(r.order) for r in results), time.time() - start))
+        sys.stdout.flush()
+
+
+if __name__ == "__main__":
+    main()

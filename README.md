@@ -78,11 +78,12 @@ latency and full bandwidth.
 | Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.914 (missed) | `make test` (`test-top-perf-16b`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
-| Run formation over 32 tiles | 0.85 entries/cycle | not built | |
+| Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-64b`) |
+| Same with 16-byte entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-16b`) |
 | Fatal error to idle with checkpoint | 4,096 cycles | not built | |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
-`make test` runs 52 targets and 49 pass. The three that fail are listed in
+`make test` runs 69 targets. The targets that fail are listed in
 `dv/known_issues.txt` and do not fail the run.
 
 ## Known issues
