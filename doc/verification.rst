@@ -55,7 +55,7 @@ Test plan
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-tree-rate``
-   * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5), run formation
+   * - Checkpoint, abort and resume (R3, R9, R12, S2, S4, S5)
      - Not built, so not tested. The planned cases are below.
 
 The checkpoint manager, the resume job and the run former are not built yet.

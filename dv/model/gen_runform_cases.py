@@ -39,6 +39,7 @@ class RunformCase(Case):
         super().__init__(name, seed, ring_sizes)
         self.stops = {}
         self.extra_counters = {}
+        self.extra_cycles = 0
 
     def stop_job(self, desc, kind, checkpoint_at=None, fault=None):
         """Mark the last submitted job as stopped by a preempt or a fatal fault.
@@ -177,7 +178,7 @@ class RunformCase(Case):
 
     def max_cycles(self, results):
         # Every tile waits one read latency before its merge starts
-        cycles = super().max_cycles(results)
+        cycles = super().max_cycles(results) + self.extra_cycles
         for result in results:
             if result.descriptor.opcode == 2:
                 cycles += 4 * tiles_of(result.descriptor.num_entries) * 1_000
@@ -351,6 +352,9 @@ def case_merge_disjoint(name):
     case.add_merge(runs, 2, cols)
     case.settings.update(rd_latency=500)
     case.checks.append("report_rate")
+
+    # Only one run drains at a time, so allow one read round trip per chunk
+    case.extra_cycles = 64 * 6 * 1_000
     case.notes.append("64 presorted disjoint runs of 24 entries, every key of run r below every "
                       "key of run r + 1")
     return case

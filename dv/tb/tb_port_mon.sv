@@ -190,15 +190,19 @@ module tb_port_mon (
     end
   end
 
-  // Print the read-port figures over the cycles from the first AR to the last RLAST
-  function automatic void report(string name, int unsigned entry_bytes);
+  // Check the stops, then print the read-port figures from the first AR to the last RLAST
+  function automatic void report(string name, int unsigned entry_bytes, bit rate_measured);
     longint unsigned window = cycles_at_last - cycles_at_first;
+    if (stops.size() != 0) error($sformatf("stop trigger '%s' never fired", stops[0].label));
+    if (!rate_measured && !report_rate) return;
     if (report_rate) begin
       real rate = 0.0;
       if (out_w_beats >= 2 && entry_bytes != 0)
         rate = real'(out_w_beats) * real'(64 / entry_bytes) / real'(last_out_w - first_out_w + 1);
       else error("report_rate: fewer than two output W beats or unknown entry size");
       $display("MEASURE %s_rate %.4f entries/cycle (no target)", name, rate);
+      $display("MEASURE %s_out_window cycles %0d to %0d (first and last output W beat)", name,
+               first_out_w, last_out_w);
     end
     if (first_ar < 0 || window == 0) begin
       error("read-port figures: no read burst completed");

@@ -775,8 +775,7 @@ module tb_top #(
                  case_name, middle);
       end
     end
-    if (rate_enabled || u_dut.u_port_mon.report_rate)
-      u_dut.u_port_mon.report(case_name, entry_bytes_first);
+    u_dut.u_port_mon.report(case_name, entry_bytes_first, rate_enabled);
     if (first_write_enabled) begin
       longint delay = (first_out_aw < 0) ? -1 : first_out_aw - longint'(doorbell_cycle);
       $display("MEASURE %s_first_write %0d cycles (target <= %0d)", case_name, delay,
