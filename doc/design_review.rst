@@ -56,7 +56,7 @@ the test or run that covers it, or says that none exists yet.
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
      - The tile end is a flag on the last entry with per-input exhausted marks.
-     - ``test-tree-local``, and the rate over 32 tiles in ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b``, which fail until the run former is built (known issues).
+     - ``test-tree-local``, the rate over 32 tiles in ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b``, and the reported rate of ``test-top-rf_tile_ends``, which fail until the run former is built (known issues).
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major

@@ -750,6 +750,9 @@ job of its case wrote, so a merge can run over a formed run table.
    * - ``rf_equal_tile``
      - Every key equal over a full tile and a second tile of 100 entries
      - Good, each tile in input order
+   * - ``rf_tile_ends``
+     - 8 tiles of 16-byte entries with a 20-cycle read latency (R8)
+     - Good, rate reported without a target
    * - ``rf_preempt_mid``
      - 6 tiles and 1,000 entries, preempted 3,000 entries into tile 3, then resumed
      - Preempted with a checkpoint at tile 3, then good with the uninterrupted output
@@ -787,6 +790,15 @@ After a fault the boundary depends on timing and only the resume judges the
 checkpoint. The case then also checks ``RF_TILES`` and ``CKPT_WRITTEN``,
 which count every tile once over the failed job and its resume.
 
+The 0.85 target does not tell a correct tile end from one that costs a
+compare slot, because the review puts that fault at about 0.867 entries per
+cycle. ``rf_tile_ends`` therefore runs tiles whose reads take a quarter of
+their merge time, so the tree sets the rate. A tile of 8,192 entries then
+takes about 8,192 cycles, and about 9,216 if every leaf pair of cell 12
+spends a compare slot on its tile end, so a rate near 0.89 rather than near
+1 points at that fault. The figure has no target in the requirements and is
+reported only.
+
 The interface specification leaves two points open, and the cases read them
 as follows.
 
@@ -823,6 +835,72 @@ ID is in use from its AR handshake to its ``RLAST``.
      - Cycles with ``ARVALID`` low while fewer than 128 IDs are in use
    * - ``<case>_rd_rvalid_no_rready``
      - Cycles with ``RVALID`` high and ``RREADY`` low
+
+The read scheduler's own breakdown of idle cycles by cause is in its bound
+checker and is not repeated here.
+
+Results
+~~~~~~~
+
+These figures were measured on the product build with the targets named.
+Every run-formation target fails today because this build completes
+run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Rate (entries per cycle)
+     - AR to AR, same ID (mean, max)
+     - IDs in use (mean)
+     - AR idle with an ID free
+     - ``RVALID`` without ``RREADY``
+   * - ``test-top-perf-64b``
+     - 0.912 (target 0.99)
+     - 540, 7,859 cycles
+     - 114.6
+     - 151,575 of 239,261 cycles (63%)
+     - 0
+   * - ``test-top-perf-16b``
+     - 0.914 (target 0.99)
+     - 538, 9,386 cycles
+     - 111.3
+     - 150,490 of 240,296 cycles (63%)
+     - 0
+   * - ``test-top-merge_disjoint``
+     - 0.019 (no target)
+     - 965, 4,844 cycles
+     - 2.5
+     - 82,964 of 83,618 cycles (99%)
+     - 0
+   * - ``test-top-merge_few_keys``
+     - 0.273 (no target)
+     - 504, 555 cycles
+     - 122.3
+     - 11,043 of 34,564 cycles (32%)
+     - 0
+
+In both merge-rate targets the read port is not short of IDs. About 13 of
+the 128 IDs are free on average and in 63% of the cycles no AR is offered
+while one is free, so the reads are limited by the refill requests that
+reach the read scheduler, not by the ID pool, the memory or staging
+back-pressure. This agrees with design review row P1, where a run's payload
+half is released only when its last entry has been output. The breakdown by
+cause inside the read scheduler is needed to confirm it.
+
+With presorted disjoint runs only one run drains at a time, and a run holds
+at most eight entries between its read and its output. Every chunk after
+the first two therefore waits for a full read round trip, so the rate is
+about 24 entries per two round trips of about 520 cycles, and 2.5 IDs are in
+use on average.
+
+With three distinct keys over 4,096 runs, the last read completes in cycle
+38,683 while the output runs from cycle 22,713 to cycle 112,623. The limit is
+then inside the block and not at the read port. Entries of equal keys leave
+in run order, so successive winners come from neighbouring leaves under one
+channel below the depth boundary, which is the pattern in which
+``test-tree-deep`` measures cells 6 and 7 at 0.727 and 0.418. This cause has
+not been confirmed by a probe.
 
 Merge tree testbench
 --------------------

@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 import cross_check
-from cross_check import ENTRY_BYTES, TILE_ENTRIES, expected_bytes, read_bytes
+from cross_check import expected_bytes, read_bytes
 
 
 def descriptor(mem, addr):
@@ -22,7 +22,7 @@ def descriptor(mem, addr):
     return fields
 
 
-def whole_stream(mem, expect, desc, order, data, label):
+def whole_stream(expect, desc, order, data, label):
     """Compare the output area of a job with the NumPy order, every byte compared."""
     stream = data[order].tobytes()
     expected, match, write = expected_bytes(expect, desc["out_addr"], len(stream) + 64)
@@ -72,7 +72,7 @@ def check_case(case_dir):
                 problems.append("%s: resume of a checkpoint that no job of the case wrote" % label)
                 continue
             data, order, _, _ = cross_check.runform_input(mem, original["raw"])
-            problems += whole_stream(mem, expect, original, order, data, label)
+            problems += whole_stream(expect, original, order, data, label)
             problems += good_totals(expect, cq_base, slot, data, label)
             continue
 
@@ -83,7 +83,7 @@ def check_case(case_dir):
             keys = cross_check.sort_keys(data, struct.unpack_from("<4I", source["raw"], 0x20),
                                          source["num_cols"])
             order = np.lexsort([np.arange(data.shape[0])] + keys[::-1])
-            problems += whole_stream(mem, expect, desc, order, data, label)
+            problems += whole_stream(expect, desc, order, data, label)
             problems += good_totals(expect, cq_base, slot, data, label)
             continue
         problems += cross_check.check_job(mem, expect, cq_base, slot, sq_base + 64 * slot)

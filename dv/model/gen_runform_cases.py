@@ -8,13 +8,11 @@ import struct
 import sys
 import time
 
-from crc64 import MASK64
-from gen_cases import (DATA_BASE, DATA_STRIDE, FULL, OUT_BASE, OUT_STRIDE, TABLE_BASE,
-                       TABLE_STRIDE, Case, random_runs, tagged_run, type_layouts,
-                       unsorted_entries, value_pool)
+from gen_cases import (FULL, OUT_BASE, OUT_STRIDE, Case, random_runs, tagged_run,
+                       type_layouts, unsorted_entries, value_pool)
 from image import LINE, Expect
 from keynorm import BINARY32, BINARY64, BYTES, SIGNED, UNSIGNED, Column
-from model import (COUNTERS, ENTRY_BYTES, FAILED, GOOD, MERGE, PREEMPTED, RD_SLVERR,
+from model import (COUNTERS, ENTRY_BYTES, FAILED, MERGE, PREEMPTED, RD_SLVERR,
                    RECORD_CKPT_WRITTEN, TILE_ENTRIES, UNIT_JOB, UNIT_READ, Descriptor, Fault,
                    run_job, runform_checkpoint)
 
@@ -167,6 +165,7 @@ class RunformCase(Case):
         lines += [fault.line() for fault in self.faults]
         lines += ["expect_counter %03x %d" % (registers[name], value)
                   for name, value in counters.items()]
+        lines += ["expect_counter %03x %d" % item for item in self.status_registers(results)]
         lines += self.checks
         lines += ["notes " + note for note in self.notes]
         for slot, result in enumerate(results):
@@ -175,6 +174,21 @@ class RunformCase(Case):
         with open(os.path.join(out_dir, "job.txt"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
         return results
+
+    def status_registers(self, results):
+        """CKPT_INFO and RF_STATUS after the last job, where the specification fixes them."""
+        checks = []
+        if results and results[-1].good:
+            checks.append((0x080, 0))
+        formed = 0
+        for slot, result in enumerate(results):
+            if result.descriptor.opcode == 2:
+                formed = None if slot in self.stops else tiles_of(result.descriptor.num_entries)
+            elif result.descriptor.opcode == 3:
+                formed = None
+        if formed is not None:
+            checks.append((0x084, formed << 16))
+        return checks
 
     def max_cycles(self, results):
         # Every tile waits one read latency before its merge starts
@@ -206,6 +220,17 @@ def case_rf_perf(name, entry_size, seed):
     case.checks.append("measure_rate 0.85")
     case.notes.append("run formation of 32 tiles of random 8-byte keys, %d-byte entries"
                       % ENTRY_BYTES[entry_size])
+    return case
+
+
+def case_rf_tile_ends(name):
+    case = RunformCase(name, 504)
+    cols = [Column(0, UNSIGNED, 8)]
+    case.add_runform(unsorted_entries(case.rng, 8 * TILE_ENTRIES, 0, cols), 0, cols)
+    case.settings.update(rd_latency=20)
+    case.checks.append("report_rate")
+    case.notes.append("eight tiles of 16-byte entries with a short read latency, so that the "
+                      "tree and not the read side sets the rate")
     return case
 
 
@@ -379,6 +404,7 @@ SMALL = {
     "rf_types_32b": lambda name: case_rf_types(name, 1, 532),
     "rf_types_64b": lambda name: case_rf_types(name, 2, 533),
     "rf_equal_tile": case_rf_equal_tile,
+    "rf_tile_ends": case_rf_tile_ends,
     "rf_preempt_mid": lambda name: case_rf_preempt(name, 541, "mid"),
     "rf_preempt_boundary": lambda name: case_rf_preempt(name, 542, "boundary"),
     "rf_preempt_table": case_rf_preempt_table,

@@ -208,7 +208,8 @@ module tb_port_mon (
       error("read-port figures: no read burst completed");
       return;
     end
-    $display("MEASURE %s_rd_window %0d cycles (first AR to last RLAST)", name, window);
+    $display("MEASURE %s_rd_window %0d cycles (first AR in cycle %0d, last RLAST in cycle %0d)",
+             name, window, first_ar, last_r);
     $display("MEASURE %s_rd_id_reuse_mean %.1f cycles (AR to next AR on the same ID, %0d reuses)",
              name, reuse_count ? real'(reuse_sum) / real'(reuse_count) : 0.0, reuse_count);
     $display("MEASURE %s_rd_id_reuse_max %0d cycles", name, reuse_max);

@@ -76,6 +76,8 @@ latency and full bandwidth.
 | Same run, middle 80% of the output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
 | Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,011 | `make test` (`test-top-perf-64b`) |
 | Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.914 (missed) | `make test` (`test-top-perf-16b`) |
+| Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
+| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.273 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-64b`) |
@@ -83,7 +85,7 @@ latency and full bandwidth.
 | Fatal error to idle with checkpoint | 4,096 cycles | not built | |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
-`make test` runs 69 targets. The targets that fail are listed in
+`make test` runs 70 targets. The targets that fail are listed in
 `dv/known_issues.txt` and do not fail the run.
 
 ## Known issues
