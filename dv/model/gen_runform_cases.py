@@ -350,6 +350,7 @@ def case_rf_stage_ecc2(name):
     case.checks.append("stage_ecc2 %012x" % burst_of(desc, 2 * TILE_ENTRIES + 1000))
     case.stop_job(desc, "fault", fault=(UNIT_STAGING, PAY_ECC))
     case.add_resume_of(desc)
+    case.extra_counters = {"ECC_PAY_UNCORR": 1}
     case.notes.append("two bits flip in the staged payload of an input burst of tile 2, the job "
                       "fails with a checkpoint, and the resume completes good")
     return case
