@@ -1,4 +1,4 @@
-# Run-formation and read-port cases
+# Top-level run-formation and read-port cases
 
 RF_GEN := $(MODEL_DIR)/gen_runform_cases.py
 RF_DIR := $(BUILD)/cases-runform
