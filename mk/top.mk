@@ -6,6 +6,11 @@ TB_BIN := $(TB_DIR)/tb_top
 TB_OK := $(TB_DIR)/tb_top.ok
 TB_SRCS := dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv dv/tb/tb_axil_drv.sv dv/tb/tb_port_mon.sv dv/tb/tb_top.sv
 TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+
+# Compile the staging fault injector where the tree has it
+TB_STAGE_FAULT := $(wildcard dv/tb/tb_stage_fault.sv)
+TB_SRCS += $(TB_STAGE_FAULT)
+TB_DEFINES := $(if $(TB_STAGE_FAULT),+define+TB_STAGE_FAULT)
 TB_DEPS := $(TB_SRCS) $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_SEED ?= 1
 
@@ -26,7 +31,7 @@ tb-build: $(TB_OK)
 $(TB_OK): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
 	-@rm -f $@
-	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
+	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) $(TB_DEFINES) \
 	  --timescale 1ns/1ps --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
 
 # Run one case directory through the prebuilt bench

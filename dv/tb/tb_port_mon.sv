@@ -37,6 +37,7 @@ module tb_port_mon (
   int unsigned stops_fired = 0;
 
   bit report_rate = 1'b0;
+  addr_t stage_ecc2_addr[$];
 
   // Read-port statistics
   longint ar_last[RD_IDS];
@@ -96,7 +97,11 @@ module tb_port_mon (
       "stage_ecc2": begin
         if (words.size() != 2 || !parse_number(words[1], 1'b1, value))
           return "stage_ecc2 takes one hex burst address";
+`ifdef TB_STAGE_FAULT
+        stage_ecc2_addr.push_back(addr_t'(value));
+`else
         return "stage_ecc2 needs a staging fault injector, and this bench has none";
+`endif
       end
       "stop": begin
         stop_t stop;
@@ -141,6 +146,13 @@ module tb_port_mon (
       endcase
     end
   end
+
+`ifdef TB_STAGE_FAULT
+  // Arm the injector from a process, because a function cannot call its task
+  always @(posedge clk) begin
+    if (stage_ecc2_addr.size() > 0) tb_top.u_dut.u_stage_fault.arm(stage_ecc2_addr.pop_front());
+  end
+`endif
 
   // Count read-port cycles
   always @(posedge clk) begin
