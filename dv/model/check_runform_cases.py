@@ -47,6 +47,35 @@ def good_totals(expect, cq_base, slot, data, label):
     return []
 
 
+def checkpoint_problems(mem, expect, desc, stop_beats, label):
+    """Check a compared run-formation checkpoint against the tiles finished before the stop."""
+    image, match, _ = expected_bytes(expect, desc["ckpt_addr"], 0x100 + 8 * 4096)
+    if not match.any():
+        return []
+    if not match.all():
+        return ["%s: checkpoint only partly compared" % label]
+    entry_bytes = cross_check.ENTRY_BYTES[desc["entry_size"]]
+    tiles = stop_beats * 64 // entry_bytes // cross_check.TILE_ENTRIES
+    boundary = tiles * cross_check.TILE_ENTRIES
+    data, order, _, _ = cross_check.runform_input(mem, desc["raw"])
+    done = int(cross_check.crc64_rows(data[order[:boundary]]).sum(dtype=np.uint64))
+    header = struct.unpack_from("<IIQQQQII", image, 0x40)
+    wanted = (0x4942_5343, 3 if tiles else 1, boundary, done, boundary, done,
+              max(tiles - 1, 0), tiles)
+    counts = np.frombuffer(image[0x100:], dtype="<u4").reshape(2, 4096)
+    lengths = np.zeros(4096, dtype=np.int64)
+    lengths[:tiles] = cross_check.TILE_ENTRIES
+    problems = []
+    if image[:64] != desc["raw"]:
+        problems.append("%s: checkpoint descriptor copy differs from the job" % label)
+    if header != wanted:
+        problems.append("%s: checkpoint header differs from tile %d of the NumPy order"
+                        % (label, tiles))
+    if image[0x90:0x100] != bytes(0x70) or not (counts == lengths).all():
+        problems.append("%s: checkpoint counts are not the %d finished tiles" % (label, tiles))
+    return problems
+
+
 def check_case(case_dir):
     job = cross_check.load_job(os.path.join(case_dir, "job.txt"))
     mem = cross_check.load_hex(os.path.join(case_dir, "mem.hex"), 2)
@@ -65,6 +94,8 @@ def check_case(case_dir):
         # A stopped run formation is judged by the resume that follows it
         if desc["opcode"] == 2 and record[3] != 0:
             stopped[desc["ckpt_addr"]] = desc
+            if "stop" in job and job["stop"][1] == "out":
+                problems += checkpoint_problems(mem, expect, desc, int(job["stop"][2]), label)
             continue
         if desc["opcode"] == 3:
             original = stopped.pop(desc["src_addr"], None)
