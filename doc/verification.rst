@@ -785,7 +785,10 @@ A preempted job completes with status preempted, unit 1 and code
 ``PREEMPTED`` and writes no error record. Its record counts and sums depend on
 when the preempt lands, so they are not compared. The checkpoint boundary
 is exact in the two preempt cases, because the trigger falls well inside a
-tile or after its last beat, so the checkpoint is compared byte for byte.
+tile or after its last beat, so the checkpoint is compared byte for byte. ``test-model-runform`` checks
+that checkpoint against the tiles that NumPy finds before the stop (the
+descriptor copy, the totals, ``tiles_done`` and every count, but not the
+normalized last key).
 After a fault the boundary depends on timing and only the resume judges the
 checkpoint. The case then also checks ``RF_TILES`` and ``CKPT_WRITTEN``,
 which count every tile once over the failed job and its resume.
