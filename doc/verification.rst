@@ -811,8 +811,9 @@ as follows.
 - The ``run`` and ``offset`` fields of a read or staging fault in run
   formation are not defined, so they are not compared.
 
-``stage_ecc2`` needs a staging fault injector in the bench, which does not
-exist yet, so ``rf_stage_ecc2`` fails at the ``job.txt`` parse. The fault
+``stage_ecc2`` arms the staging fault injector ``dv/tb/tb_stage_fault.sv``,
+which the bench compiles whenever the file is present. Without it the case
+fails at the ``job.txt`` parse. The fault
 address names a burst of four entries. Input bursts of other sizes would not
 meet the ``rd_slverr`` address in ``rf_slverr_x3``, so both fault cases use
 64-byte entries, whose chunk is the 256-byte maximum burst.
