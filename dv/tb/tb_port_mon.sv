@@ -34,7 +34,6 @@ module tb_port_mon (
   // Stops in file order, the head one armed
   stop_t stops[$];
   bit stop_due = 1'b0;
-  int unsigned stops_fired = 0;
 
   bit report_rate = 1'b0;
   addr_t stage_ecc2_addr[$];
@@ -128,7 +127,6 @@ module tb_port_mon (
   function automatic logic [31:0] take_stop();
     stop_t stop = stops.pop_front();
     stop_due = 1'b0;
-    stops_fired++;
     progress($sformatf("stop trigger fired: %s, CTRL = 0x%0h", stop.label, stop.ctrl));
     return stop.ctrl;
   endfunction
@@ -137,12 +135,12 @@ module tb_port_mon (
   always @(posedge clk) begin
     if (rst_n && !stop_due && stops.size() > 0) begin
       case (stops[0].trigger)
-        ON_OUT_BEATS: stop_due <= out_w_beats >= stops[0].value;
+        ON_OUT_BEATS: stop_due = out_w_beats >= stops[0].value;
         ON_AW:
-        stop_due <= m_axi_wr_awvalid && m_axi_wr_awready && m_axi_wr_awaddr == addr_t'(stops[0].value);
+        stop_due = m_axi_wr_awvalid && m_axi_wr_awready && m_axi_wr_awaddr == addr_t'(stops[0].value);
         ON_AR:
-        stop_due <= m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr == addr_t'(stops[0].value);
-        default: stop_due <= 1'b0;
+        stop_due = m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr == addr_t'(stops[0].value);
+        default: stop_due = 1'b0;
       endcase
     end
   end
@@ -205,16 +203,20 @@ module tb_port_mon (
   // Check the stops, then print the read-port figures from the first AR to the last RLAST
   function automatic void report(string name, int unsigned entry_bytes, bit rate_measured);
     longint unsigned window = cycles_at_last - cycles_at_first;
+    real entries = (entry_bytes != 0) ? real'(out_w_beats) * real'(64 / entry_bytes) : 0.0;
     if (stops.size() != 0) error($sformatf("stop trigger '%s' never fired", stops[0].label));
     if (!rate_measured && !report_rate) return;
-    if (report_rate) begin
-      real rate = 0.0;
-      if (out_w_beats >= 2 && entry_bytes != 0)
-        rate = real'(out_w_beats) * real'(64 / entry_bytes) / real'(last_out_w - first_out_w + 1);
-      else error("report_rate: fewer than two output W beats or unknown entry size");
-      $display("MEASURE %s_rate %.4f entries/cycle (no target)", name, rate);
-      $display("MEASURE %s_out_window cycles %0d to %0d (first and last output W beat)", name,
-               first_out_w, last_out_w);
+    if (out_w_beats < 2 || entry_bytes == 0) begin
+      error("rate: fewer than two output W beats or unknown entry size");
+    end else begin
+      if (report_rate) begin
+        $display("MEASURE %s_rate %.4f entries/cycle (no target)", name,
+                 entries / real'(last_out_w - first_out_w + 1));
+        $display("MEASURE %s_out_window cycles %0d to %0d (first and last output W beat)", name,
+                 first_out_w, last_out_w);
+      end
+      $display("MEASURE %s_rate_from_doorbell %.4f entries/cycle (no verdict)", name,
+               entries / real'(last_out_w - longint'(tb_top.doorbell_cycle)));
     end
     if (first_ar < 0 || window == 0) begin
       error("read-port figures: no read burst completed");
