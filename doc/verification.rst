@@ -426,7 +426,7 @@ by ``make cases-large``.
      - Two bad descriptors with an error ring that holds one record, then a merge
      - Second error record dropped, ``ERR_DROPPED`` 1
    * - ``perf_4096x64b``
-     - 4,096 runs of 50 random 8-byte keys, 64-byte entries, 204,800 entries
+     - 4,096 runs of 62 random 8-byte keys, 64-byte entries, 253,952 entries, so that the middle 80% of the output holds over 200,000 entries
      - Good, at least 0.99 entries per cycle, first write within 24,000 cycles
    * - ``perf_4096x16b``
      - The same with 16-byte entries

@@ -572,12 +572,13 @@ def case_eq_full(name):
 def case_perf(name, entry_size, seed):
     case = Case(name, seed)
     cols = [Column(0, UNSIGNED, 8)]
-    lengths = [50] * 4096
+    # Keep at least 200,000 entries inside the middle 80% of the output
+    lengths = [62] * 4096
     case.add_merge(random_runs(case.rng, lengths, entry_size, cols), entry_size, cols)
     case.settings.update(rd_latency=500)
     case.checks.append("measure_rate 0.99")
     case.checks.append("measure_first_write 24000")
-    case.notes.append("4096 runs of 50 random 8-byte keys, 204800 output entries")
+    case.notes.append("4096 runs of 62 random 8-byte keys, 253952 output entries")
     return case
 
 
