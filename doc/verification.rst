@@ -793,6 +793,11 @@ After a fault the boundary depends on timing and only the resume judges the
 checkpoint. The case then also checks ``RF_TILES`` and ``CKPT_WRITTEN``,
 which count every tile once over the failed job and its resume.
 
+The 0.85 target is judged from the first to the last output W beat, as for
+every ``measure_rate``. That window leaves out the fetch and sort of the
+first tile, so each rate case also prints ``<case>_rate_from_doorbell``,
+taken from the doorbell to the last output beat, without a verdict.
+
 The 0.85 target does not tell a correct tile end from one that costs a
 compare slot, because the review puts that fault at about 0.867 entries per
 cycle. ``rf_tile_ends`` therefore runs tiles whose reads take a quarter of
@@ -860,16 +865,16 @@ run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
      - AR idle with an ID free
      - ``RVALID`` without ``RREADY``
    * - ``test-top-perf-64b``
-     - 0.912 (target 0.99)
-     - 540, 7,859 cycles
-     - 114.6
-     - 151,575 of 239,261 cycles (63%)
+     - 0.923 (target 0.99), 0.963 over the middle 80%
+     - 538, 7,584 cycles
+     - 116.5
+     - 182,684 of 289,544 cycles (63%)
      - 0
    * - ``test-top-perf-16b``
-     - 0.914 (target 0.99)
-     - 538, 9,386 cycles
-     - 111.3
-     - 150,490 of 240,296 cycles (63%)
+     - 0.924 (target 0.99), 0.964 over the middle 80%
+     - 536, 8,379 cycles
+     - 113.8
+     - 178,727 of 289,150 cycles (62%)
      - 0
    * - ``test-top-merge_disjoint``
      - 0.019 (no target)
@@ -884,9 +889,9 @@ run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
      - 11,043 of 34,564 cycles (32%)
      - 0
 
-In both merge-rate targets the read port is not short of IDs. About 13 of
-the 128 IDs are free on average and in 63% of the cycles no AR is offered
-while one is free, so the reads are limited by the refill requests that
+In both merge-rate targets the read port is not short of IDs. About 12 to
+14 of the 128 IDs are free on average, and in 62% to 63% of the cycles no AR
+is offered while one is free, so the reads are limited by the refill requests that
 reach the read scheduler, not by the ID pool, the memory or staging
 back-pressure. This agrees with design review row P1, where a run's payload
 half is released only when its last entry has been output. The breakdown by

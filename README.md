@@ -72,10 +72,10 @@ latency and full bandwidth.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate, 4,096 runs, 64-byte entries, 204,800 entries, whole output | 0.99 entries/cycle | 0.912 (missed) | `make test` (`test-top-perf-64b`) |
-| Same run, middle 80% of the output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
+| Merge rate, 4,096 runs, 64-byte entries, 253,952 entries, whole output | 0.99 entries/cycle | 0.923 (missed) | `make test` (`test-top-perf-64b`) |
+| Same run, middle 80% of the output | no target | 0.963 | `make test` (`test-top-perf-64b`) |
 | Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,011 | `make test` (`test-top-perf-64b`) |
-| Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.914 (missed) | `make test` (`test-top-perf-16b`) |
+| Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.924 (missed) | `make test` (`test-top-perf-16b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.273 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
@@ -90,7 +90,7 @@ latency and full bandwidth.
 
 ## Known issues
 
-- The merge rate at 4,096 runs is about 0.91 over the whole output and 0.96
+- The merge rate at 4,096 runs is about 0.92 over the whole output and 0.96
   in steady state, against 0.99 (`test-top-perf-64b`, `test-top-perf-16b`).
 - With every key under one deep channel, cells 5 to 7 of the tree fall short
   of one entry per cycle (`test-tree-deep`). Cells 6 and 7 are capped by the
