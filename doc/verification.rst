@@ -781,17 +781,17 @@ job of its case wrote, so a merge can run over a formed run table.
      - 4,096 runs of 6 entries over three distinct keys
      - Good, rate reported without a target
 
-A preempted job completes with status preempted, unit 1 and code
-``PREEMPTED`` and writes no error record. Its record counts and sums depend on
-when the preempt lands, so they are not compared. The checkpoint boundary
-is exact in the two preempt cases, because the trigger falls well inside a
-tile or after its last beat, so the checkpoint is compared byte for byte. ``test-model-runform`` checks
-that checkpoint against the tiles that NumPy finds before the stop (the
-descriptor copy, the totals, ``tiles_done`` and every count, but not the
-normalized last key).
-After a fault the boundary depends on timing and only the resume judges the
-checkpoint. The case then also checks ``RF_TILES`` and ``CKPT_WRITTEN``,
-which count every tile once over the failed job and its resume.
+A preempted job completes with status preempted, unit 1 and code ``PREEMPTED``
+and writes no error record. Its record counts and sums depend on when the
+preempt lands, so they are not compared. The checkpoint boundary is exact in
+the two preempt cases, because the trigger falls well inside a tile or after
+its last beat, so the checkpoint is compared byte for byte.
+``test-model-runform`` checks that checkpoint against the tiles that NumPy
+finds before the stop (the descriptor copy, the totals, ``tiles_done`` and
+every count, but not the normalized last key). After a fault the boundary
+depends on timing and only the resume judges the checkpoint. Every stop
+case also checks ``CKPT_WRITTEN`` (one checkpoint) and ``RF_TILES``, which
+counts every tile once over the stopped job and its resume.
 
 The 0.85 target is judged from the first to the last output W beat, as for
 every ``measure_rate``. That window leaves out the fetch and sort of the
@@ -818,10 +818,10 @@ as follows.
 
 ``stage_ecc2`` arms the staging fault injector ``dv/tb/tb_stage_fault.sv``,
 which the bench compiles whenever the file is present. Without it the case
-fails at the ``job.txt`` parse. The fault
-address names a burst of four entries. Input bursts of other sizes would not
-meet the ``rd_slverr`` address in ``rf_slverr_x3``, so both fault cases use
-64-byte entries, whose chunk is the 256-byte maximum burst.
+fails at the ``job.txt`` parse. The fault address names a burst of four
+entries. Input bursts of other sizes would not meet the ``rd_slverr`` address
+in ``rf_slverr_x3``, so both fault cases use 64-byte entries, whose chunk is
+the 256-byte maximum burst.
 
 Read-port figures
 ~~~~~~~~~~~~~~~~~
@@ -889,10 +889,10 @@ run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
      - 11,043 of 34,564 cycles (32%)
      - 0
 
-In both merge-rate targets the read port is not short of IDs. About 12 to
-14 of the 128 IDs are free on average, and in 62% to 63% of the cycles no AR
-is offered while one is free, so the reads are limited by the refill requests that
-reach the read scheduler, not by the ID pool, the memory or staging
+In both merge-rate targets the read port is not short of IDs. About 12 to 14
+of the 128 IDs are free on average, and in 62% to 63% of the cycles no AR is
+offered while one is free, so the reads are limited by the refill requests
+that reach the read scheduler, not by the ID pool, the memory or staging
 back-pressure. This agrees with design review row P1, where a run's payload
 half is released only when its last entry has been output. The breakdown by
 cause inside the read scheduler is needed to confirm it.
@@ -900,7 +900,7 @@ cause inside the read scheduler is needed to confirm it.
 With presorted disjoint runs only one run drains at a time, and a run holds
 at most eight entries between its read and its output. Every chunk after
 the first two therefore waits for a full read round trip, so the rate is
-about 24 entries per two round trips of about 520 cycles, and 2.5 IDs are in
+about 24 entries per two round trips of about 600 cycles, and 2.5 IDs are in
 use on average.
 
 With three distinct keys over 4,096 runs, the last read completes in cycle
