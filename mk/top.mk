@@ -11,7 +11,7 @@ TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TB_STAGE_FAULT := $(wildcard dv/tb/tb_stage_fault.sv)
 TB_SRCS += $(TB_STAGE_FAULT)
 TB_DEFINES := $(if $(TB_STAGE_FAULT),+define+TB_STAGE_FAULT)
-TB_DEPS := $(TB_SRCS) $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
+TB_DEPS := $(TB_SRCS) dv/tb/tb_ckpt.svh $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_SEED ?= 1
 
 TOP_CASES := $(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt))
@@ -32,7 +32,7 @@ $(TB_OK): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
 	-@rm -f $@
 	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) $(TB_DEFINES) \
-	  --timescale 1ns/1ps --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
+	  --timescale 1ns/1ps -Idv/tb --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
 
 # Run one case directory through the prebuilt bench
 define tb_case

@@ -85,7 +85,7 @@ latency and full bandwidth.
 | Fatal error to idle with checkpoint | 4,096 cycles | not built | |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
-`make test` runs 70 targets. The targets that fail are listed in
+`make test` runs 84 targets. The targets that fail are listed in
 `dv/known_issues.txt` and do not fail the run.
 
 ## Known issues
