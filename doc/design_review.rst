@@ -26,7 +26,7 @@ the test or run that covers it, or says that none exists yet.
      - In local mode the root switches to the other tree half after the last tile, which is empty and never finished, so the job never ends.
      - critical
      - Unused leaves of the last tile and every leaf behind its last flagged entry are flagged finished.
-     - ``test-tree-local`` for the tree side. At the top level ``test-top-rf_tile_edges`` (exactly one tile, and short last tiles) and ``test-top-rf-perf-64b`` (32 tiles), which fail until the run former is built (known issues).
+     - ``test-tree-local`` for the tree side. At the top level ``test-top-rf_tile_edges`` (exactly one tile, and short last tiles) and ``test-top-rf-perf-64b`` (32 tiles), which fail until run-formation jobs run at the top level (known issues).
    * - R3
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
@@ -56,7 +56,7 @@ the test or run that covers it, or says that none exists yet.
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
      - The tile end is a flag on the last entry with per-input exhausted marks.
-     - ``test-tree-local``, the rate over 32 tiles in ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b``, and the reported rate of ``test-top-rf_tile_ends``, which fail until the run former is built (known issues).
+     - ``test-tree-local``, the rate over 32 tiles in ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b``, and the reported rate of ``test-top-rf_tile_ends``, which fail until run-formation jobs run at the top level (known issues).
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major

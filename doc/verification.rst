@@ -78,7 +78,7 @@ Test plan
    * - Double-bit flips in the committed-count and arrived-count tables
      - Not written. The top-level testbench has no documented way to reach the count-table RAMs yet.
    * - Run-formation preempt and resume from a tile boundary (S2)
-     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, failing until the run former is built, and the planned cases below
+     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, failing until run-formation jobs run at the top level, and the planned cases below
 
 The run former is not built yet. Its tests are planned as follows, and the
 reference model generates their cases with ``make cases-future``.
