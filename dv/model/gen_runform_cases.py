@@ -146,7 +146,7 @@ class RunformCase(Case):
                             "checkpoint on, so the whole output is compared after it" % (
                                 "preempted" if kind == "preempt" else "fatal fault", where))
 
-    def write(self, out_dir, options=FULL, future=True):
+    def write(self, out_dir):
         results, expect, counters, tails = self.run_jobs()
         os.makedirs(out_dir, exist_ok=True)
         self.memory.dump(os.path.join(out_dir, "mem.hex"))
@@ -304,16 +304,10 @@ def case_rf_preempt(name, seed, where):
     count = 6 * TILE_ENTRIES + 1000
     desc = case.add_runform(unsorted_entries(case.rng, count, entry_size, cols), entry_size,
                             cols)
-    if where == "mid":
-        at = 3 * TILE_ENTRIES + 3000
-        case.checks.append("stop preempt out %d" % out_beats(at, entry_size))
-        case.stop_job(desc, "preempt", checkpoint_at=at)
-        what = "3000 entries into tile 3"
-    else:
-        at = 2 * TILE_ENTRIES
-        case.checks.append("stop preempt out %d" % out_beats(at, entry_size))
-        case.stop_job(desc, "preempt", checkpoint_at=at)
-        what = "as the last output beat of tile 1 is written"
+    at, what = {"mid": (3 * TILE_ENTRIES + 3000, "3000 entries into tile 3"),
+                "boundary": (2 * TILE_ENTRIES, "as the last output beat of tile 1 is written")}[where]
+    case.checks.append("stop preempt out %d" % out_beats(at, entry_size))
+    case.stop_job(desc, "preempt", checkpoint_at=at)
     case.add_resume_of(desc)
     case.notes.append("a run formation of %d entries is preempted %s and resumed, and the "
                       "output must equal the uninterrupted one" % (count, what))
