@@ -920,6 +920,11 @@ depends on timing and only the resume judges the checkpoint. Every stop
 case also checks ``CKPT_WRITTEN`` (one checkpoint) and ``RF_TILES``, which
 counts every tile once over the stopped job and its resume.
 
+The ``stop`` triggers (``out``, ``aw`` and ``ar``, with abort and preempt)
+have so far been run only on copies of ``merge_2runs``, where each stopped
+the merge job, because no run-formation job runs at the top level yet. A
+case fails when one of its stops never fires.
+
 The 0.85 target is judged from the first to the last output W beat, as for
 every ``measure_rate``. That window leaves out the fetch and sort of the
 first tile, so each rate case also prints ``<case>_rate_from_doorbell``,
