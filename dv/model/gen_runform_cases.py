@@ -74,6 +74,7 @@ class RunformCase(Case):
         results = []
         cq_tail = eq_tail = 0
         eq_slots = 1 << self.rings.eq_size
+        timed = {desc.ckpt_addr for desc, _, at, _ in self.stops.values() if at is None}
         for slot in range(self.slots):
             result = run_job(memory, self.rings.sq_base + slot * 64, self.faults, FULL)
             desc = result.descriptor
@@ -81,6 +82,9 @@ class RunformCase(Case):
                 counters["RF_TILES"] += tiles_of(desc.num_entries)
             if slot in self.stops:
                 self.apply_stop(slot, result, memory, counters, unchecked)
+            if desc.opcode == 3 and desc.src_addr in timed:
+                result.notes = ["resume from the checkpoint that the failed job wrote, whose "
+                                "tile boundary depends on timing"]
             results.append(result)
             for name, value in result.counters.items():
                 counters[name] += value
