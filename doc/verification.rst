@@ -998,15 +998,15 @@ run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
      - ``RVALID`` without ``RREADY``
    * - ``test-top-perf-64b``
      - 0.923 (target 0.99), 0.963 over the middle 80%
-     - 538, 7,584 cycles
-     - 116.5
-     - 182,684 of 289,544 cycles (63%)
+     - 538, 7,588 cycles
+     - 116.8
+     - 107,337 of 289,550 cycles (37%)
      - 0
    * - ``test-top-perf-16b``
      - 0.924 (target 0.99), 0.964 over the middle 80%
-     - 536, 8,379 cycles
+     - 536, 8,381 cycles
      - 113.8
-     - 178,727 of 289,150 cycles (62%)
+     - 146,953 of 289,021 cycles (51%)
      - 0
    * - ``test-top-merge_disjoint``
      - 0.019 (no target)
@@ -1016,18 +1016,19 @@ run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
      - 0
    * - ``test-top-merge_few_keys``
      - 0.273 (no target)
-     - 504, 555 cycles
-     - 122.3
-     - 11,043 of 34,564 cycles (32%)
+     - 502, 553 cycles
+     - 122.8
+     - 3,635 of 34,434 cycles (11%)
      - 0
 
-In both merge-rate targets the read port is not short of IDs. About 12 to 14
-of the 128 IDs are free on average, and in 62% to 63% of the cycles no AR is
-offered while one is free, so the reads are limited by the refill requests
-that reach the read scheduler, not by the ID pool, the memory or staging
-back-pressure. This agrees with design review row P1, where a run's payload
-half is released only when its last entry has been output. The breakdown by
-cause inside the read scheduler is needed to confirm it.
+In both merge-rate targets the read port is not short of IDs. About 11 to 14
+of the 128 IDs are free on average, and in 37% (64-byte entries) and 51%
+(16-byte entries) of the cycles no AR is offered while one is free, so the
+reads are limited by the refill requests that reach the read scheduler, not
+by the ID pool, the memory or staging back-pressure. This agrees with design
+review row P1, where a run's payload half is released only when its last
+entry has been output. The breakdown by cause inside the read scheduler is
+needed to confirm it.
 
 With presorted disjoint runs only one run drains at a time, and a run holds
 at most eight entries between its read and its output. Every chunk after
@@ -1036,7 +1037,7 @@ about 24 entries per two round trips of about 600 cycles, and 2.5 IDs are in
 use on average.
 
 With three distinct keys over 4,096 runs, the last read completes in cycle
-38,683 while the output runs from cycle 22,713 to cycle 112,623. The limit is
+38,553 while the output runs from cycle 22,647 to cycle 112,579. The limit is
 then inside the block and not at the read port. Entries of equal keys leave
 in run order, so successive winners come from neighbouring leaves under one
 channel below the depth boundary, which is the pattern in which
