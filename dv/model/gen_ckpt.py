@@ -9,9 +9,9 @@ import time
 from crc64 import crc64_xz
 from gen_cases import Case, aborted_merge, random_runs, u64_key
 from image import LINE, Expect
-from keynorm import BYTES, UNSIGNED, Column, normalize
-from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DEFAULT_TIMEOUT, ENTRY_BYTES, FAILED,
-                   GOOD, IN_ORDER, PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
+from keynorm import BYTES, UNSIGNED, Column
+from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
+                   PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS, RUN_BAD,
                    RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
                    WR_RESP, Options, checkpoint_bytes, merge_job)
 
@@ -24,10 +24,9 @@ AREA_B_OFFSET = 0x8_0000
 UNIT_STAGING = 3
 PAY_ECC = 0x20
 
-# Record codes of a stopped job, and "either stop" for a second command in one job
+# Record codes of a stopped job
 CODE_ABORTED = 0x05
 CODE_PREEMPTED = 0x06
-STOPPED_EITHER = 23
 
 # Checkpoint byte offsets for planted faults
 OFF_OPCODE = 0x000
@@ -42,8 +41,12 @@ OFF_COUNTS = 0x100
 
 
 class Attempt:
-    def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None):
+    def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None,
+                 pokes=(), table_flip=None, fresh=False):
         self.expect = expect
+        self.table_flip = table_flip
+        self.fresh = fresh
+        self.pokes = list(pokes)
         self.pay_flip = pay_flip
         self.stops = list(stops)
         self.flips = list(flips)
@@ -168,10 +171,16 @@ class CkptCase:
                 lines.append("ckpt_stop %d %s %s %d" % ((number,) + tuple(stop)))
             for offset, mask in attempt.flips:
                 lines.append("ckpt_flip %d %03x %02x" % (number, offset, mask))
+            for addr, mask in attempt.pokes:
+                lines.append("ckpt_poke %d %012x %02x" % (number, addr, mask))
             for arm in attempt.arms:
                 lines.append("ckpt_arm %d %s" % (number, arm.line()))
             if attempt.pay_flip:
                 lines.append("ckpt_pay_flip %d %012x %d %d" % ((number,) + attempt.pay_flip))
+            if attempt.table_flip:
+                lines.append("ckpt_table_flip %d %s %d" % ((number,) + attempt.table_flip))
+            if attempt.fresh:
+                lines.append("ckpt_fresh %d" % number)
             if attempt.budget:
                 lines.append("ckpt_budget %d" % number)
             if not attempt.reset:
@@ -201,7 +210,7 @@ class Arm:
         return "%s %s %d" % (self.kind, addr, self.value)
 
 
-def max_key_tail(case, runs, run, cols, count=4):
+def max_key_tail(runs, run, cols, count=4):
     """Give the last entries of a run the largest key, so they are committed last."""
     top = (1 << (8 * cols[0].width)) - 1
     entries = runs[run]
@@ -266,9 +275,8 @@ def case_edges(name):
                      stops=[("preempt", "ckpt_load", 1)]))
     plan.add(Attempt(failed(UNIT_READ, RD_DECERR, flags=RECORD_CKPT_STANDS),
                      arms=[Arm("rd_decerr", "load+%x" % (OFF_COUNTS + 0x400))]))
-    plan.add(Attempt((STOPPED_EITHER, UNIT_JOB, 0, 0, 0, RECORD_CKPT_WRITTEN),
-                     stops=[("preempt", "out_at", plan.out_at(0.5)),
-                            ("abort", "ckpt_write", 2)]))
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5)),
+                                                ("abort", "ckpt_write", 2)]))
     plan.add(Attempt(stopped("abort"), stops=[("abort", "final_burst", 0)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("abort during the initial fill, preempt while the resume loads its "
@@ -333,7 +341,7 @@ def case_corrupt_chunk(name):
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(10, 40) for _ in range(64)]
     runs = random_runs(plan.rng, lengths, 1, cols)
-    max_key_tail(plan.case, runs, 63, cols, count=len(runs[63]))
+    max_key_tail(runs, 63, cols, count=len(runs[63]))
     plan.merge(runs, 1, cols)
 
     # Flip one payload bit outside the key of entry 0 of run 63, on its first read only
@@ -355,16 +363,45 @@ def case_pay_ecc(name):
     plan = CkptCase(name, 610)
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(20, 40) for _ in range(64)]
-    lengths[10] = 40
-    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    lengths[10] = lengths[12] = 40
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    max_key_tail(runs, 12, cols, count=8)
+    plan.merge(runs, 1, cols)
 
     # Plant the double-bit error in entry 21 of run 10 once chunk 5 has landed
     base = plan.table[10][0]
     flip = (base + 5 * 4 * plan.entry_bytes, 10, 21)
     plan.add(Attempt(failed(UNIT_STAGING, PAY_ECC, 10, 21), pay_flip=flip))
+
+    # Plant another in the resumed job, in a chunk that is output last
+    base = plan.table[12][0]
+    flip = (base + 9 * 4 * plan.entry_bytes, 12, 37)
+    plan.add(Attempt(failed(UNIT_STAGING, PAY_ECC, 12, 37), pay_flip=flip))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("a double-bit error in the staging word of entry 21 of run 10 ends "
-                           "the job with PAY_ECC and a checkpoint, and the resume is good")
+                           "the job with PAY_ECC and a checkpoint, one in entry 37 of run 12 "
+                           "ends the resumed job the same way, and the next resume is good")
+    return plan
+
+
+def case_table_ecc(name):
+    plan = CkptCase(name, 611)
+    cols = u64_key()
+    lengths = [plan.rng.randint(0, 50) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+
+    # Flip count-table words of runs past num_runs, whose counts stay 0
+    no_checkpoint = stopped("preempt", 0)
+    plan.add(Attempt(no_checkpoint, stops=[("preempt", "out_at", plan.out_at(0.5))],
+                     table_flip=("committed", 100)))
+    plan.add(Attempt(failed(UNIT_JOB, CKPT_BAD, flags=RECORD_CKPT_STANDS)))
+    plan.add(Attempt(no_checkpoint, stops=[("preempt", "out_at", plan.out_at(0.3))],
+                     table_flip=("arrived", 200), fresh=True))
+    plan.add(Attempt(GOOD_RECORD, fresh=True))
+    plan.case.notes.append("a double-bit flip in the committed count of run 100 while the job is "
+                           "stopped leaves a checkpoint with flag [0] clear that a resume "
+                           "rejects, then the same for the arrived count of run 200, and the "
+                           "job runs again from the start")
     return plan
 
 
@@ -372,11 +409,12 @@ def case_budget_preempt(name):
     plan = CkptCase(name, 606)
     cols = u64_key()
     plan.merge(random_runs(plan.rng, [16] * 1024, 0, cols), 0, cols)
-    plan.case.settings.update(b_latency=3000)
+    plan.case.settings.update(b_hold_output=1)
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_pending", 128)], budget=True))
     plan.add(Attempt(GOOD_RECORD))
-    plan.case.notes.append("preempt with 128 output bursts of 16-byte entries awaiting their B "
-                           "response, so the commit queue holds 2048 entries")
+    plan.case.notes.append("output B responses are held until 128 bursts of 16-byte entries "
+                           "await them, so the commit queue holds 2048 entries, then the preempt "
+                           "is written and the held responses return together")
     return plan
 
 
@@ -400,7 +438,7 @@ def case_codes_resumed(name):
     lengths = [plan.rng.randint(8, 40) for _ in range(64)]
     runs = random_runs(plan.rng, lengths, 1, cols)
     for run in (17, 23, 40, 51):
-        max_key_tail(plan.case, runs, run, cols)
+        max_key_tail(runs, run, cols)
     plan.merge(runs, 1, cols)
     plan.case.timeout = 20_000
     faults = [(17, "rd_slverr", 3, RD_SLVERR), (23, "rd_decerr", None, RD_DECERR),
@@ -416,10 +454,14 @@ def case_codes_resumed(name):
     plan.add(Attempt(failed(UNIT_INTEGRITY, IN_ORDER, 51, last),
                      arms=[Arm("rd_corrupt", addr, (last - offset) * plan.entry_bytes)]))
     plan.add(Attempt(failed(UNIT_WRITE, WR_RESP), arms=[Arm("wr_bresp", plan.final_burst(), 2)]))
+
+    # Set the reserved word of run 30's run-table entry for one resume
+    plan.add(Attempt(failed(UNIT_JOB, RUN_BAD, 30, flags=RECORD_CKPT_STANDS),
+                     pokes=[(plan.desc.src_addr + 16 * 30 + 12, 0x01)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("resumed jobs meet a third SLVERR, a DECERR and a read timeout on the "
                            "last chunk of runs 17, 23 and 40, a key of run 51 read below its "
-                           "predecessor and an SLVERR B on the final output burst, each naming its unit, run and entry offset")
+                           "predecessor, an SLVERR B on the final output burst and a bad run-table entry, each naming its unit, run and entry offset")
     return plan
 
 
@@ -435,6 +477,7 @@ CKPT = {
     "ckpt_corrupt_chunk": case_corrupt_chunk,
     "ckpt_budget_preempt": case_budget_preempt,
     "ckpt_pay_ecc": case_pay_ecc,
+    "ckpt_table_ecc": case_table_ecc,
     "ckpt_reset_write": case_reset_write,
     "ckpt_codes_resumed": case_codes_resumed,
 }
