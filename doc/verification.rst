@@ -1063,15 +1063,15 @@ run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
      - ``RVALID`` without ``RREADY``
    * - ``test-top-perf-64b``
      - 0.923 (target 0.99), 0.963 over the middle 80%
-     - 538, 7,588 cycles
+     - 537, 7,580 cycles
      - 116.8
-     - 107,337 of 289,550 cycles (37%)
+     - 107,339 of 289,484 cycles (37%)
      - 0
    * - ``test-top-perf-16b``
      - 0.924 (target 0.99), 0.964 over the middle 80%
-     - 536, 8,381 cycles
-     - 113.8
-     - 146,953 of 289,021 cycles (51%)
+     - 536, 8,377 cycles
+     - 113.9
+     - 146,855 of 288,975 cycles (51%)
      - 0
    * - ``test-top-merge_disjoint``
      - 0.019 (no target)

@@ -77,7 +77,7 @@ latency and full bandwidth.
 | --- | --- | --- | --- |
 | Merge rate, 4,096 runs, 64-byte entries, 253,952 entries, whole output | 0.99 entries/cycle | 0.923 (missed) | `make test` (`test-top-perf-64b`) |
 | Same run, middle 80% of the output | no target | 0.963 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,011 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,013 | `make test` (`test-top-perf-64b`) |
 | Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.924 (missed) | `make test` (`test-top-perf-16b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.273 | `make test` (`test-top-merge_few_keys`) |
