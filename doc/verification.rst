@@ -1075,15 +1075,15 @@ run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
      - 0
    * - ``test-top-merge_disjoint``
      - 0.019 (no target)
-     - 965, 4,844 cycles
+     - 973, 4,853 cycles
      - 2.5
-     - 82,964 of 83,618 cycles (99%)
+     - 83,648 of 84,303 cycles (99%)
      - 0
    * - ``test-top-merge_few_keys``
-     - 0.273 (no target)
+     - 0.252 (no target)
      - 502, 553 cycles
      - 122.8
-     - 3,635 of 34,434 cycles (11%)
+     - 3,632 of 34,434 cycles (11%)
      - 0
 
 In both merge-rate targets the read port is not short of IDs. About 11 to 14
@@ -1102,11 +1102,11 @@ about 24 entries per two round trips of about 600 cycles, and 2.5 IDs are in
 use on average.
 
 With three distinct keys over 4,096 runs, the last read completes in cycle
-38,553 while the output runs from cycle 22,647 to cycle 112,579. The limit is
+38,553 while the output runs from cycle 22,648 to cycle 120,369. The limit is
 then inside the block and not at the read port. Entries of equal keys leave
 in run order, so successive winners come from neighbouring leaves under one
 channel below the depth boundary, which is the pattern in which
-``test-tree-deep`` measures cells 6 and 7 at 0.727 and 0.418. This cause has
+``test-tree-deep`` measures cells 6 and 7 at 0.711 and 0.373. This cause has
 not been confirmed by a probe.
 
 Merge tree testbench

@@ -80,7 +80,7 @@ latency and full bandwidth.
 | Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,013 | `make test` (`test-top-perf-64b`) |
 | Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.924 (missed) | `make test` (`test-top-perf-16b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
-| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.273 | `make test` (`test-top-merge_few_keys`) |
+| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-64b`) |
