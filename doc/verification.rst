@@ -50,7 +50,11 @@ Test plan
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
      - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
    * - Local mode and tile ends (R2, R8)
-     - ``test-tree-local``
+     - ``test-tree-local``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``, ``test-top-rf-perf-16b``
+   * - Run formation: input lengths, key types, stability, preempt and resume, faults, two passes
+     - ``test-top-rf_*``, ``test-model-runform``
+   * - Read-port figures, presorted disjoint runs, few distinct keys
+     - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
    * - Bank spread for 16-byte entries (R11)
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
@@ -81,6 +85,8 @@ Test plan
      - ``test-top-ckpt_table_ecc``
    * - Run formation (R2, R8)
      - ``test-run-former``, ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``
+   * - Run-formation preempt and resume from a tile boundary (S2)
+     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, failing until run-formation jobs run at the top level, and the planned cases below
 
 The resume job is not built yet. Its tests, and the run-formation cases still
 to come, are planned as follows, and the reference model generates their
@@ -325,6 +331,12 @@ decimal.
      - Output entries per cycle from the first to the last output W handshake
    * - ``measure_first_write <max>``
      - Cycles from the doorbell write to the first output AW handshake
+   * - ``report_rate``
+     - Prints the output rate as ``measure_rate`` does, without a verdict
+   * - ``stop <abort|preempt> <out|aw|ar> <value>``
+     - Writes ``CTRL`` with ``ENABLE`` and the command once that many output W beats have been seen (``out``, decimal) or once an AW or AR handshake names the address (``aw``, ``ar``, hex). Several lines fire one after another in file order.
+   * - ``stage_ecc2 <addr>``
+     - Two bits flip in the staged payload of the read burst at ``addr``
    * - ``notes <text>``
      - What the case covers and which fields are not compared
 
@@ -444,7 +456,7 @@ by ``make cases-large``.
      - Two bad descriptors with an error ring that holds one record, then a merge
      - Second error record dropped, ``ERR_DROPPED`` 1
    * - ``perf_4096x64b``
-     - 4,096 runs of 50 random 8-byte keys, 64-byte entries, 204,800 entries
+     - 4,096 runs of 62 random 8-byte keys, 64-byte entries, 253,952 entries, so that the middle 80% of the output holds over 200,000 entries
      - Good, at least 0.99 entries per cycle, first write within 24,000 cycles
    * - ``perf_4096x16b``
      - The same with 16-byte entries
@@ -909,6 +921,144 @@ no resume job, with this bench and these cases copied over it.
 ``test-top-ckpt_reset_write`` and ``test-top-decerr_run`` passed. The others
 fail at the first resume (``UNSUPPORTED``) and show the checkpoint faults
 below, each reported to the checkpoint manager's designer.
+Run-formation and read-port cases
+---------------------------------
+
+``dv/model/gen_runform_cases.py`` writes the cases below into
+``build/cases-runform/`` (``make cases-runform``, and ``make
+cases-runform-large`` for the two 32-tile cases). Each case gets a target
+``test-top-<case>`` that runs it in ``tb_top``, and ``test-model-runform``
+checks every case with NumPy. The expected values come from the reference
+model with run formation and resume enabled. A job can read what an earlier
+job of its case wrote, so a merge can run over a formed run table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``rf_lengths``
+     - Run formation of 0, 1, 15, 16 and 17 entries at all three entry sizes
+     - Good, no output and no run table for 0 entries
+   * - ``rf_tile_edges``
+     - 8,191, 8,192 and 8,193 entries, and two tiles and 777 entries (R2)
+     - Good, the last group of every short tile is partial
+   * - ``rf_types_16b``, ``_32b``, ``_64b``
+     - Every column type, order and null mode, NaN, -0.0 and +0.0 in both orders
+     - Good
+   * - ``rf_equal_tile``
+     - Every key equal over a full tile and a second tile of 100 entries
+     - Good, each tile in input order
+   * - ``rf_tile_ends``
+     - 8 tiles of 16-byte entries with a 20-cycle read latency (R8)
+     - Good, rate reported without a target
+   * - ``rf_preempt_mid``
+     - 6 tiles and 1,000 entries, preempted 3,000 entries into tile 3, then resumed
+     - Preempted with a checkpoint at tile 3, then good with the uninterrupted output
+   * - ``rf_preempt_boundary``
+     - The same, preempted when the last output beat of tile 1 is written
+     - Preempted with a checkpoint at tile 2, then good
+   * - ``rf_preempt_table``
+     - Preempt at the AW of the run-table write
+     - Good, the preempt is ignored
+   * - ``rf_slverr_x3``
+     - An input burst of tile 3 answers ``SLVERR`` three times, then a resume
+     - ``RD_SLVERR`` with a checkpoint, then good
+   * - ``rf_stage_ecc2``
+     - Two bits flip in the staged payload of an input burst of tile 2, then a resume
+     - ``PAY_ECC`` with a checkpoint, then good
+   * - ``rf_two_pass``
+     - Run formation of 3 tiles and 1,234 entries, then a merge of the run table it wrote
+     - The merge output is the stable sort of the whole input
+   * - ``rf_perf_64b``, ``rf_perf_16b``
+     - 32 tiles of random 8-byte keys at 64 and 16 bytes, 500-cycle read latency
+     - Good, at least 0.85 entries per cycle, ``RF_TILES`` 32
+   * - ``merge_disjoint``
+     - 64 presorted runs of 24 entries, every key of run r below every key of run r + 1
+     - Good, rate reported without a target
+   * - ``merge_few_keys``
+     - 4,096 runs of 6 entries over three distinct keys
+     - Good, rate reported without a target
+
+A preempted job completes with status preempted, unit 1 and code ``PREEMPTED``
+and writes no error record. Its record counts and sums depend on when the
+preempt lands, so they are not compared. The checkpoint boundary is exact in
+the two preempt cases, because the trigger falls well inside a tile or after
+its last beat, so the checkpoint is compared byte for byte.
+``test-model-runform`` checks that checkpoint against the tiles that NumPy
+finds before the stop (the descriptor copy, the totals, ``tiles_done`` and
+every count, but not the normalized last key). After a fault the boundary
+depends on timing and only the resume judges the checkpoint. Every stop
+case also checks ``CKPT_WRITTEN`` (one checkpoint) and ``RF_TILES``, which
+counts every tile once over the stopped job and its resume.
+
+The ``stop`` triggers (``out``, ``aw`` and ``ar``, with abort and preempt)
+have so far been run only on copies of ``merge_2runs``, where each stopped
+the merge job, because no run-formation job runs at the top level yet. A
+case fails when one of its stops never fires.
+
+The 0.85 target is judged from the first to the last output W beat, as for
+every ``measure_rate``. That window leaves out the fetch and sort of the
+first tile, so each rate case also prints ``<case>_rate_from_doorbell``,
+taken from the doorbell to the last output beat, without a verdict.
+
+The 0.85 target does not tell a correct tile end from one that costs a
+compare slot, because the review puts that fault at about 0.867 entries per
+cycle. ``rf_tile_ends`` therefore runs tiles whose reads take a quarter of
+their merge time, so the tree sets the rate. A tile of 8,192 entries then
+takes about 8,192 cycles, and about 9,216 if every leaf pair of cell 12
+spends a compare slot on its tile end, so a rate near 0.89 rather than near
+1 points at that fault. The figure has no target in the requirements and is
+reported only.
+
+The interface specification leaves two points open, and the cases read them
+as follows.
+
+- The run table is written after the last output burst has been
+  acknowledged, so a preempt during that write is ignored and the job
+  completes good.
+- The ``run`` and ``offset`` fields of a read or staging fault in run
+  formation are not defined, so they are not compared.
+
+``stage_ecc2`` arms the staging fault injector ``dv/tb/tb_stage_fault.sv``,
+which the bench compiles whenever the file is present. Without it the case
+fails at the ``job.txt`` parse. The fault address names a burst of four
+entries. Input bursts of other sizes would not meet the ``rd_slverr`` address
+in ``rf_slverr_x3``, so both fault cases use 64-byte entries, whose chunk is
+the 256-byte maximum burst.
+
+Read-port figures
+~~~~~~~~~~~~~~~~~
+
+``dv/tb/tb_port_mon.sv`` is bound to ``ibs_top`` and watches the AXI read port.
+In every case with ``measure_rate`` or ``report_rate`` it prints the figures
+below over the window from the first AR handshake to the last ``RLAST``. An
+ID is in use from its AR handshake to its ``RLAST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MEASURE`` line
+     - Meaning
+   * - ``<case>_rd_id_reuse_mean``, ``_max``
+     - Cycles from an AR handshake to the next AR handshake with the same ID
+   * - ``<case>_rd_ids_in_use_mean``
+     - IDs in use, averaged over the cycles of the window
+   * - ``<case>_rd_ar_idle_id_free``
+     - Cycles with ``ARVALID`` low while fewer than 128 IDs are in use
+   * - ``<case>_rd_rvalid_no_rready``
+     - Cycles with ``RVALID`` high and ``RREADY`` low
+
+The read scheduler's own breakdown of idle cycles by cause is in its bound
+checker and is not repeated here.
+
+Results
+~~~~~~~
+
+These figures were measured on the product build with the targets named.
+Every run-formation target fails today because this build completes
+run-formation and resume jobs with ``UNSUPPORTED``, as the known issues say.
 
 .. list-table::
    :header-rows: 1
@@ -925,6 +1075,58 @@ below, each reported to the checkpoint manager's designer.
      - Committed counts of 1 where the output prefix holds more, arrived counts of 0 against a nonzero ``in_count``, and a last key that differs from the model's
    * - ``test-top-ckpt_slverr_4095``, ``test-top-ckpt_budget_preempt``
      - ``CKPT_CYCLES`` 14 and 18 cycles below the port measurement, outside the 8 cycles allowed
+     - Rate (entries per cycle)
+     - AR to AR, same ID (mean, max)
+     - IDs in use (mean)
+     - AR idle with an ID free
+     - ``RVALID`` without ``RREADY``
+   * - ``test-top-perf-64b``
+     - 0.923 (target 0.99), 0.963 over the middle 80%
+     - 537, 7,580 cycles
+     - 116.8
+     - 107,339 of 289,484 cycles (37%)
+     - 0
+   * - ``test-top-perf-16b``
+     - 0.924 (target 0.99), 0.964 over the middle 80%
+     - 536, 8,377 cycles
+     - 113.9
+     - 146,855 of 288,975 cycles (51%)
+     - 0
+   * - ``test-top-merge_disjoint``
+     - 0.019 (no target)
+     - 973, 4,853 cycles
+     - 2.5
+     - 83,648 of 84,303 cycles (99%)
+     - 0
+   * - ``test-top-merge_few_keys``
+     - 0.252 (no target)
+     - 502, 553 cycles
+     - 122.8
+     - 3,632 of 34,434 cycles (11%)
+     - 0
+
+In both merge-rate targets the read port is not short of IDs. About 11 to 14
+of the 128 IDs are free on average, and in 37% (64-byte entries) and 51%
+(16-byte entries) of the cycles no AR is offered while one is free, so the
+reads are limited by the refill requests that reach the read scheduler, not
+by the ID pool, the memory or staging back-pressure. This agrees with design
+review row P1, where a run's payload half is released only when its last
+entry has been output. The breakdown by cause inside the read scheduler is
+needed to confirm it.
+
+With presorted disjoint runs only one run drains at a time, and a run holds
+at most eight entries between its read and its output. Every chunk after
+the first two therefore waits for a full read round trip, so the rate is
+about 24 entries per two round trips of about 600 cycles, and 2.5 IDs are in
+use on average.
+
+With three distinct keys over 4,096 runs, the last read completes in cycle
+38,553 while the output runs from cycle 22,648 to cycle 120,369. The limit is
+then inside the block and not at the read port. Entries of equal keys leave
+in run order, so successive winners come from neighbouring leaves under one
+channel below the depth boundary, which is the pattern in which
+``test-tree-deep`` measures cells 6 and 7 at 0.711 and 0.373. This cause has
+not been confirmed by a probe.
 
 Merge tree testbench
 --------------------

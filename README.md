@@ -77,22 +77,26 @@ latency and full bandwidth.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate, 4,096 runs, 64-byte entries, 204,800 entries, whole output | 0.99 entries/cycle | 0.912 (missed) | `make test` (`test-top-perf-64b`) |
-| Same run, middle 80% of the output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,011 | `make test` (`test-top-perf-64b`) |
-| Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.914 (missed) | `make test` (`test-top-perf-16b`) |
+| Merge rate, 4,096 runs, 64-byte entries, 253,952 entries, whole output | 0.99 entries/cycle | 0.923 (missed) | `make test` (`test-top-perf-64b`) |
+| Same run, middle 80% of the output | no target | 0.963 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,013 | `make test` (`test-top-perf-64b`) |
+| Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.924 (missed) | `make test` (`test-top-perf-16b`) |
+| Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
+| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles, 16-byte entries | 0.85 entries/cycle | 0.528 (missed) | `make test` (`test-top-runform-32tiles`) |
+| Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-64b`) |
+| Same with 16-byte entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-16b`) |
 | Fatal error to idle with checkpoint | 4,096 cycles | not measured | |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
-`make test` runs 52 targets and 49 pass. The three that fail are listed in
+`make test` runs 91 targets. The targets that fail are listed in
 `dv/known_issues.txt` and do not fail the run.
 
 ## Known issues
 
-- The merge rate at 4,096 runs is about 0.91 over the whole output and 0.96
+- The merge rate at 4,096 runs is about 0.92 over the whole output and 0.96
   in steady state, against 0.99 (`test-top-perf-64b`, `test-top-perf-16b`).
 - With every key under one deep channel, cells 5 to 7 of the tree fall short
   of one entry per cycle (`test-tree-deep`). Cells 6 and 7 are capped by the
