@@ -108,8 +108,8 @@ Budget
 
 The checkpoint must be written, and the block idle, within 4,096 cycles of the
 last outstanding AXI response. ``CKPT_CYCLES`` holds the time of the last
-stopped job, counted from the first cycle of the drain in which every unit is
-idle to the B response of its completion record.
+stopped job, counted from its last read or write response at the ports before the
+checkpoint to the B response of its completion record.
 
 .. list-table::
    :header-rows: 1

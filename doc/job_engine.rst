@@ -142,8 +142,9 @@ A job that was started and had no bad run-table entry then pulses
 fails asks for a cleared checkpoint (``ckpt_write_clear``) in the same way.
 During the checkpoint the record port carries the checkpoint manager's
 bursts and their ``done`` and ``err`` go to it alone. The records follow.
-``CKPT_CYCLES`` takes the cycles from the first drain cycle with every unit
-idle to the completion record's response.
+``CKPT_CYCLES`` takes the cycles from the job's last R or B handshake at the
+ports (``axi_response``) before the checkpoint to the completion record's
+response.
 
 Commands are taken from the descriptor fetch onwards and are ignored while
 ``job.out_done`` is high. An abort during the descriptor fetch completes the

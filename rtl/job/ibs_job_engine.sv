@@ -27,7 +27,8 @@ module ibs_job_engine
     output logic ckpt_write_clear,
     output logic [AXI_DATA_W-1:0] ckpt_desc,
     input logic ckpt_write_done,
-    input logic ckpt_write_ok
+    input logic ckpt_write_ok,
+    input logic axi_response
 );
 
   localparam int unsigned RUN_COUNT_W = LEVELS + 1;
@@ -363,12 +364,15 @@ module ibs_job_engine
         table_failed <= 1'b1;
       end
 
-      // Time a stop from the first cycle with every unit idle to the last record
-      if (state == S_DRAIN && (!all_idle || !stop_timing)) begin
-        stop_timing <= 1'b1;
+      // Time a stop from the last AXI response of the job to its last record. The
+      // checkpoint and record responses are the engine's own, so they do not restart it.
+      if (axi_response && !(state inside {S_CKPT, S_RECORD})) begin
         stop_cycles <= '0;
-      end else if (stop_timing) begin
+      end else begin
         stop_cycles <= stop_cycles + 32'd1;
+      end
+      if (state == S_DRAIN) begin
+        stop_timing <= 1'b1;
       end
 
       if (state == S_RUN && ctrl.rsp_valid && ctrl.rsp_err) begin

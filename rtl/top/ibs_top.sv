@@ -189,7 +189,8 @@ module ibs_top
       .ckpt_write_clear(ckpt_write_clear),
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
-      .ckpt_write_ok(ckpt_write_ok)
+      .ckpt_write_ok(ckpt_write_ok),
+      .axi_response((m_axi_rd_rvalid && m_axi_rd_rready) || (m_axi_wr_bvalid && m_axi_wr_bready))
   );
 
   // Checkpoints

@@ -74,7 +74,8 @@ module ibs_job_lint
     input logic ckpt_idle,
     output logic [3:0] ckpt_info,
     output logic [31:0] ckpt_cycles,
-    output logic ckpt_cycles_valid
+    output logic ckpt_cycles_valid,
+    input logic axi_response
 );
 
   ibs_csr_if csr_bus ();
@@ -212,7 +213,8 @@ module ibs_job_lint
       .ckpt_write_clear(ckpt_write_clear),
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
-      .ckpt_write_ok(ckpt_write_ok)
+      .ckpt_write_ok(ckpt_write_ok),
+      .axi_response(axi_response)
   );
 
 endmodule

@@ -106,7 +106,8 @@ module tb_job;
       .ckpt_write_clear(ckpt_write_clear),
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
-      .ckpt_write_ok(ckpt_write_ok)
+      .ckpt_write_ok(ckpt_write_ok),
+      .axi_response(1'b0)
   );
 
   always #1 clk = ~clk;
