@@ -1055,6 +1055,9 @@ lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
 paths, and picked each fault from a fixed operator list. Row M21 left the
 table when the job engine split removed its line. Rows M31 to M36 were drawn
 for ``rtl/runform`` and rows M37 to M42 for ``rtl/ckpt``, three per class.
+Row M41 survives ``test-ckpt``. It adds a loop pass for lane 16, whose writes
+fall outside the 16-lane registers, so it is expected to be equivalent, but no
+eqy or mcy proof is in the repository yet and ``make mutants`` reports it.
 ``make mutants``
 applies each row to a copy of the tree under ``build/mutants/`` and runs its
 test there. A row counts as killed only when its test fails, which includes
