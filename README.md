@@ -82,7 +82,7 @@ latency and full bandwidth.
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Run formation over 32 tiles | 0.85 entries/cycle | not built | |
-| Fatal error to idle with checkpoint | 4,096 cycles | not measured | |
+| Fatal error to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`, which fails later in its resume job) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
 `make test` runs 52 targets and 49 pass. The three that fail are listed in
