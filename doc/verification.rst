@@ -91,6 +91,14 @@ Test plan
 The resume job is not built yet. Its tests, and the run-formation cases still
 to come, are planned as follows, and the reference model generates their
 cases with ``make cases-future``.
+   * - Double-bit flips in the committed-count and arrived-count tables
+     - Not written yet. The count-table RAM paths are in ``doc/checkpoint.rst``.
+   * - Run formation (R2, R8, S2)
+     - Not built, so not tested. The planned cases are below.
+
+The resume job and the run former are not built yet. Their tests are planned
+as follows, and the reference model generates their cases with
+``make cases-future``.
 
 .. list-table::
    :header-rows: 1
@@ -1340,13 +1348,17 @@ predictor bound what cells 5 to 7 can sustain in this pattern.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists 35 deliberate test bugs: one-line faults in
+``dv/mutants/table.tsv`` lists 41 deliberate test bugs: one-line faults in
 the RTL, each with its old text, new text and the test that must catch it.
 They are never switches in the product. ``scripts/mutants.py draw`` drew 30
 lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
 paths, and picked each fault from a fixed operator list. Row M21 left the
 table when the job engine split removed its line. Rows M31 to M36 were drawn
-for ``rtl/ckpt`` with three per class. ``make mutants``
+for ``rtl/runform`` and rows M37 to M42 for ``rtl/ckpt``, three per class.
+Row M41 survives ``test-ckpt``. It adds a loop pass for lane 16, whose writes
+fall outside the 16-lane registers, so it is expected to be equivalent, but no
+eqy or mcy proof is in the repository yet and ``make mutants`` reports it.
+``make mutants``
 applies each row to a copy of the tree under ``build/mutants/`` and runs its
 test there. A row counts as killed only when its test fails, which includes
 the testbench's cycle watchdog. A build error or a wall-clock time-out is not

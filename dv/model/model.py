@@ -747,7 +747,8 @@ def run_job(memory, slot_addr, faults, options):
         result = merge_job(memory, desc, faults, options)
 
     # Only a build with the checkpoint manager writes a checkpoint on a fault
-    if (options.ckpt_manager or not options.unsupported_resume) and desc.opcode == MERGE:
+    if (options.ckpt_manager and desc.opcode == MERGE) or (
+            not options.unsupported_resume and desc.opcode in (MERGE, RESUME)):
         add_fault_checkpoint(result, options)
     return result
 

@@ -81,7 +81,8 @@ module ibs_job_lint
     input logic [AXI_ADDR_W-1:0] rf_load_base,
     input logic [RUN_LEN_W-1:0] rf_load_length,
     input err_t rf_error,
-    output logic rf_tile
+    output logic rf_tile,
+    input logic axi_response
 );
 
   ibs_csr_if csr_bus ();
@@ -234,7 +235,8 @@ module ibs_job_lint
       .ckpt_write_clear(ckpt_write_clear),
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
-      .ckpt_write_ok(ckpt_write_ok)
+      .ckpt_write_ok(ckpt_write_ok),
+      .axi_response(axi_response)
   );
 
 endmodule

@@ -88,7 +88,7 @@ latency and full bandwidth.
 | Run formation over 32 tiles, 16-byte entries | 0.85 entries/cycle | 0.528 (missed) | `make test` (`test-top-runform-32tiles`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-16b`) |
-| Fatal error to idle with checkpoint | 4,096 cycles | not measured | |
+| Fatal error to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`, which fails later in its resume job) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
 `make test` runs 91 targets. The targets that fail are listed in
