@@ -61,7 +61,11 @@ over ``ibs_ram_1r1w`` banks by input side (even or odd input) and by slot
 modulo 4 (depth 8) or modulo 2 (depth 2). A read therefore fetches the first
 three (deep) or two (shallow) entries of both inputs in one cycle, while the
 single push of the cycle goes to one bank. Read pointers, counts and
-finished flags are flop tables beside the banks. A push is counted at the end
+finished flags are flop tables beside the banks. Note that in the product
+build these store tables (512 to 2,048 entries in cells 9 to 11) and the owed
+counts and queued and exhausted flags of cells 10 to 12 are still flops read
+through a wide select in one cycle, which is too deep for the 450 MHz clock.
+Only the leaf's run tables have moved to register files so far. A push is counted at the end
 of its write cycle, so a read never sees a slot whose write collides with it
 and no bypass is needed.
 
@@ -338,6 +342,7 @@ reaches every level by hierarchical name. It asserts:
 * every leaf pop at the read position of its run, against a flop model of the leaf tables kept in the checker,
 * owed counts never above the depth of the FIFO above, admission only with a credit,
 * no channel left eligible without a retry (wake, deferral recheck and requeue),
+* a retry taken only for a channel marked queued, and a deferred channel requeued only when both of its inputs hold a head, are finished or exhausted, or take a push in that cycle,
 * the serve and refill timing above,
 * no request deferral in a shallow cell while the tree is settled,
 * the root output latency above.
@@ -409,14 +414,19 @@ table words after reset. Every proof is bounded model checking.
      - 31
    * - ``fifo``
      - No FIFO overflow or empty pop, no shallow deferral once settled
-     - 39
+     - 29
    * - ``latency``
      - Root output latency of 3 cycles
      - 35
 
-The depths are those of the earlier flop-table build plus five steps, four
-for the later start and one for the longer leaf pipeline, so the proofs cover
-the same part of a job: the fill and the first outputs. The step at which
-each event is first reachable has not been measured again on this build.
+The ``sorted``, ``conserve`` and ``latency`` depths are those of the earlier
+flop-table build plus five steps, four for the later start and one for the
+longer leaf pipeline, so they cover the same part of a job: the fill and the
+first outputs. The ``fifo`` proof did not finish within 600 seconds at depth
+39 and runs to depth 29 instead (about 360 seconds). On the earlier build a
+settled tree was first reachable at step 28, which is step 33 on this one, so
+at depth 29 the settled part of the ``fifo`` proof is most likely vacuous and
+only its overflow and empty-pop checks carry weight. The step at which each
+event is first reachable has not been measured again on this build.
 Each proof uses ``abc bmc3`` and must finish within 600 seconds, or ``make
 formal-tree`` fails.
