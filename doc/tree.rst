@@ -11,9 +11,11 @@ speculative compare and a predicting boundary stage between deep and shallow
 levels.
 
 The unit is ``ibs_tree`` (``rtl/tree.f``). It instantiates ``ibs_tree_cell``
-once per level, an ``ibs_tree_store`` beside every cell except the leaf, an
-``ibs_tree_leaf_src`` beside the leaf and one ``ibs_stall_predictor`` between
-cell ``DEEP_LEVELS`` and cell ``DEEP_LEVELS + 1``.
+once per level (with its compare stage in ``ibs_tree_cell_cmp``), an
+``ibs_tree_store`` beside every cell except the leaf, an
+``ibs_tree_leaf_src`` with its run tables in ``ibs_tree_leaf_table`` beside
+the leaf and one ``ibs_stall_predictor`` between cell ``DEEP_LEVELS`` and cell
+``DEEP_LEVELS + 1``.
 
 Ports
 -----
@@ -423,7 +425,7 @@ The ``sorted``, ``conserve`` and ``latency`` depths are those of the earlier
 flop-table build plus five steps, four for the later start and one for the
 longer leaf pipeline, so they cover the same part of a job: the fill and the
 first outputs. The ``fifo`` proof did not finish within 600 seconds at depth
-39 and runs to depth 29 instead (about 360 seconds). On the earlier build a
+39 and runs to depth 29 instead (about 310 seconds). On the earlier build a
 settled tree was first reachable at step 28, which is step 33 on this one, so
 at depth 29 the settled part of the ``fifo`` proof is most likely vacuous and
 only its overflow and empty-pop checks carry weight. The step at which each
