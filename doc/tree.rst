@@ -211,7 +211,9 @@ and an exhausted input compares as finished. When the other input is already
 exhausted or finished, both marks are cleared and the pushed entry carries
 ``eot``. With ``OP_RUNFORM`` the root does not compare. It outputs from the
 current half until it pops an ``eot`` entry and then switches halves. If the
-current half is finished, it takes the other one.
+current half is finished, it takes the other one. A deferred root request then
+waits only for the half that the root drains, so a tile is merged while the
+other half is still being formed.
 
 Fill, stop and flush
 --------------------
@@ -344,7 +346,7 @@ reaches every level by hierarchical name. It asserts:
 * every leaf pop at the read position of its run, against a flop model of the leaf tables kept in the checker,
 * owed counts never above the depth of the FIFO above, admission only with a credit,
 * no channel left eligible without a retry (wake, deferral recheck and requeue),
-* a retry taken only for a channel marked queued, and a deferred channel requeued only when both of its inputs hold a head, are finished or exhausted, or take a push in that cycle,
+* a retry taken only for a channel marked queued, and a deferred channel requeued only when both of its inputs (at the root in run formation, the input it drains) hold a head, are finished or exhausted, or take a push in that cycle,
 * the serve and refill timing above,
 * no request deferral in a shallow cell while the tree is settled,
 * the root output latency above.

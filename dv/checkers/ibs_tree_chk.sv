@@ -325,7 +325,8 @@ module ibs_tree_chk #(
 
       a_requeue_ready :
       assert property (@(posedge clk) disable iff (off)
-          g_level[k].u_cell.defer && g_level[k].u_cell.requeue |-> can_go_a && can_go_b);
+          g_level[k].u_cell.defer && g_level[k].u_cell.requeue |->
+          (can_go_a || !g_level[k].u_cell.need_a) && (can_go_b || !g_level[k].u_cell.need_b));
 
       a_refill_visible :
       assert property (@(posedge clk) disable iff (off)

@@ -360,6 +360,8 @@ module ibs_tree_cell #(
   logic win_eot;
   logic other_done;
   logic pass_eot;
+  logic need_a;
+  logic need_b;
   logic ready_a_now;
   logic ready_b_now;
   logic requeue;
@@ -465,10 +467,14 @@ module ibs_tree_cell #(
   assign pop_key = win_ent[RUN_LSB+LEVELS+:KEY_W];
   assign pop_tag = win_ent[TAG_LSB+:TAG_W];
 
+  // In run formation the root drains one half, and the other half must not hold back its retries
+  assign need_a = !(ROOT && local_mode) || (cur_half ? q_b_fin : !q_a_fin);
+  assign need_b = !(ROOT && local_mode) || (cur_half ? !q_b_fin : q_a_fin);
+
   // Inputs ready again, counting a push landing now
-  assign ready_a_now = q_a_some || q_a_fin || exh_a[c2.chan] ||
+  assign ready_a_now = q_a_some || q_a_fin || exh_a[c2.chan] || !need_a ||
       (wake_valid && wake_chan == c2.chan && wake_a_ok);
-  assign ready_b_now = q_b_some || q_b_fin || exh_b[c2.chan] ||
+  assign ready_b_now = q_b_some || q_b_fin || exh_b[c2.chan] || !need_b ||
       (wake_valid && wake_chan == c2.chan && wake_b_ok);
 
   // Queue the channel again after a served retry or a deferral that can go now
@@ -476,7 +482,7 @@ module ibs_tree_cell #(
       (c2.retry && serve && owed[c2.chan] > OWED_W'(1)) ||
       (defer && ready_a_now && ready_b_now));
   assign wake_enq = wake_valid && owed[wake_chan] != '0 && !queued[wake_chan]
-      && (wake_a_ok || exh_a[wake_chan]) && (wake_b_ok || exh_b[wake_chan])
+      && (wake_a_ok || exh_a[wake_chan] || !need_a) && (wake_b_ok || exh_b[wake_chan] || !need_b)
       && !(requeue && wake_chan == c2.chan);
 
   // Decision history for the pending-pop count
