@@ -334,6 +334,12 @@ Timing figures
    * - Root output latency: an ``out.req`` in cycle t, with both root heads present and no retry pending at the root, gives ``out.valid`` in cycle t + 3
      - 3 cycles
 
+Note that depth 8 with three entries read ahead covers a round trip of at
+most six cycles. The product build meets it in every deep cell. In the layout
+build the leaf sits directly below cell 7, whose round trip is seven
+cycles, so that cell can fall short of one entry per cycle on an unbroken run
+of requests to one channel. No test measures this in the layout build.
+
 Verification
 ------------
 
