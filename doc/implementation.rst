@@ -153,13 +153,69 @@ declared packed and written per entry.
 Results
 -------
 
-Every figure below names the command that produced it. The tree-cell
-figures come from the flow's synthesis step started directly with this
-configuration and parameters, which is the step that the named target runs.
-Slack is the setup
-slack at the WC corner in picoseconds, and depth counts the cells between the
-launching and the capturing point. Figures before placement have no wire
-load.
+Slack is the setup slack at the WC corner in picoseconds, and depth counts
+the cells between the launching and the capturing point. Figures before
+placement have no wire load and no buffering of high-fanout nets.
+
+Full size without the merge tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole block at ``LEVELS=12`` was synthesized with the four tree units as
+black boxes::
+
+   make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
+
+Synthesis finished with 691,763 cells and 1,300,196 um\ :sup:`2` (macros
+included), but the flow then stops at the step that loads the netlist into
+OpenROAD, because OpenSTA does not accept the parameter lists of the black
+box instances. The table comes from ``syn/timing.tcl`` run by hand on a copy
+of that netlist with those parameter lists removed. The RTL was that of the
+commit that added ``SYN_BLACKBOXES``, so it still has the serial CRC-64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Register paths, worst slack
+     - Failing endpoints
+     - Worst register path
+   * - ``u_csr``
+     - 567.6
+     - 0
+     - depth 32, ``u_job_engine.state[2]`` to ``busy_cycles[63]``
+   * - ``u_job_engine``
+     - 438.7
+     - 0
+     - depth 40, ``u_write_mgr.timeout[0]`` to ``state[0]``
+   * - ``u_out_asm``
+     - 214.9
+     - 0
+     - depth 11, ``fill[2]`` to the output FIFO macro write data
+   * - ``u_read_sched``
+     - -11,015.1
+     - 1,817
+     - depth 202, ``u_beats.c1_data[0]`` to ``u_beats.cp_part[0][9]`` (CRC-64)
+   * - ``u_integrity``
+     - -11,028.5
+     - 1,310
+     - depth 205, ``stage[0][185]`` to ``crc[10]`` (CRC-64)
+   * - ``u_staging``
+     - -7,970.0
+     - 45,216
+     - depth 6, ``u_half.sweeping`` to the key-half macro write data (one flop drives every macro)
+   * - ``u_write_mgr``
+     - -1,141.9
+     - 426
+     - depth 67, ``u_out_track.u_payload`` macro read data to ``job.out_sum[63]``
+
+Port paths have at least 827.2 ps of slack in every unit. The CRC-64 paths
+are a chain of single-bit steps in ``ibs_crc64``. That module now builds each
+output bit as one XOR tree over constant taps, and Yosys maps the 64-byte
+case to a longest path of 10 cells (``synth`` on the module alone). The
+whole block has not been timed again with it.
+
+Units
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -168,61 +224,96 @@ load.
      - Figure
      - Value
      - Command
-   * - ``ibs_tree_cell``, ``LEVELS=12``, ``LEVEL=1``
-     - Cells and area after synthesis
-     - 7,556 cells, 1,143 um\ :sup:`2`
-     - ``make pnr PNR_TOP=ibs_tree_cell PNR_PARAMS="LEVELS 12 LEVEL 1" PNR_TARGET=synth``
-   * - ``ibs_tree_cell``, ``LEVELS=12``, ``LEVEL=1``
-     - Worst setup path before placement
-     - 464.8 ps, depth 8, ``q_b_fin`` to ``pop_key[130]`` (input to output)
+   * - ``ibs_staging_pay``, ``LEVELS=12``
+     - Cells after synthesis
+     - 115,887 cells with 240 macros, 821,575 um\ :sup:`2`
+     - ``make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"``
+   * - ``ibs_staging_pay``, ``LEVELS=12``
+     - Worst register path
+     - 1,369.7 ps, depth 14, ``p2_cw[343]`` to ``p3_data[363]`` (SECDED decode)
+     - same run
+   * - ``ibs_staging_pay``, ``LEVELS=12``
+     - Worst port path
+     - -505.3 ps, depth 14, ``rd_run[1]`` to the chip enable of 15 macros in bank 3
+     - same run
+   * - ``ibs_read_beats``, ``LEVELS=12``
+     - Cells after synthesis
+     - 62,175 cells
+     - ``make pnr PNR_TOP=ibs_read_beats PNR_PARAMS="LEVELS 12"``
+   * - ``ibs_read_beats``, ``LEVELS=12``
+     - Worst register path, serial CRC-64
+     - -9,288.9 ps, depth 166, ``c1_data[5]`` to ``cp_part[0][52]``
      - same run, timed with ``syn/timing.tcl``
+   * - ``ibs_read_issue``, ``LEVELS=12``
+     - Cells after synthesis
+     - 18,543 cells with 160 ``fakeregfile_128x64`` macros
+     - ``make pnr PNR_TOP=ibs_read_issue PNR_PARAMS="LEVELS 12"``
+   * - ``ibs_read_issue``, ``LEVELS=12``
+     - Layout progress
+     - stopped in macro placement after 30 minutes
+     - same run
+   * - ``ibs_key_norm``
+     - Hold buffers inserted at clock tree synthesis
+     - 1,249 (8,786 with port delays referred to the ideal clock)
+     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=grt``
+   * - ``ibs_key_norm``
+     - Worst setup slack after clock tree synthesis
+     - 789.6 ps, no negative slack
+     - same run
+   * - ``ibs_key_norm``
+     - Clock insertion delay after clock tree synthesis, WC
+     - 289 ps to 350 ps
+     - same run
    * - ``ibs_tree_cell``, ``LEVELS=12``, ``LEVEL=1``
      - Worst path into a register before placement
      - 984.4 ps, depth 11, ``snap_a[83]`` to ``par_bad_a_q[0]``
-     - same run, timed with ``syn/timing.tcl``
-   * - ``ibs_key_norm``
-     - Cells and area after synthesis
-     - 47,883 cells, 5,245 um\ :sup:`2`
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=``
-   * - ``ibs_key_norm``
-     - Worst setup path before placement
-     - 930.6 ps, depth 14, ``cols[9]`` to ``s1_sel[395]``
-     - same run, timed with ``syn/timing.tcl``
-   * - ``ibs_key_norm``
-     - Worst setup slack after clock tree synthesis, WC
-     - 895.3 ps, no negative slack
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=``
-   * - ``ibs_key_norm``
-     - Hold buffers inserted at clock tree synthesis
-     - 8,786
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=``
-   * - ``ibs_key_norm``
-     - After global route: instances, die area, wirelength
-     - 55,770 cells, 18,017 um\ :sup:`2`, 462,951 um
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=``
-   * - ``ibs_key_norm``
-     - After global route: worst setup and hold slack over both corners
-     - 824.4 ps and 0.4 ps, no negative slack
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=``
-   * - ``ibs_key_norm``
-     - Detailed route
-     - not finished, first iteration at 50 % with 5,547 violations left to repair
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=``
-   * - ``ibs_top``, ``LEVELS=8``
-     - Layout progress
-     - synthesis not finished (technology mapping)
-     - ``make pnr``
+     - ``make pnr PNR_TOP=ibs_tree_cell PNR_PARAMS="LEVELS 12 LEVEL 1" PNR_TARGET=synth``
    * - ``ibs_top``, ``LEVELS=12``
-     - Worst setup slack before placement
-     - not measured, synthesis not finished
+     - Worst setup slack before placement, tree included
+     - not measured
      - ``make synth``
+
+The ``ibs_key_norm`` run stops after global routing. An earlier detailed
+route of this unit (with port delays referred to the ideal clock) did not
+finish its first iteration, and detailed routing of some 60,000 cells needs
+about 18 GB on ASAP7.
 
 Known limitations
 -----------------
 
-The whole block does not get through the flow in one sitting. At
-``LEVELS=8`` the ABC mapping step alone ran for over 45 minutes, and the full
-size spends over 30 minutes in the front end. Most of that time goes into
-the per-run and per-channel tables of the merge tree (``ibs_tree_leaf_src``,
-``ibs_tree_cell``, ``ibs_tree_store``), which are built from flops with a
-loop over every entry. These tables should move into RAM wrappers.
+``make synth`` has not finished on the whole block with the merge tree. The
+tree keeps per-run and per-channel tables in flops, which take most of the
+front-end and mapping time and which Yosys infers as memories over the
+4,096-bit limit at ``LEVELS=12``. Until they sit behind the RAM wrappers, the
+full-size timing comes from the run with the tree as black boxes above.
+
+The following paths fail the 2,222 ps period before placement (full size,
+tree as black boxes). The CRC-64 paths of ``u_read_sched`` and
+``u_integrity`` are fixed in ``ibs_crc64`` but not yet timed again in the
+whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Best slack so far
+     - Cause
+   * - ``u_write_mgr`` checksum sums (``job.out_sum``, ``acc_sum``)
+     - -1,141.9 ps
+     - 64-bit ripple-carry add in one cycle
+   * - ``u_staging`` macro inputs from ``u_half.sweeping``, ``job.cfg``, ``meta_run`` and ``pay.req_run``
+     - -7,970.0 ps
+     - unbuffered nets with hundreds of loads, so the figure before placement is not meaningful
+   * - ``ibs_staging_pay`` read request to macro chip enable (unit run, 667 ps input delay)
+     - -505.3 ps
+     - bank decode and 15 macro enables behind one gate, unbuffered
+
+A run with ``SYN_BLACKBOXES`` set stops after synthesis, when the flow loads
+the netlist into OpenROAD, because OpenSTA rejects the parameter lists of the
+black box instances. The timing above was taken by hand from a copy of the
+netlist without them.
+
+Layout of a unit with many macros is slow. ``ibs_read_issue`` at
+``LEVELS=12`` places 160 macros and had not left macro placement after 30
+minutes. Units without macros, such as ``ibs_key_norm``, get through global
+routing within an hour.
