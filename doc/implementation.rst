@@ -273,10 +273,9 @@ Units
      - not measured
      - ``make synth``
 
-The ``ibs_key_norm`` run stops after global routing. An earlier detailed
-route of this unit (with port delays referred to the ideal clock) did not
-finish its first iteration, and detailed routing of some 60,000 cells needs
-about 18 GB on ASAP7.
+The ``ibs_key_norm`` run stops after global routing to keep memory free on
+a shared build machine. An earlier detailed route of this unit, with port
+delays referred to the ideal clock, did not finish its first iteration.
 
 Known limitations
 -----------------

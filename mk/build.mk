@@ -1,7 +1,7 @@
 # Whole-block lint and elaboration
 
 LINT_TARGETS += lint-top
-ELAB_TARGETS += elab-top
+ELAB_TARGETS += elab-top elab-full
 
 .PHONY: elab-top elab-full
 
@@ -25,8 +25,6 @@ elab-top:
 	@echo "== yosys elaboration, layout build"
 	$(YOSYS) -q -l $(BUILD)/elab/layout.log -p '$(ELAB_SLANG) -G LEVELS=8; tcl syn/elab_check.tcl'
 
-# The product build spends over 40 minutes in read_slang because of the leaf
-# cell's flop tables, so it runs outside CI.
 elab-full:
 	@mkdir -p $(BUILD)/elab
 	@echo "== yosys elaboration, product build"
