@@ -100,7 +100,7 @@ libraries use picoseconds.
    * - Clock ``core_clk``
      - 2,222 ps (450 MHz), 50 ps uncertainty, 280 ps ideal latency until the clock tree is built
    * - Virtual clock ``port_clk``
-     - 2,222 ps, 280 ps source latency, reference for every port delay
+     - 2,222 ps, 280 ps source latency, reference for the input delays
    * - Input delay, maximum and minimum
      - 667 ps and 111 ps (30 % and 5 % of the period)
    * - Output delay, maximum and minimum
@@ -110,12 +110,16 @@ libraries use picoseconds.
 
 The block that drives an input launches it from its own clock tree, which is
 about as deep as the tree of this block (280 ps at the WC corner after clock
-tree synthesis of ``ibs_key_norm``). Port delays are therefore referred to
+tree synthesis of ``ibs_key_norm``). Input delays are therefore referred to
 ``port_clk``, which carries that insertion delay as source latency. The
 minimum input delay then starts 280 ps after the ideal edge, as it does in
 silicon, and hold repair does not pad input paths. Before clock tree
-synthesis, ``core_clk`` carries the same 280 ps as ideal latency, so port
+synthesis, ``core_clk`` carries the same 280 ps as ideal latency, so input
 paths keep their full budget in the synthesis timing.
+
+Output delays stay on ``core_clk``. The clock tree is shorter at the BC
+corner (about 200 ps in ``ibs_key_norm``), so a fixed 280 ps on the
+capturing side would make hold repair pad every output path instead.
 
 The synthesis timing report leaves out paths from ``rst_n``. The reset net is
 unbuffered until placement, so its paths are only meaningful in the layout
@@ -254,12 +258,20 @@ Units
      - same run
    * - ``ibs_key_norm``
      - Hold buffers inserted at clock tree synthesis
-     - 1,249 (8,786 with port delays referred to the ideal clock)
+     - 1,249, with inputs and outputs both on ``port_clk`` (8,786 with both on the ideal clock)
      - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=grt``
    * - ``ibs_key_norm``
      - Worst setup slack after clock tree synthesis
      - 789.6 ps, no negative slack
      - same run
+   * - ``ibs_key_norm``
+     - Output endpoints with hold violations after global routing, outputs on ``port_clk``
+     - 534
+     - same run
+   * - ``ibs_key_norm``
+     - Worst hold slack to an output at BC after clock tree synthesis, outputs on ``core_clk``
+     - 280.0 ps (0.01 ps on ``port_clk``, after padding)
+     - same run, database timed again in OpenROAD with the current ``syn/ibs.sdc``
    * - ``ibs_key_norm``
      - Clock insertion delay after clock tree synthesis, WC
      - 289 ps to 350 ps
