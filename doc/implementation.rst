@@ -215,8 +215,9 @@ commit that added ``SYN_BLACKBOXES``, so it still has the serial CRC-64.
 Port paths have at least 827.2 ps of slack in every unit. The CRC-64 paths
 are a chain of single-bit steps in ``ibs_crc64``. That module now builds each
 output bit as one XOR tree over constant taps, and Yosys maps the 64-byte
-case to a longest path of 10 cells (``synth`` on the module alone). The
-whole block has not been timed again with it.
+case to a longest path of 10 cells (``synth`` on the module alone). With it,
+``ibs_read_beats`` has no failing path (see below). The whole block has not
+been timed again with it.
 
 Units
 ~~~~~
@@ -245,9 +246,17 @@ Units
      - 62,175 cells
      - ``make pnr PNR_TOP=ibs_read_beats PNR_PARAMS="LEVELS 12"``
    * - ``ibs_read_beats``, ``LEVELS=12``
-     - Worst register path, serial CRC-64
+     - Worst register path, serial CRC-64 (before the fix)
      - -9,288.9 ps, depth 166, ``c1_data[5]`` to ``cp_part[0][52]``
      - same run, timed with ``syn/timing.tcl``
+   * - ``ibs_read_beats``, ``LEVELS=12``
+     - Cells after synthesis, tree CRC-64
+     - 49,757 cells
+     - ``make synth SYN_TOP=ibs_read_beats SYN_PARAMS="LEVELS 12"``
+   * - ``ibs_read_beats``, ``LEVELS=12``
+     - Worst register path, tree CRC-64
+     - 1,060.1 ps, depth 20, ``done_tag[6]`` to ``c5_sum[63]``, no negative slack
+     - same run
    * - ``ibs_read_issue``, ``LEVELS=12``
      - Cells after synthesis
      - 18,543 cells with 160 ``fakeregfile_128x64`` macros
@@ -300,8 +309,8 @@ full-size timing comes from the run with the tree as black boxes above.
 
 The following paths fail the 2,222 ps period before placement (full size,
 tree as black boxes). The CRC-64 paths of ``u_read_sched`` and
-``u_integrity`` are fixed in ``ibs_crc64`` but not yet timed again in the
-whole block.
+``u_integrity`` are fixed in ``ibs_crc64``. ``ibs_read_beats`` passes with the
+fix, and ``u_integrity`` has not been timed again.
 
 .. list-table::
    :header-rows: 1
