@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and kept only faults they
 could show. A second reading of the plan added cases S1 to S5, and the
-top-level rate measurement added P1. Every fault
+top-level rate measurement added P1, whose figures come from the idle-cycle
+breakdown of the performance tests. Every fault
 below was fixed in the plan or the specification, and the last column names
 the test or run that covers it, or says that none exists yet.
 
@@ -31,7 +32,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-integrity`` and ``test-staging`` cover the seeded order checks alone.
+     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). They fail until the checkpoint manager and resume job land (known issues). ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -61,7 +62,7 @@ the test or run that covers it, or says that none exists yet.
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` (``CKPT_BAD`` for bad header fields and counts). They fail until the resume job lands (known issues).
+     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts). They fail until the resume job lands (known issues).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major
@@ -76,7 +77,7 @@ the test or run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, budget measured), failing until the checkpoint manager lands.
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, budget measured), failing until the checkpoint manager lands. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit.
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
@@ -96,14 +97,14 @@ the test or run that covers it, or says that none exists yet.
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
      - A failed end-of-job check also clears every arrived count, the input totals and the last committed pair.
-     - ``test-top-ckpt_corrupt_chunk``, ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume). They fail until the checkpoint manager lands.
+     - ``test-top-ckpt_corrupt_chunk``, ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume). They fail until the checkpoint manager lands. ``test-ckpt`` (cleared checkpoint), ``test-job`` (count and checksum mismatch ask for a cleared checkpoint). A resume after it waits for the resume job.
    * - S5
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - ``test-top-ckpt_slverr_4095`` and ``test-top-ckpt_budget_preempt`` measure the budget at the ports and read ``CKPT_CYCLES``. Every plan checks the arrived counts against the input totals. They fail until the checkpoint manager lands.
+     - ``test-top-ckpt_slverr_4095`` and ``test-top-ckpt_budget_preempt`` measure the budget at the ports and read ``CKPT_CYCLES``. Every plan checks the arrived counts against the input totals. They fail until the checkpoint manager lands. ``test-read`` checks the arrived-count pulses that feed the table. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built. ``test-ckpt`` (table beats at one per cycle, arrived counts in every image). The read scheduler does not drive ``ibs_arrive_if`` yet, so the top-level arrived counts are 0.
    * - P1
-     - 4,096 runs of random keys at 64 or 16 bytes. A run's payload half is released only when its last entry leaves the root, about 9,700 cycles after its key entered the tree, so a run holds at most eight entries between read and output while about 2.4 of them sit in the tree. Leaves run dry often enough that the merge rate stays near 0.96.
+     - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
-     - None yet. It needs an architecture change (more staging per run, or fewer entries held in the tree), which gets its own review.
-     - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues)
+     - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The rest needs refills requested early enough to cover the read latency (an earlier half release or more staging per run), an architecture change that gets its own review.
+     - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues, breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``

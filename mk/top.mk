@@ -9,6 +9,9 @@ TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TB_DEPS := $(TB_SRCS) dv/tb/tb_ckpt.svh $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_SEED ?= 1
 
+# Plant count-table errors only in a build that has the checkpoint manager
+TB_DEFINES := $(if $(wildcard rtl/ckpt/ibs_ckpt.sv),+define+IBS_TB_CKPT_TABLES)
+
 TOP_CASES := $(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt))
 TOP_CASE_TARGETS := $(addprefix test-top-,$(TOP_CASES))
 PERF_64B_CASE ?= $(BUILD)/cases/perf_4096x64b
@@ -16,18 +19,26 @@ PERF_16B_CASE ?= $(BUILD)/cases/perf_4096x16b
 RESET_CASE ?= dv/tests/cases/tb_smoke_merge1
 RESET_AT ?= 1000
 
+RESUME_CASES := resume_fill resume_mid resume_final resume_ckpt_bad
+RESUME_TARGETS := $(addprefix test-top-,$(RESUME_CASES))
+
 TEST_TARGETS += $(TOP_CASE_TARGETS) test-top-perf-64b test-top-perf-16b test-top-reset-mid test-top-reset-first
+TEST_TARGETS += $(RESUME_TARGETS)
 
 .PHONY: tb-build $(TOP_CASE_TARGETS) test-top-perf-64b test-top-perf-16b test-top-reset-mid test-top-reset-first
+.PHONY: $(RESUME_TARGETS)
 
 tb-build: $(TB_OK)
 
-# A failed build leaves no .ok file, so every top-level test then reports it
+# A failed build leaves no .ok file, so every top-level test then reports it.
+# The .ok file takes the start time, so a source edited during the build is rebuilt.
 $(TB_OK): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
 	-@rm -f $@
+	@touch $(TB_DIR)/build.start
 	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
-	  --timescale 1ns/1ps -Idv/tb --top-module tb_top -o tb_top && touch $(TB_OK) && echo "PASS build-top"'
+	  --timescale 1ns/1ps -Idv/tb $(TB_DEFINES) --top-module tb_top -o tb_top && touch -r $(TB_DIR)/build.start $(TB_OK) \
+	  && echo "PASS build-top"'
 
 # Run one case directory through the prebuilt bench
 define tb_case
@@ -50,3 +61,7 @@ test-top-reset-mid: $(TB_OK)
 
 test-top-reset-first: $(TB_OK)
 	$(call tb_case,$@,$(RESET_CASE),+reset_first +name=reset_first,7)
+
+# Resume from checkpoints that the model wrote
+$(RESUME_TARGETS): test-top-%: cases-future $(TB_OK)
+	$(call tb_case,$@,$(FUTURE_DIR)/$*,)
