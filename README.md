@@ -62,7 +62,7 @@ make lint test elab
 and `.ci/run` runs it together with `make mutants`. `make elab` checks the
 layout build (`LEVELS` 8) and the product build (`LEVELS` 12, also `make
 elab-full` alone) for latches, loops and undriven or multiply driven nets. The
-product build took 378 seconds with the `elab-full` command on a loaded 8-core
+product build took 344 seconds in `make elab-full` on a loaded 8-core
 machine, once the leaf cell had moved its per-run tables into RAM wrappers. `make formal` runs the
 SymbiYosys proofs (bounded, each stating its depth), also outside CI.
 `make synth` and `make pnr` run the ASAP7 flow (`doc/implementation.rst`).
