@@ -13,6 +13,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 UNITS = ROOT / "dv/mutants/units.tsv"
+PROOFS = ROOT / "dv/mutants/proofs.tsv"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 CONTROL_WORDS = re.compile(
@@ -182,6 +183,74 @@ def run_one(row):
     return row["id"], "no-result"
 
 
+def expand(words, base):
+    """File list of a proof, with .f lists expanded to paths below base."""
+    paths = []
+    items = iter(words)
+    for word in items:
+        if word == "-f":
+            listed = (base / next(items)).read_text().split()
+            paths += expand(listed, base)
+        else:
+            paths.append(str(base / word))
+    return paths
+
+
+def read_proofs():
+    """Rows proved equivalent: id, wrapper top, sources, modules kept as black boxes."""
+    proofs = {}
+    if PROOFS.exists():
+        with PROOFS.open() as handle:
+            for row in csv.reader(handle, delimiter="\t"):
+                if row and not row[0].startswith("#"):
+                    proofs[row[0]] = {"top": row[1], "sources": row[2].split(), "boxes": row[3].split()}
+    return proofs
+
+
+def prove(row, proof):
+    """Prove the mutant equivalent to the original with Yosys equiv_induct."""
+    work = ROOT / "build/mutants" / (row["id"] + "-proof")
+    if work.exists():
+        shutil.rmtree(work)
+    (work / row["file"]).parent.mkdir(parents=True, exist_ok=True)
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line-gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    (work / row["file"]).write_text("".join(lines))
+    boxes = " ".join(f"--blackboxed-module {name}" for name in proof["boxes"])
+    gold = expand(proof["sources"], ROOT)
+    gate = [str(work / row["file"]) if path == str(ROOT / row["file"]) else path for path in gold]
+    script = []
+    for side, sources in (("gold", gold), ("gate", gate)):
+        script += [
+            f"read_slang {boxes} {' '.join(sources)} --top {proof['top']}",
+            f"prep -top {proof['top']}",
+            "flatten",
+            f"rename {proof['top']} {side}",
+            f"design -stash {side}",
+        ]
+    script += [
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "equiv_make gold gate equiv",
+        "hierarchy -top equiv",
+        "async2sync",
+        "equiv_simple -seq 2",
+        "equiv_induct -seq 2",
+        "equiv_status -assert",
+    ]
+    (work / "equiv.ys").write_text("\n".join(script) + "\n")
+    result = subprocess.run(
+        ["yosys", "-q", "-l", str(work / "equiv.log"), str(work / "equiv.ys")],
+        capture_output=True,
+        text=True,
+    )
+    return "proved" if result.returncode == 0 else "not-proved"
+
+
 def run(args):
     units = read_units()
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
@@ -197,6 +266,11 @@ def run(args):
         for ident, verdict in pool.map(run_one, jobs):
             outcome[ident] = verdict
             print(f"{ident} {verdict}", flush=True)
+    proofs = read_proofs()
+    for row in jobs:
+        if outcome[row["id"]] == "survived" and row["id"] in proofs:
+            outcome[row["id"]] = prove(row, proofs[row["id"]])
+            print(f"{row['id']} {outcome[row['id']]} by equivalence proof", flush=True)
     failed = 0
     for row in jobs:
         verdict = outcome[row["id"]]
@@ -205,10 +279,11 @@ def run(args):
         elif verdict in ("no-build", "line-gone"):
             print(f"{row['id']} {verdict}: the row must leave the table")
             failed += 1
-        elif verdict != "killed":
+        elif verdict not in ("killed", "proved"):
             failed += 1
     killed = sum(1 for verdict in outcome.values() if verdict == "killed")
-    print(f"mutants: {killed} killed, {failed} not killed, {len(rows) - len(jobs)} not in CI yet")
+    proved = sum(1 for verdict in outcome.values() if verdict == "proved")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {failed} not killed, {len(rows) - len(jobs)} not in CI yet")
     return 1 if failed else 0
 
 
@@ -219,11 +294,18 @@ def main():
     draw_parser.add_argument("--per-class", type=int, default=15)
     draw_parser.add_argument("--seed", default="ironbridge")
     draw_parser.add_argument("--under", default="", help="draw only from files below this path")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("id")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
     args = parser.parse_args()
+    if args.command == "prove":
+        rows = {row["id"]: row for row in csv.DictReader(TABLE.open(), delimiter="\t")}
+        verdict = prove(rows[args.id], read_proofs()[args.id])
+        print(f"{args.id} {verdict}")
+        return 0 if verdict == "proved" else 1
     if args.command == "draw":
         draw(args)
         return 0
