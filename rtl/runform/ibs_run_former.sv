@@ -276,17 +276,20 @@ module ibs_run_former #(
 
   // Collect the decoded rows of a group and check them
   logic [WAYS-1:0][KEY_W-1:0] group_key;
+  logic [3:0] row_live;
   logic [3:0] row_bad;
   logic group_bad;
   logic launch;
   meta_t launch_meta;
 
+  // Lanes past the end of a short group were never written, so their check bits are ignored.
   always_comb begin
     for (int unsigned q = 0; q < 4; q++) begin
-      row_bad[q] = gab_uncorr[q] &&
-          ({row_index[1], 2'(q)} < feed_meta.count[3:0] || feed_meta.count[4]);
+      row_live[q] = {row_index[1], 2'(q)} < feed_meta.count[3:0] || feed_meta.count[4];
     end
   end
+
+  assign row_bad = gab_uncorr & row_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.flush) begin
@@ -339,7 +342,7 @@ module ibs_run_former #(
       err.err.run <= 32'(row_tile);
       err.err.offset <= 32'({feed_meta.group, row_index[1], bad_lane});
       evt <= '0;
-      evt.ecc_key_corr <= row_valid[1] && (gab_corr & ~row_bad) != '0;
+      evt.ecc_key_corr <= row_valid[1] && (gab_corr & row_live) != '0;
       evt.ecc_key_uncorr <= row_valid[1] && row_bad != '0;
     end
   end
