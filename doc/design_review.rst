@@ -27,7 +27,7 @@ the test or run that covers it, or says that none exists yet.
      - In local mode the root switches to the other tree half after the last tile, which is empty and never finished, so the job never ends.
      - critical
      - Unused leaves of the last tile and every leaf behind its last flagged entry are flagged finished.
-     - ``test-tree-local`` for the tree side, ``test-run-former`` for the leaf announcements, ``test-top-runform-1tile``, ``test-top-runform-short-last`` and ``test-top-runform-32tiles`` for whole jobs. ``test-tree-local`` for the tree side. At the top level ``test-top-rf_tile_edges`` (exactly one tile, and short last tiles) and ``test-top-rf-perf-64b`` (32 tiles), which fail until run-formation jobs run at the top level (known issues).
+     - ``test-tree-local`` for the tree side, ``test-run-former`` for the leaf announcements, and for whole jobs ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``, ``test-top-rf_tile_edges`` (exactly one tile, and short last tiles) and ``test-top-rf-perf-64b`` (32 tiles, which end with correct output and miss only the rate, a known issue).
    * - R3
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
@@ -57,7 +57,7 @@ the test or run that covers it, or says that none exists yet.
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
      - The tile end is a flag on the last entry with per-input exhausted marks.
-     - ``test-tree-local``, ``test-top-runform-32tiles`` (rate 0.528 against 0.85, a known issue). ``test-tree-local``, the rate over 32 tiles in ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b``, and the reported rate of ``test-top-rf_tile_ends``, which fail until run-formation jobs run at the top level (known issues).
+     - ``test-tree-local``, the rate over 32 tiles in ``test-top-runform-32tiles``, ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b`` (0.638 and 0.637 against 0.85 in the last two, known issues), and the reported rate of ``test-top-rf_tile_ends`` (0.694). A rate this far below 0.867 does not yet separate the tile-end cost from the other losses.
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
