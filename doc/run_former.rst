@@ -232,14 +232,16 @@ At the top level, three targets run cases from the reference model
      - pass
    * - ``test-top-runform-32tiles``
      - 32 tiles of 16-byte entries, rate target 0.85 entries per cycle
-     - output and records correct, rate 0.528 (missed)
+     - output and records correct, rate 0.637 (missed)
 
-The 32-tile rate is far below the 0.85 target. A probe on the root output in
-``runform_short_last`` (not part of the repository) showed that the root
-outputs nothing from a complete tree half until the other half also shows a
-head. Each tile therefore waits until the next one has been formed, and the
-next one can only be loaded once the tile before it has left the root, so
-formation and merge run one after the other (about 16,400 cycles per tile).
+The 32-tile rate is below the 0.85 target. In local mode the root no longer
+waits for a head in the half it is not draining, and
+``test-top-runform-32tiles`` now reaches 0.637 entries per cycle.
+``test-top-rf-perf-16b`` and ``test-top-rf-perf-64b`` reach 0.637 and 0.638.
+Their idle breakdown puts the root idle with no free ARID in about 34% of the
+steady-state window, but ``test-top-rf_tile_ends`` reaches only 0.694 with
+20-cycle reads, so the read IDs are not the only limit. The remaining cause
+has not been found.
 
 Job engine
 ----------
