@@ -86,7 +86,7 @@ Test plan
    * - Run formation (R2, R8)
      - ``test-run-former``, ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``
    * - Run-formation preempt and resume from a tile boundary (S2)
-     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, failing until run-formation jobs run at the top level, and the planned cases below
+     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, failing at the resume until the resume job is built, and the planned cases below
 
 The resume job is not built yet. Its tests, and the run-formation cases still
 to come, are planned as follows, and the reference model generates their
@@ -1001,10 +1001,19 @@ depends on timing and only the resume judges the checkpoint. Every stop
 case also checks ``CKPT_WRITTEN`` (one checkpoint) and ``RF_TILES``, which
 counts every tile once over the stopped job and its resume.
 
-The ``stop`` triggers (``out``, ``aw`` and ``ar``, with abort and preempt)
-have so far been run only on copies of ``merge_2runs``, where each stopped
-the merge job, because no run-formation job runs at the top level yet. A
-case fails when one of its stops never fires.
+The ``out`` preempt trigger fires in ``rf_preempt_mid`` and
+``rf_preempt_boundary``, and the ``aw`` preempt trigger in
+``rf_preempt_table``. The ``ar`` trigger and the abort triggers have been run
+only on copies of ``merge_2runs``, where each stopped the merge job. A case
+fails when one of its stops never fires.
+
+Each run stages two chunks, and a merge stalls for a read latency whenever
+the run that holds the smallest key runs dry. A merge of a few long runs is
+therefore bound by the read latency and not by the tree. The merge of
+``rf_two_pass`` (four runs, 25,810 entries) takes about 1.4 million cycles,
+about nine entries per read latency. The cycle watchdog of a case allows one
+read latency for every four entries of each run of a merge job beyond the
+eight that are staged first.
 
 The 0.85 target is judged from the first to the last output W beat, as for
 every ``measure_rate``. That window leaves out the fetch and sort of the
@@ -1020,14 +1029,15 @@ spends a compare slot on its tile end, so a rate near 0.89 rather than near
 1 points at that fault. The figure has no target in the requirements and is
 reported only.
 
-The interface specification leaves two points open, and the cases read them
-as follows.
+The cases read two points of the interface specification as follows.
 
 - The run table is written after the last output burst has been
   acknowledged, so a preempt during that write is ignored and the job
   completes good.
 - The ``run`` and ``offset`` fields of a read or staging fault in run
-  formation are not defined, so they are not compared.
+  formation are not compared. The specification defines them for a read
+  fault (the leaf and the offset from the chunk's first entry) but not for
+  ``PAY_ECC``.
 
 ``stage_ecc2`` arms the staging fault injector ``dv/tb/tb_stage_fault.sv``,
 which the bench compiles whenever the file is present. Without it the case

@@ -200,6 +200,15 @@ class RunformCase(Case):
         for result in results:
             if result.descriptor.opcode == 2:
                 cycles += 4 * tiles_of(result.descriptor.num_entries) * 1_000
+
+        # A run keeps only two chunks staged, and a merge stalls whenever the run that holds
+        # the smallest key runs dry. Allow one read latency per four entries beyond the
+        # eight staged at the start of every run.
+        latency = int(self.settings.get("rd_latency", 500))
+        for result in results:
+            if result.descriptor.opcode == MERGE:
+                for entry in result.table:
+                    cycles += -(-max(entry[1] - 8, 0) // 4) * latency
         return cycles
 
 
