@@ -127,6 +127,50 @@ checkpoint to the B response of its completion record.
    * - Total
      - about 3,600
 
+Loading a checkpoint
+--------------------
+
+A resume job (``ibs_job_resume`` in ``rtl/job``, driven by the job engine)
+reads the whole checkpoint image at ``src_addr`` as one stream of control
+reads: the header, the committed counts and then the arrived counts. The
+descriptor copy goes into the engine's descriptor register, the header fields
+are kept for ``job.seed``, and each count line is written into its table of
+the checkpoint manager (``load_we``), so the tables already hold the loaded
+counts when the job starts. While the lines pass, the committed counts are
+summed over three register stages and every count of a run at or beyond
+``num_runs`` is flagged.
+
+The descriptor copy is then checked as a new descriptor. The magic, flag [0],
+the copy and the committed sum are judged together (``CKPT_BAD``). The run
+table is walked once without loading any run, so a bad entry gives
+``RUN_BAD``, and each run's counts are read from the tables and compared with
+its length. Only when this walk passes does the job start. The run table is
+then walked again, and each run load carries ``first = committed[r]`` and
+``arrived = arrived[r]``.
+
+Counts are looked up one table line at a time. The read data of both tables
+is held while the next runs fall in the same line, so a line costs one read of
+two cycles and its 16 runs then pass at one per cycle.
+
+A job stopped before the check has passed has ``started`` clear, so it writes
+no checkpoint, and its records carry flag [1]. The flush sweep clears the
+loaded counts in that case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``load_we``, ``load_arrived``, ``load_line``, ``load_data``
+     - One count line of a loaded checkpoint into the committed or arrived table
+   * - ``lookup_re``, ``lookup_line``
+     - Read one line of both tables while the writer is idle
+   * - ``lookup_valid``, ``lookup_rline``, ``lookup_committed``, ``lookup_arrived``
+     - The line read, held until the next read
+
+At ``job.start`` the manager takes the last committed pair from ``job.seed``,
+so a resumed job stopped before its first commit writes the loaded pair again.
+
 Run formation
 -------------
 

@@ -965,8 +965,9 @@ keeps the job's first fault and its flag [0] is clear. An uncorrectable
 commit-queue word stops the job with ``CKPT_ECC`` (run 0), and the checkpoint
 is written cleared as after a failed end-of-job check.
 
-The resume job is not in this build yet. A resume descriptor that passes its
-checks completes with ``UNSUPPORTED``.
+Run-formation resume is not in this build. A resume whose checkpoint passes
+its header check and holds a run-formation descriptor copy completes with
+``UNSUPPORTED`` and flag [1].
 
 Performance targets
 -------------------

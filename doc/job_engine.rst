@@ -76,6 +76,31 @@ the head beat, and the next word is read in the cycle in which the head
 leaves. With a 500-cycle read latency, a 4,096-run table is loaded in about
 16 round trips instead of 256.
 
+Resume sequence
+---------------
+
+A resume descriptor that passes its own check is not started at once. The
+engine records its ``tag``, ``opcode`` and ``ckpt_addr`` and moves through
+three more states before ``job.start``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+   * - ``S_LOAD``
+     - The loader reads the checkpoint image at ``src_addr`` as raw beats (no run-table parsing), and ``ibs_job_resume`` keeps the header and writes the counts into the checkpoint manager
+   * - ``S_CHECK``, ``S_DECIDE``
+     - The descriptor copy is checked and fills ``job.cfg``. ``ckpt_addr`` is that of the resume descriptor.
+   * - ``S_VERIFY``
+     - The run table is walked and every run's counts are compared with its length, with no load sent to the read scheduler
+
+The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
+``CKPT_INFO.STANDS`` are set when the job ends before ``S_VERIFY`` has passed,
+and ``CKPT_INFO.LOADING`` is set in the three states above. ``job.seed`` holds
+the header totals and last pair from ``S_VERIFY`` on and is 0 for every other
+job type.
+
 Descriptor checks
 -----------------
 

@@ -3,4 +3,5 @@ rtl/job/ibs_job_desc.sv
 rtl/job/ibs_job_loader.sv
 rtl/job/ibs_job_record.sv
 rtl/job/ibs_job_runform.sv
+rtl/job/ibs_job_resume.sv
 rtl/job/ibs_job_engine.sv

@@ -92,9 +92,9 @@ module ibs_job_chk (
   ) && $stable(
       load_length
   ));
-  load_fresh :
+  load_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid |-> load_first == '0 && load_arrived == '0);
+      load_valid |-> load_first <= load_arrived && load_arrived <= load_length);
 
   // Records
   rec_held :

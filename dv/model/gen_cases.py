@@ -551,8 +551,11 @@ def case_unsupported(name, opcode):
     )
     case.add_descriptor(desc)
     case.add_merge(runs, 0, cols)
-    kind = "run-formation" if opcode == RUN_FORMATION else "resume"
-    case.notes.append("a %s descriptor completes as UNSUPPORTED, then a merge runs" % kind)
+    if opcode == RUN_FORMATION:
+        case.notes.append("a run-formation descriptor completes as UNSUPPORTED, then a merge runs")
+    else:
+        case.notes.append("a resume of an empty checkpoint area fails with CKPT_BAD, "
+                          "then a merge runs")
     return case
 
 

@@ -141,7 +141,7 @@ class Fault:
 class Options:
     levels: int = 12
     unsupported_runform: bool = True
-    unsupported_resume: bool = True
+    unsupported_resume: bool = False
     ckpt_manager: bool = True
 
 

@@ -19,6 +19,18 @@ module ibs_ckpt
     input logic burst_close,
     input logic burst_commit,
 
+    // Counts of a loaded checkpoint and their lookup by line
+    input logic load_we,
+    input logic load_arrived,
+    input logic [LEVELS-5:0] load_line,
+    input logic [15:0][31:0] load_data,
+    input logic lookup_re,
+    input logic [LEVELS-5:0] lookup_line,
+    output logic lookup_valid,
+    output logic [LEVELS-5:0] lookup_rline,
+    output logic [15:0][31:0] lookup_committed,
+    output logic [15:0][31:0] lookup_arrived,
+
     // Checkpoint request from the job engine
     input logic write_req,
     input logic write_clear,
@@ -270,7 +282,9 @@ module ibs_ckpt
       drain_valid <= 1'b0;
       owed <= '0;
       queue_bad <= 1'b0;
-      last_valid <= 1'b0;
+      last_valid <= !rst_n || job.flush ? 1'b0 : job.seed.last_valid;
+      last_run <= job.seed.last_run;
+      last_key <= job.seed.last_key;
       commit_we <= '0;
     end else begin
       owed <= owed + OWED_W'(burst_commit) - OWED_W'(drain_finish && drain_info.close);
@@ -349,6 +363,13 @@ module ibs_ckpt
         arrived_we[lane] = 1'b1;
         arrived_waddr[lane] = sweep_line;
         arrived_wdata[lane] = '0;
+      end else if (load_we) begin
+        committed_we[lane] = !load_arrived;
+        committed_waddr[lane] = load_line;
+        committed_wdata[lane] = load_data[lane];
+        arrived_we[lane] = load_arrived;
+        arrived_waddr[lane] = load_line;
+        arrived_wdata[lane] = load_data[lane];
       end else begin
         committed_we[lane] = commit_we[lane];
         committed_waddr[lane] = commit_line[lane];
@@ -369,7 +390,7 @@ module ibs_ckpt
       .we(committed_we),
       .waddr(committed_waddr),
       .wdata(committed_wdata),
-      .re(table_re && read_next < READ_W'(LINES)),
+      .re(lookup_re || (table_re && read_next < READ_W'(LINES))),
       .raddr(table_raddr),
       .rvalid(committed_rvalid),
       .rline(committed_rline),
@@ -387,7 +408,7 @@ module ibs_ckpt
       .we(arrived_we),
       .waddr(arrived_waddr),
       .wdata(arrived_wdata),
-      .re(table_re && read_next >= READ_W'(LINES)),
+      .re(lookup_re || (table_re && read_next >= READ_W'(LINES))),
       .raddr(table_raddr),
       .rvalid(arrived_rvalid),
       .rline(arrived_rline),
@@ -420,7 +441,13 @@ module ibs_ckpt
   // Read a line only when the buffer has room for it and every line in flight
   assign table_re = state == W_TABLES && read_next != READ_W'(TABLE_BEATS)
       && 32'(beat_count) + 32'(reads_in_flight) - 32'(beat_pop) < BEAT_DEPTH;
-  assign table_raddr = LINE_W'(read_next);
+  assign table_raddr = state == W_IDLE ? lookup_line : LINE_W'(read_next);
+
+  // Lookups share the writer's read port and happen only while it is idle
+  assign lookup_valid = state == W_IDLE && committed_rvalid;
+  assign lookup_rline = committed_rline;
+  assign lookup_committed = committed_rdata;
+  assign lookup_arrived = arrived_rdata;
 
   // Fill the beat buffer from the header, then from the tables
   always_comb begin
@@ -549,7 +576,11 @@ module ibs_ckpt
       if (table_re) begin
         read_next <= read_next + 1'b1;
       end
-      reads_in_flight <= reads_in_flight + 2'(table_re) - 2'(committed_rvalid || arrived_rvalid);
+      if (state == W_IDLE) begin
+        reads_in_flight <= '0;
+      end else begin
+        reads_in_flight <= reads_in_flight + 2'(table_re) - 2'(committed_rvalid || arrived_rvalid);
+      end
       if ((committed_rvalid && committed_uncorrectable)
           || (arrived_rvalid && arrived_uncorrectable)) begin
         table_bad <= !clear_mode;

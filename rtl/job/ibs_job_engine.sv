@@ -31,7 +31,19 @@ module ibs_job_engine
     output logic [AXI_DATA_W-1:0] ckpt_desc,
     input logic ckpt_write_done,
     input logic ckpt_write_ok,
-    input logic axi_response
+    input logic axi_response,
+
+    // Loaded counts in the checkpoint manager's tables
+    output logic count_load_we,
+    output logic count_load_arrived,
+    output logic [LEVELS-5:0] count_load_line,
+    output logic [15:0][31:0] count_load_data,
+    output logic count_lookup_re,
+    output logic [LEVELS-5:0] count_lookup_line,
+    input logic count_lookup_valid,
+    input logic [LEVELS-5:0] count_lookup_rline,
+    input logic [15:0][31:0] count_lookup_committed,
+    input logic [15:0][31:0] count_lookup_arrived
 );
 
   localparam int unsigned RUN_COUNT_W = LEVELS + 1;
@@ -39,12 +51,14 @@ module ibs_job_engine
   localparam int unsigned ERR_PORTS = 8;
   localparam int unsigned ERR_PICK = 8;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_FETCH,
     S_FETCH_WAIT,
     S_CHECK,
     S_DECIDE,
+    S_LOAD,
+    S_VERIFY,
     S_START,
     S_RUN,
     S_DRAIN,
@@ -110,6 +124,30 @@ module ibs_job_engine
   logic [3:0] drain_age;
   logic table_failed;
 
+  // Resume
+  logic resume_job;
+  logic resume_loaded;
+  logic ckpt_passed;
+  logic ckpt_stands;
+  logic verify_started;
+  logic verify_end;
+  logic [15:0] resume_tag;
+  logic [7:0] resume_opcode;
+  logic [AXI_ADDR_W-1:0] resume_ckpt_addr;
+  logic raw_start;
+  logic raw_valid;
+  logic copy_beat;
+  logic ckpt_loaded;
+  logic header_ok;
+  logic sum_ok;
+  logic extra_ok;
+  logic bounds_ok;
+  logic lookup_active;
+  logic count_ready;
+  logic [RUN_LEN_W-1:0] count_first;
+  logic [RUN_LEN_W-1:0] count_arrived;
+  logic resume_header_bad;
+
   // Checkpoint
   logic ckpt_written;
   logic stop_timing;
@@ -136,7 +174,7 @@ module ibs_job_engine
   assign eq_full = ((eq_tail + 1'b1) & eq_mask) == (csr.eq_head & eq_mask);
 
   // Descriptor decode and check
-  assign desc_capture = state == S_FETCH_WAIT && ctrl.rsp_valid && !ctrl.rsp_err;
+  assign desc_capture = (state == S_FETCH_WAIT && ctrl.rsp_valid && !ctrl.rsp_err) || copy_beat;
   assign desc_clear = state == S_FETCH_WAIT && ctrl.rsp_valid && ctrl.rsp_err;
 
   ibs_job_desc #(
@@ -155,9 +193,11 @@ module ibs_job_engine
   ibs_run_load_if #(.RUN_W(LEVELS)) merge_load ();
 
   assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && all_idle;
-  assign load_active = state == S_RUN && !stop_pending;
-  assign table_start = state == S_START && !stop_pending && !capture && all_idle &&
-      desc.opcode == OP_MERGE;
+  assign load_active = state inside {S_RUN, S_LOAD, S_VERIFY} && !stop_pending;
+  assign table_start = (state == S_START && !stop_pending && !capture && all_idle &&
+      desc.opcode == OP_MERGE) || (state == S_VERIFY && !verify_started && !stop_pending);
+  assign raw_start = state == S_DECIDE && !resume_loaded && desc.opcode == OP_RESUME && desc_ok
+      && !stop_pending && !capture;
 
   ibs_job_loader #(
       .LEVELS(LEVELS)
@@ -173,6 +213,10 @@ module ibs_job_engine
       .table_base(job.cfg.src_addr),
       .table_start(table_start),
       .active(load_active),
+      .raw_start(raw_start),
+      .raw_base(desc.src_addr[AXI_ADDR_W-1:0]),
+      .raw_beats((LEVELS + 1)'(CKPT_HDR_BYTES / BEAT_BYTES + 2 * (2 ** LEVELS) / 16)),
+      .raw_valid(raw_valid),
       .flush(state == S_FLUSH),
       .ctrl_pending(ctrl_pending),
       .table_done(table_done),
@@ -182,17 +226,68 @@ module ibs_job_engine
       .run_bad_index(run_bad_index)
   );
 
-  // The run former issues the loads of a run-formation job
+  // Load and check a checkpoint, then look up each run's counts
+  assign lookup_active = resume_job && resume_loaded && state inside {S_VERIFY, S_RUN};
+
+  ibs_job_resume #(
+      .LEVELS(LEVELS)
+  ) u_resume (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(desc_fetch),
+      .raw_valid(raw_valid),
+      .raw_data(ctrl.rsp_data),
+      .num_runs(desc.num_runs[LEVELS:0]),
+      .copy_beat(copy_beat),
+      .loaded(ckpt_loaded),
+      .header_ok(header_ok),
+      .sum_ok(sum_ok),
+      .extra_ok(extra_ok),
+      .arm(resume_job && resume_loaded),
+      .seed(job.seed),
+      .load_we(count_load_we),
+      .load_arrived(count_load_arrived),
+      .load_line(count_load_line),
+      .load_data(count_load_data),
+      .lookup_active(lookup_active),
+      .check_bounds(state == S_VERIFY),
+      .run_valid(merge_load.valid),
+      .run(merge_load.run),
+      .length(merge_load.length),
+      .count_ready(count_ready),
+      .first(count_first),
+      .arrived(count_arrived),
+      .bounds_ok(bounds_ok),
+      .lookup_re(count_lookup_re),
+      .lookup_line(count_lookup_line),
+      .lookup_valid(count_lookup_valid),
+      .lookup_rline(count_lookup_rline),
+      .lookup_committed(count_lookup_committed),
+      .lookup_arrived(count_lookup_arrived)
+  );
+
+  assign resume_header_bad = !header_ok || !sum_ok || !desc_ok
+      || !(desc.opcode inside {OP_MERGE, OP_RUNFORM});
+  assign verify_end = state == S_VERIFY && verify_started && loads_done && table_done
+      && ctrl_pending == '0;
+
+  // The run former issues the loads of a run-formation job. A resumed merge holds each load
+  // until its counts are read, and the check pass consumes the loads itself.
   logic runform;
+  logic resume_hold;
 
   assign runform = job.cfg.opcode == OP_RUNFORM;
-  assign load.valid = runform ? rf_load.valid : merge_load.valid;
+  assign resume_hold = lookup_active && !count_ready;
+  assign load.valid = runform ? rf_load.valid
+      : merge_load.valid && !resume_hold && state != S_VERIFY;
   assign load.run = runform ? rf_load.run : merge_load.run;
   assign load.base = runform ? rf_load.base : merge_load.base;
   assign load.length = runform ? rf_load.length : merge_load.length;
-  assign load.first = runform ? rf_load.first : merge_load.first;
-  assign load.arrived = runform ? rf_load.arrived : merge_load.arrived;
-  assign merge_load.ready = load.ready && !runform;
+  assign load.first = runform ? rf_load.first : lookup_active ? count_first : merge_load.first;
+  assign load.arrived = runform ? rf_load.arrived
+      : lookup_active ? count_arrived : merge_load.arrived;
+  assign merge_load.ready = state == S_VERIFY ? count_ready
+      : load.ready && !runform && !resume_hold;
   assign rf_load.ready = load.ready && runform;
 
   // Commit tiles and write the formed run table
@@ -274,12 +369,19 @@ module ibs_job_engine
   always_comb begin
     own_event = '0;
     capture_abort = 1'b0;
-    if (state == S_DECIDE && !desc_ok) begin
+    if (state == S_DECIDE && !resume_loaded && !desc_ok) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_DESC_BAD, 32'd0, 32'd0};
-    end else if (state == S_DECIDE && !(desc.opcode inside {OP_MERGE, OP_RUNFORM})) begin
+    end else if (state == S_DECIDE && resume_loaded && resume_header_bad) begin
+      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_CKPT_BAD, 32'd0, 32'd0};
+    end else if (state == S_DECIDE && resume_loaded && desc.opcode == OP_RUNFORM) begin
+      // Run-formation resume is not built
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_UNSUPPORTED, 32'd0, 32'd0};
-    end else if (state == S_RUN && !stop_pending && run_bad) begin
+    end else if (state == S_DECIDE && !(desc.opcode inside {OP_MERGE, OP_RUNFORM, OP_RESUME})) begin
+      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_UNSUPPORTED, 32'd0, 32'd0};
+    end else if (state inside {S_RUN, S_VERIFY} && !stop_pending && run_bad) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_RUN_BAD, 32'(run_bad_index), 32'd0};
+    end else if (verify_end && !stop_pending && !(bounds_ok && extra_ok)) begin
+      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_CKPT_BAD, 32'd0, 32'd0};
     end else if (cmd_window && csr.abort) begin
       own_event = '{1'b1, ST_ABORTED, UNIT_JOB, ERR_ABORTED, 32'd0, 32'd0};
       capture_abort = 1'b1;
@@ -292,9 +394,10 @@ module ibs_job_engine
   // out_done delayed by the same two register stages as the reports.
   assign stop_pending = reason.valid || read_failed;
   assign cmd_window = !stop_pending && !job.out_done
-      && state inside {S_FETCH, S_FETCH_WAIT, S_CHECK, S_DECIDE, S_START, S_RUN};
+      && state inside {S_FETCH, S_FETCH_WAIT, S_CHECK, S_DECIDE, S_LOAD, S_VERIFY, S_START, S_RUN};
   assign err_window = !reason.valid
-      && ((state inside {S_FETCH, S_FETCH_WAIT, S_CHECK, S_DECIDE, S_START, S_RUN} && !out_done_q[1])
+      && ((state inside {S_FETCH, S_FETCH_WAIT, S_CHECK, S_DECIDE, S_LOAD, S_VERIFY, S_START, S_RUN}
+          && !out_done_q[1])
           || state == S_DRAIN);
   assign capture = !reason.valid && (own_event.valid || (err_window && err_first.valid));
 
@@ -305,9 +408,9 @@ module ibs_job_engine
       .rec(record_rec.src),
       .request(state == S_RECORD),
       .reason(reason),
-      .flags({6'd0, 1'b0, ckpt_written}),
-      .tag(desc.tag),
-      .opcode(desc.opcode),
+      .flags({6'd0, resume_job && !ckpt_passed, ckpt_written}),
+      .tag(resume_job ? resume_tag : desc.tag),
+      .opcode(resume_job ? resume_opcode : desc.opcode),
       .cycles(cycles),
       .started(started),
       .in_count(job.in_count),
@@ -326,7 +429,6 @@ module ibs_job_engine
   );
 
   assign job_failed_end = reason.valid;
-  assign job.seed = '0;
 
   // Hand the record port to the checkpoint writer or the run table while they run
   always_comb begin
@@ -380,6 +482,11 @@ module ibs_job_engine
       drain_age <= '0;
       table_failed <= 1'b0;
       ckpt_written <= 1'b0;
+      ckpt_stands <= 1'b0;
+      resume_job <= 1'b0;
+      resume_loaded <= 1'b0;
+      ckpt_passed <= 1'b0;
+      verify_started <= 1'b0;
       ckpt_write_req <= 1'b0;
       ckpt_write_clear <= 1'b0;
       stop_timing <= 1'b0;
@@ -445,7 +552,7 @@ module ibs_job_engine
         stop_timing <= 1'b1;
       end
 
-      if (state == S_RUN && ctrl.rsp_valid && ctrl.rsp_err) begin
+      if (state inside {S_RUN, S_LOAD, S_VERIFY} && ctrl.rsp_valid && ctrl.rsp_err) begin
         read_failed <= 1'b1;
       end
 
@@ -466,6 +573,11 @@ module ibs_job_engine
         S_IDLE: begin
           if (desc_fetch) begin
             ckpt_written <= 1'b0;
+            ckpt_stands <= 1'b0;
+            resume_job <= 1'b0;
+            resume_loaded <= 1'b0;
+            ckpt_passed <= 1'b0;
+            verify_started <= 1'b0;
             cycles <= '0;
             state <= S_FETCH;
           end
@@ -490,8 +602,10 @@ module ibs_job_engine
         end
 
         S_CHECK: begin
-          csr.cur_opcode <= desc.opcode;
-          csr.cur_tag <= desc.tag;
+          if (!resume_loaded) begin
+            csr.cur_opcode <= desc.opcode;
+            csr.cur_tag <= desc.tag;
+          end
           state <= S_DECIDE;
         end
 
@@ -504,13 +618,44 @@ module ibs_job_engine
           job.cfg.cols <= desc.cols;
           job.cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
           job.cfg.out_addr <= desc.out_addr[AXI_ADDR_W-1:0];
-          job.cfg.ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
+          job.cfg.ckpt_addr <= resume_loaded ? resume_ckpt_addr : desc.ckpt_addr[AXI_ADDR_W-1:0];
           job.cfg.num_entries <= desc.num_entries[39:0];
           job.cfg.table_out_addr <= desc.table_out_addr[AXI_ADDR_W-1:0];
           job.cfg.timeout <= csr.timeout;
           if (stop_pending || capture) begin
             state <= S_DRAIN;
+          end else if (resume_loaded) begin
+            state <= S_VERIFY;
+          end else if (desc.opcode == OP_RESUME) begin
+            resume_job <= 1'b1;
+            resume_tag <= desc.tag;
+            resume_opcode <= desc.opcode;
+            resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
+            state <= S_LOAD;
           end else begin
+            state <= S_START;
+          end
+        end
+
+        // Read the whole checkpoint image, then check the descriptor copy
+        S_LOAD: begin
+          if (stop_pending || capture) begin
+            state <= S_DRAIN;
+          end else if (ckpt_loaded && ctrl_pending == '0) begin
+            resume_loaded <= 1'b1;
+            state <= S_CHECK;
+          end
+        end
+
+        // Walk the run table once to check the counts before any run is loaded
+        S_VERIFY: begin
+          if (table_start) begin
+            verify_started <= 1'b1;
+          end
+          if (stop_pending || capture) begin
+            state <= S_DRAIN;
+          end else if (verify_end) begin
+            ckpt_passed <= 1'b1;
             state <= S_START;
           end
         end
@@ -604,6 +749,7 @@ module ibs_job_engine
         end
 
         S_FLUSH: begin
+          ckpt_stands <= resume_job && !ckpt_passed;
           job.stop <= 1'b0;
           started <= 1'b0;
           read_failed <= 1'b0;
@@ -627,7 +773,12 @@ module ibs_job_engine
   assign csr.busy = state != S_IDLE;
   assign csr.draining = state == S_DRAIN;
   assign csr.cq_full_wait = cq_wait;
-  assign csr.ckpt_info = {state == S_CKPT, 1'b0, 1'b0, ckpt_written};
+  assign csr.ckpt_info = {
+    state == S_CKPT,
+    resume_job && !ckpt_passed && state inside {S_CHECK, S_DECIDE, S_LOAD, S_VERIFY},
+    ckpt_stands,
+    ckpt_written
+  };
   assign csr.sq_head = sq_head;
   assign csr.cq_tail = cq_tail;
   assign csr.eq_tail = eq_tail;

@@ -21,6 +21,12 @@ module ibs_job_loader
     input logic [AXI_ADDR_W-1:0] table_base,
     input logic table_start,
     input logic active,
+
+    // Checkpoint image, passed on raw
+    input logic raw_start,
+    input logic [AXI_ADDR_W-1:0] raw_base,
+    input logic [LEVELS:0] raw_beats,
+    output logic raw_valid,
     input logic flush,
 
     // Progress
@@ -71,6 +77,7 @@ module ibs_job_loader
   logic [RUN_COUNT_W-1:0] load_run;
   logic load_valid;
   logic load_advance;
+  logic raw_mode;
 
   // Check run-table entries as they arrive
   always_comb begin
@@ -106,7 +113,8 @@ module ibs_job_loader
 
   // The RAM output register is the head of the buffer. It holds between reads, so the next
   // word is read only when the head is empty or leaves in this cycle.
-  assign beat_push = active && ctrl.rsp_valid && !ctrl.rsp_err;
+  assign beat_push = active && !raw_mode && ctrl.rsp_valid && !ctrl.rsp_err;
+  assign raw_valid = active && raw_mode && ctrl.rsp_valid && !ctrl.rsp_err;
   assign beat_read = beat_stored != '0 && (!head_valid || beat_pop);
   assign beat_empty = !head_valid;
   assign head_entry = head_beat[load_slot];
@@ -119,7 +127,8 @@ module ibs_job_loader
   assign table_issue = active && table_beats_left != '0
       && (!ctrl_req_valid || ctrl.req_ready)
       && ctrl_pending < CTRL_PENDING_W'(CTRL_TAGS)
-      && BEAT_BUF_CNT_W'(BEAT_BUF_DEPTH) - beat_reserved >= BEAT_BUF_CNT_W'(table_next_beats);
+      && (raw_mode
+          || BEAT_BUF_CNT_W'(BEAT_BUF_DEPTH) - beat_reserved >= BEAT_BUF_CNT_W'(table_next_beats));
   assign ctrl_raise = table_issue || fetch;
 
   assign load_advance = active && !beat_empty
@@ -149,6 +158,7 @@ module ibs_job_loader
       load_slot <= '0;
       load_run <= '0;
       load_valid <= 1'b0;
+      raw_mode <= 1'b0;
     end else begin
       // Count control reads from raise to last response
       if (ctrl.req_valid && ctrl.req_ready) begin
@@ -195,7 +205,7 @@ module ibs_job_loader
         end
         beat_stored <= beat_stored + BEAT_BUF_CNT_W'(beat_push) - BEAT_BUF_CNT_W'(beat_read);
         beat_reserved <= beat_reserved
-            + (table_issue ? BEAT_BUF_CNT_W'(table_next_beats) : '0)
+            + (table_issue && !raw_mode ? BEAT_BUF_CNT_W'(table_next_beats) : '0)
             - BEAT_BUF_CNT_W'(beat_pop);
       end
 
@@ -218,10 +228,19 @@ module ibs_job_loader
         table_beats_left <= RUN_COUNT_W'((num_runs + RUN_COUNT_W'(3)) >> 2);
         load_run <= '0;
         load_slot <= '0;
+        raw_mode <= 1'b0;
+      end
+
+      // Start a raw walk over a checkpoint image
+      if (raw_start) begin
+        table_addr <= raw_base;
+        table_beats_left <= raw_beats;
+        raw_mode <= 1'b1;
       end
       if (flush) begin
         load_run <= '0;
         table_beats_left <= '0;
+        raw_mode <= 1'b0;
       end
     end
   end

@@ -38,6 +38,7 @@ module ibs_write_mgr (
   localparam int unsigned TRACK_W = $clog2(WR_OUTSTANDING) + 1;
   localparam int unsigned OPEN_W = 10;
   localparam int unsigned BURST_BYTES = 4 * BEAT_BYTES;
+  localparam int unsigned ENTRY_SHIFT_MIN = 4;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -329,7 +330,8 @@ module ibs_write_mgr (
   // Step the output address one burst at a time
   always_ff @(posedge clk) begin
     if (job.start) begin
-      next_addr <= job.cfg.out_addr;
+      next_addr <= job.cfg.out_addr
+          + AXI_ADDR_W'(job.seed.out_count << (ENTRY_SHIFT_MIN + 32'(job.cfg.esz)));
     end else if (load_output) begin
       next_addr <= next_addr + AXI_ADDR_W'(BURST_BYTES);
     end
@@ -491,9 +493,12 @@ module ibs_write_mgr (
 
   // Commit acknowledged bursts until the first failure
   always_ff @(posedge clk) begin
-    if (!rst_n || job.start) begin
+    if (!rst_n) begin
       job.out_count <= '0;
       job.out_sum   <= '0;
+    end else if (job.start) begin
+      job.out_count <= job.seed.out_count;
+      job.out_sum   <= job.seed.out_sum;
     end else if (out_retire && out_okay && !failed && active) begin
       job.out_count <= job.out_count + CNT_W'(out_payload.count);
       job.out_sum   <= job.out_sum + out_payload.sum;

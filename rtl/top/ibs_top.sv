@@ -136,6 +136,16 @@ module ibs_top
   logic [AXI_DATA_W-1:0] ckpt_desc;
   logic ckpt_write_done;
   logic ckpt_write_ok;
+  logic count_load_we;
+  logic count_load_arrived;
+  logic [LEVELS-5:0] count_load_line;
+  logic [15:0][31:0] count_load_data;
+  logic count_lookup_re;
+  logic [LEVELS-5:0] count_lookup_line;
+  logic count_lookup_valid;
+  logic [LEVELS-5:0] count_lookup_rline;
+  logic [15:0][31:0] count_lookup_committed;
+  logic [15:0][31:0] count_lookup_arrived;
 
   // Gather counter events
   always_comb begin
@@ -205,7 +215,17 @@ module ibs_top
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
       .ckpt_write_ok(ckpt_write_ok),
-      .axi_response((m_axi_rd_rvalid && m_axi_rd_rready) || (m_axi_wr_bvalid && m_axi_wr_bready))
+      .axi_response((m_axi_rd_rvalid && m_axi_rd_rready) || (m_axi_wr_bvalid && m_axi_wr_bready)),
+      .count_load_we(count_load_we),
+      .count_load_arrived(count_load_arrived),
+      .count_load_line(count_load_line),
+      .count_load_data(count_load_data),
+      .count_lookup_re(count_lookup_re),
+      .count_lookup_line(count_lookup_line),
+      .count_lookup_valid(count_lookup_valid),
+      .count_lookup_rline(count_lookup_rline),
+      .count_lookup_committed(count_lookup_committed),
+      .count_lookup_arrived(count_lookup_arrived)
   );
 
   // Checkpoints
@@ -223,6 +243,16 @@ module ibs_top
       .line_key(checked_link.key),
       .burst_close(ckpt_close),
       .burst_commit(ckpt_commit),
+      .load_we(count_load_we),
+      .load_arrived(count_load_arrived),
+      .load_line(count_load_line),
+      .load_data(count_load_data),
+      .lookup_re(count_lookup_re),
+      .lookup_line(count_lookup_line),
+      .lookup_valid(count_lookup_valid),
+      .lookup_rline(count_lookup_rline),
+      .lookup_committed(count_lookup_committed),
+      .lookup_arrived(count_lookup_arrived),
       .write_req(ckpt_write_req),
       .write_clear(ckpt_write_clear),
       .desc_line(ckpt_desc),

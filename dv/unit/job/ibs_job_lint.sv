@@ -82,7 +82,17 @@ module ibs_job_lint
     input logic [RUN_LEN_W-1:0] rf_load_length,
     input err_t rf_error,
     output logic rf_tile,
-    input logic axi_response
+    input logic axi_response,
+    output logic count_load_we,
+    output logic count_load_arrived,
+    output logic [LEVELS-5:0] count_load_line,
+    output logic [15:0][31:0] count_load_data,
+    output logic count_lookup_re,
+    output logic [LEVELS-5:0] count_lookup_line,
+    input logic count_lookup_valid,
+    input logic [LEVELS-5:0] count_lookup_rline,
+    input logic [15:0][31:0] count_lookup_committed,
+    input logic [15:0][31:0] count_lookup_arrived
 );
 
   ibs_csr_if csr_bus ();
@@ -236,7 +246,17 @@ module ibs_job_lint
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
       .ckpt_write_ok(ckpt_write_ok),
-      .axi_response(axi_response)
+      .axi_response(axi_response),
+      .count_load_we(count_load_we),
+      .count_load_arrived(count_load_arrived),
+      .count_load_line(count_load_line),
+      .count_load_data(count_load_data),
+      .count_lookup_re(count_lookup_re),
+      .count_lookup_line(count_lookup_line),
+      .count_lookup_valid(count_lookup_valid),
+      .count_lookup_rline(count_lookup_rline),
+      .count_lookup_committed(count_lookup_committed),
+      .count_lookup_arrived(count_lookup_arrived)
   );
 
 endmodule

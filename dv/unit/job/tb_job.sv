@@ -122,7 +122,17 @@ module tb_job;
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
       .ckpt_write_ok(ckpt_write_ok),
-      .axi_response(1'b0)
+      .axi_response(1'b0),
+      .count_load_we(),
+      .count_load_arrived(),
+      .count_load_line(),
+      .count_load_data(),
+      .count_lookup_re(),
+      .count_lookup_line(),
+      .count_lookup_valid(1'b0),
+      .count_lookup_rline('0),
+      .count_lookup_committed('0),
+      .count_lookup_arrived('0)
   );
 
   always #1 clk = ~clk;
@@ -594,6 +604,7 @@ module tb_job;
     line[39:32] = e.unit;
     line[47:40] = e.code;
     line[48] = e.starts && e.status != ST_GOOD && !(e.unit == UNIT_JOB && e.code == ERR_RUN_BAD);
+    line[49] = e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD;
     line[95:64] = e.run;
     line[127:96] = e.offset;
     if (e.starts) begin
@@ -922,7 +933,7 @@ module tb_job;
 
   task automatic test_unsupported();
     desc_t d;
-    $display("checking unsupported job types");
+    $display("checking a resume of an empty checkpoint area");
     clear_plan();
     // Resume takes every other field from the checkpoint, so they must be 0
     d = good_merge(8, 16'h301);
@@ -933,7 +944,7 @@ module tb_job;
     d.num_cols = '0;
     d.out_addr = '0;
     for (int c = 0; c < MAX_COLS; c++) d.cols[c] = '0;
-    run_job("resume", d, expect_fail(UNIT_JOB, ERR_UNSUPPORTED, 1'b0));
+    run_job("resume of an empty area", d, expect_fail(UNIT_JOB, ERR_CKPT_BAD, 1'b0, 0));
     d.num_cols = 8'd1;
     run_job("resume with a column count", d, expect_fail(UNIT_JOB, ERR_DESC_BAD, 1'b0));
   endtask
