@@ -7,3 +7,22 @@ mutants:
 
 mutants-all:
 	$(PYTHON) scripts/mutants.py run --all --jobs $(JOBS)
+
+# Equivalence proofs of surviving mutants
+EQY ?= eqy
+EQY_LANE_LOOP := $(BUILD)/eqy/ckpt_lane_loop
+
+.PHONY: prove-ckpt-lane-loop
+
+prove-ckpt-lane-loop:
+	@echo "== eqy, ckpt lane loop past the last lane (rows M43 and M49)"
+	@rm -rf $(EQY_LANE_LOOP) && mkdir -p $(EQY_LANE_LOOP)
+	@line=$$(awk -F'\t' '$$1 == "M43" {print $$3}' dv/mutants/table.tsv); \
+	  test -n "$$line" || { echo "FAIL prove-ckpt-lane-loop: row M43 missing"; exit 1; }; \
+	  sed "$${line}s/lane < LANES;/lane <= LANES;/" rtl/ckpt/ibs_ckpt.sv > $(EQY_LANE_LOOP)/ibs_ckpt.sv; \
+	  ! cmp -s rtl/ckpt/ibs_ckpt.sv $(EQY_LANE_LOOP)/ibs_ckpt.sv \
+	  || { echo "FAIL prove-ckpt-lane-loop: mutant did not apply"; exit 1; }
+	@TMPDIR=/tmp $(EQY) -f dv/mutants/ckpt_lane_loop.eqy -d $(EQY_LANE_LOOP)/work > $(EQY_LANE_LOOP)/eqy.log 2>&1 \
+	  && grep -q "Successfully proved designs equivalent" $(EQY_LANE_LOOP)/eqy.log \
+	  && echo "PASS prove-ckpt-lane-loop" \
+	  || { tail -20 $(EQY_LANE_LOOP)/eqy.log; echo "FAIL prove-ckpt-lane-loop"; exit 1; }
