@@ -32,7 +32,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). They fail until the checkpoint manager and resume job land (known issues). ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit. ``test-read`` covers the read side (input totals from the seed, counting from the arrived count, seed entries). ``test-ckpt`` for the checkpoint image. ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start`` and ``test-top-ckpt_corrupt_chunk`` cover the resume and are known issues until the resume job is built. ``test-integrity`` and ``test-staging`` cover the seeded order checks alone.
+     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-top-ckpt_points_a``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start`` and ``test-top-resume_fill``, ``_mid`` and ``_final`` pass with the resume job. ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit. ``test-read`` covers the read side (input totals from the seed, counting from the arrived count, seed entries). ``test-ckpt`` for the checkpoint image. 
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -62,7 +62,7 @@ the test or run that covers it, or says that none exists yet.
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts). They fail until the resume job lands (known issues).
+     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts). All three pass. ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major

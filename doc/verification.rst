@@ -143,17 +143,15 @@ job. It needs only ``python3`` and NumPy.
    * - ``selftest.py``, ``check_cases.py``
      - Self-checks and the ``test-model`` flow
 
-The model has build options in ``model.Options``. Run-formation and resume
-jobs complete with status failed, unit 1 and code ``UNSUPPORTED`` while
-``unsupported_runform`` and ``unsupported_resume`` are set, which is the
-default for this build. The committed cases are generated with both options
-set.
+The model has build options in ``model.Options``. Run-formation jobs
+complete with status failed, unit 1 and code ``UNSUPPORTED`` while
+``unsupported_runform`` is set, and resume jobs likewise while
+``unsupported_resume`` is set. The defaults for this build set
+``unsupported_runform`` and clear ``unsupported_resume``, and the committed
+cases are generated with the defaults.
 
 The option ``ckpt_manager``, set by default, makes a failed merge job write
-its checkpoint (its area in the write mask, record flag [0]) while resume
-stays unsupported. Once the resume job is in the build, the committed cases
-must be generated with ``unsupported_resume`` cleared, and
-``unsupported_resume`` then expects a resume that runs.
+its checkpoint (its area in the write mask, record flag [0]).
 
 With the options cleared the model runs both job types. A run-formation job
 sorts every tile of 8,192 input entries on (normalized key, input position),
@@ -457,9 +455,12 @@ by ``make cases-large``.
    * - ``wr_nob``
      - The last output burst gets no B response, ``TIMEOUT`` 20,000
      - ``WR_TIMEOUT``
-   * - ``unsupported_runform``, ``unsupported_resume``
-     - A run-formation or resume descriptor, then a merge
+   * - ``unsupported_runform``
+     - A run-formation descriptor, then a merge
      - ``UNSUPPORTED``, then good
+   * - ``unsupported_resume``
+     - A resume of a checkpoint area that holds only zeros, then a merge
+     - ``CKPT_BAD`` with record flag [1], then good
    * - ``eq_full``
      - Two bad descriptors with an error ring that holds one record, then a merge
      - Second error record dropped, ``ERR_DROPPED`` 1
@@ -929,6 +930,21 @@ no resume job, with this bench and these cases copied over it.
 ``test-top-ckpt_reset_write`` and ``test-top-decerr_run`` passed. The others
 fail at the first resume (``UNSUPPORTED``) and show the checkpoint faults
 below, each reported to the checkpoint manager's designer.
+With the resume job in the build, every checkpoint plan and model resume
+case below was run on the product build with seed 1 and passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Targets
+     - Result
+   * - ``test-top-ckpt_points_a`` to ``_d``, ``_edges``, ``_bad``, ``_model_start``, ``_codes_resumed``, ``_reset_write``, ``_slverr_4095``, ``_pay_ecc``, ``_table_ecc``
+     - Pass
+   * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
+     - Pass
+   * - ``test-top-ctrl_read_faults``, ``decerr_run``, ``rd_noresp``, ``slverr_last_4095_x3``, ``unsorted_run``, ``wr_bresp_err``, ``wr_nob``
+     - Pass
+
 Run-formation and read-port cases
 ---------------------------------
 
@@ -1355,9 +1371,14 @@ lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
 paths, and picked each fault from a fixed operator list. Row M21 left the
 table when the job engine split removed its line. Rows M31 to M36 were drawn
 for ``rtl/runform`` and rows M37 to M42 for ``rtl/ckpt``, three per class.
-Row M41 survives ``test-ckpt``. It adds a loop pass for lane 16, whose writes
-fall outside the 16-lane registers, so it is expected to be equivalent, but no
-eqy or mcy proof is in the repository yet and ``make mutants`` reports it.
+Rows M43 and M49 are the same mutant (the lane-write loop of the drain
+stage runs one pass for lane 16, whose writes fall outside the 16-lane
+registers) and survive ``test-ckpt``. ``make prove-ckpt-lane-loop`` checks the
+mutant against the product with eqy (``dv/mutants/ckpt_lane_loop.eqy``). It
+blackboxes the count tables, the commit queue, the SECDED coders and the beat
+FIFO, which are the same in both designs, and asks for the outputs of
+``ibs_ckpt`` to be proved equal. The target fails unless eqy reports the
+designs equivalent.
 ``make mutants``
 applies each row to a copy of the tree under ``build/mutants/`` and runs its
 test there. A row counts as killed only when its test fails, which includes
