@@ -938,7 +938,7 @@ case below was run on the product build with seed 1 and passes.
 
    * - Targets
      - Result
-   * - ``test-top-ckpt_points_a`` to ``_d``, ``_edges``, ``_bad``, ``_model_start``, ``_codes_resumed``, ``_reset_write``, ``_slverr_4095``, ``_pay_ecc``, ``_table_ecc``
+   * - ``test-top-ckpt_points_a`` to ``_d``, ``_edges``, ``_bad``, ``_model_start``, ``_codes_resumed``, ``_corrupt_chunk``, ``_budget_preempt``, ``_reset_write``, ``_slverr_4095``, ``_pay_ecc``, ``_table_ecc``
      - Pass
    * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
      - Pass
@@ -1371,9 +1371,9 @@ lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
 paths, and picked each fault from a fixed operator list. Row M21 left the
 table when the job engine split removed its line. Rows M31 to M36 were drawn
 for ``rtl/runform`` and rows M37 to M42 for ``rtl/ckpt``, three per class.
-Rows M43 and M49 are the same mutant (the lane-write loop of the drain
-stage runs one pass for lane 16, whose writes fall outside the 16-lane
-registers) and survive ``test-ckpt``. ``make prove-ckpt-lane-loop`` checks the
+The ``lt-to-le`` row of the drain stage's lane-write loop in
+``rtl/ckpt/ibs_ckpt.sv`` survives ``test-ckpt``. The loop then runs one pass
+for lane 16, whose writes fall outside the 16-lane registers. ``make prove-ckpt-lane-loop`` checks the
 mutant against the product with eqy (``dv/mutants/ckpt_lane_loop.eqy``). It
 blackboxes the count tables, the commit queue, the SECDED coders and the beat
 FIFO, which are the same in both designs, and asks for the outputs of

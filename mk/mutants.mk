@@ -15,10 +15,11 @@ EQY_LANE_LOOP := $(BUILD)/eqy/ckpt_lane_loop
 .PHONY: prove-ckpt-lane-loop
 
 prove-ckpt-lane-loop:
-	@echo "== eqy, ckpt lane loop past the last lane (rows M43 and M49)"
+	@echo "== eqy, ckpt lane-write loop run once past the last lane"
 	@rm -rf $(EQY_LANE_LOOP) && mkdir -p $(EQY_LANE_LOOP)
-	@line=$$(awk -F'\t' '$$1 == "M43" {print $$3}' dv/mutants/table.tsv); \
-	  test -n "$$line" || { echo "FAIL prove-ckpt-lane-loop: row M43 missing"; exit 1; }; \
+	@line=$$(awk -F'\t' '$$2 == "rtl/ckpt/ibs_ckpt.sv" && $$5 == "lt-to-le" \
+	  && $$6 == "for (int lane = 0; lane < LANES; lane++) begin" {print $$3; exit}' dv/mutants/table.tsv); \
+	  test -n "$$line" || { echo "FAIL prove-ckpt-lane-loop: lane-loop row missing"; exit 1; }; \
 	  sed "$${line}s/lane < LANES;/lane <= LANES;/" rtl/ckpt/ibs_ckpt.sv > $(EQY_LANE_LOOP)/ibs_ckpt.sv; \
 	  ! cmp -s rtl/ckpt/ibs_ckpt.sv $(EQY_LANE_LOOP)/ibs_ckpt.sv \
 	  || { echo "FAIL prove-ckpt-lane-loop: mutant did not apply"; exit 1; }
