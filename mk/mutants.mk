@@ -23,7 +23,7 @@ prove-ckpt-lane-loop:
 	  sed "$${line}s/lane < LANES;/lane <= LANES;/" rtl/ckpt/ibs_ckpt.sv > $(EQY_LANE_LOOP)/ibs_ckpt.sv; \
 	  ! cmp -s rtl/ckpt/ibs_ckpt.sv $(EQY_LANE_LOOP)/ibs_ckpt.sv \
 	  || { echo "FAIL prove-ckpt-lane-loop: mutant did not apply"; exit 1; }
-	@TMPDIR=/tmp $(EQY) -f dv/mutants/ckpt_lane_loop.eqy -d $(EQY_LANE_LOOP)/work > $(EQY_LANE_LOOP)/eqy.log 2>&1 \
+	@TMPDIR=/tmp $(EQY) -j $(JOBS) -f dv/mutants/ckpt_lane_loop.eqy -d $(EQY_LANE_LOOP)/work > $(EQY_LANE_LOOP)/eqy.log 2>&1 \
 	  && grep -q "Successfully proved designs equivalent" $(EQY_LANE_LOOP)/eqy.log \
 	  && echo "PASS prove-ckpt-lane-loop" \
 	  || { tail -20 $(EQY_LANE_LOOP)/eqy.log; echo "FAIL prove-ckpt-lane-loop"; exit 1; }
