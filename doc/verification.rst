@@ -44,7 +44,7 @@ Test plan
    * - SECDED on the integrity checker's last-key table (``ORDER_ECC``)
      - ``test-integrity``
    * - Entry offsets in the records of ``IN_ORDER``, ``OUT_ORDER``, ``ORDER_ECC`` and ``PAY_ECC``, per-tile output order, resume seeds of both order checks
-     - ``test-integrity``, ``test-staging``, ``test-out-asm`` (unit benches only, the resume job is not built)
+     - ``test-integrity``, ``test-staging``, ``test-out-asm``, and at the top level the checkpoint plans and ``test-top-resume_*``
    * - SECDED on the fetch state and ID table (S1)
      - ``test-read``
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
@@ -88,9 +88,9 @@ Test plan
    * - Run-formation preempt and resume from a tile boundary (S2)
      - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, failing until run-formation jobs run at the top level, and the planned cases below
 
-The resume job is not built yet. Its tests, and the run-formation cases still
-to come, are planned as follows, and the reference model generates their
-cases with ``make cases-future``.
+The resume tests, and the run-formation cases still to come, are listed
+below, and the reference model generates their cases with
+``make cases-future``.
    * - Double-bit flips in the committed-count and arrived-count tables
      - Not written yet. The count-table RAM paths are in ``doc/checkpoint.rst``.
    * - Run formation (R2, R8, S2)

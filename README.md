@@ -39,8 +39,9 @@ fetched from SECDED-protected staging as each key leaves the root.
 - A checkpoint of committed and arrived counts per run, written after an abort, a preempt or
   a fatal fault.
 
-The resume job is specified in `doc/interface.rst` but not built yet, as the
-known issues say.
+A resume job loads a checkpoint, checks it and continues the merge from the
+committed counts (`doc/checkpoint.rst`). Run-formation resume is not built and
+completes with `UNSUPPORTED`.
 
 ## Layout
 
@@ -88,7 +89,7 @@ latency and full bandwidth.
 | Run formation over 32 tiles, 16-byte entries | 0.85 entries/cycle | 0.528 (missed) | `make test` (`test-top-runform-32tiles`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-16b`) |
-| Fatal error to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`, which fails later in its resume job) |
+| Fatal error to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
 
 `make test` runs 91 targets. The targets that fail are listed in
@@ -104,10 +105,9 @@ latency and full bandwidth.
 - Run formation over 32 tiles reaches 0.528 entries per cycle against 0.85
   (`test-top-runform-32tiles`). In local mode the root waits for a head from
   both tree halves, so tile formation and merge do not overlap.
-- The resume job is not built. Resume descriptors complete with `UNSUPPORTED`.
-  The read scheduler does not drive the arrived counts yet, so a checkpoint
-  holds arrived counts of 0. A stopped run-formation job writes a merge-style
-  checkpoint, not the tile-boundary checkpoint that its resume needs.
+- Run-formation resume is not built, and such a resume completes with
+  `UNSUPPORTED`. A stopped run-formation job writes a merge-style checkpoint,
+  not the tile-boundary checkpoint that its resume needs.
 - The coverage and formal targets are not in CI yet, the product-size
   elaboration has not finished, and the whole-block synthesis and layout
   sign-off have not been run to completion.
