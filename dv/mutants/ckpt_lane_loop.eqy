@@ -8,6 +8,10 @@ read_slang --keep-hierarchy --top ibs_ckpt_lint -f rtl/common.f rtl/out/ibs_out_
 blackbox ibs_ckpt_table* ibs_out_ram_fifo* ibs_secded_enc* ibs_secded_dec* ibs_fifo*
 prep -top ibs_ckpt_lint
 
+[strategy sat]
+use sat
+depth 5
+
 [strategy sby]
 use sby
 depth 2
