@@ -1380,7 +1380,9 @@ FIFO, which are the same in both designs, and proves every one of the 5,722
 partitions of the remaining logic equal (``sat`` strategy of depth 5, with
 ``sby`` as the fallback). The target fails unless eqy reports the designs
 equivalent. It passed in about 4.5 minutes with ``JOBS=4``, and the row's
-waiver column names it.
+waiver column names it. As a check of the setup, the same run on a copy
+whose loop stops one lane short (``lane < LANES - 1``) reported the
+``commit_we`` and ``committed_waddr`` partitions not equivalent.
 ``make mutants``
 applies each row to a copy of the tree under ``build/mutants/`` and runs its
 test there. A row counts as killed only when its test fails, which includes
