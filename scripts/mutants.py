@@ -183,71 +183,26 @@ def run_one(row):
     return row["id"], "no-result"
 
 
-def expand(words, base):
-    """File list of a proof, with .f lists expanded to paths below base."""
-    paths = []
-    items = iter(words)
-    for word in items:
-        if word == "-f":
-            listed = (base / next(items)).read_text().split()
-            paths += expand(listed, base)
-        else:
-            paths.append(str(base / word))
-    return paths
-
-
 def read_proofs():
-    """Rows proved equivalent: id, wrapper top, sources, modules kept as black boxes."""
+    """Rows proved equivalent, each with the make target that runs its proof."""
     proofs = {}
     if PROOFS.exists():
         with PROOFS.open() as handle:
             for row in csv.reader(handle, delimiter="\t"):
                 if row and not row[0].startswith("#"):
-                    proofs[row[0]] = {"top": row[1], "sources": row[2].split(), "boxes": row[3].split()}
+                    proofs[row[0]] = row[1]
     return proofs
 
 
-def prove(row, proof):
-    """Prove the mutant equivalent to the original with Yosys equiv_induct."""
-    work = ROOT / "build/mutants" / (row["id"] + "-proof")
-    if work.exists():
-        shutil.rmtree(work)
-    (work / row["file"]).parent.mkdir(parents=True, exist_ok=True)
-    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line-gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    (work / row["file"]).write_text("".join(lines))
-    boxes = " ".join(f"--blackboxed-module {name}" for name in proof["boxes"])
-    gold = expand(proof["sources"], ROOT)
-    gate = [str(work / row["file"]) if path == str(ROOT / row["file"]) else path for path in gold]
-    script = []
-    for side, sources in (("gold", gold), ("gate", gate)):
-        script += [
-            f"read_slang {boxes} {' '.join(sources)} --top {proof['top']}",
-            f"prep -top {proof['top']}",
-            "flatten",
-            f"rename {proof['top']} {side}",
-            f"design -stash {side}",
-        ]
-    script += [
-        "design -copy-from gold -as gold gold",
-        "design -copy-from gate -as gate gate",
-        "equiv_make gold gate equiv",
-        "hierarchy -top equiv",
-        "async2sync",
-        "equiv_simple -seq 2",
-        "equiv_induct -seq 2",
-        "equiv_status -assert",
-    ]
-    (work / "equiv.ys").write_text("\n".join(script) + "\n")
+def prove(target, jobs):
+    """Run the equivalence proof of a surviving row."""
     result = subprocess.run(
-        ["yosys", "-q", "-l", str(work / "equiv.log"), str(work / "equiv.ys")],
+        ["make", "--no-print-directory", target, "BUILD=build", f"JOBS={jobs}"],
+        cwd=ROOT,
         capture_output=True,
         text=True,
     )
+    print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr.strip(), flush=True)
     return "proved" if result.returncode == 0 else "not-proved"
 
 
@@ -269,7 +224,7 @@ def run(args):
     proofs = read_proofs()
     for row in jobs:
         if outcome[row["id"]] == "survived" and row["id"] in proofs:
-            outcome[row["id"]] = prove(row, proofs[row["id"]])
+            outcome[row["id"]] = prove(proofs[row["id"]], args.jobs)
             print(f"{row['id']} {outcome[row['id']]} by equivalence proof", flush=True)
     failed = 0
     for row in jobs:
@@ -294,18 +249,11 @@ def main():
     draw_parser.add_argument("--per-class", type=int, default=15)
     draw_parser.add_argument("--seed", default="ironbridge")
     draw_parser.add_argument("--under", default="", help="draw only from files below this path")
-    prove_parser = sub.add_parser("prove")
-    prove_parser.add_argument("id")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
     args = parser.parse_args()
-    if args.command == "prove":
-        rows = {row["id"]: row for row in csv.DictReader(TABLE.open(), delimiter="\t")}
-        verdict = prove(rows[args.id], read_proofs()[args.id])
-        print(f"{args.id} {verdict}")
-        return 0 if verdict == "proved" else 1
     if args.command == "draw":
         draw(args)
         return 0
