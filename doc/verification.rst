@@ -33,8 +33,8 @@ Test plan
      - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``
    * - B error on an output burst, full error ring
      - ``test-top-wr_bresp_err``, ``test-top-eq_full``
-   * - Unsupported job types
-     - ``test-top-unsupported_runform``, ``test-top-unsupported_resume``
+   * - A resume of a checkpoint area that holds no valid checkpoint
+     - ``test-top-unsupported_resume``
    * - Reset in mid-traffic and an access in the first cycle after reset
      - ``test-top-reset-mid``, ``test-top-reset-first``, unit benches
    * - Protocol rules on all three AXI ports
@@ -146,9 +146,9 @@ job. It needs only ``python3`` and NumPy.
 The model has build options in ``model.Options``. Run-formation jobs
 complete with status failed, unit 1 and code ``UNSUPPORTED`` while
 ``unsupported_runform`` is set, and resume jobs likewise while
-``unsupported_resume`` is set. The defaults for this build set
-``unsupported_runform`` and clear ``unsupported_resume``, and the committed
-cases are generated with the defaults.
+``unsupported_resume`` is set. Both are clear by default, because this
+build has both job types, and the committed cases are generated with the
+defaults.
 
 The option ``ckpt_manager``, set by default, makes a failed merge job write
 its checkpoint (its area in the write mask, record flag [0]).
@@ -455,9 +455,6 @@ by ``make cases-large``.
    * - ``wr_nob``
      - The last output burst gets no B response, ``TIMEOUT`` 20,000
      - ``WR_TIMEOUT``
-   * - ``unsupported_runform``
-     - A run-formation descriptor, then a merge
-     - ``UNSUPPORTED``, then good
    * - ``unsupported_resume``
      - A resume of a checkpoint area that holds only zeros, then a merge
      - ``CKPT_BAD`` with record flag [1], then good

@@ -607,7 +607,6 @@ SMALL = {
     "rd_noresp": case_rd_noresp,
     "wr_bresp_err": case_wr_bresp_err,
     "wr_nob": case_wr_nob,
-    "unsupported_runform": lambda name: case_unsupported(name, RUN_FORMATION),
     "unsupported_resume": lambda name: case_unsupported(name, RESUME),
     "eq_full": case_eq_full,
 }

@@ -140,7 +140,7 @@ class Fault:
 @dataclass
 class Options:
     levels: int = 12
-    unsupported_runform: bool = True
+    unsupported_runform: bool = False
     unsupported_resume: bool = False
     ckpt_manager: bool = True
 
