@@ -32,7 +32,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final``, ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-top-ckpt_points_a``, ``test-top-ckpt_edges``, ``test-top-ckpt_model_start`` and ``test-top-resume_fill``, ``_mid`` and ``_final`` pass with the resume job. ``test-integrity`` and ``test-staging`` cover the seeded order checks alone. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit. ``test-read`` covers the read side (input totals from the seed, counting from the arrived count, seed entries). ``test-ckpt`` for the checkpoint image. 
+     - ``test-top-ckpt_points_a`` to ``_d`` (20 stops drawn on fixed seeds over a 4,096-run job, each resumed), ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final`` and ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-integrity``, ``test-staging`` and ``test-read`` cover the seeded checks in the units.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
@@ -77,7 +77,7 @@ the test or run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, budget measured), failing until the checkpoint manager lands. ``test-ckpt`` covers the checkpoint image and the commit-queue drain rate in the unit. ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate), ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, budget measured, a known issue until the resume job is built).
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate) and ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, 1,077 cycles against 4,096).
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
@@ -87,7 +87,7 @@ the test or run that covers it, or says that none exists yet.
      - A preempted run-formation job cannot resume from per-run committed counts, because a leaf holds a tile, not a run in memory.
      - critical
      - A run-formation checkpoint records the last fully committed tile boundary with the totals at that boundary, and a resume forms the next tile again.
-     - None yet. The rule is in the interface specification and the run former is not built.
+     - None that passes. The run-formation job writes a merge-style checkpoint, not the tile-boundary checkpoint, and run-formation resume is not built, so ``test-top-rf_preempt_mid`` and ``test-top-rf_preempt_boundary`` fail (known issues).
    * - S3
      - After a write timeout the late B of the stale burst is credited to a later burst, so a checkpoint or record can be reported before its own B, or every later B is held behind a lost one.
      - critical
@@ -97,12 +97,12 @@ the test or run that covers it, or says that none exists yet.
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
      - A failed end-of-job check also clears every arrived count, the input totals and the last committed pair.
-     - ``test-top-ckpt_corrupt_chunk``, ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume). They fail until the checkpoint manager lands. ``test-ckpt`` (cleared checkpoint), ``test-job`` (count and checksum mismatch ask for a cleared checkpoint). A resume after it waits for the resume job. ``test-ckpt`` (cleared checkpoint), ``test-job`` (count and checksum mismatches ask for a cleared checkpoint), ``test-top-ckpt_corrupt_chunk`` and ``test-top-ckpt_bad`` (each followed by a resume, so known issues until the resume job is built).
+     - ``test-top-ckpt_corrupt_chunk`` and ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume), ``test-ckpt`` (cleared checkpoint image), ``test-job`` (a count or checksum mismatch asks for a cleared checkpoint).
    * - S5
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - ``test-top-ckpt_slverr_4095`` and ``test-top-ckpt_budget_preempt`` measure the budget at the ports and read ``CKPT_CYCLES``. Every plan checks the arrived counts against the input totals. They fail until the checkpoint manager lands. ``test-read`` checks the arrived-count pulses that feed the table. The table is specified in ``doc/checkpoint.rst`` and the checkpoint manager is not built. ``test-ckpt`` (table beats at one per cycle, arrived counts in every image). The read scheduler does not drive ``ibs_arrive_if`` yet, so the top-level arrived counts are 0. ``test-ckpt`` (table beats at one per cycle, arrived counts in every image), ``test-top-ckpt_slverr_4095`` and ``test-top-ckpt_budget_preempt`` (budget at the ports and ``CKPT_CYCLES``, known issues until the resume job is built).
+     - ``test-top-ckpt_slverr_4095`` (1,717 cycles) and ``test-top-ckpt_budget_preempt`` (1,077 cycles) measure the budget at the ports and read ``CKPT_CYCLES``. Every checkpoint plan checks the arrived counts against the input totals. ``test-ckpt`` writes both tables at one beat per cycle, and ``test-read`` checks the arrived-count pulses that feed them.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major

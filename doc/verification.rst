@@ -86,29 +86,7 @@ Test plan
    * - Run formation (R2, R8)
      - ``test-run-former``, ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``
    * - Run-formation preempt and resume from a tile boundary (S2)
-     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, failing at the resume until the resume job is built, and the planned cases below
-
-The resume tests, and the run-formation cases still to come, are listed
-below, and the reference model generates their cases with
-``make cases-future``.
-   * - Double-bit flips in the committed-count and arrived-count tables
-     - Not written yet. The count-table RAM paths are in ``doc/checkpoint.rst``.
-   * - Run formation (R2, R8, S2)
-     - Not built, so not tested. The planned cases are below.
-
-The resume job and the run former are not built yet. Their tests are planned
-as follows, and the reference model generates their cases with
-``make cases-future``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Planned case
-     - Checks
-   * - Run formation of exactly one tile, of 32 tiles, and with a short last tile (R2, R8)
-     - The job completes with its run table, and the rate over 32 tiles is measured
-   * - A 32-tile run-formation job preempted after five tiles and 3,000 entries of the sixth (S2)
-     - The resume restarts at the tile-5 boundary and the output is identical
+     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, which fail at the resume because run-formation resume and the tile-boundary checkpoint are not built (known issues)
 
 Reference model
 ---------------
@@ -1371,25 +1349,28 @@ predictor bound what cells 5 to 7 can sustain in this pattern.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists 41 deliberate test bugs: one-line faults in
+``dv/mutants/table.tsv`` lists 40 deliberate test bugs: one-line faults in
 the RTL, each with its old text, new text and the test that must catch it.
 They are never switches in the product. ``scripts/mutants.py draw`` drew 30
 lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
-paths, and picked each fault from a fixed operator list. Row M21 left the
-table when the job engine split removed its line. Rows M31 to M36 were drawn
-for ``rtl/runform`` and rows M37 to M42 for ``rtl/ckpt``, three per class.
-The ``lt-to-le`` row of the drain stage's lane-write loop in
-``rtl/ckpt/ibs_ckpt.sv`` survives ``test-ckpt``. The loop then runs one pass
-for lane 16, whose writes fall outside the 16-lane registers. ``make prove-ckpt-lane-loop`` checks the
+paths, and picked each fault from a fixed operator list. Later draws added
+rows for ``rtl/runform``, ``rtl/tree`` and ``rtl/ckpt``. Rows whose line was
+removed, or that no longer built, left the table, as its rules say.
+
+The row of the lane-write loop in ``rtl/ckpt/ibs_ckpt.sv`` (M43, ``lt-to-le``)
+survives ``test-ckpt``. The loop then runs one pass for lane 16, whose writes
+fall outside the 16-lane registers. ``make prove-ckpt-lane-loop`` checks the
 mutant against the product with eqy (``dv/mutants/ckpt_lane_loop.eqy``). It
 blackboxes the count tables, the commit queue, the SECDED coders and the beat
 FIFO, which are the same in both designs, and proves every one of the 5,722
 partitions of the remaining logic equal (``sat`` strategy of depth 5, with
 ``sby`` as the fallback). The target fails unless eqy reports the designs
-equivalent. It passed in about 4.5 minutes with ``JOBS=4``, and the row's
-waiver column names it. As a check of the setup, the same run on a copy
-whose loop stops one lane short (``lane < LANES - 1``) reported the
-``commit_we`` and ``committed_waddr`` partitions not equivalent.
+equivalent. As a check of the setup, the same run on a copy whose loop stops
+one lane short (``lane < LANES - 1``) reported the ``commit_we`` and
+``committed_waddr`` partitions not equivalent. ``dv/mutants/proofs.tsv`` names
+the proof, and ``make mutants`` runs it for the surviving row and counts the
+row as proved, not waived. The two waived rows are M03 and M28.
+
 ``make mutants``
 applies each row to a copy of the tree under ``build/mutants/`` and runs its
 test there. A row counts as killed only when its test fails, which includes

@@ -29,19 +29,20 @@ fetched from SECDED-protected staging as each key leaves the root.
   integers, IEEE 754 binary32 and binary64 (with -0.0 equal to +0.0 and NaN last), and byte
   strings, each ascending or descending with an optional null bit.
 - Submission, completion and error-log rings in memory, a doorbell and a level interrupt.
-- SECDED on staging payload and key slots, parity on tree FIFOs.
+- SECDED on staging payload and key slots, the read scheduler's fetch state, the integrity
+  checker's last-key table, the commit queue and both checkpoint count tables. Parity on tree
+  FIFOs and on the leaf cell's per-run tables.
 - Input order, output order, entry counts and an order-independent CRC-64 checksum checked
-  end to end.
+  end to end. Every error record names the unit, the run and the entry offset within the run.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
+- Checkpoints: after an abort, a preempt or a fatal fault the block drains, writes the
+  committed and arrived counts of every run with the totals and the last committed pair, and
+  a resume job checks the checkpoint and continues the merge from it with output identical to
+  an uninterrupted run (`doc/checkpoint.rst`).
 - Run formation: unsorted input is sorted in groups of 16 by a pipelined sorting network
   and merged by the tree in local mode into runs of 8,192 entries, followed by the run table
-  for the next merge pass (`doc/run_former.rst`).
-- A checkpoint of committed and arrived counts per run, written after an abort, a preempt or
-  a fatal fault.
-
-A resume job loads a checkpoint, checks it and continues the merge from the
-committed counts (`doc/checkpoint.rst`). Run-formation resume is not built and
-completes with `UNSUPPORTED`.
+  for the next merge pass (`doc/run_former.rst`). A stopped run-formation job cannot be
+  resumed yet (see the known issues).
 
 ## Layout
 
@@ -55,8 +56,8 @@ completes with `UNSUPPORTED`.
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys and
-Python 3 with NumPy. The test command is
+You need Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys,
+eqy and Python 3 with NumPy. The test command is
 
 ```
 make lint test elab
@@ -65,56 +66,67 @@ make lint test elab
 and `.ci/run` runs it together with `make mutants`. `make elab` checks the
 layout build (`LEVELS` 8) and the product build (`LEVELS` 12, also `make
 elab-full` alone) for latches, loops and undriven or multiply driven nets. The
-product build took 344 seconds in `make elab-full` on a loaded 8-core
-machine, once the leaf cell had moved its per-run tables into RAM wrappers. `make formal` runs the
-SymbiYosys proofs (bounded, each stating its depth), also outside CI.
-`make synth` and `make pnr` run the ASAP7 flow (`doc/implementation.rst`).
+product build took 344 seconds in `make elab-full` on a loaded 8-core machine.
+`make mutants` applies each mutant row of the units in CI to a copy and runs
+its test, and a surviving row listed in `dv/mutants/proofs.tsv` must pass its
+eqy equivalence proof instead. `make formal` runs the SymbiYosys proofs
+(bounded, each stating its depth), outside CI. `make synth` and `make pnr` run
+the ASAP7 flow (`doc/implementation.rst`).
 
 ## Results
 
 Every figure below comes from `make test` (the target that prints it is
 named) on the product build with `LEVELS` 12, a memory model of 500-cycle read
-latency and full bandwidth.
+latency and full bandwidth. The steady-state window of a merge is the middle
+80% of its output beats, as `doc/interface.rst` defines it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate, 4,096 runs, 64-byte entries, 253,952 entries, whole output | 0.99 entries/cycle | 0.923 (missed) | `make test` (`test-top-perf-64b`) |
-| Same run, middle 80% of the output | no target | 0.963 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, 4,096 runs, 64-byte entries | 24,000 cycles | 23,013 | `make test` (`test-top-perf-64b`) |
-| Merge rate, 16-byte entries, whole output | 0.99 entries/cycle | 0.924 (missed) | `make test` (`test-top-perf-16b`) |
+| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.963 (missed) | `make test` (`test-top-perf-64b`) |
+| Same run, whole output | no target | 0.923 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, same run | 24,000 cycles | 23,013 | `make test` (`test-top-perf-64b`) |
+| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.964 (missed) | `make test` (`test-top-perf-16b`) |
+| AR handshake to the next AR of the same ID, mean, 64-byte run | no target (512 cycles budgeted) | 537 cycles | `make test` (`test-top-perf-64b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
-| Run formation over 32 tiles, 16-byte entries | 0.85 entries/cycle | 0.528 (missed) | `make test` (`test-top-runform-32tiles`) |
-| Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-64b`) |
-| Same with 16-byte entries | 0.85 entries/cycle | not built | `make test` (`test-top-rf-perf-16b`) |
-| Fatal error to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
-| Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis did not finish | `make synth`, `make pnr` |
+| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9907 to 0.9932 | `make test` (`test-read`) |
+| Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | 0.638 (missed) | `make test` (`test-top-rf-perf-64b`) |
+| Same with 16-byte entries | 0.85 entries/cycle | 0.637 (missed) | `make test` (`test-top-rf-perf-16b`) |
+| Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
+| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,077 | `make test` (`test-top-ckpt_budget_preempt`) |
+| Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
-`make test` runs 91 targets. The targets that fail are listed in
-`dv/known_issues.txt` and do not fail the run.
+The targets of `make test` that fail are listed in `dv/known_issues.txt` with
+their reasons, and they do not fail the run.
 
 ## Known issues
 
-- The merge rate at 4,096 runs is about 0.92 over the whole output and 0.96
-  in steady state, against 0.99 (`test-top-perf-64b`, `test-top-perf-16b`).
-- With every key under one deep channel, cells 5 to 7 of the tree fall short
-  of one entry per cycle (`test-tree-deep`). Cells 6 and 7 are capped by the
-  depth-2 FIFOs below the boundary.
-- Run formation over 32 tiles reaches 0.528 entries per cycle against 0.85
-  (`test-top-runform-32tiles`). In local mode the root waits for a head from
-  both tree halves, so tile formation and merge do not overlap.
-- Run-formation resume is not built, and such a resume completes with
-  `UNSUPPORTED`. A stopped run-formation job writes a merge-style checkpoint,
-  not the tile-boundary checkpoint that its resume needs.
-- The coverage and formal targets are not in CI yet, the product-size
-  elaboration has not finished, and the whole-block synthesis and layout
-  sign-off have not been run to completion.
-- The merge tree keeps its per-run and per-channel tables in flops, and the
-  leaf cell selects from them with a 4,096-way mux in one cycle, which is too
-  deep for 450 MHz. These tables also keep whole-block synthesis from
-  finishing (`make synth`, `make pnr`). The rest of the block at full size
-  was timed with the tree as black boxes. Before placement, the checksum sums
-  of the write manager fail by 1.1 ns, and staging macro inputs fail behind
-  unbuffered high-fanout nets (`doc/implementation.rst`).
+- The merge rate at 4,096 runs is 0.963 in the steady-state window against
+  0.99 (`test-top-perf-64b`, `test-top-perf-16b`). The idle-cycle breakdown of
+  `dv/checkers/ibs_perf_chk.sv` puts most lost cycles on leaves whose refill
+  was requested only once they ran empty, because a staging half is released
+  only after its last entry has been output. Reaching 0.99 needs earlier
+  refills or more staging per run, an architecture change (review row P1).
+- With every key under one deep channel, cells 6 and 7 of the tree reach 0.711
+  and 0.373 entries per cycle against the specification's bound less 0.01
+  (0.79 and 0.39) (`test-tree-deep`). Because that test fails, the tree's
+  mutant rows are not in CI.
+- Run formation over 32 tiles reaches 0.638 entries per cycle against 0.85
+  (`test-top-rf-perf-64b`, `test-top-rf-perf-16b`, `test-top-runform-32tiles`).
+  Output, run table and records are correct. The cause is not found yet.
+- A stopped run-formation job writes a merge-style checkpoint rather than the
+  tile-boundary checkpoint, and run-formation resume is not built, so a resume
+  of a run-formation job fails with `CKPT_BAD` (`test-top-rf_preempt_mid`,
+  `_boundary`, `test-top-rf_slverr_x3`, `test-top-rf_stage_ecc2`).
+- The store tables of cells 9 to 11 and the channel tables of cells 10 to 12
+  of the tree are still flops read through a wide select in one cycle. They
+  keep whole-block synthesis from finishing, so there is no whole-block
+  timing. The rest of the block, timed at full size with the tree as black
+  boxes before placement, fails in the write manager's checksum sums (by 1.1
+  ns) and at staging macro inputs behind unbuffered high-fanout nets
+  (`doc/implementation.rst`). No layout run reached the end of the flow.
+- The coverage and formal targets are not in CI yet, and CI takes far longer
+  than the ten minutes it aims at (the performance and 32-tile cases alone
+  simulate over two million cycles).
