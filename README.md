@@ -98,8 +98,9 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,077 | `make test` (`test-top-ckpt_budget_preempt`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
-The targets of `make test` that fail are listed in `dv/known_issues.txt` with
-their reasons, and they do not fail the run.
+`make test` runs 93 targets. In the last `.ci/run`, 83 passed and the 10 that
+failed are the ones listed in `dv/known_issues.txt` with their reasons, which
+do not fail the run. That `.ci/run` took 35 minutes on 8 cores.
 
 ## Known issues
 
@@ -117,9 +118,10 @@ their reasons, and they do not fail the run.
   (`test-top-rf-perf-64b`, `test-top-rf-perf-16b`, `test-top-runform-32tiles`).
   Output, run table and records are correct. The cause is not found yet.
 - A stopped run-formation job writes a merge-style checkpoint rather than the
-  tile-boundary checkpoint, and run-formation resume is not built, so a resume
-  of a run-formation job fails with `CKPT_BAD` (`test-top-rf_preempt_mid`,
-  `_boundary`, `test-top-rf_slverr_x3`, `test-top-rf_stage_ecc2`).
+  tile-boundary checkpoint, and run-formation resume is not built, so the
+  resume of a run-formation job fails (with `CKPT_BAD` in the preempt cases)
+  and its output is incomplete (`test-top-rf_preempt_mid`, `_boundary`,
+  `test-top-rf_slverr_x3`, `test-top-rf_stage_ecc2`).
 - The store tables of cells 9 to 11 and the channel tables of cells 10 to 12
   of the tree are still flops read through a wide select in one cycle. They
   keep whole-block synthesis from finishing, so there is no whole-block
@@ -127,6 +129,6 @@ their reasons, and they do not fail the run.
   boxes before placement, fails in the write manager's checksum sums (by 1.1
   ns) and at staging macro inputs behind unbuffered high-fanout nets
   (`doc/implementation.rst`). No layout run reached the end of the flow.
-- The coverage and formal targets are not in CI yet, and CI takes far longer
-  than the ten minutes it aims at (the performance and 32-tile cases alone
-  simulate over two million cycles).
+- The coverage and formal targets are not in CI yet, and CI takes 35 minutes
+  against the ten it aims at (the performance and 32-tile cases alone simulate
+  over two million cycles).
