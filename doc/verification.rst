@@ -841,84 +841,17 @@ case targets, which all use seed 1.
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-The full set of top-level targets was run with ``make -j8 -k`` on the product
-build (``LEVELS`` 12). Of 31 targets, 26 passed. The five failures below are
-differences between the design and the case files.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Seen
-   * - ``test-top-perf-64b``
-     - Output and records correct. Rate 0.912 entries per cycle (target 0.99), first write after 136,539 cycles (target 24,000). About 17 read bursts are outstanding during the first 120,000 cycles.
-   * - ``test-top-perf-16b``
-     - Output and records correct. Rate 0.914 entries per cycle, first write after 136,535 cycles.
-   * - ``test-top-rd_noresp``
-     - The job after the timed-out job also ends with ``RD_TIMEOUT`` (``RD_TIMEOUT`` counter 2, expected 1).
-   * - ``test-top-bad_desc``
-     - Jobs 22 and 23 (null fields set without ``null_en``) run as good merges, and the case expects ``DESC_BAD``. The descriptor rules in the interface specification do not name this condition, so the specification must decide which side is fixed.
-   * - ``test-top-reset-first``
-     - With seed 7 the first job ends with ``RD_TIMEOUT`` on a control read, with ``TIMEOUT`` at its reset value. The same case passes with seeds 1 and 5 and fails with seed 4, so the fault depends on the initial RAM or register contents.
-
-A later run covered the 27 case targets in ``dv/tests/cases/`` other than the
-checkpoint plans, and the two reset targets, on branch ``vckpt`` at commit
-``ec3315a`` (main at ``ee33554`` merged, no checkpoint manager). 22 passed,
-``test-top-bad_desc`` and ``test-top-reset-first`` among them. The seven
-failed-merge cases (``ctrl_read_faults``, ``decerr_run``, ``rd_noresp``,
-``slverr_last_4095_x3``, ``unsorted_run``, ``wr_bresp_err``, ``wr_nob``)
-failed only on record flag [0], because they now expect the checkpoint that a
-failed merge writes. The performance targets were not run again.
-
-The 13 checkpoint plans (``test-top-ckpt_*``, before ``ckpt_table_ecc``) and the four model resume
-cases (``test-top-resume_*``) were run with ``make -j2 -k``
-on the product build of main at commit ``c400515``, which has no checkpoint
-manager and no resume job. Every plan fails at its first job and is listed in
-``dv/known_issues.txt``. What each first job showed is below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Seen in job 0
-   * - ``test-top-ckpt_points_a`` to ``_d``, ``_edges``, ``_bad``, ``_corrupt_chunk``, ``_codes_resumed``
-     - The planned abort or preempt is recorded with the right status, unit 1 and code, but record flag [0] is 0 and no checkpoint is written, so no resume can follow
-   * - ``test-top-ckpt_model_start``
-     - The resume of the model's checkpoint completes with ``UNSUPPORTED``. The bench's checkpoint checks passed on that checkpoint with 0 errors, and reported every field of a copy with four planted faults.
-   * - ``test-top-ckpt_slverr_4095``
-     - ``RD_SLVERR`` with run 4095 and offset 196 as expected, no checkpoint. 631 cycles at the ports from the last response to the record's B, ``CKPT_CYCLES`` 0.
-   * - ``test-top-ckpt_budget_preempt``
-     - Preempt with 128 output bursts (2,048 entries) held, record ``out_count`` 2,048, no checkpoint. 77 cycles at the ports, ``CKPT_CYCLES`` 0.
-   * - ``test-top-ckpt_pay_ecc``
-     - ``PAY_ECC`` with unit 3 and run 10, but offset 20 where the flipped entry is 21 (chunk 5, slot 1). No checkpoint.
-   * - ``test-top-ckpt_reset_write``
-     - No checkpoint write comes, so the planned reset never fires and the preempted job completes
-   * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
-     - Every resume descriptor completes with ``UNSUPPORTED``
-
-The budget figures above cover records only, because no checkpoint is
-written. They are not results against the 4,096-cycle target.
-
-All 14 checkpoint targets and ``test-top-decerr_run`` were also run on a
-build of branch ``ckpt`` at ``b03ac03``, which has the checkpoint manager but
-no resume job, with this bench and these cases copied over it.
-``test-top-ckpt_reset_write`` and ``test-top-decerr_run`` passed. The others
-fail at the first resume (``UNSUPPORTED``) and show the checkpoint faults
-below, each reported to the checkpoint manager's designer.
-With the resume job in the build, every checkpoint plan and model resume
-case below was run on the product build with seed 1 and passes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Targets
-     - Result
-   * - ``test-top-ckpt_points_a`` to ``_d``, ``_edges``, ``_bad``, ``_model_start``, ``_codes_resumed``, ``_corrupt_chunk``, ``_budget_preempt``, ``_reset_write``, ``_slverr_4095``, ``_pay_ecc``, ``_table_ecc``
-     - Pass
-   * - ``test-top-resume_fill``, ``_mid``, ``_final``, ``_ckpt_bad``
-     - Pass
-   * - ``test-top-ctrl_read_faults``, ``decerr_run``, ``rd_noresp``, ``slverr_last_4095_x3``, ``unsorted_run``, ``wr_bresp_err``, ``wr_nob``
-     - Pass
+The last ``.ci/run`` ran every target of ``make test`` on the product build
+(``LEVELS`` 12) with seed 1, the reset targets with their own seeds. Of 93
+targets, 83 passed, among them every checkpoint plan (``test-top-ckpt_*``),
+every model resume case (``test-top-resume_*``), the seven failed-merge cases
+and every single-job run-formation case. The 10 that failed are the ones in
+``dv/known_issues.txt``: the merge-rate and run-formation rate targets, the
+deep-channel tree test, and the four run-formation cases that resume from a
+checkpoint. The checkpoint budget figures of that run are 1,717 cycles at the
+ports (``CKPT_CYCLES`` 1,719) for ``test-top-ckpt_slverr_4095`` and 1,077
+cycles (``CKPT_CYCLES`` 1,079) for ``test-top-ckpt_budget_preempt``, against
+4,096.
 
 Run-formation and read-port cases
 ---------------------------------
