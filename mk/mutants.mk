@@ -17,12 +17,8 @@ EQY_LANE_LOOP := $(BUILD)/eqy/ckpt_lane_loop
 prove-ckpt-lane-loop:
 	@echo "== eqy, ckpt lane-write loop run once past the last lane"
 	@rm -rf $(EQY_LANE_LOOP) && mkdir -p $(EQY_LANE_LOOP)
-	@line=$$(awk -F'\t' '$$2 == "rtl/ckpt/ibs_ckpt.sv" && $$5 == "lt-to-le" \
-	  && $$6 == "for (int lane = 0; lane < LANES; lane++) begin" {print $$3; exit}' dv/mutants/table.tsv); \
-	  test -n "$$line" || { echo "FAIL prove-ckpt-lane-loop: lane-loop row missing"; exit 1; }; \
-	  sed "$${line}s/lane < LANES;/lane <= LANES;/" rtl/ckpt/ibs_ckpt.sv > $(EQY_LANE_LOOP)/ibs_ckpt.sv; \
-	  ! cmp -s rtl/ckpt/ibs_ckpt.sv $(EQY_LANE_LOOP)/ibs_ckpt.sv \
-	  || { echo "FAIL prove-ckpt-lane-loop: mutant did not apply"; exit 1; }
+	@$(PYTHON) scripts/mutants.py apply M43 $(EQY_LANE_LOOP)/ibs_ckpt.sv \
+	  || { echo "FAIL prove-ckpt-lane-loop: row M43 does not apply"; exit 1; }
 	@TMPDIR=/tmp $(EQY) -j $(JOBS) -f dv/mutants/ckpt_lane_loop.eqy -d $(EQY_LANE_LOOP)/work > $(EQY_LANE_LOOP)/eqy.log 2>&1 \
 	  && grep -q "Successfully proved designs equivalent" $(EQY_LANE_LOOP)/eqy.log \
 	  && echo "PASS prove-ckpt-lane-loop" \

@@ -135,6 +135,19 @@ def draw(args):
     print(f"table holds {len(rows)} mutants")
 
 
+def mutate(row, target):
+    """Write the row's file with its line replaced to target; False if the line is gone."""
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.parent.mkdir(parents=True, exist_ok=True)
+    target.write_text("".join(lines))
+    return True
+
+
 def run_one(row):
     work = ROOT / "build/mutants" / row["id"]
     if work.exists():
@@ -148,14 +161,8 @@ def run_one(row):
             target = work / name
             target.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(source, target)
-    path = work / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not mutate(row, work / row["file"]):
         return row["id"], "line-gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
     build = subprocess.run(
         ["slang", "-q", "-f", "rtl/ibs.f", "--top", "ibs_top"],
         cwd=work,
@@ -253,7 +260,16 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
+    apply_parser = sub.add_parser("apply")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("target")
     args = parser.parse_args()
+    if args.command == "apply":
+        rows = {row["id"]: row for row in csv.DictReader(TABLE.open(), delimiter="\t")}
+        if not mutate(rows[args.id], pathlib.Path(args.target)):
+            print(f"{args.id} line-gone")
+            return 1
+        return 0
     if args.command == "draw":
         draw(args)
         return 0
