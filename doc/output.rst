@@ -292,6 +292,64 @@ runs without a stop, ``wr_idle`` also waits for ``out_done``.
 Faults of record bursts go only to ``rec.err`` and the counters, because the
 job engine owns the outcome of a record write.
 
+Planting faults
+---------------
+
+A testbench can plant a fault for each code of the output side by changing
+one word in the memory array of a RAM model (``g_model.mem``), which exists in
+every simulation build. The paths are relative to the ``ibs_top`` instance.
+Change the word right after the clock edge at which the RAM writes it (``we``
+high with the chosen ``waddr``) and before the next edge. Both line FIFOs
+read a word at the earliest one edge after it is written, so the change is
+always seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Memory word
+     - Change
+   * - ``ORDER_ECC``
+     - ``u_integrity.u_in.u_last.g_model.mem[r]``
+     - flip any two of the 141 bits of run r
+   * - ``OUT_ORDER``
+     - ``u_out_asm.u_fifo.u_ram.g_model.mem[a]``
+     - set the key bytes of the line's first entry to all ones
+   * - ``COUNT``
+     - ``u_integrity.u_fifo.u_ram.g_model.mem[a]``
+     - lower the 3-bit ``count`` field (bits 368 to 370) of a line with ``count`` of at least 1
+   * - ``CHECKSUM``
+     - ``u_integrity.u_fifo.u_ram.g_model.mem[a]``
+     - flip one bit of the 64-bit ``sum`` field (bits 304 to 367)
+
+**ORDER_ECC.** The table word of run r is read by the run's next pop. Flip the
+bits after ``job.start`` and before the run's first pop, when the table holds
+the swept zero word. In a resumed job, choose a run with ``committed[r]`` = 0,
+or flip after the table write of the run's seed, because a seed that is still
+queued is used in place of the table word. Once a run has popped, a pop that
+follows the previous pop of its run by one cycle takes the forwarded key and
+the next pop rewrites the word, so a flip between pops can be missed. The
+checker reports ``ORDER_ECC`` with run r and the entry offset of the pop.
+
+**OUT_ORDER.** A word of the assembler FIFO holds the line data in bits 371 to
+882, so byte k of the line is bits ``371 + 8k`` to ``371 + 8k + 7``. Entry i
+of a line starts at byte ``16i``, ``32i`` or 0 for 16-, 32- and 64-byte
+entries. With an ascending unsigned key column, an all-ones key sorts after
+every other key, so the next entry (in the same line or in the next line) is
+below it unless its key is also all ones. The checker reports ``OUT_ORDER``
+with that next entry's run and offset. The changed data also alters the
+checksum, but the job ends on the order fault first.
+
+**COUNT and CHECKSUM.** A word of the checker's output FIFO is 947 bits and
+holds the line after its sum and key have been formed, so the write manager
+adds the changed field into ``out_count`` or ``out_sum`` while the order and
+checksum checks have already passed. The job engine reports ``COUNT`` or
+``CHECKSUM`` at the end of the job. Use a line without ``eos`` (bit 1 clear).
+
+**IN_ORDER** needs no planted fault. An input run in memory that is not
+sorted reports it with the run and the offset of the first entry below its
+predecessor.
+
 Limits
 ------
 

@@ -210,20 +210,42 @@ last-key table is cleared by a sweep of the same length from the same events,
 and relies on ``stg_idle`` to keep the next job from starting before its
 sweep ends.
 
-Planting a payload fault
-------------------------
+Planting faults
+---------------
 
-A testbench can plant an uncorrectable error in a staging payload slot in the
-middle of a job by flipping two bits of one 137-bit quarter of the stored
-word. The stored words are the array ``mem`` of each bank's RAM model,
-``u_staging.u_pay.g_bank[b].u_ram.g_model.mem[a]``, where ``b`` and ``a``
-follow from the run, half and word by the bank table above. Quarter q holds
-data bits ``137 x q`` to ``137 x q + 127``. Flip the bits after the beat has
-been written (the bank queue drains within a few cycles of the beat) and
-before the entry is read, and the read of the entry that owns the quarter
-(see the table of quarters above) returns ``rsp_err`` and reports ``PAY_ECC``. The model exists in every simulation
-build, because only the layout build (``IBS_ASAP7``) maps the banks to
-macros. ``test-staging`` plants its payload faults this way.
+A testbench can plant an uncorrectable error in a staging word by flipping two
+bits of one codeword in the memory array of a RAM model. The models exist in
+every simulation build, because only the layout build (``IBS_ASAP7``) maps the
+banks to macros. The paths below are relative to the ``ibs_top`` instance.
+Flip the bits right after the clock edge at which the RAM writes the word
+(``we`` high with the chosen address) and before the next edge. Every read at
+a later edge returns the damaged word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Memory word
+     - Bits to flip
+   * - ``PAY_ECC`` (staging)
+     - ``u_staging.u_pay.g_bank[b].u_ram.g_model.mem[a]``
+     - two data bits of quarter q, inside bits ``137 x q`` to ``137 x q + 127``
+   * - ``KEY_ECC`` (merge tree)
+     - ``u_staging.u_keys.g_par[p].g_pos[q].u_ram.g_model.mem[a]``
+     - any two of the 141 bits
+
+For ``PAY_ECC``, ``b`` and ``a`` follow from the run, half and word by the
+payload bank table, and the bank queue writes the word within a few cycles of
+its beat. The read of the entry that owns the quarter (see the table of
+quarters) returns ``rsp_err``, and staging reports ``PAY_ECC`` with that
+entry's run and offset. ``test-staging`` plants its payload faults this way.
+
+For ``KEY_ECC``, ``p`` is ``run[0]``, ``q`` is the key position
+``4 x half + slot`` and ``a`` is ``run[LEVELS-1:1]``. The keys of a beat are
+written ``KEYNORM_LAT`` cycles after the beat is accepted and can be read one
+cycle later, so the flip must follow the write closely. Choose a slot that
+holds an entry of the run, because only those are read. The merge tree
+decodes the codeword and reports ``KEY_ECC``.
 
 Key normalizer
 --------------
