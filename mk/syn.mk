@@ -7,6 +7,7 @@ SYN_LEVELS ?= 12
 SYN_TOP ?= ibs_top
 SYN_PARAMS ?= LEVELS $(SYN_LEVELS)
 SYN_BLACKBOXES ?=
+SYN_EXTRA ?=
 SYN_DIR = $(SYN_BUILD)/synth$(if $(filter ibs_top,$(SYN_TOP)),,-$(SYN_TOP))
 PNR_LEVELS ?= 8
 PNR_TARGET ?= finish
@@ -23,6 +24,8 @@ define syn_snapshot
 	@rm -rf $(1)/src
 	@mkdir -p $(1)/src
 	@cp -r rtl $(1)/src/
+	@mkdir -p $(1)/src/extra
+	$(if $(SYN_EXTRA),@cp $(SYN_EXTRA) $(1)/src/extra/)
 endef
 
 .PHONY: synth pnr
@@ -31,7 +34,8 @@ synth:
 	$(call syn_snapshot,$(SYN_DIR))
 	@echo "== yosys synthesis of $(SYN_TOP) ($(SYN_PARAMS))"
 	cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
-	  IBS_TOP=$(SYN_TOP) IBS_PARAMS="$(SYN_PARAMS)" IBS_BLACKBOXES="$(SYN_BLACKBOXES)" synth
+	  IBS_TOP=$(SYN_TOP) IBS_PARAMS="$(SYN_PARAMS)" IBS_BLACKBOXES="$(SYN_BLACKBOXES)" \
+	  IBS_EXTRA="$(notdir $(SYN_EXTRA))" synth
 	@cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
 	  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' >libs.txt
 	@echo "== OpenSTA at the WC corner"
