@@ -311,7 +311,7 @@ always seen.
      - Change
    * - ``ORDER_ECC``
      - ``u_integrity.u_in.u_last.g_model.mem[r]``
-     - flip any two of the 141 bits of run r
+     - flip two of the key bits 0 to 131 of run r
    * - ``OUT_ORDER``
      - ``u_out_asm.u_fifo.u_ram.g_model.mem[a]``
      - set the key bytes of the line's first entry to all ones

@@ -232,7 +232,10 @@ a later edge returns the damaged word.
      - two data bits of quarter q, inside bits ``137 x q`` to ``137 x q + 127``
    * - ``KEY_ECC`` (merge tree)
      - ``u_staging.u_keys.g_par[p].g_pos[q].u_ram.g_model.mem[a]``
-     - any two of the 141 bits
+     - two of the data bits 0 to 131
+
+Every SECDED codeword holds its data in the low bits, the Hamming bits above
+them and the overall parity bit at the top.
 
 For ``PAY_ECC``, ``b`` and ``a`` follow from the run, half and word by the
 payload bank table, and the bank queue writes the word within a few cycles of
