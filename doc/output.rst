@@ -186,8 +186,29 @@ seed of the same run, and a queued seed takes precedence over a seed written
 in the read cycle, so the last seed sent for a run is the one its first pop
 sees. ``seed.ready`` is high while the queue holds fewer than three
 seeds, which leaves room for the five seeds that can be on their way from
-staging's normalizer. Staging sends each seed before the run's first chunk
-becomes visible, so the seed always arrives before the run's first pop.
+staging's normalizer.
+
+A seed must reach the checker no later than the cycle of its run's first pop.
+The queue search in the cycle after the pop sees a seed registered in that
+cycle, and a later seed would be written over the pop's key. The RTL keeps
+every seed inside this bound, because each step of the seed's path has a
+fixed latency:
+
+#. The read scheduler transfers the seed beat no later than the last beat of
+   the run's first chunk and sends that chunk's event no earlier, as the
+   beat interface requires.
+#. Staging takes the seed beat only while ``seed.ready`` is high and drives
+   ``seed.valid`` exactly ``KEYNORM_LAT`` cycles later, without any stall.
+#. Staging forwards the chunk event to ``keys.avail`` exactly
+   ``KEYNORM_LAT + 1`` cycles later, one cycle after the seed.
+#. The leaf cell can pop a key of the run only after ``avail`` has
+   announced it, so the seed reaches the checker at least one cycle before
+   the earliest possible first pop.
+
+``ibs_staging_chk`` asserts the fixed latencies of steps 2 and 3.
+``ibs_integrity_chk`` asserts the bound itself: it marks every run that has
+popped in the job and fails on a seed for a marked run, so any top-level
+test with a resumed job checks the whole path.
 
 When both checks fault in the same cycle, only the input-order fault is
 reported on ``err``. Both events still pulse.
@@ -354,10 +375,15 @@ Limits
 ------
 
 A seed that reached the checker after the first pop of its run would be
-written over that pop's key. Staging and the read scheduler rule this out by
-sending the seed before the run's first chunk becomes visible, and no checker
-asserts it. The end-of-job count and checksum compare is made by the job
-engine from ``out_count`` and ``out_sum``.
+written over that pop's key and would not be compared with it. The checker
+itself does not detect this case. It relies on the bound above, which only
+the bound checker asserts. The end-of-job count and checksum compare is made
+by the job engine from ``out_count`` and ``out_sum``.
+
+The checksum is formed before the checker's output FIFO, and neither that
+FIFO nor the write manager's data FIFO carries a code. A bit flip in either
+memory therefore reaches the output unnoticed, except in the ``sum`` or
+``count`` fields, which the end-of-job compare catches.
 
 Verification
 ------------
@@ -378,7 +404,7 @@ AXI subordinate.
    * - ``test-out-asm``
      - Random entries of every size with a tree latency of 2 to 12 cycles, lane selection, line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, entry offsets from the payload responses, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink
    * - ``test-integrity``
-     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset), the table cleared between jobs
+     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset), the table cleared between jobs
    * - ``test-write-mgr``
      - W rate with a ready subordinate, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B reordering between AWIDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, records after a stop, reset in mid-traffic and transfers in the first cycle after reset
 

@@ -86,13 +86,19 @@ module ibs_out_asm_chk #(
 endmodule
 
 module ibs_integrity_chk #(
-    parameter int unsigned LINE_W = 1
+    parameter int unsigned LINE_W = 1,
+    parameter int unsigned LEVELS = 12
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
     input logic start,
     input logic sweeping,
+    input logic check,
+    input logic pop_valid,
+    input logic [LEVELS-1:0] pop_run,
+    input logic seed_valid,
+    input logic [LEVELS-1:0] seed_run,
     input logic seed_push,
     input logic seed_full,
     input logic out_valid,
@@ -140,6 +146,22 @@ module ibs_integrity_chk #(
 
   // Seed ready leaves room for every seed in flight
   assert property (@(posedge clk) disable iff (!rst_n || flush) seed_push |-> !seed_full);
+
+  // Mark the runs that have popped in this job
+  logic [2**LEVELS-1:0] popped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      popped <= '0;
+    end else if (pop_valid) begin
+      popped[pop_run] <= 1'b1;
+    end
+  end
+
+  // A seed arrives no later than the first pop of its run. The queue search in the cycle after
+  // the pop covers a seed in the pop's own cycle, and nothing later.
+  assert property (@(posedge clk) disable iff (!rst_n || flush || start)
+      seed_valid && check |-> !popped[seed_run]);
 endmodule
 
 module ibs_write_mgr_chk (
@@ -253,11 +275,17 @@ bind ibs_out_asm ibs_out_asm_chk #(
 );
 
 bind ibs_integrity ibs_integrity_chk #(
-    .LINE_W($bits(head))
+    .LINE_W($bits(head)),
+    .LEVELS(LEVELS)
 ) u_integrity_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (job.flush),
+    .check          (!runform),
+    .pop_valid      (pop.valid),
+    .pop_run        (pop.run),
+    .seed_valid     (seed.valid),
+    .seed_run       (seed.run),
     .out_valid      (out.valid),
     .out_ready      (out.ready),
     .out_fields     (head),

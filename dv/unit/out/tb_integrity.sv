@@ -494,6 +494,8 @@ module tb_integrity #(
   event_t events[$];
   int queue_hits;
   int register_hits;
+  int ready_low;
+  logic seed_late;
   int want_faults;
   int want_in_order;
   err_t want_err;
@@ -536,8 +538,17 @@ module tb_integrity #(
         s.offset = base[r] - 1;
         s.bits = 0;
         // Send some seeds a few pops early, so that they wait in the checker's queue. A retried
-        // burst sends a run's seed twice, the first time possibly with bad data.
-        if ($urandom_range(3) == 0) begin
+        // burst sends a run's seed twice, the first time possibly with bad data. Late seeds
+        // come in the cycle of their run's first pop.
+        if (seed_late) begin
+          if ($urandom_range(3) == 0) begin
+            event_t stale;
+            stale = s;
+            stale.key = {1'b1, KEY_W'($urandom)} >> 1;
+            events.push_back(stale);
+          end
+          events.push_back(s);
+        end else if ($urandom_range(3) == 0) begin
           event_t stale;
           stale = s;
           stale.key = {1'b1, KEY_W'($urandom)} >> 1;
@@ -627,6 +638,9 @@ module tb_integrity #(
     if (rst_n && dut.u_in.pop_valid[0]) begin
       queue_hits += int'(dut.u_in.seed_hit != '0);
       register_hits += int'(dut.u_in.seed_in_hit);
+    end
+    if (rst_n && !dut.in_sweeping) begin
+      ready_low += int'(!seed.ready);
     end
   end
 
@@ -723,6 +737,7 @@ module tb_integrity #(
     expect_pops(opcode != OP_RUNFORM);
     queue_hits = 0;
     register_hits = 0;
+    ready_low = 0;
     start_job(opcode);
     send_events(gap);
     repeat (12) @(posedge clk);
@@ -731,6 +746,13 @@ module tb_integrity #(
     if (seeded && gap == 0 && (queue_hits == 0 || register_hits == 0)) begin
       $display("ERROR no pop found its seed still queued");
       errors++;
+    end
+    if (seed_late) begin
+      $display("  seed.ready low for %0d cycles", ready_low);
+      if (ready_low == 0 || register_hits == 0) begin
+        $display("ERROR late seeds never filled the queue or never met their pop");
+        errors++;
+      end
     end
     expect_equal("in_order events", n_in_order, want_in_order);
     expect_equal("fault reports", n_fault, want_faults);
@@ -753,6 +775,7 @@ module tb_integrity #(
     in_line.eos = 1'b0;
     pop.valid = 1'b0;
     seed.valid = 1'b0;
+    seed_late = 1'b0;
     job.seed = '0;
     seed_pair = 1'b0;
     cols = '0;
@@ -818,6 +841,13 @@ module tb_integrity #(
     pop_job("seed_ok", OP_MERGE, 60, 20, -1, 0, 1'b1, 0, 1'b1, 0);
     pop_job("seed_below_first", OP_MERGE, 60, 20, 31, 0, 1'b1, 0, 1'b1, 0);
     pop_job("seed_later", OP_MERGE, 60, 20, 7, 9, 1'b0, 30, 1'b1, 0);
+
+    $display("checking late seeds, each in the cycle of its run's first pop");
+    seed_late = 1'b1;
+    pop_job("seed_late", OP_MERGE, 200, 3, -1, 0, 1'b0, 0, 1'b1, 0);
+    pop_job("seed_late_fault", OP_MERGE, 200, 3, 77, 0, 1'b0, 0, 1'b1, 0);
+    pop_job("seed_late_gaps", OP_MERGE, 100, 5, 40, 2, 1'b1, 10, 1'b1, 0);
+    seed_late = 1'b0;
 
     $display("checking bit flips in the last-key table");
     pop_job("flip_ok", OP_MERGE, 20, 30, -1, 0, 1'b1, 10, 1'b0, 1);
