@@ -315,6 +315,36 @@ Once a fault has been reported, no further chunk is committed until the next
 ``start`` or ``flush``. A chunk issued after its predecessor has failed for
 good is not chained to it, and committing it would break the chunk order.
 
+Planting a fetch-state fault
+----------------------------
+
+A testbench can end a job with ``STATE_ECC`` by flipping two bits of a
+run's fetch-state word in the RAM model. In the top-level testbench the word
+of run ``R`` is
+
+::
+
+   tb_top.u_dut.u_read_sched.u_issue.u_state.g_model.mem[R]
+
+The word is 151 bits wide. Bits 141 to 0 hold the data fields of
+``fetch_state_t`` in declaration order from the top (``line`` in bits 141 to
+100, down to ``prev_tag`` in bits 7 to 0), bits 149 to 142 the Hamming check
+bits and bit 150 the overall parity. Any two bits can be flipped (the unit
+testbench flips bits 3 and 77). The word is written by the run's load and then rewritten by
+every request for the run three cycles after it is read. A flip made between
+that read and the write-back is lost, so flip the word right after the
+load's write. That is the first rising edge after ``job.start`` at which
+``u_issue.u_state.we`` is high with ``u_issue.u_state.waddr`` equal to
+``R``. The first request of the run (its seed-only read or its first chunk)
+then reads the bad word and the job ends with ``ERR_STATE_ECC``, unit 2, run
+``R`` and offset 0, with one ``state_uncorr`` event. An uncorrectable word is
+never written back, so every later request for the run reports it again
+until the run is loaded anew.
+
+The RAM model exists only in simulation builds, because the layout build
+(``IBS_ASAP7``) maps the word onto macros. The product has no switch for
+this fault.
+
 Stop, flush and reset
 ---------------------
 
@@ -347,8 +377,8 @@ Memories
      - Words x bits
      - Protection
    * - Fetch state
-     - ``2**LEVELS`` x 150
-     - SECDED (141 data bits)
+     - ``2**LEVELS`` x 151
+     - SECDED (142 data bits)
    * - Normal request queue
      - ``2**(LEVELS+1)`` x (``LEVELS`` + 1)
      - Parity

@@ -792,6 +792,17 @@ module tb_read;
       end_job(0);
     end
 
+    // Double flip planted at the load of a resumed run with a seed-only read.
+    // It runs last to leave the random stream of the rate passes unchanged.
+    resume_table(2);
+    mark = n_uncorr;
+    fork
+      plant_state_fault(9);
+    join_none
+    bad_job("double flip planted at the load of resumed run 9", 32, 2, 0, ERR_STATE_ECC, 9, 0);
+    if (n_uncorr == mark) fail("planted fetch-state fault not counted");
+    job.seed = '0;
+
     if (u_mem.ar_seen == 0) fail("no AR seen");
     if (errors == 0) begin
       $display("PASS tb_read seed %0d: %0d chunk events, %0d beats", seed, chunk_events, n_beat);
@@ -946,6 +957,17 @@ module tb_read;
     if (bits > 1) begin
       u_dut.u_issue.u_state.g_model.mem[run][77] = ~u_dut.u_issue.u_state.g_model.mem[run][77];
     end
+  endtask
+
+  // Flip two bits of a run's fetch state just after its load has written it,
+  // at the negative edge so the RAM write of that edge cannot undo the flip
+  task automatic plant_state_fault(int unsigned run);
+    while (!job.start) tick();
+    do tick(); while (!(u_dut.u_issue.u_state.we && u_dut.u_issue.u_state.waddr == LEVELS'(run)));
+    @(negedge clk);
+    u_dut.u_issue.u_state.g_model.mem[run][3] = ~u_dut.u_issue.u_state.g_model.mem[run][3];
+    u_dut.u_issue.u_state.g_model.mem[run][77] = ~u_dut.u_issue.u_state.g_model.mem[run][77];
+    $display("[%0d] planted a double flip in the fetch state of run %0d", cycle, run);
   endtask
 
 endmodule
