@@ -13,15 +13,23 @@ list is ``rtl/read.f``.
    * - Module
      - Contents
    * - ``ibs_read_sched``
-     - AR stage and AR queues, error and event reporting, wiring
+     - Wiring and ``rd_idle``
    * - ``ibs_read_issue``
      - Loads, refills, the urgent and normal request queues, fetch state and the issue pipeline
+   * - ``ibs_read_ar``
+     - The urgent and normal AR queues and the AR stage
    * - ``ibs_read_ids``
      - ARID pool
    * - ``ibs_read_tags``
      - Burst tags, the per-tag table and the chunk order within a run
+   * - ``ibs_read_pick``
+     - Lowest free slot of a mask, shared by the ARID pool and the burst tags
    * - ``ibs_read_beats``
-     - R beat routing, beat FIFO and per-burst sums
+     - R beat routing and the beat FIFO
+   * - ``ibs_read_sums``
+     - Per-lane CRC-64 and the per-burst partial sums
+   * - ``ibs_read_report``
+     - Fault priority, error records and counter events
    * - ``ibs_read_commit``
      - Commit, retry and zero-chunk queues, commit in chunk order, input totals
    * - ``ibs_read_timer``

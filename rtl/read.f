@@ -1,10 +1,14 @@
 rtl/read/ibs_read_pkg.sv
 rtl/read/ibs_read_queue.sv
 rtl/read/ibs_read_issue.sv
+rtl/read/ibs_read_sums.sv
 rtl/read/ibs_read_beats.sv
 rtl/read/ibs_read_ctrl.sv
+rtl/read/ibs_read_pick.sv
 rtl/read/ibs_read_ids.sv
 rtl/read/ibs_read_tags.sv
 rtl/read/ibs_read_timer.sv
 rtl/read/ibs_read_commit.sv
+rtl/read/ibs_read_ar.sv
+rtl/read/ibs_read_report.sv
 rtl/read/ibs_read_sched.sv

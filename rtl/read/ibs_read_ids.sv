@@ -33,7 +33,7 @@ module ibs_read_ids
   logic id_free;
   logic [AXI_ID_W-1:0] id_next;
   logic id_pick_valid;
-  logic [AXI_ID_W-1:0] id_pick;
+  logic [SLOT_W-1:0] id_pick;
   id_mask_t id_alloc;
   id_mask_t id_release;
 
@@ -41,21 +41,15 @@ module ibs_read_ids
   // the pick so the next one is ready when it is taken. With no candidate
   // held, an ARID returned by an RLAST handshake goes straight to the AR
   // register, so it is on the bus again in the next cycle.
-  always_comb begin
-    id_mask_t taken;
-    taken = id_busy;
-    if (id_free) begin
-      taken[SLOT_W'(id_next)] = 1'b1;
-    end
-    id_pick_valid = 1'b0;
-    id_pick = '0;
-    for (int i = ID_COUNT - 1; i >= 0; i--) begin
-      if (!taken[i]) begin
-        id_pick_valid = 1'b1;
-        id_pick = AXI_ID_W'(i);
-      end
-    end
-  end
+  ibs_read_pick #(
+      .COUNT(ID_COUNT)
+  ) u_pick (
+      .busy      (id_busy),
+      .held      (id_free),
+      .held_index(SLOT_W'(id_next)),
+      .found     (id_pick_valid),
+      .index     (id_pick)
+  );
 
   assign cand_valid = id_free || free_valid;
   assign cand = id_free ? id_next : free_id;
@@ -70,7 +64,7 @@ module ibs_read_ids
 
   always_ff @(posedge clk) begin
     if (!id_free || ar_load) begin
-      id_next <= id_pick_valid ? id_pick : free_id;
+      id_next <= id_pick_valid ? AXI_ID_W'(id_pick) : free_id;
     end
   end
 

@@ -86,32 +86,25 @@ module ibs_read_sched
   logic [INFO_CW_W-1:0] info_wdata;
 
   // AR path
-  logic arq_pop;
-  request_t arq_head;
-  logic arq_empty;
-  logic normal_pop;
-  request_t normal_head;
-  logic normal_empty;
   logic [AR_CNT_W-1:0] normal_count;
-  logic urgent_pop;
-  request_t urgent_head;
-  logic urgent_empty;
   logic [AR_CNT_W-1:0] urgent_count;
-  logic burst_urgent;
+  logic arq_empty;
   logic arq_drop;
+  logic [TAG_IDX_W-1:0] arq_tag;
+  logic burst_urgent;
   logic retry_hold;
   request_t retry_hold_req;
-  logic ar_valid_q;
-  logic [AXI_ID_W-1:0] ar_id_q;
-  request_t ar_req_q;
-  logic ar_retry_q;
-  logic ar_ctrl_q;
-  logic ar_source;
   logic ar_load;
-  logic ar_fire;
-  logic [TAG_SEL_W-1:0] ar_index;
   logic use_retry;
   logic use_ctrl;
+  logic [TAG_IDX_W-1:0] ar_load_tag;
+  logic ar_fire;
+  logic ar_valid_q;
+  logic [AXI_ID_W-1:0] ar_id_q;
+  logic [TAG_IDX_W-1:0] ar_tag_q;
+  logic ar_retry_q;
+  logic ar_ctrl_q;
+  logic [TAG_SEL_W-1:0] ar_index;
 
   // Beat pipeline
   logic accepted;
@@ -181,10 +174,8 @@ module ibs_read_sched
   logic ctrl_decerr;
   logic ctrl_idle;
 
-  // Totals, errors and events
-  err_t err_next;
+  // Errors
   logic job_failed;
-  evt_t evt_next;
 
   assign stop  = job.stop;
   assign flush = job.flush;
@@ -247,7 +238,7 @@ module ibs_read_sched
       .drop_hold         (stop && retry_hold),
       .drop_hold_tag     (retry_hold_req.tag),
       .drop_queued       (arq_drop),
-      .drop_queued_tag   (arq_head.tag),
+      .drop_queued_tag   (arq_tag),
       .drop_retry        (stop && !retry_empty),
       .drop_retry_tag    (retry_head),
       .look_tag          (hit_index),
@@ -317,88 +308,55 @@ module ibs_read_sched
       .cw  (info_wdata)
   );
 
-  // Chunk bursts wait here for an ARID and the AR channel, urgent ones first
-  assign arq_empty = urgent_empty && normal_empty;
-  assign arq_head = urgent_empty ? normal_head : urgent_head;
-  assign arq_drop = stop && !arq_empty;
-  assign urgent_pop = arq_pop && !urgent_empty;
-  assign normal_pop = arq_pop && urgent_empty;
-
-  // Unused FIFO status outputs are left open.
-  /* verilator lint_off PINCONNECTEMPTY */
-  ibs_fifo #(
-      .WIDTH($bits(request_t)),
-      .DEPTH(AR_DEPTH)
-  ) u_arq_urgent (
-      .clk  (clk),
-      .rst_n(rst_n && !flush),
-      .push (burst_valid && burst_urgent && !flush),
-      .wdata({burst_tag, burst_info.line, burst_info.len}),
-      .pop  (urgent_pop),
-      .rdata(urgent_head),
-      .full (),
-      .empty(urgent_empty),
-      .count(urgent_count)
+  // AR queues and AR stage
+  ibs_read_ar #(
+      .AR_DEPTH(AR_DEPTH)
+  ) u_ar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stop            (stop),
+      .flush           (flush),
+      .burst_valid     (burst_valid),
+      .burst_urgent    (burst_urgent),
+      .burst_tag       (burst_tag),
+      .burst_line      (burst_info.line),
+      .burst_len       (burst_info.len),
+      .retry_hold      (retry_hold),
+      .retry_hold_req  (retry_hold_req),
+      .ctrl_send       (ctrl_send),
+      .ctrl_send_retry (ctrl_send_retry),
+      .ctrl_slot       (ctrl_slot),
+      .ctrl_line       (ctrl_line),
+      .ctrl_len        (ctrl_len),
+      .id_cand_valid   (id_cand_valid),
+      .id_cand         (id_cand),
+      .normal_count    (normal_count),
+      .urgent_count    (urgent_count),
+      .queue_empty     (arq_empty),
+      .queue_drop      (arq_drop),
+      .queue_tag       (arq_tag),
+      .load            (ar_load),
+      .load_retry      (use_retry),
+      .load_ctrl       (use_ctrl),
+      .load_tag        (ar_load_tag),
+      .fire            (ar_fire),
+      .valid_q         (ar_valid_q),
+      .id_q            (ar_id_q),
+      .tag_q           (ar_tag_q),
+      .retry_q         (ar_retry_q),
+      .ctrl_q          (ar_ctrl_q),
+      .m_axi_rd_arid   (m_axi_rd_arid),
+      .m_axi_rd_araddr (m_axi_rd_araddr),
+      .m_axi_rd_arlen  (m_axi_rd_arlen),
+      .m_axi_rd_arsize (m_axi_rd_arsize),
+      .m_axi_rd_arburst(m_axi_rd_arburst),
+      .m_axi_rd_arcache(m_axi_rd_arcache),
+      .m_axi_rd_arprot (m_axi_rd_arprot),
+      .m_axi_rd_arvalid(m_axi_rd_arvalid),
+      .m_axi_rd_arready(m_axi_rd_arready)
   );
 
-  ibs_fifo #(
-      .WIDTH($bits(request_t)),
-      .DEPTH(AR_DEPTH)
-  ) u_arq_normal (
-      .clk  (clk),
-      .rst_n(rst_n && !flush),
-      .push (burst_valid && !burst_urgent && !flush),
-      .wdata({burst_tag, burst_info.line, burst_info.len}),
-      .pop  (normal_pop),
-      .rdata(normal_head),
-      .full (),
-      .empty(normal_empty),
-      .count(normal_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Retries go first, then control reads, then urgent and normal chunks
-  assign use_retry = retry_hold;
-  assign use_ctrl  = !retry_hold && ctrl_send;
-  assign ar_source = retry_hold || ctrl_send || !arq_empty;
-  assign ar_load   = (!ar_valid_q || m_axi_rd_arready) && !stop && id_cand_valid && ar_source;
-  assign ar_fire   = ar_valid_q && m_axi_rd_arready;
-  assign arq_pop   = arq_drop || (ar_load && !use_retry && !use_ctrl);
-  assign ar_index  = TAG_SEL_W'(ar_req_q.tag);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_fire) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      ar_id_q <= id_cand;
-      ar_retry_q <= use_retry || (use_ctrl && ctrl_send_retry);
-      ar_ctrl_q <= use_ctrl;
-      if (use_retry) begin
-        ar_req_q <= retry_hold_req;
-      end else if (use_ctrl) begin
-        ar_req_q <= {TAG_IDX_W'(ctrl_slot), ctrl_line, ctrl_len};
-      end else begin
-        ar_req_q <= arq_head;
-      end
-    end
-  end
-
-  assign m_axi_rd_arvalid = ar_valid_q && rst_n;
-  assign m_axi_rd_arid = ar_id_q;
-  assign m_axi_rd_araddr = {ar_req_q.line, 6'd0};
-  assign m_axi_rd_arlen = {6'd0, ar_req_q.len};
-  assign m_axi_rd_arsize = AXSIZE_64B;
-  assign m_axi_rd_arburst = AXBURST_INCR;
-  assign m_axi_rd_arcache = AXCACHE_NORMAL;
-  assign m_axi_rd_arprot = AXPROT_DATA;
+  assign ar_index = TAG_SEL_W'(ar_tag_q);
 
   // Route R beats
   ibs_read_beats #(
@@ -419,7 +377,7 @@ module ibs_read_sched
       .is_ctrl(is_ctrl),
       .map_we(ar_load),
       .map_id(id_cand),
-      .map_tag(use_retry ? retry_hold_req.tag : use_ctrl ? TAG_IDX_W'(ctrl_slot) : arq_head.tag),
+      .map_tag(ar_load_tag),
       .info_we(burst_valid),
       .info_waddr(burst_tag),
       .info_wdata(info_wdata),
@@ -566,7 +524,7 @@ module ibs_read_sched
       .sent        (ar_load && use_ctrl),
       .sent_id     (id_cand),
       .fired       (ar_fire && ar_ctrl_q),
-      .fired_slot  (CTRL_TAG_W'(ar_req_q.tag)),
+      .fired_slot  (CTRL_TAG_W'(ar_tag_q)),
       .ended       (end_valid && end_ctrl && !end_stale),
       .ended_slot  (CTRL_TAG_W'(end_tag)),
       .beat_valid  (ctrl_beat_valid),
@@ -584,81 +542,47 @@ module ibs_read_sched
       .idle        (ctrl_idle)
   );
 
-  // Report the fault with the highest priority this cycle
-  always_comb begin
-    err_next = '0;
-    if (done_live &&
-        (done_outcome == OUT_DECERR || (done_outcome == OUT_SLVERR && !retry_push && !stop))) begin
-      err_next.valid = 1'b1;
-      err_next.code = done_outcome == OUT_DECERR ? ERR_RD_DECERR : ERR_RD_SLVERR;
-      err_next.run = 32'(done_run);
-      err_next.offset = 32'(done_offset);
-    end else if (look_timeout) begin
-      err_next.valid = 1'b1;
-      err_next.code = ERR_RD_TIMEOUT;
-      err_next.run = 32'(look_run);
-      err_next.offset = 32'(look_offset);
-    end else if (ctrl_fail) begin
-      err_next.valid = 1'b1;
-      err_next.code  = ctrl_fail_code;
-    end else if (issue_ecc_uncorr) begin
-      err_next.valid = 1'b1;
-      err_next.code  = ERR_STATE_ECC;
-      err_next.run   = 32'(issue_ecc_run);
-    end else if (info_uncorr || sum_bad) begin
-      err_next.valid = 1'b1;
-      err_next.code  = ERR_STATE_ECC;
-      err_next.run   = 32'(bad_run);
-    end else if (look_uncorr) begin
-      err_next.valid = 1'b1;
-      err_next.code  = ERR_STATE_ECC;
-      err_next.run   = 32'(look_run);
-    end else if (time_bad) begin
-      err_next.valid = 1'b1;
-      err_next.code  = ERR_STATE_ECC;
-      err_next.run   = 32'(time_bad_run);
-    end
-    if (err_next.valid) begin
-      err_next.unit = UNIT_READ;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.err <= '0;
-    end else begin
-      err.err <= err_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || job.start || flush) begin
-      job_failed <= 1'b0;
-    end else if (err_next.valid) begin
-      job_failed <= 1'b1;
-    end
-  end
-
-  // Counter events
-  always_comb begin
-    evt_next = '0;
-    evt_next.rd_beat = accepted;
-    evt_next.rd_stray = stray;
-    evt_next.rd_retry = ar_fire && ar_retry_q;
-    evt_next.rd_slverr = (done_live && done_outcome == OUT_SLVERR) || ctrl_slverr;
-    evt_next.rd_decerr = (done_live && done_outcome == OUT_DECERR) || ctrl_decerr;
-    evt_next.rd_timeout = expire_chunk || ctrl_expired;
-    evt_next.state_corr = issue_ecc_corr || info_corr || look_corr;
-    evt_next.state_uncorr = issue_ecc_uncorr || info_uncorr || sum_bad || look_uncorr || time_bad;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evt <= '0;
-    end else begin
-      evt <= evt_next;
-    end
-  end
+  // Faults and counter events
+  ibs_read_report #(
+      .LEVELS(LEVELS)
+  ) u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (job.start),
+      .stop          (stop),
+      .flush         (flush),
+      .done_live     (done_live),
+      .done_outcome  (done_outcome),
+      .done_run      (done_run),
+      .done_offset   (done_offset),
+      .retry_push    (retry_push),
+      .look_timeout  (look_timeout),
+      .look_corr     (look_corr),
+      .look_uncorr   (look_uncorr),
+      .look_run      (look_run),
+      .look_offset   (look_offset),
+      .ctrl_fail     (ctrl_fail),
+      .ctrl_fail_code(ctrl_fail_code),
+      .ctrl_slverr   (ctrl_slverr),
+      .ctrl_decerr   (ctrl_decerr),
+      .ctrl_expired  (ctrl_expired),
+      .issue_corr    (issue_ecc_corr),
+      .issue_uncorr  (issue_ecc_uncorr),
+      .issue_run     (issue_ecc_run),
+      .info_corr     (info_corr),
+      .info_uncorr   (info_uncorr),
+      .sum_bad       (sum_bad),
+      .bad_run       (bad_run),
+      .time_bad      (time_bad),
+      .time_bad_run  (time_bad_run),
+      .expire_chunk  (expire_chunk),
+      .accepted      (accepted),
+      .stray         (stray),
+      .retry_fired   (ar_fire && ar_retry_q),
+      .err           (err.err),
+      .job_failed    (job_failed),
+      .evt           (evt)
+  );
 
   // Idle once nothing live is outstanding or queued
   always_ff @(posedge clk) begin

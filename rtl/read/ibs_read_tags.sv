@@ -64,28 +64,22 @@ module ibs_read_tags
   logic [MAX_RUN_W-1:0] tag_run[TAGS];
   logic [1:0] attempt[TAGS];
   logic pick_valid;
-  logic [TAG_IDX_W-1:0] pick;
+  logic [TAG_SEL_W-1:0] pick;
   tag_mask_t alloc;
   tag_mask_t release_mask;
   logic [TAG_SEL_W-1:0] prev_index;
   logic link;
 
   // Pick the lowest free tag a cycle ahead
-  always_comb begin
-    tag_mask_t taken;
-    taken = tag_busy;
-    if (free) begin
-      taken[TAG_SEL_W'(next)] = 1'b1;
-    end
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int i = TAGS - 1; i >= 0; i--) begin
-      if (!taken[i]) begin
-        pick_valid = 1'b1;
-        pick = TAG_IDX_W'(i);
-      end
-    end
-  end
+  ibs_read_pick #(
+      .COUNT(TAGS)
+  ) u_pick (
+      .busy      (tag_busy),
+      .held      (free),
+      .held_index(TAG_SEL_W'(next)),
+      .found     (pick_valid),
+      .index     (pick)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -97,7 +91,7 @@ module ibs_read_tags
 
   always_ff @(posedge clk) begin
     if (!free || issue_take) begin
-      next <= pick;
+      next <= TAG_IDX_W'(pick);
     end
   end
 
