@@ -39,21 +39,30 @@ module ibs_write_mgr (
   localparam int unsigned OPEN_W = 10;
   localparam int unsigned BURST_BYTES = 4 * BEAT_BYTES;
   localparam int unsigned ENTRY_SHIFT_MIN = 4;
+  localparam int unsigned SUM_HALF_W = CRC_W / 2;
+  localparam int unsigned SUM_LOW_W = SUM_HALF_W + 2;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } beat_t;
 
+  // A burst sum is high * 2**32 + low. The low word keeps the carries of up to
+  // four lines, so no add in the write path is wider than 34 bits.
+  typedef struct packed {
+    logic [SUM_HALF_W-1:0] high;
+    logic [SUM_LOW_W-1:0]  low;
+  } part_sum_t;
+
   typedef struct packed {
     logic [1:0] len;
     logic [4:0] count;
-    logic [CRC_W-1:0] sum;
+    part_sum_t  sum;
   } burst_t;
 
   typedef struct packed {
     logic [4:0] count;
-    logic [CRC_W-1:0] sum;
+    part_sum_t  sum;
   } commit_t;
 
   typedef struct packed {
@@ -78,7 +87,10 @@ module ibs_write_mgr (
   logic line_keep;
   logic [1:0] acc_lines;
   logic [4:0] acc_count;
-  logic [CRC_W-1:0] acc_sum;
+  part_sum_t acc_sum;
+  part_sum_t line_sum;
+  logic [SUM_HALF_W-1:0] stream_high;
+  logic [SUM_HALF_W-1:0] stream_low;
   logic close_burst;
   burst_t closed;
   logic data_full;
@@ -206,13 +218,17 @@ module ibs_write_mgr (
   assign close_burst = (line_keep && stream.last)
       || (line_take && active && !halt && stream.eos && acc_count != '0);
 
+  assign {stream_high, stream_low} = stream.sum;
+  assign line_sum.high = acc_sum.high + stream_high;
+  assign line_sum.low = acc_sum.low + SUM_LOW_W'(stream_low);
+
   always_comb begin
     closed.len   = acc_lines;
     closed.count = acc_count;
     closed.sum   = acc_sum;
     if (line_keep) begin
       closed.count = acc_count + 5'(stream.count);
-      closed.sum   = acc_sum + stream.sum;
+      closed.sum   = line_sum;
     end else begin
       closed.len = acc_lines - 1'b1;
     end
@@ -230,7 +246,7 @@ module ibs_write_mgr (
     end else if (line_keep) begin
       acc_lines <= acc_lines + 1'b1;
       acc_count <= acc_count + 5'(stream.count);
-      acc_sum   <= acc_sum + stream.sum;
+      acc_sum   <= line_sum;
     end
   end
 
@@ -492,16 +508,36 @@ module ibs_write_mgr (
   assign ckpt_commit = out_retire && out_okay && !failed && active;
 
   // Commit acknowledged bursts until the first failure
+  part_sum_t retire_sum;
+  logic [SUM_HALF_W-1:0] owed_high;
+  logic owed_carry;
+
+  assign retire_sum = out_payload.sum;
+
+  // The high word of out_sum lands a cycle after the low word. out_done and
+  // wr_idle wait a cycle after the last commit, so they rise on the same edge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job.out_count <= '0;
       job.out_sum   <= '0;
+      owed_high     <= '0;
+      owed_carry    <= 1'b0;
     end else if (job.start) begin
       job.out_count <= job.seed.out_count;
       job.out_sum   <= job.seed.out_sum;
-    end else if (out_retire && out_okay && !failed && active) begin
-      job.out_count <= job.out_count + CNT_W'(out_payload.count);
-      job.out_sum   <= job.out_sum + out_payload.sum;
+      owed_high     <= '0;
+      owed_carry    <= 1'b0;
+    end else begin
+      owed_high  <= '0;
+      owed_carry <= 1'b0;
+      if (ckpt_commit) begin
+        job.out_count <= job.out_count + CNT_W'(out_payload.count);
+        {owed_carry, job.out_sum[SUM_HALF_W-1:0]} <= job.out_sum[SUM_HALF_W-1:0]
+            + (SUM_HALF_W + 1)'(retire_sum.low[SUM_HALF_W-1:0]);
+        owed_high <= retire_sum.high + SUM_HALF_W'(retire_sum.low[SUM_LOW_W-1:SUM_HALF_W]);
+      end
+      job.out_sum[CRC_W-1:SUM_HALF_W] <= job.out_sum[CRC_W-1:SUM_HALF_W] + owed_high
+          + SUM_HALF_W'(owed_carry);
     end
   end
 
