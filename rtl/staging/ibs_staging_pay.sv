@@ -54,6 +54,10 @@ module ibs_staging_pay #(
   logic wr_fire;
   logic [SLOT_W-1:0] wr_slot;
 
+  logic req_valid;
+  logic [LEVELS-1:0] req_run;
+  logic req_half;
+  logic [1:0] req_word;
   logic [BANK_W-1:0] rd_bank;
   bank_addr_t rd_addr;
 
@@ -73,8 +77,8 @@ module ibs_staging_pay #(
 
   assign wr_bank  = bank_of(wr_run[2:0], wr_word);
   assign wr_addr  = addr_of(wr_run[LEVELS-1:3], wr_run[1:0], wr_half);
-  assign rd_bank  = bank_of(rd_run[2:0], rd_word);
-  assign rd_addr  = addr_of(rd_run[LEVELS-1:3], rd_run[1:0], rd_half);
+  assign rd_bank  = bank_of(req_run[2:0], req_word);
+  assign rd_addr  = addr_of(req_run[LEVELS-1:3], req_run[1:0], req_half);
   assign wr_ready = !(&slot_valid[wr_bank]);
   assign wr_fire  = wr_valid && wr_ready;
 
@@ -97,6 +101,22 @@ module ibs_staging_pay #(
     end
   end
 
+  // Register the read request before the bank decode. The decode drives the chip
+  // enables of every macro in a bank, which an input port cannot reach in time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else begin
+      req_valid <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_run  <= rd_run;
+    req_half <= rd_half;
+    req_word <= rd_word;
+  end
+
   // Drain one slot per bank when the bank is not read
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
@@ -108,7 +128,7 @@ module ibs_staging_pay #(
           drain_slot[b] = SLOT_W'(s);
         end
       end
-      if (rd_valid && rd_bank == BANK_W'(b)) begin
+      if (req_valid && rd_bank == BANK_W'(b)) begin
         drain[b] = 1'b0;
       end
     end
@@ -147,7 +167,7 @@ module ibs_staging_pay #(
   // Build the banks
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic rd_here;
-    assign rd_here = rd_valid && rd_bank == BANK_W'(b);
+    assign rd_here = req_valid && rd_bank == BANK_W'(b);
 
     ibs_ram_1rw #(
         .WIDTH(PAY_CW_W),
@@ -169,10 +189,6 @@ module ibs_staging_pay #(
   pay_cw_t p1_fwd_data;
   logic p2_valid;
   pay_cw_t p2_cw;
-  logic p3_valid;
-  logic [AXI_DATA_W-1:0] p3_data;
-  logic [QUARTERS-1:0] p3_corr;
-  logic [QUARTERS-1:0] p3_uncorr;
   logic [QUARTERS-1:0] dec_corr;
   logic [QUARTERS-1:0] dec_uncorr;
   logic [AXI_DATA_W-1:0] dec_data;
@@ -204,27 +220,22 @@ module ibs_staging_pay #(
   end
 
   always_ff @(posedge clk) begin
-    p3_data   <= dec_data;
-    p3_corr   <= dec_corr;
-    p3_uncorr <= dec_uncorr;
-    rsp_data  <= p3_data;
+    rsp_data <= dec_data;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p1_valid   <= 1'b0;
       p2_valid   <= 1'b0;
-      p3_valid   <= 1'b0;
       rsp_valid  <= 1'b0;
       rsp_corr   <= '0;
       rsp_uncorr <= '0;
     end else begin
-      p1_valid   <= rd_valid;
+      p1_valid   <= req_valid;
       p2_valid   <= p1_valid;
-      p3_valid   <= p2_valid;
-      rsp_valid  <= p3_valid;
-      rsp_corr   <= p3_valid ? p3_corr : '0;
-      rsp_uncorr <= p3_valid ? p3_uncorr : '0;
+      rsp_valid  <= p2_valid;
+      rsp_corr   <= p2_valid ? dec_corr : '0;
+      rsp_uncorr <= p2_valid ? dec_uncorr : '0;
     end
   end
 
