@@ -53,6 +53,8 @@ Test plan
      - ``test-tree-local``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``, ``test-top-rf-perf-16b``
    * - Run formation: input lengths, key types, stability, preempt and resume, faults, two passes
      - ``test-top-rf_*``, ``test-model-runform``
+   * - Run-formation stops during the first tile, while a resume loads, and in a resumed job, each checkpoint compared, corrupt tile-boundary checkpoints, ``src_addr`` not aligned to four entries (S2)
+     - ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed``, ``test-top-rf_ckpt_bad``, ``test-top-rf_desc_align``
    * - Read-port figures, presorted disjoint runs, few distinct keys
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
    * - Bank spread for 16-byte entries (R11)
@@ -903,6 +905,18 @@ job of its case wrote, so a merge can run over a formed run table.
    * - ``rf_two_pass``
      - Run formation of 3 tiles and 1,234 entries, then a merge of the run table it wrote
      - The merge output is the stable sort of the whole input
+   * - ``rf_fill_stops``
+     - A job of 2 tiles and 300 entries preempted at the AR of an input burst of tile 0, and a job of 1 tile and 900 entries whose tile-0 input burst answers ``SLVERR`` three times, each resumed
+     - Checkpoints with no tile done, then good with the uninterrupted output
+   * - ``rf_preempt_resumed``
+     - 3 tiles and 500 entries preempted 3,000 entries into tile 1, a resume preempted at the AR of a count line of its checkpoint, a second resume preempted 3,000 entries into tile 2, then its resume
+     - Checkpoint at tile 1, then preempted with flag [1] and nothing written, then a checkpoint at tile 2 holding the original descriptor, then good
+   * - ``rf_ckpt_bad``
+     - Six resumes of checkpoints of a 3-tile and 500-entry job, each breaking one tile-boundary rule, then a resume of the intact tile-2 checkpoint
+     - ``CKPT_BAD`` with flag [1], zero counts and nothing written, then good
+   * - ``rf_desc_align``
+     - Run-formation descriptors with ``src_addr`` aligned to the entry size but not to four entries at all three sizes, then two aligned to four entries but not to 256 bytes
+     - ``DESC_BAD`` with nothing written, then good
    * - ``rf_perf_64b``, ``rf_perf_16b``
      - 32 tiles of random 8-byte keys at 64 and 16 bytes, 500-cycle read latency
      - Good, at least 0.85 entries per cycle, ``RF_TILES`` 32
@@ -915,21 +929,37 @@ job of its case wrote, so a merge can run over a formed run table.
 
 A preempted job completes with status preempted, unit 1 and code ``PREEMPTED``
 and writes no error record. Its record counts and sums depend on when the
-preempt lands, so they are not compared. The checkpoint boundary is exact in
-the two preempt cases, because the trigger falls well inside a tile or after
-its last beat, so the checkpoint is compared byte for byte.
-``test-model-runform`` checks that checkpoint against the tiles that NumPy
-finds before the stop (the descriptor copy, the totals, ``tiles_done`` and
-every count, but not the normalized last key). After a fault the boundary
-depends on timing and only the resume judges the checkpoint. Every stop
-case also checks ``CKPT_WRITTEN`` (one checkpoint) and ``RF_TILES``, which
-counts every tile once over the stopped job and its resume.
+preempt lands, so they are not compared. A checkpoint is compared byte for
+byte wherever its boundary is fixed by the stimulus: a preempt well inside a
+tile or after its last beat, and any stop while tile 0 still loads, which
+leaves no tile done. ``test-model-runform`` checks every compared checkpoint
+against the tiles that NumPy finds before the stop (the descriptor copy, the
+totals, ``tiles_done`` and every count, but not the normalized last key). In
+``rf_slverr_x3`` and ``rf_stage_ecc2`` the fault falls in a later tile, so the
+boundary depends on timing and only the resume judges the checkpoint. Every
+stop case also checks ``CKPT_WRITTEN`` and ``RF_TILES``, which counts every
+tile once over the stopped job and its resumes.
+
+In ``rf_ckpt_bad`` each rule is broken on its own where the checkpoint allows
+it:
+
+- four committed entries moved from tile 1 into tile 2, with the arrived counts alike
+- an arrived count of 256 in tile 2, with exact committed counts
+- ``tiles_done`` 1 with the counts of two tiles
+- a consistent checkpoint 256 entries into tile 2, as a merge would write it
+- ``tiles_done`` 5 with every one of the four tiles committed
+- an arrived count for tile 4, past the last tile
+
+``test-model-runform`` recomputes the tile-boundary checkpoint with NumPy for
+each of them, and a resume of any checkpoint that differs from it must fail
+with ``CKPT_BAD`` and write nothing.
 
 The ``out`` preempt trigger fires in ``rf_preempt_mid`` and
-``rf_preempt_boundary``, and the ``aw`` preempt trigger in
-``rf_preempt_table``. The ``ar`` trigger and the abort triggers have been run
-only on copies of ``merge_2runs``, where each stopped the merge job. A case
-fails when one of its stops never fires.
+``rf_preempt_boundary``, the ``aw`` preempt trigger in ``rf_preempt_table``
+and ``rf_preempt_resumed``, and the ``ar`` preempt trigger in
+``rf_fill_stops`` and ``rf_preempt_resumed``. The abort triggers have been
+run only on copies of ``merge_2runs``, where each stopped the merge job. A
+case fails when one of its stops never fires.
 
 Each run stages two chunks, and a merge stalls for a read latency whenever
 the run that holds the smallest key runs dry. A merge of a few long runs is
@@ -962,6 +992,14 @@ The cases read two points of the interface specification as follows.
   formation are not compared. The specification defines them for a read
   fault (the leaf and the offset from the chunk's first entry) but not for
   ``PAY_ECC``.
+- A run-formation checkpoint whose counts are not exactly its finished tiles
+  fails with ``CKPT_BAD``, and this covers the arrived counts as well as the
+  committed counts.
+- The record of a resume preempted while it loads its checkpoint has flag [1]
+  and no checkpoint, and its counts and sums are not compared.
+- ``RF_STATUS`` is not compared after a resume, because the specification
+  does not say whether a resumed job counts the tiles of the job it
+  continues.
 
 ``stage_ecc2`` arms the staging fault injector ``dv/tb/tb_stage_fault.sv``,
 which the bench compiles whenever the file is present. Without it the case

@@ -22,12 +22,20 @@ def descriptor(mem, addr):
     return fields
 
 
-def whole_stream(expect, desc, order, data, label):
-    """Compare the output area of a job with the NumPy order, every byte compared."""
+def whole_stream(expect, desc, order, data, label, mem=None, prefix=0):
+    """Compare the output area of a job with the NumPy order, every byte compared.
+
+    The first prefix bytes were committed before the case starts, so they come
+    from mem.hex and must not be written again.
+    """
     stream = data[order].tobytes()
     expected, match, write = expected_bytes(expect, desc["out_addr"], len(stream) + 64)
     problems = []
-    if expected[: len(stream)] != stream or not match[: len(stream)].all():
+    if prefix:
+        if read_bytes(mem, desc["out_addr"], prefix) != stream[:prefix] or write[:prefix].any():
+            problems.append("%s: committed output in mem.hex differs from NumPy or may be "
+                            "written again" % label)
+    if expected[prefix : len(stream)] != stream[prefix:] or not match[prefix : len(stream)].all():
         problems.append("%s: output differs from the NumPy order or is not fully compared"
                         % label)
     if write[len(stream) :].any():
@@ -47,24 +55,26 @@ def good_totals(expect, cq_base, slot, data, label):
     return []
 
 
-def checkpoint_problems(mem, expect, desc, stop_beats, label):
-    """Check a compared run-formation checkpoint against the tiles finished before the stop."""
-    image, match, _ = expected_bytes(expect, desc["ckpt_addr"], 0x100 + 8 * 4096)
-    if not match.any():
-        return []
-    if not match.all():
-        return ["%s: checkpoint only partly compared" % label]
-    entry_bytes = cross_check.ENTRY_BYTES[desc["entry_size"]]
-    tiles = stop_beats * 64 // entry_bytes // cross_check.TILE_ENTRIES
-    boundary = tiles * cross_check.TILE_ENTRIES
+CKPT_BYTES = 0x100 + 8 * 4096
+
+
+def image_problems(mem, desc, image, tiles, label):
+    """Compare a run-formation checkpoint with the NumPy order at a tile boundary."""
     data, order, _, _ = cross_check.runform_input(mem, desc["raw"])
+    total = data.shape[0]
+    lengths = np.zeros(4096, dtype=np.int64)
+    count = -(-total // cross_check.TILE_ENTRIES)
+    lengths[:count] = np.minimum(total - np.arange(count) * cross_check.TILE_ENTRIES,
+                                 cross_check.TILE_ENTRIES)
+    if tiles >= count:
+        return ["%s: checkpoint boundary at tile %d of %d" % (label, tiles, count)]
+    lengths[tiles:] = 0
+    boundary = tiles * cross_check.TILE_ENTRIES
     done = int(cross_check.crc64_rows(data[order[:boundary]]).sum(dtype=np.uint64))
     header = struct.unpack_from("<IIQQQQII", image, 0x40)
     wanted = (0x4942_5343, 3 if tiles else 1, boundary, done, boundary, done,
               max(tiles - 1, 0), tiles)
-    counts = np.frombuffer(image[0x100:], dtype="<u4").reshape(2, 4096)
-    lengths = np.zeros(4096, dtype=np.int64)
-    lengths[:tiles] = cross_check.TILE_ENTRIES
+    counts = np.frombuffer(image[0x100:CKPT_BYTES], dtype="<u4").reshape(2, 4096)
     problems = []
     if image[:64] != desc["raw"]:
         problems.append("%s: checkpoint descriptor copy differs from the job" % label)
@@ -76,6 +86,57 @@ def checkpoint_problems(mem, expect, desc, stop_beats, label):
     return problems
 
 
+def stop_lines(case_dir):
+    stops = []
+    with open(os.path.join(case_dir, "job.txt")) as handle:
+        for text in handle:
+            parts = text.split()
+            if parts[:1] == ["stop"]:
+                stops.append((parts[2], int(parts[3], 16 if parts[2] != "out" else 10)))
+    return stops
+
+
+def stop_tile(stop, desc, slot):
+    """Tile boundary that a stop fixes for a run-formation job, or None."""
+    entry_bytes = cross_check.ENTRY_BYTES[desc["entry_size"]]
+    size = desc["num_entries"] * entry_bytes
+    trigger, value = stop
+    if trigger == "out" and slot == 0:
+        return value * 64 // entry_bytes // cross_check.TILE_ENTRIES
+    if trigger == "aw" and desc["out_addr"] <= value < desc["out_addr"] + size:
+        return (value - desc["out_addr"]) // entry_bytes // cross_check.TILE_ENTRIES
+    if trigger == "ar" and desc["src_addr"] <= value < desc["src_addr"] + size:
+        if (value - desc["src_addr"]) // entry_bytes < cross_check.TILE_ENTRIES:
+            return 0
+    return None
+
+
+def fault_tile(job, desc):
+    """Tile 0 when a fatal read fault hits the first tile of the job, else None."""
+    entry_bytes = cross_check.ENTRY_BYTES[desc["entry_size"]]
+    addr = int(job["rd_slverr"][0], 16) if "rd_slverr" in job else None
+    if addr is not None and 0 <= addr - desc["src_addr"] < cross_check.TILE_ENTRIES * entry_bytes:
+        return 0
+    return None
+
+
+def written_problems(expect, addr, length, label):
+    _, _, write = expected_bytes(expect, addr, length)
+    return ["%s: may write at %012x" % (label, addr)] if write.any() else []
+
+
+def stopped_checkpoint(mem, expect, desc, original, tiles, label):
+    """Check the checkpoint of a stopped job when the case compares it."""
+    image, match, _ = expected_bytes(expect, desc["ckpt_addr"], CKPT_BYTES)
+    if not match.any():
+        return []
+    if not match.all():
+        return ["%s: checkpoint only partly compared" % label]
+    if tiles is None:
+        return ["%s: checkpoint compared, but no stop fixes its tile boundary" % label]
+    return image_problems(mem, original, image, tiles, label)
+
+
 def check_case(case_dir):
     job = cross_check.load_job(os.path.join(case_dir, "job.txt"))
     mem = cross_check.load_hex(os.path.join(case_dir, "mem.hex"), 2)
@@ -83,27 +144,69 @@ def check_case(case_dir):
     sq_base = int(job["sq_base"][0], 16)
     cq_base = int(job["cq_base"][0], 16)
     jobs = int(job["num_desc"][0])
+    stops = stop_lines(case_dir)
     problems = []
     stopped = {}
+    resumed = set()
     formed = {}
     for slot in range(jobs):
         desc = descriptor(mem, sq_base + 64 * slot)
         record, _, _ = expected_bytes(expect, cq_base + 64 * slot, 64)
+        status, unit, code, flags = record[3], record[4], record[5], record[6]
         label = "job %d" % slot
+        stop = stops.pop(0) if status in (2, 3) and stops else None
 
-        # A stopped run formation is judged by the resume that follows it
-        if desc["opcode"] == 2 and record[3] != 0:
+        # A run formation whose src_addr breaks the four-entry rule writes nothing
+        if desc["opcode"] == 2 and (unit, code) == (1, 1):
+            entry_bytes = cross_check.ENTRY_BYTES.get(desc["entry_size"], 64)
+            if desc["src_addr"] % (4 * entry_bytes) == 0:
+                problems.append("%s: DESC_BAD for a descriptor NumPy finds good" % label)
+            for name in ("out_addr", "table_out_addr", "ckpt_addr"):
+                problems += written_problems(expect, desc[name], 256, label)
+            continue
+
+        # A stopped run formation is judged by its checkpoint and the resume that follows
+        if desc["opcode"] == 2 and status != 0:
             stopped[desc["ckpt_addr"]] = desc
-            if "stop" in job and job["stop"][1] == "out":
-                problems += checkpoint_problems(mem, expect, desc, int(job["stop"][2]), label)
+            tiles = stop_tile(stop, desc, slot) if stop else fault_tile(job, desc)
+            problems += stopped_checkpoint(mem, expect, desc, desc, tiles, label)
             continue
         if desc["opcode"] == 3:
-            original = stopped.pop(desc["src_addr"], None)
+            original = stopped.get(desc["src_addr"])
+            image = None
             if original is None:
-                problems.append("%s: resume of a checkpoint that no job of the case wrote" % label)
+                image = read_bytes(mem, desc["src_addr"], CKPT_BYTES)
+                original = descriptor(mem, desc["src_addr"])
+                if original["opcode"] != 2:
+                    problems.append("%s: resume of a checkpoint that no job of the case "
+                                    "wrote" % label)
+                    continue
+                tiles = struct.unpack_from("<I", image, 0x6C)[0]
+                bad = image_problems(mem, original, image, tiles, label)
+            else:
+                image, bad = None, []
+            resumed.add(desc["src_addr"])
+
+            # A checkpoint that breaks the tile-boundary rules fails and writes nothing
+            if bad:
+                if (status, unit, code, flags) != (1, 1, 3, 2) or any(record[0x10:0x30]):
+                    problems.append("%s: resume of a bad checkpoint (%s) is not CKPT_BAD with "
+                                    "flag [1] and zero counts" % (label, bad[0]))
+                problems += written_problems(expect, desc["ckpt_addr"], CKPT_BYTES, label)
+                continue
+            if status != 0 and flags & 2:
+                problems += written_problems(expect, desc["ckpt_addr"], CKPT_BYTES, label)
+                continue
+            if status != 0:
+                stopped[desc["ckpt_addr"]] = original
+                tiles = stop_tile(stop, original, slot) if stop else None
+                problems += stopped_checkpoint(mem, expect, desc, original, tiles, label)
                 continue
             data, order, _, _ = cross_check.runform_input(mem, original["raw"])
-            problems += whole_stream(expect, original, order, data, label)
+            prefix = 0
+            if image is not None:
+                prefix = struct.unpack_from("<Q", image, 0x48)[0] * data.shape[1]
+            problems += whole_stream(expect, original, order, data, label, mem, prefix)
             problems += good_totals(expect, cq_base, slot, data, label)
             continue
 
@@ -120,8 +223,9 @@ def check_case(case_dir):
         problems += cross_check.check_job(mem, expect, cq_base, slot, sq_base + 64 * slot)
         if desc["opcode"] == 2:
             formed[desc["table_out_addr"]] = desc
-    for desc in stopped.values():
-        problems.append("a stopped job with checkpoint %012x is never resumed" % desc["ckpt_addr"])
+    for addr in stopped:
+        if addr not in resumed:
+            problems.append("a stopped job with checkpoint %012x is never resumed" % addr)
     return jobs, problems
 
 

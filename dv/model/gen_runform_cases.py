@@ -12,9 +12,9 @@ from gen_cases import (FULL, OUT_BASE, OUT_STRIDE, Case, random_runs, tagged_run
                        type_layouts, unsorted_entries, value_pool)
 from image import LINE, Expect
 from keynorm import BINARY32, BINARY64, BYTES, SIGNED, UNSIGNED, Column
-from model import (COUNTERS, ENTRY_BYTES, FAILED, MERGE, PREEMPTED, RD_SLVERR,
-                   RECORD_CKPT_WRITTEN, TILE_ENTRIES, UNIT_JOB, UNIT_READ, Descriptor, Fault,
-                   run_job, runform_checkpoint)
+from model import (COUNTERS, ENTRY_BYTES, FAILED, MASK64, MERGE, PREEMPTED, RD_SLVERR,
+                   RECORD_CKPT_STANDS, RECORD_CKPT_WRITTEN, RESUME, TILE_ENTRIES, UNIT_JOB,
+                   UNIT_READ, Descriptor, Fault, run_job, runform_checkpoint, runform_job)
 
 GENERATOR = "python3 dv/model/gen_runform_cases.py"
 
@@ -39,17 +39,21 @@ class RunformCase(Case):
         self.extra_counters = {}
         self.extra_cycles = 0
 
-    def stop_job(self, desc, kind, checkpoint_at=None, fault=None):
+    def stop_job(self, desc, kind, checkpoint_at=None, fault=None, original=None):
         """Mark the last submitted job as stopped by a preempt or a fatal fault.
 
         checkpoint_at is an output count inside the tile at which the
-        checkpoint boundary is known, or None when it depends on timing.
+        checkpoint boundary is known, or None when it depends on timing. A
+        stopped resume names the run-formation descriptor it continues in
+        original. Kind "load" is a preempt while a resume loads its checkpoint.
         """
-        self.stops[self.slots - 1] = (desc, kind, checkpoint_at, fault)
+        self.stops[self.slots - 1] = (desc, kind, checkpoint_at, fault, original)
 
-    def add_resume_of(self, desc):
-        resume = Descriptor(opcode=3, tag=0x300 + self.slots, num_runs=0, num_cols=0,
-                            src_addr=desc.ckpt_addr, ckpt_addr=desc.ckpt_addr + 0x8_0000)
+    def add_resume_of(self, desc, src_addr=None, ckpt_addr=None):
+        src_addr = desc.ckpt_addr if src_addr is None else src_addr
+        ckpt_addr = src_addr + 0x8_0000 if ckpt_addr is None else ckpt_addr
+        resume = Descriptor(opcode=RESUME, tag=0x300 + self.slots, num_runs=0, num_cols=0,
+                            src_addr=src_addr, ckpt_addr=ckpt_addr)
         self.add_descriptor(resume)
         return resume
 
@@ -74,7 +78,8 @@ class RunformCase(Case):
         results = []
         cq_tail = eq_tail = 0
         eq_slots = 1 << self.rings.eq_size
-        timed = {desc.ckpt_addr for desc, _, at, _ in self.stops.values() if at is None}
+        timed = {stop[0].ckpt_addr for stop in self.stops.values()
+                 if stop[1] != "load" and stop[2] is None}
         for slot in range(self.slots):
             result = run_job(memory, self.rings.sq_base + slot * 64, self.faults, FULL)
             desc = result.descriptor
@@ -119,8 +124,24 @@ class RunformCase(Case):
                                            eq_tail)
 
     def apply_stop(self, slot, result, memory, counters, unchecked):
-        desc, kind, checkpoint_at, fault = self.stops[slot]
+        desc, kind, checkpoint_at, fault, original = self.stops[slot]
         record = result.record
+
+        # Keep the job's RF_TILES share, because its resumes form exactly the tiles it left
+        counters["JOBS_DONE"] -= 1
+        counters["JOBS_FAILED"] += 1
+        unchecked.add("OUT_ENTRIES_LO")
+
+        # A resume preempted while it loads writes nothing and leaves its checkpoint standing
+        if kind == "load":
+            record.status, record.unit, record.code = PREEMPTED, UNIT_JOB, PREEMPTED_CODE
+            record.dont_care = TIMING_FIELDS
+            record.flags = RECORD_CKPT_STANDS
+            result.stream, result.writes = b"", []
+            result.notes.append("preempted while it loads its checkpoint, so it writes no "
+                                "output and no checkpoint")
+            return
+
         if kind == "preempt":
             record.status, record.unit, record.code = PREEMPTED, UNIT_JOB, PREEMPTED_CODE
             record.dont_care = TIMING_FIELDS
@@ -129,20 +150,18 @@ class RunformCase(Case):
             record.unit, record.code = fault
             record.dont_care = ("run", "offset") + TIMING_FIELDS
         record.flags = RECORD_CKPT_WRITTEN
-        counters["JOBS_DONE"] -= 1
-        counters["JOBS_FAILED"] += 1
         counters["CKPT_WRITTEN"] += 1
-        unchecked.add("OUT_ENTRIES_LO")
 
-        # Keep the job's RF_TILES share, because the resume forms exactly the tiles it left
-        entry_bytes = ENTRY_BYTES[desc.entry_size]
+        # Take the boundary from the whole job, also for a resume that is stopped again
+        whole = result if original is None else runform_job(memory, original, FULL)
+        entry_bytes = ENTRY_BYTES[whole.descriptor.entry_size]
         if checkpoint_at is None:
-            ckpt = runform_checkpoint(result, 0)
+            ckpt = runform_checkpoint(whole, 0)
             result.writes = [(desc.ckpt_addr, ckpt.pack(), False)]
             where = "at a tile boundary that depends on timing, so it is not compared"
         else:
             burst = 256 // entry_bytes
-            ckpt = runform_checkpoint(result, checkpoint_at - checkpoint_at % burst)
+            ckpt = runform_checkpoint(whole, checkpoint_at - checkpoint_at % burst)
             result.writes = [(desc.ckpt_addr, ckpt.pack(), True)]
             where = "at tile %d" % ckpt.tiles_done
         memory.write(desc.ckpt_addr, ckpt.pack())
@@ -375,6 +394,149 @@ def case_rf_two_pass(name):
     return case
 
 
+def out_at(desc, position):
+    """Address of the output burst that holds an output position."""
+    entry_bytes = ENTRY_BYTES[desc.entry_size]
+    return desc.out_addr + position * entry_bytes // 256 * 256
+
+
+def case_rf_fill_stops(name):
+    case = RunformCase(name, 515)
+    cols = [Column(0, UNSIGNED, 8)]
+
+    # Preempt on an input burst of the first tile
+    first = case.add_runform(unsorted_entries(case.rng, 2 * TILE_ENTRIES + 300, 0, cols), 0,
+                             cols)
+    case.checks.append("stop preempt ar %012x" % burst_of(first, 2000))
+    case.stop_job(first, "preempt", checkpoint_at=0)
+    case.add_resume_of(first)
+
+    # Three SLVERRs on an input burst of the first tile
+    second = case.add_runform(unsorted_entries(case.rng, TILE_ENTRIES + 900, 2, cols), 2,
+                              cols)
+    case.faults.append(Fault("rd_slverr", burst_of(second, 1500), 3))
+    case.stop_job(second, "fault", checkpoint_at=0, fault=(UNIT_READ, RD_SLVERR))
+    case.add_resume_of(second)
+    case.extra_counters = {"RD_SLVERR": 3, "RD_RETRY": 2}
+    case.notes.append("two run formations stopped while the first tile still loads, one by a "
+                      "preempt and one by a third SLVERR. Both checkpoints hold no tile and are "
+                      "compared, and each resume forms every tile")
+    return case
+
+
+def case_rf_preempt_resumed(name):
+    case = RunformCase(name, 516)
+    cols = [Column(8, UNSIGNED, 8), Column(0, BINARY32, 4)]
+    count = 3 * TILE_ENTRIES + 500
+    desc = case.add_runform(unsorted_entries(case.rng, count, 0, cols), 0, cols)
+    first_stop = TILE_ENTRIES + 3000
+    case.checks.append("stop preempt aw %012x" % out_at(desc, first_stop))
+    case.stop_job(desc, "preempt", checkpoint_at=first_stop)
+
+    # Preempt the first resume while it loads, so the checkpoint still stands
+    loading = case.add_resume_of(desc, ckpt_addr=desc.ckpt_addr + 0x9_0000)
+    case.checks.append("stop preempt ar %012x" % (desc.ckpt_addr + 0x4000))
+    case.stop_job(loading, "load")
+
+    # Preempt the next resume inside a later tile, then resume its checkpoint
+    resumed = case.add_resume_of(desc)
+    second_stop = 2 * TILE_ENTRIES + 3000
+    case.checks.append("stop preempt aw %012x" % out_at(desc, second_stop))
+    case.stop_job(resumed, "preempt", checkpoint_at=second_stop, original=desc)
+    case.add_resume_of(resumed)
+    case.notes.append("a run formation of %d entries is preempted in tile 1, a resume is "
+                      "preempted while it loads, the next resume is preempted in tile 2, and "
+                      "the resume of that checkpoint must give the uninterrupted output" % count)
+    return case
+
+
+def bad_runform_checkpoints(good, full):
+    """Checkpoints that break one run-formation rule each, with a label."""
+    tiles = len(full.table)
+    boundary = good.tiles_done * TILE_ENTRIES
+
+    def variant(label, change):
+        ckpt = copy.deepcopy(good)
+        change(ckpt)
+        return label, ckpt
+
+    def partial(ckpt):
+        ckpt.committed[good.tiles_done - 1] -= 4
+        ckpt.committed[good.tiles_done] += 4
+        ckpt.arrived = list(ckpt.committed)
+
+    def mid_tile(ckpt):
+        extra = full.merged[boundary : boundary + 256]
+        added = sum(item[3] for item in extra)
+        ckpt.committed[good.tiles_done] = ckpt.arrived[good.tiles_done] = 256
+        ckpt.out_count = ckpt.in_count = boundary + 256
+        ckpt.out_sum = ckpt.in_sum = (good.out_sum + added) & MASK64
+        ckpt.last_key, ckpt.last_run = extra[-1][:2]
+
+    def beyond(ckpt):
+        ckpt.tiles_done = tiles + 1
+        ckpt.committed = [length for _, length, _ in full.table]
+        ckpt.arrived = list(ckpt.committed)
+        ckpt.out_count = ckpt.in_count = sum(ckpt.committed)
+        ckpt.out_sum = ckpt.in_sum = full.record.out_sum
+        ckpt.last_key, ckpt.last_run = full.merged[-1][:2]
+
+    return [
+        variant("committed counts move four entries into the unfinished tile", partial),
+        variant("arrived count of the unfinished tile is 256",
+                lambda ckpt: ckpt.arrived.__setitem__(good.tiles_done, 256)),
+        variant("tiles_done one below the finished tiles of the counts",
+                lambda ckpt: setattr(ckpt, "tiles_done", good.tiles_done - 1)),
+        variant("a consistent checkpoint 256 entries into the unfinished tile", mid_tile),
+        variant("tiles_done beyond the tile count, every tile committed", beyond),
+        variant("arrived count of a tile past the last tile",
+                lambda ckpt: setattr(ckpt, "arrived", ckpt.arrived + [4])),
+    ]
+
+
+def case_rf_ckpt_bad(name):
+    case = RunformCase(name, 517)
+    cols = [Column(0, UNSIGNED, 8)]
+    desc = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 500, 0, cols), 0,
+                            cols, submit=False)
+    full = runform_job(case.memory, desc, FULL)
+    good = runform_checkpoint(full, 2 * TILE_ENTRIES)
+    case.memory.write(desc.out_addr, full.stream[: 2 * TILE_ENTRIES * 16])
+
+    # Every bad checkpoint sits in its own area, and the good one is resumed last
+    for index, (label, ckpt) in enumerate(bad_runform_checkpoints(good, full)):
+        area = desc.ckpt_addr + index * 0x1_0000
+        case.memory.write(area, ckpt.pack())
+        case.add_resume_of(desc, src_addr=area, ckpt_addr=area + 0x8_0000)
+        case.notes.append("job %d: %s" % (index, label))
+    area = desc.ckpt_addr + 0x7_0000
+    case.memory.write(area, good.pack())
+    case.add_resume_of(desc, src_addr=area, ckpt_addr=area + 0x8_0000)
+    case.extra_counters = {"RF_TILES": 2}
+    case.notes.append("run-formation checkpoints that break the tile-boundary rules fail their "
+                      "resume with CKPT_BAD and write nothing, and the intact checkpoint at "
+                      "tile 2 then resumes good")
+    return case
+
+
+def case_rf_desc_align(name):
+    case = RunformCase(name, 518, ring_sizes=(4, 4, 4))
+    cols = [Column(0, UNSIGNED, 4)]
+    shifts = ((0, 16, False), (0, 48, False), (1, 64, False), (2, 64, False), (2, 192, False),
+              (0, 64, True), (1, 128, True))
+    for entry_size, shift, good in shifts:
+        desc = case.add_runform(unsorted_entries(case.rng, 37, entry_size, cols), entry_size,
+                                cols, submit=False)
+        data = case.memory.read(desc.src_addr, 37 * ENTRY_BYTES[entry_size])
+        desc.src_addr += shift
+        case.memory.write(desc.src_addr, data)
+        case.add_descriptor(desc)
+    case.notes.append("run-formation descriptors whose src_addr is aligned to the entry size "
+                      "but not to four entries fail with DESC_BAD, and two whose src_addr is "
+                      "aligned to four entries but not to 256 bytes complete good")
+    return case
+
+
 def case_merge_disjoint(name):
     case = RunformCase(name, 521)
     cols = [Column(0, UNSIGNED, 8)]
@@ -419,6 +581,10 @@ SMALL = {
     "rf_slverr_x3": case_rf_slverr,
     "rf_stage_ecc2": case_rf_stage_ecc2,
     "rf_two_pass": case_rf_two_pass,
+    "rf_fill_stops": case_rf_fill_stops,
+    "rf_preempt_resumed": case_rf_preempt_resumed,
+    "rf_ckpt_bad": case_rf_ckpt_bad,
+    "rf_desc_align": case_rf_desc_align,
     "merge_disjoint": case_merge_disjoint,
     "merge_few_keys": case_merge_few_keys,
 }

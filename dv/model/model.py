@@ -228,8 +228,8 @@ def descriptor_problem(desc, options):
         aligned.append("src_addr")
     else:
         aligned.append("table_out_addr")
-        if desc.src_addr % entry_bytes:
-            return "src_addr not aligned to the entry size"
+        if desc.src_addr % (ENTRIES_PER_CHUNK * entry_bytes):
+            return "src_addr not aligned to four entries"
     for name in aligned:
         if getattr(desc, name) % 256:
             return name + " not 256-byte aligned"
@@ -612,6 +612,8 @@ def bounds_problem(ckpt, lengths):
         whole = [length if tile < ckpt.tiles_done else 0 for tile, length in enumerate(lengths)]
         if ckpt.tiles_done > len(lengths) or ckpt.committed[: len(whole)] != whole:
             return "committed counts are not the %d finished tiles" % ckpt.tiles_done
+        if ckpt.arrived[: len(whole)] != whole:
+            return "arrived counts are not the %d finished tiles" % ckpt.tiles_done
     return None
 
 
