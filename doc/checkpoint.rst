@@ -15,8 +15,8 @@ The write manager passes every line it accepts for output to the manager
 and the normalized key of the line's last entry. It marks the end of each
 output burst (``ckpt_close``) and pulses ``ckpt_commit`` for each burst whose
 B response is ``OKAY``, in issue order, until the first burst that fails or
-times out. The lines wait in the commit queue, an ``ibs_out_ram_fifo`` of
-1,024 words, until their burst is committed. A burst that is never committed
+times out. The lines wait in the commit queue (``ibs_ckpt_queue``, built on
+an ``ibs_out_ram_fifo`` of 1,024 words) until their burst is committed. A burst that is never committed
 leaves its lines in the queue, and they are dropped at the next job start.
 
 Each queue word holds one line in two SECDED codewords (entries, and count,
@@ -61,8 +61,16 @@ parity bit 38.
      - ``u_ckpt.u_arrived.g_lane[l].u_ram.g_model.mem[line]``
      - 39 bits, run ``16 x line + l``
    * - Commit queue
-     - ``u_ckpt.u_queue.u_ram.g_model.mem[slot]``
+     - ``u_ckpt.u_commit.u_queue.u_ram.g_model.mem[slot]``
      - Entries codeword (177 bits) above the line codeword (145 bits)
+
+The commit queue is a show-ahead FIFO, so up to two words wait in registers
+ahead of the RAM. To plant one uncorrectable queue word from a top-level
+testbench, wait until ``u_ckpt.u_commit.u_queue.ram_count`` is at least 2 and
+flip two bits of the entries codeword (bits 321 to 145) in slot
+``(u_ckpt.u_commit.u_queue.rd_ptr + 1) mod 1,024``. That word is still in the
+RAM and drains after its burst's B response. The job then stops with
+``CKPT_ECC`` (run 0) and writes the checkpoint cleared.
 
 Writing the checkpoint
 ----------------------

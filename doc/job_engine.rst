@@ -19,19 +19,29 @@ they share (descriptor, run-table entry, record and stop reason) are in
    * - Module
      - Contents
    * - ``ibs_job_engine``
-     - Job sequencer: ring indices, descriptor fetch request, job state
-       machine, stop capture and error collection, end-of-job compare
+     - Job sequencer: submission ring index, descriptor fetch request and the
+       job state machine
+   * - ``ibs_job_fault``
+     - Error collection, the stop reason, the end-of-job compare and the stop
+       timing for ``CKPT_CYCLES``
    * - ``ibs_job_desc``
      - Descriptor register and descriptor checks
    * - ``ibs_job_loader``
      - Every control read (tags and the count in flight), the run-table beat
        buffer and the run-load interface
+   * - ``ibs_job_resume``
+     - Checkpoint load and check, count lookup, and the selection of the
+       run-load source
+   * - ``ibs_job_runform``
+     - Tile commits and the formed run table of a run-formation job
    * - ``ibs_job_record``
-     - Record formatting and the error and completion ring writes
+     - Record formatting, the error and completion ring indices and their
+       writes
+   * - ``ibs_job_rec_mux``
+     - Sharing of the record port between records, checkpoint and run table
 
-The run-formation job adds its own module beside the loader. Both then drive
-a run-load interface of their own, and a small multiplexer in
-``ibs_job_engine`` selects the one that serves the current job type.
+The run former and the loader each drive a run-load interface of their own,
+and ``ibs_job_resume`` selects the one that serves the current job type.
 
 Job sequence
 ------------

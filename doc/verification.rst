@@ -1282,7 +1282,7 @@ predictor bound what cells 5 to 7 can sustain in this pattern.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists 40 deliberate test bugs: one-line faults in
+``dv/mutants/table.tsv`` lists 38 deliberate test bugs: one-line faults in
 the RTL, each with its old text, new text and the test that must catch it.
 They are never switches in the product. ``scripts/mutants.py draw`` drew 30
 lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
@@ -1290,7 +1290,7 @@ paths, and picked each fault from a fixed operator list. Later draws added
 rows for ``rtl/runform``, ``rtl/tree`` and ``rtl/ckpt``. Rows whose line was
 removed, or that no longer built, left the table, as its rules say.
 
-The row of the lane-write loop in ``rtl/ckpt/ibs_ckpt.sv`` (M43, ``lt-to-le``)
+The row of the lane-write loop in ``rtl/ckpt/ibs_ckpt_queue.sv`` (M43, ``lt-to-le``)
 survives ``test-ckpt``. The loop then runs one pass for lane 16, whose writes
 fall outside the 16-lane registers. ``make prove-ckpt-lane-loop`` checks the
 mutant against the product with eqy (``dv/mutants/ckpt_lane_loop.eqy``). It

@@ -17,7 +17,7 @@ EQY_LANE_LOOP := $(BUILD)/eqy/ckpt_lane_loop
 prove-ckpt-lane-loop:
 	@echo "== eqy, ckpt lane-write loop run once past the last lane"
 	@rm -rf $(EQY_LANE_LOOP) && mkdir -p $(EQY_LANE_LOOP)
-	@$(PYTHON) scripts/mutants.py apply M43 $(EQY_LANE_LOOP)/ibs_ckpt.sv \
+	@$(PYTHON) scripts/mutants.py apply M43 $(EQY_LANE_LOOP)/ibs_ckpt_queue.sv \
 	  || { echo "FAIL prove-ckpt-lane-loop: row M43 does not apply"; exit 1; }
 	@TMPDIR=/tmp $(EQY) -j $(JOBS) -f dv/mutants/ckpt_lane_loop.eqy -d $(EQY_LANE_LOOP)/work > $(EQY_LANE_LOOP)/eqy.log 2>&1 \
 	  && grep -q "Successfully proved designs equivalent" $(EQY_LANE_LOOP)/eqy.log \

@@ -1,2 +1,3 @@
 rtl/ckpt/ibs_ckpt_table.sv
+rtl/ckpt/ibs_ckpt_queue.sv
 rtl/ckpt/ibs_ckpt.sv

@@ -49,7 +49,6 @@ module ibs_ckpt
   localparam int unsigned LANES = 16;
   localparam int unsigned LINES = (1 << LEVELS) / LANES;
   localparam int unsigned LINE_W = $clog2(LINES);
-  localparam int unsigned QUEUE_DEPTH = 1024;
   localparam int unsigned OWED_W = 10;
   localparam int unsigned BEAT_DEPTH = 8;
   localparam int unsigned BEAT_CNT_W = $clog2(BEAT_DEPTH + 1);
@@ -58,23 +57,6 @@ module ibs_ckpt
   localparam int unsigned BURSTS = (HEADER_BEATS + TABLE_BEATS) / 4;
   localparam int unsigned BURST_W = $clog2(BURSTS + 2);
   localparam int unsigned READ_W = $clog2(TABLE_BEATS + 1);
-
-  // Entries of one line, SECDED in two words to stay inside the code table
-  typedef struct packed {
-    logic [3:0][MAX_RUN_W-1:0] runs;
-    logic [3:0][RUN_LEN_W-1:0] offsets;
-  } entries_t;
-
-  typedef struct packed {
-    logic close;
-    logic [2:0] count;
-    logic [KEY_W_DEF-1:0] key;
-  } line_info_t;
-
-  localparam int unsigned ENTRIES_W = $bits(entries_t);
-  localparam int unsigned INFO_W = $bits(line_info_t);
-  localparam int unsigned ENTRIES_CW = ENTRIES_W + ibs_secded_pkg::chk_bits(ENTRIES_W);
-  localparam int unsigned INFO_CW = INFO_W + ibs_secded_pkg::chk_bits(INFO_W);
 
   typedef enum logic [2:0] {
     W_IDLE,
@@ -85,36 +67,16 @@ module ibs_ckpt
     W_WAIT
   } write_state_e;
 
-  // Commit queue
-  entries_t push_entries;
-  line_info_t push_info;
-  logic [ENTRIES_CW-1:0] push_entries_cw;
-  logic [INFO_CW-1:0] push_info_cw;
-  logic queue_push;
-  logic queue_pop;
-  logic queue_valid;
-  logic [ENTRIES_CW+INFO_CW-1:0] queue_head;
-  // Flags kept for the bound checker
+  // Commit queue, push and full kept for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_push;
   logic queue_full;
-  logic queue_empty;
   /* verilator lint_on UNUSEDSIGNAL */
-  entries_t head_entries;
-  line_info_t head_info;
-  logic [1:0] head_corrected;
-  logic [1:0] head_uncorrectable;
   logic [OWED_W-1:0] owed;
-
-  // Drain stage
-  logic drain_valid;
-  entries_t drain_entries;
-  line_info_t drain_info;
-  logic [3:0] drain_pending;
-  logic [3:0] drain_live;
-  logic [3:0] drain_pick;
-  logic drain_go;
-  logic drain_finish;
   logic queue_bad;
+  logic pop_corrected;
+  logic pop_uncorrectable;
+  logic pop_first_bad;
 
   // Last committed pair
   logic last_valid;
@@ -186,145 +148,41 @@ module ibs_ckpt
   logic [2:0] rec_beats;
   logic [AXI_ADDR_W-1:0] burst_addr;
 
-  // Encode each accepted line
+  // Commit queue and drain
   assign queue_push = line_push || burst_close;
 
-  always_comb begin
-    push_entries.runs = line_runs;
-    push_entries.offsets = line_offsets;
-    push_info.close = burst_close;
-    push_info.count = line_push ? line_count : 3'd0;
-    push_info.key = line_key;
-  end
-
-  ibs_secded_enc #(
-      .DATA_W(ENTRIES_W)
-  ) u_entries_enc (
-      .data(push_entries),
-      .cw  (push_entries_cw)
-  );
-
-  ibs_secded_enc #(
-      .DATA_W(INFO_W)
-  ) u_info_enc (
-      .data(push_info),
-      .cw  (push_info_cw)
-  );
-
-  ibs_out_ram_fifo #(
-      .WIDTH(ENTRIES_CW + INFO_CW),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk  (clk),
+  ibs_ckpt_queue #(
+      .LEVELS(LEVELS),
+      .LANES (LANES),
+      .OWED_W(OWED_W)
+  ) u_commit (
+      .clk(clk),
       .rst_n(rst_n),
-      .clear(job.flush || job.start),
-      .push (queue_push),
-      .wdata({push_entries_cw, push_info_cw}),
-      .full (queue_full),
-      .pop  (queue_pop),
-      .rdata(queue_head),
-      .valid(queue_valid),
-      .empty(queue_empty)
+      .start(job.start),
+      .flush(job.flush),
+      .seed_last_valid(job.seed.last_valid),
+      .seed_last_run(job.seed.last_run),
+      .seed_last_key(job.seed.last_key),
+      .line_push(line_push),
+      .line_count(line_count),
+      .line_runs(line_runs),
+      .line_offsets(line_offsets),
+      .line_key(line_key),
+      .burst_close(burst_close),
+      .burst_commit(burst_commit),
+      .commit_we(commit_we),
+      .commit_line(commit_line),
+      .commit_offset(commit_offset),
+      .owed(owed),
+      .queue_full(queue_full),
+      .queue_bad(queue_bad),
+      .last_valid(last_valid),
+      .last_run(last_run),
+      .last_key(last_key),
+      .pop_corrected(pop_corrected),
+      .pop_uncorrectable(pop_uncorrectable),
+      .pop_first_bad(pop_first_bad)
   );
-
-  // Correct the queue head
-  ibs_secded_dec #(
-      .DATA_W(ENTRIES_W)
-  ) u_entries_dec (
-      .cw(queue_head[INFO_CW+:ENTRIES_CW]),
-      .data(head_entries),
-      .corrected(head_corrected[0]),
-      .uncorrectable(head_uncorrectable[0])
-  );
-
-  ibs_secded_dec #(
-      .DATA_W(INFO_W)
-  ) u_info_dec (
-      .cw(queue_head[INFO_CW-1:0]),
-      .data(head_info),
-      .corrected(head_corrected[1]),
-      .uncorrectable(head_uncorrectable[1])
-  );
-
-  // Drop entries that a later entry of the same run overwrites
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      drain_live[i] = 3'(i) < drain_info.count;
-      for (int j = i + 1; j < 4; j++) begin
-        if (3'(j) < drain_info.count && drain_entries.runs[j] == drain_entries.runs[i]) begin
-          drain_live[i] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Write the entries of distinct lanes together, later lane conflicts wait a cycle
-  always_comb begin
-    drain_pick = '0;
-    for (int i = 0; i < 4; i++) begin
-      drain_pick[i] = drain_pending[i] && drain_live[i];
-      for (int k = 0; k < i; k++) begin
-        if (drain_pending[k] && drain_live[k]
-            && drain_entries.runs[k][3:0] == drain_entries.runs[i][3:0]) begin
-          drain_pick[i] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Only committed bursts drain, so the word at the drain stage waits for its B response
-  assign drain_go = drain_valid && owed != '0;
-  assign drain_finish = drain_go && (drain_pending & drain_live & ~drain_pick) == '0;
-  assign queue_pop = queue_valid && (!drain_valid || drain_finish);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || job.flush || job.start) begin
-      drain_valid <= 1'b0;
-      owed <= '0;
-      queue_bad <= 1'b0;
-      last_valid <= !rst_n || job.flush ? 1'b0 : job.seed.last_valid;
-      last_run <= job.seed.last_run;
-      last_key <= job.seed.last_key;
-      commit_we <= '0;
-    end else begin
-      owed <= owed + OWED_W'(burst_commit) - OWED_W'(drain_finish && drain_info.close);
-
-      // Load the next word, which replaces a finished one
-      if (drain_go) begin
-        drain_pending <= drain_pending & ~drain_pick;
-      end
-      if (queue_pop) begin
-        drain_valid <= 1'b1;
-        drain_pending <= '1;
-        drain_entries <= head_entries;
-        drain_info <= head_info;
-        if (head_uncorrectable != '0) begin
-          queue_bad <= 1'b1;
-        end
-      end else if (drain_finish) begin
-        drain_valid <= 1'b0;
-      end
-
-      // Keep the last committed pair
-      if (drain_finish && drain_info.count != '0) begin
-        last_valid <= 1'b1;
-        last_run   <= drain_entries.runs[2'(drain_info.count-3'd1)];
-        last_key   <= drain_info.key;
-      end
-
-      // Register lane writes
-      for (int lane = 0; lane < LANES; lane++) begin
-        commit_we[lane] <= 1'b0;
-        for (int i = 0; i < 4; i++) begin
-          if (drain_go && drain_pick[i] && drain_entries.runs[i][3:0] == 4'(lane)) begin
-            commit_we[lane] <= 1'b1;
-            commit_line[lane] <= LINE_W'(drain_entries.runs[i] >> 4);
-            commit_offset[lane] <= drain_entries.offsets[i];
-          end
-        end
-      end
-    end
-  end
 
   // Register arrived-count updates
   always_ff @(posedge clk) begin
@@ -618,7 +476,7 @@ module ibs_ckpt
       evt <= '0;
     end else begin
       err.err <= '0;
-      if (queue_pop && head_uncorrectable != '0 && !queue_bad) begin
+      if (pop_first_bad) begin
         err.err.valid <= 1'b1;
         err.err.unit  <= UNIT_CKPT;
         err.err.code  <= ERR_CKPT_ECC;
@@ -634,10 +492,10 @@ module ibs_ckpt
         err.err.run   <= 32'(arrived_rline) << 4;
       end
       evt <= '0;
-      evt.ckpt_corr <= (queue_pop && head_corrected != '0)
+      evt.ckpt_corr <= pop_corrected
           || (committed_rvalid && committed_corrected)
           || (arrived_rvalid && arrived_corrected);
-      evt.ckpt_uncorr <= (queue_pop && head_uncorrectable != '0)
+      evt.ckpt_uncorr <= pop_uncorrectable
           || (committed_rvalid && committed_uncorrectable)
           || (arrived_rvalid && arrived_uncorrectable);
       evt.ckpt_written <= state == W_WAIT && bursts_sent == bursts_total

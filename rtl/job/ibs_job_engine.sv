@@ -48,40 +48,13 @@ module ibs_job_engine
 
   localparam int unsigned RUN_COUNT_W = LEVELS + 1;
   localparam int unsigned CTRL_PENDING_W = $clog2(CTRL_TAGS + 1);
-  localparam int unsigned ERR_PORTS = 8;
-  localparam int unsigned ERR_PICK = 8;
-
-  typedef enum logic [4:0] {
-    S_IDLE,
-    S_FETCH,
-    S_FETCH_WAIT,
-    S_CHECK,
-    S_DECIDE,
-    S_LOAD,
-    S_VERIFY,
-    S_START,
-    S_RUN,
-    S_DRAIN,
-    S_COMPARE,
-    S_VERDICT,
-    S_CKPT,
-    S_TABLE,
-    S_RECORD,
-    S_FLUSH
-  } state_e;
 
   state_e state;
 
   // Ring indices
   logic [RING_IDX_W-1:0] sq_head;
-  logic [RING_IDX_W-1:0] cq_tail;
-  logic [RING_IDX_W-1:0] eq_tail;
   logic [RING_IDX_W-1:0] sq_mask;
-  logic [RING_IDX_W-1:0] cq_mask;
-  logic [RING_IDX_W-1:0] eq_mask;
   logic sq_pending;
-  logic cq_full;
-  logic eq_full;
 
   // Descriptor, whose flags only the check reads
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,26 +76,17 @@ module ibs_job_engine
   logic [RUN_COUNT_W-1:0] run_bad_index;
 
   // Stop capture
-  err_t err_in[ERR_PORTS];
-  err_t err_q[ERR_PORTS];
-  err_t err_padded[ERR_PICK];
-  err_t pair_pick[ERR_PICK/2];
-  err_t pair_join[ERR_PICK/4];
-  err_t err_pick;
-  err_t err_first;
   reason_t reason;
-  reason_t own_event;
   logic started;
-  logic read_failed;
   logic stop_pending;
-  logic cmd_window;
-  logic err_window;
   logic capture;
   logic capture_abort;
   logic all_idle;
-  logic [1:0] out_done_q;
+  logic out_done_late;
   logic [3:0] drain_age;
+  logic drain_exit;
   logic table_failed;
+  logic verdict_bad;
 
   // Resume
   logic resume_job;
@@ -143,35 +107,22 @@ module ibs_job_engine
   logic extra_ok;
   logic bounds_ok;
   logic lookup_active;
-  logic count_ready;
-  logic [RUN_LEN_W-1:0] count_first;
-  logic [RUN_LEN_W-1:0] count_arrived;
   logic resume_header_bad;
+  logic runform;
 
   // Checkpoint
   logic ckpt_written;
-  logic stop_timing;
-  logic [31:0] stop_cycles;
   ibs_rec_wr_if record_rec ();
 
-  // End-of-job compare and records
-  logic count_eq;
-  logic sum_eq;
+  // Records
   logic [63:0] cycles;
   logic job_failed_end;
-  logic eq_advance;
-  logic eq_drop;
-  logic cq_advance;
   logic cq_wait;
   logic records_done;
 
   // Ring masks and occupancy
   assign sq_mask = RING_IDX_W'((17'd1 << csr.sq_size) - 17'd1);
-  assign cq_mask = RING_IDX_W'((17'd1 << csr.cq_size) - 17'd1);
-  assign eq_mask = RING_IDX_W'((17'd1 << csr.eq_size) - 17'd1);
   assign sq_pending = (csr.sq_tail & sq_mask) != sq_head;
-  assign cq_full = ((cq_tail + 1'b1) & cq_mask) == (csr.cq_head & cq_mask);
-  assign eq_full = ((eq_tail + 1'b1) & eq_mask) == (csr.eq_head & eq_mask);
 
   // Descriptor decode and check
   assign desc_capture = (state == S_FETCH_WAIT && ctrl.rsp_valid && !ctrl.rsp_err) || copy_beat;
@@ -227,6 +178,7 @@ module ibs_job_engine
   );
 
   // Load and check a checkpoint, then look up each run's counts
+  assign runform = job.cfg.opcode == OP_RUNFORM;
   assign lookup_active = resume_job && resume_loaded && state inside {S_VERIFY, S_RUN};
 
   ibs_job_resume #(
@@ -251,12 +203,10 @@ module ibs_job_engine
       .load_data(count_load_data),
       .lookup_active(lookup_active),
       .check_bounds(state == S_VERIFY),
-      .run_valid(merge_load.valid),
-      .run(merge_load.run),
-      .length(merge_load.length),
-      .count_ready(count_ready),
-      .first(count_first),
-      .arrived(count_arrived),
+      .runform(runform),
+      .table_load(merge_load),
+      .rf_load(rf_load),
+      .load(load),
       .bounds_ok(bounds_ok),
       .lookup_re(count_lookup_re),
       .lookup_line(count_lookup_line),
@@ -271,24 +221,6 @@ module ibs_job_engine
   assign verify_end = state == S_VERIFY && verify_started && loads_done && table_done
       && ctrl_pending == '0;
 
-  // The run former issues the loads of a run-formation job. A resumed merge holds each load
-  // until its counts are read, and the check pass consumes the loads itself.
-  logic runform;
-  logic resume_hold;
-
-  assign runform = job.cfg.opcode == OP_RUNFORM;
-  assign resume_hold = lookup_active && !count_ready;
-  assign load.valid = runform ? rf_load.valid
-      : merge_load.valid && !resume_hold && state != S_VERIFY;
-  assign load.run = runform ? rf_load.run : merge_load.run;
-  assign load.base = runform ? rf_load.base : merge_load.base;
-  assign load.length = runform ? rf_load.length : merge_load.length;
-  assign load.first = runform ? rf_load.first : lookup_active ? count_first : merge_load.first;
-  assign load.arrived = runform ? rf_load.arrived
-      : lookup_active ? count_arrived : merge_load.arrived;
-  assign merge_load.ready = state == S_VERIFY ? count_ready
-      : load.ready && !runform && !resume_hold;
-  assign rf_load.ready = load.ready && runform;
 
   // Commit tiles and write the formed run table
   ibs_rec_wr_if table_rec ();
@@ -317,89 +249,55 @@ module ibs_job_engine
       .rec(table_rec)
   );
 
-  // Gather error reports
-  assign err_in[0] = err_rd.err;
-  assign err_in[1] = err_stg.err;
-  assign err_in[2] = err_tree.err;
-  assign err_in[3] = err_out.err;
-  assign err_in[4] = err_wr.err;
-  assign err_in[5] = err_int.err;
-  assign err_in[6] = err_ckpt.err;
-  assign err_in[7] = err_rf.err;
+  // Stop reason and end-of-job verdict
+  assign drain_exit = state == S_DRAIN && drain_age[3] && all_idle && ctrl_pending == '0
+      && !load_pending;
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < ERR_PORTS; i++) begin
-      if (!rst_n) begin
-        err_q[i] <= '0;
-      end else begin
-        err_q[i] <= err_in[i];
-      end
-    end
-  end
-
-  // Pick the lowest unit code over two register stages
-  always_comb begin
-    for (int i = 0; i < ERR_PICK; i++) begin
-      err_padded[i] = i < ERR_PORTS ? err_q[i] : '0;
-    end
-    for (int i = 0; i < ERR_PICK / 2; i++) begin
-      if (err_padded[2*i].valid && (!err_padded[2*i+1].valid
-          || err_padded[2*i].unit <= err_padded[2*i+1].unit)) begin
-        pair_pick[i] = err_padded[2*i];
-      end else begin
-        pair_pick[i] = err_padded[2*i+1];
-      end
-    end
-    for (int i = 0; i < ERR_PICK / 4; i++) begin
-      if (pair_pick[2*i].valid && (!pair_pick[2*i+1].valid
-          || pair_pick[2*i].unit <= pair_pick[2*i+1].unit)) begin
-        pair_join[i] = pair_pick[2*i];
-      end else begin
-        pair_join[i] = pair_pick[2*i+1];
-      end
-    end
-    if (pair_join[0].valid && (!pair_join[1].valid || pair_join[0].unit <= pair_join[1].unit)) begin
-      err_pick = pair_join[0];
-    end else begin
-      err_pick = pair_join[1];
-    end
-  end
-
-  // Own faults and commands, unit 1 beats every other unit
-  always_comb begin
-    own_event = '0;
-    capture_abort = 1'b0;
-    if (state == S_DECIDE && !resume_loaded && !desc_ok) begin
-      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_DESC_BAD, 32'd0, 32'd0};
-    end else if (state == S_DECIDE && resume_loaded && resume_header_bad) begin
-      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_CKPT_BAD, 32'd0, 32'd0};
-    end else if (state == S_DECIDE && resume_loaded && desc.opcode == OP_RUNFORM) begin
-      // Run-formation resume is not built
-      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_UNSUPPORTED, 32'd0, 32'd0};
-    end else if (state == S_DECIDE && !(desc.opcode inside {OP_MERGE, OP_RUNFORM, OP_RESUME})) begin
-      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_UNSUPPORTED, 32'd0, 32'd0};
-    end else if (state inside {S_RUN, S_VERIFY} && !stop_pending && run_bad) begin
-      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_RUN_BAD, 32'(run_bad_index), 32'd0};
-    end else if (verify_end && !stop_pending && !(bounds_ok && extra_ok)) begin
-      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_CKPT_BAD, 32'd0, 32'd0};
-    end else if (cmd_window && csr.abort) begin
-      own_event = '{1'b1, ST_ABORTED, UNIT_JOB, ERR_ABORTED, 32'd0, 32'd0};
-      capture_abort = 1'b1;
-    end else if (cmd_window && csr.preempt) begin
-      own_event = '{1'b1, ST_PREEMPTED, UNIT_JOB, ERR_PREEMPTED, 32'd0, 32'd0};
-    end
-  end
-
-  // Commands count until the last output burst is acknowledged. Errors are compared with
-  // out_done delayed by the same two register stages as the reports.
-  assign stop_pending = reason.valid || read_failed;
-  assign cmd_window = !stop_pending && !job.out_done
-      && state inside {S_FETCH, S_FETCH_WAIT, S_CHECK, S_DECIDE, S_LOAD, S_VERIFY, S_START, S_RUN};
-  assign err_window = !reason.valid
-      && ((state inside {S_FETCH, S_FETCH_WAIT, S_CHECK, S_DECIDE, S_LOAD, S_VERIFY, S_START, S_RUN}
-          && !out_done_q[1])
-          || state == S_DRAIN);
-  assign capture = !reason.valid && (own_event.valid || (err_window && err_first.valid));
+  ibs_job_fault #(
+      .LEVELS(LEVELS)
+  ) u_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state),
+      .err_rd(err_rd),
+      .err_stg(err_stg),
+      .err_tree(err_tree),
+      .err_out(err_out),
+      .err_int(err_int),
+      .err_wr(err_wr),
+      .err_ckpt(err_ckpt),
+      .err_rf(err_rf),
+      .desc_ok(desc_ok),
+      .opcode(desc.opcode),
+      .resume_loaded(resume_loaded),
+      .resume_header_bad(resume_header_bad),
+      .run_bad(run_bad),
+      .run_bad_index(run_bad_index),
+      .verify_end(verify_end),
+      .bounds_ok(bounds_ok),
+      .extra_ok(extra_ok),
+      .abort(csr.abort),
+      .preempt(csr.preempt),
+      .out_done(job.out_done),
+      .ctrl_fail(ctrl.rsp_valid && ctrl.rsp_err),
+      .drain_exit(drain_exit),
+      .table_fail(table_done_rf && table_err),
+      .in_count(job.in_count),
+      .in_sum(job.in_sum),
+      .out_count(job.out_count),
+      .out_sum(job.out_sum),
+      .axi_response(axi_response),
+      .records_done(records_done),
+      .ckpt_cycles_valid(csr.ckpt_cycles_valid),
+      .ckpt_cycles(csr.ckpt_cycles),
+      .reason(reason),
+      .stop_pending(stop_pending),
+      .capture(capture),
+      .capture_abort(capture_abort),
+      .table_failed(table_failed),
+      .out_done_late(out_done_late),
+      .verdict_bad(verdict_bad)
+  );
 
   // Completion and error records
   ibs_job_record u_record (
@@ -417,53 +315,32 @@ module ibs_job_engine
       .in_sum(job.in_sum),
       .out_count(job.out_count),
       .out_sum(job.out_sum),
-      .eq_full(eq_full),
-      .eq_addr(csr.eq_base + AXI_ADDR_W'({eq_tail, 6'd0})),
-      .cq_full(cq_full),
-      .cq_addr(csr.cq_base + AXI_ADDR_W'({cq_tail, 6'd0})),
-      .eq_advance(eq_advance),
-      .eq_drop(eq_drop),
-      .cq_advance(cq_advance),
+      .eq_base(csr.eq_base),
+      .eq_size(csr.eq_size),
+      .eq_head(csr.eq_head),
+      .cq_base(csr.cq_base),
+      .cq_size(csr.cq_size),
+      .cq_head(csr.cq_head),
+      .eq_tail(csr.eq_tail),
+      .cq_tail(csr.cq_tail),
+      .eq_written(csr.eq_written),
+      .eq_dropped(csr.eq_dropped),
+      .cq_written(csr.cq_written),
       .cq_wait(cq_wait),
       .finish(records_done)
   );
 
   assign job_failed_end = reason.valid;
 
-  // Hand the record port to the checkpoint writer or the run table while they run
-  always_comb begin
-    rec.valid = record_rec.valid;
-    rec.addr = record_rec.addr;
-    rec.data = record_rec.data;
-    rec.strb = record_rec.strb;
-    rec.beats = record_rec.beats;
-    rec.last = record_rec.last;
-    if (state == S_CKPT) begin
-      rec.valid = ckpt_rec.valid;
-      rec.addr = ckpt_rec.addr;
-      rec.data = ckpt_rec.data;
-      rec.strb = ckpt_rec.strb;
-      rec.beats = ckpt_rec.beats;
-      rec.last = ckpt_rec.last;
-    end else if (state == S_TABLE) begin
-      rec.valid = table_rec.valid;
-      rec.addr = table_rec.addr;
-      rec.data = table_rec.data;
-      rec.strb = table_rec.strb;
-      rec.beats = table_rec.beats;
-      rec.last = table_rec.last;
-    end
-  end
-
-  assign ckpt_rec.ready = state == S_CKPT && rec.ready;
-  assign ckpt_rec.done = state == S_CKPT && rec.done;
-  assign ckpt_rec.err = state == S_CKPT && rec.err;
-  assign table_rec.ready = state == S_TABLE && rec.ready;
-  assign table_rec.done = state == S_TABLE && rec.done;
-  assign table_rec.err = state == S_TABLE && rec.err;
-  assign record_rec.ready = !(state inside {S_CKPT, S_TABLE}) && rec.ready;
-  assign record_rec.done = !(state inside {S_CKPT, S_TABLE}) && rec.done;
-  assign record_rec.err = !(state inside {S_CKPT, S_TABLE}) && rec.err;
+  // Share the record port
+  ibs_job_rec_mux u_rec_mux (
+      .ckpt_sel(state == S_CKPT),
+      .table_sel(state == S_TABLE),
+      .rec(rec),
+      .record_rec(record_rec),
+      .ckpt_rec(ckpt_rec),
+      .table_rec(table_rec)
+  );
   assign ckpt_desc = AXI_DATA_W'(desc);
 
   // Main sequence
@@ -471,16 +348,9 @@ module ibs_job_engine
     if (!rst_n) begin
       state <= S_IDLE;
       sq_head <= '0;
-      cq_tail <= '0;
-      eq_tail <= '0;
-      reason <= '0;
       started <= 1'b0;
-      read_failed <= 1'b0;
       all_idle <= 1'b0;
-      out_done_q <= '0;
-      err_first <= '0;
       drain_age <= '0;
-      table_failed <= 1'b0;
       ckpt_written <= 1'b0;
       ckpt_stands <= 1'b0;
       resume_job <= 1'b0;
@@ -489,17 +359,11 @@ module ibs_job_engine
       verify_started <= 1'b0;
       ckpt_write_req <= 1'b0;
       ckpt_write_clear <= 1'b0;
-      stop_timing <= 1'b0;
-      stop_cycles <= '0;
-      csr.ckpt_cycles_valid <= 1'b0;
       job.start <= 1'b0;
       job.stop <= 1'b0;
       job.flush <= 1'b0;
       csr.job_start <= 1'b0;
       csr.enable_clr <= 1'b0;
-      csr.cq_written <= 1'b0;
-      csr.eq_written <= 1'b0;
-      csr.eq_dropped <= 1'b0;
       csr.job_good <= 1'b0;
       csr.job_failed <= 1'b0;
       csr.cur_opcode <= '0;
@@ -509,66 +373,17 @@ module ibs_job_engine
       job.flush <= 1'b0;
       csr.job_start <= 1'b0;
       csr.enable_clr <= 1'b0;
-      csr.cq_written <= 1'b0;
-      csr.eq_written <= 1'b0;
-      csr.eq_dropped <= 1'b0;
       csr.job_good <= 1'b0;
       csr.job_failed <= 1'b0;
-      csr.ckpt_cycles_valid <= 1'b0;
       ckpt_write_req <= 1'b0;
 
       all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle
           && job.ckpt_idle && job.rf_idle;
-      out_done_q <= {out_done_q[0], job.out_done};
-      err_first <= err_pick;
       drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
 
-      // Capture the first stop reason
-      if (capture) begin
-        reason <= own_event.valid ? own_event : '{
-            1'b1,
-            ST_FAILED,
-            err_first.unit,
-            err_first.code,
-            err_first.run,
-            err_first.offset
-        };
-      end
       if (capture && capture_abort) begin
         csr.enable_clr <= 1'b1;
       end
-      if (capture && own_event.valid && own_event.code == ERR_RUN_BAD) begin
-        table_failed <= 1'b1;
-      end
-
-      // Time a stop from the last AXI response of the job to its last record. The
-      // checkpoint and record responses are the engine's own, so they do not restart it.
-      if (axi_response && !(state inside {S_CKPT, S_RECORD})) begin
-        stop_cycles <= '0;
-      end else begin
-        stop_cycles <= stop_cycles + 32'd1;
-      end
-      if (state == S_DRAIN) begin
-        stop_timing <= 1'b1;
-      end
-
-      if (state inside {S_RUN, S_LOAD, S_VERIFY} && ctrl.rsp_valid && ctrl.rsp_err) begin
-        read_failed <= 1'b1;
-      end
-
-      // Advance the result rings
-      if (eq_advance) begin
-        eq_tail <= (eq_tail + 1'b1) & eq_mask;
-        csr.eq_written <= 1'b1;
-      end
-      if (cq_advance) begin
-        cq_tail <= (cq_tail + 1'b1) & cq_mask;
-        csr.cq_written <= 1'b1;
-      end
-      if (eq_drop) begin
-        csr.eq_dropped <= 1'b1;
-      end
-
       unique case (state)
         S_IDLE: begin
           if (desc_fetch) begin
@@ -593,7 +408,6 @@ module ibs_job_engine
           if (ctrl.rsp_valid) begin
             sq_head <= (sq_head + 1'b1) & sq_mask;
             if (ctrl.rsp_err) begin
-              read_failed <= 1'b1;
               state <= S_DRAIN;
             end else begin
               state <= S_CHECK;
@@ -675,7 +489,7 @@ module ibs_job_engine
           if (stop_pending) begin
             job.stop <= 1'b1;
             state <= S_DRAIN;
-          end else if (!capture && out_done_q[1] && ctrl_pending == '0
+          end else if (!capture && out_done_late && ctrl_pending == '0
               && (runform || (loads_done && table_done))) begin
             state <= S_COMPARE;
           end
@@ -685,10 +499,7 @@ module ibs_job_engine
         // late read-fault report still arrives. Every control read in flight must return first,
         // because its tag is reused by the next job.
         S_DRAIN: begin
-          if (drain_age[3] && all_idle && ctrl_pending == '0 && !load_pending) begin
-            if (!reason.valid && !capture) begin
-              reason <= '{1'b1, ST_FAILED, UNIT_READ, ERR_NONE, 32'd0, 32'd0};
-            end
+          if (drain_exit) begin
             if (started && !table_failed) begin
               ckpt_write_req <= 1'b1;
               ckpt_write_clear <= 1'b0;
@@ -700,18 +511,11 @@ module ibs_job_engine
         end
 
         S_COMPARE: begin
-          count_eq <= job.in_count == job.out_count;
-          sum_eq <= job.in_sum == job.out_sum;
           state <= S_VERDICT;
         end
 
         S_VERDICT: begin
-          if (!count_eq) begin
-            reason <= '{1'b1, ST_FAILED, UNIT_INTEGRITY, ERR_COUNT, 32'd0, 32'd0};
-          end else if (!sum_eq) begin
-            reason <= '{1'b1, ST_FAILED, UNIT_INTEGRITY, ERR_CHECKSUM, 32'd0, 32'd0};
-          end
-          if (!count_eq || !sum_eq) begin
+          if (verdict_bad) begin
             ckpt_write_req <= 1'b1;
             ckpt_write_clear <= 1'b1;
             state <= S_CKPT;
@@ -722,9 +526,6 @@ module ibs_job_engine
 
         S_TABLE: begin
           if (table_done_rf) begin
-            if (table_err) begin
-              reason <= '{1'b1, ST_FAILED, UNIT_WRITE, ERR_WR_RESP, 32'd0, 32'd0};
-            end
             state <= S_RECORD;
           end
         end
@@ -738,9 +539,6 @@ module ibs_job_engine
 
         S_RECORD: begin
           if (records_done) begin
-            stop_timing <= 1'b0;
-            csr.ckpt_cycles_valid <= stop_timing;
-            csr.ckpt_cycles <= stop_cycles + 32'd1;
             csr.job_good <= !job_failed_end;
             csr.job_failed <= job_failed_end;
             job.flush <= 1'b1;
@@ -752,9 +550,6 @@ module ibs_job_engine
           ckpt_stands <= resume_job && !ckpt_passed;
           job.stop <= 1'b0;
           started <= 1'b0;
-          read_failed <= 1'b0;
-          table_failed <= 1'b0;
-          reason <= '0;
           csr.cur_opcode <= '0;
           csr.cur_tag <= '0;
           state <= S_IDLE;
@@ -780,8 +575,6 @@ module ibs_job_engine
     ckpt_written
   };
   assign csr.sq_head = sq_head;
-  assign csr.cq_tail = cq_tail;
-  assign csr.eq_tail = eq_tail;
   assign csr.rf_active = state == S_RUN && runform && !stop_pending;
   assign csr.rf_tiles = rf_tiles[15:0];
 

@@ -66,4 +66,24 @@ package ibs_job_pkg;
     logic [31:0] run;
     logic [31:0] offset;
   } reason_t;
+
+  // Engine sequence
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_FETCH,
+    S_FETCH_WAIT,
+    S_CHECK,
+    S_DECIDE,
+    S_LOAD,
+    S_VERIFY,
+    S_START,
+    S_RUN,
+    S_DRAIN,
+    S_COMPARE,
+    S_VERDICT,
+    S_CKPT,
+    S_TABLE,
+    S_RECORD,
+    S_FLUSH
+  } state_e;
 endpackage

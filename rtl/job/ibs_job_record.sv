@@ -21,14 +21,18 @@ module ibs_job_record
     input logic [CNT_W-1:0] out_count,
     input logic [CRC_W-1:0] out_sum,
 
-    // Ring slots
-    input logic eq_full,
-    input logic [AXI_ADDR_W-1:0] eq_addr,
-    input logic cq_full,
-    input logic [AXI_ADDR_W-1:0] cq_addr,
-    output logic eq_advance,
-    output logic eq_drop,
-    output logic cq_advance,
+    // Result rings
+    input logic [AXI_ADDR_W-1:0] eq_base,
+    input logic [3:0] eq_size,
+    input logic [RING_IDX_W-1:0] eq_head,
+    input logic [AXI_ADDR_W-1:0] cq_base,
+    input logic [3:0] cq_size,
+    input logic [RING_IDX_W-1:0] cq_head,
+    output logic [RING_IDX_W-1:0] eq_tail,
+    output logic [RING_IDX_W-1:0] cq_tail,
+    output logic eq_written,
+    output logic eq_dropped,
+    output logic cq_written,
     output logic cq_wait,
     output logic finish
 );
@@ -48,6 +52,23 @@ module ibs_job_record
   logic [AXI_ADDR_W-1:0] rec_addr;
   record_t rec_data;
   logic eq_slot;
+  logic [RING_IDX_W-1:0] eq_mask;
+  logic [RING_IDX_W-1:0] cq_mask;
+  logic eq_full;
+  logic cq_full;
+  logic eq_advance;
+  logic eq_drop;
+  logic cq_advance;
+  logic [AXI_ADDR_W-1:0] eq_addr;
+  logic [AXI_ADDR_W-1:0] cq_addr;
+
+  // Ring masks and occupancy
+  assign eq_mask = RING_IDX_W'((17'd1 << eq_size) - 17'd1);
+  assign cq_mask = RING_IDX_W'((17'd1 << cq_size) - 17'd1);
+  assign eq_full = ((eq_tail + 1'b1) & eq_mask) == (eq_head & eq_mask);
+  assign cq_full = ((cq_tail + 1'b1) & cq_mask) == (cq_head & cq_mask);
+  assign eq_addr = eq_base + AXI_ADDR_W'({eq_tail, 6'd0});
+  assign cq_addr = cq_base + AXI_ADDR_W'({cq_tail, 6'd0});
 
   // Format the record
   always_comb begin
@@ -133,6 +154,27 @@ module ibs_job_record
 
         default: state <= R_IDLE;
       endcase
+    end
+  end
+
+  // Advance the result rings
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eq_tail <= '0;
+      cq_tail <= '0;
+      eq_written <= 1'b0;
+      eq_dropped <= 1'b0;
+      cq_written <= 1'b0;
+    end else begin
+      eq_written <= eq_advance;
+      eq_dropped <= eq_drop;
+      cq_written <= cq_advance;
+      if (eq_advance) begin
+        eq_tail <= (eq_tail + 1'b1) & eq_mask;
+      end
+      if (cq_advance) begin
+        cq_tail <= (cq_tail + 1'b1) & cq_mask;
+      end
     end
   end
 

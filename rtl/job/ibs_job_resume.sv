@@ -32,15 +32,13 @@ module ibs_job_resume
     output logic [LINE_W-1:0] load_line,
     output logic [LANES-1:0][31:0] load_data,
 
-    // Count of the run at the head of the run loads
+    // Run loads, each merge load with its counts while a resume looks them up
     input logic lookup_active,
     input logic check_bounds,
-    input logic run_valid,
-    input logic [LEVELS-1:0] run,
-    input logic [RUN_LEN_W-1:0] length,
-    output logic count_ready,
-    output logic [RUN_LEN_W-1:0] first,
-    output logic [RUN_LEN_W-1:0] arrived,
+    input logic runform,
+    ibs_run_load_if.rd table_load,
+    ibs_run_load_if.rd rf_load,
+    ibs_run_load_if.engine load,
     output logic bounds_ok,
 
     // Table reads in the checkpoint manager
@@ -80,6 +78,15 @@ module ibs_job_resume
   logic hit;
   logic [31:0] lane_committed;
   logic [31:0] lane_arrived;
+  logic run_valid;
+  logic [LEVELS-1:0] run;
+  logic [RUN_LEN_W-1:0] length;
+  logic count_ready;
+  logic resume_hold;
+
+  assign run_valid = table_load.valid;
+  assign run = table_load.run;
+  assign length = table_load.length;
 
   // Register each beat with its index
   always_ff @(posedge clk) begin
@@ -208,8 +215,20 @@ module ibs_job_resume
   assign lane_committed = lookup_committed[run[3:0]];
   assign lane_arrived = lookup_arrived[run[3:0]];
   assign count_ready = lookup_active && run_valid && hit;
-  assign first = RUN_LEN_W'(lane_committed);
-  assign arrived = RUN_LEN_W'(lane_arrived);
+
+  // The run former issues the loads of a run-formation job. A resumed merge holds each load
+  // until its counts are read, and the check pass consumes the loads itself.
+  assign resume_hold = lookup_active && !count_ready;
+  assign load.valid = runform ? rf_load.valid : table_load.valid && !resume_hold && !check_bounds;
+  assign load.run = runform ? rf_load.run : table_load.run;
+  assign load.base = runform ? rf_load.base : table_load.base;
+  assign load.length = runform ? rf_load.length : table_load.length;
+  assign load.first = runform ? rf_load.first
+      : lookup_active ? RUN_LEN_W'(lane_committed) : table_load.first;
+  assign load.arrived = runform ? rf_load.arrived
+      : lookup_active ? RUN_LEN_W'(lane_arrived) : table_load.arrived;
+  assign table_load.ready = check_bounds ? count_ready : load.ready && !runform && !resume_hold;
+  assign rf_load.ready = load.ready && runform;
 
   // Check committed <= arrived <= length for every run of the table
   always_ff @(posedge clk) begin

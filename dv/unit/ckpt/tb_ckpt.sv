@@ -138,9 +138,9 @@ module tb_ckpt;
       if (evt.ckpt_uncorr) seen_uncorr++;
       if (evt.ckpt_written) seen_written++;
       if (err.err.valid) seen_err.push_back(err.err);
-      if (u_dut.drain_go) begin
+      if (u_dut.u_commit.drain_go) begin
         drain_cycles++;
-        drain_writes += $countones(u_dut.drain_pick);
+        drain_writes += $countones(u_dut.u_commit.drain_pick);
       end
     end
   end
@@ -572,8 +572,8 @@ module tb_ckpt;
     start_job();
     for (int l = 0; l < 8; l++) push_line('{l, l + 16}, l == 7);
     corr = seen_corr;
-    u_dut.u_queue.u_ram.g_model.mem[5][40] ^= 1'b1;
-    u_dut.u_queue.u_ram.g_model.mem[6][200] ^= 1'b1;
+    u_dut.u_commit.u_queue.u_ram.g_model.mem[5][40] ^= 1'b1;
+    u_dut.u_commit.u_queue.u_ram.g_model.mem[6][200] ^= 1'b1;
     commit_one();
     step(20);
     check("corrected queue words counted", seen_corr == corr + 2);
@@ -585,8 +585,8 @@ module tb_ckpt;
     for (int l = 0; l < 8; l++) push_line('{l + 32}, l == 7);
     seen_err.delete();
     uncorr = seen_uncorr;
-    u_dut.u_queue.u_ram.g_model.mem[5][10] ^= 1'b1;
-    u_dut.u_queue.u_ram.g_model.mem[5][11] ^= 1'b1;
+    u_dut.u_commit.u_queue.u_ram.g_model.mem[5][10] ^= 1'b1;
+    u_dut.u_commit.u_queue.u_ram.g_model.mem[5][11] ^= 1'b1;
     commit_one();
     step(20);
     check("uncorrectable queue word counted", seen_uncorr == uncorr + 1);
