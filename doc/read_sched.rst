@@ -277,6 +277,53 @@ the merge rate is set by how early the refills are requested. About 18% of
 the refills arrive at the read scheduler only after their run's leaf has
 popped every staged key, and such a leaf waits for the whole read latency.
 
+Run formation loads every leaf with one chunk per tile, and the read
+scheduler takes a leaf's next load whatever the state of its previous one,
+because every load starts its run afresh. It accepts at most one load every
+two cycles, because the load and the issue write-back share the fetch-state
+write port. The checker also reports the load port and the reload of every
+leaf.
+The figures below are from ``make test-top-rf-perf-64b``, which forms 32
+tiles of 64-byte entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run formation, 64-byte entries
+   * - ARID loop, AR handshake to the next AR handshake of the same ID
+     - 804.4 cycles mean, 5,325 max
+   * - AR handshake to ``RLAST`` handshake
+     - 516.3 cycles
+   * - ``RLAST`` handshake to the next AR handshake of the same ID
+     - 288.0 cycles
+   * - ARIDs between AR and ``RLAST``
+     - 81.6 mean
+   * - Window cycles with every ARID taken
+     - 60.6%
+   * - Window cycles with an ARID free and no chunk burst waiting
+     - 38.4%
+   * - Load handshake to AR handshake
+     - 78.7 cycles mean, 229 max
+   * - Window cycles with a load offered and not taken
+     - 46.6%
+   * - Of these, cycles with the run's previous load not yet finished
+     - 0
+   * - Last chunk event of a leaf's load to the handshake of its next load
+     - 25,369 cycles mean, 25,214 min
+   * - Root idle with a leaf's load waiting for an ARID
+     - 33.9%
+   * - Run-formation rate
+     - 0.638 entries per cycle
+
+No rule of the read scheduler holds a reload back. While a tile is loaded,
+every ARID is taken and the load port backs up behind the AR stage, which is
+the ceiling of 128 bursts of four entries per loop of about 516 cycles. In
+the rest of the window the ARIDs wait for loads, because a leaf is loaded
+again only about two tiles after its previous load completed. The rate is
+therefore set by how far the loads of one tile overlap the draining of the
+other, on the run former side (``doc/run_former.rst``).
+
 Errors
 ------
 

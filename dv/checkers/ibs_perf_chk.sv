@@ -19,8 +19,14 @@ module ibs_perf_chk
     input logic                 rvalid,
     input logic                 rready,
     input logic                 rlast,
-    input logic                 load_take,
+    input logic                 load_valid,
+    input logic                 load_ready,
     input logic [   LEVELS-1:0] load_run,
+    input logic                 rf_load_valid,
+    input logic                 rf_load_ready,
+    input logic                 chunk_valid,
+    input logic [   LEVELS-1:0] chunk_run,
+    input logic                 chunk_last,
     input logic                 refill_take,
     input logic [   LEVELS-1:0] refill_run,
     input logic                 avail_valid,
@@ -65,6 +71,18 @@ module ibs_perf_chk
     int unsigned bus;
   } ar_sample_t;
 
+  typedef struct {
+    longint unsigned at;
+    bit reload;
+    bit open;
+    int unsigned since_last;
+  } load_sample_t;
+
+  typedef struct {
+    longint unsigned at;
+    int unsigned delay;
+  } wait_sample_t;
+
   // Per-run leaf and request state
   int visible[RUNS];
   int requested[RUNS];
@@ -82,6 +100,17 @@ module ibs_perf_chk
   longint unsigned early_refills;
   longint unsigned lead_sum;
   longint unsigned empties;
+
+  // Loads of every run between their handshake and their last chunk event
+  int loads_open[RUNS];
+  bit chunk_done[RUNS];
+  longint unsigned last_chunk_at[RUNS];
+  load_sample_t load_samples[$];
+  wait_sample_t wait_samples[$];
+  bit load_stall_at[$];
+  bit reload_held_at[$];
+  bit rf_stall_at[$];
+  bit ids_idle_at[$];
 
   // Per-ID bus state
   longint unsigned ar_at[ID_COUNT];
@@ -102,6 +131,10 @@ module ibs_perf_chk
   bit ar_lost_at[$];
   bit r_wait_at[$];
   ar_sample_t samples[$];
+
+  logic load_take;
+
+  assign load_take = load_valid && load_ready;
 
   function automatic int leaf_class(int unsigned r);
     if (r >= 32'(num_runs) || visible[r] > 0 || last_seen[r]) return 0;
@@ -124,10 +157,12 @@ module ibs_perf_chk
   // Start every job from empty leaves with nothing requested
   task automatic clear_job();
     for (int r = 0; r < RUNS; r++) begin
-      visible[r]   = 0;
+      visible[r] = 0;
       requested[r] = 0;
-      reading[r]   = 0;
+      reading[r] = 0;
       last_seen[r] = 0;
+      loads_open[r] = 0;
+      chunk_done[r] = 0;
     end
     leaves_reading = 0;
     leaves_queued = 0;
@@ -149,6 +184,12 @@ module ibs_perf_chk
     ar_lost_at.delete();
     r_wait_at.delete();
     samples.delete();
+    load_samples.delete();
+    wait_samples.delete();
+    load_stall_at.delete();
+    reload_held_at.delete();
+    rf_stall_at.delete();
+    ids_idle_at.delete();
   endtask
 
   // Print the breakdown over the middle 80% of the root entries
@@ -167,6 +208,18 @@ module ibs_perf_chk
     longint unsigned loop_max;
     longint unsigned gap_sum;
     longint unsigned bus_sum;
+    longint unsigned load_stall;
+    longint unsigned reload_held;
+    longint unsigned rf_stall;
+    longint unsigned ids_idle;
+    longint unsigned loads;
+    longint unsigned reloads;
+    longint unsigned reloads_open;
+    longint unsigned reload_gap_sum;
+    longint unsigned reload_gap_min;
+    longint unsigned waits;
+    longint unsigned wait_sum;
+    longint unsigned wait_max;
     string names[CAUSE_COUNT];
     names = '{
         "entry out",
@@ -189,8 +242,16 @@ module ibs_perf_chk
     pool_empty = 0;
     ar_lost = 0;
     r_wait = 0;
+    load_stall = 0;
+    reload_held = 0;
+    rf_stall = 0;
+    ids_idle = 0;
     for (longint unsigned c = low; c < high; c++) begin
       causes[cause_at[c-first]]++;
+      load_stall += longint'(load_stall_at[c-first]);
+      reload_held += longint'(reload_held_at[c-first]);
+      rf_stall += longint'(rf_stall_at[c-first]);
+      ids_idle += longint'(ids_idle_at[c-first]);
       in_use_sum += longint'(in_use_at[c-first]);
       pool_empty += longint'(pool_empty_at[c-first]);
       ar_lost += longint'(ar_lost_at[c-first]);
@@ -210,6 +271,34 @@ module ibs_perf_chk
         if (longint'(samples[i].loop) > loop_max) loop_max = longint'(samples[i].loop);
       end
     end
+    loads = 0;
+    reloads = 0;
+    reloads_open = 0;
+    reload_gap_sum = 0;
+    reload_gap_min = '1;
+    foreach (load_samples[i]) begin
+      if (load_samples[i].at >= low && load_samples[i].at < high) begin
+        loads++;
+        if (load_samples[i].reload) begin
+          reloads++;
+          reload_gap_sum += longint'(load_samples[i].since_last);
+          if (longint'(load_samples[i].since_last) < reload_gap_min) begin
+            reload_gap_min = longint'(load_samples[i].since_last);
+          end
+        end
+        if (load_samples[i].open) reloads_open++;
+      end
+    end
+    waits = 0;
+    wait_sum = 0;
+    wait_max = 0;
+    foreach (wait_samples[i]) begin
+      if (wait_samples[i].at >= low && wait_samples[i].at < high) begin
+        waits++;
+        wait_sum += longint'(wait_samples[i].delay);
+        if (longint'(wait_samples[i].delay) > wait_max) wait_max = longint'(wait_samples[i].delay);
+      end
+    end
     $display(
         "perf: steady-state window cycles %0d to %0d (%0d cycles, middle 80%% of %0d root entries)",
         low, high, span, root_cycles.size());
@@ -223,7 +312,28 @@ module ibs_perf_chk
     end
     $display("MEASURE perf_ids_in_use %0.1f mean (ARIDs between AR and RLAST)",
              real'(in_use_sum) / real'(span));
-    $display("perf: cycles with every ARID taken: %0d", pool_empty);
+    $display("perf: cycles with every ARID taken: %0d (%0.1f%%)", pool_empty,
+             100.0 * real'(pool_empty) / real'(span));
+    $display("perf: cycles with an ARID free and no chunk burst waiting for one: %0d (%0.1f%%)",
+             ids_idle, 100.0 * real'(ids_idle) / real'(span));
+    if (waits > 0) begin
+      $display(
+          "MEASURE perf_request_to_ar %0.1f cycles mean, %0d max (load or refill taken to AR, %0d chunks)",
+          real'(wait_sum) / real'(waits), wait_max, waits);
+    end
+    $display("MEASURE perf_load_stall %0.2f%% (load offered and not taken by the read scheduler)",
+             100.0 * real'(load_stall) / real'(span));
+    $display("perf: load stall cycles with the run's previous load still open: %0d", reload_held);
+    $display("perf: run-formation loads offered and not taken by the job engine: %0d cycles",
+             rf_stall);
+    $display(
+        "perf: loads taken %0d, reloads %0d, taken before the previous load's last chunk event %0d",
+        loads, reloads, reloads_open);
+    if (reloads > reloads_open) begin
+      $display(
+          "perf: previous load's last chunk event to the reload handshake %0.1f cycles mean, %0d min",
+          real'(reload_gap_sum) / real'(reloads - reloads_open), reload_gap_min);
+    end
     $display(
         "perf: cycles with AR idle after a cycle in which an ARID was free and a request waited: %0d",
         ar_lost);
@@ -267,6 +377,13 @@ module ibs_perf_chk
 
       // Requests taken by the read scheduler
       if (load_take) begin
+        load_sample_t l;
+        l.at = now;
+        l.reload = chunk_done[load_run] || loads_open[load_run] > 0;
+        l.open = loads_open[load_run] > 0;
+        l.since_last = chunk_done[load_run] && !l.open ? 32'(now - last_chunk_at[load_run]) : 0;
+        load_samples.push_back(l);
+        loads_open[load_run]++;
         requested_at[load_run].push_back(now);
         count_leaf(32'(load_run), -1);
         requested[load_run]++;
@@ -288,6 +405,7 @@ module ibs_perf_chk
         if (r < RUNS && requested_at[r].size() > 0) begin
           longint unsigned delay;
           delay = now - requested_at[r].pop_front();
+          if (active) wait_samples.push_back('{now, 32'(delay)});
           request_wait_sum += delay;
           request_waits++;
           if (delay > request_wait_max) request_wait_max = delay;
@@ -297,6 +415,13 @@ module ibs_perf_chk
           reading[r]++;
           count_leaf(r, 1);
         end
+      end
+
+      // Last chunk events close a load
+      if (chunk_valid && chunk_last) begin
+        if (loads_open[chunk_run] > 0) loads_open[chunk_run]--;
+        chunk_done[chunk_run] = 1;
+        last_chunk_at[chunk_run] = now;
       end
 
       // Keys made visible and popped
@@ -387,6 +512,10 @@ module ibs_perf_chk
         pool_empty_at.push_back(id_busy == '1);
         ar_lost_at.push_back(!arvalid && lost_next);
         r_wait_at.push_back(beats_due > 0);
+        load_stall_at.push_back(load_valid && !load_ready);
+        reload_held_at.push_back(load_valid && !load_ready && loads_open[load_run] > 0);
+        rf_stall_at.push_back(rf_load_valid && !rf_load_ready);
+        ids_idle_at.push_back(id_busy != '1 && !request_waiting);
       end
       if (active && root_valid && !root_fin) root_cycles.push_back(now);
       lost_next = id_busy != '1 && request_waiting;
@@ -415,8 +544,14 @@ bind ibs_top ibs_perf_chk #(
     .rvalid         (m_axi_rd_rvalid),
     .rready         (m_axi_rd_rready),
     .rlast          (m_axi_rd_rlast),
-    .load_take      (load_link.valid && load_link.ready),
+    .load_valid     (load_link.valid),
+    .load_ready     (load_link.ready),
     .load_run       (load_link.run),
+    .rf_load_valid  (rf_load_link.valid),
+    .rf_load_ready  (rf_load_link.ready),
+    .chunk_valid    (chunk_link.valid),
+    .chunk_run      (chunk_link.run),
+    .chunk_last     (chunk_link.last),
     .refill_take    (refill_link.valid && refill_link.ready),
     .refill_run     (refill_link.run),
     .avail_valid    (key_link.avail_valid),
