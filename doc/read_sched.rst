@@ -318,11 +318,15 @@ tiles of 64-byte entries.
 
 No rule of the read scheduler holds a reload back. While a tile is loaded,
 every ARID is taken and the load port backs up behind the AR stage, which is
-the ceiling of 128 bursts of four entries per loop of about 516 cycles. In
+the ceiling of 128 bursts of four entries per loop of about 516 cycles. At
+that ceiling the 2,048 loads of a tile take about 8,250 cycles (16 loops),
+close to the 8,192 cycles that the root needs for a tile at one entry per
+cycle. In
 the rest of the window the ARIDs wait for loads, because a leaf is loaded
-again only about two tiles after its previous load completed. The rate is
-therefore set by how far the loads of one tile overlap the draining of the
-other, on the run former side (``doc/run_former.rst``).
+again only after the tile two places back has left the root. Note that in
+run formation the cause "no free ARID" of the breakdown counts the empty
+leaves of the other tree half, whose tile is being loaded while the root
+drains the current one, so it does not show that the root waits for a read.
 
 Errors
 ------
