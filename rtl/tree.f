@@ -1,8 +1,10 @@
 rtl/tree/ibs_tree_retry_q.sv
+rtl/tree/ibs_tree_table.sv
 rtl/tree/ibs_tree_store.sv
 rtl/tree/ibs_tree_leaf_table.sv
 rtl/tree/ibs_tree_leaf_src.sv
 rtl/tree/ibs_tree_cell_cmp.sv
+rtl/tree/ibs_tree_cell_table.sv
 rtl/tree/ibs_tree_cell.sv
 rtl/tree/ibs_stall_predictor.sv
 rtl/tree/ibs_tree.sv

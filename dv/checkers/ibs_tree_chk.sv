@@ -159,9 +159,9 @@ module ibs_tree_chk #(
 
   // Return the root entry in a fixed time once the root holds both heads
   logic root_ready;
-  assign root_ready = (g_level[1].g_store.u_store.count[0] != '0 || g_level[1].g_store.u_store.fin[0])
-      && (g_level[1].g_store.u_store.count[1] != '0 || g_level[1].g_store.u_store.fin[1])
-      && g_level[1].u_cell.owed[0] == '0 && g_level[1].u_cell.rq_empty && g_level[1].u_cell.wq_empty
+  assign root_ready = (g_chk[1].g_store.count_m[0] != '0 || g_chk[1].g_store.fin_m[0])
+      && (g_chk[1].g_store.count_m[1] != '0 || g_chk[1].g_store.fin_m[1])
+      && g_chk[1].owed_m[0] == '0 && g_level[1].u_cell.rq_empty && g_level[1].u_cell.wq_empty
       && !g_level[1].u_cell.sweeping && g_level[1].u_cell.credits != '0;
 
   a_root_latency :
@@ -172,18 +172,74 @@ module ibs_tree_chk #(
     localparam bit ROOT = k == 1;
     localparam bit LEAF = k == LEVELS;
     localparam bit SHALLOW = k > DEEP_LEVELS;
-    localparam int unsigned SRC_LAT = LEAF ? KEYSLOT_RD_LAT + 2 : 1;
+    localparam int unsigned SRC_LAT = LEAF ? KEYSLOT_RD_LAT + 2 : 2 ** k > 256 ? 2 : 1;
     localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? 8 : 2;
     localparam int unsigned DEPTH = k <= DEEP_LEVELS ? 8 : 2;
     localparam int unsigned NCH = 2 ** (k > 1 ? k - 1 : 1);
     localparam int unsigned IN_W = (k > 1 ? k - 1 : 1) + 1;
+
+    // Mirror the channel tables from their write events
+    logic [15:0] owed_m[NCH];
+    logic queued_m[NCH];
+    logic exh_a_m[NCH];
+    logic exh_b_m[NCH];
+
+    always_ff @(posedge clk) begin
+      if (off) begin
+        for (int unsigned c = 0; c < NCH; c++) begin
+          owed_m[c]   <= '0;
+          queued_m[c] <= 1'b0;
+          exh_a_m[c]  <= 1'b0;
+          exh_b_m[c]  <= 1'b0;
+        end
+      end else if (job_start) begin
+        for (int unsigned c = 0; c < NCH; c++) begin
+          owed_m[c] <= ROOT ? '0 : 16'(OWED_INIT);
+        end
+      end else begin
+        if (g_level[k].u_cell.c2.valid) begin
+          owed_m[g_level[k].u_cell.c2.chan]  <= 16'(g_level[k].u_cell.owed_new);
+          exh_a_m[g_level[k].u_cell.c2.chan] <= g_level[k].u_cell.exh_a_new;
+          exh_b_m[g_level[k].u_cell.c2.chan] <= g_level[k].u_cell.exh_b_new;
+        end
+        if (g_level[k].u_cell.rq_take) begin
+          queued_m[g_level[k].u_cell.rq_chan] <= 1'b0;
+        end
+        if (g_level[k].u_cell.wq_take) begin
+          queued_m[g_level[k].u_cell.wq_chan] <= 1'b0;
+        end
+        if (g_level[k].u_cell.requeue) begin
+          queued_m[g_level[k].u_cell.c2.chan] <= 1'b1;
+        end
+        if (g_level[k].u_cell.wake_enq) begin
+          queued_m[g_level[k].u_cell.wake_chan] <= 1'b1;
+        end
+      end
+    end
+
+    // Read back every table write in the decision and wake stages
+    a_table_decide :
+    assert property (@(posedge clk) disable iff (off)
+        g_level[k].u_cell.c2.valid |->
+        16'(g_level[k].u_cell.owed) == owed_m[g_level[k].u_cell.c2.chan]
+        && g_level[k].u_cell.queued == queued_m[g_level[k].u_cell.c2.chan]
+        && g_level[k].u_cell.exh_a == exh_a_m[g_level[k].u_cell.c2.chan]
+        && g_level[k].u_cell.exh_b == exh_b_m[g_level[k].u_cell.c2.chan]);
+
+    a_table_wake :
+    assert property (@(posedge clk) disable iff (off || job_start)
+        g_level[k].u_cell.wake_valid && active |->
+        16'(g_level[k].u_cell.wake_owed) == owed_m[g_level[k].u_cell.wake_chan]
+        && g_level[k].u_cell.wake_queued == queued_m[g_level[k].u_cell.wake_chan]
+        && g_level[k].u_cell.wake_exh_a == exh_a_m[g_level[k].u_cell.wake_chan]
+        && g_level[k].u_cell.wake_exh_b == exh_b_m[g_level[k].u_cell.wake_chan]);
 
     // Mark a level quiet when nothing is owed, queued or waiting
     logic owed_zero;
     always_comb begin
       owed_zero = 1'b1;
       for (int unsigned c = 0; c < NCH; c++) begin
-        if (g_level[k].u_cell.owed[c] != '0) begin
+        if (owed_m[c] != '0) begin
           owed_zero = 1'b0;
         end
       end
@@ -202,7 +258,7 @@ module ibs_tree_chk #(
       a_owed_bound :
       assert property (@(posedge clk) disable iff (off)
           g_level[k].u_cell.c2.valid |->
-          g_level[k].u_cell.owed[g_level[k].u_cell.c2.chan] <= 4'(OWED_INIT));
+          owed_m[g_level[k].u_cell.c2.chan] <= 16'(OWED_INIT));
     end
 
     // Admit only with a credit for the cell below
@@ -217,7 +273,7 @@ module ibs_tree_chk #(
     assert property (@(posedge clk) disable iff (off)
         g_level[k].u_cell.defer && g_level[k].u_cell.ready_a_now
         && g_level[k].u_cell.ready_b_now |=>
-        g_level[k].u_cell.queued[$past(
+        queued_m[$past(
         g_level[k].u_cell.c2.chan
     )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
         g_level[k].u_cell.c2.chan
@@ -226,8 +282,8 @@ module ibs_tree_chk #(
     a_requeue_retry :
     assert property (@(posedge clk) disable iff (off)
         g_level[k].u_cell.c2.retry && g_level[k].u_cell.serve
-        && g_level[k].u_cell.owed[g_level[k].u_cell.c2.chan] > 1 |=>
-        g_level[k].u_cell.queued[$past(
+        && g_level[k].u_cell.owed > 1 |=>
+        queued_m[$past(
         g_level[k].u_cell.c2.chan
     )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
         g_level[k].u_cell.c2.chan
@@ -236,19 +292,19 @@ module ibs_tree_chk #(
     // Take a retry only for a channel marked queued, so no queue holds a stale copy
     a_retry_queued :
     assert property (@(posedge clk) disable iff (off)
-        g_level[k].u_cell.rq_take |-> g_level[k].u_cell.queued[g_level[k].u_cell.rq_chan]);
+        g_level[k].u_cell.rq_take |-> queued_m[g_level[k].u_cell.rq_chan]);
 
     a_wake_queued :
     assert property (@(posedge clk) disable iff (off)
-        g_level[k].u_cell.wq_take |-> g_level[k].u_cell.queued[g_level[k].u_cell.wq_chan]);
+        g_level[k].u_cell.wq_take |-> queued_m[g_level[k].u_cell.wq_chan]);
 
     a_wake :
     assert property (@(posedge clk) disable iff (off)
         g_level[k].u_cell.wake_valid
-        && g_level[k].u_cell.owed[g_level[k].u_cell.wake_chan] != '0
-        && (g_level[k].u_cell.wake_a_ok || g_level[k].u_cell.exh_a[g_level[k].u_cell.wake_chan])
-        && (g_level[k].u_cell.wake_b_ok || g_level[k].u_cell.exh_b[g_level[k].u_cell.wake_chan])
-        |=> g_level[k].u_cell.queued[$past(
+        && owed_m[g_level[k].u_cell.wake_chan] != '0
+        && (g_level[k].u_cell.wake_a_ok || exh_a_m[g_level[k].u_cell.wake_chan])
+        && (g_level[k].u_cell.wake_b_ok || exh_b_m[g_level[k].u_cell.wake_chan])
+        |=> queued_m[$past(
         g_level[k].u_cell.wake_chan
     )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
         g_level[k].u_cell.wake_chan
@@ -277,23 +333,64 @@ module ibs_tree_chk #(
       assign push_idx = g_level[k].g_store.u_store.push_idx;
       assign pop_idx  = g_level[k].g_store.u_store.pop_idx;
 
+      // Mirror the FIFO counts from pushes and pops
+      localparam int unsigned NIN = 2 ** IN_W;
+      logic [3:0] count_m[NIN];
+      logic fin_m[NIN];
+      logic push_counts;
+
+      assign push_counts = !g_level[k].g_store.u_store.clearing;
+
+      always_ff @(posedge clk) begin
+        if (off) begin
+          for (int unsigned i = 0; i < NIN; i++) begin
+            count_m[i] <= '0;
+            fin_m[i]   <= 1'b0;
+          end
+        end else begin
+          for (int unsigned i = 0; i < NIN; i++) begin
+            count_m[i] <= count_m[i] + 4'(g_level[k].g_store.u_store.push_store && push_counts
+                && push_idx == IN_W'(i)) - 4'(g_level[k].g_store.u_store.pop_valid
+                && pop_idx == IN_W'(i));
+          end
+          if (g_level[k].g_store.u_store.push_valid && push_counts
+              && g_level[k].g_store.u_store.push_ent[1]) begin
+            fin_m[push_idx] <= 1'b1;
+          end
+        end
+      end
+
+      // Read back the live state of the decided channel
+      a_store_live :
+      assert property (@(posedge clk) disable iff (off)
+          g_level[k].u_cell.c2.valid |->
+          g_level[k].g_store.u_store.q_a_some == (count_m[{g_level[k].u_cell.c2.chan, 1'b0}] != '0)
+          && g_level[k].g_store.u_store.q_b_some
+          == (count_m[{g_level[k].u_cell.c2.chan, 1'b1}] != '0)
+          && g_level[k].g_store.u_store.q_a_fin
+          == (fin_m[{g_level[k].u_cell.c2.chan, 1'b0}]
+          && count_m[{g_level[k].u_cell.c2.chan, 1'b0}] == '0)
+          && g_level[k].g_store.u_store.q_b_fin
+          == (fin_m[{g_level[k].u_cell.c2.chan, 1'b1}]
+          && count_m[{g_level[k].u_cell.c2.chan, 1'b1}] == '0));
+
       // Keep every logical FIFO within its depth
       a_no_overflow :
       assert property (@(posedge clk) disable iff (off)
           g_level[k].g_store.u_store.push_store |->
-          g_level[k].g_store.u_store.count[push_idx] < 4'(DEPTH)
+          count_m[push_idx] < 4'(DEPTH)
           || g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx);
 
       // Pop only a FIFO that holds entries
       a_no_underflow :
       assert property (@(posedge clk) disable iff (off)
           g_level[k].g_store.u_store.pop_valid |->
-          g_level[k].g_store.u_store.count[pop_idx] != '0);
+          count_m[pop_idx] != '0);
 
       // Push nothing after a finished entry
       a_fin_tail :
       assert property (@(posedge clk) disable iff (off)
-          g_level[k].g_store.u_store.push_store |-> !g_level[k].g_store.u_store.fin[push_idx]);
+          g_level[k].g_store.u_store.push_store |-> !fin_m[push_idx]);
 
       // Count a push for the next read, which makes the refill round trip four cycles
       // (read, compare, decide and push in the cell below, then visible here)
@@ -302,7 +399,7 @@ module ibs_tree_chk #(
       logic last_push;
       always_ff @(posedge clk) begin
         last_idx <= push_idx;
-        last_count <= 4'(g_level[k].g_store.u_store.count[push_idx]);
+        last_count <= 4'(count_m[push_idx]);
         last_push <= g_level[k].g_store.u_store.push_store
             && !(g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx);
       end
@@ -314,13 +411,13 @@ module ibs_tree_chk #(
       logic can_go_b;
       assign defer_a = {g_level[k].u_cell.c2.chan, 1'b0};
       assign defer_b = {g_level[k].u_cell.c2.chan, 1'b1};
-      assign can_go_a = g_level[k].g_store.u_store.count[defer_a] != '0
-          || g_level[k].g_store.u_store.fin[defer_a]
-          || g_level[k].u_cell.exh_a[g_level[k].u_cell.c2.chan]
+      assign can_go_a = count_m[defer_a] != '0
+          || fin_m[defer_a]
+          || exh_a_m[g_level[k].u_cell.c2.chan]
           || g_level[k].g_store.u_store.push_valid && push_idx == defer_a;
-      assign can_go_b = g_level[k].g_store.u_store.count[defer_b] != '0
-          || g_level[k].g_store.u_store.fin[defer_b]
-          || g_level[k].u_cell.exh_b[g_level[k].u_cell.c2.chan]
+      assign can_go_b = count_m[defer_b] != '0
+          || fin_m[defer_b]
+          || exh_b_m[g_level[k].u_cell.c2.chan]
           || g_level[k].g_store.u_store.push_valid && push_idx == defer_b;
 
       a_requeue_ready :
@@ -330,7 +427,7 @@ module ibs_tree_chk #(
 
       a_refill_visible :
       assert property (@(posedge clk) disable iff (off)
-          last_push |-> 4'(g_level[k].g_store.u_store.count[last_idx]) == last_count + 1'b1);
+          last_push |-> 4'(count_m[last_idx]) == last_count + 1'b1);
     end else begin : g_leaf
       // Pop only visible keys, at the run's read position
       a_leaf_underflow :

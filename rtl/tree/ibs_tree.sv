@@ -25,6 +25,7 @@ module ibs_tree #(
   localparam int unsigned LEAF_LAT = KEYSLOT_RD_LAT + 2;
   localparam int unsigned RUN_LSB = 6;
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
+  localparam int unsigned TABLE_MAX = 256;
 
   // The last shallow cell sees a refill from the leaf 10 cycles after its own
   // request, so the window spans 9 cycles. With only the leaf below the
@@ -42,6 +43,7 @@ module ibs_tree #(
   logic any_busy;
   logic clear;
   logic leaf_clearing;
+  logic tables_clearing;
 
   assign clear   = job.flush;
   assign running = active && !job.stop && !fin_seen;
@@ -66,7 +68,8 @@ module ibs_tree #(
     end
   end
 
-  assign job.tree_idle = !leaf_clearing && (!active || ((job.stop || fin_seen) && !any_busy));
+  assign job.tree_idle = !leaf_clearing && !tables_clearing
+      && (!active || ((job.stop || fin_seen) && !any_busy));
 
   // Level-to-level wiring, sized for the widest level
 
@@ -87,6 +90,13 @@ module ibs_tree #(
   logic [LEVELS:1] evt_parity;
   logic [LEVELS:1] evt_corr;
   logic [LEVELS:1] evt_uncorr;
+  logic [LEVELS-1:0] dec_chan[LEVELS+2];
+  logic [LEVELS:1] cell_clearing;
+  logic [LEVELS:1] store_clearing;
+  logic [LEVELS:1] cell_table_bad;
+  logic [LEVELS-1:0] cell_table_chan[LEVELS+1];
+  logic [LEVELS:1] store_table_bad;
+  logic [LEVELS-1:0] store_table_chan[LEVELS+1];
   logic pred_hold;
   logic leaf_table_bad;
   logic [LEVELS-1:0] leaf_table_run;
@@ -99,6 +109,7 @@ module ibs_tree #(
     localparam int unsigned LOOK_W = $clog2(LOOK + 1);
     localparam int unsigned CH_W = k > 1 ? k - 1 : 1;
     localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? DEEP_DEPTH : SHALLOW_DEPTH;
+    localparam bit STORE_RAM = !LEAF && 2 ** k > TABLE_MAX;
 
     logic                         rd_valid;
     logic [  CH_W-1:0]            rd_chan;
@@ -122,10 +133,12 @@ module ibs_tree #(
     logic [ TAG_W-1:0]            pop_tag;
     logic                         wake_valid;
     logic [  CH_W-1:0]            wake_chan;
+    logic [  CH_W-1:0]            wake_next_chan;
     logic                         wake_a_ok;
     logic                         wake_b_ok;
     logic [  CH_W-1:0]            cell_push_chan;
     logic [    CH_W:0]            cell_ref_chan;
+    logic [  CH_W-1:0]            cell_table_chan_k;
 
     // Sweep bottom up
     assign sweep_go[k] = LEAF ? start_q : sweep_done[k+1];
@@ -135,11 +148,12 @@ module ibs_tree #(
         .LEVEL    (k),
         .KEY_W    (KEY_W),
         .LOOK     (LOOK),
-        .SRC_LAT  (LEAF ? LEAF_LAT : 1),
+        .SRC_LAT  (LEAF ? LEAF_LAT : STORE_RAM ? 2 : 1),
         .OWED_INIT(ROOT ? 0 : OWED_INIT),
         .OWED_W   (ROOT ? 16 : 4),
         .REQ_DEPTH(REQ_DEPTH),
-        .CREDITS  (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH)
+        .CREDITS  (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH),
+        .TABLE_MAX(TABLE_MAX)
     ) u_cell (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -181,8 +195,12 @@ module ibs_tree #(
         .pop_tag    (pop_tag),
         .wake_valid (wake_valid),
         .wake_chan  (wake_chan),
+        .wake_next_chan(wake_next_chan),
         .wake_a_ok  (wake_a_ok),
         .wake_b_ok  (wake_b_ok),
+        .clearing   (cell_clearing[k]),
+        .table_bad  (cell_table_bad[k]),
+        .table_chan (cell_table_chan_k),
         .err        (cell_err[k]),
         .evt_defer  (evt_defer[k]),
         .evt_parity (evt_parity[k]),
@@ -192,6 +210,8 @@ module ibs_tree #(
 
     assign push_chan[k] = LEVELS'(cell_push_chan);
     assign ref_chan[k]  = LEVELS'(cell_ref_chan);
+    assign dec_chan[k] = LEVELS'(q_chan);
+    assign cell_table_chan[k] = LEVELS'(cell_table_chan_k);
 
     if (LEAF) begin : g_leaf
       ibs_tree_leaf_src #(
@@ -225,6 +245,7 @@ module ibs_tree #(
           .pop_pos        (pop_tag[2:0]),
           .wake_valid     (wake_valid),
           .wake_chan      (wake_chan),
+          .wake_next_chan (wake_next_chan),
           .wake_a_ok      (wake_a_ok),
           .wake_b_ok      (wake_b_ok),
           .rd_en          (keys.rd_en),
@@ -256,19 +277,27 @@ module ibs_tree #(
           .table_run      (leaf_table_run)
       );
 
+      assign store_clearing[k] = 1'b0;
+      assign store_table_bad[k] = 1'b0;
+      assign store_table_chan[k] = '0;
+
       logic unused_leaf;
       assign unused_leaf = ^{pop_tag[3], q_chan};
     end else begin : g_store
+      logic [CH_W-1:0] store_table_chan_k;
+
       ibs_tree_store #(
-          .LEVEL  (k),
-          .ENT_W  (ENT_W),
-          .FIN_BIT(1),
-          .DEPTH  (DEEP ? DEEP_DEPTH : SHALLOW_DEPTH),
-          .LOOK   (LOOK)
+          .LEVEL    (k),
+          .ENT_W    (ENT_W),
+          .FIN_BIT  (1),
+          .DEPTH    (DEEP ? DEEP_DEPTH : SHALLOW_DEPTH),
+          .LOOK     (LOOK),
+          .TABLE_MAX(TABLE_MAX)
       ) u_store (
           .clk       (clk),
           .rst_n     (rst_n),
           .clear     (clear),
+          .clearing  (store_clearing[k]),
           .rd_valid  (rd_valid),
           .rd_chan   (rd_chan),
           .snap_a    (snap_a),
@@ -276,6 +305,7 @@ module ibs_tree #(
           .snap_cnt_a(snap_cnt_a),
           .snap_cnt_b(snap_cnt_b),
           .q_chan    (q_chan),
+          .q_next_chan(q_next_chan),
           .q_a_some  (q_a_some),
           .q_a_fin   (q_a_fin),
           .q_b_some  (q_b_some),
@@ -285,11 +315,17 @@ module ibs_tree #(
           .push_valid(push_valid[k+1]),
           .push_idx  ((CH_W + 1)'(push_chan[k+1])),
           .push_ent  (push_ent[k+1]),
+          .push_next_idx((CH_W + 1)'(dec_chan[k+1])),
           .wake_valid(wake_valid),
           .wake_chan (wake_chan),
+          .wake_next_chan(wake_next_chan),
           .wake_a_ok (wake_a_ok),
-          .wake_b_ok (wake_b_ok)
+          .wake_b_ok (wake_b_ok),
+          .table_bad (store_table_bad[k]),
+          .table_chan(store_table_chan_k)
       );
+
+      assign store_table_chan[k] = LEVELS'(store_table_chan_k);
 
       assign snap_corr_a = '0;
       assign snap_corr_b = '0;
@@ -297,7 +333,7 @@ module ibs_tree #(
       assign snap_bad_b  = '0;
 
       logic unused_src;
-      assign unused_src = ^{pop_key, pop_tag, q_next_chan};
+      assign unused_src = ^{pop_key, pop_tag};
     end
   end
 
@@ -346,6 +382,10 @@ module ibs_tree #(
   assign push_valid[LEVELS+1] = 1'b0;
   assign push_chan[LEVELS+1] = '0;
   assign push_ent[LEVELS+1] = '0;
+  assign dec_chan[LEVELS+1] = '0;
+  assign dec_chan[0] = '0;
+  assign cell_table_chan[0] = '0;
+  assign store_table_chan[0] = '0;
   assign sweep_done[0] = 1'b0;
 
   // Tree output from the root push
@@ -358,6 +398,8 @@ module ibs_tree #(
   assign out.eot = push_ent[1][0];
 
   // Faults and events
+
+  assign tables_clearing = |{cell_clearing, store_clearing};
 
   always_comb begin
     any_busy = 1'b0;
@@ -378,6 +420,15 @@ module ibs_tree #(
           err.err <= cell_err[k];
         end
       end
+      for (int k = 1; k <= LEVELS; k++) begin
+        if (cell_table_bad[k] || store_table_bad[k]) begin
+          err.err.valid <= 1'b1;
+          err.err.unit <= UNIT_TREE;
+          err.err.code <= ERR_TREE_TABLE;
+          err.err.run <= 32'(cell_table_bad[k] ? cell_table_chan[k] : store_table_chan[k]);
+          err.err.offset <= 32'(k);
+        end
+      end
       if (cell_err[LEVELS].valid) begin
         err.err <= cell_err[LEVELS];
         err.err.offset <= 32'(pop.offset);
@@ -393,7 +444,7 @@ module ibs_tree #(
       evt.ecc_key_corr <= |evt_corr;
       evt.ecc_key_uncorr <= |evt_uncorr;
       evt.tree_parity <= |evt_parity;
-      evt.tree_table <= leaf_table_bad;
+      evt.tree_table <= leaf_table_bad || |cell_table_bad || |store_table_bad;
       evt.tree_defer <= |evt_defer;
       evt.pred_hold <= pred_hold;
     end
@@ -401,6 +452,7 @@ module ibs_tree #(
 
   logic unused;
   assign unused = ^{job.cfg, req_take[1], ref_valid[LEVELS], ref_chan[LEVELS],
-                    push_chan[1], sweep_done[1]};
+                    push_chan[1], sweep_done[1], dec_chan[0], dec_chan[1],
+                    cell_table_chan[0], store_table_chan[0]};
 
 endmodule

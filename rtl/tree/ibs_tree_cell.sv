@@ -10,6 +10,7 @@ module ibs_tree_cell #(
     parameter int unsigned OWED_W = 4,
     parameter int unsigned REQ_DEPTH = 8,
     parameter int unsigned CREDITS = 8,
+    parameter int unsigned TABLE_MAX = 256,
     localparam bit ROOT = LEVEL == 1,
     localparam bit LEAF = LEVEL == LEVELS,
     localparam int unsigned ENT_W = KEY_W + LEVELS + 7,
@@ -73,10 +74,14 @@ module ibs_tree_cell #(
     // Input source wake
     input logic            wake_valid,
     input logic [CH_W-1:0] wake_chan,
+    input logic [CH_W-1:0] wake_next_chan,
     input logic            wake_a_ok,
     input logic            wake_b_ok,
 
     // Faults and events
+    output logic            clearing,
+    output logic            table_bad,
+    output logic [CH_W-1:0] table_chan,
     output ibs_pkg::err_t err,
     output logic          evt_defer,
     output logic          evt_parity,
@@ -109,12 +114,21 @@ module ibs_tree_cell #(
     logic pop_b;
   } hist_t;
 
-  // Channel tables
+  // Channel state
 
-  logic [OWED_W-1:0] owed[NCH];
-  logic queued[NCH];
-  logic exh_a[NCH];
-  logic exh_b[NCH];
+  logic [OWED_W-1:0] owed;
+  logic queued;
+  logic exh_a;
+  logic exh_b;
+  logic requeue_tag;
+  logic [OWED_W-1:0] wake_owed;
+  logic wake_queued;
+  logic wake_exh_a;
+  logic wake_exh_b;
+  logic wake_tag;
+  logic [OWED_W-1:0] owed_new;
+  logic exh_a_new;
+  logic exh_b_new;
   logic cur_half;
   logic fin_sent;
 
@@ -128,9 +142,11 @@ module ibs_tree_cell #(
   logic rq_empty;
   logic rq_take;
   logic [CH_W-1:0] rq_chan;
+  logic rq_tag;
   logic wq_empty;
   logic wq_take;
   logic [CH_W-1:0] wq_chan;
+  logic wq_tag;
 
   logic in_avail;
   logic [CH_W-1:0] in_chan;
@@ -421,10 +437,10 @@ module ibs_tree_cell #(
   assign head_a_ok = PEND_W'(pend_a) < PEND_W'(cnt_a_q);
   assign head_b_ok = PEND_W'(pend_b) < PEND_W'(cnt_b_q);
   assign pair_ok = (PEND_W + 1)'(pend_a) + (PEND_W + 1)'(pend_b) < (PEND_W + 1)'(LOOK);
-  assign done_a = q_a_fin || exh_a[c2.chan];
-  assign done_b = q_b_fin || exh_b[c2.chan];
+  assign done_a = q_a_fin || exh_a;
+  assign done_b = q_b_fin || exh_b;
   assign both_fin = q_a_fin && q_b_fin;
-  assign stale = c2.retry && owed[c2.chan] == '0 || ROOT && fin_sent;
+  assign stale = c2.retry && owed == '0 || ROOT && fin_sent;
 
   // Pick the winner side and check that its data is here
   always_comb begin
@@ -472,18 +488,18 @@ module ibs_tree_cell #(
   assign need_b = !(ROOT && local_mode) || (cur_half ? !q_b_fin : q_a_fin);
 
   // Inputs ready again, counting a push landing now
-  assign ready_a_now = q_a_some || q_a_fin || exh_a[c2.chan] || !need_a ||
+  assign ready_a_now = q_a_some || q_a_fin || exh_a || !need_a ||
       (wake_valid && wake_chan == c2.chan && wake_a_ok);
-  assign ready_b_now = q_b_some || q_b_fin || exh_b[c2.chan] || !need_b ||
+  assign ready_b_now = q_b_some || q_b_fin || exh_b || !need_b ||
       (wake_valid && wake_chan == c2.chan && wake_b_ok);
 
   // Queue the channel again after a served retry or a deferral that can go now
-  assign requeue = !queued[c2.chan] && (
-      (c2.retry && serve && owed[c2.chan] > OWED_W'(1)) ||
+  assign requeue = !queued && (
+      (c2.retry && serve && owed > OWED_W'(1)) ||
       (defer && ready_a_now && ready_b_now));
-  assign wake_enq = wake_valid && owed[wake_chan] != '0 && !queued[wake_chan]
-      && (wake_a_ok || exh_a[wake_chan] || !need_a) && (wake_b_ok || exh_b[wake_chan] || !need_b)
-      && !(requeue && wake_chan == c2.chan);
+  assign wake_enq = wake_valid && wake_owed != '0 && !wake_queued
+      && (wake_a_ok || wake_exh_a || !need_a) && (wake_b_ok || wake_exh_b || !need_b)
+      && !(requeue && wake_chan == c2.chan) && !clearing;
 
   // Decision history for the pending-pop count
   always_ff @(posedge clk) begin
@@ -502,85 +518,111 @@ module ibs_tree_cell #(
   // Retry queues
 
   ibs_tree_retry_q #(
-      .CH_W(CH_W),
+      .CH_W(CH_W + 1),
       .NCH (NCH)
   ) u_requeue (
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (clear),
       .push   (requeue),
-      .push_ch(c2.chan),
+      .push_ch({requeue_tag, c2.chan}),
       .pop    (rq_take),
-      .head_ch(rq_chan),
+      .head_ch({rq_tag, rq_chan}),
       .empty  (rq_empty)
   );
 
   ibs_tree_retry_q #(
-      .CH_W(CH_W),
+      .CH_W(CH_W + 1),
       .NCH (NCH)
   ) u_wakeq (
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (clear),
       .push   (wake_enq),
-      .push_ch(wake_chan),
+      .push_ch({wake_tag, wake_chan}),
       .pop    (wq_take),
-      .head_ch(wq_chan),
+      .head_ch({wq_tag, wq_chan}),
       .empty  (wq_empty)
   );
 
-  // Update channel tables
+  // Next channel state
+  always_comb begin
+    owed_new  = owed;
+    exh_a_new = exh_a;
+    exh_b_new = exh_b;
+
+    // Clear the owed count when both inputs are finished, one finished entry serves them all
+    if (c2.valid && !stale) begin
+      if (fin_push) begin
+        owed_new = '0;
+      end else if (c2.retry && serve) begin
+        owed_new = owed - 1'b1;
+      end else if (!c2.retry && defer) begin
+        owed_new = owed + 1'b1;
+      end
+    end
+
+    if (defer && recover) begin
+      exh_a_new = 1'b0;
+      exh_b_new = 1'b0;
+    end
+    if (serve && win_eot && !(ROOT && local_mode)) begin
+      if (other_done) begin
+        exh_a_new = 1'b0;
+        exh_b_new = 1'b0;
+      end else if (take_a) begin
+        exh_a_new = 1'b1;
+      end else begin
+        exh_b_new = 1'b1;
+      end
+    end
+  end
+
+  ibs_tree_cell_table #(
+      .CH_W     (CH_W),
+      .OWED_W   (OWED_W),
+      .OWED_INIT(OWED_INIT),
+      .TABLE_MAX(TABLE_MAX)
+  ) u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .start         (start),
+      .clearing      (clearing),
+      .next_chan     (c1.chan),
+      .chan          (c2.chan),
+      .owed          (owed),
+      .queued        (queued),
+      .exh_a         (exh_a),
+      .exh_b         (exh_b),
+      .requeue_tag   (requeue_tag),
+      .write         (c2.valid),
+      .owed_new      (owed_new),
+      .exh_a_new     (exh_a_new),
+      .exh_b_new     (exh_b_new),
+      .requeue       (requeue),
+      .wake_next_chan(wake_next_chan),
+      .wake_valid    (wake_valid),
+      .wake_chan     (wake_chan),
+      .wake_owed     (wake_owed),
+      .wake_queued   (wake_queued),
+      .wake_exh_a    (wake_exh_a),
+      .wake_exh_b    (wake_exh_b),
+      .wake_tag      (wake_tag),
+      .wake_enq      (wake_enq),
+      .deq           (rq_take || wq_take),
+      .deq_chan      (rq_take ? rq_chan : wq_chan),
+      .deq_tag       (rq_take ? rq_tag : wq_tag),
+      .table_bad     (table_bad),
+      .table_chan    (table_chan)
+  );
+
+  // Run formation half and root finish
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      for (int unsigned c = 0; c < NCH; c++) begin
-        owed[c]   <= '0;
-        queued[c] <= 1'b0;
-        exh_a[c]  <= 1'b0;
-        exh_b[c]  <= 1'b0;
-      end
       cur_half <= 1'b0;
       fin_sent <= 1'b0;
-    end else if (start) begin
-      for (int unsigned c = 0; c < NCH; c++) begin
-        owed[c] <= ROOT ? '0 : OWED_W'(OWED_INIT);
-      end
-    end else begin
-      // Clear the owed count when both inputs are finished, one finished entry serves them all
-      if (c2.valid && !stale) begin
-        if (fin_push) begin
-          owed[c2.chan] <= '0;
-        end else if (c2.retry && serve) begin
-          owed[c2.chan] <= owed[c2.chan] - 1'b1;
-        end else if (!c2.retry && defer) begin
-          owed[c2.chan] <= owed[c2.chan] + 1'b1;
-        end
-      end
-      if (rq_take) begin
-        queued[rq_chan] <= 1'b0;
-      end
-      if (wq_take) begin
-        queued[wq_chan] <= 1'b0;
-      end
-      if (requeue) begin
-        queued[c2.chan] <= 1'b1;
-      end
-      if (wake_enq) begin
-        queued[wake_chan] <= 1'b1;
-      end
-      if (defer && recover) begin
-        exh_a[c2.chan] <= 1'b0;
-        exh_b[c2.chan] <= 1'b0;
-      end
-      if (serve && win_eot && !(ROOT && local_mode)) begin
-        if (other_done) begin
-          exh_a[c2.chan] <= 1'b0;
-          exh_b[c2.chan] <= 1'b0;
-        end else if (take_a) begin
-          exh_a[c2.chan] <= 1'b1;
-        end else begin
-          exh_b[c2.chan] <= 1'b1;
-        end
-      end
+    end else if (!start) begin
       if (ROOT && local_mode && serve && win_eot) begin
         cur_half <= take_a;
       end

@@ -43,6 +43,7 @@ module ibs_tree_leaf_src #(
     // Channel touched by an arriving chunk
     output logic            wake_valid,
     output logic [CH_W-1:0] wake_chan,
+    output logic [CH_W-1:0] wake_next_chan,
     output logic            wake_a_ok,
     output logic            wake_b_ok,
 
@@ -149,6 +150,7 @@ module ibs_tree_leaf_src #(
       .avail_eot  (avail_eot),
       .wake_valid (wake_valid),
       .wake_chan  (wake_chan),
+      .wake_next_chan(wake_next_chan),
       .wake_a_ok  (wake_a_ok),
       .wake_b_ok  (wake_b_ok),
       .table_bad  (run_bad),

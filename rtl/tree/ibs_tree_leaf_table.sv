@@ -43,6 +43,7 @@ module ibs_tree_leaf_table #(
     input  logic              avail_eot,
     output logic              wake_valid,
     output logic [  CH_W-1:0] wake_chan,
+    output logic [  CH_W-1:0] wake_next_chan,
     output logic              wake_a_ok,
     output logic              wake_b_ok,
 
@@ -351,6 +352,7 @@ module ibs_tree_leaf_table #(
 
   assign wake_valid = arrive_valid_q;
   assign wake_chan  = arrive_run_q[LEVELS-1:1];
+  assign wake_next_chan = avail_run[LEVELS-1:1];
   assign wake_a_ok  = side_ready[0];
   assign wake_b_ok  = side_ready[1];
 

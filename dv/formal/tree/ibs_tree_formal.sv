@@ -348,12 +348,12 @@ module ibs_tree_formal #(
     end
     f_lower_quiet = 1'b1;
     for (int unsigned c = 0; c < 2 ** (LEVELS - 1); c++) begin
-      if (u_tree.g_level[LEVELS].u_cell.owed[c] != '0) begin
+      if (u_tree.g_level[LEVELS].u_cell.u_table.g_flop.owed_q[c] != '0) begin
         f_lower_quiet = 1'b0;
       end
     end
     for (int unsigned c = 0; c < 2 ** (DEEP_LEVELS); c++) begin
-      if (u_tree.g_level[DEEP_LEVELS+1].u_cell.owed[c] != '0) begin
+      if (u_tree.g_level[DEEP_LEVELS+1].u_cell.u_table.g_flop.owed_q[c] != '0) begin
         f_lower_quiet = 1'b0;
       end
     end
