@@ -11,7 +11,9 @@ speculative compare and a predicting boundary stage between deep and shallow
 levels.
 
 The unit is ``ibs_tree`` (``rtl/tree.f``). It instantiates ``ibs_tree_cell``
-once per level (with its compare stage in ``ibs_tree_cell_cmp``), an
+once per level (with its admission stage in ``ibs_tree_cell_admit``, its
+compare stage in ``ibs_tree_cell_cmp`` and its channel tables in
+``ibs_tree_cell_table``), an
 ``ibs_tree_store`` beside every cell except the leaf, an
 ``ibs_tree_leaf_src`` with its run tables in ``ibs_tree_leaf_table`` beside
 the leaf and one ``ibs_stall_predictor`` between cell ``DEEP_LEVELS`` and cell
@@ -62,14 +64,19 @@ Cell k owns the ``2**k`` input FIFOs that cell k+1 pushes into. Cells 1 to
 over ``ibs_ram_1r1w`` banks by input side (even or odd input) and by slot
 modulo 4 (depth 8) or modulo 2 (depth 2). A read therefore fetches the first
 three (deep) or two (shallow) entries of both inputs in one cycle, while the
-single push of the cycle goes to one bank. Read pointers, counts and
-finished flags are flop tables beside the banks. Note that in the product
-build these store tables (512 to 2,048 entries in cells 9 to 11) and the owed
-counts and queued and exhausted flags of cells 10 to 12 are still flops read
-through a wide select in one cycle, which is too deep for the 450 MHz clock.
-Only the leaf's run tables have moved to register files so far. A push is counted at the end
-of its write cycle, so a read never sees a slot whose write collides with it
-and no bypass is needed.
+single push of the cycle goes to one bank.
+
+The read pointers, counts and finished flags of a store, and the owed counts
+and queued and exhausted flags of a cell, take one of two forms chosen by
+table size. A table of at most 256 entries (``TABLE_MAX`` in ``ibs_tree``)
+is a flop array read in the same cycle. A larger table is held in
+``ibs_tree_table`` register files with a registered read, as described in
+`Store and cell tables`_. In the product build that is the store of cells 9
+to 11 (one entry per input, 512 to 2,048) and the channel tables of cells 10
+to 12 (1,024 and 2,048 channels). The layout and formal builds have flop
+tables only. In the flop form a push is counted at the end of its write
+cycle, so a read never sees a slot whose write collides with it and no bypass
+is needed.
 
 Requests and the cell pipeline
 ------------------------------
@@ -89,10 +96,10 @@ every cycle the cell admits one item, in this priority:
      - Internal cell
      - Leaf
    * - R
-     - Pointer lookup, bank reads issued
+     - Pointer lookup, bank reads issued (register-file store: table read issued)
      - Run table read issued
    * - T
-     - (none)
+     - Register-file store only: bank reads issued from the table words
      - Read positions formed from the table words, ``keys.rd_*`` issued
    * - wait
      - (none)
@@ -108,7 +115,7 @@ every cycle the cell admits one item, in this priority:
      - Push, ``keys.pop`` and ``pop``, all registered
 
 The read in stage R does not see the pops of the two items still in C1 and
-C2 (five at the leaf). Stage C2 counts those pops on the same channel and
+C2 (three with a register-file store, five at the leaf). Stage C2 counts those pops on the same channel and
 selects the pair that is one or two pops ahead (A1:B0, A0:B1, A2:B0, A1:B1 or
 A0:B2), so back-to-back requests to one channel need no stall. If the head
 that the count points at was not visible to the read, the item cannot be
@@ -194,6 +201,71 @@ A word that fails its parity check on any port ends the job with
 ``UNIT_TREE``, ``ERR_TREE_TABLE``, the run of the failed half and ``offset``
 set to ``LEVELS``, and pulses ``evt.tree_table``.
 
+Store and cell tables
+---------------------
+
+A register-file table is an ``ibs_tree_table``. It keeps one
+``ibs_ram_1r1w`` copy per read port, and its single write port writes every
+copy. Each word carries an even parity bit over its fields. A read is issued
+one cycle before its data are used, and a read that is issued in the cycle
+of a write to the same word takes the written word from a register of the
+write port, so every read sees every earlier write. A field that two paths
+change is split into words that each path owns, and the value is formed
+after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Written by
+     - Fields per channel
+   * - Store pop
+     - The pop in stage C2
+     - Read pointer of each input (modulo twice the depth)
+   * - Store push
+     - The push from the cell below
+     - Write pointer and finished flag of each input
+   * - Cell decision
+     - Stage C2 of every item
+     - Owed count less its job-start value, exhausted flags of both inputs, requeue toggle
+   * - Cell wake
+     - A wake that queues the channel
+     - Wake toggle
+   * - Cell dequeue
+     - A retry taken from a queue
+     - Dequeue toggle
+
+A FIFO count is the write pointer less the read pointer. A channel is queued
+while the parity of its three toggles is odd. The enqueue that queues a
+channel stores, along with the channel in the retry queue, the dequeue toggle
+that makes the channel unqueued again, so the dequeue writes it without a
+read. The owed count is stored relative to the depth it starts each job
+with, so a swept word means a full owed count.
+
+The read ports are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Store
+     - Cell
+   * - Item
+     - Stage R, for the channel admitted. The pop table takes no bypass, because the cell counts its own pops in flight.
+     - (none)
+   * - Live
+     - Stage C1, for the channel entering C2
+     - Stage C1, for the channel entering C2
+   * - Push and wake
+     - The cycle before the push, for the channel in stage C2 of the cell below
+     - The cycle before the wake, for the same channel (the arrival at the leaf)
+
+Every table sweeps its words to zero after reset and after ``job.flush``
+and holds ``tree_idle`` low until the sweep is done, like the leaf tables.
+Pushes and wakes that arrive during the sweep are dropped. A word that fails
+its check ends the job with ``UNIT_TREE``, ``ERR_TREE_TABLE``, the channel as
+``run`` and the cell's level as ``offset``, and pulses ``evt.tree_table``.
+
 Finished entries and tile ends
 ------------------------------
 
@@ -227,8 +299,11 @@ the others fill themselves through retries as chunks arrive.
 With ``job.stop`` high no cell admits new work. Items already in a pipeline
 finish, including their ``keys.pop`` reports. ``tree_idle`` rises once every
 pipeline is empty. ``job.flush`` clears every flop table, queue and credit in
-one cycle and starts the leaf sweep, and ``tree_idle`` rises when the sweep
-ends. The same sweep runs after a reset.
+one cycle and starts the sweeps of the leaf and register-file tables, and
+``tree_idle`` rises when the longest sweep (``2**(LEVELS - 1)`` words) ends.
+The same sweeps run after a reset. Because the owed counts of a register-file
+cell table come out of the sweep at their job-start value, a job must be
+preceded by a flush or a reset, which the job engine always issues.
 
 Stall predictor
 ---------------
@@ -248,11 +323,13 @@ counts in ``evt.pred_hold``.
 The window is 9 cycles when a shallow cell feeds another shallow cell and 5
 cycles when only the leaf is below. The refill of a shallow FIFO fed by the
 leaf becomes readable 10 cycles after the request reached the cell that owns
-the FIFO (3 cycles to the leaf, 6 in the leaf, 1 to count the push). Below the
-boundary every request is admitted as it arrives, so two requests keep their
-spacing on the way down and can reach the same leaf channel, which makes the
-10 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
-only 7. With only the leaf below, the window covers the five leaf pops that a
+the FIFO. With a flop store that is 3 cycles to the leaf, 6 in the leaf and 1
+to count the push. With a register-file store (cell 11 in the product build)
+it is 4 cycles to the leaf and 6 in the leaf, and the item read takes the
+push in its own cycle. Below the boundary every request is admitted as it
+arrives, so two requests keep their spacing on the way down and can reach the
+same leaf channel, which makes the 10 cycles binding at the boundary. A
+shallow FIFO fed by a shallow cell needs 8. With only the leaf below, the window covers the five leaf pops that a
 leaf read cannot see.
 
 Rate of one deep channel
@@ -300,6 +377,9 @@ Faults and events
    * - Parity error in a leaf table word
      - ``UNIT_TREE``, ``ERR_TREE_TABLE``, run, ``offset`` = ``LEVELS``
      - ``tree_table``
+   * - Parity error in a store or cell table word of cell k
+     - ``UNIT_TREE``, ``ERR_TREE_TABLE``, channel, ``offset`` = k
+     - ``tree_table``
 
 A key ECC report names the run and, as ``offset``, the entry offset
 ``4 x chunk + slot``. The leaf keeps ``keys.avail_chunk`` for both halves of
@@ -324,13 +404,15 @@ Timing figures
    * - Items admitted per cycle by each cell, for any sequence of channels
      - 1
    * - Request in stage R to push in the cell above, internal cell
-     - 3 cycles
+     - 3 cycles (4 with a register-file store)
    * - Request in stage R to push in the cell above, leaf
      - 6 cycles
    * - Refill round trip in cells 1 to ``DEEP_LEVELS``: an entry pushed for a request that cell k+1 admits in cycle t is readable by cell k in cycle t + 4
      - 4 cycles
    * - Same for a cell whose child is the leaf (cell 7 in the layout build)
      - 7 cycles
+   * - Same in the product build for cell 8 (5 cycles), cells 9 and 10 (4 cycles) and cell 11 (6 cycles)
+     - 4 to 6 cycles
    * - Root output latency: an ``out.req`` in cycle t, with both root heads present and no retry pending at the root, gives ``out.valid`` in cycle t + 3
      - 3 cycles
 

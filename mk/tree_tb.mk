@@ -50,7 +50,8 @@ test-tree-ecc:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l8,ecc,701,)'
 
 test-tree-abort:
-	@$(RESULT) $@ sh -c '$(call tree_tb_l8,abort,801,) && $(call tree_tb_l3,abort,802,)'
+	@$(RESULT) $@ sh -c '$(call tree_tb_l8,abort,801,) && $(call tree_tb_l3,abort,802,) && \
+	  $(call tree_tb_l12,abort,803,)'
 
 test-tree-rate:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l12,rate,901,+length=48)'
@@ -59,4 +60,4 @@ test-tree-local:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l3,local,1001,) && $(call tree_tb_l8,local,1002,)'
 
 test-tree-table:
-	@$(RESULT) $@ sh -c '$(call tree_tb_l8,table,1101,)'
+	@$(RESULT) $@ sh -c '$(call tree_tb_l8,table,1101,) && $(call tree_tb_l12,table,1102,)'

@@ -3,6 +3,7 @@ rtl/tree/ibs_tree_table.sv
 rtl/tree/ibs_tree_store.sv
 rtl/tree/ibs_tree_leaf_table.sv
 rtl/tree/ibs_tree_leaf_src.sv
+rtl/tree/ibs_tree_cell_admit.sv
 rtl/tree/ibs_tree_cell_cmp.sv
 rtl/tree/ibs_tree_cell_table.sv
 rtl/tree/ibs_tree_cell.sv

@@ -248,7 +248,7 @@ module ibs_tree_chk #(
     if (k > DEEP_LEVELS) begin : g_quiet
       assign lower_quiet[k] = owed_zero && g_level[k].u_cell.rq_empty
           && g_level[k].u_cell.wq_empty && !g_level[k].u_cell.sweeping
-          && g_level[k].u_cell.g_queue_in.q_empty;
+          && g_level[k].u_cell.u_admit.g_queue_in.q_empty;
     end else begin : g_loud
       assign lower_quiet[k] = 1'b1;
     end

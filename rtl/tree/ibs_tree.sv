@@ -155,61 +155,61 @@ module ibs_tree #(
         .CREDITS  (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH),
         .TABLE_MAX(TABLE_MAX)
     ) u_cell (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .start      (job.start),
-        .clear      (clear),
-        .run        (running),
-        .local_mode (local_mode),
-        .sweep_go   (sweep_go[k]),
-        .sweep_done (sweep_done[k]),
-        .busy       (busy[k]),
-        .req_valid  (req_valid[k]),
-        .req_chan   (CH_W'(req_chan[k])),
-        .req_take   (req_take[k]),
-        .push_valid (push_valid[k]),
-        .push_chan  (cell_push_chan),
-        .push_ent   (push_ent[k]),
-        .ref_valid  (ref_valid[k]),
-        .ref_chan   (cell_ref_chan),
-        .ref_take   (ref_take[k]),
-        .rd_valid   (rd_valid),
-        .rd_chan    (rd_chan),
-        .snap_a     (snap_a),
-        .snap_b     (snap_b),
-        .snap_cnt_a (snap_cnt_a),
-        .snap_cnt_b (snap_cnt_b),
-        .snap_corr_a(snap_corr_a),
-        .snap_corr_b(snap_corr_b),
-        .snap_bad_a (snap_bad_a),
-        .snap_bad_b (snap_bad_b),
-        .q_chan     (q_chan),
-        .q_next_chan(q_next_chan),
-        .q_a_some   (q_a_some),
-        .q_a_fin    (q_a_fin),
-        .q_b_some   (q_b_some),
-        .q_b_fin    (q_b_fin),
-        .pop_valid  (pop_valid),
-        .pop_idx    (pop_idx),
-        .pop_key    (pop_key),
-        .pop_tag    (pop_tag),
-        .wake_valid (wake_valid),
-        .wake_chan  (wake_chan),
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .start         (job.start),
+        .clear         (clear),
+        .run           (running),
+        .local_mode    (local_mode),
+        .sweep_go      (sweep_go[k]),
+        .sweep_done    (sweep_done[k]),
+        .busy          (busy[k]),
+        .req_valid     (req_valid[k]),
+        .req_chan      (CH_W'(req_chan[k])),
+        .req_take      (req_take[k]),
+        .push_valid    (push_valid[k]),
+        .push_chan     (cell_push_chan),
+        .push_ent      (push_ent[k]),
+        .ref_valid     (ref_valid[k]),
+        .ref_chan      (cell_ref_chan),
+        .ref_take      (ref_take[k]),
+        .rd_valid      (rd_valid),
+        .rd_chan       (rd_chan),
+        .snap_a        (snap_a),
+        .snap_b        (snap_b),
+        .snap_cnt_a    (snap_cnt_a),
+        .snap_cnt_b    (snap_cnt_b),
+        .snap_corr_a   (snap_corr_a),
+        .snap_corr_b   (snap_corr_b),
+        .snap_bad_a    (snap_bad_a),
+        .snap_bad_b    (snap_bad_b),
+        .q_chan        (q_chan),
+        .q_next_chan   (q_next_chan),
+        .q_a_some      (q_a_some),
+        .q_a_fin       (q_a_fin),
+        .q_b_some      (q_b_some),
+        .q_b_fin       (q_b_fin),
+        .pop_valid     (pop_valid),
+        .pop_idx       (pop_idx),
+        .pop_key       (pop_key),
+        .pop_tag       (pop_tag),
+        .wake_valid    (wake_valid),
+        .wake_chan     (wake_chan),
         .wake_next_chan(wake_next_chan),
-        .wake_a_ok  (wake_a_ok),
-        .wake_b_ok  (wake_b_ok),
-        .clearing   (cell_clearing[k]),
-        .table_bad  (cell_table_bad[k]),
-        .table_chan (cell_table_chan_k),
-        .err        (cell_err[k]),
-        .evt_defer  (evt_defer[k]),
-        .evt_parity (evt_parity[k]),
-        .evt_corr   (evt_corr[k]),
-        .evt_uncorr (evt_uncorr[k])
+        .wake_a_ok     (wake_a_ok),
+        .wake_b_ok     (wake_b_ok),
+        .clearing      (cell_clearing[k]),
+        .table_bad     (cell_table_bad[k]),
+        .table_chan    (cell_table_chan_k),
+        .err           (cell_err[k]),
+        .evt_defer     (evt_defer[k]),
+        .evt_parity    (evt_parity[k]),
+        .evt_corr      (evt_corr[k]),
+        .evt_uncorr    (evt_uncorr[k])
     );
 
     assign push_chan[k] = LEVELS'(cell_push_chan);
-    assign ref_chan[k]  = LEVELS'(cell_ref_chan);
+    assign ref_chan[k] = LEVELS'(cell_ref_chan);
     assign dec_chan[k] = LEVELS'(q_chan);
     assign cell_table_chan[k] = LEVELS'(cell_table_chan_k);
 
@@ -277,8 +277,8 @@ module ibs_tree #(
           .table_run      (leaf_table_run)
       );
 
-      assign store_clearing[k] = 1'b0;
-      assign store_table_bad[k] = 1'b0;
+      assign store_clearing[k]   = 1'b0;
+      assign store_table_bad[k]  = 1'b0;
       assign store_table_chan[k] = '0;
 
       logic unused_leaf;
@@ -294,43 +294,43 @@ module ibs_tree #(
           .LOOK     (LOOK),
           .TABLE_MAX(TABLE_MAX)
       ) u_store (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (clear),
-          .clearing  (store_clearing[k]),
-          .rd_valid  (rd_valid),
-          .rd_chan   (rd_chan),
-          .snap_a    (snap_a),
-          .snap_b    (snap_b),
-          .snap_cnt_a(snap_cnt_a),
-          .snap_cnt_b(snap_cnt_b),
-          .q_chan    (q_chan),
-          .q_next_chan(q_next_chan),
-          .q_a_some  (q_a_some),
-          .q_a_fin   (q_a_fin),
-          .q_b_some  (q_b_some),
-          .q_b_fin   (q_b_fin),
-          .pop_valid (pop_valid),
-          .pop_idx   (pop_idx),
-          .push_valid(push_valid[k+1]),
-          .push_idx  ((CH_W + 1)'(push_chan[k+1])),
-          .push_ent  (push_ent[k+1]),
-          .push_next_idx((CH_W + 1)'(dec_chan[k+1])),
-          .wake_valid(wake_valid),
-          .wake_chan (wake_chan),
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .clear         (clear),
+          .clearing      (store_clearing[k]),
+          .rd_valid      (rd_valid),
+          .rd_chan       (rd_chan),
+          .snap_a        (snap_a),
+          .snap_b        (snap_b),
+          .snap_cnt_a    (snap_cnt_a),
+          .snap_cnt_b    (snap_cnt_b),
+          .q_chan        (q_chan),
+          .q_next_chan   (q_next_chan),
+          .q_a_some      (q_a_some),
+          .q_a_fin       (q_a_fin),
+          .q_b_some      (q_b_some),
+          .q_b_fin       (q_b_fin),
+          .pop_valid     (pop_valid),
+          .pop_idx       (pop_idx),
+          .push_valid    (push_valid[k+1]),
+          .push_idx      ((CH_W + 1)'(push_chan[k+1])),
+          .push_ent      (push_ent[k+1]),
+          .push_next_idx ((CH_W + 1)'(dec_chan[k+1])),
+          .wake_valid    (wake_valid),
+          .wake_chan     (wake_chan),
           .wake_next_chan(wake_next_chan),
-          .wake_a_ok (wake_a_ok),
-          .wake_b_ok (wake_b_ok),
-          .table_bad (store_table_bad[k]),
-          .table_chan(store_table_chan_k)
+          .wake_a_ok     (wake_a_ok),
+          .wake_b_ok     (wake_b_ok),
+          .table_bad     (store_table_bad[k]),
+          .table_chan    (store_table_chan_k)
       );
 
       assign store_table_chan[k] = LEVELS'(store_table_chan_k);
 
       assign snap_corr_a = '0;
       assign snap_corr_b = '0;
-      assign snap_bad_a  = '0;
-      assign snap_bad_b  = '0;
+      assign snap_bad_a = '0;
+      assign snap_bad_b = '0;
 
       logic unused_src;
       assign unused_src = ^{pop_key, pop_tag};

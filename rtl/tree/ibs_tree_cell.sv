@@ -79,19 +79,18 @@ module ibs_tree_cell #(
     input logic            wake_b_ok,
 
     // Faults and events
-    output logic            clearing,
-    output logic            table_bad,
-    output logic [CH_W-1:0] table_chan,
-    output ibs_pkg::err_t err,
-    output logic          evt_defer,
-    output logic          evt_parity,
-    output logic          evt_corr,
-    output logic          evt_uncorr
+    output logic                     clearing,
+    output logic                     table_bad,
+    output logic          [CH_W-1:0] table_chan,
+    output ibs_pkg::err_t            err,
+    output logic                     evt_defer,
+    output logic                     evt_parity,
+    output logic                     evt_corr,
+    output logic                     evt_uncorr
 );
 
   import ibs_pkg::*;
 
-  localparam int unsigned NCH = 2 ** CH_W;
   localparam int unsigned PEND = SRC_LAT + 1;
   localparam int unsigned PEND_W = $clog2(PEND + 1);
   localparam int unsigned EOT_BIT = 0;
@@ -100,7 +99,6 @@ module ibs_tree_cell #(
   localparam int unsigned RUN_LSB = 6;
   localparam int unsigned PAR_BIT = ENT_W - 1;
   localparam int unsigned CRED_W = $clog2(CREDITS + 1);
-  localparam int unsigned PENDING_W = 16;
 
   typedef struct packed {
     logic valid;
@@ -137,8 +135,6 @@ module ibs_tree_cell #(
   logic [CRED_W-1:0] credits;
   logic cred_ok;
   logic sweeping;
-  logic [CH_W-1:0] sweep_chan;
-
   logic rq_empty;
   logic rq_take;
   logic [CH_W-1:0] rq_chan;
@@ -147,119 +143,59 @@ module ibs_tree_cell #(
   logic wq_take;
   logic [CH_W-1:0] wq_chan;
   logic wq_tag;
-
-  logic in_avail;
-  logic [CH_W-1:0] in_chan;
-  logic in_take;
-
-  logic sweep_take;
+  logic requeue;
+  logic wake_enq;
   item_t r_item;
-
-  assign cred_ok = LEAF || credits != '0;
-
-  // Pick the next item, sweep and retries ahead of requests
-  always_comb begin
-    sweep_take = 1'b0;
-    rq_take = 1'b0;
-    wq_take = 1'b0;
-    in_take = 1'b0;
-    r_item = '0;
-    if (run && cred_ok) begin
-      if (sweeping) begin
-        sweep_take = 1'b1;
-        r_item = '{valid: 1'b1, retry: 1'b1, chan: sweep_chan};
-      end else if (!rq_empty) begin
-        rq_take = 1'b1;
-        r_item  = '{valid: 1'b1, retry: 1'b1, chan: rq_chan};
-      end else if (!wq_empty) begin
-        wq_take = 1'b1;
-        r_item  = '{valid: 1'b1, retry: 1'b1, chan: wq_chan};
-      end else if (in_avail) begin
-        in_take = 1'b1;
-        r_item  = '{valid: 1'b1, retry: 1'b0, chan: in_chan};
-      end
-    end
-  end
-
-  assign rd_valid = r_item.valid;
-  assign rd_chan  = r_item.chan;
-  assign req_take = in_take;
-
-  // Sweep every channel once per job
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      sweeping   <= 1'b0;
-      sweep_chan <= '0;
-      sweep_done <= 1'b0;
-    end else begin
-      sweep_done <= 1'b0;
-      if (sweep_go) begin
-        sweeping   <= 1'b1;
-        sweep_chan <= '0;
-      end else if (sweep_take) begin
-        sweep_chan <= sweep_chan + 1'b1;
-        if (sweep_chan == CH_W'(NCH - 1)) begin
-          sweeping   <= 1'b0;
-          sweep_done <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Incoming requests, a count at the root and a queue elsewhere
-  if (ROOT) begin : g_root_in
-    logic [PENDING_W-1:0] pending;
-
-    assign in_avail = pending != '0 || req_valid;
-    assign in_chan  = '0;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || clear) begin
-        pending <= '0;
-      end else begin
-        pending <= pending + PENDING_W'(req_valid) - PENDING_W'(in_take);
-      end
-    end
-
-    logic unused_chan;
-    assign unused_chan = ^req_chan;
-  end else begin : g_queue_in
-    logic q_empty;
-    logic [CH_W-1:0] q_head;
-    logic q_push;
-    logic q_pop;
-    logic q_full;
-    logic [$clog2(REQ_DEPTH+1)-1:0] q_count;
-
-    assign in_avail = !q_empty || req_valid;
-    assign in_chan = q_empty ? req_chan : q_head;
-    assign q_pop = in_take && !q_empty;
-    assign q_push = req_valid && !(in_take && q_empty);
-
-    ibs_fifo #(
-        .WIDTH(CH_W),
-        .DEPTH(REQ_DEPTH)
-    ) u_req_q (
-        .clk  (clk),
-        .rst_n(rst_n && !clear),
-        .push (q_push),
-        .wdata(req_chan),
-        .pop  (q_pop),
-        .rdata(q_head),
-        .full (q_full),
-        .empty(q_empty),
-        .count(q_count)
-    );
-
-    logic unused_q;
-    assign unused_q = q_full ^ ^q_count;
-  end
-
-  // Pipeline from read to compare
-
   item_t pipe[SRC_LAT];
   item_t c1;
   item_t c2;
+
+  assign cred_ok = LEAF || credits != '0;
+
+  ibs_tree_cell_admit #(
+      .CH_W     (CH_W),
+      .ROOT     (ROOT),
+      .REQ_DEPTH(REQ_DEPTH)
+  ) u_admit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .run         (run),
+      .cred_ok     (cred_ok),
+      .sweep_go    (sweep_go),
+      .sweep_done  (sweep_done),
+      .sweeping    (sweeping),
+      .req_valid   (req_valid),
+      .req_chan    (req_chan),
+      .req_take    (req_take),
+      .requeue     (requeue),
+      .requeue_chan(c2.chan),
+      .requeue_tag (requeue_tag),
+      .wake_enq    (wake_enq),
+      .wake_chan   (wake_chan),
+      .wake_tag    (wake_tag),
+      .rq_take     (rq_take),
+      .rq_chan     (rq_chan),
+      .rq_tag      (rq_tag),
+      .rq_empty    (rq_empty),
+      .wq_take     (wq_take),
+      .wq_chan     (wq_chan),
+      .wq_tag      (wq_tag),
+      .wq_empty    (wq_empty),
+      .item_valid  (r_item.valid),
+      .item_retry  (r_item.retry),
+      .item_chan   (r_item.chan)
+  );
+
+  assign rd_valid = r_item.valid;
+  assign rd_chan  = r_item.chan;
+
+  // Kept for the bound checker
+  logic unused_admit;
+  assign unused_admit = ^{sweeping, rq_empty, wq_empty};
+
+  // Pipeline from read to compare
+
   hist_t hist[PEND];
   logic [PEND-1:0] c1_same;
   logic [PEND-1:0] c2_same;
@@ -380,8 +316,6 @@ module ibs_tree_cell #(
   logic need_b;
   logic ready_a_now;
   logic ready_b_now;
-  logic requeue;
-  logic wake_enq;
 
   assign q_chan = c2.chan;
   assign q_next_chan = c1.chan;
@@ -514,36 +448,6 @@ module ibs_tree_cell #(
       end
     end
   end
-
-  // Retry queues
-
-  ibs_tree_retry_q #(
-      .CH_W(CH_W + 1),
-      .NCH (NCH)
-  ) u_requeue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .push   (requeue),
-      .push_ch({requeue_tag, c2.chan}),
-      .pop    (rq_take),
-      .head_ch({rq_tag, rq_chan}),
-      .empty  (rq_empty)
-  );
-
-  ibs_tree_retry_q #(
-      .CH_W(CH_W + 1),
-      .NCH (NCH)
-  ) u_wakeq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .push   (wake_enq),
-      .push_ch({wake_tag, wake_chan}),
-      .pop    (wq_take),
-      .head_ch({wq_tag, wq_chan}),
-      .empty  (wq_empty)
-  );
 
   // Next channel state
   always_comb begin

@@ -99,8 +99,8 @@ module ibs_tree_cell_table #(
       end
     end
 
-    assign clearing = 1'b0;
-    assign table_bad = 1'b0;
+    assign clearing   = 1'b0;
+    assign table_bad  = 1'b0;
     assign table_chan = '0;
 
     logic unused_flop;

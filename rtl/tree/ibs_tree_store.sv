@@ -191,8 +191,8 @@ module ibs_tree_store #(
       end
     end
 
-    assign clearing = 1'b0;
-    assign table_bad = 1'b0;
+    assign clearing   = 1'b0;
+    assign table_bad  = 1'b0;
     assign table_chan = '0;
 
     logic unused_next;
@@ -296,7 +296,7 @@ module ibs_tree_store #(
       end
     end
 
-    assign bank_re = item_valid;
+    assign bank_re   = item_valid;
     assign bank_chan = item_chan;
 
     always_comb begin
@@ -307,7 +307,7 @@ module ibs_tree_store #(
     end
 
     // Live stage
-    pop_word_t live_pop;
+    pop_word_t  live_pop;
     push_word_t live_push;
 
     assign live_pop  = pop_rdata[PORT_LIVE];
@@ -325,7 +325,7 @@ module ibs_tree_store #(
     end
 
     // Push stage
-    pop_word_t push_pop;
+    pop_word_t  push_pop;
     push_word_t push_now;
 
     assign push_pop = pop_rdata[PORT_PUSH];
@@ -345,8 +345,12 @@ module ibs_tree_store #(
 
     // Wake the pushed channel
     assign wake_valid = push_valid && !clearing;
-    assign wake_a_ok = !push_idx[0] || held(push_now.ptr, push_pop.ptr, 1'b0) != '0 || push_now.fin[0];
-    assign wake_b_ok = push_idx[0] || held(push_now.ptr, push_pop.ptr, 1'b1) != '0 || push_now.fin[1];
+    assign wake_a_ok = !push_idx[0] || held(
+        push_now.ptr, push_pop.ptr, 1'b0
+    ) != '0 || push_now.fin[0];
+    assign wake_b_ok = push_idx[0] || held(
+        push_now.ptr, push_pop.ptr, 1'b1
+    ) != '0 || push_now.fin[1];
 
     // Check parity on every read that is used
     logic item_bad;

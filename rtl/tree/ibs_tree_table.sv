@@ -1,11 +1,11 @@
 // Tree state table
 
 module ibs_tree_table #(
-    parameter  int unsigned      WIDTH   = 4,
-    parameter  int unsigned      DEPTH   = 512,
-    parameter  int unsigned      PORTS   = 2,
-    parameter  bit [PORTS-1:0]   FORWARD = '1,
-    localparam int unsigned      ADDR_W  = $clog2(DEPTH)
+    parameter  int unsigned             WIDTH   = 4,
+    parameter  int unsigned             DEPTH   = 512,
+    parameter  int unsigned             PORTS   = 2,
+    parameter  bit          [PORTS-1:0] FORWARD = '1,
+    localparam int unsigned             ADDR_W  = $clog2(DEPTH)
 ) (
     input  logic clk,
     input  logic rst_n,

@@ -359,11 +359,11 @@ module ibs_tree_formal #(
     end
     if (!u_tree.g_level[LEVELS].u_cell.rq_empty || !u_tree.g_level[LEVELS].u_cell.wq_empty
         || u_tree.g_level[LEVELS].u_cell.sweeping
-        || !u_tree.g_level[LEVELS].u_cell.g_queue_in.q_empty
+        || !u_tree.g_level[LEVELS].u_cell.u_admit.g_queue_in.q_empty
         || !u_tree.g_level[DEEP_LEVELS+1].u_cell.rq_empty
         || !u_tree.g_level[DEEP_LEVELS+1].u_cell.wq_empty
         || u_tree.g_level[DEEP_LEVELS+1].u_cell.sweeping
-        || !u_tree.g_level[DEEP_LEVELS+1].u_cell.g_queue_in.q_empty) begin
+        || !u_tree.g_level[DEEP_LEVELS+1].u_cell.u_admit.g_queue_in.q_empty) begin
       f_lower_quiet = 1'b0;
     end
   end

@@ -30,6 +30,9 @@ module tb_tree #(
   int root_credits = 16;
   int table_events;
   int flip_run;
+  int flip_offset;
+  int ram_flip_port = -1;
+  int ram_flip_skip;
   logic [63:0] flip_word;
 
   ibs_job_if job ();
@@ -382,7 +385,7 @@ module tb_tree #(
       if (errs_seen.size() == 0) begin
         error("no error report for a flipped table bit");
       end else if (errs_seen[0].unit != UNIT_TREE || errs_seen[0].code != ERR_TREE_TABLE ||
-                   errs_seen[0].run != 32'(flip_run) || errs_seen[0].offset != 32'(LEVELS)) begin
+                   errs_seen[0].run != 32'(flip_run) || errs_seen[0].offset != 32'(flip_offset)) begin
         error($sformatf(
               "error report unit %0d code %h run %0d offset %0d, expected %0d %h %0d %0d",
               errs_seen[0].unit,
@@ -392,7 +395,7 @@ module tb_tree #(
               UNIT_TREE,
               ERR_TREE_TABLE,
               flip_run,
-              LEVELS
+              flip_offset
               ));
       end
       if (table_events == 0) error("no tree_table event for a flipped table bit");
@@ -477,6 +480,51 @@ module tb_tree #(
     end
   end
 
+  // Count the same hazards on the register-file tables of the store and cell above the leaf
+  localparam int unsigned STORE_LEVEL = LEVELS - 1;
+  localparam bit TABLES_IN_RAM = LEVELS >= 10;
+
+  int store_pop_push;
+  int store_after[HAZARD_AGE+1];
+  int cell_after[HAZARD_AGE+1];
+
+  if (TABLES_IN_RAM) begin : g_ram_hazards
+    `define TB_STORE u_dut.g_level[STORE_LEVEL].g_store.u_store
+    `define TB_CELL u_dut.g_level[STORE_LEVEL].u_cell
+
+    // Age 0 is a write in the cycle of the read, which only the bypass can deliver
+    int store_write[HAZARD_AGE+1];
+    int cell_write[HAZARD_AGE+1];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        for (int age = 0; age <= HAZARD_AGE; age++) begin
+          store_write[age] = -1;
+          cell_write[age]  = -1;
+        end
+      end else begin
+        if (`TB_STORE.pop_valid && `TB_STORE.push_valid && !`TB_STORE.clearing
+            && `TB_STORE.pop_idx[STORE_LEVEL-1:1] == `TB_STORE.push_idx[STORE_LEVEL-1:1])
+          store_pop_push++;
+        for (int age = HAZARD_AGE; age > 0; age--) begin
+          store_write[age] = store_write[age-1];
+          cell_write[age]  = cell_write[age-1];
+        end
+        store_write[0] = -1;
+        cell_write[0]  = -1;
+        if (`TB_STORE.pop_valid) store_write[0] = int'(`TB_STORE.pop_idx[STORE_LEVEL-1:1]);
+        else if (`TB_STORE.push_valid)
+          store_write[0] = int'(`TB_STORE.push_idx[STORE_LEVEL-1:1]);
+        if (`TB_CELL.c2.valid) cell_write[0] = int'(`TB_CELL.c2.chan);
+        for (int age = 0; age <= HAZARD_AGE; age++) begin
+          if (`TB_STORE.rd_valid && store_write[age] == int'(`TB_STORE.rd_chan))
+            store_after[age]++;
+          if (`TB_CELL.c1.valid && cell_write[age] == int'(`TB_CELL.c1.chan)) cell_after[age]++;
+        end
+      end
+    end
+  end
+
   task automatic test_random(int jobs);
     key_mode_e modes[3] = '{KEYS_UINT64, KEYS_NARROW, KEYS_FULL};
     for (int j = 0; j < jobs; j++) begin
@@ -497,6 +545,22 @@ module tb_tree #(
     for (int age = 0; age < HAZARD_AGE; age++) begin
       if (hazard_after[age] == 0)
         error($sformatf("no item read %0d cycles after a write", age + 1));
+    end
+
+    if (TABLES_IN_RAM) begin
+      $display("cell %0d table hazards: %0d pops with a push on the same channel", STORE_LEVEL,
+               store_pop_push);
+      $display("  store reads 0 to 3 cycles after a write: %0d %0d %0d %0d", store_after[0],
+               store_after[1], store_after[2], store_after[3]);
+      $display("  decision reads 0 to 3 cycles after a write: %0d %0d %0d %0d", cell_after[0],
+               cell_after[1], cell_after[2], cell_after[3]);
+      if (store_pop_push == 0) error("no pop and push on one store channel in the same cycle");
+      for (int age = 0; age <= HAZARD_AGE; age++) begin
+        if (store_after[age] == 0)
+          error($sformatf("no store read %0d cycles after a write", age));
+        if (cell_after[age] == 0)
+          error($sformatf("no decision read %0d cycles after a write", age));
+      end
     end
   endtask
 
@@ -585,9 +649,75 @@ module tb_tree #(
       release path; \
     end
 
+  // Flip the parity bit of one register-file table read, which leaves the data path intact
+  `define TB_FLIP_PARITY(path) \
+    begin \
+      flip_word = 64'(path) ^ (64'd1 << ($bits(path) - 1)); \
+      force path = flip_word[$bits(path)-1:0]; \
+      @(posedge clk); \
+      release path; \
+    end
+
+  if (TABLES_IN_RAM) begin : g_ram_flip
+    `define TB_LEAF_CELL u_dut.g_level[LEVELS].u_cell
+
+    task automatic flip_ram_table(int port, int skip);
+      int seen = 0;
+      forever begin
+        @(negedge clk);
+        if (ram_flip_port < 0) return;
+        if (!active) continue;
+        if (port == 5 && !`TB_STORE.rd_valid) continue;
+        if (port == 8 && !`TB_LEAF_CELL.wake_valid) continue;
+        if (seen++ < skip) continue;
+        flip_offset = (port == 7 || port == 8) ? LEVELS : STORE_LEVEL;
+        case (port)
+          5: begin
+            flip_run = int'(`TB_STORE.rd_chan);
+            @(negedge clk);
+            `TB_FLIP_PARITY(`TB_STORE.g_ram.u_pop.g_copy[0].u_ram.rdata)
+          end
+          6: begin
+            flip_run = int'(`TB_CELL.c2.chan);
+            `TB_FLIP_PARITY(`TB_STORE.g_ram.u_push.g_copy[1].u_ram.rdata)
+          end
+          7: begin
+            flip_run = int'(`TB_LEAF_CELL.c2.chan);
+            `TB_FLIP_PARITY(`TB_LEAF_CELL.u_table.g_ram.u_cell.g_copy[0].u_ram.rdata)
+          end
+          8: begin
+            flip_run = int'(`TB_LEAF_CELL.wake_chan);
+            `TB_FLIP_PARITY(`TB_LEAF_CELL.u_table.g_ram.u_woken.g_copy[1].u_ram.rdata)
+          end
+          default: begin
+            flip_run = int'(`TB_CELL.c2.chan);
+            `TB_FLIP_PARITY(`TB_CELL.u_table.g_ram.u_taken.g_copy[0].u_ram.rdata)
+          end
+        endcase
+        return;
+      end
+    endtask
+
+    // Serve flip requests from the common flip task
+    initial begin
+      forever begin
+        wait (ram_flip_port >= 0);
+        flip_ram_table(ram_flip_port, ram_flip_skip);
+        ram_flip_port = -1;
+      end
+    end
+  end
+
   task automatic flip_table(int port, int skip);
     int seen = 0;
     int chan;
+    if (port >= 5) begin
+      ram_flip_skip = skip;
+      ram_flip_port = port;
+      wait (ram_flip_port < 0);
+      return;
+    end
+    flip_offset = LEVELS;
     forever begin
       @(negedge clk);
       if (!active) continue;
@@ -638,9 +768,20 @@ module tb_tree #(
   endtask
 
   task automatic test_table();
-    string names[5] = '{"item arrival", "live pop", "arrival arrival", "arrival pop", "chunk"};
+    string names[10] = '{
+        "item arrival",
+        "live pop",
+        "arrival arrival",
+        "arrival pop",
+        "chunk",
+        "store item pop",
+        "store live push",
+        "leaf cell decision",
+        "leaf cell wake",
+        "cell dequeue"
+    };
     set_root(90, 16, 0, 0);
-    for (int port = 0; port < 5; port++) begin
+    for (int port = 0; port < (TABLES_IN_RAM ? 10 : 5); port++) begin
       set_leaves(4, 2, 300, 50);
       make_merge_job(RUNS, KEYS_UINT64, 10, 8, 16, 10);
       flip_run = -1;
@@ -652,6 +793,7 @@ module tb_tree #(
       run_job($sformatf("table flip %0d", port), -1, -1, RUNS);
       error_table = 0;
       disable fork;
+      ram_flip_port = -1;
       if (flip_run < 0) error("no table read to flip");
       make_merge_job(RUNS, KEYS_NARROW, 25, 5, 12, 10);
       run_job($sformatf("clean job after table flip %0d", port));
