@@ -20,7 +20,7 @@ tree_tb_l12 = $(call tree_tb_run,l12,-GLEVELS=12,$(1),$(2),$(3))
 
 TREE_TESTS := test-tree-basic test-tree-l8 test-tree-l12 test-tree-equal test-tree-deep \
   test-tree-backpressure test-tree-ecc test-tree-abort test-tree-rate test-tree-local \
-  test-tree-table
+  test-tree-local-rate test-tree-table
 
 TEST_TARGETS += $(TREE_TESTS)
 
@@ -57,6 +57,9 @@ test-tree-rate:
 
 test-tree-local:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l3,local,1001,) && $(call tree_tb_l8,local,1002,)'
+
+test-tree-local-rate:
+	@$(RESULT) $@ sh -c '$(call tree_tb_l12,local_rate,1003,)'
 
 test-tree-table:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l8,table,1101,)'

@@ -697,6 +697,22 @@ module tb_tree #(
     if (holds >= 0.005) error($sformatf("predictor hold rate %.5f not below 0.005", holds));
   endtask
 
+  // Run formation with leaves that are always ready, rate per tile and over tiles 2 to 5
+  task automatic test_local_rate();
+    real rate;
+    set_leaves(0, 0, 0, 0);
+    set_root(100, root_credits, 0, 0);
+    make_local_job(8 * TILE_ENTRIES, KEYS_UINT64);
+    run_job("local rate");
+    for (int tile = 1; tile < 8; tile++) begin
+      $display("  tile %0d: %.4f entries/cycle", tile, window_rate(tile * TILE_ENTRIES,
+                                                                   (tile + 1) * TILE_ENTRIES - 1));
+    end
+    rate = window_rate(2 * TILE_ENTRIES, 6 * TILE_ENTRIES);
+    $display("MEASURE tree_local_rate %.4f entries/cycle (target 0.85)", rate);
+    if (rate < 0.85) error($sformatf("local-mode merge rate %.4f below 0.85", rate));
+  endtask
+
   task automatic test_local();
     int sizes[5] = '{TILE_ENTRIES, 2 * TILE_ENTRIES, 3 * TILE_ENTRIES - 7, 6 * TILE_ENTRIES + 9, 5};
     key_mode_e modes[3] = '{KEYS_UINT64, KEYS_NARROW, KEYS_FULL};
@@ -743,6 +759,7 @@ module tb_tree #(
       "table": test_table();
       "rate": test_rate(length);
       "local": test_local();
+      "local_rate": test_local_rate();
       default: error($sformatf("unknown test %s", test));
     endcase
 
