@@ -540,8 +540,10 @@ Because each column adds one null-rank bit, a key never exceeds 132 bits.
 The descriptor check comes before any job-type decision. ``num_runs`` is
 checked only for merge. A resume descriptor is checked for its opcode and for
 ``src_addr`` and ``ckpt_addr`` being 256-byte aligned, and its other fields
-must be 0. A run-formation descriptor needs ``src_addr`` aligned to the entry
-size and ``table_out_addr`` 256-byte aligned.
+must be 0. A run-formation descriptor needs ``src_addr`` aligned to four
+entries (64, 128 or 256 bytes for 16-, 32- or 64-byte entries), as a run-table
+entry's base is, because the input is read in bursts of four entries that must
+not cross a 4 KiB boundary. Its ``table_out_addr`` must be 256-byte aligned.
 
 A run-formation job writes run t of its ``ceil(num_entries / 8,192)`` runs at
 ``out_addr + t x 8,192 x entry size``, so the runs form one output stream.

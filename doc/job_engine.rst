@@ -124,8 +124,8 @@ moves.
      - ``num_runs`` 1 to ``2**LEVELS``, ``src_addr`` 256-byte aligned and
        below 2\ :sup:`48`, ``num_entries`` and ``table_out_addr`` 0
    * - run formation
-     - ``src_addr`` and ``table_out_addr`` below 2\ :sup:`48`, ``num_entries``
-       below 2\ :sup:`40`
+     - ``src_addr`` aligned to four entries, ``table_out_addr`` 256-byte
+       aligned, both below 2\ :sup:`48`, ``num_entries`` below 2\ :sup:`40`
    * - resume
      - ``src_addr`` and ``ckpt_addr`` 256-byte aligned and below 2\ :sup:`48`
 

@@ -18,7 +18,7 @@ module ibs_job_desc
   localparam logic [15:0] MAX_RUNS = 16'(1 << LEVELS);
 
   logic key_ok;
-  logic src_entry_aligned;
+  logic src_chunk_aligned;
   logic opcode_ok;
   logic common_ok;
   logic merge_ok;
@@ -42,12 +42,12 @@ module ibs_job_desc
       .ok(key_ok)
   );
 
-  // Run-formation input is aligned to one entry
+  // Run-formation input is aligned to one chunk of four entries
   always_comb begin
     unique case (desc.entry_size[1:0])
-      ESZ_16:  src_entry_aligned = desc.src_addr[3:0] == '0;
-      ESZ_32:  src_entry_aligned = desc.src_addr[4:0] == '0;
-      default: src_entry_aligned = desc.src_addr[5:0] == '0;
+      ESZ_16:  src_chunk_aligned = desc.src_addr[5:0] == '0;
+      ESZ_32:  src_chunk_aligned = desc.src_addr[6:0] == '0;
+      default: src_chunk_aligned = desc.src_addr[7:0] == '0;
     endcase
   end
 
@@ -66,7 +66,7 @@ module ibs_job_desc
           && desc.num_entries == '0
           && desc.table_out_addr == '0;
       runform_ok <= desc.num_runs == '0
-          && desc.src_addr[63:AXI_ADDR_W] == '0 && src_entry_aligned
+          && desc.src_addr[63:AXI_ADDR_W] == '0 && src_chunk_aligned
           && desc.table_out_addr[63:AXI_ADDR_W] == '0 && desc.table_out_addr[7:0] == '0
           && desc.num_entries[63:40] == '0;
       resume_ok <= desc.src_addr[63:AXI_ADDR_W] == '0 && desc.src_addr[7:0] == '0

@@ -576,6 +576,16 @@ module tb_job;
     return d;
   endfunction
 
+  function automatic desc_t good_runform(input int unsigned esz, input logic [15:0] tag);
+    desc_t d;
+    d = good_merge(0, tag, esz);
+    d.opcode = 8'd2;
+    d.src_addr = 64'h0000_7000_0000;
+    d.num_entries = 64'd1000;
+    d.table_out_addr = 64'h0000_5800_0000;
+    return d;
+  endfunction
+
   // Run table with random legal entries
   load_t table_expected[$];
 
@@ -815,7 +825,7 @@ module tb_job;
     clear_plan();
     build_table(8, 2);
     base = good_merge(8, 16'h200);
-    for (int k = 0; k < 25; k++) begin
+    for (int k = 0; k < 28; k++) begin
       string what;
       d = base;
       d.tag = 16'(16'h200 + k);
@@ -921,6 +931,11 @@ module tb_job;
           for (int c = 0; c < 4; c++) d.cols[c] = column(8 * c, COL_UINT, 8);
           what = "four 8-byte columns";
         end
+        24, 25, 26: begin
+          d = good_runform(k - 24, 16'(16'h200 + k));
+          d.src_addr = d.src_addr + (64'd16 << (k - 24));
+          what = $sformatf("run-formation source on one entry of %0d bytes", 16 << (k - 24));
+        end
         default: begin
           d.opcode = 8'd3;
           d.src_addr[4] = 1'b1;
@@ -928,6 +943,53 @@ module tb_job;
         end
       endcase
       run_job($sformatf("bad descriptor, %s", what), d, expect_fail(UNIT_JOB, ERR_DESC_BAD, 1'b0));
+    end
+  endtask
+
+  // Source alignment of run formation, accepted and refused, on the check alone
+  logic probe_capture = 1'b0;
+  logic probe_check = 1'b0;
+  logic [511:0] probe_data;
+  ibs_job_pkg::desc_t probe_desc;
+  logic probe_ok;
+
+  ibs_job_desc #(
+      .LEVELS(LEVELS)
+  ) u_desc_probe (
+      .clk    (clk),
+      .capture(probe_capture),
+      .clear  (!rst_n),
+      .data   (probe_data),
+      .check  (probe_check),
+      .desc   (probe_desc),
+      .desc_ok(probe_ok)
+  );
+
+  task automatic test_src_alignment();
+    int unsigned offsets[6] = '{0, 16, 32, 64, 128, 192};
+    $display("checking run-formation source alignment");
+    for (int unsigned esz = 0; esz < 3; esz++) begin
+      foreach (offsets[i]) begin
+        desc_t d;
+        bit expect_ok;
+        d = good_runform(esz, 16'h280);
+        d.src_addr = d.src_addr + 64'(offsets[i]);
+        expect_ok = offsets[i] % (64 << esz) == 0;
+        @(negedge clk);
+        probe_data = pack_desc(d);
+        probe_capture = 1'b1;
+        @(negedge clk);
+        probe_capture = 1'b0;
+        probe_check   = 1'b1;
+        @(negedge clk);
+        probe_check = 1'b0;
+        check($sformatf(
+              "%0d-byte entries, source at chunk offset %0d %s",
+              16 << esz,
+              offsets[i],
+              expect_ok ? "accepted" : "refused"
+              ), probe_ok == expect_ok);
+      end
     end
   endtask
 
@@ -1276,6 +1338,7 @@ module tb_job;
     csr_bus.enable = 1'b1;
     test_good_merge();
     test_bad_descriptors();
+    test_src_alignment();
     test_unsupported();
     test_bad_runs();
     test_unit_errors();
