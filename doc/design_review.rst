@@ -57,7 +57,7 @@ the test or run that covers it, or says that none exists yet.
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
      - The tile end is a flag on the last entry with per-input exhausted marks.
-     - ``test-tree-local``, the rate over 32 tiles in ``test-top-runform-32tiles``, ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b`` (0.638 and 0.637 against 0.85 in the last two, known issues), and the reported rate of ``test-top-rf_tile_ends`` (0.694). A rate this far below 0.867 does not yet separate the tile-end cost from the other losses.
+     - ``test-tree-local``, ``test-tree-local-rate`` (the tree alone in local mode), the rate over 32 tiles in ``test-top-runform-32tiles``, ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b``, and the reported rate of ``test-top-rf_tile_ends``. All four rates miss 0.85 (known issues). The flag handling costs no slot, but the leaf cell still spends a compare slot on every request that reaches a leaf pair past its tile end (2,048 per tile) while it fills the other half, so a tile takes about 13,000 cycles (``doc/run_former.rst``).
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major

@@ -65,9 +65,14 @@ tile that the job forms, so a resumed job starts in the left half.
 
 The former issues one run load per leaf in input order. The load's base is
 ``src_addr + p x entry_size``, its length is 4 (less for the last chunk of
-the job), and ``first`` and ``arrived`` are 0. The first load of tile t + 2
-waits until ``root_eot`` has been seen for tile t, because tile t + 2 uses the
-same leaves. The first load of every group also needs a free group slot.
+the job), and ``first`` and ``arrived`` are 0. Because ``src_addr`` is aligned
+to four entries, every load is one burst that stays inside a 4 KiB page. The
+first load of tile t + 2 waits until ``root_eot`` has been seen for tile t,
+because tile t + 2 uses the same leaves. The first load of tile t + 1 also
+waits until every chunk of tile t has completed (``rf.chunk_valid``), so the
+job's input count stops at exactly every tile boundary and the job engine can
+take the input totals of a tile checkpoint there. The first load of every
+group also needs a free group slot.
 
 Each leaf takes one chunk per tile. Its keys go to key half
 ``(t / 2) mod 2``, so the key positions of a leaf alternate from tile to tile
@@ -134,17 +139,20 @@ Payload lookup
 
 A tree entry carries the key slot position ``{half, slot}`` of its key as its
 tag, and a key slot word has no spare bits for the payload position. The
-former therefore writes, with every leaf, a tag table entry that gives for
+former therefore writes, with every leaf, a tag table word that gives for
 each key position the group position of the key's entry (4 bits) and the
-payload half that its chunk landed in. The table has
-``2 x 2**LEVELS`` words of 20 bits in one ``ibs_ram_1r1w``.
+payload half that its chunk landed in. The table has ``2 x 2**LEVELS`` words
+of 20 data bits with SECDED (26,20) in one ``ibs_ram_1r1w``.
 
 The output assembler sends the run and key slot position of every root entry
-on ``tag.req_*``. ``RF_TAG_LAT`` (2) cycles later the former returns the
-payload entry: run ``4 x (run / 4) + position / 4``, the recorded half, and
-slot ``position mod 4``. A tag entry stays valid until the same leaf is
-written again two tiles later, which cannot happen before its tile has left
-the root.
+except the final ``fin`` entry on ``tag.req_*``. ``RF_TAG_LAT`` (2) cycles
+later the former returns the payload entry: run ``4 x (run / 4) + position /
+4``, the recorded half, and slot ``position mod 4``. A tag word stays valid
+until the same leaf is written again two tiles later, which cannot happen
+before its tile has left the root. The word is decoded in the second cycle of
+the lookup. A corrected word is counted, and an uncorrectable one sets
+``tag.rsp_err``, which the output assembler treats like an uncorrectable
+payload word, so the burst that would carry the entry is never written.
 
 Stop, flush and reset
 ---------------------
@@ -165,8 +173,44 @@ counted from the start of the input, so a resumed job reports the same tile
 as an uninterrupted one, and ``offset`` is the entry's position within the
 tile. The group is not placed, and the former starts no further group. Rows
 beyond the end of a short group are never checked, because they may hold
-words that were never written. A corrected word pulses ``evt.ecc_key_corr``,
-so ``ECC_KEY_CORR`` counts it with the key slot corrections.
+words that were never written.
+
+An uncorrectable tag table word ends the job in the same way. ``run`` is the
+tile that the root is draining, and ``offset`` is the position of the first
+entry of the word's group (16 x group), because the failed word is the only
+record of which entry the key belongs to. Only the first fault of a job is
+reported.
+
+A corrected word in either memory pulses ``evt.ecc_key_corr``, so
+``ECC_KEY_CORR`` counts it with the key slot corrections. When both memories
+correct a word in the same cycle, the second pulse follows one cycle later.
+
+Planting a fault
+~~~~~~~~~~~~~~~~
+
+A top-level testbench can end a run-formation job with ``RF_ECC`` by flipping
+two data bits of one word in either memory below the ``ibs_top`` instance.
+Tiles are counted from the first tile that the job forms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Path below ``ibs_top``
+     - Word
+     - Flip window
+   * - Group assembly buffer, bank q (entry slot q of a chunk, 0 to 3)
+     - ``u_run_former.u_gab.g_bank[q].u_ram.g_model.mem``
+     - ``4 x ((t x G + g) mod 64) + leaf mod 4`` for group g of tile t
+       (G = 512 groups per tile). 141 bits, key in bits 0 to 131.
+     - From ``rf_link.chunk_valid`` of the leaf's chunk until the group is read.
+       Flipping in the cycle of that chunk event is always in time.
+   * - Payload tag table
+     - ``u_run_former.u_place.u_tags.g_model.mem``
+     - ``{t mod 2, lane, (t / 2) mod 2}`` for leaf lane 0 to 2,047 of tile t.
+       26 bits, data in bits 0 to 19.
+     - From ``rf_link.avail_valid`` of the leaf (count above 0) until the root
+       outputs the tile's first entry.
 
 Verification
 ------------
@@ -206,14 +250,19 @@ looks up the payload of every placed key. It runs these cases:
    * - Reset
      - A reset in mid-tile, then a clean job
    * - Faults
-     - A corrected word, an uncorrectable word (tile and offset checked, group not placed) and a double-bit error beyond the last entry (no fault)
+     - In the group assembly buffer a corrected word, an uncorrectable word (tile and offset checked, group not placed) and a double-bit error beyond the last entry (no fault). In the tag table a corrected word (counted, lookups right) and, in a job resumed at tile 1, an uncorrectable word (tile and offset checked, lookups flagged)
 
 The checker asserts that loads are held until taken and none starts after a
 stop, group slots are claimed only when free, every chunk event belongs to a
 claimed and incomplete group, groups enter the network at most every other
 cycle and never overrun the placement, each non-empty announcement follows
 its key write, empty announcements carry ``last``, a fault is reported once,
-and the outputs are quiet from the first cycle of reset.
+and the outputs are quiet from the first cycle of reset. A second checker in
+the same file, bound to ``ibs_job_runform``, asserts that a tile commits when
+the output count equals its boundary exactly, with the input sum of that
+boundary already taken, that the snapshot queue never overflows, and that the
+input and output sums at every committed boundary are equal. Every top-level
+run-formation case runs these assertions.
 
 At the top level, three targets run cases from the reference model
 (``make cases-future`` writes them, each target generates its own):
@@ -234,14 +283,58 @@ At the top level, three targets run cases from the reference model
      - 32 tiles of 16-byte entries, rate target 0.85 entries per cycle
      - output and records correct, rate 0.637 (missed)
 
-The 32-tile rate is below the 0.85 target. In local mode the root no longer
-waits for a head in the half it is not draining, and
-``test-top-runform-32tiles`` now reaches 0.637 entries per cycle.
-``test-top-rf-perf-16b`` and ``test-top-rf-perf-64b`` reach 0.637 and 0.638.
-Their idle breakdown puts the root idle with no free ARID in about 34% of the
-steady-state window, but ``test-top-rf_tile_ends`` reaches only 0.694 with
-20-cycle reads, so the read IDs are not the only limit. The remaining cause
-has not been found.
+Rate
+~~~~
+
+The 32-tile rate is below the 0.85 target, and the merge tree in local mode
+sets it. ``dv/checkers/ibs_rf_perf_chk.sv`` prints, for every run-formation
+job at the top level, the cycles in which each tile is loaded, placed and
+output, and breaks down the former's load port and the tree root over the
+tiles from 2 to the third last. These are the figures of
+``test-top-rf-perf-64b`` (500-cycle reads) and ``test-top-rf_tile_ends``
+(20-cycle reads, 16-byte entries, 8 tiles):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``rf-perf-64b``
+     - ``rf_tile_ends``
+   * - Cycles to output one tile, tiles 1 to the second last
+     - about 12,980 (0.631 entries per cycle)
+     - about 13,010 (0.630)
+   * - Same, first tile and last tile
+     - 13,020 and 8,192
+     - 8,268 and 8,192
+   * - Cycles to load a tile, from its first load to its last leaf placed
+     - about 8,750
+     - about 5,200
+   * - Root cycles with an entry out
+     - 63.1%
+     - 63.0%
+   * - Root cycles waiting for the tile to be placed
+     - 0%
+     - 0%
+   * - Root cycles with the tile placed and no entry from the tree
+     - 36.9%
+     - 37.0%
+   * - Former load port: load taken, held by the read scheduler, waiting for tile t - 2 to leave the root
+     - 15.8%, 46.6%, 37.6%
+     - 15.7%, 23.6%, 60.7%
+
+A tile is output at one entry per cycle only when the other tree half is not
+being filled at the same time (the last tile, and the first tile of the
+20-cycle case, whose successor was placed before it started). The tree alone
+shows the same: ``test-tree-local-rate`` (always-ready leaves, 8 tiles, LEVELS
+12) outputs tiles 1 to 6 at 0.623 entries per cycle and tile 7 at 1.000. In
+that run the leaf cell takes, per tile, 8,192 requests of which 2,048 find
+both leaves past their tile end and defer, and 2,048 fill retries for the
+next tile in the other half. Every deferral takes a compare slot, so the leaf
+cell needs 10,240 slots for 8,192 entries (cell 11 needs 9,216). Reaching the
+target needs deferrals that take no compare slot, as the architecture
+assumes, which is a change to the tree cell. With a tree at one entry per
+cycle, loading a tile (about 8,750 cycles with 64-byte entries and 500-cycle
+reads) would set the rate at about 0.93.
 
 Job engine
 ----------
@@ -256,7 +349,28 @@ in bursts of up to four beats of four entries, with byte strobes that leave
 every byte past the last entry unwritten. A write error on the table fails the
 job with unit write manager and code ``WR_RESP``.
 
-The tile count and the commit pulse are not yet connected to the checkpoint
-manager. A stopped run-formation job therefore gets the same per-run
-checkpoint as a merge job, not the tile-boundary checkpoint that the
-interface specification asks for, and a run-formation job cannot be resumed.
+With every commit, ``ibs_job_runform`` also takes the totals at that tile
+boundary for the checkpoint. The output count and sum are read from the write
+side in the cycle the count reaches the boundary. The input sum of the
+boundary is taken when the job's input count equals it, which the load rule
+above makes exact, and waits in a four-deep queue until the tile commits. At
+job start the four totals are loaded from the seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value after the commit of tile t
+   * - ``tiles_done``
+     - t + 1
+   * - ``boundary_out_count``, ``boundary_in_count``
+     - ``min((t + 1) x 8,192, num_entries)``
+   * - ``boundary_out_sum``
+     - Output checksum of every entry of tiles 0 to t
+   * - ``boundary_in_sum``
+     - Input checksum of every entry of tiles 0 to t
+
+These outputs are not yet connected to the checkpoint manager. A stopped
+run-formation job therefore still gets the same per-run checkpoint as a merge
+job, not the tile-boundary checkpoint that the interface specification asks
+for, and a run-formation job cannot be resumed.

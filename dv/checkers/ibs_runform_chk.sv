@@ -1,4 +1,4 @@
-// Run former checker
+// Run former checkers
 
 module ibs_runform_chk #(
     parameter int unsigned LEVELS = 12,
@@ -118,4 +118,43 @@ bind ibs_run_former ibs_runform_chk #(
     .avail_last    (rf.avail_last),
     .err_valid     (err.err.valid),
     .tag_rsp_valid (tag.rsp_valid)
+);
+
+// Run-formation job checker
+
+module ibs_job_runform_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic commit,
+    input logic exact,
+    input logic snap_ready,
+    input logic snap_push,
+    input logic snap_full,
+    input logic tile_commit,
+    input logic sums_equal
+);
+
+  // A tile commits exactly at its boundary, with its input sum taken
+  assert property (@(posedge clk) disable iff (!rst_n || flush) commit |-> exact && snap_ready);
+
+  // Every tile is a permutation of its input, so the boundary sums agree
+  assert property (@(posedge clk) disable iff (!rst_n || flush) tile_commit |-> sums_equal);
+
+  // The boundary queue never overflows
+  assert property (@(posedge clk) disable iff (!rst_n || flush) snap_push |-> !snap_full);
+
+endmodule
+
+bind ibs_job_runform ibs_job_runform_chk u_job_runform_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .commit     (commit),
+    .exact      (out_count == out_end),
+    .snap_ready (snap_count != '0),
+    .snap_push  (snap_push),
+    .snap_full  (snap_count == ($clog2(SNAPS) + 1)'(SNAPS)),
+    .tile_commit(tile_commit),
+    .sums_equal (boundary_in_sum == boundary_out_sum)
 );

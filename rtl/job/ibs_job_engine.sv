@@ -296,6 +296,8 @@ module ibs_job_engine
   logic table_err;
   logic [31:0] rf_tiles;
 
+  // The tile-boundary totals are left open until the checkpoint manager takes them.
+  /* verilator lint_off PINCONNECTEMPTY */
   ibs_job_runform #(
       .LEVELS(LEVELS)
   ) u_runform (
@@ -308,14 +310,24 @@ module ibs_job_engine
       .out_addr(job.cfg.out_addr),
       .table_addr(job.cfg.table_out_addr),
       .seed_tiles(job.seed.tiles_done),
+      .seed_out_sum(job.seed.out_sum),
+      .seed_in_sum(job.seed.in_sum),
       .out_count(job.out_count),
+      .out_sum(job.out_sum),
+      .in_count(job.in_count),
+      .in_sum(job.in_sum),
       .tiles_done(rf_tiles),
       .tile_commit(rf_tile),
+      .boundary_out_count(),
+      .boundary_out_sum(),
+      .boundary_in_count(),
+      .boundary_in_sum(),
       .table_request(state == S_TABLE),
       .table_done(table_done_rf),
       .table_err(table_err),
       .rec(table_rec)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Gather error reports
   assign err_in[0] = err_rd.err;

@@ -16,11 +16,22 @@ module ibs_job_runform
     input logic [AXI_ADDR_W-1:0] out_addr,
     input logic [AXI_ADDR_W-1:0] table_addr,
     input logic [          31:0] seed_tiles,
-    input logic [     CNT_W-1:0] out_count,
+    input logic [     CRC_W-1:0] seed_out_sum,
+    input logic [     CRC_W-1:0] seed_in_sum,
 
-    // Committed tiles
-    output logic [31:0] tiles_done,
-    output logic        tile_commit,
+    // Job totals
+    input logic [CNT_W-1:0] out_count,
+    input logic [CRC_W-1:0] out_sum,
+    input logic [CNT_W-1:0] in_count,
+    input logic [CRC_W-1:0] in_sum,
+
+    // Committed tiles and the totals at the last tile boundary
+    output logic [     31:0] tiles_done,
+    output logic             tile_commit,
+    output logic [CNT_W-1:0] boundary_out_count,
+    output logic [CRC_W-1:0] boundary_out_sum,
+    output logic [CNT_W-1:0] boundary_in_count,
+    output logic [CRC_W-1:0] boundary_in_sum,
 
     // Run table, written after the last output burst
     input logic table_request,
@@ -46,9 +57,62 @@ module ibs_job_runform
         (TILE_LOG + 1)'(num_entries[TILE_LOG-1:0]);
   end
 
+  // Snapshot the input sum at every tile boundary. The run former starts no load of tile
+  // k + 1 before tile k has fully arrived, so the input count stops at exactly k x 8,192
+  // with nothing of a later tile in the sum.
+  localparam int unsigned SNAPS = 4;
+
+  logic [1:0] settle;
+  logic [31:0] in_tiles;
+  logic [CNT_W-1:0] in_boundary;
+  logic [CNT_W-1:0] in_end;
+  logic [SNAPS-1:0][CRC_W-1:0] snap_sum;
+  logic [$clog2(SNAPS)-1:0] snap_wr;
+  logic [$clog2(SNAPS)-1:0] snap_rd;
+  logic [$clog2(SNAPS):0] snap_count;
+  logic snap_push;
+  logic commit;
+
+  assign in_end = in_boundary > CNT_W'(num_entries) ? CNT_W'(num_entries) : in_boundary;
+  assign snap_push = settle == '0 && in_tiles < runs && in_count == in_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      settle <= '0;
+      in_tiles <= '0;
+      in_boundary <= '0;
+      snap_wr <= '0;
+      snap_rd <= '0;
+      snap_count <= '0;
+    end else if (start) begin
+      settle <= 2'b11;
+      in_tiles <= seed_tiles;
+      in_boundary <= (CNT_W'(seed_tiles) + 1'b1) << TILE_LOG;
+      snap_wr <= '0;
+      snap_rd <= '0;
+      snap_count <= '0;
+    end else begin
+      settle <= settle >> 1;
+      if (snap_push) begin
+        snap_sum[snap_wr] <= in_sum;
+        snap_wr <= snap_wr + 1'b1;
+        in_tiles <= in_tiles + 1'b1;
+        in_boundary <= in_boundary + CNT_W'(TILE);
+      end
+      if (commit) begin
+        snap_rd <= snap_rd + 1'b1;
+      end
+      snap_count <= snap_count + ($clog2(SNAPS) + 1)'(snap_push) - ($clog2(SNAPS) + 1)'(commit);
+    end
+  end
+
   // Count a tile once every entry up to its end has been acknowledged. The count stays
   // readable after the job, until the next run-formation job starts.
   logic counting;
+  logic [CNT_W-1:0] out_end;
+
+  assign out_end = boundary > CNT_W'(num_entries) ? CNT_W'(num_entries) : boundary;
+  assign commit  = counting && tiles_done < runs && out_count >= out_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,13 +128,31 @@ module ibs_job_runform
       counting <= 1'b1;
       boundary <= (CNT_W'(seed_tiles) + 1'b1) << TILE_LOG;
     end else begin
-      tile_commit <= 1'b0;
-      if (counting && tiles_done < runs &&
-          (out_count >= boundary || out_count == CNT_W'(num_entries))) begin
+      tile_commit <= commit;
+      if (commit) begin
         tiles_done <= tiles_done + 1'b1;
-        tile_commit <= 1'b1;
-        boundary <= boundary + CNT_W'(TILE);
+        boundary   <= boundary + CNT_W'(TILE);
       end
+    end
+  end
+
+  // Totals at the last committed boundary, from the seed until the first commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_out_count <= '0;
+      boundary_out_sum <= '0;
+      boundary_in_count <= '0;
+      boundary_in_sum <= '0;
+    end else if (start) begin
+      boundary_out_count <= CNT_W'(seed_tiles) << TILE_LOG;
+      boundary_out_sum <= seed_out_sum;
+      boundary_in_count <= CNT_W'(seed_tiles) << TILE_LOG;
+      boundary_in_sum <= seed_in_sum;
+    end else if (commit) begin
+      boundary_out_count <= out_end;
+      boundary_out_sum <= out_sum;
+      boundary_in_count <= out_end;
+      boundary_in_sum <= snap_sum[snap_rd];
     end
   end
 

@@ -126,9 +126,10 @@ module ibs_out_asm #(
   logic [RF_TAG_LAT-1:0][1:0] lookup_slot;
   logic [RF_TAG_LAT-1:0] lookup_eot;
   logic [RF_TAG_LAT-1:0][KEY_W-1:0] lookup_key;
+  logic [LAT:0] tag_err;
 
   assign runform = job.cfg.opcode == OP_RUNFORM;
-  assign tag.req_valid = take && runform;
+  assign tag.req_valid = take && runform && !tree.fin;
   assign tag.req_run = tree.run;
   assign tag.req_pos = tree.tag[2:0];
 
@@ -146,6 +147,11 @@ module ibs_out_asm #(
     lookup_slot <= {lookup_slot[RF_TAG_LAT-2:0], tree.tag[1:0]};
     lookup_eot  <= {lookup_eot[RF_TAG_LAT-2:0], tree.eot};
     lookup_key  <= {lookup_key[RF_TAG_LAT-2:0], tree.key};
+  end
+
+  // Carry a failed tag word along, so that its entry is marked bad like a payload error
+  always_ff @(posedge clk) begin
+    tag_err <= {tag_err[LAT-1:0], runform && !lookup_fin[RF_TAG_LAT-1] && tag.rsp_err};
   end
 
   // Register the tree entry and issue its payload read
@@ -215,7 +221,7 @@ module ibs_out_asm #(
     entry.key    <= delay[LAT-1].key;
     entry_word   <= pay.rsp_data;
     entry_offset <= pay.rsp_offset;
-    entry_err    <= pay.rsp_err && pay.rsp_valid;
+    entry_err    <= (pay.rsp_err && pay.rsp_valid) || tag_err[LAT];
   end
 
   // Select the entry from its payload word

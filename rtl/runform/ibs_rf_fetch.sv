@@ -20,6 +20,9 @@ module ibs_rf_fetch #(
     input logic [                   39:0] entries,
     input logic [             TILE_W-1:0] tiles_out,
 
+    // Chunk completions at the read side
+    input logic chunk_done,
+
     // Group slots
     input  logic              slot_free,
     output logic              alloc_valid,
@@ -53,8 +56,20 @@ module ibs_rf_fetch #(
   assign group_count = left[39:4] != '0 ? 5'd16 : 5'(left[3:0]);
   assign group_start = lane[1:0] == 2'd0;
 
-  // Tile k + 2 waits until tile k has left the root
-  assign tile_open = tile < 2 || tiles_out + 1'b1 >= tile;
+  // Tile k + 2 waits until tile k has left the root, and tile k + 1 until tile k has fully
+  // arrived. The second rule makes the input totals stop exactly at every tile boundary
+  // for the checkpoint.
+  logic [SLOT_W+2:0] chunks_out;
+
+  assign tile_open = (tile < 2 || tiles_out + 1'b1 >= tile) && (lane != '0 || chunks_out == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      chunks_out <= '0;
+    end else begin
+      chunks_out <= chunks_out + (SLOT_W + 3)'(issue) - (SLOT_W + 3)'(chunk_done);
+    end
+  end
 
   assign issue = active && !stop && left != '0 && tile_open && (!group_start || slot_free) &&
       (!load.valid || load.ready);

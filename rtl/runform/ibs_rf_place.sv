@@ -32,6 +32,11 @@ module ibs_rf_place #(
 
     output logic busy,
 
+    // Tag word check, with the response
+    output logic             tag_corr,
+    output logic             tag_uncorr,
+    output logic [GRP_W-1:0] tag_group,
+
     ibs_rf_if.rf     rf,
     ibs_rf_tag_if.rf tag
 );
@@ -99,7 +104,11 @@ module ibs_rf_place #(
   end
 
   // Write the leaf, then announce it one cycle later
-  tag_t [3:0] tag_word;
+  localparam int unsigned WORD_W = $bits(tag_t) * 4;
+  localparam int unsigned WORD_CW_W = WORD_W + ibs_secded_pkg::chk_bits(WORD_W);
+
+  logic [WORD_CW_W-1:0] tag_wcw;
+  logic [WORD_CW_W-1:0] tag_rcw;
   logic wr_last;
   logic [2:0] wr_count;
 
@@ -121,17 +130,24 @@ module ibs_rf_place #(
     wr_last  <= last_all || (next_short && {1'b0, lane} >= short_lanes);
   end
 
+  ibs_secded_enc #(
+      .DATA_W(WORD_W)
+  ) u_tag_enc (
+      .data(leaf_tag),
+      .cw  (tag_wcw)
+  );
+
   ibs_ram_1r1w #(
-      .WIDTH($bits(tag_t) * 4),
+      .WIDTH(WORD_CW_W),
       .DEPTH(2 ** (LEVELS + 1))
   ) u_tags (
       .clk  (clk),
       .we   (placing && leaf_count != '0),
       .waddr({tile[0], lane, tile[1]}),
-      .wdata(leaf_tag),
+      .wdata(tag_wcw),
       .re   (tag.req_valid),
       .raddr({tag.req_run, tag.req_pos[2]}),
-      .rdata(tag_word)
+      .rdata(tag_rcw)
   );
 
   // Sweep the leaves that no tile reaches
@@ -188,15 +204,27 @@ module ibs_rf_place #(
   end
 
   // Look up the payload of a placed key
+  tag_t [3:0] tag_word;
   tag_t tag_hit;
-  logic [LEVELS-3:0] tag_group;
+  logic word_corr;
+  logic word_uncorr;
+  logic [LEVELS-3:0] read_group;
   logic [1:0] tag_slot;
   logic tag_pending;
 
   always_ff @(posedge clk) begin
-    tag_group <= tag.req_run[LEVELS-1:2];
-    tag_slot  <= tag.req_pos[1:0];
+    read_group <= tag.req_run[LEVELS-1:2];
+    tag_slot   <= tag.req_pos[1:0];
   end
+
+  ibs_secded_dec #(
+      .DATA_W(WORD_W)
+  ) u_tag_dec (
+      .cw           (tag_rcw),
+      .data         (tag_word),
+      .corrected    (word_corr),
+      .uncorrectable(word_uncorr)
+  );
 
   assign tag_hit = tag_word[tag_slot];
 
@@ -204,16 +232,22 @@ module ibs_rf_place #(
     if (!rst_n) begin
       tag_pending   <= 1'b0;
       tag.rsp_valid <= 1'b0;
+      tag_corr      <= 1'b0;
+      tag_uncorr    <= 1'b0;
     end else begin
       tag_pending   <= tag.req_valid;
       tag.rsp_valid <= tag_pending;
+      tag_corr      <= tag_pending && word_corr;
+      tag_uncorr    <= tag_pending && word_uncorr;
     end
   end
 
   always_ff @(posedge clk) begin
-    tag.rsp_run  <= {tag_group, tag_hit.pos[3:2]};
+    tag.rsp_run  <= {read_group, tag_hit.pos[3:2]};
     tag.rsp_half <= tag_hit.pay_half;
     tag.rsp_slot <= tag_hit.pos[1:0];
+    tag.rsp_err  <= word_uncorr;
+    tag_group    <= read_group[GRP_W-1:0];
   end
 
   assign busy = placing || rf.wr_valid || rf.avail_valid || sweeping;

@@ -128,6 +128,7 @@ module ibs_run_former #(
       .first_pos   (first_pos),
       .entries     (entries),
       .tiles_out   (tiles_out),
+      .chunk_done  (rf.chunk_valid && active),
       .slot_free   (slot_free),
       .alloc_valid (alloc_valid),
       .alloc_slot  (alloc_slot),
@@ -274,6 +275,11 @@ module ibs_run_former #(
     end
   end
 
+  // Payload tag word check
+  logic tag_corr;
+  logic tag_uncorr;
+  logic [GRP_W-1:0] tag_group;
+
   // Collect the decoded rows of a group and check them
   logic [WAYS-1:0][KEY_W-1:0] group_key;
   logic [3:0] row_live;
@@ -306,6 +312,9 @@ module ibs_run_former #(
           halted <= 1'b1;
         end
       end
+      if (tag_uncorr) begin
+        halted <= 1'b1;
+      end
     end
   end
 
@@ -319,8 +328,19 @@ module ibs_run_former #(
     end
   end
 
-  // Report the first uncorrectable key of the job
+  // Tile of every payload lookup, for its fault report
+  tile_t lookup_tile;
+  tile_t lookup_tile_q;
+
+  always_ff @(posedge clk) begin
+    lookup_tile   <= tiles_done + tiles_out;
+    lookup_tile_q <= lookup_tile;
+  end
+
+  // Report the first uncorrectable word of the job
   logic [1:0] bad_lane;
+  logic gab_fault;
+  logic [2:0] corr_owed;
 
   always_comb begin
     bad_lane = 2'd0;
@@ -331,19 +351,42 @@ module ibs_run_former #(
     end
   end
 
+  assign gab_fault = row_valid[1] && row_bad != '0;
+
+  // A tag word names no entry once it fails, so its report names the first entry of its group.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.err <= '0;
-      evt <= '0;
     end else begin
-      err.err.valid <= row_valid[1] && row_bad != '0 && !halted;
-      err.err.unit <= UNIT_RUNFORM;
-      err.err.code <= ERR_RF_ECC;
-      err.err.run <= 32'(row_tile);
-      err.err.offset <= 32'({feed_meta.group, row_index[1], bad_lane});
+      err.err.valid <= (gab_fault || tag_uncorr) && !halted;
+      err.err.unit  <= UNIT_RUNFORM;
+      err.err.code  <= ERR_RF_ECC;
+      if (gab_fault) begin
+        err.err.run <= 32'(row_tile);
+        err.err.offset <= 32'({feed_meta.group, row_index[1], bad_lane});
+      end else begin
+        err.err.run <= 32'(lookup_tile_q);
+        err.err.offset <= 32'({tag_group, 4'd0});
+      end
+    end
+  end
+
+  // Count buffer and tag corrections, one pulse per cycle
+  logic gab_corr_any;
+  logic [2:0] corr_due;
+
+  assign gab_corr_any = row_valid[1] && (gab_corr & row_live) != '0;
+  assign corr_due = corr_owed + 3'(gab_corr_any) + 3'(tag_corr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
       evt <= '0;
-      evt.ecc_key_corr <= row_valid[1] && (gab_corr & row_live) != '0;
-      evt.ecc_key_uncorr <= row_valid[1] && row_bad != '0;
+      corr_owed <= '0;
+    end else begin
+      evt <= '0;
+      evt.ecc_key_corr <= corr_due != '0;
+      evt.ecc_key_uncorr <= gab_fault || tag_uncorr;
+      corr_owed <= corr_due - 3'(corr_due != '0);
     end
   end
 
@@ -400,6 +443,9 @@ module ibs_run_former #(
       .in_last_all  (net_meta.last_all),
       .in_next_short(net_meta.next_short),
       .busy         (place_busy),
+      .tag_corr     (tag_corr),
+      .tag_uncorr   (tag_uncorr),
+      .tag_group    (tag_group),
       .rf           (rf),
       .tag          (tag)
   );

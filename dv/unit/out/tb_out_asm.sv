@@ -29,6 +29,7 @@ module tb_out_asm;
   assign tag.rsp_run   = '0;
   assign tag.rsp_half  = 1'b0;
   assign tag.rsp_slot  = '0;
+  assign tag.rsp_err   = 1'b0;
 
   ibs_out_asm #(
       .LEVELS(LEVELS),

@@ -37,6 +37,7 @@ module ibs_runform_lint #(
     output logic               [             LEVELS-1:0]        tag_rsp_run,
     output logic                                                tag_rsp_half,
     output logic               [                    1:0]        tag_rsp_slot,
+    output logic                                                tag_rsp_err,
     output logic                                                load_valid,
     input  logic                                                load_ready,
     output logic               [             LEVELS-1:0]        load_run,
@@ -92,6 +93,7 @@ module ibs_runform_lint #(
   assign tag_rsp_run = tag.rsp_run;
   assign tag_rsp_half = tag.rsp_half;
   assign tag_rsp_slot = tag.rsp_slot;
+  assign tag_rsp_err = tag.rsp_err;
 
   assign load_valid = load.valid;
   assign load.ready = load_ready;

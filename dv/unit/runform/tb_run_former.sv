@@ -96,6 +96,9 @@ module tb_run_former #(
   int flip_chunk;
   int flip_bits;
   int flip_slot;
+  int tag_flip_tile;
+  int tag_flip_lane;
+  int tag_flip_bits;
   bit check_tags;
 
   // Memory and staging model state
@@ -114,6 +117,7 @@ module tb_run_former #(
   int tiles_checked;
   int root_tiles;
   longint root_due;
+  int tag_queue_tile[$];
   int tag_queue_run[$];
   int tag_queue_pos[$];
   int tag_expect_pos[$];
@@ -123,6 +127,7 @@ module tb_run_former #(
   longint tag_wait_time[$];
   int corrections;
   int faults;
+  int tag_errors;
   err_t fault;
 
   function automatic void fail(string text);
@@ -169,6 +174,7 @@ module tb_run_former #(
     int count = tile_entries(k);
     int half = k % 2;
     int key_half = (k / 2) % 2;
+    if (k == tag_flip_tile) flip_tag(k);
     for (int g = 0; g * 16 < count; g++) begin
       int order[16];
       int in_group = count - 16 * g < 16 ? count - 16 * g : 16;
@@ -188,6 +194,7 @@ module tb_run_former #(
                ));
         end
         if (check_tags) begin
+          tag_queue_tile.push_back(k);
           tag_queue_run.push_back(leaf);
           tag_queue_pos.push_back(4 * key_half + i % 4);
           tag_expect_pos.push_back(low + 16 * g + order[i]);
@@ -269,6 +276,7 @@ module tb_run_former #(
     pending.delete();
     beats.delete();
     chunk_events.delete();
+    tag_queue_tile.delete();
     tag_queue_run.delete();
     tag_queue_pos.delete();
     tag_expect_pos.delete();
@@ -281,6 +289,7 @@ module tb_run_former #(
     root_due = -1;
     corrections = 0;
     faults = 0;
+    tag_errors = 0;
     stopping = 0;
     $display("job: %0d entries, entry size %0d, tiles done %0d, key mode %0d, %0d tiles to form",
              entries, 16 << size, done, mode, ktiles);
@@ -465,8 +474,9 @@ module tb_run_former #(
         if (rf.avail_count != 0) wrote[rf.avail_run] = 0;
       end
 
-      // Look up the payload of every placed key, one per cycle
-      if (tag_queue_run.size() > 0) begin
+      // Look up the payload of every key of the tile at the root, one per cycle
+      if (tag_queue_run.size() > 0 && tag_queue_tile[0] == root_tiles) begin
+        void'(tag_queue_tile.pop_front());
         tag.req_valid <= 1'b1;
         tag.req_run   <= LEVELS'(tag_queue_run.pop_front());
         tag.req_pos   <= 3'(tag_queue_pos.pop_front());
@@ -481,8 +491,11 @@ module tb_run_former #(
         automatic
         int
         got = (want / TILE) * TILE + (int'(tag.rsp_run) % HALF_LEAVES) * 4 + int'(tag.rsp_slot);
-        if (when != now || got != want || int'(tag.rsp_half) != want_half ||
-            int'(tag.rsp_run) / HALF_LEAVES != (want / TILE - tiles_done) % 2) begin
+        if (tag.rsp_err) begin
+          tag_errors++;
+          if (tag_flip_bits < 2) fail("tag lookup flagged without a double-bit word");
+        end else if (when != now || got != want || int'(tag.rsp_half) != want_half ||
+                     int'(tag.rsp_run) / HALF_LEAVES != (want / TILE - tiles_done) % 2) begin
           fail($sformatf(
                "tag lookup gave run %0d half %0d slot %0d, expected position %0d half %0d",
                tag.rsp_run,
@@ -500,7 +513,8 @@ module tb_run_former #(
       end
 
       // Root: each checked tile leaves after its lookups and a random delay
-      if (running && root_tiles < tiles_checked && tag_queue_run.size() == 0 &&
+      if (running && root_tiles < tiles_checked &&
+          (tag_queue_run.size() == 0 || tag_queue_tile[0] > root_tiles) &&
           tag_wait_pos.size() == 0) begin
         if (root_due < 0) root_due = now + longint'($urandom_range(root_delay_max));
         if (now >= root_due) begin
@@ -536,6 +550,15 @@ module tb_run_former #(
     endcase
   endfunction
 
+  // Flip bits of one tag word once its tile is placed
+  function automatic void flip_tag(int k);
+    int addr = ((k % 2) << LEVELS) | (tag_flip_lane << 1) | ((k / 2) % 2);
+    logic [25:0] mask = '0;
+    mask[3] = 1'b1;
+    if (tag_flip_bits > 1) mask[17] = 1'b1;
+    dut.u_place.u_tags.g_model.mem[addr] ^= mask;
+  endfunction
+
   // Defaults for the memory and tree models
   task automatic set_models(int ready, int delay, int root_delay, int retry);
     ready_pct = ready;
@@ -545,13 +568,18 @@ module tb_run_former #(
     flip_chunk = -1;
     flip_bits = 0;
     flip_slot = 0;
+    tag_flip_tile = -1;
+    tag_flip_lane = 0;
+    tag_flip_bits = 0;
     check_tags = 1;
   endtask
 
+  // Close the job only once the reset is seen, because a leaf write of the cycle before is legal
   task automatic reset_block(int cycles);
     rst_n <= 1'b0;
+    @(posedge clk);
     running = 0;
-    repeat (cycles) @(posedge clk);
+    repeat (cycles - 1) @(posedge clk);
     pending.delete();
     beats.delete();
     chunk_events.delete();
@@ -653,6 +681,37 @@ module tb_run_former #(
     flip_slot  = 3;
     run_job(11, 2, 0, 0);
     if (faults != 0) fail("fault reported for a slot beyond the input");
+
+    $display("== corrected and uncorrectable words in the payload tag table");
+    set_models(100, 100, 50, 0);
+    tag_flip_tile = 1;
+    tag_flip_lane = 13;
+    tag_flip_bits = 1;
+    run_job(2 * TILE, 1, 0, 1);
+    if (corrections == 0) fail("corrected tag word not reported");
+    if (faults != 0 || tag_errors != 0) fail("corrected tag word reported as a fault");
+
+    set_models(100, 100, 50, 0);
+    tag_flip_tile = 2;
+    tag_flip_lane = 22;
+    tag_flip_bits = 2;
+    start_job(3 * TILE + 100, 0, 1, 0);
+    while (faults == 0 && now - last_progress < STALL_LIMIT) @(posedge clk);
+    job.stop <= 1'b1;
+    stopping = 1;
+    finish_job(0);
+    if (faults != 1 || fault.unit != UNIT_RUNFORM || fault.code != ERR_RF_ECC ||
+        fault.run != 32'd3 || fault.offset != 32'(16 * (22 / 4)) || tag_errors == 0) begin
+      fail($sformatf(
+           "tag fault count %0d unit %0d code %h run %0d offset %0d, %0d flagged lookups",
+           faults,
+           fault.unit,
+           fault.code,
+           fault.run,
+           fault.offset,
+           tag_errors
+           ));
+    end
   endtask
 
   initial begin

@@ -14,6 +14,7 @@ interface ibs_rf_tag_if #(
   logic [RUN_W-1:0] rsp_run;
   logic rsp_half;
   logic [1:0] rsp_slot;
+  logic rsp_err;
 
   modport out(
       output req_valid,
@@ -22,7 +23,8 @@ interface ibs_rf_tag_if #(
       input rsp_valid,
       input rsp_run,
       input rsp_half,
-      input rsp_slot
+      input rsp_slot,
+      input rsp_err
   );
 
   modport rf(
@@ -32,6 +34,7 @@ interface ibs_rf_tag_if #(
       output rsp_valid,
       output rsp_run,
       output rsp_half,
-      output rsp_slot
+      output rsp_slot,
+      output rsp_err
   );
 endinterface

@@ -30,8 +30,9 @@ fetched from SECDED-protected staging as each key leaves the root.
   strings, each ascending or descending with an optional null bit.
 - Submission, completion and error-log rings in memory, a doorbell and a level interrupt.
 - SECDED on staging payload and key slots, the read scheduler's fetch state, the integrity
-  checker's last-key table, the commit queue and both checkpoint count tables. Parity on tree
-  FIFOs and on the leaf cell's per-run tables.
+  checker's last-key table, the commit queue, both checkpoint count tables and the run
+  former's group assembly buffer and payload tag table. Parity on tree FIFOs and on the leaf
+  cell's per-run tables.
 - Input order, output order, entry counts and an order-independent CRC-64 checksum checked
   end to end. Every error record names the unit, the run and the entry offset within the run.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
@@ -116,7 +117,11 @@ do not fail the run. That `.ci/run` took 35 minutes on 8 cores.
   mutant rows are not in CI.
 - Run formation over 32 tiles reaches 0.638 entries per cycle against 0.85
   (`test-top-rf-perf-64b`, `test-top-rf-perf-16b`, `test-top-runform-32tiles`).
-  Output, run table and records are correct. The cause is not found yet.
+  Output, run table and records are correct. The merge tree in local mode sets
+  the rate: its leaf cell spends a compare slot on every request that reaches a
+  leaf pair past its tile end while it fills the other half for the next tile,
+  so a tile takes about 13,000 cycles to output (`test-tree-local-rate`,
+  `doc/run_former.rst`).
 - A stopped run-formation job writes a merge-style checkpoint rather than the
   tile-boundary checkpoint, and run-formation resume is not built, so the
   resume of a run-formation job fails (with `CKPT_BAD` in the preempt cases)
