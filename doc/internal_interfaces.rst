@@ -213,9 +213,12 @@ the tree as ``keys.avail_*``, including ``avail_eot``. Empty leaves are
 announced with ``avail_count`` 0, ``avail_last`` set and no write.
 
 The output assembler sends the run and key slot position of each tree
-entry on ``tag.req_*`` and receives, ``RF_TAG_LAT`` (2) cycles later, the
-run, half and slot of the entry's payload, from which it issues the payload
-read. The run former also drives the run loads of a run-formation job, which
+entry except the final ``fin`` entry on ``tag.req_*`` and receives,
+``RF_TAG_LAT`` (2) cycles later, the run, half and slot of the entry's
+payload, from which it issues the payload read. ``tag.rsp_err`` is set with
+the response when the tag word was uncorrectable. The output assembler then
+marks the entry bad as it does for an uncorrectable payload word, and the run
+former reports the fault. The run former also drives the run loads of a run-formation job, which
 the job engine passes to the read scheduler in place of its own.
 
 Resume seeds (``ibs_job_if.seed``)
