@@ -176,7 +176,8 @@ beyond the end of a short group are never checked, because they may hold
 words that were never written.
 
 An uncorrectable tag table word ends the job in the same way. ``run`` is the
-tile that the root is draining, and ``offset`` is the position of the first
+tile that the root is draining, counted from the start of the input, and
+``offset`` is the position of the first
 entry of the word's group (16 x group), because the failed word is the only
 record of which entry the key belongs to. Only the first fault of a job is
 reported.
@@ -190,7 +191,8 @@ Planting a fault
 
 A top-level testbench can end a run-formation job with ``RF_ECC`` by flipping
 two data bits of one word in either memory below the ``ibs_top`` instance.
-Tiles are counted from the first tile that the job forms.
+Tiles are counted from the first tile that the job forms, and ``rf_link`` is
+the ``ibs_rf_if`` instance in ``ibs_top``.
 
 .. list-table::
    :header-rows: 1
