@@ -50,7 +50,7 @@ Test plan
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
      - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
    * - Local mode and tile ends (R2, R8)
-     - ``test-tree-local``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``, ``test-top-rf-perf-16b``
+     - ``test-tree-local``, ``test-tree-local-rate``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``, ``test-top-rf-perf-16b``
    * - Run formation: input lengths, key types, stability, preempt and resume, faults, two passes
      - ``test-top-rf_*``, ``test-model-runform``
    * - Read-port figures, presorted disjoint runs, few distinct keys
@@ -85,6 +85,12 @@ Test plan
      - ``test-top-ckpt_table_ecc``
    * - Run formation (R2, R8)
      - ``test-run-former``, ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``
+   * - SECDED on the run former's group assembly buffer and payload tag table, ``RF_ECC`` records
+     - ``test-run-former``
+   * - Run-formation source aligned to four entries (``DESC_BAD``)
+     - ``test-job``
+   * - Tile-boundary totals of a run-formation job (exact boundary, equal input and output sums)
+     - the ``ibs_job_runform`` checker in every top-level run-formation case
    * - Run-formation preempt and resume from a tile boundary (S2)
      - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, which fail at the resume because run-formation resume and the tile-boundary checkpoint are not built (known issues)
 
@@ -1140,6 +1146,9 @@ binary by hand, pass ``+test=<name>``, ``+seed=<n>`` and, where it applies,
    * - ``test-tree-local``
      - 3, 8
      - Run formation with one full tile, two full tiles, three tiles with a short last one, seven tiles and a single group of 5 entries
+   * - ``test-tree-local-rate``
+     - 12
+     - Run formation of 8 full tiles with always-ready leaves and root, rate per tile and over tiles 2 to 5 against 0.85
    * - ``test-tree-table``
      - 8
      - One bit flipped in a leaf table read (the arrival word on the item port, the pop word on the live port, both words on the arrival port, the chunk word), each job expected to end with ``TREE_TABLE`` for the flipped run, each followed by a clean job
@@ -1272,6 +1281,9 @@ Results on the current tree RTL, with the seeds in ``mk/tree_tb.mk``:
    * - ``test-tree-deep``
      - fail
      - cells 1 to 7: 0.9950, 0.9850, 0.9364, 0.8375, 0.6570, 0.4751, 0.3298
+   * - ``test-tree-local-rate``
+     - fail
+     - ``tree_local_rate`` 0.6229, tiles 1 to 6 at 0.622 to 0.623, tile 7 at 1.000
 
 In the deep test the tree records many deferrals although every leaf is
 refilled at once (30,500 for cell 7), so the loss comes from the tree and not
