@@ -14,6 +14,8 @@ lint-out:
 	  $(OUT_LINT_TOP) --top-module ibs_out_lint_top
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) \
 	  $(OUT_LINT_TOP) --top-module ibs_out_lint_top -GLEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) \
+	  dv/unit/out/ibs_integrity_wrap.sv --top-module ibs_integrity_wrap
 	@echo "== slang, output side"
 	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) $(OUT_LINT_TOP) --top ibs_out_lint_top
 

@@ -11,6 +11,7 @@ module ibs_staging_chk #(
     input logic              bank_ready,
     input logic              beat_seed,
     input logic              seed_ready,
+    input logic              seed_valid,
     input logic              chunk_valid,
     input logic [       2:0] chunk_count,
     input logic              chunk_last,
@@ -33,6 +34,12 @@ module ibs_staging_chk #(
   // Beats stall only on a full bank queue or a seed the checker cannot take
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |->
       !bank_ready || (beat_seed && !seed_ready));
+
+  // A seed leaves a fixed time after its beat, and only then
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      beat_valid && beat_ready && beat_seed |-> ##KEYNORM_LAT seed_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      !(beat_valid && beat_ready && beat_seed) |-> ##KEYNORM_LAT !seed_valid);
 
   // Chunk events
   assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> chunk_count <= 3'd4);
@@ -73,6 +80,7 @@ bind ibs_staging ibs_staging_chk #(
     .bank_ready   (pay_wr_ready),
     .beat_seed    (beat.seed),
     .seed_ready   (seed.ready),
+    .seed_valid   (seed.valid),
     .chunk_valid  (chunk.valid),
     .chunk_count  (chunk.count),
     .chunk_last   (chunk.last),
