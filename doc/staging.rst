@@ -109,15 +109,21 @@ even run and two of the odd run, so no bank ever sees two reads or two writes
 in one cycle.
 
 The normalizer takes the beat in the cycle it is accepted (cycle t) and
-delivers its keys in t + 3. They are encoded with (141,132) SECDED and written
-in that cycle, so a read issued in t + 4 returns them. Reads return raw
-codewords ``KEYSLOT_RD_LAT`` (2) cycles after ``rd_en``. If both positions of
-one run are equal, the same codeword is returned twice.
+delivers its keys in t + 3. They are encoded with (141,132) SECDED and loaded
+into the write register of each bank they go to, and the bank writes them at
+the end of t + 4, so a read issued in t + 5 returns them. Every bank has its
+own write register and its own copy of the entry size, because a flop that
+drove the address or data pins of all sixteen banks would miss the clock
+period. Reads return raw codewords ``KEYSLOT_RD_LAT`` (2) cycles after
+``rd_en``. If both positions of one run are equal, the same codeword is
+returned twice.
 
-A chunk event is forwarded to ``keys.avail`` exactly four cycles later, which
-covers a last beat accepted in the same cycle as the event. ``avail_first``
-is ``4 x half + first``, ``avail_chunk`` is the event's ``number`` and
-``avail_eot`` is always 0.
+A chunk event is forwarded to ``keys.avail`` exactly ``KEYNORM_LAT + 2`` (5)
+cycles later, which covers a last beat accepted in the same cycle as the
+event. ``avail_first`` is ``4 x half + first``, ``avail_chunk`` is the
+event's ``number`` and ``avail_eot`` is always 0. In run formation the run
+former writes the key slots through the same bank registers, and
+``keys.avail`` repeats its ``rf.avail`` one cycle later.
 
 Resume seeds
 ------------
@@ -131,8 +137,8 @@ read only for its seed, so neither its payload nor its keys are written.
 The checker can hold seeds back. A beat with ``seed`` set is taken only while
 ``seed.ready`` is high, which is the one case besides a full bank queue in
 which ``beat.ready`` is low. The seed therefore leaves staging at most
-``KEYNORM_LAT`` cycles after its beat, and one cycle before the chunk event of
-that beat could reach ``keys.avail``. The read scheduler must send the seed
+``KEYNORM_LAT`` cycles after its beat, and two cycles before the chunk event
+of that beat could reach ``keys.avail``. The read scheduler must send the seed
 beat no later than the last beat of the run's first chunk.
 
 Half release
@@ -199,6 +205,14 @@ words per half.
      - payload reads
      - pops
 
+Every table sits in its own ``ibs_staging_table`` with registered read and
+write ports and its own copy of the sweep flag, so no flop drives the pins of
+two tables. Requests are registered once on entry as well, and a table word
+is read two cycles after its request. A write lands two cycles after the
+cycle in which it is formed, so each side forwards the two writes of its own
+table that a read can miss, and reads the other side's last two done writes
+the same way.
+
 Flush and reset
 ---------------
 
@@ -245,8 +259,8 @@ entry's run and offset. ``test-staging`` plants its payload faults this way.
 
 For ``KEY_ECC``, ``p`` is ``run[0]``, ``q`` is the key position
 ``4 x half + slot`` and ``a`` is ``run[LEVELS-1:1]``. The keys of a beat are
-written ``KEYNORM_LAT`` cycles after the beat is accepted and can be read one
-cycle later, so the flip must follow the write closely. Choose a slot that
+written ``KEYNORM_LAT + 1`` cycles after the beat is accepted and can be read
+one cycle later, so the flip must follow the write closely. Choose a slot that
 holds an entry of the run, because only those are read. The merge tree
 decodes the codeword and reports ``KEY_ECC``.
 

@@ -1,4 +1,5 @@
 rtl/staging/ibs_staging_pay.sv
 rtl/staging/ibs_staging_keys.sv
+rtl/staging/ibs_staging_table.sv
 rtl/staging/ibs_staging_half.sv
 rtl/staging/ibs_staging.sv

@@ -12,6 +12,7 @@ module ibs_staging_chk #(
     input logic              beat_seed,
     input logic              seed_ready,
     input logic              seed_valid,
+    input logic              runform,
     input logic              chunk_valid,
     input logic [       2:0] chunk_count,
     input logic              chunk_last,
@@ -47,8 +48,8 @@ module ibs_staging_chk #(
       chunk_last);
 
   // Keys become visible a fixed time after the chunk event
-  assert property (@(posedge clk) disable iff (!rst_n || flush) chunk_valid |->
-      ##(KEYNORM_LAT + 1) avail_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) chunk_valid && !runform |->
+      ##(KEYNORM_LAT + 2) avail_valid);
 
   // Payload read latency
   assert property (@(posedge clk) disable iff (!rst_n) pay_req_valid |->
@@ -84,7 +85,8 @@ bind ibs_staging ibs_staging_chk #(
     .chunk_valid  (chunk.valid),
     .chunk_count  (chunk.count),
     .chunk_last   (chunk.last),
-    .avail_valid  (avail_valid[AVAIL_DELAY-1]),
+    .runform      (runform),
+    .avail_valid  (keys.avail_valid),
     .pay_req_valid(pay.req_valid),
     .pay_rsp_valid(pay.rsp_valid),
     .pay_rel_valid(pay_rel_valid),

@@ -21,7 +21,9 @@ module ibs_staging #(
   localparam int unsigned KEY_W = 132;
   localparam int unsigned CHUNK_W = RUN_LEN_W - 2;
   localparam int unsigned REFILL_DEPTH = 32;
-  // Keys of a beat taken in cycle t are written in t + KEYNORM_LAT and readable one cycle later
+  // Keys of a beat taken in cycle t leave the normalizer in t + KEYNORM_LAT, are written one cycle
+  // later by the bank registers and are readable one cycle after that. The last cycle of the delay
+  // is the registered avail output.
   localparam int unsigned AVAIL_DELAY = KEYNORM_LAT + 1;
 
   if (LEVELS < 3) begin : g_levels_check
@@ -146,6 +148,7 @@ module ibs_staging #(
       .KEY_W (KEY_W)
   ) u_keys (
       .clk      (clk),
+      .rst_n    (rst_n),
       .esz      (runform ? ESZ_16 : job.cfg.esz),
       .wr_valid (runform ? rf.wr_valid : norm_valid && !meta_seed_only[KEYNORM_LAT-1]),
       .wr_run   (runform ? rf.wr_run : meta_run[KEYNORM_LAT-1]),
@@ -193,18 +196,28 @@ module ibs_staging #(
   end
 
   assign rf.chunk_valid = avail_valid[AVAIL_DELAY-1] && runform;
-  assign rf.chunk_run = avail_data[AVAIL_DELAY-1].run;
-  assign rf.chunk_half = avail_data[AVAIL_DELAY-1].half;
+  assign rf.chunk_run   = avail_data[AVAIL_DELAY-1].run;
+  assign rf.chunk_half  = avail_data[AVAIL_DELAY-1].half;
   assign rf.chunk_count = avail_data[AVAIL_DELAY-1].count;
 
-  assign keys.avail_valid = runform ? rf.avail_valid : avail_valid[AVAIL_DELAY-1];
-  assign keys.avail_run = runform ? rf.avail_run : avail_data[AVAIL_DELAY-1].run;
-  assign keys.avail_first = runform ? rf.avail_first :
-      {avail_data[AVAIL_DELAY-1].half, avail_data[AVAIL_DELAY-1].first};
-  assign keys.avail_count = runform ? rf.avail_count : avail_data[AVAIL_DELAY-1].count;
-  assign keys.avail_last = runform ? rf.avail_last : avail_data[AVAIL_DELAY-1].last;
-  assign keys.avail_eot = runform && rf.avail_eot;
-  assign keys.avail_chunk = runform ? '0 : avail_data[AVAIL_DELAY-1].number;
+  // Announce the keys one cycle after the bank registers have written them
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      keys.avail_valid <= 1'b0;
+    end else begin
+      keys.avail_valid <= runform ? rf.avail_valid : avail_valid[AVAIL_DELAY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    keys.avail_run <= runform ? rf.avail_run : avail_data[AVAIL_DELAY-1].run;
+    keys.avail_first <= runform ? rf.avail_first :
+        {avail_data[AVAIL_DELAY-1].half, avail_data[AVAIL_DELAY-1].first};
+    keys.avail_count <= runform ? rf.avail_count : avail_data[AVAIL_DELAY-1].count;
+    keys.avail_last <= runform ? rf.avail_last : avail_data[AVAIL_DELAY-1].last;
+    keys.avail_eot <= runform && rf.avail_eot;
+    keys.avail_chunk <= runform ? '0 : avail_data[AVAIL_DELAY-1].number;
+  end
 
   // Track halves and release them
   logic sweeping;
@@ -327,12 +340,13 @@ module ibs_staging #(
   // Name the entry of every payload response, and report an uncorrectable one a cycle later
   logic [PAYLOAD_RD_LAT-1:0][LEVELS-1:0] rd_meta_run;
   logic [PAYLOAD_RD_LAT-1:0][1:0] rd_meta_slot;
-  logic [PAYLOAD_RD_LAT-1:1][CHUNK_W-1:0] rd_meta_chunk;
+  logic [PAYLOAD_RD_LAT-1:2][CHUNK_W-1:0] rd_meta_chunk;
 
+  // The half tables return the chunk number two cycles after the request
   always_ff @(posedge clk) begin
     rd_meta_run   <= {rd_meta_run[PAYLOAD_RD_LAT-2:0], pay.req_run};
     rd_meta_slot  <= {rd_meta_slot[PAYLOAD_RD_LAT-2:0], pay.req_tag[1:0]};
-    rd_meta_chunk <= {rd_meta_chunk[PAYLOAD_RD_LAT-2:1], rd_chunk};
+    rd_meta_chunk <= {rd_meta_chunk[PAYLOAD_RD_LAT-2:2], rd_chunk};
   end
 
   assign pay.rsp_offset = {rd_meta_chunk[PAYLOAD_RD_LAT-1], rd_meta_slot[PAYLOAD_RD_LAT-1]};
@@ -372,7 +386,8 @@ module ibs_staging #(
       job.stg_idle <= 1'b0;
     end else begin
       job.stg_idle <= !sweeping && !job.flush && pay_wr_idle && !beat.valid &&
-          ~|avail_valid && !norm_valid && pay_q_empty && key_q_empty && !refill.valid;
+          ~|avail_valid && !keys.avail_valid && !norm_valid && pay_q_empty && key_q_empty &&
+          !refill.valid;
     end
   end
 

@@ -80,6 +80,44 @@ module ibs_staging_half #(
     end
   end
 
+  // Register every request once, because the tables register their read ports as well
+  logic cq_valid;
+  run_t cq_run;
+  logic cq_half;
+  logic [2:0] cq_count;
+  logic cq_last;
+  logic [CHUNK_W-1:0] cq_chunk;
+  logic rq_valid;
+  run_t rq_run;
+  logic rq_half;
+  logic kq_valid;
+  run_t kq_run;
+  logic kq_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sweeping) begin
+      cq_valid <= 1'b0;
+      rq_valid <= 1'b0;
+      kq_valid <= 1'b0;
+    end else begin
+      cq_valid <= chunk_valid;
+      rq_valid <= rd_valid;
+      kq_valid <= pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cq_run   <= chunk_run;
+    cq_half  <= chunk_half;
+    cq_count <= chunk_count;
+    cq_last  <= chunk_last;
+    cq_chunk <= chunk_number;
+    rq_run   <= rd_run;
+    rq_half  <= rd_half;
+    kq_run   <= pop_run;
+    kq_half  <= pop_half;
+  end
+
   // Count chunks per run for the tags, which must not depend on the chunk numbers received
   logic c1_valid;
   run_t c1_run;
@@ -90,43 +128,62 @@ module ibs_staging_half #(
   logic c2_valid;
   run_t c2_run;
   tag_t c2_next;
+  logic c3_valid;
+  run_t c3_run;
+  tag_t c3_next;
   tag_t next_rdata;
   tag_t c1_tag;
 
-  ibs_ram_1r1w #(
-      .WIDTH(TAG_W),
-      .DEPTH(2 ** LEVELS)
+  ibs_staging_table #(
+      .WIDTH (TAG_W),
+      .LEVELS(LEVELS)
   ) u_next (
-      .clk  (clk),
-      .we   (sweeping || c1_valid),
-      .waddr(sweeping ? sweep_addr : c1_run),
-      .wdata(sweeping ? '0 : c1_tag + 1'b1),
-      .re   (chunk_valid),
-      .raddr(chunk_run),
-      .rdata(next_rdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .sweep_addr(sweep_addr),
+      .we        (c1_valid),
+      .waddr     (c1_run),
+      .wdata     (c1_tag + 1'b1),
+      .re        (chunk_valid),
+      .raddr     (chunk_run),
+      .rdata     (next_rdata)
   );
 
-  // Forward the count written last cycle, the RAM still returns the old one
-  assign c1_tag = c2_valid && c2_run == c1_run ? c2_next : next_rdata;
+  // A table write lands two cycles after its stage-1 cycle, so the two counts written last are
+  // forwarded, the newer first
+  always_comb begin
+    c1_tag = next_rdata;
+    if (c3_valid && c3_run == c1_run) begin
+      c1_tag = c3_next;
+    end
+    if (c2_valid && c2_run == c1_run) begin
+      c1_tag = c2_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweeping) begin
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
+      c3_valid <= 1'b0;
     end else begin
-      c1_valid <= chunk_valid;
+      c1_valid <= cq_valid;
       c2_valid <= c1_valid;
+      c3_valid <= c2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_run   <= chunk_run;
-    c1_half  <= chunk_half;
-    c1_count <= chunk_count;
-    c1_last  <= chunk_last;
-    c1_chunk <= chunk_number;
+    c1_run   <= cq_run;
+    c1_half  <= cq_half;
+    c1_count <= cq_count;
+    c1_last  <= cq_last;
+    c1_chunk <= cq_chunk;
     c2_run   <= c1_run;
     c2_next  <= c1_tag + 1'b1;
+    c3_run   <= c2_run;
+    c3_next  <= c2_next;
   end
 
   // Keep the tables in one bank per half
@@ -154,87 +211,110 @@ module ibs_staging_half #(
   run_t p2_run;
   logic p2_half;
   used_t p2_used;
+  logic p3_write;
+  logic p3_done;
+  run_t p3_run;
+  logic p3_half;
+  used_t p3_used;
 
   for (genvar h = 0; h < 2; h++) begin : g_half
     logic chunk_we;
     assign chunk_we = c1_valid && c1_half == 1'(h);
 
-    ibs_ram_1r1w #(
-        .WIDTH($bits(pay_half_t)),
-        .DEPTH(2 ** LEVELS)
+    ibs_staging_table #(
+        .WIDTH ($bits(pay_half_t)),
+        .LEVELS(LEVELS)
     ) u_pay_half (
-        .clk  (clk),
-        .we   (sweeping || chunk_we),
-        .waddr(sweeping ? sweep_addr : c1_run),
-        .wdata(sweeping ? '0 : {1'b1, c1_last, c1_count, c1_tag, c1_chunk}),
-        .re   (rd_valid),
-        .raddr(rd_run),
-        .rdata(pay_half[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .sweep_addr(sweep_addr),
+        .we        (chunk_we),
+        .waddr     (c1_run),
+        .wdata     ({1'b1, c1_last, c1_count, c1_tag, c1_chunk}),
+        .re        (rd_valid),
+        .raddr     (rd_run),
+        .rdata     (pay_half[h])
     );
 
-    ibs_ram_1r1w #(
-        .WIDTH($bits(key_half_t)),
-        .DEPTH(2 ** LEVELS)
+    ibs_staging_table #(
+        .WIDTH ($bits(key_half_t)),
+        .LEVELS(LEVELS)
     ) u_key_half (
-        .clk  (clk),
-        .we   (sweeping || chunk_we),
-        .waddr(sweeping ? sweep_addr : c1_run),
-        .wdata(sweeping ? '0 : {1'b1, c1_last, c1_count, c1_tag}),
-        .re   (pop_valid),
-        .raddr(pop_run),
-        .rdata(key_half[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .sweep_addr(sweep_addr),
+        .we        (chunk_we),
+        .waddr     (c1_run),
+        .wdata     ({1'b1, c1_last, c1_count, c1_tag}),
+        .re        (pop_valid),
+        .raddr     (pop_run),
+        .rdata     (key_half[h])
     );
 
-    ibs_ram_1r1w #(
-        .WIDTH($bits(used_t)),
-        .DEPTH(2 ** LEVELS)
+    ibs_staging_table #(
+        .WIDTH ($bits(used_t)),
+        .LEVELS(LEVELS)
     ) u_pay_used (
-        .clk  (clk),
-        .we   (sweeping || (p1_write && p1_half == 1'(h))),
-        .waddr(sweeping ? sweep_addr : p1_run),
-        .wdata(sweeping ? '0 : p1_used),
-        .re   (rd_valid),
-        .raddr(rd_run),
-        .rdata(pay_used[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .sweep_addr(sweep_addr),
+        .we        (p1_write && p1_half == 1'(h)),
+        .waddr     (p1_run),
+        .wdata     (p1_used),
+        .re        (rd_valid),
+        .raddr     (rd_run),
+        .rdata     (pay_used[h])
     );
 
-    ibs_ram_1r1w #(
-        .WIDTH($bits(used_t)),
-        .DEPTH(2 ** LEVELS)
+    ibs_staging_table #(
+        .WIDTH ($bits(used_t)),
+        .LEVELS(LEVELS)
     ) u_key_used (
-        .clk  (clk),
-        .we   (sweeping || (k1_write && k1_half == 1'(h))),
-        .waddr(sweeping ? sweep_addr : k1_run),
-        .wdata(sweeping ? '0 : k1_used),
-        .re   (pop_valid),
-        .raddr(pop_run),
-        .rdata(key_used[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .sweep_addr(sweep_addr),
+        .we        (k1_write && k1_half == 1'(h)),
+        .waddr     (k1_run),
+        .wdata     (k1_used),
+        .re        (pop_valid),
+        .raddr     (pop_run),
+        .rdata     (key_used[h])
     );
 
-    ibs_ram_1r1w #(
-        .WIDTH($bits(done_t)),
-        .DEPTH(2 ** LEVELS)
+    ibs_staging_table #(
+        .WIDTH ($bits(done_t)),
+        .LEVELS(LEVELS)
     ) u_key_done (
-        .clk  (clk),
-        .we   (sweeping || (k1_done && k1_half == 1'(h))),
-        .waddr(sweeping ? sweep_addr : k1_run),
-        .wdata(sweeping ? '0 : {1'b1, k1_used.tag}),
-        .re   (rd_valid),
-        .raddr(rd_run),
-        .rdata(key_done[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .sweep_addr(sweep_addr),
+        .we        (k1_done && k1_half == 1'(h)),
+        .waddr     (k1_run),
+        .wdata     ({1'b1, k1_used.tag}),
+        .re        (rd_valid),
+        .raddr     (rd_run),
+        .rdata     (key_done[h])
     );
 
-    ibs_ram_1r1w #(
-        .WIDTH($bits(done_t)),
-        .DEPTH(2 ** LEVELS)
+    ibs_staging_table #(
+        .WIDTH ($bits(done_t)),
+        .LEVELS(LEVELS)
     ) u_pay_done (
-        .clk  (clk),
-        .we   (sweeping || (p1_pay_done && p1_half == 1'(h))),
-        .waddr(sweeping ? sweep_addr : p1_run),
-        .wdata(sweeping ? '0 : {1'b1, p1_used.tag}),
-        .re   (pop_valid),
-        .raddr(pop_run),
-        .rdata(pay_done[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .sweep_addr(sweep_addr),
+        .we        (p1_pay_done && p1_half == 1'(h)),
+        .waddr     (p1_run),
+        .wdata     ({1'b1, p1_used.tag}),
+        .re        (pop_valid),
+        .raddr     (pop_run),
+        .rdata     (pay_done[h])
     );
   end
 
@@ -244,6 +324,11 @@ module ibs_staging_half #(
   logic k2_half;
   used_t k2_used;
   logic k2_done;
+  logic k3_write;
+  run_t k3_run;
+  logic k3_half;
+  used_t k3_used;
+  logic k3_done;
   used_t k1_prev;
   key_half_t k1_hk;
 
@@ -252,6 +337,9 @@ module ibs_staging_half #(
 
   always_comb begin
     k1_prev = key_used[k1_half];
+    if (k3_write && k3_run == k1_run && k3_half == k1_half) begin
+      k1_prev = k3_used;
+    end
     if (k2_write && k2_run == k1_run && k2_half == k1_half) begin
       k1_prev = k2_used;
     end
@@ -262,7 +350,7 @@ module ibs_staging_half #(
 
   assign k1_done = k1_write && k1_used.used == k1_hk.count;
 
-  // Payload already done, from the table or from the read one cycle earlier.
+  // Payload already done, from the table or from the two reads before.
   // A payload finish in this same cycle is released by the payload side.
   logic k1_pay_done;
   logic k1_other_open;
@@ -272,7 +360,8 @@ module ibs_staging_half #(
   used_t k1_other_used;
 
   assign k1_pay_done = (pay_done[k1_half].valid && pay_done[k1_half].tag == k1_hk.tag) ||
-      (p2_done && p2_run == k1_run && p2_half == k1_half && p2_used.tag == k1_hk.tag);
+      (p2_done && p2_run == k1_run && p2_half == k1_half && p2_used.tag == k1_hk.tag) ||
+      (p3_done && p3_run == k1_run && p3_half == k1_half && p3_used.tag == k1_hk.tag);
 
   assign k1_other_valid = key_half[!k1_half].valid;
   assign k1_other_count = key_half[!k1_half].count;
@@ -287,21 +376,28 @@ module ibs_staging_half #(
       k1_valid <= 1'b0;
       k2_write <= 1'b0;
       k2_done <= 1'b0;
+      k3_write <= 1'b0;
+      k3_done <= 1'b0;
       key_rel_valid <= 1'b0;
     end else begin
-      k1_valid <= pop_valid;
+      k1_valid <= kq_valid;
       k2_write <= k1_write;
       k2_done <= k1_done;
+      k3_write <= k2_write;
+      k3_done <= k2_done;
       key_rel_valid <= k1_done && k1_pay_done && !k1_hk.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    k1_run <= pop_run;
-    k1_half <= pop_half;
+    k1_run <= kq_run;
+    k1_half <= kq_half;
     k2_run <= k1_run;
     k2_half <= k1_half;
     k2_used <= k1_used;
+    k3_run <= k2_run;
+    k3_half <= k2_half;
+    k3_used <= k2_used;
     key_rel_run <= k1_run;
     key_rel_half <= k1_half;
     key_rel_urgent <= !k1_other_open;
@@ -331,6 +427,9 @@ module ibs_staging_half #(
 
   always_comb begin
     p1_prev = pay_used[p1_half];
+    if (p3_write && p3_run == p1_run && p3_half == p1_half) begin
+      p1_prev = p3_used;
+    end
     if (p2_write && p2_run == p1_run && p2_half == p1_half) begin
       p1_prev = p2_used;
     end
@@ -348,6 +447,9 @@ module ibs_staging_half #(
     if (k2_done && k2_run == p1_run && k2_half == p1_half && k2_used.tag == p1_tag) begin
       p1_key_done = 1'b1;
     end
+    if (k3_done && k3_run == p1_run && k3_half == p1_half && k3_used.tag == p1_tag) begin
+      p1_key_done = 1'b1;
+    end
   end
 
   assign p1_pay_done = p1_write && p1_used.used == p1_hp.count;
@@ -359,21 +461,28 @@ module ibs_staging_half #(
       p1_valid <= 1'b0;
       p2_write <= 1'b0;
       p2_done <= 1'b0;
+      p3_write <= 1'b0;
+      p3_done <= 1'b0;
       pay_rel_valid <= 1'b0;
     end else begin
-      p1_valid <= rd_valid;
+      p1_valid <= rq_valid;
       p2_write <= p1_write;
       p2_done <= p1_pay_done;
+      p3_write <= p2_write;
+      p3_done <= p2_done;
       pay_rel_valid <= p1_pay_done && p1_key_done && !p1_hp.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    p1_run <= rd_run;
-    p1_half <= rd_half;
+    p1_run <= rq_run;
+    p1_half <= rq_half;
     p2_run <= p1_run;
     p2_half <= p1_half;
     p2_used <= p1_used;
+    p3_run <= p2_run;
+    p3_half <= p2_half;
+    p3_used <= p2_used;
     pay_rel_run <= p1_run;
     pay_rel_half <= p1_half;
     pay_rel_urgent <= !p1_other_open;

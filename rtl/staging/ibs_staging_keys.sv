@@ -6,6 +6,7 @@ module ibs_staging_keys #(
     localparam int unsigned CW_W   = KEY_W + ibs_secded_pkg::chk_bits(KEY_W)
 ) (
     input  logic                         clk,
+    input  logic                         rst_n,
     input  logic [       1:0]            esz,
     input  logic                         wr_valid,
     input  logic [LEVELS-1:0]            wr_run,
@@ -43,13 +44,24 @@ module ibs_staging_keys #(
   // One bank per run parity and slot position
   for (genvar p = 0; p < 2; p++) begin : g_par
     for (genvar q = 0; q < POSITIONS; q++) begin : g_pos
+      logic [1:0] bank_esz;
       logic we;
       logic re;
       logic [1:0] lane;
+      logic bank_we;
+      logic [LEVELS-2:0] bank_waddr;
+      logic [CW_W-1:0] bank_wdata;
+
+      // Every bank registers its own entry size and write port, so that no flop drives the pins
+      // of two banks. The keep attribute stops synthesis from merging the copies.
+      (* keep *)
+      always_ff @(posedge clk) begin
+        bank_esz <= esz;
+      end
 
       // Lane that carries this position's key in a beat
       always_comb begin
-        case (esz)
+        case (bank_esz)
           ESZ_16: begin
             lane = 2'(q % 4);
             we   = 1'b1;
@@ -66,6 +78,21 @@ module ibs_staging_keys #(
         we = we && wr_valid && wr_run[0] == 1'(p) && wr_half == 1'(q / 4);
       end
 
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          bank_we <= 1'b0;
+        end else begin
+          bank_we <= we;
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        bank_waddr <= wr_run[LEVELS-1:1];
+        bank_wdata <= wr_cw[lane];
+      end
+
       if (p == 0) begin : g_even
         assign re = rd_en && (rd_pos_a0 == 3'(q) || rd_pos_a1 == 3'(q));
       end else begin : g_odd
@@ -77,9 +104,9 @@ module ibs_staging_keys #(
           .DEPTH(2 ** (LEVELS - 1))
       ) u_ram (
           .clk  (clk),
-          .we   (we),
-          .waddr(wr_run[LEVELS-1:1]),
-          .wdata(wr_cw[lane]),
+          .we   (bank_we),
+          .waddr(bank_waddr),
+          .wdata(bank_wdata),
           .re   (re),
           .raddr(rd_chan),
           .rdata(rdata[p][q])

@@ -771,9 +771,9 @@ module tb_staging #(
     if (!beat_bus.ready || !chunk_bus.valid) error("beat and chunk event not in one cycle");
     @(negedge clk);
     beat_bus.valid = 0;
-    repeat (KEYNORM_LAT - 1) @(negedge clk);
+    repeat (KEYNORM_LAT) @(negedge clk);
     @(negedge clk);
-    if (!keys.avail_valid) error("avail not four cycles after the chunk event");
+    if (!keys.avail_valid) error("avail not five cycles after the chunk event");
     keys.rd_en = 1;
     keys.rd_chan = (LEVELS - 1)'(ch.run / 2);
     keys.rd_pos_a0 = 3'd0;
