@@ -152,15 +152,16 @@ pipeline works as follows.
    * - 1
      - Pop registered, table read issued, seed queue searched
    * - 2
-     - Word returned and corrected, predecessor selected (a queued seed, the table write of cycle 1 or the corrected word, in that order), the pop's own key written to the table
+     - Word returned and corrected, predecessor selected (a queued seed, the table write chosen in cycle 1, the write held in the table's write register in cycle 1 or the corrected word, in that order), the pop's own key chosen as the table write
    * - 3
      - Key compared with the predecessor in two 66-bit halves
    * - 4
      - Fault registered, reported on ``err`` one cycle later
 
-The table is written one cycle after it is read, so a pop sees every earlier
-pop except the one directly before it. The write in its read cycle is
-therefore forwarded, whether it came from a pop or a seed. A single-bit error
+Both table ports are registered next to the macros, so a write lands at the
+end of the cycle after it is chosen. The read of a pop therefore misses the
+two writes chosen in the cycle before its read and in its read cycle, and
+both are forwarded, whether they came from a pop or a seed. A single-bit error
 in the word is corrected without any report, and the pop rewrites the word in
 any case. An uncorrectable word reports ``ORDER_ECC`` with the run and the
 pop's entry offset, and no order compare is made for that pop. A key below its
@@ -200,7 +201,7 @@ fixed latency:
 #. Staging takes the seed beat only while ``seed.ready`` is high and drives
    ``seed.valid`` exactly ``KEYNORM_LAT`` cycles later, without any stall.
 #. Staging forwards the chunk event to ``keys.avail`` exactly
-   ``KEYNORM_LAT + 1`` cycles later, one cycle after the seed.
+   ``KEYNORM_LAT + 2`` cycles later, two cycles after the seed.
 #. The leaf cell can pop a key of the run only after ``avail`` has
    announced it, so the seed reaches the checker at least one cycle before
    the earliest possible first pop.

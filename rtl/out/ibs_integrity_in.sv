@@ -46,6 +46,11 @@ module ibs_integrity_in #(
   logic [KEY_W-1:0] table_wkey;
   logic [CW_W-1:0] table_wdata;
   logic [CW_W-1:0] table_rdata;
+  logic bank_we;
+  logic [LEVELS-1:0] bank_waddr;
+  logic [CW_W-1:0] bank_wdata;
+  logic bank_re;
+  logic [LEVELS-1:0] bank_raddr;
   logic [KEY_W-1:0] read_key;
   logic read_corrected;
   logic read_uncorr;
@@ -65,6 +70,9 @@ module ibs_integrity_in #(
   logic [LEVELS-1:0] sweep_addr;
   logic write_hit;
   logic [KEY_W-1:0] write_key;
+  logic bank_hit;
+  logic bank_hit_q;
+  logic [KEY_W-1:0] bank_key_q;
   logic queue_hit;
   logic [KEY_W-1:0] queue_key;
   logic [KEY_W-1:0] table_key;
@@ -198,28 +206,53 @@ module ibs_integrity_in #(
       .cw  (table_wdata)
   );
 
+  // Register both table ports next to the macros, so that the flops driving their pins serve
+  // this table alone. The keep attribute stops synthesis from sharing the read address with the
+  // pop pipeline.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_we <= 1'b0;
+      bank_re <= 1'b0;
+    end else begin
+      bank_we <= table_we;
+      bank_re <= pop.valid;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    bank_waddr <= table_waddr;
+    bank_wdata <= table_wdata;
+    bank_raddr <= pop.run;
+  end
+
   ibs_ram_1r1w #(
       .WIDTH(CW_W),
       .DEPTH(RUNS)
   ) u_last (
       .clk  (clk),
-      .we   (table_we),
-      .waddr(table_waddr),
-      .wdata(table_wdata),
-      .re   (pop_valid[0]),
-      .raddr(pop_run[0]),
+      .we   (bank_we),
+      .waddr(bank_waddr),
+      .wdata(bank_wdata),
+      .re   (bank_re),
+      .raddr(bank_raddr),
       .rdata(table_rdata)
   );
 
-  // Forward the write of the read cycle, which the RAM does not return
+  // Forward the two writes that the read misses: the one chosen in the read cycle and the one
+  // still in the bank register, which lands on the same edge as the read
   assign write_hit = table_we && !sweeping && table_waddr == pop_run[0];
   assign write_key = table_wkey;
+  assign bank_hit = bank_we && bank_waddr == pop_run[0];
   assign queue_hit = seed_in_hit || seed_hit != '0;
   assign queue_key = seed_hit_key;
 
   always_ff @(posedge clk) begin
     write_hit_q <= write_hit;
     write_key_q <= write_key;
+    bank_hit_q  <= bank_hit;
+    bank_key_q  <= bank_wdata[KEY_W-1:0];
     queue_hit_q <= queue_hit;
     queue_key_q <= queue_key;
   end
@@ -236,12 +269,14 @@ module ibs_integrity_in #(
 
   always_ff @(posedge clk) begin
     table_key <= read_key;
-    table_uncorr <= read_uncorr && !write_hit_q && !queue_hit_q;
+    table_uncorr <= read_uncorr && !write_hit_q && !bank_hit_q && !queue_hit_q;
     // A queued seed is newer than a seed drained in the read cycle, which a retried burst can leave
     if (queue_hit_q) begin
       table_key <= queue_key_q;
     end else if (write_hit_q) begin
       table_key <= write_key_q;
+    end else if (bank_hit_q) begin
+      table_key <= bank_key_q;
     end
   end
 
