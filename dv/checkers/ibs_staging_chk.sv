@@ -11,6 +11,8 @@ module ibs_staging_chk #(
     input logic              bank_ready,
     input logic              beat_seed,
     input logic              seed_ready,
+    input logic              seed_valid,
+    input logic              runform,
     input logic              chunk_valid,
     input logic [       2:0] chunk_count,
     input logic              chunk_last,
@@ -34,14 +36,20 @@ module ibs_staging_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |->
       !bank_ready || (beat_seed && !seed_ready));
 
+  // A seed leaves a fixed time after its beat, and only then
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      beat_valid && beat_ready && beat_seed |-> ##KEYNORM_LAT seed_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      !(beat_valid && beat_ready && beat_seed) |-> ##KEYNORM_LAT !seed_valid);
+
   // Chunk events
   assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> chunk_count <= 3'd4);
   assert property (@(posedge clk) disable iff (!rst_n) chunk_valid && chunk_count == 3'd0 |->
       chunk_last);
 
   // Keys become visible a fixed time after the chunk event
-  assert property (@(posedge clk) disable iff (!rst_n || flush) chunk_valid |->
-      ##(KEYNORM_LAT + 1) avail_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) chunk_valid && !runform |->
+      ##(KEYNORM_LAT + 2) avail_valid);
 
   // Payload read latency
   assert property (@(posedge clk) disable iff (!rst_n) pay_req_valid |->
@@ -73,10 +81,12 @@ bind ibs_staging ibs_staging_chk #(
     .bank_ready   (pay_wr_ready),
     .beat_seed    (beat.seed),
     .seed_ready   (seed.ready),
+    .seed_valid   (seed.valid),
     .chunk_valid  (chunk.valid),
     .chunk_count  (chunk.count),
     .chunk_last   (chunk.last),
-    .avail_valid  (avail_valid[AVAIL_DELAY-1]),
+    .runform      (runform),
+    .avail_valid  (keys.avail_valid),
     .pay_req_valid(pay.req_valid),
     .pay_rsp_valid(pay.rsp_valid),
     .pay_rel_valid(pay_rel_valid),
