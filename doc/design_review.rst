@@ -32,12 +32,12 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d`` (20 stops drawn on fixed seeds over a 4,096-run job, each resumed), ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final`` and ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-integrity``, ``test-staging`` and ``test-read`` cover the seeded checks in the units.
+     - ``test-top-ckpt_points_a`` to ``_d`` (20 stops drawn on fixed seeds over a 4,096-run job, each resumed), ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final`` and ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-top-ckpt_codes_out`` and ``test-top-ckpt_unit_faults`` end resumed jobs with ``OUT_ORDER``, ``KEY_ECC``, ``ORDER_ECC``, ``CKPT_ECC``, ``STATE_ECC`` and ``TREE_TABLE`` and then resume them to good output. ``test-integrity``, ``test-staging`` and ``test-read`` cover the seeded checks in the units.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
      - Timed-out IDs are stale. The drain stops waiting, late beats are dropped and counted, and the ID returns on its own ``RLAST``. B responses get the same age check. ``rst_n`` is ARESETn of all three interfaces.
-     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``. The checkpoint part: ``test-top-ckpt_codes_resumed`` (a read that never answers in a resumed job ends it with record and checkpoint, then the next resume is good) and ``test-top-ckpt_slverr_4095`` (budget measured). A B that never answers with the checkpoint budget measured has no test yet.
+     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``. The checkpoint part: ``test-top-ckpt_codes_resumed`` (a read that never answers in a resumed job ends it with record and checkpoint, then the next resume is good), ``test-top-ckpt_slverr_4095`` (budget measured) and ``test-top-ckpt_wr_timeout`` (an output B that never answers in a resumed job, budget measured from the time-out, a second resume that times out on the stale burst, then a reset and a good resume). Its ``CKPT_CYCLES`` counts the time-out wait and exceeds 4,096, a known issue.
    * - R5
      - Beats 0 to 2 of the last burst of run 4095 are ``OKAY`` and beat 3 is ``SLVERR``. The retry succeeds but the input totals already hold the first attempt, so the good job fails its end check.
      - major
@@ -62,7 +62,7 @@ the test or run that covers it, or says that none exists yet.
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts). All three pass. ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]).
+     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts), and ``test-top-ckpt_info`` (``CKPT_INFO.LOADING`` read throughout a load, ``WRITTEN`` kept until the next fetch and clear once the next job runs). ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major
@@ -77,7 +77,7 @@ the test or run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate) and ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, 1,077 cycles against 4,096).
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate) and ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, 1,077 cycles against 4,096). ``test-top-ckpt_wr_timeout`` measures the budget after an output B that never comes.
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
@@ -97,12 +97,12 @@ the test or run that covers it, or says that none exists yet.
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
      - A failed end-of-job check also clears every arrived count, the input totals and the last committed pair.
-     - ``test-top-ckpt_corrupt_chunk`` and ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume), ``test-ckpt`` (cleared checkpoint image), ``test-job`` (a count or checksum mismatch asks for a cleared checkpoint).
+     - ``test-top-ckpt_corrupt_chunk`` and ``test-top-ckpt_bad`` (``COUNT`` and ``CHECKSUM`` failures, each checked for the cleared checkpoint and followed by a good resume), ``test-top-ckpt_unit_faults`` (an uncorrectable commit-queue word, cleared checkpoint checked, then a good resume), ``test-ckpt`` (cleared checkpoint image), ``test-job`` (a count or checksum mismatch asks for a cleared checkpoint).
    * - S5
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - ``test-top-ckpt_slverr_4095`` (1,717 cycles) and ``test-top-ckpt_budget_preempt`` (1,077 cycles) measure the budget at the ports and read ``CKPT_CYCLES``. Every checkpoint plan checks the arrived counts against the input totals. ``test-ckpt`` writes both tables at one beat per cycle, and ``test-read`` checks the arrived-count pulses that feed them.
+     - ``test-top-ckpt_slverr_4095`` (1,717 cycles), ``test-top-ckpt_budget_preempt`` (1,077 cycles) and ``test-top-ckpt_wr_timeout`` (958 cycles from the time-out) measure the budget at the ports and read ``CKPT_CYCLES``. Every checkpoint plan checks the arrived counts against the input totals. ``test-ckpt`` writes both tables at one beat per cycle, and ``test-read`` checks the arrived-count pulses that feed them.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major

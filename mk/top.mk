@@ -17,6 +17,9 @@ TB_SEED ?= 1
 # Plant count-table errors only in a build that has the checkpoint manager
 TB_DEFINES := $(if $(wildcard rtl/ckpt/ibs_ckpt.sv),+define+IBS_TB_CKPT_TABLES)
 
+# Follow the commit queue into its own module once the checkpoint manager has one
+TB_DEFINES += $(if $(wildcard rtl/ckpt/ibs_ckpt_queue.sv),+define+IBS_TB_CKPT_QUEUE_SPLIT)
+
 TOP_CASES := $(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt))
 TOP_CASE_TARGETS := $(addprefix test-top-,$(TOP_CASES))
 PERF_64B_CASE ?= $(BUILD)/cases/perf_4096x64b

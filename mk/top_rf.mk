@@ -7,6 +7,9 @@ RF_LARGE_DONE := $(RF_DIR)/.generated-large
 RF_CASES := rf_lengths rf_tile_edges rf_types_16b rf_types_32b rf_types_64b rf_equal_tile \
   rf_tile_ends rf_preempt_mid rf_preempt_boundary rf_preempt_table rf_slverr_x3 rf_stage_ecc2 \
   rf_two_pass merge_disjoint merge_few_keys
+
+# Group assembly buffer fault planted by the testbench
+RF_CASES += rf_gab_ecc2
 RF_CASE_TARGETS := $(addprefix test-top-,$(RF_CASES))
 
 TEST_TARGETS += $(RF_CASE_TARGETS) test-top-rf-perf-64b test-top-rf-perf-16b test-model-runform

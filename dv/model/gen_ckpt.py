@@ -13,7 +13,7 @@ from keynorm import BYTES, UNSIGNED, Column
 from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
                    PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS, RUN_BAD,
                    RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
-                   WR_RESP, Options, checkpoint_bytes, merge_job)
+                   WR_RESP, WR_TIMEOUT, Options, checkpoint_bytes, merge_job)
 
 GENERATOR = "python3 dv/model/gen_ckpt.py"
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
@@ -22,7 +22,15 @@ FULL = Options(unsupported_runform=False, unsupported_resume=False)
 AREA_B_OFFSET = 0x8_0000
 
 UNIT_STAGING = 3
+UNIT_TREE = 4
+STATE_ECC = 0x13
+UNIT_CKPT = 8
 PAY_ECC = 0x20
+KEY_ECC = 0x21
+TREE_TABLE = 0x31
+OUT_ORDER = 0x51
+ORDER_ECC = 0x54
+CKPT_ECC = 0x60
 
 # Record codes of a stopped job
 CODE_ABORTED = 0x05
@@ -42,8 +50,19 @@ OFF_COUNTS = 0x100
 
 class Attempt:
     def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None,
-                 pokes=(), table_flip=None, fresh=False):
+                 pokes=(), table_flip=None, fresh=False, queue_flip=0, tree_flip=None,
+                 info=False, reset_after=False, key_flip=None, order_flip=None, out_flip=None,
+                 state_flip=None, count_flip=None):
         self.expect = expect
+        self.count_flip = count_flip
+        self.state_flip = state_flip
+        self.key_flip = key_flip
+        self.order_flip = order_flip
+        self.out_flip = out_flip
+        self.queue_flip = queue_flip
+        self.tree_flip = tree_flip
+        self.info = info
+        self.reset_after = reset_after
         self.table_flip = table_flip
         self.fresh = fresh
         self.pokes = list(pokes)
@@ -138,6 +157,8 @@ class CkptCase:
             if attempt.expect[0] == FAILED:
                 expect.put(case.rings.eq_base + eq * LINE, bytes(LINE), match=False)
                 eq += 1
+            if attempt.reset_after:
+                sq = cq = eq = 0
         expect.dump(os.path.join(out_dir, "expect.hex"))
         if self.attempts[-1].expect != GOOD_RECORD:
             raise ValueError("the last attempt must complete good")
@@ -183,6 +204,24 @@ class CkptCase:
                 lines.append("ckpt_fresh %d" % number)
             if attempt.budget:
                 lines.append("ckpt_budget %d" % number)
+            if attempt.queue_flip:
+                lines.append("ckpt_queue_flip %d %d" % (number, attempt.queue_flip))
+            if attempt.tree_flip is not None:
+                lines.append("ckpt_tree_flip %d %d" % (number, attempt.tree_flip))
+            if attempt.key_flip:
+                lines.append("ckpt_key_flip %d %012x %d %d" % ((number,) + attempt.key_flip))
+            if attempt.state_flip is not None:
+                lines.append("ckpt_state_flip %d %d" % (number, attempt.state_flip))
+            if attempt.order_flip is not None:
+                lines.append("ckpt_order_flip %d %d" % (number, attempt.order_flip))
+            if attempt.count_flip is not None:
+                lines.append("ckpt_count_flip %d %d" % (number, attempt.count_flip))
+            if attempt.out_flip:
+                lines.append("ckpt_out_flip %d %d %d %d" % ((number,) + attempt.out_flip))
+            if attempt.info:
+                lines.append("ckpt_info %d" % number)
+            if attempt.reset_after:
+                lines.append("ckpt_reset_after %d" % number)
             if not attempt.reset:
                 lines.append("ckpt_expect %d %d %d %d %d %d %d" % ((number,) + attempt.expect))
         lines += ["notes " + note for note in case.notes]
@@ -465,6 +504,105 @@ def case_codes_resumed(name):
     return plan
 
 
+def case_wr_timeout(name):
+    plan = CkptCase(name, 615)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(8, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.timeout = 6_000
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
+
+    # Withhold the B of the final output burst in a resumed job
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), arms=[Arm("wr_nob", plan.final_burst())],
+                     budget=True))
+
+    # The stale burst takes the next B, so the final burst times out again
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), reset_after=True))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a resumed job whose final output burst never gets its B ends with "
+                           "WR_TIMEOUT and a checkpoint, with the budget measured from the "
+                           "time-out, the next resume times out because the stale burst takes "
+                           "its B, and after a reset with memory kept the resume is good")
+    return plan
+
+
+def case_info(name):
+    plan = CkptCase(name, 616)
+    cols = u64_key()
+    lengths = [plan.rng.randint(0, 50) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+    plan.case.settings.update(rd_latency=500)
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.4))],
+                     info=True))
+    plan.add(Attempt(GOOD_RECORD, info=True))
+    plan.case.notes.append("CKPT_INFO read before each doorbell, throughout the checkpoint load "
+                           "of the resume and after the first output AW of each job")
+    return plan
+
+
+def case_unit_faults(name):
+    plan = CkptCase(name, 617)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(10, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
+
+    # Corrupt the commit queue while eight output bursts await their B
+    plan.add(Attempt(failed(UNIT_CKPT, CKPT_ECC), queue_flip=8))
+
+    # Nothing is committed after the cleared checkpoint, so the run reads from entry 0
+    plan.add(Attempt(failed(UNIT_READ, STATE_ECC, 20, 0), state_flip=20))
+
+    # The run of a leaf table fault is the one read when the flip lands
+    plan.add(Attempt(failed(UNIT_TREE, TREE_TABLE, 0, FULL.levels),
+                     tree_flip=plan.out_at(0.3)))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("resumed jobs meet an uncorrectable commit-queue word (CKPT_ECC, "
+                           "cleared checkpoint), an uncorrectable fetch-state word of run 20 at "
+                           "its load (STATE_ECC) and a parity error in a leaf arrival-table "
+                           "read (TREE_TABLE, run from the flipped read), then the resume is good")
+    return plan
+
+
+def case_codes_out(name):
+    plan = CkptCase(name, 618)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(20, 40) for _ in range(64)]
+    lengths[12] = 40
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    max_key_tail(runs, 12, cols, count=8)
+    max_key_tail(runs, 40, cols, count=len(runs[40]))
+    plan.merge(runs, 1, cols)
+
+    # Slow W so output lines wait in the assembler FIFO RAM, not its registers
+    plan.case.settings.update(w_ready_pct=30)
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
+
+    # Raise the key of the first entry of an output line, run and offset from the line
+    plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER),
+                     out_flip=(plan.out_at(0.7), cols[0].offset, cols[0].width)))
+
+    # One checked line loses an entry from its count, which the job end finds
+    plan.add(Attempt(failed(UNIT_INTEGRITY, COUNT), count_flip=0))
+
+    # Key slot of entry 37 of run 12, in a chunk that is output last
+    base = plan.table[12][0]
+    flip = (base + 9 * 4 * plan.entry_bytes, 12, 37)
+    plan.add(Attempt(failed(UNIT_TREE, KEY_ECC, 12, 37), key_flip=flip))
+
+    # Run 40 sorts after run 12's tail, so nothing of it is committed yet
+    plan.add(Attempt(failed(UNIT_INTEGRITY, ORDER_ECC, 40, 0), order_flip=40))
+
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("resumed jobs meet an output line whose first key is raised in the "
+                           "assembler FIFO (OUT_ORDER, run and offset of the next entry), a "
+                           "checked line whose entry count is lowered (COUNT, cleared "
+                           "checkpoint), a double-bit key slot error in entry 37 of run 12 "
+                           "(KEY_ECC) and a double-bit error in the last-key word of run 40 "
+                           "before its first pop (ORDER_ECC), then the resume is good")
+    return plan
+
+
 CKPT = {
     "ckpt_points_a": lambda name: case_stop_points(name, 611, 5),
     "ckpt_points_b": lambda name: case_stop_points(name, 612, 5),
@@ -480,6 +618,10 @@ CKPT = {
     "ckpt_table_ecc": case_table_ecc,
     "ckpt_reset_write": case_reset_write,
     "ckpt_codes_resumed": case_codes_resumed,
+    "ckpt_wr_timeout": case_wr_timeout,
+    "ckpt_info": case_info,
+    "ckpt_unit_faults": case_unit_faults,
+    "ckpt_codes_out": case_codes_out,
 }
 
 

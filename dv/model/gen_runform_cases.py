@@ -124,6 +124,10 @@ class RunformCase(Case):
         if kind == "preempt":
             record.status, record.unit, record.code = PREEMPTED, UNIT_JOB, PREEMPTED_CODE
             record.dont_care = TIMING_FIELDS
+        elif len(fault) == 4:
+            record.status = FAILED
+            record.unit, record.code, record.run, record.offset = fault
+            record.dont_care = TIMING_FIELDS
         else:
             record.status = FAILED
             record.unit, record.code = fault
@@ -363,6 +367,28 @@ def case_rf_stage_ecc2(name):
     return case
 
 
+# Group assembly buffer fault, planted by the top-level testbench
+UNIT_RUNFORM = 9
+RF_ECC = 0x70
+GROUP_ENTRIES = 16
+
+
+def case_rf_gab_ecc2(name):
+    case = RunformCase(name, 514)
+    cols = [Column(0, UNSIGNED, 8)]
+    desc = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 50, 0, cols), 0, cols)
+    tile, group, row, slot = 1, 100, 2, 3
+    case.checks.append("rf_gab_flip %d %d %d %d" % (tile, group, row, slot))
+    offset = GROUP_ENTRIES * group + 4 * row + slot
+    case.stop_job(desc, "fault", fault=(UNIT_RUNFORM, RF_ECC, tile, offset))
+    case.add_resume_of(desc)
+    case.extra_counters = {"ECC_KEY_UNCORR": 1}
+    case.notes.append("two bits flip in the group assembly buffer word of entry %d of tile %d, "
+                      "the job fails with RF_ECC and a checkpoint, and the resume completes "
+                      "good" % (offset, tile))
+    return case
+
+
 def case_rf_two_pass(name):
     case = RunformCase(name, 514)
     cols = [Column(8, SIGNED, 4), Column(0, BYTES, 3, desc=1, null_en=1, null_offset=30)]
@@ -418,6 +444,7 @@ SMALL = {
     "rf_preempt_table": case_rf_preempt_table,
     "rf_slverr_x3": case_rf_slverr,
     "rf_stage_ecc2": case_rf_stage_ecc2,
+    "rf_gab_ecc2": case_rf_gab_ecc2,
     "rf_two_pass": case_rf_two_pass,
     "merge_disjoint": case_merge_disjoint,
     "merge_few_keys": case_merge_few_keys,

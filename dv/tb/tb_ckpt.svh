@@ -59,6 +59,22 @@
   typedef struct {
     pay_flip_t pay_flip;
     table_flip_t table_flip;
+    int unsigned queue_flip;
+    pay_flip_t key_flip;
+    bit order_flip_given;
+    int unsigned order_flip_run;
+    bit state_flip_given;
+    int unsigned state_flip_run;
+    bit count_flip_given;
+    longint unsigned count_flip_at;
+    bit out_flip_given;
+    longint unsigned out_flip_at;
+    int unsigned out_flip_byte;
+    int unsigned out_flip_count;
+    bit tree_flip_given;
+    longint unsigned tree_flip_at;
+    bit info;
+    bit reset_after;
     bit fresh;
     ckpt_stop_t stops[$];
     ckpt_flip_t flips[$];
@@ -124,6 +140,7 @@
   longint pay_flip_due = -1;
   longint last_data_resp = -1;
   longint record_b_cycle = -1;
+  longint withheld_aw_cycle = -1;
 
   function automatic void ckpt_clear_monitor();
     attempt_rd_beats = 0;
@@ -134,6 +151,7 @@
     out_aw_seen = 1'b0;
     last_data_resp = -1;
     record_b_cycle = -1;
+    withheld_aw_cycle = -1;
   endfunction
 
   // Watch the AXI ports for triggers and the budget
@@ -157,6 +175,7 @@
       end
       if (m_axi_wr_awvalid && m_axi_wr_awready) begin
         if (m_axi_wr_awid == AWID_OUTPUT) begin
+          if (wr_nob_addr.exists(m_axi_wr_awaddr)) withheld_aw_cycle = longint'(cycle);
           out_aws++;
           out_pending++;
           if (!out_aw_seen || m_axi_wr_awaddr > out_aw_top) out_aw_top = m_axi_wr_awaddr;
@@ -285,6 +304,345 @@
              ));
   endtask
 
+  // Flip two bits of the entries codeword of a commit-queue word that still
+  // waits in the RAM. With the queue in its own module the slot after the read
+  // pointer is known, and without it every slot is flipped, so the next word
+  // to drain is uncorrectable either way.
+  localparam int unsigned QUEUE_FLIP_LOW = 150;
+  localparam int unsigned QUEUE_FLIP_HIGH = 151;
+
+  task automatic flip_commit_queue();
+`ifdef IBS_TB_CKPT_QUEUE_SPLIT
+    int unsigned slots = $size(u_dut.u_ckpt.u_commit.u_queue.u_ram.g_model.mem);
+    int unsigned slot;
+    while (u_dut.u_ckpt.u_commit.u_queue.ram_count < 2 && record_b_cycle < 0) @(negedge clk);
+    slot = (int'(u_dut.u_ckpt.u_commit.u_queue.rd_ptr) + 1) % slots;
+    u_dut.u_ckpt.u_commit.u_queue.u_ram.g_model.mem[slot][QUEUE_FLIP_LOW] ^= 1'b1;
+    u_dut.u_ckpt.u_commit.u_queue.u_ram.g_model.mem[slot][QUEUE_FLIP_HIGH] ^= 1'b1;
+    progress($sformatf(
+             "double-bit flip in commit-queue slot %0d, %0d output bursts held", slot, out_pending
+             ));
+`elsif IBS_TB_CKPT_TABLES
+    int unsigned slots = $size(u_dut.u_ckpt.u_queue.u_ram.g_model.mem);
+    for (int unsigned slot = 0; slot < slots; slot++) begin
+      u_dut.u_ckpt.u_queue.u_ram.g_model.mem[slot][QUEUE_FLIP_LOW] ^= 1'b1;
+      u_dut.u_ckpt.u_queue.u_ram.g_model.mem[slot][QUEUE_FLIP_HIGH] ^= 1'b1;
+    end
+    progress(
+        $sformatf(
+        "double-bit flip in all %0d commit-queue words, %0d output bursts held", slots, out_pending
+        ));
+`else
+    fail_now("the commit-queue RAM is not in this build");
+`endif
+  endtask
+
+  // Hold output B responses until enough bursts wait, then flip and release
+  task automatic queue_flip_when_held(int unsigned bursts);
+    while (out_pending < bursts && record_b_cycle < 0) @(negedge clk);
+    if (out_pending < bursts) begin
+      error($sformatf("only %0d output bursts were held for the queue flip", out_pending));
+      b_hold_output = 1'b0;
+      return;
+    end
+    flip_commit_queue();
+    b_hold_output = 1'b0;
+  endtask
+
+  // Flip the even-run parity bit of one leaf arrival-table read on the item
+  // port, in a cycle with keys.rd_en
+  `define TB_LEAF_ARRIVE u_dut.u_tree.g_level[LEVELS].g_leaf.u_src.u_table.g_copy[0].u_arrive
+
+  logic [63:0] tree_flip_word;
+  int tree_flip_run = -1;
+
+  task automatic tree_flip_after(longint unsigned offset);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
+      @(negedge clk);
+    forever begin
+      @(negedge clk);
+      if (record_b_cycle >= 0) return;
+      if (!u_dut.key_link.rd_en) continue;
+      tree_flip_run  = 2 * int'(u_dut.key_link.rd_chan);
+      tree_flip_word = 64'(`TB_LEAF_ARRIVE.rdata) ^ 64'd1;
+      force `TB_LEAF_ARRIVE.rdata = tree_flip_word[$bits(`TB_LEAF_ARRIVE.rdata)-1:0];
+      @(posedge clk);
+      release `TB_LEAF_ARRIVE.rdata;
+      progress($sformatf("parity flip in the leaf arrival-table read of run %0d", tree_flip_run));
+      return;
+    end
+  endtask
+
+  `undef TB_LEAF_ARRIVE
+
+  // Flip two data bits of one key slot codeword once its chunk has landed,
+  // in the bank of the run and slot position
+  localparam int unsigned KEY_POSITIONS = 8;
+  localparam int unsigned KEY_FLIP_LOW = 5;
+  localparam int unsigned KEY_FLIP_HIGH = 90;
+
+  event key_flip_event;
+  int unsigned key_flip_parity;
+  int unsigned key_flip_position;
+  int unsigned key_flip_word;
+  pay_flip_t key_flip;
+  longint key_flip_due = -1;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_key_flip_par
+    for (genvar position = 0; position < KEY_POSITIONS; position++) begin : g_key_flip_pos
+      always @(key_flip_event) begin
+        if (key_flip_parity == parity && key_flip_position == position) begin
+          u_dut.u_staging.u_keys.g_par[parity].g_pos[position].u_ram.g_model.mem[key_flip_word][KEY_FLIP_LOW] ^= 1'b1;
+          u_dut.u_staging.u_keys.g_par[parity].g_pos[position].u_ram.g_model.mem[key_flip_word][KEY_FLIP_HIGH] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_rd_rvalid && m_axi_rd_rready && m_axi_rd_rlast && key_flip.given
+        && key_flip_due < 0 && ar_addr_of_id[m_axi_rd_rid] == key_flip.addr
+        && m_axi_rd_rresp == RESP_OKAY)
+      key_flip_due = longint'(cycle) + PAY_FLIP_DELAY;
+  end
+
+  always @(negedge clk) begin
+    if (key_flip_due >= 0 && longint'(cycle) >= key_flip_due) begin
+      key_flip_parity = key_flip.run % 2;
+      key_flip_position = key_flip.index % KEY_POSITIONS;
+      key_flip_word = key_flip.run / 2;
+      ->key_flip_event;
+      progress($sformatf(
+               "double-bit flip in key slot position %0d of run %0d (entry %0d)",
+               key_flip_position,
+               key_flip.run,
+               key_flip.index
+               ));
+      key_flip_due   = -1;
+      key_flip.given = 1'b0;
+    end
+  end
+
+  // Flip two bits of a run's last-key word once the job has started, which
+  // is after the table sweep and before the run's first pop
+  task automatic order_flip_at_start(int unsigned run);
+    while (!u_dut.job_link.start && record_b_cycle < 0) @(negedge clk);
+    if (record_b_cycle >= 0) begin
+      error($sformatf("the job ended before its start for the last-key flip of run %0d", run));
+      return;
+    end
+    @(negedge clk);
+    u_dut.u_integrity.u_in.u_last.g_model.mem[run][KEY_FLIP_LOW] ^= 1'b1;
+    u_dut.u_integrity.u_in.u_last.g_model.mem[run][KEY_FLIP_HIGH] ^= 1'b1;
+    progress($sformatf("double-bit flip in the last-key word of run %0d at the job start", run));
+  endtask
+
+  // Flip two bits of a run's fetch-state word right after the run load
+  // writes it, so the run's first read request finds it uncorrectable
+  localparam int unsigned STATE_FLIP_LOW = 3;
+  localparam int unsigned STATE_FLIP_HIGH = 77;
+
+  bit state_we;
+  int unsigned state_waddr;
+
+  always @(posedge clk) begin
+    state_we = u_dut.u_read_sched.u_issue.u_state.we;
+    state_waddr = int'(u_dut.u_read_sched.u_issue.u_state.waddr);
+  end
+
+  task automatic state_flip_at_load(int unsigned run);
+    while (!u_dut.job_link.start && record_b_cycle < 0) @(negedge clk);
+    do @(negedge clk); while (!(state_we && state_waddr == run) && record_b_cycle < 0);
+    if (record_b_cycle >= 0) begin
+      error($sformatf("the job ended before the fetch-state write of run %0d", run));
+      return;
+    end
+    u_dut.u_read_sched.u_issue.u_state.g_model.mem[run][STATE_FLIP_LOW] ^= 1'b1;
+    u_dut.u_read_sched.u_issue.u_state.g_model.mem[run][STATE_FLIP_HIGH] ^= 1'b1;
+    progress($sformatf("double-bit flip in the fetch-state word of run %0d at its load", run));
+  endtask
+
+  // Raise the key bytes of the first entry of one output line in the
+  // assembler FIFO, right after the line is written, and work out from the
+  // line data which entry follows it in the uninterrupted order
+  localparam int unsigned OUT_LINE_DATA_LSB = 371;
+
+  bit out_fifo_we;
+  int unsigned out_fifo_waddr;
+  int out_flip_run = -1;
+  int out_flip_offset = -1;
+
+  always @(posedge clk) begin
+    out_fifo_we = u_dut.u_out_asm.u_fifo.u_ram.we;
+    out_fifo_waddr = int'(u_dut.u_out_asm.u_fifo.u_ram.waddr);
+  end
+
+  task automatic out_flip_after(longint unsigned offset, int unsigned first_byte,
+                                int unsigned count);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    int unsigned entry_bytes = entry_bytes_of_job();
+    int unsigned per_line = 64 / entry_bytes;
+    longint unsigned lines = (total_out_count * entry_bytes + 63) / 64;
+    line_t data;
+    int unsigned slot;
+    int line_number = -1;
+    int unsigned position;
+    int unsigned run;
+    int unsigned index = 0;
+
+    while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
+      @(negedge clk);
+    do @(negedge clk); while (!out_fifo_we && record_b_cycle < 0);
+    if (record_b_cycle >= 0) return;
+    slot = out_fifo_waddr;
+    data = u_dut.u_out_asm.u_fifo.u_ram.g_model.mem[slot][OUT_LINE_DATA_LSB+:512];
+    for (longint unsigned n = 0; n < lines; n++) begin
+      addr_t addr = out_addr + 48'(64 * n);
+      if (expect_data.exists(addr) && expect_data[addr] === data) begin
+        line_number = int'(n);
+        break;
+      end
+    end
+    for (int unsigned k = first_byte; k < first_byte + count; k++)
+      u_dut.u_out_asm.u_fifo.u_ram.g_model.mem[slot][OUT_LINE_DATA_LSB+8*k+:8] = 8'hFF;
+    if (line_number < 0 || per_line < 2) begin
+      error("the output line in the assembler FIFO matches no line of the model's output");
+      return;
+    end
+    position = line_number * per_line + 1;
+    run = order_run[position];
+    for (int unsigned n = 0; n < position; n++) if (order_run[n] == run) index++;
+    out_flip_run = int'(run);
+    out_flip_offset = int'(index);
+    progress($sformatf(
+             "key bytes raised in output line %0d (FIFO slot %0d), next entry run %0d offset %0d",
+             line_number,
+             slot,
+             run,
+             index
+             ));
+  endtask
+
+  // Flip two key bits of one group assembly buffer word in the cycle of the
+  // chunk event of its leaf. A leaf of the same tile half comes back every
+  // second tile, so earlier events of that leaf are skipped.
+  localparam int unsigned GAB_BANKS = 4;
+  localparam int unsigned GAB_SLOTS = 64;
+  localparam int unsigned TILE_GROUPS = 512;
+  localparam int unsigned GAB_FLIP_LOW = 5;
+  localparam int unsigned GAB_FLIP_HIGH = 77;
+
+  bit gab_flip_armed = 1'b0;
+  int unsigned gab_flip_tile;
+  int unsigned gab_flip_group;
+  int unsigned gab_flip_row;
+  int unsigned gab_flip_slot;
+  int unsigned gab_flip_seen = 0;
+  int unsigned gab_flip_word;
+  event gab_flip_event;
+
+  for (genvar bank = 0; bank < GAB_BANKS; bank++) begin : g_gab_flip
+    always @(gab_flip_event) begin
+      if (gab_flip_slot == bank) begin
+        u_dut.u_run_former.u_gab.g_bank[bank].u_ram.g_model.mem[gab_flip_word][GAB_FLIP_LOW] ^= 1'b1;
+        u_dut.u_run_former.u_gab.g_bank[bank].u_ram.g_model.mem[gab_flip_word][GAB_FLIP_HIGH] ^= 1'b1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    int unsigned lane;
+    lane = 4 * gab_flip_group + gab_flip_row;
+    if (rst_n && gab_flip_armed && u_dut.rf_link.chunk_valid
+        && int'(u_dut.rf_link.chunk_run) == ((gab_flip_tile % 2) << (LEVELS - 1)) + lane) begin
+      if (gab_flip_seen == gab_flip_tile / 2) begin
+        gab_flip_word = 4 * ((gab_flip_tile * TILE_GROUPS + gab_flip_group) % GAB_SLOTS) + lane % 4;
+        ->gab_flip_event;
+        gab_flip_armed = 1'b0;
+        progress($sformatf(
+                 "double-bit flip in group assembly bank %0d word %0d (tile %0d, entry %0d)",
+                 gab_flip_slot,
+                 gab_flip_word,
+                 gab_flip_tile,
+                 16 * gab_flip_group + 4 * gab_flip_row + gab_flip_slot
+                 ));
+      end
+      gab_flip_seen++;
+    end
+  end
+
+  // Lower the entry count of one checked line in the integrity checker's FIFO,
+  // right after it is written, so the job ends with fewer entries out than in
+  localparam int unsigned CHECKED_EOS_BIT = 1;
+  localparam int unsigned CHECKED_COUNT_LSB = 368;
+
+  bit checked_fifo_we;
+  int unsigned checked_fifo_waddr;
+
+  always @(posedge clk) begin
+    checked_fifo_we = u_dut.u_integrity.u_fifo.u_ram.we;
+    checked_fifo_waddr = int'(u_dut.u_integrity.u_fifo.u_ram.waddr);
+  end
+
+  task automatic count_flip_after(longint unsigned offset);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    logic [2:0] count;
+    while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
+      @(negedge clk);
+    forever begin
+      @(negedge clk);
+      if (record_b_cycle >= 0) begin
+        error("no checked line to lower its count");
+        return;
+      end
+      if (!checked_fifo_we) continue;
+      if (u_dut.u_integrity.u_fifo.u_ram.g_model.mem[checked_fifo_waddr][CHECKED_EOS_BIT]) continue;
+      count = u_dut.u_integrity.u_fifo.u_ram.g_model.mem[checked_fifo_waddr][CHECKED_COUNT_LSB+:3];
+      if (count == 0) continue;
+      u_dut.u_integrity.u_fifo.u_ram.g_model.mem[checked_fifo_waddr][CHECKED_COUNT_LSB+:3] =
+          count - 3'd1;
+      progress(
+          $sformatf(
+          "entry count of checked line in FIFO slot %0d lowered from %0d", checked_fifo_waddr, count
+          ));
+      return;
+    end
+  endtask
+
+  // Read CKPT_INFO while a resume loads its checkpoint and once it runs
+  localparam int unsigned LOAD_BURSTS = CKPT_BYTES / 256;
+
+  task automatic check_info_during_job(int attempt, bit resumed);
+    logic [31:0] info;
+    int unsigned reads = 0;
+    if (resumed) begin
+      while (load_ars == 0 && record_b_cycle < 0) @(negedge clk);
+      while (load_ars < LOAD_BURSTS && record_b_cycle < 0) begin
+        csr_read(REG_CKPT_INFO, info);
+        reads++;
+        if (info[2] !== 1'b1 || info[1:0] !== 2'b00 || info[3] !== 1'b0)
+          error($sformatf(
+                "job %0d: CKPT_INFO 0x%h after %0d checkpoint reads, expected LOADING alone",
+                attempt,
+                info,
+                load_ars
+                ));
+      end
+      if (reads < 2)
+        error($sformatf("job %0d: CKPT_INFO read only %0d times during the load", attempt, reads));
+    end
+    while (!out_aw_seen && record_b_cycle < 0) @(negedge clk);
+    csr_read(REG_CKPT_INFO, info);
+    if (info !== 32'h0)
+      error($sformatf("job %0d: CKPT_INFO 0x%h after the first output AW, expected 0", attempt, info
+            ));
+    progress(
+        $sformatf(
+        "job %0d: CKPT_INFO read %0d times during the load, 0x%h once running", attempt, reads, info
+        ));
+  endtask
+
   // Take one plan line from job.txt, or return 0 for a key that is not a plan key
   function automatic bit ckpt_parse(token_q tokens, string line);
     string key = tokens[0];
@@ -308,6 +666,17 @@
         need_args(tokens, 1, line);
         start_given = 1'b1;
         start_area  = 48'(parse_num(tokens[1], 1'b1, key));
+        return 1'b1;
+      end
+      "rf_gab_flip": begin
+        need_args(tokens, 4, line);
+        gab_flip_tile  = 32'(parse_num(tokens[1], 1'b0, key));
+        gab_flip_group = 32'(parse_num(tokens[2], 1'b0, key));
+        gab_flip_row   = 32'(parse_num(tokens[3], 1'b0, key));
+        gab_flip_slot  = 32'(parse_num(tokens[4], 1'b0, key));
+        if (gab_flip_row >= 4 || gab_flip_slot >= 4)
+          fail_now("job.txt: 'rf_gab_flip' row and slot must be below 4");
+        gab_flip_armed = 1'b1;
         return 1'b1;
       end
       "rd_corrupt": begin
@@ -378,6 +747,54 @@
       "ckpt_fresh": begin
         need_args(tokens, 1, line);
         ckpt_plan[number].fresh = 1'b1;
+      end
+      "ckpt_queue_flip": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].queue_flip = 32'(parse_num(tokens[2], 1'b0, key));
+        if (ckpt_plan[number].queue_flip == 0)
+          fail_now("job.txt: 'ckpt_queue_flip' needs at least one held burst");
+      end
+      "ckpt_key_flip": begin
+        need_args(tokens, 4, line);
+        ckpt_plan[number].key_flip.given = 1'b1;
+        ckpt_plan[number].key_flip.addr  = 48'(parse_num(tokens[2], 1'b1, key));
+        ckpt_plan[number].key_flip.run   = 32'(parse_num(tokens[3], 1'b0, key));
+        ckpt_plan[number].key_flip.index = 32'(parse_num(tokens[4], 1'b0, key));
+      end
+      "ckpt_order_flip": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].order_flip_given = 1'b1;
+        ckpt_plan[number].order_flip_run   = 32'(parse_num(tokens[2], 1'b0, key));
+      end
+      "ckpt_state_flip": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].state_flip_given = 1'b1;
+        ckpt_plan[number].state_flip_run   = 32'(parse_num(tokens[2], 1'b0, key));
+      end
+      "ckpt_count_flip": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].count_flip_given = 1'b1;
+        ckpt_plan[number].count_flip_at = parse_num(tokens[2], 1'b0, key);
+      end
+      "ckpt_out_flip": begin
+        need_args(tokens, 4, line);
+        ckpt_plan[number].out_flip_given = 1'b1;
+        ckpt_plan[number].out_flip_at = parse_num(tokens[2], 1'b0, key);
+        ckpt_plan[number].out_flip_byte = 32'(parse_num(tokens[3], 1'b0, key));
+        ckpt_plan[number].out_flip_count = 32'(parse_num(tokens[4], 1'b0, key));
+      end
+      "ckpt_tree_flip": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].tree_flip_given = 1'b1;
+        ckpt_plan[number].tree_flip_at = parse_num(tokens[2], 1'b0, key);
+      end
+      "ckpt_info": begin
+        need_args(tokens, 1, line);
+        ckpt_plan[number].info = 1'b1;
+      end
+      "ckpt_reset_after": begin
+        need_args(tokens, 1, line);
+        ckpt_plan[number].reset_after = 1'b1;
       end
       "ckpt_budget": begin
         need_args(tokens, 1, line);
@@ -714,6 +1131,9 @@
         "wr_bresp":
         if (arm) wr_bresp_addr[fault.addr] = 2'(fault.value);
         else wr_bresp_addr.delete(fault.addr);
+        "wr_nob":
+        if (arm) wr_nob_addr[fault.addr] = 1'b1;
+        else wr_nob_addr.delete(fault.addr);
         "rd_corrupt":
         if (arm) rd_corrupt_byte[fault.addr] = fault.value;
         else rd_corrupt_byte.delete(fault.addr);
@@ -826,6 +1246,19 @@
       return;
     end
     measured = record_b_cycle - last_data_resp;
+
+    // A withheld B counts from its time-out, its AW plus TIMEOUT
+    if (withheld_aw_cycle >= 0) begin
+      longint deadline = withheld_aw_cycle
+          + longint'(timeout_default ? TIMEOUT_RESET : timeout_value);
+      if (deadline > last_data_resp) measured = record_b_cycle - deadline;
+      progress($sformatf(
+               "job %0d: withheld B due by cycle %0d, last response in cycle %0d",
+               attempt,
+               deadline,
+               last_data_resp
+               ));
+    end
     $display("MEASURE %s_ckpt_budget %0d cycles at the ports, CKPT_CYCLES %0d (target <= %0d)",
              case_name, measured, counted, CKPT_BUDGET);
     if (measured > longint'(CKPT_BUDGET))
@@ -855,6 +1288,7 @@
     int unsigned eq_index = 0;
     int unsigned written = 0;
     int unsigned ring = 1 << sq_size;
+    logic [7:0] last_flags = '0;
 
     // Hold the checker to a checkpoint that the model wrote
     if (start_given) check_checkpoint(start_area, -1, 1'b0);
@@ -898,6 +1332,20 @@
       ckpt_clear_monitor();
       pay_flip = plan.pay_flip;
       pay_flip_due = -1;
+      tree_flip_run = -1;
+
+      // Check that CKPT_INFO keeps the last job's flags until the fetch
+      if (plan.info) begin
+        csr_read(REG_CKPT_INFO, info);
+        if (info !== {30'd0, last_flags[1:0]})
+          error($sformatf(
+                "job %0d: CKPT_INFO 0x%h before the doorbell, last record flags %0d",
+                attempt,
+                info,
+                last_flags
+                ));
+      end
+      if (plan.queue_flip != 0) b_hold_output = 1'b1;
       csr_write(REG_CTRL, 32'h1);
       u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
       doorbell_cycle = u_axil.write_accept_cycle;
@@ -910,6 +1358,36 @@
                ),
                (sq_index + 1) % ring
                ));
+
+      // Start the planned in-job faults and register checks
+      if (plan.queue_flip != 0)
+        fork
+          queue_flip_when_held(plan.queue_flip);
+        join_none
+      if (plan.tree_flip_given)
+        fork
+          tree_flip_after(plan.tree_flip_at);
+        join_none
+      key_flip = plan.key_flip;
+      key_flip_due = -1;
+      if (plan.order_flip_given)
+        fork
+          order_flip_at_start(plan.order_flip_run);
+        join_none
+      if (plan.state_flip_given)
+        fork
+          state_flip_at_load(plan.state_flip_run);
+        join_none
+      if (plan.count_flip_given)
+        fork
+          count_flip_after(plan.count_flip_at);
+        join_none
+      out_flip_run = -1;
+      if (plan.out_flip_given)
+        fork
+          out_flip_after(plan.out_flip_at, plan.out_flip_byte, plan.out_flip_count);
+        join_none
+      if (plan.info) check_info_during_job(attempt, !fresh);
 
       // Issue the planned commands as their triggers come
       foreach (plan.stops[i]) begin
@@ -990,7 +1468,20 @@
       record = read_record(record_addr);
       if (!plan.outcome.given)
         fail_now($sformatf("job %0d completed without its planned reset", attempt));
+      if (plan.tree_flip_given) begin
+        if (tree_flip_run < 0) error($sformatf("job %0d: no leaf table read to flip", attempt));
+        else plan.outcome.run = tree_flip_run;
+      end
+      if (plan.out_flip_given) begin
+        if (out_flip_run < 0) error($sformatf("job %0d: no output line was changed", attempt));
+        plan.outcome.run = out_flip_run;
+        plan.outcome.offset = out_flip_offset;
+      end
+      if (plan.key_flip.given && key_flip.given)
+        error($sformatf("job %0d: the chunk for the key slot flip never landed", attempt));
+      key_flip.given = 1'b0;
       check_record(attempt, fresh, record, plan.outcome);
+      last_flags = record.flags;
       if (plan.outcome.status == 1) begin
         addr_t error_addr = eq_base + 48'(64 * (eq_index % (1 << eq_size)));
         line_t error_line = mem_read(error_addr);
@@ -1023,8 +1514,9 @@
                  "job %0d: checkpoint at %h marked invalid, CKPT_UNCORR %0d", attempt, store, uncorr
                  ));
       end else if (record.flags[0]) begin
-        bit cleared = record.status == 8'd1 && record.unit == 8'd7
-            && (record.code == 8'h52 || record.code == 8'h53);
+        bit cleared = record.status == 8'd1 && ((record.unit == 8'd7
+            && (record.code == 8'h52 || record.code == 8'h53))
+            || (record.unit == 8'd8 && record.code == 8'h60 && plan.queue_flip != 0));
         if (ckpt_aws == 0)
           error($sformatf("job %0d: flags say written, no checkpoint AW", attempt));
         check_checkpoint(store, attempt, cleared);
@@ -1051,6 +1543,19 @@
       fresh = 1'b0;
       sq_index++;
       cq_index++;
+
+      // Reset between jobs with memory kept, which clears a withheld B
+      if (plan.reset_after) begin
+        while (wr_outstanding != 0) @(negedge clk);
+        progress($sformatf("job %0d: reset with memory kept", attempt));
+        apply_reset(1'b0);
+        start_jobs_program();
+        sq_index = 0;
+        cq_index = 0;
+        eq_index = 0;
+        written = 0;
+        last_flags = '0;
+      end
     end
 
     // Let the write model drain, then check rings, counters and memory

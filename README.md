@@ -96,6 +96,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same with 16-byte entries | 0.85 entries/cycle | 0.637 (missed) | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,077 | `make test` (`test-top-ckpt_budget_preempt`) |
+| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 958 (`CKPT_CYCLES` reads 6,914, a known issue) | `make test` (`test-top-ckpt_wr_timeout`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
 `make test` runs 93 targets. In the last `.ci/run`, 83 passed and the 10 that
