@@ -816,10 +816,10 @@ After each job the testbench checks the following.
      - ``EQ_TAIL`` after each job, and ``CKPT_INFO`` bits [1:0] equal to record flags [1:0]. When a ``ckpt_load`` or ``ckpt_write`` trigger fires, ``CKPT_INFO.LOADING`` or ``WRITING`` is read and must be set.
    * - Checkpoint written
      - Flag [0] set exactly when the job wrote AW requests into its checkpoint area. The descriptor copy, magic, flags, reserved bytes and ``tiles_done`` 0. The committed counts equal the run counts of the first ``out_count`` entries of the uninterrupted order, so they sum to ``out_count``, and ``out_sum`` and the last pair follow from the same prefix. ``committed[r] <= arrived[r] <= length``, every arrived count is a chunk boundary or the run length, ``in_count`` is their sum and ``in_sum`` the CRC sum of the arrived entries. Counts past ``num_runs`` are 0, and the committed output is already in memory.
-   * - Checkpoint after a failed job-end check
+   * - Checkpoint after a failed job-end check or a planted commit-queue error
      - Descriptor copy, magic and flags 1 kept, every count, sum and the last pair 0
    * - Record against checkpoint
-     - A stopped or failed job that wrote a checkpoint reports the same four totals in its record, except after a failed job-end check
+     - A stopped or failed job that wrote a checkpoint reports the same four totals in its record, except after a cleared checkpoint
    * - Nothing written
      - A ``CKPT_BAD`` job, or a resume that fails ``RUN_BAD``, issues no output AW and no checkpoint AW and reports counts and sums 0
    * - End of plan
@@ -1053,9 +1053,11 @@ CI run above.
    * - ``test-top-ckpt_unit_faults``
      - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 28, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
    * - ``test-top-ckpt_codes_out``
-     - ``OUT_ORDER`` (unit 7, run 60, offset 19), ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
+     - ``OUT_ORDER`` (unit 7, run 60, offset 19), ``COUNT`` (unit 7, out 1,864 of 1,865 entries) with a cleared checkpoint, ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
    * - ``test-top-ckpt_info``
-     - ``LOADING`` set on all 1,376 reads during the load of 129 checkpoint bursts, ``CKPT_INFO`` 0 once each job runs. Passes.
+     - ``LOADING`` set on all 1,376 reads during the load of 129 checkpoint bursts, ``CKPT_INFO`` 0 once each job runs. Passes. The load took about 14,000 cycles at 500 cycles of read latency, which has no target.
+   * - ``test-top-rf_gab_ecc2``
+     - ``RF_ECC`` (unit 9, run 1, offset 1,611) with a checkpoint and ``ECC_KEY_UNCORR`` 1 as expected. The resume then fails with ``CKPT_BAD`` (known issue).
 
 The read-port figures of the merge cases follow.
 
