@@ -124,10 +124,6 @@ class RunformCase(Case):
         if kind == "preempt":
             record.status, record.unit, record.code = PREEMPTED, UNIT_JOB, PREEMPTED_CODE
             record.dont_care = TIMING_FIELDS
-        elif len(fault) == 4:
-            record.status = FAILED
-            record.unit, record.code, record.run, record.offset = fault
-            record.dont_care = TIMING_FIELDS
         else:
             record.status = FAILED
             record.unit, record.code = fault
@@ -373,14 +369,30 @@ RF_ECC = 0x70
 GROUP_ENTRIES = 16
 
 
+class PlantedFaultCase(RunformCase):
+    """A run-formation case whose fault record names a known run and offset."""
+
+    def __init__(self, name, seed, run, offset):
+        super().__init__(name, seed)
+        self.fault_place = (run, offset)
+
+    def apply_stop(self, slot, result, memory, counters, unchecked):
+        super().apply_stop(slot, result, memory, counters, unchecked)
+        record = result.record
+        if record.status == FAILED:
+            record.run, record.offset = self.fault_place
+            record.dont_care = tuple(field for field in record.dont_care
+                                     if field not in ("run", "offset"))
+
+
 def case_rf_gab_ecc2(name):
-    case = RunformCase(name, 514)
+    tile, group, row, slot = 1, 100, 2, 3
+    offset = GROUP_ENTRIES * group + 4 * row + slot
+    case = PlantedFaultCase(name, 519, tile, offset)
     cols = [Column(0, UNSIGNED, 8)]
     desc = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 50, 0, cols), 0, cols)
-    tile, group, row, slot = 1, 100, 2, 3
     case.checks.append("rf_gab_flip %d %d %d %d" % (tile, group, row, slot))
-    offset = GROUP_ENTRIES * group + 4 * row + slot
-    case.stop_job(desc, "fault", fault=(UNIT_RUNFORM, RF_ECC, tile, offset))
+    case.stop_job(desc, "fault", fault=(UNIT_RUNFORM, RF_ECC))
     case.add_resume_of(desc)
     case.extra_counters = {"ECC_KEY_UNCORR": 1}
     case.notes.append("two bits flip in the group assembly buffer word of entry %d of tile %d, "
