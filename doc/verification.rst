@@ -79,7 +79,7 @@ Test plan
      - ``test-top-ckpt_codes_resumed``
    * - A resumed job whose final output B never comes (``WR_TIMEOUT``), a resume that times out on the stale burst, a reset with memory kept and a good resume, with the checkpoint budget measured from the time-out (R4, S3, S5)
      - ``test-top-ckpt_wr_timeout``
-   * - ``CKPT_INFO`` before each doorbell, throughout a checkpoint load (``LOADING``) and once the next job runs (``WRITTEN`` cleared)
+   * - ``CKPT_INFO`` before each doorbell, throughout a checkpoint load (``LOADING``) and once the next job runs (``WRITTEN`` cleared), and a resume descriptor that fails ``DESC_BAD``
      - ``test-top-ckpt_info``
    * - An uncorrectable commit-queue word (``CKPT_ECC``, cleared checkpoint), an uncorrectable fetch-state word (``STATE_ECC``) and a leaf table parity error (``TREE_TABLE``) in resumed jobs, then a good resume (S1, S4)
      - ``test-top-ckpt_unit_faults``
@@ -852,6 +852,8 @@ Where the interface specification is silent, the plans take these readings.
      - Measured from the time-out, the AW handshake of the withheld burst plus ``TIMEOUT``, because no response ends the wait. ``CKPT_CYCLES`` is held to the same figure within 8 cycles.
    * - ``STATE_ECC`` entry offset
      - 0 for a run with nothing committed, where the first chunk starts at entry 0. A run resumed with a seed read is not planted, because the specification does not say which chunk a fetch-state fault names.
+   * - Record flags of a resume descriptor that fails ``DESC_BAD``
+     - 0, because the descriptor check comes before the job type is known. The next resume loads the same checkpoint.
    * - The next job after a B that never comes
      - The stale output burst takes the next B on AWID 0, so a resume without a reset ends with ``WR_TIMEOUT`` again. A reset clears it.
 
@@ -1055,7 +1057,7 @@ CI run above.
    * - ``test-top-ckpt_codes_out``
      - ``OUT_ORDER`` (unit 7, run 60, offset 19), ``COUNT`` (unit 7, out 1,864 of 1,865 entries) with a cleared checkpoint, ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
    * - ``test-top-ckpt_info``
-     - ``LOADING`` set on all 1,376 reads during the load of 129 checkpoint bursts, ``CKPT_INFO`` 0 once each job runs. Passes. The load took about 14,000 cycles at 500 cycles of read latency, which has no target.
+     - ``LOADING`` set on all 1,376 reads during the load of 129 checkpoint bursts, ``CKPT_INFO`` 0 once each job runs, ``DESC_BAD`` with flags 0 for the bad resume descriptor. Passes. The load took about 14,000 cycles at 500 cycles of read latency, which has no target.
    * - ``test-top-rf_gab_ecc2``
      - ``RF_ECC`` (unit 9, run 1, offset 1,611) with a checkpoint and ``ECC_KEY_UNCORR`` 1 as expected. The resume then fails with ``CKPT_BAD`` (known issue).
 

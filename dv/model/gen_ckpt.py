@@ -10,7 +10,7 @@ from crc64 import crc64_xz
 from gen_cases import Case, aborted_merge, random_runs, u64_key
 from image import LINE, Expect
 from keynorm import BYTES, UNSIGNED, Column
-from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
+from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DESC_BAD, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
                    PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS, RUN_BAD,
                    RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
                    WR_RESP, WR_TIMEOUT, Options, checkpoint_bytes, merge_job)
@@ -534,9 +534,16 @@ def case_info(name):
     plan.case.settings.update(rd_latency=500)
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.4))],
                      info=True))
+
+    # Set the reserved flags byte of the resume descriptor in submission slot 1. The
+    # descriptor check comes before the job type is known, so no flag is set.
+    plan.add(Attempt(failed(UNIT_JOB, DESC_BAD, flags=0),
+                     pokes=[(plan.case.rings.sq_base + LINE + OFF_DESC_FLAGS, 0x01)]))
     plan.add(Attempt(GOOD_RECORD, info=True))
     plan.case.notes.append("CKPT_INFO read before each doorbell, throughout the checkpoint load "
-                           "of the resume and after the first output AW of each job")
+                           "of the resume and after the first output AW of each job, with a "
+                           "resume descriptor that fails DESC_BAD and loads nothing before the "
+                           "good resume of the same checkpoint")
     return plan
 
 
