@@ -382,6 +382,44 @@ def case_rf_stage_ecc2(name):
     return case
 
 
+# Group assembly buffer fault, planted by the top-level testbench
+UNIT_RUNFORM = 9
+RF_ECC = 0x70
+GROUP_ENTRIES = 16
+
+
+class PlantedFaultCase(RunformCase):
+    """A run-formation case whose fault record names a known run and offset."""
+
+    def __init__(self, name, seed, run, offset):
+        super().__init__(name, seed)
+        self.fault_place = (run, offset)
+
+    def apply_stop(self, slot, result, memory, counters, unchecked):
+        super().apply_stop(slot, result, memory, counters, unchecked)
+        record = result.record
+        if record.status == FAILED:
+            record.run, record.offset = self.fault_place
+            record.dont_care = tuple(field for field in record.dont_care
+                                     if field not in ("run", "offset"))
+
+
+def case_rf_gab_ecc2(name):
+    tile, group, row, slot = 1, 100, 2, 3
+    offset = GROUP_ENTRIES * group + 4 * row + slot
+    case = PlantedFaultCase(name, 519, tile, offset)
+    cols = [Column(0, UNSIGNED, 8)]
+    desc = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 50, 0, cols), 0, cols)
+    case.checks.append("rf_gab_flip %d %d %d %d" % (tile, group, row, slot))
+    case.stop_job(desc, "fault", fault=(UNIT_RUNFORM, RF_ECC))
+    case.add_resume_of(desc)
+    case.extra_counters = {"ECC_KEY_UNCORR": 1}
+    case.notes.append("two bits flip in the group assembly buffer word of entry %d of tile %d, "
+                      "the job fails with RF_ECC and a checkpoint, and the resume completes "
+                      "good" % (offset, tile))
+    return case
+
+
 def case_rf_two_pass(name):
     case = RunformCase(name, 514)
     cols = [Column(8, SIGNED, 4), Column(0, BYTES, 3, desc=1, null_en=1, null_offset=30)]
@@ -580,6 +618,7 @@ SMALL = {
     "rf_preempt_table": case_rf_preempt_table,
     "rf_slverr_x3": case_rf_slverr,
     "rf_stage_ecc2": case_rf_stage_ecc2,
+    "rf_gab_ecc2": case_rf_gab_ecc2,
     "rf_two_pass": case_rf_two_pass,
     "rf_fill_stops": case_rf_fill_stops,
     "rf_preempt_resumed": case_rf_preempt_resumed,
