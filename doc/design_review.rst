@@ -27,7 +27,7 @@ the test or run that covers it, or says that none exists yet.
      - In local mode the root switches to the other tree half after the last tile, which is empty and never finished, so the job never ends.
      - critical
      - Unused leaves of the last tile and every leaf behind its last flagged entry are flagged finished.
-     - ``test-tree-local`` for the tree side, ``test-run-former`` for the leaf announcements, and for whole jobs ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``, ``test-top-rf_tile_edges`` (exactly one tile, and short last tiles) and ``test-top-rf-perf-64b`` (32 tiles, which end with correct output and miss only the rate, a known issue).
+     - ``test-tree-local`` for the tree side (1, 2, 3 and 7 tiles under random leaf and root stalls), ``test-run-former`` for the leaf announcements, and for whole jobs ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``, ``test-top-rf_tile_edges`` (exactly one tile, and short last tiles) and ``test-top-rf-perf-64b`` (32 tiles, which end with correct output and miss only the rate, a known issue). These jobs end with an odd and with an even tile count, and each must finish within its cycle watchdog.
    * - R3
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
@@ -57,7 +57,7 @@ the test or run that covers it, or says that none exists yet.
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
      - The tile end is a flag on the last entry with per-input exhausted marks.
-     - ``test-tree-local``, the rate over 32 tiles in ``test-top-runform-32tiles``, ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b`` (0.638 and 0.637 against 0.85 in the last two, known issues), and the reported rate of ``test-top-rf_tile_ends`` (0.694). A rate this far below 0.867 does not yet separate the tile-end cost from the other losses.
+     - None with a verdict. The fault's rate of about 0.867 lies above the 0.85 target of ``test-top-runform-32tiles``, ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b`` (0.638 and 0.637 in the last two, known issues), so those targets cannot catch it. ``test-tree-local`` checks the tile-end flags and the order but measures no rate. ``test-top-rf_tile_ends`` reports its rate (0.694) without a target, and a rate this far below 0.867 does not separate the tile-end cost from the other losses.
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
@@ -87,7 +87,7 @@ the test or run that covers it, or says that none exists yet.
      - A preempted run-formation job cannot resume from per-run committed counts, because a leaf holds a tile, not a run in memory.
      - critical
      - A run-formation checkpoint records the last fully committed tile boundary with the totals at that boundary, and a resume forms the next tile again.
-     - None that passes. The run-formation job writes a merge-style checkpoint, not the tile-boundary checkpoint, and run-formation resume is not built, so ``test-top-rf_preempt_mid`` and ``test-top-rf_preempt_boundary`` fail (known issues).
+     - None that passes. The run-formation job writes a merge-style checkpoint, not the tile-boundary checkpoint, and run-formation resume is not built, so ``test-top-rf_preempt_mid`` and ``test-top-rf_preempt_boundary`` fail (known issues). ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed`` and ``test-top-rf_ckpt_bad`` add stops in tile 0, during a resume's load and in a resumed job, and corrupt tile-boundary checkpoints.
    * - S3
      - After a write timeout the late B of the stale burst is credited to a later burst, so a checkpoint or record can be reported before its own B, or every later B is held behind a lost one.
      - critical
