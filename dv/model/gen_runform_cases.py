@@ -522,8 +522,8 @@ def case_rf_ckpt_bad(name):
 def case_rf_desc_align(name):
     case = RunformCase(name, 518, ring_sizes=(4, 4, 4))
     cols = [Column(0, UNSIGNED, 4)]
-    shifts = ((0, 16, False), (0, 48, False), (1, 64, False), (2, 64, False), (2, 192, False),
-              (0, 64, True), (1, 128, True))
+    shifts = ((0, 16, False), (0, 48, False), (1, 32, False), (1, 64, False), (2, 64, False),
+              (2, 192, False), (0, 64, True), (1, 128, True))
     for entry_size, shift, good in shifts:
         desc = case.add_runform(unsorted_entries(case.rng, 37, entry_size, cols), entry_size,
                                 cols, submit=False)
