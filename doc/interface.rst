@@ -985,6 +985,12 @@ only. The rate over the whole output, from the first to the last output data
 beat, is reported beside it and has no target, because it includes the
 initial fill and the drain.
 
+The run-formation rate has no window. It is the number of entries carried by
+all output data beats of a job of 32 full tiles, divided by the cycles from
+the handshake of its first output data beat to that of its last, both
+counted. It therefore includes the fill of the first tile and the drain of
+the last.
+
 .. list-table::
    :header-rows: 1
 

@@ -314,7 +314,7 @@ decimal.
    * - ``expect_counter <reg> <value>``
      - Counter value read after the last completion
    * - ``measure_rate <min>``
-     - Output entries per cycle from the first to the last output W handshake
+     - Rate target. A case whose first job is a merge is judged over the steady-state window and also prints the whole-output rate. Any other case is judged over the whole output and also prints the window rate. Both are defined under Performance targets in the interface specification.
    * - ``measure_first_write <max>``
      - Cycles from the doorbell write to the first output AW handshake
    * - ``report_rate``
@@ -661,9 +661,11 @@ each request and report a violation as an error.
      - ``WLAST`` exactly on beat ``AWLEN``
 
 The output statistics count W beats of ``AWID`` 0 bursts at their handshake
-cycle. The rate is the number of those beats times the entries per beat of
-the first descriptor, divided by the cycles from the first to the last of
-them, so a short final beat counts as full.
+cycle. A rate counts those beats times the entries per beat of the first
+descriptor, so a short final beat counts as full. The whole-output rate
+divides this by the cycles from the first to the last of them, both counted.
+The window rate takes beats ``n / 10 + 1`` to ``n - 1 - n / 10`` over the
+cycles between the handshakes of beats ``n / 10`` and ``n - 1 - n / 10``.
 
 Protocol checkers
 ~~~~~~~~~~~~~~~~~
@@ -969,10 +971,11 @@ about nine entries per read latency. The cycle watchdog of a case allows one
 read latency for every four entries of each run of a merge job beyond the
 eight that are staged first.
 
-The 0.85 target is judged from the first to the last output W beat, as for
-every ``measure_rate``. That window leaves out the fetch and sort of the
-first tile, so each rate case also prints ``<case>_rate_from_doorbell``,
-taken from the doorbell to the last output beat, without a verdict.
+The 0.85 target is judged from the first to the last output W beat, as the
+interface specification defines the run-formation rate. That span leaves out
+the fetch and sort of the first tile, so each rate case also prints
+``<case>_rate_from_doorbell``, taken from the doorbell to the last output
+beat, without a verdict.
 
 The 0.85 target does not tell a correct tile end from one that costs a
 compare slot, because the review puts that fault at about 0.867 entries per
