@@ -49,8 +49,10 @@ Test plan
      - ``test-read``
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
      - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
-   * - Local mode and tile ends (R2, R8)
-     - ``test-tree-local``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``, ``test-top-rf-perf-16b``
+   * - Local mode and the end of the last tile (R2)
+     - ``test-tree-local``, ``test-run-former``, ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``
+   * - Cost of a tile end (R8), reported without a verdict
+     - ``test-top-rf_tile_ends``
    * - Run formation: input lengths, key types, stability, preempt and resume, faults, two passes
      - ``test-top-rf_*``, ``test-model-runform``
    * - Run-formation stops during the first tile, while a resume loads, and in a resumed job, each checkpoint compared, corrupt tile-boundary checkpoints, ``src_addr`` not aligned to four entries (S2)
