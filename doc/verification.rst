@@ -910,7 +910,7 @@ job of its case wrote, so a merge can run over a formed run table.
      - Run formation of 3 tiles and 1,234 entries, then a merge of the run table it wrote
      - The merge output is the stable sort of the whole input
    * - ``rf_fill_stops``
-     - A job of 2 tiles and 300 entries preempted at the AR of an input burst of tile 0, and a job of 1 tile and 900 entries whose tile-0 input burst answers ``SLVERR`` three times, each resumed
+     - A job of 2 tiles and 300 entries preempted at the AR of an input burst of tile 0, its resume preempted the same way and resumed again, and a job of 1 tile and 900 entries whose tile-0 input burst answers ``SLVERR`` three times, then resumed
      - Checkpoints with no tile done, then good with the uninterrupted output
    * - ``rf_preempt_resumed``
      - 3 tiles and 500 entries preempted 3,000 entries into tile 1, a resume preempted at the AR of a count line of its checkpoint, a second resume preempted 3,000 entries into tile 2, then its resume

@@ -409,7 +409,12 @@ def case_rf_fill_stops(name):
                              cols)
     case.checks.append("stop preempt ar %012x" % burst_of(first, 2000))
     case.stop_job(first, "preempt", checkpoint_at=0)
-    case.add_resume_of(first)
+
+    # Preempt its resume while the first tile loads again
+    resumed = case.add_resume_of(first)
+    case.checks.append("stop preempt ar %012x" % burst_of(first, 4000))
+    case.stop_job(resumed, "preempt", checkpoint_at=0, original=first)
+    case.add_resume_of(resumed, ckpt_addr=first.ckpt_addr + 0xA_0000)
 
     # Three SLVERRs on an input burst of the first tile
     second = case.add_runform(unsorted_entries(case.rng, TILE_ENTRIES + 900, 2, cols), 2,
@@ -419,8 +424,9 @@ def case_rf_fill_stops(name):
     case.add_resume_of(second)
     case.extra_counters = {"RD_SLVERR": 3, "RD_RETRY": 2}
     case.notes.append("two run formations stopped while the first tile still loads, one by a "
-                      "preempt and one by a third SLVERR. Both checkpoints hold no tile and are "
-                      "compared, and each resume forms every tile")
+                      "preempt and one by a third SLVERR, and the first one's resume preempted "
+                      "the same way. Every checkpoint holds no tile and is compared, and each "
+                      "last resume forms every tile")
     return case
 
 
