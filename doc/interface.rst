@@ -988,8 +988,8 @@ initial fill and the drain.
 The run-formation rate has no window. It is the number of entries carried by
 all output data beats of a job of 32 full tiles, divided by the cycles from
 the handshake of its first output data beat to that of its last, both
-counted. It therefore includes the fill of the first tile and the drain of
-the last.
+counted. The loading and sorting of the first tile come before its first
+output beat and are not counted.
 
 .. list-table::
    :header-rows: 1
