@@ -987,6 +987,12 @@ only. The rate over the whole output, from the first to the last output data
 beat, is reported beside it and has no target, because it includes the
 initial fill and the drain.
 
+The run-formation rate has no window. It is the number of entries carried by
+all output data beats of a job of 32 full tiles, divided by the cycles from
+the handshake of its first output data beat to that of its last, both
+counted. The loading and sorting of the first tile come before its first
+output beat and are not counted.
+
 .. list-table::
    :header-rows: 1
 

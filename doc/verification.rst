@@ -49,8 +49,10 @@ Test plan
      - ``test-read``
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
      - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
-   * - Local mode and tile ends (R2, R8)
-     - ``test-tree-local``, ``test-tree-local-rate``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``, ``test-top-rf-perf-16b``
+   * - Local mode and the end of the last tile (R2)
+     - ``test-tree-local``, ``test-run-former``, ``test-top-runform-1tile``, ``test-top-runform-short-last``, ``test-top-runform-32tiles``, ``test-top-rf_tile_edges``, ``test-top-rf-perf-64b``
+   * - Cost of a tile end (R8)
+     - ``test-tree-local-rate``, ``test-top-rf_tile_ends`` (rate reported without a verdict)
    * - Run formation: input lengths, key types, stability, preempt and resume, faults, two passes
      - ``test-top-rf_*``, ``test-model-runform``
    * - Run-formation stops during the first tile, while a resume loads, and in a resumed job, each checkpoint compared, corrupt tile-boundary checkpoints, ``src_addr`` not aligned to four entries (S2)
@@ -330,7 +332,7 @@ decimal.
    * - ``expect_counter <reg> <value>``
      - Counter value read after the last completion
    * - ``measure_rate <min>``
-     - Output entries per cycle from the first to the last output W handshake
+     - Rate target. A case whose first job is a merge is judged over the steady-state window and also prints the whole-output rate. Any other case is judged over the whole output and also prints the window rate. Both are defined under Performance targets in the interface specification.
    * - ``measure_first_write <max>``
      - Cycles from the doorbell write to the first output AW handshake
    * - ``report_rate``
@@ -677,9 +679,11 @@ each request and report a violation as an error.
      - ``WLAST`` exactly on beat ``AWLEN``
 
 The output statistics count W beats of ``AWID`` 0 bursts at their handshake
-cycle. The rate is the number of those beats times the entries per beat of
-the first descriptor, divided by the cycles from the first to the last of
-them, so a short final beat counts as full.
+cycle. A rate counts those beats times the entries per beat of the first
+descriptor, so a short final beat counts as full. The whole-output rate
+divides this by the cycles from the first to the last of them, both counted.
+The window rate takes beats ``n / 10 + 1`` to ``n - 1 - n / 10`` over the
+cycles between the handshakes of beats ``n / 10`` and ``n - 1 - n / 10``.
 
 Protocol checkers
 ~~~~~~~~~~~~~~~~~
@@ -953,7 +957,7 @@ job of its case wrote, so a merge can run over a formed run table.
      - Run formation of 3 tiles and 1,234 entries, then a merge of the run table it wrote
      - The merge output is the stable sort of the whole input
    * - ``rf_fill_stops``
-     - A job of 2 tiles and 300 entries preempted at the AR of an input burst of tile 0, and a job of 1 tile and 900 entries whose tile-0 input burst answers ``SLVERR`` three times, each resumed
+     - A job of 2 tiles and 300 entries preempted at the AR of an input burst of tile 0, its resume preempted the same way and resumed again, and a job of 1 tile and 900 entries whose tile-0 input burst answers ``SLVERR`` three times, then resumed
      - Checkpoints with no tile done, then good with the uninterrupted output
    * - ``rf_preempt_resumed``
      - 3 tiles and 500 entries preempted 3,000 entries into tile 1, a resume preempted at the AR of a count line of its checkpoint, a second resume preempted 3,000 entries into tile 2, then its resume
@@ -1016,10 +1020,11 @@ about nine entries per read latency. The cycle watchdog of a case allows one
 read latency for every four entries of each run of a merge job beyond the
 eight that are staged first.
 
-The 0.85 target is judged from the first to the last output W beat, as for
-every ``measure_rate``. That window leaves out the fetch and sort of the
-first tile, so each rate case also prints ``<case>_rate_from_doorbell``,
-taken from the doorbell to the last output beat, without a verdict.
+The 0.85 target is judged from the first to the last output W beat, as the
+interface specification defines the run-formation rate. That span leaves out
+the fetch and sort of the first tile, so each rate case also prints
+``<case>_rate_from_doorbell``, taken from the doorbell to the last output
+beat, without a verdict.
 
 The 0.85 target does not tell a correct tile end from one that costs a
 compare slot, because the review puts that fault at about 0.867 entries per
