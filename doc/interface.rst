@@ -1014,6 +1014,10 @@ asserts them and the formal build proves them at its depth.
      - 1
    * - Refill round trip in cells 1 to 7: a request that cell k+1 admits in cycle t gives an entry that cell k can read in cycle t + 4 (t + 7 when cell k+1 is the leaf cell)
      - 4 cycles
+   * - Refill round trip in cells 8 to 11 of the product build, whose store or cell below keeps its tables in register files: cell 8 reads in cycle t + 5, cells 9 and 10 in cycle t + 4 and cell 11 (fed by the leaf) in cycle t + 6
+     - 4 to 6 cycles
+   * - Refill of a shallow FIFO fed by the leaf, from the request reaching the cell that owns the FIFO to the entry it can read, which sets the stall predictor window to 9 cycles
+     - 10 cycles
    * - Root output latency: a root request in cycle t, with both root heads present and no retry pending, gives its entry at the tree output in cycle t + 3
      - 3 cycles
 

@@ -437,6 +437,9 @@ reaches every level by hierarchical name. It asserts:
 * a retry taken only for a channel marked queued, and a deferred channel requeued only when both of its inputs (at the root in run formation, the input it drains) hold a head, are finished or exhausted, or take a push in that cycle,
 * the serve and refill timing above,
 * no request deferral in a shallow cell while the tree is settled,
+* every store and cell table value used in stage C2 and in a wake equal to a
+  flop mirror that the checker keeps from the table writes, which checks the
+  register-file reads and their bypass,
 * the root output latency above.
 
 The tree is settled when every leaf run holds two keys or is finished,
@@ -448,9 +451,13 @@ below the boundary.
 The random tests (``test-tree-basic``, ``test-tree-l8``, ``test-tree-l12``)
 also count two leaf table hazards and fail if either never occurs: a pop and
 an arrival on one run in the same cycle, and an item read 1, 2 and 3 cycles
-after a write to its word. The abort tests start a job right after a flush
-in mid-fill, while the tables still hold the stopped job's state until the
-sweep clears them.
+after a write to its word. At ``LEVELS`` 12 they also count, for the store
+and cell of level 11, a pop and a push on one store channel in the same cycle
+and store and decision reads 0 to 3 cycles after a write to their word, and
+fail if any count is zero. The abort tests (at ``LEVELS`` 3, 8 and 12) stop a
+job in mid-fill, flush it and start the next job as soon as ``tree_idle``
+rises, while the tables still hold the stopped job's state until the sweep
+clears them.
 
 Table fault injection
 ---------------------
@@ -484,6 +491,42 @@ edge. The wrapper path is the same in the layout build, because the port
 belongs to ``ibs_ram_1r1w`` whether or not a macro sits behind it.
 ``test-tree-table`` flips five of these reads, one per job, and expects the job to end
 with ``TREE_TABLE`` for the run whose half was flipped.
+
+The register-file tables of the store and cell tables are reached the same
+way. Every ``ibs_tree_table`` holds one ``ibs_ram_1r1w`` per read port under
+``g_copy[p].u_ram``, where ``p`` is 0 for the item port (0 for the decision
+port of a cell), 1 for the live port (1 for the wake port of a cell) and 2
+for the push port of a store. The top bit of a word is its parity bit. One
+path per table in the product build is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Path below ``ibs_top``
+     - Read used
+   * - Store pop, cell 11
+     - ``u_tree.g_level[11].g_store.u_store.g_ram.u_pop.g_copy[0].u_ram.rdata``
+     - The cycle after ``rd_valid`` of cell 11
+   * - Store push, cell 11
+     - ``u_tree.g_level[11].g_store.u_store.g_ram.u_push.g_copy[1].u_ram.rdata``
+     - Every cycle of a job
+   * - Cell decision, cell 12
+     - ``u_tree.g_level[12].u_cell.u_table.g_ram.u_cell.g_copy[0].u_ram.rdata``
+     - Every cycle of a job
+   * - Cell wake, cell 12
+     - ``u_tree.g_level[12].u_cell.u_table.g_ram.u_woken.g_copy[1].u_ram.rdata``
+     - The cycle of ``wake_valid`` of cell 12
+   * - Cell dequeue, cell 11
+     - ``u_tree.g_level[11].u_cell.u_table.g_ram.u_taken.g_copy[0].u_ram.rdata``
+     - Every cycle of a job
+
+A flip in a port read every cycle is reported for the channel in stage C2 of
+that cell (``c2.chan``) in the cycle of the flip, and a flip in the wake port
+for ``wake_chan``. At ``LEVELS`` 12 ``test-tree-table`` flips the parity bit
+of each of these five reads in a job of its own and expects ``TREE_TABLE``
+with that channel and level. It flips the parity bit rather than a field, so
+that the checker's mirror of the table stays valid until the job ends.
 
 ``make formal-tree`` runs four SymbiYosys proofs on ``LEVELS`` = 3,
 ``DEEP_LEVELS`` = 1 and ``KEY_W`` = 4 through the wrapper

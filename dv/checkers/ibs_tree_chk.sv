@@ -392,16 +392,31 @@ module ibs_tree_chk #(
       assert property (@(posedge clk) disable iff (off)
           g_level[k].g_store.u_store.push_store |-> !fin_m[push_idx]);
 
-      // Count a push for the next read, which makes the refill round trip four cycles
-      // (read, compare, decide and push in the cell below, then visible here)
-      logic [IN_W-1:0] last_idx;
-      logic [3:0] last_count;
-      logic last_push;
-      always_ff @(posedge clk) begin
-        last_idx <= push_idx;
-        last_count <= 4'(count_m[push_idx]);
-        last_push <= g_level[k].g_store.u_store.push_store
-            && !(g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx);
+      // Give the bank read every push up to its table read, which sets the refill round trip.
+      // A register-file store reads its tables a cycle ahead and sees the push of that cycle
+      // but not the pop, which the cell counts as pending.
+      localparam bit TABLE_RAM = NIN > 256;
+      logic [1:0][3:0] item_count;
+      logic [IN_W-1:0] item_idx_a;
+      logic item_read;
+
+      if (TABLE_RAM) begin : g_ram_read
+        logic [1:0] pop_then;
+        always_ff @(posedge clk) begin
+          pop_then[0] <= g_level[k].g_store.u_store.pop_valid
+              && pop_idx == {g_level[k].g_store.u_store.rd_chan, 1'b0};
+          pop_then[1] <= g_level[k].g_store.u_store.pop_valid
+              && pop_idx == {g_level[k].g_store.u_store.rd_chan, 1'b1};
+        end
+        assign item_read  = g_level[k].g_store.u_store.bank_re;
+        assign item_idx_a = {g_level[k].g_store.u_store.bank_chan, 1'b0};
+        assign item_count[0] = count_m[item_idx_a] + 4'(pop_then[0]);
+        assign item_count[1] = count_m[item_idx_a|IN_W'(1)] + 4'(pop_then[1]);
+      end else begin : g_flop_read
+        assign item_read  = g_level[k].g_store.u_store.bank_re;
+        assign item_idx_a = {g_level[k].g_store.u_store.bank_chan, 1'b0};
+        assign item_count[0] = count_m[item_idx_a];
+        assign item_count[1] = count_m[item_idx_a|IN_W'(1)];
       end
 
       // Requeue a deferred channel only when both of its inputs can go
@@ -427,7 +442,8 @@ module ibs_tree_chk #(
 
       a_refill_visible :
       assert property (@(posedge clk) disable iff (off)
-          last_push |-> 4'(count_m[last_idx]) == last_count + 1'b1);
+          item_read |-> 4'(g_level[k].g_store.u_store.bank_count[0]) == item_count[0]
+          && 4'(g_level[k].g_store.u_store.bank_count[1]) == item_count[1]);
     end else begin : g_leaf
       // Pop only visible keys, at the run's read position
       a_leaf_underflow :
