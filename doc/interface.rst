@@ -1003,7 +1003,9 @@ Tree timing
 -----------
 
 These figures are internal to the merge tree. The tree's bound checker
-asserts them and the formal build proves them at its depth.
+asserts them and the formal build proves them at its depth. The formal build
+has no register-file tables, so the rows for cells 8 to 11 are checked in
+simulation only.
 
 .. list-table::
    :header-rows: 1

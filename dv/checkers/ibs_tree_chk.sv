@@ -408,12 +408,12 @@ module ibs_tree_chk #(
           pop_then[1] <= g_level[k].g_store.u_store.pop_valid
               && pop_idx == {g_level[k].g_store.u_store.rd_chan, 1'b1};
         end
-        assign item_read  = g_level[k].g_store.u_store.bank_re;
+        assign item_read = g_level[k].g_store.u_store.bank_re;
         assign item_idx_a = {g_level[k].g_store.u_store.bank_chan, 1'b0};
         assign item_count[0] = count_m[item_idx_a] + 4'(pop_then[0]);
         assign item_count[1] = count_m[item_idx_a|IN_W'(1)] + 4'(pop_then[1]);
       end else begin : g_flop_read
-        assign item_read  = g_level[k].g_store.u_store.bank_re;
+        assign item_read = g_level[k].g_store.u_store.bank_re;
         assign item_idx_a = {g_level[k].g_store.u_store.bank_chan, 1'b0};
         assign item_count[0] = count_m[item_idx_a];
         assign item_count[1] = count_m[item_idx_a|IN_W'(1)];

@@ -351,10 +351,10 @@ module ibs_tree_leaf_table #(
   end
 
   assign wake_valid = arrive_valid_q;
-  assign wake_chan  = arrive_run_q[LEVELS-1:1];
+  assign wake_chan = arrive_run_q[LEVELS-1:1];
   assign wake_next_chan = avail_run[LEVELS-1:1];
-  assign wake_a_ok  = side_ready[0];
-  assign wake_b_ok  = side_ready[1];
+  assign wake_a_ok = side_ready[0];
+  assign wake_b_ok = side_ready[1];
 
   // Write ports, the sweep first
   always_comb begin

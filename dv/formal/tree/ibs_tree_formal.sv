@@ -382,10 +382,10 @@ module ibs_tree_formal #(
     always @(posedge clk) begin
       if (!f_first) begin
         for (int unsigned i = 0; i < 2 ** ((k > 1 ? k - 1 : 1) + 1); i++) begin
-          assert (4'(u_tree.g_level[k].g_store.u_store.count[i]) <= 4'(DEPTH));
+          assert (4'(u_tree.g_level[k].g_store.u_store.g_flop.count[i]) <= 4'(DEPTH));
         end
         if (u_tree.g_level[k].g_store.u_store.pop_valid) begin
-          assert (u_tree.g_level[k].g_store.u_store.count[
+          assert (u_tree.g_level[k].g_store.u_store.g_flop.count[
               u_tree.g_level[k].g_store.u_store.pop_idx] != '0);
         end
       end
@@ -411,11 +411,12 @@ module ibs_tree_formal #(
   logic f_root_ready;
   logic [ROOT_LAT-1:0] f_lat;
 
-  assign f_root_ready = (u_tree.g_level[1].g_store.u_store.count[0] != '0
-      || u_tree.g_level[1].g_store.u_store.fin[0])
-      && (u_tree.g_level[1].g_store.u_store.count[1] != '0
-      || u_tree.g_level[1].g_store.u_store.fin[1])
-      && u_tree.g_level[1].u_cell.owed[0] == '0 && u_tree.g_level[1].u_cell.rq_empty
+  assign f_root_ready = (u_tree.g_level[1].g_store.u_store.g_flop.count[0] != '0
+      || u_tree.g_level[1].g_store.u_store.g_flop.fin[0])
+      && (u_tree.g_level[1].g_store.u_store.g_flop.count[1] != '0
+      || u_tree.g_level[1].g_store.u_store.g_flop.fin[1])
+      && u_tree.g_level[1].u_cell.u_table.g_flop.owed_q[0] == '0
+      && u_tree.g_level[1].u_cell.rq_empty
       && u_tree.g_level[1].u_cell.wq_empty && !u_tree.g_level[1].u_cell.sweeping
       && u_tree.g_level[1].u_cell.credits != '0;
 

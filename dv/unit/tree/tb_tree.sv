@@ -494,7 +494,7 @@ module tb_tree #(
 
     // Age 0 is a write in the cycle of the read, which only the bypass can deliver
     int store_write[HAZARD_AGE+1];
-    int cell_write[HAZARD_AGE+1];
+    int cell_write [HAZARD_AGE+1];
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -513,12 +513,10 @@ module tb_tree #(
         store_write[0] = -1;
         cell_write[0]  = -1;
         if (`TB_STORE.pop_valid) store_write[0] = int'(`TB_STORE.pop_idx[STORE_LEVEL-1:1]);
-        else if (`TB_STORE.push_valid)
-          store_write[0] = int'(`TB_STORE.push_idx[STORE_LEVEL-1:1]);
+        else if (`TB_STORE.push_valid) store_write[0] = int'(`TB_STORE.push_idx[STORE_LEVEL-1:1]);
         if (`TB_CELL.c2.valid) cell_write[0] = int'(`TB_CELL.c2.chan);
         for (int age = 0; age <= HAZARD_AGE; age++) begin
-          if (`TB_STORE.rd_valid && store_write[age] == int'(`TB_STORE.rd_chan))
-            store_after[age]++;
+          if (`TB_STORE.rd_valid && store_write[age] == int'(`TB_STORE.rd_chan)) store_after[age]++;
           if (`TB_CELL.c1.valid && cell_write[age] == int'(`TB_CELL.c1.chan)) cell_after[age]++;
         end
       end
@@ -556,8 +554,7 @@ module tb_tree #(
                cell_after[1], cell_after[2], cell_after[3]);
       if (store_pop_push == 0) error("no pop and push on one store channel in the same cycle");
       for (int age = 0; age <= HAZARD_AGE; age++) begin
-        if (store_after[age] == 0)
-          error($sformatf("no store read %0d cycles after a write", age));
+        if (store_after[age] == 0) error($sformatf("no store read %0d cycles after a write", age));
         if (cell_after[age] == 0)
           error($sformatf("no decision read %0d cycles after a write", age));
       end
