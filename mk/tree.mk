@@ -25,3 +25,21 @@ formal-tree:
 	  timeout 600 $(SBY) -f -d $(BUILD)/tree/formal/$$p dv/formal/tree/tree_$$p.sby || exit 1; \
 	done
 	@echo "formal-tree: all proofs passed"
+
+# Equivalence proofs of surviving tree mutants
+TREE_PROOF_ROWS := tree-cell-table-loop:M48:ibs_tree_cell_table tree-store-loop:M50:ibs_tree_store
+TREE_PROOF_TARGETS := $(foreach p,$(TREE_PROOF_ROWS),prove-$(word 1,$(subst :, ,$(p))))
+
+.PHONY: $(TREE_PROOF_TARGETS)
+
+$(TREE_PROOF_TARGETS): prove-%:
+	@set -- $(subst :, ,$(filter $*:%,$(TREE_PROOF_ROWS))); \
+	  name=$$(echo $$1 | tr - _); dir=build/equiv/$$name; \
+	  echo "== yosys equiv, row $$2 in $$3"; \
+	  rm -rf $$dir && mkdir -p $$dir; \
+	  $(PYTHON) scripts/mutants.py apply $$2 $$dir/$$3.sv \
+	    || { echo "FAIL prove-$*: row $$2 does not apply"; exit 1; }; \
+	  yosys -q -l $$dir/yosys.log dv/mutants/$$name.ys > /dev/null 2>&1 \
+	    && grep -q "Equivalence successfully proven" $$dir/yosys.log \
+	    && echo "PASS prove-$*" \
+	    || { tail -5 $$dir/yosys.log; echo "FAIL prove-$*"; exit 1; }
