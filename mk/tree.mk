@@ -27,7 +27,8 @@ formal-tree:
 	@echo "formal-tree: all proofs passed"
 
 # Equivalence proofs of surviving tree mutants
-TREE_PROOF_ROWS := tree-cell-table-loop:M48:ibs_tree_cell_table tree-store-loop:M50:ibs_tree_store
+TREE_PROOF_ROWS := tree-cell-table-loop:M48:ibs_tree_cell_table tree-store-loop:M50:ibs_tree_store \
+  tree-table-forward-reset:M46:ibs_tree_table
 TREE_PROOF_TARGETS := $(foreach p,$(TREE_PROOF_ROWS),prove-$(word 1,$(subst :, ,$(p))))
 
 .PHONY: $(TREE_PROOF_TARGETS)
