@@ -1003,9 +1003,10 @@ Tree timing
 -----------
 
 These figures are internal to the merge tree. The tree's bound checker
-asserts them and the formal build proves them at its depth. The formal build
-has no register-file tables, so the rows for cells 8 to 11 are checked in
-simulation only.
+asserts them and the formal build proves them at its depth. The
+register-file tables of the product build add no cycle to them. The formal
+build has no register-file tables, so that case is checked in simulation
+only.
 
 .. list-table::
    :header-rows: 1
@@ -1016,10 +1017,6 @@ simulation only.
      - 1
    * - Refill round trip in cells 1 to 7: a request that cell k+1 admits in cycle t gives an entry that cell k can read in cycle t + 4 (t + 7 when cell k+1 is the leaf cell)
      - 4 cycles
-   * - Refill round trip in cells 8 to 11 of the product build, whose store or cell below keeps its tables in register files: cell 8 reads in cycle t + 5, cells 9 and 10 in cycle t + 4 and cell 11 (fed by the leaf) in cycle t + 6
-     - 4 to 6 cycles
-   * - Refill of a shallow FIFO fed by the leaf, from the request reaching the cell that owns the FIFO to the entry it can read, which sets the stall predictor window to 9 cycles
-     - 10 cycles
    * - Root output latency: a root request in cycle t, with both root heads present and no retry pending, gives its entry at the tree output in cycle t + 3
      - 3 cycles
 

@@ -96,10 +96,10 @@ every cycle the cell admits one item, in this priority:
      - Internal cell
      - Leaf
    * - R
-     - Pointer lookup, bank reads issued (register-file store: table read issued)
+     - Pointer lookup and bank reads issued (register-file store: table and bank reads issued together)
      - Run table read issued
    * - T
-     - Register-file store only: bank reads issued from the table words
+     - (none)
      - Read positions formed from the table words, ``keys.rd_*`` issued
    * - wait
      - (none)
@@ -115,7 +115,7 @@ every cycle the cell admits one item, in this priority:
      - Push, ``keys.pop`` and ``pop``, all registered
 
 The read in stage R does not see the pops of the two items still in C1 and
-C2 (three with a register-file store, five at the leaf). Stage C2 counts those pops on the same channel and
+C2 (five at the leaf). Stage C2 counts those pops on the same channel and
 selects the pair that is one or two pops ahead (A1:B0, A0:B1, A2:B0, A1:B1 or
 A0:B2), so back-to-back requests to one channel need no stall. If the head
 that the count points at was not visible to the read, the item cannot be
@@ -207,11 +207,19 @@ Store and cell tables
 A register-file table is an ``ibs_tree_table``. It keeps one
 ``ibs_ram_1r1w`` copy per read port, and its single write port writes every
 copy. Each word carries an even parity bit over its fields. A read is issued
-one cycle before its data are used, and a read that is issued in the cycle
-of a write to the same word takes the written word from a register of the
-write port, so every read sees every earlier write. A field that two paths
-change is split into words that each path owns, and the value is formed
-after the read.
+one cycle before its data are used. On the live, push and wake ports a read
+that is issued in the cycle of a write to the same word takes the written
+word from a register of the write port, so it sees every earlier write. A
+field that two paths change is split into words that each path owns, and
+the value is formed after the read.
+
+A register-file store must have depth 2 with two entries read ahead, which
+gives one slot per bank word. The bank address is then the channel alone, so
+the banks are read in stage R beside the tables, and the head rotation and
+the counts are formed in C1 from the table words. The item read takes no
+bypass, so it sees the same pushes as the banks, and the pops still in
+flight are counted by the cell as with flop tables. A register-file store
+therefore adds no cycle to the cell pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +259,7 @@ The read ports are:
      - Store
      - Cell
    * - Item
-     - Stage R, for the channel admitted. The pop table takes no bypass, because the cell counts its own pops in flight.
+     - Stage R, for the channel admitted, without bypass
      - (none)
    * - Live
      - Stage C1, for the channel entering C2
@@ -323,13 +331,11 @@ counts in ``evt.pred_hold``.
 The window is 9 cycles when a shallow cell feeds another shallow cell and 5
 cycles when only the leaf is below. The refill of a shallow FIFO fed by the
 leaf becomes readable 10 cycles after the request reached the cell that owns
-the FIFO. With a flop store that is 3 cycles to the leaf, 6 in the leaf and 1
-to count the push. With a register-file store (cell 11 in the product build)
-it is 4 cycles to the leaf and 6 in the leaf, and the item read takes the
-push in its own cycle. Below the boundary every request is admitted as it
-arrives, so two requests keep their spacing on the way down and can reach the
-same leaf channel, which makes the 10 cycles binding at the boundary. A
-shallow FIFO fed by a shallow cell needs 8. With only the leaf below, the window covers the five leaf pops that a
+the FIFO (3 cycles to the leaf, 6 in the leaf, 1 to count the push). Below the
+boundary every request is admitted as it arrives, so two requests keep their
+spacing on the way down and can reach the same leaf channel, which makes the
+10 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
+only 7. These figures are the same with register-file stores. With only the leaf below, the window covers the five leaf pops that a
 leaf read cannot see.
 
 Rate of one deep channel
@@ -404,15 +410,13 @@ Timing figures
    * - Items admitted per cycle by each cell, for any sequence of channels
      - 1
    * - Request in stage R to push in the cell above, internal cell
-     - 3 cycles (4 with a register-file store)
+     - 3 cycles
    * - Request in stage R to push in the cell above, leaf
      - 6 cycles
    * - Refill round trip in cells 1 to ``DEEP_LEVELS``: an entry pushed for a request that cell k+1 admits in cycle t is readable by cell k in cycle t + 4
      - 4 cycles
    * - Same for a cell whose child is the leaf (cell 7 in the layout build)
      - 7 cycles
-   * - Same in the product build for cell 8 (5 cycles), cells 9 and 10 (4 cycles) and cell 11 (6 cycles)
-     - 4 to 6 cycles
    * - Root output latency: an ``out.req`` in cycle t, with both root heads present and no retry pending at the root, gives ``out.valid`` in cycle t + 3
      - 3 cycles
 

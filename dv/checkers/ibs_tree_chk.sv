@@ -172,7 +172,7 @@ module ibs_tree_chk #(
     localparam bit ROOT = k == 1;
     localparam bit LEAF = k == LEVELS;
     localparam bit SHALLOW = k > DEEP_LEVELS;
-    localparam int unsigned SRC_LAT = LEAF ? KEYSLOT_RD_LAT + 2 : 2 ** k > 256 ? 2 : 1;
+    localparam int unsigned SRC_LAT = LEAF ? KEYSLOT_RD_LAT + 2 : 1;
     localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? 8 : 2;
     localparam int unsigned DEPTH = k <= DEEP_LEVELS ? 8 : 2;
     localparam int unsigned NCH = 2 ** (k > 1 ? k - 1 : 1);
@@ -392,31 +392,25 @@ module ibs_tree_chk #(
       assert property (@(posedge clk) disable iff (off)
           g_level[k].g_store.u_store.push_store |-> !fin_m[push_idx]);
 
-      // Give the bank read every push up to its table read, which sets the refill round trip.
-      // A register-file store reads its tables a cycle ahead and sees the push of that cycle
-      // but not the pop, which the cell counts as pending.
+      // Give the bank read every push and pop up to the cycle before, which sets the refill
+      // round trip. A register-file store forms the count a cycle after the read.
       localparam bit TABLE_RAM = NIN > 256;
       logic [1:0][3:0] item_count;
-      logic [IN_W-1:0] item_idx_a;
       logic item_read;
+      logic [IN_W-1:0] read_idx_a;
+
+      assign read_idx_a = {g_level[k].g_store.u_store.bank_chan, 1'b0};
 
       if (TABLE_RAM) begin : g_ram_read
-        logic [1:0] pop_then;
         always_ff @(posedge clk) begin
-          pop_then[0] <= g_level[k].g_store.u_store.pop_valid
-              && pop_idx == {g_level[k].g_store.u_store.rd_chan, 1'b0};
-          pop_then[1] <= g_level[k].g_store.u_store.pop_valid
-              && pop_idx == {g_level[k].g_store.u_store.rd_chan, 1'b1};
+          item_read <= g_level[k].g_store.u_store.bank_re;
+          item_count[0] <= count_m[read_idx_a];
+          item_count[1] <= count_m[read_idx_a|IN_W'(1)];
         end
-        assign item_read = g_level[k].g_store.u_store.bank_re;
-        assign item_idx_a = {g_level[k].g_store.u_store.bank_chan, 1'b0};
-        assign item_count[0] = count_m[item_idx_a] + 4'(pop_then[0]);
-        assign item_count[1] = count_m[item_idx_a|IN_W'(1)] + 4'(pop_then[1]);
       end else begin : g_flop_read
         assign item_read = g_level[k].g_store.u_store.bank_re;
-        assign item_idx_a = {g_level[k].g_store.u_store.bank_chan, 1'b0};
-        assign item_count[0] = count_m[item_idx_a];
-        assign item_count[1] = count_m[item_idx_a|IN_W'(1)];
+        assign item_count[0] = count_m[read_idx_a];
+        assign item_count[1] = count_m[read_idx_a|IN_W'(1)];
       end
 
       // Requeue a deferred channel only when both of its inputs can go

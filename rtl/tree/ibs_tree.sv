@@ -109,7 +109,6 @@ module ibs_tree #(
     localparam int unsigned LOOK_W = $clog2(LOOK + 1);
     localparam int unsigned CH_W = k > 1 ? k - 1 : 1;
     localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? DEEP_DEPTH : SHALLOW_DEPTH;
-    localparam bit STORE_RAM = !LEAF && 2 ** k > TABLE_MAX;
 
     logic                         rd_valid;
     logic [  CH_W-1:0]            rd_chan;
@@ -148,7 +147,7 @@ module ibs_tree #(
         .LEVEL    (k),
         .KEY_W    (KEY_W),
         .LOOK     (LOOK),
-        .SRC_LAT  (LEAF ? LEAF_LAT : STORE_RAM ? 2 : 1),
+        .SRC_LAT  (LEAF ? LEAF_LAT : 1),
         .OWED_INIT(ROOT ? 0 : OWED_INIT),
         .OWED_W   (ROOT ? 16 : 4),
         .REQ_DEPTH(REQ_DEPTH),

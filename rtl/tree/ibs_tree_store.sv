@@ -74,8 +74,7 @@ module ibs_tree_store #(
   logic [PTR_W-1:0] wr_slot;
   logic push_store;
 
-  logic [NB_W-1:0] rot_a_q;
-  logic [NB_W-1:0] rot_b_q;
+  logic [1:0][NB_W-1:0] snap_rot;
   logic [ENT_W-1:0] bank_rd[2][NB];
 
   assign push_store = push_valid && !push_ent[FIN_BIT];
@@ -116,26 +115,15 @@ module ibs_tree_store #(
     end
   end
 
-  // Snapshot counts and rotation
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snap_cnt_a <= '0;
-      snap_cnt_b <= '0;
-      rot_a_q <= '0;
-      rot_b_q <= '0;
-    end else begin
-      snap_cnt_a <= bank_count[0] > CNT_W'(LOOK) ? LOOK_W'(LOOK) : LOOK_W'(bank_count[0]);
-      snap_cnt_b <= bank_count[1] > CNT_W'(LOOK) ? LOOK_W'(LOOK) : LOOK_W'(bank_count[1]);
-      rot_a_q <= NB_W'(bank_base[0]);
-      rot_b_q <= NB_W'(bank_base[1]);
-    end
-  end
+  function automatic logic [LOOK_W-1:0] visible(logic [CNT_W-1:0] count);
+    return count > CNT_W'(LOOK) ? LOOK_W'(LOOK) : LOOK_W'(count);
+  endfunction
 
   // Order bank data from the head
   always_comb begin
     for (int unsigned o = 0; o < LOOK; o++) begin
-      snap_a[o] = bank_rd[0][NB_W'(rot_a_q+NB_W'(o))];
-      snap_b[o] = bank_rd[1][NB_W'(rot_b_q+NB_W'(o))];
+      snap_a[o] = bank_rd[0][NB_W'(snap_rot[0]+NB_W'(o))];
+      snap_b[o] = bank_rd[1][NB_W'(snap_rot[1]+NB_W'(o))];
     end
   end
 
@@ -155,6 +143,24 @@ module ibs_tree_store #(
     assign bank_count[0] = count[{rd_chan, 1'b0}];
     assign bank_count[1] = count[{rd_chan, 1'b1}];
     assign wr_slot = PTR_W'(rd_ptr[push_idx] + PTR_W'(count[push_idx]));
+
+    // Snapshot counts and rotation
+    logic [1:0][NB_W-1:0] rot_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        snap_cnt_a <= '0;
+        snap_cnt_b <= '0;
+        rot_q <= '0;
+      end else begin
+        snap_cnt_a <= visible(bank_count[0]);
+        snap_cnt_b <= visible(bank_count[1]);
+        rot_q[0]   <= NB_W'(bank_base[0]);
+        rot_q[1]   <= NB_W'(bank_base[1]);
+      end
+    end
+
+    assign snap_rot = rot_q;
 
     // Live state
     assign q_a_some = count[{q_chan, 1'b0}] != '0;
@@ -233,7 +239,8 @@ module ibs_tree_store #(
     assign port_re[PORT_PUSH] = 1'b1;
     assign port_raddr[PORT_PUSH] = push_next_idx[IN_W-1:1];
 
-    // The cell counts its own pops still in flight, so the item read takes no pop bypass
+    // The item read takes no bypass, because the banks it runs beside see only earlier
+    // pushes and the cell counts its own pops still in flight
     ibs_tree_table #(
         .WIDTH  ($bits(pop_word_t)),
         .DEPTH  (NCH),
@@ -257,7 +264,7 @@ module ibs_tree_store #(
         .WIDTH  ($bits(push_word_t)),
         .DEPTH  (NCH),
         .PORTS  (PORTS),
-        .FORWARD(3'b111)
+        .FORWARD(3'b110)
     ) u_push (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -282,29 +289,36 @@ module ibs_tree_store #(
       return pushed[side] - popped[side];
     endfunction
 
-    // Item stage, one cycle ahead of the banks
-    logic item_valid;
+    // With one slot per bank word the bank address is the channel alone, so the banks are read
+    // beside the tables and only the head rotation waits for the table word
+    if (WPB != 1) begin : g_deep
+      $error("a register-file store needs depth 2 and two entries read ahead");
+    end
+
+    // Item stage
     logic [CH_W-1:0] item_chan;
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
-        item_valid <= 1'b0;
-        item_chan  <= '0;
+        item_chan <= '0;
       end else begin
-        item_valid <= rd_valid;
-        item_chan  <= rd_chan;
+        item_chan <= rd_chan;
       end
     end
 
-    assign bank_re   = item_valid;
-    assign bank_chan = item_chan;
+    assign bank_re   = rd_valid;
+    assign bank_chan = rd_chan;
+    assign bank_base = '0;
 
     always_comb begin
       for (int unsigned s = 0; s < 2; s++) begin
-        bank_base[s]  = PTR_W'(pop_rdata[PORT_ITEM].ptr[s]);
         bank_count[s] = held(push_rdata[PORT_ITEM].ptr, pop_rdata[PORT_ITEM].ptr, 1'(s));
+        snap_rot[s]   = NB_W'(pop_rdata[PORT_ITEM].ptr[s]);
       end
     end
+
+    assign snap_cnt_a = visible(bank_count[0]);
+    assign snap_cnt_b = visible(bank_count[1]);
 
     // Live stage
     pop_word_t  live_pop;
