@@ -1011,7 +1011,10 @@ Tree timing
 -----------
 
 These figures are internal to the merge tree. The tree's bound checker
-asserts them and the formal build proves them at its depth.
+asserts them and the formal build proves them at its depth. The
+register-file tables of the product build add no cycle to them. The formal
+build has no register-file tables, so that case is checked in simulation
+only.
 
 .. list-table::
    :header-rows: 1
