@@ -502,6 +502,8 @@ control response against memory, its tag and the request order.
      - Strays counted, control read good at the reset ``TIMEOUT``, next job correct
    * - Single and double flips in the fetch state
      - Corrected and counted, or ``ERR_STATE_ECC`` with the run
+   * - Double flip planted right after the load of a resumed run with a seed-only read
+     - ``ERR_STATE_ECC`` with the run and offset 0, counted
    * - Run table, 256 control reads of 4 beats, 500-cycle latency
      - At most 10,000 cycles
    * - Beat rate, 1,024 runs of 64-byte entries, 500-cycle latency, oldest ready burst first and random per-beat interleaving

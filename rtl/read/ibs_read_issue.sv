@@ -90,7 +90,9 @@ module ibs_read_issue
   logic normal_bad;
 
   logic [12:0] first_done;
+  logic [12:0] first_done_next;
   logic [12:0] second_run;
+  logic [12:0] second_run_next;
   logic second_ready;
 
   logic cand_valid;
@@ -247,11 +249,9 @@ module ibs_read_issue
       .drained(normal_drained)
   );
 
-  assign normal_bad   = ^normal_head;
+  assign normal_bad = ^normal_head;
 
   // Pick urgent, then second chunks, then normal refills
-  assign second_ready = first_done == num_runs && second_run < num_runs;
-
   always_comb begin
     cand_valid = 1'b1;
     cand_run   = urgent_head[LEVELS-1:0];
@@ -282,18 +282,31 @@ module ibs_read_issue
       (!stop && !flush && urgent_empty && !second_ready && !normal_empty && normal_bad);
 
   // Count first chunks and walk the second chunks
-  always_ff @(posedge clk) begin
-    if (!rst_n || start || flush) begin
-      first_done <= '0;
-      second_run <= '0;
-    end else if (go) begin
+  always_comb begin
+    first_done_next = first_done;
+    second_run_next = second_run;
+    if (go) begin
       // Count first loads only, so reloads leave the second-chunk walk alone
       if (!urgent_empty && urgent_head[LEVELS] && first_done != num_runs) begin
-        first_done <= first_done + 1'b1;
+        first_done_next = first_done + 1'b1;
       end
       if (urgent_empty && second_ready) begin
-        second_run <= second_run + 1'b1;
+        second_run_next = second_run + 1'b1;
       end
+    end
+  end
+
+  // Compare with num_runs ahead of the register, to keep both compares out of
+  // the path from the queue heads to the fetch-state read address
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      first_done   <= '0;
+      second_run   <= '0;
+      second_ready <= 1'b0;
+    end else begin
+      first_done   <= first_done_next;
+      second_run   <= second_run_next;
+      second_ready <= first_done_next == num_runs && second_run_next < num_runs;
     end
   end
 

@@ -24,8 +24,9 @@ module ibs_read_pick #(
 
   assign free = ~(busy | held_mask);
 
-  // Find the lowest free slot in a tree of 2:1 selects. A priority loop would
-  // map to a chain of COUNT selects, because synthesis runs without ABC.
+  // Find the lowest free slot in a tree of 2:1 selects, one level per index
+  // bit. A priority loop describes a chain of COUNT selects and leaves the
+  // depth to the mapper.
   for (genvar level = 0; level <= INDEX_W; level++) begin : g_level
     localparam int unsigned NODES = COUNT >> level;
 
