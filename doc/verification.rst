@@ -1231,7 +1231,7 @@ binary by hand, pass ``+test=<name>``, ``+seed=<n>`` and, where it applies,
      - 8
      - Single-bit flips in 4% of keys, then one double-bit flip in a refilled chunk, then a clean job
    * - ``test-tree-abort``
-     - 8, 3
+     - 8, 3, 12
      - ``stop`` during the initial fill, after a third of the entries, 5 entries before the end and during leaf starvation, a reset in mid-traffic, each followed by a clean job
    * - ``test-tree-rate``
      - 12
@@ -1243,8 +1243,8 @@ binary by hand, pass ``+test=<name>``, ``+seed=<n>`` and, where it applies,
      - 12
      - Run formation of 8 full tiles with always-ready leaves and root, rate per tile and over tiles 2 to 5 against 0.85
    * - ``test-tree-table``
-     - 8
-     - One bit flipped in a leaf table read (the arrival word on the item port, the pop word on the live port, both words on the arrival port, the chunk word), each job expected to end with ``TREE_TABLE`` for the flipped run, each followed by a clean job
+     - 8, 12
+     - One bit flipped in a leaf table read (the arrival word on the item port, the pop word on the live port, both words on the arrival port, the chunk word), each job expected to end with ``TREE_TABLE`` for the flipped run, each followed by a clean job. At ``LEVELS`` 12 also the parity bit of a store pop, store push, cell decision, cell wake and cell dequeue table read, each expected to end with ``TREE_TABLE`` for the channel and level of the table
 
 Staging model
 ~~~~~~~~~~~~~
