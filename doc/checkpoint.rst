@@ -117,7 +117,9 @@ Budget
 The checkpoint must be written, and the block idle, within 4,096 cycles of the
 last outstanding AXI response. ``CKPT_CYCLES`` holds the time of the last
 stopped job, counted from its last read or write response at the ports before the
-checkpoint to the B response of its completion record.
+checkpoint to the B response of its completion record. A response that never
+comes is replaced by its time-out, so a withheld B or R counts from the cycle in
+which its burst timed out.
 
 .. list-table::
    :header-rows: 1
@@ -186,8 +188,30 @@ A run-formation job checkpoints the last fully committed tile boundary
 (``tiles_done``) with the input and output totals at that boundary. Per-run
 committed counts cannot describe a partly merged tile, because a leaf holds
 sorted keys of a tile rather than a run in memory. A resume forms the tile
-after the boundary again from its start. The header takes ``tiles_done`` from
-``job.seed``, and the run former is to supply the boundary totals.
+after the boundary again from its start.
+
+``ibs_job_runform`` counts a tile as committed once every output burst up to
+its end has an ``OKAY`` response, and it keeps the output and input totals at
+that boundary. The job engine passes them to the manager with ``tiles_done``
+(``tile_out_count``, ``tile_out_sum``, ``tile_in_count``, ``tile_in_sum``),
+and the header takes them in place of the running totals when the job is a
+run formation. The commit queue counts the entries it drains and keeps the
+key of the last entry before each tile boundary (``tile_key``). A line never
+straddles two tiles, so a boundary always falls at the end of a queue word.
+The header's last pair is that key, with the tile index ``tiles_done - 1`` as
+its run. The count tables are still read to pace the beats, but their data is
+replaced. Every committed and arrived count is written as the tile's length
+for tiles below ``tiles_done`` and as 0 above, and an uncorrectable table word
+neither clears flag [0] nor raises ``CKPT_ECC`` in a run-formation job.
+
+A resume loads the image like a merge checkpoint. Instead of walking a run
+table, ``ibs_job_resume`` compares every loaded count with the length of its
+tile (0 at and above ``tiles_done``) as the lines pass, and the check fails
+with ``CKPT_BAD`` when one differs or ``tiles_done`` is beyond the last tile.
+The job then starts as a run formation from ``job.seed``. The run former
+starts at tile ``tiles_done``, the write manager continues the output after
+the boundary, the read scheduler and ``ibs_job_runform`` continue the totals
+from the header, and the run table is written whole at the end.
 
 Verification
 ------------
@@ -218,3 +242,5 @@ written image (header, 4,096 committed and 4,096 arrived counts) with it.
      - One flipped bit in a committed-count word and in two queue words is corrected, two flipped bits in an arrived-count word give ``CKPT_ECC`` with run 192 and flag [0] clear, and two in a queue word give ``CKPT_ECC`` with run 0 and a cleared checkpoint
    * - Reset in mid-write
      - Reset after 100 table beats, then the sweep and a clean checkpoint
+   * - Run formation
+     - Two tiles and part of a third committed, a resumed job with no new tile (the key comes from the seed), a short last tile ending at ``num_entries``, and a cleared run-formation checkpoint: tile counts, ``tiles_done``, totals and the last pair

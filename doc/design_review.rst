@@ -37,7 +37,7 @@ the test or run that covers it, or says that none exists yet.
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical
      - Timed-out IDs are stale. The drain stops waiting, late beats are dropped and counted, and the ID returns on its own ``RLAST``. B responses get the same age check. ``rst_n`` is ARESETn of all three interfaces.
-     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``. The checkpoint part: ``test-top-ckpt_codes_resumed`` (a read that never answers in a resumed job ends it with record and checkpoint, then the next resume is good) and ``test-top-ckpt_slverr_4095`` (budget measured). A B that never answers with the checkpoint budget measured has no test yet.
+     - ``test-top-rd_noresp``, ``test-top-wr_nob``, ``test-read``, ``test-write-mgr``. The checkpoint part: ``test-top-ckpt_codes_resumed`` (a read that never answers in a resumed job ends it with record and checkpoint, then the next resume is good) and ``test-top-ckpt_slverr_4095`` (budget measured). ``test-job`` checks that ``CKPT_CYCLES`` counts from a read or write time-out.
    * - R5
      - Beats 0 to 2 of the last burst of run 4095 are ``OKAY`` and beat 3 is ``SLVERR``. The retry succeeds but the input totals already hold the first attempt, so the good job fails its end check.
      - major
@@ -87,7 +87,7 @@ the test or run that covers it, or says that none exists yet.
      - A preempted run-formation job cannot resume from per-run committed counts, because a leaf holds a tile, not a run in memory.
      - critical
      - A run-formation checkpoint records the last fully committed tile boundary with the totals at that boundary, and a resume forms the next tile again.
-     - None that passes. The run-formation job writes a merge-style checkpoint, not the tile-boundary checkpoint, and run-formation resume is not built, so ``test-top-rf_preempt_mid`` and ``test-top-rf_preempt_boundary`` fail (known issues).
+     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, ``test-top-rf_slverr_x3`` and ``test-top-rf_stage_ecc2`` (stop, tile-boundary checkpoint, resume, output equal to the uninterrupted job), ``test-ckpt`` (tile counts, boundary totals and key in the image) and ``test-job`` (tile counts judged at resume).
    * - S3
      - After a write timeout the late B of the stale burst is credited to a later burst, so a checkpoint or record can be reported before its own B, or every later B is held behind a lost one.
      - critical

@@ -264,7 +264,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``CKPT_INFO``
      - RO
      - 0
-     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. [2] ``LOADING``: a checkpoint is being loaded. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] are cleared by a job start.
+     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. [2] ``LOADING``: a resume job is loading and checking its checkpoint. It is set from the first checkpoint read until the check passes or the job stops. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] clear when the next descriptor fetch starts, so they stay readable while the block is idle.
    * - 0x084
      - ``RF_STATUS``
      - RO
@@ -386,7 +386,7 @@ a write to either half clears both.
      - Checkpoints written
    * - 0x1AC
      - ``CKPT_CYCLES``
-     - Cycles from the last outstanding AXI response of the last stopped job to the end of its completion record's B response (not cleared by a job start)
+     - Cycles from the last outstanding AXI response of the last stopped job to the end of its completion record's B response (not cleared by a job start). A read or write time-out counts as the response of its burst.
    * - 0x1B0
      - ``RF_TILES``
      - Run-formation tiles whose output bursts have all been acknowledged
@@ -939,8 +939,10 @@ A run-formation checkpoint records the last fully committed tile boundary in
 ``tiles_done``, with the input and output totals at that boundary. Tiles below
 ``tiles_done`` have ``committed[t]`` and ``arrived[t]`` equal to their length,
 and later tiles have 0. ``out_count`` and ``in_count`` equal ``tiles_done x
-8,192``, and the last pair is the last entry of tile ``tiles_done - 1``. A
-resume forms the next tile again from its start.
+8,192``, and the last pair is the last entry of tile ``tiles_done - 1``, with
+``last_run`` equal to ``tiles_done - 1``. A resume forms the next tile again
+from its start, and its input, output and run table continue exactly as in the
+uninterrupted job.
 
 The header is checked first, then the run-table entries (``RUN_BAD``), then
 the counts against the run lengths (``CKPT_BAD``). A resume also fails with
@@ -966,10 +968,6 @@ to 0x07F with flag [0] clear, so a resume fails with ``CKPT_BAD``. The record
 keeps the job's first fault and its flag [0] is clear. An uncorrectable
 commit-queue word stops the job with ``CKPT_ECC`` (run 0), and the checkpoint
 is written cleared as after a failed end-of-job check.
-
-Run-formation resume is not in this build. A resume whose checkpoint passes
-its header check and holds a run-formation descriptor copy completes with
-``UNSUPPORTED`` and flag [1].
 
 Performance targets
 -------------------
@@ -999,7 +997,7 @@ initial fill and the drain.
    * - Run formation over 32 tiles
      - at least 0.85 entries per cycle
    * - Fatal error to idle with checkpoint written
-     - at most 4,096 cycles after the last outstanding AXI response
+     - at most 4,096 cycles after the last outstanding AXI response or its time-out
 
 Tree timing
 -----------

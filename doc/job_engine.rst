@@ -103,7 +103,7 @@ three more states before ``job.start``.
    * - ``S_CHECK``, ``S_DECIDE``
      - The descriptor copy is checked and fills ``job.cfg``. ``ckpt_addr`` is that of the resume descriptor.
    * - ``S_VERIFY``
-     - The run table is walked and every run's counts are compared with its length, with no load sent to the read scheduler
+     - The run table is walked and every run's counts are compared with its length, with no load sent to the read scheduler. A run-formation checkpoint has no run table, so ``S_VERIFY`` ends at once and the tile counts judged during the load decide.
 
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
 ``CKPT_INFO.STANDS`` are set when the job ends before ``S_VERIFY`` has passed,
@@ -139,9 +139,9 @@ moves.
    * - resume
      - ``src_addr`` and ``ckpt_addr`` 256-byte aligned and below 2\ :sup:`48`
 
-A run-formation or resume descriptor that passes its checks completes with
-status failed, unit 1 and code ``UNSUPPORTED``, because those job types are
-not part of this build.
+An opcode other than merge, run formation or resume fails the descriptor
+check with ``DESC_BAD``. Every job type is built, so ``UNSUPPORTED`` is kept
+only as a code of the specification.
 
 A run-table entry fails the job with code ``RUN_BAD`` and its run index when
 its base is not aligned to the chunk size (64, 128 or 256 bytes for 16-, 32-
@@ -179,7 +179,9 @@ During the checkpoint the record port carries the checkpoint manager's
 bursts and their ``done`` and ``err`` go to it alone. The records follow.
 ``CKPT_CYCLES`` takes the cycles from the job's last R or B handshake at the
 ports (``axi_response``) before the checkpoint to the completion record's
-response.
+response. A read or write time-out report (``RD_TIMEOUT`` or ``WR_TIMEOUT``)
+restarts the count like a response, because the drain stops waiting for that
+burst when it times out.
 
 Commands are taken from the descriptor fetch onwards and are ignored while
 ``job.out_done`` is high. An abort during the descriptor fetch completes the
@@ -288,7 +290,9 @@ the top-level testbench.
        once, abort after ``out_done``, abort during the descriptor fetch, no
        fetch while disabled, count and checksum mismatch, full completion
        ring, full error ring, failed record write, three descriptors behind
-       one doorbell and ring wrap
+       one doorbell and ring wrap, ``CKPT_INFO.LOADING`` set while a resume
+       loads and never in a merge, and ``CKPT_CYCLES`` counted from a read
+       and from a write time-out
 
 Every record is checked field by field against a record that the testbench
 builds from the descriptor, the planned totals and the expected outcome. The

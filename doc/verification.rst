@@ -92,7 +92,7 @@ Test plan
    * - Tile-boundary totals of a run-formation job (exact boundary, equal input and output sums)
      - the ``ibs_job_runform`` checker in every top-level run-formation case
    * - Run-formation preempt and resume from a tile boundary (S2)
-     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, which fail at the resume because run-formation resume and the tile-boundary checkpoint are not built (known issues)
+     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, ``test-top-rf_slverr_x3``, ``test-top-rf_stage_ecc2``, ``test-ckpt`` (tile-boundary image) and ``test-job`` (tile counts judged at resume)
 
 Reference model
 ---------------

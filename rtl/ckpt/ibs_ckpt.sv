@@ -39,6 +39,11 @@ module ibs_ckpt
     input logic [CRC_W-1:0] out_sum,
     input logic [CNT_W-1:0] in_count,
     input logic [CRC_W-1:0] in_sum,
+    input logic [31:0] tiles_done,
+    input logic [CNT_W-1:0] tile_out_count,
+    input logic [CRC_W-1:0] tile_out_sum,
+    input logic [CNT_W-1:0] tile_in_count,
+    input logic [CRC_W-1:0] tile_in_sum,
     output logic write_done,
     output logic write_ok,
     ibs_rec_wr_if.src rec,
@@ -82,6 +87,7 @@ module ibs_ckpt
   logic last_valid;
   logic [MAX_RUN_W-1:0] last_run;
   logic [KEY_W_DEF-1:0] last_key;
+  logic [KEY_W_DEF-1:0] tile_key;
 
   // Table writes
   logic [LANES-1:0] commit_we;
@@ -121,6 +127,14 @@ module ibs_ckpt
   logic [CRC_W-1:0] header_out_sum;
   logic [CNT_W-1:0] header_in_count;
   logic [CRC_W-1:0] header_in_sum;
+  logic [31:0] header_tiles;
+  logic runform;
+  logic [31:0] tile_runs;
+  logic [LEVELS+1:0] tile_last;
+  logic pair_valid;
+  logic [MAX_RUN_W-1:0] pair_run;
+  logic [KEY_W_DEF-1:0] pair_key;
+  logic [LANES-1:0][31:0] tile_counts;
   logic [1:0] header_beat;
   logic [AXI_DATA_W-1:0] header_data[HEADER_BEATS];
   logic [READ_W-1:0] read_next;
@@ -161,6 +175,7 @@ module ibs_ckpt
       .start(job.start),
       .flush(job.flush),
       .seed_last_valid(job.seed.last_valid),
+      .seed_out_count(job.seed.out_count[39:0]),
       .seed_last_run(job.seed.last_run),
       .seed_last_key(job.seed.last_key),
       .line_push(line_push),
@@ -179,6 +194,8 @@ module ibs_ckpt
       .last_valid(last_valid),
       .last_run(last_run),
       .last_key(last_key),
+      .num_entries(job.cfg.num_entries),
+      .tile_key(tile_key),
       .pop_corrected(pop_corrected),
       .pop_uncorrectable(pop_uncorrectable),
       .pop_first_bad(pop_first_bad)
@@ -275,6 +292,11 @@ module ibs_ckpt
       .uncorrectable(arrived_uncorrectable)
   );
 
+  // A run-formation checkpoint ends at the last committed tile, whose run is the tile index
+  assign pair_valid = runform ? header_tiles != '0 : last_valid;
+  assign pair_run   = runform ? MAX_RUN_W'(header_tiles - 32'd1) : last_run;
+  assign pair_key   = runform ? tile_key : last_key;
+
   // Header lines
   always_comb begin
     header_data[0] = header_desc;
@@ -284,15 +306,15 @@ module ibs_ckpt
     header_data[2] = '0;
     header_data[3] = '0;
     if (!clear_mode) begin
-      header_data[1][33] = last_valid;
+      header_data[1][33] = pair_valid;
       header_data[1][127:64] = header_out_count;
       header_data[1][191:128] = header_out_sum;
       header_data[1][255:192] = header_in_count;
       header_data[1][319:256] = header_in_sum;
-      header_data[1][351:320] = last_valid ? 32'(last_run) : '0;
-      header_data[1][383:352] = job.seed.tiles_done;
-      header_data[1][511:384] = last_valid ? last_key[127:0] : '0;
-      header_data[2][KEY_W_DEF-129:0] = last_valid ? last_key[KEY_W_DEF-1:128] : '0;
+      header_data[1][351:320] = pair_valid ? 32'(pair_run) : '0;
+      header_data[1][383:352] = header_tiles;
+      header_data[1][511:384] = pair_valid ? pair_key[127:0] : '0;
+      header_data[2][KEY_W_DEF-129:0] = pair_valid ? pair_key[KEY_W_DEF-1:128] : '0;
     end
   end
 
@@ -307,6 +329,21 @@ module ibs_ckpt
   assign lookup_committed = committed_rdata;
   assign lookup_arrived = arrived_rdata;
 
+  // Counts of a run-formation checkpoint are the lengths of the finished tiles
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [31:0] tile;
+      tile = 32'({committed_rvalid ? committed_rline : arrived_rline, 4'(lane)});
+      if (tile >= header_tiles) begin
+        tile_counts[lane] = '0;
+      end else if (tile == tile_runs - 32'd1) begin
+        tile_counts[lane] = 32'(tile_last);
+      end else begin
+        tile_counts[lane] = 32'(2 ** (LEVELS + 1));
+      end
+    end
+  end
+
   // Fill the beat buffer from the header, then from the tables
   always_comb begin
     beat_push = 1'b0;
@@ -319,10 +356,10 @@ module ibs_ckpt
       beat_data = header_data[1];
     end else if (committed_rvalid) begin
       beat_push = 1'b1;
-      beat_data = clear_mode ? '0 : committed_rdata;
+      beat_data = clear_mode ? '0 : runform ? tile_counts : committed_rdata;
     end else if (arrived_rvalid) begin
       beat_push = 1'b1;
-      beat_data = clear_mode ? '0 : arrived_rdata;
+      beat_data = clear_mode ? '0 : runform ? tile_counts : arrived_rdata;
     end
   end
 
@@ -354,6 +391,7 @@ module ibs_ckpt
     if (!rst_n) begin
       state <= W_IDLE;
       reads_in_flight <= '0;
+      runform <= 1'b0;
       rec_valid <= 1'b0;
       write_done <= 1'b0;
       write_ok <= 1'b0;
@@ -365,10 +403,24 @@ module ibs_ckpt
           if (write_req) begin
             clear_mode <= write_clear;
             header_desc <= desc_line;
-            header_out_count <= out_count;
-            header_out_sum <= out_sum;
-            header_in_count <= in_count;
-            header_in_sum <= in_sum;
+            runform <= job.cfg.opcode == OP_RUNFORM;
+            if (job.cfg.opcode == OP_RUNFORM) begin
+              header_out_count <= tile_out_count;
+              header_out_sum <= tile_out_sum;
+              header_in_count <= tile_in_count;
+              header_in_sum <= tile_in_sum;
+              header_tiles <= tiles_done;
+            end else begin
+              header_out_count <= out_count;
+              header_out_sum <= out_sum;
+              header_in_count <= in_count;
+              header_in_sum <= in_sum;
+              header_tiles <= job.seed.tiles_done;
+            end
+            tile_runs <= 32'(job.cfg.num_entries[39:LEVELS+1])
+                + 32'(job.cfg.num_entries[LEVELS:0] != '0);
+            tile_last <= job.cfg.num_entries[LEVELS:0] == '0 ? (LEVELS + 2)'(2 ** (LEVELS + 1))
+                : (LEVELS + 2)'(job.cfg.num_entries[LEVELS:0]);
             header_beat <= '0;
             read_next <= '0;
             table_bad <= 1'b0;
@@ -441,7 +493,7 @@ module ibs_ckpt
       end
       if ((committed_rvalid && committed_uncorrectable)
           || (arrived_rvalid && arrived_uncorrectable)) begin
-        table_bad <= !clear_mode;
+        table_bad <= !clear_mode && !runform;
       end
 
       // Raise a burst when its beats are buffered
@@ -480,12 +532,12 @@ module ibs_ckpt
         err.err.valid <= 1'b1;
         err.err.unit  <= UNIT_CKPT;
         err.err.code  <= ERR_CKPT_ECC;
-      end else if (committed_rvalid && committed_uncorrectable && !clear_mode) begin
+      end else if (committed_rvalid && committed_uncorrectable && !clear_mode && !runform) begin
         err.err.valid <= 1'b1;
         err.err.unit  <= UNIT_CKPT;
         err.err.code  <= ERR_CKPT_ECC;
         err.err.run   <= 32'(committed_rline) << 4;
-      end else if (arrived_rvalid && arrived_uncorrectable && !clear_mode) begin
+      end else if (arrived_rvalid && arrived_uncorrectable && !clear_mode && !runform) begin
         err.err.valid <= 1'b1;
         err.err.unit  <= UNIT_CKPT;
         err.err.code  <= ERR_CKPT_ECC;

@@ -13,6 +13,7 @@ module ibs_ckpt_queue
     input logic start,
     input logic flush,
     input logic seed_last_valid,
+    input logic [39:0] seed_out_count,
     input logic [MAX_RUN_W-1:0] seed_last_run,
     input logic [KEY_W_DEF-1:0] seed_last_key,
 
@@ -37,6 +38,10 @@ module ibs_ckpt_queue
     output logic last_valid,
     output logic [MAX_RUN_W-1:0] last_run,
     output logic [KEY_W_DEF-1:0] last_key,
+
+    // Key of the last entry before the last tile boundary
+    input logic [39:0] num_entries,
+    output logic [KEY_W_DEF-1:0] tile_key,
 
     // Queue word corrections
     output logic pop_corrected,
@@ -224,6 +229,29 @@ module ibs_ckpt_queue
             commit_offset[lane] <= drain_entries.offsets[i];
           end
         end
+      end
+    end
+  end
+
+  // Keep the key at each run-formation tile boundary. Lines never straddle a tile, so a
+  // boundary always falls at the end of a queue word.
+  logic word_done;
+  logic [KEY_W_DEF-1:0] word_key;
+  logic [39:0] drained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      word_done <= 1'b0;
+      drained   <= !rst_n || flush ? '0 : seed_out_count;
+      tile_key  <= seed_last_key;
+    end else begin
+      word_done <= drain_finish && drain_info.count != '0;
+      if (drain_finish) begin
+        drained  <= drained + 40'(drain_info.count);
+        word_key <= drain_info.key;
+      end
+      if (word_done && (drained[LEVELS:0] == '0 || drained == num_entries)) begin
+        tile_key <= word_key;
       end
     end
   end

@@ -29,6 +29,11 @@ module ibs_job_engine
     output logic ckpt_write_req,
     output logic ckpt_write_clear,
     output logic [AXI_DATA_W-1:0] ckpt_desc,
+    output logic [31:0] rf_tiles,
+    output logic [CNT_W-1:0] rf_out_count,
+    output logic [CRC_W-1:0] rf_out_sum,
+    output logic [CNT_W-1:0] rf_in_count,
+    output logic [CRC_W-1:0] rf_in_sum,
     input logic ckpt_write_done,
     input logic ckpt_write_ok,
     input logic axi_response,
@@ -102,10 +107,8 @@ module ibs_job_engine
   logic raw_valid;
   logic copy_beat;
   logic ckpt_loaded;
-  logic header_ok;
-  logic sum_ok;
-  logic extra_ok;
-  logic bounds_ok;
+  logic counts_ok;
+  logic rf_resume;
   logic lookup_active;
   logic resume_header_bad;
   logic runform;
@@ -146,7 +149,8 @@ module ibs_job_engine
   assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && all_idle;
   assign load_active = state inside {S_RUN, S_LOAD, S_VERIFY} && !stop_pending;
   assign table_start = (state == S_START && !stop_pending && !capture && all_idle &&
-      desc.opcode == OP_MERGE) || (state == S_VERIFY && !verify_started && !stop_pending);
+      desc.opcode == OP_MERGE) || (state == S_VERIFY && !verify_started && !stop_pending
+      && !rf_resume);
   assign raw_start = state == S_DECIDE && !resume_loaded && desc.opcode == OP_RESUME && desc_ok
       && !stop_pending && !capture;
 
@@ -190,11 +194,12 @@ module ibs_job_engine
       .raw_valid(raw_valid),
       .raw_data(ctrl.rsp_data),
       .num_runs(desc.num_runs[LEVELS:0]),
+      .num_entries(desc.num_entries[39:0]),
       .copy_beat(copy_beat),
       .loaded(ckpt_loaded),
-      .header_ok(header_ok),
-      .sum_ok(sum_ok),
-      .extra_ok(extra_ok),
+      .desc_ok(desc_ok),
+      .opcode(desc.opcode),
+      .header_bad(resume_header_bad),
       .arm(resume_job && resume_loaded),
       .seed(job.seed),
       .load_we(count_load_we),
@@ -207,7 +212,7 @@ module ibs_job_engine
       .table_load(merge_load),
       .rf_load(rf_load),
       .load(load),
-      .bounds_ok(bounds_ok),
+      .counts_ok(counts_ok),
       .lookup_re(count_lookup_re),
       .lookup_line(count_lookup_line),
       .lookup_valid(count_lookup_valid),
@@ -216,20 +221,16 @@ module ibs_job_engine
       .lookup_arrived(count_lookup_arrived)
   );
 
-  assign resume_header_bad = !header_ok || !sum_ok || !desc_ok
-      || !(desc.opcode inside {OP_MERGE, OP_RUNFORM});
-  assign verify_end = state == S_VERIFY && verify_started && loads_done && table_done
-      && ctrl_pending == '0;
-
+  // A run-formation checkpoint has no run table to walk, so its check ends at once
+  assign rf_resume = desc.opcode == OP_RUNFORM;
+  assign verify_end = state == S_VERIFY && ctrl_pending == '0
+      && (rf_resume || (verify_started && loads_done && table_done));
 
   // Commit tiles and write the formed run table
   ibs_rec_wr_if table_rec ();
   logic table_done_rf;
   logic table_err;
-  logic [31:0] rf_tiles;
 
-  // The tile-boundary totals are left open until the checkpoint manager takes them.
-  /* verilator lint_off PINCONNECTEMPTY */
   ibs_job_runform #(
       .LEVELS(LEVELS)
   ) u_runform (
@@ -248,18 +249,17 @@ module ibs_job_engine
       .out_sum(job.out_sum),
       .in_count(job.in_count),
       .in_sum(job.in_sum),
+      .boundary_out_count(rf_out_count),
+      .boundary_out_sum(rf_out_sum),
+      .boundary_in_count(rf_in_count),
+      .boundary_in_sum(rf_in_sum),
       .tiles_done(rf_tiles),
       .tile_commit(rf_tile),
-      .boundary_out_count(),
-      .boundary_out_sum(),
-      .boundary_in_count(),
-      .boundary_in_sum(),
       .table_request(state == S_TABLE),
       .table_done(table_done_rf),
       .table_err(table_err),
       .rec(table_rec)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Stop reason and end-of-job verdict
   assign drain_exit = state == S_DRAIN && drain_age[3] && all_idle && ctrl_pending == '0
@@ -286,8 +286,7 @@ module ibs_job_engine
       .run_bad(run_bad),
       .run_bad_index(run_bad_index),
       .verify_end(verify_end),
-      .bounds_ok(bounds_ok),
-      .extra_ok(extra_ok),
+      .counts_ok(counts_ok),
       .abort(csr.abort),
       .preempt(csr.preempt),
       .out_done(job.out_done),
@@ -589,9 +588,5 @@ module ibs_job_engine
   assign csr.sq_head = sq_head;
   assign csr.rf_active = state == S_RUN && runform && !stop_pending;
   assign csr.rf_tiles = rf_tiles[15:0];
-
-  // RF_STATUS holds the low half of the tile count
-  logic unused_tiles;
-  assign unused_tiles = ^rf_tiles[31:16];
 
 endmodule

@@ -28,8 +28,7 @@ module ibs_job_fault
     input logic run_bad,
     input logic [LEVELS:0] run_bad_index,
     input logic verify_end,
-    input logic bounds_ok,
-    input logic extra_ok,
+    input logic counts_ok,
     input logic abort,
     input logic preempt,
     input logic out_done,
@@ -77,6 +76,7 @@ module ibs_job_fault
   logic sum_eq;
   logic stop_timing;
   logic [31:0] stop_cycles;
+  logic timed_out;
 
   // Gather error reports
   assign err_in[0] = err_rd.err;
@@ -134,14 +134,11 @@ module ibs_job_fault
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_DESC_BAD, 32'd0, 32'd0};
     end else if (state == S_DECIDE && resume_loaded && resume_header_bad) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_CKPT_BAD, 32'd0, 32'd0};
-    end else if (state == S_DECIDE && resume_loaded && opcode == OP_RUNFORM) begin
-      // Run-formation resume is not built
-      own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_UNSUPPORTED, 32'd0, 32'd0};
     end else if (state == S_DECIDE && !(opcode inside {OP_MERGE, OP_RUNFORM, OP_RESUME})) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_UNSUPPORTED, 32'd0, 32'd0};
     end else if (state inside {S_RUN, S_VERIFY} && !stop_pending && run_bad) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_RUN_BAD, 32'(run_bad_index), 32'd0};
-    end else if (verify_end && !stop_pending && !(bounds_ok && extra_ok)) begin
+    end else if (verify_end && !stop_pending && !counts_ok) begin
       own_event = '{1'b1, ST_FAILED, UNIT_JOB, ERR_CKPT_BAD, 32'd0, 32'd0};
     end else if (cmd_window && abort) begin
       own_event = '{1'b1, ST_ABORTED, UNIT_JOB, ERR_ABORTED, 32'd0, 32'd0};
@@ -234,6 +231,11 @@ module ibs_job_fault
     end
   end
 
+  // A read or write time-out ends the wait for its response, so it restarts the stop timer
+  // like a response
+  assign timed_out = (err_q[0].valid && err_q[0].code == ERR_RD_TIMEOUT)
+      || (err_q[4].valid && err_q[4].code == ERR_WR_TIMEOUT);
+
   // Time a stop from the last AXI response of the job to its last record. The
   // checkpoint and record responses are the engine's own, so they do not restart it.
   always_ff @(posedge clk) begin
@@ -243,7 +245,7 @@ module ibs_job_fault
       ckpt_cycles_valid <= 1'b0;
     end else begin
       ckpt_cycles_valid <= 1'b0;
-      if (axi_response && !(state inside {S_CKPT, S_RECORD})) begin
+      if ((axi_response || timed_out) && !(state inside {S_CKPT, S_RECORD})) begin
         stop_cycles <= '0;
       end else begin
         stop_cycles <= stop_cycles + 32'd1;

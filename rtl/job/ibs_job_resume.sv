@@ -16,11 +16,13 @@ module ibs_job_resume
     input logic raw_valid,
     input logic [AXI_DATA_W-1:0] raw_data,
     input logic [LEVELS:0] num_runs,
+    input logic [39:0] num_entries,
+    input logic desc_ok,
+    input logic [7:0] opcode,
     output logic copy_beat,
     output logic loaded,
-    output logic header_ok,
-    output logic sum_ok,
-    output logic extra_ok,
+    output logic header_bad,
+    output logic counts_ok,
 
     // Seed of the resumed job
     input logic arm,
@@ -39,7 +41,6 @@ module ibs_job_resume
     ibs_run_load_if.rd table_load,
     ibs_run_load_if.rd rf_load,
     ibs_run_load_if.engine load,
-    output logic bounds_ok,
 
     // Table reads in the checkpoint manager
     output logic lookup_re,
@@ -78,6 +79,11 @@ module ibs_job_resume
   logic hit;
   logic [31:0] lane_committed;
   logic [31:0] lane_arrived;
+  logic header_ok;
+  logic sum_ok;
+  logic extra_ok;
+  logic bounds_ok;
+  logic tiles_ok;
   logic run_valid;
   logic [LEVELS-1:0] run;
   logic [RUN_LEN_W-1:0] length;
@@ -143,6 +149,49 @@ module ibs_job_resume
     end
   end
 
+  // A run-formation checkpoint must hold exactly its finished tiles, each at its length
+  localparam int unsigned TILE_LOG = LEVELS + 1;
+
+  logic [31:0] tile_runs;
+  logic [TILE_LOG:0] tile_last;
+  logic [LANES-1:0] tile_wrong;
+  logic tile_seen_bad;
+
+  always_ff @(posedge clk) begin
+    tile_runs <= 32'(num_entries[39:TILE_LOG]) + 32'(num_entries[TILE_LOG-1:0] != '0);
+    tile_last <= num_entries[TILE_LOG-1:0] == '0 ? (TILE_LOG + 1)'(2 ** TILE_LOG)
+        : (TILE_LOG + 1)'(num_entries[TILE_LOG-1:0]);
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [31:0] tile;
+      logic [31:0] tile_length;
+      logic [31:0] count;
+      tile  = 32'({count_line[LINE_W-1:0], 4'(lane)});
+      count = beat_data[32*lane+:32];
+      if (tile + 32'd1 < tile_runs) begin
+        tile_length = 32'(2 ** TILE_LOG);
+      end else if (tile + 32'd1 == tile_runs) begin
+        tile_length = 32'(tile_last);
+      end else begin
+        tile_length = '0;
+      end
+
+      tile_wrong[lane] = count != (tile < header.tiles_done ? tile_length : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tile_seen_bad <= 1'b0;
+    end else if (count_beat && tile_wrong != '0) begin
+      tile_seen_bad <= 1'b1;
+    end
+  end
+
+  assign tiles_ok = !tile_seen_bad && header.tiles_done <= tile_runs;
+
   // Sum the committed counts over three stages
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -168,6 +217,7 @@ module ibs_job_resume
   assign header_ok = magic_ok && valid_flag;
   assign sum_ok = committed_sum == header.out_count;
   assign extra_ok = !extra_seen;
+  assign header_bad = !header_ok || !sum_ok || !desc_ok || !(opcode inside {OP_MERGE, OP_RUNFORM});
   assign copy_beat = raw_valid && raw_index == '0;
 
   always_comb begin
@@ -239,5 +289,8 @@ module ibs_job_resume
       bounds_ok <= 1'b0;
     end
   end
+
+  // A run-formation checkpoint has no run table, so only its tile counts are judged
+  assign counts_ok = opcode == OP_RUNFORM ? tiles_ok : bounds_ok && extra_ok;
 
 endmodule

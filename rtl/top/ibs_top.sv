@@ -136,6 +136,11 @@ module ibs_top
   logic [AXI_DATA_W-1:0] ckpt_desc;
   logic ckpt_write_done;
   logic ckpt_write_ok;
+  logic [31:0] rf_tiles;
+  logic [CNT_W-1:0] rf_out_count;
+  logic [CRC_W-1:0] rf_out_sum;
+  logic [CNT_W-1:0] rf_in_count;
+  logic [CRC_W-1:0] rf_in_sum;
   logic count_load_we;
   logic count_load_arrived;
   logic [LEVELS-5:0] count_load_line;
@@ -215,6 +220,11 @@ module ibs_top
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
       .ckpt_write_ok(ckpt_write_ok),
+      .rf_tiles(rf_tiles),
+      .rf_out_count(rf_out_count),
+      .rf_out_sum(rf_out_sum),
+      .rf_in_count(rf_in_count),
+      .rf_in_sum(rf_in_sum),
       .axi_response((m_axi_rd_rvalid && m_axi_rd_rready) || (m_axi_wr_bvalid && m_axi_wr_bready)),
       .count_load_we(count_load_we),
       .count_load_arrived(count_load_arrived),
@@ -260,6 +270,11 @@ module ibs_top
       .out_sum(job_link.out_sum),
       .in_count(job_link.in_count),
       .in_sum(job_link.in_sum),
+      .tiles_done(rf_tiles),
+      .tile_out_count(rf_out_count),
+      .tile_out_sum(rf_out_sum),
+      .tile_in_count(rf_in_count),
+      .tile_in_sum(rf_in_sum),
       .write_done(ckpt_write_done),
       .write_ok(ckpt_write_ok),
       .rec(ckpt_record_link.src),

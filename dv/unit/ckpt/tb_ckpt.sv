@@ -50,6 +50,7 @@ module tb_ckpt;
   logic [CRC_W-1:0] out_sum = '0;
   logic [CNT_W-1:0] in_count = '0;
   logic [CRC_W-1:0] in_sum = '0;
+  logic [31:0] tiles_done = '0;
   logic write_done;
   logic write_ok;
 
@@ -84,6 +85,11 @@ module tb_ckpt;
       .out_sum(out_sum),
       .in_count(in_count),
       .in_sum(in_sum),
+      .tiles_done(tiles_done),
+      .tile_out_count(out_count),
+      .tile_out_sum(out_sum),
+      .tile_in_count(in_count),
+      .tile_in_sum(in_sum),
       .write_done(write_done),
       .write_ok(write_ok),
       .rec(rec.src),
@@ -627,6 +633,103 @@ module tb_ckpt;
     end_job();
   endtask
 
+  // Push entries in lines of four and commit each burst of four lines at once. Returns the
+  // key of the last line.
+  task automatic push_committed(int unsigned entries, output logic [KEY_W_DEF-1:0] last_key);
+    int unsigned lines = (entries + 3) / 4;
+    for (int l = 0; l < lines; l++) begin
+      int unsigned runs[$];
+      int unsigned count = l == lines - 1 && entries % 4 != 0 ? entries % 4 : 4;
+      repeat (count) runs.push_back($urandom_range(RUNS - 1));
+      push_line(runs, l % 4 == 3 || l == lines - 1);
+      last_key = current.key;
+      if (l % 4 == 3 || l == lines - 1) commit_one();
+    end
+  endtask
+
+  // Compare a run-formation image: tile counts, boundary key and the run of the last tile
+  task automatic check_tile_image(string name, int unsigned tiles, int unsigned entries,
+                                  logic [KEY_W_DEF-1:0] key);
+    logic [511:0] beat = line_at(64);
+    int unsigned tile_count = (entries + 8191) / 8192;
+    int unsigned bad = 0;
+    check($sformatf("%s: valid flag", name), beat[32] === 1'b1);
+    check($sformatf("%s: pair flag", name), beat[33] === (tiles != 0));
+    check($sformatf("%s: totals", name), beat[127:64] === out_count && beat[191:128] === out_sum
+          && beat[255:192] === in_count && beat[319:256] === in_sum);
+    check($sformatf("%s: tiles_done", name), beat[383:352] === 32'(tiles));
+    if (tiles != 0) begin
+      check($sformatf("%s: last_run is the last finished tile", name),
+            beat[351:320] === 32'(tiles - 1));
+      check($sformatf("%s: last_key", name),
+            beat[511:384] === key[127:0] && line_at(128) === 512'(key[KEY_W_DEF-1:128]));
+    end
+    for (int t = 0; t < RUNS; t++) begin
+      int unsigned want = 0;
+      logic [511:0] committed_line = line_at(256 + 64 * (t / 16));
+      logic [511:0] arrived_line = line_at(256 + 4 * RUNS + 64 * (t / 16));
+      if (t < tiles) want = t == tile_count - 1 && entries % 8192 != 0 ? entries % 8192 : 8192;
+      if (committed_line[32*(t%16)+:32] !== want || arrived_line[32*(t%16)+:32] !== want) begin
+        if (bad < 5) error($sformatf("%s: counts of tile %0d, expected %0d", name, t, want));
+        bad++;
+      end
+    end
+    checks++;
+    $display("%s: image checked, %0d tiles with wrong counts", name, bad);
+  endtask
+
+  // Run-formation checkpoints end at the last committed tile
+  task automatic test_runform();
+    logic [KEY_W_DEF-1:0] boundary_key;
+    logic [KEY_W_DEF-1:0] later_key;
+    $display("== run-formation checkpoints");
+    job.cfg.opcode = OP_RUNFORM;
+    job.cfg.num_entries = 40'(3 * 8192 + 100);
+    start_job();
+    push_committed(2 * 8192, boundary_key);
+    push_committed(1000, later_key);
+    tiles_done = 32'd2;
+    write_checkpoint(1'b0);
+    check_tile_image("two tiles and part of the third", 2, 3 * 8192 + 100, boundary_key);
+    end_job();
+
+    // A resumed job with no new tile keeps the key from its seed
+    job.seed.out_count = 64'(8192);
+    job.seed.last_valid = 1'b1;
+    job.seed.last_key = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    start_job();
+    push_committed(500, later_key);
+    tiles_done = 32'd1;
+    write_checkpoint(1'b0);
+    check_tile_image("resumed, no new tile", 1, 3 * 8192 + 100, job.seed.last_key);
+    end_job();
+
+    // The short last tile ends at num_entries
+    job.seed = '0;
+    job.cfg.num_entries = 40'(8192 + 100);
+    start_job();
+    push_committed(8192 + 100, boundary_key);
+    tiles_done = 32'd2;
+    write_checkpoint(1'b0);
+    check_tile_image("every tile", 2, 8192 + 100, boundary_key);
+    end_job();
+
+    // A failed end check clears a run-formation checkpoint too
+    start_job();
+    push_committed(300, later_key);
+    tiles_done = 32'd0;
+    model_last_valid = 0;
+    for (int r = 0; r < RUNS; r++) begin
+      model_committed[r] = 0;
+      model_arrived[r] = 0;
+    end
+    write_checkpoint(1'b1);
+    check_image("run formation cleared", 1'b1, 1'b1);
+    end_job();
+    job.cfg.opcode = '0;
+    job.cfg.num_entries = '0;
+  endtask
+
   initial begin
     $display("== tb_ckpt");
     do_reset();
@@ -638,6 +741,7 @@ module tb_ckpt;
     test_burst_error();
     test_secded();
     test_reset_mid_write();
+    test_runform();
     if (errors == 0 && checks > 0) begin
       $display("PASS tb_ckpt: %0d checks", checks);
     end else begin

@@ -122,6 +122,11 @@ module tb_job;
       .ckpt_desc(ckpt_desc),
       .ckpt_write_done(ckpt_write_done),
       .ckpt_write_ok(ckpt_write_ok),
+      .rf_tiles(),
+      .rf_out_count(),
+      .rf_out_sum(),
+      .rf_in_count(),
+      .rf_in_sum(),
       .axi_response(1'b0),
       .count_load_we(),
       .count_load_arrived(),
@@ -184,6 +189,9 @@ module tb_job;
   int unsigned eq_dropped_pulses = 0;
   int unsigned enable_clr_pulses = 0;
   int unsigned cq_wait_cycles = 0;
+  int unsigned loading_cycles = 0;
+  int unsigned ckpt_cycles_pulses = 0;
+  logic [31:0] ckpt_cycles_seen;
   int unsigned since_start = 0;
   bit in_job = 1'b0;
 
@@ -216,6 +224,11 @@ module tb_job;
       if (csr_bus.eq_written) eq_written_pulses++;
       if (csr_bus.eq_dropped) eq_dropped_pulses++;
       if (csr_bus.cq_full_wait) cq_wait_cycles++;
+      if (csr_bus.ckpt_info[2]) loading_cycles++;
+      if (csr_bus.ckpt_cycles_valid) begin
+        ckpt_cycles_pulses++;
+        ckpt_cycles_seen = csr_bus.ckpt_cycles;
+      end
       if (csr_bus.enable_clr) begin
         enable_clr_pulses++;
         csr_bus.enable = 1'b0;
@@ -791,6 +804,7 @@ module tb_job;
   task automatic test_good_merge();
     desc_t d;
     $display("checking good merge jobs");
+    loading_cycles = 0;
     for (int k = 0; k < 4; k++) begin
       int unsigned runs;
       int unsigned esz;
@@ -816,6 +830,7 @@ module tb_job;
       check_eq("cfg ckpt", 64'(job_bus.cfg.ckpt_addr), d.ckpt_addr);
       check_eq("cfg timeout", 64'(job_bus.cfg.timeout), 64'(csr_bus.timeout));
     end
+    check("CKPT_INFO.LOADING clear in merge jobs", loading_cycles == 0);
   endtask
 
   task automatic test_bad_descriptors();
@@ -1006,9 +1021,113 @@ module tb_job;
     d.num_cols = '0;
     d.out_addr = '0;
     for (int c = 0; c < MAX_COLS; c++) d.cols[c] = '0;
+    loading_cycles = 0;
     run_job("resume of an empty area", d, expect_fail(UNIT_JOB, ERR_CKPT_BAD, 1'b0, 0));
+    check("CKPT_INFO.LOADING set while the empty area loads", loading_cycles > 0);
     d.num_cols = 8'd1;
+    loading_cycles = 0;
     run_job("resume with a column count", d, expect_fail(UNIT_JOB, ERR_DESC_BAD, 1'b0));
+    check("CKPT_INFO.LOADING clear when the resume descriptor fails its check",
+          loading_cycles == 0);
+  endtask
+
+  // Run-formation checkpoint image of tiles_done finished tiles out of num_entries entries
+  task automatic build_tile_ckpt(input logic [47:0] area, input desc_t copy,
+                                 input int unsigned tiles_done, input int unsigned wrong_tile,
+                                 input logic [31:0] wrong_value);
+    logic [511:0] line;
+    int unsigned tile_count;
+    longint unsigned boundary;
+    tile_count = int'((copy.num_entries + 8191) / 8192);
+    boundary = tiles_done >= tile_count ? longint'(copy.num_entries) : 8192 * tiles_done;
+    for (int l = 0; l < 4 + 2 * 256; l++) write_line(area + 48'(64 * l), '0);
+    write_line(area, pack_desc(copy));
+    line = '0;
+    line[31:0] = CKPT_MAGIC;
+    line[32] = 1'b1;
+    line[33] = tiles_done != 0;
+    line[127:64] = 64'(boundary);
+    line[191:128] = 64'h1234_5678_9abc_def0;
+    line[255:192] = 64'(boundary);
+    line[319:256] = 64'h1234_5678_9abc_def0;
+    line[351:320] = tiles_done != 0 ? 32'(tiles_done - 1) : '0;
+    line[383:352] = 32'(tiles_done);
+    write_line(area + 48'd64, line);
+    for (int t = 0; t < 4096; t++) begin
+      logic [31:0] count;
+      count = 0;
+      if (t < tiles_done) count = t == tile_count - 1 ? 32'(copy.num_entries - 8192 * t) : 8192;
+      write_bytes(area + 48'(256 + 4 * t), 128'(count), 4);
+      if (t == wrong_tile) count = wrong_value;
+      write_bytes(area + 48'(256 + 4 * 4096 + 4 * t), 128'(count), 4);
+    end
+  endtask
+
+  // Resume of a run-formation checkpoint: the tile counts decide, and a good one starts
+  task automatic test_runform_resume();
+    desc_t copy;
+    desc_t d;
+    logic [47:0] area;
+    $display("checking resumes of run-formation checkpoints");
+    area = 48'h0000_6100_0000;
+    copy = good_merge(0, 16'h0B00, 0);
+    copy.opcode = 8'd2;
+    copy.src_addr = 64'h0000_7000_0000;
+    copy.num_entries = 64'(3 * 8192 + 100);
+    copy.table_out_addr = 64'h0000_5800_0000;
+    d = good_merge(0, 16'h0B01);
+    d.opcode = 8'd3;
+    d.src_addr = 64'(area);
+    d.entry_size = '0;
+    d.num_cols = '0;
+    d.out_addr = '0;
+    for (int c = 0; c < MAX_COLS; c++) d.cols[c] = '0;
+
+    clear_plan();
+    build_tile_ckpt(area, copy, 2, 2, 32'd256);
+    run_job("run-formation checkpoint with arrived counts past its tiles", d,
+            expect_fail(UNIT_JOB, ERR_CKPT_BAD, 1'b0, 0));
+
+    clear_plan();
+    build_tile_ckpt(area, copy, 5, 4096, 0);
+    d.tag = 16'h0B02;
+    run_job("run-formation checkpoint past the last tile", d,
+            expect_fail(UNIT_JOB, ERR_CKPT_BAD, 1'b0, 0));
+
+    clear_plan();
+    build_tile_ckpt(area, copy, 2, 4096, 0);
+    preempt_delay = 20;
+    d.tag = 16'h0B03;
+    run_job("run-formation checkpoint of two tiles, then a preempt", d,
+            expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b1));
+    check_eq("resumed cfg opcode", 64'(job_bus.cfg.opcode), 64'(OP_RUNFORM));
+    check_eq("resumed tiles_done seed", 64'(job_bus.seed.tiles_done), 64'd2);
+    check_eq("resumed out_count seed", job_bus.seed.out_count, 64'(2 * 8192));
+    check_eq("resumed ckpt_addr", 64'(job_bus.cfg.ckpt_addr), d.ckpt_addr);
+  endtask
+
+  // A time-out restarts the stop timer as a response would
+  task automatic test_stop_timing();
+    desc_t d;
+    logic [7:0] port_units[2] = '{UNIT_READ, UNIT_WRITE};
+    logic [7:0] port_codes[2] = '{ERR_RD_TIMEOUT, ERR_WR_TIMEOUT};
+    int unsigned ports[2] = '{PORT_RD, PORT_WR};
+    $display("checking CKPT_CYCLES after a response time-out");
+    for (int i = 0; i < 2; i++) begin
+      clear_plan();
+      build_table(16, 2);
+      faults.push_back('{ports[i], 2000, '{1'b1, port_units[i], port_codes[i], 32'd3, 32'd8}});
+      d = good_merge(16, 16'(16'h700 + i));
+      done_delay = 4000;
+      ckpt_cycles_pulses = 0;
+      run_job($sformatf("time-out on port %0d", ports[i]), d,
+              expect_fail(port_units[i], port_codes[i], 1'b1, -1, 32'd3, 32'd8));
+      done_delay = 100;
+      check("CKPT_CYCLES written once", ckpt_cycles_pulses == 1);
+      check($sformatf("CKPT_CYCLES %0d counts from the time-out", ckpt_cycles_seen),
+            ckpt_cycles_seen > 32'(stop_idle_delay + CKPT_WRITE_CYCLES)
+            && ckpt_cycles_seen < 32'(stop_idle_delay + CKPT_WRITE_CYCLES + 400));
+    end
   endtask
 
   task automatic test_bad_runs();
@@ -1340,8 +1459,10 @@ module tb_job;
     test_bad_descriptors();
     test_src_alignment();
     test_unsupported();
+    test_runform_resume();
     test_bad_runs();
     test_unit_errors();
+    test_stop_timing();
     test_commands();
     test_table_rate();
     test_integrity();

@@ -42,8 +42,8 @@ fetched from SECDED-protected staging as each key leaves the root.
   an uninterrupted run (`doc/checkpoint.rst`).
 - Run formation: unsorted input is sorted in groups of 16 by a pipelined sorting network
   and merged by the tree in local mode into runs of 8,192 entries, followed by the run table
-  for the next merge pass (`doc/run_former.rst`). A stopped run-formation job cannot be
-  resumed yet (see the known issues).
+  for the next merge pass (`doc/run_former.rst`). A stopped run-formation job checkpoints
+  its last fully committed tile, and a resume forms the tiles after it again.
 
 ## Layout
 
@@ -122,11 +122,6 @@ do not fail the run. That `.ci/run` took 35 minutes on 8 cores.
   leaf pair past its tile end while it fills the other half for the next tile,
   so a tile takes about 13,000 cycles to output (`test-tree-local-rate`,
   `doc/run_former.rst`).
-- A stopped run-formation job writes a merge-style checkpoint rather than the
-  tile-boundary checkpoint, and run-formation resume is not built, so the
-  resume of a run-formation job fails (with `CKPT_BAD` in the preempt cases)
-  and its output is incomplete (`test-top-rf_preempt_mid`, `_boundary`,
-  `test-top-rf_slverr_x3`, `test-top-rf_stage_ecc2`).
 - The store tables of cells 9 to 11 and the channel tables of cells 10 to 12
   of the tree are still flops read through a wide select in one cycle. They
   keep whole-block synthesis from finishing, so there is no whole-block
