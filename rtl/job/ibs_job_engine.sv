@@ -535,8 +535,13 @@ module ibs_job_engine
           end
         end
 
+        // A failed run-table write still leaves every tile committed, so it checkpoints them
         S_TABLE: begin
-          if (table_done_rf) begin
+          if (table_done_rf && table_err) begin
+            ckpt_write_req <= 1'b1;
+            ckpt_write_clear <= 1'b0;
+            state <= S_CKPT;
+          end else if (table_done_rf) begin
             state <= S_RECORD;
           end
         end

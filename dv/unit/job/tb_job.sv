@@ -383,7 +383,8 @@ module tb_job;
       rec_bus.ready = rst_n && $urandom_range(99) < rec_ready_pct;
       #0.5;
       if (rec_bus.valid && rec_bus.ready) begin
-        records_seen.push_back('{rec_bus.addr, rec_bus.data});
+        // Keep ring records only, run-table beats go elsewhere
+        if (rec_bus.addr < TABLE_BASE) records_seen.push_back('{rec_bus.addr, rec_bus.data});
         @(negedge clk);
         rec_bus.ready = 1'b0;
         repeat (5 + $urandom_range(20)) @(negedge clk);
@@ -1106,6 +1107,17 @@ module tb_job;
     check_eq("resumed ckpt_addr", 64'(job_bus.cfg.ckpt_addr), d.ckpt_addr);
   endtask
 
+  // A run-table write that fails still checkpoints the committed tiles
+  task automatic test_table_error();
+    desc_t d;
+    $display("checking a failed run-table write");
+    clear_plan();
+    d = good_runform(0, 16'h0C00);
+    rec_err_next = 1'b1;
+    run_job("run formation whose run-table write fails", d,
+            expect_fail(UNIT_WRITE, ERR_WR_RESP, 1'b1, 0));
+  endtask
+
   // A time-out restarts the stop timer as a response would
   task automatic test_stop_timing();
     desc_t d;
@@ -1463,6 +1475,7 @@ module tb_job;
     test_bad_runs();
     test_unit_errors();
     test_stop_timing();
+    test_table_error();
     test_commands();
     test_table_rate();
     test_integrity();
