@@ -192,7 +192,9 @@ after the boundary again from its start.
 
 ``ibs_job_runform`` counts a tile as committed once every output burst up to
 its end has an ``OKAY`` response, and it keeps the output and input totals at
-that boundary. The job engine passes them to the manager with ``tiles_done``
+that boundary. It takes the output sum from the write manager's
+``out_sum_settled``, because the high word of ``job.out_sum`` lands a cycle
+after ``job.out_count`` and the next burst can retire in that cycle. The job engine passes them to the manager with ``tiles_done``
 (``tile_out_count``, ``tile_out_sum``, ``tile_in_count``, ``tile_in_sum``),
 and the header takes them in place of the running totals when the job is a
 run formation. The commit queue counts the entries it drains and keeps the

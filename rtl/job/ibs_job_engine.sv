@@ -36,6 +36,7 @@ module ibs_job_engine
     output logic [CRC_W-1:0] rf_in_sum,
     input logic ckpt_write_done,
     input logic ckpt_write_ok,
+    input logic [CRC_W-1:0] out_sum_settled,
     input logic axi_response,
 
     // Loaded counts in the checkpoint manager's tables
@@ -246,7 +247,7 @@ module ibs_job_engine
       .seed_out_sum(job.seed.out_sum),
       .seed_in_sum(job.seed.in_sum),
       .out_count(job.out_count),
-      .out_sum(job.out_sum),
+      .out_sum(out_sum_settled),
       .in_count(job.in_count),
       .in_sum(job.in_sum),
       .boundary_out_count(rf_out_count),

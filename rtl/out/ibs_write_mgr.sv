@@ -11,6 +11,7 @@ module ibs_write_mgr (
     output logic ckpt_line,
     output logic ckpt_close,
     output logic ckpt_commit,
+    output logic [ibs_pkg::CRC_W-1:0] out_sum_settled,
     output logic [ibs_pkg::AXI_ID_W-1:0] m_axi_wr_awid,
     output logic [ibs_pkg::AXI_ADDR_W-1:0] m_axi_wr_awaddr,
     output logic [7:0] m_axi_wr_awlen,
@@ -540,6 +541,12 @@ module ibs_write_mgr (
           + SUM_HALF_W'(owed_carry);
     end
   end
+
+  // Add the pending high word for users that pair out_sum with out_count in the same cycle
+  assign out_sum_settled = {
+    job.out_sum[CRC_W-1:SUM_HALF_W] + owed_high + SUM_HALF_W'(owed_carry),
+    job.out_sum[SUM_HALF_W-1:0]
+  };
 
   // Count bursts that still owe an OKAY
   always_ff @(posedge clk) begin

@@ -137,6 +137,7 @@ module ibs_top
   logic ckpt_write_done;
   logic ckpt_write_ok;
   logic [31:0] rf_tiles;
+  logic [CRC_W-1:0] out_sum_settled;
   logic [CNT_W-1:0] rf_out_count;
   logic [CRC_W-1:0] rf_out_sum;
   logic [CNT_W-1:0] rf_in_count;
@@ -225,6 +226,7 @@ module ibs_top
       .rf_out_sum(rf_out_sum),
       .rf_in_count(rf_in_count),
       .rf_in_sum(rf_in_sum),
+      .out_sum_settled(out_sum_settled),
       .axi_response((m_axi_rd_rvalid && m_axi_rd_rready) || (m_axi_wr_bvalid && m_axi_wr_bready)),
       .count_load_we(count_load_we),
       .count_load_arrived(count_load_arrived),
@@ -405,6 +407,7 @@ module ibs_top
       .ckpt_line(ckpt_line),
       .ckpt_close(ckpt_close),
       .ckpt_commit(ckpt_commit),
+      .out_sum_settled(out_sum_settled),
       .m_axi_wr_awid(m_axi_wr_awid),
       .m_axi_wr_awaddr(m_axi_wr_awaddr),
       .m_axi_wr_awlen(m_axi_wr_awlen),

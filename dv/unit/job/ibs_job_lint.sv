@@ -256,6 +256,7 @@ module ibs_job_lint
       .rf_out_sum(rf_out_sum),
       .rf_in_count(rf_in_count),
       .rf_in_sum(rf_in_sum),
+      .out_sum_settled(job_bus.out_sum),
       .axi_response(axi_response),
       .count_load_we(count_load_we),
       .count_load_arrived(count_load_arrived),

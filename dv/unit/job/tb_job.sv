@@ -127,6 +127,7 @@ module tb_job;
       .rf_out_sum(),
       .rf_in_count(),
       .rf_in_sum(),
+      .out_sum_settled(job_bus.out_sum),
       .axi_response(1'b0),
       .count_load_we(),
       .count_load_arrived(),

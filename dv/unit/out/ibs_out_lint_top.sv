@@ -74,7 +74,8 @@ module ibs_out_lint_top
     output logic m_axi_wr_bready,
     output logic ckpt_line,
     output logic ckpt_close,
-    output logic ckpt_commit
+    output logic ckpt_commit,
+    output logic [ibs_pkg::CRC_W-1:0] out_sum_settled
 );
 
   ibs_job_if job ();
@@ -204,6 +205,7 @@ module ibs_out_lint_top
       .ckpt_line       (ckpt_line),
       .ckpt_close      (ckpt_close),
       .ckpt_commit     (ckpt_commit),
+      .out_sum_settled (out_sum_settled),
       .m_axi_wr_awid   (m_axi_wr_awid),
       .m_axi_wr_awaddr (m_axi_wr_awaddr),
       .m_axi_wr_awlen  (m_axi_wr_awlen),

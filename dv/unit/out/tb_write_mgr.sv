@@ -73,6 +73,7 @@ module tb_write_mgr;
       .ckpt_line       (ckpt_line),
       .ckpt_close      (ckpt_close),
       .ckpt_commit     (ckpt_commit),
+      .out_sum_settled (),
       .m_axi_wr_awid   (awid),
       .m_axi_wr_awaddr (awaddr),
       .m_axi_wr_awlen  (awlen),
