@@ -323,9 +323,23 @@ tiles from 2 to the third last. These are the figures of
    * - Former load port: load taken, held by the read scheduler, waiting for tile t - 2 to leave the root
      - 15.8%, 46.6%, 37.6%
      - 15.7%, 23.6%, 60.7%
+   * - Cycles with every ARID taken
+     - 60.6%
+     - 0%
+   * - Sorting network, cycles with a group entering
+     - 3.9%
+     - 3.9%
+   * - Leaf writes, cycles with a key write
+     - 15.8%
+     - 15.7%
+   * - Output, cycles with a W beat, and with output back-pressure at the root
+     - 63.1%, 0%
+     - 15.7%, 0%
 
-A tile is output at one entry per cycle only when the other tree half is not
-being filled at the same time (the last tile, and the first tile of the
+Loading and output overlap as intended. In ``test-top-rf-perf-64b`` the
+loads of tile 2 run from cycle 21,828 to 29,933, while tile 1 is output from
+21,827 to 34,808. A tile is output at one entry per cycle only when the other
+tree half is not being filled at the same time (the last tile, and the first tile of the
 20-cycle case, whose successor was placed before it started). The tree alone
 shows the same: ``test-tree-local-rate`` (always-ready leaves, 8 tiles, LEVELS
 12) outputs tiles 1 to 6 at 0.623 entries per cycle and tile 7 at 1.000. In
