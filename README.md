@@ -91,6 +91,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
+| Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 2 to 5 | 0.85 entries/cycle (run formation) | 0.623 (missed) | `make test` (`test-tree-local-rate`) |
 | Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
 | Read beats accepted per cycle under random R interleaving | 0.99 | 0.9907 to 0.9932 | `make test` (`test-read`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | 0.638 (missed) | `make test` (`test-top-rf-perf-64b`) |
