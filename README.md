@@ -100,9 +100,10 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,077 | `make test` (`test-top-ckpt_budget_preempt`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
-`make test` runs 93 targets. In the last `.ci/run`, 83 passed and the 10 that
-failed are the ones listed in `dv/known_issues.txt` with their reasons, which
-do not fail the run. That `.ci/run` took 35 minutes on 8 cores.
+`make test` runs 94 targets. In the last `.ci/run`, which had 93 of them, 83
+passed and the 10 that failed are listed in `dv/known_issues.txt` with their
+reasons, which do not fail the run. That `.ci/run` took 35 minutes on 8 cores.
+The target added since, `test-tree-local-rate`, fails and is listed there too.
 
 ## Known issues
 
