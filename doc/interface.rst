@@ -302,10 +302,10 @@ a write to either half clears both.
      - Payload staging words with an uncorrectable error
    * - 0x108
      - ``ECC_KEY_CORR``
-     - Key slot and group assembly buffer reads with a corrected single-bit error
+     - Key slot, group assembly buffer and run-former tag table reads with a corrected single-bit error
    * - 0x10C
      - ``ECC_KEY_UNCORR``
-     - Key slot and group assembly buffer reads with an uncorrectable error
+     - Key slot, group assembly buffer and run-former tag table reads with an uncorrectable error
    * - 0x110
      - ``RD_RETRY``
      - Read bursts reissued after ``SLVERR``
