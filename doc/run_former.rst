@@ -386,7 +386,9 @@ job start the four totals are loaded from the seed.
    * - ``boundary_in_sum``
      - Input checksum of every entry of tiles 0 to t
 
-These outputs are not yet connected to the checkpoint manager. A stopped
+``test-job`` checks these outputs on ``ibs_job_runform`` alone for a job
+resumed at tile 2 of 5 with a short last tile, with the input a tile ahead of
+the output. These outputs are not yet connected to the checkpoint manager. A stopped
 run-formation job therefore still gets the same per-run checkpoint as a merge
 job, not the tile-boundary checkpoint that the interface specification asks
 for, and a run-formation job cannot be resumed.

@@ -90,7 +90,7 @@ Test plan
    * - Run-formation source aligned to four entries (``DESC_BAD``)
      - ``test-job``
    * - Tile-boundary totals of a run-formation job (exact boundary, equal input and output sums)
-     - the ``ibs_job_runform`` checker in every top-level run-formation case
+     - ``test-job`` (a resumed job on ``ibs_job_runform`` alone), and the ``ibs_job_runform`` checker in every top-level run-formation case
    * - Run-formation preempt and resume from a tile boundary (S2)
      - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, which fail at the resume because run-formation resume and the tile-boundary checkpoint are not built (known issues)
 

@@ -993,6 +993,145 @@ module tb_job;
     end
   endtask
 
+  // Tile-boundary totals of a resumed run-formation job, on ibs_job_runform alone
+  localparam int unsigned TILE_ENTRIES = 2 ** (LEVELS + 1);
+
+  logic bnd_start = 1'b0;
+  logic [39:0] bnd_entries = '0;
+  logic [31:0] bnd_seed_tiles = '0;
+  logic [63:0] bnd_seed_out_sum = '0;
+  logic [63:0] bnd_seed_in_sum = '0;
+  logic [63:0] bnd_out_count = '0;
+  logic [63:0] bnd_out_sum = '0;
+  logic [63:0] bnd_in_count = '0;
+  logic [63:0] bnd_in_sum = '0;
+  logic [31:0] bnd_tiles_done;
+  logic bnd_commit;
+  logic [63:0] bnd_out_count_q;
+  logic [63:0] bnd_out_sum_q;
+  logic [63:0] bnd_in_count_q;
+  logic [63:0] bnd_in_sum_q;
+  ibs_rec_wr_if bnd_rec ();
+
+  assign bnd_rec.ready = 1'b0;
+  assign bnd_rec.done  = 1'b0;
+  assign bnd_rec.err   = 1'b0;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ibs_job_runform #(
+      .LEVELS(LEVELS)
+  ) u_runform_probe (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (bnd_start),
+      .flush             (1'b0),
+      .esz               (2'd0),
+      .num_entries       (bnd_entries),
+      .out_addr          ('0),
+      .table_addr        ('0),
+      .seed_tiles        (bnd_seed_tiles),
+      .seed_out_sum      (bnd_seed_out_sum),
+      .seed_in_sum       (bnd_seed_in_sum),
+      .out_count         (bnd_out_count),
+      .out_sum           (bnd_out_sum),
+      .in_count          (bnd_in_count),
+      .in_sum            (bnd_in_sum),
+      .tiles_done        (bnd_tiles_done),
+      .tile_commit       (bnd_commit),
+      .boundary_out_count(bnd_out_count_q),
+      .boundary_out_sum  (bnd_out_sum_q),
+      .boundary_in_count (bnd_in_count_q),
+      .boundary_in_sum   (bnd_in_sum_q),
+      .table_request     (1'b0),
+      .table_done        (),
+      .table_err         (),
+      .rec               (bnd_rec.src)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Checksum term of one entry, the same on both sides because a tile is a permutation
+  function automatic logic [63:0] entry_sum(input longint unsigned pos);
+    return 64'(pos * 64'h9E37_79B9_7F4A_7C15);
+  endfunction
+
+  task automatic check_boundary(inout int unsigned commits, input int unsigned seed,
+                                input logic [63:0] in_prefix[$]);
+    if (bnd_commit) begin
+      commits++;
+      check_eq("tiles done", 64'(bnd_tiles_done), 64'(seed + commits));
+      check_eq("boundary in sum", bnd_in_sum_q, in_prefix[commits]);
+      check_eq("boundary out sum", bnd_out_sum_q, in_prefix[commits]);
+      check_eq("boundary in count", bnd_in_count_q, bnd_out_count_q);
+      check_eq("boundary out count", bnd_out_count_q, 64'(seed + commits) * TILE_ENTRIES <
+               64'(bnd_entries) ? 64'(seed + commits) * TILE_ENTRIES : 64'(bnd_entries));
+    end
+  endtask
+
+  task automatic test_runform_boundaries();
+    int unsigned tiles = 3;
+    int unsigned seed = 2;
+    longint unsigned total = longint'((seed + tiles) * TILE_ENTRIES - 100);
+    longint unsigned in_pos;
+    longint unsigned out_pos;
+    logic [63:0] in_prefix[$];
+    logic [63:0] running;
+    int unsigned commits = 0;
+    $display("checking tile-boundary totals of a run-formation job resumed at tile %0d", seed);
+
+    // Expected sums at every boundary from the seed on
+    running = 64'h1234_5678;
+    in_prefix.push_back(running);
+    for (longint unsigned p = longint'(seed) * TILE_ENTRIES; p < total; p++) begin
+      running += entry_sum(p);
+      if ((p + 1) % TILE_ENTRIES == 0 || p + 1 == total) in_prefix.push_back(running);
+    end
+
+    @(negedge clk);
+    bnd_entries = 40'(total);
+    bnd_seed_tiles = 32'(seed);
+    bnd_seed_in_sum = in_prefix[0];
+    bnd_seed_out_sum = in_prefix[0];
+    bnd_in_count = 64'(seed * TILE_ENTRIES);
+    bnd_in_sum = in_prefix[0];
+    bnd_out_count = 64'(seed * TILE_ENTRIES);
+    bnd_out_sum = in_prefix[0];
+    bnd_start = 1'b1;
+    @(negedge clk);
+    bnd_start = 1'b0;
+    @(negedge clk);
+    check_eq("boundary out count from the seed", bnd_out_count_q, 64'(seed * TILE_ENTRIES));
+    check_eq("boundary in sum from the seed", bnd_in_sum_q, in_prefix[0]);
+
+    // Input runs a tile ahead in chunks of four, output follows in bursts of sixteen
+    in_pos = longint'(seed) * TILE_ENTRIES;
+    out_pos = in_pos;
+    while (out_pos < total) begin
+      if (in_pos < total && in_pos < out_pos + TILE_ENTRIES + 64) begin
+        for (int i = 0; i < 4 && in_pos < total; i++) begin
+          bnd_in_sum += entry_sum(in_pos);
+          in_pos++;
+        end
+        bnd_in_count = 64'(in_pos);
+      end
+      if (out_pos < in_pos && (out_pos + 16 <= in_pos || in_pos == total) &&
+          $urandom_range(3) == 0) begin
+        for (int i = 0; i < 16 && out_pos < total; i++) begin
+          bnd_out_sum += entry_sum(out_pos);
+          out_pos++;
+        end
+        bnd_out_count = 64'(out_pos);
+      end
+      @(negedge clk);
+      check_boundary(commits, seed, in_prefix);
+    end
+    repeat (4) begin
+      @(negedge clk);
+      check_boundary(commits, seed, in_prefix);
+    end
+    check_eq("tile commits", 64'(commits), 64'(tiles));
+    check_eq("last boundary count", bnd_out_count_q, 64'(total));
+  endtask
+
   task automatic test_unsupported();
     desc_t d;
     $display("checking a resume of an empty checkpoint area");
@@ -1339,6 +1478,7 @@ module tb_job;
     test_good_merge();
     test_bad_descriptors();
     test_src_alignment();
+    test_runform_boundaries();
     test_unsupported();
     test_bad_runs();
     test_unit_errors();
