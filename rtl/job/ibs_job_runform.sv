@@ -74,6 +74,7 @@ module ibs_job_runform
   logic commit;
 
   assign in_end = in_boundary > CNT_W'(num_entries) ? CNT_W'(num_entries) : in_boundary;
+  // Skip the first cycles after start, while the input count can still show the last job's total
   assign snap_push = settle == '0 && in_tiles < runs && in_count == in_end;
 
   always_ff @(posedge clk) begin
