@@ -1062,7 +1062,8 @@ module tb_job;
       check_eq("boundary in sum", bnd_in_sum_q, in_prefix[commits]);
       check_eq("boundary out sum", bnd_out_sum_q, in_prefix[commits]);
       check_eq("boundary in count", bnd_in_count_q, bnd_out_count_q);
-      check_eq("boundary out count", bnd_out_count_q, 64'(seed + commits) * TILE_ENTRIES <
+      check_eq("boundary out count", bnd_out_count_q,
+               64'(seed + commits) * TILE_ENTRIES <
                64'(bnd_entries) ? 64'(seed + commits) * TILE_ENTRIES : 64'(bnd_entries));
     end
   endtask
@@ -1103,7 +1104,7 @@ module tb_job;
     check_eq("boundary in sum from the seed", bnd_in_sum_q, in_prefix[0]);
 
     // Input runs a tile ahead in chunks of four, output follows in bursts of sixteen
-    in_pos = longint'(seed) * TILE_ENTRIES;
+    in_pos  = longint'(seed) * TILE_ENTRIES;
     out_pos = in_pos;
     while (out_pos < total) begin
       if (in_pos < total && in_pos < out_pos + TILE_ENTRIES + 64) begin
@@ -1113,8 +1114,9 @@ module tb_job;
         end
         bnd_in_count = 64'(in_pos);
       end
-      if (out_pos < in_pos && (out_pos + 16 <= in_pos || in_pos == total) &&
-          $urandom_range(3) == 0) begin
+      if (out_pos < in_pos && (out_pos + 16 <= in_pos || in_pos == total) && $urandom_range(
+              3
+          ) == 0) begin
         for (int i = 0; i < 16 && out_pos < total; i++) begin
           bnd_out_sum += entry_sum(out_pos);
           out_pos++;
