@@ -10,6 +10,7 @@ module ibs_tree_cell #(
     parameter int unsigned OWED_W = 4,
     parameter int unsigned REQ_DEPTH = 8,
     parameter int unsigned CREDITS = 8,
+    parameter int unsigned TABLE_MAX = 256,
     localparam bit ROOT = LEVEL == 1,
     localparam bit LEAF = LEVEL == LEVELS,
     localparam int unsigned ENT_W = KEY_W + LEVELS + 7,
@@ -73,20 +74,23 @@ module ibs_tree_cell #(
     // Input source wake
     input logic            wake_valid,
     input logic [CH_W-1:0] wake_chan,
+    input logic [CH_W-1:0] wake_next_chan,
     input logic            wake_a_ok,
     input logic            wake_b_ok,
 
     // Faults and events
-    output ibs_pkg::err_t err,
-    output logic          evt_defer,
-    output logic          evt_parity,
-    output logic          evt_corr,
-    output logic          evt_uncorr
+    output logic                     clearing,
+    output logic                     table_bad,
+    output logic          [CH_W-1:0] table_chan,
+    output ibs_pkg::err_t            err,
+    output logic                     evt_defer,
+    output logic                     evt_parity,
+    output logic                     evt_corr,
+    output logic                     evt_uncorr
 );
 
   import ibs_pkg::*;
 
-  localparam int unsigned NCH = 2 ** CH_W;
   localparam int unsigned PEND = SRC_LAT + 1;
   localparam int unsigned PEND_W = $clog2(PEND + 1);
   localparam int unsigned EOT_BIT = 0;
@@ -95,7 +99,6 @@ module ibs_tree_cell #(
   localparam int unsigned RUN_LSB = 6;
   localparam int unsigned PAR_BIT = ENT_W - 1;
   localparam int unsigned CRED_W = $clog2(CREDITS + 1);
-  localparam int unsigned PENDING_W = 16;
 
   typedef struct packed {
     logic valid;
@@ -109,12 +112,21 @@ module ibs_tree_cell #(
     logic pop_b;
   } hist_t;
 
-  // Channel tables
+  // Channel state
 
-  logic [OWED_W-1:0] owed[NCH];
-  logic queued[NCH];
-  logic exh_a[NCH];
-  logic exh_b[NCH];
+  logic [OWED_W-1:0] owed;
+  logic queued;
+  logic exh_a;
+  logic exh_b;
+  logic requeue_tag;
+  logic [OWED_W-1:0] wake_owed;
+  logic wake_queued;
+  logic wake_exh_a;
+  logic wake_exh_b;
+  logic wake_tag;
+  logic [OWED_W-1:0] owed_new;
+  logic exh_a_new;
+  logic exh_b_new;
   logic cur_half;
   logic fin_sent;
 
@@ -123,127 +135,67 @@ module ibs_tree_cell #(
   logic [CRED_W-1:0] credits;
   logic cred_ok;
   logic sweeping;
-  logic [CH_W-1:0] sweep_chan;
-
   logic rq_empty;
   logic rq_take;
   logic [CH_W-1:0] rq_chan;
+  logic rq_tag;
   logic wq_empty;
   logic wq_take;
   logic [CH_W-1:0] wq_chan;
-
-  logic in_avail;
-  logic [CH_W-1:0] in_chan;
-  logic in_take;
-
-  logic sweep_take;
+  logic wq_tag;
+  logic requeue;
+  logic wake_enq;
   item_t r_item;
-
-  assign cred_ok = LEAF || credits != '0;
-
-  // Pick the next item, sweep and retries ahead of requests
-  always_comb begin
-    sweep_take = 1'b0;
-    rq_take = 1'b0;
-    wq_take = 1'b0;
-    in_take = 1'b0;
-    r_item = '0;
-    if (run && cred_ok) begin
-      if (sweeping) begin
-        sweep_take = 1'b1;
-        r_item = '{valid: 1'b1, retry: 1'b1, chan: sweep_chan};
-      end else if (!rq_empty) begin
-        rq_take = 1'b1;
-        r_item  = '{valid: 1'b1, retry: 1'b1, chan: rq_chan};
-      end else if (!wq_empty) begin
-        wq_take = 1'b1;
-        r_item  = '{valid: 1'b1, retry: 1'b1, chan: wq_chan};
-      end else if (in_avail) begin
-        in_take = 1'b1;
-        r_item  = '{valid: 1'b1, retry: 1'b0, chan: in_chan};
-      end
-    end
-  end
-
-  assign rd_valid = r_item.valid;
-  assign rd_chan  = r_item.chan;
-  assign req_take = in_take;
-
-  // Sweep every channel once per job
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      sweeping   <= 1'b0;
-      sweep_chan <= '0;
-      sweep_done <= 1'b0;
-    end else begin
-      sweep_done <= 1'b0;
-      if (sweep_go) begin
-        sweeping   <= 1'b1;
-        sweep_chan <= '0;
-      end else if (sweep_take) begin
-        sweep_chan <= sweep_chan + 1'b1;
-        if (sweep_chan == CH_W'(NCH - 1)) begin
-          sweeping   <= 1'b0;
-          sweep_done <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Incoming requests, a count at the root and a queue elsewhere
-  if (ROOT) begin : g_root_in
-    logic [PENDING_W-1:0] pending;
-
-    assign in_avail = pending != '0 || req_valid;
-    assign in_chan  = '0;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || clear) begin
-        pending <= '0;
-      end else begin
-        pending <= pending + PENDING_W'(req_valid) - PENDING_W'(in_take);
-      end
-    end
-
-    logic unused_chan;
-    assign unused_chan = ^req_chan;
-  end else begin : g_queue_in
-    logic q_empty;
-    logic [CH_W-1:0] q_head;
-    logic q_push;
-    logic q_pop;
-    logic q_full;
-    logic [$clog2(REQ_DEPTH+1)-1:0] q_count;
-
-    assign in_avail = !q_empty || req_valid;
-    assign in_chan = q_empty ? req_chan : q_head;
-    assign q_pop = in_take && !q_empty;
-    assign q_push = req_valid && !(in_take && q_empty);
-
-    ibs_fifo #(
-        .WIDTH(CH_W),
-        .DEPTH(REQ_DEPTH)
-    ) u_req_q (
-        .clk  (clk),
-        .rst_n(rst_n && !clear),
-        .push (q_push),
-        .wdata(req_chan),
-        .pop  (q_pop),
-        .rdata(q_head),
-        .full (q_full),
-        .empty(q_empty),
-        .count(q_count)
-    );
-
-    logic unused_q;
-    assign unused_q = q_full ^ ^q_count;
-  end
-
-  // Pipeline from read to compare
-
   item_t pipe[SRC_LAT];
   item_t c1;
   item_t c2;
+
+  assign cred_ok = LEAF || credits != '0;
+
+  ibs_tree_cell_admit #(
+      .CH_W     (CH_W),
+      .ROOT     (ROOT),
+      .REQ_DEPTH(REQ_DEPTH)
+  ) u_admit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .run         (run),
+      .cred_ok     (cred_ok),
+      .sweep_go    (sweep_go),
+      .sweep_done  (sweep_done),
+      .sweeping    (sweeping),
+      .req_valid   (req_valid),
+      .req_chan    (req_chan),
+      .req_take    (req_take),
+      .requeue     (requeue),
+      .requeue_chan(c2.chan),
+      .requeue_tag (requeue_tag),
+      .wake_enq    (wake_enq),
+      .wake_chan   (wake_chan),
+      .wake_tag    (wake_tag),
+      .rq_take     (rq_take),
+      .rq_chan     (rq_chan),
+      .rq_tag      (rq_tag),
+      .rq_empty    (rq_empty),
+      .wq_take     (wq_take),
+      .wq_chan     (wq_chan),
+      .wq_tag      (wq_tag),
+      .wq_empty    (wq_empty),
+      .item_valid  (r_item.valid),
+      .item_retry  (r_item.retry),
+      .item_chan   (r_item.chan)
+  );
+
+  assign rd_valid = r_item.valid;
+  assign rd_chan  = r_item.chan;
+
+  // Kept for the bound checker
+  logic unused_admit;
+  assign unused_admit = ^{sweeping, rq_empty, wq_empty};
+
+  // Pipeline from read to compare
+
   hist_t hist[PEND];
   logic [PEND-1:0] c1_same;
   logic [PEND-1:0] c2_same;
@@ -364,8 +316,6 @@ module ibs_tree_cell #(
   logic need_b;
   logic ready_a_now;
   logic ready_b_now;
-  logic requeue;
-  logic wake_enq;
 
   assign q_chan = c2.chan;
   assign q_next_chan = c1.chan;
@@ -421,10 +371,10 @@ module ibs_tree_cell #(
   assign head_a_ok = PEND_W'(pend_a) < PEND_W'(cnt_a_q);
   assign head_b_ok = PEND_W'(pend_b) < PEND_W'(cnt_b_q);
   assign pair_ok = (PEND_W + 1)'(pend_a) + (PEND_W + 1)'(pend_b) < (PEND_W + 1)'(LOOK);
-  assign done_a = q_a_fin || exh_a[c2.chan];
-  assign done_b = q_b_fin || exh_b[c2.chan];
+  assign done_a = q_a_fin || exh_a;
+  assign done_b = q_b_fin || exh_b;
   assign both_fin = q_a_fin && q_b_fin;
-  assign stale = c2.retry && owed[c2.chan] == '0 || ROOT && fin_sent;
+  assign stale = c2.retry && owed == '0 || ROOT && fin_sent;
 
   // Pick the winner side and check that its data is here
   always_comb begin
@@ -472,18 +422,18 @@ module ibs_tree_cell #(
   assign need_b = !(ROOT && local_mode) || (cur_half ? !q_b_fin : q_a_fin);
 
   // Inputs ready again, counting a push landing now
-  assign ready_a_now = q_a_some || q_a_fin || exh_a[c2.chan] || !need_a ||
+  assign ready_a_now = q_a_some || q_a_fin || exh_a || !need_a ||
       (wake_valid && wake_chan == c2.chan && wake_a_ok);
-  assign ready_b_now = q_b_some || q_b_fin || exh_b[c2.chan] || !need_b ||
+  assign ready_b_now = q_b_some || q_b_fin || exh_b || !need_b ||
       (wake_valid && wake_chan == c2.chan && wake_b_ok);
 
   // Queue the channel again after a served retry or a deferral that can go now
-  assign requeue = !queued[c2.chan] && (
-      (c2.retry && serve && owed[c2.chan] > OWED_W'(1)) ||
+  assign requeue = !queued && (
+      (c2.retry && serve && owed > OWED_W'(1)) ||
       (defer && ready_a_now && ready_b_now));
-  assign wake_enq = wake_valid && owed[wake_chan] != '0 && !queued[wake_chan]
-      && (wake_a_ok || exh_a[wake_chan] || !need_a) && (wake_b_ok || exh_b[wake_chan] || !need_b)
-      && !(requeue && wake_chan == c2.chan);
+  assign wake_enq = wake_valid && wake_owed != '0 && !wake_queued
+      && (wake_a_ok || wake_exh_a || !need_a) && (wake_b_ok || wake_exh_b || !need_b)
+      && !(requeue && wake_chan == c2.chan) && !clearing;
 
   // Decision history for the pending-pop count
   always_ff @(posedge clk) begin
@@ -499,88 +449,84 @@ module ibs_tree_cell #(
     end
   end
 
-  // Retry queues
+  // Next channel state
+  always_comb begin
+    owed_new  = owed;
+    exh_a_new = exh_a;
+    exh_b_new = exh_b;
 
-  ibs_tree_retry_q #(
-      .CH_W(CH_W),
-      .NCH (NCH)
-  ) u_requeue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .push   (requeue),
-      .push_ch(c2.chan),
-      .pop    (rq_take),
-      .head_ch(rq_chan),
-      .empty  (rq_empty)
+    // Clear the owed count when both inputs are finished, one finished entry serves them all
+    if (c2.valid && !stale) begin
+      if (fin_push) begin
+        owed_new = '0;
+      end else if (c2.retry && serve) begin
+        owed_new = owed - 1'b1;
+      end else if (!c2.retry && defer) begin
+        owed_new = owed + 1'b1;
+      end
+    end
+
+    if (defer && recover) begin
+      exh_a_new = 1'b0;
+      exh_b_new = 1'b0;
+    end
+    if (serve && win_eot && !(ROOT && local_mode)) begin
+      if (other_done) begin
+        exh_a_new = 1'b0;
+        exh_b_new = 1'b0;
+      end else if (take_a) begin
+        exh_a_new = 1'b1;
+      end else begin
+        exh_b_new = 1'b1;
+      end
+    end
+  end
+
+  ibs_tree_cell_table #(
+      .CH_W     (CH_W),
+      .OWED_W   (OWED_W),
+      .OWED_INIT(OWED_INIT),
+      .TABLE_MAX(TABLE_MAX)
+  ) u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .start         (start),
+      .clearing      (clearing),
+      .next_chan     (c1.chan),
+      .chan          (c2.chan),
+      .owed          (owed),
+      .queued        (queued),
+      .exh_a         (exh_a),
+      .exh_b         (exh_b),
+      .requeue_tag   (requeue_tag),
+      .write         (c2.valid),
+      .owed_new      (owed_new),
+      .exh_a_new     (exh_a_new),
+      .exh_b_new     (exh_b_new),
+      .requeue       (requeue),
+      .wake_next_chan(wake_next_chan),
+      .wake_valid    (wake_valid),
+      .wake_chan     (wake_chan),
+      .wake_owed     (wake_owed),
+      .wake_queued   (wake_queued),
+      .wake_exh_a    (wake_exh_a),
+      .wake_exh_b    (wake_exh_b),
+      .wake_tag      (wake_tag),
+      .wake_enq      (wake_enq),
+      .deq           (rq_take || wq_take),
+      .deq_chan      (rq_take ? rq_chan : wq_chan),
+      .deq_tag       (rq_take ? rq_tag : wq_tag),
+      .table_bad     (table_bad),
+      .table_chan    (table_chan)
   );
 
-  ibs_tree_retry_q #(
-      .CH_W(CH_W),
-      .NCH (NCH)
-  ) u_wakeq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .push   (wake_enq),
-      .push_ch(wake_chan),
-      .pop    (wq_take),
-      .head_ch(wq_chan),
-      .empty  (wq_empty)
-  );
-
-  // Update channel tables
+  // Run formation half and root finish
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      for (int unsigned c = 0; c < NCH; c++) begin
-        owed[c]   <= '0;
-        queued[c] <= 1'b0;
-        exh_a[c]  <= 1'b0;
-        exh_b[c]  <= 1'b0;
-      end
       cur_half <= 1'b0;
       fin_sent <= 1'b0;
-    end else if (start) begin
-      for (int unsigned c = 0; c < NCH; c++) begin
-        owed[c] <= ROOT ? '0 : OWED_W'(OWED_INIT);
-      end
-    end else begin
-      // Clear the owed count when both inputs are finished, one finished entry serves them all
-      if (c2.valid && !stale) begin
-        if (fin_push) begin
-          owed[c2.chan] <= '0;
-        end else if (c2.retry && serve) begin
-          owed[c2.chan] <= owed[c2.chan] - 1'b1;
-        end else if (!c2.retry && defer) begin
-          owed[c2.chan] <= owed[c2.chan] + 1'b1;
-        end
-      end
-      if (rq_take) begin
-        queued[rq_chan] <= 1'b0;
-      end
-      if (wq_take) begin
-        queued[wq_chan] <= 1'b0;
-      end
-      if (requeue) begin
-        queued[c2.chan] <= 1'b1;
-      end
-      if (wake_enq) begin
-        queued[wake_chan] <= 1'b1;
-      end
-      if (defer && recover) begin
-        exh_a[c2.chan] <= 1'b0;
-        exh_b[c2.chan] <= 1'b0;
-      end
-      if (serve && win_eot && !(ROOT && local_mode)) begin
-        if (other_done) begin
-          exh_a[c2.chan] <= 1'b0;
-          exh_b[c2.chan] <= 1'b0;
-        end else if (take_a) begin
-          exh_a[c2.chan] <= 1'b1;
-        end else begin
-          exh_b[c2.chan] <= 1'b1;
-        end
-      end
+    end else if (!start) begin
       if (ROOT && local_mode && serve && win_eot) begin
         cur_half <= take_a;
       end
