@@ -323,9 +323,23 @@ tiles from 2 to the third last. These are the figures of
    * - Former load port: load taken, held by the read scheduler, waiting for tile t - 2 to leave the root
      - 15.8%, 46.6%, 37.6%
      - 15.7%, 23.6%, 60.7%
+   * - Cycles with every ARID taken
+     - 60.6%
+     - 0%
+   * - Sorting network, cycles with a group entering
+     - 3.9%
+     - 3.9%
+   * - Leaf writes, cycles with a key write
+     - 15.8%
+     - 15.7%
+   * - Output, cycles with a W beat, and with output back-pressure at the root
+     - 63.1%, 0%
+     - 15.7%, 0%
 
-A tile is output at one entry per cycle only when the other tree half is not
-being filled at the same time (the last tile, and the first tile of the
+Loading and output overlap as intended. In ``test-top-rf-perf-64b`` the
+loads of tile 2 run from cycle 21,828 to 29,933, while tile 1 is output from
+21,827 to 34,808. A tile is output at one entry per cycle only when the other
+tree half is not being filled at the same time (the last tile, and the first tile of the
 20-cycle case, whose successor was placed before it started). The tree alone
 shows the same: ``test-tree-local-rate`` (always-ready leaves, 8 tiles, LEVELS
 12) outputs tiles 1 to 6 at 0.623 entries per cycle and tile 7 at 1.000. In
@@ -352,8 +366,11 @@ every byte past the last entry unwritten. A write error on the table fails the
 job with unit write manager and code ``WR_RESP``.
 
 With every commit, ``ibs_job_runform`` also takes the totals at that tile
-boundary for the checkpoint. The output count and sum are read from the write
-side in the cycle the count reaches the boundary. The input sum of the
+boundary for the checkpoint. The output count and the lower half of the sum
+are read from the write side in the cycle the count reaches the boundary. The
+write manager adds the upper half of the sum one cycle later, so that half is
+read one cycle after the commit, and ``boundary_out_sum`` is complete one
+cycle after the ``rf_tile`` pulse. The input sum of the
 boundary is taken when the job's input count equals it, which the load rule
 above makes exact, and waits in a four-deep queue until the tile commits. At
 job start the four totals are loaded from the seed.
@@ -372,7 +389,9 @@ job start the four totals are loaded from the seed.
    * - ``boundary_in_sum``
      - Input checksum of every entry of tiles 0 to t
 
-These outputs are not yet connected to the checkpoint manager. A stopped
+``test-job`` checks these outputs on ``ibs_job_runform`` alone for a job
+resumed at tile 2 of 5 with a short last tile, with the input a tile ahead of
+the output. These outputs are not yet connected to the checkpoint manager. A stopped
 run-formation job therefore still gets the same per-run checkpoint as a merge
 job, not the tile-boundary checkpoint that the interface specification asks
 for, and a run-formation job cannot be resumed.
