@@ -366,11 +366,8 @@ every byte past the last entry unwritten. A write error on the table fails the
 job with unit write manager and code ``WR_RESP``.
 
 With every commit, ``ibs_job_runform`` also takes the totals at that tile
-boundary for the checkpoint. The output count and the lower half of the sum
-are read from the write side in the cycle the count reaches the boundary. The
-write manager adds the upper half of the sum one cycle later, so that half is
-read one cycle after the commit, and ``boundary_out_sum`` is complete one
-cycle after the ``rf_tile`` pulse. The input sum of the
+boundary for the checkpoint. The output count and sum are read from the write
+side in the cycle the count reaches the boundary. The input sum of the
 boundary is taken when the job's input count equals it, which the load rule
 above makes exact, and waits in a four-deep queue until the tile commits. At
 job start the four totals are loaded from the seed.

@@ -138,11 +138,8 @@ module ibs_job_runform_chk (
   // A tile commits exactly at its boundary, with its input sum taken
   assert property (@(posedge clk) disable iff (!rst_n || flush) commit |-> exact && snap_ready);
 
-  // Every tile is a permutation of its input, so the boundary sums agree once both are taken.
-  // A second commit while the pulse is high takes new values before the upper half settles,
-  // so that cycle is skipped.
-  assert property (@(posedge clk) disable iff (!rst_n || flush) tile_commit && !commit |=>
-      sums_equal);
+  // Every tile is a permutation of its input, so the boundary sums agree
+  assert property (@(posedge clk) disable iff (!rst_n || flush) tile_commit |-> sums_equal);
 
   // The boundary queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n || flush) snap_push |-> !snap_full);

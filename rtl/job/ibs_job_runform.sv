@@ -137,11 +137,7 @@ module ibs_job_runform
     end
   end
 
-  // Totals at the last committed boundary, from the seed until the first commit. The write
-  // manager adds the upper half of out_sum one cycle after the count and the lower half, so
-  // the upper half is taken a cycle after the commit, before a later burst can reach it.
-  localparam int unsigned SUM_HALF_W = CRC_W / 2;
-
+  // Totals at the last committed boundary, from the seed until the first commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       boundary_out_count <= '0;
@@ -153,16 +149,11 @@ module ibs_job_runform
       boundary_out_sum <= seed_out_sum;
       boundary_in_count <= CNT_W'(seed_tiles) << TILE_LOG;
       boundary_in_sum <= seed_in_sum;
-    end else begin
-      if (commit) begin
-        boundary_out_count <= out_end;
-        boundary_out_sum[SUM_HALF_W-1:0] <= out_sum[SUM_HALF_W-1:0];
-        boundary_in_count <= out_end;
-        boundary_in_sum <= snap_sum[snap_rd];
-      end
-      if (tile_commit) begin
-        boundary_out_sum[CRC_W-1:SUM_HALF_W] <= out_sum[CRC_W-1:SUM_HALF_W];
-      end
+    end else if (commit) begin
+      boundary_out_count <= out_end;
+      boundary_out_sum <= out_sum;
+      boundary_in_count <= out_end;
+      boundary_in_sum <= snap_sum[snap_rd];
     end
   end
 

@@ -1071,12 +1071,10 @@ module tb_job;
     return 64'(pos * 64'h9E37_79B9_7F4A_7C15);
   endfunction
 
-  // Check the totals one cycle after each commit pulse, when the upper sum half has landed
-  bit bnd_check_due = 1'b0;
-
   task automatic check_boundary(inout int unsigned commits, input int unsigned seed,
                                 input logic [63:0] in_prefix[$]);
-    if (bnd_check_due) begin
+    if (bnd_commit) begin
+      commits++;
       check_eq("tiles done", 64'(bnd_tiles_done), 64'(seed + commits));
       check_eq("boundary in sum", bnd_in_sum_q, in_prefix[commits]);
       check_eq("boundary out sum", bnd_out_sum_q, in_prefix[commits]);
@@ -1085,8 +1083,6 @@ module tb_job;
                64'(seed + commits) * TILE_ENTRIES <
                64'(bnd_entries) ? 64'(seed + commits) * TILE_ENTRIES : 64'(bnd_entries));
     end
-    bnd_check_due = bnd_commit;
-    if (bnd_commit) commits++;
   endtask
 
   task automatic test_runform_boundaries();
@@ -1097,8 +1093,6 @@ module tb_job;
     longint unsigned out_pos;
     logic [63:0] in_prefix[$];
     logic [63:0] running;
-    logic [63:0] out_total;
-    logic [63:0] out_before;
     int unsigned commits = 0;
     $display("checking tile-boundary totals of a run-formation job resumed at tile %0d", seed);
 
@@ -1119,8 +1113,6 @@ module tb_job;
     bnd_in_sum = in_prefix[0];
     bnd_out_count = 64'(seed * TILE_ENTRIES);
     bnd_out_sum = in_prefix[0];
-    out_total = in_prefix[0];
-    out_before = in_prefix[0];
     bnd_start = 1'b1;
     @(negedge clk);
     bnd_start = 1'b0;
@@ -1143,20 +1135,15 @@ module tb_job;
               3
           ) == 0) begin
         for (int i = 0; i < 16 && out_pos < total; i++) begin
-          out_total += entry_sum(out_pos);
+          bnd_out_sum += entry_sum(out_pos);
           out_pos++;
         end
         bnd_out_count = 64'(out_pos);
       end
-
-      // Upper half one cycle late, as the write manager adds it
-      bnd_out_sum = {out_before[63:32], out_total[31:0]};
-      out_before  = out_total;
       @(negedge clk);
       check_boundary(commits, seed, in_prefix);
     end
     repeat (4) begin
-      bnd_out_sum = out_total;
       @(negedge clk);
       check_boundary(commits, seed, in_prefix);
     end
