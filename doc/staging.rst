@@ -339,6 +339,77 @@ in random order, for as many cycles as there are runs (256 and 4,096). It
 reports ``MEASURE staging_16b_rate``, with a target of 1.0 beats per cycle and
 no stall. Both sizes measure 1.000.
 
+Timing
+------
+
+The unit is synthesized on its own at ``LEVELS`` = 12 through its lint
+harness, which gives it plain ports:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=ibs_staging_lint SYN_PARAMS="LEVELS 12" \
+     SYN_EXTRA=dv/unit/staging/ibs_staging_lint.sv BUILD=build JOBS=2
+
+Slack is the setup slack at the WC corner before placement, in ps, with the
+port budgets of ``syn/ibs.sdc`` (inputs arrive 30 % of the period late). The
+first row is the RTL before every table and key slot bank got its own
+registered ports and control copies, and the second row is the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Worst register path
+     - Failing register endpoints
+     - Worst port path
+     - Failing port endpoints
+   * - Shared control flops
+     - 297,813
+     - -6,592.4 (``u_half.sweeping`` to the macros of every half table)
+     - 7,081
+     - -11,348.2 (``cfg`` to the key slot macros)
+     - 44,301
+   * - Registered ports per bank
+     - 304,464
+     - 1,280.1 (normalizer stage 3)
+     - 0
+     - -10,830.2 (``rd_chan`` to the key slot macros)
+     - 6,831
+
+The remaining failing endpoints are macro pins driven straight from ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Macros
+     - Worst slack
+     - Endpoints
+   * - ``rd_chan`` (key slot read address)
+     - every key slot bank
+     - -10,830.2
+     - 5,376
+   * - ``pay_req_run``
+     - payload banks
+     - -239.1
+     - 765
+   * - ``pay_req_tag``
+     - payload banks
+     - -243.9
+     - 30
+   * - ``cfg`` (entry size, through the payload word select)
+     - payload banks
+     - -252.7
+     - 660
+
+The three payload paths fail by less than the 667 ps input delay of the port
+budget. At the top level they start at registers in the output assembler and
+the job engine instead, and they have not been timed there. ``rd_chan`` comes
+from the merge tree and reaches the address pins of all sixteen key slot
+banks. A registered copy per bank would add a cycle to ``KEYSLOT_RD_LAT``,
+which the merge tree's refill timing depends on, so it is left as it is.
+
 Limitations
 -----------
 
