@@ -325,6 +325,12 @@ high with the chosen ``waddr``) and before the next edge. Both line FIFOs
 read a word at the earliest one edge after it is written, so the change is
 always seen.
 
+Note that each line FIFO prefetches up to two lines from its RAM into output
+registers. While the FIFO is nearly empty, a line is therefore read back on
+the very edge after its write, and a change made one cycle late is lost. To
+avoid this timing, plant the change while ``u_fifo.buf_count`` is 2, because
+the written line then stays in the RAM until the sink takes a line.
+
 .. list-table::
    :header-rows: 1
 
