@@ -378,6 +378,44 @@ checksum checks have already passed. The job engine reports ``COUNT`` or
 sorted reports it with the run and the offset of the first entry below its
 predecessor.
 
+Timing
+------
+
+The integrity checker is synthesized on its own at ``LEVELS`` = 12 through a
+wrapper with plain ports:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=ibs_integrity_wrap SYN_PARAMS="LEVELS 12" \
+     SYN_EXTRA=dv/unit/out/ibs_integrity_wrap.sv BUILD=build JOBS=2
+
+Slack is the setup slack at the WC corner before placement, in ps, with the
+port budgets of ``syn/ibs.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Worst register path
+     - Failing register endpoints
+     - Worst port path
+   * - Unregistered last-key table write port
+     - 102,433
+     - -1,282.6 (``u_in.seed_rd_ptr`` through the write select and the SECDED encoder to the table macro data pins)
+     - 801
+     - 342.4
+   * - Registered write port
+     - 103,822
+     - 582.8 (table read address to the seed queue search)
+     - 0
+     - 342.4
+
+Both runs use the CRC-64 built from XOR trees, and no CRC path is among the
+worst. The second run also had a separate register for the table read
+address, which synthesis merged with ``pop_run[0]`` because both load the
+same value. The RTL now drives the read port from ``pop_run[0]`` directly.
+
 Limits
 ------
 

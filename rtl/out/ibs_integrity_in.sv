@@ -49,8 +49,6 @@ module ibs_integrity_in #(
   logic bank_we;
   logic [LEVELS-1:0] bank_waddr;
   logic [CW_W-1:0] bank_wdata;
-  logic bank_re;
-  logic [LEVELS-1:0] bank_raddr;
   logic [KEY_W-1:0] read_key;
   logic read_corrected;
   logic read_uncorr;
@@ -206,25 +204,19 @@ module ibs_integrity_in #(
       .cw  (table_wdata)
   );
 
-  // Register both table ports next to the macros, so that the flops driving their pins serve
-  // this table alone. The keep attribute stops synthesis from sharing the read address with the
-  // pop pipeline.
-  (* keep *)
+  // Register the table write port, so that the macro pins see flops rather than the write
+  // select and the SECDED encoder
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_we <= 1'b0;
-      bank_re <= 1'b0;
     end else begin
       bank_we <= table_we;
-      bank_re <= pop.valid;
     end
   end
 
-  (* keep *)
   always_ff @(posedge clk) begin
     bank_waddr <= table_waddr;
     bank_wdata <= table_wdata;
-    bank_raddr <= pop.run;
   end
 
   ibs_ram_1r1w #(
@@ -235,8 +227,8 @@ module ibs_integrity_in #(
       .we   (bank_we),
       .waddr(bank_waddr),
       .wdata(bank_wdata),
-      .re   (bank_re),
-      .raddr(bank_raddr),
+      .re   (pop_valid[0]),
+      .raddr(pop_run[0]),
       .rdata(table_rdata)
   );
 
@@ -244,7 +236,7 @@ module ibs_integrity_in #(
   // still in the bank register, which lands on the same edge as the read
   assign write_hit = table_we && !sweeping && table_waddr == pop_run[0];
   assign write_key = table_wkey;
-  assign bank_hit = bank_we && bank_waddr == pop_run[0];
+  assign bank_hit  = bank_we && bank_waddr == pop_run[0];
   assign queue_hit = seed_in_hit || seed_hit != '0;
   assign queue_key = seed_hit_key;
 
