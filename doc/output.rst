@@ -320,16 +320,12 @@ Planting faults
 A testbench can plant a fault for each code of the output side by changing
 one word in the memory array of a RAM model (``g_model.mem``), which exists in
 every simulation build. The paths are relative to the ``ibs_top`` instance.
-Change the word right after the clock edge at which the RAM writes it (``we``
-high with the chosen ``waddr``) and before the next edge. Both line FIFOs
-read a word at the earliest one edge after it is written, so the change is
-always seen.
-
-Note that each line FIFO prefetches up to two lines from its RAM into output
-registers. While the FIFO is nearly empty, a line is therefore read back on
-the very edge after its write, and a change made one cycle late is lost. To
-avoid this timing, plant the change while ``u_fifo.buf_count`` is 2, because
-the written line then stays in the RAM until the sink takes a line.
+Sample ``we`` and ``waddr`` of the RAM at a falling clock edge, where they are
+stable and name the write of the coming rising edge. Change the word at the
+next falling edge. Both line FIFOs read a word at the earliest on the rising
+edge after its write, so the change is always seen. A testbench that samples
+``we`` at the rising edge itself can see the write of the next cycle instead,
+and its change is then overwritten by the write.
 
 .. list-table::
    :header-rows: 1

@@ -231,9 +231,10 @@ A testbench can plant an uncorrectable error in a staging word by flipping two
 bits of one codeword in the memory array of a RAM model. The models exist in
 every simulation build, because only the layout build (``IBS_ASAP7``) maps the
 banks to macros. The paths below are relative to the ``ibs_top`` instance.
-Flip the bits right after the clock edge at which the RAM writes the word
-(``we`` high with the chosen address) and before the next edge. Every read at
-a later edge returns the damaged word.
+Sample ``we`` and the address of the RAM at a falling clock edge, where they
+are stable and name the write of the coming rising edge, and flip the bits at
+the next falling edge. Every read at a later rising edge returns the damaged
+word.
 
 .. list-table::
    :header-rows: 1
