@@ -209,7 +209,8 @@ the tree, so the event follows the chunk's last key by at least one cycle.
 The run former writes the sorted keys of one leaf on ``rf.wr_*``, four keys
 into key half ``wr_half``, and staging writes them as a 16-byte-entry beat.
 ``rf.avail_*`` follows each write by one cycle, and staging forwards it to
-the tree as ``keys.avail_*``, including ``avail_eot``. Empty leaves are
+the tree as ``keys.avail_*`` one cycle later, including ``avail_eot``,
+because its key slot banks register their write port. Empty leaves are
 announced with ``avail_count`` 0, ``avail_last`` set and no write.
 
 The output assembler sends the run and key slot position of each tree
