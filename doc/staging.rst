@@ -377,8 +377,22 @@ registered ports and control copies, and the second row is the current RTL.
      - 0
      - -10,830.2 (``rd_chan`` to the key slot macros)
      - 6,831
+   * - Registered ports per bank, payload read request registered in ``ibs_staging_pay``
+     - 303,824
+     - -216.3 (payload read request register through the bank decode to the chip enables of bank 6)
+     - 60
+     - -10,830.2 (``rd_chan`` to the key slot macros)
+     - 5,376
 
-The remaining failing endpoints are macro pins driven straight from ports.
+In the third run synthesis merged the payload read request register of
+``ibs_staging_pay`` with the read address register of one half table
+(``u_half.g_half[1].u_key_done``), because both load ``pay.req_run``. The
+merged flop drives the bank decode of the payload banks and the address pins
+of that table, and the 60 failing endpoints are payload macro chip enables
+behind that decode.
+
+The second run had the remaining failing endpoints below, all macro pins
+driven straight from ports. In the third run only ``rd_chan`` is left.
 
 .. list-table::
    :header-rows: 1
