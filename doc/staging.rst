@@ -231,9 +231,10 @@ A testbench can plant an uncorrectable error in a staging word by flipping two
 bits of one codeword in the memory array of a RAM model. The models exist in
 every simulation build, because only the layout build (``IBS_ASAP7``) maps the
 banks to macros. The paths below are relative to the ``ibs_top`` instance.
-Flip the bits right after the clock edge at which the RAM writes the word
-(``we`` high with the chosen address) and before the next edge. Every read at
-a later edge returns the damaged word.
+Sample ``we`` and the address of the RAM at a falling clock edge, where they
+are stable and name the write of the coming rising edge, and flip the bits at
+the next falling edge. Every read at a later rising edge returns the damaged
+word.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +339,91 @@ that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
 in random order, for as many cycles as there are runs (256 and 4,096). It
 reports ``MEASURE staging_16b_rate``, with a target of 1.0 beats per cycle and
 no stall. Both sizes measure 1.000.
+
+Timing
+------
+
+The unit is synthesized on its own at ``LEVELS`` = 12 through its lint
+harness, which gives it plain ports:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=ibs_staging_lint SYN_PARAMS="LEVELS 12" \
+     SYN_EXTRA=dv/unit/staging/ibs_staging_lint.sv BUILD=build JOBS=2
+
+Slack is the setup slack at the WC corner before placement, in ps, with the
+port budgets of ``syn/ibs.sdc`` (inputs arrive 30 % of the period late). The
+first row is the RTL before every table and key slot bank got its own
+registered ports and control copies, and the second row is the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Worst register path
+     - Failing register endpoints
+     - Worst port path
+     - Failing port endpoints
+   * - Shared control flops
+     - 297,813
+     - -6,592.4 (``u_half.sweeping`` to the macros of every half table)
+     - 7,081
+     - -11,348.2 (``cfg`` to the key slot macros)
+     - 44,301
+   * - Registered ports per bank
+     - 304,464
+     - 1,280.1 (normalizer stage 3)
+     - 0
+     - -10,830.2 (``rd_chan`` to the key slot macros)
+     - 6,831
+   * - Registered ports per bank, payload read request registered in ``ibs_staging_pay``
+     - 303,824
+     - -216.3 (payload read request register through the bank decode to the chip enables of bank 6)
+     - 60
+     - -10,830.2 (``rd_chan`` to the key slot macros)
+     - 5,376
+
+In the third run synthesis merged the payload read request register of
+``ibs_staging_pay`` with the read address register of one half table
+(``u_half.g_half[1].u_key_done``), because both load ``pay.req_run``. The
+merged flop drives the bank decode of the payload banks and the address pins
+of that table, and the 60 failing endpoints are payload macro chip enables
+behind that decode.
+
+The second run had the remaining failing endpoints below, all macro pins
+driven straight from ports. In the third run only ``rd_chan`` is left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Macros
+     - Worst slack
+     - Endpoints
+   * - ``rd_chan`` (key slot read address)
+     - every key slot bank
+     - -10,830.2
+     - 5,376
+   * - ``pay_req_run``
+     - payload banks
+     - -239.1
+     - 765
+   * - ``pay_req_tag``
+     - payload banks
+     - -243.9
+     - 30
+   * - ``cfg`` (entry size, through the payload word select)
+     - payload banks
+     - -252.7
+     - 660
+
+The three payload paths fail by less than the 667 ps input delay of the port
+budget. At the top level they start at registers in the output assembler and
+the job engine instead, and they have not been timed there. ``rd_chan`` comes
+from the merge tree and reaches the address pins of all sixteen key slot
+banks. A registered copy per bank would add a cycle to ``KEYSLOT_RD_LAT``,
+which the merge tree's refill timing depends on, so it is left as it is.
 
 Limitations
 -----------
