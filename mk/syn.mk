@@ -7,6 +7,7 @@ SYN_LEVELS ?= 12
 SYN_TOP ?= ibs_top
 SYN_PARAMS ?= LEVELS $(SYN_LEVELS)
 SYN_BLACKBOXES ?=
+SYN_EXTRA ?=
 SYN_DIR = $(SYN_BUILD)/synth$(if $(filter ibs_top,$(SYN_TOP)),,-$(SYN_TOP))
 PNR_LEVELS ?= 8
 PNR_TARGET ?= finish
@@ -15,7 +16,7 @@ PNR_PARAMS ?= LEVELS $(PNR_LEVELS)
 PNR_DIR = $(SYN_BUILD)/pnr$(if $(filter ibs_top,$(PNR_TOP)),,-$(PNR_TOP))
 SYN_PATHS ?= 5
 SYN_ORFS = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(JOBS)
+  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(JOBS) IBS_EXTRA="$(notdir $(SYN_EXTRA))"
 
 # Take a snapshot of rtl/ so that edits during a long run do not leak in
 define syn_snapshot
@@ -23,6 +24,8 @@ define syn_snapshot
 	@rm -rf $(1)/src
 	@mkdir -p $(1)/src
 	@cp -r rtl $(1)/src/
+	@mkdir -p $(1)/src/extra
+	$(if $(SYN_EXTRA),@cp $(SYN_EXTRA) $(1)/src/extra/)
 endef
 
 .PHONY: synth pnr
@@ -31,7 +34,8 @@ synth:
 	$(call syn_snapshot,$(SYN_DIR))
 	@echo "== yosys synthesis of $(SYN_TOP) ($(SYN_PARAMS))"
 	cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
-	  IBS_TOP=$(SYN_TOP) IBS_PARAMS="$(SYN_PARAMS)" IBS_BLACKBOXES="$(SYN_BLACKBOXES)" synth
+	  IBS_TOP=$(SYN_TOP) IBS_PARAMS="$(SYN_PARAMS)" IBS_BLACKBOXES="$(SYN_BLACKBOXES)" \
+	  $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 	@cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
 	  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' >libs.txt
 	@echo "== OpenSTA at the WC corner"

@@ -5,6 +5,7 @@ IBS_SRC ?= $(abspath $(IBS_SYN_DIR)/..)
 IBS_LEVELS ?= 8
 IBS_TOP ?= ibs_top
 IBS_PARAMS ?= LEVELS $(IBS_LEVELS)
+IBS_EXTRA ?=
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(IBS_TOP)
@@ -12,7 +13,8 @@ export DESIGN_NICKNAME = $(IBS_TOP)
 
 # Design sources
 export VERILOG_FILES = $(shell $(IBS_SYN_DIR)/flist.sh $(IBS_SRC) rtl/ibs.f) \
-  $(IBS_SRC)/rtl/common/ibs_ram_tile.sv
+  $(IBS_SRC)/rtl/common/ibs_ram_tile.sv \
+  $(foreach file,$(IBS_EXTRA),$(IBS_SRC)/extra/$(file))
 export VERILOG_DEFINES = -D IBS_ASAP7
 export VERILOG_TOP_PARAMS = $(IBS_PARAMS)
 export SDC_FILE = $(IBS_SYN_DIR)/ibs.sdc

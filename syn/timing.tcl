@@ -1,10 +1,36 @@
 # Pre-layout timing by unit
 
+# Copy the netlist without the parameter lists of black-box instances. Yosys
+# writes them, and the OpenSTA Verilog reader stops at them with a syntax error.
+proc drop_parameter_lists {source target} {
+  set in [open $source r]
+  set out [open $target w]
+  set dropped 0
+  set cell ""
+  while {[gets $in line] >= 0} {
+    if {$cell ne ""} {
+      if {[regexp {^\s*\) (.*)$} $line -> rest]} {
+        puts $out "$cell $rest"
+        set cell ""
+      }
+    } elseif {[regexp {^(\s*\S+) #\($} $line -> cell]} {
+      incr dropped
+    } else {
+      puts $out $line
+    }
+  }
+  close $in
+  close $out
+  return $dropped
+}
+
 puts "== reading libraries and netlist"
 foreach lib $::env(IBS_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(IBS_NETLIST)
+set netlist "[file rootname [file tail $::env(IBS_NETLIST)]]_sta.v"
+puts "parameter lists dropped: [drop_parameter_lists $::env(IBS_NETLIST) $netlist]"
+read_verilog $netlist
 link_design $::env(IBS_TOP)
 read_sdc $::env(IBS_SDC)
 
