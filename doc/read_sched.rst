@@ -13,15 +13,23 @@ list is ``rtl/read.f``.
    * - Module
      - Contents
    * - ``ibs_read_sched``
-     - AR stage and AR queues, error and event reporting, wiring
+     - Wiring and ``rd_idle``
    * - ``ibs_read_issue``
      - Loads, refills, the urgent and normal request queues, fetch state and the issue pipeline
+   * - ``ibs_read_ar``
+     - The urgent and normal AR queues and the AR stage
    * - ``ibs_read_ids``
      - ARID pool
    * - ``ibs_read_tags``
      - Burst tags, the per-tag table and the chunk order within a run
+   * - ``ibs_read_pick``
+     - Lowest free slot of a mask, shared by the ARID pool and the burst tags
    * - ``ibs_read_beats``
-     - R beat routing, beat FIFO and per-burst sums
+     - R beat routing and the beat FIFO
+   * - ``ibs_read_sums``
+     - Per-lane CRC-64 and the per-burst partial sums
+   * - ``ibs_read_report``
+     - Fault priority, error records and counter events
    * - ``ibs_read_commit``
      - Commit, retry and zero-chunk queues, commit in chunk order, input totals
    * - ``ibs_read_timer``
@@ -269,6 +277,57 @@ the merge rate is set by how early the refills are requested. About 18% of
 the refills arrive at the read scheduler only after their run's leaf has
 popped every staged key, and such a leaf waits for the whole read latency.
 
+Run formation loads every leaf with one chunk per tile, and the read
+scheduler takes a leaf's next load whatever the state of its previous one,
+because every load starts its run afresh. It accepts at most one load every
+two cycles, because the load and the issue write-back share the fetch-state
+write port. The checker also reports the load port and the reload of every
+leaf.
+The figures below are from ``make test-top-rf-perf-64b``, which forms 32
+tiles of 64-byte entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run formation, 64-byte entries
+   * - ARID loop, AR handshake to the next AR handshake of the same ID
+     - 804.4 cycles mean, 5,325 max
+   * - AR handshake to ``RLAST`` handshake
+     - 516.3 cycles
+   * - ``RLAST`` handshake to the next AR handshake of the same ID
+     - 288.0 cycles
+   * - ARIDs between AR and ``RLAST``
+     - 81.6 mean
+   * - Window cycles with every ARID taken
+     - 60.6%
+   * - Window cycles with an ARID free and no chunk burst waiting
+     - 38.4%
+   * - Load handshake to AR handshake
+     - 78.7 cycles mean, 229 max
+   * - Window cycles with a load offered and not taken
+     - 46.6%
+   * - Of these, cycles with the run's previous load not yet finished
+     - 0
+   * - Last chunk event of a leaf's load to the handshake of its next load
+     - 25,369 cycles mean, 25,214 min
+   * - Root idle with a leaf's load waiting for an ARID
+     - 33.9%
+   * - Run-formation rate
+     - 0.638 entries per cycle
+
+No rule of the read scheduler holds a reload back. While a tile is loaded,
+every ARID is taken and the load port backs up behind the AR stage, which is
+the ceiling of 128 bursts of four entries per loop of about 516 cycles. At
+that ceiling the 2,048 loads of a tile take about 8,250 cycles (16 loops),
+close to the 8,192 cycles that the root needs for a tile at one entry per
+cycle. In
+the rest of the window the ARIDs wait for loads, because a leaf is loaded
+again only after the tile two places back has left the root. Note that in
+run formation the cause "no free ARID" of the breakdown counts the empty
+leaves of the other tree half, whose tile is being loaded while the root
+drains the current one, so it does not show that the root waits for a read.
+
 Errors
 ------
 
@@ -315,6 +374,36 @@ Once a fault has been reported, no further chunk is committed until the next
 ``start`` or ``flush``. A chunk issued after its predecessor has failed for
 good is not chained to it, and committing it would break the chunk order.
 
+Planting a fetch-state fault
+----------------------------
+
+A testbench can end a job with ``STATE_ECC`` by flipping two bits of a
+run's fetch-state word in the RAM model. In the top-level testbench the word
+of run ``R`` is
+
+::
+
+   tb_top.u_dut.u_read_sched.u_issue.u_state.g_model.mem[R]
+
+The word is 151 bits wide. Bits 141 to 0 hold the data fields of
+``fetch_state_t`` in declaration order from the top (``line`` in bits 141 to
+100, down to ``prev_tag`` in bits 7 to 0), bits 149 to 142 the Hamming check
+bits and bit 150 the overall parity. Any two bits can be flipped (the unit
+testbench flips bits 3 and 77). The word is written by the run's load and then rewritten by
+every request for the run three cycles after it is read. A flip made between
+that read and the write-back is lost, so flip the word right after the
+load's write. That is the first rising edge after ``job.start`` at which
+``u_issue.u_state.we`` is high with ``u_issue.u_state.waddr`` equal to
+``R``. The first request of the run (its seed-only read or its first chunk)
+then reads the bad word and the job ends with ``ERR_STATE_ECC``, unit 2, run
+``R`` and offset 0, with one ``state_uncorr`` event. An uncorrectable word is
+never written back, so every later request for the run reports it again
+until the run is loaded anew.
+
+The RAM model exists only in simulation builds, because the layout build
+(``IBS_ASAP7``) maps the word onto macros. The product has no switch for
+this fault.
+
 Stop, flush and reset
 ---------------------
 
@@ -347,8 +436,8 @@ Memories
      - Words x bits
      - Protection
    * - Fetch state
-     - ``2**LEVELS`` x 150
-     - SECDED (141 data bits)
+     - ``2**LEVELS`` x 151
+     - SECDED (142 data bits)
    * - Normal request queue
      - ``2**(LEVELS+1)`` x (``LEVELS`` + 1)
      - Parity
