@@ -23,7 +23,7 @@ can keep editing the RTL while a run goes on.
      - Does
      - Output
    * - ``make synth``
-     - Synthesizes ``LEVELS=12`` and times the netlist at the WC corner
+     - Synthesizes ``LEVELS=12`` and times the Yosys netlist at the WC corner
      - ``build/syn/synth/timing.rpt``
    * - ``make pnr``
      - Runs ORFS on ``LEVELS=8`` up to ``finish``
@@ -41,7 +41,8 @@ or of their startpoint for a path that ends at an output. For each unit it
 lists the worst register-to-register paths apart from the worst port paths,
 then gives one summary table with the worst slack and the count of failing
 endpoints of each kind. The depth column counts the cells between the
-launching and the capturing point.
+launching and the capturing point, and the slowest column gives the delay of
+the slowest gate on the path.
 
 ``make synth`` can also work on one unit or leave units out. Set ``SYN_TOP``
 and ``SYN_PARAMS`` for a unit with plain ports, and ``SYN_BLACKBOXES`` to a
@@ -53,6 +54,19 @@ list of modules that are kept as black boxes, for example::
 A black box cuts every path through it, so a run with black boxes says
 nothing about the paths of the units it leaves out. A unit run works in
 ``build/syn/synth-<unit>``.
+
+``make synth`` stops at the Yosys netlist and does not build the OpenROAD
+database, which is only needed for layout. Yosys writes the parameter list of
+every black box instance into the netlist, and the OpenSTA Verilog reader
+rejects it, so ``syn/timing.tcl`` times a copy of the netlist
+(``1_2_yosys_sta.v``) without those lists.
+
+A unit with interface ports can be synthesized through a wrapper with plain
+ports that is kept next to its testbench. ``SYN_EXTRA`` lists such files. They
+are copied into the run and added to the sources of both ``synth`` and
+``pnr``, for example::
+
+   make synth SYN_TOP=ibs_staging_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/staging/ibs_staging_lint.sv
 
 The whole block at ``LEVELS=8`` is well past 40,000 cells, so the layout can
 also be run unit by unit from the same configuration and SDC. Set
@@ -165,16 +179,17 @@ Full size without the merge tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole block at ``LEVELS=12`` was synthesized with the four tree units as
-black boxes::
+black boxes, with the tree CRC-64, the split checksum adds of the write
+manager and the registered payload read request of ``ibs_staging_pay``::
 
    make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
 
-Synthesis finished with 691,763 cells and 1,300,196 um\ :sup:`2` (macros
-included), but the flow then stops at the step that loads the netlist into
-OpenROAD, because OpenSTA does not accept the parameter lists of the black
-box instances. The table comes from ``syn/timing.tcl`` run by hand on a copy
-of that netlist with those parameter lists removed. The RTL was that of the
-commit that added ``SYN_BLACKBOXES``, so it still has the serial CRC-64.
+The RTL predates the registered macro ports of the staging half tables, the
+key-slot banks and the integrity last-key table, whose unit runs are listed
+under Units. Synthesis gave 888,141 cells and 1,391,114 um\ :sup:`2`, macros included
+(240 ``fakeram7_2048x39``, 1,660 ``fakeregfile_128x64``, 53
+``fakeregfile_32x46`` and 13 ``fakeregfile_64x64``). OpenSTA timed 239,156
+endpoints. The table gives the worst register path of each unit.
 
 .. list-table::
    :header-rows: 1
@@ -183,41 +198,108 @@ commit that added ``SYN_BLACKBOXES``, so it still has the serial CRC-64.
      - Register paths, worst slack
      - Failing endpoints
      - Worst register path
-   * - ``u_csr``
-     - 567.6
+   * - ``u_tree`` (glue around the black boxes)
+     - 1,218.5
      - 0
-     - depth 32, ``u_job_engine.state[2]`` to ``busy_cycles[63]``
-   * - ``u_job_engine``
-     - 438.7
+     - depth 18, ``u_job_engine.job.cfg[427]`` to ``local_mode``
+   * - ``top``
+     - 961.2
      - 0
-     - depth 40, ``u_write_mgr.timeout[0]`` to ``state[0]``
+     - depth 28, ``u_job_engine.job.cfg[397]`` to a register of the top level
    * - ``u_out_asm``
-     - 214.9
+     - 591.1
      - 0
-     - depth 11, ``fill[2]`` to the output FIFO macro write data
-   * - ``u_read_sched``
-     - -11,015.1
-     - 1,817
-     - depth 202, ``u_beats.c1_data[0]`` to ``u_beats.cp_part[0][9]`` (CRC-64)
-   * - ``u_integrity``
-     - -11,028.5
-     - 1,310
-     - depth 205, ``stage[0][185]`` to ``crc[10]`` (CRC-64)
-   * - ``u_staging``
-     - -7,970.0
-     - 45,216
-     - depth 6, ``u_half.sweeping`` to the key-half macro write data (one flop drives every macro)
+     - depth 29, ``u_job_engine.job.cfg[424]`` to ``esz[0]``
+   * - ``u_csr``
+     - 487.5
+     - 0
+     - depth 32, ``out_entries[0]`` to ``out_entries[63]``
    * - ``u_write_mgr``
-     - -1,141.9
-     - 426
-     - depth 67, ``u_out_track.u_payload`` macro read data to ``job.out_sum[63]``
+     - 384.8
+     - 0
+     - depth 34, ``u_out_track.u_payload`` macro read data to ``job.out_sum[30]``
+   * - ``u_job_engine``
+     - 374.8
+     - 0
+     - depth 33, ``u_resume.beat_data[66]`` to ``u_resume.quad[32]``
+   * - ``u_ckpt``
+     - 360.0
+     - 0
+     - depth 21, ``u_job_engine.u_resume.load_we`` to the write address of the ``u_arrived`` macros
+   * - ``u_integrity``
+     - -1,263.6
+     - 929
+     - depth 18, ``u_in.seed_rd_ptr[0]`` to the write data of the ``u_in.u_last`` macros
+   * - ``u_read_sched``
+     - -1,493.3
+     - 1,446
+     - depth 10, ``u_issue.s3_valid`` to the write address of the ``u_issue.u_state`` macros
+   * - ``u_run_former``
+     - -2,437.8
+     - 512
+     - depth 5, ``u_place.step[1]`` to the write data of the ``u_place.u_tags`` macros
+   * - ``u_staging``
+     - -23,374.0
+     - 43,937
+     - depth 19, ``u_job_engine.job.cfg[427]`` to the write address of the ``u_keys`` macros
 
-Port paths have at least 827.2 ps of slack in every unit. The CRC-64 paths
-are a chain of single-bit steps in ``ibs_crc64``. That module now builds each
-output bit as one XOR tree over constant taps, and Yosys maps the 64-byte
-case to a longest path of 10 cells (``synth`` on the module alone). With it,
-``ibs_read_beats`` has no failing path (see below). The whole block has not
-been timed again with it.
+Port paths have at least 344.5 ps of slack in every unit. Every one of the
+46,824 failing paths contains a gate slower than 400 ps, which drives an
+unbuffered net into the pins of many macros of a tiled memory. The table
+below gives that gate's delay for the worst path of each failing unit, and
+the slack the path would have if the gate took 50 ps. The estimate is
+negative where a second stage of the path also drives a large load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack
+     - Slowest gate
+     - Slack with a 50 ps gate
+   * - ``u_staging``
+     - -23,374.0
+     - 24,536.3
+     - about 1,110
+   * - ``u_read_sched``
+     - -1,493.3
+     - 3,083.3
+     - about 1,540
+   * - ``u_integrity``
+     - -1,263.6
+     - 1,040.8
+     - about -270
+   * - ``u_run_former``
+     - -2,437.8
+     - 2,060.2
+     - about -430
+
+The slowest gate is the ``slowest`` column of the timing report, and the
+summary counts the failing paths with a gate over 400 ps as load-bound. These
+two columns were added to ``syn/timing.tcl`` after the run, and the netlist of
+the run was timed again with it.
+
+Full size with the merge tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures were measured on this design merged with the change that moves
+the large store and channel tables of the tree into ``ibs_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Command
+   * - Product-build elaboration, wall time and peak memory
+     - 44.7 s and 938 MB, no problems found (344 s before the change)
+     - ``make elab-full``
+   * - Whole-block synthesis, memory check
+     - passed, the largest memory Yosys infers is 4,096 bits
+     - ``make synth``
+   * - Whole-block synthesis, timing
+     - not measured, the run was still in the fine-grained Yosys passes after 25 minutes and ABC mapping of the run without the tree took 50 minutes
+     - same run
 
 Units
 ~~~~~
@@ -238,9 +320,21 @@ Units
      - 1,369.7 ps, depth 14, ``p2_cw[343]`` to ``p3_data[363]`` (SECDED decode)
      - same run
    * - ``ibs_staging_pay``, ``LEVELS=12``
-     - Worst port path
+     - Worst port path, read request decoded from the ports (before the fix)
      - -505.3 ps, depth 14, ``rd_run[1]`` to the chip enable of 15 macros in bank 3
      - same run
+   * - ``ibs_staging`` through ``ibs_staging_lint``, ``LEVELS=12``
+     - Cells, worst register path, with registered macro ports in every half table and key-slot bank
+     - 304,464 cells, 1,280.1 ps (``u_norm`` stage 3), no failing register endpoint
+     - ``make synth SYN_TOP=ibs_staging_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/staging/ibs_staging_lint.sv``
+   * - ``ibs_staging`` through ``ibs_staging_lint``, ``LEVELS=12``
+     - Worst port path
+     - -10,830.2 ps, ``rd_chan`` to the read address of the 768 key-slot macros, 6,831 failing port endpoints
+     - same run
+   * - ``ibs_integrity`` through ``ibs_integrity_wrap``, ``LEVELS=12``
+     - Cells, worst register path, with the last-key table write port registered
+     - 103,822 cells, 582.8 ps (table read address to the seed queue search register), no failing endpoint
+     - ``make synth SYN_TOP=ibs_integrity_wrap SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/out/ibs_integrity_wrap.sv``
    * - ``ibs_read_beats``, ``LEVELS=12``
      - Cells after synthesis
      - 62,175 cells
@@ -266,21 +360,9 @@ Units
      - stopped in macro placement after 30 minutes
      - same run
    * - ``ibs_key_norm``
-     - Hold buffers inserted at clock tree synthesis
-     - 1,249, with inputs and outputs both on ``port_clk`` (8,786 with both on the ideal clock)
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=grt``
-   * - ``ibs_key_norm``
-     - Worst setup slack after clock tree synthesis
-     - 789.6 ps, no negative slack
-     - same run
-   * - ``ibs_key_norm``
      - Output endpoints with hold violations after global routing, outputs on ``port_clk``
      - 534
-     - same run
-   * - ``ibs_key_norm``
-     - Worst hold slack to an output at BC after clock tree synthesis, outputs on ``core_clk``
-     - 280.0 ps (0.01 ps on ``port_clk``, after padding)
-     - same run, database timed again in OpenROAD with the current ``syn/ibs.sdc``
+     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=grt``
    * - ``ibs_key_norm``
      - Clock insertion delay after clock tree synthesis, WC
      - 289 ps to 350 ps
@@ -294,23 +376,66 @@ Units
      - not measured
      - ``make synth``
 
-The ``ibs_key_norm`` run stops after global routing to keep memory free on
-a shared build machine. An earlier detailed route of this unit, with port
-delays referred to the ideal clock, did not finish its first iteration.
+The output hold figure above comes from an earlier constraint set, with
+output delays on ``port_clk``. It is the reason they are now on ``core_clk``.
+
+Layout of ``ibs_key_norm``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ibs_key_norm`` was taken through the flow with the current ``syn/ibs.sdc``
+and no macros::
+
+   make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=finish
+
+The run passed global routing in about 80 minutes on a loaded machine and
+was still in the pin access step of detailed routing 50 minutes later, so
+there is no routed figure yet. The figures below are the last ones the flow
+reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Figure
+     - Value
+   * - Placement, after resizing
+     - Worst setup slack (WC), worst hold slack (BC)
+     - 770.4 ps, -13.3 ps
+   * - Clock tree synthesis
+     - Worst setup slack (WC), worst hold slack (BC)
+     - 789.6 ps, 0.1 ps
+   * - Clock tree synthesis
+     - Hold buffers inserted, instances
+     - 100, 47,054
+   * - Global routing
+     - Worst setup slack (WC), total negative setup slack
+     - 744.1 ps, 0
+   * - Global routing
+     - Worst hold slack (BC), hold violations
+     - 0.5 ps, 0
+   * - Global routing
+     - Hold buffers inserted after clock tree synthesis
+     - 5
+   * - Global routing
+     - Standard cell area, core area
+     - 5,201.8 um\ :sup:`2`, 17,453.3 um\ :sup:`2`
+   * - Detailed routing
+     - DRC count
+     - not reached
 
 Known limitations
 -----------------
 
-``make synth`` has not finished on the whole block with the merge tree. The
-tree keeps per-run and per-channel tables in flops, which take most of the
-front-end and mapping time and which Yosys infers as memories over the
-4,096-bit limit at ``LEVELS=12``. Until they sit behind the RAM wrappers, the
-full-size timing comes from the run with the tree as black boxes above.
+``make synth`` has not finished on the whole block with the merge tree, so
+the register paths of the tree at ``LEVELS=12`` are not timed. With its large
+tables behind ``ibs_ram_1r1w`` the run passes the 4,096-bit memory check, and
+the full-size timing of the other units comes from the run with the tree as
+black boxes above. A whole-block run takes well over an hour on a shared
+machine.
 
 The following paths fail the 2,222 ps period before placement (full size,
-tree as black boxes). The CRC-64 paths of ``u_read_sched`` and
-``u_integrity`` are fixed in ``ibs_crc64``. ``ibs_read_beats`` passes with the
-fix, and ``u_integrity`` has not been timed again.
+tree as black boxes). The write manager's checksum sums, which failed by
+1,141.9 ps with a 64-bit add in one cycle, now pass with 384.8 ps.
 
 .. list-table::
    :header-rows: 1
@@ -318,20 +443,21 @@ fix, and ``u_integrity`` has not been timed again.
    * - Path
      - Best slack so far
      - Cause
-   * - ``u_write_mgr`` checksum sums (``job.out_sum``, ``acc_sum``)
-     - -1,141.9 ps
-     - 64-bit ripple-carry add in one cycle
-   * - ``u_staging`` macro inputs from ``u_half.sweeping``, ``job.cfg``, ``meta_run`` and ``pay.req_run``
-     - -7,970.0 ps
-     - unbuffered nets with hundreds of loads, so the figure before placement is not meaningful
+   * - ``u_staging`` key-slot macro write address from ``u_job_engine.job.cfg``
+     - -23,374.0 ps
+     - one unbuffered gate drives the address pins of every macro (24,536 ps)
+   * - ``u_read_sched`` ``u_issue.u_state`` macro write address from ``u_issue.s3_valid``
+     - -1,493.3 ps
+     - one unbuffered gate drives every macro of the table (3,083 ps)
+   * - ``u_integrity`` ``u_in.u_last`` macro write data from ``u_in.seed_rd_ptr``
+     - -1,263.6 ps
+     - unbuffered macro load, and about -270 ps at depth 18 without it
+   * - ``u_run_former`` ``u_place.u_tags`` macro write data from ``u_place.step``
+     - -2,437.8 ps
+     - more than one stage drives a large load, about -430 ps without the slowest
    * - ``ibs_staging_pay`` read request to macro chip enable (unit run, 667 ps input delay)
      - -505.3 ps
-     - bank decode and 15 macro enables behind one gate, unbuffered
-
-A run with ``SYN_BLACKBOXES`` set stops after synthesis, when the flow loads
-the netlist into OpenROAD, because OpenSTA rejects the parameter lists of the
-black box instances. The timing above was taken by hand from a copy of the
-netlist without them.
+     - the request is now registered before the bank decode, and the unit has not been synthesized again
 
 Layout of a unit with many macros is slow. ``ibs_read_issue`` at
 ``LEVELS=12`` places 160 macros and had not left macro placement after 30

@@ -68,6 +68,22 @@ proc logic_depth {path_end} {
   return $depth
 }
 
+# Find the slowest gate of a path. Before placement a gate that drives a net
+# into many macro pins is far slower than any logic, because nothing is buffered.
+proc slowest_gate {path_end} {
+  set slowest 0.0
+  set previous ""
+  foreach point [get_property $path_end points] {
+    set arrival [get_property $point arrival]
+    if {$previous ne "" && [[get_property $point pin] is_driver]} {
+      set slowest [expr {max($slowest, $arrival - $previous)}]
+    }
+    set previous $arrival
+  }
+  return $slowest
+}
+set load_bound_ps 400.0
+
 # Tell port paths from register-to-register paths
 proc is_port_path {path_end} {
   set start_pin [get_property $path_end startpoint]
@@ -83,6 +99,7 @@ puts "endpoints timed: [llength $path_ends]"
 # Sort the paths by kind and by unit, the unit of an output path being its start
 set kept {register {} port {}}
 set failing {register {} port {}}
+set load_bound {register {} port {}}
 set worst {register {} port {}}
 foreach path_end $path_ends {
   set kind [expr {[is_port_path $path_end] ? "port" : "register"}]
@@ -103,26 +120,31 @@ foreach path_end $path_ends {
   if {$slack < 0} {
     dict set failing $kind $unit [expr {[dict exists $failing $kind $unit] ? \
       [dict get $failing $kind $unit] + 1 : 1}]
+    if {[slowest_gate $path_end] > $load_bound_ps} {
+      dict set load_bound $kind $unit [expr {[dict exists $load_bound $kind $unit] ? \
+        [dict get $load_bound $kind $unit] + 1 : 1}]
+    }
   }
 }
 
 # Print the worst paths of each kind by unit
 foreach {kind title} {register "register to register" port "port paths"} {
   puts "== worst setup paths by unit, $title (slack in ps)"
-  puts [format "%-14s %9s %6s  %s" unit slack depth "start -> end"]
+  puts [format "%-14s %9s %6s %8s  %s" unit slack depth slowest "start -> end"]
   foreach unit [lsort [dict keys [dict get $kept $kind]]] {
     foreach path_end [dict get $kept $kind $unit] {
       set start_name [get_full_name [get_property $path_end startpoint]]
       set end_name [get_full_name [get_property $path_end endpoint]]
-      puts [format "%-14s %9.1f %6d  %s -> %s" $unit [get_property $path_end slack] \
-        [logic_depth $path_end] $start_name $end_name]
+      puts [format "%-14s %9.1f %6d %8.1f  %s -> %s" $unit [get_property $path_end slack] \
+        [logic_depth $path_end] [slowest_gate $path_end] $start_name $end_name]
     }
   }
 }
 
 # Summarize each unit
 puts "== worst setup slack and failing endpoints by unit"
-puts [format "%-14s %12s %8s %12s %8s" unit "reg slack" failing "port slack" failing]
+puts "(load-bound: failing paths with a gate slower than $load_bound_ps ps)"
+puts [format "%-14s %12s %8s %10s %12s %8s" unit "reg slack" failing load-bound "port slack" failing]
 set units [lsort -unique [concat [dict keys [dict get $worst register]] \
   [dict keys [dict get $worst port]]]]
 foreach unit $units {
@@ -134,8 +156,11 @@ foreach unit $units {
       lappend row "-"
     }
     lappend row [expr {[dict exists $failing $kind $unit] ? [dict get $failing $kind $unit] : 0}]
+    if {$kind eq "register"} {
+      lappend row [expr {[dict exists $load_bound $kind $unit] ? [dict get $load_bound $kind $unit] : 0}]
+    }
   }
-  puts [format "%-14s %12s %8s %12s %8s" {*}$row]
+  puts [format "%-14s %12s %8s %10s %12s %8s" {*}$row]
 }
 
 puts "== worst path in full"

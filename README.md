@@ -122,13 +122,19 @@ do not fail the run. That `.ci/run` took 35 minutes on 8 cores.
   resume of a run-formation job fails (with `CKPT_BAD` in the preempt cases)
   and its output is incomplete (`test-top-rf_preempt_mid`, `_boundary`,
   `test-top-rf_slverr_x3`, `test-top-rf_stage_ecc2`).
-- The store tables of cells 9 to 11 and the channel tables of cells 10 to 12
-  of the tree are still flops read through a wide select in one cycle. They
-  keep whole-block synthesis from finishing, so there is no whole-block
-  timing. The rest of the block, timed at full size with the tree as black
-  boxes before placement, fails in the write manager's checksum sums (by 1.1
-  ns) and at staging macro inputs behind unbuffered high-fanout nets
-  (`doc/implementation.rst`). No layout run reached the end of the flow.
+- Whole-block synthesis with the merge tree has not finished, so the tree
+  is not timed at full size. With its large tables in register files it
+  passes the 4,096-bit memory check. The rest of the block was synthesized at
+  full size with the tree as black boxes (`make synth SYN_BLACKBOXES=...`).
+  Before placement the write manager, job engine, checkpoint manager, CSR
+  and output assembler meet 2,222 ps with at least 360 ps of slack. The
+  staging, read scheduler, integrity checker and run former fail at macro
+  inputs behind unbuffered nets with many loads (worst -23.4 ns in the
+  staging). That run predates the registered macro ports of the staging and
+  the integrity checker, whose unit runs have no failing register path. The
+  staging still fails at its tree read port (`doc/implementation.rst`). No
+  layout run reached the end of the flow. `ibs_key_norm` passed global
+  routing with 744 ps of setup slack and 0.5 ps of hold slack.
 - The coverage and formal targets are not in CI yet, and CI takes 35 minutes
   against the ten it aims at (the performance and 32-tile cases alone simulate
   over two million cycles).
