@@ -298,7 +298,7 @@ the large store and channel tables of the tree into ``ibs_ram_1r1w``.
      - passed, the largest memory Yosys infers is 4,096 bits
      - ``make synth``
    * - Whole-block synthesis, timing
-     - not measured, the run was still in the fine-grained Yosys passes after 25 minutes and ABC mapping of the run without the tree took 50 minutes
+     - not measured, the run was stopped after 25 minutes in the Yosys passes before technology mapping, because ABC alone took 50 minutes on the block without the tree
      - same run
 
 Units
@@ -312,17 +312,21 @@ Units
      - Value
      - Command
    * - ``ibs_staging_pay``, ``LEVELS=12``
-     - Cells after synthesis
-     - 115,887 cells with 240 macros, 821,575 um\ :sup:`2`
+     - Cells after synthesis, read request registered before the bank decode
+     - 116,228 cells with 240 ``fakeram7_2048x39``, 821,347 um\ :sup:`2`
      - ``make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"``
    * - ``ibs_staging_pay``, ``LEVELS=12``
      - Worst register path
-     - 1,369.7 ps, depth 14, ``p2_cw[343]`` to ``p3_data[363]`` (SECDED decode)
+     - 288.5 ps, depth 15, ``req_run[0]`` to the chip enable of the bank 5 macros, no negative slack
+     - same run
+   * - ``ibs_staging_pay``, ``LEVELS=12``
+     - Worst port path
+     - 431.7 ps, depth 10, ``wr_run[1]`` to ``wr_ready``
      - same run
    * - ``ibs_staging_pay``, ``LEVELS=12``
      - Worst port path, read request decoded from the ports (before the fix)
      - -505.3 ps, depth 14, ``rd_run[1]`` to the chip enable of 15 macros in bank 3
-     - same run
+     - same command
    * - ``ibs_staging`` through ``ibs_staging_lint``, ``LEVELS=12``
      - Cells, worst register path, with registered macro ports in every half table and key-slot bank
      - 304,464 cells, 1,280.1 ps (``u_norm`` stage 3), no failing register endpoint
@@ -444,22 +448,22 @@ tree as black boxes). The write manager's checksum sums, which failed by
      - Best slack so far
      - Cause
    * - ``u_staging`` key-slot macro write address from ``u_job_engine.job.cfg``
-     - -23,374.0 ps
+     - -23,374.0 ps (whole block), no failing register path in the unit run with registered macro ports
      - one unbuffered gate drives the address pins of every macro (24,536 ps)
+   * - ``ibs_staging`` tree read request ``rd_chan`` to the read address of the 768 key-slot macros (unit run)
+     - -10,830.2 ps
+     - one request drives every key-slot bank, unbuffered
    * - ``u_read_sched`` ``u_issue.u_state`` macro write address from ``u_issue.s3_valid``
      - -1,493.3 ps
      - one unbuffered gate drives every macro of the table (3,083 ps)
    * - ``u_integrity`` ``u_in.u_last`` macro write data from ``u_in.seed_rd_ptr``
-     - -1,263.6 ps
+     - -1,263.6 ps (whole block), 582.8 ps in the unit run with the table write port registered
      - unbuffered macro load, and about -270 ps at depth 18 without it
    * - ``u_run_former`` ``u_place.u_tags`` macro write data from ``u_place.step``
      - -2,437.8 ps
      - more than one stage drives a large load, about -430 ps without the slowest
-   * - ``ibs_staging_pay`` read request to macro chip enable (unit run, 667 ps input delay)
-     - -505.3 ps
-     - the request is now registered before the bank decode, and the unit has not been synthesized again
 
 Layout of a unit with many macros is slow. ``ibs_read_issue`` at
 ``LEVELS=12`` places 160 macros and had not left macro placement after 30
-minutes. Units without macros, such as ``ibs_key_norm``, get through global
-routing within an hour.
+minutes. ``ibs_key_norm``, which has no macros, reached the end of global
+routing about 80 minutes after the start of its run on a loaded machine.
