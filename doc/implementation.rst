@@ -391,10 +391,11 @@ and no macros::
 
    make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=finish
 
-The run passed global routing in about 80 minutes on a loaded machine and
-was still in the pin access step of detailed routing 50 minutes later, so
-there is no routed figure yet. The figures below are the last ones the flow
-reported.
+The run passed global routing about 80 minutes after its start on a loaded
+machine. Detailed routing spent the next 51 minutes in pin access and had
+just started its first iteration when these figures were taken, so there is
+no routed figure and no DRC count yet. The figures below are the last ones
+the flow reported.
 
 .. list-table::
    :header-rows: 1
