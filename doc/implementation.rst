@@ -185,8 +185,8 @@ manager and the registered payload read request of ``ibs_staging_pay``::
    make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
 
 The RTL predates the registered macro ports of the staging half tables, the
-key-slot banks and the integrity last-key table, whose unit runs are listed
-under Units. Synthesis gave 888,141 cells and 1,391,114 um\ :sup:`2`, macros included
+key-slot banks, the integrity last-key table and the fetch-state table of the
+read scheduler, whose unit runs are listed under Units. Synthesis gave 888,141 cells and 1,391,114 um\ :sup:`2`, macros included
 (240 ``fakeram7_2048x39``, 1,660 ``fakeregfile_128x64``, 53
 ``fakeregfile_32x46`` and 13 ``fakeregfile_64x64``). OpenSTA timed 239,156
 endpoints. The table gives the worst register path of each unit.
@@ -339,6 +339,14 @@ Units
      - Cells, worst register path, with the last-key table write port registered
      - 103,822 cells, 582.8 ps (table read address to the seed queue search register), no failing endpoint
      - ``make synth SYN_TOP=ibs_integrity_wrap SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/out/ibs_integrity_wrap.sv``
+   * - ``ibs_read_sched`` through ``ibs_read_sched_flat``, ``LEVELS=12``
+     - Cells, worst register path, with the fetch-state read request and write port registered
+     - 180,098 cells, 133.3 ps (``u_issue.refill_hold_run`` to the write data of the request queue macros), no failing endpoint
+     - ``make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv``
+   * - ``ibs_read_sched`` through ``ibs_read_sched_flat``, ``LEVELS=12``
+     - Worst port path
+     - 144.4 ps, depth 29, ``job_cfg`` to ``u_ids.stale``
+     - same run
    * - ``ibs_read_beats``, ``LEVELS=12``
      - Cells after synthesis
      - 62,175 cells
@@ -455,7 +463,7 @@ tree as black boxes). The write manager's checksum sums, which failed by
      - -10,830.2 ps
      - one request drives every key-slot bank, unbuffered
    * - ``u_read_sched`` ``u_issue.u_state`` macro write address from ``u_issue.s3_valid``
-     - -1,493.3 ps
+     - -1,493.3 ps (whole block), 133.3 ps in the unit run with the fetch-state ports registered
      - one unbuffered gate drives every macro of the table (3,083 ps)
    * - ``u_integrity`` ``u_in.u_last`` macro write data from ``u_in.seed_rd_ptr``
      - -1,263.6 ps (whole block), 582.8 ps in the unit run with the table write port registered

@@ -130,8 +130,9 @@ do not fail the run. That `.ci/run` took 35 minutes on 8 cores.
   and output assembler meet 2,222 ps with at least 360 ps of slack. The
   staging, read scheduler, integrity checker and run former fail at macro
   inputs behind unbuffered nets with many loads (worst -23.4 ns in the
-  staging). That run predates the registered macro ports of the staging and
-  the integrity checker, whose unit runs have no failing register path. The
+  staging). That run predates the registered macro ports of the staging, the
+  integrity checker and the read scheduler, whose unit runs have no failing
+  register path. The
   staging still fails at its tree read port (`doc/implementation.rst`). No
   layout run reached the end of the flow. `ibs_key_norm` passed global
   routing with 744 ps of setup slack and 0.5 ps of hold slack.
