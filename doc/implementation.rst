@@ -282,8 +282,9 @@ the run was timed again with it.
 Full size with the merge tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These figures were measured on this design merged with the change that moves
-the large store and channel tables of the tree into ``ibs_ram_1r1w``.
+These figures were measured with the large store and channel tables of the
+tree in ``ibs_ram_1r1w``, before the later change that reads a register-file
+store beside its tables.
 
 .. list-table::
    :header-rows: 1
