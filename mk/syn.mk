@@ -16,7 +16,7 @@ PNR_PARAMS ?= LEVELS $(PNR_LEVELS)
 PNR_DIR = $(SYN_BUILD)/pnr$(if $(filter ibs_top,$(PNR_TOP)),,-$(PNR_TOP))
 SYN_PATHS ?= 5
 SYN_ORFS = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(JOBS)
+  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(JOBS) IBS_EXTRA="$(notdir $(SYN_EXTRA))"
 
 # Take a snapshot of rtl/ so that edits during a long run do not leak in
 define syn_snapshot
@@ -35,7 +35,7 @@ synth:
 	@echo "== yosys synthesis of $(SYN_TOP) ($(SYN_PARAMS))"
 	cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
 	  IBS_TOP=$(SYN_TOP) IBS_PARAMS="$(SYN_PARAMS)" IBS_BLACKBOXES="$(SYN_BLACKBOXES)" \
-	  IBS_EXTRA="$(notdir $(SYN_EXTRA))" synth
+	  $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 	@cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
 	  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' >libs.txt
 	@echo "== OpenSTA at the WC corner"

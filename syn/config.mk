@@ -5,6 +5,7 @@ IBS_SRC ?= $(abspath $(IBS_SYN_DIR)/..)
 IBS_LEVELS ?= 8
 IBS_TOP ?= ibs_top
 IBS_PARAMS ?= LEVELS $(IBS_LEVELS)
+IBS_EXTRA ?=
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(IBS_TOP)
