@@ -753,6 +753,8 @@ every chunk is loaded as its own run, so ``run`` names the leaf (0 to
 ``2**LEVELS - 1``) that the chunk was loaded into and ``offset`` counts from
 the chunk's first entry. ``RF_ECC`` follows its own rule in the table. For a control
 read (descriptor, run table or checkpoint), ``run`` is 0 and ``offset`` is 0.
+``STATE_ECC`` names the run with ``offset`` 0, because the fetch state and
+the ID table belong to the run rather than to one chunk.
 
 Normalized key
 --------------

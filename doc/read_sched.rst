@@ -99,9 +99,10 @@ Normal operation
 Each load writes the run's fetch state (base, length, arrived count, next
 chunk, first slot and the tag of the run's latest burst) into a SECDED
 protected RAM and queues an urgent request for the run's first chunk. A
-request names only a run. The issue pipeline reads the fetch state, takes the
-run's next chunk, writes the state back and passes the burst to the AR stage,
-so every request fetches exactly one chunk and a chunk always lands in half
+request names only a run. The issue pipeline registers the picked request,
+reads the fetch state, takes the run's next chunk, writes the state back
+through a register and passes the burst to the AR stage, so every request
+fetches exactly one chunk and a chunk always lands in half
 ``chunk mod 2``. A request for a run with no chunk left is dropped. A run
 with no entry to merge (``first == length``) gets one chunk event with count
 0 and ``last`` set, and no read.
@@ -123,7 +124,7 @@ Every chunk burst holds a burst tag from issue to commit. A tag indexes the
 ID table (run, half, entry offset, slot limits, seed marks, address, attempt
 count, issue time and the attempt's partial count and CRC sum). There are
 twice as many tags as ARIDs. An issued burst waits for an ARID in one of two
-four-entry AR queues. Bursts issued from the urgent request queue (first
+five-entry AR queues. Bursts issued from the urgent request queue (first
 chunks, seed reads and urgent refills) go into the urgent AR queue, which the
 AR stage serves first, so an urgent burst never waits behind normal ones for
 an ARID. Order among the AR stage's sources is chunk retries, control reads,
@@ -389,8 +390,9 @@ The word is 151 bits wide. Bits 141 to 0 hold the data fields of
 ``fetch_state_t`` in declaration order from the top (``line`` in bits 141 to
 100, down to ``prev_tag`` in bits 7 to 0), bits 149 to 142 the Hamming check
 bits and bit 150 the overall parity. Any two bits can be flipped (the unit
-testbench flips bits 3 and 77). The word is written by the run's load and then rewritten by
-every request for the run three cycles after it is read. A flip made between
+testbench flips bits 3 and 77). The word is written by the run's load and
+then rewritten by every request for the run four cycles after it is read. A
+flip made between
 that read and the write-back is lost, so flip the word right after the
 load's write. That is the first rising edge after ``job.start`` at which
 ``u_issue.u_state.we`` is high with ``u_issue.u_state.waddr`` equal to

@@ -30,7 +30,9 @@ module ibs_read_issue
     input  logic                        tag_free,
     input  logic        [TAG_IDX_W-1:0] tag_next,
     output logic                        tag_take,
-    output logic        [   LEVELS-1:0] take_run,
+    output logic                        name_valid,
+    output logic        [TAG_IDX_W-1:0] name_tag,
+    output logic        [   LEVELS-1:0] name_run,
     input  logic        [ AR_CNT_W-1:0] ar_count,
     input  logic        [ AR_CNT_W-1:0] ar_urgent_count,
     input  logic        [ AR_CNT_W-1:0] zero_count,
@@ -98,10 +100,16 @@ module ibs_read_issue
   logic cand_valid;
   logic [LEVELS-1:0] cand_run;
   logic cand_seed;
-  logic [1:0] inflight;
+  logic [2:0] inflight;
   logic hazard;
   logic credit;
   logic go;
+
+  logic s0_valid;
+  logic s0_urgent;
+  logic s0_seed;
+  logic [LEVELS-1:0] s0_run;
+  logic [TAG_IDX_W-1:0] s0_tag;
 
   logic s1_valid;
   logic s1_urgent;
@@ -144,9 +152,12 @@ module ibs_read_issue
   logic [TAG_IDX_W-1:0] s3_prev_tag;
   logic s3_write;
 
+  logic write_next;
+  logic [LEVELS-1:0] waddr_next;
+  fetch_state_t wfields_next;
+  logic [STATE_CW_W-1:0] wdata_next;
   logic state_we;
   logic [LEVELS-1:0] state_waddr;
-  fetch_state_t state_wfields;
   logic [STATE_CW_W-1:0] state_wdata;
 
   assign queue_rst_n = rst_n && !start && !stop && !flush;
@@ -267,8 +278,9 @@ module ibs_read_issue
   end
 
   // Hold a run while an older request for it is between read and write-back
-  assign inflight = 2'(s1_valid) + 2'(s2_valid) + 2'(s3_valid);
-  assign hazard = (s1_valid && s1_run == cand_run) || (s2_valid && s2_run == cand_run) ||
+  assign inflight = 3'(s0_valid) + 3'(s1_valid) + 3'(s2_valid) + 3'(s3_valid);
+  assign hazard = (s0_valid && s0_run == cand_run) || (s1_valid && s1_run == cand_run) ||
+      (s2_valid && s2_run == cand_run) ||
       (s3_valid && s3_run == cand_run);
   // Urgent bursts have their own AR queue, so they never wait behind normal ones for an ARID
   assign credit = 32'(urgent_empty ? ar_count : ar_urgent_count) + 32'(inflight) < AR_DEPTH &&
@@ -276,7 +288,9 @@ module ibs_read_issue
   assign go = !stop && !flush && tag_free && cand_valid && !hazard && credit;
 
   assign tag_take = go;
-  assign take_run = cand_run;
+  assign name_valid = s0_valid;
+  assign name_tag = s0_tag;
+  assign name_run = s0_run;
   assign urgent_pop = go && !urgent_empty;
   assign normal_pop = (go && urgent_empty && !second_ready) ||
       (!stop && !flush && urgent_empty && !second_ready && !normal_empty && normal_bad);
@@ -310,6 +324,23 @@ module ibs_read_issue
     end
   end
 
+  // Register the request ahead of the fetch-state read. Its address fans out
+  // to every macro of the RAM, so it must come straight from a flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s0_valid <= 1'b0;
+    end else begin
+      s0_valid <= go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s0_urgent <= !urgent_empty;
+    s0_seed <= cand_seed;
+    s0_run <= cand_run;
+    s0_tag <= tag_next;
+  end
+
   // Read the fetch state
   ibs_ram_1r1w #(
       .WIDTH(STATE_CW_W),
@@ -319,8 +350,8 @@ module ibs_read_issue
       .we   (state_we),
       .waddr(state_waddr),
       .wdata(state_wdata),
-      .re   (go),
-      .raddr(cand_run),
+      .re   (s0_valid),
+      .raddr(s0_run),
       .rdata(state_rdata)
   );
 
@@ -330,17 +361,17 @@ module ibs_read_issue
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
     end else begin
-      s1_valid <= go;
+      s1_valid <= s0_valid;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_urgent <= !urgent_empty;
-    s1_seed <= cand_seed;
-    s1_run <= cand_run;
-    s1_tag <= tag_next;
+    s1_urgent <= s0_urgent;
+    s1_seed <= s0_seed;
+    s1_run <= s0_run;
+    s1_tag <= s0_tag;
   end
 
   // Correct the fetch state
@@ -443,17 +474,32 @@ module ibs_read_issue
     s3_prev_tag <= s2_state.prev_tag;
   end
 
-  // Write back the fetch state or a newly loaded run
-  assign state_we = s3_write || (load_go && !load_written);
-  assign state_waddr = s3_write ? s3_run : load_hold_run;
-  assign state_wfields = s3_write ? s3_state : load_hold_state;
+  // Write back the fetch state or a newly loaded run, from flops for the same
+  // reason as the read address. A request reads the RAM a cycle after it is
+  // picked, so the write lands before any later read of the run.
+  assign write_next   = s3_write || (load_go && !load_written);
+  assign waddr_next   = s3_write ? s3_run : load_hold_run;
+  assign wfields_next = s3_write ? s3_state : load_hold_state;
 
   ibs_secded_enc #(
       .DATA_W(STATE_W)
   ) u_state_enc (
-      .data(state_wfields),
-      .cw  (state_wdata)
+      .data(wfields_next),
+      .cw  (wdata_next)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_we <= 1'b0;
+    end else begin
+      state_we <= write_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state_waddr <= waddr_next;
+    state_wdata <= wdata_next;
+  end
 
   assign burst_valid = s3_valid && s3_kind == KIND_BURST;
   assign burst_tag = s3_tag;
@@ -482,7 +528,7 @@ module ibs_read_issue
     ecc_run <= s2_valid ? s2_run : normal_head[LEVELS-1:0];
   end
 
-  assign idle = !load_hold && !refill_hold && urgent_empty && normal_drained && !s1_valid &&
-      !s2_valid && !s3_valid;
+  assign idle = !load_hold && !refill_hold && urgent_empty && normal_drained && !s0_valid &&
+      !s1_valid && !s2_valid && !s3_valid && !state_we;
 
 endmodule

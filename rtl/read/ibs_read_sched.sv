@@ -37,7 +37,7 @@ module ibs_read_sched
 
   localparam int unsigned TAGS = 2 * ID_COUNT;
   localparam int unsigned TAG_SEL_W = $clog2(TAGS);
-  localparam int unsigned AR_DEPTH = 4;
+  localparam int unsigned AR_DEPTH = 5;
   localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1);
 
   typedef logic [ID_COUNT-1:0] id_mask_t;
@@ -62,13 +62,12 @@ module ibs_read_sched
   logic commit_succ_parked;
   logic [MAX_RUN_W-1:0] time_bad_run;
 
-  logic stop;
-  logic flush;
-  logic [1:0] esz;
 
   // Issue pipeline
   logic issue_take;
-  logic [LEVELS-1:0] issue_run;
+  logic name_valid;
+  logic [TAG_IDX_W-1:0] name_tag;
+  logic [LEVELS-1:0] name_run;
   logic burst_valid;
   logic [TAG_IDX_W-1:0] burst_tag;
   burst_info_t burst_info;
@@ -177,17 +176,13 @@ module ibs_read_sched
   // Errors
   logic job_failed;
 
-  assign stop  = job.stop;
-  assign flush = job.flush;
-  assign esz   = job.cfg.esz;
-
   // ARID pool
   ibs_read_ids #(
       .ID_COUNT(ID_COUNT)
   ) u_ids (
       .clk             (clk),
       .rst_n           (rst_n),
-      .flush           (flush),
+      .flush           (job.flush),
       .ar_load         (ar_load),
       .ar_load_ctrl    (use_ctrl),
       .ar_fire         (ar_fire),
@@ -213,9 +208,11 @@ module ibs_read_sched
   ) u_tags (
       .clk               (clk),
       .rst_n             (rst_n),
-      .flush             (flush),
+      .flush             (job.flush),
       .issue_take        (issue_take),
-      .issue_run         (issue_run),
+      .name_valid        (name_valid),
+      .name_tag          (name_tag),
+      .name_run          (name_run),
       .release_valid     (release_valid),
       .release_tag       (release_tag),
       .burst_valid       (burst_valid),
@@ -235,11 +232,11 @@ module ibs_read_sched
       .retry_push        (retry_push),
       .commit_go         (commit_go),
       .commit_tag        (l2_index),
-      .drop_hold         (stop && retry_hold),
+      .drop_hold         (job.stop && retry_hold),
       .drop_hold_tag     (retry_hold_req.tag),
       .drop_queued       (arq_drop),
       .drop_queued_tag   (arq_tag),
-      .drop_retry        (stop && !retry_empty),
+      .drop_retry        (job.stop && !retry_empty),
       .drop_retry_tag    (retry_head),
       .look_tag          (hit_index),
       .free              (tag_free),
@@ -262,10 +259,10 @@ module ibs_read_sched
       .clk             (clk),
       .rst_n           (rst_n),
       .start           (job.start),
-      .stop            (stop),
-      .flush           (flush),
+      .stop            (job.stop),
+      .flush           (job.flush),
       .num_runs        (job.cfg.num_runs),
-      .esz             (esz),
+      .esz             (job.cfg.esz),
       .load_valid      (load.valid),
       .load_ready      (load.ready),
       .load_run        (load.run),
@@ -280,7 +277,9 @@ module ibs_read_sched
       .tag_free        (tag_free),
       .tag_next        (tag_next),
       .tag_take        (issue_take),
-      .take_run        (issue_run),
+      .name_valid      (name_valid),
+      .name_tag        (name_tag),
+      .name_run        (name_run),
       .ar_count        (normal_count),
       .ar_urgent_count (urgent_count),
       .zero_count      (zero_count),
@@ -314,8 +313,8 @@ module ibs_read_sched
   ) u_ar (
       .clk             (clk),
       .rst_n           (rst_n),
-      .stop            (stop),
-      .flush           (flush),
+      .stop            (job.stop),
+      .flush           (job.flush),
       .burst_valid     (burst_valid),
       .burst_urgent    (burst_urgent),
       .burst_tag       (burst_tag),
@@ -365,7 +364,7 @@ module ibs_read_sched
   ) u_beats (
       .clk(clk),
       .rst_n(rst_n),
-      .esz(esz),
+      .esz(job.cfg.esz),
       .rid(m_axi_rd_rid),
       .rdata(m_axi_rd_rdata),
       .rresp(m_axi_rd_rresp),
@@ -421,7 +420,7 @@ module ibs_read_sched
 
   assign m_axi_rd_rready = rready && rst_n;
   assign done_index = TAG_SEL_W'(done_tag);
-  assign done_live = done_valid && !flush && !done_orphan;
+  assign done_live = done_valid && !job.flush && !done_orphan;
 
   // Commit finished bursts in chunk order
   ibs_read_commit #(
@@ -432,8 +431,8 @@ module ibs_read_sched
       .clk               (clk),
       .rst_n             (rst_n),
       .start             (job.start),
-      .stop              (stop),
-      .flush             (flush),
+      .stop              (job.stop),
+      .flush             (job.flush),
       .seed_count        (job.seed.in_count),
       .seed_sum          (job.seed.in_sum),
       .job_failed        (job_failed),
@@ -485,7 +484,7 @@ module ibs_read_sched
   ) u_timer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (job.flush),
       .timeout      (job.cfg.timeout),
       .ar_fire_chunk(ar_fire && !ar_ctrl_q),
       .ar_tag       (ar_index),
@@ -504,7 +503,7 @@ module ibs_read_sched
   ibs_read_ctrl u_ctrl (
       .clk         (clk),
       .rst_n       (rst_n),
-      .stop        (stop),
+      .stop        (job.stop),
       .timeout     (job.cfg.timeout),
       .req_valid   (ctrl.req_valid),
       .req_ready   (ctrl.req_ready),
@@ -549,8 +548,8 @@ module ibs_read_sched
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (job.start),
-      .stop          (stop),
-      .flush         (flush),
+      .stop          (job.stop),
+      .flush         (job.flush),
       .done_live     (done_live),
       .done_outcome  (done_outcome),
       .done_run      (done_run),

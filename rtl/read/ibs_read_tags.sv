@@ -12,7 +12,9 @@ module ibs_read_tags
     input  logic                 rst_n,
     input  logic                 flush,
     input  logic                 issue_take,
-    input  logic [   LEVELS-1:0] issue_run,
+    input  logic                 name_valid,
+    input  logic [TAG_IDX_W-1:0] name_tag,
+    input  logic [   LEVELS-1:0] name_run,
     input  logic                 release_valid,
     input  logic [TAG_IDX_W-1:0] release_tag,
     input  logic                 burst_valid,
@@ -95,11 +97,12 @@ module ibs_read_tags
     end
   end
 
-  // Chain a chunk behind its predecessor when that one is not added yet
+  // Chain a chunk behind its predecessor when that one is not added yet. A tag
+  // taken again in the cycle before still shows its old run, so it is left out.
   assign prev_index = TAG_SEL_W'(burst_prev_tag);
   assign link = burst_prev_valid && 32'(burst_prev_tag) < TAGS && burst_prev_tag != burst_tag &&
       tag_busy[prev_index] && tag_run[prev_index] == burst_run &&
-      !(commit_go && commit_tag == prev_index);
+      !(commit_go && commit_tag == prev_index) && !(name_valid && name_tag == burst_prev_tag);
 
   // Take tags at issue and return them at commit or at a final failure
   always_comb begin
@@ -194,8 +197,8 @@ module ibs_read_tags
     if (burst_valid && link) begin
       succ_tag[prev_index] <= burst_tag;
     end
-    if (issue_take) begin
-      tag_run[TAG_SEL_W'(next)] <= MAX_RUN_W'(issue_run);
+    if (name_valid) begin
+      tag_run[TAG_SEL_W'(name_tag)] <= MAX_RUN_W'(name_run);
     end
     if (retry_push) begin
       attempt[done_tag] <= attempt[done_tag] + 1'b1;
