@@ -283,8 +283,7 @@ scheduler takes a leaf's next load whatever the state of its previous one,
 because every load starts its run afresh. It accepts at most one load every
 two cycles, because the load and the issue write-back share the fetch-state
 write port. The checker also reports the load port and the reload of every
-leaf.
-The figures below are from ``make test-top-rf-perf-64b``, which forms 32
+leaf. The figures below are from ``make test-top-rf-perf-64b``, which forms 32
 tiles of 64-byte entries.
 
 .. list-table::
@@ -293,25 +292,25 @@ tiles of 64-byte entries.
    * - Figure
      - Run formation, 64-byte entries
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 804.4 cycles mean, 5,325 max
+     - 804.5 cycles mean, 5,329 max
    * - AR handshake to ``RLAST`` handshake
-     - 516.3 cycles
+     - 518.3 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
-     - 288.0 cycles
+     - 286.3 cycles
    * - ARIDs between AR and ``RLAST``
-     - 81.6 mean
+     - 81.9 mean
    * - Window cycles with every ARID taken
-     - 60.6%
+     - 61.1%
    * - Window cycles with an ARID free and no chunk burst waiting
-     - 38.4%
+     - 38.0%
    * - Load handshake to AR handshake
-     - 78.7 cycles mean, 229 max
+     - 83.2 cycles mean, 298 max
    * - Window cycles with a load offered and not taken
      - 46.6%
    * - Of these, cycles with the run's previous load not yet finished
      - 0
    * - Last chunk event of a leaf's load to the handshake of its next load
-     - 25,369 cycles mean, 25,214 min
+     - 25,368 cycles mean, 25,151 min
    * - Root idle with a leaf's load waiting for an ARID
      - 33.9%
    * - Run-formation rate
@@ -319,12 +318,11 @@ tiles of 64-byte entries.
 
 No rule of the read scheduler holds a reload back. While a tile is loaded,
 every ARID is taken and the load port backs up behind the AR stage, which is
-the ceiling of 128 bursts of four entries per loop of about 516 cycles. At
-that ceiling the 2,048 loads of a tile take about 8,250 cycles (16 loops),
+the ceiling of 128 bursts of four entries per loop of about 518 cycles. At
+that ceiling the 2,048 loads of a tile take about 8,300 cycles (16 loops),
 close to the 8,192 cycles that the root needs for a tile at one entry per
-cycle. In
-the rest of the window the ARIDs wait for loads, because a leaf is loaded
-again only after the tile two places back has left the root. Note that in
+cycle. In the rest of the window the ARIDs wait for loads, because a leaf is
+loaded again only after the tile two places back has left the root. Note that in
 run formation the cause "no free ARID" of the breakdown counts the empty
 leaves of the other tree half, whose tile is being loaded while the root
 drains the current one, so it does not show that the root waits for a read.
