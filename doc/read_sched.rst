@@ -454,6 +454,57 @@ Memories
      - 64 x 512
      - None
 
+Timing
+------
+
+The read scheduler is synthesized at full size through a wrapper with plain
+ports, ``dv/unit/read/ibs_read_sched_flat.sv``::
+
+   make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" \
+     SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv
+
+The figures are the setup slack at the WC corner before placement, with the
+port budgets of ``syn/ibs.sdc`` (``doc/implementation.rst``). The netlist
+has 180,098 cells and 75,175 um\ :sup:`2`. The path figures other than the
+worst ones were read from the same netlist with OpenSTA ``report_checks``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - Depth (cells)
+   * - RID to the ARID pool and the AR stage (``m_axi_rd_rid`` to ``u_ids.is_ctrl``)
+     - 546.2
+     - \-
+   * - Urgent queue to the next register (``u_urgent.count`` to ``second_ready``)
+     - 831.3
+     - \-
+   * - Into the urgent queue (``name_run`` to ``u_urgent.count``)
+     - 552.7
+     - \-
+   * - Request register to the fetch-state read address of all 96 macros
+     - 1,242.9
+     - 0
+   * - Worst register path (refill hold to the normal request queue macros)
+     - 133.3
+     - 4
+   * - Worst port path (``job_cfg`` to ``u_ids.stale``, timeout compare)
+     - 144.4
+     - 29
+   * - Failing endpoints
+     - 0 of 37,578 timed
+     - \-
+
+The fetch-state RAM is 96 ``fakeregfile_128x64`` macros, and every address
+bit drives the pins of all 96 through one net that synthesis does not
+buffer. The request register and the write-port register of
+``ibs_read_issue`` therefore drive these nets straight from flops. Without
+them the select logic sat in front of the unbuffered nets, which then failed
+by up to 1,478.5 ps in the same flow. The RID path is the only path from the R
+inputs that does not start at a flop, and it keeps 546.2 ps with the 667 ps
+input delay.
+
 Verification
 ------------
 
