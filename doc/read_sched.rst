@@ -99,9 +99,10 @@ Normal operation
 Each load writes the run's fetch state (base, length, arrived count, next
 chunk, first slot and the tag of the run's latest burst) into a SECDED
 protected RAM and queues an urgent request for the run's first chunk. A
-request names only a run. The issue pipeline reads the fetch state, takes the
-run's next chunk, writes the state back and passes the burst to the AR stage,
-so every request fetches exactly one chunk and a chunk always lands in half
+request names only a run. The issue pipeline registers the picked request,
+reads the fetch state, takes the run's next chunk, writes the state back
+through a register and passes the burst to the AR stage, so every request
+fetches exactly one chunk and a chunk always lands in half
 ``chunk mod 2``. A request for a run with no chunk left is dropped. A run
 with no entry to merge (``first == length``) gets one chunk event with count
 0 and ``last`` set, and no read.
@@ -123,7 +124,7 @@ Every chunk burst holds a burst tag from issue to commit. A tag indexes the
 ID table (run, half, entry offset, slot limits, seed marks, address, attempt
 count, issue time and the attempt's partial count and CRC sum). There are
 twice as many tags as ARIDs. An issued burst waits for an ARID in one of two
-four-entry AR queues. Bursts issued from the urgent request queue (first
+five-entry AR queues. Bursts issued from the urgent request queue (first
 chunks, seed reads and urgent refills) go into the urgent AR queue, which the
 AR stage serves first, so an urgent burst never waits behind normal ones for
 an ARID. Order among the AR stage's sources is chunk retries, control reads,
@@ -282,8 +283,7 @@ scheduler takes a leaf's next load whatever the state of its previous one,
 because every load starts its run afresh. It accepts at most one load every
 two cycles, because the load and the issue write-back share the fetch-state
 write port. The checker also reports the load port and the reload of every
-leaf.
-The figures below are from ``make test-top-rf-perf-64b``, which forms 32
+leaf. The figures below are from ``make test-top-rf-perf-64b``, which forms 32
 tiles of 64-byte entries.
 
 .. list-table::
@@ -292,25 +292,25 @@ tiles of 64-byte entries.
    * - Figure
      - Run formation, 64-byte entries
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 804.4 cycles mean, 5,325 max
+     - 804.5 cycles mean, 5,329 max
    * - AR handshake to ``RLAST`` handshake
-     - 516.3 cycles
+     - 518.3 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
-     - 288.0 cycles
+     - 286.3 cycles
    * - ARIDs between AR and ``RLAST``
-     - 81.6 mean
+     - 81.9 mean
    * - Window cycles with every ARID taken
-     - 60.6%
+     - 61.1%
    * - Window cycles with an ARID free and no chunk burst waiting
-     - 38.4%
+     - 38.0%
    * - Load handshake to AR handshake
-     - 78.7 cycles mean, 229 max
+     - 83.2 cycles mean, 298 max
    * - Window cycles with a load offered and not taken
      - 46.6%
    * - Of these, cycles with the run's previous load not yet finished
      - 0
    * - Last chunk event of a leaf's load to the handshake of its next load
-     - 25,369 cycles mean, 25,214 min
+     - 25,368 cycles mean, 25,151 min
    * - Root idle with a leaf's load waiting for an ARID
      - 33.9%
    * - Run-formation rate
@@ -318,12 +318,11 @@ tiles of 64-byte entries.
 
 No rule of the read scheduler holds a reload back. While a tile is loaded,
 every ARID is taken and the load port backs up behind the AR stage, which is
-the ceiling of 128 bursts of four entries per loop of about 516 cycles. At
-that ceiling the 2,048 loads of a tile take about 8,250 cycles (16 loops),
+the ceiling of 128 bursts of four entries per loop of about 518 cycles. At
+that ceiling the 2,048 loads of a tile take about 8,300 cycles (16 loops),
 close to the 8,192 cycles that the root needs for a tile at one entry per
-cycle. In
-the rest of the window the ARIDs wait for loads, because a leaf is loaded
-again only after the tile two places back has left the root. Note that in
+cycle. In the rest of the window the ARIDs wait for loads, because a leaf is
+loaded again only after the tile two places back has left the root. Note that in
 run formation the cause "no free ARID" of the breakdown counts the empty
 leaves of the other tree half, whose tile is being loaded while the root
 drains the current one, so it does not show that the root waits for a read.
@@ -389,8 +388,9 @@ The word is 151 bits wide. Bits 141 to 0 hold the data fields of
 ``fetch_state_t`` in declaration order from the top (``line`` in bits 141 to
 100, down to ``prev_tag`` in bits 7 to 0), bits 149 to 142 the Hamming check
 bits and bit 150 the overall parity. Any two bits can be flipped (the unit
-testbench flips bits 3 and 77). The word is written by the run's load and then rewritten by
-every request for the run three cycles after it is read. A flip made between
+testbench flips bits 3 and 77). The word is written by the run's load and
+then rewritten by every request for the run four cycles after it is read. A
+flip made between
 that read and the write-back is lost, so flip the word right after the
 load's write. That is the first rising edge after ``job.start`` at which
 ``u_issue.u_state.we`` is high with ``u_issue.u_state.waddr`` equal to
@@ -453,6 +453,57 @@ Memories
    * - Control read beats
      - 64 x 512
      - None
+
+Timing
+------
+
+The read scheduler is synthesized at full size through a wrapper with plain
+ports, ``dv/unit/read/ibs_read_sched_flat.sv``::
+
+   make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" \
+     SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv
+
+The figures are the setup slack at the WC corner before placement, with the
+port budgets of ``syn/ibs.sdc`` (``doc/implementation.rst``). The netlist
+has 180,098 cells and 75,175 um\ :sup:`2`. The path figures other than the
+worst ones were read from the same netlist with OpenSTA ``report_checks``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - Depth (cells)
+   * - RID to the ARID pool and the AR stage (``m_axi_rd_rid`` to ``u_ids.is_ctrl``)
+     - 546.2
+     - \-
+   * - Urgent queue to the next register (``u_urgent.count`` to ``second_ready``)
+     - 831.3
+     - \-
+   * - Into the urgent queue (``name_run`` to ``u_urgent.count``)
+     - 552.7
+     - \-
+   * - Request register to the fetch-state read address of all 96 macros
+     - 1,242.9
+     - 0
+   * - Worst register path (refill hold to the normal request queue macros)
+     - 133.3
+     - 4
+   * - Worst port path (``job_cfg`` to ``u_ids.stale``, timeout compare)
+     - 144.4
+     - 29
+   * - Failing endpoints
+     - 0 of 37,578 timed
+     - \-
+
+The fetch-state RAM is 96 ``fakeregfile_128x64`` macros, and every address
+bit drives the pins of all 96 through one net that synthesis does not
+buffer. The request register and the write-port register of
+``ibs_read_issue`` therefore drive these nets straight from flops. Without
+them the select logic sat in front of the unbuffered nets, which then failed
+by up to 1,478.5 ps in the same flow. The RID path is the only path from the R
+inputs that does not start at a flop, and it keeps 546.2 ps with the 667 ps
+input delay.
 
 Verification
 ------------
