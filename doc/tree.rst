@@ -335,8 +335,8 @@ the FIFO (3 cycles to the leaf, 6 in the leaf, 1 to count the push). Below the
 boundary every request is admitted as it arrives, so two requests keep their
 spacing on the way down and can reach the same leaf channel, which makes the
 10 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
-only 7. These figures are the same with register-file stores. With only the leaf below, the window covers the five leaf pops that a
-leaf read cannot see.
+only 7. These figures are the same with register-file stores. With only the
+leaf below, the window covers the five leaf pops that a leaf read cannot see.
 
 Rate of one deep channel
 ------------------------
@@ -496,8 +496,8 @@ belongs to ``ibs_ram_1r1w`` whether or not a macro sits behind it.
 ``test-tree-table`` flips five of these reads, one per job, and expects the job to end
 with ``TREE_TABLE`` for the run whose half was flipped.
 
-The register-file tables of the store and cell tables are reached the same
-way. Every ``ibs_tree_table`` holds one ``ibs_ram_1r1w`` per read port under
+The store and cell tables held in register files are reached the same way.
+Every ``ibs_tree_table`` holds one ``ibs_ram_1r1w`` per read port under
 ``g_copy[p].u_ram``, where ``p`` is 0 for the item port (0 for the decision
 port of a cell), 1 for the live port (1 for the wake port of a cell) and 2
 for the push port of a store. The top bit of a word is its parity bit. One
