@@ -463,6 +463,30 @@ job in mid-fill, flush it and start the next job as soon as ``tree_idle``
 rises, while the tables still hold the stopped job's state until the sweep
 clears them.
 
+Entry fault injection
+---------------------
+
+You can raise ``TREE_PARITY`` from a testbench by flipping the parity bit of
+an entry held in a store bank. The banks of the store of cell k are
+
+.. code-block:: text
+
+   u_tree.g_level[k].g_store.u_store.g_side[s].g_bank[b].u_ram
+
+below ``ibs_top``, where ``s`` is the input side (0 for input 2c, 1 for
+input 2c+1) and ``b`` is the slot modulo the bank count (4 in cells 1 to
+``DEEP_LEVELS``, 2 below). A stored word is
+``{parity, key, run, tag, fin, eot}`` with the parity in bit
+``KEY_W + LEVELS + 6`` (150 in the product), the run in bits ``6`` to
+``5 + LEVELS`` and the tag in bits 5 to 2. The parity is even over all other
+bits. Flip the parity bit of ``g_model.mem[addr]`` in the cycle after the
+bank's ``we`` is high, where ``addr`` is the bank's ``waddr`` of that cycle.
+The entry is then checked when cell k pops it, which every complete job does
+exactly once, and the job ends with ``UNIT_TREE``, ``ERR_TREE_PARITY``,
+``run`` set to the run field of the word and ``offset`` set to its tag. Note
+that forcing the bank's ``rdata`` for one cycle instead raises the fault only
+if the cell serves that entry in the same pass, which depends on the keys.
+
 Table fault injection
 ---------------------
 
