@@ -335,8 +335,8 @@ the FIFO (3 cycles to the leaf, 6 in the leaf, 1 to count the push). Below the
 boundary every request is admitted as it arrives, so two requests keep their
 spacing on the way down and can reach the same leaf channel, which makes the
 10 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
-only 7. These figures are the same with register-file stores. With only the leaf below, the window covers the five leaf pops that a
-leaf read cannot see.
+only 7. These figures are the same with register-file stores. With only the
+leaf below, the window covers the five leaf pops that a leaf read cannot see.
 
 Rate of one deep channel
 ------------------------
@@ -463,6 +463,30 @@ job in mid-fill, flush it and start the next job as soon as ``tree_idle``
 rises, while the tables still hold the stopped job's state until the sweep
 clears them.
 
+Entry fault injection
+---------------------
+
+You can raise ``TREE_PARITY`` from a testbench by flipping the parity bit of
+an entry held in a store bank. The banks of the store of cell k are
+
+.. code-block:: text
+
+   u_tree.g_level[k].g_store.u_store.g_side[s].g_bank[b].u_ram
+
+below ``ibs_top``, where ``s`` is the input side (0 for input 2c, 1 for
+input 2c+1) and ``b`` is the slot modulo the bank count (4 in cells 1 to
+``DEEP_LEVELS``, 2 below). A stored word is
+``{parity, key, run, tag, fin, eot}`` with the parity in bit
+``KEY_W + LEVELS + 6`` (150 in the product), the run in bits ``6`` to
+``5 + LEVELS`` and the tag in bits 5 to 2. The parity is even over all other
+bits. Flip the parity bit of ``g_model.mem[addr]`` in the cycle after the
+bank's ``we`` is high, where ``addr`` is the bank's ``waddr`` of that cycle.
+The entry is then checked when cell k pops it, which every complete job does
+exactly once, and the job ends with ``UNIT_TREE``, ``ERR_TREE_PARITY``,
+``run`` set to the run field of the word and ``offset`` set to its tag. Note
+that forcing the bank's ``rdata`` for one cycle instead raises the fault only
+if the cell serves that entry in the same pass, which depends on the keys.
+
 Table fault injection
 ---------------------
 
@@ -496,8 +520,8 @@ belongs to ``ibs_ram_1r1w`` whether or not a macro sits behind it.
 ``test-tree-table`` flips five of these reads, one per job, and expects the job to end
 with ``TREE_TABLE`` for the run whose half was flipped.
 
-The register-file tables of the store and cell tables are reached the same
-way. Every ``ibs_tree_table`` holds one ``ibs_ram_1r1w`` per read port under
+The store and cell tables held in register files are reached the same way.
+Every ``ibs_tree_table`` holds one ``ibs_ram_1r1w`` per read port under
 ``g_copy[p].u_ram``, where ``p`` is 0 for the item port (0 for the decision
 port of a cell), 1 for the live port (1 for the wake port of a cell) and 2
 for the push port of a store. The top bit of a word is its parity bit. One
