@@ -765,9 +765,9 @@ the original merge from a freshly loaded memory.
    * - ``ckpt_tree_flip <job> <offset>``
      - Once an output AW at ``out_addr + offset`` has been accepted, flip bit 0 of the leaf arrival-table read on the item port for one cycle with ``keys.rd_en``. The record must name the even run of the channel read and ``offset`` ``LEVELS``.
    * - ``ckpt_count_flip <job> <offset>``
-     - After the same trigger, lower by one the entry count of the next line without ``eos`` written into the integrity checker's FIFO. The job must end with ``COUNT`` and a cleared checkpoint.
+     - After the same trigger, lower by one the entry count of the next line without ``eos`` written into the integrity checker's FIFO, with W slowed as for ``ckpt_out_flip``. The job must end with ``COUNT`` and a cleared checkpoint.
    * - ``ckpt_out_flip <job> <offset> <byte> <count>``
-     - After the same trigger, set ``count`` bytes from ``byte`` of the first entry of the next line written into the output assembler FIFO to 0xFF. The line is found in the model's output by its data, and the record must name the run and offset of the entry that follows it.
+     - After the same trigger, set ``count`` bytes from ``byte`` of the first entry of the next line written into the output assembler FIFO to 0xFF. The case slows W, so the line waits in the FIFO RAM rather than its prefetch registers. The line is found in the model's output by its data, and the record must name the run and offset of the entry that follows it.
    * - ``ckpt_info <job>``
      - Read ``CKPT_INFO`` before the doorbell (bits [1:0] equal the last record flags), throughout the checkpoint load of a resume (``LOADING`` alone) and after the first output AW (0)
    * - ``ckpt_reset_after <job>``
@@ -852,8 +852,6 @@ Where the interface specification is silent, the plans take these readings.
      - The merge descriptor from the loaded checkpoint, because a resume descriptor would fail the next load check
    * - Checkpoint budget when an output B never comes
      - Measured from the time-out, the AW handshake of the withheld burst plus ``TIMEOUT``, because no response ends the wait. ``CKPT_CYCLES`` is held to the same figure within 8 cycles.
-   * - ``STATE_ECC`` entry offset
-     - 0 for a run with nothing committed, where the first chunk starts at entry 0. A run resumed with a seed read is not planted, because the specification does not say which chunk a fetch-state fault names.
    * - Record flags of a resume descriptor that fails ``DESC_BAD``
      - 0, because the descriptor check comes before the job type is known. The next resume loads the same checkpoint.
    * - The next job after a B that never comes
