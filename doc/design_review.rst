@@ -32,7 +32,7 @@ the test or run that covers it, or says that none exists yet.
      - A resumed job either fails every time (seeded output totals against unseeded input totals) or never checks its committed prefix.
      - critical
      - The checkpoint holds input totals, committed and arrived counts per run, committed output totals and the last committed pair, and resume seeds every check from them.
-     - ``test-top-ckpt_points_a`` to ``_d`` (20 stops drawn on fixed seeds over a 4,096-run job, each resumed), ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final`` and ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-top-ckpt_codes_out`` and ``test-top-ckpt_unit_faults`` end resumed jobs with ``OUT_ORDER``, ``KEY_ECC``, ``ORDER_ECC``, ``CKPT_ECC``, ``STATE_ECC`` and ``TREE_TABLE`` and then resume them to good output. ``test-integrity``, ``test-staging`` and ``test-read`` cover the seeded checks in the units.
+     - ``test-top-ckpt_points_a`` to ``_d`` (20 stops drawn on fixed seeds over a 4,096-run job, each resumed), ``test-top-ckpt_edges``, ``test-top-ckpt_model_start``, ``test-top-resume_fill``, ``_mid``, ``_final`` and ``test-top-ckpt_corrupt_chunk`` (a fault planted before the checkpoint fails the resumed job). ``test-top-ckpt_codes_out`` and ``test-top-ckpt_unit_faults`` end resumed jobs with ``OUT_ORDER``, ``COUNT``, ``KEY_ECC``, ``ORDER_ECC``, ``CKPT_ECC``, ``STATE_ECC`` and ``TREE_TABLE`` and then resume them to good output, and ``test-top-ckpt_tree_parity`` does the same with ``TREE_PARITY``. ``test-integrity``, ``test-staging`` and ``test-read`` cover the seeded checks in the units.
    * - R4
      - A read or B response that never answers ends the job, but the drain waits for it forever, and a reset returns its ID while the response can still arrive.
      - critical

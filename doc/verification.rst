@@ -85,6 +85,8 @@ Test plan
      - ``test-top-ckpt_info``
    * - An uncorrectable commit-queue word (``CKPT_ECC``, cleared checkpoint), an uncorrectable fetch-state word (``STATE_ECC``) and a leaf table parity error (``TREE_TABLE``) in resumed jobs, then a good resume (S1, S4)
      - ``test-top-ckpt_unit_faults``
+   * - A parity error in a stored tree entry of cell 2 (``TREE_PARITY``) in a resumed job, then a good resume
+     - ``test-top-ckpt_tree_parity``
    * - An output line out of order (``OUT_ORDER``), a checked line with a lowered entry count (``COUNT``, cleared checkpoint), a double-bit key slot error (``KEY_ECC``) and a double-bit last-key word (``ORDER_ECC``) in resumed jobs, then a good resume
      - ``test-top-ckpt_codes_out``
    * - An uncorrectable group assembly buffer word in a run-formation job (``RF_ECC``), then a resume. Run-formation resume is not built, so no resumed job can meet the fault.
@@ -764,6 +766,8 @@ the original merge from a freshly loaded memory.
      - Hold output B responses from the doorbell until n bursts await them, flip bits 150 and 151 of a commit-queue word still in the RAM (every word when the queue has no module of its own), then release them. The checkpoint must be written cleared.
    * - ``ckpt_tree_flip <job> <offset>``
      - Once an output AW at ``out_addr + offset`` has been accepted, flip bit 0 of the leaf arrival-table read on the item port for one cycle with ``keys.rd_en``. The record must name the even run of the channel read and ``offset`` ``LEVELS``.
+   * - ``ckpt_parity_flip <job> <offset>``
+     - After the same trigger, flip the parity bit of the next entry written into bank 0 of the even side of the cell 2 store, right after its write. The record must name the run and tag of that entry.
    * - ``ckpt_count_flip <job> <offset>``
      - After the same trigger, lower by one the entry count of the next line without ``eos`` written into the integrity checker's FIFO, with W slowed as for ``ckpt_out_flip``. The job must end with ``COUNT`` and a cleared checkpoint.
    * - ``ckpt_out_flip <job> <offset> <byte> <count>``
@@ -1092,6 +1096,8 @@ CI run above.
      - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 28, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
    * - ``test-top-ckpt_codes_out``
      - ``OUT_ORDER`` (unit 7, run 60, offset 19), ``COUNT`` (unit 7, out 1,864 of 1,865 entries) with a cleared checkpoint, ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
+   * - ``test-top-ckpt_tree_parity``
+     - ``TREE_PARITY`` (unit 4, run 58, offset 7, the entry's tag) in the resumed job, then a good resume. Passes.
    * - ``test-top-ckpt_info``
      - ``LOADING`` set on all 1,376 reads during the load of 129 checkpoint bursts, ``CKPT_INFO`` 0 once each job runs, ``DESC_BAD`` with flags 0 for the bad resume descriptor. Passes. The load took about 14,000 cycles at 500 cycles of read latency, which has no target.
    * - ``test-top-rf_gab_ecc2``

@@ -27,6 +27,7 @@ STATE_ECC = 0x13
 UNIT_CKPT = 8
 PAY_ECC = 0x20
 KEY_ECC = 0x21
+TREE_PARITY = 0x30
 TREE_TABLE = 0x31
 OUT_ORDER = 0x51
 ORDER_ECC = 0x54
@@ -52,8 +53,9 @@ class Attempt:
     def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None,
                  pokes=(), table_flip=None, fresh=False, queue_flip=0, tree_flip=None,
                  info=False, reset_after=False, key_flip=None, order_flip=None, out_flip=None,
-                 state_flip=None, count_flip=None):
+                 state_flip=None, count_flip=None, parity_flip=None):
         self.expect = expect
+        self.parity_flip = parity_flip
         self.count_flip = count_flip
         self.state_flip = state_flip
         self.key_flip = key_flip
@@ -206,6 +208,8 @@ class CkptCase:
                 lines.append("ckpt_budget %d" % number)
             if attempt.queue_flip:
                 lines.append("ckpt_queue_flip %d %d" % (number, attempt.queue_flip))
+            if attempt.parity_flip is not None:
+                lines.append("ckpt_parity_flip %d %d" % (number, attempt.parity_flip))
             if attempt.tree_flip is not None:
                 lines.append("ckpt_tree_flip %d %d" % (number, attempt.tree_flip))
             if attempt.key_flip:
@@ -610,6 +614,21 @@ def case_codes_out(name):
     return plan
 
 
+def case_tree_parity(name):
+    plan = CkptCase(name, 619)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(10, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.4))]))
+
+    # The run and tag of the flipped entry come from the stored word
+    plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY), parity_flip=plan.out_at(0.7)))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a resumed job meets a parity error in a stored entry of cell 2 "
+                           "(TREE_PARITY, run and tag of the entry), then the resume is good")
+    return plan
+
+
 CKPT = {
     "ckpt_points_a": lambda name: case_stop_points(name, 611, 5),
     "ckpt_points_b": lambda name: case_stop_points(name, 612, 5),
@@ -629,6 +648,7 @@ CKPT = {
     "ckpt_info": case_info,
     "ckpt_unit_faults": case_unit_faults,
     "ckpt_codes_out": case_codes_out,
+    "ckpt_tree_parity": case_tree_parity,
 }
 
 

@@ -73,6 +73,8 @@
     int unsigned out_flip_count;
     bit tree_flip_given;
     longint unsigned tree_flip_at;
+    bit parity_flip_given;
+    longint unsigned parity_flip_at;
     bit info;
     bit reset_after;
     bit fresh;
@@ -375,6 +377,42 @@
   endtask
 
   `undef TB_LEAF_ARRIVE
+
+  // Flip the parity bit of the next entry stored in bank 0 of the even side
+  // of cell 2, right after its write, and take the run and tag from the word
+  `define TB_PARITY_BANK u_dut.u_tree.g_level[2].g_store.u_store.g_side[0].g_bank[0].u_ram
+  localparam int unsigned ENTRY_PARITY_BIT = KEY_W + LEVELS + 6;
+  localparam int unsigned ENTRY_TAG_LSB = 2;
+  localparam int unsigned ENTRY_RUN_LSB = 6;
+
+  bit parity_bank_we;
+  int unsigned parity_bank_waddr;
+  int parity_flip_run = -1;
+  int parity_flip_tag = -1;
+
+  always @(posedge clk) begin
+    parity_bank_we = `TB_PARITY_BANK.we;
+    parity_bank_waddr = int'(`TB_PARITY_BANK.waddr);
+  end
+
+  task automatic parity_flip_after(longint unsigned offset);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
+      @(negedge clk);
+    do @(negedge clk); while (!parity_bank_we && record_b_cycle < 0);
+    if (record_b_cycle >= 0) return;
+    parity_flip_run = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_RUN_LSB+:LEVELS]);
+    parity_flip_tag = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_TAG_LSB+:4]);
+    `TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_PARITY_BIT] ^= 1'b1;
+    progress($sformatf(
+             "parity flip in cell 2 store word %0d, run %0d tag %0d",
+             parity_bank_waddr,
+             parity_flip_run,
+             parity_flip_tag
+             ));
+  endtask
+
+  `undef TB_PARITY_BANK
 
   // Flip two data bits of one key slot codeword once its chunk has landed,
   // in the bank of the run and slot position
@@ -782,6 +820,11 @@
         ckpt_plan[number].out_flip_at = parse_num(tokens[2], 1'b0, key);
         ckpt_plan[number].out_flip_byte = 32'(parse_num(tokens[3], 1'b0, key));
         ckpt_plan[number].out_flip_count = 32'(parse_num(tokens[4], 1'b0, key));
+      end
+      "ckpt_parity_flip": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].parity_flip_given = 1'b1;
+        ckpt_plan[number].parity_flip_at = parse_num(tokens[2], 1'b0, key);
       end
       "ckpt_tree_flip": begin
         need_args(tokens, 2, line);
@@ -1368,6 +1411,11 @@
         fork
           tree_flip_after(plan.tree_flip_at);
         join_none
+      parity_flip_run = -1;
+      if (plan.parity_flip_given)
+        fork
+          parity_flip_after(plan.parity_flip_at);
+        join_none
       key_flip = plan.key_flip;
       key_flip_due = -1;
       if (plan.order_flip_given)
@@ -1471,6 +1519,11 @@
       if (plan.tree_flip_given) begin
         if (tree_flip_run < 0) error($sformatf("job %0d: no leaf table read to flip", attempt));
         else plan.outcome.run = tree_flip_run;
+      end
+      if (plan.parity_flip_given) begin
+        if (parity_flip_run < 0) error($sformatf("job %0d: no stored entry to flip", attempt));
+        plan.outcome.run = parity_flip_run;
+        plan.outcome.offset = parity_flip_tag;
       end
       if (plan.out_flip_given) begin
         if (out_flip_run < 0) error($sformatf("job %0d: no output line was changed", attempt));
