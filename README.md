@@ -31,8 +31,8 @@ fetched from SECDED-protected staging as each key leaves the root.
 - Submission, completion and error-log rings in memory, a doorbell and a level interrupt.
 - SECDED on staging payload and key slots, the read scheduler's fetch state, the integrity
   checker's last-key table, the commit queue, both checkpoint count tables and the run
-  former's group assembly buffer and payload tag table. Parity on tree FIFOs and on the leaf
-  cell's per-run tables.
+  former's group assembly buffer and payload tag table. Parity on the tree FIFOs and on every
+  per-run and per-channel table of the tree, which sit in register files from 512 entries up.
 - Input order, output order, entry counts and an order-independent CRC-64 checksum checked
   end to end. Every error record names the unit, the run and the entry offset within the run.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
@@ -67,7 +67,7 @@ make lint test elab
 and `.ci/run` runs it together with `make mutants`. `make elab` checks the
 layout build (`LEVELS` 8) and the product build (`LEVELS` 12, also `make
 elab-full` alone) for latches, loops and undriven or multiply driven nets. The
-product build took 344 seconds in `make elab-full` on a loaded 8-core machine.
+product build took 45 seconds in `make elab-full`.
 `make mutants` applies each mutant row of the units in CI to a copy and runs
 its test, and a surviving row listed in `dv/mutants/proofs.tsv` must pass its
 eqy equivalence proof instead. `make formal` runs the SymbiYosys proofs
@@ -98,7 +98,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same with 16-byte entries | 0.85 entries/cycle | 0.637 (missed) | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,077 | `make test` (`test-top-ckpt_budget_preempt`) |
-| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` reads 6,915, a known issue) | `make test` (`test-top-ckpt_wr_timeout`) |
+| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
 `make test` runs 97 targets. The last `.ci/run` ran 93 of them, without the
