@@ -91,8 +91,8 @@ Test plan
      - ``test-top-ckpt_tree_parity``
    * - An output line out of order (``OUT_ORDER``), a checked line with a lowered entry count (``COUNT``, cleared checkpoint), a double-bit key slot error (``KEY_ECC``) and a double-bit last-key word (``ORDER_ECC``) in resumed jobs, then a good resume
      - ``test-top-ckpt_codes_out``
-   * - An uncorrectable group assembly buffer word in a run-formation job (``RF_ECC``), then a resume. Run-formation resume is not built, so no resumed job can meet the fault.
-     - ``test-top-rf_gab_ecc2``
+   * - An uncorrectable group assembly buffer word (``RF_ECC``) in a run-formation job and in the resume of a job preempted in tile 1, each record naming the absolute tile and the entry offset, then a good resume
+     - ``test-top-rf_gab_ecc2``, ``test-top-rf_gab_ecc2_resumed``
    * - Reset during a checkpoint write and an access in the first cycle after it
      - ``test-top-ckpt_reset_write``
    * - A double-bit error in a staging slot mid-job and another in the resumed job, then a good resume
@@ -789,7 +789,7 @@ the original merge from a freshly loaded memory.
    * - ``rd_corrupt <addr> <byte>``
      - The first read of the burst at ``addr`` flips bit 0 of that byte and still answers ``OKAY``
    * - ``rf_gab_flip <tile> <group> <row> <slot>``
-     - In the cycle of the chunk event of leaf ``4 x group + row`` of that tile, flip bits 5 and 77 of the group assembly buffer word of the entry in bank ``slot``. The record must name the tile and the entry ``16 x group + 4 x row + slot``.
+     - In the cycle of the chunk event of lane ``4 x group + row`` in either tile half, flip bits 5 and 77 of the group assembly buffer word of the entry in bank ``slot``. ``tile`` counts the lane's chunk events from the simulation start over every run-formation job, because the half in which a resume places its first tile is not specified. The case sets the tile and the entry ``16 x group + 4 x row + slot`` that the record must name.
 
 .. list-table::
    :header-rows: 1

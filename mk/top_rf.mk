@@ -9,8 +9,8 @@ RF_CASES := rf_lengths rf_tile_edges rf_types_16b rf_types_32b rf_types_64b rf_e
   rf_two_pass rf_fill_stops rf_preempt_resumed rf_ckpt_bad rf_desc_align merge_disjoint \
   merge_few_keys
 
-# Group assembly buffer fault planted by the testbench
-RF_CASES += rf_gab_ecc2
+# Group assembly buffer faults planted by the testbench, fresh and resumed
+RF_CASES += rf_gab_ecc2 rf_gab_ecc2_resumed
 RF_CASE_TARGETS := $(addprefix test-top-,$(RF_CASES))
 
 TEST_TARGETS += $(RF_CASE_TARGETS) test-top-rf-perf-64b test-top-rf-perf-16b test-model-runform

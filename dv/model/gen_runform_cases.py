@@ -420,6 +420,34 @@ def case_rf_gab_ecc2(name):
     return case
 
 
+def case_rf_gab_ecc2_resumed(name):
+    tile, group, row, slot = 2, 450, 1, 2
+    offset = GROUP_ENTRIES * group + 4 * row + slot
+    case = PlantedFaultCase(name, 520, tile, offset)
+    cols = [Column(0, UNSIGNED, 8)]
+    count = 3 * TILE_ENTRIES + 200
+    desc = case.add_runform(unsorted_entries(case.rng, count, 0, cols), 0, cols)
+
+    # Preempt early in tile 1, so the checkpoint holds tile 0
+    first_stop = TILE_ENTRIES + 1000
+    case.checks.append("stop preempt aw %012x" % out_at(desc, first_stop))
+    case.stop_job(desc, "preempt", checkpoint_at=first_stop)
+
+    # Fail the resume in tile 2. The flip counts the lane's tiles over both jobs (0 and 1,
+    # then 1 and 2 again), and a lane late in the tile keeps the first job's partial load of
+    # tile 2 out of the count.
+    resumed = case.add_resume_of(desc)
+    case.checks.append("rf_gab_flip %d %d %d %d" % (tile + 1, group, row, slot))
+    case.stop_job(resumed, "fault", fault=(UNIT_RUNFORM, RF_ECC), original=desc)
+    case.add_resume_of(resumed)
+    case.extra_counters = {"ECC_KEY_UNCORR": 1}
+    case.notes.append("a run formation of %d entries is preempted in tile 1, its resume fails "
+                      "with RF_ECC for entry %d of tile %d after two bits flip in the group "
+                      "assembly buffer, and the resume of that checkpoint must give the "
+                      "uninterrupted output" % (count, offset, tile))
+    return case
+
+
 def case_rf_two_pass(name):
     case = RunformCase(name, 514)
     cols = [Column(8, SIGNED, 4), Column(0, BYTES, 3, desc=1, null_en=1, null_offset=30)]
@@ -625,6 +653,7 @@ SMALL = {
     "rf_slverr_x3": case_rf_slverr,
     "rf_stage_ecc2": case_rf_stage_ecc2,
     "rf_gab_ecc2": case_rf_gab_ecc2,
+    "rf_gab_ecc2_resumed": case_rf_gab_ecc2_resumed,
     "rf_two_pass": case_rf_two_pass,
     "rf_fill_stops": case_rf_fill_stops,
     "rf_preempt_resumed": case_rf_preempt_resumed,

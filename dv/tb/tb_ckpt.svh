@@ -563,8 +563,9 @@
   endtask
 
   // Flip two key bits of one group assembly buffer word in the cycle of the
-  // chunk event of its leaf. A leaf of the same tile half comes back every
-  // second tile, so earlier events of that leaf are skipped.
+  // chunk event of its lane. The tile is counted over every run-formation job
+  // since the simulation start, because a resume may place its first tile in
+  // either half. Every lane takes one chunk per full tile.
   localparam int unsigned GAB_BANKS = 4;
   localparam int unsigned GAB_SLOTS = 64;
   localparam int unsigned TILE_GROUPS = 512;
@@ -593,8 +594,8 @@
     int unsigned lane;
     lane = 4 * gab_flip_group + gab_flip_row;
     if (rst_n && gab_flip_armed && u_dut.rf_link.chunk_valid
-        && int'(u_dut.rf_link.chunk_run) == ((gab_flip_tile % 2) << (LEVELS - 1)) + lane) begin
-      if (gab_flip_seen == gab_flip_tile / 2) begin
+        && int'(u_dut.rf_link.chunk_run) % (1 << (LEVELS - 1)) == lane) begin
+      if (gab_flip_seen == gab_flip_tile) begin
         gab_flip_word = 4 * ((gab_flip_tile * TILE_GROUPS + gab_flip_group) % GAB_SLOTS) + lane % 4;
         ->gab_flip_event;
         gab_flip_armed = 1'b0;
