@@ -87,7 +87,7 @@ the test or run that covers it, or says that none exists yet.
      - A preempted run-formation job cannot resume from per-run committed counts, because a leaf holds a tile, not a run in memory.
      - critical
      - A run-formation checkpoint records the last fully committed tile boundary with the totals at that boundary, and a resume forms the next tile again.
-     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, ``test-top-rf_slverr_x3`` and ``test-top-rf_stage_ecc2`` (stop, tile-boundary checkpoint, resume, output equal to the uninterrupted job), ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed`` and ``test-top-rf_ckpt_bad`` (stops in tile 0, during a resume's load and in a resumed job, and corrupt tile-boundary checkpoints), ``test-ckpt`` (tile counts, boundary totals and key in the image) and ``test-job`` (tile counts judged at resume).
+     - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, ``test-top-rf_slverr_x3`` and ``test-top-rf_stage_ecc2`` (stop, tile-boundary checkpoint, resume, output equal to the uninterrupted job), ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed`` and ``test-top-rf_ckpt_bad`` (stops in tile 0, during a resume's load and in a resumed job, and corrupt tile-boundary checkpoints), ``test-top-rf_gab_ecc2_resumed`` (``RF_ECC`` in a resumed job, record naming the absolute tile, then a good resume), ``test-ckpt`` (tile counts, boundary totals and key in the image) and ``test-job`` (tile counts judged at resume).
    * - S3
      - After a write timeout the late B of the stale burst is credited to a later burst, so a checkpoint or record can be reported before its own B, or every later B is held behind a lost one.
      - critical
