@@ -126,7 +126,11 @@ on 8 cores.
   the rate: its leaf cell spends a compare slot on every request that reaches a
   leaf pair past its tile end while it fills the other half for the next tile,
   so a tile takes about 13,000 cycles to output (`test-tree-local-rate`,
-  `doc/run_former.rst`).
+  `doc/run_former.rst`). Admitting requests ahead of retries alone reaches
+  0.779 in the tree alone, near the 0.8 cap that the deferrals leave, so making
+  tile ends take no compare slot (review row R8) is the remaining change. It
+  needs a further read port and write path on the register-file channel tables
+  of cells 10 to 12.
 - Whole-block synthesis with the merge tree has not finished, so the tree
   is not timed at full size. With its large tables in register files it
   passes the 4,096-bit memory check. The rest of the block was synthesized at
