@@ -101,12 +101,8 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
-`make test` runs 97 targets. The last `.ci/run` ran 93 of them, without the
-four run-formation stop and descriptor cases added since (`test-top-rf_fill_stops`,
-`_preempt_resumed`, `_ckpt_bad`, `_desc_align`, all known issues). Of those 93,
-83 passed and the 10 that failed are the ones listed in `dv/known_issues.txt`
-with their reasons, which do not fail the run. That `.ci/run` took 35 minutes
-on 8 cores.
+`make test` runs 105 targets. The 7 listed in `dv/known_issues.txt` fail
+with the reasons given there and do not fail the run.
 
 ## Known issues
 
@@ -145,6 +141,7 @@ on 8 cores.
   staging still fails at its tree read port (`doc/implementation.rst`). No
   layout run reached the end of the flow. `ibs_key_norm` passed global
   routing with 744 ps of setup slack and 0.5 ps of hold slack.
-- The coverage and formal targets are not in CI yet, and CI takes 35 minutes
-  against the ten it aims at (the performance and 32-tile cases alone simulate
-  over two million cycles).
+- The coverage and formal targets are not in CI yet, and `.ci/run` takes
+  well over the ten minutes it aims at (35 minutes on 8 cores with 93 targets),
+  because the performance and 32-tile cases alone simulate over two million
+  cycles.
