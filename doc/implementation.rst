@@ -401,10 +401,11 @@ and no macros::
    make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=finish
 
 The run passed global routing about 80 minutes after its start on a loaded
-machine. Detailed routing spent the next 51 minutes in pin access and had
-just started its first iteration when these figures were taken, so there is
-no routed figure and no DRC count yet. The figures below are the last ones
-the flow reported.
+machine. Detailed routing spent the next 51 minutes in pin access, and its
+first iteration reached 50% with 4,686 violations after another 31 minutes
+at 11.3 GB. The run was stopped there to keep memory free for the test
+runs, so there is no routed figure and no final DRC count. The figures below
+are the last ones the flow reported.
 
 .. list-table::
    :header-rows: 1
@@ -433,9 +434,9 @@ the flow reported.
    * - Global routing
      - Standard cell area, core area
      - 5,201.8 um\ :sup:`2`, 17,453.3 um\ :sup:`2`
-   * - Detailed routing
-     - DRC count
-     - not reached
+   * - Detailed routing, first iteration at 50%
+     - Violations
+     - 4,686 (run stopped, no final DRC count)
 
 Known limitations
 -----------------
