@@ -894,16 +894,17 @@ Top-level results
 ~~~~~~~~~~~~~~~~~
 
 The last ``.ci/run`` ran every target of ``make test`` on the product build
-(``LEVELS`` 12) with seed 1, the reset targets with their own seeds. Of 93
-targets, 83 passed, among them every checkpoint plan (``test-top-ckpt_*``),
-every model resume case (``test-top-resume_*``), the seven failed-merge cases
-and every single-job run-formation case. The 10 that failed are the ones in
-``dv/known_issues.txt``: the merge-rate and run-formation rate targets, the
-deep-channel tree test, and the four run-formation cases that resume from a
-checkpoint. The checkpoint budget figures of that run are 1,717 cycles at the
-ports (``CKPT_CYCLES`` 1,719) for ``test-top-ckpt_slverr_4095`` and 1,077
-cycles (``CKPT_CYCLES`` 1,079) for ``test-top-ckpt_budget_preempt``, against
-4,096.
+(``LEVELS`` 12) with seed 1, the reset targets with their own seeds. Of 105
+targets, 98 passed, among them every checkpoint plan (``test-top-ckpt_*``),
+every model resume case (``test-top-resume_*``), the fault codes in resumed
+jobs, the seven failed-merge cases and every run-formation case with a stop
+and resume. The 7 that failed are the ones in ``dv/known_issues.txt``: the
+merge-rate and run-formation rate targets, the tree's local-mode rate and the
+deep-channel tree test. The checkpoint budget figures of that run are 1,717
+cycles at the ports (``CKPT_CYCLES`` 1,719) for ``test-top-ckpt_slverr_4095``,
+1,075 cycles (``CKPT_CYCLES`` 1,077) for ``test-top-ckpt_budget_preempt`` and
+959 cycles from the time-out (``CKPT_CYCLES`` 957) for
+``test-top-ckpt_wr_timeout``, against 4,096.
 
 Run-formation and read-port cases
 ---------------------------------

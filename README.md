@@ -85,7 +85,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | --- | --- | --- | --- |
 | Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.963 (missed) | `make test` (`test-top-perf-64b`) |
 | Same run, whole output | no target | 0.923 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, same run | 24,000 cycles | 23,013 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, same run | 24,000 cycles | 23,015 | `make test` (`test-top-perf-64b`) |
 | Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.964 (missed) | `make test` (`test-top-perf-16b`) |
 | AR handshake to the next AR of the same ID, mean, 64-byte run | no target (512 cycles budgeted) | 537 cycles | `make test` (`test-top-perf-64b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
@@ -97,7 +97,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | 0.638 (missed) | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | 0.637 (missed) | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
-| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,077 | `make test` (`test-top-ckpt_budget_preempt`) |
+| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,075 | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
