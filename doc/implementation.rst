@@ -445,8 +445,9 @@ Known limitations
 the register paths of the tree at ``LEVELS=12`` are not timed. With its large
 tables behind ``ibs_ram_1r1w`` the run passes the 4,096-bit memory check, and
 the full-size timing of the other units comes from the run with the tree as
-black boxes above. A whole-block run takes well over an hour on a shared
-machine.
+black boxes above. Two whole-block runs on the register-file tables were
+stopped before the netlist existed: one after 25 minutes, and one after 80
+minutes, 52 of them in ABC technology mapping of the flattened block.
 
 The following paths fail the 2,222 ps period before placement (full size,
 tree as black boxes). The write manager's checksum sums, which failed by

@@ -129,7 +129,9 @@ with the reasons given there and do not fail the run.
   of cells 10 to 12.
 - Whole-block synthesis with the merge tree has not finished, so the tree
   is not timed at full size. With its large tables in register files it
-  passes the 4,096-bit memory check. The rest of the block was synthesized at
+  passes the 4,096-bit memory check, but two `make synth` runs were stopped
+  before the netlist existed, the longer after 80 minutes, 52 of them in ABC
+  technology mapping. The rest of the block was synthesized at
   full size with the tree as black boxes (`make synth SYN_BLACKBOXES=...`).
   Before placement the write manager, job engine, checkpoint manager, CSR
   and output assembler meet 2,222 ps with at least 360 ps of slack. The
