@@ -512,8 +512,10 @@ module ibs_write_mgr (
   part_sum_t retire_sum;
   logic [SUM_HALF_W-1:0] owed_high;
   logic owed_carry;
+  logic [SUM_HALF_W-1:0] high_next;
 
   assign retire_sum = out_payload.sum;
+  assign high_next  = job.out_sum[CRC_W-1:SUM_HALF_W] + owed_high + SUM_HALF_W'(owed_carry);
 
   // The high word of out_sum lands a cycle after the low word. out_done and
   // wr_idle wait a cycle after the last commit, so they rise on the same edge.
@@ -537,16 +539,12 @@ module ibs_write_mgr (
             + (SUM_HALF_W + 1)'(retire_sum.low[SUM_HALF_W-1:0]);
         owed_high <= retire_sum.high + SUM_HALF_W'(retire_sum.low[SUM_LOW_W-1:SUM_HALF_W]);
       end
-      job.out_sum[CRC_W-1:SUM_HALF_W] <= job.out_sum[CRC_W-1:SUM_HALF_W] + owed_high
-          + SUM_HALF_W'(owed_carry);
+      job.out_sum[CRC_W-1:SUM_HALF_W] <= high_next;
     end
   end
 
   // Add the pending high word for users that pair out_sum with out_count in the same cycle
-  assign out_sum_settled = {
-    job.out_sum[CRC_W-1:SUM_HALF_W] + owed_high + SUM_HALF_W'(owed_carry),
-    job.out_sum[SUM_HALF_W-1:0]
-  };
+  assign out_sum_settled = {high_next, job.out_sum[SUM_HALF_W-1:0]};
 
   // Count bursts that still owe an OKAY
   always_ff @(posedge clk) begin
