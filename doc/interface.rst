@@ -209,7 +209,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``BUSY`` (a job is active), [1] ``DRAINING``, [2] ``CQ_FULL_WAIT``, [15:8] opcode of the active job, [31:16] its tag
+     - [0] ``BUSY`` (a job is active), [1] ``DRAINING``, [2] ``CQ_FULL_WAIT``, [3] ``WR_IDS_RETIRED`` (every write ID is retired, no job starts until reset), [15:8] opcode of the active job, [31:16] its tag
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -270,7 +270,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - RO
      - 0
      - [0] ``ACTIVE``: a run-formation job is forming tiles. [31:16] tiles fully committed by the current or last run-formation job, cleared by its start
-   * - 0x100 to 0x150
+   * - 0x100 to 0x15C
      - error counters
      - RC
      - 0
@@ -357,6 +357,15 @@ a write to either half clears both.
    * - 0x150
      - ``TREE_TABLE``
      - Tree pointer, count and flag table words that failed their check
+   * - 0x154
+     - ``FREE_CORR``
+     - Free-line list words of the payload pool with a corrected single-bit error
+   * - 0x158
+     - ``ORDER_CORR``
+     - Last-key table words of the integrity checker with a corrected single-bit error
+   * - 0x15C
+     - ``OUT_CORR``
+     - Output buffer words (integrity checker output FIFO, write manager data FIFO) with a corrected single-bit error
    * - 0x180
      - ``JOBS_DONE``
      - Jobs completed with status good
@@ -703,6 +712,14 @@ Units and error codes
      - 0x21
      - ``KEY_ECC``
      - Uncorrectable key slot
+   * - 3 staging
+     - 0x22
+     - ``FREE_ECC``
+     - Uncorrectable word in the free-line list of the payload pool. ``run`` and ``offset`` are 0.
+   * - 3 staging
+     - 0x23
+     - ``LINE_LOST``
+     - After the drain of a job, the free-line list does not hold every line of the pool. ``run`` is 0 and ``offset`` is the number of lines found.
    * - 4 merge tree
      - 0x30
      - ``TREE_PARITY``
@@ -739,6 +756,10 @@ Units and error codes
      - 0x54
      - ``ORDER_ECC``
      - Uncorrectable word in the per-run last-key table (``run`` and ``offset`` name the entry being checked)
+   * - 7 integrity, 6 write manager
+     - 0x55
+     - ``OUT_ECC``
+     - Uncorrectable word in the integrity checker's output FIFO (unit 7) or the write manager's data FIFO (unit 6). ``run`` and ``offset`` name the first entry of the word.
    * - 8 checkpoint manager
      - 0x60
      - ``CKPT_ECC``

@@ -53,6 +53,9 @@
 #define IBS_REG_CKPT_CORR       0x148u
 #define IBS_REG_CKPT_UNCORR     0x14Cu
 #define IBS_REG_TREE_TABLE      0x150u
+#define IBS_REG_FREE_CORR       0x154u
+#define IBS_REG_ORDER_CORR      0x158u
+#define IBS_REG_OUT_CORR        0x15Cu
 
 /* Performance counters, cleared by any write */
 #define IBS_REG_JOBS_DONE       0x180u
@@ -84,6 +87,7 @@
 #define IBS_STATUS_BUSY             (1u << 0)
 #define IBS_STATUS_DRAINING         (1u << 1)
 #define IBS_STATUS_CQ_FULL_WAIT     (1u << 2)
+#define IBS_STATUS_WR_IDS_RETIRED   (1u << 3)
 #define IBS_STATUS_OPCODE(v)        (((v) >> 8) & 0xFFu)
 #define IBS_STATUS_TAG(v)           (((v) >> 16) & 0xFFFFu)
 
@@ -169,6 +173,8 @@
 #define IBS_ERR_STATE_ECC           0x13u
 #define IBS_ERR_PAY_ECC             0x20u
 #define IBS_ERR_KEY_ECC             0x21u
+#define IBS_ERR_FREE_ECC            0x22u
+#define IBS_ERR_LINE_LOST           0x23u
 #define IBS_ERR_TREE_PARITY         0x30u
 #define IBS_ERR_TREE_TABLE          0x31u
 #define IBS_ERR_WR_RESP             0x40u
@@ -178,6 +184,7 @@
 #define IBS_ERR_COUNT               0x52u
 #define IBS_ERR_CHECKSUM            0x53u
 #define IBS_ERR_ORDER_ECC           0x54u
+#define IBS_ERR_OUT_ECC             0x55u
 #define IBS_ERR_CKPT_ECC            0x60u
 #define IBS_ERR_RF_ECC              0x70u
 

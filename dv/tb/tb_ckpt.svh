@@ -381,9 +381,9 @@
   // Flip the parity bit of the next entry stored in bank 0 of the even side
   // of cell 2, right after its write, and take the run and tag from the word
   `define TB_PARITY_BANK u_dut.u_tree.g_level[2].g_store.u_store.g_side[0].g_bank[0].u_ram
-  localparam int unsigned ENTRY_PARITY_BIT = KEY_W + LEVELS + 6;
-  localparam int unsigned ENTRY_TAG_LSB = 2;
-  localparam int unsigned ENTRY_RUN_LSB = 6;
+  localparam int unsigned ENTRY_PARITY_BIT = ibs_pkg::ENT_RUN_LSB + LEVELS + KEY_W;
+  localparam int unsigned ENTRY_POS_LSB = ibs_pkg::ENT_POS_LSB;
+  localparam int unsigned ENTRY_RUN_LSB = ibs_pkg::ENT_RUN_LSB;
 
   bit parity_bank_we;
   int unsigned parity_bank_waddr;
@@ -402,7 +402,7 @@
     do @(negedge clk); while (!parity_bank_we && record_b_cycle < 0);
     if (record_b_cycle >= 0) return;
     parity_flip_run = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_RUN_LSB+:LEVELS]);
-    parity_flip_tag = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_TAG_LSB+:4]);
+    parity_flip_tag = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_POS_LSB+:ibs_pkg::ENT_POS_W]);
     `TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_PARITY_BIT] ^= 1'b1;
     progress($sformatf(
              "parity flip in cell 2 store word %0d, run %0d tag %0d",

@@ -16,7 +16,9 @@ package ibs_pkg;
   localparam int unsigned DEEP_LEVELS_DEF = 7;
   localparam int unsigned KEY_W_DEF = 132;
   localparam int unsigned MAX_RUN_W = 12;
-  localparam int unsigned TAG_W = 4;
+  localparam int unsigned PTAG_LINE_W = 15;
+  localparam int unsigned PTAG_POS_W = 2;
+  localparam int unsigned TAG_W = PTAG_LINE_W + PTAG_POS_W + 1;
   localparam int unsigned KEY_CW_W = 141;
   localparam int unsigned PAY_QW_W = 137;
   localparam int unsigned PAY_CW_W = 4 * PAY_QW_W;
@@ -102,6 +104,22 @@ package ibs_pkg;
     logic [31:0] timeout;
   } job_cfg_t;
 
+  // Payload tag carried by every key and tree entry
+  typedef struct packed {
+    logic last;
+    logic [PTAG_LINE_W-1:0] line;
+    logic [PTAG_POS_W-1:0] pos;
+  } ptag_t;
+
+  // Tree entry fields above the key: {parity, key, run, payload tag, key slot position, fin, eot}
+  localparam int unsigned ENT_EOT_BIT = 0;
+  localparam int unsigned ENT_FIN_BIT = 1;
+  localparam int unsigned ENT_POS_LSB = 2;
+  localparam int unsigned ENT_POS_W = 3;
+  localparam int unsigned ENT_TAG_LSB = ENT_POS_LSB + ENT_POS_W;
+  localparam int unsigned ENT_RUN_LSB = ENT_TAG_LSB + TAG_W;
+  localparam int unsigned ENT_FIXED_W = ENT_RUN_LSB + 1;
+
   // Totals and last committed pair that a resumed job starts from, zero otherwise
   typedef struct packed {
     logic valid;
@@ -153,6 +171,8 @@ package ibs_pkg;
     ERR_STATE_ECC = 8'h13,
     ERR_PAY_ECC = 8'h20,
     ERR_KEY_ECC = 8'h21,
+    ERR_FREE_ECC = 8'h22,
+    ERR_LINE_LOST = 8'h23,
     ERR_TREE_PARITY = 8'h30,
     ERR_TREE_TABLE = 8'h31,
     ERR_WR_RESP = 8'h40,
@@ -162,6 +182,7 @@ package ibs_pkg;
     ERR_COUNT = 8'h52,
     ERR_CHECKSUM = 8'h53,
     ERR_ORDER_ECC = 8'h54,
+    ERR_OUT_ECC = 8'h55,
     ERR_CKPT_ECC = 8'h60,
     ERR_RF_ECC = 8'h70
   } err_code_e;
@@ -177,6 +198,9 @@ package ibs_pkg;
 
   // Counter events, one pulse per event, each bit driven by one unit
   typedef struct packed {
+    logic out_corr;
+    logic order_corr;
+    logic free_corr;
     logic rf_tile;
     logic ckpt_written;
     logic tree_table;

@@ -170,7 +170,7 @@ module ibs_out_asm #(
       issue.run  <= lookup_fin[RF_TAG_LAT-1] ? lookup_run[RF_TAG_LAT-1] : tag.rsp_run;
       issue.slot <= lookup_fin[RF_TAG_LAT-1] ? lookup_slot[RF_TAG_LAT-1] : tag.rsp_slot;
       issue.key  <= lookup_key[RF_TAG_LAT-1];
-      issue_tag  <= {1'b0, tag.rsp_half, tag.rsp_slot};
+      issue_tag  <= TAG_W'({tag.rsp_half, tag.rsp_slot});
     end else begin
       issue.fin  <= tree.fin;
       issue.eot  <= tree.eot;

@@ -3,7 +3,8 @@
 module ibs_staging_keys #(
     parameter  int unsigned LEVELS = 12,
     parameter  int unsigned KEY_W  = 132,
-    localparam int unsigned CW_W   = KEY_W + ibs_secded_pkg::chk_bits(KEY_W)
+    localparam int unsigned SLOT_W = KEY_W + ibs_pkg::TAG_W,
+    localparam int unsigned CW_W   = SLOT_W + ibs_secded_pkg::chk_bits(SLOT_W)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -33,10 +34,25 @@ module ibs_staging_keys #(
   logic [1:0][POSITIONS-1:0][CW_W-1:0] rdata;
 
   for (genvar l = 0; l < LANES; l++) begin : g_enc
+    logic [1:0] slot;
+    ptag_t tag;
+
+    // Name the entry by its key slot position until the payload is pooled
+    always_comb begin
+      case (esz)
+        ESZ_16:  slot = 2'(l);
+        ESZ_32:  slot = {wr_beat[0], 1'(l)};
+        default: slot = wr_beat;
+      endcase
+      tag = '0;
+      tag.line = PTAG_LINE_W'(wr_half);
+      tag.pos = slot;
+    end
+
     ibs_secded_enc #(
-        .DATA_W(KEY_W)
+        .DATA_W(SLOT_W)
     ) u_enc (
-        .data(wr_key[l]),
+        .data({tag, wr_key[l]}),
         .cw  (wr_cw[l])
     );
   end

@@ -17,13 +17,13 @@ module ibs_tree #(
 
   import ibs_pkg::*;
 
-  localparam int unsigned ENT_W = KEY_W + LEVELS + 7;
+  localparam int unsigned ENT_W = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W;
   localparam int unsigned DEEP_DEPTH = 8;
   localparam int unsigned SHALLOW_DEPTH = 2;
   localparam int unsigned REQ_DEPTH = 8;
   localparam int unsigned PRED_DEPTH = 16;
   localparam int unsigned LEAF_LAT = KEYSLOT_RD_LAT + 2;
-  localparam int unsigned RUN_LSB = 6;
+  localparam int unsigned RUN_LSB = ENT_RUN_LSB;
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
   localparam int unsigned TABLE_MAX = 256;
 
@@ -129,7 +129,7 @@ module ibs_tree #(
     logic                         pop_valid;
     logic [    CH_W:0]            pop_idx;
     logic [ KEY_W-1:0]            pop_key;
-    logic [ TAG_W-1:0]            pop_tag;
+    logic [ENT_POS_W-1:0]         pop_pos;
     logic                         wake_valid;
     logic [  CH_W-1:0]            wake_chan;
     logic [  CH_W-1:0]            wake_next_chan;
@@ -191,7 +191,7 @@ module ibs_tree #(
         .pop_valid     (pop_valid),
         .pop_idx       (pop_idx),
         .pop_key       (pop_key),
-        .pop_tag       (pop_tag),
+        .pop_pos       (pop_pos),
         .wake_valid    (wake_valid),
         .wake_chan     (wake_chan),
         .wake_next_chan(wake_next_chan),
@@ -241,7 +241,7 @@ module ibs_tree #(
           .pop_valid      (pop_valid),
           .pop_idx        (pop_idx),
           .pop_key        (pop_key),
-          .pop_pos        (pop_tag[2:0]),
+          .pop_pos        (pop_pos),
           .wake_valid     (wake_valid),
           .wake_chan      (wake_chan),
           .wake_next_chan (wake_next_chan),
@@ -281,7 +281,7 @@ module ibs_tree #(
       assign store_table_chan[k] = '0;
 
       logic unused_leaf;
-      assign unused_leaf = ^{pop_tag[3], q_chan};
+      assign unused_leaf = ^q_chan;
     end else begin : g_store
       logic [CH_W-1:0] store_table_chan_k;
 
@@ -332,7 +332,7 @@ module ibs_tree #(
       assign snap_bad_b = '0;
 
       logic unused_src;
-      assign unused_src = ^{pop_key, pop_tag};
+      assign unused_src = ^{pop_key, pop_pos};
     end
   end
 
@@ -392,7 +392,7 @@ module ibs_tree #(
   assign out.valid = push_valid[1];
   assign out.key = push_ent[1][KEY_LSB+:KEY_W];
   assign out.run = push_ent[1][RUN_LSB+:LEVELS];
-  assign out.tag = push_ent[1][5:2];
+  assign out.tag = push_ent[1][ENT_TAG_LSB+:TAG_W];
   assign out.fin = push_ent[1][1];
   assign out.eot = push_ent[1][0];
 

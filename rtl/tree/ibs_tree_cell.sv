@@ -13,7 +13,7 @@ module ibs_tree_cell #(
     parameter int unsigned TABLE_MAX = 256,
     localparam bit ROOT = LEVEL == 1,
     localparam bit LEAF = LEVEL == LEVELS,
-    localparam int unsigned ENT_W = KEY_W + LEVELS + 7,
+    localparam int unsigned ENT_W = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
     localparam int unsigned CH_W = LEVEL > 1 ? LEVEL - 1 : 1,
     localparam int unsigned IN_W = CH_W + 1,
     localparam int unsigned LOOK_W = $clog2(LOOK + 1)
@@ -69,7 +69,7 @@ module ibs_tree_cell #(
     output logic                      pop_valid,
     output logic [          IN_W-1:0] pop_idx,
     output logic [         KEY_W-1:0] pop_key,
-    output logic [ibs_pkg::TAG_W-1:0] pop_tag,
+    output logic [ibs_pkg::ENT_POS_W-1:0] pop_pos,
 
     // Input source wake
     input logic            wake_valid,
@@ -95,8 +95,7 @@ module ibs_tree_cell #(
   localparam int unsigned PEND_W = $clog2(PEND + 1);
   localparam int unsigned EOT_BIT = 0;
   localparam int unsigned FIN_BIT = 1;
-  localparam int unsigned TAG_LSB = 2;
-  localparam int unsigned RUN_LSB = 6;
+  localparam int unsigned RUN_LSB = ENT_RUN_LSB;
   localparam int unsigned PAR_BIT = ENT_W - 1;
   localparam int unsigned CRED_W = $clog2(CREDITS + 1);
 
@@ -415,7 +414,7 @@ module ibs_tree_cell #(
   assign pop_valid = serve;
   assign pop_idx = {c2.chan, !take_a};
   assign pop_key = win_ent[RUN_LSB+LEVELS+:KEY_W];
-  assign pop_tag = win_ent[TAG_LSB+:TAG_W];
+  assign pop_pos = win_ent[ENT_POS_LSB+:ENT_POS_W];
 
   // In run formation the root drains one half, and the other half must not hold back its retries
   assign need_a = !(ROOT && local_mode) || (cur_half ? q_b_fin : !q_a_fin);
@@ -594,7 +593,7 @@ module ibs_tree_cell #(
         err.unit <= UNIT_TREE;
         err.code <= win_ebad ? ERR_KEY_ECC : ERR_TREE_PARITY;
         err.run <= 32'(win_ent[RUN_LSB+:LEVELS]);
-        err.offset <= 32'(win_ent[TAG_LSB+:TAG_W]);
+        err.offset <= 32'(win_ent[ENT_POS_LSB+:ENT_POS_W]);
       end
       evt_defer  <= !c2.retry && defer;
       evt_parity <= serve && win_pbad;

@@ -5,7 +5,7 @@ module ibs_tree_cell_cmp #(
     parameter  int unsigned KEY_W  = 132,
     parameter  int unsigned LOOK   = 3,
     parameter  bit          LEAF   = 1'b0,
-    localparam int unsigned ENT_W  = KEY_W + LEVELS + 7,
+    localparam int unsigned ENT_W  = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
     localparam int unsigned LOOK_W = $clog2(LOOK + 1)
 ) (
     input logic clk,
@@ -39,7 +39,7 @@ module ibs_tree_cell_cmp #(
     output logic [  LOOK-1:0]            ecc_bad_b_q
 );
 
-  localparam int unsigned RUN_LSB = 6;
+  localparam int unsigned RUN_LSB = ibs_pkg::ENT_RUN_LSB;
   localparam int unsigned PAR_BIT = ENT_W - 1;
   localparam int unsigned CMP_W = KEY_W + LEVELS;
   localparam int unsigned HI_W = CMP_W / 2;

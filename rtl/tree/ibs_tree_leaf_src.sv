@@ -3,11 +3,12 @@
 module ibs_tree_leaf_src #(
     parameter  int unsigned LEVELS = 12,
     parameter  int unsigned KEY_W  = 132,
-    parameter  int unsigned ENT_W  = KEY_W + LEVELS + 7,
+    parameter  int unsigned ENT_W  = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
     localparam int unsigned LOOK   = 2,
     localparam int unsigned CH_W   = LEVELS - 1,
     localparam int unsigned LOOK_W = 2,
-    localparam int unsigned CW_W   = KEY_W + ibs_secded_pkg::chk_bits(KEY_W)
+    localparam int unsigned SLOT_W = KEY_W + ibs_pkg::TAG_W,
+    localparam int unsigned CW_W   = SLOT_W + ibs_secded_pkg::chk_bits(SLOT_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -82,7 +83,7 @@ module ibs_tree_leaf_src #(
 );
 
   localparam int unsigned NRUN = 2 ** LEVELS;
-  localparam int unsigned RUN_LSB = 6;
+  localparam int unsigned RUN_LSB = ibs_pkg::ENT_RUN_LSB;
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
   localparam int unsigned LAT = ibs_pkg::KEYSLOT_RD_LAT;
 
@@ -113,6 +114,7 @@ module ibs_tree_leaf_src #(
   snap_t snap_pipe[LAT+1];
 
   logic [KEY_W-1:0] key_dec[4];
+  logic [ibs_pkg::TAG_W-1:0] tag_dec[4];
   logic corr_dec[4];
   logic bad_dec[4];
   logic [CW_W-1:0] cw_in[4];
@@ -200,10 +202,10 @@ module ibs_tree_leaf_src #(
   for (genvar w = 0; w < 4; w++) begin : g_dec
     logic corr;
     logic bad;
-    logic [KEY_W-1:0] data;
+    logic [SLOT_W-1:0] data;
 
     ibs_secded_dec #(
-        .DATA_W(KEY_W)
+        .DATA_W(SLOT_W)
     ) u_dec (
         .cw           (cw_in[w]),
         .data         (data),
@@ -214,10 +216,12 @@ module ibs_tree_leaf_src #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         key_dec[w]  <= '0;
+        tag_dec[w]  <= '0;
         corr_dec[w] <= 1'b0;
         bad_dec[w]  <= 1'b0;
       end else begin
-        key_dec[w]  <= data;
+        key_dec[w]  <= data[KEY_W-1:0];
+        tag_dec[w]  <= data[KEY_W+:ibs_pkg::TAG_W];
         corr_dec[w] <= corr;
         bad_dec[w]  <= bad;
       end
@@ -235,8 +239,10 @@ module ibs_tree_leaf_src #(
       snap_b[o][KEY_LSB+:KEY_W] = key_dec[2+o];
       snap_a[o][RUN_LSB+:LEVELS] = s.run_a;
       snap_b[o][RUN_LSB+:LEVELS] = s.run_b;
-      snap_a[o][5:2] = {1'b0, s.pos_a + 3'(o)};
-      snap_b[o][5:2] = {1'b0, s.pos_b + 3'(o)};
+      snap_a[o][ibs_pkg::ENT_TAG_LSB+:ibs_pkg::TAG_W] = tag_dec[o];
+      snap_b[o][ibs_pkg::ENT_TAG_LSB+:ibs_pkg::TAG_W] = tag_dec[2+o];
+      snap_a[o][ibs_pkg::ENT_POS_LSB+:ibs_pkg::ENT_POS_W] = s.pos_a + 3'(o);
+      snap_b[o][ibs_pkg::ENT_POS_LSB+:ibs_pkg::ENT_POS_W] = s.pos_b + 3'(o);
       snap_a[o][0] = s.eot_a[o];
       snap_b[o][0] = s.eot_b[o];
       snap_corr_a[o] = corr_dec[o];

@@ -4,7 +4,7 @@ module ibs_tree_formal #(
     parameter int unsigned LEVELS = 3,
     parameter int unsigned DEEP_LEVELS = 1,
     parameter int unsigned KEY_W = 4,
-    localparam int unsigned CW_W = KEY_W + ibs_secded_pkg::chk_bits(KEY_W)
+    localparam int unsigned CW_W = KEY_W + ibs_pkg::TAG_W + ibs_secded_pkg::chk_bits(KEY_W + ibs_pkg::TAG_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -206,9 +206,9 @@ module ibs_tree_formal #(
 
   for (genvar w = 0; w < 4; w++) begin : g_f_enc
     ibs_secded_enc #(
-        .DATA_W(KEY_W)
+        .DATA_W(KEY_W + ibs_pkg::TAG_W)
     ) u_enc (
-        .data(f_rd_q2[w]),
+        .data({ibs_pkg::TAG_W'(0), f_rd_q2[w]}),
         .cw  (f_cw[w])
     );
   end

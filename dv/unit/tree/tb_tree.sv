@@ -11,7 +11,7 @@ module tb_tree #(
   localparam int unsigned RUNS = 1 << LEVELS;
   localparam int unsigned HALF_LEAVES = RUNS / 2;
   localparam int unsigned TILE_ENTRIES = 4 * HALF_LEAVES;
-  localparam int unsigned CW_W = KEY_W + ibs_secded_pkg::chk_bits(KEY_W);
+  localparam int unsigned CW_W = KEY_W + ibs_pkg::TAG_W + ibs_secded_pkg::chk_bits(KEY_W + ibs_pkg::TAG_W);
   localparam int unsigned IDLE_LIMIT = 8 * RUNS + 2000;
   localparam int unsigned STOP_LIMIT = 5000;
 

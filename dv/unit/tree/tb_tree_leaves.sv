@@ -15,7 +15,7 @@ module tb_tree_leaves #(
   import tb_tree_pkg::*;
 
   localparam int unsigned RUNS = 1 << LEVELS;
-  localparam int unsigned CW_W = KEY_W + ibs_secded_pkg::chk_bits(KEY_W);
+  localparam int unsigned CW_W = KEY_W + ibs_pkg::TAG_W + ibs_secded_pkg::chk_bits(KEY_W + ibs_pkg::TAG_W);
   localparam int unsigned WHEEL = 4096;
 
   typedef logic [CW_W-1:0] cw_t;
@@ -32,6 +32,7 @@ module tb_tree_leaves #(
   int pick_run;
   chunk_t pick_chunk;
   logic [KEY_W-1:0] pick_key[4];
+  logic [ibs_pkg::TAG_W-1:0] pick_tag[4];
   cw_t pick_mask[4];
   cw_t pick_cw[4];
 
@@ -47,9 +48,9 @@ module tb_tree_leaves #(
 
   for (genvar i = 0; i < 4; i++) begin : g_enc
     ibs_secded_enc #(
-        .DATA_W(KEY_W)
+        .DATA_W(KEY_W + ibs_pkg::TAG_W)
     ) u_enc (
-        .data(pick_key[i]),
+        .data({pick_tag[i], pick_key[i]}),
         .cw  (pick_cw[i])
     );
   end
@@ -124,12 +125,12 @@ module tb_tree_leaves #(
       return;
     end
     entry = run_entry(run, popped[run]);
-    if (int'(entry.tag[2:0]) != pos) begin
+    if (int'(entry.pos) != pos) begin
       error($sformatf(
             "pop of run %0d position %0d, expected position %0d (entry %0d)",
             run,
             pos,
-            entry.tag[2:0],
+            entry.pos,
             popped[run]
             ));
     end
@@ -155,9 +156,9 @@ module tb_tree_leaves #(
       return;
     end
     entry = run_entry(run, reported[run]);
-    if (int'(entry.tag[2:0]) != pos) begin
+    if (int'(entry.pos) != pos) begin
       error($sformatf(
-            "pop report of run %0d position %0d, expected position %0d", run, pos, entry.tag[2:0]));
+            "pop report of run %0d position %0d, expected position %0d", run, pos, entry.pos));
     end
     // A flipped chunk table word gives a wrong offset with its fault report
     if (32'(offset) != entry.offset && !error_table) begin
@@ -197,7 +198,10 @@ module tb_tree_leaves #(
     read_valid = '{0, 0};
     pick_valid = 0;
     now = 0;
-    for (int i = 0; i < 4; i++) pick_key[i] = '0;
+    for (int i = 0; i < 4; i++) begin
+      pick_key[i] = '0;
+      pick_tag[i] = '0;
+    end
   end
 
   always @(posedge clk) begin
@@ -282,9 +286,11 @@ module tb_tree_leaves #(
             entry_t entry;
             entry = run_entry(pick_run, int'(pick_chunk.entry) + i);
             pick_key[i] = entry.key[KEY_W-1:0];
+            pick_tag[i] = entry.tag;
             pick_mask[i] = flip_mask(entry);
           end else begin
             pick_key[i]  = '0;
+            pick_tag[i]  = '0;
             pick_mask[i] = '0;
           end
         end

@@ -3,7 +3,8 @@
 interface ibs_keyslot_if #(
     parameter int unsigned RUN_W = 12,
     parameter int unsigned KEY_W = 132,
-    localparam int unsigned CW_W = KEY_W + ibs_secded_pkg::chk_bits(KEY_W)
+    localparam int unsigned SLOT_W = KEY_W + ibs_pkg::TAG_W,
+    localparam int unsigned CW_W = SLOT_W + ibs_secded_pkg::chk_bits(SLOT_W)
 );
 
   // Read of head and second of an even and an odd run
