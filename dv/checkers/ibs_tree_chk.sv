@@ -15,7 +15,6 @@ module ibs_tree_chk #(
     input logic                       out_valid,
     input logic          [ KEY_W-1:0] out_key,
     input logic          [LEVELS-1:0] out_run,
-    input logic          [       3:0] out_tag,
     input logic                       out_fin,
     input ibs_pkg::evt_t              evt
 );
@@ -34,8 +33,6 @@ module ibs_tree_chk #(
   logic fin_done;
   logic have_prev;
   logic [KEY_W+LEVELS-1:0] prev_pair;
-  logic run_seen[NRUN];
-  logic [2:0] next_pos[NRUN];
 
   always_ff @(posedge clk) begin
     if (off) begin
@@ -43,10 +40,6 @@ module ibs_tree_chk #(
       fin_done  <= 1'b0;
       have_prev <= 1'b0;
       prev_pair <= '0;
-      for (int unsigned r = 0; r < NRUN; r++) begin
-        run_seen[r] <= 1'b0;
-        next_pos[r] <= '0;
-      end
     end else begin
       granted <= granted + 32'(out_req && (active || job_start)) - 32'(out_valid);
       if (out_valid && out_fin) begin
@@ -55,8 +48,6 @@ module ibs_tree_chk #(
       if (out_valid && !out_fin) begin
         have_prev <= 1'b1;
         prev_pair <= {out_key, out_run};
-        run_seen[out_run] <= 1'b1;
-        next_pos[out_run] <= out_tag[2:0] + 3'd1;
       end
     end
   end
@@ -74,10 +65,29 @@ module ibs_tree_chk #(
   assert property (@(posedge clk) disable iff (off)
       out_valid && !out_fin && have_prev && !local_mode |-> {out_key, out_run} >= prev_pair);
 
-  // Keep every run in its own order
-  a_stable :
-  assert property (@(posedge clk) disable iff (off)
-      out_valid && !out_fin && run_seen[out_run] |-> out_tag[2:0] == next_pos[out_run]);
+  // Keep every run in its own order: a run's keys leave the root in the order its leaf popped them
+  logic [KEY_W-1:0] popped_keys[NRUN][$];
+
+  always @(posedge clk) begin
+    if (off) begin
+      for (int unsigned r = 0; r < NRUN; r++) begin
+        popped_keys[r].delete();
+      end
+    end else begin
+      if (out_valid && !out_fin) begin
+        a_stable :
+        assert (popped_keys[out_run].size() != 0 && popped_keys[out_run][0] == out_key)
+        else $error("run %0d left the root with key %h out of its pop order", out_run, out_key);
+        if (popped_keys[out_run].size() != 0) begin
+          void'(popped_keys[out_run].pop_front());
+        end
+      end
+      if (g_level[LEVELS].g_leaf.u_src.pop_valid) begin
+        popped_keys[g_level[LEVELS].g_leaf.u_src.pop_idx].push_back(
+            g_level[LEVELS].g_leaf.u_src.pop_key);
+      end
+    end
+  end
 
   // Drive only the tree event bits
   a_evt_bits :
@@ -469,7 +479,6 @@ bind ibs_tree ibs_tree_chk #(
     .out_valid (out.valid),
     .out_key   (out.key),
     .out_run   (out.run),
-    .out_tag   (out.tag),
     .out_fin   (out.fin),
     .evt       (evt)
 );

@@ -194,21 +194,26 @@ module ibs_tree_formal #(
   // Return the stored key two cycles after a read
   logic [3:0][KEY_W-1:0] f_rd_q1;
   logic [3:0][KEY_W-1:0] f_rd_q2;
+  logic [3:0][2:0] f_pos_q1;
+  logic [3:0][2:0] f_pos_q2;
   logic [3:0][ CW_W-1:0] f_cw;
 
+  // Tag each key with its slot position, which the output checks below read back
   always_ff @(posedge clk) begin
     f_rd_q1[0] <= f_key_at({rd_chan, 1'b0}, rd_pos_a0);
     f_rd_q1[1] <= f_key_at({rd_chan, 1'b0}, rd_pos_a1);
     f_rd_q1[2] <= f_key_at({rd_chan, 1'b1}, rd_pos_b0);
     f_rd_q1[3] <= f_key_at({rd_chan, 1'b1}, rd_pos_b1);
+    f_pos_q1 <= {rd_pos_b1, rd_pos_b0, rd_pos_a1, rd_pos_a0};
     f_rd_q2 <= f_rd_q1;
+    f_pos_q2 <= f_pos_q1;
   end
 
   for (genvar w = 0; w < 4; w++) begin : g_f_enc
     ibs_secded_enc #(
         .DATA_W(KEY_W + ibs_pkg::TAG_W)
     ) u_enc (
-        .data({ibs_pkg::TAG_W'(0), f_rd_q2[w]}),
+        .data({ibs_pkg::TAG_W'(f_pos_q2[w]), f_rd_q2[w]}),
         .cw  (f_cw[w])
     );
   end

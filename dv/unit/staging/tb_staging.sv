@@ -8,7 +8,8 @@ module tb_staging #(
 
   localparam int unsigned RUNS = 2 ** LEVELS;
   localparam int unsigned WATCHDOG = 2_000_000;
-  localparam int unsigned CW_W = 141;
+  localparam int unsigned SLOT_W = 132 + ibs_pkg::TAG_W;
+  localparam int unsigned CW_W = SLOT_W + ibs_secded_pkg::chk_bits(SLOT_W);
 
   // One chunk as the read scheduler delivers it
   typedef struct {
@@ -99,6 +100,7 @@ module tb_staging #(
 
   // Key codeword decoders, as the leaf cell would use them
   logic [3:0][131:0] key_data;
+  logic [3:0][ibs_pkg::TAG_W-1:0] key_tag;
   logic [3:0] key_corr;
   logic [3:0] key_uncorr;
   logic [3:0][CW_W-1:0] key_cw;
@@ -106,10 +108,10 @@ module tb_staging #(
 
   for (genvar i = 0; i < 4; i++) begin : g_dec
     ibs_secded_dec #(
-        .DATA_W(132)
+        .DATA_W(SLOT_W)
     ) u_dec (
         .cw           (key_cw[i]),
-        .data         (key_data[i]),
+        .data         ({key_tag[i], key_data[i]}),
         .corrected    (key_corr[i]),
         .uncorrectable(key_uncorr[i])
     );
