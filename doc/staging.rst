@@ -430,3 +430,153 @@ Limitations
 
 The use counts tell chunks apart by an eight-bit tag, which is safe because
 consecutive chunks in one half differ by two.
+
+Rate model
+----------
+
+``dv/model/rate_model.py`` is a cycle-stepped model of the read loop and the
+payload pool, written from the architecture and not from the RTL. You run it
+with ``make rate-model BUILD=<dir>``, which is not part of CI because it takes
+several minutes per configuration.
+
+The model keeps 4,096 runs of 64 entries (262,144 entries), the 128 ARIDs, an
+R channel that carries one 64-byte beat per cycle after a 500-cycle latency,
+and the pool of 32,768 lines with the admission count A (E = 9,800). Keys are
+uniform random 8-byte values, and every entry carries its rank in the merged
+order, so the root needs no compare. The tree is modelled as its FIFOs (depth
+8 in cells 1 to 7, depth 2 below) with the refill times of the tree timing
+(4 cycles in the deep cells, 7 below the boundary, 10 from the leaf) and two
+releases per boundary channel in any 10 cycles. A request is raised when the
+last key of a key half is popped into the tree, and the first chunks are
+requested as run-table entries arrive, 4 per cycle from cycle 1,010.
+
+Requests wait in an urgent queue (runs that hold no line) and in class queues,
+and the order decides which class head is tried first. A class head that is
+not admissible is passed over in favour of the next class, never searched
+behind. The orders compared are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Rule after the urgent queue
+   * - ``recent``
+     - Requests raised within the last 500 cycles, then older requests by the
+       number of keys staged or in flight when they aged (0 to 4), as the
+       architecture states
+   * - ``fifo``
+     - One queue in the order the requests were raised
+   * - ``staged``
+     - By keys staged or in flight when the request was raised
+   * - ``staged-refile``
+     - As ``staged``, and the request is queued again in its new class at
+       every pop of its run
+
+A late refill is a chunk, other than a first chunk, whose leaf the tree asked
+for a key before the chunk landed. Rate, late refills and the ARID loop (AR to
+the next AR on the same ID) are taken over the middle 80% of the output. Max A
+is the largest admission count seen, against the pool of 32,768 lines.
+
+.. list-table:: Random keys, ``make rate-model``
+   :header-rows: 1
+
+   * - Entry
+     - Order
+     - Rate
+     - Rate, whole output
+     - Max A
+     - Late refills
+     - ARID loop
+   * - 64 bytes
+     - ``recent``
+     - 1.0000
+     - 0.9566
+     - 32,346
+     - 10.4%
+     - 516.2
+   * - 64 bytes
+     - ``fifo``
+     - 1.0000
+     - 0.9566
+     - 32,346
+     - 7.5%
+     - 516.2
+   * - 64 bytes
+     - ``staged``
+     - 1.0000
+     - 0.9566
+     - 32,346
+     - 7.5%
+     - 516.2
+   * - 64 bytes
+     - ``staged-refile``
+     - 1.0000
+     - 0.9566
+     - 32,346
+     - 8.2%
+     - 516.2
+   * - 16 bytes
+     - ``recent``
+     - 1.0000
+     - 0.9575
+     - 17,346
+     - 7.7%
+     - 517.2
+   * - 16 bytes
+     - ``fifo``
+     - 1.0000
+     - 0.9575
+     - 17,345
+     - 2.0%
+     - 517.2
+   * - 16 bytes
+     - ``staged``
+     - 1.0000
+     - 0.9575
+     - 17,345
+     - 2.0%
+     - 517.2
+   * - 16 bytes
+     - ``staged-refile``
+     - 1.0000
+     - 0.9575
+     - 17,345
+     - 1.8%
+     - 517.2
+
+The model's tree forgives late refills more than the RTL tree does. With the
+payload halves fixed per run and a refill raised when a half's last entry
+leaves the root (``--fixed``), the model gives 0.9951 at 64 bytes (36% late
+refills) and 0.9980 at 16 bytes (28%), where ``test-top-perf-64b`` measured
+0.9629 on that design. Read the rate column as an upper bound and compare the
+orders by their late refills.
+
+No order brings late refills under 1%, because the ARID pool runs full. Every
+free ARID is taken in the cycle it returns, and the loop of 516 to 517 cycles
+allows at most 128 x 4 / 516.2 = 0.992 entries per cycle at 64 bytes and
+0.990 at 16 bytes. The window rate of 1.0000 is drawn partly from the tree and
+staging, which the read side refills more slowly than the root empties them.
+0.99 is therefore reached only if the ARID loop stays within 517 cycles, and
+requests then wait for an ARID, not for pool space. At 64 bytes A comes within
+422 lines of the pool, at 16 bytes it never comes near it.
+
+Serving recent requests first raises late refills by 3 points at 64 bytes and
+by 6 points at 16 bytes against ``fifo``, because with random keys the recent
+requests are those with four keys still staged. With every key equal (24
+entries per run, 64 bytes) ``recent`` gives 0.0218 entries per cycle and
+``fifo`` and ``staged`` 0.0207, so there the rule gains 5%.
+
+Two rules of the request queues were found necessary in the model, because
+without either the job hangs with A at the pool:
+
+* A waiting request whose run pops its last staged key, with no chunk in
+  flight, must move to the urgent queue. Popping that key frees a key half,
+  but a run that has already asked for its last chunk raises no new request,
+  so the waiting request is the only one left. With ``--no-promote`` a
+  4,096-run job of 16 entries per run (64 bytes) stops after 21,549 of its
+  65,536 entries.
+* A request in the urgent queue whose run has taken lines since it was queued
+  (both halves were free, and the other request was served first) must leave
+  the urgent queue for a class queue. Left at the head it is not admissible
+  and blocks every urgent request behind it. With ``--keep-urgent`` the same
+  job stops after 10,538 entries.
