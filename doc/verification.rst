@@ -1423,3 +1423,79 @@ a kill.
 A unit's rows join CI once the unit's own tests pass, as set in
 ``dv/mutants/units.tsv``. The merge tree's rows are not in CI yet, because
 ``test-tree-deep`` fails. ``make mutants-all`` runs every row.
+
+Payload pool cases
+------------------
+
+``dv/model/gen_pool_cases.py`` writes the top-level cases for the pooled
+payload staging into ``<build>/cases-pool``, because each holds up to 4,096
+runs, and ``make cases-pool`` regenerates them. Each case runs through the
+top-level testbench as ``test-top-<case>``, and ``test-model`` cross-checks
+every one against NumPy's stable sort. A job that completes good also shows
+that every payload line came back, because a missing or extra line ends the
+job with ``LINE_LOST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``pool_equal_16b``, ``_32b``, ``_64b``
+     - Every key equal across 4,096 runs. Runs 0 to 4,087 hold 1 to 4 entries,
+       the last 8 runs 48 entries each.
+     - Output and records from the model. Rate over the last 384 entries
+       against the limit for a run drained alone (``MEASURE ..._tail_rate``).
+   * - ``pool_presorted_16b``, ``_32b``, ``_64b``
+     - Disjoint presorted runs, with the same lengths
+     - As for ``pool_equal``
+   * - ``pool_split_16b``, ``_32b``, ``_64b``
+     - 4,096 runs of 8 entries, a random half of the runs with every key above
+       every key of the other half
+     - Output and records, rate reported without a verdict
+   * - ``pool_len1_len5_16b``, ``_32b``, ``_64b``
+     - 4,096 runs of length 1, then a second job of 4,096 runs of length 5
+     - Output and records of both jobs
+   * - ``pool_resume_16b``, ``_64b``
+     - Resume of 4,096 runs of 5 to 9 entries from a checkpoint that the model
+       wrote in the middle of the output, most runs starting mid-chunk
+     - Output bytes and totals of the uninterrupted job
+   * - ``pool_offsets_pay``
+     - Double-bit payload error in entry 21 of run 1000 in the fresh job and in
+       entry 38 of run 3000 in the resumed job
+     - ``PAY_ECC`` with the run and offset of the plan, then a good resume
+   * - ``pool_offsets_order``
+     - Raised key of an output line's first entry in the fresh and in the
+       resumed job
+     - ``OUT_ORDER`` with the run and offset of the next entry in the model's
+       order, then a good resume
+   * - ``pool_tag_flip``
+     - A line bit of the payload tag flipped in a stored cell 2 entry, fresh
+       and resumed
+     - ``TREE_PARITY`` with the run and key slot position of the entry
+   * - ``pool_free_ecc``
+     - Two bits, then one bit, flipped in a recycled free-line list word
+     - ``FREE_ECC`` in the first job, a good resume after the corrected error
+   * - ``pool_slverr_64b``
+     - ``SLVERR`` on two attempts of chunk 3 of run 2345 (64-byte entries)
+     - Good completion and ``RD_RETRY`` = 2
+   * - ``pool_abort_fill``
+     - Abort of a 4,096-run job after 6,000 read beats, during the fill
+     - Aborted record and checkpoint, then a good resume
+   * - ``pool_stale_late``
+     - A burst of job 0 answers 30,000 cycles after its AR, past the 20,000-cycle
+       timeout, while job 1 of 4,096 runs fills
+     - ``RD_TIMEOUT`` for job 0 and a correct job 1
+
+The drain cases give a verdict only below 0.012 entries per cycle, which lies
+between the stated limit of about 8 entries per read round trip (0.016 at 500
+cycles) and the 0.008 of a run that is refilled only once it has run dry.
+
+``test-top-perf-32b`` runs the 32-byte rate case (4,096 runs of 62 random
+8-byte keys, 253,952 entries) against 0.99 in the same way as
+``test-top-perf-64b``.
+
+The free-line list has no planting path in the staging page yet. The path
+sits in one macro (``TB_POOL_FREE_RAM`` in ``dv/tb/tb_ckpt.svh``) and is
+compiled only with ``make TB_POOL_FREE=1``, so ``test-top-pool_free_ecc`` fails
+until the macro names the pooled RAM and the default is changed.

@@ -37,4 +37,4 @@ $(FUTURE_DONE): $(MODEL_SRCS)
 test-model: cases-large cases-future
 	@$(RESULT) test-model sh -c '$(PYTHON) $(MODEL_DIR)/selftest.py && \
 	  $(PYTHON) $(MODEL_DIR)/check_cases.py --cases $(CASES_DIR) --build $(BUILD)/model \
-	  --large $(LARGE_DIR) --future $(FUTURE_DIR)'
+	  --large $(LARGE_DIR) --future $(FUTURE_DIR) --pool $(BUILD)/cases-pool'

@@ -1,13 +1,56 @@
 # Payload pool cases and the merge rate model
 
+POOL_GEN := $(MODEL_DIR)/gen_pool_cases.py
+POOL_DIR := $(BUILD)/cases-pool
+POOL_DONE := $(POOL_DIR)/.generated
+POOL_LARGE_DONE := $(LARGE_DIR)/.pool_generated
+PERF_32B_CASE ?= $(LARGE_DIR)/perf_4096x32b
 RATE_DIR := $(BUILD)/rate
 RATE_ORDERS := --order recent --order fifo --order staged --order staged-refile
 
-.PHONY: rate-model
+POOL_CASES := pool_slverr_64b pool_stale_late pool_resume_16b pool_resume_64b \
+  pool_offsets_pay pool_offsets_order pool_abort_fill pool_tag_flip pool_free_ecc
+POOL_CASES += $(foreach size,16b 32b 64b,pool_equal_$(size) pool_presorted_$(size) \
+  pool_split_$(size) pool_len1_len5_$(size))
+POOL_TARGETS := $(addprefix test-top-,$(POOL_CASES))
+
+TEST_TARGETS += test-top-perf-32b $(POOL_TARGETS)
+
+# Plant free-line list errors only once the path in dv/tb/tb_ckpt.svh names the pooled RAM
+TB_POOL_FREE ?= 0
+TB_DEFINES += $(if $(filter 1,$(TB_POOL_FREE)),+define+TB_POOL_FREE)
+
+.PHONY: cases-pool test-top-perf-32b rate-model $(POOL_TARGETS)
+
+# The pool cases hold 4,096 runs each, so they are written into the build folder
+cases-pool: $(POOL_DONE)
+
+$(POOL_DONE): $(MODEL_SRCS)
+	@mkdir -p $(POOL_DIR)
+	$(PYTHON) $(POOL_GEN) --out $(POOL_DIR)
+	@touch $@
+
+$(POOL_LARGE_DONE): $(MODEL_SRCS)
+	@mkdir -p $(LARGE_DIR)
+	$(PYTHON) $(POOL_GEN) --large --out $(LARGE_DIR)
+	@touch $@
+
+$(POOL_TARGETS): test-top-%: $(POOL_DONE) $(TB_OK)
+	$(call tb_case,$@,$(POOL_DIR)/$*,)
+
+test-top-perf-32b: $(POOL_LARGE_DONE) $(TB_OK)
+	$(call tb_case,$@,$(PERF_32B_CASE),)
+
+# Cross-check the pool cases with the others
+test-model: $(POOL_DONE) $(POOL_LARGE_DONE)
 
 # Run the read loop and pool model, outside CI because it takes several minutes
 rate-model:
 	@mkdir -p $(RATE_DIR)
-	$(PYTHON) $(MODEL_DIR)/rate_model.py --entry 64 --entry 16 $(RATE_ORDERS) | tee $(RATE_DIR)/random.txt
-	$(PYTHON) $(MODEL_DIR)/rate_model.py --entry 64 --entry 16 --fixed --order fifo | tee $(RATE_DIR)/fixed.txt
-	$(PYTHON) $(MODEL_DIR)/rate_model.py --keys equal --length 24 --entry 64 $(RATE_ORDERS) | tee $(RATE_DIR)/equal.txt
+	@set -e; \
+	  $(PYTHON) $(MODEL_DIR)/rate_model.py --entry 64 --entry 16 $(RATE_ORDERS) > $(RATE_DIR)/random.txt; \
+	  cat $(RATE_DIR)/random.txt; \
+	  $(PYTHON) $(MODEL_DIR)/rate_model.py --entry 64 --entry 16 --fixed --order fifo > $(RATE_DIR)/fixed.txt; \
+	  cat $(RATE_DIR)/fixed.txt; \
+	  $(PYTHON) $(MODEL_DIR)/rate_model.py --keys equal --length 24 --entry 64 $(RATE_ORDERS) > $(RATE_DIR)/equal.txt; \
+	  cat $(RATE_DIR)/equal.txt

@@ -10,6 +10,7 @@ import sys
 import cross_check
 import gen_cases
 import gen_ckpt
+import gen_pool_cases
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
@@ -20,6 +21,7 @@ def main():
     parser.add_argument("--build", default="build/model")
     parser.add_argument("--large", default="build/cases")
     parser.add_argument("--future", default="build/cases-future")
+    parser.add_argument("--pool", default="build/cases-pool")
     args = parser.parse_args()
     problems = []
 
@@ -49,7 +51,9 @@ def main():
     # Cross-check the committed, large and future cases against NumPy
     directories = [os.path.join(args.cases, name) for name in gen_cases.SMALL]
     directories += [os.path.join(args.cases, name) for name in gen_ckpt.CKPT]
-    directories += [os.path.join(args.large, name) for name in gen_cases.LARGE]
+    directories += [os.path.join(args.pool, name) for name in gen_pool_cases.cases()]
+    directories += [os.path.join(args.large, name)
+                    for name in list(gen_cases.LARGE) + list(gen_pool_cases.LARGE)]
     directories += [os.path.join(args.future, name) for name in gen_cases.FUTURE]
     for directory in directories:
         if not os.path.exists(os.path.join(directory, "job.txt")):

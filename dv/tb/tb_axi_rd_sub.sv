@@ -32,6 +32,7 @@ module tb_axi_rd_sub (
     bit slverr;
     bit decerr;
     bit noresp;
+    bit late;
     int corrupt;
   } burst_t;
 
@@ -73,6 +74,13 @@ module tb_axi_rd_sub (
     entry.slverr = rd_slverr_attempts.exists(araddr) && attempt <= rd_slverr_attempts[araddr];
     entry.decerr = rd_decerr_addr.exists(araddr);
     entry.noresp = rd_noresp_addr.exists(araddr) && attempt == 1;
+
+    // Answer a burst that must time out long after its AR instead of never
+    entry.late = entry.noresp && rd_late > 0;
+    if (entry.late) begin
+      entry.noresp = 1'b0;
+      entry.due = cycle + rd_late;
+    end
     entry.corrupt = (rd_corrupt_byte.exists(araddr) && attempt == 1) ?
         int'(rd_corrupt_byte[araddr]) : -1;
     burst[arid] = entry;
@@ -155,6 +163,8 @@ module tb_axi_rd_sub (
           rvalid <= 1'b1;
           rid <= 7'(id);
           data = entry.decerr ? '0 : mem_read(entry.addr + 48'(64 * entry.beat));
+          if (entry.late && entry.beat == 0)
+            progress($sformatf("late burst at %h answers on id %0d", entry.addr, id));
 
           // Flip one bit on the first attempt and still answer OKAY
           if (entry.corrupt >= 0 && entry.corrupt / 64 == int'(entry.beat))

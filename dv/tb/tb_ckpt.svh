@@ -75,6 +75,10 @@
     longint unsigned tree_flip_at;
     bit parity_flip_given;
     longint unsigned parity_flip_at;
+    bit tag_flip_given;
+    longint unsigned tag_flip_at;
+    int unsigned free_flip_bits;
+    longint unsigned free_flip_after;
     bit info;
     bit reset_after;
     bit fresh;
@@ -395,7 +399,10 @@
     parity_bank_waddr = int'(`TB_PARITY_BANK.waddr);
   end
 
-  task automatic parity_flip_after(longint unsigned offset);
+  localparam int unsigned ENTRY_TAG_LINE_BIT = ibs_pkg::ENT_TAG_LSB + ibs_pkg::PTAG_POS_W + 3;
+
+  task automatic parity_flip_after(longint unsigned offset,
+                                   int unsigned bit_index = ENTRY_PARITY_BIT);
     addr_t out_addr = addr_t'(original_desc[191:128]);
     while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
       @(negedge clk);
@@ -403,9 +410,10 @@
     if (record_b_cycle >= 0) return;
     parity_flip_run = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_RUN_LSB+:LEVELS]);
     parity_flip_tag = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_POS_LSB+:ibs_pkg::ENT_POS_W]);
-    `TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_PARITY_BIT] ^= 1'b1;
+    `TB_PARITY_BANK.g_model.mem[parity_bank_waddr][bit_index] ^= 1'b1;
     progress($sformatf(
-             "parity flip in cell 2 store word %0d, run %0d tag %0d",
+             "bit %0d flipped in cell 2 store word %0d, run %0d tag %0d",
+             bit_index,
              parity_bank_waddr,
              parity_flip_run,
              parity_flip_tag
@@ -413,6 +421,44 @@
   endtask
 
   `undef TB_PARITY_BANK
+
+  // Flip data bits of the word last written to the free-line list after a
+  // number of writes in this job. The path is not yet given by the staging
+  // page, so it is kept here alone and compiled only with TB_POOL_FREE.
+  `define TB_POOL_FREE_RAM u_dut.u_staging.u_free.u_ram
+  localparam int unsigned FREE_FLIP_LOW = 2;
+  localparam int unsigned FREE_FLIP_HIGH = 9;
+
+  bit free_list_we;
+  int unsigned free_list_waddr;
+  longint unsigned free_list_writes;
+
+`ifdef TB_POOL_FREE
+  always @(posedge clk) begin
+    free_list_we = `TB_POOL_FREE_RAM.we;
+    free_list_waddr = int'(`TB_POOL_FREE_RAM.waddr);
+  end
+`endif
+
+  task automatic free_flip_after(int unsigned bits, longint unsigned writes);
+`ifdef TB_POOL_FREE
+    free_list_writes = 0;
+    while (free_list_writes < writes && record_b_cycle < 0) begin
+      @(negedge clk);
+      if (free_list_we) free_list_writes++;
+    end
+    if (record_b_cycle >= 0) return;
+    @(negedge clk);
+    `TB_POOL_FREE_RAM.g_model.mem[free_list_waddr][FREE_FLIP_LOW] ^= 1'b1;
+    if (bits > 1) `TB_POOL_FREE_RAM.g_model.mem[free_list_waddr][FREE_FLIP_HIGH] ^= 1'b1;
+    progress($sformatf("%0d bit(s) flipped in free-line list word %0d after %0d writes", bits,
+                       free_list_waddr, writes));
+`else
+    fail_now("the free-line list path is not in this build");
+`endif
+  endtask
+
+  `undef TB_POOL_FREE_RAM
 
   // Flip two data bits of one key slot codeword once its chunk has landed,
   // in the bank of the run and slot position
@@ -826,6 +872,19 @@
         need_args(tokens, 2, line);
         ckpt_plan[number].parity_flip_given = 1'b1;
         ckpt_plan[number].parity_flip_at = parse_num(tokens[2], 1'b0, key);
+      end
+      "ckpt_tag_flip": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].tag_flip_given = 1'b1;
+        ckpt_plan[number].tag_flip_at = parse_num(tokens[2], 1'b0, key);
+      end
+      "ckpt_free_flip": begin
+        need_args(tokens, 3, line);
+`ifndef TB_POOL_FREE
+        fail_now("ckpt_free_flip needs the free-line list path, build with TB_POOL_FREE=1");
+`endif
+        ckpt_plan[number].free_flip_bits = 32'(parse_num(tokens[2], 1'b0, key));
+        ckpt_plan[number].free_flip_after = parse_num(tokens[3], 1'b0, key);
       end
       "ckpt_tree_flip": begin
         need_args(tokens, 2, line);
@@ -1417,6 +1476,14 @@
         fork
           parity_flip_after(plan.parity_flip_at);
         join_none
+      if (plan.tag_flip_given)
+        fork
+          parity_flip_after(plan.tag_flip_at, ENTRY_TAG_LINE_BIT);
+        join_none
+      if (plan.free_flip_bits != 0)
+        fork
+          free_flip_after(plan.free_flip_bits, plan.free_flip_after);
+        join_none
       key_flip = plan.key_flip;
       key_flip_due = -1;
       if (plan.order_flip_given)
@@ -1521,7 +1588,7 @@
         if (tree_flip_run < 0) error($sformatf("job %0d: no leaf table read to flip", attempt));
         else plan.outcome.run = tree_flip_run;
       end
-      if (plan.parity_flip_given) begin
+      if (plan.parity_flip_given || plan.tag_flip_given) begin
         if (parity_flip_run < 0) error($sformatf("job %0d: no stored entry to flip", attempt));
         plan.outcome.run = parity_flip_run;
         plan.outcome.offset = parity_flip_tag;

@@ -27,6 +27,9 @@ package tb_pkg;
   int unsigned b_latency = 50;
   bit b_hold_output = 1'b0;
 
+  // A burst in rd_noresp_addr answers this many cycles after its AR when nonzero
+  int unsigned rd_late = 0;
+
   // Fault table, keyed by burst address
   int unsigned rd_slverr_attempts[addr_t];
   bit rd_decerr_addr[addr_t];

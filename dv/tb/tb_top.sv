@@ -235,6 +235,10 @@ module tb_top #(
   bit rate_enabled;
   real rate_min;
   bit first_write_enabled;
+  bit tail_rate_enabled;
+  int unsigned tail_entries;
+  real tail_limit;
+  real tail_floor;
   longint unsigned first_write_max;
   bit key_seen[string];
   expect_line_t expect_lines[$];
@@ -472,6 +476,19 @@ module tb_top #(
           rate_enabled = 1'b1;
           rate_min = tokens[1].atoreal();
           if (rate_min <= 0.0) fail_now($sformatf("job.txt: bad measure_rate '%s'", tokens[1]));
+        end
+        "rd_late": begin
+          need_args(tokens, 1, line);
+          rd_late = 32'(parse_num(tokens[1], 1'b0, key));
+        end
+        "measure_tail_rate": begin
+          need_args(tokens, 3, line);
+          tail_rate_enabled = 1'b1;
+          tail_entries = 32'(parse_num(tokens[1], 1'b0, key));
+          tail_limit = tokens[2].atoreal();
+          tail_floor = tokens[3].atoreal();
+          if (tail_entries == 0 || tail_floor <= 0.0)
+            fail_now("job.txt: measure_tail_rate takes <entries> <stated limit> <floor>");
         end
         "measure_first_write": begin
           need_args(tokens, 1, line);
@@ -796,6 +813,7 @@ module tb_top #(
         if (whole < rate_min) error($sformatf("rate %.4f below %.4f", whole, rate_min));
       end
     end
+    if (tail_rate_enabled) report_tail_rate();
     u_dut.u_port_mon.report(case_name, entry_bytes_first, rate_enabled);
     if (first_write_enabled) begin
       longint delay = (first_out_aw < 0) ? -1 : first_out_aw - longint'(doorbell_cycle);
@@ -805,6 +823,23 @@ module tb_top #(
       else if (longint'(first_write_max) < delay)
         error($sformatf("first write after %0d cycles", delay));
     end
+  endfunction
+
+  // Rate over the last entries of the output, where the root drains one run at a time
+  function automatic void report_tail_rate();
+    int unsigned beats = out_w_cycles.size();
+    int unsigned per_beat = (entry_bytes_first == 0) ? 0 : 64 / entry_bytes_first;
+    int unsigned tail_beats = (per_beat == 0) ? 0 : tail_entries / per_beat;
+    real rate;
+    if (tail_beats == 0 || beats <= tail_beats) begin
+      error("measure_tail_rate: output shorter than the tail or unknown entry size");
+      return;
+    end
+    rate = real'(tail_beats * per_beat)
+        / real'(out_w_cycles[beats-1] - out_w_cycles[beats-1-tail_beats]);
+    $display("MEASURE %s_tail_rate %.4f entries/cycle over the last %0d entries (stated limit %.3f, floor %.3f)",
+             case_name, rate, tail_beats * per_beat, tail_limit, tail_floor);
+    if (rate < tail_floor) error($sformatf("tail rate %.4f below %.3f", rate, tail_floor));
   endfunction
 
   function automatic string base_name(string path);

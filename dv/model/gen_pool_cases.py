@@ -1,0 +1,313 @@
+#!/usr/bin/env python3
+# Payload pool case generator
+
+import argparse
+import os
+import sys
+import time
+
+import gen_cases
+from gen_cases import Case, aborted_merge, case_perf, random_runs, tagged_run, u64_key
+from gen_ckpt import (GOOD_RECORD, OUT_ORDER, PAY_ECC, TREE_PARITY, UNIT_STAGING, UNIT_TREE,
+                      Attempt, CkptCase, failed, max_key_tail, stopped)
+from model import ENTRY_BYTES, UNIT_INTEGRITY, Fault, Options
+
+GENERATOR = "python3 dv/model/gen_pool_cases.py"
+FREE_ECC = 0x22
+SIZES = (("16b", 0), ("32b", 1), ("64b", 2))
+
+# A run drained alone gets about 8 entries per read round trip. The floor sits between
+# that limit and the 0.008 of a run that is served only once it has run dry.
+DRAIN_LIMIT = 0.016
+DRAIN_FLOOR = 0.012
+TAIL_RUNS = 8
+TAIL_LENGTH = 48
+SHORT_RUNS = 4096 - TAIL_RUNS
+
+# Beats of a timed-out burst arrive this long after its AR
+LATE_CYCLES = 30_000
+LATE_TIMEOUT = 20_000
+
+
+def keyed_run(rng, keys, entry_size):
+    """Entries of random bytes with the given 8-byte keys at offset 0."""
+    run = []
+    for key in keys:
+        entry = bytearray(rng.randbytes(ENTRY_BYTES[entry_size]))
+        entry[0:8] = key.to_bytes(8, "little")
+        run.append(bytes(entry))
+    return run
+
+
+def drain_lengths(rng):
+    return [rng.randint(1, 4) for _ in range(SHORT_RUNS)] + [TAIL_LENGTH] * TAIL_RUNS
+
+
+def tail_check(case):
+    case.settings.update(rd_latency=500)
+    case.checks.append("measure_tail_rate %d %.3f %.3f" % (TAIL_RUNS * TAIL_LENGTH, DRAIN_LIMIT,
+                                                          DRAIN_FLOOR))
+
+
+# Pool limits
+
+def case_equal(name, entry_size, seed):
+    case = Case(name, seed)
+    lengths = drain_lengths(case.rng)
+    runs = [tagged_run(case.rng, run, length, entry_size, 0x0123_4567_89AB_CDEF)
+            for run, length in enumerate(lengths)]
+    case.add_merge(runs, entry_size, u64_key())
+    tail_check(case)
+    case.notes.append("every key is equal across 4096 runs, the last %d runs hold %d entries "
+                      "each and are drained alone at the end" % (TAIL_RUNS, TAIL_LENGTH))
+    return case
+
+
+def case_presorted(name, entry_size, seed):
+    case = Case(name, seed)
+    runs = []
+    for run, length in enumerate(drain_lengths(case.rng)):
+        keys = sorted((run << 40) | case.rng.getrandbits(32) for _ in range(length))
+        runs.append(keyed_run(case.rng, keys, entry_size))
+    case.add_merge(runs, entry_size, u64_key())
+    tail_check(case)
+    case.notes.append("presorted disjoint runs, every key of run r above every key of run r-1, "
+                      "the last %d runs hold %d entries each" % (TAIL_RUNS, TAIL_LENGTH))
+    return case
+
+
+def case_split(name, entry_size, seed):
+    case = Case(name, seed)
+    high = set(case.rng.sample(range(4096), 2048))
+    runs = []
+    for run in range(4096):
+        top = (1 << 63) if run in high else 0
+        keys = sorted(top | case.rng.getrandbits(63) for _ in range(8))
+        runs.append(keyed_run(case.rng, keys, entry_size))
+    case.add_merge(runs, entry_size, u64_key())
+    case.settings.update(rd_latency=500)
+    case.checks.append("report_rate")
+    case.notes.append("4096 runs of 8 entries, a random half of the runs with every key above "
+                      "every key of the other half")
+    return case
+
+
+def case_len1_len5(name, entry_size, seed):
+    case = Case(name, seed)
+    for length in (1, 5):
+        runs = random_runs(case.rng, [length] * 4096, entry_size, u64_key())
+        case.add_merge(runs, entry_size, u64_key())
+    case.notes.append("4096 runs of length 1, then 4096 runs of length 5 whose second chunk "
+                      "holds one entry")
+    return case
+
+
+# Resume from a checkpoint that the model wrote
+
+def case_resume(name, entry_size, seed):
+    plan = CkptCase(name, seed)
+    lengths = [plan.rng.randint(5, 9) for _ in range(4096)]
+    plan.desc, result, ckpt = aborted_merge(plan.case, lengths, entry_size, u64_key(),
+                                            lambda stops: stops[len(stops) // 2],
+                                            lambda choices: plan.rng.choice(choices))
+    plan.table = result.table
+    plan.result = result
+    plan.case.memory.write(plan.desc.ckpt_addr, ckpt.pack(gen_cases.FULL.levels))
+    plan.case.memory.write(plan.desc.out_addr,
+                           result.stream[: ckpt.out_count * ENTRY_BYTES[entry_size]])
+    plan.start = plan.desc.ckpt_addr
+    plan.add(Attempt(GOOD_RECORD))
+    middle = sum(1 for count in ckpt.committed if count % 4)
+    seeds = sum(1 for count in ckpt.committed if count)
+    plan.case.notes.append("resume of 4096 runs of 5 to 9 entries from a checkpoint with %d of "
+                           "%d entries committed, %d runs start mid-chunk and %d fetch a seed "
+                           "entry" % (ckpt.out_count, len(result.merged), middle, seeds))
+    return plan
+
+
+# Entry offsets of payload and output-order faults
+
+def offset_runs(plan, entry_size):
+    lengths = [plan.rng.randint(2, 10) for _ in range(4096)]
+    lengths[1000] = lengths[3000] = 40
+    runs = random_runs(plan.rng, lengths, entry_size, u64_key())
+    max_key_tail(runs, 3000, u64_key(), count=8)
+    plan.merge(runs, entry_size, u64_key())
+
+
+def case_offsets_pay(name, entry_size, seed):
+    plan = CkptCase(name, seed)
+    offset_runs(plan, entry_size)
+    chunk_bytes = 4 * ENTRY_BYTES[entry_size]
+
+    # Chunk 5 of run 1000 mid-job, then chunk 9 of run 3000, which is output last
+    for run, entry in ((1000, 21), (3000, 38)):
+        flip = (plan.table[run][0] + entry // 4 * chunk_bytes, run, entry)
+        plan.add(Attempt(failed(UNIT_STAGING, PAY_ECC, run, entry), pay_flip=flip))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a double-bit payload error in entry 21 of run 1000 ends the fresh "
+                           "job with PAY_ECC, one in entry 38 of run 3000 ends the resumed job "
+                           "the same way, and the next resume is good")
+    return plan
+
+
+def case_offsets_order(name, entry_size, seed):
+    plan = CkptCase(name, seed)
+    offset_runs(plan, entry_size)
+    plan.case.settings.update(w_ready_pct=30)
+    plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER), out_flip=(plan.out_at(0.3), 0, 8)))
+    plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER), out_flip=(plan.out_at(0.7), 0, 8)))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("the key of an output line's first entry is raised in the assembler "
+                           "FIFO, in the fresh job and in the resumed job, and each OUT_ORDER "
+                           "record names the run and offset of the entry after it in the "
+                           "model's order")
+    return plan
+
+
+# Planted faults in the pool and the tree
+
+class PlantedCase(CkptCase):
+    """A checkpoint plan with plan lines that the shared plan writer does not know."""
+
+    def __init__(self, name, seed):
+        super().__init__(name, seed)
+        self.extra = []
+
+    def write(self, out_dir):
+        super().write(out_dir)
+        with open(os.path.join(out_dir, "job.txt"), "a") as handle:
+            handle.write("".join(line + "\n" for line in self.extra))
+
+
+def case_tag_flip(name, seed):
+    plan = PlantedCase(name, seed)
+    lengths = [plan.rng.randint(4, 24) for _ in range(512)]
+    plan.merge(random_runs(plan.rng, lengths, 1, u64_key()), 1, u64_key())
+    plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY)))
+    plan.extra.append("ckpt_tag_flip 0 %d" % plan.out_at(0.3))
+    plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY)))
+    plan.extra.append("ckpt_tag_flip 1 %d" % plan.out_at(0.7))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a line bit of the payload tag is flipped in a stored entry of cell 2, "
+                           "in the fresh and in the resumed job, and each TREE_PARITY record "
+                           "names the run and key slot position of that entry")
+    return plan
+
+
+def case_free_ecc(name, seed):
+    plan = PlantedCase(name, seed)
+    lengths = [plan.rng.randint(8, 16) for _ in range(4096)]
+    plan.merge(random_runs(plan.rng, lengths, 2, u64_key()), 2, u64_key())
+    plan.add(Attempt(failed(UNIT_STAGING, FREE_ECC)))
+    plan.extra.append("ckpt_free_flip 0 2 20000")
+    plan.add(Attempt(GOOD_RECORD))
+    plan.extra.append("ckpt_free_flip 1 1 20000")
+    plan.case.notes.append("two bits of a recycled free-line list word are flipped after 20000 "
+                           "returned lines and end the job with FREE_ECC, then one bit in the "
+                           "resumed job is corrected and the job completes good")
+    return plan
+
+
+# Read faults and stops
+
+def case_slverr(name, seed):
+    case = Case(name, seed)
+    lengths = [case.rng.randint(4, 12) for _ in range(4096)]
+    lengths[2345] = 30
+    desc, table = case.add_merge(random_runs(case.rng, lengths, 2, u64_key()), 2, u64_key())
+    case.faults.append(Fault("rd_slverr", table[2345][0] + 3 * 256, 2))
+    case.settings.update(rd_latency=500)
+    case.notes.append("SLVERR on two attempts of chunk 3 of run 2345 of 64-byte entries, whose "
+                      "four payload lines the burst keeps over its retries")
+    return case
+
+
+def case_abort_fill(name, seed):
+    plan = CkptCase(name, seed)
+    lengths = [plan.rng.randint(3, 9) for _ in range(4096)]
+    plan.merge(random_runs(plan.rng, lengths, 2, u64_key()), 2, u64_key())
+    plan.add(Attempt(stopped("abort"), stops=[("abort", "rd_beats", 6000)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("abort of a 4096-run merge of 64-byte entries after 6000 read beats, "
+                           "during the initial fill, then a resume that must find every "
+                           "payload line back in the pool")
+    return plan
+
+
+def case_stale_late(name, seed):
+    case = Case(name, seed)
+    lengths = [case.rng.randint(5, 20) for _ in range(64)]
+    desc, table = case.add_merge(random_runs(case.rng, lengths, 2, u64_key()), 2, u64_key())
+    case.faults.append(Fault("rd_noresp", table[9][0] + 256))
+    lengths = [case.rng.randint(1, 8) for _ in range(4096)]
+    case.add_merge(random_runs(case.rng, lengths, 2, u64_key()), 2, u64_key())
+    case.timeout = LATE_TIMEOUT
+    case.settings.update(rd_late=LATE_CYCLES)
+    case.notes.append("chunk 1 of run 9 answers %d cycles after its AR, after the timeout has "
+                      "ended its job and while the next job of 4096 runs fills" % LATE_CYCLES)
+    return case
+
+
+SMALL = {"pool_slverr_64b": lambda name: case_slverr(name, 711),
+         "pool_stale_late": lambda name: case_stale_late(name, 712)}
+for label, size in SIZES:
+    SMALL["pool_equal_" + label] = lambda name, size=size: case_equal(name, size, 720 + size)
+    SMALL["pool_presorted_" + label] = lambda name, size=size: case_presorted(name, size, 723 + size)
+    SMALL["pool_split_" + label] = lambda name, size=size: case_split(name, size, 726 + size)
+    SMALL["pool_len1_len5_" + label] = lambda name, size=size: case_len1_len5(name, size, 729 + size)
+
+PLANS = {"pool_resume_16b": lambda name: case_resume(name, 0, 741),
+         "pool_resume_64b": lambda name: case_resume(name, 2, 742),
+         "pool_offsets_pay": lambda name: case_offsets_pay(name, 1, 743),
+         "pool_offsets_order": lambda name: case_offsets_order(name, 1, 744),
+         "pool_abort_fill": lambda name: case_abort_fill(name, 745),
+         "pool_tag_flip": lambda name: case_tag_flip(name, 746),
+         "pool_free_ecc": lambda name: case_free_ecc(name, 747)}
+
+LARGE = {"perf_4096x32b": lambda name: case_perf(name, 1, 303)}
+
+
+def cases():
+    return dict(SMALL, **PLANS)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/cases-pool")
+    parser.add_argument("--large", action="store_true", help="write the 32-byte rate case")
+    parser.add_argument("--only", action="append", help="case name, can repeat")
+    args = parser.parse_args()
+
+    # Name this generator in every job.txt it writes
+    gen_cases.GENERATOR = GENERATOR
+    table = LARGE if args.large else cases()
+    for name in args.only or list(table):
+        if name not in table:
+            sys.exit("FAIL unknown case " + name)
+        start = time.time()
+        case = table[name](name)
+        path = os.path.join(args.out, name)
+        if isinstance(case, CkptCase):
+            case.write(path)
+            fix_generator_line(path)
+            entries = len(case.result.merged)
+        else:
+            results = case.write(path, Options())
+            entries = sum(len(result.order) for result in results)
+        print("cases: %-22s %7d entries  %.1f s" % (name, entries, time.time() - start),
+              flush=True)
+    return 0
+
+
+def fix_generator_line(path):
+    job = os.path.join(path, "job.txt")
+    with open(job) as handle:
+        lines = handle.read().split("\n")
+    lines[0] = "# generated by: %s --only %s" % (GENERATOR, os.path.basename(path))
+    with open(job, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+if __name__ == "__main__":
+    sys.exit(main())
