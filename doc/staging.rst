@@ -564,7 +564,9 @@ Serving recent requests first raises late refills by 3 points at 64 bytes and
 by 6 points at 16 bytes against ``fifo``, because with random keys the recent
 requests are those with four keys still staged. With every key equal (24
 entries per run, 64 bytes) ``recent`` gives 0.0218 entries per cycle and
-``fifo`` and ``staged`` 0.0207, so there the rule gains 5%.
+``fifo`` and ``staged`` 0.0207, so there the rule gains 5%. Presorted
+disjoint runs merge in the same order as equal keys, and the model gives them
+the same figures (``--keys presorted``).
 
 Two rules of the request queues were found necessary in the model, because
 without either the job hangs with A at the pool:
