@@ -41,6 +41,13 @@ module tb_axi_rd_sub (
   int unsigned attempt_count[addr_t];
   int current;
 
+  // Late beats of bursts that a reset cut off, sent once the reset ends
+  bit strays_after_reset = 1'b0;
+  int unsigned strays_max = 4;
+  logic [6:0] stray_ids[$];
+  int unsigned strays_sent = 0;
+  bit stray_beat = 1'b0;
+
   // Check one AR against the read rules
   function automatic void check_ar();
     addr_t first = araddr;
@@ -109,6 +116,12 @@ module tb_axi_rd_sub (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (strays_after_reset) begin
+        foreach (issue_order[i]) begin
+          if (stray_ids.size() < strays_max) stray_ids.push_back(issue_order[i]);
+        end
+      end
+      stray_beat = 1'b0;
       foreach (busy[i]) busy[i] = 1'b0;
       issue_order.delete();
       attempt_count.delete();
@@ -128,7 +141,10 @@ module tb_axi_rd_sub (
       arready <= ($urandom_range(99) < ar_ready_pct);
 
       // Retire the beat just taken
-      if (rvalid && rready) begin
+      if (rvalid && rready && stray_beat) begin
+        strays_sent++;
+        progress($sformatf("read model: late beat on id %0d taken after the reset", rid));
+      end else if (rvalid && rready) begin
         burst[rid].beat++;
         if (rlast) begin
           retire(rid);
@@ -137,9 +153,17 @@ module tb_axi_rd_sub (
       end
       hold = rvalid && !rready;
 
-      // Present the next beat
-      if (!hold) begin
+      // Present a late beat of a cut-off burst ahead of every other beat
+      if (!hold && stray_ids.size() > 0) begin
+        stray_beat = 1'b1;
+        rvalid <= 1'b1;
+        rid <= stray_ids.pop_front();
+        rdata <= {16{32'hDEAD_BEEF}};
+        rlast <= 1'b1;
+        rresp <= RESP_OKAY;
+      end else if (!hold) begin
         int id;
+        stray_beat = 1'b0;
         id = -1;
         if ($urandom_range(99) >= rd_gap_pct) id = pick_burst();
         if (id < 0) begin
@@ -171,7 +195,7 @@ module tb_axi_rd_sub (
 
   // Answer only outstanding IDs
   r_id_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> busy[rid])
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !stray_beat |-> busy[rid])
   else error($sformatf("R beat on id %0d that is not outstanding", rid));
 
 endmodule

@@ -42,12 +42,56 @@ module tb_axi_wr_sub (
     logic [6:0] id;
     logic [1:0] resp;
     longint unsigned due;
+    addr_t addr;
+    bit held;
+    bit late;
   } b_t;
 
   aw_t aw_queue[$];
   w_t w_queue[$];
   b_t b_queue[$];
   int unsigned w_beat;
+
+  // Bursts whose B is held until the testbench releases it
+  bit b_late_addr[addr_t];
+  longint b_late_aw_cycle[addr_t];
+  longint b_late_sent_cycle[addr_t];
+
+  // Late B responses of bursts that a reset cut off, sent once the reset ends
+  bit strays_after_reset = 1'b0;
+  int unsigned strays_max = 4;
+  logic [6:0] stray_ids[$];
+  int unsigned strays_sent = 0;
+  bit stray_b = 1'b0;
+
+  // Let a held B go out once every earlier B of its ID has gone
+  function automatic bit release_b(addr_t addr);
+    foreach (b_queue[i]) begin
+      if (b_queue[i].held && b_queue[i].addr == addr) begin
+        b_queue[i].held = 1'b0;
+        b_queue[i].due  = cycle;
+        progress($sformatf("write model: held B for %h released", addr));
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Oldest due B whose ID has no held or waiting B ahead of it, or -1
+  function automatic int pick_b();
+    bit blocked[logic [6:0]];
+    foreach (b_queue[i]) begin
+      if (blocked.exists(b_queue[i].id)) continue;
+      if (b_queue[i].held) begin
+        blocked[b_queue[i].id] = 1'b1;
+        continue;
+      end
+      if (b_queue[i].due > cycle) return -1;
+      if (b_hold_output && b_queue[i].id == AWID_OUTPUT) return -1;
+      return i;
+    end
+    return -1;
+  endfunction
 
   function automatic void check_aw();
     addr_t last = awaddr + 48'(64 * (int'(awlen) + 1)) - 48'd1;
@@ -87,6 +131,10 @@ module tb_axi_wr_sub (
         b.id   = aw.id;
         b.resp = wr_bresp_addr.exists(aw.addr) ? wr_bresp_addr[aw.addr] : RESP_OKAY;
         b.due  = cycle + ((b_latency > 0) ? b_latency - 1 : 0);
+        b.addr = aw.addr;
+        b.held = b_late_addr.exists(aw.addr);
+        b.late = b.held;
+        if (b.held) progress($sformatf("write model: B for %h held", aw.addr));
         if (wr_nob_addr.exists(aw.addr)) begin
           progress($sformatf("write model: B for %h withheld", aw.addr));
           wr_outstanding--;
@@ -99,6 +147,15 @@ module tb_axi_wr_sub (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (strays_after_reset) begin
+        foreach (b_queue[i]) begin
+          if (stray_ids.size() < strays_max) stray_ids.push_back(b_queue[i].id);
+        end
+        foreach (aw_queue[i]) begin
+          if (stray_ids.size() < strays_max) stray_ids.push_back(aw_queue[i].id);
+        end
+      end
+      stray_b = 1'b0;
       aw_queue.delete();
       w_queue.delete();
       b_queue.delete();
@@ -121,6 +178,7 @@ module tb_axi_wr_sub (
         aw_queue.push_back(aw);
         wr_outstanding++;
         if (awid == AWID_OUTPUT && first_out_aw < 0) first_out_aw = longint'(cycle);
+        if (b_late_addr.exists(awaddr)) b_late_aw_cycle[awaddr] = longint'(cycle);
       end
       if (wvalid && wready) begin
         w_t w;
@@ -134,15 +192,29 @@ module tb_axi_wr_sub (
       awready <= ($urandom_range(99) < aw_ready_pct);
       wready  <= ($urandom_range(99) < w_ready_pct);
 
-      // Send the oldest due B
-      if (bvalid && bready) wr_outstanding--;
+      // Send a late B of a cut-off burst first, then the oldest due B
+      if (bvalid && bready && stray_b) begin
+        strays_sent++;
+        progress($sformatf("write model: late B on id %0d taken after the reset", bid));
+      end else if (bvalid && bready) begin
+        wr_outstanding--;
+      end
       if (!bvalid || bready) begin
-        if (b_queue.size() > 0 && b_queue[0].due <= cycle
-            && !(b_hold_output && b_queue[0].id == AWID_OUTPUT)) begin
+        int pick;
+        pick = pick_b();
+        stray_b = 1'b0;
+        if (stray_ids.size() > 0) begin
+          stray_b = 1'b1;
           bvalid <= 1'b1;
-          bid <= b_queue[0].id;
-          bresp <= b_queue[0].resp;
-          void'(b_queue.pop_front());
+          bid <= stray_ids.pop_front();
+          bresp <= RESP_OKAY;
+        end else if (pick >= 0) begin
+          bvalid <= 1'b1;
+          bid <= b_queue[pick].id;
+          bresp <= b_queue[pick].resp;
+          if (b_queue[pick].late)
+            b_late_sent_cycle[b_queue[pick].addr] = longint'(cycle);
+          b_queue.delete(pick);
         end else begin
           bvalid <= 1'b0;
         end

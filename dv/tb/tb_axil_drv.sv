@@ -117,6 +117,30 @@ module tb_axil_drv (
     if (resp != 2'b00) error($sformatf("AXI-Lite write %h: BRESP %0d", addr, resp));
   endtask
 
+  // Complete AW and W, then leave the B response waiting with BREADY low
+  task automatic write_held(input logic [11:0] addr, input logic [31:0] data);
+    write_issue(addr, data, 4'hF, 1'b1, 1'b1);
+    bready = 1'b0;
+    while (awvalid || wvalid || !bvalid) begin
+      bit aw_fire = awvalid && awready;
+      bit w_fire = wvalid && wready;
+      @(negedge clk);
+      if (aw_fire) awvalid = 1'b0;
+      if (w_fire) wvalid = 1'b0;
+    end
+  endtask
+
+  // Complete AR, then leave the R response waiting with RREADY low
+  task automatic read_held(input logic [11:0] addr);
+    read_issue(addr);
+    rready = 1'b0;
+    while (arvalid || !rvalid) begin
+      bit ar_fire = arvalid && arready;
+      @(negedge clk);
+      if (ar_fire) arvalid = 1'b0;
+    end
+  endtask
+
   task automatic read_issue(input logic [11:0] addr);
     araddr  = addr;
     arprot  = 3'b000;

@@ -817,6 +817,7 @@ module tb_top #(
   endfunction
 
   `include "tb_ckpt.svh"
+  `include "tb_checks.svh"
 
   initial begin
     int  reset_at;
@@ -829,6 +830,7 @@ module tb_top #(
     void'($value$plusargs("name=%s", case_name));
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     reset_first = $test$plusargs("reset_first");
+    void'($value$plusargs("reset_port=%s", reset_port));
     progress($sformatf("case %s from %s", case_name, case_dir));
 
     load_job();
@@ -850,8 +852,12 @@ module tb_top #(
       $finish;
     end
 
-    // Interrupt a first run of the case with a reset while bursts are in flight
-    if (reset_at > 0) begin
+    // Reset while one port is busy, then run the case again
+    if (reset_port != "") begin
+      reset_on_port(reset_port, reset_at);
+    end else if (reset_at > 0) begin
+
+      // Interrupt a first run of the case with a reset while bursts are in flight
       start_jobs();
       repeat (reset_at) @(negedge clk);
       while (rd_outstanding == 0 && wr_outstanding == 0) @(negedge clk);
