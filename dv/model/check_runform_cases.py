@@ -156,10 +156,11 @@ def check_case(case_dir):
         label = "job %d" % slot
         stop = stops.pop(0) if status in (2, 3) and stops else None
 
-        # A run formation whose src_addr breaks the four-entry rule writes nothing
+        # A run formation whose src_addr breaks the four-entry rule or that has more
+        # than 4,096 tiles of 8,192 entries writes nothing
         if desc["opcode"] == 2 and (unit, code) == (1, 1):
             entry_bytes = cross_check.ENTRY_BYTES.get(desc["entry_size"], 64)
-            if desc["src_addr"] % (4 * entry_bytes) == 0:
+            if desc["src_addr"] % (4 * entry_bytes) == 0 and desc["num_entries"] <= 4096 * 8192:
                 problems.append("%s: DESC_BAD for a descriptor NumPy finds good" % label)
             for name in ("out_addr", "table_out_addr", "ckpt_addr"):
                 problems += written_problems(expect, desc[name], 256, label)

@@ -11,8 +11,9 @@ import time
 from gen_cases import (FULL, OUT_BASE, OUT_STRIDE, Case, random_runs, tagged_run,
                        type_layouts, unsorted_entries, value_pool)
 from image import LINE, Expect
-from keynorm import BINARY32, BINARY64, BYTES, SIGNED, UNSIGNED, Column
-from model import (COUNTERS, ENTRY_BYTES, FAILED, MASK64, MERGE, PREEMPTED, RD_SLVERR,
+from keynorm import BINARY32, BINARY64, BYTES, SIGNED, UNSIGNED, Column, normalize
+from model import (COUNTERS, ENTRY_BYTES, FAILED, MASK64, MAX_RUNFORM_TILES, MERGE, PREEMPTED,
+                   RD_SLVERR,
                    RECORD_CKPT_STANDS, RECORD_CKPT_WRITTEN, RESUME, TILE_ENTRIES, UNIT_JOB,
                    UNIT_READ, Descriptor, Fault, run_job, runform_checkpoint, runform_job)
 
@@ -404,6 +405,14 @@ class PlantedFaultCase(RunformCase):
                                      if field not in ("run", "offset"))
 
 
+def gab_check(case, desc, slot, tile, offset, cols):
+    """Job slot that must take the flip and the normalized key of the planned entry."""
+    entry_bytes = ENTRY_BYTES[desc.entry_size]
+    position = tile * TILE_ENTRIES + offset
+    entry = case.memory.read(desc.src_addr + position * entry_bytes, entry_bytes)
+    return "rf_gab_check %d %033x" % (slot, normalize(entry, cols))
+
+
 def case_rf_gab_ecc2(name):
     tile, group, row, slot = 1, 100, 2, 3
     offset = GROUP_ENTRIES * group + 4 * row + slot
@@ -411,6 +420,7 @@ def case_rf_gab_ecc2(name):
     cols = [Column(0, UNSIGNED, 8)]
     desc = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 50, 0, cols), 0, cols)
     case.checks.append("rf_gab_flip %d %d %d %d" % (tile, group, row, slot))
+    case.checks.append(gab_check(case, desc, 0, tile, offset, cols))
     case.stop_job(desc, "fault", fault=(UNIT_RUNFORM, RF_ECC))
     case.add_resume_of(desc)
     case.extra_counters = {"ECC_KEY_UNCORR": 1}
@@ -438,6 +448,7 @@ def case_rf_gab_ecc2_resumed(name):
     # tile 2 out of the count.
     resumed = case.add_resume_of(desc)
     case.checks.append("rf_gab_flip %d %d %d %d" % (tile + 1, group, row, slot))
+    case.checks.append(gab_check(case, desc, 1, tile, offset, cols))
     case.stop_job(resumed, "fault", fault=(UNIT_RUNFORM, RF_ECC), original=desc)
     case.add_resume_of(resumed)
     case.extra_counters = {"ECC_KEY_UNCORR": 1}
@@ -609,6 +620,95 @@ def case_rf_desc_align(name):
     return case
 
 
+class DescriptorOnlyCase(RunformCase):
+    """Run-formation descriptors that fail their check, so no tile allowance is needed."""
+
+    def max_cycles(self, results):
+        kept = [result for result in results if result.record.code != 0x01]
+        return super().max_cycles(kept) + 20_000 * (len(results) - len(kept))
+
+
+def case_rf_desc_tiles(name):
+    case = DescriptorOnlyCase(name, 523, ring_sizes=(4, 4, 4))
+    cols = [Column(0, UNSIGNED, 8)]
+
+    # Only the descriptor is read, so the input area stays empty
+    for count in (MAX_RUNFORM_TILES * TILE_ENTRIES + 1, (1 << 40) - 1):
+        desc = case.add_runform([], 0, cols, submit=False)
+        desc.num_entries = count
+        case.add_descriptor(desc)
+    case.add_runform(unsorted_entries(case.rng, 100, 0, cols), 0, cols)
+    case.notes.append("run-formation descriptors of %d tiles and one entry and of 2**40 - 1 "
+                      "entries fail with DESC_BAD without reading input, and a job of 100 "
+                      "entries then completes good" % MAX_RUNFORM_TILES)
+    return case
+
+
+def case_rf_ckpt_in_bad(name):
+    case = RunformCase(name, 524)
+    cols = [Column(0, UNSIGNED, 8)]
+    desc = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 300, 0, cols), 0,
+                            cols, submit=False)
+    full = runform_job(case.memory, desc, FULL)
+    good = runform_checkpoint(full, 2 * TILE_ENTRIES)
+    case.memory.write(desc.out_addr, full.stream[: 2 * TILE_ENTRIES * 16])
+
+    # Break only the input totals, so the counts and the output totals pass
+    variants = [("in_count four above the tile boundary", "in_count", 4),
+                ("in_count one tile short", "in_count", -TILE_ENTRIES),
+                ("in_sum with bit 0 flipped", "in_sum", None)]
+    for index, (label, field, delta) in enumerate(variants):
+        ckpt = copy.deepcopy(good)
+        if delta is None:
+            ckpt.in_sum ^= 1
+        else:
+            setattr(ckpt, field, getattr(ckpt, field) + delta)
+        area = desc.ckpt_addr + index * 0x1_0000
+        case.memory.write(area, ckpt.pack())
+        case.add_resume_of(desc, src_addr=area, ckpt_addr=area + 0x8_0000)
+        case.notes.append("job %d: %s" % (index, label))
+    area = desc.ckpt_addr + 0x7_0000
+    case.memory.write(area, good.pack())
+    case.add_resume_of(desc, src_addr=area, ckpt_addr=area + 0x8_0000)
+    case.extra_counters = {"RF_TILES": 2}
+    case.notes.append("run-formation checkpoints at the tile-2 boundary whose in_count or "
+                      "in_sum is wrong fail their resume with CKPT_BAD and write nothing, and "
+                      "the intact checkpoint then resumes good")
+    return case
+
+
+class StatusAfterResumeCase(RunformCase):
+    """RF_STATUS after a resumed run formation shows every tile of the whole job."""
+
+    def __init__(self, name, seed, original):
+        super().__init__(name, seed)
+        self.original = original
+
+    def status_registers(self, results):
+        checks = super().status_registers(results)
+        last = results[-1]
+        if last.descriptor.opcode == RESUME and last.good:
+            checks.append((0x084, tiles_of(self.original.num_entries) << 16))
+        return checks
+
+
+def case_rf_status_resumed(name):
+    case = StatusAfterResumeCase(name, 525, None)
+    cols = [Column(0, UNSIGNED, 8)]
+    count = 3 * TILE_ENTRIES + 700
+    desc = case.add_runform(unsorted_entries(case.rng, count, 0, cols), 0, cols)
+    case.original = desc
+    at = TILE_ENTRIES + 2000
+    case.checks.append("stop preempt out %d" % out_beats(at, 0))
+    case.stop_job(desc, "preempt", checkpoint_at=at)
+    case.add_resume_of(desc)
+    case.notes.append("a run formation of %d entries is preempted in tile 1 and resumed, and "
+                      "RF_STATUS then reads ACTIVE clear and %d committed tiles, the tiles "
+                      "of the whole job with the checkpoint's tiles_done as the seed" % (
+                          count, tiles_of(count)))
+    return case
+
+
 def case_merge_disjoint(name):
     case = RunformCase(name, 521)
     cols = [Column(0, UNSIGNED, 8)]
@@ -661,6 +761,9 @@ SMALL = {
     "rf_desc_align": case_rf_desc_align,
     "merge_disjoint": case_merge_disjoint,
     "merge_few_keys": case_merge_few_keys,
+    "rf_desc_tiles": case_rf_desc_tiles,
+    "rf_ckpt_in_bad": case_rf_ckpt_in_bad,
+    "rf_status_resumed": case_rf_status_resumed,
 }
 
 LARGE = {

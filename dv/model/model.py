@@ -55,6 +55,7 @@ MAX_RUN_LENGTH = (1 << 30) - 1
 MAX_KEY_BYTES = 16
 DEFAULT_TIMEOUT = 0x0010_0000
 TILE_ENTRIES = 8192
+MAX_RUNFORM_TILES = 4096
 
 DESCRIPTOR_FORMAT = "<BBHHBBQQQ4IQQ"
 RECORD_FORMAT = "<HBBBBBBIIQQQQQQ"
@@ -205,6 +206,8 @@ def descriptor_problem(desc, options):
         return "field unused by merge not 0"
     if desc.opcode == RUN_FORMATION and desc.num_runs:
         return "field unused by run formation not 0"
+    if desc.opcode == RUN_FORMATION and desc.num_entries > MAX_RUNFORM_TILES * TILE_ENTRIES:
+        return "more than %d tiles" % MAX_RUNFORM_TILES
 
     entry_bytes = ENTRY_BYTES[desc.entry_size]
     key_bytes = 0
@@ -598,6 +601,9 @@ def header_problem(ckpt, options):
     if sum(ckpt.committed) != ckpt.out_count:
         return "committed counts sum to %d, out_count is %d" % (sum(ckpt.committed),
                                                                ckpt.out_count)
+    if desc.opcode == RUN_FORMATION and (ckpt.in_count, ckpt.in_sum) != (ckpt.out_count,
+                                                                          ckpt.out_sum):
+        return "input totals differ from the output totals at the tile boundary"
     return None
 
 
