@@ -18,6 +18,9 @@ from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DESC_BAD, ENTRY_BYTES, FA
 GENERATOR = "python3 dv/model/gen_ckpt.py"
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
 
+# Counters that the write-ID and output-buffer cases compare
+COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "OUT_CORR": 0x15C}
+
 # Second checkpoint area, so a resume never overwrites the checkpoint it loads
 AREA_B_OFFSET = 0x8_0000
 
@@ -31,6 +34,7 @@ TREE_PARITY = 0x30
 TREE_TABLE = 0x31
 OUT_ORDER = 0x51
 ORDER_ECC = 0x54
+OUT_ECC = 0x55
 CKPT_ECC = 0x60
 
 # Record codes of a stopped job
@@ -53,8 +57,9 @@ class Attempt:
     def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None,
                  pokes=(), table_flip=None, fresh=False, queue_flip=0, tree_flip=None,
                  info=False, reset_after=False, key_flip=None, order_flip=None, out_flip=None,
-                 state_flip=None, count_flip=None, parity_flip=None):
+                 state_flip=None, count_flip=None, parity_flip=None, out_ecc=None):
         self.expect = expect
+        self.out_ecc = out_ecc
         self.parity_flip = parity_flip
         self.count_flip = count_flip
         self.state_flip = state_flip
@@ -102,6 +107,7 @@ class CkptCase:
         self.result = None
         self.desc = None
         self.table = None
+        self.counters = {}
 
     @property
     def rng(self):
@@ -132,6 +138,17 @@ class CkptCase:
 
     def out_at(self, fraction):
         return int(self.stream_bytes * fraction) // 256 * 256
+
+    def line_at(self, fraction):
+        return int(self.stream_bytes * fraction) // 64
+
+    def entry_at(self, position):
+        """Run and offset of the entry at one position of the merged output."""
+        _, run, index, _ = self.result.merged[position]
+        return run, index
+
+    def first_of_line(self, line):
+        return self.entry_at(line * 64 // self.entry_bytes)
 
     def add(self, attempt):
         self.attempts.append(attempt)
@@ -184,6 +201,8 @@ class CkptCase:
                   "expect_eq_tail %d" % eq, "max_cycles %d" % self.max_cycles()]
         lines += ["%s %s" % item for item in case.settings.items()]
         lines += [fault.line() for fault in case.faults]
+        lines += ["expect_counter %03x %d" % (COUNTER_ADDR[name], value)
+                  for name, value in self.counters.items()]
         if self.start is not None:
             lines.append("ckpt_start %012x" % self.start)
         lines += ["ckpt_attempts %d" % len(self.attempts),
@@ -209,9 +228,11 @@ class CkptCase:
             if attempt.queue_flip:
                 lines.append("ckpt_queue_flip %d %d" % (number, attempt.queue_flip))
             if attempt.parity_flip is not None:
-                lines.append("ckpt_parity_flip %d %d" % (number, attempt.parity_flip))
+                lines.append("ckpt_parity_flip %d %d %d %d" % ((number,) + attempt.parity_flip))
             if attempt.tree_flip is not None:
-                lines.append("ckpt_tree_flip %d %d" % (number, attempt.tree_flip))
+                lines.append("ckpt_tree_flip %d %d %d" % ((number,) + attempt.tree_flip))
+            if attempt.out_ecc:
+                lines.append("ckpt_out_ecc %d %s %d %d" % ((number,) + attempt.out_ecc))
             if attempt.key_flip:
                 lines.append("ckpt_key_flip %d %012x %d %d" % ((number,) + attempt.key_flip))
             if attempt.state_flip is not None:
@@ -551,11 +572,16 @@ def case_info(name):
     return plan
 
 
+TREE_TABLE_RUN = 36
+
+
 def case_unit_faults(name):
     plan = CkptCase(name, 617)
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(10, 40) for _ in range(64)]
-    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    max_key_tail(runs, TREE_TABLE_RUN, cols)
+    plan.merge(runs, 1, cols)
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
 
     # Corrupt the commit queue while eight output bursts await their B
@@ -564,15 +590,29 @@ def case_unit_faults(name):
     # Nothing is committed after the cleared checkpoint, so the run reads from entry 0
     plan.add(Attempt(failed(UNIT_READ, STATE_ECC, 20, 0), state_flip=20))
 
-    # The run of a leaf table fault is the one read when the flip lands
-    plan.add(Attempt(failed(UNIT_TREE, TREE_TABLE, 0, FULL.levels),
-                     tree_flip=plan.out_at(0.3)))
+    # Run 36 ends on the largest key, so its leaf pair is still read late in the job
+    plan.add(Attempt(failed(UNIT_TREE, TREE_TABLE, TREE_TABLE_RUN, FULL.levels),
+                     tree_flip=(plan.out_at(0.3), TREE_TABLE_RUN)))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("resumed jobs meet an uncorrectable commit-queue word (CKPT_ECC, "
                            "cleared checkpoint), an uncorrectable fetch-state word of run 20 at "
                            "its load (STATE_ECC) and a parity error in a leaf arrival-table "
-                           "read (TREE_TABLE, run from the flipped read), then the resume is good")
+                           "read of run %d (TREE_TABLE), then the resume is good" % TREE_TABLE_RUN)
     return plan
+
+
+def out_order_line(plan, line, col):
+    """First line from line on whose second entry has a key below all ones."""
+    entry_bytes = plan.entry_bytes
+    if entry_bytes > 32:
+        raise ValueError("an output line must hold two entries")
+    top = b"\xff" * col.width
+    while True:
+        position = line * 64 // entry_bytes + 1
+        start = position * entry_bytes + col.offset
+        if plan.result.stream[start : start + col.width] != top:
+            return (line,) + plan.entry_at(position)
+        line += 1
 
 
 def case_codes_out(name):
@@ -589,9 +629,10 @@ def case_codes_out(name):
     plan.case.settings.update(w_ready_pct=30)
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
 
-    # Raise the key of the first entry of an output line, run and offset from the line
-    plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER),
-                     out_flip=(plan.out_at(0.7), cols[0].offset, cols[0].width)))
+    # Raise the key of the first entry of an output line, so the next entry is below it
+    line, run, offset = out_order_line(plan, plan.line_at(0.7), cols[0])
+    plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER, run, offset),
+                     out_flip=(line, cols[0].offset, cols[0].width)))
 
     # One checked line loses an entry from its count, which the job end finds
     plan.add(Attempt(failed(UNIT_INTEGRITY, COUNT), count_flip=0))
@@ -614,18 +655,69 @@ def case_codes_out(name):
     return plan
 
 
+PARITY_RUN = 45
+
+
 def case_tree_parity(name):
     plan = CkptCase(name, 619)
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(10, 40) for _ in range(64)]
-    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    max_key_tail(runs, PARITY_RUN, cols, count=8)
+    plan.merge(runs, 1, cols)
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.4))]))
 
-    # The run and tag of the flipped entry come from the stored word
-    plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY), parity_flip=plan.out_at(0.7)))
+    # Entry length - 3 of run 45 is among the last entries out, and the record
+    # names its key slot position (offset modulo 8)
+    index = lengths[PARITY_RUN] - 3
+    plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY, PARITY_RUN, index % 8),
+                     parity_flip=(plan.out_at(0.7), PARITY_RUN, index % 8)))
     plan.add(Attempt(GOOD_RECORD))
-    plan.case.notes.append("a resumed job meets a parity error in a stored entry of cell 2 "
-                           "(TREE_PARITY, run and tag of the entry), then the resume is good")
+    plan.case.notes.append("a resumed job meets a parity error in entry %d of run %d while it "
+                           "is stored in cell 2 (TREE_PARITY, run %d and key slot position %d), "
+                           "then the resume is good" % (index, PARITY_RUN, PARITY_RUN, index % 8))
+    return plan
+
+
+def case_wr_late(name, seed, when):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(8, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.timeout = 6_000
+
+    # Hold the B of the final output burst past the time-out, then let it arrive
+    release = {"drain": 0, "next": 1}[when]
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT),
+                     arms=[Arm("wr_late", plan.final_burst(), release)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.counters = {"WR_TIMEOUT": 1, "WR_STRAY": 1}
+    where = {"drain": "while the failed job writes its checkpoint",
+             "next": "after the first output AW of the resume"}[when]
+    plan.case.notes.append("the B of the final output burst is held past the time-out, so the "
+                           "job fails with WR_TIMEOUT and a checkpoint, and the late B arrives "
+                           "%s, is dropped and counted in WR_STRAY, and the resume is good" % where)
+    return plan
+
+
+def case_out_ecc(name, seed, fifo, unit):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(20, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+
+    # Slow W so output lines wait in the FIFO RAMs
+    plan.case.settings.update(w_ready_pct=30)
+    line = plan.line_at(0.4)
+    run, offset = plan.first_of_line(line)
+    plan.add(Attempt(failed(unit, OUT_ECC, run, offset), out_ecc=(fifo, line, 2)))
+    plan.add(Attempt(GOOD_RECORD, out_ecc=(fifo, plan.line_at(0.8), 1)))
+    plan.counters = {"OUT_CORR": 1}
+    plan.case.notes.append("two bits flip in output line %d in the %s FIFO, so the job fails "
+                           "with OUT_ECC naming run %d offset %d, its first entry, and one bit "
+                           "flips in output line %d of the resume, which is corrected, counted "
+                           "in OUT_CORR and completes good" % (line, fifo, run, offset,
+                                                                plan.line_at(0.8)))
     return plan
 
 
@@ -649,6 +741,10 @@ CKPT = {
     "ckpt_unit_faults": case_unit_faults,
     "ckpt_codes_out": case_codes_out,
     "ckpt_tree_parity": case_tree_parity,
+    "ckpt_wr_late_drain": lambda name: case_wr_late(name, 620, "drain"),
+    "ckpt_wr_late_next": lambda name: case_wr_late(name, 621, "next"),
+    "ckpt_out_ecc_checked": lambda name: case_out_ecc(name, 622, "checked", UNIT_INTEGRITY),
+    "ckpt_out_ecc_write": lambda name: case_out_ecc(name, 623, "write", UNIT_WRITE),
 }
 
 

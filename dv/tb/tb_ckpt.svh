@@ -68,13 +68,20 @@
     bit count_flip_given;
     longint unsigned count_flip_at;
     bit out_flip_given;
-    longint unsigned out_flip_at;
+    longint unsigned out_flip_line;
     int unsigned out_flip_byte;
     int unsigned out_flip_count;
     bit tree_flip_given;
     longint unsigned tree_flip_at;
+    int unsigned tree_flip_target;
     bit parity_flip_given;
     longint unsigned parity_flip_at;
+    int unsigned parity_flip_target;
+    int unsigned parity_flip_pos;
+    bit out_ecc_given;
+    string out_ecc_fifo;
+    longint unsigned out_ecc_line;
+    int unsigned out_ecc_bits;
     bit info;
     bit reset_after;
     bit fresh;
@@ -351,65 +358,87 @@
     b_hold_output = 1'b0;
   endtask
 
-  // Flip the even-run parity bit of one leaf arrival-table read on the item
-  // port, in a cycle with keys.rd_en
+  // Flip the even-run parity bit of the first leaf arrival-table read of the
+  // planned run pair on the item port, in a cycle with keys.rd_en
   `define TB_LEAF_ARRIVE u_dut.u_tree.g_level[LEVELS].g_leaf.u_src.u_table.g_copy[0].u_arrive
 
   logic [63:0] tree_flip_word;
   int tree_flip_run = -1;
 
-  task automatic tree_flip_after(longint unsigned offset);
+  task automatic tree_flip_after(longint unsigned offset, int unsigned run);
     addr_t out_addr = addr_t'(original_desc[191:128]);
     while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
       @(negedge clk);
     forever begin
       @(negedge clk);
       if (record_b_cycle >= 0) return;
-      if (!u_dut.key_link.rd_en) continue;
-      tree_flip_run  = 2 * int'(u_dut.key_link.rd_chan);
+      if (!u_dut.key_link.rd_en || 2 * int'(u_dut.key_link.rd_chan) != int'(run)) continue;
+      tree_flip_run  = int'(run);
       tree_flip_word = 64'(`TB_LEAF_ARRIVE.rdata) ^ 64'd1;
       force `TB_LEAF_ARRIVE.rdata = tree_flip_word[$bits(`TB_LEAF_ARRIVE.rdata)-1:0];
       @(posedge clk);
       release `TB_LEAF_ARRIVE.rdata;
-      progress($sformatf("parity flip in the leaf arrival-table read of run %0d", tree_flip_run));
+      progress($sformatf("parity flip in the leaf arrival-table read of run %0d", run));
       return;
     end
   endtask
 
   `undef TB_LEAF_ARRIVE
 
-  // Flip the parity bit of the next entry stored in bank 0 of the even side
-  // of cell 2, right after its write, and take the run and tag from the word
-  `define TB_PARITY_BANK u_dut.u_tree.g_level[2].g_store.u_store.g_side[0].g_bank[0].u_ram
+  // Flip the parity bit of the planned entry, found by its run and key slot
+  // position, right after a store bank of cell 2 takes it
+  `define TB_PARITY_BANK u_dut.u_tree.g_level[2].g_store.u_store.g_side[side].g_bank[bank].u_ram
   localparam int unsigned ENTRY_PARITY_BIT = ibs_pkg::ENT_RUN_LSB + LEVELS + KEY_W;
   localparam int unsigned ENTRY_POS_LSB = ibs_pkg::ENT_POS_LSB;
   localparam int unsigned ENTRY_RUN_LSB = ibs_pkg::ENT_RUN_LSB;
+  localparam int unsigned PARITY_SIDES = 2;
+  localparam int unsigned PARITY_BANKS = 4;
 
-  bit parity_bank_we;
-  int unsigned parity_bank_waddr;
+  bit parity_armed = 1'b0;
+  int unsigned parity_target_run;
+  int unsigned parity_target_pos;
   int parity_flip_run = -1;
   int parity_flip_tag = -1;
 
-  always @(posedge clk) begin
-    parity_bank_we = `TB_PARITY_BANK.we;
-    parity_bank_waddr = int'(`TB_PARITY_BANK.waddr);
+  for (genvar side = 0; side < PARITY_SIDES; side++) begin : g_parity_side
+    for (genvar bank = 0; bank < PARITY_BANKS; bank++) begin : g_parity_bank
+      bit we;
+      int unsigned waddr;
+
+      always @(posedge clk) begin
+        we = `TB_PARITY_BANK.we;
+        waddr = int'(`TB_PARITY_BANK.waddr);
+      end
+
+      always @(negedge clk) begin
+        if (parity_armed && we
+            && int'(`TB_PARITY_BANK.g_model.mem[waddr][ENTRY_RUN_LSB+:LEVELS]) == int'(parity_target_run)
+            && int'(`TB_PARITY_BANK.g_model.mem[waddr][ENTRY_POS_LSB+:ibs_pkg::ENT_POS_W]) == int'(parity_target_pos)) begin
+          `TB_PARITY_BANK.g_model.mem[waddr][ENTRY_PARITY_BIT] ^= 1'b1;
+          parity_armed = 1'b0;
+          parity_flip_run = int'(parity_target_run);
+          parity_flip_tag = int'(parity_target_pos);
+          progress($sformatf(
+                   "parity flip in cell 2 side %0d bank %0d word %0d, run %0d tag %0d",
+                   side,
+                   bank,
+                   waddr,
+                   parity_target_run,
+                   parity_target_pos
+                   ));
+        end
+      end
+    end
   end
 
-  task automatic parity_flip_after(longint unsigned offset);
+  task automatic parity_flip_after(longint unsigned offset, int unsigned run, int unsigned pos);
     addr_t out_addr = addr_t'(original_desc[191:128]);
     while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
       @(negedge clk);
-    do @(negedge clk); while (!parity_bank_we && record_b_cycle < 0);
     if (record_b_cycle >= 0) return;
-    parity_flip_run = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_RUN_LSB+:LEVELS]);
-    parity_flip_tag = int'(`TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_POS_LSB+:ibs_pkg::ENT_POS_W]);
-    `TB_PARITY_BANK.g_model.mem[parity_bank_waddr][ENTRY_PARITY_BIT] ^= 1'b1;
-    progress($sformatf(
-             "parity flip in cell 2 store word %0d, run %0d tag %0d",
-             parity_bank_waddr,
-             parity_flip_run,
-             parity_flip_tag
-             ));
+    parity_target_run = run;
+    parity_target_pos = pos;
+    parity_armed = 1'b1;
   endtask
 
   `undef TB_PARITY_BANK
@@ -501,65 +530,41 @@
     progress($sformatf("double-bit flip in the fetch-state word of run %0d at its load", run));
   endtask
 
-  // Raise the key bytes of the first entry of one output line in the
-  // assembler FIFO, right after the line is written, and work out from the
-  // line data which entry follows it in the uninterrupted order
+  // Raise the key bytes of the first entry of the planned output line in the
+  // assembler FIFO, right after the line is written there
   localparam int unsigned OUT_LINE_DATA_LSB = 371;
 
   bit out_fifo_we;
   int unsigned out_fifo_waddr;
   int out_flip_run = -1;
-  int out_flip_offset = -1;
 
   always @(posedge clk) begin
     out_fifo_we = u_dut.u_out_asm.u_fifo.u_ram.we;
     out_fifo_waddr = int'(u_dut.u_out_asm.u_fifo.u_ram.waddr);
   end
 
-  task automatic out_flip_after(longint unsigned offset, int unsigned first_byte,
-                                int unsigned count);
-    addr_t out_addr = addr_t'(original_desc[191:128]);
-    int unsigned entry_bytes = entry_bytes_of_job();
-    int unsigned per_line = 64 / entry_bytes;
-    longint unsigned lines = (total_out_count * entry_bytes + 63) / 64;
-    line_t data;
-    int unsigned slot;
-    int line_number = -1;
-    int unsigned position;
-    int unsigned run;
-    int unsigned index = 0;
+  // Data of one line of the model's output stream
+  function automatic line_t planned_line(longint unsigned line);
+    addr_t addr = addr_t'(original_desc[191:128]) + 48'(64 * line);
+    if (!expect_data.exists(addr)) fail_now($sformatf("output line %0d is not in expect.hex", line));
+    return expect_data[addr];
+  endfunction
 
-    while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
+  task automatic out_flip_at_line(longint unsigned line, int unsigned first_byte,
+                                  int unsigned count);
+    line_t data = planned_line(line);
+    int unsigned slot;
+    forever begin
       @(negedge clk);
-    do @(negedge clk); while (!out_fifo_we && record_b_cycle < 0);
-    if (record_b_cycle >= 0) return;
-    slot = out_fifo_waddr;
-    data = u_dut.u_out_asm.u_fifo.u_ram.g_model.mem[slot][OUT_LINE_DATA_LSB+:512];
-    for (longint unsigned n = 0; n < lines; n++) begin
-      addr_t addr = out_addr + 48'(64 * n);
-      if (expect_data.exists(addr) && expect_data[addr] === data) begin
-        line_number = int'(n);
-        break;
-      end
+      if (record_b_cycle >= 0) return;
+      if (!out_fifo_we) continue;
+      slot = out_fifo_waddr;
+      if (u_dut.u_out_asm.u_fifo.u_ram.g_model.mem[slot][OUT_LINE_DATA_LSB+:512] === data) break;
     end
     for (int unsigned k = first_byte; k < first_byte + count; k++)
       u_dut.u_out_asm.u_fifo.u_ram.g_model.mem[slot][OUT_LINE_DATA_LSB+8*k+:8] = 8'hFF;
-    if (line_number < 0 || per_line < 2) begin
-      error("the output line in the assembler FIFO matches no line of the model's output");
-      return;
-    end
-    position = line_number * per_line + 1;
-    run = order_run[position];
-    for (int unsigned n = 0; n < position; n++) if (order_run[n] == run) index++;
-    out_flip_run = int'(run);
-    out_flip_offset = int'(index);
-    progress($sformatf(
-             "key bytes raised in output line %0d (FIFO slot %0d), next entry run %0d offset %0d",
-             line_number,
-             slot,
-             run,
-             index
-             ));
+    out_flip_run = 1;
+    progress($sformatf("key bytes raised in output line %0d (assembler FIFO slot %0d)", line, slot));
   endtask
 
   // Flip two key bits of one group assembly buffer word in the cycle of the
@@ -581,8 +586,38 @@
   int unsigned gab_flip_word;
   event gab_flip_event;
 
+  // Optional placement check: the job (submission slot) that must take the
+  // flip and the normalized key of the planned entry
+  bit gab_check_given = 1'b0;
+  int unsigned gab_check_slot;
+  logic [131:0] gab_check_key;
+  int unsigned desc_fetches = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr >= sq_base
+        && m_axi_rd_araddr < sq_base + 48'(64 << sq_size))
+      desc_fetches++;
+  end
+
   for (genvar bank = 0; bank < GAB_BANKS; bank++) begin : g_gab_flip
     always @(gab_flip_event) begin
+      if (gab_flip_slot == bank && gab_check_given) begin
+        logic [131:0] held_key;
+        held_key = u_dut.u_run_former.u_gab.g_bank[bank].u_ram.g_model.mem[gab_flip_word][131:0];
+        if (held_key !== gab_check_key)
+          error($sformatf(
+                "group assembly word %0d holds key %h, the planned entry has %h",
+                gab_flip_word,
+                held_key,
+                gab_check_key
+                ));
+        if (desc_fetches != gab_check_slot + 1)
+          error($sformatf(
+                "group assembly flip after %0d descriptor fetches, planned for the job in slot %0d",
+                desc_fetches,
+                gab_check_slot
+                ));
+      end
       if (gab_flip_slot == bank) begin
         u_dut.u_run_former.u_gab.g_bank[bank].u_ram.g_model.mem[gab_flip_word][GAB_FLIP_LOW] ^= 1'b1;
         u_dut.u_run_former.u_gab.g_bank[bank].u_ram.g_model.mem[gab_flip_word][GAB_FLIP_HIGH] ^= 1'b1;
@@ -649,6 +684,60 @@
     end
   endtask
 
+  // Flip one or two adjacent data bits of the planned output line in the
+  // integrity checker's output FIFO or the write manager's data FIFO. The
+  // paths and the data position are provisional until doc/output.rst gives
+  // them for OUT_ECC.
+  `define TB_CHECKED_FIFO_RAM u_dut.u_integrity.u_fifo.u_ram
+  `define TB_WRITE_FIFO_RAM u_dut.u_write_mgr.u_data.u_ram
+  localparam int unsigned CHECKED_LINE_DATA_LSB = 371;
+  localparam int unsigned WRITE_LINE_DATA_LSB = 0;
+  localparam int unsigned OUT_ECC_FLIP_BIT = 100;
+
+  int out_ecc_hit = -1;
+
+`ifdef IBS_TB_OUT_ECC
+  bit write_fifo_we;
+  int unsigned write_fifo_waddr;
+
+  always @(posedge clk) begin
+    write_fifo_we = `TB_WRITE_FIFO_RAM.we;
+    write_fifo_waddr = int'(`TB_WRITE_FIFO_RAM.waddr);
+  end
+`endif
+
+  task automatic out_ecc_at_line(string fifo, longint unsigned line, int unsigned bits);
+`ifdef IBS_TB_OUT_ECC
+    line_t data = planned_line(line);
+    int unsigned slot;
+    int unsigned lsb = (fifo == "checked") ? CHECKED_LINE_DATA_LSB : WRITE_LINE_DATA_LSB;
+    forever begin
+      @(negedge clk);
+      if (record_b_cycle >= 0) return;
+      if (fifo == "checked") begin
+        if (!checked_fifo_we) continue;
+        slot = checked_fifo_waddr;
+        if (`TB_CHECKED_FIFO_RAM.g_model.mem[slot][CHECKED_LINE_DATA_LSB+:512] === data) break;
+      end else begin
+        if (!write_fifo_we) continue;
+        slot = write_fifo_waddr;
+        if (`TB_WRITE_FIFO_RAM.g_model.mem[slot][WRITE_LINE_DATA_LSB+:512] === data) break;
+      end
+    end
+    for (int unsigned k = 0; k < bits; k++) begin
+      if (fifo == "checked") `TB_CHECKED_FIFO_RAM.g_model.mem[slot][lsb+OUT_ECC_FLIP_BIT+k] ^= 1'b1;
+      else `TB_WRITE_FIFO_RAM.g_model.mem[slot][lsb+OUT_ECC_FLIP_BIT+k] ^= 1'b1;
+    end
+    out_ecc_hit = int'(line);
+    progress($sformatf("%0d-bit flip in output line %0d (%s FIFO slot %0d)", bits, line, fifo, slot));
+`else
+    fail_now("the output FIFO planting paths are not enabled in this build (IBS_TB_OUT_ECC)");
+`endif
+  endtask
+
+  `undef TB_CHECKED_FIFO_RAM
+  `undef TB_WRITE_FIFO_RAM
+
   // Read CKPT_INFO while a resume loads its checkpoint and once it runs
   localparam int unsigned LOAD_BURSTS = CKPT_BYTES / 256;
 
@@ -680,6 +769,76 @@
         $sformatf(
         "job %0d: CKPT_INFO read %0d times during the load, 0x%h once running", attempt, reads, info
         ));
+  endtask
+
+  // Hold the B of one output burst past its time-out, then release it while the
+  // stopped job writes its checkpoint or once the next job has issued an output AW
+  localparam int unsigned LATE_B_CKPT_BURSTS = 4;
+  localparam logic [11:0] REG_WR_STRAY_COUNT = 12'h12C;
+
+  bit late_b_next_given = 1'b0;
+  addr_t late_b_next_addr;
+  longint late_b_release = -1;
+  int unsigned late_b_released = 0;
+
+  task automatic late_b_in_drain(addr_t addr);
+    longint limit = longint'(timeout_default ? TIMEOUT_RESET : timeout_value);
+    while (!u_wr_mem.b_late_aw_cycle.exists(addr) && record_b_cycle < 0) @(negedge clk);
+    if (record_b_cycle >= 0) return;
+    limit += u_wr_mem.b_late_aw_cycle[addr];
+    while ((longint'(cycle) <= limit || ckpt_aws < LATE_B_CKPT_BURSTS) && record_b_cycle < 0)
+      @(negedge clk);
+    if (record_b_cycle >= 0) return;
+    if (!u_wr_mem.release_b(addr)) return;
+    late_b_release = longint'(cycle);
+    late_b_released++;
+    progress($sformatf(
+             "late B for %h released %0d cycles after its AW, %0d checkpoint bursts issued",
+             addr,
+             late_b_release - u_wr_mem.b_late_aw_cycle[addr],
+             ckpt_aws
+             ));
+  endtask
+
+  task automatic late_b_in_next(addr_t addr);
+    while (!out_aw_seen && record_b_cycle < 0) @(negedge clk);
+    if (record_b_cycle >= 0) return;
+    if (!u_wr_mem.release_b(addr)) return;
+    late_b_release = longint'(cycle);
+    late_b_released++;
+    progress($sformatf("late B for %h released after the first output AW of the next job", addr));
+  endtask
+
+  // Check that a late B went out where the plan put it and was counted
+  task automatic check_late_b(int attempt, ckpt_attempt_t plan);
+    addr_t addr;
+    bit due = 1'b0;
+    if (late_b_next_given) begin
+      addr = late_b_next_addr;
+      due = 1'b1;
+      late_b_next_given = 1'b0;
+    end
+    foreach (plan.arms[i]) begin
+      if (plan.arms[i].kind != "wr_late") continue;
+      if (plan.arms[i].value == 0) begin
+        addr = plan.arms[i].addr;
+        due  = 1'b1;
+      end else begin
+        late_b_next_given = 1'b1;
+        late_b_next_addr  = plan.arms[i].addr;
+        if (u_wr_mem.b_late_sent_cycle.exists(plan.arms[i].addr))
+          error($sformatf("job %0d: the B held for the next job went out early", attempt));
+      end
+    end
+    if (due) begin
+      if (late_b_release < 0)
+        error($sformatf("job %0d: the held B for %h was never released", attempt, addr));
+      else if (!u_wr_mem.b_late_sent_cycle.exists(addr)
+               || u_wr_mem.b_late_sent_cycle[addr] >= record_b_cycle)
+        error($sformatf("job %0d: the late B for %h did not go out before the record", attempt, addr));
+      csr_expect(REG_WR_STRAY_COUNT, late_b_released, "WR_STRAY after the late B");
+    end
+    late_b_release = -1;
   endtask
 
   // Take one plan line from job.txt, or return 0 for a key that is not a plan key
@@ -716,6 +875,13 @@
         if (gab_flip_row >= 4 || gab_flip_slot >= 4)
           fail_now("job.txt: 'rf_gab_flip' row and slot must be below 4");
         gab_flip_armed = 1'b1;
+        return 1'b1;
+      end
+      "rf_gab_check": begin
+        need_args(tokens, 2, line);
+        gab_check_slot = 32'(parse_num(tokens[1], 1'b0, key));
+        gab_check_key = 132'(parse_hex(tokens[2], key));
+        gab_check_given = 1'b1;
         return 1'b1;
       end
       "rd_corrupt": begin
@@ -818,19 +984,35 @@
       "ckpt_out_flip": begin
         need_args(tokens, 4, line);
         ckpt_plan[number].out_flip_given = 1'b1;
-        ckpt_plan[number].out_flip_at = parse_num(tokens[2], 1'b0, key);
+        ckpt_plan[number].out_flip_line = parse_num(tokens[2], 1'b0, key);
         ckpt_plan[number].out_flip_byte = 32'(parse_num(tokens[3], 1'b0, key));
         ckpt_plan[number].out_flip_count = 32'(parse_num(tokens[4], 1'b0, key));
       end
+      "ckpt_out_ecc": begin
+        need_args(tokens, 4, line);
+        if (tokens[2] != "checked" && tokens[2] != "write")
+          fail_now($sformatf("job.txt: unknown output FIFO '%s'", tokens[2]));
+        ckpt_plan[number].out_ecc_given = 1'b1;
+        ckpt_plan[number].out_ecc_fifo = tokens[2];
+        ckpt_plan[number].out_ecc_line = parse_num(tokens[3], 1'b0, key);
+        ckpt_plan[number].out_ecc_bits = 32'(parse_num(tokens[4], 1'b0, key));
+        if (ckpt_plan[number].out_ecc_bits < 1 || ckpt_plan[number].out_ecc_bits > 2)
+          fail_now("job.txt: 'ckpt_out_ecc' flips one or two bits");
+      end
       "ckpt_parity_flip": begin
-        need_args(tokens, 2, line);
+        need_args(tokens, 4, line);
         ckpt_plan[number].parity_flip_given = 1'b1;
         ckpt_plan[number].parity_flip_at = parse_num(tokens[2], 1'b0, key);
+        ckpt_plan[number].parity_flip_target = 32'(parse_num(tokens[3], 1'b0, key));
+        ckpt_plan[number].parity_flip_pos = 32'(parse_num(tokens[4], 1'b0, key));
       end
       "ckpt_tree_flip": begin
-        need_args(tokens, 2, line);
+        need_args(tokens, 3, line);
         ckpt_plan[number].tree_flip_given = 1'b1;
         ckpt_plan[number].tree_flip_at = parse_num(tokens[2], 1'b0, key);
+        ckpt_plan[number].tree_flip_target = 32'(parse_num(tokens[3], 1'b0, key));
+        if (ckpt_plan[number].tree_flip_target % 2 != 0)
+          fail_now("job.txt: 'ckpt_tree_flip' names the even run of a leaf pair");
       end
       "ckpt_info": begin
         need_args(tokens, 1, line);
@@ -1181,6 +1363,15 @@
         "rd_corrupt":
         if (arm) rd_corrupt_byte[fault.addr] = fault.value;
         else rd_corrupt_byte.delete(fault.addr);
+        "wr_late":
+        if (arm) begin
+          if (fault.value > 1) fail_now("job.txt: 'wr_late' is released in the drain (0) or the next job (1)");
+          u_wr_mem.b_late_addr[fault.addr] = 1'b1;
+          u_wr_mem.b_late_aw_cycle.delete(fault.addr);
+          u_wr_mem.b_late_sent_cycle.delete(fault.addr);
+        end else begin
+          u_wr_mem.b_late_addr.delete(fault.addr);
+        end
         default: fail_now($sformatf("job.txt: unknown armed fault '%s'", fault.kind));
       endcase
     end
@@ -1410,12 +1601,13 @@
         join_none
       if (plan.tree_flip_given)
         fork
-          tree_flip_after(plan.tree_flip_at);
+          tree_flip_after(plan.tree_flip_at, plan.tree_flip_target);
         join_none
       parity_flip_run = -1;
+      parity_armed = 1'b0;
       if (plan.parity_flip_given)
         fork
-          parity_flip_after(plan.parity_flip_at);
+          parity_flip_after(plan.parity_flip_at, plan.parity_flip_target, plan.parity_flip_pos);
         join_none
       key_flip = plan.key_flip;
       key_flip_due = -1;
@@ -1434,7 +1626,22 @@
       out_flip_run = -1;
       if (plan.out_flip_given)
         fork
-          out_flip_after(plan.out_flip_at, plan.out_flip_byte, plan.out_flip_count);
+          out_flip_at_line(plan.out_flip_line, plan.out_flip_byte, plan.out_flip_count);
+        join_none
+      out_ecc_hit = -1;
+      if (plan.out_ecc_given)
+        fork
+          out_ecc_at_line(plan.out_ecc_fifo, plan.out_ecc_line, plan.out_ecc_bits);
+        join_none
+      foreach (plan.arms[i]) begin
+        if (plan.arms[i].kind == "wr_late" && plan.arms[i].value == 0)
+          fork
+            late_b_in_drain(plan.arms[i].addr);
+          join_none
+      end
+      if (late_b_next_given)
+        fork
+          late_b_in_next(late_b_next_addr);
         join_none
       if (plan.info) check_info_during_job(attempt, !fresh);
 
@@ -1517,20 +1724,30 @@
       record = read_record(record_addr);
       if (!plan.outcome.given)
         fail_now($sformatf("job %0d completed without its planned reset", attempt));
-      if (plan.tree_flip_given) begin
-        if (tree_flip_run < 0) error($sformatf("job %0d: no leaf table read to flip", attempt));
-        else plan.outcome.run = tree_flip_run;
-      end
-      if (plan.parity_flip_given) begin
-        if (parity_flip_run < 0) error($sformatf("job %0d: no stored entry to flip", attempt));
-        plan.outcome.run = parity_flip_run;
-        plan.outcome.offset = parity_flip_tag;
-      end
-      if (plan.out_flip_given) begin
-        if (out_flip_run < 0) error($sformatf("job %0d: no output line was changed", attempt));
-        plan.outcome.run = out_flip_run;
-        plan.outcome.offset = out_flip_offset;
-      end
+      if (plan.tree_flip_given && tree_flip_run < 0)
+        error($sformatf("job %0d: no leaf table read of run %0d to flip", attempt, plan.tree_flip_target));
+      if (plan.parity_flip_given && parity_flip_run < 0)
+        error($sformatf(
+              "job %0d: entry of run %0d at key slot position %0d never stored in cell 2",
+              attempt,
+              plan.parity_flip_target,
+              plan.parity_flip_pos
+              ));
+      parity_armed = 1'b0;
+      if (plan.out_flip_given && out_flip_run < 0)
+        error($sformatf(
+              "job %0d: output line %0d never passed through the assembler FIFO RAM",
+              attempt,
+              plan.out_flip_line
+              ));
+      if (plan.out_ecc_given && out_ecc_hit < 0)
+        error($sformatf(
+              "job %0d: output line %0d never passed through the %s FIFO RAM",
+              attempt,
+              plan.out_ecc_line,
+              plan.out_ecc_fifo
+              ));
+      check_late_b(attempt, plan);
       if (plan.key_flip.given && key_flip.given)
         error($sformatf("job %0d: the chunk for the key slot flip never landed", attempt));
       key_flip.given = 1'b0;
