@@ -37,6 +37,14 @@ Test plan
      - ``test-top-unsupported_resume``
    * - Reset in mid-traffic and an access in the first cycle after reset
      - ``test-top-reset-mid``, ``test-top-reset-first``, unit benches
+   * - Reset while the read port, the write port or the AXI-Lite port is busy, late responses on each AXI4 port in the first cycle after reset (``RD_STRAY``, ``WR_STRAY``), then a correct run
+     - ``test-top-reset-rd``, ``test-top-reset-wr``, ``test-top-reset-axil``
+   * - A B that times out and arrives late during the drain or during the next job, counted in ``WR_STRAY``, with the checkpoint and the next job checked
+     - ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``
+   * - SECDED on the integrity checker's output FIFO and the write manager's data FIFO (``OUT_ECC``, ``OUT_CORR``)
+     - ``test-top-ckpt_out_ecc_checked``, ``test-top-ckpt_out_ecc_write``
+   * - Run formation of more than 4,096 tiles (``DESC_BAD``), run-formation checkpoints with a wrong ``in_count`` or ``in_sum`` (``CKPT_BAD``), ``RF_STATUS`` after a resume
+     - ``test-top-rf_desc_tiles``, ``test-top-rf_ckpt_in_bad``, ``test-top-rf_status_resumed``, ``test-model-rf-edges``
    * - Protocol rules on all three AXI ports
      - ``dv/checkers/ibs_axi_chk.sv`` and ``ibs_axil_chk.sv`` in every top-level test
    * - SECDED on staging payload and key slots, corrected and uncorrectable
@@ -663,7 +671,8 @@ last beat of the first n attempts and ``rd_noresp`` withholds only the first
 attempt. A ``DECERR`` burst answers ``DECERR`` with zero data on every beat.
 The write model pairs W beats with AW in order, also when W arrives first,
 applies ``WSTRB``, records every written byte and answers B in completion
-order. A ``wr_nob`` burst is written but never answered. Both models check
+order, except that the B responses of one AWID stay in order behind a B held
+by ``wr_late``. A ``wr_nob`` burst is written but never answered. Both models check
 each request and report a violation as an error.
 
 .. list-table::
@@ -759,7 +768,7 @@ the original merge from a freshly loaded memory.
    * - ``ckpt_poke <job> <addr> <mask>``
      - XOR one byte of memory during the job, restored after it
    * - ``ckpt_arm <job> <fault> <addr> [<value>]``
-     - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``rd_corrupt``, ``wr_bresp``, ``wr_nob``) present only during the job, with the attempt count of its address restarted. ``load+<offset>`` names an address in the checkpoint being loaded.
+     - A memory-model fault (``rd_slverr``, ``rd_decerr``, ``rd_noresp``, ``rd_corrupt``, ``wr_bresp``, ``wr_nob``, ``wr_late``) present only during the job, with the attempt count of its address restarted. ``load+<offset>`` names an address in the checkpoint being loaded.
    * - ``ckpt_budget <job>``
      - Measure the checkpoint budget of the job
    * - ``ckpt_pay_flip <job> <addr> <run> <index>``
@@ -774,14 +783,16 @@ the original merge from a freshly loaded memory.
      - After the job's start, flip bits 3 and 77 of the run's fetch-state word right after the run load writes it
    * - ``ckpt_queue_flip <job> <n>``
      - Hold output B responses from the doorbell until n bursts await them, flip bits 150 and 151 of a commit-queue word still in the RAM (every word when the queue has no module of its own), then release them. The checkpoint must be written cleared.
-   * - ``ckpt_tree_flip <job> <offset>``
-     - Once an output AW at ``out_addr + offset`` has been accepted, flip bit 0 of the leaf arrival-table read on the item port for one cycle with ``keys.rd_en``. The record must name the even run of the channel read and ``offset`` ``LEVELS``.
-   * - ``ckpt_parity_flip <job> <offset>``
-     - After the same trigger, flip the parity bit of the next entry written into bank 0 of the even side of the cell 2 store, right after its write. The record must name the run and tag of that entry.
+   * - ``ckpt_tree_flip <job> <offset> <run>``
+     - Once an output AW at ``out_addr + offset`` has been accepted, flip bit 0 of the first leaf arrival-table read on the item port of the leaf pair of ``run`` (an even run) for one cycle with ``keys.rd_en``. The plan's record names ``run`` and ``offset`` ``LEVELS``. The job fails its check when no such read comes before its record.
+   * - ``ckpt_parity_flip <job> <offset> <run> <position>``
+     - After the same trigger, flip the parity bit of the first entry of ``run`` with key slot position ``position`` that any bank of the cell 2 store takes, right after its write. The plan's record names ``run`` and ``position``. The job fails its check when no such entry is stored before its record.
    * - ``ckpt_count_flip <job> <offset>``
      - After the same trigger, lower by one the entry count of the next line without ``eos`` written into the integrity checker's FIFO, with W slowed as for ``ckpt_out_flip``. The job must end with ``COUNT`` and a cleared checkpoint.
-   * - ``ckpt_out_flip <job> <offset> <byte> <count>``
-     - After the same trigger, set ``count`` bytes from ``byte`` of the first entry of the next line written into the output assembler FIFO to 0xFF. The case slows W, so the line waits in the FIFO RAM rather than its prefetch registers. The line is found in the model's output by its data, and the record must name the run and offset of the entry that follows it.
+   * - ``ckpt_out_flip <job> <line> <byte> <count>``
+     - When output line ``line`` of the model's stream is written into the output assembler FIFO RAM (its data compared in bits 371 to 882), set ``count`` bytes from ``byte`` of its first entry to 0xFF. The case slows W, so the line waits in the FIFO RAM rather than its prefetch registers. The generator picks a line whose second entry has a key below all ones and puts that entry's run and offset into the plan's record. The job fails its check when the line never passes through the RAM.
+   * - ``ckpt_out_ecc <job> <checked|write> <line> <bits>``
+     - When output line ``line`` is written into the integrity checker's output FIFO (``checked``) or the write manager's data FIFO (``write``), flip one or two adjacent data bits of the word. Two bits must end the job with ``OUT_ECC`` naming the run and offset of the line's first entry, and one bit must be corrected and counted in ``OUT_CORR``. The job fails its check when the line never passes through the RAM.
    * - ``ckpt_info <job>``
      - Read ``CKPT_INFO`` before the doorbell (bits [1:0] equal the last record flags), throughout the checkpoint load of a resume (``LOADING`` alone) and after the first output AW (0)
    * - ``ckpt_reset_after <job>``
@@ -790,6 +801,8 @@ the original merge from a freshly loaded memory.
      - The first read of the burst at ``addr`` flips bit 0 of that byte and still answers ``OKAY``
    * - ``rf_gab_flip <tile> <group> <row> <slot>``
      - In the cycle of the chunk event of lane ``4 x group + row`` in either tile half, flip bits 5 and 77 of the group assembly buffer word of the entry in bank ``slot``. ``tile`` counts the lane's chunk events from the simulation start over every run-formation job, because the half in which a resume places its first tile is not specified. The case sets the tile and the entry ``16 x group + 4 x row + slot`` that the record must name.
+   * - ``rf_gab_check <slot> <key>``
+     - Before the ``rf_gab_flip`` flip, the word must hold the planned entry's normalized key (hex, from the model) in bits 0 to 131, and exactly ``slot + 1`` descriptors must have been fetched, so the flip lands in the job of that submission slot.
 
 .. list-table::
    :header-rows: 1
@@ -810,6 +823,13 @@ the original merge from a freshly loaded memory.
      - n AR requests into the checkpoint being loaded have been accepted
    * - ``ckpt_write <n>``
      - n AW requests into the job's own checkpoint area have been accepted
+
+``wr_late <addr> <when>`` holds the B of the write burst at ``addr`` past the
+job's ``TIMEOUT``. With ``when`` 0 it is released once the time-out has passed
+and four AW requests into the job's checkpoint area have been accepted, which
+is during the drain of the failed job. With ``when`` 1 it is released after
+the first output AW of the next job. The late B must go out before the record
+of the job it is released in, and ``WR_STRAY`` must then count it.
 
 ``order.txt`` lists every run length (``length <run> <length>``) and every
 entry of the uninterrupted output in order (``entry <run> <index> <crc>
@@ -870,6 +890,8 @@ Where the interface specification is silent, the plans take these readings.
      - 0, because the descriptor check comes before the job type is known. The next resume loads the same checkpoint.
    * - The next job after a B that never comes
      - The stale output burst takes the next B on AWID 0, so a resume without a reset ends with ``WR_TIMEOUT`` again. A reset clears it.
+   * - Offset in a ``TREE_PARITY`` record
+     - The key slot position of the entry (entry offset modulo 8), as ``doc/tree.rst`` gives it
 
 Reset tests
 ~~~~~~~~~~~
@@ -889,6 +911,35 @@ first-cycle access after the initial reset and then runs the case.
 Both reset targets use ``tb_smoke_merge1`` with their own seeds (3 and 7), so
 they also start from other random initial RAM and register contents than the
 case targets, which all use seed 1.
+
+Three more targets reset the block while one port is busy, on ``two_jobs``
+(64-byte entries, so chunk reads are four-beat bursts) with seed 5 and
+``+reset_port=<port>``. Each waits 2,000 cycles after the doorbell and then
+for the busy cycle in the table. Every VALID and READY output and ``irq`` are
+checked in every reset cycle after the first. The AXI-Lite read and write of
+the first cycle after reset are made as above. The read or write model then
+sends one late response for each burst that was outstanding at the reset (up
+to four, ``OKAY`` with ``RLAST``), starting in the first cycle after reset.
+The block must take the first of them in that cycle and count every one in
+``RD_STRAY`` or ``WR_STRAY``, which the harness adds to the case's expected
+counters. ``STATUS.BUSY`` must be clear, and the case then runs from scratch
+and must pass every check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Reset while
+     - First cycle after reset
+   * - ``test-top-reset-rd``
+     - An R beat is offered with at least two read bursts outstanding
+     - Late R beats on the old ARIDs, dropped and counted in ``RD_STRAY``
+   * - ``test-top-reset-wr``
+     - A W beat is offered with at least two write bursts awaiting B
+     - Late B responses on the old AWIDs, dropped and counted in ``WR_STRAY``
+   * - ``test-top-reset-axil``
+     - Reads or writes are outstanding and an AXI-Lite write of ``TIMEOUT`` and a read of ``ID`` wait with ``BREADY`` and ``RREADY`` low, so ``BVALID`` and ``RVALID`` are high
+     - The AXI-Lite read and write above. ``TIMEOUT`` must read its reset value.
 
 Top-level results
 ~~~~~~~~~~~~~~~~~
@@ -1052,9 +1103,13 @@ The cases read two points of the interface specification as follows.
   committed counts.
 - The record of a resume preempted while it loads its checkpoint has flag [1]
   and no checkpoint, and its counts and sums are not compared.
-- ``RF_STATUS`` is not compared after a resume, because the specification
-  does not say whether a resumed job counts the tiles of the job it
-  continues.
+- ``RF_STATUS`` is compared after a resume only in ``rf_status_resumed``.
+  It must show every tile of the whole job, because ``doc/run_former.rst``
+  seeds the count with ``tiles_done`` of the checkpoint.
+- A run-formation checkpoint must carry ``in_count`` and ``in_sum`` equal to
+  ``out_count`` and ``out_sum``, because both totals are taken at the same
+  tile boundary. The model fails the load with ``CKPT_BAD`` otherwise, and a
+  descriptor of more than 4,096 tiles with ``DESC_BAD``.
 
 ``stage_ecc2`` arms the staging fault injector ``dv/tb/tb_stage_fault.sv``,
 which the bench compiles whenever the file is present. Without it the case
