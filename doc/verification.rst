@@ -38,7 +38,7 @@ Test plan
    * - Reset in mid-traffic and an access in the first cycle after reset
      - ``test-top-reset-mid``, ``test-top-reset-first``, unit benches
    * - Reset while the read port, the write port or the AXI-Lite port is busy, late responses on each AXI4 port in the first cycle after reset (``RD_STRAY``, ``WR_STRAY``), then a correct run
-     - ``test-top-reset-rd``, ``test-top-reset-wr``, ``test-top-reset-axil``
+     - ``test-top-reset-rd``, ``test-top-reset-wr``, ``test-top-reset-wr-nolate``, ``test-top-reset-axil``
    * - A B that times out and arrives late during the drain or during the next job, counted in ``WR_STRAY``, with the checkpoint and the next job checked
      - ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``
    * - SECDED on the integrity checker's output FIFO and the write manager's data FIFO (``OUT_ECC``, ``OUT_CORR``)
@@ -792,7 +792,7 @@ the original merge from a freshly loaded memory.
    * - ``ckpt_out_flip <job> <line> <byte> <count>``
      - When output line ``line`` of the model's stream is written into the output assembler FIFO RAM (its data compared in bits 371 to 882), set ``count`` bytes from ``byte`` of its first entry to 0xFF. The case slows W, so the line waits in the FIFO RAM rather than its prefetch registers. The generator picks a line whose second entry has a key below all ones and puts that entry's run and offset into the plan's record. The job fails its check when the line never passes through the RAM.
    * - ``ckpt_out_ecc <job> <checked|write> <line> <bits>``
-     - When output line ``line`` is written into the integrity checker's output FIFO (``checked``) or the write manager's data FIFO (``write``), flip one or two adjacent data bits of the word. Two bits must end the job with ``OUT_ECC`` naming the run and offset of the line's first entry, and one bit must be corrected and counted in ``OUT_CORR``. The job fails its check when the line never passes through the RAM.
+     - When output line ``line`` is written into the integrity checker's output FIFO (``checked``) or the write manager's data FIFO (``write``), flip one or two adjacent data bits of the word. Two bits must end the job with ``OUT_ECC`` naming the run and offset of the line's first entry, and one bit must be corrected and counted in ``OUT_CORR``. The job fails its check when the line never passes through the RAM. The FIFO paths and data positions are macros in ``dv/tb/tb_ckpt.svh`` that are not yet confirmed by ``doc/output.rst``, so the plant is compiled only with ``make TB_OUT_ECC_PLANT=1`` and the plan fails without it.
    * - ``ckpt_info <job>``
      - Read ``CKPT_INFO`` before the doorbell (bits [1:0] equal the last record flags), throughout the checkpoint load of a resume (``LOADING`` alone) and after the first output AW (0)
    * - ``ckpt_reset_after <job>``
@@ -940,6 +940,11 @@ and must pass every check.
    * - ``test-top-reset-axil``
      - Reads or writes are outstanding and an AXI-Lite write of ``TIMEOUT`` and a read of ``ID`` wait with ``BREADY`` and ``RREADY`` low, so ``BVALID`` and ``RVALID`` are high
      - The AXI-Lite read and write above. ``TIMEOUT`` must read its reset value.
+
+``test-top-reset-wr-nolate`` repeats ``test-top-reset-wr`` with
+``+reset_no_late``, so no late B follows the reset. It keeps the write-port
+reset checked while the protocol checker rejects a late B (see
+``dv/known_issues.txt``).
 
 Top-level results
 ~~~~~~~~~~~~~~~~~
