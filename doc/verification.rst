@@ -1027,6 +1027,15 @@ job of its case wrote, so a merge can run over a formed run table.
    * - ``rf_desc_align``
      - Run-formation descriptors with ``src_addr`` aligned to the entry size but not to four entries at all three sizes, then two aligned to four entries but not to 256 bytes
      - ``DESC_BAD`` with nothing written, then good
+   * - ``rf_desc_tiles``
+     - Run-formation descriptors of 4,096 tiles and one entry and of 2\ :sup:`40` - 1 entries over an empty input area, then a job of 100 entries
+     - ``DESC_BAD`` with no input read and nothing written, then good
+   * - ``rf_ckpt_in_bad``
+     - Resumes of tile-2 checkpoints of a 3-tile and 300-entry job with ``in_count`` 4 above the boundary, ``in_count`` one tile short and bit 0 of ``in_sum`` flipped, then a resume of the intact checkpoint
+     - ``CKPT_BAD`` with flag [1], zero counts and nothing written, then good
+   * - ``rf_status_resumed``
+     - 3 tiles and 700 entries preempted 2,000 entries into tile 1, then its resume
+     - Checkpoint at tile 1, then good with ``RF_STATUS`` 4 tiles and ``ACTIVE`` clear
    * - ``rf_perf_64b``, ``rf_perf_16b``
      - 32 tiles of random 8-byte keys at 64 and 16 bytes, 500-cycle read latency
      - Good, at least 0.85 entries per cycle, ``RF_TILES`` 32

@@ -800,8 +800,21 @@
              ));
   endtask
 
+  // Output AWs are told by address, because the AWID of output bursts can
+  // change once an ID is retired
+  bit out_area_aw_seen = 1'b0;
+
+  always @(posedge clk) begin
+    addr_t out_addr;
+    out_addr = addr_t'(original_desc[191:128]);
+    if (rst_n && m_axi_wr_awvalid && m_axi_wr_awready && m_axi_wr_awaddr >= out_addr
+        && m_axi_wr_awaddr < out_addr + 48'(total_out_count * entry_bytes_of_job()))
+      out_area_aw_seen = 1'b1;
+  end
+
   task automatic late_b_in_next(addr_t addr);
-    while (!out_aw_seen && record_b_cycle < 0) @(negedge clk);
+    out_area_aw_seen = 1'b0;
+    while (!out_area_aw_seen && record_b_cycle < 0) @(negedge clk);
     if (record_b_cycle >= 0) return;
     if (!u_wr_mem.release_b(addr)) return;
     late_b_release = longint'(cycle);
