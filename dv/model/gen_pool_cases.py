@@ -9,7 +9,7 @@ import time
 import gen_cases
 from gen_cases import Case, aborted_merge, case_perf, random_runs, tagged_run, u64_key
 from gen_ckpt import (GOOD_RECORD, OUT_ORDER, PAY_ECC, TREE_PARITY, UNIT_STAGING, UNIT_TREE,
-                      Attempt, CkptCase, failed, max_key_tail, stopped)
+                      Attempt, CkptCase, failed, max_key_tail, out_order_line, stopped)
 from model import ENTRY_BYTES, UNIT_INTEGRITY, Fault, Options
 
 GENERATOR = "python3 dv/model/gen_pool_cases.py"
@@ -155,8 +155,11 @@ def case_offsets_order(name, entry_size, seed):
     plan = CkptCase(name, seed)
     offset_runs(plan, entry_size)
     plan.case.settings.update(w_ready_pct=30)
-    plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER), out_flip=(plan.out_at(0.3), 0, 8)))
-    plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER), out_flip=(plan.out_at(0.7), 0, 8)))
+    col = u64_key()[0]
+    for fraction in (0.3, 0.7):
+        line, run, offset = out_order_line(plan, plan.line_at(fraction), col)
+        plan.add(Attempt(failed(UNIT_INTEGRITY, OUT_ORDER, run, offset),
+                         out_flip=(line, col.offset, col.width)))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("the key of an output line's first entry is raised in the assembler "
                            "FIFO, in the fresh job and in the resumed job, and each OUT_ORDER "
@@ -184,10 +187,13 @@ def case_tag_flip(name, seed):
     plan = PlantedCase(name, seed)
     lengths = [plan.rng.randint(4, 24) for _ in range(512)]
     plan.merge(random_runs(plan.rng, lengths, 1, u64_key()), 1, u64_key())
-    plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY)))
-    plan.extra.append("ckpt_tag_flip 0 %d" % plan.out_at(0.3))
-    plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY)))
-    plan.extra.append("ckpt_tag_flip 1 %d" % plan.out_at(0.7))
+    # Target an entry that leaves the root well after the flip is armed. The record names its
+    # run and key slot position, which is the offset modulo 8.
+    for number, fraction in enumerate((0.3, 0.7)):
+        at = plan.out_at(fraction)
+        run, index = plan.entry_at(at // plan.entry_bytes + 64)
+        plan.add(Attempt(failed(UNIT_TREE, TREE_PARITY, run, index % 8)))
+        plan.extra.append("ckpt_tag_flip %d %d %d %d" % (number, at, run, index % 8))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("a line bit of the payload tag is flipped in a stored entry of cell 2, "
                            "in the fresh and in the resumed job, and each TREE_PARITY record "
