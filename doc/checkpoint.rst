@@ -93,7 +93,8 @@ committed pair is the key and run of the last entry of the last committed
 burst. A cleared checkpoint keeps the descriptor copy, the magic and flag [0]
 and writes every other field and count as 0.
 
-Checkpoint bursts go out through the job engine's record port with AWID 1.
+Checkpoint bursts go out through the job engine's record port, on the write
+manager's current ID, which is never a retired one.
 The record flag [0] and ``CKPT_INFO.WRITTEN`` are set when every burst had an
 ``OKAY`` response and every table word could be read. ``CKPT_WRITTEN`` counts
 these checkpoints.

@@ -329,7 +329,7 @@ a write to either half clears both.
      - Write bursts whose B response timed out
    * - 0x12C
      - ``WR_STRAY``
-     - B responses dropped because no burst was outstanding or it was stale
+     - B responses dropped because no burst was outstanding on their ID or the ID was retired
    * - 0x130
      - ``IN_ORDER``
      - Input order faults
@@ -438,6 +438,12 @@ Where requests meet
      - The job completes as aborted or preempted without starting.
    * - A record write whose B response is not ``OKAY`` or times out
      - The record is lost and its ring's tail does not advance. ``WR_ERR`` or ``WR_TIMEOUT`` counts it.
+   * - An output B times out and arrives late during the drain
+     - The late B, and every B of the bursts issued after it on the same ID, is counted in ``WR_STRAY`` and dropped. The checkpoint, error record and completion record go out on another ID and are matched only to their own B responses.
+   * - A late B of a retired ID arrives during the next job
+     - Counted in ``WR_STRAY`` and dropped. The job's own bursts, on another ID, are committed on their own B responses.
+   * - A write ID times out while every other ID is retired
+     - The job ends as for any write time-out, its remaining record writes are lost, ``STATUS.WR_IDS_RETIRED`` is set and no further job starts until reset.
    * - A counter clear and an event in the same cycle
      - The clear wins.
    * - ``IRQ_STATUS`` bit written 1 in the cycle its event occurs
@@ -759,7 +765,7 @@ Units and error codes
    * - 7 integrity, 6 write manager
      - 0x55
      - ``OUT_ECC``
-     - Uncorrectable word in the integrity checker's output FIFO (unit 7) or the write manager's data FIFO (unit 6). ``run`` and ``offset`` name the first entry of the word.
+     - Uncorrectable word in the integrity checker's output FIFO (unit 7) or the write manager's data FIFO (unit 6). ``run`` and ``offset`` name the first entry of the word, and are both 0xFFFFFFFF when the error lies in the bits that hold them. The committed output ends before the burst holding the word. From unit 7 that burst is never issued. From unit 6 its AW is already out, so it and every later burst of the job are written with ``WSTRB`` clear from the failing beat on.
    * - 8 checkpoint manager
      - 0x60
      - ``CKPT_ECC``
@@ -870,10 +876,12 @@ Write traffic
 
    * - Rule
      - Value
+   * - Write IDs
+     - AWIDs 0 to 3. Every burst goes out on the current ID, which is 0 after reset and changes only when it is retired, so all output bursts of a job share one ID and their B responses return in issue order.
    * - Output bursts
-     - AWID 0, 256 bytes (4 beats) at consecutive addresses from ``out_addr``. Only the final burst of a job can be shorter, with ``WSTRB`` clearing the bytes past the last entry.
+     - 256 bytes (4 beats) at consecutive addresses from ``out_addr``. Only the final burst of a job can be shorter, with ``WSTRB`` clearing the bytes past the last entry.
    * - Records and checkpoints
-     - AWID 1, one beat per record, up to 4 beats per checkpoint burst
+     - One beat per record, up to 4 beats per checkpoint burst, on the current ID
    * - AW issue
      - Only once the whole burst is in the write buffer and checked
    * - W order
@@ -881,13 +889,17 @@ Write traffic
    * - Outstanding write bursts
      - At most 128 per AWID
    * - B matching
-     - In issue order per AWID
+     - In issue order on the current ID
    * - B other than ``OKAY``
      - Ends the job. No later burst is committed.
    * - Timeout
-     - A burst without its B within ``TIMEOUT`` cycles ends the job. Its entry stays in the issue-order queue marked stale, so the next B on that AWID retires it and is dropped and counted in ``WR_STRAY``. Later B responses stay matched to their own bursts, because AXI returns B responses of one ID in order.
+     - A burst without its B within ``TIMEOUT`` cycles (detected within a further 4 cycles) retires its ID and counts in ``WR_TIMEOUT``. An output burst's time-out ends the job with ``WR_TIMEOUT``. A record's time-out loses that record. Every other burst already issued on the ID is given up with it: nothing more on the ID is committed, and a record among them is lost. The drain does not wait for them.
+   * - Retired ID
+     - Takes no new AW. Each later B on it is dropped and counted in ``WR_STRAY``, and is never taken as the response of another burst. The ID is used again once every burst issued on it has been answered. The next bursts, the drain's checkpoint, error record and completion record among them, go out on the lowest ID that is not retired.
+   * - Every ID retired
+     - ``STATUS.WR_IDS_RETIRED`` is set until reset. No descriptor is fetched and no AW is issued. A record that is due is dropped without a write, and its ring's tail does not advance.
    * - A B that never arrives
-     - A subordinate fault that only ``rst_n`` clears. Until then the stale entry waits for the next B on its AWID, so the first output burst of a later job can time out in turn. Records on AWID 1 are not held back.
+     - A subordinate fault that only ``rst_n`` clears. Its ID stays retired until then, and the other IDs carry the traffic.
    * - B with no outstanding burst on its AWID
      - Dropped and counted in ``WR_STRAY``
 

@@ -178,9 +178,11 @@ set carries no data and ends the stream.
 Records (``ibs_rec_wr_if``)
 ---------------------------
 
-Record and checkpoint bursts with AWID 1. ``beats`` (1 to 4) is given on
-every beat, with ``last`` on the final one. ``done`` pulses when the burst's B
-response is ``OKAY`` and ``err`` when it is not or times out.
+Record and checkpoint bursts, sent on the write manager's current AWID.
+``beats`` (1 to 4) is given on every beat, with ``last`` on the final one.
+``done`` pulses when the burst's B response is ``OKAY``, and ``err`` when it
+is not, when it times out, when it is given up with a retired ID, or when no
+ID is left.
 
 Seeds and arrived counts (``ibs_seed_if``, ``ibs_arrive_if``)
 --------------------------------------------------------------

@@ -277,7 +277,8 @@ the top-level testbench.
        W1C, every counter against its own event bit only, clear against
        event, ``_LO``/``_HI`` snapshot across a carry, AW before W, W before
        AW, back-to-back accesses, held B and R, a read beside a write, an
-       access in the first cycle after reset and a reset in mid-access
+       access in the first cycle after reset, a reset in mid-access and
+       ``STATUS.WR_IDS_RETIRED``
    * - ``test-job``
      - merge jobs of 1, 4, 37 and 4,096 runs with every run load compared
        with the table in memory, 16 control reads outstanding in the
@@ -291,8 +292,9 @@ the top-level testbench.
        fetch while disabled, count and checksum mismatch, full completion
        ring, full error ring, failed record write, three descriptors behind
        one doorbell and ring wrap, ``CKPT_INFO.LOADING`` set while a resume
-       loads and never in a merge, and ``CKPT_CYCLES`` counted from a read
-       and from a write time-out
+       loads and never in a merge, ``CKPT_CYCLES`` counted from a read
+       and from a write time-out, and no descriptor fetch while
+       ``wr_ids_retired`` is high
 
 Every record is checked field by field against a record that the testbench
 builds from the descriptor, the planned totals and the expected outcome. The

@@ -98,14 +98,14 @@ Integrity checker
      - Seed keys of resumed runs from staging
    * - ``err``
      - ``ibs_err_if.src``
-     - ``IN_ORDER``, ``OUT_ORDER`` and ``ORDER_ECC`` faults
+     - ``IN_ORDER``, ``OUT_ORDER``, ``ORDER_ECC`` and ``OUT_ECC`` faults
    * - ``evt``
      - ``evt_t``
-     - ``in_order``, ``out_order``
+     - ``in_order``, ``out_order``, ``order_corr``, ``out_corr``
 
 Lines pass through a six-stage pipeline that never stalls, followed by a
-16-line FIFO. ``in.ready`` is high while fewer than 16 lines are held in the
-pipeline and the FIFO together, so the FIFO can never overflow. Every field
+16-line FIFO with SECDED (see Output buffer codes). ``in.ready`` is high
+while fewer than 16 lines are held in the pipeline and the FIFO together, so the FIFO can never overflow. Every field
 leaves unchanged except ``sum``, ``key`` and ``bad``. The pipeline is a packed
 array of flops, because each stage is read in every cycle and must not be
 mapped to a memory.
@@ -162,8 +162,9 @@ Both table ports are registered next to the macros, so a write lands at the
 end of the cycle after it is chosen. The read of a pop therefore misses the
 two writes chosen in the cycle before its read and in its read cycle, and
 both are forwarded, whether they came from a pop or a seed. A single-bit error
-in the word is corrected without any report, and the pop rewrites the word in
-any case. An uncorrectable word reports ``ORDER_ECC`` with the run and the
+in the word is corrected and pulses ``order_corr`` (counted in ``ORDER_CORR``)
+when the pop uses the table word rather than a forwarded key, in merge jobs
+only. The pop rewrites the word in any case. An uncorrectable word reports ``ORDER_ECC`` with the run and the
 pop's entry offset, and no order compare is made for that pop. A key below its
 predecessor pulses ``in_order`` and reports ``IN_ORDER`` with the run and the
 entry offset from ``pop.offset``. Equal keys are in order. Both checks are off
@@ -225,7 +226,7 @@ Write manager
      - Use
    * - ``job``
      - ``ibs_job_if.wr``
-     - ``start``, ``stop``, ``flush``, ``cfg.out_addr``, ``cfg.timeout`` in, ``wr_idle``, ``out_done``, ``out_count``, ``out_sum`` out
+     - ``start``, ``stop``, ``flush``, ``cfg.out_addr``, ``cfg.timeout`` in, ``wr_idle``, ``wr_ids_retired``, ``out_done``, ``out_count``, ``out_sum`` out
    * - ``stream``
      - ``ibs_wr_stream_if.snk``
      - Checked lines from the integrity checker
@@ -234,28 +235,30 @@ Write manager
      - Record and checkpoint bursts
    * - ``err``
      - ``ibs_err_if.src``
-     - ``WR_RESP`` and ``WR_TIMEOUT`` faults of output bursts
+     - ``WR_RESP`` and ``WR_TIMEOUT`` faults of output bursts, ``OUT_ECC``
    * - ``evt``
      - ``evt_t``
-     - ``wr_err``, ``wr_timeout``, ``wr_stray``, ``first_aw``
+     - ``wr_err``, ``wr_timeout``, ``wr_stray``, ``first_aw``, ``out_corr``
    * - ``m_axi_wr_*``
      - ports
      - AW, W and B channels
 
-**Bursts.** Each accepted line is written into a 32-line data FIFO in a RAM
-wrapper, and its count and sum are added to the open burst. A line with
+**Bursts.** Each accepted line is written into a 32-line data FIFO with
+SECDED, together with the run and offset of its first entry, and its count
+and sum are added to the open burst. A line with
 ``last`` (or an ``eos`` after an unterminated burst) closes the burst and puts
 its length, entry count and sum into a 16-entry burst queue. Only a closed
 burst can be issued, so an AW always finds its whole burst in the buffer.
 
 **AW.** Between bursts the AW register takes a record first and otherwise the
-next closed output burst. An output burst gets AWID 0, ``AWADDR`` =
-``out_addr`` plus 256 bytes per burst issued in this job and ``AWLEN`` = lines
-minus one. A record gets AWID 1, ``rec.addr`` and ``rec.beats - 1``. Every AW
-uses ``AWSIZE`` 6, ``INCR``, ``AWCACHE`` 4'b0011 and ``AWPROT`` 0. An AW is
-loaded only while its AWID has fewer than 128 bursts outstanding and the W
-order queue has room. ``first_aw`` pulses on the first output AW handshake of
-a job.
+next closed output burst. An output burst gets ``AWADDR`` = ``out_addr`` plus
+256 bytes per burst issued in this job and ``AWLEN`` = lines minus one. A
+record gets ``rec.addr`` and ``rec.beats - 1``. Both go out on the current
+write ID (see below). Every AW uses ``AWSIZE`` 6, ``INCR``, ``AWCACHE``
+4'b0011 and ``AWPROT`` 0. An AW is loaded only while the current ID has fewer
+than 128 bursts outstanding, the W order queue has room and the tracker is not
+giving up a retired ID. ``first_aw`` pulses on the first output AW handshake
+of a job.
 
 **W.** Each AW handshake puts the burst (output or record, length) into a
 four-entry order queue, and the W path sends the bursts in that order. Output
@@ -263,39 +266,52 @@ beats come from the data FIFO, and record beats are taken from ``rec`` as they
 are sent. The W register has a skid register behind it, so neither source sees
 ``WREADY`` combinationally.
 
+**Write IDs.** The write manager owns AWIDs 0 to 3 (``WR_IDS``). All bursts,
+output and records alike, go out on one current ID, which starts at 0 after
+reset, so the B responses of a job come back in issue order. A tracker
+(``ibs_wr_track``) holds the bursts of the current ID in issue order, with
+their record flag, entry count, sum and issue cycle. A per-ID count of bursts
+still owed a B is kept beside it for every ID.
+
+When the oldest burst on the current ID times out, the ID is retired. The
+tracker then gives up every burst it holds, one per cycle, including an AW
+that is still on the bus: each record among them ends with ``rec.err``, and
+output bursts end without a commit, because the job has already failed. The
+next current ID is the lowest one that is not retired. A retired ID comes back
+once its owed count has dropped to zero, that is when every burst issued on it
+has been answered. If no ID is left when the tracker has given up its bursts,
+``wr_ids_retired`` is raised and stays high until reset. From then on no AW is
+issued, and every record is taken from ``rec`` and ended with ``rec.err`` at
+its last beat. The job engine fetches no further descriptor, and
+``STATUS.WR_IDS_RETIRED`` shows the state.
+
 **B.** ``BREADY`` follows ``rst_n`` directly, so it is low only during reset
-and a B in the first cycle after reset is taken. Each AWID has a tracker that
-holds its bursts in issue order with three pointers: ``head`` (oldest),
-``check`` (oldest live) and ``tail``. Bursts between ``head`` and ``check``
-are stale, which means they timed out. A B on an AWID works as follows.
+and a B in the first cycle after reset is taken. A B is sorted by its ID as
+follows.
 
 .. list-table::
    :header-rows: 1
 
-   * - Tracker state
+   * - ID state
      - Outcome
-   * - No burst outstanding
-     - Dropped, ``wr_stray``
-   * - Oldest burst stale
-     - The stale burst is retired and the B dropped, ``wr_stray``
-   * - Oldest burst live, ``OKAY``
-     - Retired and committed (output) or ``rec.done`` (record)
-   * - Oldest burst live, not ``OKAY``
-     - Retired, ``wr_err``, ``WR_RESP`` fault (output) or ``rec.err`` (record)
-   * - B with an ID other than 0 or 1
+   * - Current ID in use, ``OKAY``
+     - The oldest burst is retired and committed (output) or ``rec.done`` (record)
+   * - Current ID in use, not ``OKAY``
+     - The oldest burst is retired, ``wr_err``, ``WR_RESP`` fault (output) or ``rec.err`` (record)
+   * - Retired ID with bursts owed
+     - Dropped, ``wr_stray``, and the owed count drops by one
+   * - No burst owed on the ID, or an ID of 4 or above
      - Dropped, ``wr_stray``
 
-The trackers are cleared only by reset, not by ``job.flush``, so a B that
-arrives after its burst timed out still retires the stale entry in a later job
-and every later B stays matched to its own burst.
+The owed counts and retired flags are cleared only by reset, not by
+``job.flush``, so a late B that arrives in a later job is still recognized and
+never taken as the response of another burst.
 
-**Timeout.** Each tracker stores the issue cycle of every burst in a RAM
-wrapper and ages the oldest live burst against the timeout that was loaded at
+**Timeout.** The tracker stores the issue cycle of every burst in a RAM
+wrapper and ages the oldest burst against the timeout that was loaded at
 ``job.start`` (0 turns the check off). A burst whose age reaches the timeout
-becomes stale, pulses ``wr_timeout`` and reports ``WR_TIMEOUT`` (output) or
-``rec.err`` (record). The two trackers check on alternate cycles, so two
-timeouts never fall in the same cycle. Detection lags the exact age by up to
-four cycles.
+pulses ``wr_timeout``, retires the current ID and reports ``WR_TIMEOUT`` if it
+is an output burst. Detection lags the exact age by up to four cycles.
 
 **Commit.** An output burst's entry count and sum are added to
 ``out_count`` and ``out_sum`` at its ``OKAY`` B. After the first ``WR_RESP``
@@ -307,12 +323,57 @@ its burst nor any later one is issued, and the fault is reported by the unit
 that marked the line. From a ``bad`` line, a failed burst or ``job.stop`` on,
 the write manager takes and drops every incoming line and issues no new
 output AW. An AW already on the bus completes, and so does its W data.
-Records are still written after a stop. ``wr_idle`` rises once no live burst
-is outstanding on either AWID and the AW and W paths are empty. While a job
+Records are still written after a stop. ``wr_idle`` rises once the tracker is
+empty and the AW and W paths are empty. Bursts on a retired ID are not waited
+for. While a job
 runs without a stop, ``wr_idle`` also waits for ``out_done``.
 
 Faults of record bursts go only to ``rec.err`` and the counters, because the
 job engine owns the outcome of a record write.
+
+Output buffer codes
+-------------------
+
+The integrity checker's output FIFO and the write manager's data FIFO are
+``ibs_out_ecc_fifo`` instances. A stored word is the line followed by the
+check bits. The line is split into groups of 128 bits from bit 0 (the last
+group takes the rest), each group has its own SECDED code (``ibs_secded_enc``),
+and the check bits of group 0, group 1 and so on are placed in that order from
+the first bit above the line. The head word is corrected on its way out of the
+FIFO.
+
+A corrected word is counted once when it is popped (``OUT_CORR``). Both FIFOs
+count into the same event bit, so the integrity checker pulses it on even
+cycles and the write manager on odd cycles, each from a small count of
+corrections still to be reported.
+
+A word with an uncorrectable group ends the job with ``OUT_ECC``. Its ``run``
+and ``offset`` are those of the word's first entry, or 0xFFFFFFFF each when a
+group that holds those fields is uncorrectable.
+
+- In the integrity checker the word leaves as a ``bad`` line with ``eos``
+  clear, so the write manager issues neither its burst nor any later one.
+  Later lines still pass through.
+- In the write manager the word is read when its beat is sent, after the
+  burst's AW. The beat and every later beat of the job go out with ``WSTRB``
+  clear, no further output AW is issued, and the bursts issued before it are
+  still committed on their B responses. ``out_done`` stays low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Word
+     - Groups
+     - First entry's run and offset
+   * - Integrity checker output, 16 words
+     - 947 line bits, check bits from bit 947
+     - 8 (7 x 128 + 51)
+     - offset bits 136 to 165 (group 1), run bits 256 to 267 (group 2)
+   * - Write manager data, 32 words
+     - offset bits 0 to 29, run bits 30 to 41, ``strb`` bits 42 to 105, data bits 106 to 617, check bits from bit 618
+     - 5 (4 x 128 + 106)
+     - group 0
 
 Planting faults
 ---------------
@@ -339,12 +400,21 @@ and its change is then overwritten by the write.
    * - ``OUT_ORDER``
      - ``u_out_asm.u_fifo.u_ram.g_model.mem[a]``
      - set the key bytes of the line's first entry to all ones
+   * - ``OUT_ECC`` (unit integrity)
+     - ``u_integrity.u_fifo.u_fifo.u_ram.g_model.mem[a]``
+     - flip two bits of one group, for example data bits 600 and 601
+   * - ``OUT_ECC`` (unit write manager)
+     - ``u_write_mgr.u_data.u_fifo.u_ram.g_model.mem[a]``
+     - flip two bits of one group above group 0, for example bits 306 and 307
+   * - ``OUT_CORR`` count
+     - either of the two words above
+     - flip one bit
    * - ``COUNT``
-     - ``u_integrity.u_fifo.u_ram.g_model.mem[a]``
-     - lower the 3-bit ``count`` field (bits 368 to 370) of a line with ``count`` of at least 1
+     - ``u_write_mgr.u_bursts.mem[i]`` (flops)
+     - lower the 5-bit entry count (bits 66 to 70) of a closed burst with a count of at least 1
    * - ``CHECKSUM``
-     - ``u_integrity.u_fifo.u_ram.g_model.mem[a]``
-     - flip one bit of the 64-bit ``sum`` field (bits 304 to 367)
+     - ``u_write_mgr.u_bursts.mem[i]`` (flops)
+     - flip one bit of the burst sum (bits 0 to 65)
 
 **ORDER_ECC.** The table word of run r is read by the run's next pop. Flip the
 bits after ``job.start`` and before the run's first pop, when the table holds
@@ -353,7 +423,8 @@ or flip after the table write of the run's seed, because a seed that is still
 queued is used in place of the table word. Once a run has popped, a pop that
 follows the previous pop of its run by one cycle takes the forwarded key and
 the next pop rewrites the word, so a flip between pops can be missed. The
-checker reports ``ORDER_ECC`` with run r and the entry offset of the pop.
+checker reports ``ORDER_ECC`` with run r and the entry offset of the pop. A
+single flipped bit is corrected and counted in ``ORDER_CORR`` instead.
 
 **OUT_ORDER.** A word of the assembler FIFO holds the line data in bits 371 to
 882, so byte k of the line is bits ``371 + 8k`` to ``371 + 8k + 7``. Entry i
@@ -364,11 +435,20 @@ below it unless its key is also all ones. The checker reports ``OUT_ORDER``
 with that next entry's run and offset. The changed data also alters the
 checksum, but the job ends on the order fault first.
 
-**COUNT and CHECKSUM.** A word of the checker's output FIFO is 947 bits and
-holds the line after its sum and key have been formed, so the write manager
-adds the changed field into ``out_count`` or ``out_sum`` while the order and
-checksum checks have already passed. The job engine reports ``COUNT`` or
-``CHECKSUM`` at the end of the job. Use a line without ``eos`` (bit 1 clear).
+**OUT_ECC.** The bit layouts are given under Output buffer codes. The write
+manager reads a data FIFO word only when its beat is sent, so a flip planted
+right after the write is found after the burst's AW, as described there.
+
+**COUNT and CHECKSUM.** The burst queue of the write manager is a flop FIFO
+(``ibs_fifo``) without a code. A word holds the burst's length (bits 71 and
+72), entry count (bits 66 to 70) and sum (high word in bits 34 to 65, low word
+with its carries in bits 0 to 33). Sample ``u_bursts.push`` and
+``u_bursts.wr_ptr`` at the rising edge, and change ``mem[wr_ptr]`` at the
+following falling edge, before the burst's AW can take it. The write manager
+adds the changed field into ``out_count`` or ``out_sum`` after every check has
+passed, and the job engine reports ``COUNT`` or ``CHECKSUM`` at the end of the
+job. The two line FIFOs are no longer a place for these faults, because a
+changed field there is corrected or ends the job with ``OUT_ECC``.
 
 **IN_ORDER** needs no planted fault. An input run in memory that is not
 sorted reports it with the run and the offset of the first entry below its
@@ -421,10 +501,13 @@ itself does not detect this case. It relies on the bound above, which only
 the bound checker asserts. The end-of-job count and checksum compare is made
 by the job engine from ``out_count`` and ``out_sum``.
 
-The checksum is formed before the checker's output FIFO, and neither that
-FIFO nor the write manager's data FIFO carries a code. A bit flip in either
-memory therefore reaches the output unnoticed, except in the ``sum`` or
-``count`` fields, which the end-of-job compare catches.
+The write manager checks a data FIFO word only when its beat is sent, after
+the burst's AW, so a burst holding an uncorrectable word is issued with its
+strobes cleared rather than held back. Checking every line of a burst before
+its AW at the full W rate needs about seven checked lines held outside the
+RAM (over 4,300 bits of flops) or a second read port, and was not built. The
+burst queue of the write manager is flops without a code, and its count and
+sum are covered only by the end-of-job compare.
 
 Verification
 ------------
@@ -432,8 +515,10 @@ Verification
 Each unit has its own testbench in ``dv/unit/out``, run by the targets in
 ``mk/out.mk`` with the checkers of ``dv/checkers/ibs_out_chk.sv`` bound in.
 The checkers assert the valid/ready rules of the streams and the AXI port,
-the credit bound, FIFO overflow, W beat counts against ``AWLEN`` and the
-128-burst limit. Expected values come from the testbenches: a CRC-64/XZ and
+the credit bound, FIFO overflow, W beat counts against ``AWLEN``, the
+128-burst limit, and the write ID rules (no new AW on a retired ID, a B
+matched to a burst only on the current ID in use, nothing issued once every ID
+is retired). Expected values come from the testbenches: a CRC-64/XZ and
 a key encoder written in the bench, and models of the tree, staging and the
 AXI subordinate.
 
@@ -445,9 +530,9 @@ AXI subordinate.
    * - ``test-out-asm``
      - Random entries of every size with a tree latency of 2 to 12 cycles, lane selection, line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, entry offsets from the payload responses, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink
    * - ``test-integrity``
-     - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset), the table cleared between jobs
+     - Both ``LEVELS`` 12 and 8: one flipped bit and two flipped bits in different groups of an output FIFO word (corrected, one ``out_corr`` per word), two bits in one group (``OUT_ECC`` with the line's run and offset, the line leaves ``bad``) and two bits in the group holding the offset (run and offset all ones), sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset, ``order_corr`` for each corrected word that is read), the table cleared between jobs
    * - ``test-write-mgr``
-     - W rate with a ready subordinate, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B reordering between AWIDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, records after a stop, reset in mid-traffic and transfers in the first cycle after reset
+     - W rate with a ready subordinate, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers in the first cycle after reset
 
 Measured results:
 

@@ -869,7 +869,7 @@ Where the interface specification is silent, the plans take these readings.
    * - Record flags of a resume descriptor that fails ``DESC_BAD``
      - 0, because the descriptor check comes before the job type is known. The next resume loads the same checkpoint.
    * - The next job after a B that never comes
-     - The stale output burst takes the next B on AWID 0, so a resume without a reset ends with ``WR_TIMEOUT`` again. A reset clears it.
+     - The ID of the burst that never got its B is retired, so a resume without a reset runs on the next ID. The case ``ckpt_wr_timeout`` still expects the earlier single-ID rule, under which that resume timed out again (see ``dv/known_issues.txt``).
 
 Reset tests
 ~~~~~~~~~~~

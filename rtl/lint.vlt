@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/ibs_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/if/*"
 // The register field is named ABORT; Verilator mangles the C++ keyword by itself.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/if/ibs_csr_if.sv"
+// The DFG pass folds the line FIFO's encoder input into the stored word it feeds, which shows as
+// a loop through the encoder although no bit depends on itself.
+lint_off -rule UNOPTFLAT -file "*rtl/common/ibs_secded_enc.sv" -match "*u_data.g_group*"

@@ -1,4 +1,5 @@
 rtl/out/ibs_out_ram_fifo.sv
+rtl/out/ibs_out_ecc_fifo.sv
 rtl/out/ibs_out_asm.sv
 rtl/out/ibs_wr_track.sv
 rtl/out/ibs_write_mgr.sv

@@ -235,7 +235,7 @@ module ibs_axi_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wr_awvalid |-> m_axi_wr_awsize == AXSIZE_64B && m_axi_wr_awburst == AXBURST_INCR &&
       m_axi_wr_awcache == AXCACHE_NORMAL && m_axi_wr_awprot == AXPROT_DATA && m_axi_wr_awlen <= 8'd3 &&
-      m_axi_wr_awaddr[5:0] == 6'd0 && m_axi_wr_awid <= AWID_RECORD);
+      m_axi_wr_awaddr[5:0] == 6'd0 && m_axi_wr_awid < 7'(WR_IDS));
   aw_no_4k_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wr_awvalid |-> {1'b0, m_axi_wr_awaddr[11:6]} + {5'd0, m_axi_wr_awlen[1:0]} < 7'd64);

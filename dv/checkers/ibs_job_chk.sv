@@ -29,10 +29,17 @@ module ibs_job_chk (
     input logic [ibs_pkg::AXI_ADDR_W-1:0] rec_addr,
     input logic [2:0] rec_beats,
     input logic rec_last,
-    input logic ckpt_writing
+    input logic ckpt_writing,
+    input logic desc_fetch,
+    input logic wr_ids_retired,
+    input logic status_ids_retired
 );
 
   localparam int unsigned PENDING_W = $clog2(ibs_pkg::CTRL_TAGS + 1);
+
+  // No descriptor is fetched once every write ID is retired, and STATUS shows it
+  assert property (@(posedge clk) disable iff (!rst_n) desc_fetch |-> !wr_ids_retired);
+  assert property (@(posedge clk) disable iff (!rst_n) status_ids_retired == wr_ids_retired);
 
   logic [PENDING_W-1:0] ctrl_outstanding;
   logic [ibs_pkg::CTRL_TAG_W-1:0] issue_tag;
@@ -151,5 +158,8 @@ bind ibs_job_engine ibs_job_chk u_job_chk (
     .rec_addr(rec.addr),
     .rec_beats(rec.beats),
     .rec_last(rec.last),
-    .ckpt_writing(csr.ckpt_info[3] || state == S_TABLE)
+    .ckpt_writing(csr.ckpt_info[3] || state == S_TABLE),
+    .desc_fetch(desc_fetch),
+    .wr_ids_retired(job.wr_ids_retired),
+    .status_ids_retired(csr.wr_ids_retired)
 );

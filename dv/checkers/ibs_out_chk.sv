@@ -177,8 +177,15 @@ module ibs_write_mgr_chk (
     input logic wlast,
     input logic [575:0] wfields,
     input logic bready,
-    input logic [7:0] out_outstanding,
-    input logic [7:0] rec_outstanding,
+    input logic [7:0] outstanding,
+    input logic [3:0][7:0] owed,
+    input logic [3:0] retired,
+    input logic [1:0] cur_id,
+    input logic load,
+    input logic b_current,
+    input logic b_late,
+    input logic [6:0] b_id,
+    input logic sink,
     input logic data_push,
     input logic data_full,
     input logic burst_push,
@@ -208,7 +215,22 @@ module ibs_write_mgr_chk (
 
   // At most 128 outstanding per AWID
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_outstanding <= 8'd128 && rec_outstanding <= 8'd128);
+      outstanding <= 8'd128 && owed[0] <= 8'd128 && owed[1] <= 8'd128 && owed[2] <= 8'd128
+      && owed[3] <= 8'd128);
+
+  // A new AW never goes out on a retired ID, and nothing goes out once every ID is retired
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !retired[cur_id] && !sink);
+  assert property (@(posedge clk) disable iff (!rst_n) sink |-> retired == 4'hF);
+
+  // A B is matched to a burst only on the current ID while it is in use
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_current |-> b_id == 7'(cur_id) && !retired[cur_id]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_late |-> !b_current && retired[b_id[1:0]]);
+
+  // The queue of the current ID never holds more than the ID owes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !retired[cur_id] |-> outstanding <= owed[cur_id]);
 
   // No FIFO overflow
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> !data_full);
@@ -217,7 +239,7 @@ module ibs_write_mgr_chk (
 
   // Record beats end where the record says
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && rec_ready |-> rec_last == up_last);
+      rec_valid && rec_ready && !sink |-> rec_last == up_last);
 
   // W beats follow AW order and AWLEN
   always_ff @(posedge clk) begin
@@ -320,8 +342,15 @@ bind ibs_write_mgr ibs_write_mgr_chk u_write_mgr_chk (
     .wlast          (m_axi_wr_wlast),
     .wfields        ({m_axi_wr_wdata, m_axi_wr_wstrb}),
     .bready         (m_axi_wr_bready),
-    .out_outstanding(out_outstanding),
-    .rec_outstanding(rec_outstanding),
+    .outstanding    (outstanding),
+    .owed           (owed),
+    .retired        (retired),
+    .cur_id         (cur_id),
+    .load           (load_record || load_output),
+    .b_current      (b_current),
+    .b_late         (b_late),
+    .b_id           (b_id),
+    .sink           (sink),
     .data_push      (line_keep),
     .data_full      (data_full),
     .burst_push     (close_burst),

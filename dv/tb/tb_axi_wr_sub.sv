@@ -4,6 +4,7 @@ module tb_axi_wr_sub (
     input  logic         clk,
     input  logic         rst_n,
     input  logic [  6:0] awid,
+    input  logic         awrecord,
     input  logic [ 47:0] awaddr,
     input  logic [  7:0] awlen,
     input  logic [  2:0] awsize,
@@ -27,6 +28,7 @@ module tb_axi_wr_sub (
 
   typedef struct {
     logic [6:0] id;
+    bit record;
     addr_t addr;
     int unsigned len;
   } aw_t;
@@ -40,6 +42,7 @@ module tb_axi_wr_sub (
 
   typedef struct {
     logic [6:0] id;
+    bit record;
     logic [1:0] resp;
     longint unsigned due;
   } b_t;
@@ -60,7 +63,7 @@ module tb_axi_wr_sub (
       error($sformatf("AW id %0d: address %h not 64-byte aligned", awid, awaddr));
     if (awaddr[47:12] != last[47:12])
       error($sformatf("AW id %0d: burst at %h crosses 4 KiB", awid, awaddr));
-    if (awid > AWID_RECORD) error($sformatf("AW id %0d is neither output nor record", awid));
+    if (32'(awid) >= WR_IDS) error($sformatf("AW id %0d is not a write ID", awid));
   endfunction
 
   // Pair W beats with their AW and write them to memory
@@ -73,7 +76,7 @@ module tb_axi_wr_sub (
         error($sformatf(
               "WLAST %0d on beat %0d of a %0d-beat burst at %h", w.last, w_beat, aw.len, aw.addr));
       mem_write(aw.addr + 48'(64 * w_beat), w.data, w.strb);
-      if (aw.id == AWID_OUTPUT) begin
+      if (!aw.record) begin
         if (first_out_w < 0) first_out_w = longint'(w.cycle);
         last_out_w = longint'(w.cycle);
         out_w_beats++;
@@ -85,6 +88,7 @@ module tb_axi_wr_sub (
         void'(aw_queue.pop_front());
         w_beat = 0;
         b.id   = aw.id;
+        b.record = aw.record;
         b.resp = wr_bresp_addr.exists(aw.addr) ? wr_bresp_addr[aw.addr] : RESP_OKAY;
         b.due  = cycle + ((b_latency > 0) ? b_latency - 1 : 0);
         if (wr_nob_addr.exists(aw.addr)) begin
@@ -116,11 +120,12 @@ module tb_axi_wr_sub (
         aw_t aw;
         check_aw();
         aw.id   = awid;
+        aw.record = awrecord;
         aw.addr = awaddr;
         aw.len  = int'(awlen) + 1;
         aw_queue.push_back(aw);
         wr_outstanding++;
-        if (awid == AWID_OUTPUT && first_out_aw < 0) first_out_aw = longint'(cycle);
+        if (!awrecord && first_out_aw < 0) first_out_aw = longint'(cycle);
       end
       if (wvalid && wready) begin
         w_t w;
@@ -138,7 +143,7 @@ module tb_axi_wr_sub (
       if (bvalid && bready) wr_outstanding--;
       if (!bvalid || bready) begin
         if (b_queue.size() > 0 && b_queue[0].due <= cycle
-            && !(b_hold_output && b_queue[0].id == AWID_OUTPUT)) begin
+            && !(b_hold_output && !b_queue[0].record)) begin
           bvalid <= 1'b1;
           bid <= b_queue[0].id;
           bresp <= b_queue[0].resp;

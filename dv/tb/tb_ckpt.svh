@@ -137,6 +137,7 @@
   addr_t out_aw_top;
   bit out_aw_seen;
   addr_t record_aw_queue[$];
+  bit record_b_queue[WR_IDS][$];
   addr_t ar_addr_of_id[128];
   pay_flip_t pay_flip;
   longint pay_flip_due = -1;
@@ -160,6 +161,7 @@
   always @(posedge clk) begin
     if (!rst_n) begin
       record_aw_queue.delete();
+      for (int i = 0; i < WR_IDS; i++) record_b_queue[i].delete();
       out_pending = 0;
     end else begin
       if (m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr >= load_lo
@@ -176,7 +178,10 @@
         end
       end
       if (m_axi_wr_awvalid && m_axi_wr_awready) begin
-        if (m_axi_wr_awid == AWID_OUTPUT) begin
+        // Pair each B with its burst by ID, leaving out a B the memory model withholds
+        if (!wr_nob_addr.exists(m_axi_wr_awaddr) && 32'(m_axi_wr_awid) < WR_IDS)
+          record_b_queue[m_axi_wr_awid].push_back(u_dut.u_write_mgr.aw_record);
+        if (!u_dut.u_write_mgr.aw_record) begin
           if (wr_nob_addr.exists(m_axi_wr_awaddr)) withheld_aw_cycle = longint'(cycle);
           out_aws++;
           out_pending++;
@@ -188,7 +193,11 @@
         end
       end
       if (m_axi_wr_bvalid && m_axi_wr_bready) begin
-        if (m_axi_wr_bid == AWID_OUTPUT) begin
+        bit record_b;
+        record_b = 1'b0;
+        if (32'(m_axi_wr_bid) < WR_IDS && record_b_queue[m_axi_wr_bid].size() > 0)
+          record_b = record_b_queue[m_axi_wr_bid].pop_front();
+        if (!record_b) begin
           if (out_pending > 0) out_pending--;
           last_data_resp = longint'(cycle);
         end else if (record_aw_queue.size() > 0) begin
@@ -611,40 +620,39 @@
     end
   end
 
-  // Lower the entry count of one checked line in the integrity checker's FIFO,
-  // right after it is written, so the job ends with fewer entries out than in
-  localparam int unsigned CHECKED_EOS_BIT = 1;
-  localparam int unsigned CHECKED_COUNT_LSB = 368;
+  // Lower the entry count of one closed burst in the write manager's burst queue, right
+  // after it is written, so the job ends with fewer entries out than in. The line FIFOs
+  // carry SECDED, so a changed count there would be corrected.
+  localparam int unsigned BURST_COUNT_LSB = 66;
 
-  bit checked_fifo_we;
-  int unsigned checked_fifo_waddr;
+  bit burst_queue_push;
+  int unsigned burst_queue_slot;
 
   always @(posedge clk) begin
-    checked_fifo_we = u_dut.u_integrity.u_fifo.u_ram.we;
-    checked_fifo_waddr = int'(u_dut.u_integrity.u_fifo.u_ram.waddr);
+    burst_queue_push = u_dut.u_write_mgr.u_bursts.push;
+    burst_queue_slot = int'(u_dut.u_write_mgr.u_bursts.wr_ptr);
   end
 
   task automatic count_flip_after(longint unsigned offset);
     addr_t out_addr = addr_t'(original_desc[191:128]);
-    logic [2:0] count;
+    logic [4:0] count;
     while (!(out_aw_seen && out_aw_top >= out_addr + 48'(offset)) && record_b_cycle < 0)
       @(negedge clk);
     forever begin
       @(negedge clk);
       if (record_b_cycle >= 0) begin
-        error("no checked line to lower its count");
+        error("no closed burst to lower its count");
         return;
       end
-      if (!checked_fifo_we) continue;
-      if (u_dut.u_integrity.u_fifo.u_ram.g_model.mem[checked_fifo_waddr][CHECKED_EOS_BIT]) continue;
-      count = u_dut.u_integrity.u_fifo.u_ram.g_model.mem[checked_fifo_waddr][CHECKED_COUNT_LSB+:3];
+      if (!burst_queue_push) continue;
+      count = u_dut.u_write_mgr.u_bursts.mem[burst_queue_slot][BURST_COUNT_LSB+:5];
       if (count == 0) continue;
-      u_dut.u_integrity.u_fifo.u_ram.g_model.mem[checked_fifo_waddr][CHECKED_COUNT_LSB+:3] =
-          count - 3'd1;
-      progress(
-          $sformatf(
-          "entry count of checked line in FIFO slot %0d lowered from %0d", checked_fifo_waddr, count
-          ));
+      u_dut.u_write_mgr.u_bursts.mem[burst_queue_slot][BURST_COUNT_LSB+:5] = count - 5'd1;
+      progress($sformatf(
+               "entry count of closed burst in queue slot %0d lowered from %0d",
+               burst_queue_slot,
+               count
+               ));
       return;
     end
   endtask

@@ -173,6 +173,7 @@ module tb_top #(
       .clk    (clk),
       .rst_n  (rst_n),
       .awid   (m_axi_wr_awid),
+      .awrecord(u_dut.u_write_mgr.aw_record),
       .awaddr (m_axi_wr_awaddr),
       .awlen  (m_axi_wr_awlen),
       .awsize (m_axi_wr_awsize),

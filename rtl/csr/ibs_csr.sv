@@ -491,7 +491,8 @@ module ibs_csr #(
         REG_CONFIG: read_value = CONFIG_VALUE;
         REG_CTRL: read_value = {31'd0, ctrl_enable};
         REG_STATUS:
-        read_value = {csr.cur_tag, csr.cur_opcode, 5'd0, csr.cq_full_wait, csr.draining, csr.busy};
+        read_value = {csr.cur_tag, csr.cur_opcode, 4'd0, csr.wr_ids_retired, csr.cq_full_wait,
+            csr.draining, csr.busy};
         REG_IRQ_STATUS: read_value = {29'd0, irq_status};
         REG_IRQ_ENABLE: read_value = {29'd0, irq_enable};
         REG_TIMEOUT: read_value = timeout;

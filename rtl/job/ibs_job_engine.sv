@@ -147,7 +147,8 @@ module ibs_job_engine
   // Control reads and run loads
   ibs_run_load_if #(.RUN_W(LEVELS)) merge_load ();
 
-  assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && all_idle;
+  assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && all_idle
+      && !job.wr_ids_retired;
   assign load_active = state inside {S_RUN, S_LOAD, S_VERIFY} && !stop_pending;
   assign table_start = (state == S_START && !stop_pending && !capture && all_idle &&
       desc.opcode == OP_MERGE) || (state == S_VERIFY && !verify_started && !stop_pending
@@ -585,12 +586,9 @@ module ibs_job_engine
   assign csr.busy = state != S_IDLE;
   assign csr.draining = state == S_DRAIN;
   assign csr.cq_full_wait = cq_wait;
-  assign csr.ckpt_info = {
-    state == S_CKPT,
-    resume_job && !ckpt_passed && state inside {S_CHECK, S_DECIDE, S_LOAD, S_VERIFY},
-    ckpt_stands,
-    ckpt_written
-  };
+  assign csr.wr_ids_retired = job.wr_ids_retired;
+  assign csr.ckpt_info = {state == S_CKPT, resume_job && !ckpt_passed
+      && state inside {S_CHECK, S_DECIDE, S_LOAD, S_VERIFY}, ckpt_stands, ckpt_written};
   assign csr.sq_head = sq_head;
   assign csr.rf_active = state == S_RUN && runform && !stop_pending;
   assign csr.rf_tiles = rf_tiles[15:0];

@@ -38,6 +38,14 @@ module ibs_integrity #(
     logic bad;
   } line_t;
 
+  // SECDED groups of the output FIFO word. The first entry's run and offset lie in groups
+  // 1 and 2.
+  localparam int unsigned GROUP_W = 128;
+  localparam int unsigned GROUPS = ($bits(line_t) + GROUP_W - 1) / GROUP_W;
+  localparam int unsigned OFFSET_LSB = 4 + KEY_W;
+  localparam int unsigned RUN_LSB = OFFSET_LSB + LANES * RUN_LEN_W;
+  localparam int unsigned OWED_W = 3;
+
   // Line pipeline, kept in flops rather than a memory because every stage is read at once
   logic in_fire;
   logic [HELD_W-1:0] held;
@@ -56,6 +64,17 @@ module ibs_integrity #(
   /* verilator lint_on UNUSEDSIGNAL */
   line_t head;
   logic out_fire;
+  logic head_corrected;
+  logic head_uncorr;
+  logic [GROUPS-1:0] head_bad_groups;
+  logic head_place_bad;
+  logic ecc_out;
+  logic [31:0] ecc_out_run;
+  logic [31:0] ecc_out_offset;
+  logic corr_phase;
+  logic [OWED_W-1:0] corr_owed;
+  logic corr_add;
+  logic corr_emit;
 
   // Checksums
   logic [LANES-1:0][CRC_W-1:0] crc16;
@@ -91,6 +110,7 @@ module ibs_integrity #(
   logic runform;
   logic in_fault;
   logic ecc_fault;
+  logic ecc_corrected;
   logic [LEVELS-1:0] in_fault_run;
   logic [RUN_LEN_W-1:0] in_fault_offset;
 
@@ -310,21 +330,59 @@ module ibs_integrity #(
     out_fault_offset <= fault_offset;
   end
 
-  ibs_out_ram_fifo #(
-      .WIDTH($bits(line_t)),
-      .DEPTH(FIFO_DEPTH)
+  ibs_out_ecc_fifo #(
+      .WIDTH  ($bits(line_t)),
+      .DEPTH  (FIFO_DEPTH),
+      .GROUP_W(GROUP_W)
   ) u_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(job.flush),
-      .push (stage_valid[5]),
-      .wdata(stage[5]),
-      .full (fifo_full),
-      .pop  (out_fire),
-      .rdata(head),
-      .valid(out.valid),
-      .empty(fifo_empty)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (job.flush),
+      .push         (stage_valid[5]),
+      .wdata        (stage[5]),
+      .full         (fifo_full),
+      .pop          (out_fire),
+      .rdata        (head),
+      .valid        (out.valid),
+      .empty        (fifo_empty),
+      .corrected    (head_corrected),
+      .uncorrectable(head_uncorr),
+      .bad_groups   (head_bad_groups)
   );
+
+  // An uncorrectable word leaves as a bad line without eos, so its burst is never issued.
+  // Its run and offset are all ones when their own bits cannot be trusted.
+  assign head_place_bad = head_bad_groups[OFFSET_LSB/GROUP_W]
+      || head_bad_groups[(OFFSET_LSB+RUN_LEN_W-1)/GROUP_W] || head_bad_groups[RUN_LSB/GROUP_W]
+      || head_bad_groups[(RUN_LSB+MAX_RUN_W-1)/GROUP_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      ecc_out <= 1'b0;
+    end else begin
+      ecc_out <= out_fire && head_uncorr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ecc_out_run <= head_place_bad ? '1 : 32'(head.runs[0]);
+    ecc_out_offset <= head_place_bad ? '1 : 32'(head.offsets[0]);
+  end
+
+  assign corr_emit = !corr_phase && corr_owed != '0;
+  assign corr_add  = out_fire && head_corrected && (corr_owed != '1 || corr_emit);
+
+  // Count corrected words on even cycles only, because the write manager's data FIFO counts
+  // into the same event bit on odd cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_phase <= 1'b0;
+      corr_owed <= '0;
+    end else begin
+      corr_phase <= !corr_phase;
+      corr_owed <= corr_owed + OWED_W'(corr_add) - OWED_W'(corr_emit);
+    end
+  end
 
   assign out.data = head.data;
   assign out.strb = head.strb;
@@ -335,8 +393,8 @@ module ibs_integrity #(
   assign out.offsets = head.offsets;
   assign out.last = head.last;
   assign out.eot = head.eot;
-  assign out.eos = head.eos;
-  assign out.bad = head.bad;
+  assign out.eos = head.eos && !head_uncorr;
+  assign out.bad = head.bad || head_uncorr;
 
   // Check input order, except in run formation
   assign runform = job.cfg.opcode == OP_RUNFORM;
@@ -354,6 +412,7 @@ module ibs_integrity #(
       .sweeping    (in_sweeping),
       .order_fault (in_fault),
       .ecc_fault   (ecc_fault),
+      .ecc_corrected(ecc_corrected),
       .fault_run   (in_fault_run),
       .fault_offset(in_fault_offset)
   );
@@ -371,6 +430,12 @@ module ibs_integrity #(
         err.err.code <= ecc_fault ? ERR_ORDER_ECC : ERR_IN_ORDER;
         err.err.run <= 32'(in_fault_run);
         err.err.offset <= 32'(in_fault_offset);
+      end else if (ecc_out) begin
+        err.err.valid <= 1'b1;
+        err.err.unit <= UNIT_INTEGRITY;
+        err.err.code <= ERR_OUT_ECC;
+        err.err.run <= ecc_out_run;
+        err.err.offset <= ecc_out_offset;
       end else if (out_fault) begin
         err.err.valid <= 1'b1;
         err.err.unit <= UNIT_INTEGRITY;
@@ -381,6 +446,8 @@ module ibs_integrity #(
       evt <= '0;
       evt.in_order <= in_fault;
       evt.out_order <= out_fault;
+      evt.order_corr <= ecc_corrected;
+      evt.out_corr <= corr_emit;
     end
   end
 

@@ -13,6 +13,7 @@ module ibs_integrity_in #(
     output logic                                    sweeping,
     output logic                                    order_fault,
     output logic                                    ecc_fault,
+    output logic                                    ecc_corrected,
     output logic           [            LEVELS-1:0] fault_run,
     output logic           [ibs_pkg::RUN_LEN_W-1:0] fault_offset
 );
@@ -75,6 +76,8 @@ module ibs_integrity_in #(
   logic [KEY_W-1:0] queue_key;
   logic [KEY_W-1:0] table_key;
   logic table_uncorr;
+  logic table_corr;
+  logic prior_corr;
   logic write_hit_q;
   logic queue_hit_q;
   logic [KEY_W-1:0] write_key_q;
@@ -262,6 +265,7 @@ module ibs_integrity_in #(
   always_ff @(posedge clk) begin
     table_key <= read_key;
     table_uncorr <= read_uncorr && !write_hit_q && !bank_hit_q && !queue_hit_q;
+    table_corr <= read_corrected && !write_hit_q && !bank_hit_q && !queue_hit_q;
     // A queued seed is newer than a seed drained in the read cycle, which a retried burst can leave
     if (queue_hit_q) begin
       table_key <= queue_key_q;
@@ -275,6 +279,7 @@ module ibs_integrity_in #(
   // Compare with the predecessor, upper and lower halves apart
   always_ff @(posedge clk) begin
     prior_uncorr <= table_uncorr;
+    prior_corr   <= table_corr;
     key_high_lt  <= pop_key[2][KEY_W-1:KEY_HALF_W] < table_key[KEY_W-1:KEY_HALF_W];
     key_high_eq  <= pop_key[2][KEY_W-1:KEY_HALF_W] == table_key[KEY_W-1:KEY_HALF_W];
     key_low_lt   <= pop_key[2][KEY_HALF_W-1:0] < table_key[KEY_HALF_W-1:0];
@@ -284,10 +289,12 @@ module ibs_integrity_in #(
     if (!rst_n || flush) begin
       order_fault <= 1'b0;
       ecc_fault   <= 1'b0;
+      ecc_corrected <= 1'b0;
     end else begin
       order_fault <= pop_valid[3] && check && !prior_uncorr &&
           (key_high_lt || (key_high_eq && key_low_lt));
       ecc_fault <= pop_valid[3] && check && prior_uncorr;
+      ecc_corrected <= pop_valid[3] && check && prior_corr;
     end
   end
 
@@ -296,8 +303,8 @@ module ibs_integrity_in #(
     fault_offset <= pop_offset[3];
   end
 
-  // Corrected words need no action, because every pop rewrites its run's word
+  // A corrected word is only counted, because every pop rewrites its run's word
   logic unused;
-  assign unused = read_corrected ^ (|pop.pos);
+  assign unused = |pop.pos;
 
 endmodule

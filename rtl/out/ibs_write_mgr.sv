@@ -42,11 +42,24 @@ module ibs_write_mgr (
   localparam int unsigned ENTRY_SHIFT_MIN = 4;
   localparam int unsigned SUM_HALF_W = CRC_W / 2;
   localparam int unsigned SUM_LOW_W = SUM_HALF_W + 2;
+  localparam int unsigned OWED_W = $clog2(WR_OUTSTANDING) + 1;
+  localparam int unsigned GROUP_W = 128;
+  localparam int unsigned CORR_W = 3;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } beat_t;
+
+  // Data FIFO word: the line and its first entry's place, which lies in SECDED group 0
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [MAX_RUN_W-1:0]  run;
+    logic [RUN_LEN_W-1:0]  offset;
+  } line_word_t;
+
+  localparam int unsigned GROUPS = ($bits(line_word_t) + GROUP_W - 1) / GROUP_W;
 
   // A burst sum is high * 2**32 + low. The low word keeps the carries of up to
   // four lines, so no add in the write path is wider than 34 bits.
@@ -62,8 +75,9 @@ module ibs_write_mgr (
   } burst_t;
 
   typedef struct packed {
+    logic record;
     logic [4:0] count;
-    part_sum_t  sum;
+    part_sum_t sum;
   } commit_t;
 
   typedef struct packed {
@@ -103,7 +117,24 @@ module ibs_write_mgr (
   /* verilator lint_on UNUSEDSIGNAL */
   logic data_valid;
   logic data_pop;
-  beat_t data_head;
+  line_word_t data_head;
+  logic data_corrected;
+  logic data_uncorr;
+  // Only group 0 holds the run and offset
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GROUPS-1:0] data_bad_groups;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Uncorrectable data words
+  logic ecc_stop;
+  logic ecc_hit;
+  logic [TRACK_W-1:0] commit_left;
+  logic ecc_report;
+  logic [31:0] ecc_run;
+  logic [31:0] ecc_offset;
+  logic corr_emit;
+  logic corr_add;
+  logic [CORR_W-1:0] corr_owed;
   logic burst_full;
   logic burst_empty;
   logic burst_pop;
@@ -138,26 +169,33 @@ module ibs_write_mgr (
   logic b_valid;
   logic [AXI_ID_W-1:0] b_id;
   logic [1:0] b_resp;
+  logic b_known;
+  logic b_current;
+  logic b_late;
+  logic b_stray;
+  logic retire;
+  logic retire_okay;
+  logic retire_lost;
+  commit_t retire_payload;
   logic out_retire;
   logic out_okay;
-  commit_t out_payload;
-  // Records carry no payload to commit
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rec_payload;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic out_stray;
-  logic out_expire;
-  logic [TRACK_W-1:0] out_outstanding;
-  logic [TRACK_W-1:0] out_live;
   logic rec_retire;
   logic rec_okay;
-  logic rec_stray;
-  logic rec_expire;
-  logic [TRACK_W-1:0] rec_outstanding;
-  logic [TRACK_W-1:0] rec_live;
-  logic other_stray;
-  logic out_pending;
-  logic rec_pending;
+  logic expire;
+  logic expire_record;
+  logic flushing;
+  logic flush_done;
+  logic [TRACK_W-1:0] outstanding;
+  logic pending;
+  logic sink_done;
+
+  // Write IDs
+  logic [WR_ID_W-1:0] cur_id;
+  logic [WR_IDS-1:0] retired;
+  logic [WR_IDS-1:0][OWED_W-1:0] owed;
+  logic [WR_IDS-1:0] free_ids;
+  logic [WR_ID_W-1:0] free_id;
+  logic sink;
 
   // Free-running time base for B ages
   always_ff @(posedge clk) begin
@@ -190,7 +228,7 @@ module ibs_write_mgr (
       if (line_take && stream.bad && !stream.eos) begin
         bad_seen <= 1'b1;
       end
-      if ((out_retire && !out_okay) || out_expire) begin
+      if ((out_retire && !out_okay) || (expire && !expire_record)) begin
         failed <= 1'b1;
       end
       if (aw_fire && !aw_record) begin
@@ -208,7 +246,7 @@ module ibs_write_mgr (
     end
   end
 
-  assign halt = job.stop || bad_seen || failed;
+  assign halt = job.stop || bad_seen || failed || ecc_stop;
 
   // Accept lines, dropping them once the job cannot write
   assign stream.ready = halt || !active || (!data_full && !burst_full);
@@ -251,20 +289,24 @@ module ibs_write_mgr (
     end
   end
 
-  ibs_out_ram_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(DATA_DEPTH)
+  ibs_out_ecc_fifo #(
+      .WIDTH  ($bits(line_word_t)),
+      .DEPTH  (DATA_DEPTH),
+      .GROUP_W(GROUP_W)
   ) u_data (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(job.flush),
-      .push (line_keep),
-      .wdata({stream.data, stream.strb}),
-      .full (data_full),
-      .pop  (data_pop),
-      .rdata(data_head),
-      .valid(data_valid),
-      .empty(data_empty)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (job.flush),
+      .push         (line_keep),
+      .wdata        ({stream.data, stream.strb, stream.runs[0], stream.offsets[0]}),
+      .full         (data_full),
+      .pop          (data_pop),
+      .rdata        (data_head),
+      .valid        (data_valid),
+      .empty        (data_empty),
+      .corrected    (data_corrected),
+      .uncorrectable(data_uncorr),
+      .bad_groups   (data_bad_groups)
   );
 
   ibs_fifo #(
@@ -285,18 +327,17 @@ module ibs_write_mgr (
   // Choose the next AW, records first between bursts
   assign aw_free = !m_axi_wr_awvalid || m_axi_wr_awready;
   assign aw_fire = m_axi_wr_awvalid && m_axi_wr_awready;
-  assign out_pending = m_axi_wr_awvalid && !aw_record;
-  assign rec_pending = m_axi_wr_awvalid && aw_record;
+  assign pending = m_axi_wr_awvalid;
 
+  // Issue nothing while the tracker gives up a retired ID or once every ID is retired
   always_comb begin
     load_record = 1'b0;
     load_output = 1'b0;
-    if (aw_free && 32'(order_fill) + 32'(m_axi_wr_awvalid) < ORDER_DEPTH) begin
-      if (rec.valid && !rec_issued
-          && 32'(rec_outstanding) + 32'(rec_pending) < WR_OUTSTANDING) begin
+    if (aw_free && !flushing && !sink && 32'(order_fill) + 32'(m_axi_wr_awvalid) < ORDER_DEPTH
+        && 32'(outstanding) + 32'(pending) < WR_OUTSTANDING) begin
+      if (rec.valid && !rec_issued) begin
         load_record = 1'b1;
-      end else if (!burst_empty && active && !halt
-          && 32'(out_outstanding) + 32'(out_pending) < WR_OUTSTANDING) begin
+      end else if (!burst_empty && active && !halt) begin
         load_output = 1'b1;
       end
     end
@@ -325,14 +366,14 @@ module ibs_write_mgr (
   always_ff @(posedge clk) begin
     if (load_record) begin
       aw_record <= 1'b1;
-      m_axi_wr_awid <= AWID_RECORD;
+      m_axi_wr_awid <= AXI_ID_W'(cur_id);
       m_axi_wr_awaddr <= rec.addr;
       m_axi_wr_awlen <= 8'(rec.beats - 1'b1);
       aw_burst <= '0;
       aw_burst.len <= 2'(rec.beats - 1'b1);
     end else if (load_output) begin
       aw_record <= 1'b0;
-      m_axi_wr_awid <= AWID_OUTPUT;
+      m_axi_wr_awid <= AXI_ID_W'(cur_id);
       m_axi_wr_awaddr <= next_addr;
       m_axi_wr_awlen <= 8'(burst_head.len);
       aw_burst <= burst_head;
@@ -375,6 +416,9 @@ module ibs_write_mgr (
     up_valid = 1'b0;
     up_beat.data = data_head.data;
     up_beat.strb = data_head.strb;
+    if (data_uncorr || ecc_stop) begin
+      up_beat.strb = '0;
+    end
     if (!order_empty) begin
       if (order_head.record) begin
         up_valid = rec.valid;
@@ -390,8 +434,50 @@ module ibs_write_mgr (
   assign up_ready  = !skid_valid;
   assign up_fire   = up_valid && up_ready;
   assign data_pop  = up_fire && !order_head.record;
+
+  // A word that cannot be corrected is sent with no strobes, and so is every later beat of
+  // the job, because its AW is already on the bus. Bursts issued before it still commit.
+  assign ecc_hit = data_pop && data_uncorr && !ecc_stop && active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush || job.start) begin
+      ecc_stop <= 1'b0;
+      commit_left <= '0;
+    end else if (ecc_hit) begin
+      ecc_stop <= 1'b1;
+      commit_left <= outstanding - TRACK_W'(order_fill);
+    end else if (retire && commit_left != '0) begin
+      commit_left <= commit_left - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_report <= 1'b0;
+    end else begin
+      ecc_report <= ecc_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ecc_run <= data_bad_groups[0] ? '1 : 32'(data_head.run);
+    ecc_offset <= data_bad_groups[0] ? '1 : 32'(data_head.offset);
+  end
+
+  // Count corrected words on odd cycles, because the integrity checker counts into the same
+  // event bit on even cycles
+  assign corr_emit = now[0] && corr_owed != '0;
+  assign corr_add  = data_pop && data_corrected && (corr_owed != '1 || corr_emit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_owed <= '0;
+    end else begin
+      corr_owed <= corr_owed + CORR_W'(corr_add) - CORR_W'(corr_emit);
+    end
+  end
   assign order_pop = up_fire && up_last;
-  assign rec.ready = !order_empty && order_head.record && up_ready;
+  assign rec.ready = (!order_empty && order_head.record && up_ready) || sink;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -459,54 +545,94 @@ module ibs_write_mgr (
     b_resp <= m_axi_wr_bresp;
   end
 
-  assign other_stray = b_valid && b_id != AWID_OUTPUT && b_id != AWID_RECORD;
+  // Sort each B by its ID: the current ID's queue, a retired ID's late answer, or stray
+  assign b_known = 32'(b_id) < WR_IDS && owed[WR_ID_W'(b_id)] != '0;
+  assign b_current = b_valid && b_known && WR_ID_W'(b_id) == cur_id && !retired[cur_id];
+  assign b_late = b_valid && b_known && retired[WR_ID_W'(b_id)];
+  assign b_stray = b_valid && !b_current;
 
   ibs_wr_track #(
-      .PAYLOAD_W($bits(commit_t)),
-      .PHASE(1'b0)
-  ) u_out_track (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .now           (now),
-      .timeout       (timeout),
-      .push          (aw_fire && !aw_record),
-      .push_payload  ({aw_burst.count, aw_burst.sum}),
-      .b_valid       (b_valid && b_id == AWID_OUTPUT),
-      .b_okay        (b_resp == RESP_OKAY),
-      .retire_valid  (out_retire),
-      .retire_okay   (out_okay),
-      .retire_payload(out_payload),
-      .stray         (out_stray),
-      .timed_out     (out_expire),
-      .outstanding   (out_outstanding),
-      .live          (out_live)
+      .PAYLOAD_W($bits(commit_t))
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .timeout         (timeout),
+      .push            (aw_fire),
+      .push_payload    ({aw_record, aw_burst.count, aw_burst.sum}),
+      .push_record     (aw_record),
+      .b_valid         (b_current),
+      .b_okay          (b_resp == RESP_OKAY),
+      .aw_pending      (m_axi_wr_awvalid),
+      .retire_valid    (retire),
+      .retire_okay     (retire_okay),
+      .retire_lost     (retire_lost),
+      .retire_payload  (retire_payload),
+      .timed_out       (expire),
+      .timed_out_record(expire_record),
+      .flushing        (flushing),
+      .flush_done      (flush_done),
+      .outstanding     (outstanding)
   );
 
-  ibs_wr_track #(
-      .PAYLOAD_W(1),
-      .PHASE(1'b1)
-  ) u_rec_track (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .now           (now),
-      .timeout       (timeout),
-      .push          (aw_fire && aw_record),
-      .push_payload  (1'b0),
-      .b_valid       (b_valid && b_id == AWID_RECORD),
-      .b_okay        (b_resp == RESP_OKAY),
-      .retire_valid  (rec_retire),
-      .retire_okay   (rec_okay),
-      .retire_payload(rec_payload),
-      .stray         (rec_stray),
-      .timed_out     (rec_expire),
-      .outstanding   (rec_outstanding),
-      .live          (rec_live)
-  );
+  assign out_retire = retire && !retire_payload.record;
+  assign out_okay   = retire_okay;
+  assign rec_retire = retire && retire_payload.record;
+  assign rec_okay   = retire_okay;
+
+  // Count the bursts each ID still owes a B
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      for (int i = 0; i < WR_IDS; i++) begin
+        owed[i] <= owed[i] + OWED_W'(aw_fire && m_axi_wr_awid == AXI_ID_W'(i))
+            - OWED_W'((b_current || b_late) && b_id == AXI_ID_W'(i));
+      end
+    end
+  end
+
+  // Retire the current ID on a time-out and take it back once every burst on it is answered
+  always_comb begin
+    for (int i = 0; i < WR_IDS; i++) begin
+      free_ids[i] = !retired[i] || (owed[i] == '0 && !(m_axi_wr_awvalid && cur_id == WR_ID_W'(i)));
+    end
+    free_id = '0;
+    for (int i = WR_IDS - 1; i >= 0; i--) begin
+      if (free_ids[i]) begin
+        free_id = WR_ID_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retired <= '0;
+      cur_id <= '0;
+      sink <= 1'b0;
+    end else begin
+      for (int i = 0; i < WR_IDS; i++) begin
+        if (retired[i] && owed[i] == '0 && !(flushing && cur_id == WR_ID_W'(i)) && !sink) begin
+          retired[i] <= 1'b0;
+        end
+      end
+      if (expire) begin
+        retired[cur_id] <= 1'b1;
+      end
+      if (flush_done) begin
+        cur_id <= free_id;
+        sink <= sink || free_ids == '0;
+      end
+    end
+  end
+
+  assign job.wr_ids_retired = sink;
 
   // Feed the checkpoint commit queue
   assign ckpt_line   = line_keep;
   assign ckpt_close  = close_burst;
-  assign ckpt_commit = out_retire && out_okay && !failed && active;
+  assign ckpt_commit = out_retire && out_okay && !failed && active
+      && !(ecc_stop && commit_left == '0);
 
   // Commit acknowledged bursts until the first failure
   part_sum_t retire_sum;
@@ -514,7 +640,7 @@ module ibs_write_mgr (
   logic owed_carry;
   logic [SUM_HALF_W-1:0] high_next;
 
-  assign retire_sum = out_payload.sum;
+  assign retire_sum = retire_payload.sum;
   assign high_next  = job.out_sum[CRC_W-1:SUM_HALF_W] + owed_high + SUM_HALF_W'(owed_carry);
 
   // The high word of out_sum lands a cycle after the low word. out_done and
@@ -534,7 +660,7 @@ module ibs_write_mgr (
       owed_high  <= '0;
       owed_carry <= 1'b0;
       if (ckpt_commit) begin
-        job.out_count <= job.out_count + CNT_W'(out_payload.count);
+        job.out_count <= job.out_count + CNT_W'(retire_payload.count);
         {owed_carry, job.out_sum[SUM_HALF_W-1:0]} <= job.out_sum[SUM_HALF_W-1:0]
             + (SUM_HALF_W + 1)'(retire_sum.low[SUM_HALF_W-1:0]);
         owed_high <= retire_sum.high + SUM_HALF_W'(retire_sum.low[SUM_LOW_W-1:SUM_HALF_W]);
@@ -559,7 +685,7 @@ module ibs_write_mgr (
     if (!rst_n || job.flush) begin
       job.out_done <= 1'b0;
     end else begin
-      job.out_done <= active && eos_seen && !bad_seen && !failed && open_bursts == '0
+      job.out_done <= active && eos_seen && !bad_seen && !failed && !ecc_stop && open_bursts == '0
           && !out_retire;
     end
   end
@@ -569,15 +695,16 @@ module ibs_write_mgr (
     if (!rst_n) begin
       job.wr_idle <= 1'b0;
     end else begin
-      job.wr_idle <= out_live == '0 && rec_live == '0 && !m_axi_wr_awvalid && order_empty
-          && !m_axi_wr_wvalid && !skid_valid && !out_retire
+      job.wr_idle <= outstanding == '0 && !flushing && !m_axi_wr_awvalid && order_empty
+          && !m_axi_wr_wvalid && !skid_valid && !retire
           && (!active || job.stop || job.out_done);
     end
   end
 
-  // Record outcomes
-  assign rec.done = rec_retire && rec_okay;
-  assign rec.err  = (rec_retire && !rec_okay) || rec_expire;
+  // Record outcomes, failing records at once when no ID is left
+  assign sink_done = sink && rec.valid && rec.last;
+  assign rec.done  = rec_retire && rec_okay;
+  assign rec.err   = (rec_retire && !rec_okay) || sink_done;
 
   // Report faults and events
   always_ff @(posedge clk) begin
@@ -586,20 +713,27 @@ module ibs_write_mgr (
       evt <= '0;
     end else begin
       err.err <= '0;
-      if (out_retire && !out_okay && active) begin
+      if (out_retire && !out_okay && !retire_lost && active) begin
         err.err.valid <= 1'b1;
         err.err.unit  <= UNIT_WRITE;
         err.err.code  <= ERR_WR_RESP;
-      end else if (out_expire && active) begin
+      end else if (expire && !expire_record && active) begin
         err.err.valid <= 1'b1;
         err.err.unit  <= UNIT_WRITE;
         err.err.code  <= ERR_WR_TIMEOUT;
+      end else if (ecc_report) begin
+        err.err.valid  <= 1'b1;
+        err.err.unit   <= UNIT_WRITE;
+        err.err.code   <= ERR_OUT_ECC;
+        err.err.run    <= ecc_run;
+        err.err.offset <= ecc_offset;
       end
       evt <= '0;
-      evt.wr_err <= (out_retire && !out_okay) || (rec_retire && !rec_okay);
-      evt.wr_timeout <= out_expire || rec_expire;
-      evt.wr_stray <= out_stray || rec_stray || other_stray;
+      evt.wr_err <= retire && !retire_okay && !retire_lost;
+      evt.wr_timeout <= expire;
+      evt.wr_stray <= b_stray;
       evt.first_aw <= aw_fire && !aw_record && !first_done && active;
+      evt.out_corr <= corr_emit;
     end
   end
 

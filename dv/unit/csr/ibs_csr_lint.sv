@@ -7,6 +7,7 @@ module ibs_csr_lint (
     input logic busy,
     input logic draining,
     input logic cq_full_wait,
+    input logic wr_ids_retired,
     input logic [7:0] cur_opcode,
     input logic [15:0] cur_tag,
     input logic [15:0] sq_head,
@@ -54,6 +55,7 @@ module ibs_csr_lint (
   assign csr_bus.busy = busy;
   assign csr_bus.draining = draining;
   assign csr_bus.cq_full_wait = cq_full_wait;
+  assign csr_bus.wr_ids_retired = wr_ids_retired;
   assign csr_bus.cur_opcode = cur_opcode;
   assign csr_bus.cur_tag = cur_tag;
   assign csr_bus.sq_head = sq_head;

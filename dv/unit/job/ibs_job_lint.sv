@@ -24,6 +24,7 @@ module ibs_job_lint
     output logic [7:0] event_fold,
     input logic [5:0] unit_idle,
     input logic out_done,
+    input logic wr_ids_retired,
     input logic [CNT_W-1:0] in_count,
     input logic [CRC_W-1:0] in_sum,
     input logic [CNT_W-1:0] out_count,
@@ -141,7 +142,7 @@ module ibs_job_lint
   assign csr_bus.eq_head = eq_head;
   assign status_fold = csr_bus.sq_head ^ csr_bus.cq_tail ^ csr_bus.eq_tail ^ csr_bus.cur_tag
       ^ {8'd0, csr_bus.cur_opcode}
-      ^ {13'd0, csr_bus.busy, csr_bus.draining, csr_bus.cq_full_wait};
+      ^ {12'd0, csr_bus.wr_ids_retired, csr_bus.busy, csr_bus.draining, csr_bus.cq_full_wait};
   assign event_fold = {
     csr_bus.job_start,
     csr_bus.enable_clr,
@@ -159,6 +160,7 @@ module ibs_job_lint
   assign job_bus.tree_idle = unit_idle[2];
   assign job_bus.out_idle = unit_idle[3];
   assign job_bus.wr_idle = unit_idle[4];
+  assign job_bus.wr_ids_retired = wr_ids_retired;
   assign job_bus.ckpt_idle = ckpt_idle;
   assign job_bus.rf_idle = unit_idle[5];
   assign job_bus.out_done = out_done;

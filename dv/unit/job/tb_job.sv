@@ -416,6 +416,7 @@ module tb_job;
     finishing = 1'b0;
     {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '1;
     job_bus.out_done = 1'b0;
+    job_bus.wr_ids_retired = 1'b0;
     job_bus.in_count = '0;
     job_bus.in_sum = '0;
     job_bus.out_count = '0;
@@ -835,6 +836,29 @@ module tb_job;
     check("CKPT_INFO.LOADING clear in merge jobs", loading_cycles == 0);
   endtask
 
+  // No descriptor is fetched while the write manager has no write ID left
+  task automatic test_ids_retired();
+    desc_t d;
+    int unsigned starts;
+    $display("checking that no job starts while every write ID is retired");
+    clear_plan();
+    build_table(5, 0);
+    d = good_merge(5, 16'h1D5, 0);
+    job_bus.wr_ids_retired = 1'b1;
+    starts = start_pulses;
+    fork
+      run_job("after the write IDs return", d, expect_good(5));
+      begin
+        repeat (400) @(negedge clk);
+        check_eq("starts while the IDs are retired", 64'(start_pulses - starts), 64'd0);
+        check("sq_head kept while the IDs are retired", csr_bus.sq_head != csr_bus.sq_tail);
+        check("busy clear while the IDs are retired", !csr_bus.busy);
+        check("STATUS.WR_IDS_RETIRED follows the write manager", csr_bus.wr_ids_retired);
+        job_bus.wr_ids_retired = 1'b0;
+      end
+    join
+  endtask
+
   task automatic test_bad_descriptors();
     desc_t d;
     desc_t base;
@@ -1243,6 +1267,7 @@ module tb_job;
     d.tag = 16'h0B03;
     run_job("run-formation checkpoint of two tiles, then a preempt", d,
             expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b1));
+
     check_eq("resumed cfg opcode", 64'(job_bus.cfg.opcode), 64'(OP_RUNFORM));
     check_eq("resumed tiles_done seed", 64'(job_bus.seed.tiles_done), 64'd2);
     check_eq("resumed out_count seed", job_bus.seed.out_count, 64'(2 * 8192));
@@ -1623,6 +1648,7 @@ module tb_job;
     test_table_rate();
     test_integrity();
     test_rings();
+    test_ids_retired();
     repeat (10) @(negedge clk);
     if (errors == 0 && checks > 0) begin
       $display("PASS tb_job: %0d checks", checks);

@@ -216,6 +216,7 @@ module tb_integrity #(
     logic eot;
     logic bad_in;
     logic bad_out;
+    logic word_lost;
     int fault_run;
     int fault_offset;
   } line_t;
@@ -246,6 +247,7 @@ module tb_integrity #(
       l.offsets = '0;
       l.eot = 1'b0;
       l.bad_out = 1'b0;
+      l.word_lost = 1'b0;
       l.fault_run = -1;
       l.fault_offset = -1;
       for (int e = 0; e < per_line && k < entries.size(); e++) begin
@@ -348,21 +350,26 @@ module tb_integrity #(
       end else begin
         line_t l;
         l = lines[received];
-        if (out_line.data != l.data || out_line.strb != l.strb || out_line.count != l.count
+        if (l.word_lost) begin
+          if (!out_line.bad) begin
+            $display("ERROR line %0d left good after an uncorrectable word", received);
+            errors++;
+          end
+        end else if (out_line.data != l.data || out_line.strb != l.strb || out_line.count != l.count
             || out_line.runs != l.runs || out_line.offsets != l.offsets
             || out_line.last != l.last || out_line.eot != l.eot) begin
           $display("ERROR line %0d changed on its way through", received);
           errors++;
         end
-        if (out_line.key != l.key) begin
+        if (!l.word_lost && out_line.key != l.key) begin
           $display("ERROR line %0d key %h, expected %h", received, out_line.key, l.key);
           errors++;
         end
-        if (out_line.sum != l.checksum) begin
+        if (!l.word_lost && out_line.sum != l.checksum) begin
           $display("ERROR line %0d sum %h, expected %h", received, out_line.sum, l.checksum);
           errors++;
         end
-        if (out_line.bad != (l.bad_in || l.bad_out)) begin
+        if (!l.word_lost && out_line.bad != (l.bad_in || l.bad_out)) begin
           $display("ERROR line %0d bad %0b, expected %0b", received, out_line.bad,
                    l.bad_in || l.bad_out);
           errors++;
@@ -374,14 +381,18 @@ module tb_integrity #(
 
   // Faults and events
   int   n_in_order;
+  int   n_order_corr;
   int   n_out_order;
+  int   n_out_corr;
   int   n_fault;
   err_t first_err;
 
   always @(posedge clk) begin
     if (rst_n) begin
       n_in_order += int'(evt.in_order);
+      n_order_corr += int'(evt.order_corr);
       n_out_order += int'(evt.out_order);
+      n_out_corr += int'(evt.out_corr);
       if (err.err.valid) begin
         if (n_fault == 0) begin
           first_err = err.err;
@@ -393,7 +404,9 @@ module tb_integrity #(
 
   task automatic clear_counts();
     n_in_order = 0;
+    n_order_corr = 0;
     n_out_order = 0;
+    n_out_corr = 0;
     n_fault = 0;
     first_err = '0;
     received = 0;
@@ -435,6 +448,65 @@ module tb_integrity #(
     job.seed  <= '0;
     seed_pair = 1'b0;
     repeat (2 ** LEVELS + 2) @(posedge clk);
+  endtask
+
+  // Flip bits of one stored word of the output FIFO right after its write, sampling the write
+  // port and changing the word at falling edges
+  localparam int unsigned WORD_DATA_LSB = 435;
+  int flip_line = -1;
+  int flip_bits[$];
+  int pushes;
+  bit flip_armed;
+  int flip_addr;
+
+  always @(negedge clk) begin
+    if (!rst_n || job.start) begin
+      pushes = 0;
+      flip_armed = 1'b0;
+    end else begin
+      if (flip_armed) begin
+        foreach (flip_bits[i]) dut.u_fifo.u_fifo.u_ram.g_model.mem[flip_addr][flip_bits[i]] ^= 1'b1;
+        flip_armed = 1'b0;
+        flip_line  = -1;
+      end
+      if (dut.u_fifo.u_fifo.u_ram.we) begin
+        if (pushes == flip_line) begin
+          flip_addr  = int'(dut.u_fifo.u_fifo.u_ram.waddr);
+          flip_armed = 1'b1;
+        end
+        pushes++;
+      end
+    end
+  end
+
+  task automatic fifo_flip_job(input string name, input int line, input int bits[$],
+                               input int corrections, input bit uncorrectable,
+                               input bit place_lost = 1'b0);
+    int no_tiles[$];
+    esz = ESZ_32;
+    $display("job %s: bits %p flipped in line %0d", name, bits, line);
+    clear_counts();
+    make_sorted(200, 50, no_tiles, 1'b0);
+    make_lines(1'b0, -1);
+    lines[line].word_lost = uncorrectable;
+    flip_line = line;
+    flip_bits = bits;
+    start_job(OP_MERGE);
+    send_lines();
+    while (!eos_seen) @(posedge clk);
+    repeat (6) @(posedge clk);
+    expect_equal("lines", received, lines.size());
+    expect_equal("out_corr events", n_out_corr, corrections);
+    expect_equal("faults", n_fault, uncorrectable);
+    if (uncorrectable) begin
+      expect_equal("fault unit", first_err.unit, UNIT_INTEGRITY);
+      expect_equal("fault code", first_err.code, ERR_OUT_ECC);
+      expect_equal("fault run", first_err.run,
+                   place_lost ? 32'hFFFF_FFFF : 32'(lines[line].runs[0]));
+      expect_equal("fault offset", first_err.offset,
+                   place_lost ? 32'hFFFF_FFFF : 32'(lines[line].offsets[0]));
+    end
+    end_job();
   endtask
 
   // Run one job through the line path
@@ -498,6 +570,7 @@ module tb_integrity #(
   logic seed_late;
   int want_faults;
   int want_in_order;
+  int want_order_corr;
   err_t want_err;
 
   // Runs with nondecreasing keys from a random first offset, interleaved at random
@@ -593,8 +666,10 @@ module tb_integrity #(
   task automatic expect_pops(input logic check);
     logic [KEY_W-1:0] prior[int];
     logic damaged[int];
+    logic mended[int];
     want_faults = 0;
     want_in_order = 0;
+    want_order_corr = 0;
     want_err = '0;
     foreach (events[i]) begin
       int   r;
@@ -603,11 +678,15 @@ module tb_integrity #(
       if (!prior.exists(r)) begin
         prior[r]   = '0;
         damaged[r] = 1'b0;
+        mended[r]  = 1'b0;
       end
       e = '0;
       case (events[i].kind)
         EV_SEED: prior[r] = events[i].key;
-        EV_FLIP: damaged[r] = events[i].bits >= 2;
+        EV_FLIP: begin
+          damaged[r] = events[i].bits >= 2;
+          mended[r]  = events[i].bits == 1;
+        end
         default: begin
           e.unit = UNIT_INTEGRITY;
           e.run = 32'(r);
@@ -620,6 +699,9 @@ module tb_integrity #(
           if (e.code == ERR_IN_ORDER) begin
             want_in_order++;
           end
+          if (check && mended[r]) begin
+            want_order_corr++;
+          end
           if (e.code != 0) begin
             if (want_faults == 0) begin
               want_err = e;
@@ -628,6 +710,7 @@ module tb_integrity #(
           end
           prior[r]   = events[i].key;
           damaged[r] = 1'b0;
+          mended[r]  = 1'b0;
         end
       endcase
     end
@@ -755,6 +838,7 @@ module tb_integrity #(
       end
     end
     expect_equal("in_order events", n_in_order, want_in_order);
+    expect_equal("order_corr events", n_order_corr, want_order_corr);
     expect_equal("fault reports", n_fault, want_faults);
     if (want_faults > 0) begin
       expect_equal("fault unit", first_err.unit, want_err.unit);
@@ -829,6 +913,12 @@ module tb_integrity #(
     seed_pair = 1'b1;
     seed_entry.key = '1;
     line_job("seed_runform", ESZ_16, 64, 15, 0, -1, 1'b1, '{64});
+
+    $display("checking bit flips in the output FIFO");
+    fifo_flip_job("fifo_single", 17, '{WORD_DATA_LSB + 77}, 1, 1'b0);
+    fifo_flip_job("fifo_two_groups", 40, '{2, WORD_DATA_LSB + 400}, 1, 1'b0);
+    fifo_flip_job("fifo_double", 23, '{600, 601}, 0, 1'b1);
+    fifo_flip_job("fifo_double_place", 31, '{140, 150}, 0, 1'b1, 1'b1);
 
     $display("checking input order");
     pop_job("in_ok", OP_MERGE, 40, 50, -1, 0, 1'b0, 20, 1'b0, 0);

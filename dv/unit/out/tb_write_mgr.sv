@@ -122,12 +122,13 @@ module tb_write_mgr;
   // Written memory
   logic [7:0] mem[longint];
 
-  // Accepted AWs waiting for their W beats
+  // Accepted AWs waiting for their W beats. Records are written below OUT_BASE.
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [AXI_ADDR_W-1:0] addr;
     int beats;
     int serial;
+    int index;
   } aw_t;
 
   // Bursts waiting for their B
@@ -136,15 +137,39 @@ module tb_write_mgr;
     logic [1:0] resp;
     logic held;
     int serial;
+    int index;
   } pend_t;
 
   aw_t aw_q[$];
-  pend_t b_q[2][$];
+  pend_t b_q[WR_IDS][$];
   int w_beat;
   int serial[2];
   int open_aws[2];
   int max_open[2];
-  int late_serial[$];
+  int ids_used[WR_IDS];
+  int b_sent[WR_IDS];
+
+  function automatic int class_of(input logic [AXI_ADDR_W-1:0] addr);
+    return addr < OUT_BASE ? 1 : 0;
+  endfunction
+
+  function automatic int waiting(input int index);
+    int n;
+    n = 0;
+    for (int i = 0; i < WR_IDS; i++) begin
+      foreach (b_q[i][j]) n += int'(b_q[i][j].index == index);
+    end
+    return n;
+  endfunction
+
+  // Let every withheld B go
+  task automatic release_held();
+    for (int i = 0; i < WR_IDS; i++) begin
+      foreach (b_q[i][j]) b_q[i][j].held = 1'b0;
+    end
+    hold_burst  = -1;
+    hold_record = -1;
+  endtask
 
   // Accept AW and W with random stalls
   always @(posedge clk) begin
@@ -160,25 +185,26 @@ module tb_write_mgr;
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_q.delete();
-      b_q[0].delete();
-      b_q[1].delete();
+      for (int i = 0; i < WR_IDS; i++) b_q[i].delete();
       w_beat   = 0;
       open_aws = '{0, 0};
     end else begin
       if (awvalid && awready) begin
         aw_t aw;
         int  index;
-        index = awid == AWID_RECORD ? 1 : 0;
+        index = class_of(awaddr);
         aw.id = awid;
         aw.addr = awaddr;
         aw.beats = int'(awlen) + 1;
+        aw.index = index;
+        if (32'(awid) < WR_IDS) ids_used[awid]++;
         aw.serial = serial[index];
         serial[index]++;
         open_aws[index]++;
         if (open_aws[index] > max_open[index]) begin
           max_open[index] = open_aws[index];
         end
-        if (awid > AWID_RECORD || awsize != AXSIZE_64B || awburst != AXBURST_INCR
+        if (32'(awid) >= WR_IDS || awsize != AXSIZE_64B || awburst != AXBURST_INCR
             || awcache != AXCACHE_NORMAL || awprot != AXPROT_DATA || awaddr[5:0] != 0) begin
           $display("ERROR AW attributes id %0d size %0d burst %0d cache %0d prot %0d addr %h",
                    awid, awsize, awburst, awcache, awprot, awaddr);
@@ -203,7 +229,7 @@ module tb_write_mgr;
           if (wlast) begin
             pend_t p;
             int index;
-            index = aw_q[0].id == AWID_RECORD ? 1 : 0;
+            index = aw_q[0].index;
             p.ready_at = cycle + $urandom_range(b_max, b_min);
             p.resp = RESP_OKAY;
             if ((index == 0 && aw_q[0].serial == fail_burst)
@@ -213,7 +239,8 @@ module tb_write_mgr;
             p.held = (index == 0 && aw_q[0].serial == hold_burst)
                 || (index == 1 && aw_q[0].serial == hold_record);
             p.serial = aw_q[0].serial;
-            b_q[index].push_back(p);
+            p.index = index;
+            b_q[aw_q[0].id].push_back(p);
             void'(aw_q.pop_front());
             w_beat = 0;
           end else begin
@@ -224,31 +251,29 @@ module tb_write_mgr;
     end
   end
 
-  // Answer in order per AWID, picking randomly between the two IDs
+  // Answer in order per AWID, picking randomly among the IDs with a B due
   always @(posedge clk) begin
     if (!rst_n) begin
       bvalid <= 1'b0;
     end else if (!bvalid || bready) begin
-      logic ready0;
-      logic ready1;
-      int   pick;
+      int ready[$];
+      int pick;
       bvalid <= 1'b0;
-      ready0 = b_gate && b_q[0].size() > 0 && !b_q[0][0].held && b_q[0][0].ready_at <= cycle;
-      ready1 = b_q[1].size() > 0 && !b_q[1][0].held && b_q[1][0].ready_at <= cycle;
-      pick   = -1;
-      if (ready0 && ready1) begin
-        pick = $urandom_range(1);
-      end else if (ready0) begin
-        pick = 0;
-      end else if (ready1) begin
-        pick = 1;
+      ready.delete();
+      for (int i = 0; i < WR_IDS; i++) begin
+        if (b_q[i].size() > 0 && !b_q[i][0].held && b_q[i][0].ready_at <= cycle
+            && (b_gate || b_q[i][0].index == 1)) begin
+          ready.push_back(i);
+        end
       end
-      if (pick >= 0) begin
+      if (ready.size() > 0) begin
+        pick = ready[$urandom_range(ready.size() - 1)];
         bvalid <= 1'b1;
-        bid <= pick == 1 ? AWID_RECORD : AWID_OUTPUT;
+        bid <= AXI_ID_W'(pick);
         bresp <= b_q[pick][0].resp;
+        open_aws[b_q[pick][0].index]--;
+        b_sent[pick]++;
         void'(b_q[pick].pop_front());
-        open_aws[pick]--;
       end
     end
   end
@@ -273,6 +298,7 @@ module tb_write_mgr;
   int   n_timeout;
   int   n_stray;
   int   n_first;
+  int   n_corr;
   int   n_done;
   int   n_rec_err;
   err_t last_err;
@@ -284,6 +310,7 @@ module tb_write_mgr;
       n_timeout += int'(evt.wr_timeout);
       n_stray += int'(evt.wr_stray);
       n_first += int'(evt.first_aw);
+      n_corr += int'(evt.out_corr);
       n_done += int'(rec.done);
       n_rec_err += int'(rec.err);
       if (err.err.valid) begin
@@ -304,6 +331,7 @@ module tb_write_mgr;
     n_timeout = 0;
     n_stray = 0;
     n_first = 0;
+    n_corr = 0;
     n_done = 0;
     n_rec_err = 0;
     n_fault = 0;
@@ -318,6 +346,8 @@ module tb_write_mgr;
     logic [CRC_W-1:0] sum;
     logic last;
     logic bad;
+    logic [MAX_RUN_W-1:0] run;
+    logic [RUN_LEN_W-1:0] offset;
   } line_t;
 
   line_t lines[$];
@@ -341,6 +371,8 @@ module tb_write_mgr;
         end
         x.sum  = {$urandom, $urandom};
         x.last = l == n - 1;
+        x.run = MAX_RUN_W'($urandom);
+        x.offset = RUN_LEN_W'($urandom);
         x.bad  = lines.size() == bad_line;
         lines.push_back(x);
       end
@@ -362,6 +394,9 @@ module tb_write_mgr;
       stream.count <= lines[i].count;
       stream_sum   <= lines[i].sum;
       stream.runs  <= '0;
+      stream.offsets <= '0;
+      stream.runs[0] <= lines[i].run;
+      stream.offsets[0] <= lines[i].offset;
       stream.last  <= lines[i].last;
       stream.eos   <= 1'b0;
       stream.bad   <= lines[i].bad;
@@ -478,7 +513,7 @@ module tb_write_mgr;
 
   always @(posedge clk) begin
     if (rst_n && awvalid && awready && record_waiting) begin
-      if (awid == AWID_RECORD) begin
+      if (class_of(awaddr) == 1) begin
         if (passed_by > 1) begin
           $display("ERROR %0d output bursts went ahead of a record", passed_by);
           errors++;
@@ -564,6 +599,235 @@ module tb_write_mgr;
     $display("job %s done: %0d entries, %0d records", name, job.out_count, records);
   endtask
 
+  // Flip bits of one stored data FIFO word right after its write, at the falling edges the
+  // output page gives for planting faults
+  localparam int unsigned WORD_DATA_LSB = 106;
+  int flip_line = -1;
+  int flip_bits[$];
+  int pushes;
+  bit flip_armed;
+  int flip_addr;
+
+  always @(negedge clk) begin
+    if (!rst_n || job.start) begin
+      pushes = 0;
+      flip_armed = 1'b0;
+    end else begin
+      if (flip_armed) begin
+        foreach (flip_bits[i]) begin
+          dut.u_data.u_fifo.u_ram.g_model.mem[flip_addr][flip_bits[i]] ^= 1'b1;
+        end
+        flip_armed = 1'b0;
+        flip_line  = -1;
+      end
+      if (dut.u_data.u_fifo.u_ram.we) begin
+        if (pushes == flip_line) begin
+          flip_addr  = int'(dut.u_data.u_fifo.u_ram.waddr);
+          flip_armed = 1'b1;
+        end
+        pushes++;
+      end
+    end
+  end
+
+  // One or two flipped bits in the write manager's data FIFO
+  task automatic data_flip_job(input string name, input int line, input int bits[$],
+                               input bit uncorrectable, input bit place_lost = 1'b0);
+    logic [CNT_W-1:0] count;
+    logic [CRC_W-1:0] sum;
+    int burst;
+    int beat;
+    $display("job %s: bits %p flipped in line %0d", name, bits, line);
+    mem.delete();
+    clear_counts();
+    make_lines(20, 4, -1);
+    flip_line = line;
+    flip_bits = bits;
+    start_job(OUT_BASE, 0);
+    send_lines(1'b1);
+    burst = line / 4;
+    beat  = line % 4;
+    if (!uncorrectable) begin
+      wait_for("out_done", 0, 5000);
+      totals(20, count, sum);
+      expect_equal("out_count", longint'(job.out_count), longint'(count));
+      expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
+      check_memory(OUT_BASE, 20);
+      repeat (4) @(posedge clk);
+      expect_equal("out_corr events", n_corr, 1);
+      expect_equal("faults", n_fault, 0);
+    end else begin
+      repeat (600) @(posedge clk);
+      totals(burst, count, sum);
+      expect_equal("out_count", longint'(job.out_count), longint'(count));
+      expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
+      expect_equal("checkpoint feed entries", longint'(feed_committed), longint'(count));
+      expect_equal("faults", n_fault, 1);
+      expect_equal("fault unit", last_err.unit, UNIT_WRITE);
+      expect_equal("fault code", last_err.code, ERR_OUT_ECC);
+      expect_equal("fault run", last_err.run, place_lost ? 32'hFFFF_FFFF : 32'(lines[line].run));
+      expect_equal("fault offset", last_err.offset,
+                   place_lost ? 32'hFFFF_FFFF : 32'(lines[line].offset));
+      check_memory(OUT_BASE, burst);
+      for (int l = burst * 4; l < lines.size(); l++) begin
+        for (int b = 0; b < AXI_STRB_W; b++) begin
+          longint a;
+          a = longint'(OUT_BASE) + 64 * l + b;
+          if (mem.exists(a) != (l < line && lines[l].strb[b])) begin
+            $display("ERROR line %0d byte %0d written %0b", l, b, mem.exists(a));
+            errors++;
+            break;
+          end
+        end
+      end
+      if (job.out_done) begin
+        $display("ERROR out_done after an uncorrectable word");
+        errors++;
+      end
+      job.stop <= 1'b1;
+      wait_for("wr_idle", 1, 2000);
+    end
+    end_job();
+  endtask
+
+  // ID holding the withheld B, or -1
+  function automatic int held_id();
+    for (int i = 0; i < WR_IDS; i++) begin
+      foreach (b_q[i][j]) begin
+        if (b_q[i][j].held) return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Record AWs seen on one ID
+  int record_on_id[WR_IDS];
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && class_of(awaddr) == 1 && 32'(awid) < WR_IDS) begin
+      record_on_id[awid]++;
+    end
+  end
+
+  // An output B times out mid-job. Its late B and those queued behind it on the same ID come
+  // back while the checkpoint records are in flight and must not answer them.
+  task automatic late_in_drain();
+    logic [CNT_W-1:0] count;
+    logic [CRC_W-1:0] sum;
+    int id;
+    int behind;
+    mem.delete();
+    clear_counts();
+    b_min = 2;
+    b_max = 20;
+    make_lines(30, 4, -1);
+    hold_burst = serial[0] + 12;
+    start_job(OUT_BASE, 400);
+    fork
+      send_lines(1'b1);
+      while (n_timeout == 0) @(posedge clk);
+    join_any
+    while (n_timeout == 0) @(posedge clk);
+    wait fork;
+    id = held_id();
+    if (id < 0) begin
+      $display("ERROR no withheld B at the time-out");
+      errors++;
+      id = 0;
+    end
+    expect_equal("fault code", last_err.code, ERR_WR_TIMEOUT);
+    job.stop <= 1'b1;
+    wait_for("wr_idle after the time-out", 1, 400);
+    totals(12, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
+    expect_equal("checkpoint feed entries", longint'(feed_committed), longint'(count));
+    record_on_id[id] = 0;
+    b_min = 100;
+    b_max = 100;
+    fork
+      begin
+        send_record(REC_BASE + 48'h3000, 4, 8'h30);
+        send_record(REC_BASE + 48'h3100, 4, 8'h40);
+        send_record(REC_BASE + 48'h3200, 1, 8'h50);
+        send_record(REC_BASE + 48'h3300, 1, 8'h60);
+      end
+      begin
+        repeat (20) @(posedge clk);
+        behind = b_q[id].size();
+        $display("releasing %0d B responses on retired ID %0d", behind, id);
+        release_held();
+      end
+    join
+    while (n_done + n_rec_err < 4) @(posedge clk);
+    while (waiting(0) != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    expect_equal("checkpoint records done", n_done, 4);
+    expect_equal("checkpoint record errors", n_rec_err, 0);
+    expect_equal("records on the retired ID", record_on_id[id], 0);
+    expect_equal("wr_stray events", n_stray, behind);
+    expect_equal("out_count after the late B", longint'(job.out_count), longint'(count));
+    expect_equal("faults", n_fault, 1);
+    if (!record_ok(REC_BASE + 48'h3000, 4, 8'h30) || !record_ok(REC_BASE + 48'h3200, 1, 8'h50))
+    begin
+      $display("ERROR checkpoint records not written");
+      errors++;
+    end
+    wait_for("wr_idle after the records", 1, 400);
+    end_job();
+    b_min = 2;
+    b_max = 20;
+
+    // The next job runs, and the ID that came back can be used again
+    normal_job(8, 2, "after_late_drain");
+  endtask
+
+  // Each job loses one B for good, so every job retires the ID it used
+  task automatic retire_all_ids();
+    int used[WR_IDS];
+    int records_before;
+    for (int n = 0; n < WR_IDS; n++) begin
+      mem.delete();
+      clear_counts();
+      make_lines(5, 4, -1);
+      hold_burst = serial[0] + 2;
+      used = ids_used;
+      start_job(OUT_BASE, 300);
+      send_lines(1'b1);
+      while (n_timeout == 0) @(posedge clk);
+      job.stop <= 1'b1;
+      wait_for("wr_idle after the time-out", 1, 400);
+      expect_equal("IDs used by the job", count_changed(used), 1);
+      expect_equal("wr_ids_retired", job.wr_ids_retired, n == WR_IDS - 1);
+      end_job();
+    end
+
+    // With no ID left, a record fails at once and nothing reaches the bus
+    clear_counts();
+    records_before = serial[1];
+    send_record(REC_BASE + 48'h4000, 2, 8'h70);
+    repeat (20) @(posedge clk);
+    expect_equal("record errors with every ID retired", n_rec_err, 1);
+    expect_equal("record AWs with every ID retired", serial[1] - records_before, 0);
+    expect_equal("wr_ids_retired after the release", job.wr_ids_retired, 1);
+    release_held();
+    repeat (400) @(posedge clk);
+    expect_equal("wr_ids_retired until reset", job.wr_ids_retired, 1);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    expect_equal("wr_ids_retired after reset", job.wr_ids_retired, 0);
+    normal_job(6, 4, "after_all_retired");
+  endtask
+
+  function automatic int count_changed(input int used[WR_IDS]);
+    int n;
+    n = 0;
+    for (int i = 0; i < WR_IDS; i++) n += int'(ids_used[i] != used[i]);
+    return n;
+  endfunction
+
   initial begin
     logic [CNT_W-1:0] count;
     logic [CRC_W-1:0] sum;
@@ -588,7 +852,7 @@ module tb_write_mgr;
     // Send a B and an end marker in the first cycle after reset, then a record
     $display("checking transfers in the first cycle after reset");
     inject_valid <= 1'b1;
-    inject_id <= AWID_OUTPUT;
+    inject_id <= '0;
     stream.valid <= 1'b1;
     stream.eos <= 1'b1;
     clear_counts();
@@ -683,7 +947,7 @@ module tb_write_mgr;
     make_lines(128, 4, -1);
     start_job(OUT_BASE, 0);
     send_lines(1'b0);
-    while (open_aws[0] < int'(WR_OUTSTANDING) || b_q[0].size() < int'(WR_OUTSTANDING)) begin
+    while (open_aws[0] < int'(WR_OUTSTANDING) || waiting(0) < int'(WR_OUTSTANDING)) begin
       @(posedge clk);
     end
     job.stop <= 1'b1;
@@ -776,11 +1040,12 @@ module tb_write_mgr;
       send_lines(1'b1);
       begin
         repeat (50) @(posedge clk);
-        b_q[0][0].held = 1'b0;
-        hold_burst = -1;
+        release_held();
       end
     join
     wait_for("out_done", 0, 5000);
+    while (waiting(0) != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
     totals(6, count, sum);
     expect_equal("out_count", longint'(job.out_count), longint'(count));
     expect_equal("out_sum", longint'(job.out_sum), longint'(sum));
@@ -816,14 +1081,28 @@ module tb_write_mgr;
     expect_equal("wr_timeout events", n_timeout, 1);
     expect_equal("faults", n_fault, 0);
     wait_for("wr_idle with a stale record", 1, 100);
-    b_q[1][0].held = 1'b0;
-    hold_record = -1;
+    release_held();
     send_record(REC_BASE + 48'h2100, 1, 8'hE0);
     repeat (100) @(posedge clk);
     expect_equal("wr_stray events", n_stray, 1);
     expect_equal("records done", n_done, 1);
     expect_equal("record errors", n_rec_err, 1);
     end_job();
+
+    $display("checking a late B that arrives while the checkpoint is written");
+    late_in_drain();
+
+    $display("checking that a job whose B never comes retires one ID at a time");
+    retire_all_ids();
+
+    $display("checking bit flips in the data FIFO");
+    b_min = 2;
+    b_max = 40;
+    data_flip_job("single", 29, '{WORD_DATA_LSB + 300}, 1'b0);
+    data_flip_job("two_groups", 13, '{5, WORD_DATA_LSB + 400}, 1'b0);
+    data_flip_job("double", 30, '{WORD_DATA_LSB + 200, WORD_DATA_LSB + 201}, 1'b1);
+    data_flip_job("double_first_beat", 44, '{WORD_DATA_LSB + 30, WORD_DATA_LSB + 37}, 1'b1);
+    data_flip_job("double_place", 50, '{3, 40}, 1'b1, 1'b1);
 
     $display("checking reset in mid-traffic");
     mem.delete();
@@ -847,7 +1126,7 @@ module tb_write_mgr;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     inject_valid <= 1'b1;
-    inject_id <= AWID_RECORD;
+    inject_id <= AXI_ID_W'(1);
     @(posedge clk);
     inject_valid <= 1'b0;
     repeat (3) @(posedge clk);

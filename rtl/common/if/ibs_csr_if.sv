@@ -22,6 +22,7 @@ interface ibs_csr_if;
   logic busy;
   logic draining;
   logic cq_full_wait;
+  logic wr_ids_retired;
   logic [7:0] cur_opcode;
   logic [15:0] cur_tag;
   logic [15:0] sq_head;
@@ -59,6 +60,7 @@ interface ibs_csr_if;
       input busy,
       input draining,
       input cq_full_wait,
+      input wr_ids_retired,
       input cur_opcode,
       input cur_tag,
       input sq_head,
@@ -95,6 +97,7 @@ interface ibs_csr_if;
       output busy,
       output draining,
       output cq_full_wait,
+      output wr_ids_retired,
       output cur_opcode,
       output cur_tag,
       output sq_head,

@@ -16,6 +16,7 @@ interface ibs_job_if;
   logic tree_idle;
   logic out_idle;
   logic wr_idle;
+  logic wr_ids_retired;
   logic ckpt_idle;
   logic rf_idle;
   logic out_done;
@@ -35,6 +36,7 @@ interface ibs_job_if;
       input tree_idle,
       input out_idle,
       input wr_idle,
+      input wr_ids_retired,
       input ckpt_idle,
       input rf_idle,
       input out_done,
@@ -68,6 +70,7 @@ interface ibs_job_if;
       input cfg,
       input seed,
       output wr_idle,
+      output wr_ids_retired,
       output out_done,
       output out_count,
       output out_sum
