@@ -208,10 +208,32 @@ for tiles below ``tiles_done`` and as 0 above, and an uncorrectable table word
 neither clears flag [0] nor raises ``CKPT_ECC`` in a run-formation job.
 
 A resume loads the image like a merge checkpoint. Instead of walking a run
-table, ``ibs_job_resume`` compares every loaded count with the length of its
-tile (0 at and above ``tiles_done``) as the lines pass, and the check fails
-with ``CKPT_BAD`` when one differs or ``tiles_done`` is beyond the last tile.
-The job then starts as a run formation from ``job.seed``. The run former
+table, ``ibs_job_resume`` judges the values below, and the resume fails with
+``CKPT_BAD`` when any of them is wrong.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Must equal
+   * - Committed and arrived count of tile t
+     - The tile's length (8,192, or the rest of ``num_entries`` for the last tile) below ``tiles_done``, 0 at and above it
+   * - ``tiles_done``
+     - At most the tile count ``ceil(num_entries / 8,192)``
+   * - ``out_count``
+     - The sum of the committed counts, as for a merge checkpoint
+   * - ``in_count``
+     - ``out_count``
+   * - ``in_sum``
+     - ``out_sum``
+
+Input and output totals must match because the entries below a tile boundary
+have been read and written exactly once, and a checkpoint is taken only at a
+boundary. The descriptor copy must pass the run-formation descriptor check,
+which limits ``num_entries`` to the 4,096 tiles that the count tables hold.
+The job then starts as a run formation from ``job.seed``. ``RF_STATUS.ACTIVE``
+is set once the resumed job runs, and the tile field counts on from the
+checkpoint's ``tiles_done``. The run former
 starts at tile ``tiles_done``, the write manager continues the output after
 the boundary, the read scheduler and ``ibs_job_runform`` continue the totals
 from the header, and the run table is written whole at the end.

@@ -269,7 +269,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``RF_STATUS``
      - RO
      - 0
-     - [0] ``ACTIVE``: a run-formation job is forming tiles. [31:16] tiles fully committed by the current or last run-formation job, cleared by its start
+     - [0] ``ACTIVE``: a run-formation job is forming tiles, also when it was resumed from a checkpoint (set once the checkpoint has passed its check). [31:16] tiles fully committed by the current or last run-formation job. A run-formation job clears the field at its start, and a resumed one starts it from the checkpoint's ``tiles_done``.
    * - 0x100 to 0x15C
      - error counters
      - RC
@@ -498,7 +498,7 @@ A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
      - Key column descriptors, see below. Columns at or beyond ``num_cols`` must be 0.
    * - 0x30
      - ``num_entries`` (u64)
-     - Run formation: entries in the input array. Otherwise 0.
+     - Run formation: entries in the input array, at most 4,096 x 8,192 (33,554,432), because the checkpoint's count tables hold one count per tile. A larger value fails the descriptor with ``DESC_BAD``. Otherwise 0.
    * - 0x38
      - ``table_out_addr`` (u64)
      - Run formation: where the formed run table is written. Otherwise 0.
@@ -984,7 +984,10 @@ the counts against the run lengths (``CKPT_BAD``). A resume also fails with
 ``CKPT_BAD`` when the magic is wrong, flag [0] is clear, the descriptor copy is
 not a valid merge or run-formation descriptor, a count for a run at or beyond
 ``num_runs`` is not 0, or a run-formation checkpoint's counts are not exactly
-its finished tiles. A resume that fails ``CKPT_BAD`` or ``RUN_BAD`` sets record
+its finished tiles. A run-formation checkpoint also fails when its
+``in_count`` differs from its ``out_count`` or its ``in_sum`` from its
+``out_sum``, because every entry below the boundary has been read and written
+exactly once. A resume that fails ``CKPT_BAD`` or ``RUN_BAD`` sets record
 flag [1], and its counts and sums are 0. A resumed job's records carry the
 resume descriptor's ``tag`` and ``opcode``, and every other field equals that
 of the uninterrupted job.

@@ -135,7 +135,9 @@ moves.
        below 2\ :sup:`48`, ``num_entries`` and ``table_out_addr`` 0
    * - run formation
      - ``src_addr`` aligned to four entries, ``table_out_addr`` 256-byte
-       aligned, both below 2\ :sup:`48`, ``num_entries`` below 2\ :sup:`40`
+       aligned, both below 2\ :sup:`48`, ``num_entries`` at most
+       2\ :sup:`2 x LEVELS + 1` (4,096 tiles of 8,192 entries in the product),
+       the tiles the checkpoint's count tables can hold
    * - resume
      - ``src_addr`` and ``ckpt_addr`` 256-byte aligned and below 2\ :sup:`48`
 
@@ -283,7 +285,7 @@ the top-level testbench.
      - merge jobs of 1, 4, 37 and 4,096 runs with every run load compared
        with the table in memory, 16 control reads outstanding in the
        4,096-run job, the table load time at a 500-cycle read latency
-       (``MEASURE job_table_load_cycles``, below 10,000 cycles), 25 bad
+       (``MEASURE job_table_load_cycles``, below 10,000 cycles), 29 bad
        descriptors, both unsupported job
        types, five kinds of bad run entry, a fault on each ``err_*`` port,
        same-cycle faults, a failed descriptor read, a failed run-table
@@ -293,8 +295,12 @@ the top-level testbench.
        ring, full error ring, failed record write, three descriptors behind
        one doorbell and ring wrap, ``CKPT_INFO.LOADING`` set while a resume
        loads and never in a merge, ``CKPT_CYCLES`` counted from a read
-       and from a write time-out, and no descriptor fetch while
-       ``wr_ids_retired`` is high
+       and from a write time-out, a run formation of 4,096 x 8,192 + 1
+       entries (``DESC_BAD``), run-formation checkpoints with an input count
+       one above the output count and with one input-sum bit changed
+       (``CKPT_BAD``), ``RF_STATUS`` during a resumed run formation (``ACTIVE``,
+       tiles from the checkpoint's ``tiles_done``), and no descriptor fetch
+       while ``wr_ids_retired`` is high
 
 Every record is checked field by field against a record that the testbench
 builds from the descriptor, the planned totals and the expected outcome. The

@@ -1,6 +1,8 @@
 // Job engine checker
 
-module ibs_job_chk (
+module ibs_job_chk #(
+    parameter int unsigned LEVELS = 12
+) (
     input logic clk,
     input logic rst_n,
     input logic start,
@@ -32,7 +34,9 @@ module ibs_job_chk (
     input logic ckpt_writing,
     input logic desc_fetch,
     input logic wr_ids_retired,
-    input logic status_ids_retired
+    input logic status_ids_retired,
+    input logic rf_opcode,
+    input logic [39:0] rf_entries
 );
 
   localparam int unsigned PENDING_W = $clog2(ibs_pkg::CTRL_TAGS + 1);
@@ -40,6 +44,10 @@ module ibs_job_chk (
   // No descriptor is fetched once every write ID is retired, and STATUS shows it
   assert property (@(posedge clk) disable iff (!rst_n) desc_fetch |-> !wr_ids_retired);
   assert property (@(posedge clk) disable iff (!rst_n) status_ids_retired == wr_ids_retired);
+
+  // A run formation that starts fits the checkpoint's 4,096 tiles
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && rf_opcode |-> 64'(rf_entries) <= 64'(1) << (2 * LEVELS + 1));
 
   logic [PENDING_W-1:0] ctrl_outstanding;
   logic [ibs_pkg::CTRL_TAG_W-1:0] issue_tag;
@@ -129,7 +137,9 @@ module ibs_job_chk (
 
 endmodule
 
-bind ibs_job_engine ibs_job_chk u_job_chk (
+bind ibs_job_engine ibs_job_chk #(
+    .LEVELS(LEVELS)
+) u_job_chk (
     .clk(clk),
     .rst_n(rst_n),
     .start(job.start),
@@ -161,5 +171,7 @@ bind ibs_job_engine ibs_job_chk u_job_chk (
     .ckpt_writing(csr.ckpt_info[3] || state == S_TABLE),
     .desc_fetch(desc_fetch),
     .wr_ids_retired(job.wr_ids_retired),
-    .status_ids_retired(csr.wr_ids_retired)
+    .status_ids_retired(csr.wr_ids_retired),
+    .rf_opcode(job.cfg.opcode == ibs_pkg::OP_RUNFORM),
+    .rf_entries(job.cfg.num_entries)
 );

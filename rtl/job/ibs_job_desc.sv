@@ -17,6 +17,9 @@ module ibs_job_desc
 
   localparam logic [15:0] MAX_RUNS = 16'(1 << LEVELS);
 
+  // The checkpoint's count tables hold one count per tile of 2 x MAX_RUNS entries
+  localparam logic [63:0] MAX_RF_ENTRIES = 64'(1) << (2 * LEVELS + 1);
+
   logic key_ok;
   logic src_chunk_aligned;
   logic opcode_ok;
@@ -68,7 +71,7 @@ module ibs_job_desc
       runform_ok <= desc.num_runs == '0
           && desc.src_addr[63:AXI_ADDR_W] == '0 && src_chunk_aligned
           && desc.table_out_addr[63:AXI_ADDR_W] == '0 && desc.table_out_addr[7:0] == '0
-          && desc.num_entries[63:40] == '0;
+          && desc.num_entries <= MAX_RF_ENTRIES;
       resume_ok <= desc.src_addr[63:AXI_ADDR_W] == '0 && desc.src_addr[7:0] == '0
           && desc.ckpt_addr[63:AXI_ADDR_W] == '0 && desc.ckpt_addr[7:0] == '0
           && desc.entry_size == '0 && desc.num_runs == '0 && desc.num_cols == '0

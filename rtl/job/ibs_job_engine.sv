@@ -590,7 +590,8 @@ module ibs_job_engine
   assign csr.ckpt_info = {state == S_CKPT, resume_job && !ckpt_passed
       && state inside {S_CHECK, S_DECIDE, S_LOAD, S_VERIFY}, ckpt_stands, ckpt_written};
   assign csr.sq_head = sq_head;
-  assign csr.rf_active = state == S_RUN && runform && !stop_pending;
+  // The tile count takes the seed of a resumed job on the edge after its start
+  assign csr.rf_active = state == S_RUN && runform && !stop_pending && !job.start;
   assign csr.rf_tiles = rf_tiles[15:0];
 
 endmodule

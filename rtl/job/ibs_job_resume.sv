@@ -190,7 +190,15 @@ module ibs_job_resume
     end
   end
 
-  assign tiles_ok = !tile_seen_bad && header.tiles_done <= tile_runs;
+  // Every entry below the boundary was read and written once, so the input totals must equal
+  // the output totals
+  logic totals_match;
+
+  always_ff @(posedge clk) begin
+    totals_match <= header.in_count == header.out_count && header.in_sum == header.out_sum;
+  end
+
+  assign tiles_ok = !tile_seen_bad && header.tiles_done <= tile_runs && totals_match;
 
   // Sum the committed counts over three stages
   always_ff @(posedge clk) begin

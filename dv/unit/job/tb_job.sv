@@ -866,7 +866,7 @@ module tb_job;
     clear_plan();
     build_table(8, 2);
     base = good_merge(8, 16'h200);
-    for (int k = 0; k < 28; k++) begin
+    for (int k = 0; k < 29; k++) begin
       string what;
       d = base;
       d.tag = 16'(16'h200 + k);
@@ -976,6 +976,11 @@ module tb_job;
           d = good_runform(k - 24, 16'(16'h200 + k));
           d.src_addr = d.src_addr + (64'd16 << (k - 24));
           what = $sformatf("run-formation source on one entry of %0d bytes", 16 << (k - 24));
+        end
+        27: begin
+          d = good_runform(0, 16'(16'h200 + k));
+          d.num_entries = 64'(4096) * 64'(8192) + 64'd1;
+          what = "run formation of more than 4,096 tiles";
         end
         default: begin
           d.opcode = 8'd3;
@@ -1201,7 +1206,9 @@ module tb_job;
   // Run-formation checkpoint image of tiles_done finished tiles out of num_entries entries
   task automatic build_tile_ckpt(input logic [47:0] area, input desc_t copy,
                                  input int unsigned tiles_done, input int unsigned wrong_tile,
-                                 input logic [31:0] wrong_value);
+                                 input logic [31:0] wrong_value,
+                                 input logic [63:0] in_count_error = '0,
+                                 input logic [63:0] in_sum_error = '0);
     logic [511:0] line;
     int unsigned tile_count;
     longint unsigned boundary;
@@ -1215,8 +1222,8 @@ module tb_job;
     line[33] = tiles_done != 0;
     line[127:64] = 64'(boundary);
     line[191:128] = 64'h1234_5678_9abc_def0;
-    line[255:192] = 64'(boundary);
-    line[319:256] = 64'h1234_5678_9abc_def0;
+    line[255:192] = 64'(boundary) + in_count_error;
+    line[319:256] = 64'h1234_5678_9abc_def0 ^ in_sum_error;
     line[351:320] = tiles_done != 0 ? 32'(tiles_done - 1) : '0;
     line[383:352] = 32'(tiles_done);
     write_line(area + 48'd64, line);
@@ -1229,6 +1236,18 @@ module tb_job;
       write_bytes(area + 48'(256 + 4 * 4096 + 4 * t), 128'(count), 4);
     end
   endtask
+
+  // RF_STATUS as seen while a resumed run formation runs
+  bit rf_status_watch = 1'b0;
+  int rf_status_active;
+  int rf_status_first_tiles;
+
+  always @(posedge clk) begin
+    if (rf_status_watch && csr_bus.rf_active) begin
+      rf_status_active++;
+      if (rf_status_first_tiles < 0) rf_status_first_tiles = int'(csr_bus.rf_tiles);
+    end
+  end
 
   // Resume of a run-formation checkpoint: the tile counts decide, and a good one starts
   task automatic test_runform_resume();
@@ -1262,12 +1281,29 @@ module tb_job;
             expect_fail(UNIT_JOB, ERR_CKPT_BAD, 1'b0, 0));
 
     clear_plan();
+    build_tile_ckpt(area, copy, 2, 4096, 0, 64'd1);
+    d.tag = 16'h0B04;
+    run_job("run-formation checkpoint with an input count one above its output count", d,
+            expect_fail(UNIT_JOB, ERR_CKPT_BAD, 1'b0, 0));
+
+    clear_plan();
+    build_tile_ckpt(area, copy, 2, 4096, 0, 64'd0, 64'h0000_0100_0000_0000);
+    d.tag = 16'h0B05;
+    run_job("run-formation checkpoint with a wrong input sum", d,
+            expect_fail(UNIT_JOB, ERR_CKPT_BAD, 1'b0, 0));
+
+    clear_plan();
     build_tile_ckpt(area, copy, 2, 4096, 0);
     preempt_delay = 20;
     d.tag = 16'h0B03;
+    rf_status_watch = 1'b1;
+    rf_status_active = 0;
+    rf_status_first_tiles = -1;
     run_job("run-formation checkpoint of two tiles, then a preempt", d,
             expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b1));
-
+    rf_status_watch = 1'b0;
+    check("RF_STATUS.ACTIVE while the resumed job forms tiles", rf_status_active > 0);
+    check_eq("RF_STATUS tiles when the resumed job starts", 64'(rf_status_first_tiles), 64'd2);
     check_eq("resumed cfg opcode", 64'(job_bus.cfg.opcode), 64'(OP_RUNFORM));
     check_eq("resumed tiles_done seed", 64'(job_bus.seed.tiles_done), 64'd2);
     check_eq("resumed out_count seed", job_bus.seed.out_count, 64'(2 * 8192));
