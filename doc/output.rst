@@ -276,10 +276,11 @@ still owed a B is kept beside it for every ID.
 When the oldest burst on the current ID times out, the ID is retired. The
 tracker then gives up every burst it holds, one per cycle, including an AW
 that is still on the bus: each record among them ends with ``rec.err``, and
-output bursts end without a commit, because the job has already failed. The
-next current ID is the lowest one that is not retired. A retired ID comes back
+output bursts end without a commit. An output burst is behind a record only
+after the job has failed or stopped, because the job engine writes records
+once the job's output has ended or been drained. The next current ID is the lowest one that is not retired. A retired ID comes back
 once its owed count has dropped to zero, that is when every burst issued on it
-has been answered. If no ID is left when the tracker has given up its bursts,
+has been answered, unless every ID was retired. If no ID is left when the tracker has given up its bursts,
 ``wr_ids_retired`` is raised and stays high until reset. From then on no AW is
 issued, and every record is taken from ``rec`` and ended with ``rec.err`` at
 its last beat. The job engine fetches no further descriptor, and
