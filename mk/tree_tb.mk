@@ -19,7 +19,7 @@ tree_tb_l8 = $(call tree_tb_run,l8,-GLEVELS=8,$(1),$(2),$(3))
 tree_tb_l12 = $(call tree_tb_run,l12,-GLEVELS=12,$(1),$(2),$(3))
 
 TREE_TESTS := test-tree-basic test-tree-l8 test-tree-l12 test-tree-equal test-tree-deep \
-  test-tree-backpressure test-tree-ecc test-tree-abort test-tree-rate test-tree-local \
+  test-tree-deep-rate test-tree-backpressure test-tree-ecc test-tree-abort test-tree-rate test-tree-local \
   test-tree-local-rate test-tree-table
 
 TEST_TARGETS += $(TREE_TESTS)
@@ -42,6 +42,9 @@ test-tree-equal:
 
 test-tree-deep:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l12,deep,501,)'
+
+test-tree-deep-rate:
+	@$(RESULT) $@ sh -c '$(call tree_tb_l12,deep_rate,501,)'
 
 test-tree-backpressure:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l8,backpressure,601,+jobs=4)'

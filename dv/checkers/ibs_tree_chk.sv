@@ -15,7 +15,7 @@ module ibs_tree_chk #(
     input logic                       out_valid,
     input logic          [ KEY_W-1:0] out_key,
     input logic          [LEVELS-1:0] out_run,
-    input logic          [       3:0] out_tag,
+    input logic          [       2:0] out_pos,
     input logic                       out_fin,
     input ibs_pkg::evt_t              evt
 );
@@ -28,6 +28,27 @@ module ibs_tree_chk #(
 
   logic off;
   assign off = !rst_n || job_flush;
+
+  // Stop checking the model from the cycle that a table word fails its parity until the flush
+  logic [LEVELS:1] table_bad_now;
+  logic table_fault;
+  logic chk_off;
+
+  always_ff @(posedge clk) begin
+    if (off) begin
+      table_fault <= 1'b0;
+    end else if (leaf_bad_now || |table_bad_now) begin
+      table_fault <= 1'b1;
+    end
+  end
+
+  logic leaf_bad_now;
+
+  assign leaf_bad_now = g_level[LEVELS].g_leaf.u_src.u_table.item_bad
+      || g_level[LEVELS].g_leaf.u_src.u_table.live_bad
+      || g_level[LEVELS].g_leaf.u_src.u_table.wake_bad
+      || g_level[LEVELS].g_leaf.u_src.chunk_bad;
+  assign chk_off = off || table_fault || leaf_bad_now || |table_bad_now;
 
   // Track grants, order and the end of the job
   logic [31:0] granted;
@@ -56,28 +77,28 @@ module ibs_tree_chk #(
         have_prev <= 1'b1;
         prev_pair <= {out_key, out_run};
         run_seen[out_run] <= 1'b1;
-        next_pos[out_run] <= out_tag[2:0] + 3'd1;
+        next_pos[out_run] <= out_pos + 3'd1;
       end
     end
   end
 
   // Present only granted entries
   a_granted :
-  assert property (@(posedge clk) disable iff (off) out_valid |-> granted != '0);
+  assert property (@(posedge clk) disable iff (chk_off) out_valid |-> granted != '0);
 
   // Present the finished entry once and nothing after it
   a_fin_last :
-  assert property (@(posedge clk) disable iff (off) out_valid |-> !fin_done);
+  assert property (@(posedge clk) disable iff (chk_off) out_valid |-> !fin_done);
 
   // Leave in (key, run) order
   a_sorted :
-  assert property (@(posedge clk) disable iff (off)
+  assert property (@(posedge clk) disable iff (chk_off)
       out_valid && !out_fin && have_prev && !local_mode |-> {out_key, out_run} >= prev_pair);
 
   // Keep every run in its own order
   a_stable :
-  assert property (@(posedge clk) disable iff (off)
-      out_valid && !out_fin && run_seen[out_run] |-> out_tag[2:0] == next_pos[out_run]);
+  assert property (@(posedge clk) disable iff (chk_off)
+      out_valid && !out_fin && run_seen[out_run] |-> out_pos == next_pos[out_run]);
 
   // Drive only the tree event bits
   a_evt_bits :
@@ -97,6 +118,7 @@ module ibs_tree_chk #(
   logic [3:0] leaf_avail[NRUN];
   logic leaf_last[NRUN];
   logic [2:0] leaf_pos[NRUN];
+  logic leaf_eot[NRUN];
 
   always_ff @(posedge clk) begin
     if (off) begin
@@ -104,6 +126,7 @@ module ibs_tree_chk #(
         leaf_avail[r] <= '0;
         leaf_last[r]  <= 1'b0;
         leaf_pos[r]   <= '0;
+        leaf_eot[r]   <= 1'b0;
       end
     end else begin
       for (int unsigned r = 0; r < NRUN; r++) begin
@@ -122,6 +145,11 @@ module ibs_tree_chk #(
         end
         if (add && g_level[LEVELS].g_leaf.u_src.avail_last) begin
           leaf_last[r] <= 1'b1;
+        end
+        if (add && g_level[LEVELS].g_leaf.u_src.avail_eot) begin
+          leaf_eot[r] <= 1'b1;
+        end else if (sub && leaf_avail[r] == 4'd1) begin
+          leaf_eot[r] <= 1'b0;
         end
       end
     end
@@ -165,7 +193,7 @@ module ibs_tree_chk #(
       && !g_level[1].u_cell.sweeping && g_level[1].u_cell.credits != '0;
 
   a_root_latency :
-  assert property (@(posedge clk) disable iff (off)
+  assert property (@(posedge clk) disable iff (chk_off)
       out_req && granted == '0 && root_ready && !fin_done |-> ##ROOT_LAT out_valid);
 
   for (genvar k = 1; k <= LEVELS; k++) begin : g_chk
@@ -178,11 +206,61 @@ module ibs_tree_chk #(
     localparam int unsigned NCH = 2 ** (k > 1 ? k - 1 : 1);
     localparam int unsigned IN_W = (k > 1 ? k - 1 : 1) + 1;
 
-    // Mirror the channel tables from their write events
+    // Parity failures seen by the register-file tables of this level
+    if (NCH > 256) begin : g_cell_bad
+      logic cell_bad;
+      assign cell_bad = g_level[k].u_cell.u_table.g_ram.cell_port_bad
+          || g_level[k].u_cell.u_table.g_ram.wake_port_bad
+          || g_level[k].u_cell.u_table.g_ram.req_port_bad
+          || g_level[k].u_cell.u_table.g_ram.rec_port_bad;
+    end
+    if (!LEAF && 2 * NCH > 256) begin : g_store_bad
+      logic store_bad;
+      assign store_bad = g_level[k].g_store.u_store.g_ram.item_bad
+          || g_level[k].g_store.u_store.g_ram.live_bad
+          || g_level[k].g_store.u_store.g_ram.wake_bad;
+    end
+    if (NCH > 256 && !LEAF && 2 * NCH > 256) begin : g_both_bad
+      assign table_bad_now[k] = g_cell_bad.cell_bad || g_store_bad.store_bad;
+    end else if (NCH > 256) begin : g_cell_only
+      assign table_bad_now[k] = g_cell_bad.cell_bad;
+    end else if (!LEAF && 2 * NCH > 256) begin : g_store_only
+      assign table_bad_now[k] = g_store_bad.store_bad;
+    end else begin : g_no_ram
+      assign table_bad_now[k] = 1'b0;
+    end
+
+    // Model the channel tables from pops, pushes, deferrals and queue events
     logic [15:0] owed_m[NCH];
     logic queued_m[NCH];
     logic exh_a_m[NCH];
     logic exh_b_m[NCH];
+    logic ended_m[NCH];
+    logic [IN_W-1:0] in_a;
+    logic [IN_W-1:0] in_b;
+    logic fin_a_m;
+    logic fin_b_m;
+    logic done_a_m;
+    logic done_b_m;
+    logic stale_m;
+    logic pop_eot_m;
+    logic other_done_m;
+    logic woken_m;
+    logic [IN_W-1:0] pop_in;
+    logic [IN_W-1:0] next_in;
+    logic fin_sent_m;
+
+    assign in_a = {g_level[k].u_cell.c2.chan, 1'b0};
+    assign in_b = {g_level[k].u_cell.c2.chan, 1'b1};
+    assign pop_in = g_level[k].u_cell.pop_idx;
+    assign fin_sent_m = fin_done || out_valid && out_fin;
+    assign stale_m = g_level[k].u_cell.c2.retry && owed_m[g_level[k].u_cell.c2.chan] == '0
+        || ROOT && fin_sent_m;
+    assign done_a_m = fin_a_m || exh_a_m[g_level[k].u_cell.c2.chan];
+    assign done_b_m = fin_b_m || exh_b_m[g_level[k].u_cell.c2.chan];
+    assign other_done_m = pop_in[0] ? done_a_m : done_b_m;
+    assign woken_m = g_level[k].u_cell.wake_valid
+        && g_level[k].u_cell.wake_chan == g_level[k].u_cell.c2.chan;
 
     always_ff @(posedge clk) begin
       if (off) begin
@@ -191,17 +269,55 @@ module ibs_tree_chk #(
           queued_m[c] <= 1'b0;
           exh_a_m[c]  <= 1'b0;
           exh_b_m[c]  <= 1'b0;
+          ended_m[c]  <= 1'b0;
         end
       end else if (job_start) begin
         for (int unsigned c = 0; c < NCH; c++) begin
           owed_m[c] <= ROOT ? '0 : 16'(OWED_INIT);
         end
       end else begin
-        if (g_level[k].u_cell.c2.valid) begin
-          owed_m[g_level[k].u_cell.c2.chan]  <= 16'(g_level[k].u_cell.owed_new);
-          exh_a_m[g_level[k].u_cell.c2.chan] <= g_level[k].u_cell.exh_a_new;
-          exh_b_m[g_level[k].u_cell.c2.chan] <= g_level[k].u_cell.exh_b_new;
+        logic [15:0] owed_c2;
+        owed_c2 = owed_m[g_level[k].u_cell.c2.chan];
+        if (g_level[k].u_cell.c2.valid && !stale_m) begin
+          if (g_level[k].u_cell.fin_push) begin
+            owed_c2 = '0;
+          end else if (g_level[k].u_cell.c2.retry && g_level[k].u_cell.pop_valid) begin
+            owed_c2 = owed_c2 - 16'd1;
+          end else if (!g_level[k].u_cell.c2.retry && !g_level[k].u_cell.pop_valid) begin
+            owed_c2 = owed_c2 + 16'd1;
+          end
         end
+        if (g_level[k].u_cell.skip_valid) begin
+          owed_m[g_level[k].u_cell.skip_chan] <= owed_m[g_level[k].u_cell.skip_chan] + 16'd1;
+        end
+        if (g_level[k].u_cell.c2.valid) begin
+          owed_m[g_level[k].u_cell.c2.chan] <= owed_c2 + 16'(g_level[k].u_cell.skip_valid
+              && g_level[k].u_cell.skip_chan == g_level[k].u_cell.c2.chan);
+        end
+
+        // Exhausted marks from popped tile ends, cleared when both inputs are done
+        if (g_level[k].u_cell.c2.valid && !stale_m && !(fin_a_m && fin_b_m)
+            && !g_level[k].u_cell.pop_valid && done_a_m && done_b_m && !(ROOT && local_mode)) begin
+          exh_a_m[g_level[k].u_cell.c2.chan] <= 1'b0;
+          exh_b_m[g_level[k].u_cell.c2.chan] <= 1'b0;
+        end
+        if (g_level[k].u_cell.pop_valid && pop_eot_m && !(ROOT && local_mode)) begin
+          if (other_done_m) begin
+            exh_a_m[g_level[k].u_cell.c2.chan] <= 1'b0;
+            exh_b_m[g_level[k].u_cell.c2.chan] <= 1'b0;
+            if (local_mode && !ROOT && !woken_m && !(pop_in[0] ? fin_a_m : fin_b_m)) begin
+              ended_m[g_level[k].u_cell.c2.chan] <= 1'b1;
+            end
+          end else if (!pop_in[0]) begin
+            exh_a_m[g_level[k].u_cell.c2.chan] <= 1'b1;
+          end else begin
+            exh_b_m[g_level[k].u_cell.c2.chan] <= 1'b1;
+          end
+        end
+        if (g_level[k].u_cell.wake_valid) begin
+          ended_m[g_level[k].u_cell.wake_chan] <= 1'b0;
+        end
+
         if (g_level[k].u_cell.rq_take) begin
           queued_m[g_level[k].u_cell.rq_chan] <= 1'b0;
         end
@@ -217,9 +333,22 @@ module ibs_tree_chk #(
       end
     end
 
+    // Skip a request only for a channel past its tile end and not woken in this cycle
+    a_skip_ended :
+    assert property (@(posedge clk) disable iff (chk_off)
+        g_level[k].u_cell.skip_valid |-> ended_m[g_level[k].u_cell.skip_chan]
+        && !(g_level[k].u_cell.wake_valid
+        && g_level[k].u_cell.wake_chan == g_level[k].u_cell.skip_chan));
+
+    // Read the past-the-end mark of an arriving request a cycle ahead
+    a_table_side :
+    assert property (@(posedge clk) disable iff (chk_off)
+        g_level[k].u_cell.req_valid && local_mode && !ROOT |->
+        g_level[k].u_cell.req_ended == ended_m[g_level[k].u_cell.req_chan]);
+
     // Read back every table write in the decision and wake stages
     a_table_decide :
-    assert property (@(posedge clk) disable iff (off)
+    assert property (@(posedge clk) disable iff (chk_off)
         g_level[k].u_cell.c2.valid |->
         16'(g_level[k].u_cell.owed) == owed_m[g_level[k].u_cell.c2.chan]
         && g_level[k].u_cell.queued == queued_m[g_level[k].u_cell.c2.chan]
@@ -227,7 +356,7 @@ module ibs_tree_chk #(
         && g_level[k].u_cell.exh_b == exh_b_m[g_level[k].u_cell.c2.chan]);
 
     a_table_wake :
-    assert property (@(posedge clk) disable iff (off || job_start)
+    assert property (@(posedge clk) disable iff (chk_off || job_start)
         g_level[k].u_cell.wake_valid && active |->
         16'(g_level[k].u_cell.wake_owed) == owed_m[g_level[k].u_cell.wake_chan]
         && g_level[k].u_cell.wake_queued == queued_m[g_level[k].u_cell.wake_chan]
@@ -256,7 +385,7 @@ module ibs_tree_chk #(
     // Keep owed counts within the FIFO above
     if (!ROOT) begin : g_owed
       a_owed_bound :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].u_cell.c2.valid |->
           owed_m[g_level[k].u_cell.c2.chan] <= 16'(OWED_INIT));
     end
@@ -264,13 +393,13 @@ module ibs_tree_chk #(
     // Admit only with a credit for the cell below
     if (!LEAF) begin : g_credit
       a_credit :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].u_cell.rd_valid |-> g_level[k].u_cell.credits != '0);
     end
 
     // Leave no channel eligible without a retry
     a_requeue_defer :
-    assert property (@(posedge clk) disable iff (off)
+    assert property (@(posedge clk) disable iff (chk_off)
         g_level[k].u_cell.defer && g_level[k].u_cell.ready_a_now
         && g_level[k].u_cell.ready_b_now |=>
         queued_m[$past(
@@ -280,7 +409,7 @@ module ibs_tree_chk #(
     ));
 
     a_requeue_retry :
-    assert property (@(posedge clk) disable iff (off)
+    assert property (@(posedge clk) disable iff (chk_off)
         g_level[k].u_cell.c2.retry && g_level[k].u_cell.serve
         && g_level[k].u_cell.owed > 1 |=>
         queued_m[$past(
@@ -291,15 +420,15 @@ module ibs_tree_chk #(
 
     // Take a retry only for a channel marked queued, so no queue holds a stale copy
     a_retry_queued :
-    assert property (@(posedge clk) disable iff (off)
+    assert property (@(posedge clk) disable iff (chk_off)
         g_level[k].u_cell.rq_take |-> queued_m[g_level[k].u_cell.rq_chan]);
 
     a_wake_queued :
-    assert property (@(posedge clk) disable iff (off)
+    assert property (@(posedge clk) disable iff (chk_off)
         g_level[k].u_cell.wq_take |-> queued_m[g_level[k].u_cell.wq_chan]);
 
     a_wake :
-    assert property (@(posedge clk) disable iff (off)
+    assert property (@(posedge clk) disable iff (chk_off)
         g_level[k].u_cell.wake_valid
         && owed_m[g_level[k].u_cell.wake_chan] != '0
         && (g_level[k].u_cell.wake_a_ok || exh_a_m[g_level[k].u_cell.wake_chan])
@@ -312,18 +441,18 @@ module ibs_tree_chk #(
 
     // Serve in fixed time after the read
     a_serve_time :
-    assert property (@(posedge clk) disable iff (off) g_level[k].u_cell.serve |-> $past(
+    assert property (@(posedge clk) disable iff (chk_off) g_level[k].u_cell.serve |-> $past(
         g_level[k].u_cell.rd_valid, SRC_LAT + 1
     ));
 
     a_serve_push :
-    assert property (@(posedge clk) disable iff (off)
+    assert property (@(posedge clk) disable iff (chk_off)
         g_level[k].u_cell.serve |=> g_level[k].u_cell.push_valid);
 
     // Defer no request below the boundary on a settled tree
     if (SHALLOW && !LEAF) begin : g_no_defer
       a_no_defer :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].u_cell.defer && !g_level[k].u_cell.c2.retry |-> !settled);
     end
 
@@ -337,7 +466,12 @@ module ibs_tree_chk #(
       localparam int unsigned NIN = 2 ** IN_W;
       logic [3:0] count_m[NIN];
       logic fin_m[NIN];
+      logic eot_m[NIN];
       logic push_counts;
+
+      assign fin_a_m = fin_m[in_a] && count_m[in_a] == '0;
+      assign fin_b_m = fin_m[in_b] && count_m[in_b] == '0;
+      assign pop_eot_m = eot_m[pop_in] && count_m[pop_in] == 4'd1;
 
       assign push_counts = !g_level[k].g_store.u_store.clearing;
 
@@ -346,6 +480,7 @@ module ibs_tree_chk #(
           for (int unsigned i = 0; i < NIN; i++) begin
             count_m[i] <= '0;
             fin_m[i]   <= 1'b0;
+            eot_m[i]   <= 1'b0;
           end
         end else begin
           for (int unsigned i = 0; i < NIN; i++) begin
@@ -357,12 +492,26 @@ module ibs_tree_chk #(
               && g_level[k].g_store.u_store.push_ent[1]) begin
             fin_m[push_idx] <= 1'b1;
           end
+          if (g_level[k].g_store.u_store.pop_valid) begin
+            eot_m[pop_idx] <= eot_m[pop_idx] && count_m[pop_idx] != 4'd1;
+          end
+          if (g_level[k].g_store.u_store.push_store && push_counts
+              && g_level[k].g_store.u_store.push_ent[0]) begin
+            eot_m[push_idx] <= 1'b1;
+          end
         end
       end
 
+      // Store nothing behind a tile end, which the skipped requests rely on
+      a_eot_last :
+      assert property (@(posedge clk) disable iff (chk_off)
+          g_level[k].g_store.u_store.push_store && push_counts |-> !eot_m[push_idx]
+          || g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx
+          && count_m[pop_idx] == 4'd1);
+
       // Read back the live state of the decided channel
       a_store_live :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].u_cell.c2.valid |->
           g_level[k].g_store.u_store.q_a_some == (count_m[{g_level[k].u_cell.c2.chan, 1'b0}] != '0)
           && g_level[k].g_store.u_store.q_b_some
@@ -376,20 +525,20 @@ module ibs_tree_chk #(
 
       // Keep every logical FIFO within its depth
       a_no_overflow :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].g_store.u_store.push_store |->
           count_m[push_idx] < 4'(DEPTH)
           || g_level[k].g_store.u_store.pop_valid && pop_idx == push_idx);
 
       // Pop only a FIFO that holds entries
       a_no_underflow :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].g_store.u_store.pop_valid |->
           count_m[pop_idx] != '0);
 
       // Push nothing after a finished entry
       a_fin_tail :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].g_store.u_store.push_store |-> !fin_m[push_idx]);
 
       // Give the bank read every push and pop up to the cycle before, which sets the refill
@@ -430,23 +579,29 @@ module ibs_tree_chk #(
           || g_level[k].g_store.u_store.push_valid && push_idx == defer_b;
 
       a_requeue_ready :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].u_cell.defer && g_level[k].u_cell.requeue |->
           (can_go_a || !g_level[k].u_cell.need_a) && (can_go_b || !g_level[k].u_cell.need_b));
 
       a_refill_visible :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           item_read |-> 4'(g_level[k].g_store.u_store.bank_count[0]) == item_count[0]
           && 4'(g_level[k].g_store.u_store.bank_count[1]) == item_count[1]);
     end else begin : g_leaf
+      assign fin_a_m = leaf_last[in_a] && leaf_avail[in_a] == '0
+          || 13'(in_a) >= g_level[k].g_leaf.u_src.num_runs;
+      assign fin_b_m = leaf_last[in_b] && leaf_avail[in_b] == '0
+          || 13'(in_b) >= g_level[k].g_leaf.u_src.num_runs;
+      assign pop_eot_m = leaf_eot[pop_in] && leaf_avail[pop_in] == 4'd1;
+
       // Pop only visible keys, at the run's read position
       a_leaf_underflow :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].g_leaf.u_src.pop_valid |->
           leaf_avail[g_level[k].g_leaf.u_src.pop_idx] != '0);
 
       a_leaf_position :
-      assert property (@(posedge clk) disable iff (off)
+      assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].g_leaf.u_src.pop_valid |->
           g_level[k].g_leaf.u_src.pop_pos == leaf_pos[g_level[k].g_leaf.u_src.pop_idx]);
     end
@@ -469,7 +624,7 @@ bind ibs_tree ibs_tree_chk #(
     .out_valid (out.valid),
     .out_key   (out.key),
     .out_run   (out.run),
-    .out_tag   (out.tag),
+    .out_pos   (push_ent[1][ibs_pkg::ENT_POS_LSB+:ibs_pkg::ENT_POS_W]),
     .out_fin   (out.fin),
     .evt       (evt)
 );

@@ -78,6 +78,8 @@ module ibs_tree #(
   logic req_take[LEVELS+1];
   logic ref_valid[LEVELS+1];
   logic [LEVELS-1:0] ref_chan[LEVELS+1];
+  logic [LEVELS-1:0] ref_next_chan[LEVELS+1];
+  logic [LEVELS-1:0] req_next_chan[LEVELS+1];
   logic ref_take[LEVELS+1];
   logic push_valid[LEVELS+2];
   logic [LEVELS-1:0] push_chan[LEVELS+2];
@@ -137,6 +139,7 @@ module ibs_tree #(
     logic                         wake_b_ok;
     logic [  CH_W-1:0]            cell_push_chan;
     logic [    CH_W:0]            cell_ref_chan;
+    logic [    CH_W:0]            cell_ref_next_chan;
     logic [  CH_W-1:0]            cell_table_chan_k;
 
     // Sweep bottom up
@@ -165,12 +168,14 @@ module ibs_tree #(
         .busy          (busy[k]),
         .req_valid     (req_valid[k]),
         .req_chan      (CH_W'(req_chan[k])),
+        .req_next_chan (CH_W'(req_next_chan[k])),
         .req_take      (req_take[k]),
         .push_valid    (push_valid[k]),
         .push_chan     (cell_push_chan),
         .push_ent      (push_ent[k]),
         .ref_valid     (ref_valid[k]),
         .ref_chan      (cell_ref_chan),
+        .ref_next_chan (cell_ref_next_chan),
         .ref_take      (ref_take[k]),
         .rd_valid      (rd_valid),
         .rd_chan       (rd_chan),
@@ -209,6 +214,7 @@ module ibs_tree #(
 
     assign push_chan[k] = LEVELS'(cell_push_chan);
     assign ref_chan[k] = LEVELS'(cell_ref_chan);
+    assign ref_next_chan[k] = LEVELS'(cell_ref_next_chan);
     assign dec_chan[k] = LEVELS'(q_chan);
     assign cell_table_chan[k] = LEVELS'(cell_table_chan_k);
 
@@ -341,6 +347,7 @@ module ibs_tree #(
   // Take root requests only inside a job
   assign req_valid[1] = out.req && (active || job.start);
   assign req_chan[1]  = '0;
+  assign req_next_chan[1] = '0;
 
   for (genvar k = 2; k <= LEVELS; k++) begin : g_link
     if (k == DEEP_LEVELS + 1) begin : g_pred
@@ -366,9 +373,16 @@ module ibs_tree #(
       );
 
       assign req_chan[k] = LEVELS'(pred_chan);
+
+      // Only a cell with flop tables may take the predictor's requests
+      assign req_next_chan[k] = '0;
+      if (2 ** (k - 1) > TABLE_MAX) begin : g_bad_table
+        $error("cell %0d below the predictor needs flop tables", k);
+      end
     end else begin : g_direct
       assign req_valid[k]  = ref_valid[k-1];
       assign req_chan[k]   = ref_chan[k-1];
+      assign req_next_chan[k] = ref_next_chan[k-1];
       assign ref_take[k-1] = req_take[k];
     end
   end
@@ -451,6 +465,7 @@ module ibs_tree #(
 
   logic unused;
   assign unused = ^{job.cfg, req_take[1], ref_valid[LEVELS], ref_chan[LEVELS],
+                    ref_next_chan[LEVELS],
                     push_chan[1], sweep_done[1], dec_chan[0], dec_chan[1],
                     cell_table_chan[0], store_table_chan[0]};
 

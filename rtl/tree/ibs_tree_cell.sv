@@ -33,6 +33,7 @@ module ibs_tree_cell #(
     // Requests from the cell above, or out.req pulses at the root
     input  logic            req_valid,
     input  logic [CH_W-1:0] req_chan,
+    input  logic [CH_W-1:0] req_next_chan,
     output logic            req_take,
 
     // Pushes into the cell above, or the tree output at the root
@@ -43,6 +44,7 @@ module ibs_tree_cell #(
     // Refill requests to the cell below
     output logic            ref_valid,
     output logic [IN_W-1:0] ref_chan,
+    output logic [IN_W-1:0] ref_next_chan,
     input  logic            ref_take,
 
     // Input source read
@@ -144,6 +146,9 @@ module ibs_tree_cell #(
   logic wq_tag;
   logic requeue;
   logic wake_enq;
+  logic req_ended;
+  logic skip_valid;
+  logic [CH_W-1:0] skip_chan;
   item_t r_item;
   item_t pipe[SRC_LAT];
   item_t c1;
@@ -161,16 +166,21 @@ module ibs_tree_cell #(
       .clear       (clear),
       .run         (run),
       .cred_ok     (cred_ok),
+      .local_mode  (local_mode),
       .sweep_go    (sweep_go),
       .sweep_done  (sweep_done),
       .sweeping    (sweeping),
       .req_valid   (req_valid),
       .req_chan    (req_chan),
+      .req_ended   (req_ended),
       .req_take    (req_take),
+      .skip_valid  (skip_valid),
+      .skip_chan   (skip_chan),
       .requeue     (requeue),
       .requeue_chan(c2.chan),
       .requeue_tag (requeue_tag),
       .wake_enq    (wake_enq),
+      .wake_valid  (wake_valid),
       .wake_chan   (wake_chan),
       .wake_tag    (wake_tag),
       .rq_take     (rq_take),
@@ -226,66 +236,11 @@ module ibs_tree_cell #(
     end
   end
 
-  // Compare stage
-
-  logic [LOOK-1:0][ENT_W-1:0] ent_a_q;
-  logic [LOOK-1:0][ENT_W-1:0] ent_b_q;
-  logic [LOOK_W-1:0] cnt_a_q;
-  logic [LOOK_W-1:0] cnt_b_q;
-  logic [LOOK-1:0][LOOK-1:0] lt_hi_q;
-  logic [LOOK-1:0][LOOK-1:0] eq_hi_q;
-  logic [LOOK-1:0][LOOK-1:0] lt_lo_q;
-  logic [LOOK-1:0] dpar_a_q;
-  logic [LOOK-1:0] dpar_b_q;
-  logic [LOOK-1:0] par_bad_a_q;
-  logic [LOOK-1:0] par_bad_b_q;
-  logic [LOOK-1:0] corr_a_q;
-  logic [LOOK-1:0] corr_b_q;
-  logic [LOOK-1:0] ecc_bad_a_q;
-  logic [LOOK-1:0] ecc_bad_b_q;
-
-  ibs_tree_cell_cmp #(
-      .LEVELS(LEVELS),
-      .KEY_W (KEY_W),
-      .LOOK  (LOOK),
-      .LEAF  (LEAF)
-  ) u_cmp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .snap_a     (snap_a),
-      .snap_b     (snap_b),
-      .snap_cnt_a (snap_cnt_a),
-      .snap_cnt_b (snap_cnt_b),
-      .snap_corr_a(snap_corr_a),
-      .snap_corr_b(snap_corr_b),
-      .snap_bad_a (snap_bad_a),
-      .snap_bad_b (snap_bad_b),
-      .ent_a_q    (ent_a_q),
-      .ent_b_q    (ent_b_q),
-      .cnt_a_q    (cnt_a_q),
-      .cnt_b_q    (cnt_b_q),
-      .lt_hi_q    (lt_hi_q),
-      .eq_hi_q    (eq_hi_q),
-      .lt_lo_q    (lt_lo_q),
-      .dpar_a_q   (dpar_a_q),
-      .dpar_b_q   (dpar_b_q),
-      .par_bad_a_q(par_bad_a_q),
-      .par_bad_b_q(par_bad_b_q),
-      .corr_a_q   (corr_a_q),
-      .corr_b_q   (corr_b_q),
-      .ecc_bad_a_q(ecc_bad_a_q),
-      .ecc_bad_b_q(ecc_bad_b_q)
-  );
-
-  // Decision
-
+  // Compare stage and head selection
   logic [PEND_W-1:0] pend_a;
   logic [PEND_W-1:0] pend_b;
-  logic head_a_ok;
-  logic head_b_ok;
-  logic pair_ok;
-  logic done_a;
-  logic done_b;
+  logic [LOOK_W-1:0] cnt_a_q;
+  logic [LOOK_W-1:0] cnt_b_q;
   logic a_lt_b;
   logic [ENT_W-1:0] head_a;
   logic [ENT_W-1:0] head_b;
@@ -297,6 +252,48 @@ module ibs_tree_cell #(
   logic head_b_corr;
   logic head_a_ebad;
   logic head_b_ebad;
+
+  ibs_tree_cell_cmp #(
+      .LEVELS(LEVELS),
+      .KEY_W (KEY_W),
+      .LOOK  (LOOK),
+      .LEAF  (LEAF),
+      .PEND_W(PEND_W)
+  ) u_cmp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .snap_a     (snap_a),
+      .snap_b     (snap_b),
+      .snap_cnt_a (snap_cnt_a),
+      .snap_cnt_b (snap_cnt_b),
+      .snap_corr_a(snap_corr_a),
+      .snap_corr_b(snap_corr_b),
+      .snap_bad_a (snap_bad_a),
+      .snap_bad_b (snap_bad_b),
+      .pend_a     (pend_a),
+      .pend_b     (pend_b),
+      .head_a     (head_a),
+      .head_b     (head_b),
+      .cnt_a_q    (cnt_a_q),
+      .cnt_b_q    (cnt_b_q),
+      .a_lt_b     (a_lt_b),
+      .head_a_dpar(head_a_dpar),
+      .head_b_dpar(head_b_dpar),
+      .head_a_pbad(head_a_pbad),
+      .head_b_pbad(head_b_pbad),
+      .head_a_corr(head_a_corr),
+      .head_b_corr(head_b_corr),
+      .head_a_ebad(head_a_ebad),
+      .head_b_ebad(head_b_ebad)
+  );
+
+  // Decision
+
+  logic head_a_ok;
+  logic head_b_ok;
+  logic pair_ok;
+  logic done_a;
+  logic done_b;
 
   logic stale;
   logic both_fin;
@@ -315,6 +312,7 @@ module ibs_tree_cell #(
   logic need_b;
   logic ready_a_now;
   logic ready_b_now;
+  logic end_set;
 
   assign q_chan = c2.chan;
   assign q_next_chan = c1.chan;
@@ -326,44 +324,6 @@ module ibs_tree_cell #(
     for (int unsigned x = 0; x < PEND; x++) begin
       pend_a = pend_a + PEND_W'(c2_same[x] && hist[x].pop_a);
       pend_b = pend_b + PEND_W'(c2_same[x] && hist[x].pop_b);
-    end
-  end
-
-  // Select the heads behind the pending pops
-  always_comb begin
-    head_a = '0;
-    head_b = '0;
-    head_a_dpar = 1'b0;
-    head_b_dpar = 1'b0;
-    head_a_pbad = 1'b0;
-    head_b_pbad = 1'b0;
-    head_a_corr = 1'b0;
-    head_b_corr = 1'b0;
-    head_a_ebad = 1'b0;
-    head_b_ebad = 1'b0;
-    a_lt_b = 1'b0;
-    for (int unsigned o = 0; o < LOOK; o++) begin
-      if (pend_a == PEND_W'(o)) begin
-        head_a = ent_a_q[o];
-        head_a_dpar = dpar_a_q[o];
-        head_a_pbad = par_bad_a_q[o];
-        head_a_corr = corr_a_q[o];
-        head_a_ebad = ecc_bad_a_q[o];
-      end
-      if (pend_b == PEND_W'(o)) begin
-        head_b = ent_b_q[o];
-        head_b_dpar = dpar_b_q[o];
-        head_b_pbad = par_bad_b_q[o];
-        head_b_corr = corr_b_q[o];
-        head_b_ebad = ecc_bad_b_q[o];
-      end
-    end
-    for (int unsigned i = 0; i < LOOK; i++) begin
-      for (int unsigned j = 0; j < LOOK; j++) begin
-        if (i + j < LOOK && pend_a == PEND_W'(i) && pend_b == PEND_W'(j)) begin
-          a_lt_b = lt_hi_q[i][j] || (eq_hi_q[i][j] && lt_lo_q[i][j]);
-        end
-      end
     end
   end
 
@@ -415,6 +375,13 @@ module ibs_tree_cell #(
   assign pop_idx = {c2.chan, !take_a};
   assign pop_key = win_ent[RUN_LSB+LEVELS+:KEY_W];
   assign pop_pos = win_ent[ENT_POS_LSB+:ENT_POS_W];
+  assign ref_next_chan = pop_idx;
+
+  // Mark the channel past its tile end until the next push wakes it. A finished input gets no
+  // later push, so a tile end that finishes the channel is left unmarked and its next request
+  // pushes the finished entry.
+  assign end_set = serve && pass_eot && local_mode && !ROOT && !(take_a ? q_b_fin : q_a_fin)
+      && !(wake_valid && wake_chan == c2.chan);
 
   // In run formation the root drains one half, and the other half must not hold back its retries
   assign need_a = !(ROOT && local_mode) || (cur_half ? q_b_fin : !q_a_fin);
@@ -503,7 +470,14 @@ module ibs_tree_cell #(
       .owed_new      (owed_new),
       .exh_a_new     (exh_a_new),
       .exh_b_new     (exh_b_new),
+      .end_set       (end_set),
       .requeue       (requeue),
+      .req_next_chan (req_next_chan),
+      .req_valid     (req_valid),
+      .req_chan      (req_chan),
+      .req_ended     (req_ended),
+      .skip_valid    (skip_valid),
+      .skip_chan     (skip_chan),
       .wake_next_chan(wake_next_chan),
       .wake_valid    (wake_valid),
       .wake_chan     (wake_chan),

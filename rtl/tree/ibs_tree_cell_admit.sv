@@ -11,6 +11,7 @@ module ibs_tree_cell_admit #(
     input logic clear,
     input logic run,
     input logic cred_ok,
+    input logic local_mode,
 
     // Fill sweep
     input  logic sweep_go,
@@ -20,13 +21,19 @@ module ibs_tree_cell_admit #(
     // Requests from the cell above
     input  logic            req_valid,
     input  logic [CH_W-1:0] req_chan,
+    input  logic            req_ended,
     output logic            req_take,
+
+    // Requests past the tile end, recorded without a slot
+    output logic            skip_valid,
+    output logic [CH_W-1:0] skip_chan,
 
     // Retries, each queued with its table tag
     input  logic            requeue,
     input  logic [CH_W-1:0] requeue_chan,
     input  logic            requeue_tag,
     input  logic            wake_enq,
+    input  logic            wake_valid,
     input  logic [CH_W-1:0] wake_chan,
     input  logic            wake_tag,
     output logic            rq_take,
@@ -50,35 +57,55 @@ module ibs_tree_cell_admit #(
   logic sweep_take;
   logic in_avail;
   logic [CH_W-1:0] in_chan;
+  logic in_ended;
   logic in_take;
+  logic retry_avail;
+  logic in_first;
 
-  // Pick the next item, sweep and retries ahead of requests
+  assign retry_avail = !rq_empty || !wq_empty;
+
+  // In run formation requests go ahead of retries, which then fill the slots of skipped requests
+  assign in_first = local_mode && !ROOT;
+
+  // Pick the next item, sweep first
   always_comb begin
     sweep_take = 1'b0;
     rq_take = 1'b0;
     wq_take = 1'b0;
     in_take = 1'b0;
+    skip_valid = 1'b0;
     item_valid = 1'b0;
     item_retry = 1'b0;
     item_chan = '0;
+    if (run && !sweeping && in_avail && in_ended) begin
+      in_take = 1'b1;
+      skip_valid = 1'b1;
+    end
     if (run && cred_ok) begin
-      item_valid = sweeping || !rq_empty || !wq_empty || in_avail;
-      item_retry = sweeping || !rq_empty || !wq_empty;
       if (sweeping) begin
         sweep_take = 1'b1;
+        item_valid = 1'b1;
+        item_retry = 1'b1;
         item_chan  = sweep_chan;
+      end else if (in_avail && !in_ended && (in_first || !retry_avail)) begin
+        in_take    = 1'b1;
+        item_valid = 1'b1;
+        item_chan  = in_chan;
       end else if (!rq_empty) begin
-        rq_take   = 1'b1;
-        item_chan = rq_chan;
+        rq_take    = 1'b1;
+        item_valid = 1'b1;
+        item_retry = 1'b1;
+        item_chan  = rq_chan;
       end else if (!wq_empty) begin
-        wq_take   = 1'b1;
-        item_chan = wq_chan;
-      end else if (in_avail) begin
-        in_take   = 1'b1;
-        item_chan = in_chan;
+        wq_take    = 1'b1;
+        item_valid = 1'b1;
+        item_retry = 1'b1;
+        item_chan  = wq_chan;
       end
     end
   end
+
+  assign skip_chan = in_chan;
 
   assign req_take = in_take;
 
@@ -109,6 +136,7 @@ module ibs_tree_cell_admit #(
 
     assign in_avail = pending != '0 || req_valid;
     assign in_chan  = '0;
+    assign in_ended = 1'b0;
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -119,37 +147,56 @@ module ibs_tree_cell_admit #(
     end
 
     logic unused_chan;
-    assign unused_chan = ^req_chan;
+    assign unused_chan = ^{req_chan, req_ended, wake_valid};
   end else begin : g_queue_in
+    localparam int unsigned PTR_W = $clog2(REQ_DEPTH);
+    localparam int unsigned CNT_W = $clog2(REQ_DEPTH + 1);
+
+    logic [CH_W-1:0] q_chan[REQ_DEPTH];
+    logic q_ended[REQ_DEPTH];
+    logic [PTR_W-1:0] q_rd;
+    logic [PTR_W-1:0] q_wr;
+    logic [CNT_W-1:0] q_count;
     logic q_empty;
-    logic [CH_W-1:0] q_head;
     logic q_push;
     logic q_pop;
-    logic q_full;
-    logic [$clog2(REQ_DEPTH+1)-1:0] q_count;
+    logic woken_now;
 
+    // A wake in this cycle clears the past-the-end mark of its channel
+    assign q_empty = q_count == '0;
     assign in_avail = !q_empty || req_valid;
-    assign in_chan = q_empty ? req_chan : q_head;
+    assign in_chan = q_empty ? req_chan : q_chan[q_rd];
+    assign woken_now = wake_valid && wake_chan == in_chan;
+    assign in_ended = local_mode && !woken_now && (q_empty ? req_ended : q_ended[q_rd]);
     assign q_pop = in_take && !q_empty;
     assign q_push = req_valid && !(in_take && q_empty);
 
-    ibs_fifo #(
-        .WIDTH(CH_W),
-        .DEPTH(REQ_DEPTH)
-    ) u_req_q (
-        .clk  (clk),
-        .rst_n(rst_n && !clear),
-        .push (q_push),
-        .wdata(req_chan),
-        .pop  (q_pop),
-        .rdata(q_head),
-        .full (q_full),
-        .empty(q_empty),
-        .count(q_count)
-    );
-
-    logic unused_q;
-    assign unused_q = q_full ^ ^q_count;
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        q_rd <= '0;
+        q_wr <= '0;
+        q_count <= '0;
+        for (int unsigned e = 0; e < REQ_DEPTH; e++) begin
+          q_chan[e]  <= '0;
+          q_ended[e] <= 1'b0;
+        end
+      end else begin
+        for (int unsigned e = 0; e < REQ_DEPTH; e++) begin
+          if (wake_valid && q_chan[e] == wake_chan) begin
+            q_ended[e] <= 1'b0;
+          end
+        end
+        if (q_push) begin
+          q_chan[q_wr]  <= req_chan;
+          q_ended[q_wr] <= req_ended && !(wake_valid && wake_chan == req_chan);
+          q_wr <= q_wr == PTR_W'(REQ_DEPTH - 1) ? '0 : q_wr + 1'b1;
+        end
+        if (q_pop) begin
+          q_rd <= q_rd == PTR_W'(REQ_DEPTH - 1) ? '0 : q_rd + 1'b1;
+        end
+        q_count <= q_count + CNT_W'(q_push) - CNT_W'(q_pop);
+      end
+    end
   end
 
   // Retry queues

@@ -6,6 +6,7 @@ module ibs_tree_cell_cmp #(
     parameter  int unsigned LOOK   = 3,
     parameter  bit          LEAF   = 1'b0,
     localparam int unsigned ENT_W  = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
+    parameter  int unsigned PEND_W = 2,
     localparam int unsigned LOOK_W = $clog2(LOOK + 1)
 ) (
     input logic clk,
@@ -21,22 +22,24 @@ module ibs_tree_cell_cmp #(
     input logic [  LOOK-1:0]            snap_bad_a,
     input logic [  LOOK-1:0]            snap_bad_b,
 
-    // Registered for C2
-    output logic [  LOOK-1:0][ENT_W-1:0] ent_a_q,
-    output logic [  LOOK-1:0][ENT_W-1:0] ent_b_q,
-    output logic [LOOK_W-1:0]            cnt_a_q,
-    output logic [LOOK_W-1:0]            cnt_b_q,
-    output logic [  LOOK-1:0][ LOOK-1:0] lt_hi_q,
-    output logic [  LOOK-1:0][ LOOK-1:0] eq_hi_q,
-    output logic [  LOOK-1:0][ LOOK-1:0] lt_lo_q,
-    output logic [  LOOK-1:0]            dpar_a_q,
-    output logic [  LOOK-1:0]            dpar_b_q,
-    output logic [  LOOK-1:0]            par_bad_a_q,
-    output logic [  LOOK-1:0]            par_bad_b_q,
-    output logic [  LOOK-1:0]            corr_a_q,
-    output logic [  LOOK-1:0]            corr_b_q,
-    output logic [  LOOK-1:0]            ecc_bad_a_q,
-    output logic [  LOOK-1:0]            ecc_bad_b_q
+    // Pops still in flight on this channel in C2
+    input logic [PEND_W-1:0] pend_a,
+    input logic [PEND_W-1:0] pend_b,
+
+    // Heads behind the pending pops, and their compare
+    output logic [ ENT_W-1:0] head_a,
+    output logic [ ENT_W-1:0] head_b,
+    output logic [LOOK_W-1:0] cnt_a_q,
+    output logic [LOOK_W-1:0] cnt_b_q,
+    output logic              a_lt_b,
+    output logic              head_a_dpar,
+    output logic              head_b_dpar,
+    output logic              head_a_pbad,
+    output logic              head_b_pbad,
+    output logic              head_a_corr,
+    output logic              head_b_corr,
+    output logic              head_a_ebad,
+    output logic              head_b_ebad
 );
 
   localparam int unsigned RUN_LSB = ibs_pkg::ENT_RUN_LSB;
@@ -44,6 +47,20 @@ module ibs_tree_cell_cmp #(
   localparam int unsigned CMP_W = KEY_W + LEVELS;
   localparam int unsigned HI_W = CMP_W / 2;
   localparam int unsigned LO_W = CMP_W - HI_W;
+
+  logic [LOOK-1:0][ENT_W-1:0] ent_a_q;
+  logic [LOOK-1:0][ENT_W-1:0] ent_b_q;
+  logic [LOOK-1:0][LOOK-1:0] lt_hi_q;
+  logic [LOOK-1:0][LOOK-1:0] eq_hi_q;
+  logic [LOOK-1:0][LOOK-1:0] lt_lo_q;
+  logic [LOOK-1:0] dpar_a_q;
+  logic [LOOK-1:0] dpar_b_q;
+  logic [LOOK-1:0] par_bad_a_q;
+  logic [LOOK-1:0] par_bad_b_q;
+  logic [LOOK-1:0] corr_a_q;
+  logic [LOOK-1:0] corr_b_q;
+  logic [LOOK-1:0] ecc_bad_a_q;
+  logic [LOOK-1:0] ecc_bad_b_q;
 
   // Split compares of every lookahead pair
   logic [LOOK-1:0][LOOK-1:0] lt_hi_d;
@@ -117,6 +134,44 @@ module ibs_tree_cell_cmp #(
       corr_b_q <= snap_corr_b;
       ecc_bad_a_q <= snap_bad_a;
       ecc_bad_b_q <= snap_bad_b;
+    end
+  end
+
+  // Select the heads behind the pending pops
+  always_comb begin
+    head_a = '0;
+    head_b = '0;
+    head_a_dpar = 1'b0;
+    head_b_dpar = 1'b0;
+    head_a_pbad = 1'b0;
+    head_b_pbad = 1'b0;
+    head_a_corr = 1'b0;
+    head_b_corr = 1'b0;
+    head_a_ebad = 1'b0;
+    head_b_ebad = 1'b0;
+    a_lt_b = 1'b0;
+    for (int unsigned o = 0; o < LOOK; o++) begin
+      if (pend_a == PEND_W'(o)) begin
+        head_a = ent_a_q[o];
+        head_a_dpar = dpar_a_q[o];
+        head_a_pbad = par_bad_a_q[o];
+        head_a_corr = corr_a_q[o];
+        head_a_ebad = ecc_bad_a_q[o];
+      end
+      if (pend_b == PEND_W'(o)) begin
+        head_b = ent_b_q[o];
+        head_b_dpar = dpar_b_q[o];
+        head_b_pbad = par_bad_b_q[o];
+        head_b_corr = corr_b_q[o];
+        head_b_ebad = ecc_bad_b_q[o];
+      end
+    end
+    for (int unsigned i = 0; i < LOOK; i++) begin
+      for (int unsigned j = 0; j < LOOK; j++) begin
+        if (i + j < LOOK && pend_a == PEND_W'(i) && pend_b == PEND_W'(j)) begin
+          a_lt_b = lt_hi_q[i][j] || (eq_hi_q[i][j] && lt_lo_q[i][j]);
+        end
+      end
     end
   end
 

@@ -74,7 +74,16 @@ module ibs_tree_formal #(
   assign job.start = job_start;
   assign job.stop = job_stop;
   assign job.flush = job_flush;
-  assign job.cfg = job_cfg;
+  // Tie the opcode to merge, which the environment only starts, so that the run-formation state
+  // folds away in synthesis instead of being pruned by an assumption in every step
+  ibs_pkg::job_cfg_t f_cfg;
+
+  always_comb begin
+    f_cfg = job_cfg;
+    f_cfg.opcode = ibs_pkg::OP_MERGE;
+  end
+
+  assign job.cfg = f_cfg;
   assign tree_idle = job.tree_idle;
 
   assign rd_en = keys.rd_en;
@@ -103,6 +112,12 @@ module ibs_tree_formal #(
   assign out_key = tout.key;
   assign out_run = tout.run;
   assign out_tag = tout.tag;
+
+  // Key slot position of the root output, which the order checks follow
+  logic [2:0] out_pos;
+  logic unused_pos;
+  assign out_pos = u_tree.push_ent[1][ibs_pkg::ENT_POS_LSB+:ibs_pkg::ENT_POS_W];
+  assign unused_pos = ^out_pos;
   assign out_fin = tout.fin;
   assign out_eot = tout.eot;
 
@@ -219,7 +234,6 @@ module ibs_tree_formal #(
     assume (job_start == (f_step == F_START));
     assume (!job_stop);
     assume (!job_flush);
-    assume (job_cfg.opcode == OP_MERGE);
     assume (job_cfg.num_runs == 13'(f_runs));
     assume (f_runs <= 4'(F_RUNS));
     assume (rd_cw_a0 == f_cw[0]);
@@ -286,7 +300,7 @@ module ibs_tree_formal #(
       assert ({out_key, out_run} >= f_prev);
     end
     if (!f_first && out_valid && !out_fin) begin
-      assert ({1'b0, out_tag[2:0]} == f_out_cnt[out_run]);
+      assert ({1'b0, out_pos} == f_out_cnt[out_run]);
     end
   end
 `endif
@@ -301,8 +315,8 @@ module ibs_tree_formal #(
     if (!f_first && out_valid && !out_fin) begin
       assert (4'(out_run) < f_runs);
       assert (f_out_cnt[out_run] < f_len[out_run]);
-      assert (out_key == f_key_at(out_run, out_tag[2:0]));
-      assert ({1'b0, out_tag[2:0]} == f_out_cnt[out_run]);
+      assert (out_key == f_key_at(out_run, out_pos));
+      assert ({1'b0, out_pos} == f_out_cnt[out_run]);
     end
     if (!f_first && out_valid && out_fin) begin
       for (int unsigned r = 0; r < NRUN; r++) begin

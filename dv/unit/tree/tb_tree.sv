@@ -29,6 +29,8 @@ module tb_tree #(
   int progress_limit = 40_000;
   int root_credits = 16;
   int table_events;
+  int parity_events;
+  ibs_pkg::err_code_e flip_code = ibs_pkg::ERR_TREE_TABLE;
   int flip_run;
   int flip_offset;
   int ram_flip_port = -1;
@@ -111,6 +113,7 @@ module tb_tree #(
       if (evt.ecc_key_corr) corr_count++;
       if (evt.ecc_key_uncorr) uncorr_count++;
       if (evt.tree_table) table_events++;
+      if (evt.tree_parity) parity_events++;
       if ((evt & ~tree_events) != '0)
         error($sformatf("tree drives event bits %h of other units", evt & ~tree_events));
       if (err.err.valid) errs_seen.push_back(err.err);
@@ -295,6 +298,7 @@ module tb_tree #(
     clear_progress();
     errs_seen.delete();
     table_events = 0;
+    parity_events = 0;
 
     wait_idle("before start", IDLE_LIMIT);
     job.cfg <= '0;
@@ -384,7 +388,7 @@ module tb_tree #(
       // A table fault can be seen again by a later read of the same word
       if (errs_seen.size() == 0) begin
         error("no error report for a flipped table bit");
-      end else if (errs_seen[0].unit != UNIT_TREE || errs_seen[0].code != ERR_TREE_TABLE ||
+      end else if (errs_seen[0].unit != UNIT_TREE || errs_seen[0].code != flip_code ||
                    errs_seen[0].run != 32'(flip_run) || errs_seen[0].offset != 32'(flip_offset)) begin
         error($sformatf(
               "error report unit %0d code %h run %0d offset %0d, expected %0d %h %0d %0d",
@@ -393,12 +397,15 @@ module tb_tree #(
               errs_seen[0].run,
               errs_seen[0].offset,
               UNIT_TREE,
-              ERR_TREE_TABLE,
+              flip_code,
               flip_run,
               flip_offset
               ));
       end
-      if (table_events == 0) error("no tree_table event for a flipped table bit");
+      if (flip_code == ERR_TREE_TABLE && table_events == 0)
+        error("no tree_table event for a flipped table bit");
+      if (flip_code == ERR_TREE_PARITY && parity_events == 0)
+        error("no tree_parity event for a flipped tag bit");
     end else if (error_run >= 0) begin
       if (errs_seen.size() != 1) begin
         error($sformatf("%0d error reports for one double-bit key error", errs_seen.size()));
@@ -578,7 +585,7 @@ module tb_tree #(
     return bound > 1.0 ? 1.0 : bound;
   endfunction
 
-  task automatic test_deep(int from);
+  task automatic test_deep(int from, bit check_rate);
     for (int level = from; level <= int'(DEEP_LEVELS) && level <= int'(LEVELS); level++) begin
       int  width = 1 << (LEVELS - level + 1);
       int  announce = RUNS + width;
@@ -603,7 +610,7 @@ module tb_tree #(
       rate  = window_rate(first, last);
       bound = deep_bound(level) - 0.01;
       $display("MEASURE deep_rate_cell%0d %.4f entries/cycle (target %.3f)", level, rate, bound);
-      if (rate < bound)
+      if (check_rate && rate < bound)
         error($sformatf("cell %0d run of requests to channel 0 sustains %.4f", level, rate));
     end
   endtask
@@ -646,10 +653,10 @@ module tb_tree #(
       release path; \
     end
 
-  // Flip the parity bit of one register-file table read, which leaves the data path intact
-  `define TB_FLIP_PARITY(path) \
+  // Flip one data bit of one register-file table read, below its parity bit
+  `define TB_FLIP_DATA(path, bit_index) \
     begin \
-      flip_word = 64'(path) ^ (64'd1 << ($bits(path) - 1)); \
+      flip_word = 64'(path) ^ (64'd1 << ((bit_index) % ($bits(path) - 1))); \
       force path = flip_word[$bits(path)-1:0]; \
       @(posedge clk); \
       release path; \
@@ -658,37 +665,41 @@ module tb_tree #(
   if (TABLES_IN_RAM) begin : g_ram_flip
     `define TB_LEAF_CELL u_dut.g_level[LEVELS].u_cell
 
+    // Flip a read of a nonzero channel, so that the record's channel field is checked
     task automatic flip_ram_table(int port, int skip);
       int seen = 0;
       forever begin
         @(negedge clk);
         if (ram_flip_port < 0) return;
         if (!active) continue;
-        if (port == 5 && !`TB_STORE.rd_valid) continue;
-        if (port == 8 && !`TB_LEAF_CELL.wake_valid) continue;
+        if (port == 5 && !(`TB_STORE.rd_valid && `TB_STORE.rd_chan != 0)) continue;
+        if (port == 6 && !(`TB_CELL.c2.valid && `TB_CELL.c2.chan != 0)) continue;
+        if (port == 7 && !(`TB_LEAF_CELL.c2.valid && `TB_LEAF_CELL.c2.chan != 0)) continue;
+        if (port == 8 && !(`TB_LEAF_CELL.wake_valid && `TB_LEAF_CELL.wake_chan != 0)) continue;
+        if (port == 9 && !(`TB_CELL.c2.valid && `TB_CELL.c2.chan != 0)) continue;
         if (seen++ < skip) continue;
         flip_offset = (port == 7 || port == 8) ? LEVELS : STORE_LEVEL;
         case (port)
           5: begin
             flip_run = int'(`TB_STORE.rd_chan);
             @(negedge clk);
-            `TB_FLIP_PARITY(`TB_STORE.g_ram.u_pop.g_copy[0].u_ram.rdata)
+            `TB_FLIP_DATA(`TB_STORE.g_ram.u_pop.g_copy[0].u_ram.rdata, 1)
           end
           6: begin
             flip_run = int'(`TB_CELL.c2.chan);
-            `TB_FLIP_PARITY(`TB_STORE.g_ram.u_push.g_copy[1].u_ram.rdata)
+            `TB_FLIP_DATA(`TB_STORE.g_ram.u_push.g_copy[1].u_ram.rdata, 2)
           end
           7: begin
             flip_run = int'(`TB_LEAF_CELL.c2.chan);
-            `TB_FLIP_PARITY(`TB_LEAF_CELL.u_table.g_ram.u_cell.g_copy[0].u_ram.rdata)
+            `TB_FLIP_DATA(`TB_LEAF_CELL.u_table.g_ram.u_cell.g_copy[0].u_ram.rdata, 5)
           end
           8: begin
             flip_run = int'(`TB_LEAF_CELL.wake_chan);
-            `TB_FLIP_PARITY(`TB_LEAF_CELL.u_table.g_ram.u_woken.g_copy[1].u_ram.rdata)
+            `TB_FLIP_DATA(`TB_LEAF_CELL.u_table.g_ram.u_woken.g_copy[1].u_ram.rdata, 0)
           end
           default: begin
             flip_run = int'(`TB_CELL.c2.chan);
-            `TB_FLIP_PARITY(`TB_CELL.u_table.g_ram.u_taken.g_copy[0].u_ram.rdata)
+            `TB_FLIP_DATA(`TB_CELL.u_table.g_ram.u_taken.g_copy[0].u_ram.rdata, 0)
           end
         endcase
         return;
@@ -764,6 +775,51 @@ module tb_tree #(
     end
   endtask
 
+  // Flip a payload tag bit of an entry stored in a store bank of the given level, in the
+  // cycle after the bank writes it. The cell pops it later and reports its run and position.
+  `define TB_TAG_BANK u_dut.g_level[TAG_LEVEL].g_store.u_store.g_side[0].g_bank[1].u_ram
+  localparam int unsigned TAG_LEVEL = LEVELS > 3 ? 3 : 2;
+  localparam int unsigned ENT_W = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W;
+
+  task automatic flip_stored_tag(int skip);
+    int seen = 0;
+    int addr;
+    logic [ENT_W-1:0] word;
+    forever begin
+      @(negedge clk);
+      if (!active || !`TB_TAG_BANK.we) continue;
+      if (seen++ < skip) continue;
+      addr = int'(`TB_TAG_BANK.waddr);
+      @(negedge clk);
+      word = `TB_TAG_BANK.g_model.mem[addr];
+      flip_run = int'(word[ibs_pkg::ENT_RUN_LSB+:LEVELS]);
+      flip_offset = int'(word[ibs_pkg::ENT_POS_LSB+:ibs_pkg::ENT_POS_W]);
+      word[ibs_pkg::ENT_TAG_LSB+7] = !word[ibs_pkg::ENT_TAG_LSB+7];
+      `TB_TAG_BANK.g_model.mem[addr] = word;
+      return;
+    end
+  endtask
+
+  task automatic test_tag_flip();
+    set_root(90, 16, 0, 0);
+    set_leaves(4, 2, 300, 50);
+    make_merge_job(RUNS, KEYS_UINT64, 10, 8, 16, 10);
+    flip_run = -1;
+    flip_code = ERR_TREE_PARITY;
+    fork
+      flip_stored_tag(20);
+    join_none
+    $display("flip a payload tag bit of an entry stored in cell %0d", TAG_LEVEL);
+    error_table = 1;
+    run_job("stored tag flip", -1, -1, RUNS);
+    error_table = 0;
+    flip_code = ERR_TREE_TABLE;
+    disable fork;
+    if (flip_run < 0) error("no stored entry to flip");
+    make_merge_job(RUNS, KEYS_NARROW, 25, 5, 12, 10);
+    run_job("clean job after the tag flip");
+  endtask
+
   task automatic test_table();
     string names[10] = '{
         "item arrival",
@@ -836,7 +892,7 @@ module tb_tree #(
     if (holds >= 0.005) error($sformatf("predictor hold rate %.5f not below 0.005", holds));
   endtask
 
-  // Run formation with leaves that are always ready, rate per tile and over tiles 2 to 5
+  // Run formation with leaves that are always ready, rate per tile and over tiles 1 to 6
   task automatic test_local_rate();
     real rate;
     set_leaves(0, 0, 0, 0);
@@ -847,9 +903,9 @@ module tb_tree #(
       $display("  tile %0d: %.4f entries/cycle", tile, window_rate(tile * TILE_ENTRIES,
                                                                    (tile + 1) * TILE_ENTRIES - 1));
     end
-    rate = window_rate(2 * TILE_ENTRIES, 6 * TILE_ENTRIES);
-    $display("MEASURE tree_local_rate %.4f entries/cycle (target 0.85)", rate);
-    if (rate < 0.85) error($sformatf("local-mode merge rate %.4f below 0.85", rate));
+    rate = window_rate(TILE_ENTRIES, 7 * TILE_ENTRIES - 1);
+    $display("MEASURE tree_local_rate %.4f entries/cycle (target 0.99)", rate);
+    if (rate < 0.99) error($sformatf("local-mode merge rate %.4f below 0.99", rate));
   endtask
 
   task automatic test_local();
@@ -891,11 +947,15 @@ module tb_tree #(
     case (test)
       "random": test_random(jobs);
       "equal": test_equal(jobs);
-      "deep": test_deep(from);
+      "deep": test_deep(from, 0);
+      "deep_rate": test_deep(from, 1);
       "backpressure": test_backpressure(jobs);
       "ecc": test_ecc();
       "abort": test_abort();
-      "table": test_table();
+      "table": begin
+        test_table();
+        test_tag_flip();
+      end
       "rate": test_rate(length);
       "local": test_local();
       "local_rate": test_local_rate();

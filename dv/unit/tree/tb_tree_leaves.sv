@@ -125,7 +125,8 @@ module tb_tree_leaves #(
       return;
     end
     entry = run_entry(run, popped[run]);
-    if (int'(entry.pos) != pos) begin
+    // A flipped run table word can misplace the pops still in flight when the job ends on it
+    if (int'(entry.pos) != pos && !error_table) begin
       error($sformatf(
             "pop of run %0d position %0d, expected position %0d (entry %0d)",
             run,
@@ -156,7 +157,7 @@ module tb_tree_leaves #(
       return;
     end
     entry = run_entry(run, reported[run]);
-    if (int'(entry.pos) != pos) begin
+    if (int'(entry.pos) != pos && !error_table) begin
       error($sformatf(
             "pop report of run %0d position %0d, expected position %0d", run, pos, entry.pos));
     end
@@ -170,7 +171,7 @@ module tb_tree_leaves #(
             entry.offset
             ));
     end
-    if (entry.flip_b == NO_FLIP && key != entry.key[KEY_W-1:0]) begin
+    if (entry.flip_b == NO_FLIP && key != entry.key[KEY_W-1:0] && !error_table) begin
       error($sformatf(
             "pop report of run %0d entry %0d key %h, expected %h",
             run,
