@@ -53,11 +53,14 @@ Parameters are ``LEVELS`` (12 product, 8 layout, 3 formal), ``DEEP_LEVELS``
 Entries and storage
 -------------------
 
-A tree entry is ``{parity, key, run, tag, fin, eot}``, which is
-``KEY_W + LEVELS + 7`` bits (151 in the product). The tag is
-``{0, half, slot}`` of the key slot the entry came from. Parity is even parity
-over the rest of the entry. It is written with every stored entry and checked
-when the entry is popped.
+A tree entry is ``{parity, key, run, tag, pos, fin, eot}``, which is
+``KEY_W + LEVELS + 24`` bits (168 in the product). The field offsets are the
+``ENT_*`` constants of ``ibs_pkg``. The tag is the 18-bit payload tag that
+staging stores with the key under the key slot's SECDED, and ``pos`` is the
+3-bit position of the key slot the entry came from. The tag passes through
+every cell as data and takes no part in the compare. Parity is even parity
+over the rest of the entry, tag included. It is written with every stored
+entry and checked when the entry is popped.
 
 Cell k owns the ``2**k`` input FIFOs that cell k+1 pushes into. Cells 1 to
 ``DEEP_LEVELS`` have depth 8, the others depth 2. Each store splits its FIFOs
@@ -82,12 +85,17 @@ Requests and the cell pipeline
 ------------------------------
 
 A request to cell k names output channel c, whose inputs are 2c and 2c+1. In
-every cycle the cell admits one item, in this priority:
+every cycle the cell admits one item into its pipeline, in this priority:
 
 #. the fill sweep, which visits every channel once per job,
 #. a retry from the requeue queue,
 #. a retry from the wake queue,
 #. a request from the cell above (from ``out.req`` at the root).
+
+In run formation (``OP_RUNFORM``) every cell except the root puts the request
+ahead of the two retry queues. A request for a channel that is past its tile
+end (see `Finished entries and tile ends`_) is recorded at admission without
+entering the pipeline, and a retry takes the slot in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -235,16 +243,28 @@ therefore adds no cycle to the cell pipeline.
      - Write pointer and finished flag of each input
    * - Cell decision
      - Stage C2 of every item
-     - Owed count less its job-start value, exhausted flags of both inputs, requeue toggle
+     - Decision part of the owed count less its job-start value, exhausted flags of both inputs, requeue toggle, tile-end toggle
    * - Cell wake
      - A wake that queues the channel
      - Wake toggle
    * - Cell dequeue
      - A retry taken from a queue
      - Dequeue toggle
+   * - Cell awake
+     - Every wake of the channel
+     - Awake toggle
+   * - Cell skipped
+     - A request recorded at admission, one cycle later
+     - Count of skipped requests (modulo 16)
 
 A FIFO count is the write pointer less the read pointer. A channel is queued
-while the parity of its three toggles is odd. The enqueue that queues a
+while the parity of its three toggles is odd, and it is past its tile end
+while its tile-end and awake toggles differ. The owed count is the decision
+part plus the skipped count, and the decision writes its part as the new owed
+count less the skipped count it read, so a skip in the same cycle is not lost.
+The skipped count is written a cycle after the admission, from a read issued
+in the admission cycle, and the decision and wake views add a skip that is
+being written in their own cycle. The enqueue that queues a
 channel stores, along with the channel in the retry queue, the dequeue toggle
 that makes the channel unqueued again, so the dequeue writes it without a
 read. The owed count is stored relative to the depth it starts each job
@@ -267,6 +287,15 @@ The read ports are:
    * - Push and wake
      - The cycle before the push, for the channel in stage C2 of the cell below
      - The cycle before the wake, for the same channel (the arrival at the leaf)
+   * - Admission
+     - (none)
+     - The cycle before a request arrives, for the channel in stage C2 of the cell above (tile-end and awake toggles), and the admission cycle of a skipped request (skipped count)
+
+Each table keeps one ``ibs_ram_1r1w`` copy per port that reads it, with the
+parity bit checked on every copy. A cell with register-file tables must take
+its requests directly from the cell above, which holds in the product build
+because the predictor feeds cell 8, whose tables are flops. An elaboration
+check rejects a build that breaks this.
 
 Every table sweeps its words to zero after reset and after ``job.flush``
 and holds ``tree_idle`` low until the sweep is done, like the leaf tables.
@@ -289,7 +318,27 @@ are finished, and then stops admitting work.
 In run formation a popped entry with ``eot`` set marks its input exhausted,
 and an exhausted input compares as finished. When the other input is already
 exhausted or finished, both marks are cleared and the pushed entry carries
-``eot``. With ``OP_RUNFORM`` the root does not compare. It outputs from the
+``eot``. The channel is then marked past its tile end until the next push into
+either of its inputs (an ``avail`` at the leaf) wakes it. The next tile of a
+half is placed only after the tile end of the previous one has left the root,
+so both inputs stay empty while the mark is set. A request for a marked
+channel is therefore owed at once: admission adds one to the owed count and
+spends no compare slot on it. The retry that fills the channel for the next
+tile then takes a slot as usual. Each tile end of cell k skips as many
+requests as the FIFO above holds (2,048 at the leaf of the product build), so
+every cell spends one slot per entry, and with requests ahead of retries the
+fill of the other half uses the slots of the skipped requests.
+``test-tree-local-rate`` measures 0.998 to 0.999 entries per cycle within each
+tile and 0.9710 over tiles 1 to 6 against 0.99. The rest is lost at the
+switches of halves, as ``dv/known_issues.txt`` records.
+
+The mark of an arriving request is read a cycle ahead from the channel that
+the cell above pops in stage C2, and it is kept with the request while it
+waits in the request queue. A wake of the channel clears the kept mark, and a
+request whose channel is woken in its admission cycle goes through the
+pipeline. A request that arrives before the mark is written (within a few
+cycles of the tile end) also goes through the pipeline and is deferred there.
+The marks are not used at the root or in merge jobs. With ``OP_RUNFORM`` the root does not compare. It outputs from the
 current half until it pops an ``eot`` entry and then switches halves. If the
 current half is finished, it takes the other one. A deferred root request then
 waits only for the half that the root drains, so a tile is merged while the
@@ -335,7 +384,9 @@ the FIFO (3 cycles to the leaf, 6 in the leaf, 1 to count the push). Below the
 boundary every request is admitted as it arrives, so two requests keep their
 spacing on the way down and can reach the same leaf channel, which makes the
 10 cycles binding at the boundary. A shallow FIFO fed by a shallow cell needs
-only 7. These figures are the same with register-file stores. With only the
+only 7. These figures are the same with register-file stores and with the
+tile-end marks, because the mark of a request is read while the request is
+still in the cell above and admission takes no extra cycle. With only the
 leaf below, the window covers the five leaf pops that a leaf read cannot see.
 
 Rate of one deep channel
@@ -358,9 +409,10 @@ channel that has to supply more than two releases per window for a while
 drains the depth-8 FIFOs above it. The predictor therefore needs enough
 waiting requests to find one for a clear channel. With an 8-entry queue and 8
 credits in cell ``DEEP_LEVELS``, cell 5 reached only 0.949 entries per cycle in
-``test-tree-deep`` against its bound of 1, and with 16 of each it reaches
-0.996. Cells 6 and 7 stay below r(k) less 0.01 (0.711 and 0.373), as
-``dv/known_issues.txt`` records.
+the deep-channel jobs (now ``test-tree-deep-rate``) against its bound of 1,
+and with 16 of each it reaches 0.996. Cells 6 and 7 stay below r(k) less 0.01 (0.711 and 0.373 in
+``test-tree-deep-rate``), as ``dv/known_issues.txt`` records.
+``test-tree-deep`` runs the same jobs and checks only their output.
 
 Faults and events
 -----------------
@@ -441,9 +493,12 @@ reaches every level by hierarchical name. It asserts:
 * a retry taken only for a channel marked queued, and a deferred channel requeued only when both of its inputs (at the root in run formation, the input it drains) hold a head, are finished or exhausted, or take a push in that cycle,
 * the serve and refill timing above,
 * no request deferral in a shallow cell while the tree is settled,
-* every store and cell table value used in stage C2 and in a wake equal to a
-  flop mirror that the checker keeps from the table writes, which checks the
-  register-file reads and their bypass,
+* every store and cell table value used in stage C2, in a wake and at
+  admission equal to the checker's own model, which it builds from pushes,
+  pops, deferrals, skipped requests and queue events rather than from the
+  values the design writes,
+* a request skipped at admission only for a channel past its tile end and not
+  woken in that cycle, and no entry stored behind a tile end in a FIFO,
 * the root output latency above.
 
 The tree is settled when every leaf run holds two keys or is finished,
@@ -466,8 +521,8 @@ clears them.
 Entry fault injection
 ---------------------
 
-You can raise ``TREE_PARITY`` from a testbench by flipping the parity bit of
-an entry held in a store bank. The banks of the store of cell k are
+You can raise ``TREE_PARITY`` from a testbench by flipping any bit of an
+entry held in a store bank, a payload tag bit included. The banks of the store of cell k are
 
 .. code-block:: text
 
@@ -476,14 +531,20 @@ an entry held in a store bank. The banks of the store of cell k are
 below ``ibs_top``, where ``s`` is the input side (0 for input 2c, 1 for
 input 2c+1) and ``b`` is the slot modulo the bank count (4 in cells 1 to
 ``DEEP_LEVELS``, 2 below). A stored word is
-``{parity, key, run, tag, fin, eot}`` with the parity in bit
-``KEY_W + LEVELS + 6`` (150 in the product), the run in bits ``6`` to
-``5 + LEVELS`` and the tag in bits 5 to 2. The parity is even over all other
-bits. Flip the parity bit of ``g_model.mem[addr]`` in the cycle after the
-bank's ``we`` is high, where ``addr`` is the bank's ``waddr`` of that cycle.
-The entry is then checked when cell k pops it, which every complete job does
-exactly once, and the job ends with ``UNIT_TREE``, ``ERR_TREE_PARITY``,
-``run`` set to the run field of the word and ``offset`` set to its tag. Note
+``{parity, key, run, tag, pos, fin, eot}`` with the parity in bit
+``KEY_W + LEVELS + 23`` (167 in the product), the run in bits 23 to
+``22 + LEVELS``, the payload tag in bits 5 to 22 and the key slot position in
+bits 2 to 4. The parity is even over all other bits. Flip a bit of
+``g_model.mem[addr]`` in the cycle after the bank's ``we`` is high, where
+``addr`` is the bank's ``waddr`` of that cycle. The entry is then checked
+when cell k pops it, which every complete job does once, and the job ends
+with ``UNIT_TREE``, ``ERR_TREE_PARITY``, ``run`` set to the run field of the
+word and ``offset`` set to its position field. For a tag bit, flip bit
+``5 + i`` of the word for tag bit ``i`` (bit 12 for tag bit 7, as
+``test-tree-table`` does in cell 3). The slot is not written again before the
+entry is popped. Note that the cell pushes the entry on with parity formed
+over the flipped word, so the top-level verifier must expect the job to end
+with the parity record, not with a payload fault for the wrong line. Note
 that forcing the bank's ``rdata`` for one cycle instead raises the fault only
 if the cell serves that entry in the same pass, which depends on the keys.
 
@@ -524,7 +585,10 @@ The store and cell tables held in register files are reached the same way.
 Every ``ibs_tree_table`` holds one ``ibs_ram_1r1w`` per read port under
 ``g_copy[p].u_ram``, where ``p`` is 0 for the item port (0 for the decision
 port of a cell), 1 for the live port (1 for the wake port of a cell) and 2
-for the push port of a store. The top bit of a word is its parity bit. One
+for the push port of a store (2 for the admission port of a cell). The
+awake table of a cell has the decision and admission ports as copies 0 and
+1, and the skipped table has the decision, wake and admission ports as
+copies 0 to 2. The top bit of a word is its parity bit. One
 path per table in the product build is:
 
 .. list-table::
@@ -550,11 +614,14 @@ path per table in the product build is:
      - Every cycle of a job
 
 A flip in a port read every cycle is reported for the channel in stage C2 of
-that cell (``c2.chan``) in the cycle of the flip, and a flip in the wake port
-for ``wake_chan``. At ``LEVELS`` 12 ``test-tree-table`` flips the parity bit
-of each of these five reads in a job of its own and expects ``TREE_TABLE``
-with that channel and level. It flips the parity bit rather than a field, so
-that the checker's mirror of the table stays valid until the job ends.
+that cell (``c2.chan``) in the cycle of the flip, a flip in the wake port
+for ``wake_chan``, and a flip in the admission port for the arriving
+request's channel. At ``LEVELS`` 12 ``test-tree-table`` flips one data bit
+of each of these five reads in a job of its own, in a cycle whose channel is
+not 0, and expects ``TREE_TABLE`` with that channel and level. The checker
+stops comparing its table model from the cycle in which a table word fails
+its parity until the next flush, because the job then ends and its state is
+no longer used.
 
 ``make formal-tree`` runs four SymbiYosys proofs on ``LEVELS`` = 3,
 ``DEEP_LEVELS`` = 1 and ``KEY_W`` = 4 through the wrapper
