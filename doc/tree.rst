@@ -410,7 +410,7 @@ drains the depth-8 FIFOs above it. The predictor therefore needs enough
 waiting requests to find one for a clear channel. With an 8-entry queue and 8
 credits in cell ``DEEP_LEVELS``, cell 5 reached only 0.949 entries per cycle in
 the deep-channel jobs (now ``test-tree-deep-rate``) against its bound of 1,
-and with 16 of each it reaches 0.996. Cells 6 and 7 stay below r(k) less 0.01 (0.711 and 0.373 in
+and with 16 of each it reaches 0.9952. Cells 6 and 7 stay below r(k) less 0.01 (0.7156 and 0.3708 in
 ``test-tree-deep-rate``), as ``dv/known_issues.txt`` records.
 ``test-tree-deep`` runs the same jobs and checks only their output.
 
