@@ -2,11 +2,12 @@
 
 .PHONY: mutants mutants-all
 
+# Rows run when their test passed in the last make test, or passes here without a mutant
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --results $(BUILD)/results
 
 mutants-all:
-	$(PYTHON) scripts/mutants.py run --all --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --all --jobs $(JOBS) --results $(BUILD)/results
 
 # Equivalence proofs of surviving mutants
 EQY ?= eqy

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One-line RTL mutants: draw the table once, then run each row against its test."""
+"""One-line RTL mutants: draw rows into the table, then run each row against its test."""
 
 import argparse
 import concurrent.futures
@@ -15,6 +15,10 @@ TABLE = ROOT / "dv/mutants/table.tsv"
 UNITS = ROOT / "dv/mutants/units.tsv"
 PROOFS = ROOT / "dv/mutants/proofs.tsv"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
+HEADER = (
+    "# Deliberate test bugs. scripts/mutants.py applies each row to a copy of the RTL\n"
+    "# and runs its test there, and a draw only adds rows. No row is a switch in the product.\n"
+)
 
 CONTROL_WORDS = re.compile(
     r"(\bif\b|\bcase\b|state|valid|ready|count|ptr|owed|full|empty|stall|credit|busy|idle|done|"
@@ -46,14 +50,31 @@ OPERATORS = [
 
 
 def read_units():
-    """Path prefixes that own RTL files, each with its test and whether CI runs it."""
+    """Path prefixes that own RTL files, each with the test that its rows run."""
     units = []
     with UNITS.open() as handle:
         for row in csv.reader(handle, delimiter="\t"):
             if not row or row[0].startswith("#"):
                 continue
-            units.append({"prefix": row[0], "test": row[1], "ci": row[2] == "1"})
+            units.append({"prefix": row[0], "test": row[1]})
     return units
+
+
+def read_table(path=None):
+    path = path or TABLE
+    if not path.exists():
+        return []
+    lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows, path=None):
+    path = path or TABLE
+    with path.open("w", newline="") as handle:
+        handle.write(HEADER)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
 
 
 def unit_of(path, units):
@@ -95,52 +116,77 @@ def shuf(lines, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def pick(rows, units, pool, count, seed, next_id, kind):
+    """Append count rows drawn from pool, each with its fault from the fixed operator list."""
+    for choice in shuf(pool, count, seed):
+        rel, number = choice.rsplit(":", 1)
+        text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+        code = text.split("//")[0]
+        applicable = [op for op in OPERATORS if op[1].search(code)]
+        operator = applicable[(int(number) + len(rel)) % len(applicable)]
+        mutated = operator[1].sub(operator[2], code, count=1) + text[len(code):]
+        rows.append(
+            {
+                "id": f"M{next_id:02d}",
+                "file": rel,
+                "line": number,
+                "class": kind,
+                "operator": operator[0],
+                "old": text.strip(),
+                "new": mutated.strip(),
+                "test": unit_of(rel, units)["test"],
+                "waiver": "",
+            }
+        )
+        next_id += 1
+    return next_id
+
+
 def draw(args):
     units = read_units()
-    rows = list(csv.DictReader(TABLE.open(), delimiter="\t")) if TABLE.exists() else []
+    rows = read_table(args.table)
+    before = len(rows)
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = {"control": [], "data": []}
-    for rel, number, text, kind in candidates(units):
-        if args.under and not rel.startswith(args.under):
-            continue
-        if (rel, str(number)) not in taken:
-            pool[kind].append(f"{rel}:{number}")
+    for row in rows:
+        index = locate(row, (ROOT / row["file"]).read_text().splitlines()) if (ROOT / row["file"]).exists() else None
+        if index is not None:
+            taken.add((row["file"], str(index + 1)))
+    free = [(rel, number, kind) for rel, number, _, kind in candidates(units) if (rel, str(number)) not in taken]
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    for kind in ("control", "data"):
-        for pick in shuf(pool[kind], args.per_class, f"{args.seed}-{kind}"):
-            rel, number = pick.rsplit(":", 1)
-            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
-            code = text.split("//")[0]
-            applicable = [op for op in OPERATORS if op[1].search(code)]
-            operator = applicable[(int(number) + len(rel)) % len(applicable)]
-            mutated = operator[1].sub(operator[2], code, count=1) + text[len(code):]
-            rows.append(
-                {
-                    "id": f"M{next_id:02d}",
-                    "file": rel,
-                    "line": number,
-                    "class": kind,
-                    "operator": operator[0],
-                    "old": text.strip(),
-                    "new": mutated.strip(),
-                    "test": unit_of(rel, units)["test"],
-                    "waiver": "",
-                }
-            )
-            next_id += 1
-    with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
-    print(f"table holds {len(rows)} mutants")
+
+    # Draw per unit, half of each unit's rows in control logic
+    if args.units:
+        for prefix in args.units.split(","):
+            for kind, count in (("control", (args.per_unit + 1) // 2), ("data", args.per_unit // 2)):
+                pool = [f"{rel}:{number}" for rel, number, k in free if k == kind and rel.startswith(prefix)]
+                if len(pool) < count:
+                    sys.exit(f"{prefix} has {len(pool)} free {kind} lines, {count} wanted")
+                next_id = pick(rows, units, pool, count, f"{args.seed}-{prefix}-{kind}", next_id, kind)
+    else:
+        for kind in ("control", "data"):
+            pool = [f"{rel}:{number}" for rel, number, k in free if k == kind and rel.startswith(args.under)]
+            next_id = pick(rows, units, pool, args.per_class, f"{args.seed}-{kind}", next_id, kind)
+    write_table(rows, args.table)
+    print(f"added {len(rows) - before} rows, table holds {len(rows)} mutants")
+
+
+def locate(row, lines):
+    """Index of the row's line, followed when edits above it moved it; None if it is gone."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
 
 
 def mutate(row, target):
     """Write the row's file with its line replaced to target; False if the line is gone."""
     lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(row, lines)
+    if index is None:
         return False
+    if index != int(row["line"]) - 1:
+        print(f"{row['id']} line {row['line']} of {row['file']} is now line {index + 1}", flush=True)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.parent.mkdir(parents=True, exist_ok=True)
@@ -173,7 +219,7 @@ def run_one(row):
         return row["id"], "no-build"
     try:
         subprocess.run(
-            ["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
+            ["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2", "COVERAGE=0"],
             cwd=work,
             capture_output=True,
             text=True,
@@ -213,15 +259,32 @@ def prove(target, jobs):
     return "proved" if result.returncode == 0 else "not-proved"
 
 
+def baseline(tests, results, jobs):
+    """Verdict of each test on the unmutated RTL, from a test run or run here."""
+    verdicts = {}
+    for test in sorted(tests):
+        result = results / f"{test}.result" if results else None
+        if result is None or not result.exists():
+            subprocess.run(
+                ["make", "--no-print-directory", test, "BUILD=build/mutants/baseline", f"JOBS={jobs}", "COVERAGE=0"],
+                cwd=ROOT,
+                capture_output=True,
+                text=True,
+            )
+            result = ROOT / "build/mutants/baseline/results" / f"{test}.result"
+        verdicts[test] = result.read_text().split()[0] if result.exists() else "MISSING"
+        print(f"{test} {verdicts[test]} without a mutant", flush=True)
+    return verdicts
+
+
 def run(args):
-    units = read_units()
-    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
-    jobs = []
-    for row in rows:
-        if args.only and not row["file"].startswith(args.only):
-            continue
-        if unit_of(row["file"], units)["ci"] or args.all:
-            jobs.append(row)
+    rows = read_table()
+    selected = [row for row in rows if row["file"].startswith(args.only)]
+    verdicts = baseline({row["test"] for row in selected}, args.results, args.jobs)
+    jobs = [row for row in selected if verdicts[row["test"]] == "PASS" or args.all]
+    held = [row for row in selected if row not in jobs]
+    for row in held:
+        print(f"{row['id']} not run: {row['test']} does not pass without the mutant")
     print(f"running {len(jobs)} of {len(rows)} mutants")
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -245,7 +308,10 @@ def run(args):
             failed += 1
     killed = sum(1 for verdict in outcome.values() if verdict == "killed")
     proved = sum(1 for verdict in outcome.values() if verdict == "proved")
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {failed} not killed, {len(rows) - len(jobs)} not in CI yet")
+    print(
+        f"mutants: {killed} killed, {proved} proved equivalent, {failed} not killed, "
+        f"{len(held)} held back by a failing test, {len(rows) - len(selected)} not selected"
+    )
     return 1 if failed else 0
 
 
@@ -256,16 +322,20 @@ def main():
     draw_parser.add_argument("--per-class", type=int, default=15)
     draw_parser.add_argument("--seed", default="ironbridge")
     draw_parser.add_argument("--under", default="", help="draw only from files below this path")
+    draw_parser.add_argument("--units", default="", help="comma-separated path prefixes, each drawn on its own")
+    draw_parser.add_argument("--per-unit", type=int, default=2, help="rows per unit with --units")
+    draw_parser.add_argument("--table", type=pathlib.Path, default=TABLE, help="table to add the rows to")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("--all", action="store_true")
+    run_parser.add_argument("--all", action="store_true", help="also run rows whose test fails without a mutant")
+    run_parser.add_argument("--results", type=pathlib.Path, help="test verdicts of the unmutated RTL")
     run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("id")
     apply_parser.add_argument("target")
     args = parser.parse_args()
     if args.command == "apply":
-        rows = {row["id"]: row for row in csv.DictReader(TABLE.open(), delimiter="\t")}
+        rows = {row["id"]: row for row in read_table()}
         if not mutate(rows[args.id], pathlib.Path(args.target)):
             print(f"{args.id} line-gone")
             return 1
