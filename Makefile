@@ -9,7 +9,15 @@ SBY ?= sby
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-VERILATOR_SIM = env VERILATOR=$(VERILATOR) scripts/verilate.sh --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Simulations carry line, branch and cover-group counters unless COVERAGE=0
+COVERAGE ?= 1
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_RUNS = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVERAGE_DIR))/runs)
+
+# Sample the pool's admission limit once the staging has the signal
+COVER_DEFINES := $(if $(shell grep -ls pool_at_limit rtl/staging/ibs_staging.sv),+define+IBS_COVER_POOL)
+
+VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh $(COVER_DEFINES) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(JOBS) \
   --Mdir
 RESULT = scripts/result.sh $(BUILD)/results
@@ -28,14 +36,18 @@ all: lint test elab
 lint: $(LINT_TARGETS)
 
 test:
-	@rm -rf $(BUILD)/results
+	@rm -rf $(BUILD)/results $(COVERAGE_DIR)/runs
 	@mkdir -p $(BUILD)/results
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_TARGETS)
 	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(TEST_TARGETS)
 
 elab: $(ELAB_TARGETS)
 
-formal: $(FORMAL_TARGETS)
+# Run every proof side by side. A time-out or an undecided proof fails.
+formal:
+	@rm -rf $(FORMAL_RESULTS)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_CHECKS)
+	@scripts/summary.sh $(FORMAL_RESULTS) /dev/null $(patsubst formal-verdict-%,%,$(FORMAL_CHECKS))
 
 clean:
 	rm -rf $(BUILD)
