@@ -2,12 +2,17 @@
 
 .PHONY: mutants mutants-all
 
-# Rows run when their test passed in the last make test, or passes here without a mutant
+# Rows run when their test passed in the last make test, or passes here without a mutant.
+# With MUTANTS_WAIT set, the verdicts come from a make test started beside this one.
+MUTANTS_WAIT ?= 0
+MUTANTS_TIMEOUT ?= 1800
+
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --results $(BUILD)/results
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --results $(BUILD)/results --wait $(MUTANTS_WAIT) \
+	  --timeout $(MUTANTS_TIMEOUT)
 
 mutants-all:
-	$(PYTHON) scripts/mutants.py run --all --jobs $(JOBS) --results $(BUILD)/results
+	$(PYTHON) scripts/mutants.py run --all --jobs $(JOBS) --results $(BUILD)/results --timeout $(MUTANTS_TIMEOUT)
 
 # Equivalence proofs of surviving mutants
 EQY ?= eqy

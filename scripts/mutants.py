@@ -2,6 +2,7 @@
 """One-line RTL mutants: draw rows into the table, then run each row against its test."""
 
 import argparse
+import collections
 import concurrent.futures
 import csv
 import pathlib
@@ -9,6 +10,8 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
@@ -194,7 +197,7 @@ def mutate(row, target):
     return True
 
 
-def run_one(row):
+def run_one(row, timeout):
     work = ROOT / "build/mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -223,7 +226,7 @@ def run_one(row):
             cwd=work,
             capture_output=True,
             text=True,
-            timeout=1800,
+            timeout=timeout,
         )
     except subprocess.TimeoutExpired:
         return row["id"], "wall-timeout"
@@ -259,38 +262,73 @@ def prove(target, jobs):
     return "proved" if result.returncode == 0 else "not-proved"
 
 
-def baseline(tests, results, jobs):
-    """Verdict of each test on the unmutated RTL, from a test run or run here."""
-    verdicts = {}
-    for test in sorted(tests):
-        result = results / f"{test}.result" if results else None
-        if result is None or not result.exists():
-            subprocess.run(
-                ["make", "--no-print-directory", test, "BUILD=build/mutants/baseline", f"JOBS={jobs}", "COVERAGE=0"],
-                cwd=ROOT,
-                capture_output=True,
-                text=True,
-            )
-            result = ROOT / "build/mutants/baseline/results" / f"{test}.result"
-        verdicts[test] = result.read_text().split()[0] if result.exists() else "MISSING"
-        print(f"{test} {verdicts[test]} without a mutant", flush=True)
-    return verdicts
+def fresh_result(results, test, since, wait):
+    """The test's verdict file once a test run started after since has written it."""
+    if not results:
+        return None
+    result = results / f"{test}.result"
+    deadline = time.time() + wait
+    while True:
+        if result.exists() and (not wait or result.stat().st_mtime >= since):
+            return result
+        if time.time() >= deadline:
+            return None
+        time.sleep(10)
+
+
+class Baseline:
+    """Verdict of each test on the unmutated RTL, from a test run or run here once."""
+
+    def __init__(self, results, jobs, wait):
+        self.results = results
+        self.jobs = jobs
+        self.wait = wait
+        self.since = time.time()
+        self.verdicts = {}
+        self.locks = collections.defaultdict(threading.Lock)
+
+    def verdict(self, test):
+        with self.locks[test]:
+            if test not in self.verdicts:
+                result = fresh_result(self.results, test, self.since, self.wait)
+                if result is None:
+                    subprocess.run(
+                        ["make", "--no-print-directory", test, "BUILD=build/mutants/baseline",
+                         f"JOBS={self.jobs}", "COVERAGE=0"],
+                        cwd=ROOT,
+                        capture_output=True,
+                        text=True,
+                    )
+                    result = ROOT / "build/mutants/baseline/results" / f"{test}.result"
+                self.verdicts[test] = result.read_text().split()[0] if result.exists() else "MISSING"
+                print(f"{test} {self.verdicts[test]} without a mutant", flush=True)
+            return self.verdicts[test]
 
 
 def run(args):
     rows = read_table()
     selected = [row for row in rows if row["file"].startswith(args.only)]
-    verdicts = baseline({row["test"] for row in selected}, args.results, args.jobs)
-    jobs = [row for row in selected if verdicts[row["test"]] == "PASS" or args.all]
-    held = [row for row in selected if row not in jobs]
-    for row in held:
-        print(f"{row['id']} not run: {row['test']} does not pass without the mutant")
-    print(f"running {len(jobs)} of {len(rows)} mutants")
+    base = Baseline(args.results, args.jobs, args.wait)
+
+    # Start the rows of early tests first, in the order of the units file
+    order = [unit["test"] for unit in read_units()]
+    selected.sort(key=lambda row: order.index(row["test"]) if row["test"] in order else len(order))
+
+    def attempt(row):
+        if base.verdict(row["test"]) != "PASS" and not args.all:
+            return row["id"], "held"
+        return run_one(row, args.timeout)
+
+    print(f"{len(selected)} of {len(rows)} mutants selected")
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict in pool.map(run_one, jobs):
+        for ident, verdict in pool.map(attempt, selected):
             outcome[ident] = verdict
             print(f"{ident} {verdict}", flush=True)
+    jobs = [row for row in selected if outcome[row["id"]] != "held"]
+    held = [row for row in selected if outcome[row["id"]] == "held"]
+    for row in held:
+        print(f"{row['id']} not run: {row['test']} does not pass without the mutant")
     proofs = read_proofs()
     for row in jobs:
         if outcome[row["id"]] == "survived" and row["id"] in proofs:
@@ -329,6 +367,10 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--all", action="store_true", help="also run rows whose test fails without a mutant")
     run_parser.add_argument("--results", type=pathlib.Path, help="test verdicts of the unmutated RTL")
+    run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for one row")
+    run_parser.add_argument(
+        "--wait", type=int, default=0, help="seconds to wait for verdicts from a test run started beside this one"
+    )
     run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("id")
