@@ -17,7 +17,11 @@ COVERAGE_RUNS = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVERAGE_DIR))/runs)
 # Sample the pool's admission limit once the staging has the signal
 COVER_DEFINES := $(if $(shell grep -ls pool_at_limit rtl/staging/ibs_staging.sv),+define+IBS_COVER_POOL)
 
-VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh $(COVER_DEFINES) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Options for the C++ build of every simulator, such as OPT_FAST=-O0 for a quick build
+SIM_MAKEFLAGS ?=
+
+VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh $(COVER_DEFINES) \
+  $(if $(SIM_MAKEFLAGS),-MAKEFLAGS "$(SIM_MAKEFLAGS)") --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(JOBS) \
   --Mdir
 RESULT = scripts/result.sh $(BUILD)/results
@@ -47,7 +51,7 @@ elab: $(ELAB_TARGETS)
 formal:
 	@rm -rf $(FORMAL_RESULTS)
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_CHECKS)
-	@scripts/summary.sh $(FORMAL_RESULTS) /dev/null $(patsubst formal-verdict-%,%,$(FORMAL_CHECKS))
+	@scripts/summary.sh $(FORMAL_RESULTS) dv/known_issues.txt $(patsubst formal-verdict-%,%,$(FORMAL_CHECKS))
 
 clean:
 	rm -rf $(BUILD)

@@ -1389,16 +1389,169 @@ from the leaves. Note that below cell 7 the traffic of one deep channel
 reaches only 2**(8-k) channels of cell 8, so the depth-2 levels and the stall
 predictor bound what cells 5 to 7 can sustain in this pattern.
 
+Coverage
+--------
+
+Every Verilator build of ``make test`` carries line and branch counters
+(``--coverage-line``) and the cover groups (``--coverage-user``), so the tests
+and the coverage share one build and the long cases run once. You can pass
+``COVERAGE=0`` to build without them. ``scripts/verilate.sh`` builds each
+simulator as ``<name>.bin`` behind a small ``<name>`` script that gives every
+run its own counter file in ``build/coverage/runs/``, named after the test.
+Verilator writes the counters only after ``$finish``, so
+``dv/coverage/ibs_cov_exit.cpp`` replaces its ``vl_fatal`` to write them from
+``$fatal``, ``$stop`` and failed assertions too. A failing test therefore
+still counts.
+
+``make coverage`` runs ``make test`` and then ``make coverage-report``, which
+merges the run files with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and judges the merged total with
+``scripts/coverage.py``. Only files under ``rtl/`` count, and a file that no
+simulation compiles does not appear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted as
+     - Target
+   * - Lines
+     - A source line is hit when a line or branch point that lists it has a nonzero count
+     - 90% of the RTL's lines
+   * - Branches
+     - Every branch point (``if`` without ``else``, ``?:``) and every ``if``, ``else`` and ``case`` arm of a line point
+     - 90% of the RTL's branches
+   * - Cover points
+     - Every bin of the cover groups in ``dv/checkers/ibs_cover.sv``
+     - every bin hit at least once
+
+The target fails below either figure, when a bin has a count of 0, when no
+counter file exists and when an exclusion no longer matches its source line.
+The report prints a table per unit (``rtl/`` folder), the count of every bin
+and the tests that left no counter file, such as the model checks, and writes
+every missed line and arm to ``build/coverage/missed.txt``. For a view of the
+source with counts you can run ``verilator_coverage --annotate <folder>
+build/coverage/merged.dat``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every exclusion with its reason, one a
+line and tab-separated: the kind (``line`` or ``cover``), the place
+(``<file>:<line>`` or the bin's name as the report prints it), the source text
+of the line (empty for a bin) and the reason. A ``line`` exclusion takes the
+line and every point that starts on it out of both figures. Only code that
+cannot be reached goes there, such as the default arm of a case whose
+selector can take no other value.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/checkers/ibs_cover.sv`` is bound to ``ibs_top`` in every top-level
+test. It looks at the block's ports and at the interfaces between its units,
+and samples its groups with explicit ``sample()`` calls. Verilator ignores
+``binsof``, so bins that combine two fields are written as one coverpoint over
+their concatenation with a bin for each legal pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group and point
+     - Bins
+     - Sampled
+   * - ``column_cg.format``
+     - Entry size (16, 32, 64) x key type (``UINT``, ``SINT``, ``F32``, ``F64``, ``BYTES``) x order x null placement (none, first, last), 90 bins
+     - Each column of ``job_link.cfg`` at ``job_link.start``
+   * - ``record_cg.outcome``
+     - Merge, run formation and resume, each good, failed, aborted and preempted
+     - Every record write on ``record_link``
+   * - ``record_cg.error``
+     - The 23 unit and code pairs of the error code table in the interface specification
+     - Every record write on ``record_link``
+   * - ``stop_cg.phase_by_type``
+     - Merge and run formation in fill, steady state, final burst and checkpoint write, and resume in checkpoint load and the same four
+     - Every ``CTRL.ABORT`` or ``CTRL.PREEMPT`` write while ``STATUS.BUSY``
+   * - ``stop_cg.kind_by_type``
+     - Abort and preempt for each job type
+     - As above
+   * - ``read_resp_cg``
+     - ``RRESP`` ``OKAY``, ``SLVERR`` and ``DECERR``, and an R beat of another ID while a burst is open
+     - Every R handshake
+   * - ``write_resp_cg``
+     - ``BRESP`` ``OKAY``, ``SLVERR`` and ``DECERR``
+     - Every B handshake
+   * - ``run_cg``
+     - Run length 0, 1, 2 to 8 (short) and 9 or more (long)
+     - Every run-table entry on ``load_link``
+   * - ``flow_cg``
+     - The stall predictor holding (``pred_hold``) and the payload pool at its admission limit
+     - Every cycle with either set
+
+The phase of a stop is the checkpoint write while ``CKPT_INFO.WRITING`` is
+set, the checkpoint load while ``CKPT_INFO.LOADING`` is set, the final burst
+once the root has output the job's ``fin`` entry, steady state once the job
+has issued an output AW, and the fill before that. The job type is
+``cur_opcode``, which stays ``OP_RESUME`` for the whole of a resume. The
+pool bin samples ``u_staging.pool_at_limit``, the staging's flag for a chunk
+request that waits because admitting it would take the admission count past
+the pool. The build defines ``IBS_COVER_POOL`` once
+``rtl/staging/ibs_staging.sv`` has that signal, and until then the bin is tied
+low and stays unhit.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof as its own target, side by side
+with ``-j``, and prints one verdict per proof with its wall-clock and CPU
+time. Each proof is bounded model checking with ``abc bmc3`` to the depth
+below. A proof passes only when SymbiYosys reports ``PASS`` within
+``FORMAL_TIMEOUT`` (600 seconds unless you set it), so a counterexample, an
+undecided proof, a time-out and a crash all fail it. The verdicts and logs go
+to ``build/formal/results/``. ``make formal-tree`` and ``make formal-read``
+still run the proofs alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Harness and build
+     - Property
+     - Depth
+   * - ``formal-tree-sorted``
+     - ``dv/formal/tree/ibs_tree_formal.sv``, ``LEVELS`` 3, ``DEEP_LEVELS`` 1, ``KEY_W`` 4
+     - Output sorted on (key, run), every run in its own order
+     - 31
+   * - ``formal-tree-conserve``
+     - As above
+     - Every entry once with its own key, only granted entries, the finished entry after all of them
+     - 31
+   * - ``formal-tree-fifo``
+     - As above
+     - No FIFO overflow or empty pop, no shallow deferral once settled
+     - 29
+   * - ``formal-tree-latency``
+     - As above
+     - Root output latency of 3 cycles
+     - 35
+   * - ``formal-read``
+     - ``dv/formal/read/ibs_read_formal.sv``, ``LEVELS`` 2, ``ID_COUNT`` 4
+     - No AR presented with an outstanding ARID
+     - 24
+
+The tree proofs are described in the merge tree page and the read proof in
+the read scheduler page, with what each depth reaches.
+
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists 38 deliberate test bugs: one-line faults in
+``dv/mutants/table.tsv`` lists 43 deliberate test bugs: one-line faults in
 the RTL, each with its old text, new text and the test that must catch it.
-They are never switches in the product. ``scripts/mutants.py draw`` drew 30
-lines once with ``shuf`` from a fixed seed, 15 in control logic and 15 in data
-paths, and picked each fault from a fixed operator list. Later draws added
-rows for ``rtl/runform``, ``rtl/tree`` and ``rtl/ckpt``. Rows whose line was
-removed, or that no longer built, left the table, as its rules say.
+Each row is applied to a copy of the RTL and never to the product, and the
+table says so in its header. ``scripts/mutants.py draw`` drew 30 lines once
+with ``shuf`` from a fixed seed, 15 in control logic and 15 in data paths,
+and picked each fault from a fixed operator list. Later draws added rows for
+``rtl/runform``, ``rtl/tree`` and ``rtl/ckpt``. Rows whose line was removed,
+or that no longer built, left the table, as its rules say.
 
 The row of the lane-write loop in ``rtl/ckpt/ibs_ckpt_queue.sv`` (M43, ``lt-to-le``)
 survives ``test-ckpt``. The loop then runs one pass for lane 16, whose writes
@@ -1414,12 +1567,62 @@ own module, the same run on a copy whose loop stops one lane short (``lane < LAN
 the proof, and ``make mutants`` runs it for the surviving row and counts the
 row as proved, not waived. The two waived rows are M03 and M28.
 
-``make mutants``
-applies each row to a copy of the tree under ``build/mutants/`` and runs its
-test there. A row counts as killed only when its test fails, which includes
-the testbench's cycle watchdog. A build error or a wall-clock time-out is not
-a kill.
+``make mutants`` applies each row to a copy of the tree under
+``build/mutants/`` and runs its test there with ``COVERAGE=0``. A row counts
+as killed only when its test fails, which includes the testbench's cycle
+watchdog. A build error or a wall-clock time-out of 30 minutes is not a kill.
 
-A unit's rows join CI once the unit's own tests pass, as set in
-``dv/mutants/units.tsv``. The merge tree's rows are not in CI yet, because
-``test-tree-deep`` fails. ``make mutants-all`` runs every row.
+A row runs only when its test passes on the unmutated RTL, so a unit's rows
+join CI as soon as the tests its rows name pass. ``make mutants`` takes these
+verdicts from ``build/results/`` of the last ``make test`` and runs a test
+that has no verdict there once, without a mutant, under
+``build/mutants/baseline/``. A row whose test fails is reported as held back
+and does not fail the target. ``dv/mutants/units.tsv`` maps each RTL path
+prefix to the test that its rows run, and ``make mutants-all`` also runs the
+held-back rows.
+
+A later draw adds rows and never changes or removes one. To add two rows to
+each unit, one in control logic and one in a data path, on lines that no row
+holds yet, you run
+
+::
+
+   python3 scripts/mutants.py draw --per-unit 2 \
+     --units rtl/keynorm/,rtl/staging/,rtl/read/,rtl/job/,rtl/csr/,rtl/out/,rtl/tree/,rtl/runform/,rtl/ckpt/
+
+Each unit's lines are drawn with ``shuf`` from a seed made of ``--seed``, the
+prefix and the class, so the same command on the same RTL draws the same
+lines. ``--table`` writes to another file, which you can use to try a draw
+without touching the committed table. The new rows must then be committed
+before any of them is run.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the image may lack (``make``, ``coreutils``,
+``util-linux``, ``git``, ``perl`` and ``g++`` with ``apt-get`` after an
+``apt-get update``, NumPy with ``pip``), then fails at once if any tool it
+calls is still missing, the EDA tools of the machine image included. It sets
+``HOME`` to ``/tmp/ibs-ci-home`` when it is empty. It then runs, in this
+order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Runs beside
+   * - ``make formal`` with ``FORMAL_TIMEOUT=900``
+     - ``make lint`` and ``make elab``, then the first tests
+   * - ``make lint``, ``make elab``
+     - the proofs
+   * - ``make test`` on the coverage build, then ``make coverage-report``
+     - the mutants
+   * - ``make mutants`` at ``nice`` 10, each row starting once its test has a verdict from this ``make test``
+     - the tests
+
+Every step runs even when an earlier one failed, and the script fails when
+any of them did and names them. The proofs take one core each and run while
+lint and elaboration leave most cores free, which is why CI gives them 900
+seconds each rather than 600. The mutant rows fill the cores that the last
+long cases of ``make test`` leave idle, and a row may take up to an hour of
+wall-clock time there because it runs at the lower priority.
