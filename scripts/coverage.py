@@ -207,10 +207,9 @@ def percent(hit, total):
 def row_text(unit, figures):
     lines = f"{figures[0]}/{figures[1]}"
     branches = f"{figures[2]}/{figures[3]}"
-    return (
-        f"{unit:<10} {lines:>15} {percent(figures[0], figures[1]):>6.1f} "
-        f"{branches:>15} {percent(figures[2], figures[3]):>6.1f}"
-    )
+    line_pct = f"{percent(figures[0], figures[1]):.1f}" if figures[1] else "-"
+    branch_pct = f"{percent(figures[2], figures[3]):.1f}" if figures[3] else "-"
+    return f"{unit:<10} {lines:>15} {line_pct:>6} {branches:>15} {branch_pct:>6}"
 
 
 if __name__ == "__main__":
