@@ -1498,6 +1498,101 @@ the pool. The build defines ``IBS_COVER_POOL`` once
 ``rtl/staging/ibs_staging.sv`` has that signal, and until then the bin is tied
 low and stays unhit.
 
+Results
+~~~~~~~
+
+The whole of ``make coverage`` has not been run on this RTL. On a machine
+shared with other builds, the coverage build (the top-level bench built with
+``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"`` to save time)
+ran ``test-common``, ``test-keynorm``,
+``test-job``, ``test-csr``, ``test-out-asm``, ``test-read``,
+``test-write-mgr``, ``test-ckpt``, ``test-integrity`` and
+``test-tree-basic`` (which fails at cycle 677 on an ``ibs_tree_chk``
+assertion on the current RTL, its counters kept), and the top-level cases
+``bad_desc``, ``bad_run_entry``, ``ckpt_info``, ``ctrl_read_faults``,
+``decerr_run``, ``eq_full``, ``merge_7runs``, ``rd_noresp``, ``resume_mid``,
+``rf_lengths``, ``runs_len0_len1``, ``slverr_last_4095_x3``,
+``unsorted_run``, ``unsupported_resume``, ``wr_bresp_err`` and ``wr_nob``.
+``make coverage-report`` gave the figures below for that sample, with the
+three exclusions of ``dv/coverage/exclusions.txt``. They say nothing yet
+about the full suite, which adds every other unit and top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``ckpt``
+     - 281 of 286 (98.3%)
+     - 125 of 128 (97.7%)
+   * - ``common``
+     - 41 of 55 (74.5%)
+     - 22 of 22 (100%)
+   * - ``csr``
+     - 240 of 244 (98.4%)
+     - 152 of 155 (98.1%)
+   * - ``job``
+     - 680 of 691 (98.4%)
+     - 293 of 302 (97.0%)
+   * - ``keynorm``
+     - 121 of 129 (93.8%)
+     - 38 of 47 (80.9%)
+   * - ``out``
+     - 642 of 642 (100%)
+     - 225 of 226 (99.6%)
+   * - ``read``
+     - 808 of 830 (97.3%)
+     - 324 of 332 (97.6%)
+   * - ``runform``
+     - 319 of 330 (96.7%)
+     - 120 of 126 (95.2%)
+   * - ``staging``
+     - 347 of 347 (100%)
+     - 118 of 118 (100%)
+   * - ``top``
+     - 3 of 3
+     - none
+   * - ``tree``
+     - 677 of 720 (94.0%)
+     - 210 of 230 (91.3%)
+   * - Total
+     - 4,159 of 4,277 (97.2%)
+     - 1,627 of 1,686 (96.5%)
+
+The sample hit 50 of the 170 bins, so the target failed. The bins not hit
+were:
+
+- ``column_cg``: the key types ``F32`` and ``F64``, nulls first and nulls
+  last, and 80 of the 90 format bins. Only the formats of the sample's cases
+  were seen, because ``types_16b``, ``_32b``, ``_64b`` and the
+  run-formation type cases were not in it.
+- ``record_cg.error``: ``ABORTED``, ``UNSUPPORTED``, ``STATE_ECC``,
+  ``PAY_ECC``, ``KEY_ECC``, ``TREE_PARITY``, ``TREE_TABLE``, ``OUT_ORDER``,
+  ``COUNT``, ``CHECKSUM``, ``ORDER_ECC``, ``CKPT_ECC`` and ``RF_ECC``.
+- ``record_cg.outcome``: every aborted bin, and resume and run formation
+  preempted.
+- ``stop_cg``: every bin but a preempt of a merge in steady state.
+- ``flow_cg.pool_admission_limit``, which stays unhit until the staging has
+  ``pool_at_limit``.
+
+The checkpoint plans, the fault cases in resumed jobs and the run-formation
+stop cases, none of which was in the sample, are the ones written to reach
+most of these. ``UNSUPPORTED`` cannot come from this build, which has both
+job types, so its bin will need an exclusion with that reason once the full
+suite confirms the rest.
+
+Cost
+~~~~
+
+The counters cost little next to a second run of the suite. Measured with
+``-O0`` C++ builds, the ``tb_top`` build took 235 seconds of CPU with them
+and 189 seconds without, and ``merge_2runs`` took 40.4 and 34.4 seconds of
+CPU (18% more). ``test-job`` took 134 and 98 seconds of CPU and
+``test-out-asm`` 60 and 46 seconds, build and run together, with the default
+``-Os`` builds. ``make test`` therefore runs on the coverage build, and the
+long performance cases run once.
+
 Formal proofs
 -------------
 
@@ -1668,3 +1763,32 @@ lint and elaboration leave most cores free, which is why CI gives them 900
 seconds each rather than 600. The mutant rows fill the cores that the last
 long cases of ``make test`` leave idle, and a row may take up to an hour of
 wall-clock time there because it runs at the lower priority.
+
+The whole of ``.ci/run`` has not been timed since coverage, formal and the
+tree's mutant rows joined it. Before that it took 35 minutes on 8 cores for
+``make lint test elab mutants``. The parts measured since, with the targets
+named, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Measured
+     - Target
+   * - Coverage counters on the tests
+     - 18% more CPU for a top-level case, 25% more to build ``tb_top``, 32% to 37% more for a unit test with its build
+     - ``make test``
+   * - One mutant row of ``test-keynorm``, copy, build and run
+     - 189 to 196 seconds of CPU
+     - ``make mutants``
+   * - Proofs, CPU each
+     - 30 to 171 seconds for the tree, 114 seconds for the read scheduler
+     - ``make formal``
+
+From these, the tests take about a fifth longer than before, the proofs
+finish within the first ten minutes beside lint and elaboration, and the 43
+mutant rows need about two and a half hours of CPU, most of which the cores
+left idle by the long top-level cases can absorb. This estimate puts
+``.ci/run`` near 40 minutes on 8 cores, well inside the two hours allowed
+but above the half hour it aims at. It has not been measured.
+
