@@ -63,7 +63,7 @@ module ibs_cover
   localparam logic [1:0] NULLS_FIRST = 2'd1;
   localparam logic [1:0] NULLS_LAST = 2'd2;
 
-  // Column formats of every started job, one sample per column
+  // Sample the column formats of every started job, once per column
   covergroup column_cg with function sample (
       logic [1:0] esz,
       logic [2:0] ctype,
@@ -94,7 +94,7 @@ module ibs_cover
     format: cross entry_size, key_type, order, null_placement;
   endgroup
 
-  // Record outcome by job type, and every error code with its unit
+  // Sample each record's outcome by job type and its error code with the unit
   covergroup record_cg with function sample (
       logic [7:0] opcode,
       logic [7:0] status,
@@ -141,7 +141,7 @@ module ibs_cover
     }
   endgroup
 
-  // Abort and preempt requests by job type and phase
+  // Sample abort and preempt requests by job type and phase
   covergroup stop_cg with function sample (
       logic [7:0] opcode,
       logic [2:0] phase,
@@ -172,7 +172,7 @@ module ibs_cover
     }
   endgroup
 
-  // Responses on both manager ports
+  // Sample the responses on both manager ports
   covergroup read_resp_cg with function sample (logic [1:0] resp, logic interleaved);
     r_resp: coverpoint resp {
       bins okay = {RESP_OKAY};
@@ -190,7 +190,7 @@ module ibs_cover
     }
   endgroup
 
-  // Run lengths as loaded
+  // Sample run lengths as loaded
   covergroup run_cg with function sample (logic [RUN_LEN_W-1:0] length);
     run_length: coverpoint length {
       bins zero = {0};
@@ -200,7 +200,7 @@ module ibs_cover
     }
   endgroup
 
-  // Stall predictor and payload pool
+  // Sample the stall predictor and the payload pool
   covergroup flow_cg with function sample (logic hold, logic at_limit);
     predictor_hold: coverpoint hold {bins hold = {1'b1};}
     pool_admission_limit: coverpoint at_limit {bins at_limit = {1'b1};}
