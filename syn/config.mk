@@ -51,3 +51,10 @@ export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+
+# Worst slack by corner after every timed stage
+IBS_CORNER_SLACK = $(IBS_SYN_DIR)/corner_slack.tcl
+export POST_DETAIL_PLACE_TCL = $(IBS_CORNER_SLACK)
+export POST_CTS_TCL = $(IBS_CORNER_SLACK)
+export POST_GLOBAL_ROUTE_TCL = $(IBS_CORNER_SLACK)
+export POST_FINAL_REPORT_TCL = $(IBS_CORNER_SLACK)

@@ -1,8 +1,9 @@
 # Ironbridge-Sort timing constraints
 
-# Core clock, 450 MHz in picoseconds
-set clock_period 2222
-create_clock -name core_clk -period $clock_period [get_ports clk]
+# Core clock, 450 MHz in picoseconds. The flow passes the period to ABC only
+# when it is set in a variable of exactly this name.
+set clk_period 2222
+create_clock -name core_clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
 # The block that drives an input launches it on its own clock tree, about as
@@ -15,16 +16,16 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 # Outputs stay on core_clk. The tree is shorter at the BC corner, and a fixed
 # latency on the capturing side would make hold repair pad every output path.
 set clock_insertion 280
-create_clock -name port_clk -period $clock_period
+create_clock -name port_clk -period $clk_period
 set_clock_latency -source $clock_insertion [get_clocks port_clk]
 set_clock_latency $clock_insertion [get_clocks core_clk]
 set_clock_uncertainty 50 [get_clocks port_clk]
 
 # Port budgets
-set input_max [expr {0.30 * $clock_period}]
-set input_min [expr {0.05 * $clock_period}]
-set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {0.02 * $clock_period}]
+set input_max [expr {0.30 * $clk_period}]
+set input_min [expr {0.05 * $clk_period}]
+set output_max [expr {0.30 * $clk_period}]
+set output_min [expr {0.02 * $clk_period}]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 

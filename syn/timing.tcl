@@ -40,18 +40,24 @@ set_false_path -from [get_ports rst_n]
 
 set paths_per_unit $::env(IBS_PATHS)
 
-# Name the unit of a pin by the first level of its instance name
+# Name the unit of a pin by the first level of its instance name. A kept
+# module is separated by "/" and a flattened one by ".", so both are split.
+# The tree is split one level further, into its cells and leaf units.
 proc unit_of {name} {
   set slash [string last "/" $name]
   if {$slash < 0} {
     return "ports"
   }
-  set instance [string trimleft [string range $name 0 [expr {$slash - 1}]] "\\"]
-  set dot [string first "." $instance]
-  if {$dot < 0} {
+  set instance [string map {"\\" ""} [string range $name 0 [expr {$slash - 1}]]]
+  set parts [split [string map {"/" "."} $instance] "."]
+  if {[llength $parts] < 2} {
     return "top"
   }
-  return [string range $instance 0 [expr {$dot - 1}]]
+  set unit [lindex $parts 0]
+  if {$unit eq "u_tree" && [llength $parts] > 2} {
+    append unit "." [lindex $parts 1]
+  }
+  return $unit
 }
 
 # Count the cells between the launching and the capturing register
@@ -130,12 +136,12 @@ foreach path_end $path_ends {
 # Print the worst paths of each kind by unit
 foreach {kind title} {register "register to register" port "port paths"} {
   puts "== worst setup paths by unit, $title (slack in ps)"
-  puts [format "%-14s %9s %6s %8s  %s" unit slack depth slowest "start -> end"]
+  puts [format "%-20s %9s %6s %8s  %s" unit slack depth slowest "start -> end"]
   foreach unit [lsort [dict keys [dict get $kept $kind]]] {
     foreach path_end [dict get $kept $kind $unit] {
       set start_name [get_full_name [get_property $path_end startpoint]]
       set end_name [get_full_name [get_property $path_end endpoint]]
-      puts [format "%-14s %9.1f %6d %8.1f  %s -> %s" $unit [get_property $path_end slack] \
+      puts [format "%-20s %9.1f %6d %8.1f  %s -> %s" $unit [get_property $path_end slack] \
         [logic_depth $path_end] [slowest_gate $path_end] $start_name $end_name]
     }
   }
@@ -144,7 +150,7 @@ foreach {kind title} {register "register to register" port "port paths"} {
 # Summarize each unit
 puts "== worst setup slack and failing endpoints by unit"
 puts "(load-bound: failing paths with a gate slower than $load_bound_ps ps)"
-puts [format "%-14s %12s %8s %10s %12s %8s" unit "reg slack" failing load-bound "port slack" failing]
+puts [format "%-20s %12s %8s %10s %12s %8s" unit "reg slack" failing load-bound "port slack" failing]
 set units [lsort -unique [concat [dict keys [dict get $worst register]] \
   [dict keys [dict get $worst port]]]]
 foreach unit $units {
@@ -160,7 +166,7 @@ foreach unit $units {
       lappend row [expr {[dict exists $load_bound $kind $unit] ? [dict get $load_bound $kind $unit] : 0}]
     }
   }
-  puts [format "%-14s %12s %8s %10s %12s %8s" {*}$row]
+  puts [format "%-20s %12s %8s %10s %12s %8s" {*}$row]
 }
 
 puts "== worst path in full"
