@@ -7,6 +7,7 @@ SYN_LEVELS ?= 12
 SYN_TOP ?= ibs_top
 SYN_PARAMS ?= LEVELS $(SYN_LEVELS)
 SYN_BLACKBOXES ?=
+SYN_HIERARCHICAL ?= 1
 SYN_EXTRA ?=
 SYN_DIR = $(SYN_BUILD)/synth$(if $(filter ibs_top,$(SYN_TOP)),,-$(SYN_TOP))
 PNR_LEVELS ?= 8
@@ -35,7 +36,7 @@ synth:
 	@echo "== yosys synthesis of $(SYN_TOP) ($(SYN_PARAMS))"
 	cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
 	  IBS_TOP=$(SYN_TOP) IBS_PARAMS="$(SYN_PARAMS)" IBS_BLACKBOXES="$(SYN_BLACKBOXES)" \
-	  $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
+	  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 	@cd $(SYN_DIR) && $(SYN_ORFS) WORK_HOME=$(SYN_DIR) IBS_SRC=$(SYN_DIR)/src \
 	  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' >libs.txt
 	@echo "== OpenSTA at the WC corner"
@@ -43,6 +44,9 @@ synth:
 	  IBS_TOP=$(SYN_TOP) IBS_NETLIST=results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
 	  IBS_PATHS=$(SYN_PATHS) sta -no_init -no_splash -exit $(abspath syn/timing.tcl) 2>&1 | tee timing.rpt
 	@grep -q '^worst setup slack' $(SYN_DIR)/timing.rpt
+	@echo "== cells and area by unit"
+	$(PYTHON) scripts/syn_units.py $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
+	  --top $(SYN_TOP) --libs $(SYN_DIR)/libs.txt >$(SYN_DIR)/units.rpt && cat $(SYN_DIR)/units.rpt
 
 pnr:
 	$(call syn_snapshot,$(PNR_DIR))
@@ -57,3 +61,50 @@ test-ram-tile:
 	@$(RESULT) test-ram-tile sh -c '$(VERILATOR_SIM) $(BUILD)/ram_tile rtl/common/ibs_ram_tile.sv \
 	  syn/models/ibs_fake_macros.sv syn/check/tb_ram_tile.sv --top-module tb_ram_tile -o tb && \
 	  $(BUILD)/ram_tile/tb +verilator+seed+1 +verilator+rand+reset+2'
+
+# Summary of a layout run, failing on a missing or unreadable report
+PNR_REPORT_DIR ?= $(PNR_DIR)
+
+.PHONY: pnr-report syn-units gate-merge gate-merge-rtl gate-reset
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(PNR_REPORT_DIR) --design $(PNR_TOP)
+
+# Cells and area by unit of the last synthesis
+syn-units:
+	$(PYTHON) scripts/syn_units.py $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
+	  --top $(SYN_TOP) --libs $(SYN_DIR)/libs.txt >$(SYN_DIR)/units.rpt && cat $(SYN_DIR)/units.rpt
+
+# Gate-level checks of the 256-way netlist, outside CI
+GATE_NETLIST ?= $(SYN_BUILD)/pnr/results/asap7/ibs_top/base/1_2_yosys.v
+GATE_LEVELS ?= 8
+GATE_CASE ?= dv/tests/cases/merge_7runs
+GATE_CELLS = $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SIMPLE_RVT_TT_201020,\
+  $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_$(group).v)
+IBS_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+GATE_TB = rtl/common/ibs_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv \
+  dv/tb/tb_axil_drv.sv syn/check/tb_gate_top.sv
+
+gate-merge:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate-merge: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@echo "== Verilator build of $(GATE_NETLIST)"
+	$(VERILATOR_SIM) $(BUILD)/gate_merge $(GATE_TB) $(GATE_NETLIST) $(GATE_CELLS) \
+	  syn/models/ibs_asap7_flops.v syn/models/ibs_fake_macros.sv +define+IBS_GATE -Wno-SPECIFYIGNORE \
+	  --timescale 1ns/1ps --top-module tb_gate_top -GLEVELS=$(GATE_LEVELS) -o tb
+	@echo "== merge case $(GATE_CASE)"
+	$(BUILD)/gate_merge/tb +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+
+# The same bench on the RTL, to tell a bench fault from a netlist fault
+gate-merge-rtl:
+	$(VERILATOR_SIM) $(BUILD)/gate_merge_rtl -f rtl/ibs.f $(filter-out rtl/common/ibs_pkg.sv,$(GATE_TB)) \
+	  --timescale 1ns/1ps --top-module tb_gate_top -GLEVELS=$(GATE_LEVELS) -o tb
+	$(BUILD)/gate_merge_rtl/tb +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(BUILD)/gate_reset
+	@echo "== Icarus build of $(GATE_NETLIST)"
+	iverilog -g2012 -o $(BUILD)/gate_reset/tb -s tb_gate_reset syn/check/tb_gate_reset.sv $(GATE_NETLIST) \
+	  $(GATE_CELLS) $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v syn/models/ibs_fake_macros.sv
+	vvp -n $(BUILD)/gate_reset/tb | tee $(BUILD)/gate_reset/run.log
+	@grep -q '^PASS gate-reset' $(BUILD)/gate_reset/run.log

@@ -1,0 +1,238 @@
+#!/usr/bin/env python3
+"""Layout summary from the reports of an OpenROAD flow run."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+# Stage, report written by report_metrics, metrics file of the same step
+TIMED_STAGES = [
+    ("floorplan", "2_floorplan_final.rpt", "2_1_floorplan.json"),
+    ("place", "3_detailed_place.rpt", "3_5_place_dp.json"),
+    ("cts", "4_cts_final.rpt", "4_1_cts.json"),
+    ("grt", "5_global_route.rpt", "5_1_grt.json"),
+    ("finish", "6_finish.rpt", "6_report.json"),
+]
+
+# Steps that source syn/corner_slack.tcl
+CORNER_STEPS = [("place", "3_5_place_dp"), ("cts", "4_1_cts"), ("grt", "5_1_grt"), ("finish", "6_report")]
+
+NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?)"
+
+
+class ReportError(Exception):
+    pass
+
+
+problems = []
+
+
+def problem(text):
+    problems.append(text)
+    print(f"FAIL {text}", flush=True)
+
+
+def sections(path):
+    """Split a report_metrics file into its titled sections."""
+    text = path.read_text().splitlines()
+    found = {}
+    index = 0
+    while index < len(text):
+        if text[index].startswith("=====") and index + 2 < len(text) and text[index + 2].startswith("-----"):
+            title = text[index + 1].strip()
+            body = []
+            index += 3
+            while index < len(text) and not text[index].startswith("====="):
+                body.append(text[index])
+                index += 1
+            found[title] = body
+        else:
+            index += 1
+    if not found:
+        raise ReportError(f"{path.name}: no sections found")
+    return found
+
+
+def section(found, path, title):
+    for name, body in found.items():
+        if name.endswith(" " + title):
+            return body
+    raise ReportError(f"{path.name}: section '{title}' is missing")
+
+
+def one_value(body, path, title, pattern):
+    lines = [line for line in body if line.strip()]
+    for line in lines:
+        match = re.fullmatch(pattern, line.strip())
+        if match:
+            return match.group(1)
+    raise ReportError(f"{path.name}: cannot parse '{title}': {lines[:1]}")
+
+
+def worst_path(body, path, title):
+    """Slack and corner of the first path in a report_checks section."""
+    corner = None
+    for line in body:
+        match = re.fullmatch(r"Corner: (\S+)", line.strip())
+        if match and corner is None:
+            corner = match.group(1)
+        match = re.fullmatch(NUMBER + r"\s+slack \((MET|VIOLATED)\)", line.strip())
+        if match:
+            if corner is None:
+                raise ReportError(f"{path.name}: '{title}' has no corner line")
+            return float(match.group(1)), corner
+    raise ReportError(f"{path.name}: '{title}' has no slack line")
+
+
+def power_by_corner(body, path):
+    totals = {}
+    corner = None
+    for line in body:
+        match = re.fullmatch(r"Corner: (\S+)", line.strip())
+        if match:
+            corner = match.group(1)
+            continue
+        if line.startswith("Total"):
+            fields = line.split()
+            if corner is None or len(fields) != 6:
+                raise ReportError(f"{path.name}: cannot parse power line '{line.strip()}'")
+            totals[corner] = float(fields[4])
+    if not totals:
+        raise ReportError(f"{path.name}: no power totals")
+    return totals
+
+
+def metric(metrics, path, key):
+    if key not in metrics:
+        raise ReportError(f"{path.name}: metric '{key}' is missing")
+    return metrics[key]
+
+
+def timed_stage(reports, logs, stage, report_name, metrics_name):
+    report = reports / report_name
+    metrics_path = logs / metrics_name
+    for needed in (report, metrics_path):
+        if not needed.exists():
+            raise ReportError(f"{needed.name} is missing")
+    found = sections(report)
+    metrics = json.loads(metrics_path.read_text())
+    prefix = metrics_name.split(".")[0]
+    prefix = {"2_1_floorplan": "floorplan", "3_5_place_dp": "detailedplace", "4_1_cts": "cts",
+              "5_1_grt": "globalroute", "6_report": "finish"}[prefix]
+    row = {"stage": stage}
+    row["tns"] = float(one_value(section(found, report, "report_tns"), report, "report_tns",
+                                 r"tns max " + NUMBER))
+    row["setup"] = worst_path(section(found, report, "report_checks -path_delay max"), report,
+                              "report_checks -path_delay max")
+    row["hold"] = worst_path(section(found, report, "report_checks -path_delay min"), report,
+                             "report_checks -path_delay min")
+    if stage != "floorplan":
+        row["setup_count"] = int(one_value(section(found, report, "setup_violation_count"), report,
+                                           "setup_violation_count", r"setup violation count (\d+)"))
+        row["hold_count"] = int(one_value(section(found, report, "hold_violation_count"), report,
+                                          "hold_violation_count", r"hold violation count (\d+)"))
+    row["power"] = power_by_corner(section(found, report, "report_power"), report)
+    row["area"] = float(metric(metrics, metrics_path, f"{prefix}__design__instance__area__stdcell"))
+    row["macro_area"] = float(metric(metrics, metrics_path, f"{prefix}__design__instance__area__macros"))
+    row["util"] = float(metric(metrics, metrics_path, f"{prefix}__design__instance__utilization"))
+    return row
+
+
+def corner_slack(reports):
+    path = reports / "corner_slack.rpt"
+    if not path.exists():
+        raise ReportError("corner_slack.rpt is missing")
+    found = {}
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"stage (\S+) corner (\S+) setup " + NUMBER + " hold " + NUMBER, line.strip())
+        if not match:
+            raise ReportError(f"corner_slack.rpt: cannot parse '{line.strip()}'")
+        step, corner, setup, hold = match.groups()
+        found[(step, corner)] = (float(setup), float(hold))
+    return found
+
+
+def route(reports, logs):
+    drc = reports / "5_route_drc.rpt"
+    metrics_path = logs / "5_2_route.json"
+    for needed in (drc, metrics_path):
+        if not needed.exists():
+            raise ReportError(f"{needed.name} is missing")
+    violations = sum(1 for line in drc.read_text().splitlines()
+                     if line.strip().startswith("violation type:"))
+    metrics = json.loads(metrics_path.read_text())
+    drc_metric = int(metric(metrics, metrics_path, "detailedroute__route__drc_errors"))
+    if drc_metric != violations:
+        raise ReportError(f"5_route_drc.rpt lists {violations} violations, the metrics {drc_metric}")
+    nets = int(metric(metrics, metrics_path, "detailedroute__route__net"))
+    return violations, nets
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run", type=Path, help="flow work folder, for example build/syn/pnr")
+    parser.add_argument("--design", default="ibs_top")
+    args = parser.parse_args()
+
+    reports = args.run / "reports" / "asap7" / args.design / "base"
+    logs = args.run / "logs" / "asap7" / args.design / "base"
+    print(f"== layout reports of {args.design} in {args.run}", flush=True)
+    if not reports.is_dir() or not logs.is_dir():
+        problem(f"no report or log folder under {args.run}")
+        return 1
+
+    # Summarize every timed stage
+    print("== timing, area and power by stage (slack in ps, area in um2, power in W)")
+    print(f"{'stage':10} {'setup':>9} {'at':>3} {'hold':>8} {'at':>3} {'tns':>10} {'setup#':>7} "
+          f"{'hold#':>6} {'std area':>10} {'macro area':>11} {'util':>6} power by corner")
+    for stage, report_name, metrics_name in TIMED_STAGES:
+        try:
+            row = timed_stage(reports, logs, stage, report_name, metrics_name)
+        except (ReportError, ValueError, json.JSONDecodeError) as error:
+            problem(f"{stage}: {error}")
+            continue
+        power = " ".join(f"{corner} {value:.3e}" for corner, value in row["power"].items())
+        print(f"{stage:10} {row['setup'][0]:9.1f} {row['setup'][1]:>3} {row['hold'][0]:8.1f} "
+              f"{row['hold'][1]:>3} {row['tns']:10.1f} {row.get('setup_count', '-'):>7} "
+              f"{row.get('hold_count', '-'):>6} {row['area']:10.1f} {row['macro_area']:11.1f} "
+              f"{row['util']:6.3f} {power}", flush=True)
+
+    # Give setup and hold slack at each corner
+    print("== worst slack by corner (ps)")
+    try:
+        found = corner_slack(reports)
+        corners = list(dict.fromkeys(corner for _, corner in found))
+        for stage, step in CORNER_STEPS:
+            cells = []
+            for corner in corners:
+                if (step, corner) not in found:
+                    problem(f"corner_slack.rpt: no line for {step} at {corner}")
+                    continue
+                setup, hold = found[(step, corner)]
+                cells.append(f"{corner} setup {setup:8.1f} hold {hold:8.1f}")
+            print(f"{stage:10} " + "   ".join(cells), flush=True)
+    except (ReportError, ValueError) as error:
+        problem(str(error))
+
+    # Count routed nets and router violations
+    print("== detailed routing")
+    try:
+        violations, nets = route(reports, logs)
+        print(f"routed nets {nets}")
+        print(f"router DRC violations {violations}")
+    except (ReportError, ValueError, json.JSONDecodeError) as error:
+        problem(f"route: {error}")
+
+    if problems:
+        print(f"FAIL pnr-report: {len(problems)} missing or unreadable items", flush=True)
+        return 1
+    print("PASS pnr-report: every report read", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,239 @@
+// Reset from an unknown state on the synthesized netlist
+
+`timescale 1ns / 10ps
+
+module tb_gate_reset;
+
+  localparam int RESET_CYCLES = 16;
+  localparam int IDLE_CYCLES = 64;
+  localparam int READ_LIMIT = 64;
+  localparam logic [31:0] ID_VALUE = 32'h4942_5331;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic irq;
+
+  logic [11:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [11:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+
+  logic [6:0] m_axi_rd_arid;
+  logic [47:0] m_axi_rd_araddr;
+  logic [7:0] m_axi_rd_arlen;
+  logic [2:0] m_axi_rd_arsize;
+  logic [1:0] m_axi_rd_arburst;
+  logic [3:0] m_axi_rd_arcache;
+  logic [2:0] m_axi_rd_arprot;
+  logic m_axi_rd_arvalid;
+  logic m_axi_rd_arready;
+  logic [6:0] m_axi_rd_rid;
+  logic [511:0] m_axi_rd_rdata;
+  logic [1:0] m_axi_rd_rresp;
+  logic m_axi_rd_rlast;
+  logic m_axi_rd_rvalid;
+  logic m_axi_rd_rready;
+
+  logic [6:0] m_axi_wr_awid;
+  logic [47:0] m_axi_wr_awaddr;
+  logic [7:0] m_axi_wr_awlen;
+  logic [2:0] m_axi_wr_awsize;
+  logic [1:0] m_axi_wr_awburst;
+  logic [3:0] m_axi_wr_awcache;
+  logic [2:0] m_axi_wr_awprot;
+  logic m_axi_wr_awvalid;
+  logic m_axi_wr_awready;
+  logic [511:0] m_axi_wr_wdata;
+  logic [63:0] m_axi_wr_wstrb;
+  logic m_axi_wr_wlast;
+  logic m_axi_wr_wvalid;
+  logic m_axi_wr_wready;
+  logic [6:0] m_axi_wr_bid;
+  logic [1:0] m_axi_wr_bresp;
+  logic m_axi_wr_bvalid;
+  logic m_axi_wr_bready;
+
+  int errors = 0;
+  int cycle = 0;
+
+  ibs_top u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .irq             (irq),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .m_axi_rd_arid   (m_axi_rd_arid),
+      .m_axi_rd_araddr (m_axi_rd_araddr),
+      .m_axi_rd_arlen  (m_axi_rd_arlen),
+      .m_axi_rd_arsize (m_axi_rd_arsize),
+      .m_axi_rd_arburst(m_axi_rd_arburst),
+      .m_axi_rd_arcache(m_axi_rd_arcache),
+      .m_axi_rd_arprot (m_axi_rd_arprot),
+      .m_axi_rd_arvalid(m_axi_rd_arvalid),
+      .m_axi_rd_arready(m_axi_rd_arready),
+      .m_axi_rd_rid    (m_axi_rd_rid),
+      .m_axi_rd_rdata  (m_axi_rd_rdata),
+      .m_axi_rd_rresp  (m_axi_rd_rresp),
+      .m_axi_rd_rlast  (m_axi_rd_rlast),
+      .m_axi_rd_rvalid (m_axi_rd_rvalid),
+      .m_axi_rd_rready (m_axi_rd_rready),
+      .m_axi_wr_awid   (m_axi_wr_awid),
+      .m_axi_wr_awaddr (m_axi_wr_awaddr),
+      .m_axi_wr_awlen  (m_axi_wr_awlen),
+      .m_axi_wr_awsize (m_axi_wr_awsize),
+      .m_axi_wr_awburst(m_axi_wr_awburst),
+      .m_axi_wr_awcache(m_axi_wr_awcache),
+      .m_axi_wr_awprot (m_axi_wr_awprot),
+      .m_axi_wr_awvalid(m_axi_wr_awvalid),
+      .m_axi_wr_awready(m_axi_wr_awready),
+      .m_axi_wr_wdata  (m_axi_wr_wdata),
+      .m_axi_wr_wstrb  (m_axi_wr_wstrb),
+      .m_axi_wr_wlast  (m_axi_wr_wlast),
+      .m_axi_wr_wvalid (m_axi_wr_wvalid),
+      .m_axi_wr_wready (m_axi_wr_wready),
+      .m_axi_wr_bid    (m_axi_wr_bid),
+      .m_axi_wr_bresp  (m_axi_wr_bresp),
+      .m_axi_wr_bvalid (m_axi_wr_bvalid),
+      .m_axi_wr_bready (m_axi_wr_bready)
+  );
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void error(string message);
+    if (errors < 20) $display("ERROR [cycle %0d] %s", cycle, message);
+    errors++;
+  endfunction
+
+  // Check every control output, and the attributes of a request whose VALID is high
+  function automatic void check_known(string when);
+    if ($isunknown(
+            {irq, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid}
+        ))
+      error($sformatf("AXI-Lite control or irq unknown %s", when));
+    if ($isunknown({m_axi_rd_arvalid, m_axi_rd_rready}))
+      error($sformatf("read port VALID or READY unknown %s", when));
+    if ($isunknown({m_axi_wr_awvalid, m_axi_wr_wvalid, m_axi_wr_bready}))
+      error($sformatf("write port VALID or READY unknown %s", when));
+    if (m_axi_rd_arvalid === 1'b1 && $isunknown(
+            {m_axi_rd_arid, m_axi_rd_araddr, m_axi_rd_arlen, m_axi_rd_arsize, m_axi_rd_arburst,
+             m_axi_rd_arcache, m_axi_rd_arprot}
+        ))
+      error($sformatf("AR attributes unknown with ARVALID high %s", when));
+    if (m_axi_wr_awvalid === 1'b1 && $isunknown(
+            {m_axi_wr_awid, m_axi_wr_awaddr, m_axi_wr_awlen, m_axi_wr_awsize, m_axi_wr_awburst,
+             m_axi_wr_awcache, m_axi_wr_awprot}
+        ))
+      error($sformatf("AW attributes unknown with AWVALID high %s", when));
+    if (m_axi_wr_wvalid === 1'b1 && $isunknown({m_axi_wr_wlast, m_axi_wr_wstrb}))
+      error($sformatf("WLAST or WSTRB unknown with WVALID high %s", when));
+    if (s_axil_bvalid === 1'b1 && $isunknown(s_axil_bresp))
+      error($sformatf("BRESP unknown with BVALID high %s", when));
+    if (s_axil_rvalid === 1'b1 && $isunknown(s_axil_rresp))
+      error($sformatf("RRESP unknown with RVALID high %s", when));
+  endfunction
+
+  // Hold every VALID low and leave the rest unknown during reset
+  task automatic drive_reset_inputs();
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    m_axi_rd_rvalid = 1'b0;
+    m_axi_wr_bvalid = 1'b0;
+    {s_axil_awaddr, s_axil_awprot, s_axil_wdata, s_axil_wstrb, s_axil_bready} = 'x;
+    {s_axil_araddr, s_axil_arprot, s_axil_rready} = 'x;
+    {m_axi_rd_arready, m_axi_rd_rid, m_axi_rd_rdata, m_axi_rd_rresp, m_axi_rd_rlast} = 'x;
+    {m_axi_wr_awready, m_axi_wr_wready, m_axi_wr_bid, m_axi_wr_bresp} = 'x;
+  endtask
+
+  task automatic drive_idle_inputs();
+    {s_axil_awaddr, s_axil_awprot, s_axil_wdata, s_axil_wstrb} = '0;
+    {s_axil_araddr, s_axil_arprot} = '0;
+    s_axil_bready = 1'b1;
+    s_axil_rready = 1'b1;
+    {m_axi_rd_rid, m_axi_rd_rdata, m_axi_rd_rresp, m_axi_rd_rlast} = '0;
+    {m_axi_wr_bid, m_axi_wr_bresp} = '0;
+    m_axi_rd_arready = 1'b1;
+    m_axi_wr_awready = 1'b1;
+    m_axi_wr_wready = 1'b1;
+  endtask
+
+  // Read the ID register to see that the register file answers
+  task automatic read_id();
+    int waited = 0;
+    s_axil_araddr = 12'h000;
+    s_axil_arvalid = 1'b1;
+    @(negedge clk);
+    while (s_axil_arready !== 1'b1 && waited < READ_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(posedge clk);
+    #0.1 s_axil_arvalid = 1'b0;
+    while (s_axil_rvalid !== 1'b1 && waited < READ_LIMIT) begin
+      @(negedge clk);
+      check_known("while the ID read is open");
+      waited++;
+    end
+    if (waited >= READ_LIMIT) error("no answer to the ID read");
+    else if (s_axil_rdata !== ID_VALUE) error($sformatf("ID reads %h", s_axil_rdata));
+    else $display("[cycle %0d] ID read %h", cycle, s_axil_rdata);
+  endtask
+
+  initial begin
+    $display("[cycle %0d] start from X with reset asserted", cycle);
+    rst_n = 1'b0;
+    drive_reset_inputs();
+    repeat (RESET_CYCLES) @(negedge clk);
+    check_known("at the end of reset");
+    $display("[cycle %0d] reset released", cycle);
+    drive_idle_inputs();
+    rst_n = 1'b1;
+    repeat (IDLE_CYCLES) begin
+      @(negedge clk);
+      check_known("after reset");
+    end
+    $display("[cycle %0d] outputs checked for %0d idle cycles", cycle, IDLE_CYCLES);
+    read_id();
+    if (errors != 0) begin
+      $display("FAIL gate-reset: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS gate-reset");
+    $finish;
+  end
+
+endmodule
