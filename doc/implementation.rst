@@ -23,11 +23,26 @@ can keep editing the RTL while a run goes on.
      - Does
      - Output
    * - ``make synth``
-     - Synthesizes ``LEVELS=12`` and times the Yosys netlist at the WC corner
-     - ``build/syn/synth/timing.rpt``
+     - Synthesizes ``LEVELS=12``, times the Yosys netlist at the WC corner and counts cells by unit
+     - ``build/syn/synth/timing.rpt``, ``build/syn/synth/units.rpt``
+   * - ``make syn-units``
+     - Counts cells, flip-flops, macros and area by unit in the last ``synth`` netlist
+     - ``build/syn/synth/units.rpt``
    * - ``make pnr``
      - Runs ORFS on ``LEVELS=8`` up to ``finish``
      - ``build/syn/pnr/{logs,reports,results}/asap7/ibs_top/base``
+   * - ``make pnr-report``
+     - Summarizes the reports of a finished or partial ``pnr`` run
+     - standard output
+   * - ``make gate-merge``
+     - Runs one merge case on the ``LEVELS=8`` netlist in Verilator
+     - standard output
+   * - ``make gate-merge-rtl``
+     - Runs the same bench and case on the RTL
+     - standard output
+   * - ``make gate-reset``
+     - Starts the ``LEVELS=8`` netlist from X in Icarus and checks the control outputs after reset
+     - ``build/gate_reset/run.log``
    * - ``make test-ram-tile``
      - Checks the macro tiling against a reference model
      - ``build/results/test-ram-tile.log``
@@ -36,8 +51,20 @@ The variables ``SYN_LEVELS``, ``PNR_LEVELS``, ``PNR_TARGET`` (for example
 ``grt`` to stop after global routing) and ``SYN_PATHS`` (paths listed per
 unit) can be set on the command line.
 
+``make synth`` runs the stock flow with ``SYNTH_HIERARCHICAL=1``
+(``SYN_HIERARCHICAL=0`` restores the flat run). Every module above 1,000 NAND2
+equivalents (the ASAP7 default of ``SYNTH_MINIMUM_KEEP_SIZE``) stays a module
+of its own, so ABC maps it alone, and smaller modules are flattened into their
+parents. The flat flow hands the whole block to ABC in one piece, which did
+not finish at full size. Paths between units are still timed, because OpenSTA
+links the hierarchical netlist. Optimization does not cross a kept module
+boundary, so the cell count can be a little higher than from a flat run.
+``make pnr`` still synthesizes flat.
+
 The timing report groups paths by the first-level instance of their endpoint,
-or of their startpoint for a path that ends at an output. For each unit it
+or of their startpoint for a path that ends at an output. The tree is split
+one level further, so each tree cell (``u_tree.g_level[k]``) and the leaf
+units have their own rows. For each unit it
 lists the worst register-to-register paths apart from the worst port paths,
 then gives one summary table with the worst slack and the count of failing
 endpoints of each kind. The depth column counts the cells between the

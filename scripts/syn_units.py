@@ -73,10 +73,12 @@ class Tally:
         self.macro_area += other.macro_area * count
 
 
-def unit_name(instance, depth):
-    """First level of a flattened instance name, or two for the tree."""
+def unit_name(instance, depth, module):
+    """First level of an instance name, or two for the tree. The name of a
+    cell carries the path of the flattened modules above it, and the name of
+    a kept module instance is its own path."""
     parts = instance.lstrip("\\").split(".")
-    if len(parts) == 1:
+    if len(parts) == 1 and not module:
         return "top" if depth == 0 else "glue"
     unit = parts[0]
     if unit == "u_tree" and depth == 0 and len(parts) > 2:
@@ -127,10 +129,11 @@ def main():
     # Group the top-level instances by unit, splitting the tree by its own instances
     units = defaultdict(Tally)
     for kind, name in modules[args.top]:
-        unit = unit_name(name, 0)
+        unit = unit_name(name, 0, kind in modules)
         if unit == "u_tree" and kind in modules:
             for inner_kind, inner_name in modules[kind]:
-                units["u_tree." + unit_name(inner_name, 1)].add(instance_tally(inner_kind))
+                inner_unit = unit_name(inner_name, 1, inner_kind in modules)
+                units["u_tree." + inner_unit].add(instance_tally(inner_kind))
         else:
             units[unit].add(instance_tally(kind))
 
