@@ -159,7 +159,8 @@ def corner_slack(reports):
 def route(reports, logs):
     drc = reports / "5_route_drc.rpt"
     metrics_path = logs / "5_2_route.json"
-    for needed in (drc, metrics_path):
+    grt_log = logs / "5_1_grt.log"
+    for needed in (drc, metrics_path, grt_log):
         if not needed.exists():
             raise ReportError(f"{needed.name} is missing")
     violations = sum(1 for line in drc.read_text().splitlines()
@@ -168,8 +169,12 @@ def route(reports, logs):
     drc_metric = int(metric(metrics, metrics_path, "detailedroute__route__drc_errors"))
     if drc_metric != violations:
         raise ReportError(f"5_route_drc.rpt lists {violations} violations, the metrics {drc_metric}")
-    nets = int(metric(metrics, metrics_path, "detailedroute__route__net"))
-    return violations, nets
+    routed = int(metric(metrics, metrics_path, "detailedroute__route__net"))
+    antenna = int(metric(metrics, metrics_path, "detailedroute__antenna__violating__nets"))
+    match = re.search(r"^Number of nets:\s+(\d+)$", grt_log.read_text(), re.MULTILINE)
+    if not match:
+        raise ReportError("5_1_grt.log: no 'Number of nets' line")
+    return {"violations": violations, "routed": routed, "nets": int(match.group(1)), "antenna": antenna}
 
 
 def main():
@@ -183,6 +188,7 @@ def main():
     print(f"== layout reports of {args.design} in {args.run}", flush=True)
     if not reports.is_dir() or not logs.is_dir():
         problem(f"no report or log folder under {args.run}")
+        print(f"FAIL pnr-report: {len(problems)} problems", flush=True)
         return 1
 
     # Summarize every timed stage
@@ -203,9 +209,13 @@ def main():
 
     # Give setup and hold slack at each corner
     print("== worst slack by corner (ps)")
+    found_corners = None
+    corner_order = []
     try:
         found = corner_slack(reports)
+        found_corners = found
         corners = list(dict.fromkeys(corner for _, corner in found))
+        corner_order = corners
         for stage, step in CORNER_STEPS:
             cells = []
             for corner in corners:
@@ -220,17 +230,38 @@ def main():
 
     # Count routed nets and router violations
     print("== detailed routing")
+    routing = None
     try:
-        violations, nets = route(reports, logs)
-        print(f"routed nets {nets}")
-        print(f"router DRC violations {violations}")
+        routing = route(reports, logs)
+        print(f"nets {routing['nets']}, routed by the detailed router {routing['routed']}")
+        print(f"router DRC violations {routing['violations']}")
+        print(f"nets with antenna violations {routing['antenna']}")
     except (ReportError, ValueError, json.JSONDecodeError) as error:
         problem(f"route: {error}")
 
+    # Judge the finished layout against the release criteria
+    print("== release criteria")
+    if found_corners is not None and routing is not None:
+        unmet = 0
+        for corner in corner_order:
+            setup, hold = found_corners.get(("6_report", corner), (None, None))
+            for kind, value in (("setup", setup), ("hold", hold)):
+                ok = value is not None and value >= 0.0
+                unmet += not ok
+                print(f"{'MET ' if ok else 'MISS'} {kind} slack at {corner} >= 0: {value}")
+        for label, ok in (("every net routed", routing["routed"] == routing["nets"]),
+                          ("no router DRC violation", routing["violations"] == 0)):
+            unmet += not ok
+            print(f"{'MET ' if ok else 'MISS'} {label}")
+        if unmet:
+            problem(f"{unmet} release criteria not met")
+    else:
+        problem("release criteria not judged, reports are missing")
+
     if problems:
-        print(f"FAIL pnr-report: {len(problems)} missing or unreadable items", flush=True)
+        print(f"FAIL pnr-report: {len(problems)} problems", flush=True)
         return 1
-    print("PASS pnr-report: every report read", flush=True)
+    print("PASS pnr-report: every report read and every release criterion met", flush=True)
     return 0
 
 
