@@ -89,7 +89,7 @@ gate-merge:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate-merge: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@echo "== Verilator build of $(GATE_NETLIST)"
 	$(VERILATOR_SIM) $(BUILD)/gate_merge $(GATE_TB) $(GATE_NETLIST) $(GATE_CELLS) \
-	  syn/models/ibs_asap7_flops.v syn/models/ibs_fake_macros.sv +define+IBS_GATE -Wno-SPECIFYIGNORE \
+	  syn/models/ibs_asap7_flops.v syn/models/ibs_fake_macros.sv +define+IBS_GATE -Wno-SPECIFYIGN \
 	  --timescale 1ns/1ps --top-module tb_gate_top -GLEVELS=$(GATE_LEVELS) -o tb
 	@echo "== merge case $(GATE_CASE)"
 	$(BUILD)/gate_merge/tb +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
