@@ -164,7 +164,17 @@ capturing side would make hold repair pad every output path instead.
 
 The synthesis timing report leaves out paths from ``rst_n``. The reset net is
 unbuffered until placement, so its paths are only meaningful in the layout
-flow, where they are timed like every other input.
+flow, where they are timed like every other input. This false path, set in
+``syn/timing.tcl``, is the only timing exception. The SDC itself has none.
+
+Every port other than ``clk`` carries both a minimum and a maximum delay. This
+was checked on the constraints that OpenSTA writes back (``write_sdc``) for
+the ``ibs_fifo`` test layout below, where each of the 35 inputs and 39
+outputs has one ``-min`` and one ``-max`` line.
+
+The period is set in a variable named ``clk_period``, because the flow reads
+the ABC delay target from a line of that form. Under any other name the
+target was empty.
 
 Memory macros
 -------------
@@ -194,6 +204,60 @@ that Yosys infers a memory from an unpacked register array that is written at
 a variable index, even when every entry is read in parallel. Such arrays
 (``slot_data`` in ``ibs_staging_pay``, ``stage`` in ``ibs_integrity``) are
 declared packed and written per entry.
+
+Layout reports
+--------------
+
+The flow reports only the worst slack over both corners, which hides the
+setup slack at BC and the hold slack at WC. ``syn/config.mk`` therefore has
+``syn/corner_slack.tcl`` sourced after detailed placement, clock tree
+synthesis, global routing and the final report. It appends the worst setup
+and hold slack of each corner to ``corner_slack.rpt`` in the report folder,
+named after the metrics file of the step (for example ``4_1_cts``).
+
+``make pnr-report`` reads the reports of a run in ``PNR_REPORT_DIR`` (by
+default the folder of ``make pnr``) and prints, for each timed stage, the
+worst setup and hold path with its corner, the total negative slack, the
+violation counts, the standard cell and macro area, the utilization and the
+power at each corner. It then gives the slack at each corner, the routed nets
+and the router DRC count, and judges the finished layout against the release
+criteria:
+
+- setup and hold slack of at least 0 ps at WC and at BC after the final report
+- as many nets routed by the detailed router as the global router found
+- no router DRC violation
+
+A missing report, section or metric, a line it cannot parse, or an unmet
+criterion is printed as a ``FAIL`` line, and the target fails. A partial run
+therefore always fails, after it has printed what it found.
+
+Gate-level checks
+-----------------
+
+The top-level bench reaches into the design for its fault and checkpoint
+cases, so the netlist has a bench of its own, ``syn/check/tb_gate_top.sv``.
+It reuses the AXI memory models and the AXI-Lite driver of the top-level
+bench and reads the same case folders (``job.txt``, ``mem.hex`` and
+``expect.hex``). It programs the rings, rings the doorbell, polls
+``CQ_TAIL`` and then checks the ring pointers, the counters listed in the
+case and the memory image. A case key that needs the design internals (stops,
+planted faults, checkpoint plans) makes it fail, and rates are not measured.
+``make gate-merge-rtl`` runs the same bench on the RTL, so that a fault of the
+bench can be told from a fault of the netlist.
+
+``make gate-merge`` builds the netlist in ``GATE_NETLIST`` (by default the
+``1_2_yosys.v`` of ``make pnr``) with the ASAP7 Verilog models of the
+combinational cells, the flip-flops of ``syn/models/ibs_asap7_flops.v`` and
+the macro models, and runs ``GATE_CASE`` (``merge_7runs`` by default). The
+library flip-flops are UDP tables, which Verilator does not read. The
+simulation has no delays.
+
+``make gate-reset`` builds the netlist in Icarus with the library models, so
+every flip-flop and macro word starts at X. Reset is held for 16 cycles with
+every VALID input low and every other input at X. At the end of reset and for
+64 idle cycles after it, ``irq`` and every VALID and READY output must be
+known, and the attributes of any AXI request whose VALID is high must be
+known too. The bench then reads the ID register over AXI-Lite.
 
 Results
 -------
