@@ -529,6 +529,45 @@ are the last ones the flow reported.
      - Violations
      - 4,686 (run stopped, no final DRC count)
 
+Layout of ``ibs_fifo``
+~~~~~~~~~~~~~~~~~~~~~~
+
+A 32-bit, 16-deep ``ibs_fifo`` (2,762 cells, no macros) was taken through
+the whole flow to try the corner slack report and ``make pnr-report`` on a
+finished run::
+
+   make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"
+   make pnr-report PNR_TOP=ibs_fifo
+
+The run took 57 minutes on a loaded machine, 46 of them in detailed routing,
+with a peak of 1.8 GB. ``corner_slack.tcl`` was changed to name its stage
+while the run was in placement, so the report has no corner line for the
+placement step and ``make pnr-report`` fails on that, as it should. Every
+other report was read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Setup slack, WC and BC
+     - Hold slack, WC and BC
+     - Standard cell area, utilization
+   * - Clock tree synthesis
+     - 585.6 ps, 1,037.2 ps
+     - 54.6 ps, 2.3 ps
+     - 407.4 um\ :sup:`2`, 31.4 %
+   * - Global routing
+     - 541.0 ps, 1,018.8 ps
+     - 55.3 ps, 2.5 ps
+     - 407.4 um\ :sup:`2`, 31.4 %
+   * - Final report
+     - 577.8 ps, 1,036.7 ps
+     - 54.1 ps, 1.6 ps
+     - 407.4 um\ :sup:`2`, 31.4 %
+
+All 2,728 nets were routed, with no router DRC violation and no antenna
+violation. Power at the final report was 0.59 mW at WC and 0.94 mW at BC.
+
 Known limitations
 -----------------
 
