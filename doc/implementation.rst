@@ -529,6 +529,17 @@ are the last ones the flow reported.
      - Violations
      - 4,686 (run stopped, no final DRC count)
 
+Layout of the 256-way block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr JOBS=3`` (``LEVELS=8``, flat synthesis) was run in a memory
+cgroup capped at 10 GB. It reached ABC technology mapping of the flattened
+block about 36 minutes after its start, at a peak of 5.74 GB, and the cap was
+never reached. The run was later started again and stopped after 14 minutes
+of Yosys synthesis, to free memory for test builds on the shared machine. No
+netlist was written, so there is no cell count after synthesis and no layout
+figure for the whole block.
+
 Layout of ``ibs_fifo``
 ~~~~~~~~~~~~~~~~~~~~~~
 
