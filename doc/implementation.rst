@@ -393,6 +393,58 @@ store beside its tables.
      - not measured, the run was stopped after 25 minutes in the Yosys passes before technology mapping, because ABC alone took 50 minutes on the block without the tree
      - same run
 
+Full size, hierarchical synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth JOBS=2`` with ``SYNTH_HIERARCHICAL=1`` was started on the
+current RTL (tree included) in a memory cgroup capped at 7 GB. The passes
+before technology mapping, where a flat run had been stopped after 25
+minutes, took about 45 minutes on a machine loaded to about 50 runnable
+processes. ABC then maps each kept module alone. It had mapped 64 modules
+(checkpoint, CRC, CSR, FIFO,
+integrity, job engine, key normalizer, output assembler and the first tree
+tables) after 45 minutes, and the run was still going when this page was
+written, with a peak of 3.8 GB and no memory limit hit. Its netlist, the
+timing by unit and the cell count by unit are therefore not yet available.
+When the run ends, ``build/syn/synth/timing.rpt`` holds the timing and
+``make syn-units`` writes ``build/syn/synth/units.rpt``.
+
+The memory report of the same run (``results/.../mem.json``, written before
+technology mapping) lists 211 memories that Yosys maps to flip-flops, all at
+or below 4,096 bits, with 153,928 bits in all. The deep ones need a read
+multiplexer far wider than the 64:1 byte multiplexer allowed in one stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Shape, copies
+     - Read select
+   * - ``u_tree.g_level[12].u_cell.u_table`` taken and woken bits
+     - 2,048 x 2, two copies each
+     - 2,048:1
+   * - ``u_tree.g_level[11].u_cell.u_table`` taken and woken bits
+     - 1,024 x 2, two copies each
+     - 1,024:1
+   * - ``u_tree.g_level[10].u_cell.u_table`` cell words, taken and woken bits
+     - 512 x 8 and 512 x 2, two copies each
+     - 512:1
+   * - ``u_tree.g_level[10].g_store.u_store`` push and pop tables
+     - 512 x 7 and 512 x 5, three copies each
+     - 512:1
+   * - ``u_tree.g_level[9]`` cell table, admit queues and store tables
+     - 256 rows, 1 to 9 bits
+     - 256:1
+   * - ``u_read_sched.u_tags`` and the commit and retry queues
+     - 256 x 12, 256 x 8, 256 x 2, two queues of 256 x 8
+     - 256:1
+
+The read address of these tables is registered, so each read is one stage of
+about 8 to 11 multiplexer levels plus the fan-out of the address. Whether
+they meet 2,222 ps is not known until the run ends. Packing the copies of one
+table into one wider word would take the level 11 and 12 tables over 4,096
+bits and onto register-file macros.
+
 Units
 ~~~~~
 
