@@ -78,6 +78,11 @@ list of modules that are kept as black boxes, for example::
    make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"
    make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
 
+In a flat netlist ABC names the combinational cells it creates without their
+instance path, so ``make syn-units`` can give only the flip-flops of each
+unit and counts the other cells under ``top``. In a hierarchical netlist a
+unit counts every cell of its kept modules.
+
 A black box cuts every path through it, so a run with black boxes says
 nothing about the paths of the units it leaves out. A unit run works in
 ``build/syn/synth-<unit>``.
@@ -634,13 +639,26 @@ violation. Power at the final report was 0.59 mW at WC and 0.94 mW at BC.
 Known limitations
 -----------------
 
-``make synth`` has not finished on the whole block with the merge tree, so
-the register paths of the tree at ``LEVELS=12`` are not timed. With its large
-tables behind ``ibs_ram_1r1w`` the run passes the 4,096-bit memory check, and
-the full-size timing of the other units comes from the run with the tree as
-black boxes above. Two whole-block runs on the register-file tables were
-stopped before the netlist existed: one after 25 minutes, and one after 80
-minutes, 52 of them in ABC technology mapping of the flattened block.
+``make synth`` has not yet finished on the whole block with the merge tree,
+so the register paths of the tree at ``LEVELS=12`` are not timed. Two flat
+runs were stopped before the netlist existed, one after 25 minutes and one
+after 80 minutes, 52 of them in ABC. The hierarchical run above had passed
+the point where both stopped and was mapping one module at a time. The
+full-size timing of the other units comes from the run with the tree as
+black boxes.
+
+The gate-level checks have not been run on the ``LEVELS=8`` netlist, because
+no such netlist was written (see the 256-way layout above). ``make
+gate-merge-rtl`` passed on the RTL (``merge_7runs``, 7,066 cycles), and the
+ASAP7 cell models were read by Icarus and by Verilator with the flip-flops of
+``syn/models/ibs_asap7_flops.v`` on the ``ibs_fifo`` netlist. To run both
+checks on a netlist of your own::
+
+   make synth SYN_LEVELS=8
+   make gate-reset GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
+   make gate-merge GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
+
+A run with ``SYN_LEVELS`` other than 12 works in ``build/syn/synth-l<levels>``.
 
 The following paths fail the 2,222 ps period before placement (full size,
 tree as black boxes). The write manager's checksum sums, which failed by
