@@ -651,7 +651,10 @@ The gate-level checks have not been run on the ``LEVELS=8`` netlist, because
 no such netlist was written (see the 256-way layout above). ``make
 gate-merge-rtl`` passed on the RTL (``merge_7runs``, 7,066 cycles), and the
 ASAP7 cell models were read by Icarus and by Verilator with the flip-flops of
-``syn/models/ibs_asap7_flops.v`` on the ``ibs_fifo`` netlist. To run both
+``syn/models/ibs_asap7_flops.v`` on the ``ibs_fifo`` netlist. The reset bench
+was only tried in Icarus against a stand-in ``ibs_top`` whose outputs are
+registers cleared by reset, and against a copy with ``irq`` left out of the
+reset, which it reported at the end of reset. To run both
 checks on a netlist of your own::
 
    make synth SYN_LEVELS=8

@@ -138,31 +138,33 @@ module tb_gate_reset;
     errors++;
   endfunction
 
-  // Check every control output, and the attributes of a request whose VALID is high
+  // Check every control output, and the attributes of a request whose VALID is
+  // high. Icarus returns 1 from $isunknown on a known concatenation, so an
+  // unknown bit is found by the reduction XOR instead.
   function automatic void check_known(string when);
-    if ($isunknown(
+    if (^(
             {irq, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid}
-        ))
+        ) === 1'bx)
       error($sformatf("AXI-Lite control or irq unknown %s", when));
-    if ($isunknown({m_axi_rd_arvalid, m_axi_rd_rready}))
+    if (^({m_axi_rd_arvalid, m_axi_rd_rready}) === 1'bx)
       error($sformatf("read port VALID or READY unknown %s", when));
-    if ($isunknown({m_axi_wr_awvalid, m_axi_wr_wvalid, m_axi_wr_bready}))
+    if (^({m_axi_wr_awvalid, m_axi_wr_wvalid, m_axi_wr_bready}) === 1'bx)
       error($sformatf("write port VALID or READY unknown %s", when));
-    if (m_axi_rd_arvalid === 1'b1 && $isunknown(
+    if (m_axi_rd_arvalid === 1'b1 && ^(
             {m_axi_rd_arid, m_axi_rd_araddr, m_axi_rd_arlen, m_axi_rd_arsize, m_axi_rd_arburst,
              m_axi_rd_arcache, m_axi_rd_arprot}
-        ))
+        ) === 1'bx)
       error($sformatf("AR attributes unknown with ARVALID high %s", when));
-    if (m_axi_wr_awvalid === 1'b1 && $isunknown(
+    if (m_axi_wr_awvalid === 1'b1 && ^(
             {m_axi_wr_awid, m_axi_wr_awaddr, m_axi_wr_awlen, m_axi_wr_awsize, m_axi_wr_awburst,
              m_axi_wr_awcache, m_axi_wr_awprot}
-        ))
+        ) === 1'bx)
       error($sformatf("AW attributes unknown with AWVALID high %s", when));
-    if (m_axi_wr_wvalid === 1'b1 && $isunknown({m_axi_wr_wlast, m_axi_wr_wstrb}))
+    if (m_axi_wr_wvalid === 1'b1 && ^({m_axi_wr_wlast, m_axi_wr_wstrb}) === 1'bx)
       error($sformatf("WLAST or WSTRB unknown with WVALID high %s", when));
-    if (s_axil_bvalid === 1'b1 && $isunknown(s_axil_bresp))
+    if (s_axil_bvalid === 1'b1 && ^(s_axil_bresp) === 1'bx)
       error($sformatf("BRESP unknown with BVALID high %s", when));
-    if (s_axil_rvalid === 1'b1 && $isunknown(s_axil_rresp))
+    if (s_axil_rvalid === 1'b1 && ^(s_axil_rresp) === 1'bx)
       error($sformatf("RRESP unknown with RVALID high %s", when));
   endfunction
 
