@@ -58,7 +58,9 @@ of its own, so ABC maps it alone, and smaller modules are flattened into their
 parents. The flat flow hands the whole block to ABC in one piece, which did
 not finish at full size. Paths between units are still timed, because OpenSTA
 links the hierarchical netlist. Optimization does not cross a kept module
-boundary, so the cell count can be a little higher than from a flat run.
+boundary, so the cell count can be higher than from a flat run. The CRC-64
+trees of ``ibs_read_beats``, for example, are separate modules that share no
+XOR terms.
 ``make pnr`` still synthesizes flat.
 
 The timing report groups paths by the first-level instance of their endpoint,
@@ -512,6 +514,10 @@ Units
      - Worst register path, tree CRC-64
      - 1,060.1 ps, depth 20, ``done_tag[6]`` to ``c5_sum[63]``, no negative slack
      - same run
+   * - ``ibs_read_beats``, ``LEVELS=12``, hierarchical
+     - Cells, worst register path, worst port path
+     - 101,751 cells with 12 macros (70,925 cells in ``u_sums``), 1,052.2 ps (``u_sums``), 303.7 ps
+     - ``make synth SYN_TOP=ibs_read_beats SYN_PARAMS="LEVELS 12"``, ``make syn-units SYN_TOP=ibs_read_beats``
    * - ``ibs_read_issue``, ``LEVELS=12``
      - Cells after synthesis
      - 18,543 cells with 160 ``fakeregfile_128x64`` macros
