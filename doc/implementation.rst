@@ -407,11 +407,11 @@ Full size, hierarchical synthesis
 current RTL (tree included) in a memory cgroup capped at 7 GB. The passes
 before technology mapping, where a flat run had been stopped after 25
 minutes, took about 45 minutes on a machine loaded to about 50 runnable
-processes. ABC then maps each kept module alone. It had mapped 64 modules
-(checkpoint, CRC, CSR, FIFO,
-integrity, job engine, key normalizer, output assembler and the first tree
-tables) after 45 minutes, and the run was still going when this page was
-written, with a peak of 3.8 GB and no memory limit hit. Its netlist, the
+processes. ABC then maps each kept module alone, in name order. After 85
+minutes it had mapped 295 modules, up to the SECDED encoders of the run
+former, and the staging, tree and write manager modules were still to come.
+The run was still going when this page was written, with a peak of 3.9 GB
+and no memory limit hit. Its netlist, the
 timing by unit and the cell count by unit are therefore not yet available.
 When the run ends, ``build/syn/synth/timing.rpt`` holds the timing and
 ``make syn-units`` writes ``build/syn/synth/units.rpt``.
