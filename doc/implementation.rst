@@ -23,11 +23,26 @@ can keep editing the RTL while a run goes on.
      - Does
      - Output
    * - ``make synth``
-     - Synthesizes ``LEVELS=12`` and times the Yosys netlist at the WC corner
-     - ``build/syn/synth/timing.rpt``
+     - Synthesizes ``LEVELS=12``, times the Yosys netlist at the WC corner and counts cells by unit
+     - ``build/syn/synth/timing.rpt``, ``build/syn/synth/units.rpt``
+   * - ``make syn-units``
+     - Counts cells, flip-flops, macros and area by unit in the last ``synth`` netlist
+     - ``build/syn/synth/units.rpt``
    * - ``make pnr``
      - Runs ORFS on ``LEVELS=8`` up to ``finish``
      - ``build/syn/pnr/{logs,reports,results}/asap7/ibs_top/base``
+   * - ``make pnr-report``
+     - Summarizes the reports of a finished or partial ``pnr`` run
+     - standard output
+   * - ``make gate-merge``
+     - Runs one merge case on the ``LEVELS=8`` netlist in Verilator
+     - standard output
+   * - ``make gate-merge-rtl``
+     - Runs the same bench and case on the RTL
+     - standard output
+   * - ``make gate-reset``
+     - Starts the ``LEVELS=8`` netlist from X in Icarus and checks the control outputs after reset
+     - ``build/gate_reset/run.log``
    * - ``make test-ram-tile``
      - Checks the macro tiling against a reference model
      - ``build/results/test-ram-tile.log``
@@ -36,8 +51,22 @@ The variables ``SYN_LEVELS``, ``PNR_LEVELS``, ``PNR_TARGET`` (for example
 ``grt`` to stop after global routing) and ``SYN_PATHS`` (paths listed per
 unit) can be set on the command line.
 
+``make synth`` runs the stock flow with ``SYNTH_HIERARCHICAL=1``
+(``SYN_HIERARCHICAL=0`` restores the flat run). Every module above 1,000 NAND2
+equivalents (the ASAP7 default of ``SYNTH_MINIMUM_KEEP_SIZE``) stays a module
+of its own, so ABC maps it alone, and smaller modules are flattened into their
+parents. The flat flow hands the whole block to ABC in one piece, which did
+not finish at full size. Paths between units are still timed, because OpenSTA
+links the hierarchical netlist. Optimization does not cross a kept module
+boundary, so the cell count can be higher than from a flat run. The CRC-64
+trees of ``ibs_read_beats``, for example, are separate modules that share no
+XOR terms.
+``make pnr`` still synthesizes flat.
+
 The timing report groups paths by the first-level instance of their endpoint,
-or of their startpoint for a path that ends at an output. For each unit it
+or of their startpoint for a path that ends at an output. The tree is split
+one level further, so each tree cell (``u_tree.g_level[k]``) and the leaf
+units have their own rows. For each unit it
 lists the worst register-to-register paths apart from the worst port paths,
 then gives one summary table with the worst slack and the count of failing
 endpoints of each kind. The depth column counts the cells between the
@@ -50,6 +79,11 @@ list of modules that are kept as black boxes, for example::
 
    make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"
    make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
+
+In a flat netlist ABC names the combinational cells it creates without their
+instance path, so ``make syn-units`` can give only the flip-flops of each
+unit and counts the other cells under ``top``. In a hierarchical netlist a
+unit counts every cell of its kept modules.
 
 A black box cuts every path through it, so a run with black boxes says
 nothing about the paths of the units it leaves out. A unit run works in
@@ -137,7 +171,17 @@ capturing side would make hold repair pad every output path instead.
 
 The synthesis timing report leaves out paths from ``rst_n``. The reset net is
 unbuffered until placement, so its paths are only meaningful in the layout
-flow, where they are timed like every other input.
+flow, where they are timed like every other input. This false path, set in
+``syn/timing.tcl``, is the only timing exception. The SDC itself has none.
+
+Every port other than ``clk`` carries both a minimum and a maximum delay. This
+was checked on the constraints that OpenSTA writes back (``write_sdc``) for
+the ``ibs_fifo`` test layout below, where each of the 35 inputs and 39
+outputs has one ``-min`` and one ``-max`` line.
+
+The period is set in a variable named ``clk_period``, because the flow reads
+the ABC delay target from a line of that form. Under any other name the
+target was empty.
 
 Memory macros
 -------------
@@ -167,6 +211,60 @@ that Yosys infers a memory from an unpacked register array that is written at
 a variable index, even when every entry is read in parallel. Such arrays
 (``slot_data`` in ``ibs_staging_pay``, ``stage`` in ``ibs_integrity``) are
 declared packed and written per entry.
+
+Layout reports
+--------------
+
+The flow reports only the worst slack over both corners, which hides the
+setup slack at BC and the hold slack at WC. ``syn/config.mk`` therefore has
+``syn/corner_slack.tcl`` sourced after detailed placement, clock tree
+synthesis, global routing and the final report. It appends the worst setup
+and hold slack of each corner to ``corner_slack.rpt`` in the report folder,
+named after the metrics file of the step (for example ``4_1_cts``).
+
+``make pnr-report`` reads the reports of a run in ``PNR_REPORT_DIR`` (by
+default the folder of ``make pnr``) and prints, for each timed stage, the
+worst setup and hold path with its corner, the total negative slack, the
+violation counts, the standard cell and macro area, the utilization and the
+power at each corner. It then gives the slack at each corner, the routed nets
+and the router DRC count, and judges the finished layout against the release
+criteria:
+
+- setup and hold slack of at least 0 ps at WC and at BC after the final report
+- as many nets routed by the detailed router as the global router found
+- no router DRC violation
+
+A missing report, section or metric, a line it cannot parse, or an unmet
+criterion is printed as a ``FAIL`` line, and the target fails. A partial run
+therefore always fails, after it has printed what it found.
+
+Gate-level checks
+-----------------
+
+The top-level bench reaches into the design for its fault and checkpoint
+cases, so the netlist has a bench of its own, ``syn/check/tb_gate_top.sv``.
+It reuses the AXI memory models and the AXI-Lite driver of the top-level
+bench and reads the same case folders (``job.txt``, ``mem.hex`` and
+``expect.hex``). It programs the rings, rings the doorbell, polls
+``CQ_TAIL`` and then checks the ring pointers, the counters listed in the
+case and the memory image. A case key that needs the design internals (stops,
+planted faults, checkpoint plans) makes it fail, and rates are not measured.
+``make gate-merge-rtl`` runs the same bench on the RTL, so that a fault of the
+bench can be told from a fault of the netlist.
+
+``make gate-merge`` builds the netlist in ``GATE_NETLIST`` (by default the
+``1_2_yosys.v`` of ``make pnr``) with the ASAP7 Verilog models of the
+combinational cells, the flip-flops of ``syn/models/ibs_asap7_flops.v`` and
+the macro models, and runs ``GATE_CASE`` (``merge_7runs`` by default). The
+library flip-flops are UDP tables, which Verilator does not read. The
+simulation has no delays.
+
+``make gate-reset`` builds the netlist in Icarus with the library models, so
+every flip-flop and macro word starts at X. Reset is held for 16 cycles with
+every VALID input low and every other input at X. At the end of reset and for
+64 idle cycles after it, ``irq`` and every VALID and READY output must be
+known, and the attributes of any AXI request whose VALID is high must be
+known too. The bench then reads the ID register over AXI-Lite.
 
 Results
 -------
@@ -302,6 +400,58 @@ store beside its tables.
      - not measured, the run was stopped after 25 minutes in the Yosys passes before technology mapping, because ABC alone took 50 minutes on the block without the tree
      - same run
 
+Full size, hierarchical synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth JOBS=2`` with ``SYNTH_HIERARCHICAL=1`` was started on the
+current RTL (tree included) in a memory cgroup capped at 7 GB. The passes
+before technology mapping, where a flat run had been stopped after 25
+minutes, took about 45 minutes on a machine loaded to about 50 runnable
+processes. ABC then maps each kept module alone, in name order. After 85
+minutes it had mapped 295 modules, up to the SECDED encoders of the run
+former, and the staging, tree and write manager modules were still to come.
+The run was still going when this page was written, with a peak of 3.9 GB
+and no memory limit hit. Its netlist, the
+timing by unit and the cell count by unit are therefore not yet available.
+When the run ends, ``build/syn/synth/timing.rpt`` holds the timing and
+``make syn-units`` writes ``build/syn/synth/units.rpt``.
+
+The memory report of the same run (``results/.../mem.json``, written before
+technology mapping) lists 211 memories that Yosys maps to flip-flops, all at
+or below 4,096 bits, with 153,928 bits in all. The deep ones need a read
+multiplexer far wider than the 64:1 byte multiplexer allowed in one stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Shape, copies
+     - Read select
+   * - ``u_tree.g_level[12].u_cell.u_table`` taken and woken bits
+     - 2,048 x 2, two copies each
+     - 2,048:1
+   * - ``u_tree.g_level[11].u_cell.u_table`` taken and woken bits
+     - 1,024 x 2, two copies each
+     - 1,024:1
+   * - ``u_tree.g_level[10].u_cell.u_table`` cell words, taken and woken bits
+     - 512 x 8 and 512 x 2, two copies each
+     - 512:1
+   * - ``u_tree.g_level[10].g_store.u_store`` push and pop tables
+     - 512 x 7 and 512 x 5, three copies each
+     - 512:1
+   * - ``u_tree.g_level[9]`` cell table, admit queues and store tables
+     - 256 rows, 1 to 9 bits
+     - 256:1
+   * - ``u_read_sched.u_tags`` and the commit and retry queues
+     - 256 x 12, 256 x 8, 256 x 2, two queues of 256 x 8
+     - 256:1
+
+The read address of these tables is registered, so each read is one stage of
+about 8 to 11 multiplexer levels plus the fan-out of the address. Whether
+they meet 2,222 ps is not known until the run ends. Packing the copies of one
+table into one wider word would take the level 11 and 12 tables over 4,096
+bits and onto register-file macros.
+
 Units
 ~~~~~
 
@@ -364,6 +514,10 @@ Units
      - Worst register path, tree CRC-64
      - 1,060.1 ps, depth 20, ``done_tag[6]`` to ``c5_sum[63]``, no negative slack
      - same run
+   * - ``ibs_read_beats``, ``LEVELS=12``, hierarchical
+     - Cells, worst register path, worst port path
+     - 101,751 cells with 12 macros (70,925 cells in ``u_sums``), 1,052.2 ps (``u_sums``), 303.7 ps
+     - ``make synth SYN_TOP=ibs_read_beats SYN_PARAMS="LEVELS 12"``, ``make syn-units SYN_TOP=ibs_read_beats``
    * - ``ibs_read_issue``, ``LEVELS=12``
      - Cells after synthesis
      - 18,543 cells with 160 ``fakeregfile_128x64`` macros
@@ -438,16 +592,82 @@ are the last ones the flow reported.
      - Violations
      - 4,686 (run stopped, no final DRC count)
 
+Layout of the 256-way block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr JOBS=3`` (``LEVELS=8``, flat synthesis) was run in a memory
+cgroup capped at 10 GB. It reached ABC technology mapping of the flattened
+block about 36 minutes after its start, at a peak of 5.74 GB, and the cap was
+never reached. The run was later started again and stopped after 14 minutes
+of Yosys synthesis, to free memory for test builds on the shared machine. No
+netlist was written, so there is no cell count after synthesis and no layout
+figure for the whole block.
+
+Layout of ``ibs_fifo``
+~~~~~~~~~~~~~~~~~~~~~~
+
+A 32-bit, 16-deep ``ibs_fifo`` (2,762 cells, no macros) was taken through
+the whole flow to try the corner slack report and ``make pnr-report`` on a
+finished run::
+
+   make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"
+   make pnr-report PNR_TOP=ibs_fifo
+
+The run took 57 minutes on a loaded machine, 46 of them in detailed routing,
+with a peak of 1.8 GB. ``corner_slack.tcl`` was changed to name its stage
+while the run was in placement, so the report has no corner line for the
+placement step and ``make pnr-report`` fails on that, as it should. Every
+other report was read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Setup slack, WC and BC
+     - Hold slack, WC and BC
+     - Standard cell area, utilization
+   * - Clock tree synthesis
+     - 585.6 ps, 1,037.2 ps
+     - 54.6 ps, 2.3 ps
+     - 407.4 um\ :sup:`2`, 31.4 %
+   * - Global routing
+     - 541.0 ps, 1,018.8 ps
+     - 55.3 ps, 2.5 ps
+     - 407.4 um\ :sup:`2`, 31.4 %
+   * - Final report
+     - 577.8 ps, 1,036.7 ps
+     - 54.1 ps, 1.6 ps
+     - 407.4 um\ :sup:`2`, 31.4 %
+
+All 2,728 nets were routed, with no router DRC violation and no antenna
+violation. Power at the final report was 0.59 mW at WC and 0.94 mW at BC.
+
 Known limitations
 -----------------
 
-``make synth`` has not finished on the whole block with the merge tree, so
-the register paths of the tree at ``LEVELS=12`` are not timed. With its large
-tables behind ``ibs_ram_1r1w`` the run passes the 4,096-bit memory check, and
-the full-size timing of the other units comes from the run with the tree as
-black boxes above. Two whole-block runs on the register-file tables were
-stopped before the netlist existed: one after 25 minutes, and one after 80
-minutes, 52 of them in ABC technology mapping of the flattened block.
+``make synth`` has not yet finished on the whole block with the merge tree,
+so the register paths of the tree at ``LEVELS=12`` are not timed. Two flat
+runs were stopped before the netlist existed, one after 25 minutes and one
+after 80 minutes, 52 of them in ABC. The hierarchical run above had passed
+the point where both stopped and was mapping one module at a time. The
+full-size timing of the other units comes from the run with the tree as
+black boxes.
+
+The gate-level checks have not been run on the ``LEVELS=8`` netlist, because
+no such netlist was written (see the 256-way layout above). ``make
+gate-merge-rtl`` passed on the RTL (``merge_7runs``, 7,066 cycles), and the
+ASAP7 cell models were read by Icarus and by Verilator with the flip-flops of
+``syn/models/ibs_asap7_flops.v`` on the ``ibs_fifo`` netlist. The reset bench
+was only tried in Icarus against a stand-in ``ibs_top`` whose outputs are
+registers cleared by reset, and against a copy with ``irq`` left out of the
+reset, which it reported at the end of reset. To run both
+checks on a netlist of your own::
+
+   make synth SYN_LEVELS=8
+   make gate-reset GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
+   make gate-merge GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
+
+A run with ``SYN_LEVELS`` other than 12 works in ``build/syn/synth-l<levels>``.
 
 The following paths fail the 2,222 ps period before placement (full size,
 tree as black boxes). The write manager's checksum sums, which failed by
