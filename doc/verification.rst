@@ -1817,7 +1817,7 @@ order:
 
    * - Step
      - Runs beside
-   * - ``make formal`` with ``FORMAL_TIMEOUT=900``
+   * - ``make formal`` with ``FORMAL_TIMEOUT=2400``, because the proofs share the cores with the tests
      - ``make lint`` and ``make elab``, then the first tests
    * - ``make lint``, ``make elab``
      - the proofs

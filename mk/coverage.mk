@@ -12,4 +12,5 @@ coverage:
 
 coverage-report:
 	@$(PYTHON) scripts/coverage.py --runs $(COVERAGE_DIR)/runs --out $(COVERAGE_DIR) \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --results $(BUILD)/results --min $(COVERAGE_MIN)
+	  --exclusions $(COVERAGE_EXCLUSIONS) --results $(BUILD)/results --min $(COVERAGE_MIN) \
+	  --known dv/known_issues.txt

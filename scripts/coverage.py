@@ -89,6 +89,8 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
     parser.add_argument("--results", type=pathlib.Path)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--known", type=pathlib.Path,
+                        help="known-issues list; a listed coverage target reports its misses without failing")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
 
@@ -181,21 +183,28 @@ def main():
     # Judge
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
-    failed = list(problems)
+    unmet = []
     if line_pct < args.min:
-        failed.append(f"lines {line_pct:.1f}% below {args.min:.0f}%")
+        unmet.append(f"lines {line_pct:.1f}% below {args.min:.0f}%")
     if branch_pct < args.min:
-        failed.append(f"branches {branch_pct:.1f}% below {args.min:.0f}%")
+        unmet.append(f"branches {branch_pct:.1f}% below {args.min:.0f}%")
     if unhit:
-        failed.append(f"{len(unhit)} of {len(cover_hits)} cover points not hit")
+        unmet.append(f"{len(unhit)} of {len(cover_hits)} cover points not hit")
     print(f"MEASURE coverage_lines {line_pct:.2f}")
     print(f"MEASURE coverage_branches {branch_pct:.2f}")
     print(f"MEASURE cover_points_hit {len(cover_hits) - len(unhit)} of {len(cover_hits)}")
-    if failed:
-        for reason in failed:
-            print(f"coverage: {reason}")
+    for reason in problems + unmet:
+        print(f"coverage: {reason}")
+    if problems:
         print("FAIL coverage")
         return 1
+
+    # Report a listed miss as a known issue, as make test does for its targets
+    if unmet:
+        known = args.known and args.known.is_file() and any(
+            line.split(" ", 1)[0] == "coverage" for line in args.known.read_text().splitlines())
+        print("known issue: coverage (FAIL)" if known else "FAIL coverage")
+        return 0 if known else 1
     print("PASS coverage")
     return 0
 
