@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and kept only faults they
 could show. A second reading of the plan added cases S1 to S5, and the
 top-level rate measurement added P1, whose figures come from the idle-cycle
-breakdown of the performance tests. Every fault
+breakdown of the performance tests. The payload pool that P1 led to was
+reviewed in the same way, which added Q1 to Q5. Every fault
 below was fixed in the plan or the specification, and the last column names
 the test or run that covers it, or says that none exists yet.
 
@@ -56,8 +57,8 @@ the test or run that covers it, or says that none exists yet.
    * - R8
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
-     - The tile end is a flag on the last entry with per-input exhausted marks.
-     - ``test-tree-local``, ``test-tree-local-rate`` (the tree alone in local mode), the rate over 32 tiles in ``test-top-runform-32tiles``, ``test-top-rf-perf-64b`` and ``test-top-rf-perf-16b``, and the reported rate of ``test-top-rf_tile_ends``. All four rates miss 0.85 (known issues). The flag handling costs no slot, but the leaf cell still spends a compare slot on every request that reaches a leaf pair past its tile end (2,048 per tile) while it fills the other half, so a tile takes about 13,000 cycles (``doc/run_former.rst``).
+     - The tile end is a flag on the last entry with per-input exhausted marks. A request that reaches a leaf pair past its tile end is added to the channel's owed count at admission and takes no compare slot, which in cells 10 to 12 needs a further read of the channel tables a cycle ahead of admission and an owed count split by writer.
+     - ``test-tree-local``, ``test-tree-local-rate`` (0.9710 over tiles 1 to 6 against 0.99, a known issue, each tile drained at 0.998 or more), ``test-top-runform-32tiles`` (0.9385) and ``test-top-rf-perf-64b`` (0.9334) against 0.85, ``test-top-rf-perf-16b`` and the reported rate of ``test-top-rf_tile_ends``
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
@@ -91,8 +92,8 @@ the test or run that covers it, or says that none exists yet.
    * - S3
      - After a write timeout the late B of the stale burst is credited to a later burst, so a checkpoint or record can be reported before its own B, or every later B is held behind a lost one.
      - critical
-     - Outstanding writes are tracked in issue order per AWID with timed-out entries marked stale, and records and checkpoints use AWID 1.
-     - ``test-write-mgr`` (late B after a timeout), ``test-top-wr_nob``
+     - Outstanding writes are tracked in issue order per AWID with timed-out entries marked stale. Since Q2 the ID of a timed-out burst is retired and records go out on an ID that is not retired.
+     - ``test-write-mgr`` (late B after a timeout), ``test-top-wr_nob``, and the cases of Q2
    * - S4
      - After a failed end-of-job checksum the zero-commit checkpoint keeps the arrived counts and input totals, so every resume fails the same way.
      - major
@@ -108,3 +109,28 @@ the test or run that covers it, or says that none exists yet.
      - major
      - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The rest needs refills requested early enough to cover the read latency (an earlier half release or more staging per run), an architecture change that gets its own review.
      - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues, breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``
+   * - Q1
+     - A 64-byte run of length 5 takes four lines for its one-entry second chunk, and three are never read or returned, so the job fails its line count. A resume of 4,096 such runs with c_r = 4 fetches seed chunks whose lines no key releases, and the admission count stays at the pool.
+     - critical
+     - Only beats that carry an entry to be merged take a line. The seed entry and entries outside c_r to the run's length take none, and the last merged entry of each line carries the tag's last flag, which returns the line.
+     - ``test-top-pool_len1_len5_16b``, ``_32b``, ``_64b`` and ``test-top-pool_resume_16b``, ``_64b`` (each ends good, which a missing line would turn into ``LINE_LOST``), the staging checker's line bitmap, ``test-staging``
+   * - Q2
+     - A B response times out, the drain writes the checkpoint on the same single AWID, and the late B of the old burst is taken as the checkpoint's. From then on every burst is committed on its predecessor's B.
+     - critical
+     - Four AWIDs. An ID whose B timed out is retired until every burst on it is answered, its late responses are counted in ``WR_STRAY`` and dropped, and the drain writes on an ID that is not retired.
+     - ``test-write-mgr`` (late B during the drain and during the next job, every ID retired), ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``, ``test-top-ckpt_wr_timeout``
+   * - Q3
+     - Every key equal across 4,096 runs. Runs popped during the fill asked earlier and hold the headroom, so the one run being drained gets a chunk only when dry, about 0.008 entries per cycle. Ranking 4,096 waiting requests by staged keys needs a search.
+     - major
+     - Requests raised within the last read latency go first, then those with fewer staged keys, in FIFO queues by class. The rate of a run drained alone is stated as a limit of the design.
+     - ``test-top-pool_equal_16b``, ``_32b``, ``_64b`` and ``test-top-pool_presorted_16b``, ``_32b``, ``_64b`` (tail rate against 0.012), ``make rate-model``
+   * - Q4
+     - The 256-way build needs at least 2,032 lines for E and 1,024 for the first-chunk reservations, more than a 2,048-line pool, so the root can stop for want of lines.
+     - major
+     - Every build sizes its pool to at least E + 4 x runs (4,096 lines at 256 ways), and an elaboration check rejects a build that does not.
+     - ``make elab`` (both builds), ``make lint`` (``LEVELS`` 8 builds). The layout build's netlist test has not run, because no 256-way netlist exists yet.
+   * - Q5
+     - A double-bit payload error mid-job: the assembler knows the run and the line, not the chunk, so the record cannot name the entry offset. Output-order faults have the same gap.
+     - major
+     - A per-run count of entries read by the output assembler, seeded with c_r at resume, gives every output entry's offset.
+     - ``test-top-pool_offsets_pay`` and ``test-top-pool_offsets_order`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc``, ``test-out-asm``
