@@ -541,13 +541,15 @@ def case_wr_timeout(name):
     plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), arms=[Arm("wr_nob", plan.final_burst())],
                      budget=True))
 
-    # The stale burst takes the next B, so the final burst times out again
-    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), reset_after=True))
+    # The timed-out ID stays retired while its burst is owed a B, so the next
+    # resume writes on the next ID and completes. The reset then frees the ID.
+    plan.add(Attempt(GOOD_RECORD, reset_after=True))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("a resumed job whose final output burst never gets its B ends with "
                            "WR_TIMEOUT and a checkpoint, with the budget measured from the "
-                           "time-out, the next resume times out because the stale burst takes "
-                           "its B, and after a reset with memory kept the resume is good")
+                           "time-out, the next resume writes on the next write ID and is good, "
+                           "and after a reset with memory kept the same checkpoint resumes good "
+                           "again")
     return plan
 
 
