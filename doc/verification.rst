@@ -685,7 +685,7 @@ each request and report a violation as an error.
    * - Length and alignment
      - ``AxLEN`` at most 3, 64-byte aligned, no 4 KiB crossing
    * - IDs
-     - No AR on an outstanding ID, ``AWID`` 0 or 1
+     - No AR on an outstanding ID, ``AWID`` 0 to 3
    * - W
      - ``WLAST`` exactly on beat ``AWLEN``
 
@@ -724,7 +724,7 @@ fault.
    * - ``w_last_on_length``, ``aw_length_matches_w``
      - Each W burst, paired with its AW in order, has ``AWLEN + 1`` beats and ``WLAST`` on the last
    * - ``b_for_complete_burst``
-     - A B only for an ``AWID`` with an AW and its last W beat done and not yet answered
+     - A B only for an ``AWID`` with an AW and its last W beat done and not yet answered. A B after a reset is also accepted on an ``AWID`` that had bursts outstanding at the reset, up to their number, until the first AW on that ID after the reset.
    * - ``r_id_outstanding`` (in the read model)
      - An R beat only for an outstanding ID
    * - ``b_after_aw_and_w``, ``r_after_ar``
@@ -942,9 +942,7 @@ and must pass every check.
      - The AXI-Lite read and write above. ``TIMEOUT`` must read its reset value.
 
 ``test-top-reset-wr-nolate`` repeats ``test-top-reset-wr`` with
-``+reset_no_late``, so no late B follows the reset. It keeps the write-port
-reset checked while the protocol checker rejects a late B (see
-``dv/known_issues.txt``).
+``+reset_no_late``, so no late B follows the reset.
 
 Top-level results
 ~~~~~~~~~~~~~~~~~

@@ -141,15 +141,37 @@ module ibs_axi_chk (
   logic [IDS-1:0][CNT_W-1:0] wr_issued_q;
   logic [IDS-1:0][CNT_W-1:0] wr_done_q;
 
+  // Bursts that were outstanding at a reset may still be answered after it,
+  // and the block drops such a B as a stray. The allowance is kept through
+  // reset and is given up by the first AW on the ID after it, because a late B
+  // could then no longer be told from the answer to the new burst.
+  localparam int unsigned LATE_W = 16;
+  logic [IDS-1:0][LATE_W-1:0] wr_late_q = '0;
+  logic b_late;
+
+  assign b_late = b_hs && wr_late_q[m_axi_wr_bid] != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        if (wr_late_q[id] <= LATE_W'(2 ** LATE_W - 1 - 2 ** CNT_W))
+          wr_late_q[id] <= wr_late_q[id] + LATE_W'(wr_issued_q[id]);
+      end
+    end else begin
+      if (b_late) wr_late_q[m_axi_wr_bid] <= wr_late_q[m_axi_wr_bid] - 1;
+      if (aw_hs) wr_late_q[m_axi_wr_awid] <= '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_issued_q <= '0;
       wr_done_q   <= '0;
     end else begin
       if (aw_hs) wr_issued_q[m_axi_wr_awid] <= wr_issued_q[m_axi_wr_awid] + 1;
-      if (done_valid && !(b_hs && m_axi_wr_bid == done_id))
+      if (done_valid && !(b_hs && !b_late && m_axi_wr_bid == done_id))
         wr_done_q[done_id] <= wr_done_q[done_id] + 1;
-      if (b_hs) begin
+      if (b_hs && !b_late) begin
         wr_issued_q[m_axi_wr_bid] <= wr_issued_q[m_axi_wr_bid] - 1 + CNT_W'(aw_hs && m_axi_wr_awid == m_axi_wr_bid);
         if (!(done_valid && done_id == m_axi_wr_bid))
           wr_done_q[m_axi_wr_bid] <= wr_done_q[m_axi_wr_bid] - 1;
@@ -160,7 +182,7 @@ module ibs_axi_chk (
   logic b_expected;
   logic ar_id_busy;
 
-  assign b_expected = wr_done_q[m_axi_wr_bid] != '0;
+  assign b_expected = wr_done_q[m_axi_wr_bid] != '0 || wr_late_q[m_axi_wr_bid] != '0;
   assign ar_id_busy = rd_busy_q[m_axi_rd_arid];
 
   // Reset behavior
