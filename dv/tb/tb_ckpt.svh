@@ -743,58 +743,143 @@
   endtask
 
   // Flip one or two adjacent data bits of the planned output line in the
-  // integrity checker's output FIFO or the write manager's data FIFO. The
-  // paths and the data position are provisional until doc/output.rst gives
-  // them for OUT_ECC.
-  `define TB_CHECKED_FIFO_RAM u_dut.u_integrity.u_fifo.u_ram
-  `define TB_WRITE_FIFO_RAM u_dut.u_write_mgr.u_data.u_ram
+  // integrity checker's output FIFO or the write manager's data FIFO
+  `define TB_CHECKED_FIFO_RAM u_dut.u_integrity.u_fifo.u_fifo.u_ram
+  `define TB_WRITE_FIFO_RAM u_dut.u_write_mgr.u_data.u_fifo.u_ram
   localparam int unsigned CHECKED_LINE_DATA_LSB = 371;
-  localparam int unsigned WRITE_LINE_DATA_LSB = 0;
+  localparam int unsigned WRITE_LINE_DATA_LSB = 106;
   localparam int unsigned OUT_ECC_FLIP_BIT = 100;
 
   int out_ecc_hit = -1;
 
-`ifdef IBS_TB_OUT_ECC
-  bit write_fifo_we;
-  int unsigned write_fifo_waddr;
-
-  always @(posedge clk) begin
-    write_fifo_we = `TB_WRITE_FIFO_RAM.we;
-    write_fifo_waddr = int'(`TB_WRITE_FIFO_RAM.waddr);
-  end
-`endif
-
+  // Sample the write at a falling edge, where we and waddr name the write of
+  // the coming rising edge. Sampling at the rising edge can catch the next
+  // write instead, which then overwrites the planted word.
   task automatic out_ecc_at_line(string fifo, longint unsigned line, int unsigned bits);
-`ifdef IBS_TB_OUT_ECC
     line_t data = planned_line(line);
+    bit pending = 1'b0;
     int unsigned slot;
     int unsigned lsb = (fifo == "checked") ? CHECKED_LINE_DATA_LSB : WRITE_LINE_DATA_LSB;
     forever begin
       @(negedge clk);
       if (record_b_cycle >= 0) return;
+
+      // Check the word written at the last rising edge
+      if (pending) begin
+        if (fifo == "checked" && `TB_CHECKED_FIFO_RAM.g_model.mem[slot][lsb+:512] === data) break;
+        if (fifo != "checked" && `TB_WRITE_FIFO_RAM.g_model.mem[slot][lsb+:512] === data) break;
+      end
+
+      // Note the write of the next rising edge
       if (fifo == "checked") begin
-        if (!checked_fifo_we) continue;
-        slot = checked_fifo_waddr;
-        if (`TB_CHECKED_FIFO_RAM.g_model.mem[slot][CHECKED_LINE_DATA_LSB+:512] === data) break;
+        pending = `TB_CHECKED_FIFO_RAM.we;
+        slot = int'(`TB_CHECKED_FIFO_RAM.waddr);
       end else begin
-        if (!write_fifo_we) continue;
-        slot = write_fifo_waddr;
-        if (`TB_WRITE_FIFO_RAM.g_model.mem[slot][WRITE_LINE_DATA_LSB+:512] === data) break;
+        pending = `TB_WRITE_FIFO_RAM.we;
+        slot = int'(`TB_WRITE_FIFO_RAM.waddr);
       end
     end
+
     for (int unsigned k = 0; k < bits; k++) begin
       if (fifo == "checked") `TB_CHECKED_FIFO_RAM.g_model.mem[slot][lsb+OUT_ECC_FLIP_BIT+k] ^= 1'b1;
       else `TB_WRITE_FIFO_RAM.g_model.mem[slot][lsb+OUT_ECC_FLIP_BIT+k] ^= 1'b1;
     end
     out_ecc_hit = int'(line);
-    progress($sformatf("%0d-bit flip in output line %0d (%s FIFO slot %0d)", bits, line, fifo, slot));
-`else
-    fail_now("the output FIFO planting paths are not enabled in this build (IBS_TB_OUT_ECC)");
-`endif
+    progress($sformatf(
+             "%0d-bit flip in output line %0d (%s FIFO slot %0d, word bit %0d)",
+             bits,
+             line,
+             fifo,
+             slot,
+             lsb + OUT_ECC_FLIP_BIT
+             ));
   endtask
 
   `undef TB_CHECKED_FIFO_RAM
   `undef TB_WRITE_FIFO_RAM
+
+  // Follow output W beats to their addresses, to check the strobes after an
+  // uncorrectable data FIFO word
+  addr_t w_burst_addr[$];
+  bit w_burst_record[$];
+  int unsigned w_beat = 0;
+  addr_t out_ecc_addr;
+  bit out_ecc_watch = 1'b0;
+  longint out_ecc_beat_cycle = -1;
+  int unsigned out_ecc_strobed = 0;
+  int unsigned out_ecc_late_aws = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_burst_addr.delete();
+      w_burst_record.delete();
+      w_beat = 0;
+    end else begin
+      if (m_axi_wr_awvalid && m_axi_wr_awready) begin
+        w_burst_addr.push_back(m_axi_wr_awaddr);
+        w_burst_record.push_back(u_dut.u_write_mgr.aw_record);
+        if (out_ecc_watch && out_ecc_beat_cycle >= 0 && !u_dut.u_write_mgr.aw_record)
+          out_ecc_late_aws++;
+      end
+      if (m_axi_wr_wvalid && m_axi_wr_wready && w_burst_addr.size() > 0) begin
+        addr_t beat_addr = w_burst_addr[0] + 48'(64 * w_beat);
+        if (out_ecc_watch && !w_burst_record[0]) begin
+          if (beat_addr == out_ecc_addr) out_ecc_beat_cycle = longint'(cycle);
+          if (out_ecc_beat_cycle >= 0 && m_axi_wr_wstrb != '0) out_ecc_strobed++;
+        end
+        w_beat++;
+        if (m_axi_wr_wlast) begin
+          void'(w_burst_addr.pop_front());
+          void'(w_burst_record.pop_front());
+          w_beat = 0;
+        end
+      end
+    end
+  end
+
+  // Check the output of a job that ended on an uncorrectable output FIFO word
+  function automatic void check_out_ecc(int attempt, string fifo, longint unsigned line,
+                                        record_t record);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    longint unsigned burst_offset = 64 * line / 256 * 256;
+    longint unsigned committed_bytes = record.out_count * entry_bytes_of_job();
+    if (committed_bytes > burst_offset)
+      error($sformatf(
+            "job %0d: %0d entries committed, past the burst at offset %0d that holds line %0d",
+            attempt,
+            record.out_count,
+            burst_offset,
+            line
+            ));
+    if (fifo == "checked") begin
+      if (out_aw_seen && out_aw_top >= out_addr + 48'(burst_offset))
+        error($sformatf(
+              "job %0d: output AW at %h issued, the burst of the bad line starts at %h",
+              attempt,
+              out_aw_top,
+              out_addr + 48'(burst_offset)
+              ));
+    end else begin
+      if (out_ecc_beat_cycle < 0)
+        error($sformatf("job %0d: the beat of output line %0d was never sent", attempt, line));
+      if (out_ecc_strobed != 0)
+        error($sformatf(
+              "job %0d: %0d output beats with WSTRB set from the failing beat on",
+              attempt,
+              out_ecc_strobed
+              ));
+      if (out_ecc_late_aws != 0)
+        error($sformatf(
+              "job %0d: %0d output AWs after the failing beat", attempt, out_ecc_late_aws));
+    end
+    progress($sformatf(
+             "job %0d: %0d entries committed before the burst at offset %0d, failing beat in cycle %0d",
+             attempt,
+             record.out_count,
+             burst_offset,
+             out_ecc_beat_cycle
+             ));
+  endfunction
 
   // Read CKPT_INFO while a resume loads its checkpoint and once it runs
   localparam int unsigned LOAD_BURSTS = CKPT_BYTES / 256;
@@ -1724,6 +1809,11 @@
           out_flip_at_line(plan.out_flip_line, plan.out_flip_byte, plan.out_flip_count);
         join_none
       out_ecc_hit = -1;
+      out_ecc_watch = plan.out_ecc_given && plan.out_ecc_bits == 2;
+      out_ecc_addr = addr_t'(original_desc[191:128]) + 48'(64 * plan.out_ecc_line);
+      out_ecc_beat_cycle = -1;
+      out_ecc_strobed = 0;
+      out_ecc_late_aws = 0;
       if (plan.out_ecc_given)
         fork
           out_ecc_at_line(plan.out_ecc_fifo, plan.out_ecc_line, plan.out_ecc_bits);
@@ -1849,6 +1939,8 @@
               plan.out_ecc_line,
               plan.out_ecc_fifo
               ));
+      if (out_ecc_watch) check_out_ecc(attempt, plan.out_ecc_fifo, plan.out_ecc_line, record);
+      out_ecc_watch = 1'b0;
       check_late_b(attempt, plan);
       if (plan.key_flip.given && key_flip.given)
         error($sformatf("job %0d: the chunk for the key slot flip never landed", attempt));
