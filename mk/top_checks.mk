@@ -30,14 +30,10 @@ TEST_TARGETS += $(RF_EDGE_TARGETS) test-model-rf-edges
 
 .PHONY: $(RF_EDGE_TARGETS) test-model-rf-edges
 
-$(RF_EDGE_TARGETS): test-top-%: $(RF_DONE) $(TB_OK)
+# Name the cases through cases-runform, because RF_DONE is set in a file read after this one
+$(RF_EDGE_TARGETS): test-top-%: cases-runform $(TB_OK)
 	$(call tb_case,$@,$(RF_DIR)/$*,)
 
-test-model-rf-edges: $(RF_DONE)
+test-model-rf-edges: cases-runform
 	@$(RESULT) test-model-rf-edges $(PYTHON) $(MODEL_DIR)/check_runform_cases.py \
 	  $(addprefix $(RF_DIR)/,$(RF_EDGE_CASES))
-
-# The OUT_ECC cases plant through the FIFO RAM paths in dv/tb/tb_ckpt.svh,
-# which stay switched off until those paths are confirmed against doc/output.rst
-TB_OUT_ECC_PLANT ?= 0
-TB_DEFINES += $(if $(filter 1,$(TB_OUT_ECC_PLANT)),+define+IBS_TB_OUT_ECC)
