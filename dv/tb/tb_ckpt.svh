@@ -752,33 +752,50 @@
 
   int out_ecc_hit = -1;
 
-  // Sample the write at a falling edge, where we and waddr name the write of
-  // the coming rising edge. Sampling at the rising edge can catch the next
-  // write instead, which then overwrites the planted word.
+  // Find the line by its data in a word that changed since the last falling
+  // edge, so a copy left in the RAM by an earlier job is never taken. A copy at
+  // another bit position than the one expected is an error, and is still used.
   task automatic out_ecc_at_line(string fifo, longint unsigned line, int unsigned bits);
     line_t data = planned_line(line);
-    bit pending = 1'b0;
-    int unsigned slot;
     int unsigned lsb = (fifo == "checked") ? CHECKED_LINE_DATA_LSB : WRITE_LINE_DATA_LSB;
-    forever begin
+    int unsigned slots = (fifo == "checked") ? $size(`TB_CHECKED_FIFO_RAM.g_model.mem)
+        : $size(`TB_WRITE_FIFO_RAM.g_model.mem);
+    int unsigned width = (fifo == "checked") ? $bits(`TB_CHECKED_FIFO_RAM.g_model.mem[0])
+        : $bits(`TB_WRITE_FIFO_RAM.g_model.mem[0]);
+    logic [1023:0] seen[int];
+    logic [1023:0] word;
+    int found = -1;
+    int unsigned slot;
+    for (int unsigned index = 0; index < slots; index++) begin
+      seen[index] = (fifo == "checked") ? 1024'(`TB_CHECKED_FIFO_RAM.g_model.mem[index])
+          : 1024'(`TB_WRITE_FIFO_RAM.g_model.mem[index]);
+    end
+    while (found < 0) begin
       @(negedge clk);
       if (record_b_cycle >= 0) return;
-
-      // Check the word written at the last rising edge
-      if (pending) begin
-        if (fifo == "checked" && `TB_CHECKED_FIFO_RAM.g_model.mem[slot][lsb+:512] === data) break;
-        if (fifo != "checked" && `TB_WRITE_FIFO_RAM.g_model.mem[slot][lsb+:512] === data) break;
-      end
-
-      // Note the write of the next rising edge
-      if (fifo == "checked") begin
-        pending = `TB_CHECKED_FIFO_RAM.we;
-        slot = int'(`TB_CHECKED_FIFO_RAM.waddr);
-      end else begin
-        pending = `TB_WRITE_FIFO_RAM.we;
-        slot = int'(`TB_WRITE_FIFO_RAM.waddr);
+      for (int unsigned index = 0; index < slots && found < 0; index++) begin
+        word = (fifo == "checked") ? 1024'(`TB_CHECKED_FIFO_RAM.g_model.mem[index])
+            : 1024'(`TB_WRITE_FIFO_RAM.g_model.mem[index]);
+        if (word === seen[index]) continue;
+        seen[index] = word;
+        for (int unsigned position = 0; position + 512 <= width; position++) begin
+          if (word[position+:512] === data) begin
+            found = int'(position);
+            slot = index;
+            break;
+          end
+        end
       end
     end
+    if (found != int'(lsb))
+      error($sformatf(
+            "output line %0d found at bit %0d of the %s FIFO word, expected at bit %0d",
+            line,
+            found,
+            fifo,
+            lsb
+            ));
+    lsb = found;
 
     for (int unsigned k = 0; k < bits; k++) begin
       if (fifo == "checked") `TB_CHECKED_FIFO_RAM.g_model.mem[slot][lsb+OUT_ECC_FLIP_BIT+k] ^= 1'b1;
@@ -822,7 +839,8 @@
           out_ecc_late_aws++;
       end
       if (m_axi_wr_wvalid && m_axi_wr_wready && w_burst_addr.size() > 0) begin
-        addr_t beat_addr = w_burst_addr[0] + 48'(64 * w_beat);
+        addr_t beat_addr;
+        beat_addr = w_burst_addr[0] + 48'(64 * w_beat);
         if (out_ecc_watch && !w_burst_record[0]) begin
           if (beat_addr == out_ecc_addr) out_ecc_beat_cycle = longint'(cycle);
           if (out_ecc_beat_cycle >= 0 && m_axi_wr_wstrb != '0) out_ecc_strobed++;
