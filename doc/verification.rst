@@ -792,7 +792,7 @@ the original merge from a freshly loaded memory.
    * - ``ckpt_out_flip <job> <line> <byte> <count>``
      - When output line ``line`` of the model's stream is written into the output assembler FIFO RAM (its data compared in bits 371 to 882), set ``count`` bytes from ``byte`` of its first entry to 0xFF. The case slows W, so the line waits in the FIFO RAM rather than its prefetch registers. The generator picks a line whose second entry has a key below all ones and puts that entry's run and offset into the plan's record. The job fails its check when the line never passes through the RAM.
    * - ``ckpt_out_ecc <job> <checked|write> <line> <bits>``
-     - When output line ``line`` is written into the integrity checker's output FIFO (``checked``) or the write manager's data FIFO (``write``), flip one or two adjacent data bits of the word. At the planting path of ``doc/output.rst``, the bench takes the first word that changes to hold the line's data, checked at every falling edge, and flips data bits 100 and 101 of the line, which lie in one group. The data must sit in bits 371 to 882 of the checked FIFO word and 106 to 617 of the data FIFO word, and a line found at another position is an error. Two bits must end the job with ``OUT_ECC`` naming the run and offset of the line's first entry, with no entry committed from the burst that holds the line. From the checked FIFO no output AW may reach that burst. From the data FIFO the line's beat must be sent, and it and every later output beat of the job must have ``WSTRB`` clear, with no output AW after it. One bit must be corrected and counted in ``OUT_CORR``. The job fails its check when the line never passes through the RAM.
+     - When output line ``line`` is written into the integrity checker's output FIFO (``checked``) or the write manager's data FIFO (``write``), flip one or two adjacent data bits of the word. At the planting path of ``doc/output.rst``, the bench takes the first word that changes to hold the line's data, checked at every falling edge, and flips data bits 100 and 101 of the line, which lie in one group. The data must sit in bits 106 to 617 of the data FIFO word. ``doc/output.rst`` does not give its position in the checked FIFO word, and the bench expects bit 371 as in the assembler FIFO word. A line found at another position is an error, and the flip is then placed there. Two bits must end the job with ``OUT_ECC`` naming the run and offset of the line's first entry, with no entry committed from the burst that holds the line. From the checked FIFO no output AW may reach that burst. From the data FIFO the line's beat must be sent, and it and every later output beat of the job must have ``WSTRB`` clear, with no output AW after it. One bit must be corrected and counted in ``OUT_CORR``. The job fails its check when the line never passes through the RAM.
    * - ``ckpt_info <job>``
      - Read ``CKPT_INFO`` before the doorbell (bits [1:0] equal the last record flags), throughout the checkpoint load of a resume (``LOADING`` alone) and after the first output AW (0)
    * - ``ckpt_reset_after <job>``
