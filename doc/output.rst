@@ -368,7 +368,7 @@ group that holds those fields is uncorrectable.
      - Groups
      - First entry's run and offset
    * - Integrity checker output, 16 words
-     - 947 line bits, check bits from bit 947
+     - flags (``bad``, ``eos``, ``eot``, ``last``) bits 0 to 3, key bits 4 to 135, offsets bits 136 to 255, runs bits 256 to 303, checksum bits 304 to 367, count bits 368 to 370, ``strb`` bits 371 to 434, data bits 435 to 946, check bits from bit 947
      - 8 (7 x 128 + 51)
      - offset bits 136 to 165 (group 1), run bits 256 to 267 (group 2)
    * - Write manager data, 32 words
