@@ -6,7 +6,7 @@ TEST_TARGETS += test-out-asm test-integrity test-write-mgr
 OUT_F := rtl/out.f
 KEYNORM_F := rtl/keynorm.f
 OUT_LINT_TOP := dv/unit/out/ibs_out_lint_top.sv
-OUT_CHK := dv/checkers/ibs_fifo_chk.sv dv/checkers/ibs_out_chk.sv
+OUT_CHK := dv/checkers/ibs_fifo_chk.sv dv/checkers/ibs_out_chk.sv dv/checkers/ibs_out_count_chk.sv
 
 lint-out:
 	@echo "== verilator lint, output side"

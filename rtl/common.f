@@ -17,7 +17,6 @@ rtl/common/if/ibs_csr_if.sv
 rtl/common/if/ibs_seed_if.sv
 rtl/common/if/ibs_arrive_if.sv
 rtl/common/if/ibs_rf_if.sv
-rtl/common/if/ibs_rf_tag_if.sv
 rtl/common/ibs_ram_1rw.sv
 rtl/common/ibs_ram_1r1w.sv
 rtl/common/ibs_secded_enc.sv

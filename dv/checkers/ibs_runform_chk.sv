@@ -35,8 +35,7 @@ module ibs_runform_chk #(
     input logic [2:0] avail_count,
     input logic avail_eot,
     input logic avail_last,
-    input logic err_valid,
-    input logic tag_rsp_valid
+    input logic err_valid
 );
 
   // Loads are held until taken, and none starts after a stop
@@ -79,8 +78,7 @@ module ibs_runform_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rf_idle |-> !load_valid && !wr_valid);
 
   // Outputs are quiet from the first cycle of reset on
-  assert property (@(posedge clk) !rst_n |=> !load_valid && !avail_valid && !wr_valid && !err_valid &&
-      !tag_rsp_valid);
+  assert property (@(posedge clk) !rst_n |=> !load_valid && !avail_valid && !wr_valid && !err_valid);
 
 endmodule
 
@@ -116,8 +114,7 @@ bind ibs_run_former ibs_runform_chk #(
     .avail_count   (rf.avail_count),
     .avail_eot     (rf.avail_eot),
     .avail_last    (rf.avail_last),
-    .err_valid     (err.err.valid),
-    .tag_rsp_valid (tag.rsp_valid)
+    .err_valid     (err.err.valid)
 );
 
 // Run-formation job checker

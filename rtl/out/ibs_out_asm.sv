@@ -7,9 +7,9 @@ module ibs_out_asm #(
     input logic clk,
     input logic rst_n,
     ibs_job_if.out job,
+    ibs_run_load_if.monitor load,
     ibs_tree_out_if.out tree,
     ibs_payload_rd_if.out pay,
-    ibs_rf_tag_if.out tag,
     ibs_wr_stream_if.src line,
     ibs_err_if.src err,
     output ibs_pkg::evt_t evt
@@ -23,6 +23,7 @@ module ibs_out_asm #(
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_W = AXI_DATA_W / LANES;
+  localparam int unsigned RUNS = 2 ** RUN_W;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -42,9 +43,15 @@ module ibs_out_asm #(
     logic fin;
     logic eot;
     logic [RUN_W-1:0] run;
-    logic [1:0] slot;
+    logic [PTAG_POS_W-1:0] pos;
     logic [KEY_W-1:0] key;
   } meta_t;
+
+  // Entries read from a run, and in run formation the tile pair they belong to
+  typedef struct packed {
+    logic tile;
+    logic [RUN_LEN_W-1:0] count;
+  } count_t;
 
   // Job state
   logic active;
@@ -59,11 +66,17 @@ module ibs_out_asm #(
   // Entry pipeline
   logic take;
   meta_t issue;
-  logic [TAG_W-1:0] issue_tag;
+  ptag_t tree_tag;
+  logic [PTAG_LINE_W-1:0] issue_line;
+  logic issue_free;
+  logic issue_tile;
+  meta_t ask;
+  logic [RUN_LEN_W-1:0] ask_offset;
   meta_t delay[LAT];
+  logic [LAT-1:0][RUN_LEN_W-1:0] delay_offset;
   meta_t entry;
-  logic [AXI_DATA_W-1:0] entry_word;
   logic [RUN_LEN_W-1:0] entry_offset;
+  logic [AXI_DATA_W-1:0] entry_word;
   logic entry_err;
   logic [AXI_DATA_W-1:0] entry_data;
 
@@ -80,8 +93,10 @@ module ibs_out_asm #(
   line_t head;
   logic pop;
   logic pipe_busy;
+  logic sweeping;
 
   assign take = tree.valid && active && !job.stop;
+  assign tree_tag = ptag_t'(tree.tag);
 
   // Track the job
   always_ff @(posedge clk) begin
@@ -118,72 +133,156 @@ module ibs_out_asm #(
 
   assign tree.req = request;
 
-  // In run formation, look up where the payload of a placed key landed
+  // Register the tree entry
   logic runform;
-  logic [RF_TAG_LAT-1:0] lookup_valid;
-  logic [RF_TAG_LAT-1:0] lookup_fin;
-  logic [RF_TAG_LAT-1:0][RUN_W-1:0] lookup_run;
-  logic [RF_TAG_LAT-1:0][1:0] lookup_slot;
-  logic [RF_TAG_LAT-1:0] lookup_eot;
-  logic [RF_TAG_LAT-1:0][KEY_W-1:0] lookup_key;
-  logic [LAT:0] tag_err;
 
   assign runform = job.cfg.opcode == OP_RUNFORM;
-  assign tag.req_valid = take && runform && !tree.fin;
-  assign tag.req_run = tree.run;
-  assign tag.req_pos = tree.tag[2:0];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || job.flush) begin
-      lookup_valid <= '0;
-    end else begin
-      lookup_valid <= {lookup_valid[RF_TAG_LAT-2:0], take && runform};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    lookup_fin  <= {lookup_fin[RF_TAG_LAT-2:0], tree.fin};
-    lookup_run  <= {lookup_run[RF_TAG_LAT-2:0], tree.run};
-    lookup_slot <= {lookup_slot[RF_TAG_LAT-2:0], tree.tag[1:0]};
-    lookup_eot  <= {lookup_eot[RF_TAG_LAT-2:0], tree.eot};
-    lookup_key  <= {lookup_key[RF_TAG_LAT-2:0], tree.key};
-  end
-
-  // Carry a failed tag word along, so that its entry is marked bad like a payload error
-  always_ff @(posedge clk) begin
-    tag_err <= {tag_err[LAT-1:0], runform && !lookup_fin[RF_TAG_LAT-1] && tag.rsp_err};
-  end
-
-  // Register the tree entry and issue its payload read
   always_ff @(posedge clk) begin
     if (!rst_n || job.flush) begin
       issue.valid <= 1'b0;
     end else begin
-      issue.valid <= runform ? lookup_valid[RF_TAG_LAT-1] : take;
+      issue.valid <= take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (runform) begin
-      issue.fin  <= lookup_fin[RF_TAG_LAT-1];
-      issue.eot  <= lookup_eot[RF_TAG_LAT-1];
-      issue.run  <= lookup_fin[RF_TAG_LAT-1] ? lookup_run[RF_TAG_LAT-1] : tag.rsp_run;
-      issue.slot <= lookup_fin[RF_TAG_LAT-1] ? lookup_slot[RF_TAG_LAT-1] : tag.rsp_slot;
-      issue.key  <= lookup_key[RF_TAG_LAT-1];
-      issue_tag  <= TAG_W'({tag.rsp_half, tag.rsp_slot});
-    end else begin
-      issue.fin  <= tree.fin;
-      issue.eot  <= tree.eot;
-      issue.run  <= tree.run;
-      issue.slot <= tree.tag[1:0];
-      issue.key  <= tree.key;
-      issue_tag  <= tree.tag;
+    issue.fin <= tree.fin;
+    issue.eot <= tree.eot;
+    issue.run <= tree.run;
+    issue.pos <= tree_tag.pos;
+    issue.key <= tree.key;
+    issue_line <= tree_tag.line;
+    issue_free <= tree_tag.last;
+  end
+
+  // Count tile ends, so that a run-formation leaf starts from 0 in every second tile
+  logic [1:0] tiles_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush || job.start) begin
+      tiles_seen <= '0;
+    end else if (take && !tree.fin && tree.eot) begin
+      tiles_seen <= tiles_seen + 1'b1;
     end
   end
 
-  assign pay.req_valid = issue.valid && !issue.fin;
-  assign pay.req_run   = issue.run;
-  assign pay.req_tag   = issue_tag;
+  always_ff @(posedge clk) begin
+    issue_tile <= tiles_seen[1];
+  end
+
+  // Per-run count of entries read
+  logic count_we;
+  logic [RUN_W-1:0] count_waddr;
+  count_t count_wdata;
+  count_t count_rdata;
+  logic last_we;
+  logic [RUN_W-1:0] last_waddr;
+  count_t last_wdata;
+  count_t count_word;
+  logic [RUN_LEN_W-1:0] offset;
+  logic seed;
+  logic [RUN_W-1:0] sweep_addr;
+
+  ibs_ram_1r1w #(
+      .WIDTH($bits(count_t)),
+      .DEPTH(RUNS)
+  ) u_counts (
+      .clk  (clk),
+      .we   (count_we),
+      .waddr(count_waddr),
+      .wdata(count_wdata),
+      .re   (take),
+      .raddr(tree.run),
+      .rdata(count_rdata)
+  );
+
+  // Forward the write of the previous cycle, which the read of this entry missed
+  always_comb begin
+    count_word = count_rdata;
+    if (last_we && last_waddr == issue.run) begin
+      count_word = last_wdata;
+    end
+    offset = count_word.count;
+    if (runform && count_word.tile != issue_tile) begin
+      offset = '0;
+    end
+  end
+
+  // Clear after reset and flush, seed from the run loads, then count every entry
+  assign seed = load.valid && load.ready && active && !runform;
+
+  always_comb begin
+    count_we = 1'b0;
+    count_waddr = issue.run;
+    count_wdata.tile = issue_tile;
+    count_wdata.count = offset + 1'b1;
+    if (sweeping) begin
+      count_we = 1'b1;
+      count_waddr = sweep_addr;
+      count_wdata = '0;
+    end else if (seed) begin
+      count_we = 1'b1;
+      count_waddr = load.run;
+      count_wdata.tile = 1'b0;
+      count_wdata.count = load.first;
+    end else if (issue.valid && !issue.fin) begin
+      count_we = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_we <= 1'b0;
+    end else begin
+      last_we <= count_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_waddr <= count_waddr;
+    last_wdata <= count_wdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      sweeping <= 1'b1;
+      sweep_addr <= '0;
+    end else if (sweeping) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      sweeping <= sweep_addr != RUN_W'(RUNS - 1);
+    end
+  end
+
+  // Issue the payload read with the entry's offset
+  logic [PTAG_LINE_W-1:0] ask_line;
+  logic ask_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      ask.valid <= 1'b0;
+    end else begin
+      ask.valid <= issue.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ask.fin <= issue.fin;
+    ask.eot <= issue.eot;
+    ask.run <= issue.run;
+    ask.pos <= issue.pos;
+    ask_offset <= offset;
+    ask.key <= issue.key;
+    ask_line <= issue_line;
+    ask_free <= issue_free;
+  end
+
+  assign pay.req_valid  = ask.valid && !ask.fin;
+  assign pay.req_line   = ask_line;
+  assign pay.req_pos    = ask.pos;
+  assign pay.req_free   = ask_free;
+  assign pay.req_run    = ask.run;
+  assign pay.req_offset = ask_offset;
 
   // Carry the entry alongside the payload read
   always_ff @(posedge clk) begin
@@ -193,7 +292,7 @@ module ibs_out_asm #(
       end
       entry.valid <= 1'b0;
     end else begin
-      delay[0].valid <= issue.valid;
+      delay[0].valid <= ask.valid;
       for (int i = 1; i < LAT; i++) begin
         delay[i].valid <= delay[i-1].valid;
       end
@@ -202,34 +301,35 @@ module ibs_out_asm #(
   end
 
   always_ff @(posedge clk) begin
-    delay[0].fin  <= issue.fin;
-    delay[0].eot  <= issue.eot;
-    delay[0].run  <= issue.run;
-    delay[0].slot <= issue.slot;
-    delay[0].key  <= issue.key;
+    delay[0].fin <= ask.fin;
+    delay[0].eot <= ask.eot;
+    delay[0].run <= ask.run;
+    delay[0].pos <= ask.pos;
+    delay[0].key <= ask.key;
     for (int i = 1; i < LAT; i++) begin
-      delay[i].fin  <= delay[i-1].fin;
-      delay[i].eot  <= delay[i-1].eot;
-      delay[i].run  <= delay[i-1].run;
-      delay[i].slot <= delay[i-1].slot;
-      delay[i].key  <= delay[i-1].key;
+      delay[i].fin <= delay[i-1].fin;
+      delay[i].eot <= delay[i-1].eot;
+      delay[i].run <= delay[i-1].run;
+      delay[i].pos <= delay[i-1].pos;
+      delay[i].key <= delay[i-1].key;
     end
-    entry.fin    <= delay[LAT-1].fin;
-    entry.eot    <= delay[LAT-1].eot;
-    entry.run    <= delay[LAT-1].run;
-    entry.slot   <= delay[LAT-1].slot;
-    entry.key    <= delay[LAT-1].key;
-    entry_word   <= pay.rsp_data;
-    entry_offset <= pay.rsp_offset;
-    entry_err    <= (pay.rsp_err && pay.rsp_valid) || tag_err[LAT];
+    entry.fin <= delay[LAT-1].fin;
+    entry.eot <= delay[LAT-1].eot;
+    entry.run <= delay[LAT-1].run;
+    entry.pos <= delay[LAT-1].pos;
+    entry.key <= delay[LAT-1].key;
+    delay_offset <= {delay_offset[LAT-2:0], ask_offset};
+    entry_offset <= delay_offset[LAT-1];
+    entry_word <= pay.rsp_data;
+    entry_err <= pay.rsp_err && pay.rsp_valid;
   end
 
   // Select the entry from its payload word
   always_comb begin
     entry_data = '0;
     case (esz)
-      ESZ_16:  entry_data[LANE_W-1:0] = entry_word[LANE_W*entry.slot+:LANE_W];
-      ESZ_32:  entry_data[2*LANE_W-1:0] = entry_word[2*LANE_W*entry.slot[0]+:2*LANE_W];
+      ESZ_16:  entry_data[LANE_W-1:0] = entry_word[LANE_W*entry.pos+:LANE_W];
+      ESZ_32:  entry_data[2*LANE_W-1:0] = entry_word[2*LANE_W*entry.pos[0]+:2*LANE_W];
       default: entry_data = entry_word;
     endcase
   end
@@ -347,13 +447,13 @@ module ibs_out_asm #(
 
   // Report idle once nothing is in flight
   always_comb begin
-    pipe_busy = issue.valid || entry.valid || eos_pending;
+    pipe_busy = issue.valid || ask.valid || entry.valid || eos_pending;
     for (int i = 0; i < LAT; i++) begin
       pipe_busy = pipe_busy || delay[i].valid;
     end
   end
 
-  assign job.out_idle = !active && !pipe_busy && fifo_empty;
+  assign job.out_idle = !active && !pipe_busy && fifo_empty && !sweeping;
 
   // Count entries taken from the tree
   always_ff @(posedge clk) begin

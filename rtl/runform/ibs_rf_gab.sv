@@ -4,7 +4,9 @@ module ibs_rf_gab #(
     parameter  int unsigned KEY_W  = 132,
     parameter  int unsigned GROUPS = 64,
     localparam int unsigned SLOT_W = $clog2(GROUPS),
-    localparam int unsigned CW_W   = KEY_W + ibs_secded_pkg::chk_bits(KEY_W)
+    localparam int unsigned LOC_W  = ibs_pkg::PTAG_LINE_W + ibs_pkg::PTAG_POS_W,
+    localparam int unsigned DATA_W = KEY_W + LOC_W,
+    localparam int unsigned CW_W   = DATA_W + ibs_secded_pkg::chk_bits(DATA_W)
 ) (
     input logic clk,
     input logic [1:0] esz,
@@ -15,12 +17,14 @@ module ibs_rf_gab #(
     input logic [       1:0]            wr_row,
     input logic [       1:0]            wr_beat,
     input logic [       3:0][KEY_W-1:0] wr_key,
+    input logic [       3:0][LOC_W-1:0] wr_loc,
 
     // Row read, decoded two cycles later
     input  logic                         rd_valid,
     input  logic [SLOT_W-1:0]            rd_slot,
     input  logic [       1:0]            rd_row,
     output logic [       3:0][KEY_W-1:0] rd_key,
+    output logic [       3:0][LOC_W-1:0] rd_loc,
     output logic [       3:0]            rd_corr,
     output logic [       3:0]            rd_uncorr
 );
@@ -31,12 +35,12 @@ module ibs_rf_gab #(
   logic [LANES-1:0][CW_W-1:0] wr_cw;
   logic [LANES-1:0][CW_W-1:0] rd_cw;
 
-  // Encode every lane of the beat
+  // Encode every lane of the beat, key and payload location together
   for (genvar l = 0; l < LANES; l++) begin : g_enc
     ibs_secded_enc #(
-        .DATA_W(KEY_W)
+        .DATA_W(DATA_W)
     ) u_enc (
-        .data(wr_key[l]),
+        .data({wr_loc[l], wr_key[l]}),
         .cw  (wr_cw[l])
     );
   end
@@ -81,15 +85,16 @@ module ibs_rf_gab #(
 
   // Correct and register the row
   logic [LANES-1:0][KEY_W-1:0] dec_key;
+  logic [LANES-1:0][LOC_W-1:0] dec_loc;
   logic [LANES-1:0] dec_corr;
   logic [LANES-1:0] dec_uncorr;
 
   for (genvar q = 0; q < LANES; q++) begin : g_dec
     ibs_secded_dec #(
-        .DATA_W(KEY_W)
+        .DATA_W(DATA_W)
     ) u_dec (
         .cw           (rd_cw[q]),
-        .data         (dec_key[q]),
+        .data         ({dec_loc[q], dec_key[q]}),
         .corrected    (dec_corr[q]),
         .uncorrectable(dec_uncorr[q])
     );
@@ -97,6 +102,7 @@ module ibs_rf_gab #(
 
   always_ff @(posedge clk) begin
     rd_key    <= dec_key;
+    rd_loc    <= dec_loc;
     rd_corr   <= dec_corr;
     rd_uncorr <= dec_uncorr;
   end

@@ -3,6 +3,7 @@
 module ibs_rf_sort_net #(
     parameter  int unsigned KEY_W  = 132,
     parameter  int unsigned META_W = 8,
+    parameter  int unsigned DATA_W = 17,
     localparam int unsigned WAYS   = 16,
     localparam int unsigned POS_W  = 4,
     localparam int unsigned ELEM_W = 1 + KEY_W + POS_W
@@ -12,10 +13,12 @@ module ibs_rf_sort_net #(
     input  logic                         in_valid,
     input  logic [  WAYS-1:0]            in_pad,
     input  logic [  WAYS-1:0][KEY_W-1:0] in_key,
+    input  logic [  WAYS-1:0][DATA_W-1:0] in_data,
     input  logic [META_W-1:0]            in_meta,
     output logic                         out_valid,
     output logic [  WAYS-1:0][KEY_W-1:0] out_key,
     output logic [  WAYS-1:0][POS_W-1:0] out_pos,
+    output logic [  WAYS-1:0][DATA_W-1:0] out_data,
     output logic [META_W-1:0]            out_meta,
     output logic                         busy
 );
@@ -26,6 +29,7 @@ module ibs_rf_sort_net #(
   localparam int unsigned LO_W = ELEM_W - HI_W;
 
   typedef logic [ELEM_W-1:0] elem_t;
+  typedef logic [DATA_W-1:0] data_t;
 
   // Partner of way e in a layer, or e itself when the way only passes through
   function automatic int unsigned partner(int unsigned layer, int unsigned e);
@@ -58,9 +62,11 @@ module ibs_rf_sort_net #(
   // Two register stages per layer: split compare, then combine and swap
   for (genvar l = 0; l < LAYERS; l++) begin : g_layer
     elem_t [WAYS-1:0] elem_in;
+    data_t [WAYS-1:0] data_in;
     logic valid_in;
     logic [META_W-1:0] meta_in;
     elem_t [WAYS-1:0] held;
+    data_t [WAYS-1:0] held_data;
     logic [WAYS-1:0] hi_lt;
     logic [WAYS-1:0] hi_eq;
     logic [WAYS-1:0] lo_lt;
@@ -68,15 +74,18 @@ module ibs_rf_sort_net #(
     logic held_valid;
     logic [META_W-1:0] held_meta;
     elem_t [WAYS-1:0] elem_out;
+    data_t [WAYS-1:0] data_out;
     logic valid_out;
     logic [META_W-1:0] meta_out;
 
     if (l == 0) begin : g_first
       assign elem_in  = stage_in;
+      assign data_in  = in_data;
       assign valid_in = in_valid;
       assign meta_in  = in_meta;
     end else begin : g_next
       assign elem_in  = g_layer[l-1].elem_out;
+      assign data_in  = g_layer[l-1].data_out;
       assign valid_in = g_layer[l-1].valid_out;
       assign meta_in  = g_layer[l-1].meta_out;
     end
@@ -84,6 +93,7 @@ module ibs_rf_sort_net #(
     // Compare the lower way of each pair with its partner in two halves
     always_ff @(posedge clk) begin
       held <= elem_in;
+      held_data <= data_in;
       held_meta <= meta_in;
       for (int unsigned e = 0; e < WAYS; e++) begin
         if (e < partner(l, e)) begin
@@ -105,15 +115,19 @@ module ibs_rf_sort_net #(
       end
     end
 
+    // Swap, with the data following its element
     always_ff @(posedge clk) begin
       meta_out <= held_meta;
       for (int unsigned e = 0; e < WAYS; e++) begin
         if (partner(l, e) == e) begin
           elem_out[e] <= held[e];
+          data_out[e] <= held_data[e];
         end else if (e < partner(l, e)) begin
           elem_out[e] <= lower_small[e] ? held[e] : held[partner(l, e)];
+          data_out[e] <= lower_small[e] ? held_data[e] : held_data[partner(l, e)];
         end else begin
           elem_out[e] <= lower_small[partner(l, e)] ? held[e] : held[partner(l, e)];
+          data_out[e] <= lower_small[partner(l, e)] ? held_data[e] : held_data[partner(l, e)];
         end
       end
     end
@@ -143,6 +157,7 @@ module ibs_rf_sort_net #(
   for (genvar e = 0; e < WAYS; e++) begin : g_unpack
     assign out_key[e] = g_layer[LAYERS-1].elem_out[e][ELEM_W-2:POS_W];
     assign out_pos[e] = g_layer[LAYERS-1].elem_out[e][POS_W-1:0];
+    assign out_data[e] = g_layer[LAYERS-1].data_out[e];
   end
 
 endmodule

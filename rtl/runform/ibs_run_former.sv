@@ -9,7 +9,6 @@ module ibs_run_former #(
     input  logic                  rst_n,
            ibs_job_if.rf          job,
            ibs_rf_if.rf           rf,
-           ibs_rf_tag_if.rf       tag,
            ibs_run_load_if.engine load,
     input  logic                  root_eot,
            ibs_err_if.src         err,
@@ -24,6 +23,7 @@ module ibs_run_former #(
   localparam int unsigned TILE_W = 40 - LEVELS;
   localparam int unsigned SLOT_W = $clog2(GROUPS);
   localparam int unsigned HALF_LEAVES = 2 ** LANE_W;
+  localparam int unsigned LOC_W = PTAG_LINE_W + PTAG_POS_W;
 
   if (LEVELS < 5 || GRP_W + TILE_W < SLOT_W) begin : g_size_check
     $error("ibs_run_former needs LEVELS of at least 5 and a group slot index that fits");
@@ -150,7 +150,6 @@ module ibs_run_former #(
   logic [GROUPS-1:0][2:0] need;
   logic [GROUPS-1:0][2:0] got;
   logic [GROUPS-1:0][4:0] count;
-  logic [GROUPS-1:0][3:0] pay_half;
   logic [SLOT_W:0] in_use;
   logic feed_take;
   logic [SLOT_W-1:0] feed_slot;
@@ -181,9 +180,6 @@ module ibs_run_former #(
     if (alloc_valid) begin
       count[alloc_slot] <= alloc_count;
     end
-    if (rf.chunk_valid) begin
-      pay_half[chunk_slot][rf.chunk_run[1:0]] <= rf.chunk_half;
-    end
   end
 
   // Keys into the group assembly buffer
@@ -191,8 +187,17 @@ module ibs_run_former #(
   logic [SLOT_W-1:0] read_slot;
   logic [1:0] gab_row;
   logic [3:0][KEY_W-1:0] gab_key;
+  logic [3:0][LOC_W-1:0] gab_loc;
+  logic [3:0][LOC_W-1:0] key_loc;
   logic [3:0] gab_corr;
   logic [3:0] gab_uncorr;
+
+  // Keep the line and position of each key's payload, whose last flag is always clear here
+  always_comb begin
+    for (int unsigned l = 0; l < 4; l++) begin
+      key_loc[l] = rf.key_tag[l][LOC_W-1:0];
+    end
+  end
 
   ibs_rf_gab #(
       .KEY_W (KEY_W),
@@ -205,10 +210,12 @@ module ibs_run_former #(
       .wr_row   (rf.key_run[1:0]),
       .wr_beat  (rf.key_beat),
       .wr_key   (rf.key),
+      .wr_loc   (key_loc),
       .rd_valid (gab_rd),
       .rd_slot  (read_slot),
       .rd_row   (gab_row),
       .rd_key   (gab_key),
+      .rd_loc   (gab_loc),
       .rd_corr  (gab_corr),
       .rd_uncorr(gab_uncorr)
   );
@@ -218,7 +225,6 @@ module ibs_run_former #(
     logic [1:0] tile;
     logic [GRP_W-1:0] group;
     logic [4:0] count;
-    logic [3:0] pay_half;
     logic last_all;
     logic next_short;
   } meta_t;
@@ -268,20 +274,15 @@ module ibs_run_former #(
       feed_meta.tile <= feed_tile[1:0];
       feed_meta.group <= feed_group;
       feed_meta.count <= count[feed_slot];
-      feed_meta.pay_half <= pay_half[feed_slot];
       feed_meta.last_all <= feed_tile + tile_t'(2) >= tiles;
       feed_meta.next_short <= feed_tile + tile_t'(3) == tiles;
       row_tile <= tiles_done + feed_tile;
     end
   end
 
-  // Payload tag word check
-  logic tag_corr;
-  logic tag_uncorr;
-  logic [GRP_W-1:0] tag_group;
-
   // Collect the decoded rows of a group and check them
   logic [WAYS-1:0][KEY_W-1:0] group_key;
+  logic [WAYS-1:0][LOC_W-1:0] group_loc;
   logic [3:0] row_live;
   logic [3:0] row_bad;
   logic group_bad;
@@ -312,9 +313,6 @@ module ibs_run_former #(
           halted <= 1'b1;
         end
       end
-      if (tag_uncorr) begin
-        halted <= 1'b1;
-      end
     end
   end
 
@@ -322,25 +320,16 @@ module ibs_run_former #(
     row_index <= {row_index[0], gab_row};
     if (row_valid[1]) begin
       group_key[4*row_index[1]+:4] <= gab_key;
+      group_loc[4*row_index[1]+:4] <= gab_loc;
     end
     if (row_valid[1] && row_index[1] == 2'd3) begin
       launch_meta <= feed_meta;
     end
   end
 
-  // Tile of every payload lookup, for its fault report
-  tile_t lookup_tile;
-  tile_t lookup_tile_q;
-
-  always_ff @(posedge clk) begin
-    lookup_tile   <= tiles_done + tiles_out;
-    lookup_tile_q <= lookup_tile;
-  end
-
   // Report the first uncorrectable word of the job
   logic [1:0] bad_lane;
   logic gab_fault;
-  logic [2:0] corr_owed;
 
   always_comb begin
     bad_lane = 2'd0;
@@ -353,40 +342,26 @@ module ibs_run_former #(
 
   assign gab_fault = row_valid[1] && row_bad != '0;
 
-  // A tag word names no entry once it fails, so its report names the first entry of its group.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.err <= '0;
     end else begin
-      err.err.valid <= (gab_fault || tag_uncorr) && !halted;
-      err.err.unit  <= UNIT_RUNFORM;
-      err.err.code  <= ERR_RF_ECC;
-      if (gab_fault) begin
-        err.err.run <= 32'(row_tile);
-        err.err.offset <= 32'({feed_meta.group, row_index[1], bad_lane});
-      end else begin
-        err.err.run <= 32'(lookup_tile_q);
-        err.err.offset <= 32'({tag_group, 4'd0});
-      end
+      err.err.valid  <= gab_fault && !halted;
+      err.err.unit   <= UNIT_RUNFORM;
+      err.err.code   <= ERR_RF_ECC;
+      err.err.run    <= 32'(row_tile);
+      err.err.offset <= 32'({feed_meta.group, row_index[1], bad_lane});
     end
   end
 
-  // Count buffer and tag corrections, one pulse per cycle
-  logic gab_corr_any;
-  logic [2:0] corr_due;
-
-  assign gab_corr_any = row_valid[1] && (gab_corr & row_live) != '0;
-  assign corr_due = corr_owed + 3'(gab_corr_any) + 3'(tag_corr);
-
+  // Count buffer corrections, one pulse per row
   always_ff @(posedge clk) begin
     if (!rst_n || job.flush) begin
       evt <= '0;
-      corr_owed <= '0;
     end else begin
       evt <= '0;
-      evt.ecc_key_corr <= corr_due != '0;
-      evt.ecc_key_uncorr <= gab_fault || tag_uncorr;
-      corr_owed <= corr_due - 3'(corr_due != '0);
+      evt.ecc_key_corr <= row_valid[1] && (gab_corr & row_live) != '0;
+      evt.ecc_key_uncorr <= gab_fault;
     end
   end
 
@@ -395,6 +370,7 @@ module ibs_run_former #(
   logic net_valid;
   logic [WAYS-1:0][KEY_W-1:0] net_key;
   logic [WAYS-1:0][3:0] net_pos;
+  logic [WAYS-1:0][LOC_W-1:0] net_loc;
   meta_t net_meta;
   logic net_busy;
 
@@ -404,17 +380,20 @@ module ibs_run_former #(
 
   ibs_rf_sort_net #(
       .KEY_W (KEY_W),
-      .META_W($bits(meta_t))
+      .META_W($bits(meta_t)),
+      .DATA_W(LOC_W)
   ) u_net (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (launch),
       .in_pad   (pad),
       .in_key   (group_key),
+      .in_data  (group_loc),
       .in_meta  (launch_meta),
       .out_valid(net_valid),
       .out_key  (net_key),
       .out_pos  (net_pos),
+      .out_data (net_loc),
       .out_meta (net_meta),
       .busy     (net_busy)
   );
@@ -435,19 +414,14 @@ module ibs_run_former #(
       .short_lanes  (last_lanes),
       .in_valid     (net_valid),
       .in_key       (net_key),
-      .in_pos       (net_pos),
+      .in_loc       (net_loc),
       .in_tile      (net_meta.tile),
       .in_group     (net_meta.group),
       .in_count     (net_meta.count),
-      .in_pay_half  (net_meta.pay_half),
       .in_last_all  (net_meta.last_all),
       .in_next_short(net_meta.next_short),
       .busy         (place_busy),
-      .tag_corr     (tag_corr),
-      .tag_uncorr   (tag_uncorr),
-      .tag_group    (tag_group),
-      .rf           (rf),
-      .tag          (tag)
+      .rf           (rf)
   );
 
   // Idle once stopped or done and nothing is in flight
@@ -460,8 +434,8 @@ module ibs_run_former #(
     end
   end
 
-  // Chunk sizes follow from the job geometry
-  logic unused_count;
-  assign unused_count = ^rf.chunk_count;
+  // Chunk sizes follow from the job geometry, and placement needs no source positions
+  logic unused_bits;
+  assign unused_bits = ^{rf.chunk_count, net_pos};
 
 endmodule

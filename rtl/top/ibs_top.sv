@@ -111,7 +111,6 @@ module ibs_top
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
   ) rf_link ();
-  ibs_rf_tag_if #(.RUN_W(LEVELS)) rf_tag_link ();
   logic rf_tile;
   ibs_err_if ckpt_err ();
   ibs_rec_wr_if ckpt_record_link ();
@@ -358,7 +357,6 @@ module ibs_top
       .rst_n(rst_n),
       .job(job_link.rf),
       .rf(rf_link.rf),
-      .tag(rf_tag_link.rf),
       .load(rf_load_link.engine),
       .root_eot(root_link.valid && root_link.eot),
       .err(runform_err.src),
@@ -373,9 +371,9 @@ module ibs_top
       .clk(clk),
       .rst_n(rst_n),
       .job(job_link.out),
+      .load(load_link.monitor),
       .tree(root_link.out),
       .pay(payload_link.out),
-      .tag(rf_tag_link.out),
       .line(packed_link.src),
       .err(out_err.src),
       .evt(out_evt)

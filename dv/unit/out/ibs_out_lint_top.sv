@@ -25,12 +25,18 @@ module ibs_out_lint_top
     input logic tree_fin,
     input logic tree_eot,
     output logic pay_req_valid,
+    output logic [PTAG_LINE_W-1:0] pay_req_line,
+    output logic [PTAG_POS_W-1:0] pay_req_pos,
+    output logic pay_req_free,
     output logic [LEVELS-1:0] pay_req_run,
-    output logic [TAG_W-1:0] pay_req_tag,
+    output logic [RUN_LEN_W-1:0] pay_req_offset,
     input logic pay_rsp_valid,
     input logic [AXI_DATA_W-1:0] pay_rsp_data,
     input logic pay_rsp_err,
-    input logic [RUN_LEN_W-1:0] pay_rsp_offset,
+    input logic load_valid,
+    input logic load_ready,
+    input logic [LEVELS-1:0] load_run,
+    input logic [RUN_LEN_W-1:0] load_first,
     input logic pop_valid,
     input logic [LEVELS-1:0] pop_run,
     input logic [2:0] pop_pos,
@@ -84,6 +90,7 @@ module ibs_out_lint_top
       .KEY_W(KEY_W)
   ) tree ();
   ibs_payload_rd_if #(.RUN_W(LEVELS)) pay ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) load ();
   ibs_pop_if #(
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
@@ -126,12 +133,18 @@ module ibs_out_lint_top
   assign tree.fin = tree_fin;
   assign tree.eot = tree_eot;
   assign pay_req_valid = pay.req_valid;
+  assign pay_req_line = pay.req_line;
+  assign pay_req_pos = pay.req_pos;
+  assign pay_req_free = pay.req_free;
   assign pay_req_run = pay.req_run;
-  assign pay_req_tag = pay.req_tag;
+  assign pay_req_offset = pay.req_offset;
   assign pay.rsp_valid = pay_rsp_valid;
   assign pay.rsp_data = pay_rsp_data;
   assign pay.rsp_err = pay_rsp_err;
-  assign pay.rsp_offset = pay_rsp_offset;
+  assign load.valid = load_valid;
+  assign load.ready = load_ready;
+  assign load.run = load_run;
+  assign load.first = load_first;
   assign pop.valid = pop_valid;
   assign pop.run = pop_run;
   assign pop.pos = pop_pos;
@@ -155,15 +168,6 @@ module ibs_out_lint_top
   assign wr_err = wr_err_if.err;
   assign evt = asm_evt | chk_evt | wr_evt;
 
-  // Run-formation payload lookups are not exercised here
-  ibs_rf_tag_if #(.RUN_W(LEVELS)) tag ();
-
-  assign tag.rsp_valid = 1'b0;
-  assign tag.rsp_run   = '0;
-  assign tag.rsp_half  = 1'b0;
-  assign tag.rsp_slot  = '0;
-  assign tag.rsp_err   = 1'b0;
-
   ibs_out_asm #(
       .LEVELS(LEVELS),
       .KEY_W (KEY_W)
@@ -171,9 +175,9 @@ module ibs_out_lint_top
       .clk  (clk),
       .rst_n(rst_n),
       .job  (job),
+      .load (load),
       .tree (tree),
       .pay  (pay),
-      .tag  (tag),
       .line (line),
       .err  (asm_err_if),
       .evt  (asm_evt)

@@ -5,7 +5,9 @@ module tb_out_asm;
 
   localparam int unsigned LEVELS = 12;
   localparam int unsigned KEY_W = 132;
-  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned RUNS = 2 ** LEVELS;
+  localparam int unsigned LINES = 2 ** PTAG_LINE_W;
+  localparam int unsigned WATCHDOG = 2000000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -13,6 +15,7 @@ module tb_out_asm;
   int unsigned errors = 0;
 
   ibs_job_if job ();
+  ibs_run_load_if #(.RUN_W(LEVELS)) load ();
   ibs_tree_out_if #(
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
@@ -22,15 +25,6 @@ module tb_out_asm;
   ibs_err_if err ();
   evt_t evt;
 
-  // Run-formation payload lookups are not exercised here
-  ibs_rf_tag_if #(.RUN_W(LEVELS)) tag ();
-
-  assign tag.rsp_valid = 1'b0;
-  assign tag.rsp_run   = '0;
-  assign tag.rsp_half  = 1'b0;
-  assign tag.rsp_slot  = '0;
-  assign tag.rsp_err   = 1'b0;
-
   ibs_out_asm #(
       .LEVELS(LEVELS),
       .KEY_W (KEY_W)
@@ -38,9 +32,9 @@ module tb_out_asm;
       .clk  (clk),
       .rst_n(rst_n),
       .job  (job),
+      .load (load),
       .tree (tree),
       .pay  (pay),
-      .tag  (tag),
       .line (line),
       .err  (err),
       .evt  (evt)
@@ -59,6 +53,7 @@ module tb_out_asm;
 
   // Test settings, set per job
   logic [1:0] esz;
+  logic runform;
   int total;
   int tree_gap;
   int tree_lat = 8;
@@ -66,18 +61,24 @@ module tb_out_asm;
   int bad_entry;
   int unsigned data_seed;
 
-  // Entries in output order
+  // Entries in output order, with the offsets and line returns the bench expects
   logic [LEVELS-1:0] entry_run[$];
-  logic [TAG_W-1:0] entry_tag[$];
+  ptag_t entry_tag[$];
   logic [KEY_W-1:0] entry_key[$];
   logic [RUN_LEN_W-1:0] entry_offset[$];
   logic entry_eot[$];
   int tile_size;
 
-  // Payload byte of a staging word
-  function automatic logic [7:0] word_byte(logic [LEVELS-1:0] run, logic half, int b);
+  // Lines of the job: in use, and returned by a read with req_free
+  bit line_used[LINES];
+  bit line_freed[LINES];
+  int lines_in_job;
+  int lines_freed;
+
+  // Payload byte of a staged line
+  function automatic logic [7:0] line_byte(logic [PTAG_LINE_W-1:0] line_number, int b);
     int unsigned h;
-    h = data_seed ^ (32'(run) * 32'h9E37_79B1) ^ (32'(half) * 32'h85EB_CA6B) ^ (b * 32'hC2B2_AE35);
+    h = data_seed ^ (32'(line_number) * 32'h9E37_79B1) ^ (b * 32'hC2B2_AE35);
     h = h ^ (h >> 15);
     h = h * 32'h2C1B_3C6D;
     h = h ^ (h >> 12);
@@ -122,10 +123,9 @@ module tb_out_asm;
     end
   end
 
-  // Behavioural staging: the word of the requested half, PAYLOAD_RD_LAT cycles later
+  // Behavioural staging: the requested line, PAYLOAD_RD_LAT cycles later
   logic [PAYLOAD_RD_LAT-2:0] req_valid_q;
-  logic [LEVELS-1:0] req_run_q[PAYLOAD_RD_LAT-1];
-  logic [TAG_W-1:0] req_tag_q[PAYLOAD_RD_LAT-1];
+  logic [PTAG_LINE_W-1:0] req_line_q[PAYLOAD_RD_LAT-1];
   int req_index_q[PAYLOAD_RD_LAT-1];
   int requested;
 
@@ -136,35 +136,56 @@ module tb_out_asm;
       requested <= 0;
     end else begin
       req_valid_q <= {req_valid_q[PAYLOAD_RD_LAT-3:0], pay.req_valid};
-      req_run_q[0] <= pay.req_run;
-      req_tag_q[0] <= pay.req_tag;
+      req_line_q[0] <= pay.req_line;
       req_index_q[0] <= requested;
       for (int i = 1; i < PAYLOAD_RD_LAT - 1; i++) begin
-        req_run_q[i]   <= req_run_q[i-1];
-        req_tag_q[i]   <= req_tag_q[i-1];
+        req_line_q[i]  <= req_line_q[i-1];
         req_index_q[i] <= req_index_q[i-1];
       end
       pay.rsp_valid <= req_valid_q[PAYLOAD_RD_LAT-2];
       for (int b = 0; b < 64; b++) begin
-        pay.rsp_data[8*b+:8] <=
-            word_byte(req_run_q[PAYLOAD_RD_LAT-2], req_tag_q[PAYLOAD_RD_LAT-2][2], b);
+        pay.rsp_data[8*b+:8] <= line_byte(req_line_q[PAYLOAD_RD_LAT-2], b);
       end
       pay.rsp_err <= 1'b0;
-      pay.rsp_offset <= entry_offset[req_index_q[PAYLOAD_RD_LAT-2]];
       if (req_valid_q[PAYLOAD_RD_LAT-2] && req_index_q[PAYLOAD_RD_LAT-2] == bad_entry) begin
         pay.rsp_err <= 1'b1;
       end
       if (pay.req_valid) begin
-        if (requested >= total || pay.req_run != entry_run[requested]
-            || pay.req_tag != entry_tag[requested]) begin
-          $display("ERROR payload request %0d names run %0d tag %0d", requested, pay.req_run,
-                   pay.req_tag);
-          errors++;
-        end
+        check_request();
         requested <= requested + 1;
       end
     end
   end
+
+  task automatic check_request();
+    if (requested >= total) begin
+      $display("ERROR payload request %0d beyond the %0d entries", requested, total);
+      errors++;
+      return;
+    end
+    if (pay.req_run != entry_run[requested] || pay.req_line != entry_tag[requested].line
+        || pay.req_pos != entry_tag[requested].pos || pay.req_free != entry_tag[requested].last) begin
+      $display("ERROR payload request %0d: run %0d line %0d pos %0d free %0b, expected %0d %0d %0d %0b",
+               requested, pay.req_run, pay.req_line, pay.req_pos, pay.req_free,
+               entry_run[requested], entry_tag[requested].line, entry_tag[requested].pos,
+               entry_tag[requested].last);
+      errors++;
+    end
+    if (pay.req_offset != entry_offset[requested]) begin
+      $display("ERROR payload request %0d of run %0d: offset %0d, expected %0d", requested,
+               pay.req_run, pay.req_offset, entry_offset[requested]);
+      errors++;
+    end
+    if (!line_used[pay.req_line] || line_freed[pay.req_line]) begin
+      $display("ERROR payload request %0d reads line %0d, which is %s", requested, pay.req_line,
+               line_used[pay.req_line] ? "already returned" : "not in use");
+      errors++;
+    end
+    if (pay.req_free && line_used[pay.req_line] && !line_freed[pay.req_line]) begin
+      line_freed[pay.req_line] = 1'b1;
+      lines_freed++;
+    end
+  endtask
 
   // Line sink with random stalls, checking every field
   int line_index;
@@ -220,12 +241,10 @@ module tb_out_asm;
     end
     for (int e = 0; e < expected_count && checked + e < total; e++) begin
       int n;
-      int slot;
       n = checked + e;
-      slot = esz == ESZ_16 ? int'(entry_tag[n][1:0]) : esz == ESZ_32 ? int'(entry_tag[n][0]) : 0;
       for (int b = 0; b < bytes; b++) begin
         logic [7:0] want;
-        want = word_byte(entry_run[n], entry_tag[n][2], slot * bytes + b);
+        want = line_byte(entry_tag[n].line, int'(entry_tag[n].pos) * bytes + b);
         expected_strb[e*bytes+b] = 1'b1;
         if (line.data[8*(e*bytes+b)+:8] !== want) begin
           $display("ERROR line %0d entry %0d byte %0d is %h, expected %h", line_index, e, b,
@@ -280,27 +299,210 @@ module tb_out_asm;
     end
   end
 
-  task automatic run_job(input logic [1:0] size, input int entries, input int gap, input int stall,
-                         input int bad, input string name, input string measure);
-    int start_cycle;
-    esz = size;
-    total = entries;
-    tree_gap = gap;
-    sink_stall = stall;
-    bad_entry = bad;
-    data_seed = $urandom;
+  // Run loads: the seed of every run in a merge job, or ignored ones during run formation
+  logic [RUN_LEN_W-1:0] seed_of[RUNS];
+  logic [LEVELS-1:0] load_queue[$];
+  int noise_loads;
+
+  always @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      load.valid <= 1'b0;
+      load.ready <= 1'b0;
+    end else begin
+      load.ready <= $urandom_range(3) != 0;
+      if (load.valid && load.ready) begin
+        load.valid <= 1'b0;
+      end
+      if ((!load.valid || load.ready) && load_queue.size() > 0 && $urandom_range(3) != 0) begin
+        load.valid <= 1'b1;
+        load.run   <= load_queue[0];
+        load.first <= seed_of[load_queue[0]];
+        void'(load_queue.pop_front());
+      end else if ((!load.valid || load.ready) && noise_loads > 0 && $urandom_range(3) == 0) begin
+        noise_loads <= noise_loads - 1;
+        load.valid  <= 1'b1;
+        load.run    <= LEVELS'($urandom);
+        load.first  <= RUN_LEN_W'($urandom);
+      end
+    end
+  end
+
+  always_comb begin
+    load.base = '0;
+    load.length = '0;
+    load.arrived = '0;
+  end
+
+  // Build the entries of a job. Runs come from a pool of run_pool runs (all runs when 0), and each
+  // line's entries leave in a random order within a window of the given size. Offsets count
+  // each run's entries in output order from its seed, or in run formation each leaf's entries
+  // within the tile.
+  task automatic build_entries(input int entries, input int run_pool, input int window,
+                               input bit seeded);
+    int per_line;
+    int count_of[int];
+    int leaf_count[string];
+    int tile;
+    int order[$];
+    logic [LEVELS-1:0] pool[$];
+    per_line = int'(entries_per_beat(esz));
     entry_run.delete();
     entry_tag.delete();
     entry_key.delete();
     entry_offset.delete();
     entry_eot.delete();
-    for (int i = 0; i < entries; i++) begin
-      entry_run.push_back(LEVELS'($urandom));
-      entry_tag.push_back(TAG_W'($urandom_range(7)));
-      entry_key.push_back({4'($urandom), 64'({$urandom, $urandom}), 64'({$urandom, $urandom})});
-      entry_offset.push_back(RUN_LEN_W'($urandom));
-      entry_eot.push_back(tile_size > 0 && (i % tile_size == tile_size - 1 || i == total - 1));
+    foreach (line_used[l]) begin
+      line_used[l]  = 1'b0;
+      line_freed[l] = 1'b0;
     end
+    lines_in_job = 0;
+    lines_freed = 0;
+    for (int r = 0; r < RUNS; r++) begin
+      seed_of[r] = seeded ? RUN_LEN_W'($urandom_range(100000)) : '0;
+    end
+    for (int i = 0; i < (run_pool == 0 ? 64 : run_pool); i++) begin
+      pool.push_back(LEVELS'($urandom));
+    end
+
+    // Lines in sequence, some of them short, each of one run
+    while (entry_run.size() < entries) begin
+      logic [PTAG_LINE_W-1:0] number;
+      logic [LEVELS-1:0] run;
+      int used;
+      do begin
+        number = PTAG_LINE_W'($urandom);
+      end while (line_used[number]);
+      line_used[number] = 1'b1;
+      lines_in_job++;
+      run = run_pool == 0 ? LEVELS'($urandom) : pool[$urandom_range(pool.size() - 1)];
+      used = $urandom_range(3) == 0 ? 1 + $urandom_range(per_line - 1) : per_line;
+      for (int p = 0; p < used && entry_run.size() < entries; p++) begin
+        ptag_t tag;
+        tag.line = number;
+        tag.pos  = PTAG_POS_W'(per_line - used + p);
+        tag.last = 1'b0;
+        entry_run.push_back(run);
+        entry_tag.push_back(tag);
+        entry_key.push_back({4'($urandom), 64'({$urandom, $urandom}),
+                             64'({$urandom, $urandom})});
+      end
+    end
+
+    // Shuffle within windows
+    for (int i = 0; i < entries; i++) begin
+      order.push_back(i);
+    end
+    for (int i = 0; i + 1 < entries; i++) begin
+      int j;
+      int t;
+      j = i + $urandom_range(window - 1);
+      if (j < entries) begin
+        t = order[i];
+        order[i] = order[j];
+        order[j] = t;
+      end
+    end
+    begin
+      logic [LEVELS-1:0] runs_in[$];
+      ptag_t tags_in[$];
+      runs_in = entry_run;
+      tags_in = entry_tag;
+      for (int i = 0; i < entries; i++) begin
+        entry_run[i] = runs_in[order[i]];
+        entry_tag[i] = tags_in[order[i]];
+      end
+    end
+
+    // Tile ends, and in run formation up to four entries of a leaf per tile in its tree half
+    for (int i = 0; i < entries; i++) begin
+      entry_eot.push_back(tile_size > 0 && (i % tile_size == tile_size - 1 || i == entries - 1));
+    end
+    if (runform) begin
+      int lane_base;
+      lane_base = $urandom_range(2 ** (LEVELS - 1) - 1);
+      for (int first = 0; first < entries; first += tile_size) begin
+        int lanes[$];
+        for (int k = 0; k < tile_size && first + k < entries; k++) begin
+          lanes.push_back(k / 4);
+        end
+        lanes.shuffle();
+        for (int k = 0; k < lanes.size(); k++) begin
+          entry_run[first+k] = {1'((first / tile_size) % 2), (LEVELS - 1)'(lane_base + lanes[k])};
+        end
+      end
+    end
+
+    // The last read of every line returns it
+    begin
+      bit seen[int];
+      for (int i = entries - 1; i >= 0; i--) begin
+        entry_tag[i].last = !seen.exists(int'(entry_tag[i].line));
+        seen[int'(entry_tag[i].line)] = 1'b1;
+      end
+    end
+
+    // Offsets: each run counts from its seed, and a run-formation leaf from 0 in every tile
+    tile = 0;
+    for (int i = 0; i < entries; i++) begin
+      string leaf;
+      if (runform) begin
+        leaf = $sformatf("%0d/%0d", entry_run[i], tile);
+        if (!leaf_count.exists(leaf)) begin
+          leaf_count[leaf] = 0;
+        end
+        entry_offset.push_back(RUN_LEN_W'(leaf_count[leaf]));
+        leaf_count[leaf]++;
+      end else begin
+        if (!count_of.exists(int'(entry_run[i]))) begin
+          count_of[int'(entry_run[i])] = int'(seed_of[entry_run[i]]);
+        end
+        entry_offset.push_back(RUN_LEN_W'(count_of[int'(entry_run[i])]));
+        count_of[int'(entry_run[i])]++;
+      end
+      if (entry_eot[i]) begin
+        tile++;
+      end
+    end
+  endtask
+
+  task automatic start_job(input logic [1:0] size, input logic rf);
+    wait (job.out_idle);
+    @(posedge clk);
+    job.cfg <= '0;
+    job.cfg.esz <= size;
+    job.cfg.opcode <= rf ? OP_RUNFORM : OP_MERGE;
+    job.start <= 1'b1;
+    @(posedge clk);
+    job.start <= 1'b0;
+  endtask
+
+  // Load every run of a merge job with its seed, as the job engine does before any entry
+  task automatic load_runs();
+    bit used[int];
+    foreach (entry_run[i]) begin
+      used[int'(entry_run[i])] = 1'b1;
+    end
+    foreach (used[r]) begin
+      load_queue.push_back(LEVELS'(r));
+    end
+    while (load_queue.size() > 0 || load.valid) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic run_job(input logic [1:0] size, input int entries, input int gap, input int stall,
+                         input int bad, input string name, input string measure,
+                         input int run_pool = 0, input int window = 16, input bit seeded = 1'b0,
+                         input bit rf = 1'b0);
+    int start_cycle;
+    esz = size;
+    runform = rf;
+    total = entries;
+    tree_gap = gap;
+    sink_stall = stall;
+    bad_entry = bad;
+    data_seed = $urandom;
+    build_entries(entries, run_pool, window, seeded);
     line_index = 0;
     checked = 0;
     first_pop = -1;
@@ -308,27 +510,33 @@ module tb_out_asm;
     taken = 0;
     requested = 0;
     sent = 0;
-    $display("job %s: %0d entries of %0d bytes, tree latency %0d, gaps %0d%%, sink stalls %0d%%",
-             name, entries, entry_bytes(size), tree_lat, gap, stall);
+    $display("job %s: %0d entries of %0d bytes, %0d lines, runs %s, %s, tree latency %0d, gaps %0d%%, sink stalls %0d%%",
+             name, entries, entry_bytes(size), lines_in_job,
+             run_pool == 0 ? "random" : $sformatf("from %0d", run_pool),
+             rf ? "run formation" : seeded ? "seeded" : "fresh", tree_lat, gap, stall);
 
-    @(posedge clk);
-    job.cfg <= '0;
-    job.cfg.esz <= size;
-    job.cfg.opcode <= OP_MERGE;
-    job.start <= 1'b1;
-    @(posedge clk);
-    job.start <= 1'b0;
-    feeding   <= 1'b1;
+    start_job(size, rf);
     start_cycle = cycle;
+    if (rf) begin
+      noise_loads = 200;
+    end else begin
+      load_runs();
+    end
+    feeding <= 1'b1;
     while (eos_count == 0) begin
       @(posedge clk);
     end
     feeding <= 1'b0;
+    noise_loads = 0;
     repeat (4) @(posedge clk);
     wait (job.out_idle);
     if (checked != total || eos_count != 1 || taken != total) begin
       $display("ERROR job %s: %0d entries checked, %0d eos, %0d taken", name, checked, eos_count,
                taken);
+      errors++;
+    end
+    if (lines_freed != lines_in_job) begin
+      $display("ERROR job %s: %0d of %0d lines returned", name, lines_freed, lines_in_job);
       errors++;
     end
     if (measure != "") begin
@@ -344,42 +552,28 @@ module tb_out_asm;
     @(posedge clk);
     job.flush <= 1'b0;
     @(posedge clk);
-    $display("job %s done at cycle %0d, %0d lines", name, cycle - start_cycle, line_index);
+    $display("job %s done after %0d cycles, %0d lines out", name, cycle - start_cycle, line_index);
   endtask
 
   // Stop in the middle and check the unit drains
   task automatic stop_job();
     int wait_cycles;
     esz = ESZ_64;
+    runform = 1'b0;
     total = 3000;
     tree_gap = 0;
     sink_stall = 50;
     bad_entry = -1;
     data_seed = $urandom;
-    entry_run.delete();
-    entry_tag.delete();
-    entry_key.delete();
-    entry_offset.delete();
-    entry_eot.delete();
-    for (int i = 0; i < total; i++) begin
-      entry_run.push_back(LEVELS'($urandom));
-      entry_tag.push_back(TAG_W'($urandom_range(7)));
-      entry_key.push_back({4'($urandom), 64'({$urandom, $urandom}), 64'({$urandom, $urandom})});
-      entry_offset.push_back(RUN_LEN_W'($urandom));
-      entry_eot.push_back(tile_size > 0 && (i % tile_size == tile_size - 1 || i == total - 1));
-    end
+    build_entries(total, 0, 8, 1'b0);
     line_index = 0;
     checked = 0;
     requested = 0;
     sent = 0;
     $display("job stop: stop after 200 cycles of a 3000-entry job");
-    @(posedge clk);
-    job.cfg <= '0;
-    job.cfg.esz <= ESZ_64;
-    job.start <= 1'b1;
-    @(posedge clk);
-    job.start <= 1'b0;
-    feeding   <= 1'b1;
+    start_job(ESZ_64, 1'b0);
+    load_runs();
+    feeding <= 1'b1;
     repeat (200) @(posedge clk);
     job.stop <= 1'b1;
     wait_cycles = 0;
@@ -401,7 +595,8 @@ module tb_out_asm;
     job.flush <= 1'b1;
     @(posedge clk);
     job.flush <= 1'b0;
-    $display("job stop: idle %0d cycles after stop", wait_cycles);
+    @(posedge clk);
+    $display("job stop: idle %0d cycles after stop, %0d entries read", wait_cycles, requested);
   endtask
 
   initial begin
@@ -414,6 +609,8 @@ module tb_out_asm;
     bad_entry = -1;
     total = 0;
     tile_size = 0;
+    noise_loads = 0;
+    runform = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -427,10 +624,17 @@ module tb_out_asm;
     for (int i = 0; i < 9; i++) begin
       tree_lat = 2 + $urandom_range(10);
       run_job(2'(i % 3), 500 + $urandom_range(400), $urandom_range(40), 10 + $urandom_range(60), -1,
-              $sformatf("random%0d", i), "");
+              $sformatf("random%0d", i), "", i % 2 == 0 ? 0 : 1 + $urandom_range(6),
+              1 + $urandom_range(20), i % 3 != 1);
     end
 
     tree_lat = 8;
+    $display("checking back-to-back entries of one run, with and without seeds");
+    run_job(ESZ_16, 600, 0, 0, -1, "one_run16", "", 1, 1, 1'b1);
+    run_job(ESZ_64, 600, 0, 0, -1, "one_run64", "", 1, 1, 1'b0);
+    run_job(ESZ_32, 1200, 0, 0, -1, "two_runs32", "", 2, 3, 1'b1);
+    run_job(ESZ_16, 1200, 30, 40, -1, "three_runs16", "", 3, 6, 1'b1);
+
     $display("checking short final bursts");
     run_job(ESZ_16, 13, 20, 30, -1, "short16", "");
     run_job(ESZ_32, 7, 20, 30, -1, "short32", "");
@@ -444,19 +648,21 @@ module tb_out_asm;
     run_job(ESZ_16, 100, 10, 20, 37, "payerr16", "");
     run_job(ESZ_64, 100, 10, 20, 64, "payerr64", "");
 
-    $display("checking tile ends");
+    $display("checking run-formation tile ends and leaf offsets, loads ignored");
     tile_size = 8;
-    run_job(ESZ_16, 100, 10, 20, -1, "tiles16", "");
+    run_job(ESZ_16, 100, 10, 20, -1, "tiles16", "", 4, 8, 1'b0, 1'b1);
     tile_size = 6;
-    run_job(ESZ_32, 61, 10, 20, -1, "tiles32", "");
+    run_job(ESZ_32, 61, 10, 20, -1, "tiles32", "", 3, 6, 1'b0, 1'b1);
     tile_size = 3;
-    run_job(ESZ_64, 40, 10, 20, -1, "tiles64", "");
+    run_job(ESZ_64, 40, 10, 20, -1, "tiles64", "", 2, 3, 1'b0, 1'b1);
+    tile_size = 16;
+    run_job(ESZ_16, 400, 0, 0, -1, "tiles16_fast", "", 4, 16, 1'b0, 1'b1);
     tile_size = 0;
 
     stop_job();
 
     $display("checking a job after the stop");
-    run_job(ESZ_32, 300, 10, 20, -1, "after_stop", "");
+    run_job(ESZ_32, 300, 10, 20, -1, "after_stop", "", 0, 16, 1'b1);
 
     if (errors == 0) begin
       $display("PASS tb_out_asm");

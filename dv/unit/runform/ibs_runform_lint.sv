@@ -13,31 +13,23 @@ module ibs_runform_lint #(
     output logic                                                rf_idle,
     input  logic                                                key_valid,
     input  logic               [             LEVELS-1:0]        key_run,
-    input  logic                                                key_half,
     input  logic               [                    1:0]        key_beat,
     input  logic               [                    3:0][131:0] key,
+    input  logic               [                    3:0][ 17:0] key_tag,
     input  logic                                                chunk_valid,
     input  logic               [             LEVELS-1:0]        chunk_run,
-    input  logic                                                chunk_half,
     input  logic               [                    2:0]        chunk_count,
     output logic                                                wr_valid,
     output logic               [             LEVELS-1:0]        wr_run,
     output logic                                                wr_half,
     output logic               [                    3:0][131:0] wr_key,
+    output logic               [                    3:0][ 17:0] wr_tag,
     output logic                                                avail_valid,
     output logic               [             LEVELS-1:0]        avail_run,
     output logic               [                    2:0]        avail_first,
     output logic               [                    2:0]        avail_count,
     output logic                                                avail_last,
     output logic                                                avail_eot,
-    input  logic                                                tag_req_valid,
-    input  logic               [             LEVELS-1:0]        tag_req_run,
-    input  logic               [                    2:0]        tag_req_pos,
-    output logic                                                tag_rsp_valid,
-    output logic               [             LEVELS-1:0]        tag_rsp_run,
-    output logic                                                tag_rsp_half,
-    output logic               [                    1:0]        tag_rsp_slot,
-    output logic                                                tag_rsp_err,
     output logic                                                load_valid,
     input  logic                                                load_ready,
     output logic               [             LEVELS-1:0]        load_run,
@@ -55,7 +47,6 @@ module ibs_runform_lint #(
       .RUN_W(LEVELS),
       .KEY_W(132)
   ) rf ();
-  ibs_rf_tag_if #(.RUN_W(LEVELS)) tag ();
   ibs_run_load_if #(.RUN_W(LEVELS)) load ();
   ibs_err_if err_bus ();
 
@@ -68,32 +59,23 @@ module ibs_runform_lint #(
 
   assign rf.key_valid = key_valid;
   assign rf.key_run = key_run;
-  assign rf.key_half = key_half;
   assign rf.key_beat = key_beat;
   assign rf.key = key;
+  assign rf.key_tag = key_tag;
   assign rf.chunk_valid = chunk_valid;
   assign rf.chunk_run = chunk_run;
-  assign rf.chunk_half = chunk_half;
   assign rf.chunk_count = chunk_count;
   assign wr_valid = rf.wr_valid;
   assign wr_run = rf.wr_run;
   assign wr_half = rf.wr_half;
   assign wr_key = rf.wr_key;
+  assign wr_tag = rf.wr_tag;
   assign avail_valid = rf.avail_valid;
   assign avail_run = rf.avail_run;
   assign avail_first = rf.avail_first;
   assign avail_count = rf.avail_count;
   assign avail_last = rf.avail_last;
   assign avail_eot = rf.avail_eot;
-
-  assign tag.req_valid = tag_req_valid;
-  assign tag.req_run = tag_req_run;
-  assign tag.req_pos = tag_req_pos;
-  assign tag_rsp_valid = tag.rsp_valid;
-  assign tag_rsp_run = tag.rsp_run;
-  assign tag_rsp_half = tag.rsp_half;
-  assign tag_rsp_slot = tag.rsp_slot;
-  assign tag_rsp_err = tag.rsp_err;
 
   assign load_valid = load.valid;
   assign load.ready = load_ready;
@@ -111,7 +93,6 @@ module ibs_runform_lint #(
       .rst_n   (rst_n),
       .job     (job),
       .rf      (rf),
-      .tag     (tag),
       .load    (load),
       .root_eot(root_eot),
       .err     (err_bus),

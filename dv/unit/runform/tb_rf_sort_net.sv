@@ -5,14 +5,17 @@ module tb_rf_sort_net;
   localparam int unsigned KEY_W = 132;
   localparam int unsigned WAYS = 16;
   localparam int unsigned META_W = 20;
+  localparam int unsigned DATA_W = 17;
   localparam int unsigned RANDOM_GROUPS = 40000;
   localparam int unsigned WATCHDOG = 1000000;
 
   typedef logic [KEY_W-1:0] key_t;
+  typedef logic [DATA_W-1:0] data_t;
 
   typedef struct {
-    key_t key[WAYS];
-    int   count;
+    key_t  key [WAYS];
+    data_t data[WAYS];
+    int    count;
   } group_t;
 
   logic clk = 1'b0;
@@ -20,10 +23,12 @@ module tb_rf_sort_net;
   logic in_valid;
   logic [WAYS-1:0] in_pad;
   logic [WAYS-1:0][KEY_W-1:0] in_key;
+  logic [WAYS-1:0][DATA_W-1:0] in_data;
   logic [META_W-1:0] in_meta;
   logic out_valid;
   logic [WAYS-1:0][KEY_W-1:0] out_key;
   logic [WAYS-1:0][3:0] out_pos;
+  logic [WAYS-1:0][DATA_W-1:0] out_data;
   logic [META_W-1:0] out_meta;
   logic busy;
 
@@ -31,17 +36,20 @@ module tb_rf_sort_net;
 
   ibs_rf_sort_net #(
       .KEY_W (KEY_W),
-      .META_W(META_W)
+      .META_W(META_W),
+      .DATA_W(DATA_W)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),
       .in_pad   (in_pad),
       .in_key   (in_key),
+      .in_data  (in_data),
       .in_meta  (in_meta),
       .out_valid(out_valid),
       .out_key  (out_key),
       .out_pos  (out_pos),
+      .out_data (out_data),
       .out_meta (out_meta),
       .busy     (busy)
   );
@@ -84,11 +92,13 @@ module tb_rf_sort_net;
         if (errors < 10) $display("ERROR group %0d: meta %0d", checked, out_meta);
       end
       for (int i = 0; i < group.count; i++) begin
-        if (out_pos[i] != 4'(order[i]) || out_key[i] != group.key[order[i]]) begin
+        if (out_pos[i] != 4'(order[i]) || out_key[i] != group.key[order[i]]
+            || out_data[i] != group.data[order[i]]) begin
           errors++;
           if (errors < 10) begin
-            $display("ERROR group %0d way %0d: pos %0d key %h, expected pos %0d key %h", checked,
-                     i, out_pos[i], out_key[i], order[i], group.key[order[i]]);
+            $display("ERROR group %0d way %0d: pos %0d key %h data %h, expected pos %0d key %h data %h",
+                     checked, i, out_pos[i], out_key[i], out_data[i], order[i],
+                     group.key[order[i]], group.data[order[i]]);
           end
         end
       end
@@ -103,6 +113,7 @@ module tb_rf_sort_net;
     sent_count++;
     for (int i = 0; i < WAYS; i++) begin
       in_key[i] <= group.key[i];
+      in_data[i] <= group.data[i];
       in_pad[i] <= i >= group.count;
     end
     @(posedge clk);
@@ -131,6 +142,7 @@ module tb_rf_sort_net;
     in_valid = 1'b0;
     in_pad   = '0;
     in_key   = '0;
+    in_data  = '0;
     in_meta  = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -141,7 +153,10 @@ module tb_rf_sort_net;
     for (int pattern = 0; pattern < (1 << WAYS); pattern++) begin
       group_t group;
       group.count = WAYS;
-      for (int i = 0; i < WAYS; i++) group.key[i] = key_t'((pattern >> i) & 1);
+      for (int i = 0; i < WAYS; i++) begin
+        group.key[i]  = key_t'((pattern >> i) & 1);
+        group.data[i] = data_t'($urandom);
+      end
       send(group, 0);
     end
 
@@ -151,7 +166,10 @@ module tb_rf_sort_net;
       group_t group;
       automatic int mode = $urandom_range(3);
       group.count = $urandom_range(4) == 0 ? $urandom_range(1, WAYS) : WAYS;
-      for (int i = 0; i < WAYS; i++) group.key[i] = random_key(mode);
+      for (int i = 0; i < WAYS; i++) begin
+        group.key[i]  = random_key(mode);
+        group.data[i] = data_t'($urandom);
+      end
       send(group, $urandom_range(3) == 0 ? $urandom_range(20) : 0);
     end
 

@@ -11,18 +11,19 @@ module tb_run_former #(
   localparam int unsigned HALF_LEAVES = RUNS / 2;
   localparam int unsigned TILE = 4 * HALF_LEAVES;
   localparam int unsigned GRP_W = LEVELS - 3;
-  localparam int unsigned CW_W = KEY_W + ibs_secded_pkg::chk_bits(KEY_W);
+  localparam int unsigned LOC_W = PTAG_LINE_W + PTAG_POS_W;
+  localparam int unsigned CW_W = KEY_W + LOC_W + ibs_secded_pkg::chk_bits(KEY_W + LOC_W);
   localparam int unsigned STALL_LIMIT = 40000;
   localparam logic [AXI_ADDR_W-1:0] SRC = 48'h0000_1234_5000;
 
   typedef logic [KEY_W-1:0] key_t;
+  typedef logic [TAG_W-1:0] tag_t;
 
   // Chunk on its way from memory
   typedef struct {
     int pos;
     int leaf;
     int length;
-    bit half;
     longint due;
     bit retry;
     int flip;
@@ -33,10 +34,10 @@ module tb_run_former #(
   typedef struct {
     bit is_chunk;
     int leaf;
-    bit half;
     int beat;
     int length;
     key_t key[4];
+    tag_t tag[4];
     int flip;
     int flip_slot;
     int pos;
@@ -54,7 +55,6 @@ module tb_run_former #(
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
   ) rf ();
-  ibs_rf_tag_if #(.RUN_W(LEVELS)) tag ();
   ibs_run_load_if #(.RUN_W(LEVELS)) load ();
   ibs_err_if err ();
 
@@ -69,7 +69,6 @@ module tb_run_former #(
       .rst_n   (rst_n),
       .job     (job),
       .rf      (rf),
-      .tag     (tag),
       .load    (load),
       .root_eot(root_eot),
       .err     (err),
@@ -96,20 +95,18 @@ module tb_run_former #(
   int flip_chunk;
   int flip_bits;
   int flip_slot;
-  int tag_flip_tile;
-  int tag_flip_lane;
-  int tag_flip_bits;
-  bit check_tags;
+  bit flip_loc;
 
   // Memory and staging model state
   int next_pos;
   chunk_t pending[$];
   event_t beats[$];
   event_t chunk_events[$];
-  bit chunk_half[];
+  int line_base;
 
   // Tree model state
   key_t slots[];
+  tag_t slot_tags[];
   bit wrote[];
   int leaf_chunks[];
   bit leaf_done[];
@@ -117,17 +114,10 @@ module tb_run_former #(
   int tiles_checked;
   int root_tiles;
   longint root_due;
-  int tag_queue_tile[$];
-  int tag_queue_run[$];
-  int tag_queue_pos[$];
-  int tag_expect_pos[$];
-  int tag_expect_half[$];
-  int tag_wait_pos[$];
-  int tag_wait_half[$];
-  longint tag_wait_time[$];
   int corrections;
   int faults;
-  int tag_errors;
+  int tags_checked;
+  int lines_returned;
   err_t fault;
 
   function automatic void fail(string text);
@@ -143,6 +133,17 @@ module tb_run_former #(
 
   function automatic int beats_of(int size);
     return size == 0 ? 1 : size == 1 ? 2 : 4;
+  endfunction
+
+  // Staging line and position in the line of an input entry. Every beat has its own line, and the
+  // odd stride keeps the lines of nearby beats apart.
+  function automatic tag_t payload_tag(int pos);
+    int per_line = 4 >> esz;
+    tag_t tag;
+    tag[TAG_W-1] = 1'b0;
+    tag[LOC_W-1:PTAG_POS_W] = PTAG_LINE_W'(line_base + 37 * (pos / per_line));
+    tag[PTAG_POS_W-1:0] = PTAG_POS_W'(pos % per_line);
+    return tag;
   endfunction
 
   // Key of a given mode: wide random, small alphabet, or all equal
@@ -168,13 +169,13 @@ module tb_run_former #(
     end
   endfunction
 
-  // Compare a finished tile with the stable sort of each group and queue tag lookups
+  // Compare a finished tile with the stable sort of each group. Each key must carry its payload
+  // tag, and the last key of the group's sorted order from each line returns that line.
   function automatic void check_tile(int k);
     int low = (tiles_done + k) * TILE;
     int count = tile_entries(k);
     int half = k % 2;
     int key_half = (k / 2) % 2;
-    if (k == tag_flip_tile) flip_tag(k);
     for (int g = 0; g * 16 < count; g++) begin
       int order[16];
       int in_group = count - 16 * g < 16 ? count - 16 * g : 16;
@@ -182,6 +183,29 @@ module tb_run_former #(
       for (int i = 0; i < in_group; i++) begin
         int   leaf = half * HALF_LEAVES + 4 * g + i / 4;
         key_t seen = slots[8*leaf+4*key_half+i%4];
+        tag_t seen_tag = slot_tags[8*leaf+4*key_half+i%4];
+        tag_t want_tag = payload_tag(low + 16 * g + order[i]);
+        want_tag[TAG_W-1] = 1'b1;
+        for (int j = i + 1; j < in_group; j++) begin
+          tag_t other = payload_tag(low + 16 * g + order[j]);
+          if (other[LOC_W-1:PTAG_POS_W] == want_tag[LOC_W-1:PTAG_POS_W]) want_tag[TAG_W-1] = 1'b0;
+        end
+        if (seen_tag != want_tag) begin
+          fail($sformatf(
+               "tile %0d group %0d rank %0d: tag line %0d pos %0d last %0b, expected %0d %0d %0b",
+               k,
+               g,
+               i,
+               seen_tag[LOC_W-1:PTAG_POS_W],
+               seen_tag[PTAG_POS_W-1:0],
+               seen_tag[TAG_W-1],
+               want_tag[LOC_W-1:PTAG_POS_W],
+               want_tag[PTAG_POS_W-1:0],
+               want_tag[TAG_W-1]
+               ));
+        end
+        tags_checked++;
+        if (want_tag[TAG_W-1]) lines_returned++;
         if (seen != in_key[low+16*g+order[i]]) begin
           fail($sformatf(
                "tile %0d group %0d rank %0d: key %h, expected %h (position %0d)",
@@ -192,13 +216,6 @@ module tb_run_former #(
                in_key[low+16*g+order[i]],
                order[i]
                ));
-        end
-        if (check_tags) begin
-          tag_queue_tile.push_back(k);
-          tag_queue_run.push_back(leaf);
-          tag_queue_pos.push_back(4 * key_half + i % 4);
-          tag_expect_pos.push_back(low + 16 * g + order[i]);
-          tag_expect_half.push_back(chunk_half[(low+16*g+order[i])/4]);
         end
       end
     end
@@ -260,8 +277,9 @@ module tb_run_former #(
     ktiles = (entries + TILE - 1) / TILE - done;
     in_key = new[entries];
     foreach (in_key[i]) in_key[i] = make_key(mode);
-    chunk_half = new[entries / 4 + 1];
+    line_base = $urandom_range(2 ** PTAG_LINE_W - 1);
     slots = new[8 * RUNS];
+    slot_tags = new[8 * RUNS];
     wrote = new[RUNS];
     leaf_chunks = new[RUNS];
     leaf_done = new[RUNS];
@@ -276,20 +294,13 @@ module tb_run_former #(
     pending.delete();
     beats.delete();
     chunk_events.delete();
-    tag_queue_tile.delete();
-    tag_queue_run.delete();
-    tag_queue_pos.delete();
-    tag_expect_pos.delete();
-    tag_expect_half.delete();
-    tag_wait_pos.delete();
-    tag_wait_half.delete();
-    tag_wait_time.delete();
     tiles_checked = 0;
+    tags_checked = 0;
+    lines_returned = 0;
     root_tiles = 0;
     root_due = -1;
     corrections = 0;
     faults = 0;
-    tag_errors = 0;
     stopping = 0;
     $display("job: %0d entries, entry size %0d, tiles done %0d, key mode %0d, %0d tiles to form",
              entries, 16 << size, done, mode, ktiles);
@@ -322,12 +333,11 @@ module tb_run_former #(
              ));
         running = 0;
       end
-      if (expect_complete && tiles_checked == ktiles && root_tiles == ktiles &&
-          tag_queue_run.size() == 0 && tag_wait_pos.size() == 0) begin
+      if (expect_complete && tiles_checked == ktiles && root_tiles == ktiles) begin
         running = 0;
       end
       if (stopping && pending.size() == 0 && beats.size() == 0 && chunk_events.size() == 0 &&
-          tag_queue_run.size() == 0 && tag_wait_pos.size() == 0 && job.rf_idle) begin
+          job.rf_idle) begin
         running = 0;
       end
     end
@@ -335,6 +345,12 @@ module tb_run_former #(
       for (int r = 0; r < RUNS; r++) begin
         if (!leaf_done[r]) fail($sformatf("leaf %0d never finished", r));
       end
+      if (tags_checked != n_entries - tiles_done * int'(TILE)) begin
+        fail($sformatf("%0d tags checked for %0d entries", tags_checked,
+                       n_entries - tiles_done * int'(TILE)));
+      end
+      $display("job: %0d keys with their payload tags checked, %0d line returns", tags_checked,
+               lines_returned);
     end
     repeat (30) @(posedge clk);
     if (expect_complete && (rf.avail_valid || load.valid)) fail("activity after the job");
@@ -357,13 +373,11 @@ module tb_run_former #(
     root_eot <= 1'b0;
     rf.key_valid <= 1'b0;
     rf.chunk_valid <= 1'b0;
-    tag.req_valid <= 1'b0;
     was_reset <= !rst_n;
 
     if (!rst_n) begin
       load.ready <= 1'b0;
-      if (was_reset && (load.valid || rf.avail_valid || rf.wr_valid || err.err.valid ||
-                        tag.rsp_valid)) begin
+      if (was_reset && (load.valid || rf.avail_valid || rf.wr_valid || err.err.valid)) begin
         fail("output active during reset");
       end
     end else begin
@@ -390,12 +404,10 @@ module tb_run_former #(
         chunk.pos = next_pos;
         chunk.leaf = int'(load.run);
         chunk.length = expect_length;
-        chunk.half = 1'($urandom_range(1));
         chunk.due = now + longint'($urandom_range(delay_max));
         chunk.retry = $urandom_range(99) < retry_pct;
         chunk.flip = next_pos / 4 == flip_chunk ? flip_bits : 0;
         chunk.flip_slot = flip_slot;
-        chunk_half[next_pos/4] = chunk.half;
         pending.push_back(chunk);
         next_pos += expect_length;
       end
@@ -410,7 +422,6 @@ module tb_run_former #(
               event_t beat;
               beat.is_chunk = 0;
               beat.leaf = chunk.leaf;
-              beat.half = chunk.half;
               beat.beat = b;
               for (int l = 0; l < 4; l++) begin
                 automatic int slot = esz == 0 ? l : esz == 1 ? 2 * b + l : b;
@@ -419,6 +430,7 @@ module tb_run_former #(
                 real_slot = (esz == 0 || (esz == 1 && l < 2) || l == 0) &&
                     slot < chunk.length && attempt == 1;
                 beat.key[l] = real_slot ? in_key[chunk.pos+slot] : make_key(0);
+                beat.tag[l] = real_slot ? payload_tag(chunk.pos + slot) : tag_t'($urandom);
               end
               beats.push_back(beat);
             end
@@ -427,7 +439,6 @@ module tb_run_former #(
             event_t done_chunk;
             done_chunk.is_chunk = 1;
             done_chunk.leaf = chunk.leaf;
-            done_chunk.half = chunk.half;
             done_chunk.length = chunk.length;
             done_chunk.flip = chunk.flip;
             done_chunk.flip_slot = chunk.flip_slot;
@@ -444,9 +455,11 @@ module tb_run_former #(
         automatic event_t beat = beats.pop_front();
         rf.key_valid <= 1'b1;
         rf.key_run   <= LEVELS'(beat.leaf);
-        rf.key_half  <= beat.half;
         rf.key_beat  <= 2'(beat.beat);
-        for (int l = 0; l < 4; l++) rf.key[l] <= beat.key[l];
+        for (int l = 0; l < 4; l++) begin
+          rf.key[l] <= beat.key[l];
+          rf.key_tag[l] <= beat.tag[l];
+        end
       end else if (beats.size() > 0) begin
         automatic event_t done_chunk = beats.pop_front();
         done_chunk.due = now + 1;
@@ -457,14 +470,16 @@ module tb_run_former #(
         if (done_chunk.flip > 0) flip_gab(done_chunk);
         rf.chunk_valid <= 1'b1;
         rf.chunk_run   <= LEVELS'(done_chunk.leaf);
-        rf.chunk_half  <= done_chunk.half;
         rf.chunk_count <= 3'(done_chunk.length);
       end
 
       // Tree side: key writes and leaf chunks
       if (rf.wr_valid) begin
         automatic int base = 8 * int'(rf.wr_run) + 4 * int'(rf.wr_half);
-        for (int i = 0; i < 4; i++) slots[base+i] = rf.wr_key[i];
+        for (int i = 0; i < 4; i++) begin
+          slots[base+i] = rf.wr_key[i];
+          slot_tags[base+i] = rf.wr_tag[i];
+        end
         wrote[rf.wr_run] = 1;
       end
       if ((rf.avail_valid || rf.wr_valid) && !running) fail("leaf write outside a job");
@@ -474,48 +489,8 @@ module tb_run_former #(
         if (rf.avail_count != 0) wrote[rf.avail_run] = 0;
       end
 
-      // Look up the payload of every key of the tile at the root, one per cycle
-      if (tag_queue_run.size() > 0 && tag_queue_tile[0] == root_tiles) begin
-        void'(tag_queue_tile.pop_front());
-        tag.req_valid <= 1'b1;
-        tag.req_run   <= LEVELS'(tag_queue_run.pop_front());
-        tag.req_pos   <= 3'(tag_queue_pos.pop_front());
-        tag_wait_pos.push_back(tag_expect_pos.pop_front());
-        tag_wait_half.push_back(tag_expect_half.pop_front());
-        tag_wait_time.push_back(now + RF_TAG_LAT + 1);
-      end
-      if (tag.rsp_valid) begin
-        automatic int want = tag_wait_pos.pop_front();
-        automatic int want_half = tag_wait_half.pop_front();
-        automatic longint when = tag_wait_time.pop_front();
-        automatic
-        int
-        got = (want / TILE) * TILE + (int'(tag.rsp_run) % HALF_LEAVES) * 4 + int'(tag.rsp_slot);
-        if (tag.rsp_err) begin
-          tag_errors++;
-          if (tag_flip_bits < 2) fail("tag lookup flagged without a double-bit word");
-        end else if (when != now || got != want || int'(tag.rsp_half) != want_half ||
-                     int'(tag.rsp_run) / HALF_LEAVES != (want / TILE - tiles_done) % 2) begin
-          fail($sformatf(
-               "tag lookup gave run %0d half %0d slot %0d, expected position %0d half %0d",
-               tag.rsp_run,
-               tag.rsp_half,
-               tag.rsp_slot,
-               want,
-               want_half
-               ));
-        end
-      end else if (tag_wait_time.size() > 0 && tag_wait_time[0] < now) begin
-        fail("tag lookup without a response");
-        tag_wait_pos.pop_front();
-        tag_wait_half.pop_front();
-        tag_wait_time.pop_front();
-      end
-
-      // Root: each checked tile leaves after its lookups and a random delay
-      if (running && root_tiles < tiles_checked &&
-          (tag_queue_run.size() == 0 || tag_queue_tile[0] > root_tiles) &&
-          tag_wait_pos.size() == 0) begin
+      // Root: each checked tile leaves after a random delay
+      if (running && root_tiles < tiles_checked) begin
         if (root_due < 0) root_due = now + longint'($urandom_range(root_delay_max));
         if (now >= root_due) begin
           root_eot <= 1'b1;
@@ -533,30 +508,21 @@ module tb_run_former #(
     end
   end
 
-  // Flip bits of one key in the group assembly buffer
+  // Flip bits of one key or of its payload location in the group assembly buffer
   function automatic void flip_gab(event_t done_chunk);
     int k = done_chunk.pos / TILE - tiles_done;
     int lane = done_chunk.leaf % HALF_LEAVES;
     int slot = ((k << GRP_W) | (lane / 4)) % GROUPS;
     int addr = slot * 4 + lane % 4;
     logic [CW_W-1:0] mask = '0;
-    mask[5] = 1'b1;
-    if (done_chunk.flip > 1) mask[77] = 1'b1;
+    mask[flip_loc ? KEY_W + 3 : 5] = 1'b1;
+    if (done_chunk.flip > 1) mask[flip_loc ? KEY_W + 11 : 77] = 1'b1;
     case (done_chunk.flip_slot)
       0: dut.u_gab.g_bank[0].u_ram.g_model.mem[addr] ^= mask;
       1: dut.u_gab.g_bank[1].u_ram.g_model.mem[addr] ^= mask;
       2: dut.u_gab.g_bank[2].u_ram.g_model.mem[addr] ^= mask;
       default: dut.u_gab.g_bank[3].u_ram.g_model.mem[addr] ^= mask;
     endcase
-  endfunction
-
-  // Flip bits of one tag word once its tile is placed
-  function automatic void flip_tag(int k);
-    int addr = ((k % 2) << LEVELS) | (tag_flip_lane << 1) | ((k / 2) % 2);
-    logic [25:0] mask = '0;
-    mask[3] = 1'b1;
-    if (tag_flip_bits > 1) mask[17] = 1'b1;
-    dut.u_place.u_tags.g_model.mem[addr] ^= mask;
   endfunction
 
   // Defaults for the memory and tree models
@@ -568,10 +534,7 @@ module tb_run_former #(
     flip_chunk = -1;
     flip_bits = 0;
     flip_slot = 0;
-    tag_flip_tile = -1;
-    tag_flip_lane = 0;
-    tag_flip_bits = 0;
-    check_tags = 1;
+    flip_loc = 0;
   endtask
 
   // Close the job only once the reset is seen, because a leaf write of the cycle before is legal
@@ -608,7 +571,6 @@ module tb_run_former #(
     longint begin_time;
     $display("== steady state with an always-ready memory and root");
     set_models(100, 50, 0, 0);
-    check_tags = 0;
     begin_time = now;
     run_job(8 * TILE, 0, 0, 0);
     $display("MEASURE rf_unit_rate %0.3f entries per cycle",
@@ -682,34 +644,35 @@ module tb_run_former #(
     run_job(11, 2, 0, 0);
     if (faults != 0) fail("fault reported for a slot beyond the input");
 
-    $display("== corrected and uncorrectable words in the payload tag table");
+    $display("== corrected and uncorrectable payload locations in the group assembly buffer");
     set_models(100, 100, 50, 0);
-    tag_flip_tile = 1;
-    tag_flip_lane = 13;
-    tag_flip_bits = 1;
+    flip_chunk = TILE / 4 + 13;
+    flip_bits  = 1;
+    flip_slot  = 0;
+    flip_loc   = 1;
     run_job(2 * TILE, 1, 0, 1);
-    if (corrections == 0) fail("corrected tag word not reported");
-    if (faults != 0 || tag_errors != 0) fail("corrected tag word reported as a fault");
+    if (corrections == 0) fail("corrected location not reported");
+    if (faults != 0) fail("corrected location reported as a fault");
 
     set_models(100, 100, 50, 0);
-    tag_flip_tile = 2;
-    tag_flip_lane = 22;
-    tag_flip_bits = 2;
+    flip_chunk = 2 * TILE / 4 + 22;
+    flip_bits  = 2;
+    flip_slot  = 3;
+    flip_loc   = 1;
     start_job(3 * TILE + 100, 0, 1, 0);
     while (faults == 0 && now - last_progress < STALL_LIMIT) @(posedge clk);
     job.stop <= 1'b1;
     stopping = 1;
     finish_job(0);
     if (faults != 1 || fault.unit != UNIT_RUNFORM || fault.code != ERR_RF_ECC ||
-        fault.run != 32'd3 || fault.offset != 32'(16 * (22 / 4)) || tag_errors == 0) begin
+        fault.run != 32'd2 || fault.offset != 32'(4 * 22 + 3)) begin
       fail($sformatf(
-           "tag fault count %0d unit %0d code %h run %0d offset %0d, %0d flagged lookups",
+           "location fault count %0d unit %0d code %h run %0d offset %0d",
            faults,
            fault.unit,
            fault.code,
            fault.run,
-           fault.offset,
-           tag_errors
+           fault.offset
            ));
     end
   endtask

@@ -6,31 +6,37 @@ interface ibs_payload_rd_if #(
   import ibs_pkg::*;
 
   logic req_valid;
+  logic [PTAG_LINE_W-1:0] req_line;
+  logic [PTAG_POS_W-1:0] req_pos;
+  logic req_free;
   logic [RUN_W-1:0] req_run;
-  logic [TAG_W-1:0] req_tag;
+  logic [RUN_LEN_W-1:0] req_offset;
 
   logic rsp_valid;
   logic [AXI_DATA_W-1:0] rsp_data;
   logic rsp_err;
-  logic [RUN_LEN_W-1:0] rsp_offset;
 
   modport out(
       output req_valid,
+      output req_line,
+      output req_pos,
+      output req_free,
       output req_run,
-      output req_tag,
+      output req_offset,
       input rsp_valid,
       input rsp_data,
-      input rsp_err,
-      input rsp_offset
+      input rsp_err
   );
 
   modport stg(
       input req_valid,
+      input req_line,
+      input req_pos,
+      input req_free,
       input req_run,
-      input req_tag,
+      input req_offset,
       output rsp_valid,
       output rsp_data,
-      output rsp_err,
-      output rsp_offset
+      output rsp_err
   );
 endinterface

@@ -32,4 +32,6 @@ interface ibs_run_load_if #(
       input first,
       input arrived
   );
+
+  modport monitor(input valid, input ready, input run, input first);
 endinterface
