@@ -767,7 +767,7 @@ Units and error codes
    * - 9 run former
      - 0x70
      - ``RF_ECC``
-     - Uncorrectable word in the group assembly buffer or the payload tag table of the run former. ``run`` is the tile. ``offset`` is the entry's position within the tile, and for a tag table word the position of the first entry of the word's group of 16, because the failed word is what names the entry.
+     - Uncorrectable word (key or payload location) in the group assembly buffer of the run former. ``run`` is the tile and ``offset`` the entry's position within the tile.
 
 Unit codes 5 (output assembler) and 10 (CSR block) are reserved for faults of
 those units. For a read fault,

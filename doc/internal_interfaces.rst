@@ -66,6 +66,10 @@ resume). The read scheduler issues the run's first chunk as soon as the
 transfer is taken. A run with ``first == length`` produces a chunk event with
 ``count`` 0 and ``last`` set and no read.
 
+The output assembler watches the loads through the ``monitor`` modport. In a
+merge or resume job it takes ``first`` of every load as the offset of the
+run's first output entry, and it ignores the loads of a run-formation job.
+
 In run formation a run index is loaded again within one job. A reload must
 follow the chunk event with ``last`` set of the run's previous load. The read
 scheduler treats every load as a new run: its fetch state is replaced, its
@@ -143,13 +147,17 @@ within the run and corrected key, in pop order. The integrity checker uses it fo
 Payload reads (``ibs_payload_rd_if``)
 -------------------------------------
 
-The output assembler requests the entry of run ``req_run`` named by
-``req_tag`` = ``{0, half, slot}`` (merge). Each request reads exactly one
-entry and counts as that entry's consumption for the half release. Staging
-returns the corrected 64-byte word that holds the entry ``PAYLOAD_RD_LAT``
-cycles later, with ``rsp_err`` when a quarter that holds the entry is uncorrectable, which staging also
-reports itself, and ``rsp_offset``, the entry's offset within its run. The assembler selects the entry's lane from the slot and the
-entry size. Requests are accepted in every cycle.
+The output assembler reads payload line ``req_line`` for the entry at
+position ``req_pos`` in that line, both taken from the entry's payload tag.
+``req_run`` and ``req_offset`` name the entry's run and its offset within the
+run, which the assembler counts itself. With ``req_free`` (the tag's
+``last``) set, staging returns the line to the free list after the read.
+Staging returns the corrected line ``PAYLOAD_RD_LAT`` cycles later, with
+``rsp_err`` when a quarter that holds the entry is uncorrectable, which
+staging also reports itself with ``req_run`` and ``req_offset``. The
+assembler selects the entry's lane from ``req_pos`` and the entry size.
+Requests are accepted in every cycle. The final ``fin`` entry makes no
+request.
 
 Tree output (``ibs_tree_out_if``)
 ---------------------------------
@@ -166,9 +174,9 @@ Packed 64-byte lines in output order, ``last`` on the final line of each
 256-byte burst, ``count`` entries in the line and ``sum``, the sum of their
 CRCs (set by the integrity checker). ``runs`` holds the run index of each
 entry in the line, lane 0 first, and ``offsets`` its entry offset within the
-run. ``key`` is the normalized key of the line's last entry, which the
-checkpoint manager keeps as the last committed pair. On the checked stream it
-is the key that the integrity checker derived again from the payload. ``eot``
+run, as counted by the output assembler. ``key`` is the normalized key of the
+line's last entry, which the checkpoint manager keeps as the last committed
+pair. On the checked stream it is the key that the integrity checker derived again from the payload. ``eot``
 marks a line whose last entry carries the tile-end flag (run formation), and a
 tile end always closes its line. ``bad`` marks a line that
 holds an entry with an uncorrectable or out-of-order fault. The write manager
@@ -198,29 +206,31 @@ cycle as the chunk event. A chunk that adds no entry (wholly below
 loaded arrived count for them. A run's pulses come in chunk order with
 increasing counts, and start again after a reload.
 
-Run formation (``ibs_rf_if``, ``ibs_rf_tag_if``)
-------------------------------------------------
+Run formation (``ibs_rf_if``)
+-----------------------------
 
 In a run-formation job staging passes the normalized keys of every R beat on
-``rf.key_*`` (leaf run, half and beat number, four lanes as for the key
-slots) to the run former instead of writing them into the key slots, and
-sends ``rf.chunk_*`` at the time it would otherwise announce the chunk to
-the tree, so the event follows the chunk's last key by at least one cycle.
-The run former writes the sorted keys of one leaf on ``rf.wr_*``, four keys
-into key half ``wr_half``, and staging writes them as a 16-byte-entry beat.
-``rf.avail_*`` follows each write by one cycle, and staging forwards it to
-the tree as ``keys.avail_*`` one cycle later, including ``avail_eot``,
-because its key slot banks register their write port. Empty leaves are
-announced with ``avail_count`` 0, ``avail_last`` set and no write.
+``rf.key_*`` (leaf run and beat number, four lanes as for the key slots) to
+the run former instead of writing them into the key slots. ``rf.key_tag``
+holds the payload tag of each lane's entry, the beat's line and the entry's
+position in it, with ``last`` clear. Lanes that carry no entry of the beat
+are ignored. Staging sends ``rf.chunk_*`` at the time it would otherwise
+announce the chunk to the tree, so the event follows the chunk's last key by
+at least one cycle.
 
-The output assembler sends the run and key slot position of each tree
-entry except the final ``fin`` entry on ``tag.req_*`` and receives,
-``RF_TAG_LAT`` (2) cycles later, the run, half and slot of the entry's
-payload, from which it issues the payload read. ``tag.rsp_err`` is set with
-the response when the tag word was uncorrectable. The output assembler then
-marks the entry bad as it does for an uncorrectable payload word, and the run
-former reports the fault. The run former also drives the run loads of a run-formation job, which
-the job engine passes to the read scheduler in place of its own.
+The run former writes the sorted keys of one leaf on ``rf.wr_*``, four keys
+with their tags into key half ``wr_half``, and staging writes them as a
+16-byte-entry beat, tags included. Every entry of a line belongs to one group
+of 16, and the tree keeps the group's sorted order among them, so the former
+sets ``last`` in ``wr_tag`` on the key of each line that comes last in the
+group's sorted order. The output assembler returns the line when it reads
+that key. ``rf.avail_*`` follows each write by one cycle, and staging
+forwards it to the tree as ``keys.avail_*`` one cycle later, including
+``avail_eot``, because its key slot banks register their write port. Empty
+leaves are announced with ``avail_count`` 0, ``avail_last`` set and no write.
+
+The run former also drives the run loads of a run-formation job, which the
+job engine passes to the read scheduler in place of its own.
 
 Resume seeds (``ibs_job_if.seed``)
 ----------------------------------

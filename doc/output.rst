@@ -21,13 +21,16 @@ Output assembler
      - Use
    * - ``job``
      - ``ibs_job_if.out``
-     - ``start``, ``stop``, ``flush``, ``cfg.esz`` in, ``out_idle`` out
+     - ``start``, ``stop``, ``flush``, ``cfg.esz``, ``cfg.opcode`` in, ``out_idle`` out
+   * - ``load``
+     - ``ibs_run_load_if.monitor``
+     - Run loads of merge and resume jobs, whose ``first`` starts each run's offset count
    * - ``tree``
      - ``ibs_tree_out_if.out``
-     - One ``req`` pulse per credit, entries with their key and ``eot``, and the ``fin`` entry in
+     - One ``req`` pulse per credit, entries with their key, payload tag and ``eot``, and the ``fin`` entry in
    * - ``pay``
      - ``ibs_payload_rd_if.out``
-     - One payload read per entry, with the entry's offset in its run on the response
+     - One payload read per entry, with the line, the position in it, the line return, and the entry's run and offset
    * - ``line``
      - ``ibs_wr_stream_if.src``
      - Packed lines and the end-of-stream transfer
@@ -46,15 +49,18 @@ the end-of-stream transfer). Every granted entry therefore has a place in the
 itself. 32 credits cover the tree's output latency, the payload read and the
 packing, so a ready sink sees one entry per cycle for every entry size.
 
-A tree entry is registered and its payload read is issued in the next cycle
-with the entry's run and tag. The word comes back ``PAYLOAD_RD_LAT`` cycles
-later, is registered, and the entry is cut out of it: lane ``slot`` for
-16-byte entries, half ``slot % 2`` for 32-byte entries and the whole word for
-64-byte entries. The entry is then written into the open line at the next
-free position. Its run index goes into ``runs`` and the ``rsp_offset`` of its
-payload response into ``offsets``, both at the same position. The line's
-``key`` is the tree key of the last entry placed, and ``eot`` is set when that
-entry carries the tile-end flag.
+A tree entry is registered, and its run's word in the count table is read in
+the same cycle. In the next cycle the word gives the entry's offset within
+its run, and the offset plus one is written back. The payload read is issued
+one cycle later with ``req_line`` and ``req_pos`` from the entry's payload
+tag, ``req_free`` from the tag's ``last`` flag, and the entry's run and
+offset. The line comes back ``PAYLOAD_RD_LAT`` cycles later, is registered,
+and the entry is cut out of it: lane ``pos`` for 16-byte entries, half
+``pos`` for 32-byte entries and the whole line for 64-byte entries. The entry
+is then written into the open line at the next free position. Its run index
+goes into ``runs`` and its offset into ``offsets``, both at the same
+position. The line's ``key`` is the tree key of the last entry placed, and
+``eot`` is set when that entry carries the tile-end flag.
 
 A full line is held until the next entry or the ``fin`` entry arrives, so that
 the assembler knows whether it is the final line. It then enters the FIFO
@@ -62,7 +68,34 @@ with ``last`` set on the fourth line of a burst. The ``fin`` entry closes the
 open line with ``last`` set and with ``strb`` clearing the bytes past its last
 entry, so the final burst can be short. One cycle later an ``eos`` transfer
 with no data follows. A job without entries sends only the ``eos`` transfer.
-An entry whose payload word came back with ``rsp_err`` marks its line ``bad``.
+An entry whose payload line came back with ``rsp_err`` marks its line ``bad``.
+
+**Entry offsets.** The count table has ``2**LEVELS`` words in
+``ibs_ram_1r1w``, one per run, each holding the count of the run's entries
+read so far and one tile bit. A write lands at the end of the cycle in which
+it is chosen, so the read of an entry that directly follows an entry of the
+same run misses the previous count. The write of the previous cycle is
+therefore forwarded, and entries of one run can follow each other in every
+cycle. In a merge or resume job every run load taken on ``load`` writes the
+load's ``first`` (``committed[r]`` on resume, 0 otherwise) into the run's
+word. The root cannot present an entry before every run has a head, so all
+loads of a job come before its first entry, and ``ibs_out_count_chk``
+asserts both this and that a load never meets an entry's count write. The
+offsets are what the integrity checker reports for output-order faults, what
+staging reports for payload faults, and what the checkpoint manager turns
+into committed counts.
+
+In run formation the loads are ignored. A leaf serves tiles t, t + 2 and so
+on, so every word also records bit 1 of the tile number at the root when it
+was written, and a word written in another tile pair reads as 0. A leaf's
+entries in one tile therefore have offsets 0 to 3, counted in output order,
+which matches how read faults of run formation count within a leaf's chunk.
+The tile number is the count of ``eot`` entries taken in the job.
+
+Reset and ``job.flush`` start a sweep that writes 0 to every word, one per
+cycle over ``2**LEVELS`` cycles, and ``out_idle`` stays low until it ends.
+The integrity checker sweeps its own table over the same cycles, so no job
+starts later because of it.
 
 In run formation every tile except the last holds 8,192 entries, a multiple
 of four, and a resumed run-formation job restarts at a tile boundary. A tile
@@ -71,9 +104,10 @@ last entry ends a tile. The bound checker asserts that no entry is placed
 behind a tile end in the same line.
 
 With ``job.stop`` high the assembler sends no more requests, drops entries
-that still arrive and clears the open line. Lines already in the FIFO still
-drain, and ``out_idle`` rises once the pipeline and the FIFO are empty.
-``job.flush`` clears the FIFO and every pipeline stage.
+that still arrive and clears the open line. Every entry already taken from
+the tree still issues its payload read, so its line is returned. Lines
+already in the FIFO still drain, and ``out_idle`` rises once the pipeline and
+the FIFO are empty. ``job.flush`` clears the FIFO and every pipeline stage.
 
 Integrity checker
 -----------------
@@ -421,6 +455,10 @@ itself does not detect this case. It relies on the bound above, which only
 the bound checker asserts. The end-of-job count and checksum compare is made
 by the job engine from ``out_count`` and ``out_sum``.
 
+The assembler's count table carries no code. A flipped bit gives a wrong
+offset in fault records and in the committed counts of the next checkpoint,
+and nothing detects it.
+
 The checksum is formed before the checker's output FIFO, and neither that
 FIFO nor the write manager's data FIFO carries a code. A bit flip in either
 memory therefore reaches the output unnoticed, except in the ``sum`` or
@@ -443,7 +481,7 @@ AXI subordinate.
    * - Target
      - Covers
    * - ``test-out-asm``
-     - Random entries of every size with a tree latency of 2 to 12 cycles, lane selection, line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, entry offsets from the payload responses, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink
+     - Random entries of every size with a tree latency of 2 to 12 cycles, payload reads by line and position with lane selection, line returns (every line of a job read with ``req_free`` exactly once, by its last read, and never read after it), line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, per-run offsets from seeded and unseeded run loads with random and few runs, back-to-back entries of one run, run-formation offsets per leaf and tile with loads that must be ignored, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink
    * - ``test-integrity``
      - Both ``LEVELS`` 12 and 8: sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset), the table cleared between jobs
    * - ``test-write-mgr``

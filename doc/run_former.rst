@@ -6,14 +6,15 @@ tree merges in local mode. It loads the input one chunk of four entries per
 leaf, collects the normalized keys of every group of 16 consecutive entries in
 its group assembly buffer, sorts each complete group on (key, position within
 the group) and writes the sorted keys into the key halves of the group's four
-leaves. The payload stays in the staging slot where it landed. The tree then
+leaves. The payload stays in the pool line where it landed, and every key
+carries that line and its position in it as its payload tag. The tree then
 merges the 2,048 leaves of one tree half into one sorted run of 8,192 entries,
 while the former fills the other half with the next tile.
 
 The unit is ``ibs_run_former`` (``rtl/runform.f``). It contains
 ``ibs_rf_fetch`` (chunk loads), ``ibs_rf_gab`` (group assembly buffer),
 ``ibs_rf_sort_net`` (sorting network) and ``ibs_rf_place`` (leaf writes, leaf
-announcements and the payload tag table).
+announcements and the last-in-line flags).
 
 Ports
 -----
@@ -32,10 +33,7 @@ Ports
      - One run load per leaf chunk, to the read scheduler
    * - ``rf``
      - ``ibs_rf_if.rf``
-     - Normalized keys and chunk events from staging, sorted key writes and leaf announcements to staging
-   * - ``tag``
-     - ``ibs_rf_tag_if.rf``
-     - Payload entry of a placed key, for the output assembler
+     - Normalized keys with their payload tags and chunk events from staging, sorted key writes with tags and leaf announcements to staging
    * - ``root_eot``
      - input
      - Pulse for every tile end that leaves the tree root
@@ -102,11 +100,13 @@ tile has left the root, so the tree ends the job after the last tile.
 Group assembly
 --------------
 
-The group assembly buffer holds ``GROUPS`` groups of 16 keys with SECDED
-(141,132) in four ``ibs_ram_1r1w`` banks, one per entry slot of a chunk.
-Staging passes the normalized keys of every R beat on ``rf.key_*`` with the
-beat's leaf and beat number, and the former writes them into row
-``leaf mod 4`` of the group's slot. A group occupies slot
+The group assembly buffer holds ``GROUPS`` groups of 16 keys in four
+``ibs_ram_1r1w`` banks, one per entry slot of a chunk. Each word holds a key
+and the line and position of its payload (17 bits, ``rf.key_tag`` without its
+``last`` flag) under one SECDED (158,149) code. Staging passes the normalized
+keys and tags of every R beat on ``rf.key_*`` with the beat's leaf and beat
+number, and the former writes them into row ``leaf mod 4`` of the group's
+slot. A group occupies slot
 ``(t x G + g) mod GROUPS``, where G is the number of groups in a tile. Staging sends ``rf.chunk_*`` once a chunk's
 burst has completed with every beat ``OKAY``, at least one cycle after the
 chunk's last key. Keys of a retried burst are simply written again, and only
@@ -129,30 +129,28 @@ Sorting network
 layers of compare-exchange elements. Each element compares
 ``{pad, key, position}`` (137 bits), so every element is distinct and equal
 keys keep their input order. Entries beyond the end of a short group have
-``pad`` set and sort last. Every layer takes two register stages: the first
+``pad`` set and sort last. Each key's payload location travels beside it
+through every layer and takes no part in the compare. Every layer takes two
+register stages: the first
 compares the upper 69 bits and the lower 68 bits separately, and the second
 combines the two results and swaps. No stage is deeper than a 72-bit compare.
 The network accepts a group in every cycle and has a latency of 20 cycles.
 
-Payload lookup
---------------
+Payload tags
+------------
 
-A tree entry carries the key slot position ``{half, slot}`` of its key as its
-tag, and a key slot word has no spare bits for the payload position. The
-former therefore writes, with every leaf, a tag table word that gives for
-each key position the group position of the key's entry (4 bits) and the
-payload half that its chunk landed in. The table has ``2 x 2**LEVELS`` words
-of 20 data bits with SECDED (26,20) in one ``ibs_ram_1r1w``.
-
-The output assembler sends the run and key slot position of every root entry
-except the final ``fin`` entry on ``tag.req_*``. ``RF_TAG_LAT`` (2) cycles
-later the former returns the payload entry: run ``4 x (run / 4) + position /
-4``, the recorded half, and slot ``position mod 4``. A tag word stays valid
-until the same leaf is written again two tiles later, which cannot happen
-before its tile has left the root. The word is decoded in the second cycle of
-the lookup. A corrected word is counted, and an uncorrectable one sets
-``tag.rsp_err``, which the output assembler treats like an uncorrectable
-payload word, so the burst that would carry the entry is never written.
+Each sorted key is written with its payload tag on ``rf.wr_tag``, and staging
+stores the tag in the key slot beside the key, so the tree carries it to the
+output assembler, which reads the payload line that the tag names. The entries
+of one line all belong to one group, because a line holds one beat and a beat
+never crosses a chunk. The tree keeps the group's sorted order among them (a
+key tie between two leaves is broken by the lower leaf, which holds the lower
+sorted positions). When a sorted group reaches the placement, the former
+therefore sets ``last`` on every key whose line no later key of the group
+uses, and the assembler returns the line to the pool when it reads that key.
+The compare is done on the 15-bit line numbers of the valid keys of the group
+in one cycle, so a 64-byte entry, which has a line of its own, always has
+``last`` set.
 
 Stop, flush and reset
 ---------------------
@@ -173,24 +171,19 @@ counted from the start of the input, so a resumed job reports the same tile
 as an uninterrupted one, and ``offset`` is the entry's position within the
 tile. The group is not placed, and the former starts no further group. Rows
 beyond the end of a short group are never checked, because they may hold
-words that were never written.
+words that were never written. A word whose payload location fails is
+reported in the same way, with the entry's own position.
 
-An uncorrectable tag table word ends the job in the same way. ``run`` is the
-tile that the root is draining, counted from the start of the input, and
-``offset`` is the position of the first
-entry of the word's group (16 x group), because the failed word is the only
-record of which entry the key belongs to. Only the first fault of a job is
-reported.
-
-A corrected word in either memory pulses ``evt.ecc_key_corr``, so
-``ECC_KEY_CORR`` counts it with the key slot corrections. When both memories
-correct a word in the same cycle, the second pulse follows one cycle later.
+Only the first fault of a job is reported. A corrected word pulses
+``evt.ecc_key_corr``, so ``ECC_KEY_CORR`` counts it with the key slot
+corrections.
 
 Planting a fault
 ~~~~~~~~~~~~~~~~
 
 A top-level testbench can end a run-formation job with ``RF_ECC`` by flipping
-two data bits of one word in either memory below the ``ibs_top`` instance.
+two data bits of one word of the group assembly buffer below the ``ibs_top``
+instance.
 Tiles are counted from the first tile that the job forms, and ``rf_link`` is
 the ``ibs_rf_if`` instance in ``ibs_top``.
 
@@ -204,15 +197,9 @@ the ``ibs_rf_if`` instance in ``ibs_top``.
    * - Group assembly buffer, bank q (entry slot q of a chunk, 0 to 3)
      - ``u_run_former.u_gab.g_bank[q].u_ram.g_model.mem``
      - ``4 x ((t x G + g) mod 64) + leaf mod 4`` for group g of tile t
-       (G = 512 groups per tile). 141 bits, key in bits 0 to 131.
+       (G = 512 groups per tile). 158 bits, key in bits 0 to 131, payload position in bits 132 and 133, line in bits 134 to 148.
      - From ``rf_link.chunk_valid`` of the leaf's chunk until the group is read.
        Flipping in the cycle of that chunk event is always in time.
-   * - Payload tag table
-     - ``u_run_former.u_place.u_tags.g_model.mem``
-     - ``{t mod 2, lane, (t / 2) mod 2}`` for leaf lane 0 to 2,047 of tile t.
-       26 bits, data in bits 0 to 19.
-     - From ``rf_link.avail_valid`` of the leaf (count above 0) until the root
-       outputs the tile's first entry.
 
 Verification
 ------------
@@ -223,16 +210,22 @@ checker ``dv/checkers/ibs_runform_chk.sv``.
 ``tb_rf_sort_net`` drives every one of the 65,536 patterns of 0 and 1 keys
 into the network back to back, which by the 0-1 principle covers every order
 of 16 keys, and then 40,000 random groups with few distinct keys, keys that
-differ only in the upper or the lower compare half, and short groups. Each
-output is compared with a stable selection sort in the testbench.
+differ only in the upper or the lower compare half, and short groups. Every
+key has a random 17-bit payload location beside it. Each output is compared
+with a stable selection sort in the testbench, and each location must leave
+with its key.
 
 ``tb_run_former`` runs at ``LEVELS`` 8 and 12 with models of the read
 scheduler and staging (random load back-pressure, chunks completing in random
 order after up to 2,000 cycles, retried bursts whose first keys are garbage)
 and of the tree (key slots, leaf announcements and ``root_eot`` after a random
 delay). For every tile it checks each leaf announcement against the rules
-above, compares the keys of every group with a stable sort of the input, and
-looks up the payload of every placed key. It runs these cases:
+above and compares the keys of every group with a stable sort of the input.
+The staging model gives every beat its own line and sends each key's tag. The
+bench computes the expected tag of every placed key from its own sort, with
+``last`` set on the key of each line that no later key of the group in that
+order uses, and compares it with the tag written on ``rf.wr_tag``. It runs
+these cases:
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +245,7 @@ looks up the payload of every placed key. It runs these cases:
    * - Reset
      - A reset in mid-tile, then a clean job
    * - Faults
-     - In the group assembly buffer a corrected word, an uncorrectable word (tile and offset checked, group not placed) and a double-bit error beyond the last entry (no fault). In the tag table a corrected word (counted, lookups right) and, in a job resumed at tile 1, an uncorrectable word (tile and offset checked, lookups flagged)
+     - In the group assembly buffer a corrected key bit, an uncorrectable key (tile and offset checked, group not placed) and a double-bit error beyond the last entry (no fault). A corrected bit of a payload location (counted, tags right) and, in a job resumed at tile 1, an uncorrectable location (tile and the entry's own offset checked)
 
 The checker asserts that loads are held until taken and none starts after a
 stop, group slots are claimed only when free, every chunk event belongs to a
@@ -284,6 +277,9 @@ At the top level, three targets run cases from the reference model
    * - ``test-top-runform-32tiles``
      - 32 tiles of 16-byte entries, rate target 0.85 entries per cycle
      - output and records correct, rate 0.637 (missed)
+
+These results and the figures below were measured before the payload was
+pooled and the payload tags were carried through the former.
 
 Rate
 ~~~~
