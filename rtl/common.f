@@ -6,6 +6,7 @@ rtl/common/if/ibs_run_load_if.sv
 rtl/common/if/ibs_beat_if.sv
 rtl/common/if/ibs_chunk_if.sv
 rtl/common/if/ibs_refill_if.sv
+rtl/common/if/ibs_alloc_if.sv
 rtl/common/if/ibs_keyslot_if.sv
 rtl/common/if/ibs_payload_rd_if.sv
 rtl/common/if/ibs_tree_out_if.sv
@@ -22,4 +23,5 @@ rtl/common/ibs_ram_1r1w.sv
 rtl/common/ibs_secded_enc.sv
 rtl/common/ibs_secded_dec.sv
 rtl/common/ibs_fifo.sv
+rtl/common/ibs_ram_fifo.sv
 rtl/common/ibs_crc64.sv

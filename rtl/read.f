@@ -1,5 +1,4 @@
 rtl/read/ibs_read_pkg.sv
-rtl/read/ibs_read_queue.sv
 rtl/read/ibs_read_issue.sv
 rtl/read/ibs_read_sums.sv
 rtl/read/ibs_read_beats.sv

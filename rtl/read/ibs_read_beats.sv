@@ -51,6 +51,9 @@ module ibs_read_beats
     output logic                      beat_seed,
     output logic     [           1:0] beat_seed_slot,
     output logic                      beat_seed_only,
+    output logic                      beat_line_valid,
+    output logic     [PTAG_LINE_W-1:0] beat_line,
+    output logic     [           1:0] beat_last_lane,
     output logic                      done_valid,
     output logic     [ TAG_IDX_W-1:0] done_tag,
     output outcome_e                  done_outcome,
@@ -78,6 +81,9 @@ module ibs_read_beats
     logic seed;
     logic [1:0] seed_slot;
     logic seed_only;
+    logic line_valid;
+    logic [PTAG_LINE_W-1:0] line;
+    logic [1:0] last_lane;
     logic last;
     outcome_e outcome;
     logic [RUN_LEN_W-1:0] offset;
@@ -141,9 +147,12 @@ module ibs_read_beats
   logic r2_seed;
   logic [1:0] r2_seed_slot;
   logic r2_seed_only;
+  logic r2_line_valid;
+  logic [PTAG_LINE_W-1:0] r2_line;
   logic r2_corr;
   logic r2_uncorr;
   logic [3:0] r2_mask;
+  logic [1:0] r2_last_lane;
 
   beat_entry_t push_entry;
   beat_entry_t head;
@@ -300,6 +309,8 @@ module ibs_read_beats
     r2_seed <= info_dec.seed;
     r2_seed_slot <= info_dec.seed_slot;
     r2_seed_only <= info_dec.seed_only;
+    r2_line_valid <= info_dec.line_valid[r1_beat];
+    r2_line <= info_dec.pool_line[r1_beat];
     r2_corr <= info_dec_corr;
     r2_uncorr <= info_dec_uncorr;
   end
@@ -312,6 +323,20 @@ module ibs_read_beats
     for (int j = 0; j < 4; j++) begin
       slot = 3'(r2_beat * per_beat) + 3'(j);
       r2_mask[j] = 3'(j) < per_beat && slot >= r2_count_from && slot < r2_limit;
+    end
+  end
+
+  // Lane of the beat's last entry within the run, whose key returns the line
+  always_comb begin
+    logic [2:0] per_beat;
+    logic [2:0] slot;
+    per_beat = entries_per_beat(esz);
+    r2_last_lane = '0;
+    for (int j = 0; j < 4; j++) begin
+      slot = 3'(r2_beat * per_beat) + 3'(j);
+      if (3'(j) < per_beat && slot < r2_limit) begin
+        r2_last_lane = 2'(j);
+      end
     end
   end
 
@@ -337,6 +362,9 @@ module ibs_read_beats
     push_entry.seed = r2_seed && (r2_seed_slot >> (2'd2 - esz)) == r2_beat;
     push_entry.seed_slot = r2_seed_slot;
     push_entry.seed_only = r2_seed_only;
+    push_entry.line_valid = r2_line_valid;
+    push_entry.line = r2_line;
+    push_entry.last_lane = r2_last_lane;
     push_entry.last = r2_last;
     push_entry.outcome = r2_uncorr ? OUT_BROKEN : r2_outcome;
     push_entry.offset = r2_offset;
@@ -372,6 +400,9 @@ module ibs_read_beats
   assign beat_seed = head.seed;
   assign beat_seed_slot = head.seed_slot;
   assign beat_seed_only = head.seed_only;
+  assign beat_line_valid = head.line_valid;
+  assign beat_line = head.line;
+  assign beat_last_lane = head.last_lane;
 
   // Sum the counted entries of every burst
   ibs_read_sums #(

@@ -30,6 +30,12 @@ module ibs_read_issue
     input  logic                        tag_free,
     input  logic        [TAG_IDX_W-1:0] tag_next,
     output logic                        tag_take,
+    input  logic        [          5:0] alloc_count,
+    input  logic        [          3:0][PTAG_LINE_W-1:0] alloc_line,
+    output logic                        alloc_take,
+    output logic        [          2:0] alloc_take_count,
+    output logic                        drop_valid,
+    output logic        [   LEVELS-1:0] drop_run,
     output logic                        name_valid,
     output logic        [TAG_IDX_W-1:0] name_tag,
     output logic        [   LEVELS-1:0] name_run,
@@ -54,6 +60,22 @@ module ibs_read_issue
 );
 
   localparam int unsigned URGENT_DEPTH = 16;
+
+  // Beats holding at least one slot in [first, limit)
+  function automatic logic [3:0] merge_beats(logic [1:0] size, logic [1:0] first, logic [2:0] limit);
+    logic [3:0] beats;
+    beats = '0;
+    for (int s = 0; s < 4; s++) begin
+      if (3'(s) >= {1'b0, first} && 3'(s) < limit) begin
+        case (size)
+          ESZ_16:  beats[0] = 1'b1;
+          ESZ_32:  beats[s/2] = 1'b1;
+          default: beats[s] = 1'b1;
+        endcase
+      end
+    end
+    return beats;
+  endfunction
 
   typedef enum logic [1:0] {
     KIND_BURST = 2'd0,
@@ -93,9 +115,7 @@ module ibs_read_issue
 
   logic [12:0] first_done;
   logic [12:0] first_done_next;
-  logic [12:0] second_run;
-  logic [12:0] second_run_next;
-  logic second_ready;
+  logic firsts_issued;
 
   logic cand_valid;
   logic [LEVELS-1:0] cand_run;
@@ -105,14 +125,18 @@ module ibs_read_issue
   logic credit;
   logic go;
 
+  logic lines_ready;
+
   logic s0_valid;
   logic s0_urgent;
+  logic s0_refill;
   logic s0_seed;
   logic [LEVELS-1:0] s0_run;
   logic [TAG_IDX_W-1:0] s0_tag;
 
   logic s1_valid;
   logic s1_urgent;
+  logic s1_refill;
   logic s1_seed;
   logic [LEVELS-1:0] s1_run;
   logic [TAG_IDX_W-1:0] s1_tag;
@@ -123,6 +147,7 @@ module ibs_read_issue
 
   logic s2_valid;
   logic s2_urgent;
+  logic s2_refill;
   logic s2_seed;
   logic [LEVELS-1:0] s2_run;
   logic [TAG_IDX_W-1:0] s2_tag;
@@ -143,6 +168,8 @@ module ibs_read_issue
 
   logic s3_valid;
   logic s3_urgent;
+  logic s3_refill;
+  logic s3_uncorr;
   kind_e s3_kind;
   logic [LEVELS-1:0] s3_run;
   logic [TAG_IDX_W-1:0] s3_tag;
@@ -245,7 +272,7 @@ module ibs_read_issue
   // Normal queue: normal refills, with a parity bit per entry
   assign normal_push = refill_go && !refill_hold_urgent;
 
-  ibs_read_queue #(
+  ibs_ram_fifo #(
       .WIDTH(LEVELS + 1),
       .DEPTH(2 * RUNS)
   ) u_normal (
@@ -262,18 +289,14 @@ module ibs_read_issue
 
   assign normal_bad = ^normal_head;
 
-  // Pick urgent, then second chunks, then normal refills
+  // Pick urgent, then normal refills once every first chunk has been issued
   always_comb begin
     cand_valid = 1'b1;
     cand_run   = urgent_head[LEVELS-1:0];
     cand_seed  = !urgent_empty && urgent_head[LEVELS+1];
     if (urgent_empty) begin
-      if (second_ready) begin
-        cand_run = second_run[LEVELS-1:0];
-      end else begin
-        cand_run   = normal_head[LEVELS-1:0];
-        cand_valid = !normal_empty && !normal_bad;
-      end
+      cand_run   = normal_head[LEVELS-1:0];
+      cand_valid = firsts_issued && !normal_empty && !normal_bad;
     end
   end
 
@@ -285,42 +308,37 @@ module ibs_read_issue
   // Urgent bursts have their own AR queue, so they never wait behind normal ones for an ARID
   assign credit = 32'(urgent_empty ? ar_count : ar_urgent_count) + 32'(inflight) < AR_DEPTH &&
       32'(zero_count) + 32'(inflight) < AR_DEPTH;
-  assign go = !stop && !flush && tag_free && cand_valid && !hazard && credit;
+  // Every request in the pipeline may take a chunk's lines at the end of it. Asking for no more
+  // keeps a run that holds no chunk from waiting on lines that admission does not promise.
+  assign lines_ready = 32'(alloc_count) >= (32'(inflight) + 1) << esz;
+  assign go = !stop && !flush && tag_free && cand_valid && !hazard && credit && lines_ready;
 
   assign tag_take = go;
   assign name_valid = s0_valid;
   assign name_tag = s0_tag;
   assign name_run = s0_run;
   assign urgent_pop = go && !urgent_empty;
-  assign normal_pop = (go && urgent_empty && !second_ready) ||
-      (!stop && !flush && urgent_empty && !second_ready && !normal_empty && normal_bad);
+  assign normal_pop = (go && urgent_empty) ||
+      (!stop && !flush && urgent_empty && firsts_issued && !normal_empty && normal_bad);
 
-  // Count first chunks and walk the second chunks
+  // Count first chunks, so that no refill goes ahead of a first chunk
   always_comb begin
     first_done_next = first_done;
-    second_run_next = second_run;
-    if (go) begin
-      // Count first loads only, so reloads leave the second-chunk walk alone
-      if (!urgent_empty && urgent_head[LEVELS] && first_done != num_runs) begin
-        first_done_next = first_done + 1'b1;
-      end
-      if (urgent_empty && second_ready) begin
-        second_run_next = second_run + 1'b1;
-      end
+    // Count first loads only, so reloads leave the count alone
+    if (go && !urgent_empty && urgent_head[LEVELS] && first_done != num_runs) begin
+      first_done_next = first_done + 1'b1;
     end
   end
 
-  // Compare with num_runs ahead of the register, to keep both compares out of
+  // Compare with num_runs ahead of the register, to keep the compare out of
   // the path from the queue heads to the fetch-state read address
   always_ff @(posedge clk) begin
     if (!rst_n || start || flush) begin
-      first_done   <= '0;
-      second_run   <= '0;
-      second_ready <= 1'b0;
+      first_done    <= '0;
+      firsts_issued <= 1'b0;
     end else begin
-      first_done   <= first_done_next;
-      second_run   <= second_run_next;
-      second_ready <= first_done_next == num_runs && second_run_next < num_runs;
+      first_done    <= first_done_next;
+      firsts_issued <= first_done_next == num_runs;
     end
   end
 
@@ -336,6 +354,7 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s0_urgent <= !urgent_empty;
+    s0_refill <= urgent_empty || !(|urgent_head[LEVELS+1:LEVELS]);
     s0_seed <= cand_seed;
     s0_run <= cand_run;
     s0_tag <= tag_next;
@@ -369,6 +388,7 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s1_urgent <= s0_urgent;
+    s1_refill <= s0_refill;
     s1_seed <= s0_seed;
     s1_run <= s0_run;
     s1_tag <= s0_tag;
@@ -386,6 +406,7 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s2_urgent <= s1_urgent;
+    s2_refill <= s1_refill;
     s2_seed <= s1_seed;
     s2_run <= s1_run;
     s2_tag <= s1_tag;
@@ -426,6 +447,8 @@ module ibs_read_issue
     info_next.seed_only = 1'b0;
     info_next.line = s2_state.line + (LINE_W'(s2_state.next_chunk) << esz);
     info_next.len = 2'((3'd1 << esz) - 3'd1);
+    info_next.line_valid = merge_beats(esz, first_slot, info_next.limit);
+    info_next.pool_line = '0;
     if (s2_seed) begin
       info_next.half = seed_chunk[0];
       info_next.offset = {seed_chunk, 2'd3};
@@ -437,6 +460,7 @@ module ibs_read_issue
       info_next.seed_slot = 2'd3;
       info_next.seed_only = 1'b1;
       info_next.line = s2_state.line + (LINE_W'(seed_chunk) << esz);
+      info_next.line_valid = '0;
     end
   end
 
@@ -465,6 +489,8 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s3_urgent <= s2_urgent;
+    s3_refill <= s2_refill;
+    s3_uncorr <= s2_uncorr;
     s3_kind <= kind_next;
     s3_run <= s2_run;
     s3_tag <= s2_tag;
@@ -501,10 +527,26 @@ module ibs_read_issue
     state_wdata <= wdata_next;
   end
 
+  // Take a payload line for every beat that carries an entry to merge
+  always_comb begin
+    logic [2:0] taken;
+    taken = '0;
+    burst_info = s3_info;
+    for (int b = 0; b < 4; b++) begin
+      burst_info.pool_line[b] = alloc_line[taken[1:0]];
+      taken = taken + 3'(s3_info.line_valid[b]);
+    end
+    alloc_take_count = taken;
+  end
+
   assign burst_valid = s3_valid && s3_kind == KIND_BURST;
   assign burst_tag = s3_tag;
   assign burst_urgent = s3_urgent;
-  assign burst_info = s3_info;
+  assign alloc_take = burst_valid && alloc_take_count != '0;
+
+  // Tell staging of a refill that found no chunk left
+  assign drop_valid = s3_valid && s3_kind == KIND_DROP && s3_refill && !s3_uncorr;
+  assign drop_run = s3_run;
   assign burst_prev_valid = s3_prev_valid;
   assign burst_prev_tag = s3_prev_tag;
   assign release_valid = s3_valid && s3_kind != KIND_BURST;

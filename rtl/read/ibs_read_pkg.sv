@@ -34,6 +34,8 @@ package ibs_read_pkg;
     logic seed_only;
     logic [LINE_W-1:0] line;
     logic [1:0] len;
+    logic [3:0] line_valid;
+    logic [3:0][PTAG_LINE_W-1:0] pool_line;
   } burst_info_t;
 
   // Chunk burst waiting for the AR channel

@@ -29,6 +29,8 @@ module ibs_read_formal
     input logic [    LEVELS-1:0] refill_run,
     input logic                  refill_half,
     input logic                  refill_urgent,
+    input logic [           5:0] alloc_count,
+    input logic [          59:0] alloc_line,
     input logic                  arready,
     input logic [  AXI_ID_W-1:0] rid,
     input logic [AXI_DATA_W-1:0] rdata,
@@ -51,6 +53,7 @@ module ibs_read_formal
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_bus ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive_bus ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_bus ();
+  ibs_alloc_if alloc_bus ();
   ibs_err_if err_bus ();
 
   // The counters are outside the property.
@@ -110,6 +113,8 @@ module ibs_read_formal
     refill_bus.run = refill_run;
     refill_bus.half = refill_half;
     refill_bus.urgent = refill_urgent;
+    alloc_bus.count = alloc_count;
+    alloc_bus.line = alloc_line;
   end
 
   ibs_read_sched #(
@@ -125,6 +130,7 @@ module ibs_read_formal
       .chunk           (chunk_bus.rd),
       .arrive          (arrive_bus.rd),
       .refill          (refill_bus.rd),
+      .alloc           (alloc_bus.rd),
       .err             (err_bus.src),
       .evt             (evt),
       .m_axi_rd_arid   (arid),

@@ -28,6 +28,7 @@ module tb_read;
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill ();
+  ibs_alloc_if alloc ();
   ibs_err_if err ();
   evt_t evt;
 
@@ -92,6 +93,18 @@ module tb_read;
 
   always #1 clk = ~clk;
 
+  // Hand out payload lines in order, as a pool that never runs short
+  logic [PTAG_LINE_W-1:0] next_line = '0;
+
+  assign alloc.count = 6'd32;
+  for (genvar k = 0; k < 4; k++) begin : g_line
+    assign alloc.line[k] = next_line + PTAG_LINE_W'(k);
+  end
+
+  always @(posedge clk) begin
+    if (alloc.take) next_line <= next_line + PTAG_LINE_W'(alloc.take_count);
+  end
+
   ibs_read_sched #(
       .LEVELS(LEVELS)
   ) u_dut (
@@ -104,6 +117,7 @@ module tb_read;
       .chunk           (chunk.rd),
       .arrive          (arrive.rd),
       .refill          (refill.rd),
+      .alloc           (alloc.rd),
       .err             (err.src),
       .evt             (evt),
       .m_axi_rd_arid   (arid),

@@ -166,6 +166,11 @@ module tb_read_stage_sink
         f.half = chunk_half;
         f.due  = cycle + $urandom_range(refill_delay_max);
         refills.push_back(f);
+        // Staging asks for a run's second chunk when its first chunk arrives
+        if (32'(chunk_number) == run_first[32'(chunk_run)] / 4 && !chunk_last) begin
+          f.half = !chunk_half;
+          refills.push_back(f);
+        end
       end
 
       if ((refill_valid && refill_ready) || withdraw) begin

@@ -14,6 +14,9 @@ interface ibs_beat_if #(
   logic seed;
   logic [1:0] seed_slot;
   logic seed_only;
+  logic line_valid;
+  logic [PTAG_LINE_W-1:0] line;
+  logic [1:0] last_lane;
 
   modport rd(
       output valid,
@@ -24,7 +27,10 @@ interface ibs_beat_if #(
       output data,
       output seed,
       output seed_slot,
-      output seed_only
+      output seed_only,
+      output line_valid,
+      output line,
+      output last_lane
   );
 
   modport stg(
@@ -36,6 +42,9 @@ interface ibs_beat_if #(
       input data,
       input seed,
       input seed_slot,
-      input seed_only
+      input seed_only,
+      input line_valid,
+      input line,
+      input last_lane
   );
 endinterface

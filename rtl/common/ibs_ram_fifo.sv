@@ -1,6 +1,6 @@
-// Request queue in RAM
+// FIFO in RAM
 
-module ibs_read_queue #(
+module ibs_ram_fifo #(
     parameter  int unsigned WIDTH = 13,
     parameter  int unsigned DEPTH = 8192,
     localparam int unsigned PTR_W = $clog2(DEPTH),
