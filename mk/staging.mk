@@ -32,3 +32,14 @@ test-staging:
 	  $(VERILATOR_SIM) $(BUILD)/staging/l8 $(STAGING_TB) -GLEVELS=8 && $(BUILD)/staging/l8/tb && \
 	  echo "== staging, LEVELS=12" && \
 	  $(VERILATOR_SIM) $(BUILD)/staging/l12 $(STAGING_TB) -GLEVELS=12 && $(BUILD)/staging/l12/tb'
+
+FORMAL_TARGETS += formal-pool
+POOL_FORMAL := dv/formal/staging/ibs_pool_formal.sv
+
+formal-pool:
+	rm -rf $(BUILD)/staging/formal
+	mkdir -p $(BUILD)/staging/formal
+	cat $(COMMON_F) $(STAGING_F) | sed 's#^#$(CURDIR)/#' > $(BUILD)/staging/formal/files.f
+	echo $(CURDIR)/$(POOL_FORMAL) >> $(BUILD)/staging/formal/files.f
+	cp dv/formal/staging/pool.sby $(BUILD)/staging/formal/
+	cd $(BUILD)/staging/formal && $(SBY) -f pool.sby

@@ -2,4 +2,6 @@ rtl/staging/ibs_staging_pay.sv
 rtl/staging/ibs_staging_keys.sv
 rtl/staging/ibs_staging_table.sv
 rtl/staging/ibs_staging_half.sv
+rtl/staging/ibs_staging_pool.sv
+rtl/staging/ibs_staging_admit.sv
 rtl/staging/ibs_staging.sv

@@ -1,40 +1,50 @@
 // Staging checker
 
 module ibs_staging_chk #(
-    parameter int unsigned LEVELS = 12
+    parameter int unsigned LEVELS  = 12,
+    parameter int unsigned LINES   = 32768,
+    parameter int unsigned E_LINES = 9824,
+    localparam int unsigned COUNT_W  = $clog2(LINES) + 2
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              start,
     input logic              flush,
+    input logic              runform,
+    input logic [       1:0] esz,
     input logic              beat_valid,
     input logic              beat_ready,
+    input logic              beat_line_valid,
     input logic              bank_ready,
     input logic              beat_seed,
     input logic              seed_ready,
     input logic              seed_valid,
-    input logic              runform,
     input logic              chunk_valid,
     input logic [       2:0] chunk_count,
     input logic              chunk_last,
     input logic              avail_valid,
     input logic              pay_req_valid,
+    input logic              pay_req_free,
+    input logic [ibs_pkg::PTAG_LINE_W-1:0] pay_req_line,
     input logic              pay_rsp_valid,
-    input logic              pay_rel_valid,
-    input logic              pay_q_full,
-    input logic              key_rel_valid,
-    input logic              key_q_full,
+    input logic              alloc_take,
+    input logic [       2:0] alloc_take_count,
+    input logic [3:0][ibs_pkg::PTAG_LINE_W-1:0] alloc_line,
+    input logic [       5:0] alloc_count,
+    input logic [ COUNT_W-1:0] admit_count,
+    input logic              admit_overflow,
+    input logic [ COUNT_W-1:0] live,
     input logic              refill_valid,
     input logic              refill_ready,
     input logic [LEVELS+1:0] refill_bits,
-
-    input logic sweeping,
-    input logic stg_idle
+    input logic              sweeping,
+    input logic              stg_idle
 );
   import ibs_pkg::*;
 
   // Beats stall only on a full bank queue or a seed the checker cannot take
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |->
-      !bank_ready || (beat_seed && !seed_ready));
+      (beat_line_valid && !bank_ready) || (beat_seed && !seed_ready));
 
   // A seed leaves a fixed time after its beat, and only then
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -57,46 +67,109 @@ module ibs_staging_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !pay_req_valid |->
       ##PAYLOAD_RD_LAT !pay_rsp_valid);
 
-  // Refill queues never overflow, and a request is held until taken
-  assert property (@(posedge clk) disable iff (!rst_n || flush) pay_rel_valid |-> !pay_q_full);
-  assert property (@(posedge clk) disable iff (!rst_n || flush) key_rel_valid |-> !key_q_full);
+  // Requests are held until taken, and the request queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n || flush) refill_valid && !refill_ready |=>
       refill_valid && $stable(
       refill_bits
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) !admit_overflow);
 
   // Not idle during the clearing sweep
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !stg_idle);
 
+  // Lines are taken only from the supply
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |->
+      alloc_take_count != '0 && 6'(alloc_take_count) <= alloc_count);
+
+  // A stays within the pool, and the leaf-to-return region within E
+  assert property (@(posedge clk) disable iff (!rst_n || runform) admit_count <= COUNT_W'(LINES));
+  assert property (@(posedge clk) disable iff (!rst_n) live <= COUNT_W'(E_LINES));
+
+  // Own record of the lines in use: never handed out twice, never returned unless in use
+  logic [LINES-1:0] in_use;
+  int unsigned used_lines;
+  int unsigned held_runs;
+  int unsigned max_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      in_use <= '0;
+      used_lines <= 0;
+      max_live <= 0;
+    end else begin
+      automatic logic [LINES-1:0] next = in_use;
+      automatic int unsigned count = used_lines;
+      if (pay_req_valid && pay_req_free) begin
+        assert (next[pay_req_line[$clog2(LINES)-1:0]])
+        else $error("line %0d returned while free", pay_req_line);
+        next[pay_req_line[$clog2(LINES)-1:0]] = 1'b0;
+        count--;
+      end
+      if (alloc_take) begin
+        for (int k = 0; k < 4; k++) begin
+          if (k < int'(alloc_take_count)) begin
+            assert (!next[alloc_line[k][$clog2(LINES)-1:0]])
+            else $error("line %0d handed out twice", alloc_line[k]);
+            next[alloc_line[k][$clog2(LINES)-1:0]] = 1'b1;
+            count++;
+          end
+        end
+      end
+      in_use <= next;
+      used_lines <= count;
+      if (int'(live) > int'(max_live)) max_live <= int'(live);
+    end
+  end
+
+  // Lines in use never exceed A
+  assert property (@(posedge clk) disable iff (!rst_n || runform || start)
+      used_lines <= int'(admit_count));
+
+  final begin
+    if (max_live > 0) $display("staging: most entries between leaf pop and payload read %0d (E = %0d)", max_live, E_LINES);
+  end
+
+  logic unused;
+  assign unused = ^{esz, held_runs};
+
 endmodule
 
 bind ibs_staging ibs_staging_chk #(
-    .LEVELS(LEVELS)
+    .LEVELS (LEVELS),
+    .LINES  (LINES),
+    .E_LINES(E_LINES)
 ) u_staging_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (job.flush),
-    .beat_valid   (beat.valid),
-    .beat_ready   (beat.ready),
-    .bank_ready   (pay_wr_ready),
-    .beat_seed    (beat.seed),
-    .seed_ready   (seed.ready),
-    .seed_valid   (seed.valid),
-    .chunk_valid  (chunk.valid),
-    .chunk_count  (chunk.count),
-    .chunk_last   (chunk.last),
-    .runform      (runform),
-    .avail_valid  (keys.avail_valid),
-    .pay_req_valid(pay.req_valid),
-    .pay_rsp_valid(pay.rsp_valid),
-    .pay_rel_valid(pay_rel_valid),
-    .pay_q_full   (pay_q_full),
-    .key_rel_valid(key_rel_valid),
-    .key_q_full   (key_q_full),
-    .refill_valid (refill.valid),
-    .refill_ready (refill.ready),
-    .refill_bits  ({refill.run, refill.half, refill.urgent}),
-
-    .sweeping(sweeping),
-    .stg_idle(job.stg_idle)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .start           (job.start),
+    .flush           (job.flush),
+    .runform         (runform),
+    .esz             (job.cfg.esz),
+    .beat_valid      (beat.valid),
+    .beat_ready      (beat.ready),
+    .beat_line_valid (beat.line_valid),
+    .bank_ready      (pay_wr_ready),
+    .beat_seed       (beat.seed),
+    .seed_ready      (seed.ready),
+    .seed_valid      (seed.valid),
+    .chunk_valid     (chunk.valid),
+    .chunk_count     (chunk.count),
+    .chunk_last      (chunk.last),
+    .avail_valid     (keys.avail_valid),
+    .pay_req_valid   (pay.req_valid),
+    .pay_req_free    (pay.req_free),
+    .pay_req_line    (pay.req_line),
+    .pay_rsp_valid   (pay.rsp_valid),
+    .alloc_take      (alloc.take),
+    .alloc_take_count(alloc.take_count),
+    .alloc_line      (alloc.line),
+    .alloc_count     (alloc.count),
+    .admit_count     (admit_count),
+    .admit_overflow  (admit_overflow),
+    .live            (live),
+    .refill_valid    (refill.valid),
+    .refill_ready    (refill.ready),
+    .refill_bits     ({refill.run, refill.half, refill.urgent}),
+    .sweeping        (sweeping),
+    .stg_idle        (job.stg_idle)
 );

@@ -1,7 +1,8 @@
 // Staging buffer
 
 module ibs_staging #(
-    parameter int unsigned LEVELS = 12
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned DEEP_LEVELS = ibs_pkg::DEEP_LEVELS_DEF
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -9,63 +10,81 @@ module ibs_staging #(
            ibs_beat_if.stg       beat,
            ibs_chunk_if.stg      chunk,
            ibs_refill_if.stg     refill,
+           ibs_alloc_if.stg      alloc,
            ibs_keyslot_if.stg    keys,
            ibs_rf_if.stg         rf,
            ibs_payload_rd_if.stg pay,
            ibs_seed_if.stg       seed,
+    input  logic                 tree_end,
            ibs_err_if.src        err,
     output ibs_pkg::evt_t        evt
 );
   import ibs_pkg::*;
 
   localparam int unsigned KEY_W = 132;
-  localparam int unsigned CHUNK_W = RUN_LEN_W - 2;
-  localparam int unsigned REFILL_DEPTH = 32;
   // Keys of a beat taken in cycle t leave the normalizer in t + KEYNORM_LAT, are written one cycle
   // later by the bank registers and are readable one cycle after that. The last cycle of the delay
   // is the registered avail output.
   localparam int unsigned AVAIL_DELAY = KEYNORM_LAT + 1;
 
+  // Entries between a leaf pop and their line's return: the tree FIFOs, four per cell pipeline
+  // and the output assembler's 32 credits with the payload read behind them
+  function automatic int unsigned entries_out(int unsigned levels, int unsigned deep);
+    int unsigned total;
+    total = 4 * levels + 64;
+    for (int unsigned k = 1; k < levels; k++) begin
+      total += (2 ** k) * (k <= deep ? 8 : 2);
+    end
+    return total;
+  endfunction
+
+  // Smallest power of two that holds E and four lines per run
+  function automatic int unsigned pool_lines(int unsigned levels, int unsigned e_lines);
+    int unsigned lines;
+    lines = 64;
+    while (lines < e_lines + 4 * (2 ** levels)) begin
+      lines *= 2;
+    end
+    return lines;
+  endfunction
+
+  localparam int unsigned E_LINES = entries_out(LEVELS, DEEP_LEVELS);
+  localparam int unsigned LINES = pool_lines(LEVELS, E_LINES);
+  localparam int unsigned LINE_W = $clog2(LINES);
+  localparam int unsigned COUNT_W = LINE_W + 2;
+
   if (LEVELS < 3) begin : g_levels_check
-    $error("ibs_staging needs LEVELS of at least 3 for its bank select");
+    $error("ibs_staging needs LEVELS of at least 3");
   end
 
-  // Write and read payload
+  if (LINES > 2 ** PTAG_LINE_W || E_LINES + 4 * (2 ** LEVELS) > LINES) begin : g_pool_check
+    $error("ibs_staging pool of %0d lines cannot hold E = %0d and four lines per run", LINES,
+           E_LINES);
+  end
+
+  logic runform;
+  assign runform = job.cfg.opcode == OP_RUNFORM;
+
+  // Write payload lines
   logic pay_wr_ready;
   logic pay_wr_idle;
-  logic [1:0] rd_word;
   logic [3:0] pay_quarter_corr;
   logic [3:0] pay_quarter_uncorr;
-  logic [3:0] rsp_quarters;
-  logic pay_rsp_corr;
-  logic pay_rsp_uncorr;
-
-  always_comb begin
-    case (job.cfg.esz)
-      ESZ_16:  rd_word = 2'd0;
-      ESZ_32:  rd_word = {1'b0, pay.req_tag[1]};
-      default: rd_word = pay.req_tag[1:0];
-    endcase
-  end
 
   // Hold RREADY low during reset, and hold a seed beat until the checker can take its key
-  assign beat.ready = rst_n && pay_wr_ready && (!beat.seed || seed.ready);
+  assign beat.ready = rst_n && (pay_wr_ready || !beat.line_valid) && (!beat.seed || seed.ready);
 
   ibs_staging_pay #(
-      .LEVELS(LEVELS)
+      .LINES(LINES)
   ) u_pay (
       .clk       (clk),
       .rst_n     (rst_n),
-      .wr_valid  (beat.valid && !beat.seed_only),
+      .wr_valid  (beat.valid && beat.line_valid),
       .wr_ready  (pay_wr_ready),
-      .wr_run    (beat.run),
-      .wr_half   (beat.half),
-      .wr_word   (beat.beat),
+      .wr_line   (LINE_W'(beat.line)),
       .wr_data   (beat.data),
       .rd_valid  (pay.req_valid),
-      .rd_run    (pay.req_run),
-      .rd_half   (pay.req_tag[2]),
-      .rd_word   (rd_word),
+      .rd_line   (LINE_W'(pay.req_line)),
       .rsp_valid (pay.rsp_valid),
       .rsp_data  (pay.rsp_data),
       .rsp_corr  (pay_quarter_corr),
@@ -73,8 +92,7 @@ module ibs_staging #(
       .wr_idle   (pay_wr_idle)
   );
 
-
-  // Normalize and store keys
+  // Normalize keys
   logic beat_fire;
   logic norm_valid;
   logic [3:0][KEY_W-1:0] norm_key;
@@ -84,6 +102,8 @@ module ibs_staging #(
   logic [KEYNORM_LAT-1:0] meta_seed;
   logic [KEYNORM_LAT-1:0][1:0] meta_seed_lane;
   logic [KEYNORM_LAT-1:0] meta_seed_only;
+  logic [KEYNORM_LAT-1:0][PTAG_LINE_W-1:0] meta_line;
+  logic [KEYNORM_LAT-1:0][1:0] meta_last_lane;
   logic [1:0] seed_lane;
 
   assign beat_fire = beat.valid && beat.ready;
@@ -108,6 +128,8 @@ module ibs_staging #(
     meta_half <= {meta_half[KEYNORM_LAT-2:0], beat.half};
     meta_beat <= {meta_beat[KEYNORM_LAT-2:0], beat.beat};
     meta_seed_lane <= {meta_seed_lane[KEYNORM_LAT-2:0], seed_lane};
+    meta_line <= {meta_line[KEYNORM_LAT-2:0], beat.line};
+    meta_last_lane <= {meta_last_lane[KEYNORM_LAT-2:0], beat.last_lane};
   end
 
   always_ff @(posedge clk) begin
@@ -133,15 +155,30 @@ module ibs_staging #(
   assign seed.run   = meta_run[KEYNORM_LAT-1];
   assign seed.key   = norm_key[meta_seed_lane[KEYNORM_LAT-1]];
 
-  // Run formation sends the keys to the run former and takes its sorted keys back
-  logic runform;
+  // Tag each key with its line and lane. The beat's last entry of the run returns the line.
+  logic [3:0][TAG_W-1:0] lane_tag;
+  logic [3:0][TAG_W-1:0] rf_lane_tag;
 
-  assign runform = job.cfg.opcode == OP_RUNFORM;
+  for (genvar l = 0; l < 4; l++) begin : g_tag
+    ptag_t tag;
+
+    always_comb begin
+      tag = '0;
+      tag.line = meta_line[KEYNORM_LAT-1];
+      tag.pos = 2'(l);
+      tag.last = meta_last_lane[KEYNORM_LAT-1] == 2'(l);
+    end
+
+    assign lane_tag[l] = tag;
+    assign rf_lane_tag[l] = {1'b0, tag.line, tag.pos};
+  end
+
+  // Run formation sends the keys to the run former and takes its sorted keys back
   assign rf.key_valid = norm_valid && runform;
   assign rf.key_run = meta_run[KEYNORM_LAT-1];
-  assign rf.key_half = meta_half[KEYNORM_LAT-1];
   assign rf.key_beat = meta_beat[KEYNORM_LAT-1];
   assign rf.key = norm_key;
+  assign rf.key_tag = rf_lane_tag;
 
   ibs_staging_keys #(
       .LEVELS(LEVELS),
@@ -155,6 +192,7 @@ module ibs_staging #(
       .wr_half  (runform ? rf.wr_half : meta_half[KEYNORM_LAT-1]),
       .wr_beat  (runform ? 2'd0 : meta_beat[KEYNORM_LAT-1]),
       .wr_key   (runform ? rf.wr_key : norm_key),
+      .wr_tag   (runform ? rf.wr_tag : lane_tag),
       .rd_en    (keys.rd_en),
       .rd_chan  (keys.rd_chan),
       .rd_pos_a0(keys.rd_pos_a0),
@@ -174,7 +212,7 @@ module ibs_staging #(
     logic [1:0] first;
     logic [2:0] count;
     logic last;
-    logic [CHUNK_W-1:0] number;
+    logic [RUN_LEN_W-3:0] number;
   } avail_t;
 
   logic   [AVAIL_DELAY-1:0] avail_valid;
@@ -197,7 +235,6 @@ module ibs_staging #(
 
   assign rf.chunk_valid = avail_valid[AVAIL_DELAY-1] && runform;
   assign rf.chunk_run   = avail_data[AVAIL_DELAY-1].run;
-  assign rf.chunk_half  = avail_data[AVAIL_DELAY-1].half;
   assign rf.chunk_count = avail_data[AVAIL_DELAY-1].count;
 
   // Announce the keys one cycle after the bank registers have written them
@@ -219,164 +256,174 @@ module ibs_staging #(
     keys.avail_chunk <= runform ? '0 : avail_data[AVAIL_DELAY-1].number;
   end
 
-  // Track halves and release them
+  // Track key halves
   logic sweeping;
-  logic [CHUNK_W-1:0] rd_chunk;
-  logic pay_rel_valid;
-  logic [LEVELS-1:0] pay_rel_run;
-  logic pay_rel_half;
-  logic pay_rel_urgent;
-  logic key_rel_valid;
-  logic [LEVELS-1:0] key_rel_run;
-  logic key_rel_half;
-  logic key_rel_urgent;
+  logic first_valid;
+  logic [LEVELS-1:0] first_run;
+  logic [2:0] first_count;
+  logic first_last;
+  logic free_valid;
+  logic [LEVELS-1:0] free_run;
+  logic free_half;
+  logic free_last;
+  logic [2:0] free_left;
 
   ibs_staging_half #(
-      .LEVELS (LEVELS),
-      .CHUNK_W(CHUNK_W)
+      .LEVELS(LEVELS)
   ) u_half (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (job.flush),
-      .sweeping      (sweeping),
-      .chunk_valid   (chunk.valid),
-      .chunk_run     (chunk.run),
-      .chunk_half    (chunk.half),
-      .chunk_count   (chunk.count),
-      .chunk_last    (chunk.last),
-      .chunk_number  (chunk.number),
-      .pop_valid     (keys.pop_valid),
-      .pop_run       (keys.pop_run),
-      .pop_half      (keys.pop_pos[2]),
-      .rd_valid      (pay.req_valid),
-      .rd_run        (pay.req_run),
-      .rd_half       (pay.req_tag[2]),
-      .rd_chunk      (rd_chunk),
-      .pay_rel_valid (pay_rel_valid),
-      .pay_rel_run   (pay_rel_run),
-      .pay_rel_half  (pay_rel_half),
-      .pay_rel_urgent(pay_rel_urgent),
-      .key_rel_valid (key_rel_valid),
-      .key_rel_run   (key_rel_run),
-      .key_rel_half  (key_rel_half),
-      .key_rel_urgent(key_rel_urgent)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (job.flush),
+      .sweeping   (sweeping),
+      .chunk_valid(chunk.valid),
+      .chunk_run  (chunk.run),
+      .chunk_half (chunk.half),
+      .chunk_count(chunk.count),
+      .chunk_last (chunk.last),
+      .pop_valid  (keys.pop_valid),
+      .pop_run    (keys.pop_run),
+      .pop_half   (keys.pop_pos[2]),
+      .first_valid(first_valid),
+      .first_run  (first_run),
+      .first_count(first_count),
+      .first_last (first_last),
+      .free_valid (free_valid),
+      .free_run   (free_run),
+      .free_half  (free_half),
+      .free_last  (free_last),
+      .free_left  (free_left)
   );
 
-  // Refill queues, one per release source, merged into a registered output
-  typedef struct packed {
-    logic [LEVELS-1:0] run;
-    logic half;
-    logic urgent;
-  } refill_t;
+  // Admit refill requests
+  logic [COUNT_W-1:0] admit_count;
+  logic admit_event;
+  logic admit_overflow;
+  logic admit_idle;
 
-  localparam int unsigned REFILL_CNT_W = $clog2(REFILL_DEPTH + 1);
-
-  logic pay_q_full;
-  logic pay_q_empty;
-  logic pay_q_pop;
-  refill_t pay_q_head;
-  logic [REFILL_CNT_W-1:0] pay_q_count;
-  logic key_q_full;
-  logic key_q_empty;
-  logic key_q_pop;
-  refill_t key_q_head;
-  logic [REFILL_CNT_W-1:0] key_q_count;
-  logic refill_load;
-  refill_t refill_out;
-
-  ibs_fifo #(
-      .WIDTH($bits(refill_t)),
-      .DEPTH(REFILL_DEPTH)
-  ) u_pay_refill (
-      .clk  (clk),
-      .rst_n(rst_n && !job.flush),
-      .push (pay_rel_valid),
-      .wdata({pay_rel_run, pay_rel_half, pay_rel_urgent}),
-      .pop  (pay_q_pop),
-      .rdata(pay_q_head),
-      .full (pay_q_full),
-      .empty(pay_q_empty),
-      .count(pay_q_count)
+  ibs_staging_admit #(
+      .LEVELS (LEVELS),
+      .LINES  (LINES),
+      .E_LINES(E_LINES)
+  ) u_admit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (job.start),
+      .flush      (job.flush),
+      .enable     (!runform),
+      .esz        (job.cfg.esz),
+      .num_runs   (job.cfg.num_runs),
+      .free_valid (free_valid),
+      .free_run   (free_run),
+      .free_half  (free_half),
+      .free_last  (free_last),
+      .free_left  (free_left),
+      .first_valid(first_valid),
+      .first_run  (first_run),
+      .first_count(first_count),
+      .first_last (first_last),
+      .refill     (refill),
+      .admit_count(admit_count),
+      .admit_event(admit_event),
+      .overflow   (admit_overflow),
+      .idle       (admit_idle)
   );
 
-  ibs_fifo #(
-      .WIDTH($bits(refill_t)),
-      .DEPTH(REFILL_DEPTH)
-  ) u_key_refill (
-      .clk  (clk),
-      .rst_n(rst_n && !job.flush),
-      .push (key_rel_valid),
-      .wdata({key_rel_run, key_rel_half, key_rel_urgent}),
-      .pop  (key_q_pop),
-      .rdata(key_q_head),
-      .full (key_q_full),
-      .empty(key_q_empty),
-      .count(key_q_count)
-  );
-
-  // Load the output register when it is free or being taken
-  assign refill_load = !refill.valid || refill.ready;
-  assign pay_q_pop   = refill_load && !pay_q_empty;
-  assign key_q_pop   = refill_load && pay_q_empty && !key_q_empty;
+  // Count entries between a leaf pop and their payload read, to know when a job has drained
+  logic [COUNT_W-1:0] live;
+  logic end_seen;
+  logic stop_seen;
+  logic pool_check;
+  logic check_done;
+  logic line_lost;
+  logic [LINE_W:0] lines_found;
+  logic free_corr;
+  logic free_uncorr;
+  logic pool_idle;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || job.flush) begin
-      refill.valid <= 1'b0;
-    end else if (refill_load) begin
-      refill.valid <= !pay_q_empty || !key_q_empty;
+    if (!rst_n || job.start) begin
+      live <= '0;
+      end_seen <= 1'b0;
+      stop_seen <= 1'b0;
+      pool_check <= 1'b0;
+    end else begin
+      live <= live + COUNT_W'(keys.pop_valid) - COUNT_W'(pay.req_valid);
+      if (tree_end) begin
+        end_seen <= 1'b1;
+      end
+      if (job.stop || job.flush) begin
+        stop_seen <= 1'b1;
+      end
+      pool_check <= end_seen && !stop_seen && live == '0 && !pay.req_valid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (refill_load) begin
-      refill_out <= !pay_q_empty ? pay_q_head : key_q_head;
-    end
-  end
+  // Hand out and take back payload lines
+  ibs_staging_pool #(
+      .LINES(LINES)
+  ) u_pool (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (job.start),
+      .alloc     (alloc),
+      .ret_valid (pay.req_valid && pay.req_free),
+      .ret_line  (LINE_W'(pay.req_line)),
+      .check     (pool_check),
+      .check_done(check_done),
+      .lost      (line_lost),
+      .found     (lines_found),
+      .ecc_corr  (free_corr),
+      .ecc_uncorr(free_uncorr),
+      .idle      (pool_idle)
+  );
 
-  assign refill.run = refill_out.run;
-  assign refill.half = refill_out.half;
-  assign refill.urgent = refill_out.urgent;
-
-  // Name the entry of every payload response, and report an uncorrectable one a cycle later
+  // Name the entry of every payload response and report an uncorrectable one a cycle later.
+  // The request does not carry the entry's lane, so every quarter of the line is judged.
   logic [PAYLOAD_RD_LAT-1:0][LEVELS-1:0] rd_meta_run;
-  logic [PAYLOAD_RD_LAT-1:0][1:0] rd_meta_slot;
-  logic [PAYLOAD_RD_LAT-1:2][CHUNK_W-1:0] rd_meta_chunk;
+  logic [PAYLOAD_RD_LAT-1:0][RUN_LEN_W-1:0] rd_meta_offset;
+  logic pay_rsp_corr;
+  logic pay_rsp_uncorr;
+  logic lost_reported;
 
-  // The half tables return the chunk number two cycles after the request
   always_ff @(posedge clk) begin
-    rd_meta_run   <= {rd_meta_run[PAYLOAD_RD_LAT-2:0], pay.req_run};
-    rd_meta_slot  <= {rd_meta_slot[PAYLOAD_RD_LAT-2:0], pay.req_tag[1:0]};
-    rd_meta_chunk <= {rd_meta_chunk[PAYLOAD_RD_LAT-2:2], rd_chunk};
+    rd_meta_run <= {rd_meta_run[PAYLOAD_RD_LAT-2:0], pay.req_run};
+    rd_meta_offset <= {rd_meta_offset[PAYLOAD_RD_LAT-2:0], pay.req_offset};
   end
 
-  assign pay.rsp_offset = {rd_meta_chunk[PAYLOAD_RD_LAT-1], rd_meta_slot[PAYLOAD_RD_LAT-1]};
-
-  // Judge only the quarters of the entry read, so a fault names its own entry and counts once
-  always_comb begin
-    case (job.cfg.esz)
-      ESZ_16:  rsp_quarters = 4'b0001 << rd_meta_slot[PAYLOAD_RD_LAT-1];
-      ESZ_32:  rsp_quarters = rd_meta_slot[PAYLOAD_RD_LAT-1][0] ? 4'b1100 : 4'b0011;
-      default: rsp_quarters = 4'b1111;
-    endcase
-  end
-
-  assign pay_rsp_uncorr = |(pay_quarter_uncorr & rsp_quarters);
-  assign pay_rsp_corr = |(pay_quarter_corr & rsp_quarters) && !pay_rsp_uncorr;
+  assign pay_rsp_uncorr = |pay_quarter_uncorr;
+  assign pay_rsp_corr = |pay_quarter_corr && !pay_rsp_uncorr;
   assign pay.rsp_err = pay_rsp_uncorr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.err <= '0;
       evt <= '0;
+      lost_reported <= 1'b0;
     end else begin
-      err.err.valid <= pay_rsp_uncorr;
+      err.err <= '0;
       err.err.unit <= UNIT_STAGING;
-      err.err.code <= ERR_PAY_ECC;
-      err.err.run <= 32'(rd_meta_run[PAYLOAD_RD_LAT-1]);
-      err.err.offset <= 32'(pay.rsp_offset);
+      if (pay_rsp_uncorr) begin
+        err.err.valid <= 1'b1;
+        err.err.code <= ERR_PAY_ECC;
+        err.err.run <= 32'(rd_meta_run[PAYLOAD_RD_LAT-1]);
+        err.err.offset <= 32'(rd_meta_offset[PAYLOAD_RD_LAT-1]);
+      end else if (free_uncorr) begin
+        err.err.valid <= 1'b1;
+        err.err.code <= ERR_FREE_ECC;
+      end else if (check_done && line_lost && !lost_reported) begin
+        err.err.valid <= 1'b1;
+        err.err.code <= ERR_LINE_LOST;
+        err.err.offset <= 32'(lines_found);
+      end
+      if (job.start) begin
+        lost_reported <= 1'b0;
+      end else if (check_done && line_lost && !pay_rsp_uncorr && !free_uncorr) begin
+        lost_reported <= 1'b1;
+      end
       evt <= '0;
       evt.ecc_pay_corr <= pay_rsp_corr;
       evt.ecc_pay_uncorr <= pay_rsp_uncorr;
+      evt.free_corr <= free_corr;
     end
   end
 
@@ -385,15 +432,14 @@ module ibs_staging #(
     if (!rst_n) begin
       job.stg_idle <= 1'b0;
     end else begin
-      job.stg_idle <= !sweeping && !job.flush && pay_wr_idle && !beat.valid &&
-          ~|avail_valid && !keys.avail_valid && !norm_valid && pay_q_empty && key_q_empty &&
-          !refill.valid;
+      job.stg_idle <= !sweeping && !job.flush && pay_wr_idle && !beat.valid && pool_idle &&
+          ~|avail_valid && !keys.avail_valid && !norm_valid && admit_idle;
     end
   end
 
-  // Start and stop need no action in staging
+  // Start and stop need no further action in staging
   logic unused_job;
-  assign unused_job = job.start ^ job.stop ^ pay_q_full ^ key_q_full ^ (|pay_q_count) ^
-      (|key_q_count) ^ (|keys.pop_pos[1:0]) ^ pay.req_tag[3];
+  assign unused_job = job.stop ^ (|keys.pop_pos[1:0]) ^ admit_event ^ admit_overflow ^
+      (^admit_count);
 
 endmodule

@@ -14,6 +14,7 @@ module ibs_staging_keys #(
     input  logic                         wr_half,
     input  logic [       1:0]            wr_beat,
     input  logic [       3:0][KEY_W-1:0] wr_key,
+    input  logic [       3:0][ibs_pkg::TAG_W-1:0] wr_tag,
     input  logic                         rd_en,
     input  logic [LEVELS-2:0]            rd_chan,
     input  logic [       2:0]            rd_pos_a0,
@@ -34,25 +35,10 @@ module ibs_staging_keys #(
   logic [1:0][POSITIONS-1:0][CW_W-1:0] rdata;
 
   for (genvar l = 0; l < LANES; l++) begin : g_enc
-    logic [1:0] slot;
-    ptag_t tag;
-
-    // Name the entry by its key slot position until the payload is pooled
-    always_comb begin
-      case (esz)
-        ESZ_16:  slot = 2'(l);
-        ESZ_32:  slot = {wr_beat[0], 1'(l)};
-        default: slot = wr_beat;
-      endcase
-      tag = '0;
-      tag.line = PTAG_LINE_W'(wr_half);
-      tag.pos = slot;
-    end
-
     ibs_secded_enc #(
         .DATA_W(SLOT_W)
     ) u_enc (
-        .data({tag, wr_key[l]}),
+        .data({wr_tag[l], wr_key[l]}),
         .cw  (wr_cw[l])
     );
   end

@@ -1,21 +1,18 @@
 // Staging payload banks
 
 module ibs_staging_pay #(
-    parameter int unsigned LEVELS   = 12,
-    parameter int unsigned WQ_DEPTH = 4
+    parameter  int unsigned LINES    = 32768,
+    parameter  int unsigned WQ_DEPTH = 4,
+    localparam int unsigned LINE_W   = $clog2(LINES)
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           wr_valid,
     output logic                           wr_ready,
-    input  logic [             LEVELS-1:0] wr_run,
-    input  logic                           wr_half,
-    input  logic [                    1:0] wr_word,
+    input  logic [             LINE_W-1:0] wr_line,
     input  logic [ibs_pkg::AXI_DATA_W-1:0] wr_data,
     input  logic                           rd_valid,
-    input  logic [             LEVELS-1:0] rd_run,
-    input  logic                           rd_half,
-    input  logic [                    1:0] rd_word,
+    input  logic [             LINE_W-1:0] rd_line,
     output logic                           rsp_valid,
     output logic [ibs_pkg::AXI_DATA_W-1:0] rsp_data,
     output logic [                    3:0] rsp_corr,
@@ -30,18 +27,8 @@ module ibs_staging_pay #(
   localparam int unsigned QW = 128;
   localparam int unsigned SLOT_W = $clog2(WQ_DEPTH);
 
-  typedef logic [LEVELS-1:0] bank_addr_t;
+  typedef logic [LINE_W-BANK_W-1:0] bank_addr_t;
   typedef logic [PAY_CW_W-1:0] pay_cw_t;
-
-  // Bank from word and run bits, so one-word halves still spread over all banks
-  function automatic logic [BANK_W-1:0] bank_of(logic [2:0] run, logic [1:0] word);
-    return {run[2], word + run[1:0]};
-  endfunction
-
-  function automatic bank_addr_t addr_of(logic [LEVELS-1:3] run_high, logic [1:0] run_low,
-                                         logic half);
-    return {run_high, run_low, half};
-  endfunction
 
   // Write queues
   logic [BANKS-1:0][WQ_DEPTH-1:0] slot_valid;
@@ -55,9 +42,7 @@ module ibs_staging_pay #(
   logic [SLOT_W-1:0] wr_slot;
 
   logic req_valid;
-  logic [LEVELS-1:0] req_run;
-  logic req_half;
-  logic [1:0] req_word;
+  logic [LINE_W-1:0] req_line;
   logic [BANK_W-1:0] rd_bank;
   bank_addr_t rd_addr;
 
@@ -75,10 +60,11 @@ module ibs_staging_pay #(
     );
   end
 
-  assign wr_bank  = bank_of(wr_run[2:0], wr_word);
-  assign wr_addr  = addr_of(wr_run[LEVELS-1:3], wr_run[1:0], wr_half);
-  assign rd_bank  = bank_of(req_run[2:0], req_word);
-  assign rd_addr  = addr_of(req_run[LEVELS-1:3], req_run[1:0], req_half);
+  // Consecutive lines sit in different banks
+  assign wr_bank  = wr_line[BANK_W-1:0];
+  assign wr_addr  = wr_line[LINE_W-1:BANK_W];
+  assign rd_bank  = req_line[BANK_W-1:0];
+  assign rd_addr  = req_line[LINE_W-1:BANK_W];
   assign wr_ready = !(&slot_valid[wr_bank]);
   assign wr_fire  = wr_valid && wr_ready;
 
@@ -112,9 +98,7 @@ module ibs_staging_pay #(
   end
 
   always_ff @(posedge clk) begin
-    req_run  <= rd_run;
-    req_half <= rd_half;
-    req_word <= rd_word;
+    req_line <= rd_line;
   end
 
   // Drain one slot per bank when the bank is not read
@@ -171,7 +155,7 @@ module ibs_staging_pay #(
 
     ibs_ram_1rw #(
         .WIDTH(PAY_CW_W),
-        .DEPTH(2 ** LEVELS)
+        .DEPTH(LINES / BANKS)
     ) u_ram (
         .clk  (clk),
         .en   (rd_here || drain[b]),

@@ -78,6 +78,7 @@ module ibs_top
   ibs_beat_if #(.RUN_W(LEVELS)) beat_link ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_alloc_if alloc_link ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
@@ -296,6 +297,7 @@ module ibs_top
       .chunk(chunk_link.rd),
       .arrive(arrive_link.rd),
       .refill(refill_link.rd),
+      .alloc(alloc_link.rd),
       .err(read_err.src),
       .evt(read_evt),
       .m_axi_rd_arid(m_axi_rd_arid),
@@ -316,7 +318,8 @@ module ibs_top
   );
 
   ibs_staging #(
-      .LEVELS(LEVELS)
+      .LEVELS(LEVELS),
+      .DEEP_LEVELS(DEEP_LEVELS)
   ) u_staging (
       .clk(clk),
       .rst_n(rst_n),
@@ -324,10 +327,12 @@ module ibs_top
       .beat(beat_link.stg),
       .chunk(chunk_link.stg),
       .refill(refill_link.stg),
+      .alloc(alloc_link.stg),
       .keys(key_link.stg),
       .rf(rf_link.stg),
       .pay(payload_link.stg),
       .seed(seed_link.stg),
+      .tree_end(root_link.valid && root_link.fin),
       .err(staging_err.src),
       .evt(staging_evt)
   );

@@ -19,6 +19,9 @@ module ibs_staging_lint #(
     input  logic                                        beat_seed,
     input  logic              [                    1:0] beat_seed_slot,
     input  logic                                        beat_seed_only,
+    input  logic                                        beat_line_valid,
+    input  logic              [ ibs_pkg::PTAG_LINE_W-1:0] beat_line,
+    input  logic              [                    1:0] beat_last_lane,
     input  logic                                        chunk_valid,
     input  logic              [             LEVELS-1:0] chunk_run,
     input  logic                                        chunk_half,
@@ -31,6 +34,13 @@ module ibs_staging_lint #(
     output logic              [             LEVELS-1:0] refill_run,
     output logic                                        refill_half,
     output logic                                        refill_urgent,
+    input  logic                                        drop_valid,
+    input  logic              [             LEVELS-1:0] drop_run,
+    output logic              [                    5:0] alloc_count,
+    output logic              [                   59:0] alloc_line,
+    input  logic                                        alloc_take,
+    input  logic              [                    2:0] alloc_take_count,
+    input  logic                                        tree_end,
     input  logic                                        rd_en,
     input  logic              [             LEVELS-2:0] rd_chan,
     input  logic              [                   11:0] rd_pos,
@@ -47,11 +57,14 @@ module ibs_staging_lint #(
     output logic              [ ibs_pkg::RUN_LEN_W-3:0] avail_chunk,
     input  logic                                        pay_req_valid,
     input  logic              [             LEVELS-1:0] pay_req_run,
-    input  logic              [     ibs_pkg::TAG_W-1:0] pay_req_tag,
+    input  logic              [ ibs_pkg::PTAG_LINE_W-1:0] pay_req_line,
+    input  logic                                        pay_req_free,
+    input  logic              [ ibs_pkg::RUN_LEN_W-1:0] pay_req_offset,
     output logic                                        pay_rsp_valid,
     output logic              [ibs_pkg::AXI_DATA_W-1:0] pay_rsp_data,
     output logic                                        pay_rsp_err,
-    output logic              [ ibs_pkg::RUN_LEN_W-1:0] pay_rsp_offset,
+    input  logic              [  4*ibs_pkg::TAG_W-1:0] rf_wr_tag,
+    output logic              [  4*ibs_pkg::TAG_W-1:0] rf_key_tag,
     output logic                                        seed_valid,
     output logic              [             LEVELS-1:0] seed_run,
     output logic              [                  131:0] seed_key,
@@ -64,6 +77,7 @@ module ibs_staging_lint #(
   ibs_beat_if #(.RUN_W(LEVELS)) beat_bus ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill ();
+  ibs_alloc_if alloc ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
       .KEY_W(132)
@@ -92,6 +106,9 @@ module ibs_staging_lint #(
   assign beat_bus.seed = beat_seed;
   assign beat_bus.seed_slot = beat_seed_slot;
   assign beat_bus.seed_only = beat_seed_only;
+  assign beat_bus.line_valid = beat_line_valid;
+  assign beat_bus.line = beat_line;
+  assign beat_bus.last_lane = beat_last_lane;
   assign chunk.valid = chunk_valid;
   assign chunk.run = chunk_run;
   assign chunk.half = chunk_half;
@@ -106,6 +123,14 @@ module ibs_staging_lint #(
   assign refill_run = refill.run;
   assign refill_half = refill.half;
   assign refill_urgent = refill.urgent;
+  assign refill.drop_valid = drop_valid;
+  assign refill.drop_run = drop_run;
+
+  // Line allocation
+  assign alloc_count = alloc.count;
+  assign alloc_line = alloc.line;
+  assign alloc.take = alloc_take;
+  assign alloc.take_count = alloc_take_count;
 
   // Key slots
   assign keys.rd_en = rd_en;
@@ -126,11 +151,12 @@ module ibs_staging_lint #(
   // Payload reads and errors
   assign pay.req_valid = pay_req_valid;
   assign pay.req_run = pay_req_run;
-  assign pay.req_tag = pay_req_tag;
+  assign pay.req_line = pay_req_line;
+  assign pay.req_free = pay_req_free;
+  assign pay.req_offset = pay_req_offset;
   assign pay_rsp_valid = pay.rsp_valid;
   assign pay_rsp_data = pay.rsp_data;
   assign pay_rsp_err = pay.rsp_err;
-  assign pay_rsp_offset = pay.rsp_offset;
   assign seed_valid = seed.valid;
   assign seed_run = seed.run;
   assign seed_key = seed.key;
@@ -147,6 +173,8 @@ module ibs_staging_lint #(
   assign rf.wr_run = '0;
   assign rf.wr_half = 1'b0;
   assign rf.wr_key = '0;
+  assign rf.wr_tag = rf_wr_tag;
+  assign rf_key_tag = rf.key_tag;
   assign rf.avail_valid = 1'b0;
   assign rf.avail_run = '0;
   assign rf.avail_first = '0;
@@ -163,10 +191,12 @@ module ibs_staging_lint #(
       .beat  (beat_bus),
       .chunk (chunk),
       .refill(refill),
+      .alloc (alloc),
       .keys  (keys),
       .rf    (rf),
       .pay   (pay),
       .seed  (seed),
+      .tree_end(tree_end),
       .err   (err_bus),
       .evt   (evt)
   );

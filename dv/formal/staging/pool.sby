@@ -1,0 +1,13 @@
+[options]
+mode prove
+timeout 1800
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G LINES=8 --top ibs_pool_formal -f files.f
+prep -flatten -top ibs_pool_formal
+
+[files]
+files.f
