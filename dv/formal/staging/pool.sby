@@ -1,9 +1,10 @@
 [options]
-mode prove
+mode bmc
+depth 12
 timeout 1800
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -G LINES=8 --top ibs_pool_formal -f files.f
