@@ -78,18 +78,23 @@ chunks are not chained to those of the previous load. A refill request for a
 run with no chunk left is dropped. When a load holds more than one chunk,
 staging must have no refill request outstanding for the run when it is
 reloaded, because such a request would fetch the new load's second chunk
-early. Only the first ``num_runs`` loads count toward the walk over second
-chunks at job start.
+early. Staging raises no refill in run formation. Only the first
+``num_runs`` loads count toward the first chunks that the normal request
+queue waits for at job start.
 
 Read data into staging (``ibs_beat_if``, ``ibs_chunk_if``)
 ----------------------------------------------------------
 
-``ibs_beat_if`` carries each R beat of a chunk burst with the run, the staging
+``ibs_beat_if`` carries each R beat of a chunk burst with the run, the key
 half and the beat number within the chunk (0 to 3). The beat's entries sit in
-entry slots ``beat x entries_per_beat`` upward. Staging writes the payload and
-the normalized keys of every entry in the beat, including slots outside the
-run. ``ready`` is low only while the beat's payload bank queue is full, or
-for a beat with ``seed`` set while ``ibs_seed_if.ready`` is low.
+entry slots ``beat x entries_per_beat`` upward. ``line_valid`` is set when the
+beat carries at least one entry to merge, and ``line`` is then the payload
+line it is written to. ``last_lane`` is the lane of the beat's last entry
+within the run. Staging writes the payload of every beat with a line and the
+normalized keys of every entry in the beat, including slots outside the run,
+which the leaf cell never reads. ``ready`` is low only while the payload bank
+queue of a beat with a line is full, or for a beat with ``seed`` set while
+``ibs_seed_if.ready`` is low.
 
 A beat with ``seed`` set carries the seed entry of a resumed run (entry
 ``first - 1`` of the run load) in slot ``seed_slot``. Staging sends that
@@ -114,10 +119,23 @@ chunk's keys are readable.
 Refill (``ibs_refill_if``)
 --------------------------
 
-Staging requests a refill of half ``half`` of run ``run`` when its payload half
-has been fully read by the output assembler and its key half fully popped.
-It sets ``urgent`` when the run has no unpopped key left. The read scheduler
-drops a request for a run with no chunk left to read.
+Staging requests the next chunk of run ``run`` when one of its key halves has
+been popped, and the second chunk when the first arrives, once the request
+has been admitted (``doc/staging.rst``). It sets ``urgent`` when the run
+holds no chunk, staged or in flight. ``half`` names the half that was freed
+and is not used by the read scheduler. The read scheduler drops a request
+for a run with no chunk left to read and reports it on ``drop_valid`` with
+``drop_run``, one pulse per dropped request.
+
+Line allocation (``ibs_alloc_if``)
+----------------------------------
+
+Staging offers ``count`` free payload lines (0 to 32), the four oldest in
+``line[0]`` to ``line[3]``. ``count`` is registered and already accounts for
+every take before the current cycle. The read scheduler takes ``take_count``
+(1 to 4) lines from the front with a ``take`` pulse, never more than
+``count``. A line taken belongs to the read scheduler's burst until its
+beat has been written, and then to the key that names it.
 
 Key slots (``ibs_keyslot_if``)
 ------------------------------
@@ -135,7 +153,9 @@ further key of the run will arrive. ``avail_eot`` marks the chunk's last
 valid key as a tile end (run formation). The leaf cell owns the per-run read
 positions. Runs at or beyond ``num_runs`` are finished without any event.
 ``avail_chunk`` is the chunk number of the half, which the leaf cell keeps
-to name the entry offset of a key fault. ``pop`` reports every key the leaf
+to name the entry offset of a key fault. Every key slot word holds the
+entry's payload tag (``ptag_t``: ``last``, 15-bit ``line``, 2-bit ``pos``)
+beside the key, and the tree passes it on with the key. ``pop`` reports every key the leaf
 cell pops, so staging can free the key half.
 
 Leaf pops (``ibs_pop_if``)

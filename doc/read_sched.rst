@@ -2,7 +2,8 @@ Read scheduler
 ==============
 
 ``ibs_read_sched`` turns run loads, refill requests and control reads into
-AXI4 read bursts, routes every R beat to its staging half, and keeps the
+AXI4 read bursts, takes a payload line for each beat of a chunk burst from
+the staging pool, routes every R beat to its line and key half, and keeps the
 input entry count and checksum. It sits between the job engine, the staging
 buffer and the ``m_axi_rd_*`` port. The RTL is in ``rtl/read`` and the file
 list is ``rtl/read.f``.
@@ -73,10 +74,13 @@ Ports
      - One run-table entry per run, in run order
    * - ``refill``
      - ``ibs_refill_if.rd``
-     - Refill requests for released staging halves
+     - Admitted chunk requests from staging in, dropped requests (``drop_valid``, ``drop_run``) out
+   * - ``alloc``
+     - ``ibs_alloc_if.rd``
+     - Free payload lines offered by staging, and the lines taken
    * - ``beat``
      - ``ibs_beat_if.rd``
-     - R beats of chunk bursts, with run, half, beat number and the seed marks
+     - R beats of chunk bursts, with run, half, beat number, seed marks, payload line and the lane of the beat's last entry
    * - ``chunk``
      - ``ibs_chunk_if.rd``
      - Chunk visibility, in chunk order within each run, with the chunk number
@@ -103,22 +107,38 @@ request names only a run. The issue pipeline registers the picked request,
 reads the fetch state, takes the run's next chunk, writes the state back
 through a register and passes the burst to the AR stage, so every request
 fetches exactly one chunk and a chunk always lands in half
-``chunk mod 2``. A request for a run with no chunk left is dropped. A run
-with no entry to merge (``first == length``) gets one chunk event with count
-0 and ``last`` set, and no read.
+``chunk mod 2``. A refill for a run with no chunk left is dropped, and
+``refill.drop_valid`` names its run to staging, which has counted it in its
+admission count. A run with no entry to merge (``first == length``) gets one
+chunk event with count 0 and ``last`` set, and no read.
 
 Requests are served in this order:
 
 1. the urgent queue, which holds seed reads and first chunks in load order
-   and refills with ``urgent`` set;
-2. second chunks, walked in run order once every first chunk has been issued;
-3. the normal queue, which holds the other refills. It is a RAM of
-   ``2**(LEVELS+1)`` entries with a parity bit each.
+   and refills with ``urgent`` set (runs that hold no chunk);
+2. the normal queue, which holds the other refills, served only once every
+   first chunk of the job has been issued. It is a RAM of ``2**(LEVELS+1)``
+   entries with a parity bit each.
+
+Staging raises the request for each run's second chunk when the first chunk
+arrives, so second chunks come through the normal queue and never go ahead of
+a first chunk.
 
 A burst is 1, 2 or 4 beats (``ARLEN`` 0, 1 or 3) at ``base + chunk x 64 x
 beats``. A run's last chunk and a resumed run's first chunk can be short. The
-burst is still a full chunk, and the slots outside the run are written to
-staging but not counted.
+burst is still a full chunk, and the slots outside the run are not counted.
+
+The issue pipeline's last stage takes one payload line from ``alloc`` for
+every beat that carries an entry to merge, a slot at or after the run's first
+entry and before its length. Beats of the missing entries of a short last
+chunk, of the entries before ``first`` and of the seed entry get no line, and
+a seed-only burst gets none. The lines are written into the burst's ID-table
+entry with the rest of it, so every attempt of a retried burst writes the
+same lines, and no AR is presented before its lines are taken. A request
+enters the pipeline only while ``alloc.count`` is at least four lines for it
+and for every request already in the pipeline. Each beat leaves with its
+line (``beat.line_valid`` and ``beat.line``) and ``beat.last_lane``, the lane
+of its last entry within the run, whose key returns the line.
 
 Every chunk burst holds a burst tag from issue to commit. A tag indexes the
 ID table (run, half, entry offset, slot limits, seed marks, address, attempt
@@ -139,6 +159,9 @@ does not start at a flop (``RID`` selects one of 128 outstanding bits). From
 the handshake on, the beat carries its burst's tag, control and stale marks,
 beat count and error marks down the beat pipeline, because the ARID may
 already belong to a new burst.
+
+A beat of a stale ID never reaches staging, so it never writes a payload line
+that the next job may own.
 
 R beats are registered before the ID-table lookup, so ``RREADY`` depends only
 on the room left in a six-entry beat FIFO. ``RREADY`` is high in the first
@@ -194,12 +217,9 @@ never counted.
 Every load starts its run afresh, with new fetch state, the first chunk
 urgent, chunk numbers from ``first / 4`` and no link to the chunks of the
 run's previous load. A run formation job reloads a run index once its previous
-load has sent its last chunk event. The walk over second chunks at job start
-counts only the first ``num_runs`` loads, so reloads do not disturb it. A
-refill request for a run with no chunk left is dropped when it is issued, so a
-late refill for the previous load is harmless when every load is one chunk
-long. With longer loads, no refill may be outstanding for the run when it is
-reloaded (``doc/internal_interfaces.rst``).
+load has sent its last chunk event. The count of first chunks that holds the
+normal queue back counts only the first ``num_runs`` loads, so reloads do not
+disturb it. Staging raises no refill in run formation.
 
 ARID loop
 ---------
@@ -237,7 +257,9 @@ spent with the ARID in the pool, waiting for a chunk request.
 The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
 top level over the steady-state window of every job of 50,000 entries or
 more, together with a count of the idle root cycles by cause. The figures
-below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b``.
+below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b`` with
+the fixed payload halves, before the pool. They have not been measured again
+since.
 
 .. list-table::
    :header-rows: 1
@@ -442,8 +464,8 @@ Memories
      - ``2**(LEVELS+1)`` x (``LEVELS`` + 1)
      - Parity
    * - ID table, two read copies
-     - 256 x 108
-     - SECDED (100 data bits)
+     - 256 x 173
+     - SECDED (164 data bits, four 15-bit payload lines and their valid bits included)
    * - Partial sums, two read copies
      - 256 x 68
      - Parity

@@ -1,16 +1,18 @@
 Staging buffer and key normalizer
 =================================
 
-The staging buffer (``ibs_staging``) holds every run's two chunk halves while
-they are merged. Each R beat from the read scheduler is written into the
-payload banks with SECDED, and its entries pass through a four-lane key
-normalizer (``ibs_key_norm``) into the run's key slots. The leaf cell reads
-the key slots, the output assembler reads the payload, and staging releases a
-half to the read scheduler once both have finished with it. The key column
-check (``ibs_key_check``) is the combinational part of descriptor validation
-that the job engine uses for the key columns.
-
-The unit is split into four modules.
+The staging buffer (``ibs_staging``) holds the payload of every entry between
+its R beat and its read by the output assembler, and each run's staged keys
+until the leaf cell pops them. Payload lives in a shared pool of 64-byte
+lines. The read scheduler takes a line for each beat of a chunk burst from the
+pool's free list, and the output assembler returns the line after it has read
+the last entry of the run in it. Keys stay per run, in two key halves of four
+slots. Each key carries the payload tag of its entry (line and position in the
+line), so the tree hands the tag to the output assembler with the key. A
+run's next chunk is requested when one of its key halves has been popped, and
+an admission count keeps the requests within the pool. The key column check
+(``ibs_key_check``) is the combinational part of descriptor validation that
+the job engine uses for the key columns.
 
 .. list-table::
    :header-rows: 1
@@ -18,55 +20,80 @@ The unit is split into four modules.
    * - Module
      - Contents
    * - ``ibs_staging``
-     - Normalizer instance, chunk event delay, refill queues, error and event outputs
+     - Normalizer instance, payload tags, chunk event delay, drain check, error and event outputs
    * - ``ibs_staging_pay``
      - Payload banks, write queues, read pipeline with SECDED correction
+   * - ``ibs_staging_pool``
+     - Free-line list (fresh-line counter and recycled-line FIFO), line supply for the read scheduler, line count
+   * - ``ibs_staging_admit``
+     - Per-run account, admission count A, request classes and the refill output
    * - ``ibs_staging_keys``
      - Key slot banks with their encoders and read muxes
    * - ``ibs_staging_half``
-     - Per-half chunk numbers, per-half use counts, release detection, clearing sweep
+     - Per-half chunk state, key pop counts, free and first-chunk events, clearing sweep
 
-You must build with ``LEVELS`` of at least 3, because the payload bank select
-uses run bits 2 to 0.
+You must build with ``LEVELS`` of at least 3.
 
-Payload banks
--------------
+Pool size
+---------
 
-A run's half holds four 512-bit words, and every 128-bit quarter of a word
-carries its own (137,128) SECDED code, so a stored word is 548 bits. The word
-of an entry follows from the entry size: a 16-byte entry is always in word 0,
-a 32-byte entry in word ``slot / 2`` and a 64-byte entry in word ``slot``.
-Beat ``b`` of a chunk is written to word ``b``.
-
-There are eight single-port banks of ``2**LEVELS`` words. The bank and the
-address within it are formed as follows.
+E is the largest number of entries that can sit between a leaf pop and the
+payload read that returns their line: the FIFOs of cells 1 to ``LEVELS`` - 1
+(depth 8 up to ``DEEP_LEVELS``, depth 2 below), four entries per cell
+pipeline, and 64 for the output assembler's 32 credits and the payload read
+behind them. The pool holds the smallest power of two of lines that is at
+least E + 4 x ``2**LEVELS``. An elaboration check stops any build whose pool
+breaks that rule or needs more than the 15-bit line field of the tag.
 
 .. list-table::
    :header-rows: 1
 
-   * - Field
-     - Value
-   * - Bank
-     - ``{run[2], (word + run[1:0]) mod 4}``
-   * - Address
-     - ``{run[LEVELS-1:3], run[1:0], half}``
+   * - Build
+     - Tree FIFOs
+     - E
+     - E + 4 x runs
+     - Pool lines
+   * - ``LEVELS`` 12 (product)
+     - 9,712
+     - 9,824
+     - 26,208
+     - 32,768
+   * - ``LEVELS`` 8 (layout)
+     - 2,032
+     - 2,128
+     - 3,152
+     - 4,096
+   * - ``LEVELS`` 3 (formal)
+     - 48
+     - 124
+     - 156
+     - 256
 
-The beats of one burst land in different banks, and because the run bits take
-part in the select, 16-byte jobs (one word per half) still spread over all
-eight banks.
+The bound checker asserts that the count of entries popped and not yet read
+(``live`` in ``ibs_staging``) never exceeds E, and prints the largest count of
+each run.
+
+Payload pool
+------------
+
+Every 128-bit quarter of a line carries its own (137,128) SECDED code, so a
+stored line is 548 bits. The pool is split into eight single-port banks of
+``lines / 8`` words. Line ``n`` is in bank ``n mod 8`` at address ``n / 8``,
+so consecutive lines sit in different banks. A beat is written to its line
+whole. A beat that carries no entry to merge (see below) has no line and is
+not written.
 
 Payload reads have priority and are accepted in every cycle. Each bank has a
 write queue of four slots. An arriving beat goes into a free slot of its
-bank's queue, or into the slot that already holds the same word, so one word
+bank's queue, or into the slot that already holds the same line, so one line
 is never queued twice. A bank writes one queued word in every cycle in which
-it is not read. ``beat.ready`` is low only while the arriving beat's bank queue
-is full, and during reset.
+it is not read. ``beat.ready`` is low only while a beat with a line finds its
+bank's queue full, while a seed beat waits for ``seed.ready``, and during
+reset. Because reads have priority, a line can still be queued when it is
+read, so the read compares its address with its bank's queue and takes the
+queued word when one matches.
 
-Because reads have priority, a word can still be queued when its entry is
-read. The read therefore compares its address with the queue of its bank and
-takes the queued word when one matches.
-
-The read pipeline returns the corrected word on ``pay.rsp_valid`` exactly
+The read pipeline returns the corrected line on ``pay.rsp_valid`` exactly
 ``PAYLOAD_RD_LAT`` (4) cycles after the request:
 
 #. bank read and queue compare,
@@ -74,56 +101,132 @@ The read pipeline returns the corrected word on ``pay.rsp_valid`` exactly
 #. four quarters decoded,
 #. response registered.
 
-Every response carries ``rsp_offset``, the entry's offset in its run
-(``4 x chunk + slot``, from the chunk number the half holds). Only the
-quarters that hold the requested entry are judged, so a fault is reported
-with its own entry and counted once even though every entry of the word reads
-it.
+A request with ``req_free`` set returns ``req_line`` to the free list. An
+uncorrectable quarter sets ``rsp_err``. One cycle after the response staging
+pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``, ``ERR_PAY_ECC``
+with ``req_run`` and ``req_offset`` of the request on ``err``. A line with
+only corrected quarters pulses ``evt.ecc_pay_corr`` instead. The request does
+not carry the entry's position, so every quarter of the line is judged. A
+fault in a line of 16- or 32-byte entries is therefore reported, and counted,
+by every entry read from that line, the first of them named in the record.
+Reads do not write the corrected word back.
+
+Free-line list
+--------------
+
+``job.start`` resets the list. A fresh-line counter then hands out lines 0 to
+``lines - 1`` once, so no sweep is needed, and returned lines go into a FIFO
+of ``lines`` words in ``ibs_ram_1r1w``. Each FIFO word is the 15-bit line
+number (the pool's own width) with its SECDED code. Once the counter is
+spent, lines come from the FIFO. One line per cycle moves into a 32-line
+supply register, which offers its four oldest lines and its count on
+``alloc``. The read scheduler takes up to four lines per cycle from the front
+of it.
+
+A corrected FIFO word pulses ``evt.free_corr``. An uncorrectable one is not
+handed out and ends the job with ``UNIT_STAGING``, ``ERR_FREE_ECC``, run 0 and
+offset 0.
+
+After a job whose tree has sent its end (``tree_end``) without a stop or
+flush, staging waits until every popped entry has been read and no return is
+in flight, and then counts the free lines: unused fresh lines, FIFO words,
+supply lines and a line in flight between them. If the count is not the
+pool size, the job ends with ``UNIT_STAGING``, ``ERR_LINE_LOST``, run 0 and
+the count found as the offset. A job that was stopped is not checked, and its
+lines come back with the next ``job.start``.
+
+Lines of a chunk
+----------------
+
+The read scheduler gives a line to every beat of a burst that carries at
+least one entry to be merged, that is one at or after the run's first entry
+``first`` (c\ :sub:`r` on resume) and before its length. The missing entries
+of a short last chunk, the entries before ``first`` in a resumed run's first
+chunk and the seed entry ``first - 1`` take no line, and a seed-only burst
+takes none at all. The beat carries the line and ``last_lane``, the lane of
+its last entry within the run.
+
+Each key is written with the tag {``last``, ``line``, ``pos``}: ``line`` is
+the beat's line, ``pos`` the lane (0 to 3 for 16-byte entries, 0 or 1 for 32
+bytes, 0 for 64 bytes) and ``last`` is set on the lane ``last_lane``. Because
+a run's entries leave the root in run order, the entry with ``last`` set is
+the last one read from its line. In run formation staging passes the same
+tag with ``last`` clear to the run former on ``rf.key_tag`` and writes the
+tag that the run former returns with each sorted key.
+
+Key halves and requests
+-----------------------
+
+Each chunk event writes its count and ``last`` flag into the key half it
+fills. Every pop adds one to that half's pop count, and the pop that reaches
+the count frees the half. Staging tells chunks of one half apart by an 8-bit
+count of the run's chunk events, and the same table word marks whether the
+run has had a chunk yet in this job, which makes the event the run's first.
+
+A run's requests come from two places. When a run's first chunk arrives and
+is not its last, staging raises the request for its second chunk. When a
+half is freed and its chunk was not the run's last, staging raises the
+request for the next one. Every request goes through admission.
+
+Admission
+---------
+
+Staging keeps a per-run account in a table of ``2**LEVELS`` words: h, the
+run's chunks admitted and not yet freed, and ``done``, set once the run's
+last chunk has been freed. The sweep after reset and ``flush`` leaves every
+run with h = 1, which stands for the first chunk that the read scheduler
+issues at load. A run is charged max(1, h) chunks of L lines while it is not
+done and h chunks after, with L = 4, 2 or 1 for 64-, 32- or 16-byte entries.
+The admission count is A = E + L x (sum of the charges), set to E + L x
+``num_runs`` at ``job.start``. A short chunk is charged the full L.
+
+The account changes in one pipeline, one event per cycle:
 
 .. list-table::
    :header-rows: 1
 
-   * - Entry size
-     - Quarters of slot s
-   * - 16 bytes
-     - s
-   * - 32 bytes
-     - 2 x (s mod 2) and 2 x (s mod 2) + 1
-   * - 64 bytes
-     - 0 to 3
+   * - Event
+     - Account
+     - A
+   * - Half freed, not the run's last, h was 1
+     - h stays 1, the request is admitted at once and sent as urgent
+     - unchanged
+   * - Half freed, not the run's last, h was 2
+     - h = 1, the request waits
+     - minus L
+   * - Half freed, the run's last chunk
+     - h minus 1, ``done`` set
+     - minus L
+   * - First chunk of a run, not its last
+     - unchanged, the request waits
+     - unchanged
+   * - Chunk event with count 0 (a run with nothing to merge)
+     - h = 0, ``done`` set
+     - minus L
+   * - Waiting request admitted
+     - h plus 1
+     - plus L
+   * - Admitted request dropped by the read scheduler (``refill.drop_valid``)
+     - h minus 1
+     - minus L
 
-An uncorrectable quarter of the entry sets ``rsp_err``. One cycle after the
-response, staging pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``,
-``ERR_PAY_ECC``, the run and the same entry offset on ``err``. An entry with
-only corrected quarters pulses ``evt.ecc_pay_corr`` instead. Reads do not
-write the corrected word back.
+A waiting request is admitted only while A + L stays at or below the pool
+size. A run that holds no chunk is always admitted, because it is still
+charged one chunk. Lines in use therefore never exceed A less L for every run
+holding none, and such a run finds its lines in the pool. The account is read
+two cycles after the event is picked, and the two writes still on their way
+to the table are forwarded. A free comes from a pop and cannot wait, so it
+takes the pipeline in its cycle. Drops, first chunks and admissions wait in
+that order.
 
-Key slots
----------
-
-Each run has eight key positions (``4 x half + slot``). They sit in sixteen
-1R1W banks of ``2**(LEVELS-1)`` codewords of 141 bits, one bank per run parity
-and position, addressed by ``run[LEVELS-1:1]``. A beat writes up to four
-positions of one run, and a leaf read touches at most two positions of the
-even run and two of the odd run, so no bank ever sees two reads or two writes
-in one cycle.
-
-The normalizer takes the beat in the cycle it is accepted (cycle t) and
-delivers its keys in t + 3. They are encoded with (141,132) SECDED and loaded
-into the write register of each bank they go to, and the bank writes them at
-the end of t + 4, so a read issued in t + 5 returns them. Every bank has its
-own write register and its own copy of the entry size, because a flop that
-drove the address or data pins of all sixteen banks would miss the clock
-period. Reads return raw codewords ``KEYSLOT_RD_LAT`` (2) cycles after
-``rd_en``. If both positions of one run are equal, the same codeword is
-returned twice.
-
-A chunk event is forwarded to ``keys.avail`` exactly ``KEYNORM_LAT + 2`` (5)
-cycles later, which covers a last beat accepted in the same cycle as the
-event. ``avail_first`` is ``4 x half + first``, ``avail_chunk`` is the
-event's ``number`` and ``avail_eot`` is always 0. In run formation the run
-former writes the key slots through the same bank registers, and
-``keys.avail`` repeats its ``rf.avail`` one cycle later.
+Waiting requests are kept in four queues in ``ibs_ram_fifo``. A request
+enters the fresh queue, and it moves to one of three older queues once it has
+waited 512 cycles (a read latency), by the keys staged in the run's other
+half when it was raised: 0 or 1, 2, and 3 or 4. Admission takes the head of
+the fresh queue first and then the older queues in that order. Every queue
+holds ``2**LEVELS`` requests, because a run waits with at most one.
+Admitted and urgent requests leave on ``refill`` through a 32-entry FIFO, and
+an admission is picked only while that FIFO has eight free entries.
 
 Resume seeds
 ------------
@@ -135,106 +238,61 @@ cycles later the key of the seed slot's lane goes to the integrity checker on
 read only for its seed, so neither its payload nor its keys are written.
 
 The checker can hold seeds back. A beat with ``seed`` set is taken only while
-``seed.ready`` is high, which is the one case besides a full bank queue in
-which ``beat.ready`` is low. The seed therefore leaves staging at most
+``seed.ready`` is high. The seed therefore leaves staging at most
 ``KEYNORM_LAT`` cycles after its beat, and two cycles before the chunk event
 of that beat could reach ``keys.avail``. The read scheduler must send the seed
 beat no later than the last beat of the run's first chunk.
 
-Half release
-------------
+Key slots
+---------
 
-Each chunk event writes its ``number`` into the half it fills. The chunk
-number gives the entry offset of every payload response (``chunk x 4 + slot``),
-also in a resumed job. Staging also counts the chunk events of each run, from
-0 at every job, and the low eight bits of that count serve as a tag that tells
-the current chunk of a half from the previous one. The tag does not use the
-received chunk number, so the release logic does not depend on it.
+Each run has eight key positions (``4 x half + slot``). They sit in sixteen
+1R1W banks of ``2**(LEVELS-1)`` codewords, one bank per run parity and
+position, addressed by ``run[LEVELS-1:1]``. A codeword is the SECDED code of
+the tag and the 132-bit key (150 data bits). A beat writes up to four
+positions of one run, and a leaf read touches at most two positions of the
+even run and two of the odd run, so no bank ever sees two reads or two writes
+in one cycle.
 
-Each payload read and each key pop adds one to the use count of its half, and
-a count that reaches the half's valid count marks that side done. The half is
-released when the second side is done, whichever that is. The two sides keep
-separate tables and each reads the other's done table, so a release is issued
-exactly once even when both sides finish within two cycles of each other. A
-half whose chunk carried ``last`` is not sent back, because the run has no
-chunk left to read. Every other release becomes a refill request with
-``urgent`` set when the run's other half holds no unpopped key.
+The normalizer takes the beat in the cycle it is accepted (cycle t) and
+delivers its keys in t + 3. They are encoded and loaded into the write
+register of each bank they go to, and the bank writes them at the end of
+t + 4, so a read issued in t + 5 returns them. Every bank has its own write
+register and its own copy of the entry size, because a flop that drove the
+address or data pins of all sixteen banks would miss the clock period. Reads
+return raw codewords ``KEYSLOT_RD_LAT`` (2) cycles after ``rd_en``. If both
+positions of one run are equal, the same codeword is returned twice.
 
-Releases enter one of two 32-entry queues (one per side), which feed a
-registered ``refill`` output at one request per cycle. A full queue is not
-expected, because each half can be pending only once and the read scheduler
-takes one request per cycle. The bound checker asserts that no queue
-overflows.
-
-The tables below are kept per half, each as a 1R1W bank of ``2**LEVELS``
-words per half.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Table
-     - Bits
-     - Written by
-     - Read by
-   * - Chunk count per run
-     - 8
-     - chunk events
-     - chunk events
-   * - Chunk held, payload view
-     - 41
-     - chunk events
-     - payload reads
-   * - Chunk held, key view
-     - 13
-     - chunk events
-     - pops
-   * - Payload use count
-     - 12
-     - payload reads
-     - payload reads
-   * - Key use count
-     - 12
-     - pops
-     - pops
-   * - Keys done
-     - 9
-     - pops
-     - payload reads
-   * - Payload done
-     - 9
-     - payload reads
-     - pops
-
-Every table sits in its own ``ibs_staging_table`` with registered read and
-write ports and its own copy of the sweep flag, so no flop drives the pins of
-two tables. Requests are registered once on entry as well, and a table word
-is read two cycles after its request. A write lands two cycles after the
-cycle in which it is formed, so each side forwards the two writes of its own
-table that a read can miss, and reads the other side's last two done writes
-the same way.
+A chunk event is forwarded to ``keys.avail`` exactly ``KEYNORM_LAT + 2`` (5)
+cycles later, which covers a last beat accepted in the same cycle as the
+event. ``avail_first`` is ``4 x half + first``, ``avail_chunk`` is the
+event's ``number`` and ``avail_eot`` is always 0. In run formation the run
+former writes the key slots through the same bank registers, and
+``keys.avail`` repeats its ``rf.avail`` one cycle later.
 
 Flush and reset
 ---------------
 
-``job.flush`` and reset start a sweep that clears every half-state table over
-``2**LEVELS`` cycles. ``job.stg_idle`` stays low during the sweep and while any
-payload write, normalizer stage, delayed chunk event or refill request is in
-flight. Payload and key contents are not cleared. The integrity checker's
-last-key table is cleared by a sweep of the same length from the same events,
-and relies on ``stg_idle`` to keep the next job from starting before its
-sweep ends.
+``job.flush`` and reset start a sweep that clears the half tables and the
+account table over ``2**LEVELS`` cycles. ``job.stg_idle`` stays low during
+the sweep and while any payload write, normalizer stage, delayed chunk event,
+free-list write or account event is in flight, or a request waits in the
+refill FIFO. Payload and key contents are not cleared. The integrity
+checker's last-key table is cleared by a sweep of the same length from the
+same events, and relies on ``stg_idle`` to keep the next job from starting
+before its sweep ends.
 
 Planting faults
 ---------------
 
-A testbench can plant an uncorrectable error in a staging word by flipping two
-bits of one codeword in the memory array of a RAM model. The models exist in
-every simulation build, because only the layout build (``IBS_ASAP7``) maps the
-banks to macros. The paths below are relative to the ``ibs_top`` instance.
-Sample ``we`` and the address of the RAM at a falling clock edge, where they
-are stable and name the write of the coming rising edge, and flip the bits at
-the next falling edge. Every read at a later rising edge returns the damaged
-word.
+A testbench can plant an uncorrectable error by flipping two bits of one
+codeword in the memory array of a RAM model. The models exist in every
+simulation build, because only the layout build (``IBS_ASAP7``) maps the
+RAMs to macros. The paths below are relative to the ``ibs_top`` instance.
+Sample ``we`` and the write address of the RAM at a falling clock edge, where
+they are stable and name the write of the coming rising edge, and flip the
+bits at the next falling edge. Every read at a later rising edge returns the
+damaged word.
 
 .. list-table::
    :header-rows: 1
@@ -245,18 +303,28 @@ word.
    * - ``PAY_ECC`` (staging)
      - ``u_staging.u_pay.g_bank[b].u_ram.g_model.mem[a]``
      - two data bits of quarter q, inside bits ``137 x q`` to ``137 x q + 127``
+   * - ``FREE_ECC`` (staging)
+     - ``u_staging.u_pool.u_list.g_model.mem[a]``
+     - two of the data bits 0 to ``log2(lines) - 1``
    * - ``KEY_ECC`` (merge tree)
      - ``u_staging.u_keys.g_par[p].g_pos[q].u_ram.g_model.mem[a]``
-     - two of the data bits 0 to 131
+     - two of the data bits 0 to 149
 
 Every SECDED codeword holds its data in the low bits, the Hamming bits above
 them and the overall parity bit at the top.
 
-For ``PAY_ECC``, ``b`` and ``a`` follow from the run, half and word by the
-payload bank table, and the bank queue writes the word within a few cycles of
-its beat. The read of the entry that owns the quarter (see the table of
-quarters) returns ``rsp_err``, and staging reports ``PAY_ECC`` with that
-entry's run and offset. ``test-staging`` plants its payload faults this way.
+For ``PAY_ECC``, take the line from the beat: ``u_staging.beat.line`` while
+``beat.valid``, ``beat.ready`` and ``beat.line_valid`` are high. Then ``b`` is
+the line modulo 8 and ``a`` the line divided by 8. The bank queue writes the
+word within a few cycles of its beat (watch ``u_pay.g_bank[b].u_ram.we``).
+The entry's read returns ``rsp_err``, and staging reports ``PAY_ECC`` with the
+run and offset that the output assembler sends with the read.
+
+For ``FREE_ECC``, watch ``u_staging.u_pool.u_list.we`` and ``waddr`` (a
+returned line being written). A word is read once, when the fresh lines are
+spent and the FIFO reaches it, so the fault is seen only in a job that uses
+more lines than the pool holds (at full size, more than 32,768 lines in all).
+The read ends the job with ``FREE_ECC``.
 
 For ``KEY_ECC``, ``p`` is ``run[0]``, ``q`` is the key position
 ``4 x half + slot`` and ``a`` is ``run[LEVELS-1:1]``. The keys of a beat are
@@ -300,7 +368,7 @@ most 16 bytes.
 Verification
 ------------
 
-Run ``make lint-keynorm lint-staging test-keynorm test-staging``. The staging
+Run ``make lint-keynorm lint-staging test-keynorm formal-pool``. The staging
 unit is linted through a harness (``dv/unit/staging/ibs_staging_lint.sv``)
 that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
 
@@ -317,34 +385,36 @@ that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
        ``dv/tests/cases/keynorm/vectors.txt`` (a missing file fails the test).
        ``ibs_key_check`` on 18 good and bad column sets.
    * - ``test-staging``
-     - Random runs with 16-, 32- and 64-byte entries, interleaved bursts with
-       shuffled beats, short first and last chunks and an empty run. Key
-       codewords decoded against the reference model, payload words, avail
-       fields, urgent flag, and one refill per released half after its last
-       use. Last pop from three cycles before to three cycles after the last
-       payload read, and a half read entirely before its keys are popped.
-       A key read in the cycle its ``avail`` arrives, after a beat and chunk
-       event in one cycle. Bank queue backpressure with reads of still-queued
-       words. Entry offsets on every payload response and chunk numbers on
-       ``avail``. Single and double payload flips, planted in the bank array,
-       with 16- and 32-byte entries reported only by the entry that owns the
-       damaged quarter.
-       Seed keys of every entry size from a first chunk's beat and from
-       seed-only bursts (which must leave the half's payload and keys as they
-       were), and a seed beat held while ``seed.ready`` is low. Reset during
-       traffic.
+     - The unit bench still drives the fixed payload halves of the previous
+       design (payload reads by half and slot, one refill per released half)
+       and does not build against the pool. It is listed in
+       ``dv/known_issues.txt``.
+   * - ``formal-pool``
+     - SymbiYosys on ``ibs_staging_pool`` with 8 lines and an 8-line supply,
+       every input free except that the read side takes at most the offered
+       count and returns only lines in use (``dv/formal/staging``). It asserts
+       that no line is handed out while in use or twice in one take, and that
+       when four lines are free and nothing is taken, four are offered within
+       8 cycles. It is a bounded check of 12 cycles from reset (``abc
+       bmc3``), which covers the fresh lines and the first returns but not a
+       FIFO that has wrapped. An unbounded run with ``abc pdr`` was stopped
+       undecided after 20 minutes.
 
-``test-staging`` runs the bench at ``LEVELS`` = 8 and at ``LEVELS`` = 12. Its
-16-byte rate case sends one beat and one payload read in every cycle, to runs
-in random order, for as many cycles as there are runs (256 and 4,096). It
-reports ``MEASURE staging_16b_rate``, with a target of 1.0 beats per cycle and
-no stall. Both sizes measure 1.000.
+The bound checker ``dv/checkers/ibs_staging_chk.sv`` runs in every top-level
+test. Besides the handshake and latency rules it keeps its own bitmap of the
+lines in use from the allocation and return events and asserts that no line
+is handed out while in use and none is returned while free. It also asserts
+that A never exceeds the pool, that the lines in use never exceed A, that
+the entries between a leaf pop and their read never exceed E, and that the
+request FIFO never overflows. The bitmap check is the simulation mirror of
+the first ``formal-pool`` property.
 
 Timing
 ------
 
-The unit is synthesized on its own at ``LEVELS`` = 12 through its lint
-harness, which gives it plain ports:
+The figures below are from the fixed-half RTL before the pool. The pooled
+RTL has not been synthesized yet. The unit is synthesized on its own at
+``LEVELS`` = 12 through its lint harness, which gives it plain ports:
 
 .. code-block:: sh
 
@@ -428,5 +498,12 @@ which the merge tree's refill timing depends on, so it is left as it is.
 Limitations
 -----------
 
-The use counts tell chunks apart by an eight-bit tag, which is safe because
-consecutive chunks in one half differ by two.
+``rd_chan`` still drives the read address of every key slot macro from one
+flop in the merge tree, which failed by 10,830 ps before placement at full
+size. A tree of registered copies near each group of macros has not been
+built.
+
+A run drained alone by the root (presorted disjoint runs, every key equal)
+can have at most two chunks staged or in flight, so it is merged at about 8
+entries per read round trip, 0.016 entries per cycle at 500 cycles of
+latency. This is a limit of the design.
