@@ -81,8 +81,20 @@ module ibs_staging_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |->
       alloc_take_count != '0 && 6'(alloc_take_count) <= alloc_count);
 
+  // Take the job's mode at its start, because the next job's configuration can arrive before
+  // that start while lines of a stopped run-formation job are still counted
+  logic runform_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      runform_job <= 1'b0;
+    end else if (start) begin
+      runform_job <= runform;
+    end
+  end
+
   // A stays within the pool, and the leaf-to-return region within E
-  assert property (@(posedge clk) disable iff (!rst_n || runform) admit_count <= COUNT_W'(LINES));
+  assert property (@(posedge clk) disable iff (!rst_n || runform_job) admit_count <= COUNT_W'(LINES));
   assert property (@(posedge clk) disable iff (!rst_n) live <= COUNT_W'(E_LINES));
 
   // Own record of the lines in use: never handed out twice, never returned unless in use
@@ -122,7 +134,7 @@ module ibs_staging_chk #(
   end
 
   // Lines in use never exceed A
-  assert property (@(posedge clk) disable iff (!rst_n || runform || start)
+  assert property (@(posedge clk) disable iff (!rst_n || runform_job || start)
       used_lines <= int'(admit_count));
 
   final begin

@@ -198,19 +198,47 @@
     end
   end
 
-  // Flip two bits of one payload quarter once its chunk has landed. The
-  // staging RAM layout is the one doc/staging.rst gives for testbenches.
+  // Flip two bits of one payload quarter once its chunk has landed. The entry's
+  // line is taken from the staging beat that carries it, as doc/staging.rst gives
+  // for testbenches: bank line mod 8, row line / 8.
   localparam int unsigned PAY_FLIP_DELAY = 16;
+  localparam int unsigned PAY_FLIP_WAIT = 2000;
   localparam int unsigned PAY_QUARTER_BITS = 137;
+
+  bit pay_flip_issued = 1'b0;
+  longint pay_flip_line = -1;
+  longint pay_flip_line_cycle = -1;
+
+  function automatic int unsigned pay_flip_word(pay_flip_t flip);
+    int unsigned slot = flip.index % 4;
+    int unsigned entry_bytes = entry_bytes_of_job();
+    return (entry_bytes == 16) ? 0 : (entry_bytes == 32) ? slot / 2 : slot;
+  endfunction
+
+  // Follow the flipped chunk's burst from its AR to the staging beat of the entry
+  always @(posedge clk) begin
+    if (!rst_n || !pay_flip.given) begin
+      pay_flip_issued = 1'b0;
+      pay_flip_line = -1;
+    end else begin
+      if (m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr == pay_flip.addr)
+        pay_flip_issued = 1'b1;
+      if (pay_flip_issued && u_dut.beat_link.valid && u_dut.beat_link.ready
+          && u_dut.beat_link.line_valid && int'(u_dut.beat_link.run) == pay_flip.run
+          && u_dut.beat_link.half == 1'((pay_flip.index / 4) % 2)
+          && int'(u_dut.beat_link.beat) == pay_flip_word(pay_flip)) begin
+        pay_flip_line = longint'(u_dut.beat_link.line);
+        pay_flip_line_cycle = longint'(cycle);
+      end
+    end
+  end
 
   function automatic void flip_payload(pay_flip_t flip);
     int unsigned slot = flip.index % 4;
-    int unsigned half = (flip.index / 4) % 2;
     int unsigned entry_bytes = entry_bytes_of_job();
-    int unsigned word = (entry_bytes == 16) ? 0 : (entry_bytes == 32) ? slot / 2 : slot;
     int unsigned quarter = (entry_bytes == 16) ? slot : (entry_bytes == 32) ? 2 * (slot % 2) : 0;
-    int unsigned bank = ((flip.run >> 2) % 2) * 4 + (word + flip.run % 4) % 4;
-    int unsigned row = ((flip.run >> 3) << 3) | ((flip.run % 4) << 1) | half;
+    int unsigned bank = int'(pay_flip_line % 8);
+    int unsigned row = int'(pay_flip_line / 8);
     int unsigned low = PAY_QUARTER_BITS * quarter + 5;
     int unsigned high = PAY_QUARTER_BITS * quarter + 90;
     case (bank)
@@ -248,7 +276,8 @@
       end
     endcase
     progress($sformatf(
-             "double-bit flip in payload bank %0d row %0d quarter %0d (run %0d entry %0d)",
+             "double-bit flip in payload line %0d (bank %0d row %0d) quarter %0d (run %0d entry %0d)",
+             pay_flip_line,
              bank,
              row,
              quarter,
@@ -257,11 +286,17 @@
              ));
   endfunction
 
+  // Flip once the burst has ended and the beat's bank queue has had time to write the line
   always @(negedge clk) begin
     if (pay_flip_due >= 0 && longint'(cycle) >= pay_flip_due) begin
-      flip_payload(pay_flip);
-      pay_flip_due   = -1;
-      pay_flip.given = 1'b0;
+      if (pay_flip_line >= 0 && longint'(cycle) >= pay_flip_line_cycle + PAY_FLIP_DELAY) begin
+        flip_payload(pay_flip);
+        pay_flip_due   = -1;
+        pay_flip.given = 1'b0;
+      end else if (longint'(cycle) >= pay_flip_due + PAY_FLIP_WAIT) begin
+        fail_now($sformatf("no staging beat carried run %0d entry %0d for the payload flip",
+                           pay_flip.run, pay_flip.index));
+      end
     end
   end
 

@@ -18,7 +18,9 @@ module tb_stage_fault #(
     input logic [             LEVELS-1:0] beat_run,
     input logic                           beat_half,
     input logic [                    1:0] beat_beat,
-    input logic [ibs_pkg::AXI_DATA_W-1:0] beat_data
+    input logic [ibs_pkg::AXI_DATA_W-1:0] beat_data,
+    input logic                           beat_line_valid,
+    input logic [ ibs_pkg::PTAG_LINE_W-1:0] beat_line
 );
   import ibs_pkg::*;
 
@@ -40,11 +42,12 @@ module tb_stage_fault #(
   logic [LEVELS-1:0] hit_run;
   logic hit_half;
   logic [1:0] hit_word;
+  logic [PTAG_LINE_W-1:0] hit_line;
   int unsigned settle;
   int unsigned flips_done = 0;
 
-  // Follow the first R beat of the burst at this address into staging, then make its word
-  // uncorrectable with two flipped bits
+  // Follow the first R beat of the burst at this address into its staging line, then make the
+  // line uncorrectable with two flipped bits
   task automatic arm(input logic [AXI_ADDR_W-1:0] addr);
     target = addr;
     state  = WAIT_AR;
@@ -84,10 +87,11 @@ module tb_stage_fault #(
           state <= WAIT_BEAT;
         end
         WAIT_BEAT:
-        if (beat_valid && beat_ready && beat_data == first_data) begin
+        if (beat_valid && beat_ready && beat_line_valid && beat_data == first_data) begin
           hit_run <= beat_run;
           hit_half <= beat_half;
           hit_word <= beat_beat;
+          hit_line <= beat_line;
           settle <= SETTLE;
           state <= SETTLING;
         end
@@ -95,12 +99,12 @@ module tb_stage_fault #(
         if (settle == 0) begin
           int unsigned bank;
           int unsigned addr;
-          bank = {hit_run[2], 2'(hit_word + hit_run[1:0])};
-          addr = {hit_run[LEVELS-1:3], hit_run[1:0], hit_half};
+          bank = int'(hit_line) % 8;
+          addr = int'(hit_line) / 8;
           flip(bank, addr);
           flips_done <= flips_done + 1;
-          $display("tb_stage_fault: flipped run %0d half %0d word %0d (bank %0d address %0d)",
-                   hit_run, hit_half, hit_word, bank, addr);
+          $display("tb_stage_fault: flipped run %0d half %0d word %0d in line %0d (bank %0d address %0d)",
+                   hit_run, hit_half, hit_word, hit_line, bank, addr);
           state <= IDLE;
         end else begin
           settle <= settle - 1;
@@ -130,5 +134,7 @@ bind ibs_top tb_stage_fault #(
     .beat_run  (beat_link.run),
     .beat_half (beat_link.half),
     .beat_beat (beat_link.beat),
-    .beat_data (beat_link.data)
+    .beat_data (beat_link.data),
+    .beat_line_valid(beat_link.line_valid),
+    .beat_line (beat_link.line)
 );

@@ -378,20 +378,32 @@ module ibs_staging #(
   );
 
   // Name the entry of every payload response and report an uncorrectable one a cycle later.
-  // The request does not carry the entry's lane, so every quarter of the line is judged.
+  // Only the quarters of the entry read are judged, so a fault is reported by its own entry.
   logic [PAYLOAD_RD_LAT-1:0][LEVELS-1:0] rd_meta_run;
   logic [PAYLOAD_RD_LAT-1:0][RUN_LEN_W-1:0] rd_meta_offset;
+  logic [PAYLOAD_RD_LAT-1:0][3:0] rd_meta_quarters;
+  logic [3:0] req_quarters;
   logic pay_rsp_corr;
   logic pay_rsp_uncorr;
   logic lost_reported;
 
+  always_comb begin
+    case (job.cfg.esz)
+      ESZ_16:  req_quarters = 4'b0001 << pay.req_pos;
+      ESZ_32:  req_quarters = pay.req_pos[0] ? 4'b1100 : 4'b0011;
+      default: req_quarters = 4'b1111;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     rd_meta_run <= {rd_meta_run[PAYLOAD_RD_LAT-2:0], pay.req_run};
     rd_meta_offset <= {rd_meta_offset[PAYLOAD_RD_LAT-2:0], pay.req_offset};
+    rd_meta_quarters <= {rd_meta_quarters[PAYLOAD_RD_LAT-2:0], req_quarters};
   end
 
-  assign pay_rsp_uncorr = |pay_quarter_uncorr;
-  assign pay_rsp_corr = |pay_quarter_corr && !pay_rsp_uncorr;
+  assign pay_rsp_uncorr = |(pay_quarter_uncorr & rd_meta_quarters[PAYLOAD_RD_LAT-1]);
+  assign pay_rsp_corr = |(pay_quarter_corr & rd_meta_quarters[PAYLOAD_RD_LAT-1]) &&
+      !pay_rsp_uncorr;
   assign pay.rsp_err = pay_rsp_uncorr;
 
   always_ff @(posedge clk) begin

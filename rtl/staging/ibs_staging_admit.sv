@@ -36,7 +36,6 @@ module ibs_staging_admit #(
   localparam int unsigned FRESH_CYCLES = 512;
   localparam int unsigned OLD_CLASSES = 3;
   localparam int unsigned OUT_DEPTH = 32;
-  localparam int unsigned IN_DEPTH = 16;
 
   typedef logic [LEVELS-1:0] run_t;
 
@@ -103,47 +102,53 @@ module ibs_staging_admit #(
     end
   end
 
-  // Queue first-chunk events and drops until the engine takes them. Unused FIFO status outputs
-  // are left open.
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Queue first-chunk events and drops until the engine takes them. Neither can be held back,
+  // and both come in bursts (first chunks at job start, drops as short runs end), so each queue
+  // holds one event per run. A run has one first chunk per job and at most one dropped request
+  // outstanding.
   logic first_pop;
   logic first_empty;
+  logic first_full;
   first_t first_head;
   logic drop_pop;
   logic drop_empty;
+  logic drop_full;
   run_t drop_head;
-  logic [$clog2(IN_DEPTH+1)-1:0] first_fill;
-  logic [$clog2(IN_DEPTH+1)-1:0] drop_fill;
+  logic queue_rst_n;
 
-  ibs_fifo #(
+  assign queue_rst_n = rst_n && !start && !flush;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ibs_ram_fifo #(
       .WIDTH($bits(first_t)),
-      .DEPTH(IN_DEPTH)
+      .DEPTH(RUNS)
   ) u_first (
-      .clk  (clk),
-      .rst_n(rst_n && !start && !flush),
-      .push (first_valid && enable),
-      .wdata({first_run, first_count, first_last}),
-      .pop  (first_pop),
-      .rdata(first_head),
-      .full (),
-      .empty(first_empty),
-      .count(first_fill)
+      .clk    (clk),
+      .rst_n  (queue_rst_n),
+      .push   (first_valid && enable),
+      .wdata  ({first_run, first_count, first_last}),
+      .pop    (first_pop),
+      .rdata  (first_head),
+      .full   (first_full),
+      .empty  (first_empty),
+      .drained()
   );
 
-  ibs_fifo #(
+  ibs_ram_fifo #(
       .WIDTH(LEVELS),
-      .DEPTH(IN_DEPTH)
+      .DEPTH(RUNS)
   ) u_drop (
-      .clk  (clk),
-      .rst_n(rst_n && !start && !flush),
-      .push (refill.drop_valid && enable),
-      .wdata(refill.drop_run),
-      .pop  (drop_pop),
-      .rdata(drop_head),
-      .full (),
-      .empty(drop_empty),
-      .count(drop_fill)
+      .clk    (clk),
+      .rst_n  (queue_rst_n),
+      .push   (refill.drop_valid && enable),
+      .wdata  (refill.drop_run),
+      .pop    (drop_pop),
+      .rdata  (drop_head),
+      .full   (drop_full),
+      .empty  (drop_empty),
+      .drained()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Waiting requests: one fresh queue, then older ones by staged keys (0 or 1, 2, 3 or 4)
   logic fresh_push;
@@ -157,10 +162,8 @@ module ibs_staging_admit #(
   logic [OLD_CLASSES-1:0] old_pop;
   request_t [OLD_CLASSES-1:0] old_head;
   logic [OLD_CLASSES-1:0] old_empty;
-  logic queue_rst_n;
 
-  assign queue_rst_n = rst_n && !start && !flush;
-
+  /* verilator lint_off PINCONNECTEMPTY */
   ibs_ram_fifo #(
       .WIDTH($bits(fresh_t)),
       .DEPTH(RUNS)
@@ -242,12 +245,28 @@ module ibs_staging_admit #(
   logic sel_first;
   logic sel_admit;
 
+  // A request raised at stage 2 reaches the fresh queue's head about four cycles later. Until
+  // then the older queues are admitted only with room left for it, so that they do not take the
+  // lines its own free gave back.
+  localparam int unsigned RAISE_WINDOW = 4;
+  logic [RAISE_WINDOW-1:0] raise_pending;
+  logic [COUNT_W-1:0] pending_lines;
+  logic old_blocked;
+
+  always_comb begin
+    pending_lines = '0;
+    for (int unsigned i = 0; i < RAISE_WINDOW; i++) begin
+      pending_lines = pending_lines + (COUNT_W'(raise_pending[i]) << esz);
+    end
+  end
+
   assign line_unit = COUNT_W'(1) << esz;
   assign room = a_count + line_unit <= COUNT_W'(LINES);
+  assign old_blocked = fresh_empty && a_count + line_unit + pending_lines > COUNT_W'(LINES);
   assign sel_drop = enable && !free_valid && !drop_empty;
   assign sel_first = enable && !free_valid && drop_empty && !first_empty;
   assign sel_admit = enable && !free_valid && drop_empty && first_empty && cand_valid && room &&
-      out_room && !sweeping;
+      out_room && !sweeping && !old_blocked;
   assign e0_valid = (enable && free_valid) || sel_drop || sel_first || sel_admit;
   assign drop_pop = sel_drop;
   assign first_pop = sel_first;
@@ -448,9 +467,11 @@ module ibs_staging_admit #(
     if (!rst_n || start || flush) begin
       fresh_push <= 1'b0;
       out_push <= 1'b0;
+      raise_pending <= '0;
     end else begin
       fresh_push <= e2_valid && raise_normal;
       out_push <= e2_valid && (raise_urgent || admitted);
+      raise_pending <= {raise_pending[RAISE_WINDOW-2:0], e2_valid && raise_normal};
     end
   end
 
@@ -474,7 +495,6 @@ module ibs_staging_admit #(
       .empty(out_empty),
       .count(out_fill)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Leave room for the admissions and urgent requests still in the engine
   assign out_room = 32'(out_fill) < OUT_DEPTH - 8;
@@ -486,11 +506,10 @@ module ibs_staging_admit #(
 
   assign admit_count = a_count;
   assign admit_event = e2_valid && admitted;
-  assign overflow = out_push && out_full;
+  assign overflow = (out_push && out_full) || (first_valid && enable && first_full) ||
+      (refill.drop_valid && enable && drop_full);
   assign idle = !sweeping && !e1_valid && !e2_valid && !fresh_push && !out_push && out_empty &&
       first_empty && drop_empty;
 
-  logic unused;
-  assign unused = ^{first_fill, drop_fill};
 
 endmodule

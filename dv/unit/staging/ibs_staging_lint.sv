@@ -58,6 +58,7 @@ module ibs_staging_lint #(
     input  logic                                        pay_req_valid,
     input  logic              [             LEVELS-1:0] pay_req_run,
     input  logic              [ ibs_pkg::PTAG_LINE_W-1:0] pay_req_line,
+    input  logic              [  ibs_pkg::PTAG_POS_W-1:0] pay_req_pos,
     input  logic                                        pay_req_free,
     input  logic              [ ibs_pkg::RUN_LEN_W-1:0] pay_req_offset,
     output logic                                        pay_rsp_valid,
@@ -152,6 +153,7 @@ module ibs_staging_lint #(
   assign pay.req_valid = pay_req_valid;
   assign pay.req_run = pay_req_run;
   assign pay.req_line = pay_req_line;
+  assign pay.req_pos = pay_req_pos;
   assign pay.req_free = pay_req_free;
   assign pay.req_offset = pay_req_offset;
   assign pay_rsp_valid = pay.rsp_valid;
