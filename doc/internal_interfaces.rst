@@ -146,6 +146,9 @@ the key of entry slot ``slot`` of half ``half``. The leaf cell reads positions
 ``rd_pos_b1`` of run ``2 x rd_chan + 1``, and receives the four raw SECDED
 codewords ``KEYSLOT_RD_LAT`` cycles later. It corrects them in its own
 pipeline. A key written in cycle t is readable by a read issued in cycle t + 1.
+The leaf cell also sends the channel one cycle ahead on ``rd_next_chan``:
+the value in cycle t - 1 must equal ``rd_chan`` of every read issued in cycle
+t. Staging addresses its banks from registered copies of ``rd_next_chan``.
 
 ``avail`` tells the leaf cell that ``avail_count`` keys from position
 ``avail_first`` of run ``avail_run`` are readable, with ``avail_last`` when no

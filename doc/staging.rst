@@ -101,15 +101,17 @@ The read pipeline returns the corrected line on ``pay.rsp_valid`` exactly
 #. four quarters decoded,
 #. response registered.
 
-A request with ``req_free`` set returns ``req_line`` to the free list. An
-uncorrectable quarter sets ``rsp_err``. One cycle after the response staging
-pulses ``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``, ``ERR_PAY_ECC``
-with ``req_run`` and ``req_offset`` of the request on ``err``. A line with
-only corrected quarters pulses ``evt.ecc_pay_corr`` instead. The request does
-not carry the entry's position, so every quarter of the line is judged. A
-fault in a line of 16- or 32-byte entries is therefore reported, and counted,
-by every entry read from that line, the first of them named in the record.
-Reads do not write the corrected word back.
+A request with ``req_free`` set returns ``req_line`` to the free list. Only
+the quarters of the entry at ``req_pos`` are judged: quarter ``pos`` for
+16-byte entries, quarters 2 x ``pos`` and 2 x ``pos`` + 1 for 32-byte entries
+and all four for 64-byte entries. An uncorrectable quarter among them sets
+``rsp_err``. One cycle after the response staging pulses
+``evt.ecc_pay_uncorr`` and reports ``UNIT_STAGING``, ``ERR_PAY_ECC`` with
+``req_run`` and ``req_offset`` of the request on ``err``. An entry with only
+corrected quarters pulses ``evt.ecc_pay_corr`` instead. A fault is therefore
+reported, and counted, only by the entry that holds it, although the other
+entries of the line return the damaged quarter in ``rsp_data``. Reads do not
+write the corrected word back.
 
 Free-line list
 --------------
@@ -217,7 +219,10 @@ holding none, and such a run finds its lines in the pool. The account is read
 two cycles after the event is picked, and the two writes still on their way
 to the table are forwarded. A free comes from a pop and cannot wait, so it
 takes the pipeline in its cycle. Drops, first chunks and admissions wait in
-that order.
+that order. First chunks and drops cannot be held back and come in bursts
+(every run's first chunk at job start, drops as short runs end), so each
+waits in a queue of ``2**LEVELS`` entries in ``ibs_ram_fifo``. A run has one
+first chunk per job and at most one dropped request outstanding.
 
 Waiting requests are kept in four queues in ``ibs_ram_fifo``. A request
 enters the fresh queue, and it moves to one of three older queues once it has
@@ -225,8 +230,12 @@ waited 512 cycles (a read latency), by the keys staged in the run's other
 half when it was raised: 0 or 1, 2, and 3 or 4. Admission takes the head of
 the fresh queue first and then the older queues in that order. Every queue
 holds ``2**LEVELS`` requests, because a run waits with at most one.
-Admitted and urgent requests leave on ``refill`` through a 32-entry FIFO, and
-an admission is picked only while that FIFO has eight free entries.
+A request raised by a free reaches the head of the fresh queue about four
+cycles after the free has given back its lines. During those cycles the older
+queues are admitted only while room is left for the raised requests, so that
+they do not take the lines ahead of it. Admitted and urgent requests leave on
+``refill`` through a 32-entry FIFO, and an admission is picked only while that
+FIFO has eight free entries.
 
 Resume seeds
 ------------
@@ -259,9 +268,12 @@ delivers its keys in t + 3. They are encoded and loaded into the write
 register of each bank they go to, and the bank writes them at the end of
 t + 4, so a read issued in t + 5 returns them. Every bank has its own write
 register and its own copy of the entry size, because a flop that drove the
-address or data pins of all sixteen banks would miss the clock period. Reads
-return raw codewords ``KEYSLOT_RD_LAT`` (2) cycles after ``rd_en``. If both
-positions of one run are equal, the same codeword is returned twice.
+address or data pins of all sixteen banks would miss the clock period. For the
+same reason every bank registers its own read address from ``rd_next_chan``,
+which the leaf cell sends one cycle before the read, so the read keeps its
+latency. Reads return raw codewords ``KEYSLOT_RD_LAT`` (2) cycles after
+``rd_en``. If both positions of one run are equal, the same codeword is
+returned twice.
 
 A chunk event is forwarded to ``keys.avail`` exactly ``KEYNORM_LAT + 2`` (5)
 cycles later, which covers a last beat accepted in the same cycle as the
@@ -317,8 +329,10 @@ For ``PAY_ECC``, take the line from the beat: ``u_staging.beat.line`` while
 ``beat.valid``, ``beat.ready`` and ``beat.line_valid`` are high. Then ``b`` is
 the line modulo 8 and ``a`` the line divided by 8. The bank queue writes the
 word within a few cycles of its beat (watch ``u_pay.g_bank[b].u_ram.we``).
-The entry's read returns ``rsp_err``, and staging reports ``PAY_ECC`` with the
-run and offset that the output assembler sends with the read.
+Flip bits in a quarter of the entry you mean to fail. Its read returns
+``rsp_err``, and staging reports ``PAY_ECC`` with the run and offset that the
+output assembler sends with the read. The other entries of the line read
+without an error.
 
 For ``FREE_ECC``, watch ``u_staging.u_pool.u_list.we`` and ``waddr`` (a
 returned line being written). A word is read once, when the fresh lines are
@@ -385,10 +399,25 @@ that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
        ``dv/tests/cases/keynorm/vectors.txt`` (a missing file fails the test).
        ``ibs_key_check`` on 18 good and bad column sets.
    * - ``test-staging``
-     - The unit bench still drives the fixed payload halves of the previous
-       design (payload reads by half and slot, one refill per released half)
-       and does not build against the pool. It is listed in
-       ``dv/known_issues.txt``.
+     - At ``LEVELS`` 8 and 12 the bench plays the read scheduler, the leaf cell
+       and the output assembler. Its own model gives every expected value: the
+       pool size from the sizing rule, the free list (fresh lines in order,
+       then returned lines in return order), each key with its tag, each
+       payload line and the admission count. Random chunks of 16-, 32- and
+       64-byte entries (runs of 0 to 18 entries, runs of 1 and 5, resumed first
+       chunks) check every offered line, key, tag, payload read and refill
+       request, and the line count after each drained job. Further cases: a key
+       half released by its last pop before any payload read, a line never
+       returned (``LINE_LOST`` with the count found), admission with every
+       run's second chunk raised (exactly (lines - E - 4 x runs) / 4 admitted
+       at 64 bytes, a freed half of a run holding two chunks admitting that
+       run's own request first, a run holding none served as urgent, a drop
+       admitting the oldest waiting request), a single and a double flip in a
+       payload line at every entry size (the double flip reported once, by its
+       own entry, with run and offset), a corrected and an uncorrectable
+       free-list word (``FREE_ECC``), resume seeds, bank queue backpressure,
+       one beat in and one read out per cycle at 16 bytes, and a reset
+       mid-traffic.
    * - ``formal-pool``
      - SymbiYosys on ``ibs_staging_pool`` with 8 lines and an 8-line supply,
        every input free except that the read side takes at most the offered
@@ -490,18 +519,19 @@ driven straight from ports. In the third run only ``rd_chan`` is left.
 
 The three payload paths fail by less than the 667 ps input delay of the port
 budget. At the top level they start at registers in the output assembler and
-the job engine instead, and they have not been timed there. ``rd_chan`` comes
-from the merge tree and reaches the address pins of all sixteen key slot
-banks. A registered copy per bank would add a cycle to ``KEYSLOT_RD_LAT``,
-which the merge tree's refill timing depends on, so it is left as it is.
+the job engine instead, and they have not been timed there. In the runs
+above ``rd_chan`` came from the merge tree and reached the address pins of all
+sixteen key slot banks. Each bank now registers its own copy of
+``rd_next_chan``, which the leaf cell sends a cycle ahead, so
+``KEYSLOT_RD_LAT`` is unchanged. That RTL has not been synthesized yet.
 
 Limitations
 -----------
 
-``rd_chan`` still drives the read address of every key slot macro from one
-flop in the merge tree, which failed by 10,830 ps before placement at full
-size. A tree of registered copies near each group of macros has not been
-built.
+The key slot read address is registered once per bank, a single level of
+copies fed from ``rd_next_chan``, and the timing of that net and of the
+per-bank read enables (still decoded from ``rd_pos_*`` in the read cycle) has
+not been measured.
 
 A run drained alone by the root (presorted disjoint runs, every key equal)
 can have at most two chunks staged or in flight, so it is merged at about 8

@@ -38,7 +38,10 @@ module ibs_staging_chk #(
     input logic              refill_ready,
     input logic [LEVELS+1:0] refill_bits,
     input logic              sweeping,
-    input logic              stg_idle
+    input logic              stg_idle,
+    input logic              key_rd_en,
+    input logic [LEVELS-2:0] key_rd_chan,
+    input logic [LEVELS-2:0] key_rd_next_chan
 );
   import ibs_pkg::*;
 
@@ -73,6 +76,15 @@ module ibs_staging_chk #(
       refill_bits
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !admit_overflow);
+
+  // The channel sent a cycle ahead is the one read, because the banks address themselves from it
+  logic [LEVELS-2:0] key_next_q;
+
+  always_ff @(posedge clk) begin
+    key_next_q <= key_rd_next_chan;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) key_rd_en |-> key_next_q == key_rd_chan);
 
   // Not idle during the clearing sweep
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !stg_idle);
@@ -183,5 +195,8 @@ bind ibs_staging ibs_staging_chk #(
     .refill_ready    (refill.ready),
     .refill_bits     ({refill.run, refill.half, refill.urgent}),
     .sweeping        (sweeping),
-    .stg_idle        (job.stg_idle)
+    .stg_idle        (job.stg_idle),
+    .key_rd_en       (keys.rd_en),
+    .key_rd_chan     (keys.rd_chan),
+    .key_rd_next_chan(keys.rd_next_chan)
 );

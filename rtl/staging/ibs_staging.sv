@@ -193,8 +193,8 @@ module ibs_staging #(
       .wr_beat  (runform ? 2'd0 : meta_beat[KEYNORM_LAT-1]),
       .wr_key   (runform ? rf.wr_key : norm_key),
       .wr_tag   (runform ? rf.wr_tag : lane_tag),
+      .rd_next_chan(keys.rd_next_chan),
       .rd_en    (keys.rd_en),
-      .rd_chan  (keys.rd_chan),
       .rd_pos_a0(keys.rd_pos_a0),
       .rd_pos_a1(keys.rd_pos_a1),
       .rd_pos_b0(keys.rd_pos_b0),
@@ -449,9 +449,10 @@ module ibs_staging #(
     end
   end
 
-  // Start and stop need no further action in staging
+  // Start and stop need no further action in staging. The read channel of the current cycle is
+  // left to the checker, because the banks take their own copies of the channel sent a cycle ahead.
   logic unused_job;
   assign unused_job = job.stop ^ (|keys.pop_pos[1:0]) ^ admit_event ^ admit_overflow ^
-      (^admit_count);
+      (^admit_count) ^ (^keys.rd_chan);
 
 endmodule

@@ -15,8 +15,8 @@ module ibs_staging_keys #(
     input  logic [       1:0]            wr_beat,
     input  logic [       3:0][KEY_W-1:0] wr_key,
     input  logic [       3:0][ibs_pkg::TAG_W-1:0] wr_tag,
+    input  logic [LEVELS-2:0]            rd_next_chan,
     input  logic                         rd_en,
-    input  logic [LEVELS-2:0]            rd_chan,
     input  logic [       2:0]            rd_pos_a0,
     input  logic [       2:0]            rd_pos_a1,
     input  logic [       2:0]            rd_pos_b0,
@@ -53,6 +53,7 @@ module ibs_staging_keys #(
       logic bank_we;
       logic [LEVELS-2:0] bank_waddr;
       logic [CW_W-1:0] bank_wdata;
+      logic [LEVELS-2:0] bank_raddr;
 
       // Every bank registers its own entry size and write port, so that no flop drives the pins
       // of two banks. The keep attribute stops synthesis from merging the copies.
@@ -95,6 +96,13 @@ module ibs_staging_keys #(
         bank_wdata <= wr_cw[lane];
       end
 
+      // Register the read channel beside the bank from the channel sent a cycle ahead, so that
+      // no flop drives the address pins of two banks and the read keeps its latency
+      (* keep *)
+      always_ff @(posedge clk) begin
+        bank_raddr <= rd_next_chan;
+      end
+
       if (p == 0) begin : g_even
         assign re = rd_en && (rd_pos_a0 == 3'(q) || rd_pos_a1 == 3'(q));
       end else begin : g_odd
@@ -110,7 +118,7 @@ module ibs_staging_keys #(
           .waddr(bank_waddr),
           .wdata(bank_wdata),
           .re   (re),
-          .raddr(rd_chan),
+          .raddr(bank_raddr),
           .rdata(rdata[p][q])
       );
     end

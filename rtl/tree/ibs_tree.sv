@@ -247,6 +247,7 @@ module ibs_tree #(
           .wake_next_chan (wake_next_chan),
           .wake_a_ok      (wake_a_ok),
           .wake_b_ok      (wake_b_ok),
+          .rd_next_chan   (keys.rd_next_chan),
           .rd_en          (keys.rd_en),
           .rd_chan_o      (keys.rd_chan),
           .rd_pos_a0      (keys.rd_pos_a0),

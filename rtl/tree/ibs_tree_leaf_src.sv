@@ -49,6 +49,7 @@ module ibs_tree_leaf_src #(
     output logic            wake_b_ok,
 
     // Key slot reads, frees and arrivals
+    output logic [              CH_W-1:0] rd_next_chan,
     output logic                          rd_en,
     output logic [              CH_W-1:0] rd_chan_o,
     output logic [                   2:0] rd_pos_a0,
@@ -159,7 +160,9 @@ module ibs_tree_leaf_src #(
       .table_run     (run_bad_run)
   );
 
-  // Issue the key slot read once the positions are back
+  // Issue the key slot read once the positions are back. The channel goes out a cycle ahead as
+  // well, because the table read that returns the positions takes that cycle.
+  assign rd_next_chan = rd_chan;
   assign rd_en = item_valid;
   assign rd_chan_o = item_chan;
   assign rd_pos_a0 = item_pos_a;

@@ -42,6 +42,7 @@ module ibs_staging_lint #(
     input  logic              [                    2:0] alloc_take_count,
     input  logic                                        tree_end,
     input  logic                                        rd_en,
+    input  logic              [             LEVELS-2:0] rd_next_chan,
     input  logic              [             LEVELS-2:0] rd_chan,
     input  logic              [                   11:0] rd_pos,
     output logic              [                  635:0] rd_cw,
@@ -135,6 +136,7 @@ module ibs_staging_lint #(
 
   // Key slots
   assign keys.rd_en = rd_en;
+  assign keys.rd_next_chan = rd_next_chan;
   assign keys.rd_chan = rd_chan;
   assign {keys.rd_pos_a0, keys.rd_pos_a1, keys.rd_pos_b0, keys.rd_pos_b1} = rd_pos;
   assign rd_cw = {keys.rd_cw_a0, keys.rd_cw_a1, keys.rd_cw_b0, keys.rd_cw_b1};

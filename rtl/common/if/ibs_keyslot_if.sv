@@ -7,6 +7,9 @@ interface ibs_keyslot_if #(
     localparam int unsigned CW_W = SLOT_W + ibs_secded_pkg::chk_bits(SLOT_W)
 );
 
+  // Channel of the next cycle's read, so that staging can register it beside every bank
+  logic [RUN_W-2:0] rd_next_chan;
+
   // Read of head and second of an even and an odd run
   logic rd_en;
   logic [RUN_W-2:0] rd_chan;
@@ -34,6 +37,7 @@ interface ibs_keyslot_if #(
   logic [ibs_pkg::RUN_LEN_W-3:0] avail_chunk;
 
   modport tree(
+      output rd_next_chan,
       output rd_en,
       output rd_chan,
       output rd_pos_a0,
@@ -57,6 +61,7 @@ interface ibs_keyslot_if #(
   );
 
   modport stg(
+      input rd_next_chan,
       input rd_en,
       input rd_chan,
       input rd_pos_a0,
