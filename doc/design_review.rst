@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and kept only faults they
 could show. A second reading of the plan added cases S1 to S5, and the
 top-level rate measurement added P1, whose figures come from the idle-cycle
-breakdown of the performance tests. Every fault
+breakdown of the performance tests. The review of the pooled staging added Q1
+to Q5, of which Q2 belongs to the write manager and is not listed here yet. Every fault
 below was fixed in the plan or the specification, and the last column names
 the test or run that covers it, or says that none exists yet.
 
@@ -107,4 +108,24 @@ the test or run that covers it, or says that none exists yet.
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
      - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The rest needs refills requested early enough to cover the read latency (an earlier half release or more staging per run), an architecture change that gets its own review.
-     - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues, breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``
+     - ``test-top-perf-64b``, ``test-top-perf-16b`` (breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``. With the payload pool and line credits at each pop, ``test-top-perf-16b`` measures 1.0000 and passes, and ``test-top-perf-64b`` measures 0.9730 with a 515.9-cycle ARID loop and stays a known issue (refills now wait for an ARID, see the read scheduler page).
+   * - Q1
+     - A 64-byte run of five entries takes four lines for its one-entry second chunk, three of which no key returns, and the line count check fails. A resume of 4,096 runs with c_r = 4 holds seed-chunk lines that no key releases, and the job hangs.
+     - critical
+     - Only beats that carry an entry to merge take a line. The seed entry and entries outside c_r to the run's length take none, and the last merged entry of each line carries the flag that returns it.
+     - ``test-staging`` (runs of 1 and 5 entries and resumed first chunks at 16, 32 and 64 bytes, each job ending with the line count check), and every top-level merge job that drains runs the same check (``LINE_LOST``), among them ``test-top-merge_4096runs`` and ``test-top-resume_mid``. A resume of 4,096 runs starting mid-chunk has not been run at the top level.
+   * - Q3
+     - Every key equal across 4,096 runs: runs popped during the fill hold the headroom while the one run being drained gets a chunk only when dry, and ranking 4,096 waiting requests cannot run at one per cycle.
+     - major
+     - Requests raised within the last read latency go first, then those with fewer staged keys, kept in FIFO queues by class. The rate of a run drained alone is stated as a limit of the design.
+     - ``test-staging`` (a freed run's own request admitted ahead of older ones, a run holding no chunk served as urgent, a drop admitting the oldest waiting request). ``test-top-all_equal_4096`` and ``test-top-merge_disjoint`` have not been run against the stated limit.
+   * - Q4
+     - The 256-way build needs more lines than a 2,048-line pool holds, so the root can stop for want of lines.
+     - major
+     - Every build sizes its pool to at least E + 4 x runs, and an elaboration check rejects a build that breaks the rule.
+     - ``lint-staging`` at ``LEVELS`` 8 and 12 and ``test-staging``, whose bench sizes the pool by the rule on its own (4,096 lines with E = 2,128 at ``LEVELS`` 8, 32,768 with E = 9,824 at 12). ``make elab`` has not been run on the pooled design.
+   * - Q5
+     - A double-bit error in a payload line mid-job gives the output assembler the run and line but no chunk number, so the record cannot name the entry offset.
+     - major
+     - A per-run count of entries read at the output, seeded with c_r at resume, gives every output entry's offset.
+     - ``test-top-ckpt_pay_ecc`` (a double-bit payload fault in a fresh and in a resumed job, each record checked for run and offset, then a good resume), ``test-staging`` (the record names the run and offset sent with the read)

@@ -257,9 +257,9 @@ spent with the ARID in the pool, waiting for a chunk request.
 The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
 top level over the steady-state window of every job of 50,000 entries or
 more, together with a count of the idle root cycles by cause. The figures
-below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b`` with
-the fixed payload halves, before the pool. They have not been measured again
-since.
+below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b`` on
+the pooled staging, the last column from ``make test-top-perf-64b`` with the
+fixed payload halves before the pool.
 
 .. list-table::
    :header-rows: 1
@@ -267,38 +267,54 @@ since.
    * - Figure
      - 64-byte entries
      - 16-byte entries
+     - 64-byte entries, fixed halves
    * - ARID loop, AR handshake to the next AR handshake of the same ID
+     - 515.9 cycles mean, 3,236 max
+     - 512.4 cycles mean, 2,896 max
      - 535.4 cycles mean, 2,963 max
-     - 533.7 cycles mean, 3,650 max
    * - AR handshake to ``RLAST`` handshake
-     - 514.1 cycles
+     - 511.4 cycles
      - 500.0 cycles
+     - 514.1 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
+     - 4.6 cycles
+     - 12.4 cycles
      - 21.3 cycles
-     - 33.7 cycles
    * - ARIDs between AR and ``RLAST``
+     - 127.1 mean
+     - 123.4 mean
      - 122.5 mean
-     - 119.5 mean
    * - Window cycles with every ARID taken
+     - 84%
+     - 70%
      - 52%
-     - 27%
    * - Refill request to AR handshake, whole job
+     - 1,243.8 cycles mean
+     - 1,641.2 cycles mean
      - 37.4 cycles mean
-     - 20.9 cycles mean
    * - Root idle with a leaf's refill waiting for an ARID
+     - 1.76%
+     - 0%
      - 0.58%
-     - 0.34%
    * - Root idle with a leaf's refill on the bus or not yet visible
+     - 0.95%
+     - 0%
      - 3.21%
-     - 3.30%
    * - Merge rate over the steady-state window
+     - 0.9730
+     - 1.0000
      - 0.9621
-     - 0.9637
 
-The ARIDs therefore spend their loop on the bus or waiting for requests, and
-the merge rate is set by how early the refills are requested. About 18% of
-the refills arrive at the read scheduler only after their run's leaf has
-popped every staged key, and such a leaf waits for the whole read latency.
+With the pool the 64-byte ARID loop is within its 517-cycle budget, and the
+ARIDs are all taken in 84% of the window. The R channel carries a beat in
+almost every cycle at 64 bytes, so beats wait for it and a burst takes 511.4
+cycles from AR to ``RLAST`` against 503 without waiting. Refills now wait for
+an ARID in the read scheduler's queue (1,244 cycles on average), and a leaf
+whose refill is queued behind them runs dry. The checker counts 25,670 of the
+61,493 refills of the job as requested with their run's leaf already empty, so
+the order in which queued refills get an ARID decides the remaining idle time. At 16 bytes
+the ARIDs carry four entries per beat and the root is never idle in the
+window.
 
 Run formation loads every leaf with one chunk per tile, and the read
 scheduler takes a leaf's next load whatever the state of its previous one,

@@ -182,6 +182,23 @@ done and h chunks after, with L = 4, 2 or 1 for 64-, 32- or 16-byte entries.
 The admission count is A = E + L x (sum of the charges), set to E + L x
 ``num_runs`` at ``job.start``. A short chunk is charged the full L.
 
+A line is released by a run when the last key in it is popped, and from then
+on the line is covered by E. Charging whole chunks until the half is freed
+would keep those lines counted twice. A pop that empties a line therefore
+takes one line off A at once (a credit) when the run's other half holds an
+arrived chunk with keys left, that is while the run is charged two chunks.
+Every pop of 64-byte entries and every pop of an odd slot of 32-byte entries
+empties a line. The pop that frees the half takes no credit, and the free adds
+the half's credits back before it takes off the chunk's charge, so the table
+below holds as written. The credits are counted per half in the pop table.
+With the credits a run holding its next chunk is charged L plus the lines
+still held in its current chunk, as the architecture's count has it.
+Without them ``make test-top-perf-64b`` measured 0.9624 entries per cycle over
+the steady-state window, with a 530.8-cycle ARID loop and ARIDs returned 17.6
+cycles before a request was admitted for them. With them it measures 0.9730
+and a 515.9-cycle loop (see the read scheduler page). At 16 bytes A stays far
+below the pool and the credits change nothing.
+
 The account changes in one pipeline, one event per cycle:
 
 .. list-table::

@@ -267,6 +267,8 @@ module ibs_staging #(
   logic free_half;
   logic free_last;
   logic [2:0] free_left;
+  logic [2:0] free_credited;
+  logic credit_valid;
 
   ibs_staging_half #(
       .LEVELS(LEVELS)
@@ -282,7 +284,10 @@ module ibs_staging #(
       .chunk_last (chunk.last),
       .pop_valid  (keys.pop_valid),
       .pop_run    (keys.pop_run),
+      .esz        (job.cfg.esz),
       .pop_half   (keys.pop_pos[2]),
+      .pop_odd    (keys.pop_pos[0]),
+      .credit_valid(credit_valid),
       .first_valid(first_valid),
       .first_run  (first_run),
       .first_count(first_count),
@@ -291,7 +296,8 @@ module ibs_staging #(
       .free_run   (free_run),
       .free_half  (free_half),
       .free_last  (free_last),
-      .free_left  (free_left)
+      .free_left  (free_left),
+      .free_credited(free_credited)
   );
 
   // Admit refill requests
@@ -317,6 +323,8 @@ module ibs_staging #(
       .free_half  (free_half),
       .free_last  (free_last),
       .free_left  (free_left),
+      .free_credited(free_credited),
+      .credit_valid(credit_valid),
       .first_valid(first_valid),
       .first_run  (first_run),
       .first_count(first_count),
@@ -452,7 +460,7 @@ module ibs_staging #(
   // Start and stop need no further action in staging. The read channel of the current cycle is
   // left to the checker, because the banks take their own copies of the channel sent a cycle ahead.
   logic unused_job;
-  assign unused_job = job.stop ^ (|keys.pop_pos[1:0]) ^ admit_event ^ admit_overflow ^
+  assign unused_job = job.stop ^ keys.pop_pos[1] ^ admit_event ^ admit_overflow ^
       (^admit_count) ^ (^keys.rd_chan);
 
 endmodule

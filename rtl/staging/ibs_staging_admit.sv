@@ -18,6 +18,8 @@ module ibs_staging_admit #(
     input  logic                    free_half,
     input  logic                    free_last,
     input  logic [             2:0] free_left,
+    input  logic [             2:0] free_credited,
+    input  logic                    credit_valid,
     input  logic                    first_valid,
     input  logic [      LEVELS-1:0] first_run,
     input  logic [             2:0] first_count,
@@ -296,12 +298,14 @@ module ibs_staging_admit #(
   logic e1_half;
   logic e1_last;
   logic [2:0] e1_left;
+  logic [2:0] e1_credited;
   logic e2_valid;
   event_e e2_kind;
   run_t e2_run;
   logic e2_half;
   logic e2_last;
   logic [2:0] e2_left;
+  logic [2:0] e2_credited;
   account_t acct_rdata;
   account_t e2_acct;
   account_t e2_next;
@@ -328,11 +332,13 @@ module ibs_staging_admit #(
     e1_half <= sel_admit ? cand.half : sel_first ? 1'b1 : free_half;
     e1_last <= sel_first ? first_head.last : free_last;
     e1_left <= sel_first ? first_head.count : free_left;
+    e1_credited <= e0_kind == EV_FREE ? free_credited : 3'd0;
     e2_kind <= e1_kind;
     e2_run <= e1_run;
     e2_half <= e1_half;
     e2_last <= e1_last;
     e2_left <= e1_left;
+    e2_credited <= e1_credited;
   end
 
   ibs_staging_table #(
@@ -430,16 +436,18 @@ module ibs_staging_admit #(
     w2_acct <= w1_acct;
   end
 
-  // Keep A. An admission adds L when it is picked and stage 2 corrects the charge.
+  // Keep A. An admission adds L when it is picked and stage 2 corrects the charge. A line
+  // credited by a pop comes off at once, and the free of its half adds it back before the
+  // chunk's charge is taken off.
   logic [COUNT_W-1:0] a_add;
   logic [COUNT_W-1:0] a_sub;
 
   always_comb begin
     a_add = sel_admit ? line_unit : '0;
-    a_sub = '0;
+    a_sub = COUNT_W'(credit_valid);
     if (e2_valid) begin
-      a_add = a_add + (COUNT_W'(charge_after) << esz);
-      a_sub = (COUNT_W'(charge_before) << esz) + (admitted ? line_unit : '0);
+      a_add = a_add + (COUNT_W'(charge_after) << esz) + COUNT_W'(e2_credited);
+      a_sub = a_sub + (COUNT_W'(charge_before) << esz) + (admitted ? line_unit : '0);
     end
   end
 

@@ -13,9 +13,12 @@ module ibs_staging_half #(
     input  logic              chunk_half,
     input  logic [       2:0] chunk_count,
     input  logic              chunk_last,
+    input  logic [       1:0] esz,
     input  logic              pop_valid,
     input  logic [LEVELS-1:0] pop_run,
     input  logic              pop_half,
+    input  logic              pop_odd,
+    output logic              credit_valid,
     output logic              first_valid,
     output logic [LEVELS-1:0] first_run,
     output logic [       2:0] first_count,
@@ -24,7 +27,8 @@ module ibs_staging_half #(
     output logic [LEVELS-1:0] free_run,
     output logic              free_half,
     output logic              free_last,
-    output logic [       2:0] free_left
+    output logic [       2:0] free_left,
+    output logic [       2:0] free_credited
 );
 
   typedef logic [LEVELS-1:0] run_t;
@@ -44,11 +48,12 @@ module ibs_staging_half #(
     tag_t tag;
   } key_half_t;
 
-  // Keys popped from the chunk named by tag
+  // Keys popped from the chunk named by tag, and the lines of it credited early
   typedef struct packed {
     logic valid;
     tag_t tag;
     logic [2:0] used;
+    logic [2:0] credited;
   } used_t;
 
   // Clear the tables after reset and flush
@@ -75,6 +80,7 @@ module ibs_staging_half #(
   logic kq_valid;
   run_t kq_run;
   logic kq_half;
+  logic kq_odd;
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweeping) begin
@@ -93,6 +99,7 @@ module ibs_staging_half #(
     cq_last  <= chunk_last;
     kq_run   <= pop_run;
     kq_half  <= pop_half;
+    kq_odd   <= pop_odd;
   end
 
   // Count chunks per run for the tags
@@ -173,6 +180,7 @@ module ibs_staging_half #(
   logic k1_valid;
   run_t k1_run;
   logic k1_half;
+  logic k1_odd;
   logic k1_write;
   used_t k1_used;
   logic k1_done;
@@ -229,6 +237,10 @@ module ibs_staging_half #(
   assign k1_hk = key_half[k1_half];
   assign k1_write = k1_valid && k1_hk.valid;
 
+  logic k1_same;
+  logic k1_line_done;
+  logic k1_credit;
+
   always_comb begin
     k1_prev = key_used[k1_half];
     if (k3_write && k3_run == k1_run && k3_half == k1_half) begin
@@ -237,20 +249,35 @@ module ibs_staging_half #(
     if (k2_write && k2_run == k1_run && k2_half == k1_half) begin
       k1_prev = k2_used;
     end
+    k1_same = k1_prev.valid && k1_prev.tag == k1_hk.tag;
     k1_used.valid = 1'b1;
-    k1_used.tag   = k1_hk.tag;
-    k1_used.used  = (k1_prev.valid && k1_prev.tag == k1_hk.tag ? k1_prev.used : 3'd0) + 3'd1;
+    k1_used.tag = k1_hk.tag;
+    k1_used.used = (k1_same ? k1_prev.used : 3'd0) + 3'd1;
+    k1_used.credited = (k1_same ? k1_prev.credited : 3'd0) + 3'(k1_credit);
   end
 
   assign k1_done = k1_write && k1_used.used == k1_hk.count;
+
+  // A pop that empties a line of a run whose next chunk has arrived gives the line back to the
+  // admission count at once. The run is charged for two chunks until the half is freed, which
+  // holds lines that the pops have already released. The final pop leaves the line to the free.
+  always_comb begin
+    case (esz)
+      ibs_pkg::ESZ_64:  k1_line_done = 1'b1;
+      ibs_pkg::ESZ_32:  k1_line_done = k1_odd;
+      default: k1_line_done = 1'b0;
+    endcase
+  end
+
+  assign k1_credit = k1_write && !k1_done && k1_line_done && k1_other_left != 3'd0;
 
   // Keys still staged in the other half, which orders the run's next request
   assign k1_other = key_half[!k1_half];
   assign k1_other_used = key_used[!k1_half];
 
-  // The other half's last flag plays no part in the order
-  logic unused_other_last;
-  assign unused_other_last = k1_other.last;
+  // The other half's last flag and credits play no part in the order
+  logic unused_other;
+  assign unused_other = k1_other.last ^ (^k1_other_used.credited);
 
   always_comb begin
     k1_other_left = '0;
@@ -268,17 +295,20 @@ module ibs_staging_half #(
       k2_write <= 1'b0;
       k3_write <= 1'b0;
       free_valid <= 1'b0;
+      credit_valid <= 1'b0;
     end else begin
       k1_valid <= kq_valid;
       k2_write <= k1_write;
       k3_write <= k2_write;
       free_valid <= k1_done;
+      credit_valid <= k1_credit;
     end
   end
 
   always_ff @(posedge clk) begin
     k1_run <= kq_run;
     k1_half <= kq_half;
+    k1_odd <= kq_odd;
     k2_run <= k1_run;
     k2_half <= k1_half;
     k2_used <= k1_used;
@@ -289,6 +319,7 @@ module ibs_staging_half #(
     free_half <= k1_half;
     free_last <= k1_hk.last;
     free_left <= k1_other_left;
+    free_credited <= k1_used.credited;
   end
 
 endmodule

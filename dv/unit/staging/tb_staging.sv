@@ -1048,6 +1048,35 @@ module tb_staging #(
     if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].half != 1) begin
       error($sformatf("a drop did not admit run %0d, the oldest waiting", w));
     end
+
+    // A pop that empties a line of a run whose next chunk has arrived gives that line back at
+    // once: four such pops over two runs make room for the oldest waiting request
+    if (admitted.size() < 3 || waiting.size() < 3) begin
+      error("too few runs admitted or waiting for the credit check");
+      return;
+    end
+    for (int unsigned k = 1; k < 3; k++) begin
+      chunk_t ch;
+      ch.run = admitted[k];
+      ch.index = 1;
+      ch.first = 0;
+      ch.count = 4;
+      ch.last = 0;
+      chunk_queue.push_back(ch);
+    end
+    repeat (20) @(negedge clk);
+    mark = refills.size();
+    pop_key(admitted[1], 0);
+    pop_key(admitted[1], 1);
+    pop_key(admitted[2], 0);
+    settle();
+    if (refills.size() != mark) error("three credited lines admitted a chunk of four");
+    pop_key(admitted[2], 1);
+    settle();
+    if (refills.size() != mark + 1 || refills[mark].run != waiting[1] ||
+        refills[mark].half != 1) begin
+      error($sformatf("four credited lines did not admit run %0d, the oldest waiting", waiting[1]));
+    end
     $display("admission: %0d refills in all", refills.size());
   endtask
 
