@@ -107,13 +107,13 @@ the test or run that covers it, or says that none exists yet.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
-     - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The rest needs refills requested early enough to cover the read latency (an earlier half release or more staging per run), an architecture change that gets its own review.
-     - ``test-top-perf-64b``, ``test-top-perf-16b`` (known issues, breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``
+     - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The payload was then pooled (32,768 lines with a free-line list and the admission count), keys carry a payload tag, and a run asks for its next chunk as soon as a key half has been popped (rows Q1 to Q5).
+     - ``test-top-perf-64b``, ``test-top-perf-16b`` (breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``. With the payload pool and line credits at each pop, ``test-top-perf-16b`` measures 1.0000 and passes, and ``test-top-perf-64b`` measures 0.9730 with a 515.9-cycle ARID loop and stays a known issue (refills now wait for an ARID, see the read scheduler page).
    * - Q1
      - A 64-byte run of length 5 takes four lines for its one-entry second chunk, and three are never read or returned, so the job fails its line count. A resume of 4,096 such runs with c_r = 4 fetches seed chunks whose lines no key releases, and the admission count stays at the pool.
      - critical
      - Only beats that carry an entry to be merged take a line. The seed entry and entries outside c_r to the run's length take none, and the last merged entry of each line carries the tag's last flag, which returns the line.
-     - ``test-top-pool_len1_len5_16b``, ``_32b``, ``_64b`` and ``test-top-pool_resume_16b``, ``_64b`` (each ends good, which a missing line would turn into ``LINE_LOST``), the staging checker's line bitmap, ``test-staging``
+     - ``test-top-pool_len1_len5_16b``, ``_32b``, ``_64b`` and ``test-top-pool_resume_16b``, ``_64b`` (each ends good, which a missing line would turn into ``LINE_LOST``), the staging checker's line bitmap, ``test-staging`` (runs of 1 and 5 entries and resumed first chunks at 16, 32 and 64 bytes, each job ending with the line count check)
    * - Q2
      - A B response times out, the drain writes the checkpoint on the same single AWID, and the late B of the old burst is taken as the checkpoint's. From then on every burst is committed on its predecessor's B.
      - critical
@@ -123,14 +123,14 @@ the test or run that covers it, or says that none exists yet.
      - Every key equal across 4,096 runs. Runs popped during the fill asked earlier and hold the headroom, so the one run being drained gets a chunk only when dry, about 0.008 entries per cycle. Ranking 4,096 waiting requests by staged keys needs a search.
      - major
      - Requests raised within the last read latency go first, then those with fewer staged keys, in FIFO queues by class. The rate of a run drained alone is stated as a limit of the design.
-     - ``test-top-pool_equal_16b``, ``_32b``, ``_64b`` and ``test-top-pool_presorted_16b``, ``_32b``, ``_64b`` (tail rate against 0.012), ``make rate-model``
+     - ``test-top-pool_equal_16b``, ``_32b``, ``_64b`` and ``test-top-pool_presorted_16b``, ``_32b``, ``_64b`` (tail rate against 0.012), ``make rate-model``, ``test-staging`` (a freed run's own request admitted ahead of older ones, a run holding no chunk served as urgent)
    * - Q4
      - The 256-way build needs at least 2,032 lines for E and 1,024 for the first-chunk reservations, more than a 2,048-line pool, so the root can stop for want of lines.
      - major
      - Every build sizes its pool to at least E + 4 x runs (4,096 lines at 256 ways), and an elaboration check rejects a build that does not.
-     - ``make elab`` (both builds), ``make lint`` (``LEVELS`` 8 builds). The layout build's netlist test has not run, because no 256-way netlist exists yet.
+     - ``make elab`` (both builds), ``lint-staging`` at ``LEVELS`` 8 and 12, ``test-staging`` (4,096 lines with E = 2,128 at ``LEVELS`` 8, 32,768 with E = 9,824 at 12). The layout build's netlist test has not run, because no 256-way netlist exists yet.
    * - Q5
      - A double-bit payload error mid-job: the assembler knows the run and the line, not the chunk, so the record cannot name the entry offset. Output-order faults have the same gap.
      - major
      - A per-run count of entries read by the output assembler, seeded with c_r at resume, gives every output entry's offset.
-     - ``test-top-pool_offsets_pay`` and ``test-top-pool_offsets_order`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc``, ``test-out-asm``
+     - ``test-top-pool_offsets_pay`` and ``test-top-pool_offsets_order`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc`` (fresh and resumed), ``test-out-asm``, ``test-staging``

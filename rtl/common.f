@@ -6,6 +6,7 @@ rtl/common/if/ibs_run_load_if.sv
 rtl/common/if/ibs_beat_if.sv
 rtl/common/if/ibs_chunk_if.sv
 rtl/common/if/ibs_refill_if.sv
+rtl/common/if/ibs_alloc_if.sv
 rtl/common/if/ibs_keyslot_if.sv
 rtl/common/if/ibs_payload_rd_if.sv
 rtl/common/if/ibs_tree_out_if.sv
@@ -17,10 +18,10 @@ rtl/common/if/ibs_csr_if.sv
 rtl/common/if/ibs_seed_if.sv
 rtl/common/if/ibs_arrive_if.sv
 rtl/common/if/ibs_rf_if.sv
-rtl/common/if/ibs_rf_tag_if.sv
 rtl/common/ibs_ram_1rw.sv
 rtl/common/ibs_ram_1r1w.sv
 rtl/common/ibs_secded_enc.sv
 rtl/common/ibs_secded_dec.sv
 rtl/common/ibs_fifo.sv
+rtl/common/ibs_ram_fifo.sv
 rtl/common/ibs_crc64.sv

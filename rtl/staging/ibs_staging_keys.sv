@@ -14,8 +14,9 @@ module ibs_staging_keys #(
     input  logic                         wr_half,
     input  logic [       1:0]            wr_beat,
     input  logic [       3:0][KEY_W-1:0] wr_key,
+    input  logic [       3:0][ibs_pkg::TAG_W-1:0] wr_tag,
+    input  logic [LEVELS-2:0]            rd_next_chan,
     input  logic                         rd_en,
-    input  logic [LEVELS-2:0]            rd_chan,
     input  logic [       2:0]            rd_pos_a0,
     input  logic [       2:0]            rd_pos_a1,
     input  logic [       2:0]            rd_pos_b0,
@@ -34,25 +35,10 @@ module ibs_staging_keys #(
   logic [1:0][POSITIONS-1:0][CW_W-1:0] rdata;
 
   for (genvar l = 0; l < LANES; l++) begin : g_enc
-    logic [1:0] slot;
-    ptag_t tag;
-
-    // Name the entry by its key slot position until the payload is pooled
-    always_comb begin
-      case (esz)
-        ESZ_16:  slot = 2'(l);
-        ESZ_32:  slot = {wr_beat[0], 1'(l)};
-        default: slot = wr_beat;
-      endcase
-      tag = '0;
-      tag.line = PTAG_LINE_W'(wr_half);
-      tag.pos = slot;
-    end
-
     ibs_secded_enc #(
         .DATA_W(SLOT_W)
     ) u_enc (
-        .data({tag, wr_key[l]}),
+        .data({wr_tag[l], wr_key[l]}),
         .cw  (wr_cw[l])
     );
   end
@@ -67,6 +53,7 @@ module ibs_staging_keys #(
       logic bank_we;
       logic [LEVELS-2:0] bank_waddr;
       logic [CW_W-1:0] bank_wdata;
+      logic [LEVELS-2:0] bank_raddr;
 
       // Every bank registers its own entry size and write port, so that no flop drives the pins
       // of two banks. The keep attribute stops synthesis from merging the copies.
@@ -109,6 +96,13 @@ module ibs_staging_keys #(
         bank_wdata <= wr_cw[lane];
       end
 
+      // Register the read channel beside the bank from the channel sent a cycle ahead, so that
+      // no flop drives the address pins of two banks and the read keeps its latency
+      (* keep *)
+      always_ff @(posedge clk) begin
+        bank_raddr <= rd_next_chan;
+      end
+
       if (p == 0) begin : g_even
         assign re = rd_en && (rd_pos_a0 == 3'(q) || rd_pos_a1 == 3'(q));
       end else begin : g_odd
@@ -124,7 +118,7 @@ module ibs_staging_keys #(
           .waddr(bank_waddr),
           .wdata(bank_wdata),
           .re   (re),
-          .raddr(rd_chan),
+          .raddr(bank_raddr),
           .rdata(rdata[p][q])
       );
     end

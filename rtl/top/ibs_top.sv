@@ -78,6 +78,7 @@ module ibs_top
   ibs_beat_if #(.RUN_W(LEVELS)) beat_link ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_alloc_if alloc_link ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
@@ -111,7 +112,6 @@ module ibs_top
       .RUN_W(LEVELS),
       .KEY_W(KEY_W)
   ) rf_link ();
-  ibs_rf_tag_if #(.RUN_W(LEVELS)) rf_tag_link ();
   logic rf_tile;
   ibs_err_if ckpt_err ();
   ibs_rec_wr_if ckpt_record_link ();
@@ -297,6 +297,7 @@ module ibs_top
       .chunk(chunk_link.rd),
       .arrive(arrive_link.rd),
       .refill(refill_link.rd),
+      .alloc(alloc_link.rd),
       .err(read_err.src),
       .evt(read_evt),
       .m_axi_rd_arid(m_axi_rd_arid),
@@ -317,7 +318,8 @@ module ibs_top
   );
 
   ibs_staging #(
-      .LEVELS(LEVELS)
+      .LEVELS(LEVELS),
+      .DEEP_LEVELS(DEEP_LEVELS)
   ) u_staging (
       .clk(clk),
       .rst_n(rst_n),
@@ -325,10 +327,12 @@ module ibs_top
       .beat(beat_link.stg),
       .chunk(chunk_link.stg),
       .refill(refill_link.stg),
+      .alloc(alloc_link.stg),
       .keys(key_link.stg),
       .rf(rf_link.stg),
       .pay(payload_link.stg),
       .seed(seed_link.stg),
+      .tree_end(root_link.valid && root_link.fin),
       .err(staging_err.src),
       .evt(staging_evt)
   );
@@ -358,7 +362,6 @@ module ibs_top
       .rst_n(rst_n),
       .job(job_link.rf),
       .rf(rf_link.rf),
-      .tag(rf_tag_link.rf),
       .load(rf_load_link.engine),
       .root_eot(root_link.valid && root_link.eot),
       .err(runform_err.src),
@@ -373,9 +376,9 @@ module ibs_top
       .clk(clk),
       .rst_n(rst_n),
       .job(job_link.out),
+      .load(load_link.monitor),
       .tree(root_link.out),
       .pay(payload_link.out),
-      .tag(rf_tag_link.out),
       .line(packed_link.src),
       .err(out_err.src),
       .evt(out_evt)
