@@ -305,6 +305,13 @@ class Baseline:
             return self.verdicts[test]
 
 
+def known_rows():
+    """Rows listed as mutant-<id> in the known issues, which report without failing the run."""
+    path = ROOT / "dv/known_issues.txt"
+    names = [line.split(" ", 1)[0] for line in path.read_text().splitlines()] if path.exists() else []
+    return {name[len("mutant-"):] for name in names if name.startswith("mutant-")}
+
+
 def run(args):
     rows = read_table()
     selected = [row for row in rows if row["file"].startswith(args.only)]
@@ -334,11 +341,14 @@ def run(args):
         if outcome[row["id"]] == "survived" and row["id"] in proofs:
             outcome[row["id"]] = prove(proofs[row["id"]], args.jobs)
             print(f"{row['id']} {outcome[row['id']]} by equivalence proof", flush=True)
+    known = known_rows()
     failed = 0
     for row in jobs:
         verdict = outcome[row["id"]]
         if verdict == "survived" and row["waiver"]:
             print(f"{row['id']} waived: {row['waiver']}")
+        elif verdict not in ("killed", "proved", "no-build", "line-gone") and row["id"] in known:
+            print(f"known issue: mutant-{row['id']} ({verdict})")
         elif verdict in ("no-build", "line-gone"):
             print(f"{row['id']} {verdict}: the row must leave the table")
             failed += 1
