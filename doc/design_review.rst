@@ -53,7 +53,7 @@ the test or run that covers it, or says that none exists yet.
      - Second chunks fetched strictly after all first chunks arrive too late for the runs near 4,095, and the root stalls, cutting the rate to about 0.95.
      - major
      - Urgent and normal request queues. First chunks and chunks for runs with no staged key left are urgent.
-     - ``test-top-perf-64b``. The first write meets its target and the rate does not, see the known issues.
+     - ``test-top-perf-64b``. With the payload pool neither the first write (24,600 cycles against 24,000) nor the rate meets its target, see the known issues.
    * - R8
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major

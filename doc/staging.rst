@@ -399,9 +399,11 @@ most 16 bytes.
 Verification
 ------------
 
-Run ``make lint-keynorm lint-staging test-keynorm formal-pool``. The staging
-unit is linted through a harness (``dv/unit/staging/ibs_staging_lint.sv``)
-that drives its interfaces from ports, at ``LEVELS`` = 12 and 8.
+Run ``make lint-keynorm lint-staging test-keynorm test-staging formal-pool``.
+The staging unit is linted through a harness
+(``dv/unit/staging/ibs_staging_lint.sv``) that drives its interfaces from
+ports, at ``LEVELS`` = 12 and 8. The bench is ``dv/unit/staging/tb_staging.sv``
+with its drivers and cases in the ``tb_staging_*.svh`` files beside it.
 
 .. list-table::
    :header-rows: 1

@@ -1127,16 +1127,16 @@ The read-port figures of the merge cases follow.
      - AR idle with an ID free
      - ``RVALID`` without ``RREADY``
    * - ``test-top-perf-64b``
-     - 0.923 (target 0.99), 0.963 over the middle 80%
-     - 537, 7,580 cycles
-     - 116.8
-     - 107,339 of 289,484 cycles (37%)
-     - 0
+     - 0.951 (target 0.99), 0.973 over the middle 80%
+     - 516, 3,236 cycles
+     - 121.5
+     - 39,887 of 276,987 cycles (14%)
+     - 1
    * - ``test-top-perf-16b``
-     - 0.924 (target 0.99), 0.964 over the middle 80%
-     - 536, 8,377 cycles
-     - 113.9
-     - 146,855 of 288,975 cycles (51%)
+     - 0.937 (target 0.99), 1.000 over the middle 80%
+     - 511, 2,896 cycles
+     - 117.9
+     - 64,804 of 279,108 cycles (23%)
      - 0
    * - ``test-top-merge_disjoint``
      - 0.019 (no target)

@@ -25,7 +25,7 @@ test-keynorm:
 	  $(BUILD)/keynorm/tb'
 
 STAGING_TB = -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/keynorm/ibs_keynorm_ref_pkg.sv \
-  dv/checkers/ibs_staging_chk.sv dv/unit/staging/tb_staging.sv --top-module tb_staging -o tb
+  dv/checkers/ibs_staging_chk.sv -Idv/unit/staging dv/unit/staging/tb_staging.sv --top-module tb_staging -o tb
 
 test-staging:
 	@$(RESULT) test-staging sh -c 'echo "== staging, LEVELS=8" && \

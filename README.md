@@ -83,11 +83,11 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.963 (missed) | `make test` (`test-top-perf-64b`) |
-| Same run, whole output | no target | 0.923 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, same run | 24,000 cycles | 23,015 | `make test` (`test-top-perf-64b`) |
-| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.964 (missed) | `make test` (`test-top-perf-16b`) |
-| AR handshake to the next AR of the same ID, mean, 64-byte run | no target (512 cycles budgeted) | 537 cycles | `make test` (`test-top-perf-64b`) |
+| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.973 (missed) | `make test-top-perf-64b` |
+| Same run, whole output | no target | 0.951 | `make test-top-perf-64b` |
+| Job start to first output write, same run | 24,000 cycles | 24,600 (missed) | `make test-top-perf-64b` |
+| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 1.000 | `make test-top-perf-16b` |
+| AR handshake to the next AR of the same ID, mean, 64-byte run | no target (517 cycles budgeted) | 516 cycles | `make test-top-perf-64b` |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
@@ -101,17 +101,18 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
 | Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
 
-`make test` runs 105 targets. The 7 listed in `dv/known_issues.txt` fail
+`make test` runs 105 targets. The 6 listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- The merge rate at 4,096 runs is 0.963 in the steady-state window against
-  0.99 (`test-top-perf-64b`, `test-top-perf-16b`). The idle-cycle breakdown of
-  `dv/checkers/ibs_perf_chk.sv` puts most lost cycles on leaves whose refill
-  was requested only once they ran empty, because a staging half is released
-  only after its last entry has been output. Reaching 0.99 needs earlier
-  refills or more staging per run, an architecture change (review row P1).
+- With the payload pool the merge rate at 4,096 runs of 64-byte entries is
+  0.973 in the steady-state window against 0.99, and the first write comes
+  after 24,600 cycles against 24,000 (`test-top-perf-64b`). 16-byte entries
+  reach 1.000 (`test-top-perf-16b`). The ARID loop is within its budget, and
+  the idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts the lost
+  cycles on leaves whose refill waits behind other refills for an ARID
+  (review row P1, `doc/read_sched.rst`).
 - With every key under one deep channel, cells 6 and 7 of the tree reach 0.711
   and 0.373 entries per cycle against the specification's bound less 0.01
   (0.79 and 0.39) (`test-tree-deep`). Because that test fails, the tree's
