@@ -17,7 +17,7 @@ POOL_TARGETS := $(addprefix test-top-,$(POOL_CASES))
 TEST_TARGETS += test-top-perf-32b $(POOL_TARGETS)
 
 # Plant free-line list errors only once the path in dv/tb/tb_ckpt.svh names the pooled RAM
-TB_POOL_FREE ?= 0
+TB_POOL_FREE ?= 1
 TB_DEFINES += $(if $(filter 1,$(TB_POOL_FREE)),+define+TB_POOL_FREE)
 
 .PHONY: cases-pool test-top-perf-32b rate-model $(POOL_TARGETS)

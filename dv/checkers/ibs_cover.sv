@@ -37,6 +37,7 @@ module ibs_cover
     input logic                m_axi_rd_rvalid,
     input logic                m_axi_rd_rready,
     input logic [AXI_ID_W-1:0] m_axi_wr_awid,
+    input logic                 wr_aw_record,
     input logic                m_axi_wr_awvalid,
     input logic                m_axi_wr_awready,
     input logic [         1:0] m_axi_wr_bresp,
@@ -248,7 +249,7 @@ module ibs_cover
       output_aw_seen <= 1'b0;
       fin_seen <= 1'b0;
     end else begin
-      if (m_axi_wr_awvalid && m_axi_wr_awready && m_axi_wr_awid == AWID_OUTPUT) begin
+      if (m_axi_wr_awvalid && m_axi_wr_awready && !wr_aw_record) begin
         output_aw_seen <= 1'b1;
       end
       if (root_valid && root_fin) begin
@@ -329,6 +330,7 @@ bind ibs_top ibs_cover u_cover (
     .m_axi_rd_rvalid (m_axi_rd_rvalid),
     .m_axi_rd_rready (m_axi_rd_rready),
     .m_axi_wr_awid   (m_axi_wr_awid),
+    .wr_aw_record    (u_write_mgr.aw_record),
     .m_axi_wr_awvalid(m_axi_wr_awvalid),
     .m_axi_wr_awready(m_axi_wr_awready),
     .m_axi_wr_bresp  (m_axi_wr_bresp),

@@ -500,9 +500,8 @@
   `undef TB_PARITY_BANK
 
   // Flip data bits of the word last written to the free-line list after a
-  // number of writes in this job. The path is not yet given by the staging
-  // page, so it is kept here alone and compiled only with TB_POOL_FREE.
-  `define TB_POOL_FREE_RAM u_dut.u_staging.u_free.u_ram
+  // number of writes in this job, at the path that the staging page gives
+  `define TB_POOL_FREE_RAM u_dut.u_staging.u_pool.u_list
   localparam int unsigned FREE_FLIP_LOW = 2;
   localparam int unsigned FREE_FLIP_HIGH = 9;
 
