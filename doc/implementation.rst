@@ -403,18 +403,95 @@ store beside its tables.
 Full size, hierarchical synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth JOBS=2`` with ``SYNTH_HIERARCHICAL=1`` was started on the
-current RTL (tree included) in a memory cgroup capped at 7 GB. The passes
+``make synth JOBS=2`` with ``SYNTH_HIERARCHICAL=1`` was run on the RTL
+before the payload pool, the four write IDs, the output FIFO codes and the
+tile-end skips (tree included), in a memory cgroup capped at 7 GB. The passes
 before technology mapping, where a flat run had been stopped after 25
 minutes, took about 45 minutes on a machine loaded to about 50 runnable
-processes. ABC then maps each kept module alone, in name order. After 85
-minutes it had mapped 295 modules, up to the SECDED encoders of the run
-former, and the staging, tree and write manager modules were still to come.
-The run was still going when this page was written, with a peak of 3.9 GB
-and no memory limit hit. Its netlist, the
-timing by unit and the cell count by unit are therefore not yet available.
-When the run ends, ``build/syn/synth/timing.rpt`` holds the timing and
-``make syn-units`` writes ``build/syn/synth/units.rpt``.
+processes, and ABC mapped each kept module alone. Yosys finished after 2
+hours 30 minutes with a peak of 4.0 GB. The netlist holds 1,873,829 cells
+and 1,677,122 um\ :sup:`2` with the macros, and OpenSTA timed 422,501
+endpoints at the WC corner before placement, so high-fanout nets are
+unbuffered.
+
+.. list-table:: ``make synth`` (``LEVELS=12``, hierarchical), worst setup slack in ps
+   :header-rows: 1
+
+   * - Unit
+     - Register paths
+     - Failing endpoints, load-bound
+     - Port paths
+   * - ``u_csr``
+     - 1,614.2
+     - 0
+     - 1,110.9
+   * - ``u_tree`` levels 1 to 4 and the glue
+     - 783.2 to 1,197.3
+     - 0
+     - -
+   * - ``u_write_mgr``
+     - 890.7
+     - 0
+     - 851.8
+   * - ``u_out_asm``
+     - 721.8
+     - 0
+     - -
+   * - ``u_job_engine``
+     - 714.9
+     - 0
+     - 1,267.8
+   * - ``u_integrity``
+     - 636.6
+     - 0
+     - -
+   * - ``u_read_sched``
+     - 133.3
+     - 0
+     - 290.2
+   * - ``u_tree`` levels 8 and 9
+     - 109.6 and 0.8
+     - 0
+     - -
+   * - ``u_tree`` levels 5, 6 and 7
+     - -485.6, -5.6 and -227.0
+     - 40, 12 and 28, all load-bound
+     - -
+   * - ``u_ckpt``
+     - -727.6
+     - 462, all load-bound
+     - -
+   * - ``u_tree`` level 10
+     - -898.6
+     - 62, all load-bound
+     - -
+   * - ``u_tree`` level 11
+     - -2,903.5
+     - 811, all load-bound
+     - -
+   * - ``u_staging``
+     - -4,147.9
+     - 5,376
+     - -
+   * - ``u_tree`` level 12
+     - -5,975.3
+     - 1,163, all load-bound
+     - -
+   * - ``u_run_former``
+     - -6,967.6
+     - 832, all load-bound
+     - -
+
+A load-bound path holds a gate slower than 400 ps, which drives an unbuffered
+net with many loads, for example ``job.stop`` into every table copy of tree
+levels 10 to 12 (3,600 ps for one gate) and the state register of ``u_ckpt``
+into its count-table read lines. The worst path of ``u_run_former`` ends at the
+write data of its payload tag table, which the pooled design no longer has.
+The ``u_staging`` paths start at the leaf table's ``item_chan`` and end at the
+key-slot read addresses, which the pooled design now registers beside every
+bank. Both changes came after this run, so a second full-size run on the
+current RTL is needed to show whether they close. It was not made in the
+same session.
 
 The memory report of the same run (``results/.../mem.json``, written before
 technology mapping) lists 211 memories that Yosys maps to flip-flops, all at
@@ -645,13 +722,11 @@ violation. Power at the final report was 0.59 mW at WC and 0.94 mW at BC.
 Known limitations
 -----------------
 
-``make synth`` has not yet finished on the whole block with the merge tree,
-so the register paths of the tree at ``LEVELS=12`` are not timed. Two flat
-runs were stopped before the netlist existed, one after 25 minutes and one
-after 80 minutes, 52 of them in ABC. The hierarchical run above had passed
-the point where both stopped and was mapping one module at a time. The
-full-size timing of the other units comes from the run with the tree as
-black boxes.
+The only full-size synthesis with the merge tree ran on the RTL before the
+payload pool and times every unit before placement (table above). Tree
+levels 5 to 7 and 10 to 12, the checkpoint manager, the staging and the run
+former fail the 2,222 ps period there, most of them behind unbuffered nets
+with many loads. The current RTL has not been synthesized at full size.
 
 The gate-level checks have not been run on the ``LEVELS=8`` netlist, because
 no such netlist was written (see the 256-way layout above). ``make

@@ -203,15 +203,18 @@ def case_tag_flip(name, seed):
 
 def case_free_ecc(name, seed):
     plan = PlantedCase(name, seed)
-    lengths = [plan.rng.randint(8, 16) for _ in range(4096)]
+
+    # Runs long enough that both jobs outgrow the fresh lines and read recycled words
+    lengths = [plan.rng.randint(16, 24) for _ in range(4096)]
     plan.merge(random_runs(plan.rng, lengths, 2, u64_key()), 2, u64_key())
     plan.add(Attempt(failed(UNIT_STAGING, FREE_ECC)))
-    plan.extra.append("ckpt_free_flip 0 2 20000")
+    plan.extra.append("ckpt_free_flip 0 2 4000")
     plan.add(Attempt(GOOD_RECORD))
-    plan.extra.append("ckpt_free_flip 1 1 20000")
-    plan.case.notes.append("two bits of a recycled free-line list word are flipped after 20000 "
-                           "returned lines and end the job with FREE_ECC, then one bit in the "
-                           "resumed job is corrected and the job completes good")
+    plan.extra.append("ckpt_free_flip 1 1 2000")
+    plan.case.notes.append("two bits of a recycled free-line list word are flipped after 4000 "
+                           "returned lines and end the job with FREE_ECC, then one bit after "
+                           "2000 returned lines in the resumed job is corrected and the job "
+                           "completes good")
     return plan
 
 

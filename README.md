@@ -4,7 +4,8 @@ Ironbridge-Sort is a stable merge-sort engine that merges up to 4,096 sorted
 runs of 16-, 32- or 64-byte entries in one pass, between two 512-bit AXI4
 ports. Keys of up to four columns are normalized into 132-bit unsigned keys on
 arrival, merged by a twelve-level tree of shared cells, and the payload is
-fetched from SECDED-protected staging as each key leaves the root.
+fetched from a SECDED-protected pool of staging lines as each key leaves the
+root.
 
 ```
               AXI4-Lite
@@ -16,34 +17,42 @@ fetched from SECDED-protected staging as each key leaves the root.
                                  v                             v
  AXI4 read  +-------------+ beats  +-----------+ keys +------+ entries +---------+ lines +-----------+ +------------+  AXI4 write
  ---------->| read sched  |------->|  staging  |----->| tree |-------->| out asm |------>| integrity |>| write mgr  |----------->
-            | ARID pool   |<-------| payload + |      | 12   |         +---------+       +-----------+ +------------+
-            +-------------+ refill | key slots |<-----+ cells|   payload  |
-                                   +-----------+  pops+------+<-----------+
+            | ARID pool   |<-------| line pool |      | 12   |         +---------+       +-----------+ +------------+
+            +-------------+ refill,| key slots |<-----+ cells|  payload,  |
+                            lines  +-----------+  pops+------+<--lines----+
 ```
 
 ## Features
 
 - Merge of up to 4,096 sorted runs, stable on (key, run index). The tree sustains one entry per
-  cycle on its own, and the whole block reaches about 0.96 in steady state (see the results).
+  cycle on its own, and the whole block reaches 0.97 to 1.00 in steady state (see the results).
+- Payload staging as one pool of 32,768 lines of 64 bytes with a free-line list and an
+  admission count that keeps a line free for every run that holds none, so the tree never
+  stops for want of payload space (`doc/staging.rst`). Every key carries its payload tag
+  through the tree.
 - Entries of 16, 32 or 64 bytes with up to four key columns: unsigned and two's-complement
   integers, IEEE 754 binary32 and binary64 (with -0.0 equal to +0.0 and NaN last), and byte
   strings, each ascending or descending with an optional null bit.
 - Submission, completion and error-log rings in memory, a doorbell and a level interrupt.
-- SECDED on staging payload and key slots, the read scheduler's fetch state, the integrity
-  checker's last-key table, the commit queue, both checkpoint count tables and the run
-  former's group assembly buffer and payload tag table. Parity on the tree FIFOs and on every
-  per-run and per-channel table of the tree, which sit in register files from 512 entries up.
+- SECDED on the payload pool and its free-line list, the key slots, the read scheduler's
+  fetch state, the integrity checker's last-key table and output FIFO, the write manager's
+  data FIFO, the commit queue, both checkpoint count tables and the run former's group
+  assembly buffer. Parity on the tree FIFOs and on every per-run and per-channel table of the
+  tree, which sit in register files from 512 entries up.
 - Input order, output order, entry counts and an order-independent CRC-64 checksum checked
   end to end. Every error record names the unit, the run and the entry offset within the run.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
+  Writes use four AWIDs, and an ID whose B response timed out is retired until every burst
+  on it has been answered, so a late B is never taken for another burst.
 - Checkpoints: after an abort, a preempt or a fatal fault the block drains, writes the
   committed and arrived counts of every run with the totals and the last committed pair, and
   a resume job checks the checkpoint and continues the merge from it with output identical to
   an uninterrupted run (`doc/checkpoint.rst`).
 - Run formation: unsorted input is sorted in groups of 16 by a pipelined sorting network
   and merged by the tree in local mode into runs of 8,192 entries, followed by the run table
-  for the next merge pass (`doc/run_former.rst`). A stopped run-formation job checkpoints
-  its last fully committed tile, and a resume forms the tiles after it again.
+  for the next merge pass (`doc/run_former.rst`). A tile end takes no compare slot in the
+  tree. A stopped run-formation job checkpoints its last fully committed tile, and a resume
+  forms the tiles after it again.
 
 ## Layout
 
