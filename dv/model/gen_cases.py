@@ -515,7 +515,9 @@ def case_wr_bresp_err(name):
             case.faults.append(Fault("wr_bresp", desc.out_addr + 3 * 256, 2))
         if job == 1:
             case.faults.append(Fault("wr_bresp", desc.out_addr + 5 * 256, 3))
-    case.settings.update(b_latency=200)
+    # Slow every B so that each input chunk lands before the failing response stops the job,
+    # and the record's input totals do not depend on the read order
+    case.settings.update(b_latency=4000)
     case.notes.append("SLVERR on output burst 3 of job 0, DECERR on the last output burst of "
                       "job 1, job 2 good")
     return case
