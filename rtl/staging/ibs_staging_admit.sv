@@ -37,7 +37,6 @@ module ibs_staging_admit #(
   // Requests raised within one read latency go ahead of older ones
   localparam int unsigned FRESH_CYCLES = 512;
   localparam int unsigned OLD_CLASSES = 3;
-  localparam int unsigned OUT_DEPTH = 32;
 
   typedef logic [LEVELS-1:0] run_t;
 
@@ -238,8 +237,6 @@ module ibs_staging_admit #(
   logic [COUNT_W-1:0] a_count;
   logic [COUNT_W-1:0] line_unit;
   logic room;
-  logic out_room;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_fill;
   logic e0_valid;
   event_e e0_kind;
   run_t e0_run;
@@ -268,7 +265,7 @@ module ibs_staging_admit #(
   assign sel_drop = enable && !free_valid && !drop_empty;
   assign sel_first = enable && !free_valid && drop_empty && !first_empty;
   assign sel_admit = enable && !free_valid && drop_empty && first_empty && cand_valid && room &&
-      out_room && !sweeping && !old_blocked;
+      !sweeping && !old_blocked;
   assign e0_valid = (enable && free_valid) || sel_drop || sel_first || sel_admit;
   assign drop_pop = sel_drop;
   assign first_pop = sel_first;
@@ -467,6 +464,7 @@ module ibs_staging_admit #(
   logic out_pop;
   logic out_empty;
   logic out_full;
+  logic out_drained;
   request_t out_head;
   logic out_urgent_in;
   logic out_urgent_head;
@@ -489,23 +487,23 @@ module ibs_staging_admit #(
     out_urgent_in <= raise_urgent;
   end
 
-  ibs_fifo #(
+  // Hold every request that can be raised at once, one per run and key half, because an
+  // urgent request raised by a pop cannot wait while the read scheduler's queues are full
+  ibs_ram_fifo #(
       .WIDTH($bits(request_t) + 1),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(2 * RUNS)
   ) u_out (
-      .clk  (clk),
-      .rst_n(queue_rst_n),
-      .push (out_push),
-      .wdata({out_in, out_urgent_in}),
-      .pop  (out_pop),
-      .rdata({out_head, out_urgent_head}),
-      .full (out_full),
-      .empty(out_empty),
-      .count(out_fill)
+      .clk    (clk),
+      .rst_n  (queue_rst_n),
+      .push   (out_push),
+      .wdata  ({out_in, out_urgent_in}),
+      .pop    (out_pop),
+      .rdata  ({out_head, out_urgent_head}),
+      .full   (out_full),
+      .empty  (out_empty),
+      .drained(out_drained)
   );
 
-  // Leave room for the admissions and urgent requests still in the engine
-  assign out_room = 32'(out_fill) < OUT_DEPTH - 8;
   assign out_pop = !out_empty && refill.ready;
   assign refill.valid = !out_empty;
   assign refill.run = out_head.run;
@@ -516,7 +514,7 @@ module ibs_staging_admit #(
   assign admit_event = e2_valid && admitted;
   assign overflow = (out_push && out_full) || (first_valid && enable && first_full) ||
       (refill.drop_valid && enable && drop_full);
-  assign idle = !sweeping && !e1_valid && !e2_valid && !fresh_push && !out_push && out_empty &&
+  assign idle = !sweeping && !e1_valid && !e2_valid && !fresh_push && !out_push && out_drained &&
       first_empty && drop_empty;
 
 
