@@ -1930,22 +1930,21 @@ cycles) and the 0.008 of a run that is refilled only once it has run dry.
 8-byte keys, 253,952 entries) against 0.99 in the same way as
 ``test-top-perf-64b``.
 
-Every case above except ``pool_free_ecc`` was run on the design with fixed
-payload halves and passes. The rates below were measured there.
+These cases were first run on the design with fixed payload halves, where
+every one but ``pool_free_ecc`` passed, and then on the pooled design. The
+rates below come from the pooled design in a run of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Rate (entries per cycle)
-   * - ``test-top-pool_equal_16b``, ``_32b``, ``_64b``
-     - 0.0161, 0.0157 and 0.0156 over the last 384 entries
-   * - ``test-top-pool_presorted_16b``, ``_32b``, ``_64b``
-     - 0.0157, 0.0157 and 0.0156 over the last 384 entries
    * - ``test-top-perf-32b``
-     - 0.9635 over the steady-state window against 0.99 (a known issue)
+     - 0.9999 over the steady-state window against 0.99, first write at 22,519 cycles
+   * - ``test-top-merge_disjoint``
+     - 0.0210 over the output window
 
-The free-line list has no planting path in the staging page yet. The path
-sits in one macro (``TB_POOL_FREE_RAM`` in ``dv/tb/tb_ckpt.svh``) and is
-compiled only with ``make TB_POOL_FREE=1``, so ``test-top-pool_free_ecc`` fails
-until the macro names the pooled RAM and the default is changed.
+The free-line list case plants at ``u_staging.u_pool.u_list``, the path that
+``doc/staging.rst`` gives. It flips two bits of the word written after 4,000
+returned lines in the first job and one bit after 2,000 in the resumed job,
+and both jobs hold enough entries to read those words back.
