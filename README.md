@@ -95,67 +95,71 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.973 (missed) | `make test-top-perf-64b` |
-| Same run, whole output | no target | 0.951 | `make test-top-perf-64b` |
-| Job start to first output write, same run | 24,000 cycles | 24,600 (missed) | `make test-top-perf-64b` |
-| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 1.000 | `make test-top-perf-16b` |
-| AR handshake to the next AR of the same ID, mean, 64-byte run | no target (517 cycles budgeted) | 516 cycles | `make test-top-perf-64b` |
-| Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.019 | `make test` (`test-top-merge_disjoint`) |
+| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.973 (missed) | `make test` (`test-top-perf-64b`) |
+| Same run, whole output | no target | 0.951 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, same run | 24,000 cycles | 24,600 (missed) | `make test` (`test-top-perf-64b`) |
+| AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 516 cycles | `make test` (`test-top-perf-64b`) |
+| Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9999 | `make test` (`test-top-perf-32b`) |
+| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9999 | `make test` (`test-top-perf-16b`) |
+| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 22,820 and 22,519 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
+| Rate of a run drained alone, every key equal across 4,096 runs, last 384 entries | stated limit about 0.016 | 0.0171 (16-byte entries) | `make test` (`test-top-pool_equal_16b`) |
+| Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.021 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
-| Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 2 to 5 | 0.85 entries/cycle (run formation) | 0.623 (missed) | `make test` (`test-tree-local-rate`) |
-| Stall predictor hold rate | under 0.005 | 0.00001 | `make test` (`test-tree-rate`) |
+| Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
+| Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.971 (missed) | `make test` (`test-tree-local-rate`) |
 | Read beats accepted per cycle under random R interleaving | 0.99 | 0.9907 to 0.9932 | `make test` (`test-read`) |
-| Run formation over 32 tiles, 64-byte entries, 262,144 entries | 0.85 entries/cycle | 0.638 (missed) | `make test` (`test-top-rf-perf-64b`) |
-| Same with 16-byte entries | 0.85 entries/cycle | 0.637 (missed) | `make test` (`test-top-rf-perf-16b`) |
+| Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9334 | `make test` (`test-top-rf-perf-64b`) |
+| Same with 16-byte entries | 0.85 entries/cycle | 0.9387 | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
-| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,075 | `make test` (`test-top-ckpt_budget_preempt`) |
-| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
-| Clock, ASAP7 slow corner, whole block | 450 MHz | not measured, synthesis does not finish | `make synth` |
+| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,076 | `make test` (`test-top-ckpt_budget_preempt`) |
+| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 958 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
+| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -6,967.6 ps, on the RTL before the payload pool | `make synth` |
 
-`make test` runs 105 targets. The 6 listed in `dv/known_issues.txt` fail
+`make test` runs 142 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
 
 - With the payload pool the merge rate at 4,096 runs of 64-byte entries is
   0.973 in the steady-state window against 0.99, and the first write comes
-  after 24,600 cycles against 24,000 (`test-top-perf-64b`). 16-byte entries
-  reach 1.000 (`test-top-perf-16b`). The ARID loop is within its budget, and
-  the idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts the lost
-  cycles on leaves whose refill waits behind other refills for an ARID
-  (review row P1, `doc/read_sched.rst`).
-- With every key under one deep channel, cells 6 and 7 of the tree reach 0.711
-  and 0.373 entries per cycle against the specification's bound less 0.01
-  (0.79 and 0.39) (`test-tree-deep`).
-- Run formation over 32 tiles reaches 0.638 entries per cycle against 0.85
-  (`test-top-rf-perf-64b`, `test-top-rf-perf-16b`, `test-top-runform-32tiles`).
-  Output, run table and records are correct. The merge tree in local mode sets
-  the rate: its leaf cell spends a compare slot on every request that reaches a
-  leaf pair past its tile end while it fills the other half for the next tile,
-  so a tile takes about 13,000 cycles to output (`test-tree-local-rate`,
-  `doc/run_former.rst`). Admitting requests ahead of retries alone reaches
-  0.779 in the tree alone, near the 0.8 cap that the deferrals leave, so making
-  tile ends take no compare slot (review row R8) is the remaining change. It
-  needs a further read port and write path on the register-file channel tables
-  of cells 10 to 12.
-- Whole-block synthesis with the merge tree has not finished, so the tree
-  is not timed at full size. With its large tables in register files it
-  passes the 4,096-bit memory check, but two `make synth` runs were stopped
-  before the netlist existed, the longer after 80 minutes, 52 of them in ABC
-  technology mapping. The rest of the block was synthesized at
-  full size with the tree as black boxes (`make synth SYN_BLACKBOXES=...`).
-  Before placement the write manager, job engine, checkpoint manager, CSR
-  and output assembler meet 2,222 ps with at least 360 ps of slack. The
-  staging, read scheduler, integrity checker and run former fail at macro
-  inputs behind unbuffered nets with many loads (worst -23.4 ns in the
-  staging). That run predates the registered macro ports of the staging, the
-  integrity checker and the read scheduler, whose unit runs have no failing
-  register path. The
-  staging still fails at its tree read port (`doc/implementation.rst`). No
-  layout run reached the end of the flow. `ibs_key_norm` passed global
-  routing with 744 ps of setup slack and 0.5 ps of hold slack.
-- `.ci/run` took 35 minutes on 8 cores with 93 targets before coverage,
-  formal and the tree's mutant rows joined it, against the half hour it aims
-  at, because the performance and 32-tile cases alone simulate over two
-  million cycles. It has not been timed as a whole since.
+  after 24,600 cycles against 24,000 (`test-top-perf-64b`). The 16- and
+  32-byte cases pass. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv`
+  puts the lost cycles on leaves whose refill waits in the read scheduler's
+  normal queue, in arrival order, for an ARID while the leaf runs dry (review
+  row P1, `doc/read_sched.rst`). The cause of the later first write is not
+  known.
+- Run formation meets 0.85, but the merge tree alone in local mode drains
+  tiles 1 to 6 at 0.971 against 0.99 (`test-tree-local-rate`). Each tile
+  drains at 0.998 or more, and about 280 cycles are lost at each switch of
+  halves.
+- With every key under one deep channel, cells 6 and 7 of the tree reach
+  0.716 and 0.371 entries per cycle against the specification's bound less
+  0.01 (0.79 and 0.39) (`test-tree-deep-rate`). At r(k) the stall predictor
+  allows each boundary channel exactly its average demand, so random keys
+  drain the depth-8 FIFO above it. No RTL change was tried for it in the
+  latest round.
+- The only full-size synthesis with the merge tree (`make synth`,
+  hierarchical) ran on the RTL before the payload pool. Before placement,
+  tree levels 5 to 7 and 10 to 12, the checkpoint manager, the staging and
+  the run former fail the 2,222 ps period, most of them behind unbuffered
+  nets with many loads (worst -6,967.6 ps at the run former's tag table,
+  which the pooled design removed). The current RTL has not been synthesized
+  at full size (`doc/implementation.rst`).
+- No layout of the 256-way build exists. One `make pnr` run was killed by the
+  kernel's out-of-memory killer in ABC after 40 minutes on a machine shared
+  with the test builds (peak 4.4 GB for Yosys), and a second was stopped in
+  synthesis to free memory for them. The layout report reader (`make
+  pnr-report`) and the gate-level checks (`make gate-merge`, `make
+  gate-reset`) were tried only on a small unit (`ibs_fifo`), not on
+  `ibs_top`.
+- The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
+  and its progress part covers the free-line supply, not the admission
+  order.
+- The output assembler's per-run count table carries no code, so a flipped
+  bit gives a wrong offset in fault records and in the next checkpoint's
+  committed counts. A burst whose write-manager data word is uncorrectable
+  has already issued its AW, so it is sent with its strobes cleared rather
+  than held back (`doc/output.rst`).
+- The cover point for the pool at its admission limit has no signal in the
+  staging, so it is never hit.
