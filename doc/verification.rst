@@ -1852,12 +1852,14 @@ named, are these:
      - 30 to 171 seconds for the tree, 114 seconds for the read scheduler
      - ``make formal``
 
-From these, the tests take about a fifth longer than before, the proofs
-finish within the first ten minutes beside lint and elaboration, and the 43
-mutant rows need about two and a half hours of CPU, most of which the cores
-left idle by the long top-level cases can absorb. This estimate puts
-``.ci/run`` near 40 minutes on 8 cores, well inside the two hours allowed
-but above the half hour it aims at. It has not been measured.
+One run of ``.ci/run`` on 8 cores, with an empty ``HOME`` and ``CI=true``
+and other test builds sharing the machine, gave these times. Lint
+and elaboration ended after about 4 minutes, the six proofs passed beside
+them, and ``make test`` with the coverage counters ended with
+``coverage-report`` 31 minutes after the start. The mutant rows, which start
+beside the tests, had 31 of their 58 verdicts at 37 minutes. That run was
+stopped before the mutants ended, so the whole of ``.ci/run`` has not been
+timed.
 
 Payload pool cases
 ------------------
