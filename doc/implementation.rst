@@ -490,8 +490,8 @@ write data of its payload tag table, which the pooled design no longer has.
 The ``u_staging`` paths start at the leaf table's ``item_chan`` and end at the
 key-slot read addresses, which the pooled design now registers beside every
 bank. Both changes came after this run, so a second full-size run on the
-current RTL is needed to show whether they close. It was not made in the
-same session.
+current RTL is needed to show whether they close. That run has not been
+made.
 
 The memory report of the same run (``results/.../mem.json``, written before
 technology mapping) lists 211 memories that Yosys maps to flip-flops, all at
