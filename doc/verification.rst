@@ -1853,13 +1853,13 @@ named, are these:
      - ``make formal``
 
 One run of ``.ci/run`` on 8 cores, with an empty ``HOME`` and ``CI=true``
-and other test builds sharing the machine, gave these times. Lint
-and elaboration ended after about 4 minutes, the six proofs passed beside
-them, and ``make test`` with the coverage counters ended with
-``coverage-report`` 31 minutes after the start. The mutant rows, which start
-beside the tests, had 31 of their 58 verdicts at 37 minutes. That run was
-stopped before the mutants ended, so the whole of ``.ci/run`` has not been
-timed.
+and other test builds sharing the machine, took 2,839 seconds (47 minutes).
+Lint and elaboration ended after about 4 minutes, the six proofs passed beside
+them, ``make test`` with the coverage counters ended with ``coverage-report``
+after 31 minutes, and the mutant rows, which start beside the tests, ended
+last. That run found two failing cases, a stale exclusion line and five rows
+that were not killed. They were mended afterwards and rerun alone, not with a
+second ``.ci/run``.
 
 Payload pool cases
 ------------------
