@@ -115,6 +115,9 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,076 | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 958 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.2% and 97.9% | `make coverage` |
+| Cover points hit | all 170 | 163 (missed, see the known issues) | `make coverage` |
+| Mutant rows killed or proved equivalent | every row, at most two waived | 53 of 58 killed or proved, 2 waived, 2 listed as known issues | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -6,967.6 ps, on the RTL before the payload pool | `make synth` |
 
 `make test` runs 142 targets. Those listed in `dv/known_issues.txt` fail
