@@ -117,7 +117,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 958 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
 | RTL lines and branches hit by the tests, merged | 90% each | 98.2% and 97.9% | `make coverage` |
 | Cover points hit | all 170 | 163 (missed, see the known issues) | `make coverage` |
-| Mutant rows killed or proved equivalent | every row, at most two waived | 52 of 58 killed or proved, 2 waived, 2 survivors listed as known issues, 2 (M08, M15) not yet run at their moved lines | `make mutants` |
+| Mutant rows killed or proved equivalent | every row, at most two waived | 54 of 58 killed or proved, 2 waived, 2 survivors listed as known issues | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -6,967.6 ps, on the RTL before the payload pool | `make synth` |
 
 `make test` runs 142 targets. Those listed in `dv/known_issues.txt` fail
