@@ -167,3 +167,8 @@ with the reasons given there and do not fail the run.
   than held back (`doc/output.rst`).
 - The cover point for the pool at its admission limit has no signal in the
   staging, so it is never hit.
+- Mutant rows M58 and M60 survive their tests and have neither a killing
+  test nor an equivalence proof yet (`dv/known_issues.txt`).
+- One run of `.ci/run` took 47 minutes on 8 cores, above the half hour it
+  aims at. The fixes made after that run were checked target by target, not
+  with a second whole run.
