@@ -52,7 +52,7 @@ pnr:
 	$(call syn_snapshot,$(PNR_DIR))
 	@echo "== OpenROAD flow on $(PNR_TOP) ($(PNR_PARAMS)), up to $(PNR_TARGET)"
 	cd $(PNR_DIR) && $(SYN_ORFS) WORK_HOME=$(PNR_DIR) IBS_SRC=$(PNR_DIR)/src \
-	  IBS_TOP=$(PNR_TOP) IBS_PARAMS="$(PNR_PARAMS)" $(PNR_TARGET)
+	  IBS_TOP=$(PNR_TOP) IBS_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) $(PNR_TARGET)
 
 # Macro tiling against a reference model, with the macro simulation models
 TEST_TARGETS += test-ram-tile
