@@ -16,7 +16,7 @@ and the normalized key of the line's last entry. It marks the end of each
 output burst (``ckpt_close``) and pulses ``ckpt_commit`` for each burst whose
 B response is ``OKAY``, in issue order, until the first burst that fails or
 times out. The lines wait in the commit queue (``ibs_ckpt_queue``, built on
-an ``ibs_out_ram_fifo`` of 1,024 words) until their burst is committed. A burst that is never committed
+an ``ibs_ram_fifo`` of 1,024 words) until their burst is committed. A burst that is never committed
 leaves its lines in the queue, and they are dropped at the next job start.
 
 Each queue word holds one line in two SECDED codewords (entries, and count,

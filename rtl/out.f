@@ -1,4 +1,3 @@
-rtl/out/ibs_out_ram_fifo.sv
 rtl/out/ibs_out_ecc_fifo.sv
 rtl/out/ibs_out_asm.sv
 rtl/out/ibs_wr_track.sv

@@ -79,6 +79,7 @@ module ibs_ckpt_queue
   // Flag kept for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_empty;
+  logic queue_head_empty;
   /* verilator lint_on UNUSEDSIGNAL */
   entries_t head_entries;
   line_info_t head_info;
@@ -118,21 +119,22 @@ module ibs_ckpt_queue
       .cw  (push_info_cw)
   );
 
-  ibs_out_ram_fifo #(
+  ibs_ram_fifo #(
       .WIDTH(ENTRIES_CW + INFO_CW),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(flush || start),
-      .push (queue_push),
-      .wdata({push_entries_cw, push_info_cw}),
-      .full (queue_full),
-      .pop  (queue_pop),
-      .rdata(queue_head),
-      .valid(queue_valid),
-      .empty(queue_empty)
+      .clk    (clk),
+      .rst_n  (rst_n && !(flush || start)),
+      .push   (queue_push),
+      .wdata  ({push_entries_cw, push_info_cw}),
+      .pop    (queue_pop),
+      .rdata  (queue_head),
+      .full   (queue_full),
+      .empty  (queue_head_empty),
+      .drained(queue_empty)
   );
+
+  assign queue_valid = !queue_head_empty;
 
   // Correct the queue head
   ibs_secded_dec #(

@@ -17,29 +17,31 @@ module ibs_ram_fifo #(
     output logic             drained
 );
 
-  localparam int unsigned AHEAD = 3;
+  // Two words read ahead cover the RAM read latency, so a pop per cycle is sustained
+  localparam int unsigned AHEAD = 2;
+  localparam int unsigned AHEAD_W = $clog2(AHEAD + 1);
 
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
-  logic [CNT_W-1:0] stored;
+  logic [CNT_W-1:0] ram_count;
   logic [CNT_W-1:0] total;
   logic fetch;
   logic fetch_q;
   logic [WIDTH-1:0] ram_rdata;
-  logic [1:0] ahead_count;
+  logic [AHEAD_W-1:0] ahead_count;
 
-  // Keep up to three words read ahead so a pop per cycle is sustained
-  assign fetch = stored != '0 && 32'(ahead_count) + 32'(fetch_q) - 32'(pop) < AHEAD;
+  // Read ahead while the buffer has room for the word
+  assign fetch = ram_count != '0 && 32'(ahead_count) + 32'(fetch_q) - 32'(pop) < AHEAD;
   assign full = total == CNT_W'(DEPTH);
   assign drained = total == '0;
 
   // Pointers and occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr  <= '0;
-      rd_ptr  <= '0;
-      stored  <= '0;
-      total   <= '0;
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      ram_count <= '0;
+      total <= '0;
       fetch_q <= 1'b0;
     end else begin
       if (push) begin
@@ -48,8 +50,8 @@ module ibs_ram_fifo #(
       if (fetch) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      stored  <= stored + CNT_W'(push) - CNT_W'(fetch);
-      total   <= total + CNT_W'(push) - CNT_W'(pop);
+      ram_count <= ram_count + CNT_W'(push) - CNT_W'(fetch);
+      total <= total + CNT_W'(push) - CNT_W'(pop);
       fetch_q <= fetch;
     end
   end

@@ -90,6 +90,7 @@ module ibs_out_asm #(
   line_t push_line;
   logic fifo_full;
   logic fifo_empty;
+  logic head_empty;
   line_t head;
   logic pop;
   logic pipe_busy;
@@ -416,22 +417,22 @@ module ibs_out_asm #(
     return strb;
   endfunction
 
-  ibs_out_ram_fifo #(
+  ibs_ram_fifo #(
       .WIDTH($bits(line_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(job.flush),
-      .push (push),
-      .wdata(push_line),
-      .full (fifo_full),
-      .pop  (pop),
-      .rdata(head),
-      .valid(line.valid),
-      .empty(fifo_empty)
+      .clk    (clk),
+      .rst_n  (rst_n && !job.flush),
+      .push   (push),
+      .wdata  (push_line),
+      .pop    (pop),
+      .rdata  (head),
+      .full   (fifo_full),
+      .empty  (head_empty),
+      .drained(fifo_empty)
   );
 
+  assign line.valid = !head_empty;
   assign pop = line.valid && line.ready;
   assign line.data = head.data;
   assign line.strb = head.strb;

@@ -41,22 +41,24 @@ module ibs_out_ecc_fifo #(
   logic [STORED_W-1:0] stored_out;
   logic [GROUPS-1:0] group_corrected;
 
+  logic head_empty;
 
-  ibs_out_ram_fifo #(
+  ibs_ram_fifo #(
       .WIDTH(STORED_W),
       .DEPTH(DEPTH)
   ) u_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .push (push),
-      .wdata({checks, wdata}),
-      .full (full),
-      .pop  (pop),
-      .rdata(stored_out),
-      .valid(valid),
-      .empty(empty)
+      .clk    (clk),
+      .rst_n  (rst_n && !clear),
+      .push   (push),
+      .wdata  ({checks, wdata}),
+      .pop    (pop),
+      .rdata  (stored_out),
+      .full   (full),
+      .empty  (head_empty),
+      .drained(empty)
   );
+
+  assign valid = !head_empty;
 
   // Encode on the way in and correct the head on the way out
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
