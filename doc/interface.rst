@@ -270,7 +270,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - RO
      - 0
      - [0] ``ACTIVE``: a run-formation job is forming tiles, also when it was resumed from a checkpoint (set once the checkpoint has passed its check). [31:16] tiles fully committed by the current or last run-formation job. A run-formation job clears the field at its start, and a resumed one starts it from the checkpoint's ``tiles_done``.
-   * - 0x100 to 0x15C
+   * - 0x100 to 0x160
      - error counters
      - RC
      - 0
@@ -366,6 +366,9 @@ a write to either half clears both.
    * - 0x15C
      - ``OUT_CORR``
      - Output buffer words (integrity checker output FIFO, write manager data FIFO) with a corrected single-bit error
+   * - 0x160
+     - ``OFFSET_CORR``
+     - Count-table words of the output assembler with a corrected single-bit error
    * - 0x180
      - ``JOBS_DONE``
      - Jobs completed with status good
@@ -766,6 +769,10 @@ Units and error codes
      - 0x55
      - ``OUT_ECC``
      - Uncorrectable word in the integrity checker's output FIFO (unit 7) or the write manager's data FIFO (unit 6). ``run`` and ``offset`` name the first entry of the word, and are both 0xFFFFFFFF when the error lies in the bits that hold them. The committed output ends before the burst holding the word. From unit 7 that burst is never issued. From unit 6 its AW is already out, so it and every later burst of the job are written with ``WSTRB`` clear from the failing beat on.
+   * - 5 output assembler
+     - 0x56
+     - ``OFFSET_ECC``
+     - Uncorrectable word in the output assembler's per-run count table. ``run`` is the entry's run and ``offset`` is 0xFFFFFFFF. The committed output ends before the burst holding the entry, which is never issued.
    * - 8 checkpoint manager
      - 0x60
      - ``CKPT_ECC``
@@ -775,8 +782,7 @@ Units and error codes
      - ``RF_ECC``
      - Uncorrectable word (key or payload location) in the group assembly buffer of the run former. ``run`` is the tile and ``offset`` the entry's position within the tile.
 
-Unit codes 5 (output assembler) and 10 (CSR block) are reserved for faults of
-those units. For a read fault,
+Unit code 10 (CSR block) is reserved for faults of that unit. For a read fault,
 ``run`` and ``offset`` name the first entry of the failed chunk. In a run-formation job
 every chunk is loaded as its own run, so ``run`` names the leaf (0 to
 ``2**LEVELS - 1``) that the chunk was loaded into and ``offset`` counts from

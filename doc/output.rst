@@ -36,7 +36,7 @@ Output assembler
      - Packed lines and the end-of-stream transfer
    * - ``err``
      - ``ibs_err_if.src``
-     - Driven to zero, the unit has no fault of its own
+     - ``OFFSET_ECC`` faults of the count table
    * - ``evt``
      - ``evt_t``
      - ``out_entry``, one pulse per entry taken from the tree
@@ -50,8 +50,9 @@ itself. 32 credits cover the tree's output latency, the payload read and the
 packing, so a ready sink sees one entry per cycle for every entry size.
 
 A tree entry is registered, and its run's word in the count table is read in
-the same cycle. In the next cycle the word gives the entry's offset within
-its run, and the offset plus one is written back. The payload read is issued
+the same cycle. In the next cycle the word is decoded and registered. In the
+cycle after that the word gives the entry's offset within its run, and the
+offset plus one is chosen for the write back. The payload read is issued
 one cycle later with ``req_line`` and ``req_pos`` from the entry's payload
 tag, ``req_free`` from the tag's ``last`` flag, and the entry's run and
 offset. The line comes back ``PAYLOAD_RD_LAT`` cycles later, is registered,
@@ -72,18 +73,21 @@ An entry whose payload line came back with ``rsp_err`` marks its line ``bad``.
 
 **Entry offsets.** The count table has ``2**LEVELS`` words in
 ``ibs_ram_1r1w``, one per run, each holding the count of the run's entries
-read so far and one tile bit. A write lands at the end of the cycle in which
-it is chosen, so the read of an entry that directly follows an entry of the
-same run misses the previous count. The write of the previous cycle is
-therefore forwarded, and entries of one run can follow each other in every
-cycle. In a merge or resume job every run load taken on ``load`` writes the
-load's ``first`` (``committed[r]`` on resume, 0 otherwise) into the run's
-word. The root cannot present an entry before every run has a head, so all
-loads of a job come before its first entry, and ``ibs_out_count_chk``
-asserts both this and that a load never meets an entry's count write. The
-offsets are what the integrity checker reports for output-order faults, what
-staging reports for payload faults, and what the checkpoint manager turns
-into committed counts.
+read so far and one tile bit (31 bits), with a SECDED code of 7 bits above
+them. A write is registered and encoded in the cycle after it is chosen, and
+it lands at the end of that cycle. The read of an entry is made two cycles
+before its write is chosen, so it misses the writes chosen in the three cycles
+before its own. Those three writes are kept unencoded beside the table, the
+newest one for the entry's run replaces the stored word, and entries of one
+run can follow each other in every cycle. Their run compares are made in the
+decode cycle and registered. In a merge or resume job every run load taken on
+``load`` writes the load's ``first`` (``committed[r]`` on resume, 0 otherwise)
+into the run's word. The root cannot present an entry before every run has a
+head, so all loads of a job come before its first entry, and
+``ibs_out_count_chk`` asserts both this and that a load never meets an entry's
+count write. The offsets are what the integrity checker reports for
+output-order faults, what staging reports for payload faults, and what the
+checkpoint manager turns into committed counts.
 
 In run formation the loads are ignored. A leaf serves tiles t, t + 2 and so
 on, so every word also records bit 1 of the tile number at the root when it
@@ -94,6 +98,7 @@ The tile number is the count of ``eot`` entries taken in the job.
 
 Reset and ``job.flush`` start a sweep that writes 0 to every word, one per
 cycle over ``2**LEVELS`` cycles, and ``out_idle`` stays low until it ends.
+The code of an all-zero word is zero, so the swept words read clean.
 The integrity checker sweeps its own table over the same cycles, so no job
 starts later because of it.
 
@@ -102,6 +107,18 @@ of four, and a resumed run-formation job restarts at a tile boundary. A tile
 end therefore always closes its line, and ``eot`` on a line means that its
 last entry ends a tile. The bound checker asserts that no entry is placed
 behind a tile end in the same line.
+
+**Count table code.** The stored word is checked only when no write in flight
+replaced it. A word with a single-bit error gives the corrected count, and the
+write back stores the count with a fresh code. The assembler pulses
+``count_fixed`` for it, which ``OFFSET_CORR`` is to count (see Limits). A word
+with an uncorrectable error ends the job with unit 5 (output assembler), code
+``OFFSET_ECC``, the entry's run, and offset 0xFFFFFFFF, because the count
+cannot be trusted. The entry's line leaves ``bad``, so the write manager
+issues neither its burst nor any later one, and no wrong offset reaches a
+committed count. The write back stores the uncorrected count plus one, so
+later entries of the run carry wrong offsets and no further fault, and their
+lines are never issued either.
 
 With ``job.stop`` high the assembler sends no more requests, drops entries
 that still arrive and clears the open line. Every entry already taken from
@@ -432,6 +449,12 @@ and its change is then overwritten by the write.
    * - ``ORDER_ECC``
      - ``u_integrity.u_in.u_last.g_model.mem[r]``
      - flip two of the key bits 0 to 131 of run r
+   * - ``OFFSET_ECC``
+     - ``u_out_asm.u_counts.g_model.mem[r]``
+     - flip two of the count bits 0 to 29 of run r
+   * - ``OFFSET_CORR`` pulse
+     - the word above
+     - flip one bit
    * - ``OUT_ORDER``
      - ``u_out_asm.u_fifo.u_ram.g_model.mem[a]``
      - set the key bytes of the line's first entry to all ones
@@ -460,6 +483,14 @@ follows the previous pop of its run by one cycle takes the forwarded key and
 the next pop rewrites the word, so a flip between pops can be missed. The
 checker reports ``ORDER_ECC`` with run r and the entry offset of the pop. A
 single flipped bit is corrected and counted in ``ORDER_CORR`` instead.
+
+**OFFSET_ECC.** The count word of run r is read by the run's next entry. In a
+merge or resume job, flip the bits after the run's load has been written
+(one cycle after the load is taken) and before the run's first entry leaves
+the tree. A flip between entries of a run can be overwritten by the next
+write of the run or hidden by a forwarded write. The assembler reports
+``OFFSET_ECC`` with run r and offset 0xFFFFFFFF, and the job's committed
+output ends before the burst that holds the entry.
 
 **OUT_ORDER.** A word of the assembler FIFO holds the line data in bits 371 to
 882, so byte k of the line is bits ``371 + 8k`` to ``371 + 8k + 7``. Entry i
@@ -544,9 +575,11 @@ RAM (over 4,300 bits of flops) or a second read port, and was not built. The
 burst queue of the write manager is flops without a code, and its count and
 sum are covered only by the end-of-job compare.
 
-The assembler's count table carries no code. A flipped bit gives a wrong
-offset in fault records and in the committed counts of the next checkpoint,
-and nothing detects it.
+The ``count_fixed`` pulse of the assembler is not yet counted. ``evt_t`` has
+no bit for it and the CSR block has no ``OFFSET_CORR`` counter, so a
+corrected count-table word is seen only by the unit testbench.
+
+The three writes kept for forwarding are flops without a code.
 
 Verification
 ------------
@@ -567,7 +600,7 @@ AXI subordinate.
    * - Target
      - Covers
    * - ``test-out-asm``
-     - Random entries of every size with a tree latency of 2 to 12 cycles, payload reads by line and position with lane selection, line returns (every line of a job read with ``req_free`` exactly once, by its last read, and never read after it), line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, per-run offsets from seeded and unseeded run loads with random and few runs, back-to-back entries of one run, run-formation offsets per leaf and tile with loads that must be ignored, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink
+     - Random entries of every size with a tree latency of 2 to 12 cycles, payload reads by line and position with lane selection, line returns (every line of a job read with ``req_free`` exactly once, by its last read, and never read after it), line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, per-run offsets from seeded and unseeded run loads with random and few runs, back-to-back entries of one run, run-formation offsets per leaf and tile with loads that must be ignored, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink, one and two flipped bits in a run's count word before its first entry with four runs and with one run read back to back (one ``count_fixed`` pulse, or one ``OFFSET_ECC`` report with the run and offset 0xFFFFFFFF, the entry's line ``bad`` and the run's later offsets counted on from the flipped word), and no fault report or ``count_fixed`` pulse in any other job
    * - ``test-integrity``
      - Both ``LEVELS`` 12 and 8: one flipped bit and two flipped bits in different groups of an output FIFO word (corrected, one ``out_corr`` per word), two bits in one group (``OUT_ECC`` with the line's run and offset, the line leaves ``bad``) and two bits in the group holding the offset (run and offset all ones), sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset, ``order_corr`` for each corrected word that is read), the table cleared between jobs
    * - ``test-write-mgr``

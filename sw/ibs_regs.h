@@ -185,6 +185,7 @@
 #define IBS_ERR_CHECKSUM            0x53u
 #define IBS_ERR_ORDER_ECC           0x54u
 #define IBS_ERR_OUT_ECC             0x55u
+#define IBS_ERR_OFFSET_ECC          0x56u
 #define IBS_ERR_CKPT_ECC            0x60u
 #define IBS_ERR_RF_ECC              0x70u
 

@@ -55,7 +55,7 @@ bind ibs_out_asm ibs_out_count_chk #(
     .start      (job.start),
     .sweeping   (sweeping),
     .seed       (seed),
-    .entry_write(issue.valid && !issue.fin),
+    .entry_write(counted.valid && !counted.fin),
     .take       (take),
     .fin        (tree.fin),
     .load_run   (load.run),

@@ -183,6 +183,7 @@ package ibs_pkg;
     ERR_CHECKSUM = 8'h53,
     ERR_ORDER_ECC = 8'h54,
     ERR_OUT_ECC = 8'h55,
+    ERR_OFFSET_ECC = 8'h56,
     ERR_CKPT_ECC = 8'h60,
     ERR_RF_ECC = 8'h70
   } err_code_e;

@@ -74,10 +74,13 @@ module ibs_out_asm #(
   logic [RUN_LEN_W-1:0] ask_offset;
   meta_t delay[LAT];
   logic [LAT-1:0][RUN_LEN_W-1:0] delay_offset;
+  logic [LAT-1:0] delay_lost;
   meta_t entry;
   logic [RUN_LEN_W-1:0] entry_offset;
   logic [AXI_DATA_W-1:0] entry_word;
   logic entry_err;
+  logic entry_lost;
+  logic entry_bad;
   logic [AXI_DATA_W-1:0] entry_data;
 
   // Line packing
@@ -173,50 +176,117 @@ module ibs_out_asm #(
   end
 
   // Per-run count of entries read
+  localparam int unsigned COUNT_W = $bits(count_t);
+  localparam int unsigned COUNT_CW = COUNT_W + ibs_secded_pkg::chk_bits(COUNT_W);
+  localparam int unsigned FORWARDS = 3;
+
   logic count_we;
   logic [RUN_W-1:0] count_waddr;
   count_t count_wdata;
-  count_t count_rdata;
-  logic last_we;
-  logic [RUN_W-1:0] last_waddr;
-  count_t last_wdata;
-  count_t count_word;
+  logic [COUNT_CW-1:0] count_rdata;
+  count_t read_count;
+  logic read_corrected;
+  logic read_uncorrectable;
+  logic [FORWARDS-1:0] write_we;
+  logic [FORWARDS-1:0][RUN_W-1:0] write_addr;
+  count_t write_data[FORWARDS];
+  logic [COUNT_CW-1:0] write_cw;
   logic [RUN_LEN_W-1:0] offset;
   logic seed;
   logic [RUN_W-1:0] sweep_addr;
 
   ibs_ram_1r1w #(
-      .WIDTH($bits(count_t)),
+      .WIDTH(COUNT_CW),
       .DEPTH(RUNS)
   ) u_counts (
       .clk  (clk),
-      .we   (count_we),
-      .waddr(count_waddr),
-      .wdata(count_wdata),
+      .we   (write_we[0]),
+      .waddr(write_addr[0]),
+      .wdata(write_cw),
       .re   (take),
       .raddr(tree.run),
       .rdata(count_rdata)
   );
 
-  // Forward the write of the previous cycle, which the read of this entry missed
+  // Decode the word read for the entry in issue
+  ibs_secded_dec #(
+      .DATA_W(COUNT_W)
+  ) u_count_dec (
+      .cw           (count_rdata),
+      .data         (read_count),
+      .corrected    (read_corrected),
+      .uncorrectable(read_uncorrectable)
+  );
+
+  // Register the decoded word and the writes that its read missed
+  meta_t counted;
+  logic [PTAG_LINE_W-1:0] counted_line;
+  logic counted_free;
+  logic counted_tile;
+  count_t stored_count;
+  logic stored_corrected;
+  logic stored_uncorrectable;
+  logic [FORWARDS-1:0] forward_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.flush) begin
+      counted.valid <= 1'b0;
+    end else begin
+      counted.valid <= issue.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    counted.fin <= issue.fin;
+    counted.eot <= issue.eot;
+    counted.run <= issue.run;
+    counted.pos <= issue.pos;
+    counted.key <= issue.key;
+    counted_line <= issue_line;
+    counted_free <= issue_free;
+    counted_tile <= issue_tile;
+    stored_count <= read_count;
+    stored_corrected <= read_corrected;
+    stored_uncorrectable <= read_uncorrectable;
+    forward_hit[0] <= count_we && count_waddr == issue.run;
+    for (int i = 1; i < FORWARDS; i++) begin
+      forward_hit[i] <= write_we[i-1] && write_addr[i-1] == issue.run;
+    end
+  end
+
+  count_t count_word;
+  logic count_lost;
+
+  // No event bit carries the corrected pulse to the CSR block, so only the testbench reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic count_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Take the newest write of the run over the stored word
   always_comb begin
-    count_word = count_rdata;
-    if (last_we && last_waddr == issue.run) begin
-      count_word = last_wdata;
+    count_word = stored_count;
+    for (int i = FORWARDS - 1; i >= 0; i--) begin
+      if (forward_hit[i]) begin
+        count_word = write_data[i];
+      end
     end
     offset = count_word.count;
-    if (runform && count_word.tile != issue_tile) begin
+    if (runform && count_word.tile != counted_tile) begin
       offset = '0;
     end
   end
+
+  // Judge the stored word only when no write replaced it
+  assign count_fixed = counted.valid && !counted.fin && forward_hit == '0 && stored_corrected;
+  assign count_lost = counted.valid && !counted.fin && forward_hit == '0 && stored_uncorrectable;
 
   // Clear after reset and flush, seed from the run loads, then count every entry
   assign seed = load.valid && load.ready && active && !runform;
 
   always_comb begin
     count_we = 1'b0;
-    count_waddr = issue.run;
-    count_wdata.tile = issue_tile;
+    count_waddr = counted.run;
+    count_wdata.tile = counted_tile;
     count_wdata.count = offset + 1'b1;
     if (sweeping) begin
       count_we = 1'b1;
@@ -227,23 +297,34 @@ module ibs_out_asm #(
       count_waddr = load.run;
       count_wdata.tile = 1'b0;
       count_wdata.count = load.first;
-    end else if (issue.valid && !issue.fin) begin
+    end else if (counted.valid && !counted.fin) begin
       count_we = 1'b1;
     end
   end
 
+  // Encode and write one cycle after the choice, and keep the last writes for forwarding
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_we <= 1'b0;
+      write_we <= '0;
     end else begin
-      last_we <= count_we;
+      write_we <= {write_we[FORWARDS-2:0], count_we};
     end
   end
 
   always_ff @(posedge clk) begin
-    last_waddr <= count_waddr;
-    last_wdata <= count_wdata;
+    write_addr <= {write_addr[FORWARDS-2:0], count_waddr};
+    write_data[0] <= count_wdata;
+    for (int i = 1; i < FORWARDS; i++) begin
+      write_data[i] <= write_data[i-1];
+    end
   end
+
+  ibs_secded_enc #(
+      .DATA_W(COUNT_W)
+  ) u_count_enc (
+      .data(write_data[0]),
+      .cw  (write_cw)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.flush) begin
@@ -255,27 +336,45 @@ module ibs_out_asm #(
     end
   end
 
+  // Report an unreadable count, whose offset is then unknown
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.err <= '0;
+    end else begin
+      err.err <= '0;
+      if (count_lost && active) begin
+        err.err.valid <= 1'b1;
+        err.err.unit <= UNIT_OUT;
+        err.err.code <= ERR_OFFSET_ECC;
+        err.err.run <= 32'(counted.run);
+        err.err.offset <= '1;
+      end
+    end
+  end
+
   // Issue the payload read with the entry's offset
   logic [PTAG_LINE_W-1:0] ask_line;
   logic ask_free;
+  logic ask_lost;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.flush) begin
       ask.valid <= 1'b0;
     end else begin
-      ask.valid <= issue.valid;
+      ask.valid <= counted.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    ask.fin <= issue.fin;
-    ask.eot <= issue.eot;
-    ask.run <= issue.run;
-    ask.pos <= issue.pos;
+    ask.fin <= counted.fin;
+    ask.eot <= counted.eot;
+    ask.run <= counted.run;
+    ask.pos <= counted.pos;
     ask_offset <= offset;
-    ask.key <= issue.key;
-    ask_line <= issue_line;
-    ask_free <= issue_free;
+    ask_lost <= count_lost;
+    ask.key <= counted.key;
+    ask_line <= counted_line;
+    ask_free <= counted_free;
   end
 
   assign pay.req_valid  = ask.valid && !ask.fin;
@@ -321,9 +420,14 @@ module ibs_out_asm #(
     entry.key <= delay[LAT-1].key;
     delay_offset <= {delay_offset[LAT-2:0], ask_offset};
     entry_offset <= delay_offset[LAT-1];
+    delay_lost <= {delay_lost[LAT-2:0], ask_lost};
+    entry_lost <= delay_lost[LAT-1];
     entry_word <= pay.rsp_data;
     entry_err <= pay.rsp_err && pay.rsp_valid;
   end
+
+  // Mark the line of an entry whose payload or offset cannot be trusted
+  assign entry_bad = entry_err || entry_lost;
 
   // Select the entry from its payload word
   always_comb begin
@@ -355,11 +459,11 @@ module ibs_out_asm #(
         if (fill == per_line) begin
           burst_line <= burst_line + 1'b1;
           packed_line <= '0;
-          packed_line.bad <= entry_err;
+          packed_line.bad <= entry_bad;
           fill <= 3'd1;
           place(2'd0);
         end else begin
-          packed_line.bad <= packed_line.bad || entry_err;
+          packed_line.bad <= packed_line.bad || entry_bad;
           fill <= fill + 1'b1;
           place(fill[1:0]);
         end
@@ -448,7 +552,7 @@ module ibs_out_asm #(
 
   // Report idle once nothing is in flight
   always_comb begin
-    pipe_busy = issue.valid || ask.valid || entry.valid || eos_pending;
+    pipe_busy = issue.valid || counted.valid || ask.valid || entry.valid || eos_pending;
     for (int i = 0; i < LAT; i++) begin
       pipe_busy = pipe_busy || delay[i].valid;
     end
@@ -465,7 +569,5 @@ module ibs_out_asm #(
       evt.out_entry <= take && !tree.fin;
     end
   end
-
-  assign err.err = '0;
 
 endmodule

@@ -59,6 +59,7 @@ module tb_out_asm;
   int tree_lat = 8;
   int sink_stall;
   int bad_entry;
+  int lost_entry;
   int unsigned data_seed;
 
   // Entries in output order, with the offsets and line returns the bench expects
@@ -271,7 +272,7 @@ module tb_out_asm;
         $display("ERROR line %0d tile end %0b, expected %0b", line_index, line.eot, entry_eot[n]);
         errors++;
       end
-      if (n == bad_entry) begin
+      if (n == bad_entry || n == lost_entry) begin
         expected_bad = 1'b1;
       end
     end
@@ -298,6 +299,34 @@ module tb_out_asm;
       taken++;
     end
   end
+
+  // Count-table faults: corrected words, and the fault reports
+  localparam logic [RUN_LEN_W-1:0] FLIP_MASK = RUN_LEN_W'((1 << 3) | (1 << 17));
+
+  int fixed_count;
+  int err_count;
+  err_t first_err;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.count_fixed) begin
+      fixed_count++;
+    end
+    if (rst_n && err.err.valid) begin
+      if (err_count == 0) begin
+        first_err = err.err;
+      end
+      err_count++;
+    end
+  end
+
+  // Flip one or two count bits of a run's stored word before its first entry reads it
+  task automatic flip_count(input logic [LEVELS-1:0] run, input int bits);
+    dut.u_counts.g_model.mem[run][3] ^= 1'b1;
+    if (bits > 1) begin
+      dut.u_counts.g_model.mem[run][17] ^= 1'b1;
+    end
+    $display("flipped %0d of the count bits of run %0d", bits, run);
+  endtask
 
   // Run loads: the seed of every run in a merge job, or ignored ones during run formation
   logic [RUN_LEN_W-1:0] seed_of[RUNS];
@@ -465,6 +494,45 @@ module tb_out_asm;
     end
   endtask
 
+  // Pick the run of the entry a third of the way in. After a double flip the run counts on
+  // from the seed with both bits flipped, and the line of its first entry leaves bad.
+  task automatic pick_flip(input int bits, output logic [LEVELS-1:0] run);
+    logic [RUN_LEN_W-1:0] count;
+    run = entry_run[total/3];
+    count = seed_of[run] ^ FLIP_MASK;
+    foreach (entry_run[i]) begin
+      if (entry_run[i] == run) begin
+        if (lost_entry < 0 && bits > 1) begin
+          lost_entry = i;
+        end
+        if (bits > 1) begin
+          entry_offset[i] = count;
+          count++;
+        end
+      end
+    end
+  endtask
+
+  // A single flip is corrected and seen once, a double flip is reported once with the run
+  task automatic check_count_faults(input string name, input int bits, input logic [LEVELS-1:0] run);
+    int want_fixed;
+    int want_err;
+    want_fixed = bits == 1 ? 1 : 0;
+    want_err = bits > 1 ? 1 : 0;
+    if (fixed_count != want_fixed || err_count != want_err) begin
+      $display("ERROR job %s: %0d corrected count words and %0d fault reports, expected %0d and %0d",
+               name, fixed_count, err_count, want_fixed, want_err);
+      errors++;
+    end
+    if (err_count > 0 && (first_err.unit != UNIT_OUT || first_err.code != ERR_OFFSET_ECC
+        || first_err.run != 32'(run) || first_err.offset != 32'hFFFF_FFFF)) begin
+      $display("ERROR job %s: fault unit %0d code %h run %0d offset %h, expected %0d %h %0d ffffffff",
+               name, first_err.unit, first_err.code, first_err.run, first_err.offset, UNIT_OUT,
+               ERR_OFFSET_ECC, run);
+      errors++;
+    end
+  endtask
+
   task automatic start_job(input logic [1:0] size, input logic rf);
     wait (job.out_idle);
     @(posedge clk);
@@ -493,8 +561,9 @@ module tb_out_asm;
   task automatic run_job(input logic [1:0] size, input int entries, input int gap, input int stall,
                          input int bad, input string name, input string measure,
                          input int run_pool = 0, input int window = 16, input bit seeded = 1'b0,
-                         input bit rf = 1'b0);
+                         input bit rf = 1'b0, input int flip_bits = 0);
     int start_cycle;
+    logic [LEVELS-1:0] flip_run;
     esz = size;
     runform = rf;
     total = entries;
@@ -503,6 +572,12 @@ module tb_out_asm;
     bad_entry = bad;
     data_seed = $urandom;
     build_entries(entries, run_pool, window, seeded);
+    lost_entry = -1;
+    fixed_count = 0;
+    err_count = 0;
+    if (flip_bits > 0) begin
+      pick_flip(flip_bits, flip_run);
+    end
     line_index = 0;
     checked = 0;
     first_pop = -1;
@@ -522,6 +597,10 @@ module tb_out_asm;
     end else begin
       load_runs();
     end
+    if (flip_bits > 0) begin
+      repeat (3) @(posedge clk);
+      flip_count(flip_run, flip_bits);
+    end
     feeding <= 1'b1;
     while (eos_count == 0) begin
       @(posedge clk);
@@ -539,6 +618,7 @@ module tb_out_asm;
       $display("ERROR job %s: %0d of %0d lines returned", name, lines_freed, lines_in_job);
       errors++;
     end
+    check_count_faults(name, flip_bits, flip_run);
     if (measure != "") begin
       real rate;
       rate = real'(total - first_count) / real'(last_pop - first_pop);
@@ -564,6 +644,7 @@ module tb_out_asm;
     tree_gap = 0;
     sink_stall = 50;
     bad_entry = -1;
+    lost_entry = -1;
     data_seed = $urandom;
     build_entries(total, 0, 8, 1'b0);
     line_index = 0;
@@ -607,6 +688,7 @@ module tb_out_asm;
     job.cfg = '0;
     feeding = 1'b0;
     bad_entry = -1;
+    lost_entry = -1;
     total = 0;
     tile_size = 0;
     noise_loads = 0;
@@ -647,6 +729,12 @@ module tb_out_asm;
     $display("checking an uncorrectable payload word");
     run_job(ESZ_16, 100, 10, 20, 37, "payerr16", "");
     run_job(ESZ_64, 100, 10, 20, 64, "payerr64", "");
+
+    $display("checking single and double bit flips in the count table");
+    run_job(ESZ_16, 400, 10, 20, -1, "count_fix16", "", 4, 4, 1'b1, 1'b0, 1);
+    run_job(ESZ_64, 300, 0, 0, -1, "count_fix_one_run64", "", 1, 1, 1'b1, 1'b0, 1);
+    run_job(ESZ_32, 400, 10, 20, -1, "count_lost32", "", 4, 4, 1'b1, 1'b0, 2);
+    run_job(ESZ_16, 300, 0, 0, -1, "count_lost_one_run16", "", 1, 1, 1'b1, 1'b0, 2);
 
     $display("checking run-formation tile ends and leaf offsets, loads ignored");
     tile_size = 8;
