@@ -51,6 +51,8 @@ Test plan
      - ``test-staging``, ``test-tree-ecc``
    * - SECDED on the integrity checker's last-key table (``ORDER_ECC``)
      - ``test-integrity``
+   * - SECDED on the output assembler's count table (``OFFSET_ECC``, ``count_fixed``), with no top-level case because the top bench has no plant in that table
+     - ``test-out-asm``
    * - Entry offsets in the records of ``IN_ORDER``, ``OUT_ORDER``, ``ORDER_ECC`` and ``PAY_ECC``, per-tile output order, resume seeds of both order checks
      - ``test-integrity``, ``test-staging``, ``test-out-asm``, and at the top level the checkpoint plans and ``test-top-resume_*``
    * - SECDED on the fetch state and ID table (S1)
