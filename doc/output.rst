@@ -111,7 +111,7 @@ behind a tile end in the same line.
 **Count table code.** The stored word is checked only when no write in flight
 replaced it. A word with a single-bit error gives the corrected count, and the
 write back stores the count with a fresh code. The assembler pulses
-``count_fixed`` for it, which ``OFFSET_CORR`` is to count (see Limits). A word
+``count_fixed`` for it, which the ``OFFSET_CORR`` register counts. A word
 with an uncorrectable error ends the job with unit 5 (output assembler), code
 ``OFFSET_ECC``, the entry's run, and offset 0xFFFFFFFF, because the count
 cannot be trusted. The entry's line leaves ``bad``, so the write manager
@@ -452,7 +452,7 @@ and its change is then overwritten by the write.
    * - ``OFFSET_ECC``
      - ``u_out_asm.u_counts.g_model.mem[r]``
      - flip two of the count bits 0 to 29 of run r
-   * - ``OFFSET_CORR`` pulse
+   * - ``OFFSET_CORR``
      - the word above
      - flip one bit
    * - ``OUT_ORDER``
@@ -574,10 +574,6 @@ its AW at the full W rate needs about seven checked lines held outside the
 RAM (over 4,300 bits of flops) or a second read port, and was not built. The
 burst queue of the write manager is flops without a code, and its count and
 sum are covered only by the end-of-job compare.
-
-The ``count_fixed`` pulse of the assembler is not yet counted. ``evt_t`` has
-no bit for it and the CSR block has no ``OFFSET_CORR`` counter, so a
-corrected count-table word is seen only by the unit testbench.
 
 The three writes kept for forwarding are flops without a code.
 

@@ -56,6 +56,7 @@
 #define IBS_REG_FREE_CORR       0x154u
 #define IBS_REG_ORDER_CORR      0x158u
 #define IBS_REG_OUT_CORR        0x15Cu
+#define IBS_REG_OFFSET_CORR     0x160u
 
 /* Performance counters, cleared by any write */
 #define IBS_REG_JOBS_DONE       0x180u

@@ -199,6 +199,7 @@ package ibs_pkg;
 
   // Counter events, one pulse per event, each bit driven by one unit
   typedef struct packed {
+    logic offset_corr;
     logic out_corr;
     logic order_corr;
     logic free_corr;

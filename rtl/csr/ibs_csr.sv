@@ -32,7 +32,7 @@ module ibs_csr #(
 );
   import ibs_pkg::*;
 
-  localparam int unsigned ERR_COUNTERS = 24;
+  localparam int unsigned ERR_COUNTERS = 25;
   localparam int unsigned ERR_INDEX_W = 5;
   localparam int unsigned BASE_LO_W = 26;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
@@ -325,6 +325,7 @@ module ibs_csr #(
 
   // Error counter events, in address order
   assign err_event = {
+    evt.offset_corr,
     evt.out_corr,
     evt.order_corr,
     evt.free_corr,

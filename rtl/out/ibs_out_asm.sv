@@ -257,10 +257,7 @@ module ibs_out_asm #(
   count_t count_word;
   logic count_lost;
 
-  // No event bit carries the corrected pulse to the CSR block, so only the testbench reads it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic count_fixed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take the newest write of the run over the stored word
   always_comb begin
@@ -567,6 +564,7 @@ module ibs_out_asm #(
     end else begin
       evt <= '0;
       evt.out_entry <= take && !tree.fin;
+      evt.offset_corr <= count_fixed;
     end
   end
 

@@ -9,7 +9,7 @@ module tb_csr;
   localparam int unsigned DEEP_LEVELS = 7;
   localparam int unsigned KEY_W = 132;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
-  localparam int unsigned ERR_COUNTERS = 18;
+  localparam int unsigned ERR_COUNTERS = 25;
 
   // Register names and addresses as software sees them
   localparam logic [11:0] A_JOBS_DONE = 12'h180;
@@ -295,7 +295,14 @@ module tb_csr;
       14: bits.err_dropped = 1'b1;
       15: bits.state_corr = 1'b1;
       16: bits.state_uncorr = 1'b1;
-      default: bits.tree_parity = 1'b1;
+      17: bits.tree_parity = 1'b1;
+      18: bits.ckpt_corr = 1'b1;
+      19: bits.ckpt_uncorr = 1'b1;
+      20: bits.tree_table = 1'b1;
+      21: bits.free_corr = 1'b1;
+      22: bits.order_corr = 1'b1;
+      23: bits.out_corr = 1'b1;
+      default: bits.offset_corr = 1'b1;
     endcase
     for (int i = 0; i < $bits(evt_t); i++) begin
       if (bits[i]) return i;

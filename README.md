@@ -160,10 +160,8 @@ with the reasons given there and do not fail the run.
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
   and its progress part covers the free-line supply, not the admission
   order.
-- A corrected word in the output assembler's count table is not counted:
-  `OFFSET_CORR` is specified, but `evt_t` and the CSR block have no bit for
-  it. No top-level case plants a count-table fault, which only the unit
-  testbench covers. A burst whose write-manager data word is uncorrectable
+- No top-level case plants a fault in the output assembler's count table,
+  which only its unit testbench covers. A burst whose write-manager data word is uncorrectable
   has already issued its AW, so it is sent with its strobes cleared rather
   than held back (`doc/output.rst`).
 - The cover point for the pool at its admission limit has no signal in the
