@@ -17,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 UNITS = ROOT / "dv/mutants/units.tsv"
 PROOFS = ROOT / "dv/mutants/proofs.tsv"
+MAX_WAIVERS = 2
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 HEADER = (
     "# Deliberate test bugs. scripts/mutants.py applies each row to a copy of the RTL\n"
@@ -314,7 +315,13 @@ def known_rows():
 
 def run(args):
     rows = read_table()
-    selected = [row for row in rows if row["file"].startswith(args.only)]
+    wanted = set(args.rows.split(",")) if args.rows else None
+    if wanted and wanted - {row["id"] for row in rows}:
+        print(f"no such rows: {', '.join(sorted(wanted - {row['id'] for row in rows}))}")
+        return 1
+    selected = [
+        row for row in rows if row["file"].startswith(args.only) and (wanted is None or row["id"] in wanted)
+    ]
     base = Baseline(args.results, args.jobs, args.wait)
 
     # Start the rows of early tests first, in the order of the units file
@@ -363,6 +370,68 @@ def run(args):
     return 1 if failed else 0
 
 
+def check(args):
+    """Report every row whose line is gone, moved or no longer gives its new text."""
+    rows = read_table()
+    units = read_units()
+    proofs = read_proofs()
+    print(f"checking {len(rows)} rows against the current files", flush=True)
+    operators = {name: (pattern, replacement) for name, pattern, replacement in OPERATORS}
+    problems = 0
+    moved = 0
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.exists():
+            print(f"{row['id']} line-gone: {row['file']} does not exist")
+            problems += 1
+            continue
+        index = locate(row, path.read_text().splitlines())
+        if index is None:
+            print(f"{row['id']} line-gone: {row['file']} has no single line '{row['old']}'")
+            problems += 1
+            continue
+        if index != int(row["line"]) - 1:
+            print(f"{row['id']} moved: line {row['line']} of {row['file']} is now line {index + 1}")
+            moved += 1
+
+        # The named operator must turn the old text into the new one
+        code = row["old"].split("//")[0]
+        pattern, replacement = operators.get(row["operator"], (None, None))
+        if pattern is None or pattern.sub(replacement, code, count=1) + row["old"][len(code):] != row["new"]:
+            print(f"{row['id']} bad row: operator {row['operator']} does not give its new text")
+            problems += 1
+        if unit_of(row["file"], units) is None:
+            print(f"{row['id']} bad row: no unit in the units file owns {row['file']}")
+            problems += 1
+
+    # Every test a row names must be a make target
+    for test in sorted({row["test"] for row in rows}):
+        known = subprocess.run(
+            ["make", "--no-print-directory", "-n", test, "BUILD=build/mutants/check"],
+            cwd=ROOT,
+            capture_output=True,
+            text=True,
+        )
+        if known.returncode != 0:
+            print(f"{test} is named by a row but is not a make target")
+            problems += 1
+
+    # Proofs name rows of the table, and waivers are rows without a proof
+    ids = {row["id"] for row in rows}
+    for ident in sorted(set(proofs) - ids):
+        print(f"{ident} in the proofs file is not in the table")
+        problems += 1
+    waived = [row["id"] for row in rows if row["waiver"] and row["id"] not in proofs]
+    if len(waived) > MAX_WAIVERS:
+        print(f"{len(waived)} rows waived ({', '.join(waived)}), at most {MAX_WAIVERS} allowed")
+        problems += 1
+    print(
+        f"mutants-check: {len(rows)} rows, {moved} moved, {problems} problems, "
+        f"{len(proofs)} proved by a make target, {len(waived)} waived"
+    )
+    return 1 if problems else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -382,6 +451,8 @@ def main():
         "--wait", type=int, default=0, help="seconds to wait for verdicts from a test run started beside this one"
     )
     run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
+    run_parser.add_argument("--rows", default="", help="run only these comma-separated row ids")
+    sub.add_parser("check", help="check that every row still applies to the current files")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("id")
     apply_parser.add_argument("target")
@@ -395,6 +466,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 

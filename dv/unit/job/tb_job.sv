@@ -26,6 +26,8 @@ module tb_job;
   localparam int unsigned PORT_CKPT = 6;
   localparam int unsigned ERR_PORTS = 7;
   localparam int unsigned CKPT_WRITE_CYCLES = 40;
+  localparam int unsigned COUNT_LINE_W = LEVELS - 4;
+  localparam int unsigned COUNT_LINES = 2 ** COUNT_LINE_W;
 
   typedef struct {
     int unsigned port;
@@ -87,6 +89,16 @@ module tb_job;
   int unsigned ckpt_clears = 0;
   err_t err_drive[ERR_PORTS];
   bit rd_fault_request = 1'b0;
+  logic count_load_we;
+  logic count_load_arrived;
+  logic [COUNT_LINE_W-1:0] count_load_line;
+  logic [15:0][31:0] count_load_data;
+  logic count_lookup_re;
+  logic [COUNT_LINE_W-1:0] count_lookup_line;
+  logic count_lookup_valid;
+  logic [COUNT_LINE_W-1:0] count_lookup_rline;
+  logic [15:0][31:0] count_lookup_committed;
+  logic [15:0][31:0] count_lookup_arrived;
 
   assign err_rd.err   = err_drive[PORT_RD];
   assign err_stg.err  = err_drive[PORT_STG];
@@ -129,16 +141,16 @@ module tb_job;
       .rf_in_sum(),
       .out_sum_settled(job_bus.out_sum),
       .axi_response(1'b0),
-      .count_load_we(),
-      .count_load_arrived(),
-      .count_load_line(),
-      .count_load_data(),
-      .count_lookup_re(),
-      .count_lookup_line(),
-      .count_lookup_valid(1'b0),
-      .count_lookup_rline('0),
-      .count_lookup_committed('0),
-      .count_lookup_arrived('0)
+      .count_load_we(count_load_we),
+      .count_load_arrived(count_load_arrived),
+      .count_load_line(count_load_line),
+      .count_load_data(count_load_data),
+      .count_lookup_re(count_lookup_re),
+      .count_lookup_line(count_lookup_line),
+      .count_lookup_valid(count_lookup_valid),
+      .count_lookup_rline(count_lookup_rline),
+      .count_lookup_committed(count_lookup_committed),
+      .count_lookup_arrived(count_lookup_arrived)
   );
 
   always #1 clk = ~clk;
@@ -179,6 +191,11 @@ module tb_job;
     logic [511:0] data;
   } record_t;
   load_t loads_seen[$];
+  typedef struct {
+    logic [RUN_LEN_W-1:0] first;
+    logic [RUN_LEN_W-1:0] arrived;
+  } load_counts_t;
+  load_counts_t load_counts_seen[$];
   record_t records_seen[$];
   int unsigned start_pulses = 0;
   int unsigned job_start_pulses = 0;
@@ -344,6 +361,7 @@ module tb_job;
       #0.5;
       if (load_bus.valid && load_bus.ready) begin
         loads_seen.push_back('{int'(load_bus.run), load_bus.base, load_bus.length});
+        load_counts_seen.push_back('{load_bus.first, load_bus.arrived});
       end
     end
   end
@@ -370,6 +388,35 @@ module tb_job;
         ckpt_write_done = 1'b1;
         @(negedge clk);
         ckpt_write_done = 1'b0;
+      end
+    end
+  end
+
+  // Count tables of the checkpoint manager stand-in. A lookup returns its line two cycles
+  // after the request, as ibs_ckpt_table does.
+  logic [15:0][31:0] count_committed[COUNT_LINES];
+  logic [15:0][31:0] count_arrived[COUNT_LINES];
+  logic count_read_pending;
+  logic [COUNT_LINE_W-1:0] count_read_line;
+  int unsigned count_reads = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_read_pending <= 1'b0;
+      count_lookup_valid <= 1'b0;
+    end else begin
+      if (count_load_we && count_load_arrived) count_arrived[count_load_line] <= count_load_data;
+      if (count_load_we && !count_load_arrived) count_committed[count_load_line] <= count_load_data;
+      count_read_pending <= count_lookup_re;
+      count_lookup_valid <= count_read_pending;
+      if (count_lookup_re) begin
+        count_read_line <= count_lookup_line;
+        count_reads++;
+      end
+      if (count_read_pending) begin
+        count_lookup_rline <= count_read_line;
+        count_lookup_committed <= count_committed[count_read_line];
+        count_lookup_arrived <= count_arrived[count_read_line];
       end
     end
   end
@@ -699,7 +746,7 @@ module tb_job;
 
   // Submit one descriptor, wait for its flush and check everything it produced
   task automatic run_job(input string name, input desc_t d, input expect_t e,
-                         input bit desc_lost = 1'b0);
+                         input bit desc_lost = 1'b0, input int runs = -1);
     int unsigned starts;
     int unsigned goods;
     int unsigned fails;
@@ -719,8 +766,9 @@ module tb_job;
     ckpt_asked   = ckpt_requests;
     ckpt_cleared = ckpt_clears;
     loads_seen.delete();
+    load_counts_seen.delete();
     records_seen.delete();
-    job_runs = int'(d.num_runs);
+    job_runs = runs >= 0 ? runs : int'(d.num_runs);
     cycles_mask = ~({64'd0, 64'hFFFF_FFFF_FFFF_FFFF, 384'd0});
     starts = start_pulses;
     goods = good_pulses;
@@ -1310,6 +1358,110 @@ module tb_job;
     check_eq("resumed ckpt_addr", 64'(job_bus.cfg.ckpt_addr), d.ckpt_addr);
   endtask
 
+  // Merge checkpoint image whose counts fit the run table in table_expected
+  logic [31:0] resume_committed[$];
+  logic [31:0] resume_arrived[$];
+
+  task automatic build_merge_ckpt(input logic [47:0] area, input desc_t copy);
+    logic [511:0] line;
+    logic [63:0] committed_total;
+    resume_committed.delete();
+    resume_arrived.delete();
+    committed_total = 0;
+    for (int l = 0; l < 4 + 2 * COUNT_LINES; l++) write_line(area + 48'(64 * l), '0);
+    for (int r = 0; r < table_expected.size(); r++) begin
+      logic [31:0] length;
+      logic [31:0] arrived;
+      logic [31:0] committed;
+      length = 32'(table_expected[r].length);
+      arrived = 32'($urandom_range(0, length > 3000 ? 3000 : int'(length)));
+      committed = 32'($urandom_range(0, int'(arrived)));
+      if (r % 11 == 4) committed = arrived;
+      resume_committed.push_back(committed);
+      resume_arrived.push_back(arrived);
+      committed_total += 64'(committed);
+      write_bytes(area + 48'(256 + 4 * r), 128'(committed), 4);
+      write_bytes(area + 48'(256 + 4 * (2 ** LEVELS) + 4 * r), 128'(arrived), 4);
+    end
+    write_line(area, pack_desc(copy));
+    line = '0;
+    line[31:0] = CKPT_MAGIC;
+    line[32] = 1'b1;
+    line[33] = 1'b1;
+    line[127:64] = committed_total;
+    line[191:128] = {$urandom, $urandom};
+    line[255:192] = committed_total + 64'd17;
+    line[319:256] = {$urandom, $urandom};
+    line[351:320] = 32'(table_expected.size() - 1);
+    line[383:352] = '0;
+    line[511:384] = {$urandom, $urandom, $urandom, $urandom};
+    write_line(area + 48'd64, line);
+  endtask
+
+  // Resumed merges: each load carries its run's counts, and the counts are read one table
+  // line per walk (doc/checkpoint.rst, Loading a checkpoint), so a resume of n runs makes
+  // 2 x ceil(n / 16) line reads over its check walk and its load walk.
+  task automatic test_merge_resume();
+    desc_t copy;
+    desc_t d;
+    logic [47:0] area;
+    int unsigned sizes[3] = '{37, 16, 300};
+    $display("checking resumes of merge checkpoints");
+    area = 48'h0000_6200_0000;
+    foreach (sizes[k]) begin
+      int unsigned runs;
+      int unsigned reads;
+      int unsigned mismatches;
+      int unsigned flushes;
+      runs = sizes[k];
+      clear_plan();
+      build_table(runs, k % 3);
+      copy = good_merge(runs, 16'(16'h0D00 + k), k % 3);
+      build_merge_ckpt(area, copy);
+      d = good_merge(0, 16'(16'h0D10 + k));
+      d.opcode = 8'd3;
+      d.src_addr = 64'(area);
+      d.entry_size = '0;
+      d.num_cols = '0;
+      d.out_addr = '0;
+      for (int c = 0; c < MAX_COLS; c++) d.cols[c] = '0;
+      reads = count_reads;
+      flushes = flush_pulses;
+      run_job($sformatf("resume of a %0d-run merge", runs), d, expect_good(runs), 1'b0, runs);
+
+      // Stop here if the resume hangs, because every later job would wait behind it
+      if (flush_pulses == flushes) begin
+        $display("FAIL tb_job: resume of %0d runs hangs in state %s after %0d count-line reads",
+                 runs, u_dut.state.name(), count_reads - reads);
+        $fatal(1);
+      end
+
+      // Compare each load's counts with the image
+      mismatches = 0;
+      for (int i = 0; i < load_counts_seen.size() && i < runs; i++) begin
+        if (load_counts_seen[i].first !== RUN_LEN_W'(resume_committed[i])
+            || load_counts_seen[i].arrived !== RUN_LEN_W'(resume_arrived[i])) begin
+          if (mismatches < 4) begin
+            $display("ERROR resume of %0d runs, load %0d: first %0d arrived %0d, expected %0d %0d",
+                     runs, i, load_counts_seen[i].first, load_counts_seen[i].arrived,
+                     resume_committed[i], resume_arrived[i]);
+          end
+          mismatches++;
+        end
+      end
+      check_eq($sformatf("resume of %0d runs, loads with wrong counts", runs), 64'(mismatches),
+               64'd0);
+      $display("resume of %0d runs: %0d count-line reads", runs, count_reads - reads);
+      check_eq($sformatf("resume of %0d runs, count-line reads", runs), 64'(count_reads - reads),
+               64'(2 * ((runs + 15) / 16)));
+      check_eq("resumed cfg opcode", 64'(job_bus.cfg.opcode), 64'(OP_MERGE));
+      check_eq("resumed cfg num_runs", 64'(job_bus.cfg.num_runs), 64'(runs));
+      check_eq("resumed out_count seed", job_bus.seed.out_count,
+               memory[(area + 48'd64) >> 6][127:64]);
+      check_eq("resumed last_run seed", 64'(job_bus.seed.last_run), 64'(runs - 1));
+    end
+  endtask
+
   // A run-table write that fails still checkpoints the committed tiles
   task automatic test_table_error();
     desc_t d;
@@ -1676,6 +1828,7 @@ module tb_job;
     test_runform_boundaries();
     test_unsupported();
     test_runform_resume();
+    test_merge_resume();
     test_bad_runs();
     test_unit_errors();
     test_stop_timing();
