@@ -295,7 +295,8 @@ the top-level testbench.
        ring, full error ring, failed record write, three descriptors behind
        one doorbell and ring wrap, ``CKPT_INFO.LOADING`` set while a resume
        loads and never in a merge, ``CKPT_CYCLES`` counted from a read
-       and from a write time-out, a run formation of 4,096 x 8,192 + 1
+       and from a write time-out, resumed merges of 37, 16 and 300 runs with
+       the counts of every load and the number of count-line reads, a run formation of 4,096 x 8,192 + 1
        entries (``DESC_BAD``), run-formation checkpoints with an input count
        one above the output count and with one input-sum bit changed
        (``CKPT_BAD``), ``RF_STATUS`` during a resumed run formation (``ACTIVE``,
@@ -306,7 +307,9 @@ Every record is checked field by field against a record that the testbench
 builds from the descriptor, the planned totals and the expected outcome. The
 testbench stand-in for the read scheduler accepts control reads with random
 ``req_ready``, checks their tags and returns each read whole and in request
-order after a random latency of 40 to 70 cycles. The other stand-ins accept
+order after a random latency of 40 to 70 cycles. The checkpoint manager
+stand-in keeps the count lines that a resume loads and answers each count
+lookup two cycles later. The other stand-ins accept
 loads and records with random
 backpressure, and keep the read scheduler busy for a few cycles after each
 flush.

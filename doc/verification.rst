@@ -1748,7 +1748,7 @@ RTL before that change, on a lightly loaded machine, passed
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists 43 deliberate test bugs: one-line faults in
+``dv/mutants/table.tsv`` lists 58 deliberate test bugs: one-line faults in
 the RTL, each with its old text, new text and the test that must catch it.
 Each row is applied to a copy of the RTL and never to the product, and the
 table says so in its header. ``scripts/mutants.py draw`` drew 30 lines once
@@ -1769,7 +1769,39 @@ equivalent. As a check of the setup, before the commit queue moved into its
 own module, the same run on a copy whose loop stops one lane short (``lane < LANES - 1``) reported the ``commit_we`` and
 ``committed_waddr`` partitions not equivalent. ``dv/mutants/proofs.tsv`` names
 the proof, and ``make mutants`` runs it for the surviving row and counts the
-row as proved, not waived. The two waived rows are M03 and M28.
+row as proved, not waived.
+
+The row of the last-lane loop in ``rtl/read/ibs_read_beats.sv`` (M58,
+``lt-to-le``) survives ``test-read``. Its extra pass has lane 4, which never
+passes the check against the entries per beat (1, 2 or 4), and the slot value
+it computes is not read after the loop. ``make prove-read-beats-lane-loop``
+proves the mutant equal to the product with eqy
+(``dv/mutants/read_beats_lane_loop.eqy``, default parameters). It blackboxes
+the burst-information RAM, the beat FIFO, the SECDED decoder and
+``ibs_read_sums``, and proves all 1,754 partitions of the remaining logic
+equal with the ``sat`` strategy, ``r2_last_lane`` among them. The target took
+8 to 9.5 minutes of wall-clock time (4.5 minutes of process time) on a shared
+machine. As a check of the setup, the same configuration run by hand on a copy
+whose loop stops one lane short (``j < 3``) failed on the ``r2_last_lane``
+partition alone and proved the other 1,753.
+
+The row that keeps ``ibs_job_resume`` from marking its looked-up count line as
+held (M60, ``one-to-zero``) is not equivalent. With it, no run ever finds its
+line held, so the resume reads the same line again and again and never leaves
+``S_VERIFY``. ``test-job`` kills it with resumed merges of 37, 16 and 300
+runs. Its checkpoint manager stand-in holds count tables that take the loaded
+lines and answer each lookup two cycles later. Every load must carry the committed and arrived counts of
+its run from the checkpoint image, and the count-line reads must number
+2 x ceil(runs / 16), one per table line in the check walk and again in the load
+walk, as the checkpoint document describes the lookup. The testbench stops
+with a failure when a resume does not end within its 60,000-cycle limit.
+``make mutants`` reports M60 as killed.
+
+The rows of ``rtl/tree/ibs_tree_table.sv``, ``ibs_tree_cell_table.sv`` and
+``ibs_tree_store.sv`` that survive (M46, M48 and M50) are proved with the
+``equiv_*`` passes of Yosys by the ``prove-tree-*`` targets of ``mk/tree.mk``.
+``dv/mutants/proofs.tsv`` lists all five proofs. The two waived rows are M03
+and M28, which is the limit of two.
 
 ``make mutants`` applies each row to a copy of the tree under
 ``build/mutants/`` and runs its test there with ``COVERAGE=0``. A row counts
@@ -1784,6 +1816,19 @@ that has no verdict there once, without a mutant, under
 and does not fail the target. ``dv/mutants/units.tsv`` maps each RTL path
 prefix to the test that its rows run, and ``make mutants-all`` also runs the
 held-back rows.
+
+To run some rows only, you name them in ``MUTANTS_ROWS`` or give a path prefix
+in ``MUTANTS_ONLY``, for example ``make mutants MUTANTS_ROWS=M58,M60``. The
+proof of a surviving row runs with ``BUILD=build``, because the ``.eqy`` and
+``.ys`` files read the mutated copy from ``build/``.
+
+``make mutants-check`` (part of ``make lint``) runs ``scripts/mutants.py
+check``. It fails when the line of a row is gone from its file or no longer
+unique, when the named operator does not turn the old text into the new one,
+when a row's file has no unit in ``units.tsv`` or its test is not a make
+target, when ``proofs.tsv`` names a row that is not in the table, and when
+more than two rows are waived. A row whose line has moved is reported with its
+new line number and does not fail, because ``make mutants`` follows it there.
 
 A later draw adds rows and never changes or removes one. To add two rows to
 each unit, one in control logic and one in a data path, on lines that no row

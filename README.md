@@ -117,7 +117,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 958 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
 | RTL lines and branches hit by the tests, merged | 90% each | 98.2% and 97.9% | `make coverage` |
 | Cover points hit | all 170 | 163 (missed, see the known issues) | `make coverage` |
-| Mutant rows killed or proved equivalent | every row, at most two waived | 54 of 58 killed or proved, 2 waived, 2 survivors listed as known issues | `make mutants` |
+| Mutant rows killed or proved equivalent | every row, at most two waived | 56 of 58 killed or proved, 2 waived (M58 and M60 rerun alone with `MUTANTS_ROWS`) | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -6,967.6 ps, on the RTL before the payload pool | `make synth` |
 
 `make test` runs 142 targets. Those listed in `dv/known_issues.txt` fail
@@ -167,8 +167,6 @@ with the reasons given there and do not fail the run.
   than held back (`doc/output.rst`).
 - The cover point for the pool at its admission limit has no signal in the
   staging, so it is never hit.
-- Mutant rows M58 and M60 survive their tests and have neither a killing
-  test nor an equivalence proof yet (`dv/known_issues.txt`).
 - One run of `.ci/run` took 47 minutes on 8 cores, above the half hour it
   aims at. The fixes made after that run were checked target by target, not
   with a second whole run.
