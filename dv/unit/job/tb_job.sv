@@ -1398,8 +1398,8 @@ module tb_job;
     write_line(area + 48'd64, line);
   endtask
 
-  // Resumed merges: each load carries its run's counts, and the counts are read one table
-  // line per walk (doc/checkpoint.rst, Loading a checkpoint), so a resume of n runs makes
+  // Resume merges and check each load's counts. A count line is read once per walk of the
+  // run table (doc/checkpoint.rst, Loading a checkpoint), so a resume of n runs makes
   // 2 x ceil(n / 16) line reads over its check walk and its load walk.
   task automatic test_merge_resume();
     desc_t copy;
