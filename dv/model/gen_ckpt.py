@@ -723,6 +723,25 @@ def case_out_ecc(name, seed, fifo, unit):
     return plan
 
 
+def case_merge_stops(name):
+    plan = CkptCase(name, 624)
+    cols = [Column(0, UNSIGNED, 4), Column(4, BYTES, 3, desc=1)]
+    lengths = [plan.rng.randint(0, 60) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.settings.update(b_latency=400)
+
+    # Stop the original merge, not a resume, in its checkpoint write and in its final burst
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5)),
+                                                ("abort", "ckpt_write", 2)]))
+    plan.add(Attempt(stopped("abort"), stops=[("abort", "final_burst", 0)], fresh=True))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a merge preempted mid-job with an abort during its checkpoint "
+                           "write, which is ignored, the same merge submitted again and "
+                           "aborted at its final output burst after the root's last entry, "
+                           "then a resume of that checkpoint")
+    return plan
+
+
 CKPT = {
     "ckpt_points_a": lambda name: case_stop_points(name, 611, 5),
     "ckpt_points_b": lambda name: case_stop_points(name, 612, 5),
@@ -747,6 +766,7 @@ CKPT = {
     "ckpt_wr_late_next": lambda name: case_wr_late(name, 621, "next"),
     "ckpt_out_ecc_checked": lambda name: case_out_ecc(name, 622, "checked", UNIT_INTEGRITY),
     "ckpt_out_ecc_write": lambda name: case_out_ecc(name, 623, "write", UNIT_WRITE),
+    "ckpt_merge_stops": case_merge_stops,
 }
 
 
