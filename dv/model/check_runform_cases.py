@@ -111,6 +111,27 @@ def stop_tile(stop, desc, slot):
     return None
 
 
+def drop_ckpt_stops(stops, desc):
+    """Drop the stops that land in the checkpoint write of a job already stopped."""
+    while stops and stops[0][0] == "aw" and \
+            desc["ckpt_addr"] <= stops[0][1] < desc["ckpt_addr"] + CKPT_BYTES:
+        stops.pop(0)
+
+
+def finished_tiles(mem, expect, desc, tiles, label):
+    """Compare the output of the finished tiles of a job that is never resumed."""
+    if tiles is None:
+        return ["%s: no stop fixes the tile boundary of an aborted job" % label]
+    data, order, _, _ = cross_check.runform_input(mem, desc["raw"])
+    done = tiles * cross_check.TILE_ENTRIES
+    stream = data[order[:done]].tobytes()
+    expected, match, _ = expected_bytes(expect, desc["out_addr"], len(stream))
+    if expected != stream or not match.all():
+        return ["%s: output of the %d finished tiles differs from NumPy or is not fully "
+                "compared" % (label, tiles)]
+    return written_problems(expect, desc["table_out_addr"], 256, label)
+
+
 def fault_tile(job, desc):
     """Tile 0 when a fatal read fault hits the first tile of the job, else None."""
     entry_bytes = cross_check.ENTRY_BYTES[desc["entry_size"]]
@@ -155,6 +176,8 @@ def check_case(case_dir):
         status, unit, code, flags = record[3], record[4], record[5], record[6]
         label = "job %d" % slot
         stop = stops.pop(0) if status in (2, 3) and stops else None
+        if status in (2, 3):
+            drop_ckpt_stops(stops, desc)
 
         # A run formation whose src_addr breaks the four-entry rule or that has more
         # than 4,096 tiles of 8,192 entries writes nothing
@@ -171,6 +194,11 @@ def check_case(case_dir):
             stopped[desc["ckpt_addr"]] = desc
             tiles = stop_tile(stop, desc, slot) if stop else fault_tile(job, desc)
             problems += stopped_checkpoint(mem, expect, desc, desc, tiles, label)
+
+            # An abort clears CTRL.ENABLE, so the last job of a case may be an aborted one
+            if status == 2 and slot == jobs - 1:
+                problems += finished_tiles(mem, expect, desc, tiles, label)
+                resumed.add(desc["ckpt_addr"])
             continue
         if desc["opcode"] == 3:
             original = stopped.get(desc["src_addr"])

@@ -12,7 +12,7 @@ from gen_cases import (FULL, OUT_BASE, OUT_STRIDE, Case, random_runs, tagged_run
                        type_layouts, unsorted_entries, value_pool)
 from image import LINE, Expect
 from keynorm import BINARY32, BINARY64, BYTES, SIGNED, UNSIGNED, Column, normalize
-from model import (COUNTERS, ENTRY_BYTES, FAILED, MASK64, MAX_RUNFORM_TILES, MERGE, PREEMPTED,
+from model import (ABORTED, COUNTERS, ENTRY_BYTES, FAILED, MASK64, MAX_RUNFORM_TILES, MERGE, PREEMPTED,
                    RD_SLVERR,
                    RECORD_CKPT_STANDS, RECORD_CKPT_WRITTEN, RESUME, TILE_ENTRIES, UNIT_JOB,
                    UNIT_READ, Descriptor, Fault, run_job, runform_checkpoint, runform_job)
@@ -20,6 +20,7 @@ from model import (COUNTERS, ENTRY_BYTES, FAILED, MASK64, MAX_RUNFORM_TILES, MER
 GENERATOR = "python3 dv/model/gen_runform_cases.py"
 
 # Codes and counters that the shared model does not name
+ABORTED_CODE = 0x05
 PREEMPTED_CODE = 0x06
 UNIT_STAGING = 3
 PAY_ECC = 0x20
@@ -47,6 +48,8 @@ class RunformCase(Case):
         checkpoint boundary is known, or None when it depends on timing. A
         stopped resume names the run-formation descriptor it continues in
         original. Kind "load" is a preempt while a resume loads its checkpoint.
+        Kind "abort" clears CTRL.ENABLE, so the aborted job must be the last one
+        of the case, and only the output of its finished tiles is compared.
         """
         self.stops[self.slots - 1] = (desc, kind, checkpoint_at, fault, original)
 
@@ -146,6 +149,9 @@ class RunformCase(Case):
         if kind == "preempt":
             record.status, record.unit, record.code = PREEMPTED, UNIT_JOB, PREEMPTED_CODE
             record.dont_care = TIMING_FIELDS
+        elif kind == "abort":
+            record.status, record.unit, record.code = ABORTED, UNIT_JOB, ABORTED_CODE
+            record.dont_care = TIMING_FIELDS
         else:
             record.status = FAILED
             record.unit, record.code = fault
@@ -166,6 +172,20 @@ class RunformCase(Case):
             result.writes = [(desc.ckpt_addr, ckpt.pack(), True)]
             where = "at tile %d" % ckpt.tiles_done
         memory.write(desc.ckpt_addr, ckpt.pack())
+
+        # Nothing follows an abort, so compare the finished tiles and allow the rest
+        if kind == "abort":
+            if checkpoint_at is None or slot != self.slots - 1:
+                raise ValueError("an aborted run formation must be the last job, at a known tile")
+            done = ckpt.tiles_done * TILE_ENTRIES * entry_bytes
+            result.writes = [(desc.out_addr, result.stream[:done], True),
+                             (desc.out_addr + done, result.stream[done:], False)] + result.writes
+            result.stream = b""
+            counters["RF_TILES"] -= tiles_of(desc.num_entries) - ckpt.tiles_done
+            result.notes.append("aborted, checkpoint %s. No resume follows, so the output of "
+                                "the finished tiles is compared and the rest may be written"
+                                % where)
+            return
         result.notes.append("%s, checkpoint %s. The resume rewrites every tile from the "
                             "checkpoint on, so the whole output is compared after it" % (
                                 "preempted" if kind == "preempt" else "fatal fault", where))
@@ -344,6 +364,32 @@ def case_rf_preempt(name, seed, where):
     case.add_resume_of(desc)
     case.notes.append("a run formation of %d entries is preempted %s and resumed, and the "
                       "output must equal the uninterrupted one" % (count, what))
+    return case
+
+
+def case_rf_stop_edges(name):
+    case = RunformCase(name, 518)
+    cols = [Column(8, UNSIGNED, 8), Column(0, BINARY32, 4)]
+
+    # Preempt in tile 1, then abort while its checkpoint tables are written
+    first = case.add_runform(unsorted_entries(case.rng, 3 * TILE_ENTRIES + 500, 0, cols), 0,
+                             cols)
+    first_stop = TILE_ENTRIES + 3000
+    case.checks.append("stop preempt aw %012x" % out_at(first, first_stop))
+    case.checks.append("stop abort aw %012x" % (first.ckpt_addr + 0x100))
+    case.stop_job(first, "preempt", checkpoint_at=first_stop)
+    case.add_resume_of(first)
+
+    # Abort a second run formation in tile 1, which clears ENABLE and ends the case
+    second = case.add_runform(unsorted_entries(case.rng, 2 * TILE_ENTRIES + 700, 1, cols), 1,
+                              cols)
+    second_stop = TILE_ENTRIES + 2000
+    case.checks.append("stop abort aw %012x" % out_at(second, second_stop))
+    case.stop_job(second, "abort", checkpoint_at=second_stop)
+    case.notes.append("a run formation preempted in tile 1 takes an abort during its "
+                      "checkpoint write, which it ignores, and its resume completes. A second "
+                      "run formation is aborted in tile 1 and is the last job, because the "
+                      "abort clears CTRL.ENABLE")
     return case
 
 
@@ -764,6 +810,7 @@ SMALL = {
     "rf_desc_tiles": case_rf_desc_tiles,
     "rf_ckpt_in_bad": case_rf_ckpt_in_bad,
     "rf_status_resumed": case_rf_status_resumed,
+    "rf_stop_edges": case_rf_stop_edges,
 }
 
 LARGE = {
