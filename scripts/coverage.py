@@ -154,6 +154,9 @@ def main():
         note = ""
         if count == 0 and name in excluded_bins:
             note = f"  excluded: {excluded_bins[name]}"
+        elif name in excluded_bins:
+            problems.append(f"excluded cover point {name} was hit {count} times")
+            note = "  EXCLUDED BUT HIT"
         elif count == 0:
             unhit.append(name)
             note = "  NOT HIT"
@@ -192,7 +195,9 @@ def main():
         unmet.append(f"{len(unhit)} of {len(cover_hits)} cover points not hit")
     print(f"MEASURE coverage_lines {line_pct:.2f}")
     print(f"MEASURE coverage_branches {branch_pct:.2f}")
-    print(f"MEASURE cover_points_hit {len(cover_hits) - len(unhit)} of {len(cover_hits)}")
+    hit = sum(count > 0 for count in cover_hits.values())
+    waived = sum(cover_hits[name] == 0 for name in excluded_bins if name in cover_hits)
+    print(f"MEASURE cover_points_hit {hit} of {len(cover_hits)}, {waived} excluded")
     for reason in problems + unmet:
         print(f"coverage: {reason}")
     if problems:
