@@ -276,7 +276,9 @@ module ibs_cover
           end
         end
       end
-      if (rec_valid && rec_ready) begin
+      // Skip the checkpoint bursts, which share the record port. Their magic word
+      // otherwise reads as a failed run-formation record.
+      if (rec_valid && rec_ready && !ckpt_info[3]) begin
         record_cov.sample(record.opcode, record.status, {record.unit, record.code});
       end
       if (busy && (abort_req || preempt_req)) begin
