@@ -368,7 +368,7 @@ def case_rf_preempt(name, seed, where):
 
 
 def case_rf_stop_edges(name):
-    case = RunformCase(name, 518)
+    case = RunformCase(name, 526)
     cols = [Column(8, UNSIGNED, 8), Column(0, BINARY32, 4)]
 
     # Preempt in tile 1, then abort while its checkpoint tables are written
