@@ -75,6 +75,10 @@ Test plan
      - ``test-top-ckpt_points_a``, ``_b``, ``_c``, ``_d``
    * - Abort during the initial fill, preempt and ``DECERR`` while a resume loads its checkpoint, an abort during a checkpoint write (ignored), abort at the final output burst, resume of a resumed job (R3, R9)
      - ``test-top-ckpt_edges``
+   * - A merge preempted mid-job with an abort during its checkpoint write (ignored), the same merge submitted again and aborted at its final output burst, then a resume
+     - ``test-top-ckpt_merge_stops``
+   * - A run formation preempted in tile 1 with an abort during its checkpoint write (ignored), then resumed, and a second run formation aborted in tile 1
+     - ``test-top-rf_stop_edges``, ``test-model-rf-stops``
    * - Resume from a checkpoint that the model wrote, checked by the testbench first
      - ``test-top-ckpt_model_start``
    * - Resume from model checkpoints with nothing committed, half way and with only the final burst left, and three checkpoints that fail their check (R3, R9)
@@ -1034,6 +1038,9 @@ job of its case wrote, so a merge can run over a formed run table.
    * - ``rf_status_resumed``
      - 3 tiles and 700 entries preempted 2,000 entries into tile 1, then its resume
      - Checkpoint at tile 1, then good with ``RF_STATUS`` 4 tiles and ``ACTIVE`` clear
+   * - ``rf_stop_edges``
+     - 3 tiles and 500 entries preempted 3,000 entries into tile 1 and aborted at the AW of the first count burst of its checkpoint, then its resume, then a job of 2 tiles and 700 entries aborted 2,000 entries into tile 1
+     - Preempted with a checkpoint at tile 1 and ``CTRL.ENABLE`` still set, then good, then aborted with a checkpoint at tile 1 and the output of tile 0
    * - ``rf_perf_64b``, ``rf_perf_16b``
      - 32 tiles of random 8-byte keys at 64 and 16 bytes, 500-cycle read latency
      - Good, at least 0.85 entries per cycle, ``RF_TILES`` 32
@@ -1074,9 +1081,17 @@ with ``CKPT_BAD`` and write nothing.
 The ``out`` preempt trigger fires in ``rf_preempt_mid`` and
 ``rf_preempt_boundary``, the ``aw`` preempt trigger in ``rf_preempt_table``
 and ``rf_preempt_resumed``, and the ``ar`` preempt trigger in
-``rf_fill_stops`` and ``rf_preempt_resumed``. The abort triggers have been
-run only on copies of ``merge_2runs``, where each stopped the merge job. A
-case fails when one of its stops never fires.
+``rf_fill_stops`` and ``rf_preempt_resumed``, and the ``aw`` abort trigger
+in ``rf_stop_edges``. The ``out`` and ``ar`` abort triggers have been run only
+on copies of ``merge_2runs``, where each stopped the merge job. A case fails
+when one of its stops never fires.
+
+An abort clears ``CTRL.ENABLE``, and this harness does not set it again, so
+an aborted run formation must be the last job of its case. No resume then
+rewrites its output, so ``test-model-rf-stops`` compares its checkpoint and
+the output of its finished tiles with NumPy, and the rest of its output area
+may be written. A stop that lands in the checkpoint area of a job that has
+already stopped is taken as part of that job's stop.
 
 Each run stages two chunks, and a merge stalls for a read latency whenever
 the run that holds the smallest key runs dry. A merge of a few long runs is
@@ -1507,9 +1522,17 @@ Exclusions
 line and tab-separated: the kind (``line`` or ``cover``), the place
 (``<file>:<line>`` or the bin's name as the report prints it), the source text
 of the line (empty for a bin) and the reason. A ``line`` exclusion takes the
-line and every point that starts on it out of both figures. Only code that
-cannot be reached goes there, such as the default arm of a case whose
-selector can take no other value.
+line and every point that starts on it out of both figures. A ``cover``
+exclusion takes a bin out of the cover-point target while its count is 0, and
+the report prints the reason beside it. An excluded bin that is hit fails the
+target, because its reason no longer holds. Only code that cannot be reached
+goes there, such as the default arm of a case whose selector can take no
+other value.
+
+One bin is excluded: ``record_cg.error.job_unsupported``. ``UNSUPPORTED`` is
+the code of a job type that the build leaves out, and this build has merge,
+run formation and resume, so no job can complete with it. An opcode outside
+the three fails the descriptor check with ``DESC_BAD`` instead.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1531,10 +1554,10 @@ their concatenation with a bin for each legal pair.
      - Each column of ``job_link.cfg`` at ``job_link.start``
    * - ``record_cg.outcome``
      - Merge, run formation and resume, each good, failed, aborted and preempted
-     - Every record write on ``record_link``
+     - Every record write on ``record_link`` while ``CKPT_INFO.WRITING`` is clear
    * - ``record_cg.error``
      - The 23 unit and code pairs of the error code table in the interface specification
-     - Every record write on ``record_link``
+     - As above
    * - ``stop_cg.phase_by_type``
      - Merge and run formation in fill, steady state, final burst and checkpoint write, and resume in checkpoint load and the same four
      - Every ``CTRL.ABORT`` or ``CTRL.PREEMPT`` write while ``STATUS.BUSY``
@@ -1554,11 +1577,22 @@ their concatenation with a bin for each legal pair.
      - The stall predictor holding (``pred_hold``) and the payload pool at its admission limit
      - Every cycle with either set
 
+The checkpoint manager's bursts share ``record_link`` with the records, so
+the record groups skip every beat written while ``CKPT_INFO.WRITING`` is set.
+Without that gate the magic word of a checkpoint header reads as a failed
+run-formation record.
+
 The phase of a stop is the checkpoint write while ``CKPT_INFO.WRITING`` is
 set, the checkpoint load while ``CKPT_INFO.LOADING`` is set, the final burst
 once the root has output the job's ``fin`` entry, steady state once the job
 has issued an output AW, and the fill before that. The job type is
-``cur_opcode``, which stays ``OP_RESUME`` for the whole of a resume. The
+``cur_opcode``, which stays ``OP_RESUME`` for the whole of a resume. A
+request is sampled when it is written, so an abort that a job ignores
+because it arrives during the checkpoint write of an earlier preempt still
+counts for its phase and kind. The other stop cases reach the final burst and
+the checkpoint write only in resumes, so the merge bins of these phases come
+from ``ckpt_merge_stops``, and the run-formation bins of the checkpoint write
+and the abort from ``rf_stop_edges``. The
 pool bin samples ``u_staging.pool_at_limit``, the staging's flag for a chunk
 request that waits because admitting it would take the admission count past
 the pool. The build defines ``IBS_COVER_POOL`` once
@@ -1568,86 +1602,62 @@ low and stays unhit.
 Results
 ~~~~~~~
 
-The whole of ``make coverage`` has not been run on this RTL. On a machine
-shared with other builds, the coverage build (the top-level bench built with
-``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"`` to save time)
-ran ``test-common``, ``test-keynorm``,
-``test-job``, ``test-csr``, ``test-out-asm``, ``test-read``,
-``test-write-mgr``, ``test-ckpt``, ``test-integrity`` and
-``test-tree-basic`` (which fails at cycle 677 on an ``ibs_tree_chk``
-assertion on the current RTL, its counters kept), and the top-level cases
-``bad_desc``, ``bad_run_entry``, ``ckpt_info``, ``ctrl_read_faults``,
-``decerr_run``, ``eq_full``, ``merge_7runs``, ``rd_noresp``, ``resume_mid``,
-``rf_lengths``, ``runs_len0_len1``, ``slverr_last_4095_x3``,
-``unsorted_run``, ``unsupported_resume``, ``wr_bresp_err`` and ``wr_nob``.
-``make coverage-report`` gave the figures below for that sample, with the
-three exclusions of ``dv/coverage/exclusions.txt``. They say nothing yet
-about the full suite, which adds every other unit and top-level test.
+``make coverage`` as a whole has not been run since the cases and the gate
+described here were added. The last run of ``.ci/run`` before them (``make
+test`` on the coverage build, then ``make coverage-report``) hit 98.21% of the
+RTL's lines and 97.94% of its branches, and 163 of the 170 bins. It missed
+these seven:
+
+- ``flow_cg.pool_admission_limit``, because the staging had no
+  ``pool_at_limit`` yet.
+- ``record_cg.error.job_unsupported``, which is now excluded.
+- ``record_cg.outcome.runform_aborted`` and
+  ``stop_cg.kind_by_type.runform_abort``, because no case aborted a run
+  formation.
+- ``stop_cg.phase_by_type`` bins ``merge_final``, ``merge_ckpt_write`` and
+  ``runform_ckpt_write``. The phase tracker was right, because it sampled the
+  same phases in resumes, but no case stopped a merge or a run formation
+  there.
+
+Its counts of ``record_cg.outcome`` also include checkpoint beats, which the
+record groups sampled until they were gated on ``CKPT_INFO.WRITING``.
+``test-top-ckpt_merge_stops`` and ``test-top-rf_stop_edges`` (then drawn
+with seed 518) on the build without the gate gave ``runform_failed`` 4 and ``merge_aborted`` 2, and on
+the gated build 0 and 1, which match their records. ``test-top-rf_desc_align``
+on the gated build still gives 12 ``runform_failed`` records, so that bin
+does not rest on checkpoint beats.
+
+On the gated build, ``make coverage-report`` over the counter files of
+``test-top-ckpt_merge_stops``, ``test-top-rf_stop_edges`` and
+``test-top-rf_desc_align`` alone gave the counts below for the six bins that
+the last full run missed and that this build can reach. The line, branch
+and other bin figures of that report cover only the three cases, so they do
+not judge the target.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-   * - ``ckpt``
-     - 281 of 286 (98.3%)
-     - 125 of 128 (97.7%)
-   * - ``common``
-     - 41 of 55 (74.5%)
-     - 22 of 22 (100%)
-   * - ``csr``
-     - 240 of 244 (98.4%)
-     - 152 of 155 (98.1%)
-   * - ``job``
-     - 680 of 691 (98.4%)
-     - 293 of 302 (97.0%)
-   * - ``keynorm``
-     - 121 of 129 (93.8%)
-     - 38 of 47 (80.9%)
-   * - ``out``
-     - 642 of 642 (100%)
-     - 225 of 226 (99.6%)
-   * - ``read``
-     - 808 of 830 (97.3%)
-     - 324 of 332 (97.6%)
-   * - ``runform``
-     - 319 of 330 (96.7%)
-     - 120 of 126 (95.2%)
-   * - ``staging``
-     - 347 of 347 (100%)
-     - 118 of 118 (100%)
-   * - ``top``
-     - 3 of 3
+   * - Bin
+     - Count
+     - Case
+   * - ``stop_cg.phase_by_type.merge_final``
+     - 1
+     - ``ckpt_merge_stops``
+   * - ``stop_cg.phase_by_type.merge_ckpt_write``
+     - 1
+     - ``ckpt_merge_stops``
+   * - ``stop_cg.phase_by_type.runform_ckpt_write``
+     - 1
+     - ``rf_stop_edges``
+   * - ``stop_cg.kind_by_type.runform_abort``
+     - 2
+     - ``rf_stop_edges`` (the ignored abort and the abort of the last job)
+   * - ``record_cg.outcome.runform_aborted``
+     - 1
+     - ``rf_stop_edges``
+   * - ``record_cg.error.job_unsupported``
+     - 0, excluded
      - none
-   * - ``tree``
-     - 677 of 720 (94.0%)
-     - 210 of 230 (91.3%)
-   * - Total
-     - 4,159 of 4,277 (97.2%)
-     - 1,627 of 1,686 (96.5%)
-
-The sample hit 50 of the 170 bins, so the target failed. The bins not hit
-were:
-
-- ``column_cg``: the key types ``F32`` and ``F64``, nulls first and nulls
-  last, and 80 of the 90 format bins. Only the formats of the sample's cases
-  were seen, because ``types_16b``, ``_32b``, ``_64b`` and the
-  run-formation type cases were not in it.
-- ``record_cg.error``: ``ABORTED``, ``UNSUPPORTED``, ``STATE_ECC``,
-  ``PAY_ECC``, ``KEY_ECC``, ``TREE_PARITY``, ``TREE_TABLE``, ``OUT_ORDER``,
-  ``COUNT``, ``CHECKSUM``, ``ORDER_ECC``, ``CKPT_ECC`` and ``RF_ECC``.
-- ``record_cg.outcome``: every aborted bin, and resume and run formation
-  preempted.
-- ``stop_cg``: every bin but a preempt of a merge in steady state.
-- ``flow_cg.pool_admission_limit``, which stays unhit until the staging has
-  ``pool_at_limit``.
-
-The checkpoint plans, the fault cases in resumed jobs and the run-formation
-stop cases, none of which was in the sample, are the ones written to reach
-most of these. ``UNSUPPORTED`` cannot come from this build, which has both
-job types, so its bin will need an exclusion with that reason once the full
-suite confirms the rest.
 
 Cost
 ~~~~
