@@ -1622,10 +1622,10 @@ these seven:
 Its counts of ``record_cg.outcome`` also include checkpoint beats, which the
 record groups sampled until they were gated on ``CKPT_INFO.WRITING``.
 ``test-top-ckpt_merge_stops`` and ``test-top-rf_stop_edges`` (then drawn
-with seed 518) on the build without the gate gave ``runform_failed`` 4 and ``merge_aborted`` 2, and on
-the gated build 0 and 1, which match their records. ``test-top-rf_desc_align``
-on the gated build still gives 12 ``runform_failed`` records, so that bin
-does not rest on checkpoint beats.
+with seed 518) gave ``runform_failed`` 4 and ``merge_aborted`` 2 on the build
+without the gate, and 0 and 1 on the gated build, which match their records.
+``test-top-rf_desc_align`` on the gated build still gives 12
+``runform_failed`` records, so that bin does not rest on checkpoint beats.
 
 On the gated build, ``make coverage-report`` over the counter files of
 ``test-top-ckpt_merge_stops``, ``test-top-rf_stop_edges`` and

@@ -12,8 +12,8 @@ from gen_cases import (FULL, OUT_BASE, OUT_STRIDE, Case, random_runs, tagged_run
                        type_layouts, unsorted_entries, value_pool)
 from image import LINE, Expect
 from keynorm import BINARY32, BINARY64, BYTES, SIGNED, UNSIGNED, Column, normalize
-from model import (ABORTED, COUNTERS, ENTRY_BYTES, FAILED, MASK64, MAX_RUNFORM_TILES, MERGE, PREEMPTED,
-                   RD_SLVERR,
+from model import (ABORTED, COUNTERS, ENTRY_BYTES, FAILED, MASK64, MAX_RUNFORM_TILES, MERGE,
+                   PREEMPTED, RD_SLVERR,
                    RECORD_CKPT_STANDS, RECORD_CKPT_WRITTEN, RESUME, TILE_ENTRIES, UNIT_JOB,
                    UNIT_READ, Descriptor, Fault, run_job, runform_checkpoint, runform_job)
 
