@@ -1629,10 +1629,10 @@ without the gate, and 0 and 1 on the gated build, which match their records.
 
 On the gated build, ``make coverage-report`` over the counter files of
 ``test-top-ckpt_merge_stops``, ``test-top-rf_stop_edges`` and
-``test-top-rf_desc_align`` alone gave the counts below for the six bins that
-the last full run missed and that this build can reach. The line, branch
-and other bin figures of that report cover only the three cases, so they do
-not judge the target.
+``test-top-rf_desc_align`` alone gave the counts below for the bins that the
+last full run missed, other than the pool bin. The line, branch and other
+bin figures of that report cover only the three cases, so they do not judge
+the target.
 
 .. list-table::
    :header-rows: 1
