@@ -14,7 +14,7 @@ module ibs_ckpt_table #(
     input logic [LANES-1:0][LINE_W-1:0] waddr,
     input logic [LANES-1:0][COUNT_W-1:0] wdata,
 
-    // Line reads, data two cycles after the request
+    // Line reads, data three cycles after the request
     input logic re,
     input logic [LINE_W-1:0] raddr,
     output logic rvalid,
@@ -31,8 +31,33 @@ module ibs_ckpt_table #(
   logic [LANES-1:0][COUNT_W-1:0] read_data;
   logic [LANES-1:0] lane_corrected;
   logic [LANES-1:0] lane_uncorrectable;
+  logic [LANES-1:0] lane_re;
+  logic [LANES-1:0][LINE_W-1:0] lane_raddr;
+  logic request_pending;
   logic read_pending;
+  logic [LINE_W-1:0] request_line;
   logic [LINE_W-1:0] read_line;
+
+  // Register the read request once per lane. One shared request net would drive the address
+  // pins of every macro of the table, so each lane gets its own copy, kept apart from the others
+  // by the keep attribute, which stops Yosys from merging the equal registers.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_request
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lane_re[lane] <= 1'b0;
+      end else begin
+        lane_re[lane] <= re;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (re) begin
+        lane_raddr[lane] <= raddr;
+      end
+    end
+  end
 
   // One RAM per lane, so lanes of different lines can be written in one cycle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -51,8 +76,8 @@ module ibs_ckpt_table #(
         .we   (we[lane]),
         .waddr(waddr[lane]),
         .wdata(write_cw[lane]),
-        .re   (re),
-        .raddr(raddr),
+        .re   (lane_re[lane]),
+        .raddr(lane_raddr[lane]),
         .rdata(read_cw[lane])
     );
 
@@ -69,17 +94,22 @@ module ibs_ckpt_table #(
   // Register the corrected line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      request_pending <= 1'b0;
       read_pending <= 1'b0;
       rvalid <= 1'b0;
     end else begin
-      read_pending <= re;
+      request_pending <= re;
+      read_pending <= request_pending;
       rvalid <= read_pending;
     end
   end
 
   always_ff @(posedge clk) begin
     if (re) begin
-      read_line <= raddr;
+      request_line <= raddr;
+    end
+    if (request_pending) begin
+      read_line <= request_line;
     end
     if (read_pending) begin
       rline <= read_line;
