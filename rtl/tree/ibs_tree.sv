@@ -35,18 +35,19 @@ module ibs_tree #(
   // Job state
 
   logic active;
+  // Kept for the bound checker, the cells take their own copies
+  /* verilator lint_off UNUSEDSIGNAL */
   logic local_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [12:0] num_runs;
   logic start_q;
   logic fin_seen;
-  logic running;
   logic any_busy;
   logic clear;
   logic leaf_clearing;
   logic tables_clearing;
 
-  assign clear   = job.flush;
-  assign running = active && !job.stop && !fin_seen;
+  assign clear = job.flush;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -68,8 +69,60 @@ module ibs_tree #(
     end
   end
 
-  assign job.tree_idle = !leaf_clearing && !tables_clearing
-      && (!active || ((job.stop || fin_seen) && !any_busy));
+  // Per-level copies of the job controls
+
+  // Each level gets its own registered copy of start, flush, run and the run-formation flag,
+  // because one net into every level drives the table and queue enables of levels 10 to 12.
+  // The keep attribute stops Yosys from merging the equal copies. Start, flush and the rise of
+  // run reach the cells a cycle late, all together, so they keep their order. A stop takes
+  // effect a cycle late, and the idle flag waits for the delayed copy.
+  logic [LEVELS:1] cell_start;
+  logic [LEVELS:1] cell_clear;
+  logic [LEVELS:1] cell_run;
+  logic [LEVELS:1] cell_local;
+  logic fin_next;
+  logic stopped;
+  logic clear_q;
+  logic leaf_sweep;
+
+  assign fin_next = fin_seen || (out.valid && out.fin);
+
+  for (genvar k = 1; k <= LEVELS; k++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cell_start[k] <= 1'b0;
+        cell_clear[k] <= 1'b0;
+        cell_run[k] <= 1'b0;
+        cell_local[k] <= 1'b0;
+      end else begin
+        cell_start[k] <= job.start && !clear;
+        cell_clear[k] <= clear;
+        cell_run[k] <= active && !job.stop && !fin_next && !clear;
+        if (clear) begin
+          cell_local[k] <= 1'b0;
+        end else if (job.start) begin
+          cell_local[k] <= job.cfg.opcode == OP_RUNFORM;
+        end
+      end
+    end
+  end
+
+  // Track the stop and flush as the cells see them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped <= 1'b0;
+      clear_q <= 1'b0;
+      leaf_sweep <= 1'b0;
+    end else begin
+      stopped <= job.stop;
+      clear_q <= clear;
+      leaf_sweep <= start_q && !clear;
+    end
+  end
+
+  assign job.tree_idle = !clear_q && !leaf_clearing && !tables_clearing
+      && (!active || ((stopped || fin_seen) && !any_busy));
 
   // Level-to-level wiring, sized for the widest level
 
@@ -143,7 +196,7 @@ module ibs_tree #(
     logic [  CH_W-1:0]            cell_table_chan_k;
 
     // Sweep bottom up
-    assign sweep_go[k] = LEAF ? start_q : sweep_done[k+1];
+    assign sweep_go[k] = LEAF ? leaf_sweep : sweep_done[k+1];
 
     ibs_tree_cell #(
         .LEVELS   (LEVELS),
@@ -159,10 +212,10 @@ module ibs_tree #(
     ) u_cell (
         .clk           (clk),
         .rst_n         (rst_n),
-        .start         (job.start),
-        .clear         (clear),
-        .run           (running),
-        .local_mode    (local_mode),
+        .start         (cell_start[k]),
+        .clear         (cell_clear[k]),
+        .run           (cell_run[k]),
+        .local_mode    (cell_local[k]),
         .sweep_go      (sweep_go[k]),
         .sweep_done    (sweep_done[k]),
         .busy          (busy[k]),
@@ -226,7 +279,7 @@ module ibs_tree #(
       ) u_src (
           .clk            (clk),
           .rst_n          (rst_n),
-          .clear          (clear),
+          .clear          (cell_clear[k]),
           .num_runs       (num_runs),
           .clearing       (leaf_clearing),
           .rd_valid       (rd_valid),
@@ -302,7 +355,7 @@ module ibs_tree #(
       ) u_store (
           .clk           (clk),
           .rst_n         (rst_n),
-          .clear         (clear),
+          .clear         (cell_clear[k]),
           .clearing      (store_clearing[k]),
           .rd_valid      (rd_valid),
           .rd_chan       (rd_chan),
@@ -363,7 +416,7 @@ module ibs_tree #(
       ) u_pred (
           .clk      (clk),
           .rst_n    (rst_n),
-          .clear    (clear),
+          .clear    (cell_clear[k]),
           .in_valid (ref_valid[k-1]),
           .in_chan  ((k - 1)'(ref_chan[k-1])),
           .in_take  (ref_take[k-1]),
