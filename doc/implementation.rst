@@ -529,6 +529,68 @@ they meet 2,222 ps is not known until the run ends. Packing the copies of one
 table into one wider word would take the level 11 and 12 tables over 4,096
 bits and onto register-file macros.
 
+Broadcast controls and the count-table read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two of the load-bound paths of the run above were changed in the RTL after it.
+
+Every tree level now takes its own registered copy of the job start, the flush,
+the run enable and the run-formation flag (``cell_start``, ``cell_clear``,
+``cell_run`` and ``cell_local`` in ``ibs_tree``). The leaf source, the stores
+and the stall predictor take the flush copy of their level. Start, flush and
+the rise of the run enable reach the cells one cycle later than before, all
+together, so their order is kept. A stop takes effect one cycle later, and
+``tree_idle`` follows the registered stop and stays low while the flush copy is
+in flight. Entries that the tree returns after a stop are dropped by the
+output assembler, as before. The copies carry the ``keep`` attribute, because
+Yosys merges flip-flops with equal inputs otherwise. Note that each copy still
+drives every load of its own cell, and the cell passes the run enable on to
+the write enables of its tables.
+
+The checkpoint count tables register the read request once per lane, so each
+copy drives the address pins of its own lane's macros only. Table data now
+arrives three cycles after the request. The writer already counts the reads in
+flight, and the resume lookup waits for the valid flag, so neither needed a
+change.
+
+The checkpoint manager was synthesized on its own through its lint top at
+``LEVELS=12``, before and after the change, and one tree cell at level 10, the
+smallest level with tables in ``ibs_tree_table``, after the change. In a unit
+run the control inputs are ports with the 667 ps input delay of the SDC, where
+the whole block drives them from registers.
+
+.. list-table:: Unit runs before placement, worst setup slack in ps
+   :header-rows: 1
+
+   * - Design
+     - Figure
+     - Value
+     - Command
+   * - ``ibs_ckpt`` through ``ibs_ckpt_lint``, ``LEVELS=12``, shared read request
+     - Register paths, port paths
+     - 1,100.8 and -1,160.2, 462 failing port endpoints from ``lookup_line`` through the read address multiplexer (a 2,070.1 ps gate) to the count-table macros, 65,762 cells, 8,286 flip-flops, 112 macros
+     - ``make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``
+   * - ``ibs_ckpt`` through ``ibs_ckpt_lint``, ``LEVELS=12``, read request registered per lane
+     - Register paths, port paths
+     - 1,100.8 and 167.3, no failing endpoint, 66,325 cells, 8,574 flip-flops, 112 macros
+     - same command
+   * - ``ibs_tree_cell``, ``LEVELS=12``, ``LEVEL=10``
+     - Worst path, worst path from the ``run`` port
+     - 256.5 (``wake_chan`` to ``rd_chan``), 659.6 (to ``rd_chan``), no failing endpoint
+     - ``make synth SYN_TOP=ibs_tree_cell SYN_PARAMS="LEVELS 12 LEVEL 10 KEY_W 132 LOOK 2 SRC_LAT 1 OWED_INIT 2 OWED_W 4 REQ_DEPTH 8 CREDITS 8 TABLE_MAX 256"``
+
+The slack from the ``run`` port was read from the same netlist with
+``report_checks -from [get_ports run]`` in OpenSTA. The 288 extra flip-flops
+of the checkpoint run are the 32 request copies of 9 bits, so the ``keep``
+attribute held. Its worst port path now starts at ``load_we``, which selects the
+write address of every lane through one net (a 1,049.4 ps gate). In the whole
+block that input comes from a register of the resume unit.
+
+Cells at levels 11 and 12 and the whole tree were not synthesized after the
+change, so this does not show that the tree levels close. Whether the run
+enable inside a level 11 or 12 cell, and the write enables of its tables, are
+load-bound needs the full-size run.
+
 Units
 ~~~~~
 
@@ -726,7 +788,10 @@ The only full-size synthesis with the merge tree ran on the RTL before the
 payload pool and times every unit before placement (table above). Tree
 levels 5 to 7 and 10 to 12, the checkpoint manager, the staging and the run
 former fail the 2,222 ps period there, most of them behind unbuffered nets
-with many loads. The current RTL has not been synthesized at full size.
+with many loads. The current RTL has not been synthesized at full size. The
+broadcast copies of the tree and the per-lane read request of the checkpoint
+tables were only timed in the unit runs listed under Broadcast controls and
+the count-table read.
 
 The gate-level checks have not been run on the ``LEVELS=8`` netlist, because
 no such netlist was written (see the 256-way layout above). ``make
