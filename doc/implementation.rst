@@ -554,7 +554,8 @@ flight, and the resume lookup waits for the valid flag, so neither needed a
 change.
 
 The checkpoint manager was synthesized on its own through its lint top at
-``LEVELS=12``, before and after the change, and one tree cell at level 10, the
+``LEVELS=12``, before and after the change, the run former once on the RTL
+without its tag table, and one tree cell at level 10, the
 smallest level with tables in ``ibs_tree_table``, after the change. In a unit
 run the control inputs are ports with the 667 ps input delay of the SDC, where
 the whole block drives them from registers.
@@ -574,6 +575,10 @@ the whole block drives them from registers.
      - Register paths, port paths
      - 1,100.8 and 167.3, no failing endpoint, 66,325 cells, 8,574 flip-flops, 112 macros
      - same command
+   * - ``ibs_run_former`` through ``ibs_runform_lint``, ``LEVELS=12``, without the tag table
+     - Register paths, port paths
+     - 1,265.2 (``u_gab`` macro read data to ``rd_key``) and 639.9, no failing endpoint, 162,357 cells, 24 macros
+     - ``make synth SYN_TOP=ibs_runform_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/runform/ibs_runform_lint.sv``
    * - ``ibs_tree_cell``, ``LEVELS=12``, ``LEVEL=10``
      - Worst path, worst path from the ``run`` port
      - 256.5 (``wake_chan`` to ``rd_chan``), 659.6 (to ``rd_chan``), no failing endpoint
