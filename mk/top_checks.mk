@@ -1,6 +1,6 @@
 # Top-level reset, write-ID, output-buffer and run-formation edge checks
 
-$(TB_OK): dv/tb/tb_checks.svh
+$(TB_OK): dv/tb/tb_checks.svh dv/tb/tb_write_ids.svh
 
 # Reset while one port is busy, with late responses in the first cycle after it
 PORT_RESET_CASE ?= dv/tests/cases/two_jobs

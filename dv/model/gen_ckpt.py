@@ -19,7 +19,7 @@ GENERATOR = "python3 dv/model/gen_ckpt.py"
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
 
 # Counters that the write-ID and output-buffer cases compare
-COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "OUT_CORR": 0x15C}
+COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "FREE_CORR": 0x154, "OUT_CORR": 0x15C}
 
 # Second checkpoint area, so a resume never overwrites the checkpoint it loads
 AREA_B_OFFSET = 0x8_0000
@@ -203,6 +203,7 @@ class CkptCase:
         lines += [fault.line() for fault in case.faults]
         lines += ["expect_counter %03x %d" % (COUNTER_ADDR[name], value)
                   for name, value in self.counters.items()]
+        lines += case.checks
         if self.start is not None:
             lines.append("ckpt_start %012x" % self.start)
         lines += ["ckpt_attempts %d" % len(self.attempts),
@@ -545,6 +546,9 @@ def case_wr_timeout(name):
     # resume writes on the next ID and completes. The reset then frees the ID.
     plan.add(Attempt(GOOD_RECORD, reset_after=True))
     plan.add(Attempt(GOOD_RECORD))
+
+    # The drain and the next resume must leave the retired ID alone
+    plan.case.checks.append("check_write_ids 1")
     plan.case.notes.append("a resumed job whose final output burst never gets its B ends with "
                            "WR_TIMEOUT and a checkpoint, with the budget measured from the "
                            "time-out, the next resume writes on the next write ID and is good, "
@@ -694,6 +698,7 @@ def case_wr_late(name, seed, when):
                      arms=[Arm("wr_late", plan.final_burst(), release)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.counters = {"WR_TIMEOUT": 1, "WR_STRAY": 1}
+    plan.case.checks.append("check_write_ids 1")
     where = {"drain": "while the failed job writes its checkpoint",
              "next": "after the first output AW of the resume"}[when]
     plan.case.notes.append("the B of the final output burst is held past the time-out, so the "

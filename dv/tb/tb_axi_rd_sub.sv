@@ -49,6 +49,11 @@ module tb_axi_rd_sub (
   int unsigned strays_sent = 0;
   bit stray_beat = 1'b0;
 
+  // Beats of bursts answered past their time-out, as taken by the block
+  int unsigned late_beats = 0;
+  longint late_first_beat = -1;
+  longint late_last_beat = -1;
+
   // Check one AR against the read rules
   function automatic void check_ar();
     addr_t first = araddr;
@@ -153,6 +158,11 @@ module tb_axi_rd_sub (
         strays_sent++;
         progress($sformatf("read model: late beat on id %0d taken after the reset", rid));
       end else if (rvalid && rready) begin
+        if (burst[rid].late) begin
+          late_beats++;
+          if (late_first_beat < 0) late_first_beat = longint'(cycle);
+          late_last_beat = longint'(cycle);
+        end
         burst[rid].beat++;
         if (rlast) begin
           retire(rid);

@@ -97,6 +97,7 @@
     ckpt_arm_t arms[$];
     ckpt_expect_t outcome;
     bit budget;
+    int unsigned stop_reads;
   } ckpt_attempt_t;
 
   typedef struct {
@@ -1237,6 +1238,10 @@
         if (ckpt_plan[number].tree_flip_target % 2 != 0)
           fail_now("job.txt: 'ckpt_tree_flip' names the even run of a leaf pair");
       end
+      "ckpt_stop_reads": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].stop_reads = 32'(parse_num(tokens[2], 1'b0, key));
+      end
       "ckpt_info": begin
         need_args(tokens, 1, line);
         ckpt_plan[number].info = 1'b1;
@@ -1905,6 +1910,15 @@
                  rd_outstanding,
                  out_pending
                  ));
+        if (rd_outstanding < plan.stop_reads)
+          error($sformatf(
+                "job %0d: %0d read bursts in flight at the %s, the plan needs %0d",
+                attempt,
+                rd_outstanding,
+                stop.kind,
+                plan.stop_reads
+                ));
+
         // Check the loading and writing bits while they must be set
         if (stop.trigger == "ckpt_load" || stop.trigger == "ckpt_write") begin
           int unsigned bit_index = (stop.trigger == "ckpt_load") ? 2 : 3;
@@ -1994,6 +2008,7 @@
       if (out_ecc_watch) check_out_ecc(attempt, plan.out_ecc_fifo, plan.out_ecc_line, record);
       out_ecc_watch = 1'b0;
       check_late_b(attempt, plan);
+      write_ids_counters($sformatf("after job %0d", attempt));
       if (plan.key_flip.given && key_flip.given)
         error($sformatf("job %0d: the chunk for the key slot flip never landed", attempt));
       key_flip.given = 1'b0;

@@ -496,6 +496,18 @@ module tb_top #(
           first_write_enabled = 1'b1;
           first_write_max = parse_num(tokens[1], 1'b0, key);
         end
+        "check_write_ids": begin
+          need_args(tokens, 1, line);
+          write_ids_check = 1'b1;
+          write_ids_switches_expected = 32'(parse_num(tokens[1], 1'b0, key));
+        end
+        "late_window": begin
+          need_args(tokens, 3, line);
+          late_window_given = 1'b1;
+          late_window_lo = 48'(parse_num(tokens[1], 1'b1, key));
+          late_window_hi = 48'(parse_num(tokens[2], 1'b1, key));
+          late_window_record = 48'(parse_num(tokens[3], 1'b1, key));
+        end
         "notes": ;
         "stop", "report_rate", "stage_ecc2": begin
           string problem = u_dut.u_port_mon.parse_key(line);
@@ -854,6 +866,7 @@ module tb_top #(
 
   `include "tb_ckpt.svh"
   `include "tb_checks.svh"
+  `include "tb_write_ids.svh"
 
   initial begin
     int  reset_at;
@@ -882,6 +895,7 @@ module tb_top #(
     if (ckpt_mode) begin
       ckpt_load_order();
       run_ckpt_plan();
+      write_ids_final();
       if (errors != 0) fail_now($sformatf("%0d errors", errors));
       $display("PASS %s", case_name);
       $fflush();
@@ -910,9 +924,12 @@ module tb_top #(
 
     start_jobs();
     wait_done();
+    check_late_window();
+    write_ids_counters("at the end");
     check_registers();
     check_memory();
     report_measures();
+    write_ids_final();
     if (errors != 0) fail_now($sformatf("%0d errors", errors));
     $display("PASS %s", case_name);
     $fflush();
