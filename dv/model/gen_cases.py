@@ -171,6 +171,9 @@ class Case:
             cycles += 10_000 + 4 * len(result.order)
             if desc.opcode == MERGE and 1 <= desc.num_runs <= 4096:
                 cycles += 20 * desc.num_runs
+
+            # A failed job waits for its output, checkpoint and record B responses in turn
+            cycles += 8 * self.settings.get("b_latency", 0)
         if any(fault.kind in ("rd_noresp", "wr_nob") for fault in self.faults):
             cycles += 2 * timeout
         return cycles
@@ -518,8 +521,11 @@ def case_wr_bresp_err(name):
     # Slow every B so that each input chunk lands before the failing response stops the job,
     # and the record's input totals do not depend on the read order
     case.settings.update(b_latency=4000)
+
+    # A B error ends the job but retires no write ID
+    case.checks.append("check_write_ids 0")
     case.notes.append("SLVERR on output burst 3 of job 0, DECERR on the last output burst of "
-                      "job 1, job 2 good")
+                      "job 1, job 2 good, every job on write ID 0")
     return case
 
 
@@ -529,7 +535,9 @@ def case_wr_nob(name):
     desc, _ = case.add_merge(random_runs(case.rng, [40, 40, 40], 2, cols), 2, cols)
     case.faults.append(Fault("wr_nob", desc.out_addr + (120 * 64 // 256 - 1) * 256))
     case.timeout = 20_000
-    case.notes.append("the last output burst never gets its B response")
+    case.checks.append("check_write_ids 1")
+    case.notes.append("the last output burst never gets its B response, so the drain writes "
+                      "on write ID 1")
     return case
 
 
@@ -672,9 +680,11 @@ def case_runform_short_last(name):
     return case
 
 
-def aborted_merge(case, lengths, entry_size, cols, pick_stop, pick_arrived):
+def aborted_merge(case, lengths, entry_size, cols, pick_stop, pick_arrived, runs=None):
     """Place a merge that is not submitted, and resume it from a checkpoint at pick_stop."""
-    table = case.place_runs(random_runs(case.rng, lengths, entry_size, cols), entry_size)
+    if runs is None:
+        runs = random_runs(case.rng, lengths, entry_size, cols)
+    table = case.place_runs(runs, entry_size)
     desc = Descriptor(opcode=MERGE, entry_size=entry_size, tag=0x100, num_runs=len(table),
                       num_cols=len(cols), src_addr=case.write_table(table),
                       out_addr=case.region(OUT_BASE, OUT_STRIDE),
