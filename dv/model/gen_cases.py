@@ -353,6 +353,8 @@ def case_two_jobs(name):
     pools = [[case.rng.getrandbits(24) for _ in range(30)], list(range(8))]
     case.add_merge(random_runs(case.rng, [case.rng.randint(0, 6) for _ in range(300)], 1, cols,
                                pools), 1, cols)
+    # The port reset targets run this case too, and both runs stay on write ID 0
+    case.checks.append("check_write_ids 0")
     case.notes.append("two merge jobs back to back")
     return case
 
