@@ -351,6 +351,10 @@ decimal.
      - Writes ``CTRL`` with ``ENABLE`` and the command once that many output W beats have been seen (``out``, decimal) or once an AW or AR handshake names the address (``aw``, ``ar``, hex). Several lines fire one after another in file order.
    * - ``stage_ecc2 <addr>``
      - Two bits flip in the staged payload of the read burst at ``addr``
+   * - ``late_window <lo> <hi> <record>``
+     - Every beat of a burst that answers after its time-out (``rd_late``) must be taken after the first AR handshake into ``lo`` to ``hi`` (the next job's run data) and before the AW handshake at ``record`` (the next job's completion record). Those beats are added to the expected ``RD_STRAY``.
+   * - ``check_write_ids <changes>``
+     - Follow the write IDs at the ports, as described under Write IDs below. The current ID must change exactly ``changes`` times over the case.
    * - ``notes <text>``
      - What the case covers and which fields are not compared
 
@@ -793,6 +797,8 @@ the original merge from a freshly loaded memory.
      - When output line ``line`` of the model's stream is written into the output assembler FIFO RAM (its data compared in bits 371 to 882), set ``count`` bytes from ``byte`` of its first entry to 0xFF. The case slows W, so the line waits in the FIFO RAM rather than its prefetch registers. The generator picks a line whose second entry has a key below all ones and puts that entry's run and offset into the plan's record. The job fails its check when the line never passes through the RAM.
    * - ``ckpt_out_ecc <job> <checked|write> <line> <bits>``
      - When output line ``line`` is written into the integrity checker's output FIFO (``checked``) or the write manager's data FIFO (``write``), flip one or two adjacent data bits of the word. At the planting path of ``doc/output.rst``, the bench takes the first word that changes to hold the line's data, checked at every falling edge, and flips data bits 100 and 101 of the line, which lie in one group. The data must sit in bits 106 to 617 of the data FIFO word. ``doc/output.rst`` does not give its position in the checked FIFO word, and the bench expects bit 371 as in the assembler FIFO word. A line found at another position is an error, and the flip is then placed there. Two bits must end the job with ``OUT_ECC`` naming the run and offset of the line's first entry, with no entry committed from the burst that holds the line. From the checked FIFO no output AW may reach that burst. From the data FIFO the line's beat must be sent, and it and every later output beat of the job must have ``WSTRB`` clear, with no output AW after it. One bit must be corrected and counted in ``OUT_CORR``. The job fails its check when the line never passes through the RAM.
+   * - ``ckpt_stop_reads <job> <n>``
+     - At every stop of the job, at least ``n`` read bursts must await their ``RLAST``
    * - ``ckpt_info <job>``
      - Read ``CKPT_INFO`` before the doorbell (bits [1:0] equal the last record flags), throughout the checkpoint load of a resume (``LOADING`` alone) and after the first output AW (0)
    * - ``ckpt_reset_after <job>``
@@ -889,9 +895,33 @@ Where the interface specification is silent, the plans take these readings.
    * - Record flags of a resume descriptor that fails ``DESC_BAD``
      - 0, because the descriptor check comes before the job type is known. The next resume loads the same checkpoint.
    * - The next job after a B that never comes
-     - The ID of the burst that never got its B is retired, so a resume without a reset runs on the next ID. The case ``ckpt_wr_timeout`` still expects the earlier single-ID rule, under which that resume timed out again (see ``dv/known_issues.txt``).
+     - The ID of the burst that never got its B is retired until reset, so a resume without a reset runs on the next ID
    * - Offset in a ``TREE_PARITY`` record
      - The key slot position of the entry (entry offset modulo 8), as ``doc/tree.rst`` gives it
+
+Write IDs
+~~~~~~~~~
+
+With ``check_write_ids`` the testbench follows the write IDs from the AW and
+B handshakes alone. It pairs each B with the oldest burst of its ID that the
+memory model answers, and it takes an ID as retired once its oldest open
+burst is older than ``TIMEOUT`` plus 68 cycles (the 4 cycles of detection in
+the interface specification and a margin for W beats that trail their AW). An
+ID stays retired until every burst issued on it has been answered, and a
+withheld B never is, so its ID stays retired until reset. The following must
+hold:
+
+- After reset the current ID is 0.
+- No AW uses a retired ID.
+- The ID changes only once the current one is retired or past its time-out,
+  and then to the lowest ID that is not.
+- After every job of a plan, and at the end of a case, ``WR_TIMEOUT`` equals
+  the IDs retired since reset and ``WR_STRAY`` the B responses on a retired ID
+  or on an ID with no open burst.
+
+``ckpt_wr_timeout``, ``ckpt_wr_late_drain`` and ``ckpt_wr_late_next`` use it.
+Their drain writes and the next resume must go out on ID 1, and after the
+reset in ``ckpt_wr_timeout`` on ID 0 again.
 
 Reset tests
 ~~~~~~~~~~~
@@ -1170,7 +1200,7 @@ CI run above.
    * - ``test-top-ckpt_table_ecc``
      - Both count-table errors give a checkpoint with flag [0] clear, record flag [0] clear and ``CKPT_UNCORR`` counting them. The rerun of the merge is good.
    * - ``test-top-ckpt_wr_timeout``
-     - ``WR_TIMEOUT`` (unit 6, run 0, offset 0) in the resumed job and again in the next resume, then a good resume after the reset. The record B follows the time-out by 959 cycles at the ports (target 4,096), and ``CKPT_CYCLES`` reads 6,915 because it counts from the last B before the time-out (known issue).
+     - ``WR_TIMEOUT`` (unit 6, run 0, offset 0) in the resumed job, whose drain writes on ID 1. The next resume is good on ID 1, and the resume after the reset is good on ID 0. The record B follows the time-out by 958 cycles at the ports (target 4,096) and ``CKPT_CYCLES`` reads 957. Passes with ``check_write_ids``.
    * - ``test-top-ckpt_unit_faults``
      - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 28, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
    * - ``test-top-ckpt_codes_out``
@@ -1893,36 +1923,47 @@ job with ``LINE_LOST``.
    * - ``pool_len1_len5_16b``, ``_32b``, ``_64b``
      - 4,096 runs of length 1, then a second job of 4,096 runs of length 5
      - Output and records of both jobs
-   * - ``pool_resume_16b``, ``_64b``
+   * - ``pool_resume_16b``, ``_32b``, ``_64b``
      - Resume of 4,096 runs of 5 to 9 entries from a checkpoint that the model
        wrote in the middle of the output, most runs starting mid-chunk
      - Output bytes and totals of the uninterrupted job
-   * - ``pool_offsets_pay``
+   * - ``pool_resume_seed_16b``, ``_64b``
+     - Resume of 4,096 runs of 5 entries with 4 committed in every run, so
+       every run fetches entry 3 as its seed and merges entry 4 alone. The
+       keys of entries 0 to 3 lie below every entry 4.
+     - As for ``pool_resume``
+   * - ``pool_offsets_pay``, ``_16b``, ``_64b``
      - Double-bit payload error in entry 21 of run 1000 in the fresh job and in
-       entry 38 of run 3000 in the resumed job
+       entry 38 of run 3000 in the resumed job, 32-byte entries unless named
      - ``PAY_ECC`` with the run and offset of the plan, then a good resume
-   * - ``pool_offsets_order``
+   * - ``pool_offsets_order``, ``_16b``
      - Raised key of an output line's first entry in the fresh and in the
-       resumed job
+       resumed job, 32-byte entries unless named. A 64-byte line holds one
+       entry, so there is no 64-byte case.
      - ``OUT_ORDER`` with the run and offset of the next entry in the model's
        order, then a good resume
-   * - ``pool_tag_flip``
+   * - ``pool_tag_flip``, ``_16b``, ``_64b``
      - A line bit of the payload tag flipped in a stored cell 2 entry, fresh
-       and resumed
+       and resumed, 32-byte entries unless named
      - ``TREE_PARITY`` with the run and key slot position of the entry
    * - ``pool_free_ecc``
      - Two bits, then one bit, flipped in a recycled free-line list word
-     - ``FREE_ECC`` in the first job, a good resume after the corrected error
-   * - ``pool_slverr_64b``
-     - ``SLVERR`` on two attempts of chunk 3 of run 2345 (64-byte entries)
+     - ``FREE_ECC`` in the first job, a good resume after the corrected error,
+       ``FREE_CORR`` = 1
+   * - ``pool_slverr_16b``, ``_32b``, ``_64b``
+     - ``SLVERR`` on two attempts of chunk 3 of run 2345, whose burst holds 1,
+       2 or 4 payload lines
      - Good completion and ``RD_RETRY`` = 2
    * - ``pool_abort_fill``
      - Abort of a 4,096-run job after 6,000 read beats, during the fill
-     - Aborted record and checkpoint, then a good resume
+     - At least 16 read bursts in flight at the abort, aborted record and
+       checkpoint, then a good resume
    * - ``pool_stale_late``
      - A burst of job 0 answers 30,000 cycles after its AR, past the 20,000-cycle
        timeout, while job 1 of 4,096 runs fills
-     - ``RD_TIMEOUT`` for job 0 and a correct job 1
+     - ``RD_TIMEOUT`` for job 0 and a correct job 1. Every late beat is taken
+       after job 1's first AR into its run data and before the AW of its
+       record (``late_window``), and counted in ``RD_STRAY``.
 
 The drain cases give a verdict only below 0.012 entries per cycle, which lies
 between the stated limit of about 8 entries per read round trip (0.016 at 500

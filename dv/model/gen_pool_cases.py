@@ -24,6 +24,9 @@ TAIL_RUNS = 8
 TAIL_LENGTH = 48
 SHORT_RUNS = 4096 - TAIL_RUNS
 
+# Read bursts that must be in flight when the fill is aborted
+ABORT_READS = 16
+
 # Beats of a timed-out burst arrive this long after its AR
 LATE_CYCLES = 30_000
 LATE_TIMEOUT = 20_000
@@ -125,6 +128,35 @@ def case_resume(name, entry_size, seed):
     return plan
 
 
+def case_resume_seed(name, entry_size, seed):
+    plan = CkptCase(name, seed)
+
+    # Keys of entries 0 to 3 lie below every entry 4, so the checkpoint after
+    # 4 x 4096 entries has every run committed to 4 of its 5 entries
+    runs = []
+    for _ in range(4096):
+        keys = sorted(plan.rng.getrandbits(62) for _ in range(4))
+        runs.append(keyed_run(plan.rng, keys + [(1 << 63) | plan.rng.getrandbits(62)], entry_size))
+    committed = 4 * len(runs)
+    plan.desc, result, ckpt = aborted_merge(plan.case, None, entry_size, u64_key(),
+                                            lambda stops: committed,
+                                            lambda choices: plan.rng.choice(choices), runs=runs)
+    if any(count != 4 for count in ckpt.committed):
+        raise ValueError("every run must have 4 entries committed")
+    plan.table = result.table
+    plan.result = result
+    plan.case.memory.write(plan.desc.ckpt_addr, ckpt.pack(gen_cases.FULL.levels))
+    plan.case.memory.write(plan.desc.out_addr,
+                           result.stream[: ckpt.out_count * ENTRY_BYTES[entry_size]])
+    plan.start = plan.desc.ckpt_addr
+    plan.add(Attempt(GOOD_RECORD))
+    whole = sum(1 for count in ckpt.arrived if count == 5)
+    plan.case.notes.append("resume of 4096 runs of 5 entries with 4 committed in every run, so "
+                           "each run fetches entry 3 as its seed and merges entry 4 alone, "
+                           "%d runs with their second chunk counted as arrived" % whole)
+    return plan
+
+
 # Entry offsets of payload and output-order faults
 
 def offset_runs(plan, entry_size):
@@ -183,10 +215,10 @@ class PlantedCase(CkptCase):
             handle.write("".join(line + "\n" for line in self.extra))
 
 
-def case_tag_flip(name, seed):
+def case_tag_flip(name, seed, entry_size=1):
     plan = PlantedCase(name, seed)
     lengths = [plan.rng.randint(4, 24) for _ in range(512)]
-    plan.merge(random_runs(plan.rng, lengths, 1, u64_key()), 1, u64_key())
+    plan.merge(random_runs(plan.rng, lengths, entry_size, u64_key()), entry_size, u64_key())
     # Target an entry that leaves the root well after the flip is armed. The record names its
     # run and key slot position, which is the offset modulo 8.
     for number, fraction in enumerate((0.3, 0.7)):
@@ -211,36 +243,43 @@ def case_free_ecc(name, seed):
     plan.extra.append("ckpt_free_flip 0 2 4000")
     plan.add(Attempt(GOOD_RECORD))
     plan.extra.append("ckpt_free_flip 1 1 2000")
+    plan.counters = {"FREE_CORR": 1}
     plan.case.notes.append("two bits of a recycled free-line list word are flipped after 4000 "
                            "returned lines and end the job with FREE_ECC, then one bit after "
-                           "2000 returned lines in the resumed job is corrected and the job "
-                           "completes good")
+                           "2000 returned lines in the resumed job is corrected, counted in "
+                           "FREE_CORR, and the job completes good")
     return plan
 
 
 # Read faults and stops
 
-def case_slverr(name, seed):
+def case_slverr(name, seed, entry_size=2):
     case = Case(name, seed)
     lengths = [case.rng.randint(4, 12) for _ in range(4096)]
     lengths[2345] = 30
-    desc, table = case.add_merge(random_runs(case.rng, lengths, 2, u64_key()), 2, u64_key())
-    case.faults.append(Fault("rd_slverr", table[2345][0] + 3 * 256, 2))
+    desc, table = case.add_merge(random_runs(case.rng, lengths, entry_size, u64_key()),
+                                 entry_size, u64_key())
+    entry_bytes = ENTRY_BYTES[entry_size]
+    case.faults.append(Fault("rd_slverr", table[2345][0] + 3 * 4 * entry_bytes, 2))
     case.settings.update(rd_latency=500)
-    case.notes.append("SLVERR on two attempts of chunk 3 of run 2345 of 64-byte entries, whose "
-                      "four payload lines the burst keeps over its retries")
+    lines = 4 * entry_bytes // 64
+    case.notes.append("SLVERR on two attempts of chunk 3 of run 2345 of %d-byte entries, whose "
+                      "%d payload line%s the burst keeps over its retries"
+                      % (entry_bytes, lines, "" if lines == 1 else "s"))
     return case
 
 
 def case_abort_fill(name, seed):
-    plan = CkptCase(name, seed)
+    plan = PlantedCase(name, seed)
     lengths = [plan.rng.randint(3, 9) for _ in range(4096)]
     plan.merge(random_runs(plan.rng, lengths, 2, u64_key()), 2, u64_key())
     plan.add(Attempt(stopped("abort"), stops=[("abort", "rd_beats", 6000)]))
+    plan.extra.append("ckpt_stop_reads 0 %d" % ABORT_READS)
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("abort of a 4096-run merge of 64-byte entries after 6000 read beats, "
-                           "during the initial fill, then a resume that must find every "
-                           "payload line back in the pool")
+                           "during the initial fill with at least %d chunk bursts and their "
+                           "payload lines in flight, then a resume that must find every "
+                           "payload line back in the pool" % ABORT_READS)
     return plan
 
 
@@ -250,15 +289,25 @@ def case_stale_late(name, seed):
     desc, table = case.add_merge(random_runs(case.rng, lengths, 2, u64_key()), 2, u64_key())
     case.faults.append(Fault("rd_noresp", table[9][0] + 256))
     lengths = [case.rng.randint(1, 8) for _ in range(4096)]
-    case.add_merge(random_runs(case.rng, lengths, 2, u64_key()), 2, u64_key())
+    desc, table = case.add_merge(random_runs(case.rng, lengths, 2, u64_key()), 2, u64_key())
     case.timeout = LATE_TIMEOUT
     case.settings.update(rd_late=LATE_CYCLES)
+
+    # The late beats must come after job 1 reads its run data and before its record
+    low = min(base for base, length, _ in table if length)
+    high = max(base + length * ENTRY_BYTES[2] for base, length, _ in table if length)
+    case.checks.append("late_window %012x %012x %012x" % (low, high, case.rings.cq_base + 64))
     case.notes.append("chunk 1 of run 9 answers %d cycles after its AR, after the timeout has "
-                      "ended its job and while the next job of 4096 runs fills" % LATE_CYCLES)
+                      "ended its job and while the next job of 4096 runs fills, and the "
+                      "testbench checks that its beats are taken after job 1's first run "
+                      "data AR and before job 1's record, and counted in RD_STRAY"
+                      % LATE_CYCLES)
     return case
 
 
-SMALL = {"pool_slverr_64b": lambda name: case_slverr(name, 711),
+SMALL = {"pool_slverr_16b": lambda name: case_slverr(name, 713, 0),
+         "pool_slverr_32b": lambda name: case_slverr(name, 714, 1),
+         "pool_slverr_64b": lambda name: case_slverr(name, 711),
          "pool_stale_late": lambda name: case_stale_late(name, 712)}
 for label, size in SIZES:
     SMALL["pool_equal_" + label] = lambda name, size=size: case_equal(name, size, 720 + size)
@@ -267,11 +316,19 @@ for label, size in SIZES:
     SMALL["pool_len1_len5_" + label] = lambda name, size=size: case_len1_len5(name, size, 729 + size)
 
 PLANS = {"pool_resume_16b": lambda name: case_resume(name, 0, 741),
+         "pool_resume_32b": lambda name: case_resume(name, 1, 748),
          "pool_resume_64b": lambda name: case_resume(name, 2, 742),
+         "pool_resume_seed_16b": lambda name: case_resume_seed(name, 0, 749),
+         "pool_resume_seed_64b": lambda name: case_resume_seed(name, 2, 750),
          "pool_offsets_pay": lambda name: case_offsets_pay(name, 1, 743),
+         "pool_offsets_pay_16b": lambda name: case_offsets_pay(name, 0, 751),
+         "pool_offsets_pay_64b": lambda name: case_offsets_pay(name, 2, 752),
          "pool_offsets_order": lambda name: case_offsets_order(name, 1, 744),
+         "pool_offsets_order_16b": lambda name: case_offsets_order(name, 0, 753),
          "pool_abort_fill": lambda name: case_abort_fill(name, 745),
          "pool_tag_flip": lambda name: case_tag_flip(name, 746),
+         "pool_tag_flip_16b": lambda name: case_tag_flip(name, 755, 0),
+         "pool_tag_flip_64b": lambda name: case_tag_flip(name, 756, 2),
          "pool_free_ecc": lambda name: case_free_ecc(name, 747)}
 
 LARGE = {"perf_4096x32b": lambda name: case_perf(name, 1, 303)}
