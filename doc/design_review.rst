@@ -113,12 +113,12 @@ the test or run that covers it, or says that none exists yet.
      - A 64-byte run of length 5 takes four lines for its one-entry second chunk, and three are never read or returned, so the job fails its line count. A resume of 4,096 such runs with c_r = 4 fetches seed chunks whose lines no key releases, and the admission count stays at the pool.
      - critical
      - Only beats that carry an entry to be merged take a line. The seed entry and entries outside c_r to the run's length take none, and the last merged entry of each line carries the tag's last flag, which returns the line.
-     - ``test-top-pool_len1_len5_16b``, ``_32b``, ``_64b`` and ``test-top-pool_resume_16b``, ``_64b`` (each ends good, which a missing line would turn into ``LINE_LOST``), the staging checker's line bitmap, ``test-staging`` (runs of 1 and 5 entries and resumed first chunks at 16, 32 and 64 bytes, each job ending with the line count check)
+     - ``test-top-pool_len1_len5_16b``, ``_32b``, ``_64b``, ``test-top-pool_resume_16b``, ``_32b``, ``_64b`` and ``test-top-pool_resume_seed_16b``, ``_32b``, ``_64b``, which resume 4,096 runs of 5 entries at c_r = 4 (each ends good, which a missing line would turn into ``LINE_LOST``), the staging checker's line bitmap, ``test-staging`` (runs of 1 and 5 entries and resumed first chunks at 16, 32 and 64 bytes, each job ending with the line count check)
    * - Q2
      - A B response times out, the drain writes the checkpoint on the same single AWID, and the late B of the old burst is taken as the checkpoint's. From then on every burst is committed on its predecessor's B.
      - critical
      - Four AWIDs. An ID whose B timed out is retired until every burst on it is answered, its late responses are counted in ``WR_STRAY`` and dropped, and the drain writes on an ID that is not retired.
-     - ``test-write-mgr`` (late B during the drain and during the next job, every ID retired), ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``, ``test-top-ckpt_wr_timeout``
+     - ``test-write-mgr`` (late B during the drain and during the next job, every ID retired), ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``, ``test-top-ckpt_wr_timeout`` and ``test-top-wr_nob``, where the testbench follows the AWIDs at the port and checks that no AW uses a retired ID and that ``WR_TIMEOUT`` and ``WR_STRAY`` match its own count
    * - Q3
      - Every key equal across 4,096 runs. Runs popped during the fill asked earlier and hold the headroom, so the one run being drained gets a chunk only when dry, about 0.008 entries per cycle. Ranking 4,096 waiting requests by staged keys needs a search.
      - major
@@ -133,4 +133,4 @@ the test or run that covers it, or says that none exists yet.
      - A double-bit payload error mid-job: the assembler knows the run and the line, not the chunk, so the record cannot name the entry offset. Output-order faults have the same gap.
      - major
      - A per-run count of entries read by the output assembler, seeded with c_r at resume, gives every output entry's offset.
-     - ``test-top-pool_offsets_pay`` and ``test-top-pool_offsets_order`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc`` (fresh and resumed), ``test-out-asm``, ``test-staging``
+     - ``test-top-pool_offsets_pay``, ``_16b``, ``_64b`` and ``test-top-pool_offsets_order``, ``_16b`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc`` (fresh and resumed), ``test-out-asm``, ``test-staging``

@@ -9,9 +9,10 @@ RATE_DIR := $(BUILD)/rate
 RATE_ORDERS := --order recent --order fifo --order staged --order staged-refile
 
 POOL_CASES := pool_slverr_16b pool_slverr_32b pool_slverr_64b pool_stale_late pool_resume_16b pool_resume_32b pool_resume_64b \
-  pool_resume_seed_16b pool_resume_seed_64b \
+  pool_resume_seed_16b pool_resume_seed_32b pool_resume_seed_64b \
   pool_offsets_pay pool_offsets_pay_16b pool_offsets_pay_64b pool_offsets_order \
-  pool_offsets_order_16b pool_abort_fill pool_tag_flip pool_tag_flip_16b pool_tag_flip_64b \
+  pool_offsets_order_16b pool_abort_fill pool_abort_fill_16b \
+  pool_abort_fill_32b pool_tag_flip pool_tag_flip_16b pool_tag_flip_64b \
   pool_free_ecc
 POOL_CASES += $(foreach size,16b 32b 64b,pool_equal_$(size) pool_presorted_$(size) \
   pool_split_$(size) pool_len1_len5_$(size))

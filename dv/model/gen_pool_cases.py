@@ -24,8 +24,10 @@ TAIL_RUNS = 8
 TAIL_LENGTH = 48
 SHORT_RUNS = 4096 - TAIL_RUNS
 
-# Read bursts that must be in flight when the fill is aborted
+# Read bursts that must be in flight when the fill is aborted, and the read beats
+# after which it is aborted, by entry size
 ABORT_READS = 16
+ABORT_BEATS = {0: 2500, 1: 4000, 2: 6000}
 
 # Beats of a timed-out burst arrive this long after its AR
 LATE_CYCLES = 30_000
@@ -269,17 +271,21 @@ def case_slverr(name, seed, entry_size=2):
     return case
 
 
-def case_abort_fill(name, seed):
+def case_abort_fill(name, seed, entry_size=2):
     plan = PlantedCase(name, seed)
     lengths = [plan.rng.randint(3, 9) for _ in range(4096)]
-    plan.merge(random_runs(plan.rng, lengths, 2, u64_key()), 2, u64_key())
-    plan.add(Attempt(stopped("abort"), stops=[("abort", "rd_beats", 6000)]))
+    plan.merge(random_runs(plan.rng, lengths, entry_size, u64_key()), entry_size, u64_key())
+
+    # The fill reads 1,024 run-table beats and one chunk of 1, 2 or 4 beats per run
+    beats = ABORT_BEATS[entry_size]
+    plan.add(Attempt(stopped("abort"), stops=[("abort", "rd_beats", beats)]))
     plan.extra.append("ckpt_stop_reads 0 %d" % ABORT_READS)
     plan.add(Attempt(GOOD_RECORD))
-    plan.case.notes.append("abort of a 4096-run merge of 64-byte entries after 6000 read beats, "
+    plan.case.notes.append("abort of a 4096-run merge of %d-byte entries after %d read beats, "
                            "during the initial fill with at least %d chunk bursts and their "
                            "payload lines in flight, then a resume that must find every "
-                           "payload line back in the pool" % ABORT_READS)
+                           "payload line back in the pool"
+                           % (ENTRY_BYTES[entry_size], beats, ABORT_READS))
     return plan
 
 
@@ -319,6 +325,7 @@ PLANS = {"pool_resume_16b": lambda name: case_resume(name, 0, 741),
          "pool_resume_32b": lambda name: case_resume(name, 1, 748),
          "pool_resume_64b": lambda name: case_resume(name, 2, 742),
          "pool_resume_seed_16b": lambda name: case_resume_seed(name, 0, 749),
+         "pool_resume_seed_32b": lambda name: case_resume_seed(name, 1, 757),
          "pool_resume_seed_64b": lambda name: case_resume_seed(name, 2, 750),
          "pool_offsets_pay": lambda name: case_offsets_pay(name, 1, 743),
          "pool_offsets_pay_16b": lambda name: case_offsets_pay(name, 0, 751),
@@ -326,6 +333,8 @@ PLANS = {"pool_resume_16b": lambda name: case_resume(name, 0, 741),
          "pool_offsets_order": lambda name: case_offsets_order(name, 1, 744),
          "pool_offsets_order_16b": lambda name: case_offsets_order(name, 0, 753),
          "pool_abort_fill": lambda name: case_abort_fill(name, 745),
+         "pool_abort_fill_16b": lambda name: case_abort_fill(name, 758, 0),
+         "pool_abort_fill_32b": lambda name: case_abort_fill(name, 759, 1),
          "pool_tag_flip": lambda name: case_tag_flip(name, 746),
          "pool_tag_flip_16b": lambda name: case_tag_flip(name, 755, 0),
          "pool_tag_flip_64b": lambda name: case_tag_flip(name, 756, 2),
