@@ -39,8 +39,8 @@ Test plan
      - ``test-top-reset-mid``, ``test-top-reset-first``, unit benches
    * - Reset while the read port, the write port or the AXI-Lite port is busy, late responses on each AXI4 port in the first cycle after reset (``RD_STRAY``, ``WR_STRAY``), then a correct run
      - ``test-top-reset-rd``, ``test-top-reset-wr``, ``test-top-reset-wr-nolate``, ``test-top-reset-axil``
-   * - A B that times out and arrives late during the drain or during the next job, counted in ``WR_STRAY``, with the checkpoint and the next job checked
-     - ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``
+   * - A B that times out and arrives late during the drain or during the next job, counted in ``WR_STRAY``, with the checkpoint and the next job checked, and a late B with later bursts of its ID waiting behind it
+     - ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``, ``test-top-ckpt_wr_late_mid``
    * - SECDED on the integrity checker's output FIFO and the write manager's data FIFO (``OUT_ECC``, ``OUT_CORR``)
      - ``test-top-ckpt_out_ecc_checked``, ``test-top-ckpt_out_ecc_write``
    * - Run formation of more than 4,096 tiles (``DESC_BAD``), run-formation checkpoints with a wrong ``in_count`` or ``in_sum`` (``CKPT_BAD``), ``RF_STATUS`` after a resume
@@ -919,9 +919,20 @@ hold:
   the IDs retired since reset and ``WR_STRAY`` the B responses on a retired ID
   or on an ID with no open burst.
 
-``ckpt_wr_timeout``, ``ckpt_wr_late_drain`` and ``ckpt_wr_late_next`` use it.
-Their drain writes and the next resume must go out on ID 1, and after the
-reset in ``ckpt_wr_timeout`` on ID 0 again.
+``ckpt_wr_timeout``, ``ckpt_wr_late_drain``, ``ckpt_wr_late_next`` and
+``ckpt_wr_late_mid`` use it, and so do ``wr_nob``, ``wr_bresp_err`` and
+``two_jobs`` (with the port reset targets). The drain writes and the next
+resume of the time-out cases must go out on ID 1, and after the reset in
+``ckpt_wr_timeout`` on ID 0 again. A B error retires no ID.
+
+``ckpt_wr_late_mid`` holds the B of an output burst a third of the way into
+the job. The memory model answers every later burst of that ID behind it, so
+the job stalls on the held B until the time-out. Once the late B is released
+in the drain, it and every B behind it must be dropped and counted in
+``WR_STRAY``, which the write ID follower counts. The checkpoint must commit
+nothing from the held burst on. In a run of ``test-top-ckpt_wr_late_mid`` the
+job committed 464 entries, exactly up to the held burst, and ``WR_STRAY`` read
+128 (the late B and the 127 bursts that ID 0 had issued behind it).
 
 Reset tests
 ~~~~~~~~~~~
@@ -1927,7 +1938,7 @@ job with ``LINE_LOST``.
      - Resume of 4,096 runs of 5 to 9 entries from a checkpoint that the model
        wrote in the middle of the output, most runs starting mid-chunk
      - Output bytes and totals of the uninterrupted job
-   * - ``pool_resume_seed_16b``, ``_64b``
+   * - ``pool_resume_seed_16b``, ``_32b``, ``_64b``
      - Resume of 4,096 runs of 5 entries with 4 committed in every run, so
        every run fetches entry 3 as its seed and merges entry 4 alone. The
        keys of entries 0 to 3 lie below every entry 4.
@@ -1954,8 +1965,9 @@ job with ``LINE_LOST``.
      - ``SLVERR`` on two attempts of chunk 3 of run 2345, whose burst holds 1,
        2 or 4 payload lines
      - Good completion and ``RD_RETRY`` = 2
-   * - ``pool_abort_fill``
-     - Abort of a 4,096-run job after 6,000 read beats, during the fill
+   * - ``pool_abort_fill``, ``_16b``, ``_32b``
+     - Abort of a 4,096-run job during the fill, after 6,000 read beats of
+       64-byte entries, 4,000 of 32-byte or 2,500 of 16-byte entries
      - At least 16 read bursts in flight at the abort, aborted record and
        checkpoint, then a good resume
    * - ``pool_stale_late``

@@ -728,6 +728,28 @@ def case_out_ecc(name, seed, fifo, unit):
     return plan
 
 
+def case_wr_late_mid(name, seed):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(8, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.timeout = 6_000
+
+    # Hold the B of an output burst a third of the way in. The bursts issued after it
+    # on the same ID wait behind it, so their B responses are late as well.
+    held = plan.desc.out_addr + plan.out_at(0.3)
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), arms=[Arm("wr_late", held, 0)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.counters = {"WR_TIMEOUT": 1}
+    plan.case.checks.append("check_write_ids 1")
+    plan.case.notes.append("the B of the output burst at %012x is held past the time-out while "
+                           "later bursts go out on the same ID, so the job fails with "
+                           "WR_TIMEOUT, commits nothing from that burst on and writes its "
+                           "checkpoint on the next ID, and the late B and every B behind it "
+                           "are dropped and counted in WR_STRAY" % held)
+    return plan
+
+
 CKPT = {
     "ckpt_points_a": lambda name: case_stop_points(name, 611, 5),
     "ckpt_points_b": lambda name: case_stop_points(name, 612, 5),
@@ -750,6 +772,7 @@ CKPT = {
     "ckpt_tree_parity": case_tree_parity,
     "ckpt_wr_late_drain": lambda name: case_wr_late(name, 620, "drain"),
     "ckpt_wr_late_next": lambda name: case_wr_late(name, 621, "next"),
+    "ckpt_wr_late_mid": lambda name: case_wr_late_mid(name, 624),
     "ckpt_out_ecc_checked": lambda name: case_out_ecc(name, 622, "checked", UNIT_INTEGRITY),
     "ckpt_out_ecc_write": lambda name: case_out_ecc(name, 623, "write", UNIT_WRITE),
 }

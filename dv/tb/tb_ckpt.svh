@@ -1045,10 +1045,31 @@
       else if (!u_wr_mem.b_late_sent_cycle.exists(addr)
                || u_wr_mem.b_late_sent_cycle[addr] >= record_b_cycle)
         error($sformatf("job %0d: the late B for %h did not go out before the record", attempt, addr));
-      csr_expect(REG_WR_STRAY_COUNT, late_b_released, "WR_STRAY after the late B");
+      // B responses queued behind the late one on its ID are strays too, which
+      // only the write ID follower counts
+      if (!write_ids_on())
+        csr_expect(REG_WR_STRAY_COUNT, late_b_released, "WR_STRAY after the late B");
+      else if (write_ids_strays() < late_b_released)
+        error($sformatf("job %0d: %0d stray B responses seen, %0d late B released", attempt,
+                        write_ids_strays(), late_b_released));
     end
     late_b_release = -1;
   endtask
+
+  // Check that nothing from a burst whose B came late was committed
+  function automatic void check_late_b_commit(int attempt, ckpt_attempt_t plan, record_t record);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    foreach (plan.arms[i]) begin
+      if (plan.arms[i].kind != "wr_late") continue;
+      if (record.out_count * entry_bytes_of_job() > 64'(plan.arms[i].addr - out_addr))
+        error($sformatf(
+              "job %0d: %0d entries committed, past the burst at %h whose B came late",
+              attempt,
+              record.out_count,
+              plan.arms[i].addr
+              ));
+    end
+  endfunction
 
   // Take one plan line from job.txt, or return 0 for a key that is not a plan key
   function automatic bit ckpt_parse(token_q tokens, string line);
@@ -2008,6 +2029,7 @@
       if (out_ecc_watch) check_out_ecc(attempt, plan.out_ecc_fifo, plan.out_ecc_line, record);
       out_ecc_watch = 1'b0;
       check_late_b(attempt, plan);
+      check_late_b_commit(attempt, plan, record);
       write_ids_counters($sformatf("after job %0d", attempt));
       if (plan.key_flip.given && key_flip.given)
         error($sformatf("job %0d: the chunk for the key slot flip never landed", attempt));

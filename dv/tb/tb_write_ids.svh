@@ -22,6 +22,14 @@
   int unsigned write_id_switches = 0;
   int unsigned write_id_aws[WRITE_IDS];
 
+  function automatic bit write_ids_on();
+    return write_ids_check;
+  endfunction
+
+  function automatic int unsigned write_ids_strays();
+    return write_id_strays;
+  endfunction
+
   function automatic longint write_id_limit();
     return longint'(timeout_default ? TIMEOUT_RESET : timeout_value);
   endfunction
