@@ -919,6 +919,12 @@ hold:
   the IDs retired since reset and ``WR_STRAY`` the B responses on a retired ID
   or on an ID with no open burst.
 
+The follower counts one time-out per retired ID, because the interface
+specification gives up the other bursts of the ID with the first one rather
+than timing each out. It cannot see the cycle in which the block detects a
+time-out, so within the 68-cycle margin an AW is accepted on the old ID or on
+the next one.
+
 ``ckpt_wr_timeout``, ``ckpt_wr_late_drain``, ``ckpt_wr_late_next`` and
 ``ckpt_wr_late_mid`` use it, and so do ``wr_nob``, ``wr_bresp_err`` and
 ``two_jobs`` (with the port reset targets). The drain writes and the next
