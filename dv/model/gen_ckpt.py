@@ -19,7 +19,7 @@ GENERATOR = "python3 dv/model/gen_ckpt.py"
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
 
 # Counters that the write-ID and output-buffer cases compare
-COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "OUT_CORR": 0x15C}
+COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "FREE_CORR": 0x154, "OUT_CORR": 0x15C}
 
 # Second checkpoint area, so a resume never overwrites the checkpoint it loads
 AREA_B_OFFSET = 0x8_0000
@@ -203,6 +203,7 @@ class CkptCase:
         lines += [fault.line() for fault in case.faults]
         lines += ["expect_counter %03x %d" % (COUNTER_ADDR[name], value)
                   for name, value in self.counters.items()]
+        lines += case.checks
         if self.start is not None:
             lines.append("ckpt_start %012x" % self.start)
         lines += ["ckpt_attempts %d" % len(self.attempts),
@@ -545,6 +546,9 @@ def case_wr_timeout(name):
     # resume writes on the next ID and completes. The reset then frees the ID.
     plan.add(Attempt(GOOD_RECORD, reset_after=True))
     plan.add(Attempt(GOOD_RECORD))
+
+    # The drain and the next resume must leave the retired ID alone
+    plan.case.checks.append("check_write_ids 1")
     plan.case.notes.append("a resumed job whose final output burst never gets its B ends with "
                            "WR_TIMEOUT and a checkpoint, with the budget measured from the "
                            "time-out, the next resume writes on the next write ID and is good, "
@@ -694,6 +698,7 @@ def case_wr_late(name, seed, when):
                      arms=[Arm("wr_late", plan.final_burst(), release)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.counters = {"WR_TIMEOUT": 1, "WR_STRAY": 1}
+    plan.case.checks.append("check_write_ids 1")
     where = {"drain": "while the failed job writes its checkpoint",
              "next": "after the first output AW of the resume"}[when]
     plan.case.notes.append("the B of the final output burst is held past the time-out, so the "
@@ -742,6 +747,28 @@ def case_merge_stops(name):
     return plan
 
 
+def case_wr_late_mid(name, seed):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(8, 40) for _ in range(64)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.timeout = 6_000
+
+    # Hold the B of an output burst a third of the way in. The bursts issued after it
+    # on the same ID wait behind it, so their B responses are late as well.
+    held = plan.desc.out_addr + plan.out_at(0.3)
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), arms=[Arm("wr_late", held, 0)]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.counters = {"WR_TIMEOUT": 1}
+    plan.case.checks.append("check_write_ids 1")
+    plan.case.notes.append("the B of the output burst at %012x is held past the time-out while "
+                           "later bursts go out on the same ID, so the job fails with "
+                           "WR_TIMEOUT, commits nothing from that burst on and writes its "
+                           "checkpoint on the next ID, and the late B and every B behind it "
+                           "are dropped and counted in WR_STRAY" % held)
+    return plan
+
+
 CKPT = {
     "ckpt_points_a": lambda name: case_stop_points(name, 611, 5),
     "ckpt_points_b": lambda name: case_stop_points(name, 612, 5),
@@ -764,6 +791,7 @@ CKPT = {
     "ckpt_tree_parity": case_tree_parity,
     "ckpt_wr_late_drain": lambda name: case_wr_late(name, 620, "drain"),
     "ckpt_wr_late_next": lambda name: case_wr_late(name, 621, "next"),
+    "ckpt_wr_late_mid": lambda name: case_wr_late_mid(name, 624),
     "ckpt_out_ecc_checked": lambda name: case_out_ecc(name, 622, "checked", UNIT_INTEGRITY),
     "ckpt_out_ecc_write": lambda name: case_out_ecc(name, 623, "write", UNIT_WRITE),
     "ckpt_merge_stops": case_merge_stops,

@@ -97,6 +97,7 @@
     ckpt_arm_t arms[$];
     ckpt_expect_t outcome;
     bit budget;
+    int unsigned stop_reads;
   } ckpt_attempt_t;
 
   typedef struct {
@@ -1044,10 +1045,31 @@
       else if (!u_wr_mem.b_late_sent_cycle.exists(addr)
                || u_wr_mem.b_late_sent_cycle[addr] >= record_b_cycle)
         error($sformatf("job %0d: the late B for %h did not go out before the record", attempt, addr));
-      csr_expect(REG_WR_STRAY_COUNT, late_b_released, "WR_STRAY after the late B");
+      // B responses queued behind the late one on its ID are strays too, which
+      // only the write ID follower counts
+      if (!write_ids_on())
+        csr_expect(REG_WR_STRAY_COUNT, late_b_released, "WR_STRAY after the late B");
+      else if (write_ids_strays() < late_b_released)
+        error($sformatf("job %0d: %0d stray B responses seen, %0d late B released", attempt,
+                        write_ids_strays(), late_b_released));
     end
     late_b_release = -1;
   endtask
+
+  // Check that nothing from a burst whose B came late was committed
+  function automatic void check_late_b_commit(int attempt, ckpt_attempt_t plan, record_t record);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    foreach (plan.arms[i]) begin
+      if (plan.arms[i].kind != "wr_late") continue;
+      if (record.out_count * entry_bytes_of_job() > 64'(plan.arms[i].addr - out_addr))
+        error($sformatf(
+              "job %0d: %0d entries committed, past the burst at %h whose B came late",
+              attempt,
+              record.out_count,
+              plan.arms[i].addr
+              ));
+    end
+  endfunction
 
   // Take one plan line from job.txt, or return 0 for a key that is not a plan key
   function automatic bit ckpt_parse(token_q tokens, string line);
@@ -1236,6 +1258,10 @@
         ckpt_plan[number].tree_flip_target = 32'(parse_num(tokens[3], 1'b0, key));
         if (ckpt_plan[number].tree_flip_target % 2 != 0)
           fail_now("job.txt: 'ckpt_tree_flip' names the even run of a leaf pair");
+      end
+      "ckpt_stop_reads": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].stop_reads = 32'(parse_num(tokens[2], 1'b0, key));
       end
       "ckpt_info": begin
         need_args(tokens, 1, line);
@@ -1905,6 +1931,15 @@
                  rd_outstanding,
                  out_pending
                  ));
+        if (rd_outstanding < plan.stop_reads)
+          error($sformatf(
+                "job %0d: %0d read bursts in flight at the %s, the plan needs %0d",
+                attempt,
+                rd_outstanding,
+                stop.kind,
+                plan.stop_reads
+                ));
+
         // Check the loading and writing bits while they must be set
         if (stop.trigger == "ckpt_load" || stop.trigger == "ckpt_write") begin
           int unsigned bit_index = (stop.trigger == "ckpt_load") ? 2 : 3;
@@ -1994,6 +2029,8 @@
       if (out_ecc_watch) check_out_ecc(attempt, plan.out_ecc_fifo, plan.out_ecc_line, record);
       out_ecc_watch = 1'b0;
       check_late_b(attempt, plan);
+      check_late_b_commit(attempt, plan, record);
+      write_ids_counters($sformatf("after job %0d", attempt));
       if (plan.key_flip.given && key_flip.given)
         error($sformatf("job %0d: the chunk for the key slot flip never landed", attempt));
       key_flip.given = 1'b0;
