@@ -14,13 +14,10 @@ COVERAGE ?= 1
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUNS = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVERAGE_DIR))/runs)
 
-# Sample the pool's admission limit once the staging has the signal
-COVER_DEFINES := $(if $(shell grep -ls pool_at_limit rtl/staging/ibs_staging.sv),+define+IBS_COVER_POOL)
-
 # Options for the C++ build of every simulator, such as OPT_FAST=-O0 for a quick build
 SIM_MAKEFLAGS ?=
 
-VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh $(COVER_DEFINES) \
+VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
   $(if $(SIM_MAKEFLAGS),-MAKEFLAGS "$(SIM_MAKEFLAGS)") --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(JOBS) \
   --Mdir

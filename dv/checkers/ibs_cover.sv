@@ -318,11 +318,7 @@ bind ibs_top ibs_cover u_cover (
     .root_valid      (root_link.valid),
     .root_fin        (root_link.fin),
     .pred_hold       (tree_evt.pred_hold),
-`ifdef IBS_COVER_POOL
     .pool_at_limit   (u_staging.pool_at_limit),
-`else
-    .pool_at_limit   (1'b0),
-`endif
     .m_axi_rd_rid    (m_axi_rd_rid),
     .m_axi_rd_rresp  (m_axi_rd_rresp),
     .m_axi_rd_rlast  (m_axi_rd_rlast),

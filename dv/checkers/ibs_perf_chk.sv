@@ -552,7 +552,7 @@ bind ibs_top ibs_perf_chk #(
     .chunk_valid    (chunk_link.valid),
     .chunk_run      (chunk_link.run),
     .chunk_last     (chunk_link.last),
-    .refill_take    (refill_link.valid && refill_link.ready),
+    .refill_take    (refill_link.valid && refill_link.ready && !refill_link.promote),
     .refill_run     (refill_link.run),
     .avail_valid    (key_link.avail_valid),
     .avail_run      (key_link.avail_run),

@@ -36,7 +36,8 @@ module ibs_staging_chk #(
     input logic [ COUNT_W-1:0] live,
     input logic              refill_valid,
     input logic              refill_ready,
-    input logic [LEVELS+1:0] refill_bits,
+    input logic [LEVELS+2:0] refill_bits,
+    input logic              pool_at_limit,
     input logic              sweeping,
     input logic              stg_idle,
     input logic              key_rd_en,
@@ -149,7 +150,20 @@ module ibs_staging_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || runform_job || start)
       used_lines <= int'(admit_count));
 
+  // Count cycles at the admission limit and promotions sent
+  longint unsigned limit_cycles = 0;
+  longint unsigned promotions = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      limit_cycles += longint'(pool_at_limit);
+      promotions += longint'(refill_valid && refill_ready && refill_bits[0]);
+    end
+  end
+
   final begin
+    $display("staging: pool at its admission limit in %0d cycles, %0d promotions sent",
+             limit_cycles, promotions);
     if (max_live > 0) $display("staging: most entries between leaf pop and payload read %0d (E = %0d)", max_live, E_LINES);
   end
 
@@ -193,7 +207,8 @@ bind ibs_staging ibs_staging_chk #(
     .live            (live),
     .refill_valid    (refill.valid),
     .refill_ready    (refill.ready),
-    .refill_bits     ({refill.run, refill.half, refill.urgent}),
+    .refill_bits     ({refill.run, refill.half, refill.urgent, refill.promote}),
+    .pool_at_limit   (pool_at_limit),
     .sweeping        (sweeping),
     .stg_idle        (job.stg_idle),
     .key_rd_en       (keys.rd_en),

@@ -27,6 +27,8 @@ module ibs_read_issue
     output logic                        refill_ready,
     input  logic        [   LEVELS-1:0] refill_run,
     input  logic                        refill_urgent,
+    input  logic                        refill_promote,
+    input  logic                        refill_half,
     input  logic                        tag_free,
     input  logic        [TAG_IDX_W-1:0] tag_next,
     output logic                        tag_take,
@@ -59,7 +61,7 @@ module ibs_read_issue
     output logic                        idle
 );
 
-  localparam int unsigned URGENT_DEPTH = 16;
+  localparam int unsigned URGENT_DEPTH = 32;
 
   // Beats holding at least one slot in [first, limit)
   function automatic logic [3:0] merge_beats(logic [1:0] size, logic [1:0] first, logic [2:0] limit);
@@ -80,8 +82,18 @@ module ibs_read_issue
   typedef enum logic [1:0] {
     KIND_BURST = 2'd0,
     KIND_ZERO  = 2'd1,
-    KIND_DROP  = 2'd2
+    KIND_DROP  = 2'd2,
+    KIND_SKIP  = 2'd3
   } kind_e;
+
+  // Urgent queue entry
+  typedef struct packed {
+    logic half;
+    logic promote;
+    logic seed;
+    logic first;
+    logic [LEVELS-1:0] run;
+  } urgent_t;
 
   logic queue_rst_n;
 
@@ -96,12 +108,16 @@ module ibs_read_issue
   logic refill_hold;
   logic [LEVELS-1:0] refill_hold_run;
   logic refill_hold_urgent;
+  logic refill_hold_promote;
+  logic refill_hold_half;
   logic refill_go;
+  logic refill_urgent_push;
+  logic promote_push;
 
   logic urgent_push;
-  logic [LEVELS+1:0] urgent_wdata;
+  urgent_t urgent_wdata;
   logic urgent_pop;
-  logic [LEVELS+1:0] urgent_head;
+  urgent_t urgent_head;
   logic urgent_full;
   logic urgent_empty;
 
@@ -120,6 +136,8 @@ module ibs_read_issue
   logic cand_valid;
   logic [LEVELS-1:0] cand_run;
   logic cand_seed;
+  logic cand_promote;
+  logic cand_half;
   logic [2:0] inflight;
   logic hazard;
   logic credit;
@@ -131,6 +149,8 @@ module ibs_read_issue
   logic s0_urgent;
   logic s0_refill;
   logic s0_seed;
+  logic s0_promote;
+  logic s0_half;
   logic [LEVELS-1:0] s0_run;
   logic [TAG_IDX_W-1:0] s0_tag;
 
@@ -138,6 +158,8 @@ module ibs_read_issue
   logic s1_urgent;
   logic s1_refill;
   logic s1_seed;
+  logic s1_promote;
+  logic s1_half;
   logic [LEVELS-1:0] s1_run;
   logic [TAG_IDX_W-1:0] s1_tag;
   logic [STATE_CW_W-1:0] state_rdata;
@@ -149,6 +171,8 @@ module ibs_read_issue
   logic s2_urgent;
   logic s2_refill;
   logic s2_seed;
+  logic s2_promote;
+  logic s2_half;
   logic [LEVELS-1:0] s2_run;
   logic [TAG_IDX_W-1:0] s2_tag;
   fetch_state_t s2_state;
@@ -189,12 +213,23 @@ module ibs_read_issue
 
   assign queue_rst_n = rst_n && !start && !stop && !flush;
   assign load_ready = !load_hold;
-  assign refill_ready = !refill_hold;
+  assign refill_ready = !refill_hold || refill_go;
 
-  // Hold one load and one refill
-  assign refill_go = refill_hold && (refill_hold_urgent ? !urgent_full : !normal_full);
+  // Hold one load and one refill. A promotion is only a hint, so it is dropped rather than
+  // held when the urgent queue is full, and before every first chunk has been issued.
+  always_comb begin
+    refill_go = refill_hold && !normal_full;
+    if (refill_hold_promote) begin
+      refill_go = refill_hold;
+    end else if (refill_hold_urgent) begin
+      refill_go = refill_hold && !urgent_full;
+    end
+  end
+
+  assign refill_urgent_push = refill_go && refill_hold_urgent;
+  assign promote_push = refill_go && refill_hold_promote && !urgent_full && firsts_issued;
   assign s3_write = s3_valid && s3_kind != KIND_DROP;
-  assign load_go = load_hold && !s3_write && !urgent_full && !(refill_go && refill_hold_urgent);
+  assign load_go = load_hold && !s3_write && !urgent_full && !refill_urgent_push && !promote_push;
   assign load_done = load_go && !load_seed;
 
   always_ff @(posedge clk) begin
@@ -239,22 +274,36 @@ module ibs_read_issue
       load_hold_state.started <= 1'b0;
       load_hold_state.prev_valid <= 1'b0;
       load_hold_state.prev_tag <= '0;
+      load_hold_state.skip <= 1'b0;
     end
     if (refill_valid && refill_ready) begin
       refill_hold_run <= refill_run;
       refill_hold_urgent <= refill_urgent;
+      refill_hold_promote <= refill_promote;
+      refill_hold_half <= refill_half;
     end
   end
 
-  // Urgent queue: seed reads, first chunks and urgent refills
-  assign urgent_push = (refill_go && refill_hold_urgent) || load_go;
-  assign urgent_wdata = refill_go && refill_hold_urgent ? {2'b00, refill_hold_run} :
-      {load_seed, !load_seed, load_hold_run};
+  // Urgent queue: seed reads, first chunks, urgent refills and promotions
+  assign urgent_push = refill_urgent_push || promote_push || load_go;
+
+  always_comb begin
+    urgent_wdata.half = refill_hold_half;
+    urgent_wdata.promote = promote_push;
+    urgent_wdata.seed = 1'b0;
+    urgent_wdata.first = 1'b0;
+    urgent_wdata.run = refill_hold_run;
+    if (!refill_urgent_push && !promote_push) begin
+      urgent_wdata.seed = load_seed;
+      urgent_wdata.first = !load_seed;
+      urgent_wdata.run = load_hold_run;
+    end
+  end
 
   // Unused FIFO status outputs are left open.
   /* verilator lint_off PINCONNECTEMPTY */
   ibs_fifo #(
-      .WIDTH(LEVELS + 2),
+      .WIDTH($bits(urgent_t)),
       .DEPTH(URGENT_DEPTH)
   ) u_urgent (
       .clk  (clk),
@@ -270,7 +319,7 @@ module ibs_read_issue
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Normal queue: normal refills, with a parity bit per entry
-  assign normal_push = refill_go && !refill_hold_urgent;
+  assign normal_push = refill_go && !refill_hold_urgent && !refill_hold_promote;
 
   ibs_ram_fifo #(
       .WIDTH(LEVELS + 1),
@@ -292,8 +341,10 @@ module ibs_read_issue
   // Pick urgent, then normal refills once every first chunk has been issued
   always_comb begin
     cand_valid = 1'b1;
-    cand_run   = urgent_head[LEVELS-1:0];
-    cand_seed  = !urgent_empty && urgent_head[LEVELS+1];
+    cand_run   = urgent_head.run;
+    cand_seed  = !urgent_empty && urgent_head.seed;
+    cand_promote = !urgent_empty && urgent_head.promote;
+    cand_half  = urgent_head.half;
     if (urgent_empty) begin
       cand_run   = normal_head[LEVELS-1:0];
       cand_valid = firsts_issued && !normal_empty && !normal_bad;
@@ -325,7 +376,7 @@ module ibs_read_issue
   always_comb begin
     first_done_next = first_done;
     // Count first loads only, so reloads leave the count alone
-    if (go && !urgent_empty && urgent_head[LEVELS] && first_done != num_runs) begin
+    if (go && !urgent_empty && urgent_head.first && first_done != num_runs) begin
       first_done_next = first_done + 1'b1;
     end
   end
@@ -354,8 +405,10 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s0_urgent <= !urgent_empty;
-    s0_refill <= urgent_empty || !(|urgent_head[LEVELS+1:LEVELS]);
+    s0_refill <= urgent_empty || !(urgent_head.seed || urgent_head.first || urgent_head.promote);
     s0_seed <= cand_seed;
+    s0_promote <= cand_promote;
+    s0_half <= cand_half;
     s0_run <= cand_run;
     s0_tag <= tag_next;
   end
@@ -390,6 +443,8 @@ module ibs_read_issue
     s1_urgent <= s0_urgent;
     s1_refill <= s0_refill;
     s1_seed <= s0_seed;
+    s1_promote <= s0_promote;
+    s1_half <= s0_half;
     s1_run <= s0_run;
     s1_tag <= s0_tag;
   end
@@ -408,6 +463,8 @@ module ibs_read_issue
     s2_urgent <= s1_urgent;
     s2_refill <= s1_refill;
     s2_seed <= s1_seed;
+    s2_promote <= s1_promote;
+    s2_half <= s1_half;
     s2_run <= s1_run;
     s2_tag <= s1_tag;
     s2_state <= state_dec;
@@ -464,12 +521,30 @@ module ibs_read_issue
     end
   end
 
-  // A seed read links the first chunk behind it and leaves the run unstarted
+  // A seed read links the first chunk behind it and leaves the run unstarted. A promotion
+  // fetches the run's next chunk only if it lands in the named half, which means that the normal
+  // request for it is still queued, and that request is then skipped.
   always_comb begin
     state_next = s2_state;
     state_next.started = 1'b1;
     kind_next = KIND_DROP;
-    if (s2_seed) begin
+    if (s2_promote) begin
+      state_next.started = s2_state.started;
+      if (!s2_uncorr) begin
+        kind_next = KIND_SKIP;
+      end
+      if (!s2_uncorr && s2_state.started && !s2_state.skip && !chunk_empty &&
+          s2_state.next_chunk[0] == s2_half) begin
+        kind_next = KIND_BURST;
+        state_next.next_chunk = s2_state.next_chunk + 1'b1;
+        state_next.prev_valid = 1'b1;
+        state_next.prev_tag = s2_tag;
+        state_next.skip = 1'b1;
+      end
+    end else if (!s2_urgent && !s2_uncorr && s2_state.skip) begin
+      kind_next = KIND_SKIP;
+      state_next.skip = 1'b0;
+    end else if (s2_seed) begin
       state_next.started = s2_state.started;
       if (!s2_uncorr && !s2_state.started) begin
         kind_next = KIND_BURST;

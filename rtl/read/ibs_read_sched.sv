@@ -275,6 +275,8 @@ module ibs_read_sched
       .refill_ready    (refill.ready),
       .refill_run      (refill.run),
       .refill_urgent   (refill.urgent),
+      .refill_promote  (refill.promote),
+      .refill_half     (refill.half),
       .tag_free        (tag_free),
       .tag_next        (tag_next),
       .tag_take        (issue_take),

@@ -303,6 +303,7 @@ module ibs_staging #(
   // Admit refill requests
   logic [COUNT_W-1:0] admit_count;
   logic admit_event;
+  logic pool_at_limit;
   logic admit_overflow;
   logic admit_idle;
 
@@ -332,6 +333,7 @@ module ibs_staging #(
       .refill     (refill),
       .admit_count(admit_count),
       .admit_event(admit_event),
+      .at_limit   (pool_at_limit),
       .overflow   (admit_overflow),
       .idle       (admit_idle)
   );
@@ -460,7 +462,7 @@ module ibs_staging #(
   // Start and stop need no further action in staging. The read channel of the current cycle is
   // left to the checker, because the banks take their own copies of the channel sent a cycle ahead.
   logic unused_job;
-  assign unused_job = job.stop ^ keys.pop_pos[1] ^ admit_event ^ admit_overflow ^
+  assign unused_job = job.stop ^ keys.pop_pos[1] ^ admit_event ^ admit_overflow ^ pool_at_limit ^
       (^admit_count) ^ (^keys.rd_chan);
 
 endmodule

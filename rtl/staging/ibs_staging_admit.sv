@@ -27,6 +27,7 @@ module ibs_staging_admit #(
            ibs_refill_if.stg        refill,
     output logic [       COUNT_W-1:0] admit_count,
     output logic                    admit_event,
+    output logic                    at_limit,
     output logic                    overflow,
     output logic                    idle
 );
@@ -37,6 +38,8 @@ module ibs_staging_admit #(
   // Requests raised within one read latency go ahead of older ones
   localparam int unsigned FRESH_CYCLES = 512;
   localparam int unsigned OLD_CLASSES = 3;
+  localparam int unsigned PROMOTE_DEPTH = 8;
+  localparam logic [2:0] PROMOTE_LEFT = 3'd1;
 
   typedef logic [LEVELS-1:0] run_t;
 
@@ -370,6 +373,7 @@ module ibs_staging_admit #(
   logic done_after;
   logic raise_urgent;
   logic raise_normal;
+  logic raise_promote;
   logic admitted;
   logic [2:0] charge_before;
   logic [2:0] charge_after;
@@ -380,6 +384,7 @@ module ibs_staging_admit #(
     done_after = e2_acct.done;
     raise_urgent = 1'b0;
     raise_normal = 1'b0;
+    raise_promote = 1'b0;
     admitted = 1'b0;
     unique case (e2_kind)
       EV_FREE: begin
@@ -389,6 +394,9 @@ module ibs_staging_admit #(
         end else if (held_before >= 2'd2) begin
           held_after = held_before - 1'b1;
           raise_normal = 1'b1;
+          // The leaf is dry, or down to its last key, while its next chunk may still wait in
+          // the read scheduler
+          raise_promote = e2_left <= PROMOTE_LEFT;
         end else begin
           // The run holds no chunk now, so its next one is admitted at once
           raise_urgent = 1'b1;
@@ -504,18 +512,75 @@ module ibs_staging_admit #(
       .drained(out_drained)
   );
 
-  assign out_pop = !out_empty && refill.ready;
-  assign refill.valid = !out_empty;
-  assign refill.run = out_head.run;
-  assign refill.half = out_head.half;
-  assign refill.urgent = out_urgent_head;
+  // Queue promotions of a dry leaf's next chunk. They are hints that the read scheduler may
+  // drop, so a full queue drops them too. They pass the other requests, which keeps them ahead
+  // of any request that the run raises later.
+  logic promote_push;
+  logic promote_pop;
+  logic promote_full;
+  logic promote_empty;
+  request_t promote_in;
+  request_t promote_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      promote_push <= 1'b0;
+    end else begin
+      promote_push <= e2_valid && raise_promote;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    promote_in <= {e2_run, !e2_half};
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ibs_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(PROMOTE_DEPTH)
+  ) u_promote (
+      .clk  (clk),
+      .rst_n(queue_rst_n),
+      .push (promote_push && !promote_full),
+      .wdata(promote_in),
+      .pop  (promote_pop),
+      .rdata(promote_head),
+      .full (promote_full),
+      .empty(promote_empty),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Send promotions first, but keep a request on the port once it has been offered
+  logic out_offered;
+  logic send_promote;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      out_offered <= 1'b0;
+    end else begin
+      out_offered <= !send_promote && !out_empty && !refill.ready;
+    end
+  end
+
+  assign send_promote = !promote_empty && !out_offered;
+  assign promote_pop = send_promote && refill.ready;
+  assign out_pop = !send_promote && !out_empty && refill.ready;
+  assign refill.valid = send_promote || !out_empty;
+  assign refill.run = send_promote ? promote_head.run : out_head.run;
+  assign refill.half = send_promote ? promote_head.half : out_head.half;
+  assign refill.urgent = !send_promote && out_urgent_head;
+  assign refill.promote = send_promote;
 
   assign admit_count = a_count;
   assign admit_event = e2_valid && admitted;
+
+  // Flag a waiting request that only the admission count holds back
+  assign at_limit = enable && !sweeping && cand_valid && (!room || old_blocked);
   assign overflow = (out_push && out_full) || (first_valid && enable && first_full) ||
       (refill.drop_valid && enable && drop_full);
   assign idle = !sweeping && !e1_valid && !e2_valid && !fresh_push && !out_push && out_drained &&
-      first_empty && drop_empty;
+      first_empty && drop_empty && !promote_push && promote_empty;
 
 
 endmodule

@@ -29,6 +29,7 @@ module ibs_read_formal
     input logic [    LEVELS-1:0] refill_run,
     input logic                  refill_half,
     input logic                  refill_urgent,
+    input logic                  refill_promote,
     input logic [           5:0] alloc_count,
     input logic [          59:0] alloc_line,
     input logic                  arready,
@@ -113,6 +114,7 @@ module ibs_read_formal
     refill_bus.run = refill_run;
     refill_bus.half = refill_half;
     refill_bus.urgent = refill_urgent;
+    refill_bus.promote = refill_promote;
     alloc_bus.count = alloc_count;
     alloc_bus.line = alloc_line;
   end

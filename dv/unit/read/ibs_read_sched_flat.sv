@@ -56,6 +56,7 @@ module ibs_read_sched_flat
     input  logic      [    LEVELS-1:0] refill_run,
     input  logic                       refill_half,
     input  logic                       refill_urgent,
+    input  logic                       refill_promote,
     output err_t                       err,
     output evt_t                       evt,
     output logic      [  AXI_ID_W-1:0] m_axi_rd_arid,
@@ -140,6 +141,7 @@ module ibs_read_sched_flat
   assign refill_link.run = refill_run;
   assign refill_link.half = refill_half;
   assign refill_link.urgent = refill_urgent;
+  assign refill_link.promote = refill_promote;
 
   assign err = err_link.err;
 

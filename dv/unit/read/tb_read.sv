@@ -57,6 +57,7 @@ module tb_read;
   int unsigned n_beat = 0;
   int unsigned n_corr = 0;
   int unsigned n_uncorr = 0;
+  int unsigned n_skipped = 0;
   err_t errs[$];
   longint unsigned err_cycle;
   longint unsigned hang_ar_cycle;
@@ -178,7 +179,8 @@ module tb_read;
       .refill_ready (refill.ready),
       .refill_run   (refill.run),
       .refill_half  (refill.half),
-      .refill_urgent(refill.urgent)
+      .refill_urgent(refill.urgent),
+      .refill_promote(refill.promote)
   );
 
   // Count events, collect errors and control responses, run the watchdog
@@ -193,6 +195,10 @@ module tb_read;
       n_beat += 32'(evt.rd_beat);
       n_corr += 32'(evt.state_corr);
       n_uncorr += 32'(evt.state_uncorr);
+      // Count refills skipped because a promotion already fetched their chunk
+      if (u_dut.u_issue.s3_valid && u_dut.u_issue.s3_kind == 2'd3 && !u_dut.u_issue.s3_urgent) begin
+        n_skipped++;
+      end
       if (err.err.valid) begin
         errs.push_back(err.err);
         err_cycle = cycle;
@@ -394,8 +400,8 @@ module tb_read;
     check_prefixes(name);
     end_job(0);
     job.seed = '0;
-    $display("[%0d] %s: %0d entries, checksum %h, %0d arrive pulses", cycle, name, exp_count,
-             exp_sum, arrive_pulses);
+    $display("[%0d] %s: %0d entries, checksum %h, %0d arrive pulses, %0d promotions and %0d skipped refills so far",
+             cycle, name, exp_count, exp_sum, arrive_pulses, u_sink.promotes_sent, n_skipped);
   endtask
 
   // Run a job that must end with one read error

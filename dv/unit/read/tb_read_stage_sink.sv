@@ -27,7 +27,8 @@ module tb_read_stage_sink
     input  logic              refill_ready,
     output logic [LEVELS-1:0] refill_run,
     output logic              refill_half,
-    output logic              refill_urgent
+    output logic              refill_urgent,
+    output logic              refill_promote
 );
 
   typedef struct {
@@ -41,6 +42,8 @@ module tb_read_stage_sink
   bit finished[MAX_RUNS];
   bit seed_seen[MAX_RUNS];
   refill_t refills[$];
+  refill_t promotes[$];
+  int unsigned promotes_sent = 0;
   longint unsigned cycle = 0;
   bit withdraw = 0;
 
@@ -52,6 +55,7 @@ module tb_read_stage_sink
   function automatic void clear();
     held.delete();
     refills.delete();
+    promotes.delete();
     withdraw = 1;
     for (int r = 0; r < MAX_RUNS; r++) begin
       next_chunk[r] = run_first[r] / 4;
@@ -147,7 +151,9 @@ module tb_read_stage_sink
     if (!rst_n) begin
       beat_ready   <= 1'b0;
       refill_valid <= 1'b0;
+      refill_promote <= 1'b0;
       refills.delete();
+      promotes.delete();
     end else begin
       if (beat_valid && beat_ready) begin
         if (beat_seed) begin
@@ -173,17 +179,39 @@ module tb_read_stage_sink
         end
       end
 
+      // Follow half of the refills of even runs at once with a promotion of the same chunk, as
+      // staging does for a dry leaf. Even runs get no urgent refill, so that, as in staging, the
+      // promoted chunk is always owed to a normal refill.
+      if (refill_valid && refill_ready && !refill_urgent && !refill_promote && !withdraw &&
+          !refill_run[0] && $urandom_range(1) == 0) begin
+        refill_t p;
+        p.run = 32'(refill_run);
+        p.half = refill_half;
+        p.due = cycle;
+        promotes.push_back(p);
+      end
+      if (refill_valid && refill_ready && refill_promote) promotes_sent++;
       if ((refill_valid && refill_ready) || withdraw) begin
         refill_valid <= 1'b0;
         withdraw = 0;
       end
-      if ((!refill_valid || refill_ready) && refills.size() > 0 && refills[0].due <= cycle) begin
+      if ((!refill_valid || refill_ready) && promotes.size() > 0) begin
+        refill_t p;
+        p = promotes.pop_front();
+        refill_valid <= 1'b1;
+        refill_run <= LEVELS'(p.run);
+        refill_half <= p.half;
+        refill_urgent <= 1'b0;
+        refill_promote <= 1'b1;
+      end else if ((!refill_valid || refill_ready) && refills.size() > 0 &&
+                   refills[0].due <= cycle) begin
         refill_t f;
         f = refills.pop_front();
         refill_valid <= 1'b1;
         refill_run <= LEVELS'(f.run);
         refill_half <= f.half;
-        refill_urgent <= $urandom_range(3) == 0;
+        refill_urgent <= f.run % 2 == 1 && $urandom_range(3) == 0;
+        refill_promote <= 1'b0;
       end
     end
   end

@@ -34,6 +34,7 @@ module ibs_staging_lint #(
     output logic              [             LEVELS-1:0] refill_run,
     output logic                                        refill_half,
     output logic                                        refill_urgent,
+    output logic                                        refill_promote,
     input  logic                                        drop_valid,
     input  logic              [             LEVELS-1:0] drop_run,
     output logic              [                    5:0] alloc_count,
@@ -125,6 +126,7 @@ module ibs_staging_lint #(
   assign refill_run = refill.run;
   assign refill_half = refill.half;
   assign refill_urgent = refill.urgent;
+  assign refill_promote = refill.promote;
   assign refill.drop_valid = drop_valid;
   assign refill.drop_run = drop_run;
 

@@ -163,6 +163,7 @@ module tb_staging #(
   logic [LEVELS+131:0] seeds_seen[$];
   bit seed_hold = 0;
   refill_t refills[$];
+  int unsigned promotions_seen;
   int unsigned chunks_left[RUNS];
   int unsigned drops_sent = 0;
   pay_exp_t pay_pipe[$];
@@ -327,7 +328,9 @@ module tb_staging #(
         avail_number[keys.avail_run][keys.avail_first[2]] = int'(keys.avail_chunk);
         if (keys.avail_eot) error("avail_eot set in a merge job");
       end
-      if (refill_bus.valid && refill_bus.ready) begin
+      if (refill_bus.valid && refill_bus.ready && refill_bus.promote) begin
+        promotions_seen++;
+      end else if (refill_bus.valid && refill_bus.ready) begin
         refills.push_back('{int'(refill_bus.run), int'(refill_bus.half), refill_bus.urgent});
       end
       if (beat_bus.valid) begin
@@ -346,7 +349,7 @@ module tb_staging #(
   refill_t drop_queue[$];
 
   always @(posedge clk) begin
-    if (rst_n && refill_bus.valid && refill_bus.ready && act_as_reader) begin
+    if (rst_n && refill_bus.valid && refill_bus.ready && !refill_bus.promote && act_as_reader) begin
       if (chunks_left[refill_bus.run] > 0) begin
         chunks_left[refill_bus.run]--;
       end else begin

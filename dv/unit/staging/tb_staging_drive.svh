@@ -11,6 +11,7 @@
     refills.delete();
     drop_queue.delete();
     drops_sent = 0;
+    promotions_seen = 0;
     errs_seen.delete();
     line_data.delete();
     line_bad.delete();
@@ -403,7 +404,8 @@
                         runs[i], chunks[i], seen[runs[i]], expected[runs[i]]));
       end
     end
-    $display("%s: %0d refills, %0d dropped by the bench", phase, refills.size(), drops_sent);
+    $display("%s: %0d refills, %0d dropped by the bench, %0d promotions ignored", phase,
+             refills.size(), drops_sent, promotions_seen);
   endtask
 
   // Signal the tree's end and expect the line count result

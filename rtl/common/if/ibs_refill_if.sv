@@ -8,6 +8,8 @@ interface ibs_refill_if #(
   logic [RUN_W-1:0] run;
   logic half;
   logic urgent;
+  // Fetch the run's next chunk now if it lands in half and is still queued
+  logic promote;
 
   // Admitted request dropped because its run had no chunk left
   logic drop_valid;
@@ -19,6 +21,7 @@ interface ibs_refill_if #(
       output run,
       output half,
       output urgent,
+      output promote,
       input drop_valid,
       input drop_run
   );
@@ -29,6 +32,7 @@ interface ibs_refill_if #(
       input run,
       input half,
       input urgent,
+      input promote,
       output drop_valid,
       output drop_run
   );
