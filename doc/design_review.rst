@@ -108,7 +108,7 @@ the test or run that covers it, or says that none exists yet.
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
      - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The payload was then pooled (32,768 lines with a free-line list and the admission count), keys carry a payload tag, and a run asks for its next chunk as soon as a key half has been popped (rows Q1 to Q5).
-     - ``test-top-perf-64b``, ``test-top-perf-16b`` (breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``. With the payload pool and line credits at each pop, ``test-top-perf-16b`` measures 1.0000 and passes, and ``test-top-perf-64b`` measures 0.9730 with a 515.9-cycle ARID loop and stays a known issue (refills now wait for an ARID, see the read scheduler page).
+     - ``test-top-perf-64b``, ``test-top-perf-16b`` (breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``. With the payload pool and line credits at each pop, ``test-top-perf-16b`` measures 1.0000 and passes, and ``test-top-perf-64b`` measures 0.9730 with a 515.9-cycle ARID loop and stays a known issue (refills now wait for an ARID, see the read scheduler page). Promotions of a dry leaf's queued chunk and a refill taken every cycle leave it at 0.9729.
    * - Q1
      - A 64-byte run of length 5 takes four lines for its one-entry second chunk, and three are never read or returned, so the job fails its line count. A resume of 4,096 such runs with c_r = 4 fetches seed chunks whose lines no key releases, and the admission count stays at the pool.
      - critical

@@ -114,11 +114,46 @@ chunk event with count 0 and ``last`` set, and no read.
 
 Requests are served in this order:
 
-1. the urgent queue, which holds seed reads and first chunks in load order
-   and refills with ``urgent`` set (runs that hold no chunk);
+1. the urgent queue, which holds seed reads and first chunks in load order,
+   refills with ``urgent`` set (runs that hold no chunk) and promotions. It
+   holds 32 entries in flops.
 2. the normal queue, which holds the other refills, served only once every
    first chunk of the job has been issued. It is a RAM of ``2**(LEVELS+1)``
    entries with a parity bit each.
+
+A refill is taken from ``refill`` in every cycle in which the queue it goes to
+has room.
+
+Promotions
+----------
+
+Staging sends a promotion (``refill.promote``) when it frees a run's key half
+while the other half holds one key or none and the run's next chunk has been
+admitted but has not arrived. That chunk may still wait in the normal queue
+behind older refills, and the leaf then stays dry for that wait plus a read
+latency. Before promotions, ``make test-top-perf-64b`` measured a mean wait of
+1,244 cycles from refill to AR. A promotion names the run and the half (``refill.half``) that
+the waiting chunk will fill. It is a hint and is never counted by staging's
+admission.
+
+A promotion enters the urgent queue and reads the run's fetch state like any
+other request. If the run's next chunk lands in the named half, the chunk has
+not been issued yet, and its normal refill is still queued. The promotion then
+issues the chunk as an urgent burst and sets the run's ``skip`` bit, and the
+next normal refill of the run only clears the bit and issues nothing. If the
+next chunk lands in the other half, the chunk is already on its way and the
+promotion is dropped. A promotion is also dropped when the urgent queue is
+full, before every first chunk of the job has been issued, when the run has
+no chunk left and when ``skip`` is already set. Neither a promotion nor a
+skipped refill raises ``refill.drop_valid``.
+
+Staging keeps the promotions in an 8-entry queue of their own and sends them
+ahead of its other requests. A promotion is raised at the free that also
+raises the run's next request, so it reaches the read scheduler before any
+later request of the run, and the chunk it names cannot have been overtaken
+by the chunk after it. The chunk that a promotion moves ahead is always owed
+to a normal refill, because a run raises an urgent refill only while it holds
+no other admitted chunk.
 
 Staging raises the request for each run's second chunk when the first chunk
 arrives, so second chunks come through the normal queue and never go ahead of
@@ -258,8 +293,8 @@ The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
 top level over the steady-state window of every job of 50,000 entries or
 more, together with a count of the idle root cycles by cause. The figures
 below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b`` on
-the pooled staging, the last column from ``make test-top-perf-64b`` with the
-fixed payload halves before the pool.
+the pooled staging with promotions, the last column from ``make
+test-top-perf-64b`` with the fixed payload halves before the pool.
 
 .. list-table::
    :header-rows: 1
@@ -269,52 +304,58 @@ fixed payload halves before the pool.
      - 16-byte entries
      - 64-byte entries, fixed halves
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 515.9 cycles mean, 3,236 max
-     - 512.4 cycles mean, 2,896 max
+     - 515.9 cycles mean, 3,213 max
+     - 506.5 cycles mean, 2,909 max
      - 535.4 cycles mean, 2,963 max
    * - AR handshake to ``RLAST`` handshake
-     - 511.4 cycles
+     - 511.3 cycles
      - 500.0 cycles
      - 514.1 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
      - 4.6 cycles
-     - 12.4 cycles
+     - 6.5 cycles
      - 21.3 cycles
    * - ARIDs between AR and ``RLAST``
      - 127.1 mean
-     - 123.4 mean
+     - 124.9 mean
      - 122.5 mean
    * - Window cycles with every ARID taken
-     - 84%
-     - 70%
+     - 83.5%
+     - 87.6%
      - 52%
    * - Refill request to AR handshake, whole job
-     - 1,243.8 cycles mean
-     - 1,641.2 cycles mean
+     - 1,256.6 cycles mean
+     - 2,856.3 cycles mean
      - 37.4 cycles mean
    * - Root idle with a leaf's refill waiting for an ARID
-     - 1.76%
-     - 0%
+     - 1.61%
+     - 0.002%
      - 0.58%
    * - Root idle with a leaf's refill on the bus or not yet visible
-     - 0.95%
-     - 0%
+     - 1.10%
+     - 0.014%
      - 3.21%
    * - Merge rate over the steady-state window
-     - 0.9730
-     - 1.0000
+     - 0.9729
+     - 0.9998
      - 0.9621
 
 With the pool the 64-byte ARID loop is within its 517-cycle budget, and the
-ARIDs are all taken in 84% of the window. The R channel carries a beat in
-almost every cycle at 64 bytes, so beats wait for it and a burst takes 511.4
-cycles from AR to ``RLAST`` against 503 without waiting. Refills now wait for
-an ARID in the read scheduler's queue (1,244 cycles on average), and a leaf
-whose refill is queued behind them runs dry. The checker counts 25,670 of the
-61,493 refills of the job as requested with their run's leaf already empty, so
-the order in which queued refills get an ARID decides the remaining idle time. At 16 bytes
-the ARIDs carry four entries per beat and the root is never idle in the
-window.
+ARIDs are all taken in 83.5% of the window. The R channel carries a beat in
+almost every cycle at 64 bytes, so beats wait for it and a burst takes 511.3
+cycles from AR to ``RLAST`` against 503 without waiting. Refills wait for an
+ARID in the read scheduler's queues (1,257 cycles on average), and a leaf
+whose refill is queued behind them runs dry. The checker counts 25,760 of the
+61,494 refills of the job as requested with their run's leaf already empty,
+but only 584 times does a leaf empty while its next chunk is already
+requested, which is the case a promotion serves. Taking a refill every cycle
+and the promotions left the 64-byte rate where it was (0.9730 before, 0.9729
+after, ``make test-top-perf-64b``). Most dry leaves have their next chunk
+held back by admission and get it through an urgent refill, which then waits
+for an ARID. The ARIDs carry 127.1 x 4 / 511.3 = 0.994 entries per cycle, so
+the queue built up while the first chunks are read is never worked off. At
+16 bytes the ARIDs carry four entries per beat and the root is idle in
+0.02% of the window.
 
 Run formation loads every leaf with one chunk per tile, and the read
 scheduler takes a leaf's next load whatever the state of its previous one,
@@ -422,10 +463,10 @@ of run ``R`` is
 
    tb_top.u_dut.u_read_sched.u_issue.u_state.g_model.mem[R]
 
-The word is 151 bits wide. Bits 141 to 0 hold the data fields of
-``fetch_state_t`` in declaration order from the top (``line`` in bits 141 to
-100, down to ``prev_tag`` in bits 7 to 0), bits 149 to 142 the Hamming check
-bits and bit 150 the overall parity. Any two bits can be flipped (the unit
+The word is 152 bits wide. Bits 142 to 0 hold the data fields of
+``fetch_state_t`` in declaration order from the top (``skip`` in bit 142,
+``line`` in bits 141 to 100, down to ``prev_tag`` in bits 7 to 0), bits 150
+to 143 the Hamming check bits and bit 151 the overall parity. Any two bits can be flipped (the unit
 testbench flips bits 3 and 77). The word is written by the run's load and
 then rewritten by every request for the run four cycles after it is read. A
 flip made between
@@ -474,8 +515,8 @@ Memories
      - Words x bits
      - Protection
    * - Fetch state
-     - ``2**LEVELS`` x 151
-     - SECDED (142 data bits)
+     - ``2**LEVELS`` x 152
+     - SECDED (143 data bits)
    * - Normal request queue
      - ``2**(LEVELS+1)`` x (``LEVELS`` + 1)
      - Parity
@@ -501,6 +542,8 @@ ports, ``dv/unit/read/ibs_read_sched_flat.sv``::
    make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" \
      SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv
 
+The figures below were measured before the promotion path, the 32-entry urgent
+queue and the ``skip`` bit were added, and they have not been measured again.
 The figures are the setup slack at the WC corner before placement, with the
 port budgets of ``syn/ibs.sdc`` (``doc/implementation.rst``). The netlist
 has 180,098 cells and 75,175 um\ :sup:`2`. The path figures other than the

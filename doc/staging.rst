@@ -251,8 +251,29 @@ A request raised by a free reaches the head of the fresh queue about four
 cycles after the free has given back its lines. During those cycles the older
 queues are admitted only while room is left for the raised requests, so that
 they do not take the lines ahead of it. Admitted and urgent requests leave on
-``refill`` through a 32-entry FIFO, and an admission is picked only while that
-FIFO has eight free entries.
+``refill`` through a FIFO of ``2**(LEVELS+1)`` entries in ``ibs_ram_fifo``,
+one for every run and key half, because an urgent request raised by a pop
+cannot wait.
+
+``pool_at_limit`` is high in every cycle in which a waiting request is held
+back because admitting it would take A past the pool (A + L above the pool
+size, or above it less the lines of requests raised in the last four cycles).
+The top-level cover point for the pool at its limit samples it, and the bound
+checker prints the number of such cycles at the end of a simulation.
+
+Promotions
+----------
+
+A free that finds the run's other half with one key or none left, while the
+run still holds an admitted chunk that has not arrived, also sends a promotion
+of that chunk on ``refill`` with ``promote`` set and ``half`` naming the half
+the chunk will fill. The chunk's refill can still be waiting in the read
+scheduler's normal queue, and the promotion lets the read scheduler issue it
+at once (see the read scheduler page). A promotion changes no account and
+is not admitted. Promotions wait in an 8-entry queue of their own, which drops
+a promotion when full, and they go out ahead of the other requests. A request
+that has been offered on ``refill`` and not yet taken stays on the port until
+it is taken.
 
 Resume seeds
 ------------
@@ -310,6 +331,14 @@ refill FIFO. Payload and key contents are not cleared. The integrity
 checker's last-key table is cleared by a sweep of the same length from the
 same events, and relies on ``stg_idle`` to keep the next job from starting
 before its sweep ends.
+
+Note that the job engine reads a descriptor only once every unit is idle, so
+a job whose doorbell comes right after reset waits for this sweep (and for
+the output assembler's sweep of the same length). ``make test-top-perf-64b``
+rings the doorbell in cycle 82 and sees the descriptor read in cycle 4,119,
+which is part of its 24,600-cycle first write against the 24,000-cycle
+target. Starting a job during the sweep would need a per-run interlock on
+every table, which has not been built.
 
 Planting faults
 ---------------
