@@ -1561,9 +1561,9 @@ has issued an output AW, and the fill before that. The job type is
 ``cur_opcode``, which stays ``OP_RESUME`` for the whole of a resume. The
 pool bin samples ``u_staging.pool_at_limit``, the staging's flag for a chunk
 request that waits because admitting it would take the admission count past
-the pool. The build defines ``IBS_COVER_POOL`` once
-``rtl/staging/ibs_staging.sv`` has that signal, and until then the bin is tied
-low and stays unhit.
+the pool. The staging checker prints the number of cycles with the flag set
+at the end of every top-level run. ``test-top-pool_split_64b`` sets it in
+19,698 cycles and ``test-top-pool_free_ecc`` in 91,282.
 
 Results
 ~~~~~~~
@@ -1640,8 +1640,9 @@ were:
 - ``record_cg.outcome``: every aborted bin, and resume and run formation
   preempted.
 - ``stop_cg``: every bin but a preempt of a merge in steady state.
-- ``flow_cg.pool_admission_limit``, which stays unhit until the staging has
-  ``pool_at_limit``.
+- ``flow_cg.pool_admission_limit``, because the staging had no
+  ``pool_at_limit`` yet. The bin has been connected since, and the coverage
+  run has not been repeated.
 
 The checkpoint plans, the fault cases in resumed jobs and the run-formation
 stop cases, none of which was in the sample, are the ones written to reach
