@@ -1935,7 +1935,9 @@ cycles) and the 0.008 of a run that is refilled only once it has run dry.
 
 These cases were first run on the design with fixed payload halves, where
 every one but ``pool_free_ecc`` passed, and then on the pooled design. The
-rates below come from the pooled design in a run of ``.ci/run``.
+rates below come from the pooled design, the ``test-top-perf-32b`` row from
+``make test-top-perf-32b`` with promotions and the other row from a run of
+``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -1943,7 +1945,7 @@ rates below come from the pooled design in a run of ``.ci/run``.
    * - Target
      - Rate (entries per cycle)
    * - ``test-top-perf-32b``
-     - 0.9999 over the steady-state window against 0.99, first write at 22,519 cycles
+     - 1.0000 over the steady-state window against 0.99, first write at 22,518 cycles
    * - ``test-top-merge_disjoint``
      - 0.0210 over the output window
 
