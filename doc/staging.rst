@@ -465,7 +465,10 @@ with its drivers and cases in the ``tb_staging_*.svh`` files beside it.
        own entry, with run and offset), a corrected and an uncorrectable
        free-list word (``FREE_ECC``), resume seeds, bank queue backpressure,
        one beat in and one read out per cycle at 16 bytes, and a reset
-       mid-traffic.
+       mid-traffic. The bench counts the promotions it receives and ignores
+       them. It does not check which run or half a promotion names, so that
+       check rests on ``test-read`` (promotions against queued refills, with
+       the skipped refills counted) and on the top-level data checks.
    * - ``formal-pool``
      - SymbiYosys on ``ibs_staging_pool`` with 8 lines and an 8-line supply,
        every input free except that the read side takes at most the offered
