@@ -116,7 +116,7 @@ Requests are served in this order:
 
 1. the urgent queue, which holds seed reads and first chunks in load order,
    refills with ``urgent`` set (runs that hold no chunk) and promotions. It
-   holds 32 entries in flops.
+   holds 16 entries in flops.
 2. the normal queue, which holds the other refills, served only once every
    first chunk of the job has been issued. It is a RAM of ``2**(LEVELS+1)``
    entries with a parity bit each.
@@ -128,8 +128,8 @@ Promotions
 ----------
 
 Staging sends a promotion (``refill.promote``) when it frees a run's key half
-while the other half holds one key or none and the run's next chunk has been
-admitted but has not arrived. That chunk may still wait in the normal queue
+while the run's next chunk has been admitted but has not arrived, so the
+leaf is dry. That chunk may still wait in the normal queue
 behind older refills, and the leaf then stays dry for that wait plus a read
 latency. Before promotions, ``make test-top-perf-64b`` measured a mean wait of
 1,244 cycles from refill to AR. A promotion names the run and the half (``refill.half``) that
@@ -542,8 +542,8 @@ ports, ``dv/unit/read/ibs_read_sched_flat.sv``::
    make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" \
      SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv
 
-The figures below were measured before the promotion path, the 32-entry urgent
-queue and the ``skip`` bit were added, and they have not been measured again.
+The figures below were measured before the promotion path and the ``skip``
+bit were added, and they have not been measured again.
 The figures are the setup slack at the WC corner before placement, with the
 port budgets of ``syn/ibs.sdc`` (``doc/implementation.rst``). The netlist
 has 180,098 cells and 75,175 um\ :sup:`2`. The path figures other than the
@@ -665,7 +665,8 @@ seeds 1 to 3 (``make test-read``).
      - 8,300
 
 Random per-beat interleaving stretches every burst over several cycles, so
-each ARID returns later. Over the window the bench also prints the mean time
+each ARID returns later. The margin is thin: with a 32-entry urgent queue,
+seed 2 measured 0.9892 and failed, so the urgent queue stays at 16 entries. Over the window the bench also prints the mean time
 from AR to ``RLAST`` (511 cycles oldest first, 514 to 516 interleaved) and
 from ``RLAST`` to the next AR with the same ID (1 cycle), and it fails if
 that mean exceeds 1.05 cycles or ``RREADY`` is low in the window. ``RREADY``

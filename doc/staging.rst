@@ -264,9 +264,9 @@ checker prints the number of such cycles at the end of a simulation.
 Promotions
 ----------
 
-A free that finds the run's other half with one key or none left, while the
-run still holds an admitted chunk that has not arrived, also sends a promotion
-of that chunk on ``refill`` with ``promote`` set and ``half`` naming the half
+A free that finds the run's other half empty while the run still holds an
+admitted chunk (which therefore has not arrived) also sends a promotion of
+that chunk on ``refill`` with ``promote`` set and ``half`` naming the half
 the chunk will fill. The chunk's refill can still be waiting in the read
 scheduler's normal queue, and the promotion lets the read scheduler issue it
 at once (see the read scheduler page). A promotion changes no account and

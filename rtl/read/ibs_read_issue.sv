@@ -61,7 +61,7 @@ module ibs_read_issue
     output logic                        idle
 );
 
-  localparam int unsigned URGENT_DEPTH = 32;
+  localparam int unsigned URGENT_DEPTH = 16;
 
   // Beats holding at least one slot in [first, limit)
   function automatic logic [3:0] merge_beats(logic [1:0] size, logic [1:0] first, logic [2:0] limit);

@@ -39,7 +39,6 @@ module ibs_staging_admit #(
   localparam int unsigned FRESH_CYCLES = 512;
   localparam int unsigned OLD_CLASSES = 3;
   localparam int unsigned PROMOTE_DEPTH = 8;
-  localparam logic [2:0] PROMOTE_LEFT = 3'd1;
 
   typedef logic [LEVELS-1:0] run_t;
 
@@ -394,9 +393,9 @@ module ibs_staging_admit #(
         end else if (held_before >= 2'd2) begin
           held_after = held_before - 1'b1;
           raise_normal = 1'b1;
-          // The leaf is dry, or down to its last key, while its next chunk may still wait in
-          // the read scheduler
-          raise_promote = e2_left <= PROMOTE_LEFT;
+          // The leaf is dry while its next chunk may still wait in the read scheduler. With
+          // keys left in the other half that chunk has already arrived.
+          raise_promote = e2_left == 3'd0;
         end else begin
           // The run holds no chunk now, so its next one is admitted at once
           raise_urgent = 1'b1;
