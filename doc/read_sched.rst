@@ -304,7 +304,7 @@ test-top-perf-64b`` with the fixed payload halves before the pool.
      - 16-byte entries
      - 64-byte entries, fixed halves
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 515.9 cycles mean, 3,213 max
+     - 515.9 cycles mean, 3,248 max
      - 506.5 cycles mean, 2,909 max
      - 535.4 cycles mean, 2,963 max
    * - AR handshake to ``RLAST`` handshake
@@ -320,20 +320,20 @@ test-top-perf-64b`` with the fixed payload halves before the pool.
      - 124.9 mean
      - 122.5 mean
    * - Window cycles with every ARID taken
-     - 83.5%
+     - 83.8%
      - 87.6%
      - 52%
    * - Refill request to AR handshake, whole job
-     - 1,256.6 cycles mean
-     - 2,856.3 cycles mean
+     - 1,254.3 cycles mean
+     - 2,862.3 cycles mean
      - 37.4 cycles mean
    * - Root idle with a leaf's refill waiting for an ARID
-     - 1.61%
+     - 1.60%
      - 0.002%
      - 0.58%
    * - Root idle with a leaf's refill on the bus or not yet visible
      - 1.10%
-     - 0.014%
+     - 0.012%
      - 3.21%
    * - Merge rate over the steady-state window
      - 0.9729
@@ -341,13 +341,13 @@ test-top-perf-64b`` with the fixed payload halves before the pool.
      - 0.9621
 
 With the pool the 64-byte ARID loop is within its 517-cycle budget, and the
-ARIDs are all taken in 83.5% of the window. The R channel carries a beat in
+ARIDs are all taken in 83.8% of the window. The R channel carries a beat in
 almost every cycle at 64 bytes, so beats wait for it and a burst takes 511.3
 cycles from AR to ``RLAST`` against 503 without waiting. Refills wait for an
-ARID in the read scheduler's queues (1,257 cycles on average), and a leaf
-whose refill is queued behind them runs dry. The checker counts 25,760 of the
-61,494 refills of the job as requested with their run's leaf already empty,
-but only 584 times does a leaf empty while its next chunk is already
+ARID in the read scheduler's queues (1,254 cycles on average), and a leaf
+whose refill is queued behind them runs dry. The checker counts 25,778 of the
+61,495 refills of the job as requested with their run's leaf already empty,
+but only 585 times does a leaf empty while its next chunk is already
 requested, which is the case a promotion serves. Taking a refill every cycle
 and the promotions left the 64-byte rate where it was (0.9730 before, 0.9729
 after, ``make test-top-perf-64b``). Most dry leaves have their next chunk

@@ -1563,7 +1563,7 @@ pool bin samples ``u_staging.pool_at_limit``, the staging's flag for a chunk
 request that waits because admitting it would take the admission count past
 the pool. The staging checker prints the number of cycles with the flag set
 at the end of every top-level run. ``test-top-pool_split_64b`` sets it in
-19,698 cycles and ``test-top-pool_free_ecc`` in 91,282.
+19,680 cycles and ``test-top-pool_free_ecc`` in 91,174.
 
 Results
 ~~~~~~~
@@ -1945,7 +1945,7 @@ rates below come from the pooled design, the ``test-top-perf-32b`` row from
    * - Target
      - Rate (entries per cycle)
    * - ``test-top-perf-32b``
-     - 1.0000 over the steady-state window against 0.99, first write at 22,518 cycles
+     - 1.0000 over the steady-state window against 0.99, first write at 22,519 cycles
    * - ``test-top-merge_disjoint``
      - 0.0210 over the output window
 

@@ -102,7 +102,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 516 cycles | `make test` (`test-top-perf-64b`) |
 | Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 1.0000 | `make test` (`test-top-perf-32b`) |
 | Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9998 | `make test` (`test-top-perf-16b`) |
-| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 22,834 and 22,518 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
+| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 22,566 and 22,519 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
 | Rate of a run drained alone, every key equal across 4,096 runs, last 384 entries | stated limit about 0.016 | 0.0171 (16-byte entries) | `make test` (`test-top-pool_equal_16b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.021 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
