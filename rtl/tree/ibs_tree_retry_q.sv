@@ -45,17 +45,26 @@ module ibs_tree_retry_q #(
     logic [A_W:0] stored;
     logic head_valid;
     logic [CH_W-1:0] head;
+    logic next_valid;
+    logic [CH_W-1:0] next;
     logic fetching;
     logic fetch;
-    logic to_head;
+    logic [1:0] kept;
+    logic to_buf;
     logic to_ram;
+    logic arrive;
+    logic [CH_W-1:0] arrive_ch;
     logic [CH_W-1:0] rdata;
 
-    assign empty   = !head_valid;
-    assign head_ch = head;
-    assign fetch   = stored != '0 && !fetching && (!head_valid || pop);
-    assign to_head = push && stored == '0 && !fetching && (!head_valid || pop);
-    assign to_ram  = push && !to_head;
+    // Two registers ahead of the RAM, so one entry leaves per cycle while the next is read
+    assign empty     = !head_valid;
+    assign head_ch   = head;
+    assign kept      = 2'(head_valid) + 2'(next_valid) - 2'(pop);
+    assign fetch     = stored != '0 && kept + 2'(fetching) < 2'd2;
+    assign to_buf    = push && stored == '0 && !fetching && kept < 2'd2;
+    assign to_ram    = push && !to_buf;
+    assign arrive    = fetching || to_buf;
+    assign arrive_ch = fetching ? rdata : push_ch;
 
     ibs_ram_1r1w #(
         .WIDTH(CH_W),
@@ -70,7 +79,6 @@ module ibs_tree_retry_q #(
         .rdata(rdata)
     );
 
-    // Keep the head register filled from the RAM
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         wr_ptr <= '0;
@@ -78,6 +86,8 @@ module ibs_tree_retry_q #(
         stored <= '0;
         head_valid <= 1'b0;
         head <= '0;
+        next_valid <= 1'b0;
+        next <= '0;
         fetching <= 1'b0;
       end else begin
         fetching <= fetch;
@@ -88,14 +98,21 @@ module ibs_tree_retry_q #(
           rd_ptr <= rd_ptr + 1'b1;
         end
         stored <= stored + (A_W + 1)'(to_ram) - (A_W + 1)'(fetch);
-        if (fetching) begin
+
+        // Shift out the popped head
+        if (pop) begin
+          head <= next;
+          head_valid <= next_valid;
+          next_valid <= 1'b0;
+        end
+
+        // Place an arriving entry in the first free register
+        if (arrive && kept == '0) begin
           head_valid <= 1'b1;
-          head <= rdata;
-        end else if (to_head) begin
-          head_valid <= 1'b1;
-          head <= push_ch;
-        end else if (pop) begin
-          head_valid <= 1'b0;
+          head <= arrive_ch;
+        end else if (arrive) begin
+          next_valid <= 1'b1;
+          next <= arrive_ch;
         end
       end
     end
