@@ -148,8 +148,10 @@ both inputs show a head or are finished. A channel enters a retry queue when:
 
 A queued flag per channel keeps each channel in the queues at most once, so
 each queue holds one entry per channel (flops up to 64 channels,
-``ibs_ram_1r1w`` above). A retry that finds its owed count at zero does
-nothing.
+``ibs_ram_1r1w`` above). The RAM form holds the next two channels in
+registers ahead of the RAM, so a cell can take a retry from it in every cycle
+while the following entry is read. A retry that finds its owed count at zero
+does nothing.
 
 Leaf run tables
 ---------------
@@ -328,9 +330,19 @@ tile then takes a slot as usual. Each tile end of cell k skips as many
 requests as the FIFO above holds (2,048 at the leaf of the product build), so
 every cell spends one slot per entry, and with requests ahead of retries the
 fill of the other half uses the slots of the skipped requests.
-``test-tree-local-rate`` measures 0.998 to 0.999 entries per cycle within each
-tile and 0.9710 over tiles 1 to 6 against 0.99. The rest is lost at the
-switches of halves, as ``dv/known_issues.txt`` records.
+
+Every cell therefore has exactly as many slots in a tile as the tile has
+entries, and the fill of the other half must fit into the time between the
+last entry of the current tile passing the cell and the switch of halves at
+the root. Below the boundary that is about 1,000 cycles (cell 8) to 4,900
+cycles (the leaf), and in cell k above it about ``8 x 2**(k-1)`` cycles. Any
+slot that a cell loses in that time, to a deferral, a stale retry or an empty
+retry queue, delays the switch. ``test-tree-local-rate`` measures 0.9991 to
+0.9993 entries per cycle within each tile and 0.9881 over tiles 1 to 6
+against 0.99, about 105 cycles lost at each switch of halves. A trace of the
+same job shows cells 9 to 12 still busy with the fill of the new half when
+the root switches, while cells 2 to 7 wait for them. ``dv/known_issues.txt``
+records the measured causes.
 
 The mark of an arriving request is read a cycle ahead from the channel that
 the cell above pops in stage C2, and it is kept with the request while it
@@ -413,6 +425,40 @@ the deep-channel jobs (now ``test-tree-deep-rate``) against its bound of 1,
 and with 16 of each it reaches 0.9952. Cells 6 and 7 stay below r(k) less 0.01 (0.7156 and 0.3708 in
 ``test-tree-deep-rate``), as ``dv/known_issues.txt`` records.
 ``test-tree-deep`` runs the same jobs and checks only their output.
+
+``make tree-deep-bound`` runs a cycle model of the same jobs
+(``dv/unit/tree/deep_rate_bound.py``). It keeps the cells from k to the
+boundary, the FIFOs above the boundary and the predictor's rule, draws the
+winner of every pop at random and serves every request as soon as its winner
+has arrived. It therefore gives the best rate that any scheduling above the
+boundary can reach with a given FIFO depth. Over three seeds it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cell 6
+     - Cell 7
+   * - Target, r(k) less 0.01
+     - 0.79
+     - 0.39
+   * - Depth 8, latencies of the RTL
+     - 0.7113 to 0.7155
+     - 0.3738 to 0.3766
+   * - Depth 8, every latency one cycle
+     - 0.7271 to 0.7382
+     - 0.3773 to 0.3802
+   * - Depth 16, latencies of the RTL
+     - 0.7560 to 0.7576
+     - 0.3848 to 0.3891
+   * - Depth 24, latencies of the RTL
+     - 0.7693 to 0.7737
+     - 0.3900 to 0.3940
+
+The model's depth-8 figures lie within 0.005 of the RTL's. With depth 8 the
+targets are out of reach even with one-cycle latencies, because a run of
+random winners that favours one boundary channel empties the FIFOs above it
+while the other channels have releases to spare.
 
 Faults and events
 -----------------

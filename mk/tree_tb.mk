@@ -67,3 +67,9 @@ test-tree-local-rate:
 
 test-tree-table:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l8,table,1101,) && $(call tree_tb_l12,table,1102,)'
+
+# Rate that depth-8 FIFOs allow one deep channel, from a cycle model of the cells above the boundary
+.PHONY: tree-deep-bound
+
+tree-deep-bound:
+	$(PYTHON) dv/unit/tree/deep_rate_bound.py
