@@ -110,8 +110,8 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
 | Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.971 (missed) | `make test` (`test-tree-local-rate`) |
 | Read beats accepted per cycle under random R interleaving | 0.99 | 0.9907 to 0.9932 | `make test` (`test-read`) |
-| Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9334 | `make test` (`test-top-rf-perf-64b`) |
-| Same with 16-byte entries | 0.85 entries/cycle | 0.9387 | `make test` (`test-top-rf-perf-16b`) |
+| Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9352 | `make test` (`test-top-rf-perf-64b`) |
+| Same with 16-byte entries | 0.85 entries/cycle | 0.9483 | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,076 | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 958 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
