@@ -430,8 +430,10 @@ and with 16 of each it reaches 0.9952. Cells 6 and 7 stay below r(k) less 0.01 (
 (``dv/unit/tree/deep_rate_bound.py``). It keeps the cells from k to the
 boundary, the FIFOs above the boundary and the predictor's rule, draws the
 winner of every pop at random and serves every request as soon as its winner
-has arrived. It therefore gives the best rate that any scheduling above the
-boundary can reach with a given FIFO depth. Over three seeds it gives:
+has arrived, with no limit from credits, queues or compare slots. The
+latencies of the RTL are taken as 8 cycles from a release to a readable entry
+in cell ``DEEP_LEVELS`` and 6 cycles for a refill between deep cells. Over
+three seeds it gives:
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +457,7 @@ boundary can reach with a given FIFO depth. Over three seeds it gives:
      - 0.7693 to 0.7737
      - 0.3900 to 0.3940
 
-The model's depth-8 figures lie within 0.005 of the RTL's. With depth 8 the
+The model's depth-8 figures lie within 0.006 of the RTL's. With depth 8 the
 targets are out of reach even with one-cycle latencies, because a run of
 random winners that favours one boundary channel empties the FIFOs above it
 while the other channels have releases to spare.
