@@ -110,6 +110,33 @@ def metric(metrics, path, key):
     return metrics[key]
 
 
+def synth_stats(reports, design):
+    """Cell count and area from the Yosys statistics of the synthesis step."""
+    path = reports / "synth_stat.txt"
+    if not path.exists():
+        raise ReportError("synth_stat.txt is missing")
+    cells = None
+    area = None
+    sequential = None
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(\d+)\s+\S+\s+cells", line.strip())
+        if match:
+            cells = int(match.group(1))
+            continue
+        match = re.fullmatch(r"Chip area for (?:top )?module '\\?" + re.escape(design) + "': " + NUMBER,
+                             line.strip())
+        if match:
+            area = float(match.group(1))
+            sequential = None
+            continue
+        match = re.fullmatch(r"of which used for sequential elements: " + NUMBER + r" \(.*\)", line.strip())
+        if match and area is not None:
+            sequential = float(match.group(1))
+    if cells is None or area is None:
+        raise ReportError(f"synth_stat.txt: no cell count or no chip area for {design}")
+    return {"cells": cells, "area": area, "sequential": sequential}
+
+
 def timed_stage(reports, logs, stage, report_name, metrics_name):
     report = reports / report_name
     metrics_path = logs / metrics_name
@@ -190,6 +217,16 @@ def main():
         problem(f"no report or log folder under {args.run}")
         print(f"FAIL pnr-report: {len(problems)} problems", flush=True)
         return 1
+
+    # Count the cells of the synthesized netlist
+    print("== synthesis (area in um2)")
+    try:
+        stats = synth_stats(reports, args.design)
+        sequential = "unknown" if stats["sequential"] is None else f"{stats['sequential']:.1f}"
+        print(f"cells {stats['cells']}, area {stats['area']:.1f}, of which sequential {sequential}",
+              flush=True)
+    except (ReportError, ValueError) as error:
+        problem(f"synth: {error}")
 
     # Summarize every timed stage
     print("== timing, area and power by stage (slack in ps, area in um2, power in W)")
