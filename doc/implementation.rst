@@ -223,10 +223,11 @@ and hold slack of each corner to ``corner_slack.rpt`` in the report folder,
 named after the metrics file of the step (for example ``4_1_cts``).
 
 ``make pnr-report`` reads the reports of a run in ``PNR_REPORT_DIR`` (by
-default the folder of ``make pnr``) and prints, for each timed stage, the
-worst setup and hold path with its corner, the total negative slack, the
-violation counts, the standard cell and macro area, the utilization and the
-power at each corner. It then gives the slack at each corner, the routed nets
+default the folder of ``make pnr``) and prints the cell count and area of
+the synthesized netlist from ``synth_stat.txt``. For each timed stage it then
+prints the worst setup and hold path with its corner, the total negative
+slack, the violation counts, the standard cell and macro area, the
+utilization and the power at each corner. It then gives the slack at each corner, the routed nets
 and the router DRC count, and judges the finished layout against the release
 criteria:
 
@@ -241,23 +242,53 @@ therefore always fails, after it has printed what it found.
 Gate-level checks
 -----------------
 
-The top-level bench reaches into the design for its fault and checkpoint
-cases, so the netlist has a bench of its own, ``syn/check/tb_gate_top.sv``.
-It reuses the AXI memory models and the AXI-Lite driver of the top-level
-bench and reads the same case folders (``job.txt``, ``mem.hex`` and
-``expect.hex``). It programs the rings, rings the doorbell, polls
-``CQ_TAIL`` and then checks the ring pointers, the counters listed in the
-case and the memory image. A case key that needs the design internals (stops,
-planted faults, checkpoint plans) makes it fail, and rates are not measured.
-``make gate-merge-rtl`` runs the same bench on the RTL, so that a fault of the
-bench can be told from a fault of the netlist.
+The netlist is checked with the top-level bench, ``dv/tb/tb_top.sv``,
+compiled with ``IBS_GATE``. That define makes it a port-only bench. It leaves
+out the checkpoint plans and the planted faults, which reach into the design,
+and it fails on a case key that needs them. It also fails on
+``measure_rate``, ``measure_tail_rate`` and ``measure_first_write``, because
+these tell completion records from output data by a flag inside the write
+manager. The rest is the code that the RTL tests run: the AXI memory models
+with their back-pressure and read gaps, the AXI-Lite driver, the checks of
+the outputs during reset, the register, counter and interrupt checks, the
+memory image check against ``expect.hex``, and the read-port monitor, which
+is bound to ``ibs_top`` by module name and so runs on a netlist as well.
 
-``make gate-merge`` builds the netlist in ``GATE_NETLIST`` (by default the
-``1_2_yosys.v`` of ``make pnr``) with the ASAP7 Verilog models of the
-combinational cells, the flip-flops of ``syn/models/ibs_asap7_flops.v`` and
-the macro models, and runs ``GATE_CASE`` (``merge_7runs`` by default). The
-library flip-flops are UDP tables, which Verilator does not read. The
-simulation has no delays.
+``IBS_NETLIST`` instantiates ``ibs_top`` without parameters, because a
+netlist has them built in. The signals and the instance of ``ibs_top`` are
+declared once, in ``dv/tb/tb_top_dut.svh``, which the reset bench
+``syn/check/tb_gate_reset.sv`` includes too. The reset bench is separate
+because Icarus does not compile the top-level bench (it has no unpacked
+structures).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Design and models
+     - Defines
+   * - ``make gate-merge``
+     - Verilator
+     - ``GATE_NETLIST``, ASAP7 combinational cell models, ``syn/models/ibs_asap7_flops.v``, ``syn/models/ibs_fake_macros.sv``
+     - ``IBS_GATE``, ``IBS_NETLIST``
+   * - ``make gate-merge-rtl``
+     - Verilator
+     - RTL at ``GATE_LEVELS`` (8)
+     - ``IBS_GATE``
+   * - ``make gate-reset``
+     - Icarus
+     - ``GATE_NETLIST``, every ASAP7 cell model including the flip-flops, ``syn/models/ibs_fake_macros.sv``
+     - ``IBS_NETLIST``
+
+``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr`` by default, and
+``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. ``make gate-merge-rtl``
+runs the same bench and case on the RTL, so that a fault of the bench can be
+told from a fault of the netlist. The library flip-flops are UDP tables,
+which Verilator does not read, so ``syn/models/ibs_asap7_flops.v`` gives the
+same functions without the timing checks. The simulation has no delays. Both
+Verilator targets build without coverage counters, and each writes its
+output to ``run.log`` in its build folder.
 
 ``make gate-reset`` builds the netlist in Icarus with the library models, so
 every flip-flop and macro word starts at X. Reset is held for 16 cycles with

@@ -82,29 +82,41 @@ GATE_CASE ?= dv/tests/cases/merge_7runs
 GATE_CELLS = $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SIMPLE_RVT_TT_201020,\
   $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_$(group).v)
 IBS_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
-GATE_TB = rtl/common/ibs_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv \
-  dv/tb/tb_axil_drv.sv syn/check/tb_gate_top.sv
+GATE_TB = dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv dv/tb/tb_axil_drv.sv \
+  dv/tb/tb_port_mon.sv dv/tb/tb_top.sv
+GATE_TB_FLAGS = -Idv/tb +define+IBS_GATE --timescale 1ns/1ps --top-module tb_top -GLEVELS=$(GATE_LEVELS)
+GATE_RUN = +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+
+# Counters in a netlist say nothing about the RTL
+gate-merge gate-merge-rtl: override COVERAGE = 0
 
 gate-merge:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate-merge: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(BUILD)/gate_merge
 	@echo "== Verilator build of $(GATE_NETLIST)"
-	$(VERILATOR_SIM) $(BUILD)/gate_merge $(GATE_TB) $(GATE_NETLIST) $(GATE_CELLS) \
-	  syn/models/ibs_asap7_flops.v syn/models/ibs_fake_macros.sv +define+IBS_GATE -Wno-SPECIFYIGN \
-	  --timescale 1ns/1ps --top-module tb_gate_top -GLEVELS=$(GATE_LEVELS) -o tb
-	@echo "== merge case $(GATE_CASE)"
-	$(BUILD)/gate_merge/tb +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+	$(VERILATOR_SIM) $(BUILD)/gate_merge rtl/common/ibs_pkg.sv $(GATE_TB) $(GATE_NETLIST) $(GATE_CELLS) \
+	  syn/models/ibs_asap7_flops.v syn/models/ibs_fake_macros.sv +define+IBS_NETLIST -Wno-SPECIFYIGN \
+	  $(GATE_TB_FLAGS) -o tb
+	@echo "== merge case $(GATE_CASE) on the netlist"
+	$(BUILD)/gate_merge/tb $(GATE_RUN) | tee $(BUILD)/gate_merge/run.log
+	@grep -q '^PASS' $(BUILD)/gate_merge/run.log
 
 # The same bench on the RTL, to tell a bench fault from a netlist fault
 gate-merge-rtl:
-	$(VERILATOR_SIM) $(BUILD)/gate_merge_rtl -f rtl/ibs.f $(filter-out rtl/common/ibs_pkg.sv,$(GATE_TB)) \
-	  --timescale 1ns/1ps --top-module tb_gate_top -GLEVELS=$(GATE_LEVELS) -o tb
-	$(BUILD)/gate_merge_rtl/tb +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+	@mkdir -p $(BUILD)/gate_merge_rtl
+	@echo "== Verilator build of the RTL with the port-only bench"
+	$(VERILATOR_SIM) $(BUILD)/gate_merge_rtl -f rtl/ibs.f $(GATE_TB) $(GATE_TB_FLAGS) -o tb
+	@echo "== merge case $(GATE_CASE) on the RTL"
+	$(BUILD)/gate_merge_rtl/tb $(GATE_RUN) | tee $(BUILD)/gate_merge_rtl/run.log
+	@grep -q '^PASS' $(BUILD)/gate_merge_rtl/run.log
 
 gate-reset:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(BUILD)/gate_reset
 	@echo "== Icarus build of $(GATE_NETLIST)"
-	iverilog -g2012 -o $(BUILD)/gate_reset/tb -s tb_gate_reset syn/check/tb_gate_reset.sv $(GATE_NETLIST) \
-	  $(GATE_CELLS) $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v syn/models/ibs_fake_macros.sv
+	iverilog -g2012 -o $(BUILD)/gate_reset/tb -s tb_gate_reset -Idv/tb -DIBS_NETLIST syn/check/tb_gate_reset.sv \
+	  $(GATE_NETLIST) $(GATE_CELLS) $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	  syn/models/ibs_fake_macros.sv
+	@echo "== reset from X"
 	vvp -n $(BUILD)/gate_reset/tb | tee $(BUILD)/gate_reset/run.log
 	@grep -q '^PASS gate-reset' $(BUILD)/gate_reset/run.log

@@ -11,7 +11,7 @@ TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TB_STAGE_FAULT := $(wildcard dv/tb/tb_stage_fault.sv)
 TB_SRCS += $(TB_STAGE_FAULT)
 TB_STAGE_DEFINE := $(if $(TB_STAGE_FAULT),+define+TB_STAGE_FAULT)
-TB_DEPS := $(TB_SRCS) dv/tb/tb_ckpt.svh $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
+TB_DEPS := $(TB_SRCS) dv/tb/tb_ckpt.svh dv/tb/tb_top_dut.svh $(TB_CHECKERS) $(wildcard $(TB_RTL_F)) $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_SEED ?= 1
 
 # Plant count-table errors only in a build that has the checkpoint manager

@@ -28,126 +28,16 @@ module tb_top #(
     mask_t write;
   } expect_line_t;
 
-  logic clk;
-  logic rst_n;
-  logic irq;
+  `include "tb_top_dut.svh"
 
-  logic [11:0] s_axil_awaddr;
-  logic [2:0] s_axil_awprot;
-  logic s_axil_awvalid;
-  logic s_axil_awready;
-  logic [31:0] s_axil_wdata;
-  logic [3:0] s_axil_wstrb;
-  logic s_axil_wvalid;
-  logic s_axil_wready;
-  logic [1:0] s_axil_bresp;
-  logic s_axil_bvalid;
-  logic s_axil_bready;
-  logic [11:0] s_axil_araddr;
-  logic [2:0] s_axil_arprot;
-  logic s_axil_arvalid;
-  logic s_axil_arready;
-  logic [31:0] s_axil_rdata;
-  logic [1:0] s_axil_rresp;
-  logic s_axil_rvalid;
-  logic s_axil_rready;
-
-  logic [6:0] m_axi_rd_arid;
-  logic [47:0] m_axi_rd_araddr;
-  logic [7:0] m_axi_rd_arlen;
-  logic [2:0] m_axi_rd_arsize;
-  logic [1:0] m_axi_rd_arburst;
-  logic [3:0] m_axi_rd_arcache;
-  logic [2:0] m_axi_rd_arprot;
-  logic m_axi_rd_arvalid;
-  logic m_axi_rd_arready;
-  logic [6:0] m_axi_rd_rid;
-  logic [511:0] m_axi_rd_rdata;
-  logic [1:0] m_axi_rd_rresp;
-  logic m_axi_rd_rlast;
-  logic m_axi_rd_rvalid;
-  logic m_axi_rd_rready;
-
-  logic [6:0] m_axi_wr_awid;
-  logic [47:0] m_axi_wr_awaddr;
-  logic [7:0] m_axi_wr_awlen;
-  logic [2:0] m_axi_wr_awsize;
-  logic [1:0] m_axi_wr_awburst;
-  logic [3:0] m_axi_wr_awcache;
-  logic [2:0] m_axi_wr_awprot;
-  logic m_axi_wr_awvalid;
-  logic m_axi_wr_awready;
-  logic [511:0] m_axi_wr_wdata;
-  logic [63:0] m_axi_wr_wstrb;
-  logic m_axi_wr_wlast;
-  logic m_axi_wr_wvalid;
-  logic m_axi_wr_wready;
-  logic [6:0] m_axi_wr_bid;
-  logic [1:0] m_axi_wr_bresp;
-  logic m_axi_wr_bvalid;
-  logic m_axi_wr_bready;
-
-  ibs_top #(
-      .LEVELS     (LEVELS),
-      .DEEP_LEVELS(DEEP_LEVELS),
-      .KEY_W      (KEY_W)
-  ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .irq             (irq),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .m_axi_rd_arid   (m_axi_rd_arid),
-      .m_axi_rd_araddr (m_axi_rd_araddr),
-      .m_axi_rd_arlen  (m_axi_rd_arlen),
-      .m_axi_rd_arsize (m_axi_rd_arsize),
-      .m_axi_rd_arburst(m_axi_rd_arburst),
-      .m_axi_rd_arcache(m_axi_rd_arcache),
-      .m_axi_rd_arprot (m_axi_rd_arprot),
-      .m_axi_rd_arvalid(m_axi_rd_arvalid),
-      .m_axi_rd_arready(m_axi_rd_arready),
-      .m_axi_rd_rid    (m_axi_rd_rid),
-      .m_axi_rd_rdata  (m_axi_rd_rdata),
-      .m_axi_rd_rresp  (m_axi_rd_rresp),
-      .m_axi_rd_rlast  (m_axi_rd_rlast),
-      .m_axi_rd_rvalid (m_axi_rd_rvalid),
-      .m_axi_rd_rready (m_axi_rd_rready),
-      .m_axi_wr_awid   (m_axi_wr_awid),
-      .m_axi_wr_awaddr (m_axi_wr_awaddr),
-      .m_axi_wr_awlen  (m_axi_wr_awlen),
-      .m_axi_wr_awsize (m_axi_wr_awsize),
-      .m_axi_wr_awburst(m_axi_wr_awburst),
-      .m_axi_wr_awcache(m_axi_wr_awcache),
-      .m_axi_wr_awprot (m_axi_wr_awprot),
-      .m_axi_wr_awvalid(m_axi_wr_awvalid),
-      .m_axi_wr_awready(m_axi_wr_awready),
-      .m_axi_wr_wdata  (m_axi_wr_wdata),
-      .m_axi_wr_wstrb  (m_axi_wr_wstrb),
-      .m_axi_wr_wlast  (m_axi_wr_wlast),
-      .m_axi_wr_wvalid (m_axi_wr_wvalid),
-      .m_axi_wr_wready (m_axi_wr_wready),
-      .m_axi_wr_bid    (m_axi_wr_bid),
-      .m_axi_wr_bresp  (m_axi_wr_bresp),
-      .m_axi_wr_bvalid (m_axi_wr_bvalid),
-      .m_axi_wr_bready (m_axi_wr_bready)
-  );
+  // Tell records from output data by the write manager's flag. The port-only
+  // bench cannot see it, so it refuses the rate measures that need it.
+  logic aw_record;
+`ifdef IBS_GATE
+  assign aw_record = 1'b0;
+`else
+  assign aw_record = u_dut.u_write_mgr.aw_record;
+`endif
 
   tb_axi_rd_sub u_rd_mem (
       .clk    (clk),
@@ -173,7 +63,7 @@ module tb_top #(
       .clk    (clk),
       .rst_n  (rst_n),
       .awid   (m_axi_wr_awid),
-      .awrecord(u_dut.u_write_mgr.aw_record),
+      .awrecord(aw_record),
       .awaddr (m_axi_wr_awaddr),
       .awlen  (m_axi_wr_awlen),
       .awsize (m_axi_wr_awsize),
@@ -363,6 +253,10 @@ module tb_top #(
       key = tokens[0];
       key_seen[key] = 1'b1;
       case (key)
+`ifdef IBS_GATE
+        "measure_rate", "measure_tail_rate", "measure_first_write":
+        fail_now($sformatf("job.txt: key '%s' is not supported by the port-only bench", key));
+`endif
         "sq_base": begin
           need_args(tokens, 1, line);
           sq_base = 48'(parse_num(tokens[1], 1'b1, key));
@@ -501,8 +395,12 @@ module tb_top #(
           string problem = u_dut.u_port_mon.parse_key(line);
           if (problem != "") fail_now($sformatf("job.txt: %s", problem));
         end
+`ifdef IBS_GATE
+        default: fail_now($sformatf("job.txt: key '%s' is unknown or needs the design internals", key));
+`else
         default:
         if (!ckpt_parse(tokens, line)) fail_now($sformatf("job.txt: unknown key '%s'", key));
+`endif
       endcase
     end
     $fclose(fd);
@@ -852,7 +750,9 @@ module tb_top #(
     return path.substr(0, last);
   endfunction
 
+`ifndef IBS_GATE
   `include "tb_ckpt.svh"
+`endif
   `include "tb_checks.svh"
 
   initial begin
@@ -878,6 +778,7 @@ module tb_top #(
 
     apply_reset(reset_first);
 
+`ifndef IBS_GATE
     // Run a checkpoint plan instead of the static case
     if (ckpt_mode) begin
       ckpt_load_order();
@@ -887,6 +788,7 @@ module tb_top #(
       $fflush();
       $finish;
     end
+`endif
 
     // Reset while one port is busy, then run the case again
     if (reset_port != "") begin
