@@ -114,7 +114,7 @@ gate-reset:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(BUILD)/gate_reset
 	@echo "== Icarus build of $(GATE_NETLIST)"
-	iverilog -g2012 -o $(BUILD)/gate_reset/tb -s tb_gate_reset -Idv/tb -DIBS_NETLIST syn/check/tb_gate_reset.sv \
+	iverilog -g2012 -o $(BUILD)/gate_reset/tb -s tb_gate_reset -Idv/tb -DIBS_NETLIST rtl/common/ibs_pkg.sv syn/check/tb_gate_reset.sv \
 	  $(GATE_NETLIST) $(GATE_CELLS) $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v \
 	  syn/models/ibs_fake_macros.sv
 	@echo "== reset from X"

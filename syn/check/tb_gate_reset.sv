@@ -3,11 +3,11 @@
 `timescale 1ns / 10ps
 
 module tb_gate_reset;
+  import ibs_pkg::*;
 
   localparam int RESET_CYCLES = 16;
   localparam int IDLE_CYCLES = 64;
   localparam int READ_LIMIT = 64;
-  localparam logic [31:0] ID_VALUE = 32'h4942_5331;
 
   `include "tb_top_dut.svh"
 
@@ -83,7 +83,7 @@ module tb_gate_reset;
   // Read the ID register to see that the register file answers
   task automatic read_id();
     int waited = 0;
-    s_axil_araddr = 12'h000;
+    s_axil_araddr = REG_ID;
     s_axil_arvalid = 1'b1;
     @(negedge clk);
     while (s_axil_arready !== 1'b1 && waited < READ_LIMIT) begin
@@ -98,7 +98,7 @@ module tb_gate_reset;
       waited++;
     end
     if (waited >= READ_LIMIT) error("no answer to the ID read");
-    else if (s_axil_rdata !== ID_VALUE) error($sformatf("ID reads %h", s_axil_rdata));
+    else if (s_axil_rdata !== REG_ID_VALUE) error($sformatf("ID reads %h", s_axil_rdata));
     else $display("[cycle %0d] ID read %h", cycle, s_axil_rdata);
   endtask
 
