@@ -282,7 +282,10 @@ structures).
      - ``IBS_NETLIST``
 
 ``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr`` by default, and
-``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. ``make gate-merge-rtl``
+``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. The cases are written for
+the 4,096-way build, so a job of more than 256 runs ends in an error record
+at ``LEVELS=8``. ``two_jobs``, whose second job has 300 runs, fails there
+for that reason. ``make gate-merge-rtl``
 runs the same bench and case on the RTL, so that a fault of the bench can be
 told from a fault of the netlist. The library flip-flops are UDP tables,
 which Verilator does not read, so ``syn/models/ibs_asap7_flops.v`` gives the
@@ -759,21 +762,49 @@ levels 5 to 7 and 10 to 12, the checkpoint manager, the staging and the run
 former fail the 2,222 ps period there, most of them behind unbuffered nets
 with many loads. The current RTL has not been synthesized at full size.
 
-The gate-level checks have not been run on the ``LEVELS=8`` netlist, because
-no such netlist was written (see the 256-way layout above). ``make
-gate-merge-rtl`` passed on the RTL (``merge_7runs``, 7,066 cycles), and the
-ASAP7 cell models were read by Icarus and by Verilator with the flip-flops of
-``syn/models/ibs_asap7_flops.v`` on the ``ibs_fifo`` netlist. The reset bench
-was only tried in Icarus against a stand-in ``ibs_top`` whose outputs are
-registers cleared by reset, and against a copy with ``irq`` left out of the
-reset, which it reported at the end of reset. To run both
-checks on a netlist of your own::
+The gate-level checks have not been run on the ``LEVELS=8`` netlist of
+``ibs_top``. The hierarchical layout run that writes it was still in the
+Yosys passes before technology mapping 80 minutes after its start, so
+neither ``make gate-merge`` nor ``make gate-reset`` has read that netlist,
+and their build time and memory on it are not known. What was run on the
+shared bench is listed below, on a machine loaded to about 30 runnable
+processes.
 
-   make synth SYN_LEVELS=8
-   make gate-reset GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
-   make gate-merge GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
+.. list-table::
+   :header-rows: 1
 
-A run with ``SYN_LEVELS`` other than 12 works in ``build/syn/synth-l<levels>``.
+   * - Check
+     - Result
+     - Command
+   * - Port-only bench on the RTL, ``merge_7runs``
+     - passed in 6,332 cycles, build 7 min 30 s wall with a peak of 652 MB
+     - ``make gate-merge-rtl``
+   * - Port-only bench on the RTL, other cases
+     - ``merge_2runs`` and ``wr_bresp_err`` passed, ``ckpt_bad`` was refused for its checkpoint keys, ``two_jobs`` failed with the expected error record
+     - ``build/gate_merge_rtl/tb +case=<case>`` after ``make gate-merge-rtl``
+   * - RTL bench after the move of the DUT hookup
+     - passed
+     - ``make test-top-merge_7runs test-top-merge_2runs test-top-ckpt_bad test-top-reset-mid``
+   * - Reset bench in Icarus with the shared hookup, against a stand-in ``ibs_top`` whose outputs are registers cleared by reset
+     - compiled, the output checks passed, and the ID read failed because the stand-in has no register file
+     - ``iverilog`` and ``vvp`` as in ``make gate-reset``, with the stand-in as ``GATE_NETLIST``
+   * - Layout reports of the run in progress
+     - failed on the missing ``synth_stat.txt`` and every later report, as it should
+     - ``make pnr-report PNR_REPORT_DIR=<run>``
+
+Earlier, the ASAP7 cell models were read by Icarus and by Verilator with the
+flip-flops of ``syn/models/ibs_asap7_flops.v`` on an ``ibs_fifo`` netlist,
+and the reset bench reported a stand-in with ``irq`` left out of the reset at
+the end of reset. To run both checks on a netlist, with the memory of each
+build capped at 8 GB::
+
+   ulimit -v 8388608
+   make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
+   make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
+
+After ``make synth SYN_LEVELS=8``, the netlist of your own synthesis is
+``build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v``, because a run
+with ``SYN_LEVELS`` other than 12 works in ``build/syn/synth-l<levels>``.
 
 The following paths fail the 2,222 ps period before placement (full size,
 tree as black boxes). The write manager's checksum sums, which failed by
