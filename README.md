@@ -154,9 +154,9 @@ with the reasons given there and do not fail the run.
   kernel's out-of-memory killer in ABC after 40 minutes on a machine shared
   with the test builds (peak 4.4 GB for Yosys), and a second was stopped in
   synthesis to free memory for them. The layout report reader (`make
-  pnr-report`) and the gate-level checks (`make gate-merge`, `make
-  gate-reset`) were tried only on a small unit (`ibs_fifo`), not on
-  `ibs_top`.
+  pnr-report`) was tried only on a small unit (`ibs_fifo`). The gate-level
+  checks (`make gate-merge`, `make gate-reset`) have not read a netlist of
+  `ibs_top`. Their shared bench passes on the RTL (`make gate-merge-rtl`).
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
   and its progress part covers the free-line supply, not the admission
   order.
