@@ -285,7 +285,10 @@ structures).
 ``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. The cases are written for
 the 4,096-way build, so a job of more than 256 runs ends in an error record
 at ``LEVELS=8``. ``two_jobs``, whose second job has 300 runs, fails there
-for that reason. ``make gate-merge-rtl``
+for that reason. ``GATE_ARGS`` passes further options to the bench, for
+example ``GATE_ARGS=+reset_first`` for an AXI-Lite read and write in the
+first cycle after reset, or ``GATE_ARGS="+reset_port=rd +reset_at=500"`` for
+a reset while the read port is busy. ``make gate-merge-rtl``
 runs the same bench and case on the RTL, so that a fault of the bench can be
 told from a fault of the netlist. The library flip-flops are UDP tables,
 which Verilator does not read, so ``syn/models/ibs_asap7_flops.v`` gives the
@@ -782,6 +785,9 @@ processes.
    * - Port-only bench on the RTL, other cases
      - ``merge_2runs`` and ``wr_bresp_err`` passed, ``ckpt_bad`` was refused for its checkpoint keys, ``two_jobs`` failed with the expected error record
      - ``build/gate_merge_rtl/tb +case=<case>`` after ``make gate-merge-rtl``
+   * - Port-only bench on the RTL, ``merge_7runs`` with a reset in the first cycle, in mid-traffic and on each of the three ports
+     - passed with ``+reset_first``, ``+reset_at=1000`` and ``+reset_port=rd``, ``wr`` and ``axil`` (each with ``+reset_at=500``), seed 3
+     - ``build/gate_merge_rtl/tb +case=dv/tests/cases/merge_7runs <options>``
    * - RTL bench after the move of the DUT hookup
      - passed
      - ``make test-top-merge_7runs test-top-merge_2runs test-top-ckpt_bad test-top-reset-mid``

@@ -85,7 +85,8 @@ IBS_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
 GATE_TB = dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv dv/tb/tb_axil_drv.sv \
   dv/tb/tb_port_mon.sv dv/tb/tb_top.sv
 GATE_TB_FLAGS = -Idv/tb +define+IBS_GATE --timescale 1ns/1ps --top-module tb_top -GLEVELS=$(GATE_LEVELS)
-GATE_RUN = +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+GATE_ARGS ?=
+GATE_RUN = +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE) $(GATE_ARGS)
 
 # Counters in a netlist say nothing about the RTL
 gate-merge gate-merge-rtl: override COVERAGE = 0
