@@ -280,6 +280,10 @@ structures).
      - Icarus
      - ``GATE_NETLIST``, every ASAP7 cell model including the flip-flops, ``syn/models/ibs_fake_macros.sv``
      - ``IBS_NETLIST``
+   * - ``make gate-canon``
+     - Yosys
+     - writes ``build/gate_canon/ibs_top.v`` from ``GATE_RTLIL``
+     - none
 
 ``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr`` by default, and
 ``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. The cases are written for
@@ -295,6 +299,16 @@ which Verilator does not read, so ``syn/models/ibs_asap7_flops.v`` gives the
 same functions without the timing checks. The simulation has no delays. Both
 Verilator targets build without coverage counters, and each writes its
 output to ``run.log`` in its build folder.
+
+The layout's synthesis writes the design as it elaborated it
+(``1_1_yosys_canonicalize.rtlil``, the default ``GATE_RTLIL``) within a few
+minutes of its start, long before the netlist. ``make gate-canon`` turns it
+into Verilog, which both gate targets take as ``GATE_NETLIST``. That checks
+the hookup, the macro tiling that only ``IBS_ASAP7`` selects, and the macro
+models at ``LEVELS=8`` while synthesis is still running. Its registers and
+multiplexers are Yosys cells written as Verilog expressions, so Icarus
+propagates X through them as it does through RTL, not through the library
+cells. Such a run does not replace the check of the netlist.
 
 ``make gate-reset`` builds the netlist in Icarus with the library models, so
 every flip-flop and macro word starts at X. Reset is held for 16 cycles with

@@ -65,7 +65,7 @@ test-ram-tile:
 # Summary of a layout run, failing on a missing or unreadable report
 PNR_REPORT_DIR ?= $(PNR_DIR)
 
-.PHONY: pnr-report syn-units gate-merge gate-merge-rtl gate-reset
+.PHONY: pnr-report syn-units gate-merge gate-merge-rtl gate-reset gate-canon
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py $(PNR_REPORT_DIR) --design $(PNR_TOP)
@@ -121,3 +121,15 @@ gate-reset:
 	@echo "== reset from X"
 	vvp -n $(BUILD)/gate_reset/tb | tee $(BUILD)/gate_reset/run.log
 	@grep -q '^PASS gate-reset' $(BUILD)/gate_reset/run.log
+
+# Verilog of the design as the layout's synthesis elaborated it, before any mapping.
+# write_verilog has no form for $bwmux, so those cells are split into bit muxes first.
+GATE_RTLIL ?= $(SYN_BUILD)/pnr/results/asap7/ibs_top/base/1_1_yosys_canonicalize.rtlil
+GATE_CANON = $(BUILD)/gate_canon/ibs_top.v
+
+gate-canon:
+	@test -f $(GATE_RTLIL) || { echo "FAIL gate-canon: no elaborated design at $(GATE_RTLIL)"; exit 1; }
+	@mkdir -p $(BUILD)/gate_canon
+	@echo "== Verilog of $(GATE_RTLIL)"
+	$(YOSYS) -q -p 'read_rtlil $(GATE_RTLIL); simplemap t:$$bwmux; write_verilog -noattr $(GATE_CANON)'
+	@echo "PASS gate-canon: $(GATE_CANON)"
