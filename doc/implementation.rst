@@ -274,8 +274,8 @@ structures).
      - ``IBS_GATE``, ``IBS_NETLIST``
    * - ``make gate-merge-rtl``
      - Verilator
-     - RTL at ``GATE_LEVELS`` (8)
-     - ``IBS_GATE``
+     - RTL at ``GATE_LEVELS`` (8), with ``GATE_ASAP7=1`` also ``rtl/common/ibs_ram_tile.sv`` and ``syn/models/ibs_fake_macros.sv``
+     - ``IBS_GATE``, with ``GATE_ASAP7=1`` also ``IBS_ASAP7``
    * - ``make gate-reset``
      - Icarus
      - ``GATE_NETLIST``, every ASAP7 cell model including the flip-flops, ``syn/models/ibs_fake_macros.sv``
@@ -780,10 +780,23 @@ former fail the 2,222 ps period there, most of them behind unbuffered nets
 with many loads. The current RTL has not been synthesized at full size.
 
 The gate-level checks have not been run on the ``LEVELS=8`` netlist of
-``ibs_top``. The hierarchical layout run that writes it was still in the
-Yosys passes before technology mapping 80 minutes after its start, so
-neither ``make gate-merge`` nor ``make gate-reset`` has read that netlist,
-and their build time and memory on it are not known. What was run on the
+``ibs_top``. The hierarchical layout run that writes it was still in
+technology mapping 110 minutes after its start, so neither ``make
+gate-merge`` nor ``make gate-reset`` has read that netlist, and their build
+time and memory on it are not known.
+
+The elaborated design of that run fails the merge check. On
+``build/gate_canon/ibs_top.v`` the job of ``merge_7runs`` ends in cycle
+2,665 instead of 5,988, with one output order fault (``OUT_ORDER``), an
+error record, 1,909 bytes that differ from ``expect.hex`` and 37 lines
+written that should not be. The result is the same with seeds 1 and 2 and with
+every register started at zero, at one or at random, so it does not come
+from an initial value. The RTL with the same macro tiling and macro models
+(``GATE_ASAP7=1``) passes in the same 6,332 cycles as without them. The
+fault therefore lies between the RTL and the design that Yosys elaborates
+with ``read_slang``, or in the Verilog that ``write_verilog`` gives for the
+Yosys cells, and it has not been traced further. Until it is, a netlist
+failure of ``make gate-merge`` can be expected from the same cause. What was run on the
 shared bench is listed below, on a machine loaded to about 30 runnable
 processes.
 
@@ -802,6 +815,15 @@ processes.
    * - Port-only bench on the RTL, ``merge_7runs`` with a reset in the first cycle, in mid-traffic and on each of the three ports
      - passed with ``+reset_first``, ``+reset_at=1000`` and ``+reset_port=rd``, ``wr`` and ``axil`` (each with ``+reset_at=500``), seed 3
      - ``build/gate_merge_rtl/tb +case=dv/tests/cases/merge_7runs <options>``
+   * - Port-only bench on the RTL with the macro tiling and models, ``merge_7runs``
+     - passed in 6,332 cycles
+     - ``make gate-merge-rtl GATE_ASAP7=1``
+   * - Reset bench on the elaborated design of the layout run (``LEVELS=8``, macros and their models)
+     - passed, ID read in cycle 84, 49 s wall with a peak of 1.1 GB
+     - ``make gate-canon``, then ``make gate-reset GATE_NETLIST=build/gate_canon/ibs_top.v``
+   * - Port-only bench on the same design, ``merge_7runs``
+     - failed (see above), build and run 25 min wall with a peak of 1.5 GB
+     - ``make gate-merge GATE_NETLIST=build/gate_canon/ibs_top.v JOBS=2``
    * - RTL bench after the move of the DUT hookup
      - passed
      - ``make test-top-merge_7runs test-top-merge_2runs test-top-ckpt_bad test-top-reset-mid``

@@ -102,11 +102,15 @@ gate-merge:
 	$(BUILD)/gate_merge/tb $(GATE_RUN) | tee $(BUILD)/gate_merge/run.log
 	@grep -q '^PASS' $(BUILD)/gate_merge/run.log
 
-# The same bench on the RTL, to tell a bench fault from a netlist fault
+# The same bench on the RTL, to tell a bench fault from a netlist fault.
+# GATE_ASAP7=1 maps the memories onto the macro models as synthesis does.
+GATE_ASAP7 ?= 0
+GATE_RTL_MACROS = $(if $(filter 1,$(GATE_ASAP7)),+define+IBS_ASAP7 rtl/common/ibs_ram_tile.sv syn/models/ibs_fake_macros.sv)
+
 gate-merge-rtl:
 	@mkdir -p $(BUILD)/gate_merge_rtl
 	@echo "== Verilator build of the RTL with the port-only bench"
-	$(VERILATOR_SIM) $(BUILD)/gate_merge_rtl -f rtl/ibs.f $(GATE_TB) $(GATE_TB_FLAGS) -o tb
+	$(VERILATOR_SIM) $(BUILD)/gate_merge_rtl -f rtl/ibs.f $(GATE_RTL_MACROS) $(GATE_TB) $(GATE_TB_FLAGS) -o tb
 	@echo "== merge case $(GATE_CASE) on the RTL"
 	$(BUILD)/gate_merge_rtl/tb $(GATE_RUN) | tee $(BUILD)/gate_merge_rtl/run.log
 	@grep -q '^PASS' $(BUILD)/gate_merge_rtl/run.log

@@ -156,7 +156,10 @@ with the reasons given there and do not fail the run.
   synthesis to free memory for them. The layout report reader (`make
   pnr-report`) was tried only on a small unit (`ibs_fifo`). The gate-level
   checks (`make gate-merge`, `make gate-reset`) have not read a netlist of
-  `ibs_top`. Their shared bench passes on the RTL (`make gate-merge-rtl`).
+  `ibs_top`. Their shared bench passes on the RTL (`make gate-merge-rtl`),
+  and on the design as the layout's synthesis elaborated it (`make
+  gate-canon`) the reset check passes but the merge check fails with an
+  output order fault that the RTL does not show (`doc/implementation.rst`).
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
   and its progress part covers the free-line supply, not the admission
   order.
