@@ -785,18 +785,22 @@ technology mapping 110 minutes after its start, so neither ``make
 gate-merge`` nor ``make gate-reset`` has read that netlist, and their build
 time and memory on it are not known.
 
-The elaborated design of that run fails the merge check. On
-``build/gate_canon/ibs_top.v`` the job of ``merge_7runs`` ends in cycle
-2,665 instead of 5,988, with one output order fault (``OUT_ORDER``), an
-error record, 1,909 bytes that differ from ``expect.hex`` and 37 lines
-written that should not be. The result is the same with seeds 1 and 2 and with
-every register started at zero, at one or at random, so it does not come
-from an initial value. The RTL with the same macro tiling and macro models
-(``GATE_ASAP7=1``) passes in the same 6,332 cycles as without them. The
-fault therefore lies between the RTL and the design that Yosys elaborates
-with ``read_slang``, or in the Verilog that ``write_verilog`` gives for the
-Yosys cells, and it has not been traced further. Until it is, a netlist
-failure of ``make gate-merge`` can be expected from the same cause. What was run on the
+The first Verilog of the elaborated design of that run failed the merge
+check. The job of ``merge_7runs`` ended in cycle 2,665 instead of 5,988,
+with one output order fault (``OUT_ORDER``), an error record, 1,909 bytes
+that differ from ``expect.hex`` and 37 lines written that should not be,
+whatever the initial register values. The RTL with the same macro tiling and
+macro models (``GATE_ASAP7=1``) passes in the same 6,332 cycles as without
+them. That Verilog wrote the Yosys ``$shiftx`` cells of ``u_run_former``
+and ``u_out_asm`` as part-selects with a negative base
+(``a[$signed(s) +: 16]``), and Verilator 5.052 reads such a select wrongly.
+With ``a = 4'b1010`` and ``s = -2`` it gives ``16'h0002`` where the in-range
+bits make ``16'h0028``, and Icarus gives all X. The failure is therefore
+most likely an artefact of the conversion. ``make gate-canon`` now maps
+``$shiftx`` to gates before it writes the Verilog, and the merge check on
+that Verilog had not finished when this was written.
+
+What was run on the
 shared bench is listed below, on a machine loaded to about 30 runnable
 processes.
 
@@ -818,12 +822,12 @@ processes.
    * - Port-only bench on the RTL with the macro tiling and models, ``merge_7runs``
      - passed in 6,332 cycles
      - ``make gate-merge-rtl GATE_ASAP7=1``
-   * - Reset bench on the elaborated design of the layout run (``LEVELS=8``, macros and their models)
+   * - Reset bench on the elaborated design of the layout run (``LEVELS=8``, macros and their models), ``$shiftx`` written as part-selects
      - passed, ID read in cycle 84, 49 s wall with a peak of 1.1 GB
      - ``make gate-canon``, then ``make gate-reset GATE_NETLIST=build/gate_canon/ibs_top.v``
-   * - Port-only bench on the same design, ``merge_7runs``
+   * - Port-only bench on the same design, ``$shiftx`` written as part-selects, ``merge_7runs``
      - failed (see above), build and run 25 min wall with a peak of 1.5 GB
-     - ``make gate-merge GATE_NETLIST=build/gate_canon/ibs_top.v JOBS=2``
+     - ``make gate-merge GATE_NETLIST=build/gate_canon/ibs_top.v JOBS=2`` before the change to ``gate-canon``
    * - RTL bench after the move of the DUT hookup
      - passed
      - ``make test-top-merge_7runs test-top-merge_2runs test-top-ckpt_bad test-top-reset-mid``

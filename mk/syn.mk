@@ -127,7 +127,9 @@ gate-reset:
 	@grep -q '^PASS gate-reset' $(BUILD)/gate_reset/run.log
 
 # Verilog of the design as the layout's synthesis elaborated it, before any mapping.
-# write_verilog has no form for $bwmux, so those cells are split into bit muxes first.
+# write_verilog has no form for $bwmux, and it writes $shiftx as a part-select whose
+# base can be negative, which neither Verilator nor Icarus reads as Yosys means it.
+# Both are mapped to gates first.
 GATE_RTLIL ?= $(SYN_BUILD)/pnr/results/asap7/ibs_top/base/1_1_yosys_canonicalize.rtlil
 GATE_CANON = $(BUILD)/gate_canon/ibs_top.v
 
@@ -135,5 +137,5 @@ gate-canon:
 	@test -f $(GATE_RTLIL) || { echo "FAIL gate-canon: no elaborated design at $(GATE_RTLIL)"; exit 1; }
 	@mkdir -p $(BUILD)/gate_canon
 	@echo "== Verilog of $(GATE_RTLIL)"
-	$(YOSYS) -q -p 'read_rtlil $(GATE_RTLIL); simplemap t:$$bwmux; write_verilog -noattr $(GATE_CANON)'
+	$(YOSYS) -q -p 'read_rtlil $(GATE_RTLIL); simplemap t:$$bwmux; techmap t:$$shiftx; opt_clean; write_verilog -noattr $(GATE_CANON)'
 	@echo "PASS gate-canon: $(GATE_CANON)"

@@ -158,8 +158,9 @@ with the reasons given there and do not fail the run.
   checks (`make gate-merge`, `make gate-reset`) have not read a netlist of
   `ibs_top`. Their shared bench passes on the RTL (`make gate-merge-rtl`),
   and on the design as the layout's synthesis elaborated it (`make
-  gate-canon`) the reset check passes but the merge check fails with an
-  output order fault that the RTL does not show (`doc/implementation.rst`).
+  gate-canon`) the reset check passes. The merge check failed there on a
+  Verilog form of the Yosys shift cells that Verilator misreads, and its
+  run on the corrected form had not finished (`doc/implementation.rst`).
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
   and its progress part covers the free-line supply, not the admission
   order.
