@@ -797,8 +797,10 @@ and ``u_out_asm`` as part-selects with a negative base
 With ``a = 4'b1010`` and ``s = -2`` it gives ``16'h0002`` where the in-range
 bits make ``16'h0028``, and Icarus gives all X. The failure is therefore
 most likely an artefact of the conversion. ``make gate-canon`` now maps
-``$shiftx`` to gates before it writes the Verilog, and the merge check on
-that Verilog had not finished when this was written.
+``$shiftx`` to gates before it writes the Verilog, which takes 3 minutes
+and 7.0 GB in Yosys. The Verilator build of the merge check on that Verilog
+ran out of its 8 GB cap (``ulimit -v``) after 62 s, so the question is still
+open. It needs a build with more memory than the shared machine had free.
 
 What was run on the
 shared bench is listed below, on a machine loaded to about 30 runnable

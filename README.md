@@ -160,7 +160,7 @@ with the reasons given there and do not fail the run.
   and on the design as the layout's synthesis elaborated it (`make
   gate-canon`) the reset check passes. The merge check failed there on a
   Verilog form of the Yosys shift cells that Verilator misreads, and its
-  run on the corrected form had not finished (`doc/implementation.rst`).
+  build on the corrected form ran out of an 8 GB cap (`doc/implementation.rst`).
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
   and its progress part covers the free-line supply, not the admission
   order.
