@@ -802,9 +802,8 @@ and 7.0 GB in Yosys. The Verilator build of the merge check on that Verilog
 ran out of its 8 GB cap (``ulimit -v``) after 62 s, so the question is still
 open. It needs a build with more memory than the shared machine had free.
 
-What was run on the
-shared bench is listed below, on a machine loaded to about 30 runnable
-processes.
+What was run on the shared bench is listed below, on a machine loaded to
+about 30 runnable processes.
 
 .. list-table::
    :header-rows: 1
