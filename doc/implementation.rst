@@ -799,8 +799,10 @@ bits make ``16'h0028``, and Icarus gives all X. The failure is therefore
 most likely an artefact of the conversion. ``make gate-canon`` now maps
 ``$shiftx`` to gates before it writes the Verilog, which takes 3 minutes
 and 7.0 GB in Yosys. The Verilator build of the merge check on that Verilog
-ran out of its 8 GB cap (``ulimit -v``) after 62 s, so the question is still
-open. It needs a build with more memory than the shared machine had free.
+ran out of its 8 GB cap (``ulimit -v``) after 62 s, and the Icarus build of
+the reset check on it was stopped after 12 minutes at 4.6 GB, so both
+questions are still open. They need more memory and time than the shared
+machine had free.
 
 What was run on the shared bench is listed below, on a machine loaded to
 about 30 runnable processes.
