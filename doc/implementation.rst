@@ -223,10 +223,11 @@ and hold slack of each corner to ``corner_slack.rpt`` in the report folder,
 named after the metrics file of the step (for example ``4_1_cts``).
 
 ``make pnr-report`` reads the reports of a run in ``PNR_REPORT_DIR`` (by
-default the folder of ``make pnr``) and prints, for each timed stage, the
-worst setup and hold path with its corner, the total negative slack, the
-violation counts, the standard cell and macro area, the utilization and the
-power at each corner. It then gives the slack at each corner, the routed nets
+default the folder of ``make pnr``) and prints the cell count and area of
+the synthesized netlist from ``synth_stat.txt``. For each timed stage it then
+prints the worst setup and hold path with its corner, the total negative
+slack, the violation counts, the standard cell and macro area, the
+utilization and the power at each corner. It then gives the slack at each corner, the routed nets
 and the router DRC count, and judges the finished layout against the release
 criteria:
 
@@ -241,23 +242,73 @@ therefore always fails, after it has printed what it found.
 Gate-level checks
 -----------------
 
-The top-level bench reaches into the design for its fault and checkpoint
-cases, so the netlist has a bench of its own, ``syn/check/tb_gate_top.sv``.
-It reuses the AXI memory models and the AXI-Lite driver of the top-level
-bench and reads the same case folders (``job.txt``, ``mem.hex`` and
-``expect.hex``). It programs the rings, rings the doorbell, polls
-``CQ_TAIL`` and then checks the ring pointers, the counters listed in the
-case and the memory image. A case key that needs the design internals (stops,
-planted faults, checkpoint plans) makes it fail, and rates are not measured.
-``make gate-merge-rtl`` runs the same bench on the RTL, so that a fault of the
-bench can be told from a fault of the netlist.
+The netlist is checked with the top-level bench, ``dv/tb/tb_top.sv``,
+compiled with ``IBS_GATE``. That define makes it a port-only bench. It leaves
+out the checkpoint plans and the planted faults, which reach into the design,
+and it fails on a case key that needs them. It also fails on
+``measure_rate``, ``measure_tail_rate`` and ``measure_first_write``, because
+these tell completion records from output data by a flag inside the write
+manager. The rest is the code that the RTL tests run: the AXI memory models
+with their back-pressure and read gaps, the AXI-Lite driver, the checks of
+the outputs during reset, the register, counter and interrupt checks, the
+memory image check against ``expect.hex``, and the read-port monitor, which
+is bound to ``ibs_top`` by module name and so runs on a netlist as well.
 
-``make gate-merge`` builds the netlist in ``GATE_NETLIST`` (by default the
-``1_2_yosys.v`` of ``make pnr``) with the ASAP7 Verilog models of the
-combinational cells, the flip-flops of ``syn/models/ibs_asap7_flops.v`` and
-the macro models, and runs ``GATE_CASE`` (``merge_7runs`` by default). The
-library flip-flops are UDP tables, which Verilator does not read. The
-simulation has no delays.
+``IBS_NETLIST`` instantiates ``ibs_top`` without parameters, because a
+netlist has them built in. The signals and the instance of ``ibs_top`` are
+declared once, in ``dv/tb/tb_top_dut.svh``, which the reset bench
+``syn/check/tb_gate_reset.sv`` includes too. The reset bench is separate
+because Icarus does not compile the top-level bench (it has no unpacked
+structures).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Design and models
+     - Defines
+   * - ``make gate-merge``
+     - Verilator
+     - ``GATE_NETLIST``, ASAP7 combinational cell models, ``syn/models/ibs_asap7_flops.v``, ``syn/models/ibs_fake_macros.sv``
+     - ``IBS_GATE``, ``IBS_NETLIST``
+   * - ``make gate-merge-rtl``
+     - Verilator
+     - RTL at ``GATE_LEVELS`` (8), with ``GATE_ASAP7=1`` also ``rtl/common/ibs_ram_tile.sv`` and ``syn/models/ibs_fake_macros.sv``
+     - ``IBS_GATE``, with ``GATE_ASAP7=1`` also ``IBS_ASAP7``
+   * - ``make gate-reset``
+     - Icarus
+     - ``GATE_NETLIST``, every ASAP7 cell model including the flip-flops, ``syn/models/ibs_fake_macros.sv``
+     - ``IBS_NETLIST``
+   * - ``make gate-canon``
+     - Yosys
+     - writes ``build/gate_canon/ibs_top.v`` from ``GATE_RTLIL``
+     - none
+
+``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr`` by default, and
+``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. The cases are written for
+the 4,096-way build, so a job of more than 256 runs ends in an error record
+at ``LEVELS=8``. ``two_jobs``, whose second job has 300 runs, fails there
+for that reason. ``GATE_ARGS`` passes further options to the bench, for
+example ``GATE_ARGS=+reset_first`` for an AXI-Lite read and write in the
+first cycle after reset, or ``GATE_ARGS="+reset_port=rd +reset_at=500"`` for
+a reset while the read port is busy. ``make gate-merge-rtl``
+runs the same bench and case on the RTL, so that a fault of the bench can be
+told from a fault of the netlist. The library flip-flops are UDP tables,
+which Verilator does not read, so ``syn/models/ibs_asap7_flops.v`` gives the
+same functions without the timing checks. The simulation has no delays. Both
+Verilator targets build without coverage counters, and each writes its
+output to ``run.log`` in its build folder.
+
+The layout's synthesis writes the design as it elaborated it
+(``1_1_yosys_canonicalize.rtlil``, the default ``GATE_RTLIL``) within a few
+minutes of its start, long before the netlist. ``make gate-canon`` turns it
+into Verilog, which both gate targets take as ``GATE_NETLIST``. That checks
+the hookup, the macro tiling that only ``IBS_ASAP7`` selects, and the macro
+models at ``LEVELS=8`` while synthesis is still running. Its registers and
+multiplexers are Yosys cells written as Verilog expressions, so Icarus
+propagates X through them as it does through RTL, not through the library
+cells. Such a run does not replace the check of the netlist.
 
 ``make gate-reset`` builds the netlist in Icarus with the library models, so
 every flip-flop and macro word starts at X. Reset is held for 16 cycles with
@@ -798,21 +849,81 @@ broadcast copies of the tree and the per-lane read request of the checkpoint
 tables were only timed in the unit runs listed under Broadcast controls and
 the count-table read.
 
-The gate-level checks have not been run on the ``LEVELS=8`` netlist, because
-no such netlist was written (see the 256-way layout above). ``make
-gate-merge-rtl`` passed on the RTL (``merge_7runs``, 7,066 cycles), and the
-ASAP7 cell models were read by Icarus and by Verilator with the flip-flops of
-``syn/models/ibs_asap7_flops.v`` on the ``ibs_fifo`` netlist. The reset bench
-was only tried in Icarus against a stand-in ``ibs_top`` whose outputs are
-registers cleared by reset, and against a copy with ``irq`` left out of the
-reset, which it reported at the end of reset. To run both
-checks on a netlist of your own::
+The gate-level checks have not been run on the ``LEVELS=8`` netlist of
+``ibs_top``. The hierarchical layout run that writes it was still in
+technology mapping 110 minutes after its start, so neither ``make
+gate-merge`` nor ``make gate-reset`` has read that netlist, and their build
+time and memory on it are not known.
 
-   make synth SYN_LEVELS=8
-   make gate-reset GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
-   make gate-merge GATE_NETLIST=build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
+The first Verilog of the elaborated design of that run failed the merge
+check. The job of ``merge_7runs`` ended in cycle 2,665 instead of 5,988,
+with one output order fault (``OUT_ORDER``), an error record, 1,909 bytes
+that differ from ``expect.hex`` and 37 lines written that should not be,
+whatever the initial register values. The RTL with the same macro tiling and
+macro models (``GATE_ASAP7=1``) passes in the same 6,332 cycles as without
+them. That Verilog wrote the Yosys ``$shiftx`` cells of ``u_run_former``
+and ``u_out_asm`` as part-selects with a negative base
+(``a[$signed(s) +: 16]``), and Verilator 5.052 reads such a select wrongly.
+With ``a = 4'b1010`` and ``s = -2`` it gives ``16'h0002`` where the in-range
+bits make ``16'h0028``, and Icarus gives all X. The failure is therefore
+most likely an artefact of the conversion. ``make gate-canon`` now maps
+``$shiftx`` to gates before it writes the Verilog, which takes 3 minutes
+and 7.0 GB in Yosys. The Verilator build of the merge check on that Verilog
+ran out of its 8 GB cap (``ulimit -v``) after 62 s, and the Icarus build of
+the reset check on it was stopped after 12 minutes at 4.6 GB, so both
+questions are still open. They need more memory and time than the shared
+machine had free.
 
-A run with ``SYN_LEVELS`` other than 12 works in ``build/syn/synth-l<levels>``.
+What was run on the shared bench is listed below, on a machine loaded to
+about 30 runnable processes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Command
+   * - Port-only bench on the RTL, ``merge_7runs``
+     - passed in 6,332 cycles, build 7 min 30 s wall with a peak of 652 MB
+     - ``make gate-merge-rtl``
+   * - Port-only bench on the RTL, other cases
+     - ``merge_2runs`` and ``wr_bresp_err`` passed, ``ckpt_bad`` was refused for its checkpoint keys, ``two_jobs`` failed with the expected error record
+     - ``build/gate_merge_rtl/tb +case=<case>`` after ``make gate-merge-rtl``
+   * - Port-only bench on the RTL, ``merge_7runs`` with a reset in the first cycle, in mid-traffic and on each of the three ports
+     - passed with ``+reset_first``, ``+reset_at=1000`` and ``+reset_port=rd``, ``wr`` and ``axil`` (each with ``+reset_at=500``), seed 3
+     - ``build/gate_merge_rtl/tb +case=dv/tests/cases/merge_7runs <options>``
+   * - Port-only bench on the RTL with the macro tiling and models, ``merge_7runs``
+     - passed in 6,332 cycles
+     - ``make gate-merge-rtl GATE_ASAP7=1``
+   * - Reset bench on the elaborated design of the layout run (``LEVELS=8``, macros and their models), ``$shiftx`` written as part-selects
+     - passed, ID read in cycle 84, 49 s wall with a peak of 1.1 GB
+     - ``make gate-canon``, then ``make gate-reset GATE_NETLIST=build/gate_canon/ibs_top.v``
+   * - Port-only bench on the same design, ``$shiftx`` written as part-selects, ``merge_7runs``
+     - failed (see above), build and run 25 min wall with a peak of 1.5 GB
+     - ``make gate-merge GATE_NETLIST=build/gate_canon/ibs_top.v JOBS=2`` before the change to ``gate-canon``
+   * - RTL bench after the move of the DUT hookup
+     - passed
+     - ``make test-top-merge_7runs test-top-merge_2runs test-top-ckpt_bad test-top-reset-mid``
+   * - Reset bench in Icarus with the shared hookup, against a stand-in ``ibs_top`` whose outputs are registers cleared by reset
+     - compiled, the output checks passed, and the ID read failed because the stand-in has no register file
+     - ``iverilog`` and ``vvp`` as in ``make gate-reset``, with the stand-in as ``GATE_NETLIST``
+   * - Layout reports of the run in progress
+     - failed on the missing ``synth_stat.txt`` and every later report, as it should
+     - ``make pnr-report PNR_REPORT_DIR=<run>``
+
+Earlier, the ASAP7 cell models were read by Icarus and by Verilator with the
+flip-flops of ``syn/models/ibs_asap7_flops.v`` on an ``ibs_fifo`` netlist,
+and the reset bench reported a stand-in with ``irq`` left out of the reset at
+the end of reset. To run both checks on a netlist, with the memory of each
+build capped at 8 GB::
+
+   ulimit -v 8388608
+   make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
+   make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
+
+After ``make synth SYN_LEVELS=8``, the netlist of your own synthesis is
+``build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v``, because a run
+with ``SYN_LEVELS`` other than 12 works in ``build/syn/synth-l<levels>``.
 
 The following paths fail the 2,222 ps period before placement (full size,
 tree as black boxes). The write manager's checksum sums, which failed by

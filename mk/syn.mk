@@ -65,7 +65,7 @@ test-ram-tile:
 # Summary of a layout run, failing on a missing or unreadable report
 PNR_REPORT_DIR ?= $(PNR_DIR)
 
-.PHONY: pnr-report syn-units gate-merge gate-merge-rtl gate-reset
+.PHONY: pnr-report syn-units gate-merge gate-merge-rtl gate-reset gate-canon
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py $(PNR_REPORT_DIR) --design $(PNR_TOP)
@@ -82,29 +82,60 @@ GATE_CASE ?= dv/tests/cases/merge_7runs
 GATE_CELLS = $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SIMPLE_RVT_TT_201020,\
   $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_$(group).v)
 IBS_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
-GATE_TB = rtl/common/ibs_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv \
-  dv/tb/tb_axil_drv.sv syn/check/tb_gate_top.sv
+GATE_TB = dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_sub.sv dv/tb/tb_axi_wr_sub.sv dv/tb/tb_axil_drv.sv \
+  dv/tb/tb_port_mon.sv dv/tb/tb_top.sv
+GATE_TB_FLAGS = -Idv/tb +define+IBS_GATE --timescale 1ns/1ps --top-module tb_top -GLEVELS=$(GATE_LEVELS)
+GATE_ARGS ?=
+GATE_RUN = +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE) $(GATE_ARGS)
+
+# Counters in a netlist say nothing about the RTL
+gate-merge gate-merge-rtl: override COVERAGE = 0
 
 gate-merge:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate-merge: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(BUILD)/gate_merge
 	@echo "== Verilator build of $(GATE_NETLIST)"
-	$(VERILATOR_SIM) $(BUILD)/gate_merge $(GATE_TB) $(GATE_NETLIST) $(GATE_CELLS) \
-	  syn/models/ibs_asap7_flops.v syn/models/ibs_fake_macros.sv +define+IBS_GATE -Wno-SPECIFYIGN \
-	  --timescale 1ns/1ps --top-module tb_gate_top -GLEVELS=$(GATE_LEVELS) -o tb
-	@echo "== merge case $(GATE_CASE)"
-	$(BUILD)/gate_merge/tb +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+	$(VERILATOR_SIM) $(BUILD)/gate_merge rtl/common/ibs_pkg.sv $(GATE_TB) $(GATE_NETLIST) $(GATE_CELLS) \
+	  syn/models/ibs_asap7_flops.v syn/models/ibs_fake_macros.sv +define+IBS_NETLIST -Wno-SPECIFYIGN \
+	  $(GATE_TB_FLAGS) -o tb
+	@echo "== merge case $(GATE_CASE) on the netlist"
+	$(BUILD)/gate_merge/tb $(GATE_RUN) | tee $(BUILD)/gate_merge/run.log
+	@grep -q '^PASS' $(BUILD)/gate_merge/run.log
 
-# The same bench on the RTL, to tell a bench fault from a netlist fault
+# The same bench on the RTL, to tell a bench fault from a netlist fault.
+# GATE_ASAP7=1 maps the memories onto the macro models as synthesis does.
+GATE_ASAP7 ?= 0
+GATE_RTL_MACROS = $(if $(filter 1,$(GATE_ASAP7)),+define+IBS_ASAP7 rtl/common/ibs_ram_tile.sv syn/models/ibs_fake_macros.sv)
+
 gate-merge-rtl:
-	$(VERILATOR_SIM) $(BUILD)/gate_merge_rtl -f rtl/ibs.f $(filter-out rtl/common/ibs_pkg.sv,$(GATE_TB)) \
-	  --timescale 1ns/1ps --top-module tb_gate_top -GLEVELS=$(GATE_LEVELS) -o tb
-	$(BUILD)/gate_merge_rtl/tb +verilator+seed+1 +verilator+rand+reset+2 +case=$(GATE_CASE)
+	@mkdir -p $(BUILD)/gate_merge_rtl
+	@echo "== Verilator build of the RTL with the port-only bench"
+	$(VERILATOR_SIM) $(BUILD)/gate_merge_rtl -f rtl/ibs.f $(GATE_RTL_MACROS) $(GATE_TB) $(GATE_TB_FLAGS) -o tb
+	@echo "== merge case $(GATE_CASE) on the RTL"
+	$(BUILD)/gate_merge_rtl/tb $(GATE_RUN) | tee $(BUILD)/gate_merge_rtl/run.log
+	@grep -q '^PASS' $(BUILD)/gate_merge_rtl/run.log
 
 gate-reset:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(BUILD)/gate_reset
 	@echo "== Icarus build of $(GATE_NETLIST)"
-	iverilog -g2012 -o $(BUILD)/gate_reset/tb -s tb_gate_reset syn/check/tb_gate_reset.sv $(GATE_NETLIST) \
-	  $(GATE_CELLS) $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v syn/models/ibs_fake_macros.sv
+	iverilog -g2012 -o $(BUILD)/gate_reset/tb -s tb_gate_reset -Idv/tb -DIBS_NETLIST rtl/common/ibs_pkg.sv syn/check/tb_gate_reset.sv \
+	  $(GATE_NETLIST) $(GATE_CELLS) $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	  syn/models/ibs_fake_macros.sv
+	@echo "== reset from X"
 	vvp -n $(BUILD)/gate_reset/tb | tee $(BUILD)/gate_reset/run.log
 	@grep -q '^PASS gate-reset' $(BUILD)/gate_reset/run.log
+
+# Verilog of the design as the layout's synthesis elaborated it, before any mapping.
+# write_verilog has no form for $bwmux, and it writes $shiftx as a part-select whose
+# base can be negative, which neither Verilator nor Icarus reads as Yosys means it.
+# Both are mapped to gates first.
+GATE_RTLIL ?= $(SYN_BUILD)/pnr/results/asap7/ibs_top/base/1_1_yosys_canonicalize.rtlil
+GATE_CANON = $(BUILD)/gate_canon/ibs_top.v
+
+gate-canon:
+	@test -f $(GATE_RTLIL) || { echo "FAIL gate-canon: no elaborated design at $(GATE_RTLIL)"; exit 1; }
+	@mkdir -p $(BUILD)/gate_canon
+	@echo "== Verilog of $(GATE_RTLIL)"
+	$(YOSYS) -q -p 'read_rtlil $(GATE_RTLIL); simplemap t:$$bwmux; techmap t:$$shiftx; opt_clean; write_verilog -noattr $(GATE_CANON)'
+	@echo "PASS gate-canon: $(GATE_CANON)"
