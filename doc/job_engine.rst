@@ -47,25 +47,42 @@ Job sequence
 ------------
 
 The engine runs one job at a time. While ``CTRL.ENABLE`` is set, the
-submission ring holds a descriptor (``SQ_TAIL`` differs from ``SQ_HEAD``)
-and every unit reports idle, it reads the 64-byte slot at
-``sq_base + 64 * SQ_HEAD`` as one control read and advances ``SQ_HEAD`` when
-the beat returns. ``STATUS.BUSY`` is set from that read until the job has
-flushed.
+submission ring holds a descriptor (``SQ_TAIL`` differs from ``SQ_HEAD``),
+the read scheduler and the write manager report idle and not every write ID
+is retired, it reads the 64-byte slot at ``sq_base + 64 * SQ_HEAD`` as one
+control read and advances ``SQ_HEAD`` when the beat returns. ``STATUS.BUSY``
+is set from that read until the job has flushed.
+
+The staging, tree, output assembler, checkpoint manager and run former clear
+their tables after reset and after every flush, one entry per cycle (about
+4,100 cycles for the 4,096-entry tables). The descriptor read, its check and
+the first run-table reads overlap these sweeps. Every step that starts a unit
+or hands it data waits until all units report idle.
 
 1. The descriptor is registered and checked over two cycles.
 2. A merge descriptor fills ``job.cfg`` (``timeout`` comes from
-   ``TIMEOUT``). When every unit is idle, ``job.start`` pulses together with
-   the ``job_start`` event for the CSR block.
+   ``TIMEOUT``) and the run-table read begins (step 3). When every unit is
+   idle, ``job.start`` pulses together with the ``job_start`` event for the
+   CSR block.
 3. The run table is read in bursts of up to four beats (256 bytes) with up
    to 16 reads outstanding. Each beat holds four entries, which are checked
    on arrival and placed in a 64-beat buffer. Entries leave the buffer in run
-   order on the run-load interface, one per cycle, with ``first`` and
-   ``arrived`` 0, so the read scheduler can issue each run's first chunk as
-   soon as its entry arrives.
+   order on the run-load interface, one per cycle from the cycle after
+   ``job.start``, with ``first`` and ``arrived`` 0, so the read scheduler can
+   issue each run's first chunk as soon as its entry arrives. Before the
+   start the reads stop when the buffer is full.
 4. The engine waits for ``job.out_done`` and compares ``in_count`` with
    ``out_count`` and ``in_sum`` with ``out_sum``.
 5. The records are written and ``job.flush`` pulses.
+
+A descriptor that fails its check, a failed descriptor read and an abort or
+preempt before ``job.start`` all lead to the drain state without a start.
+The drain waits for every unit to report idle before the records are
+written. A fault in a run-table read that returns before ``job.start`` does
+not end the job at once. The engine still waits for the units, pulses
+``job.start`` and stops the job in the next cycle, so the record and the
+checkpoint are the same whether the fault arrived before or after the start.
+A run-formation descriptor starts the run former only at ``job.start``.
 
 Run-table fetch
 ---------------
@@ -89,9 +106,11 @@ leaves. With a 500-cycle read latency, a 4,096-run table is loaded in about
 Resume sequence
 ---------------
 
-A resume descriptor that passes its own check is not started at once. The
-engine records its ``tag``, ``opcode`` and ``ckpt_addr`` and moves through
-three more states before ``job.start``.
+A resume descriptor that passes its own check is not started at once. Once
+every unit is idle (the checkpoint load writes the checkpoint manager's count
+tables, so it must not overlap their sweep), the engine records its ``tag``,
+``opcode`` and ``ckpt_addr`` and moves through three more states before
+``job.start``.
 
 .. list-table::
    :header-rows: 1

@@ -73,6 +73,9 @@ module ibs_job_engine
   // Control reads and run loads
   logic desc_fetch;
   logic load_active;
+  logic table_fill;
+  logic table_begun;
+  logic command_stop;
   logic table_start;
   logic [CTRL_PENDING_W-1:0] ctrl_pending;
   logic table_done;
@@ -88,6 +91,7 @@ module ibs_job_engine
   logic capture;
   logic capture_abort;
   logic all_idle;
+  logic fetch_idle;
   logic out_done_late;
   logic [3:0] drain_age;
   logic drain_exit;
@@ -147,14 +151,23 @@ module ibs_job_engine
   // Control reads and run loads
   ibs_run_load_if #(.RUN_W(LEVELS)) merge_load ();
 
-  assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && all_idle
+  // Fetch while the other units still sweep their tables
+  assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && fetch_idle
       && !job.wr_ids_retired;
   assign load_active = state inside {S_RUN, S_LOAD, S_VERIFY} && !stop_pending;
-  assign table_start = (state == S_START && !stop_pending && !capture && all_idle &&
+
+  // The run table is read into the loader's buffer while the units finish their sweeps. No
+  // run leaves the loader before the start.
+  assign table_fill = load_active || (state == S_START && !stop_pending);
+  assign table_start = (state == S_START && !table_begun && !stop_pending && !capture &&
       desc.opcode == OP_MERGE) || (state == S_VERIFY && !verify_started && !stop_pending
       && !rf_resume);
+
+  assign command_stop = reason.valid && reason.status != ST_FAILED;
+
+  // A checkpoint load writes the checkpoint manager's count tables, so it waits for its sweep
   assign raw_start = state == S_DECIDE && !resume_loaded && desc.opcode == OP_RESUME && desc_ok
-      && !stop_pending && !capture;
+      && !stop_pending && !capture && all_idle;
 
   ibs_job_loader #(
       .LEVELS(LEVELS)
@@ -169,6 +182,7 @@ module ibs_job_engine
       .num_runs(job.cfg.num_runs[LEVELS:0]),
       .table_base(job.cfg.src_addr),
       .table_start(table_start),
+      .fill(table_fill),
       .active(load_active),
       .raw_start(raw_start),
       .raw_base(desc.src_addr[AXI_ADDR_W-1:0]),
@@ -363,6 +377,7 @@ module ibs_job_engine
       sq_head <= '0;
       started <= 1'b0;
       all_idle <= 1'b0;
+      fetch_idle <= 1'b0;
       drain_age <= '0;
       ckpt_written <= 1'b0;
       ckpt_stands <= 1'b0;
@@ -370,6 +385,7 @@ module ibs_job_engine
       resume_loaded <= 1'b0;
       ckpt_passed <= 1'b0;
       verify_started <= 1'b0;
+      table_begun <= 1'b0;
       ckpt_write_req <= 1'b0;
       ckpt_write_clear <= 1'b0;
       job.start <= 1'b0;
@@ -392,6 +408,7 @@ module ibs_job_engine
 
       all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle
           && job.ckpt_idle && job.rf_idle;
+      fetch_idle <= job.rd_idle && job.wr_idle;
       drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
 
       if (capture && capture_abort) begin
@@ -406,6 +423,7 @@ module ibs_job_engine
             resume_loaded <= 1'b0;
             ckpt_passed <= 1'b0;
             verify_started <= 1'b0;
+            table_begun <= 1'b0;
             cycles <= '0;
             state <= S_FETCH;
           end
@@ -454,11 +472,13 @@ module ibs_job_engine
           end else if (resume_loaded) begin
             state <= S_VERIFY;
           end else if (desc.opcode == OP_RESUME) begin
-            resume_job <= 1'b1;
-            resume_tag <= desc.tag;
-            resume_opcode <= desc.opcode;
-            resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
-            state <= S_LOAD;
+            if (all_idle) begin
+              resume_job <= 1'b1;
+              resume_tag <= desc.tag;
+              resume_opcode <= desc.opcode;
+              resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
+              state <= S_LOAD;
+            end
           end else begin
             state <= S_START;
           end
@@ -487,10 +507,15 @@ module ibs_job_engine
           end
         end
 
+        // A fault in the run-table reads ahead of the start still starts the job and then stops
+        // it, so its record and checkpoint do not depend on how long the sweeps took.
         S_START: begin
-          if (stop_pending || capture) begin
+          if (table_start) begin
+            table_begun <= 1'b1;
+          end
+          if (stop_pending && (!table_begun || command_stop)) begin
             state <= S_DRAIN;
-          end else if (all_idle) begin
+          end else if (all_idle && !capture) begin
             job.start <= 1'b1;
             csr.job_start <= 1'b1;
             started <= 1'b1;

@@ -186,7 +186,7 @@ module ibs_job_fault
       if (capture && own_event.valid && own_event.code == ERR_RUN_BAD) begin
         table_failed <= 1'b1;
       end
-      if (ctrl_fail && state inside {S_RUN, S_LOAD, S_VERIFY, S_FETCH_WAIT}) begin
+      if (ctrl_fail && state inside {S_RUN, S_LOAD, S_VERIFY, S_FETCH_WAIT, S_START}) begin
         read_failed <= 1'b1;
       end
 

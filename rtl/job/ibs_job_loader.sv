@@ -20,6 +20,7 @@ module ibs_job_loader
     input logic [LEVELS:0] num_runs,
     input logic [AXI_ADDR_W-1:0] table_base,
     input logic table_start,
+    input logic fill,
     input logic active,
 
     // Checkpoint image, passed on raw
@@ -113,7 +114,7 @@ module ibs_job_loader
 
   // The RAM output register is the head of the buffer. It holds between reads, so the next
   // word is read only when the head is empty or leaves in this cycle.
-  assign beat_push = active && !raw_mode && ctrl.rsp_valid && !ctrl.rsp_err;
+  assign beat_push = fill && !raw_mode && ctrl.rsp_valid && !ctrl.rsp_err;
   assign raw_valid = active && raw_mode && ctrl.rsp_valid && !ctrl.rsp_err;
   assign beat_read = beat_stored != '0 && (!head_valid || beat_pop);
   assign beat_empty = !head_valid;
@@ -124,7 +125,7 @@ module ibs_job_loader
 
   // Raise the next table burst while a tag is free and the buffer can take every beat of the
   // bursts in flight, counted from issue.
-  assign table_issue = active && table_beats_left != '0
+  assign table_issue = fill && table_beats_left != '0
       && (!ctrl_req_valid || ctrl.req_ready)
       && ctrl_pending < CTRL_PENDING_W'(CTRL_TAGS)
       && (raw_mode

@@ -170,6 +170,7 @@ module tb_job;
   int unsigned stop_idle_delay = 20;
   int unsigned done_delay = 100;
   int unsigned sweep_cycles = 6;
+  int unsigned table_sweep_cycles = 300;
   logic [63:0] plan_in_count;
   logic [63:0] plan_in_sum;
   logic [63:0] plan_out_count;
@@ -198,6 +199,9 @@ module tb_job;
   load_counts_t load_counts_seen[$];
   record_t records_seen[$];
   int unsigned start_pulses = 0;
+  bit table_sweep_on = 1'b0;
+  int unsigned fetches_in_sweep = 0;
+  int unsigned handed_in_sweep = 0;
   int unsigned job_start_pulses = 0;
   int unsigned flush_pulses = 0;
   int unsigned good_pulses = 0;
@@ -454,11 +458,13 @@ module tb_job;
     int unsigned stop_count;
     int unsigned done_count;
     int unsigned sweep_count;
+    int unsigned table_sweep_count;
     bit stopping;
     bit finishing;
     stop_count = 0;
     done_count = 0;
     sweep_count = 0;
+    table_sweep_count = 0;
     stopping = 1'b0;
     finishing = 1'b0;
     {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '1;
@@ -480,6 +486,9 @@ module tb_job;
       csr_bus.preempt = 1'b0;
       if (!rst_n) begin
         in_job = 1'b0;
+        job_bus.out_idle = 1'b0;
+        table_sweep_count = table_sweep_cycles;
+        table_sweep_on = 1'b1;
         continue;
       end
       // Units register start, so idle drops in the following cycle
@@ -547,10 +556,34 @@ module tb_job;
         job_bus.out_done = 1'b0;
         job_bus.rd_idle = 1'b0;
         sweep_count = sweep_cycles;
+        job_bus.out_idle = 1'b0;
+        table_sweep_count = table_sweep_cycles;
+        table_sweep_on = 1'b1;
       end
       if (sweep_count != 0) begin
         sweep_count--;
         if (sweep_count == 0) job_bus.rd_idle = 1'b1;
+      end
+
+      // The output assembler clears its table after reset and after every flush
+      if (table_sweep_count != 0) begin
+        table_sweep_count--;
+        if (table_sweep_count == 0) begin
+          job_bus.out_idle = 1'b1;
+          table_sweep_on = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count fetches and hand-offs while the output table is swept
+  always @(posedge clk) begin
+    if (rst_n && table_sweep_on) begin
+      if (u_dut.desc_fetch) begin
+        fetches_in_sweep++;
+      end
+      if (job_bus.start || load_bus.valid || count_load_we || u_dut.raw_start) begin
+        handed_in_sweep++;
       end
     end
   end
@@ -1803,6 +1836,15 @@ module tb_job;
     end
   endtask
 
+  // Descriptors are fetched during the output table sweep, and nothing is started before its end
+  task automatic test_sweep_overlap();
+    $display("checking the fetch overlap with table sweeps: %0d fetches in a sweep",
+             fetches_in_sweep);
+    check("descriptor fetched during a table sweep", fetches_in_sweep > 0);
+    check_eq("starts, run loads and checkpoint loads during a table sweep",
+             64'(handed_in_sweep), 64'd0);
+  endtask
+
   initial begin
     csr_bus.enable  = 1'b0;
     csr_bus.abort   = 1'b0;
@@ -1838,6 +1880,7 @@ module tb_job;
     test_integrity();
     test_rings();
     test_ids_retired();
+    test_sweep_overlap();
     repeat (10) @(negedge clk);
     if (errors == 0 && checks > 0) begin
       $display("PASS tb_job: %0d checks", checks);
