@@ -125,51 +125,55 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- With the payload pool the merge rate at 4,096 runs of 64-byte entries is
-  0.973 in the steady-state window against 0.99, and the first write comes
-  after 24,600 cycles against 24,000 (`test-top-perf-64b`). The 16- and
-  32-byte cases pass. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv`
-  puts the lost cycles on leaves whose refill waits in the read scheduler's
-  normal queue, in arrival order, for an ARID while the leaf runs dry (review
-  row P1, `doc/read_sched.rst`). The cause of the later first write is not
-  known.
-- Run formation meets 0.85, but the merge tree alone in local mode drains
-  tiles 1 to 6 at 0.971 against 0.99 (`test-tree-local-rate`). Each tile
-  drains at 0.998 or more, and about 280 cycles are lost at each switch of
-  halves.
+- The merge rate at 4,096 runs of 64-byte entries is 0.973 in the
+  steady-state window against 0.99 (`test-top-perf-64b`). The 16- and 32-byte
+  cases pass. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts
+  the lost cycles on leaves that run dry while their next chunk waits for
+  admission and then for an ARID as an urgent refill. The R channel is busy
+  in 96% of the window, so the read side barely runs ahead of the root.
+  Refills taken every cycle and the promotion of a dry leaf's admitted chunk
+  to the urgent queue follow the specification's request order but gave no
+  measurable gain (`doc/read_sched.rst`, `doc/staging.rst`).
+- The merge tree alone in local mode drains tiles 1 to 6 at 0.988 against
+  0.99 (`test-tree-local-rate`). Each tile drains at 0.999, and about 105
+  cycles are lost at each switch of halves while cells 9 to 12 still fill
+  the other half (`doc/tree.rst`). Run formation at the top level meets 0.85.
 - With every key under one deep channel, cells 6 and 7 of the tree reach
   0.716 and 0.371 entries per cycle against the specification's bound less
-  0.01 (0.79 and 0.39) (`test-tree-deep-rate`). At r(k) the stall predictor
-  allows each boundary channel exactly its average demand, so random keys
-  drain the depth-8 FIFO above it. No RTL change was tried for it in the
-  latest round.
-- The only full-size synthesis with the merge tree (`make synth`,
-  hierarchical) ran on the RTL before the payload pool. Before placement,
-  tree levels 5 to 7 and 10 to 12, the checkpoint manager, the staging and
-  the run former fail the 2,222 ps period, most of them behind unbuffered
-  nets with many loads (worst -6,967.6 ps at the run former's tag table,
-  which the pooled design removed). The current RTL has not been synthesized
-  at full size (`doc/implementation.rst`).
-- No layout of the 256-way build exists. One `make pnr` run was killed by the
-  kernel's out-of-memory killer in ABC after 40 minutes on a machine shared
-  with the test builds (peak 4.4 GB for Yosys), and a second was stopped in
-  synthesis to free memory for them. The layout report reader (`make
-  pnr-report`) was tried only on a small unit (`ibs_fifo`). The gate-level
-  checks (`make gate-merge`, `make gate-reset`) have not read a netlist of
-  `ibs_top`. Their shared bench passes on the RTL (`make gate-merge-rtl`),
-  and on the design as the layout's synthesis elaborated it (`make
-  gate-canon`) the reset check passes. The merge check failed there on a
-  Verilog form of the Yosys shift cells that Verilator misreads, and its
-  build on the corrected form ran out of an 8 GB cap (`doc/implementation.rst`).
+  0.01 (0.79 and 0.39) (`test-tree-deep-rate`). A cycle model of the cells
+  above the boundary (`make tree-deep-bound`) gives the same figures within
+  0.006 and shows that depth-8 FIFOs under the stall predictor's release rule
+  cannot reach the bound, even with every latency cut to one cycle. Cell 7
+  would need FIFOs of depth 24.
+- Full-size timing is not closed. The one finished full-size synthesis
+  (`make synth`, hierarchical) ran on the RTL before the payload pool and
+  failed the 2,222 ps period before placement in tree levels 5 to 7 and 10
+  to 12, the checkpoint manager, the staging and the run former, worst
+  -6,967.6 ps, most paths behind unbuffered nets with many loads. Since then
+  the checkpoint count-table read request and the tree's job controls are
+  registered per lane and per level, which clears the checkpoint manager on
+  its own (`make synth SYN_TOP=ibs_ckpt_lint`, +167.3 ps) and leaves a
+  level-10 cell with +256.5 ps. Tree levels 11 and 12 were not synthesized
+  again, and inside each cell one register still drives every table write
+  enable ({SYN12}).
+- No layout of the 256-way build exists. The third `make pnr` run, started
+  with hierarchical synthesis, was still in Yosys after {PNR} ({PNRSTAGE}).
+  Earlier runs were killed by the kernel's out-of-memory killer (ABC, 40
+  minutes) and stopped to free memory. `make pnr-report` fails plainly on the
+  missing reports. The gate-level checks (`make gate-merge`, `make
+  gate-reset`) have not read a synthesized netlist of `ibs_top`. Their
+  shared bench passes on the RTL (`make gate-merge-rtl`), and on the design
+  as the layout's synthesis elaborated it (`make gate-canon`) the reset
+  check passes. The merge check failed there on a Verilog form of the Yosys
+  shift cells that Verilator misreads, and its build on the corrected form
+  ran out of an 8 GB cap (`doc/implementation.rst`).
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
   and its progress part covers the free-line supply, not the admission
   order.
 - No top-level case plants a fault in the output assembler's count table,
-  which only its unit testbench covers. A burst whose write-manager data word is uncorrectable
-  has already issued its AW, so it is sent with its strobes cleared rather
-  than held back (`doc/output.rst`).
-- The cover point for the pool at its admission limit has no signal in the
-  staging, so it is never hit.
-- One run of `.ci/run` took 47 minutes on 8 cores, above the half hour it
-  aims at. The fixes made after that run were checked target by target, not
-  with a second whole run.
+  which only its unit testbench covers. After an uncorrectable count word the
+  run's later entries carry offsets counted on from the bad word, but their
+  lines are never issued. A burst whose write-manager data word is
+  uncorrectable has already issued its AW, so it is sent with its strobes
+  cleared rather than held back (`doc/output.rst`).
+- {CI}
