@@ -794,9 +794,13 @@ Layout of the 256-way block
 cgroup capped at 10 GB. It reached ABC technology mapping of the flattened
 block about 36 minutes after its start, at a peak of 5.74 GB, and the cap was
 never reached. The run was later started again and stopped after 14 minutes
-of Yosys synthesis, to free memory for test builds on the shared machine. No
-netlist was written, so there is no cell count after synthesis and no layout
-figure for the whole block.
+of Yosys synthesis, to free memory for test builds on the shared machine. A
+third run with hierarchical synthesis (``make pnr JOBS=4``, the default
+``SYN_HIERARCHICAL=1``) was still in ABC, mapping one kept module after the
+other, 3 hours 20 minutes after its start on a machine shared with the test
+builds and a full-size synthesis, at a peak of 3.4 GB. No netlist was
+written, so there is no cell count after synthesis and no layout figure for
+the whole block.
 
 Layout of ``ibs_fifo``
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -844,7 +848,9 @@ The only full-size synthesis with the merge tree ran on the RTL before the
 payload pool and times every unit before placement (table above). Tree
 levels 5 to 7 and 10 to 12, the checkpoint manager, the staging and the run
 former fail the 2,222 ps period there, most of them behind unbuffered nets
-with many loads. The current RTL has not been synthesized at full size. The
+with many loads. A second full-size run (``make synth JOBS=2``) on the pooled
+RTL, before the broadcast copies below, was still in ABC 3 hours 20 minutes
+after its start, so the current RTL has no full-size figure. The
 broadcast copies of the tree and the per-lane read request of the checkpoint
 tables were only timed in the unit runs listed under Broadcast controls and
 the count-table read.

@@ -1956,14 +1956,17 @@ named, are these:
      - 30 to 171 seconds for the tree, 114 seconds for the read scheduler
      - ``make formal``
 
-One run of ``.ci/run`` on 8 cores, with an empty ``HOME`` and ``CI=true``
-and other test builds sharing the machine, took 2,839 seconds (47 minutes).
-Lint and elaboration ended after about 4 minutes, the six proofs passed beside
-them, ``make test`` with the coverage counters ended with ``coverage-report``
-after 31 minutes, and the mutant rows, which start beside the tests, ended
-last. That run found two failing cases, a stale exclusion line and five rows
-that were not killed. They were mended afterwards and rerun alone, not with a
-second ``.ci/run``.
+The latest run of ``.ci/run`` on 8 cores, with an empty ``HOME`` and
+``CI=true``, took 3,509 seconds (58 minutes) while a layout run and a
+full-size synthesis shared the machine. Lint and elaboration ended after
+about 4 minutes and the six proofs passed beside them. ``make test`` ran 157
+targets with the coverage counters and ended after 37 minutes (154 passed,
+the 3 listed known issues failed), and the mutant rows, which start beside
+the tests, ended last (51 killed, 5 proved by eqy, M03 and M28 waived). The
+run failed in ``coverage-report`` on one exclusion line whose statement had
+moved. With the line corrected, ``make coverage-report`` on the same
+coverage data passed with 98.27% of lines, 98.08% of branches and 169 of 170
+cover points, the other one excluded.
 
 Payload pool cases
 ------------------

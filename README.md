@@ -35,10 +35,11 @@ root.
   strings, each ascending or descending with an optional null bit.
 - Submission, completion and error-log rings in memory, a doorbell and a level interrupt.
 - SECDED on the payload pool and its free-line list, the key slots, the read scheduler's
-  fetch state, the integrity checker's last-key table and output FIFO, the write manager's
-  data FIFO, the commit queue, both checkpoint count tables and the run former's group
-  assembly buffer. Parity on the tree FIFOs and on every per-run and per-channel table of the
-  tree, which sit in register files from 512 entries up.
+  fetch state, the output assembler's count table, the integrity checker's last-key table
+  and output FIFO, the write manager's data FIFO, the commit queue, both checkpoint count
+  tables and the run former's group assembly buffer. Parity on the tree FIFOs and on every
+  per-run and per-channel table of the tree, which sit in register files from 512 entries
+  up.
 - Input order, output order, entry counts and an order-independent CRC-64 checksum checked
   end to end. Every error record names the unit, the run and the entry offset within the run.
 - Up to 128 read bursts in flight with per-burst ARIDs, `SLVERR` retry and response timeouts.
@@ -83,8 +84,8 @@ the merged report, which must reach 90% of the RTL's lines and branches and hit
 every cover point. `make mutants` applies each mutant row whose test passes to
 a copy and runs that test, and a surviving row listed in `dv/mutants/proofs.tsv`
 must pass its eqy equivalence proof instead. `make formal` runs the SymbiYosys
-proofs side by side (bounded, each stating its depth). One run of `.ci/run` on 8 cores took 47 minutes
-(`doc/verification.rst`). `make synth` and `make pnr` run
+proofs side by side (bounded, each stating its depth). The latest run of `.ci/run` on 8 cores took
+58 minutes beside a layout and a full-size synthesis (`doc/verification.rst`). `make synth` and `make pnr` run
 the ASAP7 flow (`doc/implementation.rst`).
 
 ## Results
@@ -96,31 +97,31 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.973 (missed) | `make test` (`test-top-perf-64b`) |
+| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.9729 (missed) | `make test` (`test-top-perf-64b`) |
 | Same run, whole output | no target | 0.951 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, same run | 24,000 cycles | 24,600 (missed) | `make test` (`test-top-perf-64b`) |
-| AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 516 cycles | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, same run | 24,000 cycles | 23,578 | `make test` (`test-top-perf-64b`) |
+| AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 515.9 cycles | `make test` (`test-top-perf-64b`) |
 | Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 1.0000 | `make test` (`test-top-perf-32b`) |
 | Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9998 | `make test` (`test-top-perf-16b`) |
-| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 22,566 and 22,519 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
+| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,537 and 21,496 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
 | Rate of a run drained alone, every key equal across 4,096 runs, last 384 entries | stated limit about 0.016 | 0.0171 (16-byte entries) | `make test` (`test-top-pool_equal_16b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.021 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
-| Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.971 (missed) | `make test` (`test-tree-local-rate`) |
-| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9907 to 0.9932 | `make test` (`test-read`) |
+| Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9881 (missed) | `make test` (`test-tree-local-rate`) |
+| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9909 to 0.9926 | `make test` (`test-read`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9352 | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | 0.9483 | `make test` (`test-top-rf-perf-16b`) |
-| Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,717 | `make test` (`test-top-ckpt_slverr_4095`) |
-| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,076 | `make test` (`test-top-ckpt_budget_preempt`) |
-| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 958 (`CKPT_CYCLES` 957) | `make test` (`test-top-ckpt_wr_timeout`) |
-| RTL lines and branches hit by the tests, merged | 90% each | 98.2% and 97.9% | `make coverage` |
-| Cover points hit | all 170 | 163 (missed, see the known issues) | `make coverage` |
-| Mutant rows killed or proved equivalent | every row, at most two waived | 56 of 58 killed or proved, 2 waived (M58 and M60 rerun alone with `MUTANTS_ROWS`) | `make mutants` |
+| Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,718 | `make test` (`test-top-ckpt_slverr_4095`) |
+| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,194 | `make test` (`test-top-ckpt_budget_preempt`) |
+| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 958) | `make test` (`test-top-ckpt_wr_timeout`) |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.27% and 98.08% | `make coverage` |
+| Cover points hit | all 170 | 169, and `UNSUPPORTED`, which this build cannot produce, excluded with its reason | `make coverage` |
+| Mutant rows killed or proved equivalent | every row, at most two waived | 51 killed and 5 proved of 58, M03 and M28 waived | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -6,967.6 ps, on the RTL before the payload pool | `make synth` |
 
-`make test` runs 142 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 157 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
@@ -153,15 +154,18 @@ with the reasons given there and do not fail the run.
   the checkpoint count-table read request and the tree's job controls are
   registered per lane and per level, which clears the checkpoint manager on
   its own (`make synth SYN_TOP=ibs_ckpt_lint`, +167.3 ps) and leaves a
-  level-10 cell with +256.5 ps. Tree levels 11 and 12 were not synthesized
-  again, and inside each cell one register still drives every table write
-  enable ({SYN12}).
+  level-10 cell with +256.5 ps (`make synth SYN_TOP=ibs_tree_cell`,
+  parameters in `doc/implementation.rst`). Tree levels 11 and 12 were not
+  synthesized again, and inside each cell one register still drives every
+  table write enable. A second full-size run of the pooled RTL was still in
+  ABC after 3 hours 20 minutes and has given no figure yet.
 - No layout of the 256-way build exists. The third `make pnr` run, started
-  with hierarchical synthesis, was still in Yosys after {PNR} ({PNRSTAGE}).
-  Earlier runs were killed by the kernel's out-of-memory killer (ABC, 40
-  minutes) and stopped to free memory. `make pnr-report` fails plainly on the
-  missing reports. The gate-level checks (`make gate-merge`, `make
-  gate-reset`) have not read a synthesized netlist of `ibs_top`. Their
+  with hierarchical synthesis, was still in Yosys technology mapping (ABC,
+  module by module) after 3 hours 20 minutes, at a peak of 3.4 GB. The first
+  run was killed by the kernel's out-of-memory killer in ABC after 40
+  minutes and the second was stopped to free memory. `make pnr-report` fails
+  plainly on the missing reports. The gate-level checks (`make gate-merge`,
+  `make gate-reset`) have not read a synthesized netlist of `ibs_top`. Their
   shared bench passes on the RTL (`make gate-merge-rtl`), and on the design
   as the layout's synthesis elaborated it (`make gate-canon`) the reset
   check passes. The merge check failed there on a Verilog form of the Yosys
@@ -176,4 +180,8 @@ with the reasons given there and do not fail the run.
   lines are never issued. A burst whose write-manager data word is
   uncorrectable has already issued its AW, so it is sent with its strobes
   cleared rather than held back (`doc/output.rst`).
-- {CI}
+- The latest `.ci/run` took 58 minutes on 8 cores shared with a layout run
+  and a full-size synthesis, within the hour but above the half hour it aims
+  at. Its one failure, a coverage exclusion line whose statement had moved,
+  was corrected and `make coverage-report` passed on the same data, but the
+  whole run was not repeated.
