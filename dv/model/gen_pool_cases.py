@@ -109,18 +109,23 @@ def case_len1_len5(name, entry_size, seed):
 
 # Resume from a checkpoint that the model wrote
 
-def case_resume(name, entry_size, seed):
-    plan = CkptCase(name, seed)
-    lengths = [plan.rng.randint(5, 9) for _ in range(4096)]
-    plan.desc, result, ckpt = aborted_merge(plan.case, lengths, entry_size, u64_key(),
-                                            lambda stops: stops[len(stops) // 2],
-                                            lambda choices: plan.rng.choice(choices))
+def stage_resume(plan, result, ckpt, entry_size):
+    # Place the checkpoint and the output it committed, and start at the checkpoint
     plan.table = result.table
     plan.result = result
     plan.case.memory.write(plan.desc.ckpt_addr, ckpt.pack(gen_cases.FULL.levels))
     plan.case.memory.write(plan.desc.out_addr,
                            result.stream[: ckpt.out_count * ENTRY_BYTES[entry_size]])
     plan.start = plan.desc.ckpt_addr
+
+
+def case_resume(name, entry_size, seed):
+    plan = CkptCase(name, seed)
+    lengths = [plan.rng.randint(5, 9) for _ in range(4096)]
+    plan.desc, result, ckpt = aborted_merge(plan.case, lengths, entry_size, u64_key(),
+                                            lambda stops: stops[len(stops) // 2],
+                                            lambda choices: plan.rng.choice(choices))
+    stage_resume(plan, result, ckpt, entry_size)
     plan.add(Attempt(GOOD_RECORD))
     middle = sum(1 for count in ckpt.committed if count % 4)
     seeds = sum(1 for count in ckpt.committed if count)
@@ -145,12 +150,7 @@ def case_resume_seed(name, entry_size, seed):
                                             lambda choices: plan.rng.choice(choices), runs=runs)
     if any(count != 4 for count in ckpt.committed):
         raise ValueError("every run must have 4 entries committed")
-    plan.table = result.table
-    plan.result = result
-    plan.case.memory.write(plan.desc.ckpt_addr, ckpt.pack(gen_cases.FULL.levels))
-    plan.case.memory.write(plan.desc.out_addr,
-                           result.stream[: ckpt.out_count * ENTRY_BYTES[entry_size]])
-    plan.start = plan.desc.ckpt_addr
+    stage_resume(plan, result, ckpt, entry_size)
     plan.add(Attempt(GOOD_RECORD))
     whole = sum(1 for count in ckpt.arrived if count == 5)
     plan.case.notes.append("resume of 4096 runs of 5 entries with 4 committed in every run, so "
