@@ -256,7 +256,6 @@ module ibs_out_asm #(
 
   count_t count_word;
   logic count_lost;
-
   logic count_fixed;
 
   // Take the newest write of the run over the stored word
