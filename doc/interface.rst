@@ -729,6 +729,14 @@ Units and error codes
      - 0x23
      - ``LINE_LOST``
      - After the drain of a job, the free-line list does not hold every line of the pool. ``run`` is 0 and ``offset`` is the number of lines found.
+   * - 3 staging
+     - 0x24
+     - ``FCST_PARITY``
+     - Parity error in a node or slot of the forecast tree. ``run`` is the run of the slot or of the winner read, ``offset`` is 0.
+   * - 3 staging
+     - 0x25
+     - ``FCST_PICK``
+     - The forecast tree offered a run whose waiting bit is clear. ``run`` is that run, ``offset`` is 0.
    * - 4 merge tree
      - 0x30
      - ``TREE_PARITY``

@@ -127,6 +127,19 @@ and is not used by the read scheduler. The read scheduler drops a request
 for a run with no chunk left to read and reports it on ``drop_valid`` with
 ``drop_run``, one pulse per dropped request.
 
+Forecast picks (``ibs_pick_if``)
+--------------------------------
+
+The read scheduler pulls requests that are not urgent from staging's forecast
+tree by credit. It pulses ``credit`` once for every pick-ahead slot that it
+frees while its urgent queue is empty and every first chunk of the job has
+been issued, and staging holds at most the credits it has been given. Staging
+sends a pick on ``valid`` only while it holds a credit, so the read scheduler
+takes every pick. A pick names the run and the half that the chunk will fill.
+At the pick staging has already tested and cleared the run's waiting bit and
+charged the chunk to the admission count. Credits are dropped at
+``job.start`` and ``flush``.
+
 Line allocation (``ibs_alloc_if``)
 ----------------------------------
 

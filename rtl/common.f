@@ -6,6 +6,7 @@ rtl/common/if/ibs_run_load_if.sv
 rtl/common/if/ibs_beat_if.sv
 rtl/common/if/ibs_chunk_if.sv
 rtl/common/if/ibs_refill_if.sv
+rtl/common/if/ibs_pick_if.sv
 rtl/common/if/ibs_alloc_if.sv
 rtl/common/if/ibs_keyslot_if.sv
 rtl/common/if/ibs_payload_rd_if.sv

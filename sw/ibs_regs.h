@@ -176,6 +176,8 @@
 #define IBS_ERR_KEY_ECC             0x21u
 #define IBS_ERR_FREE_ECC            0x22u
 #define IBS_ERR_LINE_LOST           0x23u
+#define IBS_ERR_FCST_PARITY         0x24u
+#define IBS_ERR_FCST_PICK           0x25u
 #define IBS_ERR_TREE_PARITY         0x30u
 #define IBS_ERR_TREE_TABLE          0x31u
 #define IBS_ERR_WR_RESP             0x40u

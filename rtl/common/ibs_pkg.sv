@@ -173,6 +173,8 @@ package ibs_pkg;
     ERR_KEY_ECC = 8'h21,
     ERR_FREE_ECC = 8'h22,
     ERR_LINE_LOST = 8'h23,
+    ERR_FCST_PARITY = 8'h24,
+    ERR_FCST_PICK = 8'h25,
     ERR_TREE_PARITY = 8'h30,
     ERR_TREE_TABLE = 8'h31,
     ERR_WR_RESP = 8'h40,
