@@ -5,8 +5,6 @@ POOL_DIR := $(BUILD)/cases-pool
 POOL_DONE := $(POOL_DIR)/.generated
 POOL_LARGE_DONE := $(LARGE_DIR)/.pool_generated
 PERF_32B_CASE ?= $(LARGE_DIR)/perf_4096x32b
-RATE_DIR := $(BUILD)/rate
-RATE_ORDERS := --order recent --order fifo --order staged --order staged-refile
 
 POOL_CASES := pool_slverr_16b pool_slverr_32b pool_slverr_64b pool_stale_late pool_resume_16b pool_resume_32b pool_resume_64b \
   pool_resume_seed_16b pool_resume_seed_32b pool_resume_seed_64b \
@@ -24,7 +22,7 @@ TEST_TARGETS += test-top-perf-32b $(POOL_TARGETS)
 TB_POOL_FREE ?= 1
 TB_DEFINES += $(if $(filter 1,$(TB_POOL_FREE)),+define+TB_POOL_FREE)
 
-.PHONY: cases-pool test-top-perf-32b rate-model $(POOL_TARGETS)
+.PHONY: cases-pool test-top-perf-32b $(POOL_TARGETS)
 
 # The pool cases hold 4,096 runs each, so they are written into the build folder
 cases-pool: $(POOL_DONE)
@@ -47,14 +45,3 @@ test-top-perf-32b: $(POOL_LARGE_DONE) $(TB_OK)
 
 # Cross-check the pool cases with the others
 test-model: $(POOL_DONE) $(POOL_LARGE_DONE)
-
-# Run the read loop and pool model, outside CI because it takes several minutes
-rate-model:
-	@mkdir -p $(RATE_DIR)
-	@set -e; \
-	  $(PYTHON) $(MODEL_DIR)/rate_model.py --entry 64 --entry 16 $(RATE_ORDERS) > $(RATE_DIR)/random.txt; \
-	  cat $(RATE_DIR)/random.txt; \
-	  $(PYTHON) $(MODEL_DIR)/rate_model.py --entry 64 --entry 16 --fixed --order fifo > $(RATE_DIR)/fixed.txt; \
-	  cat $(RATE_DIR)/fixed.txt; \
-	  $(PYTHON) $(MODEL_DIR)/rate_model.py --keys equal --length 24 --entry 64 $(RATE_ORDERS) > $(RATE_DIR)/equal.txt; \
-	  cat $(RATE_DIR)/equal.txt

@@ -1,464 +1,685 @@
 #!/usr/bin/env python3
-# Merge rate model of the read loop and payload pool
+# Merge rate model of the tree, staging and the read loop
 
 import argparse
 import collections
+import heapq
+import os
 import sys
 import time
 
 import numpy as np
 
-RUNS = 4096
 LEVELS = 12
 DEEP_LEVELS = 7
 POOL_LINES = 32768
+DEPTH_E = 9824
 LATENCY = 500
 ARIDS = 128
-KEY_DELAY = 5
-ROOT_DEPTH = 8
-DEEP_REFILL = 4
-SHALLOW_REFILL = 7
-LEAF_REFILL = 10
+REQUEST_HOP = 3
+CELL_PUSH = 4
+LEAF_PUSH = 7
+ROOT_LATENCY = 3
+ROOT_CREDITS = 32
+REQUEST_SLOTS = 8
+PREDICTOR_SLOTS = 16
 WINDOW = 9
 TABLE_START = 1010
+AGE_LIMIT = 512
+URGENT_SLOTS = 16
+AR_QUEUE = 5
+ISSUE_DELAY = 4
+RAISE_HOLD = 4
+KEY_DELAY = 19
 FINISHED = 1 << 62
 LINES_PER_CHUNK = {64: 4, 32: 2, 16: 1}
 ENTRIES_PER_LINE = {64: 1, 32: 2, 16: 4}
-
-ORDERS = ("recent", "fifo", "staged", "staged-refile", "recent-refile")
-URGENT = 0
-RECENT = 1
-STAGED_BASE = 2
+ENTRY_SIZE_CODE = {16: 0, 32: 1, 64: 2}
+ORDERS = ("classes", "forecast")
+STATES = ("admission", "arid", "bus", "landing")
 
 
-def make_ranks(rng, runs, length, keys):
-    """Return each run's entries as ranks in the merged (key, run) order."""
+# Keys of a job as ranks in the merged (key, run) order
+
+def ranks_from_values(values):
+    runs = len(values)
+    lengths = [len(row) for row in values]
+    flat = np.array([value for row in values for value in row], dtype=np.uint64)
+    run_index = np.repeat(np.arange(runs), lengths)
+    order = np.lexsort((run_index, flat))
+    ranks = np.empty(len(flat), dtype=np.int64)
+    ranks[order] = np.arange(len(flat))
+    result = []
+    start = 0
+    for length in lengths:
+        result.append(ranks[start:start + length].tolist())
+        start += length
+    return result
+
+
+def case_values(name):
+    """Keys of a generated performance case, drawn exactly as the case generator draws them."""
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    import gen_cases
+    from keynorm import UNSIGNED, Column
+
+    seeds = {"perf_4096x64b": (2, 301), "perf_4096x16b": (0, 302)}
+    entry_size, seed = seeds[name]
+    case = gen_cases.Case(name, seed)
+    cols = [Column(0, UNSIGNED, 8)]
+    runs = gen_cases.random_runs(case.rng, [62] * 4096, entry_size, cols)
+    return [[int.from_bytes(entry[0:8], "little") for entry in run] for run in runs]
+
+
+def make_values(keys, runs, length, seed):
+    rng = np.random.default_rng(seed)
     if keys == "random":
-        values = np.sort(rng.integers(0, 2**63, size=(runs, length), dtype=np.int64), axis=1)
-    elif keys == "equal":
-        values = np.zeros((runs, length), dtype=np.int64)
-    elif keys == "presorted":
-        values = np.arange(runs * length, dtype=np.int64).reshape(runs, length)
-    else:
-        raise ValueError(keys)
-    run_index = np.repeat(np.arange(runs), length)
-    order = np.lexsort((run_index, values.ravel()))
-    ranks = np.empty(runs * length, dtype=np.int64)
-    ranks[order] = np.arange(runs * length)
-    return [row.tolist() for row in ranks.reshape(runs, length)]
+        return np.sort(rng.integers(0, 2**63, size=(runs, length), dtype=np.int64), axis=1).tolist()
+    if keys == "equal":
+        return [[0] * length for _ in range(runs)]
+    if keys == "presorted":
+        return [[run * length + offset for offset in range(length)] for run in range(runs)]
+    raise ValueError(keys)
 
 
 class Model:
-    def __init__(self, args):
+    def __init__(self, args, ranks):
+        self.entry = args.entry
         self.lines_per_chunk = LINES_PER_CHUNK[args.entry]
         self.entries_per_line = ENTRIES_PER_LINE[args.entry]
         self.beats = self.lines_per_chunk
-        self.depth_e = args.e
         self.pool = args.pool
         self.latency = args.latency
         self.order = args.order
-        self.fixed = args.fixed
-        self.progress = args.progress
-        self.promote = not args.no_promote
-        self.move_urgent = not args.keep_urgent
-        self.runs = args.runs
-        self.levels = args.runs.bit_length() - 1
-        self.length = args.length
-        rng = np.random.default_rng(args.seed)
-        self.ranks = make_ranks(rng, self.runs, self.length, args.keys)
-        self.total = self.runs * self.length
-        self.chunks = (self.length + 3) // 4
+        self.pick_ahead = args.pick_ahead
+        self.pick_interval = args.pick_interval
+        self.key_delay = args.key_delay
+        self.ranks = ranks
+        self.runs = len(ranks)
+        self.levels = LEVELS
+        self.leaves = 1 << LEVELS
+        self.lengths = [len(row) for row in ranks]
+        self.total = sum(self.lengths)
+        self.chunk_count = [(length + 3) // 4 for length in self.lengths]
 
-        # Tree FIFOs, fifos[k][i] is input i of cell k
-        self.fifos = [None] + [[collections.deque() for _ in range(1 << k)]
-                               for k in range(1, self.levels)]
-        self.depth = [0] + [8 if k <= DEEP_LEVELS else 2 for k in range(1, self.levels)]
-        self.node_done = [None] + [[False] * (1 << (k - 1)) for k in range(1, self.levels + 1)]
-        self.root = collections.deque()
-        self.latency_of = [0] + [self.node_latency(level, args.tree_latency)
-                                 for level in range(1, self.levels + 1)]
-        self.boundary = DEEP_LEVELS + 1 if self.levels > DEEP_LEVELS + 1 else 0
+        # Tree FIFOs, fifos[k][i] is input i of cell k, and the owed count of every channel
+        levels = self.levels
+        self.fifos = [None] + [[collections.deque() for _ in range(1 << k)] for k in range(1, levels)]
+        self.finished_at = [None] + [[None] * (1 << k) for k in range(1, levels)]
+        self.owed = [None, [0]] + [[8 if k - 1 <= DEEP_LEVELS else 2] * (1 << (k - 1))
+                                   for k in range(2, levels + 1)]
+        self.queued = [None] + [[False] * (1 << (k - 1)) for k in range(1, levels + 1)]
+        self.retries = [None] + [collections.deque() for _ in range(levels)]
+        self.requests = [None] + [[] for _ in range(levels)]
+        self.outstanding = [0] * (levels + 2)
+        self.credit_limit = [0] + [PREDICTOR_SLOTS if k == DEEP_LEVELS else REQUEST_SLOTS
+                                   for k in range(1, levels + 1)]
+        self.lost = [[] for _ in range(levels + 1)]
+        self.boundary = DEEP_LEVELS + 1
         self.releases = [collections.deque() for _ in range(1 << DEEP_LEVELS)]
         self.wakes = collections.defaultdict(list)
-        self.work = []
-        self.queued = [None] + [[False] * (1 << (k - 1)) for k in range(1, self.levels + 1)]
+        self.root_out = collections.deque()
+        self.serial = 0
 
-        # Per-run state
+        # Leaves
         runs = self.runs
         self.popped = [0] * runs
         self.visible = [0] * runs
-        self.fetched = [0] * runs
-        self.requested = [0] * runs
-        self.tokens = [0] * runs
-        self.held_lines = [0] * runs
-        self.held_keys = [0] * runs
-        self.charge = [self.lines_per_chunk] * runs
-        self.starved = [False] * runs
-        self.admission = self.depth_e + sum(self.charge)
-        self.region_lines = 0
-        self.total_held = 0
-        self.region_entries = 0
+        self.landed = [0] * runs
+        self.dry_heap = []
+        self.pop_times = [[] for _ in range(runs)]
 
-        # Requests and AXI
-        self.queues = [collections.deque() for _ in range(STAGED_BASE + 5)]
+        # Staging account
+        self.held = [1] * runs
+        self.credits = [0] * runs
+        self.done = [False] * runs
+        self.admission = DEPTH_E + self.lines_per_chunk * runs
+        self.raised = [0] * runs
+        self.admitted = [0] * runs
+        self.raised_at = [[] for _ in range(runs)]
+        self.admitted_at = [[] for _ in range(runs)]
+        self.fresh = collections.deque()
+        self.aged = [collections.deque() for _ in range(3)]
+        self.raised_recently = collections.deque()
+        self.refill_port = collections.deque()
+
+        # Forecast order
+        self.waiting = [0] * runs
+        self.forecast = []
+        self.forecast_key = [[] for _ in range(runs)]
+        self.next_forecast_pick = 0
+
+        # Read scheduler
+        self.urgent = collections.deque()
+        self.normal = collections.deque()
+        self.skip = [False] * runs
+        self.fetched = [0] * runs
         self.first_issued = 0
-        self.free_ids = collections.deque(range(ARIDS))
-        self.last_issue = [None] * ARIDS
+        self.ar_urgent = collections.deque()
+        self.ar_normal = collections.deque()
+        self.picked = collections.deque()
+        self.free_ids = list(range(ARIDS))
+        self.id_back = collections.defaultdict(list)
+        self.last_ar = [None] * ARIDS
+        self.bus_next = 0
+        self.ar_at = [[None] * count for count in self.chunk_count]
+        self.rlast_at = [[None] * count for count in self.chunk_count]
+        self.commits = collections.defaultdict(list)
+        self.parked = [dict() for _ in range(runs)]
         self.loops = []
-        self.events = collections.defaultdict(list)
-        self.bus_next = TABLE_START + self.latency + RUNS // 4
+        self.loads = collections.deque()
 
         # Results
         self.cycle = 0
         self.out_times = []
+        self.codes = bytearray()
+        self.refills = []
         self.max_admission = self.admission
-        self.max_in_use = 0
-        self.max_region = 0
-        self.deliveries = []
+        self.in_use = 0
 
-    # Chunk and line shapes
-    def chunk_entries(self, run, chunk):
-        return min(4, self.length - 4 * chunk)
+    # Tree: one item per cell and cycle, requests from above, retries of owed channels first
 
-    def chunk_lines(self, run, chunk):
-        return -(-self.chunk_entries(run, chunk) // self.entries_per_line)
-
-    def last_in_line(self, offset):
-        return offset % self.entries_per_line == self.entries_per_line - 1 or offset == self.length - 1
-
-    def run_charge(self, run, held, fetched):
-        if fetched == self.chunks:
-            return held
-        return max(self.lines_per_chunk, held)
-
-    def set_charge(self, run):
-        new = self.run_charge(run, self.held_lines[run], self.fetched[run])
-        self.admission += new - self.charge[run]
-        self.charge[run] = new
-
-    # Tree
     def head(self, level, index):
         if level == self.levels:
             run = index
+            if run >= self.runs or self.popped[run] == self.lengths[run]:
+                return FINISHED
             if self.popped[run] < self.visible[run]:
                 return self.ranks[run][self.popped[run]]
-            if self.popped[run] == self.length:
-                return FINISHED
-            self.starved[run] = True
             return None
         fifo = self.fifos[level][index]
-        if not fifo:
-            return None
-        value, ready = fifo[0]
-        return value if ready <= self.cycle else None
+        if fifo:
+            value, ready = fifo[0]
+            return value if ready <= self.cycle else None
+        finished = self.finished_at[level][index]
+        return FINISHED if finished is not None and finished <= self.cycle else None
 
-    def node_latency(self, level, scale):
-        """Cycles from a serve at this level to the entry being readable one level up."""
-        if scale is not None:
-            return scale
-        if level <= DEEP_LEVELS + 1:
-            return DEEP_REFILL
-        return LEAF_REFILL if level == self.levels else SHALLOW_REFILL
+    def eligible(self, level, channel):
+        return (self.owed[level][channel] > 0
+                and self.head(level, 2 * channel) is not None
+                and self.head(level, 2 * channel + 1) is not None)
 
     def wake(self, level, channel):
-        if not self.queued[level][channel]:
+        if not self.queued[level][channel] and self.eligible(level, channel):
             self.queued[level][channel] = True
-            self.work.append((level, channel))
+            self.retries[level].append(channel)
 
-    def run_tree(self):
-        work = self.work
-        while work:
-            level, channel = work.pop()
-            self.queued[level][channel] = False
-            self.serve(level, channel)
-
-    def serve(self, level, channel):
-        out = self.root if level == 1 else self.fifos[level - 1][channel]
-        cap = ROOT_DEPTH if level == 1 else self.depth[level - 1]
-        while len(out) < cap and not self.node_done[level][channel]:
-            left = self.head(level, 2 * channel)
-            right = self.head(level, 2 * channel + 1)
-            if left is None or right is None:
-                return
-
-            # Hold a boundary channel to two releases per predictor window
-            if level == self.boundary:
-                releases = self.releases[channel]
-                if len(releases) == 2 and self.cycle - releases[0] < WINDOW + 1:
-                    self.wakes[releases[0] + WINDOW + 1].append((level, channel))
-                    return
-                releases.append(self.cycle)
-                if len(releases) > 2:
-                    releases.popleft()
-            ready = self.cycle + self.latency_of[level]
-            if left == FINISHED and right == FINISHED:
-                out.append((FINISHED, ready))
-                self.node_done[level][channel] = True
+    def step_tree(self):
+        for level in range(1, self.levels + 1):
+            retries = self.retries[level]
+            requests = self.requests[level]
+            below = level + 1
+            if below <= self.levels and self.outstanding[below] >= self.credit_limit[level]:
+                continue
+            if retries:
+                channel = retries.popleft()
+                self.queued[level][channel] = False
+                if self.owed[level][channel] == 0:
+                    self.lost[level].append(self.cycle)
+                    continue
+                retry = True
+            elif level == 1:
+                if self.owed[1][0] >= ROOT_CREDITS:
+                    continue
+                channel = 0
+                retry = False
+            elif requests and requests[0][0] <= self.cycle:
+                channel = heapq.heappop(requests)[2]
+                self.outstanding[level] -= 1
+                retry = False
             else:
-                side = 2 * channel if left < right else 2 * channel + 1
-                value = min(left, right)
-                if level == self.levels:
-                    self.leaf_pop(side)
-                else:
-                    self.fifos[level][side].popleft()
-                    self.wake(level + 1, side)
-                out.append((value, ready))
-            if level > 1:
+                continue
+            self.serve(level, channel, retry)
+
+    def serve(self, level, channel, retry):
+        left = self.head(level, 2 * channel)
+        right = self.head(level, 2 * channel + 1)
+        if left is None or right is None:
+            self.lost[level].append(self.cycle)
+            if not retry:
+                self.owed[level][channel] += 1
+            return
+        if retry:
+            self.owed[level][channel] -= 1
+        ready = self.cycle + (ROOT_LATENCY if level == 1 else
+                              LEAF_PUSH if level == self.levels else CELL_PUSH)
+        if left == FINISHED and right == FINISHED:
+            self.owed[level][channel] = 0
+            if level == 1:
+                self.root_out.append((ready, FINISHED))
+            else:
+                self.finished_at[level - 1][channel] = ready
                 self.wakes[ready].append((level - 1, channel // 2))
+            return
+        side = 2 * channel if left < right else 2 * channel + 1
+        value = min(left, right)
+        if level == self.levels:
+            self.leaf_pop(side)
+        else:
+            self.fifos[level][side].popleft()
+            self.send(level + 1, side)
+        if level == 1:
+            self.root_out.append((ready, value))
+        else:
+            self.fifos[level - 1][channel].append((value, ready))
+            self.wakes[ready].append((level - 1, channel // 2))
+        if self.owed[level][channel] > 0:
+            self.wake(level, channel)
 
-    # Leaf pop and line release
-    def leaf_pop(self, run):
-        offset = self.popped[run]
-        self.popped[run] += 1
-        self.region_entries += 1
-        self.held_keys[run] -= 1
-        if self.last_in_line(offset):
-            self.held_lines[run] -= 1
-            self.total_held -= 1
-            self.region_lines += 1
-            if not self.fixed:
-                self.set_charge(run)
-        half_free = offset % 4 == 3 or offset == self.length - 1
-        if half_free and not self.fixed:
-            self.raise_request(run)
-
-        # Promote a waiting request once its run holds no line, or a class head that is not
-        # admissible can block it for good
-        if self.promote and self.held_lines[run] == 0 and self.tokens[run]:
-            self.queues[URGENT].append((run, self.cycle))
-        if self.order.endswith("refile") and self.tokens[run]:
-            self.queues[self.staged_class(run)].append((run, self.cycle))
+    def send(self, level, channel):
+        """Pass a refill request to the cell below, through the predictor at the boundary."""
+        arrive = self.cycle + REQUEST_HOP
+        if level == self.boundary:
+            releases = self.releases[channel]
+            if len(releases) == 2:
+                arrive = max(arrive, releases[0] + WINDOW)
+            releases.append(arrive)
+            if len(releases) > 2:
+                releases.popleft()
+        self.outstanding[level] += 1
+        self.serial += 1
+        heapq.heappush(self.requests[level], (arrive, self.serial, channel))
 
     def root_output(self):
-        if not self.root or self.root[0][0] == FINISHED or self.root[0][1] > self.cycle:
-            return
-        rank, _ = self.root.popleft()
-        self.region_entries -= 1
+        if not self.root_out or self.root_out[0][0] > self.cycle:
+            return False
+        _, rank = self.root_out.popleft()
+        if rank == FINISHED:
+            self.root_out.appendleft((self.cycle, rank))
+            return False
         if rank != len(self.out_times):
             raise AssertionError(f"output rank {rank} at position {len(self.out_times)}")
         self.out_times.append(self.cycle)
-        run, offset = self.rank_owner[rank]
-        if self.last_in_line(offset):
-            self.region_lines -= 1
-        if self.fixed and (offset % 4 == 3 or offset == self.length - 1):
-            self.raise_request(run)
-        self.wake(1, 0)
+        return True
 
-    # Requests
-    def staged_class(self, run):
-        return STAGED_BASE + min(self.held_keys[run], 4)
+    # Leaf pops, key halves and the account
 
-    def raise_request(self, run, second=False):
-        if self.requested[run] == self.chunks:
+    def leaf_pop(self, run):
+        offset = self.popped[run]
+        self.popped[run] += 1
+        self.pop_times[run].append(self.cycle)
+        chunk = offset // 4
+        last_in_chunk = offset % 4 == 3 or offset == self.lengths[run] - 1
+        if self.popped[run] == self.visible[run] and self.popped[run] < self.lengths[run]:
+            heapq.heappush(self.dry_heap, (self.ranks[run][offset], run, self.popped[run]))
+
+        # Take a line off A while the other half holds landed keys
+        empties_line = (offset % self.entries_per_line == self.entries_per_line - 1
+                        or offset == self.lengths[run] - 1)
+        if empties_line and not last_in_chunk and self.visible[run] > 4 * (chunk + 1):
+            self.credits[run] += 1
+            self.admission -= 1
+        if last_in_chunk:
+            self.free_half(run, chunk)
+
+    def free_half(self, run, chunk):
+        self.admission += self.credits[run]
+        self.credits[run] = 0
+        length = self.lengths[run]
+        if chunk == self.chunk_count[run] - 1:
+            self.held[run] -= 1
+            self.done[run] = True
+            self.admission -= self.lines_per_chunk
             return
-        self.requested[run] += 1
-        self.tokens[run] += 1
-        if self.held_lines[run] == 0 and not second:
-            queue = URGENT
-        elif self.order in ("recent", "recent-refile", "fifo"):
-            queue = RECENT
+        other_visible = self.visible[run] > 4 * (chunk + 1)
+        staged = self.visible[run] - self.popped[run]
+        key = self.ranks[run][min(4 * chunk + 3, length - 1)]
+        if other_visible:
+            key = self.ranks[run][min(4 * chunk + 7, length - 1)]
+
+        # A run left without a chunk is served urgently, and h stays 1
+        if self.held[run] == 1:
+            if self.order == "forecast" and self.waiting[run]:
+                self.waiting[run] -= 1
+                self.forecast_key[run].pop(0)
+                self.urgent_request(run)
+                self.raise_request(run, urgent=False, key=key, staged=staged)
+            else:
+                self.raise_request(run, urgent=True, key=key)
+            return
+        self.held[run] -= 1
+        self.admission -= self.lines_per_chunk
+        self.raise_request(run, urgent=False, key=key, staged=staged)
+        if self.order == "classes" and not other_visible:
+            self.promote(run, chunk + 1)
+
+    def raise_request(self, run, urgent, key, staged=0):
+        self.raised[run] += 1
+        self.raised_at[run].append(self.cycle)
+        if self.order == "forecast":
+            if urgent:
+                self.urgent_request(run)
+            else:
+                self.waiting[run] += 1
+                self.forecast_key[run].append(key)
+                heapq.heappush(self.forecast, (key, run, self.raised[run]))
+            return
+        if urgent:
+            self.admit(run, urgent=True)
+            return
+        self.raised_recently.append(self.cycle)
+        cls = 0 if staged <= 1 else 1 if staged == 2 else 2
+        self.fresh.append((run, self.cycle, cls))
+
+    def urgent_request(self, run):
+        self.admitted[run] += 1
+        self.admitted_at[run].append(self.cycle)
+        self.urgent.append(run)
+
+    def admit(self, run, urgent):
+        self.admitted[run] += 1
+        self.admitted_at[run].append(self.cycle)
+        if not urgent:
+            self.held[run] += 1
+            self.admission += self.lines_per_chunk
+        self.refill_port.append((run, urgent, False))
+
+    def promote(self, run, chunk):
+        self.refill_port.appendleft((run, True, chunk))
+
+    def admissible(self, reserve=0):
+        return self.admission + self.lines_per_chunk * (1 + reserve) <= self.pool
+
+    # Class order of the current staging: fresh requests first, then by staged keys
+
+    def admit_classes(self):
+        while self.raised_recently and self.cycle - self.raised_recently[0] >= RAISE_HOLD:
+            self.raised_recently.popleft()
+        while self.fresh and self.cycle - self.fresh[0][1] >= AGE_LIMIT:
+            run, _, cls = self.fresh.popleft()
+            self.aged[cls].append(run)
+        if self.fresh:
+            if self.admissible():
+                run = self.fresh.popleft()[0]
+                self.admit(run, urgent=False)
+            return
+        for queue in self.aged:
+            if queue:
+                if self.admissible(len(self.raised_recently)):
+                    self.admit(queue.popleft(), urgent=False)
+                return
+
+    def take_refill(self):
+        if not self.refill_port:
+            return
+        run, urgent, promote = self.refill_port[0]
+        if urgent or promote is not False:
+            if len(self.urgent) >= URGENT_SLOTS:
+                return
+            self.urgent.append(run if promote is False else (run, promote))
         else:
-            queue = self.staged_class(run)
-        self.queues[queue].append((run, self.cycle))
+            self.normal.append(run)
+        self.refill_port.popleft()
 
-    def age_requests(self):
-        if self.order not in ("recent", "recent-refile"):
+    def issue_classes(self):
+        if self.loads and len(self.urgent) < URGENT_SLOTS:
+            run = self.loads.popleft()
+            self.admitted[run] += 1
+            self.admitted_at[run].append(self.cycle)
+            self.urgent.append(run)
+        if self.urgent and len(self.ar_urgent) < AR_QUEUE:
+            request = self.urgent.popleft()
+            if isinstance(request, tuple):
+                run, chunk = request
+                if self.fetched[run] == chunk and not self.skip[run] and chunk < self.chunk_count[run]:
+                    self.skip[run] = True
+                    self.fetch(run, self.ar_urgent)
+                return
+            self.fetch(request, self.ar_urgent)
             return
-        recent = self.queues[RECENT]
-        while recent and self.cycle - recent[0][1] > self.latency:
-            run, _ = recent.popleft()
-            if self.tokens[run]:
-                self.queues[self.staged_class(run)].append((run, self.cycle))
+        if self.normal and self.first_issued == self.runs and len(self.ar_normal) < AR_QUEUE:
+            run = self.normal.popleft()
+            if self.skip[run]:
+                self.skip[run] = False
+                return
+            self.fetch(run, self.ar_normal)
 
-    def admissible(self, run):
-        if self.fixed or self.held_lines[run] == 0:
-            return True
+    def fetch(self, run, queue):
         chunk = self.fetched[run]
-        held = self.held_lines[run] + self.chunk_lines(run, chunk)
-        new = self.run_charge(run, held, chunk + 1)
-        return self.admission - self.charge[run] + new <= self.pool
+        if chunk >= self.chunk_count[run]:
+            self.held[run] -= 1
+            self.admission -= self.lines_per_chunk
+            return False
+        if chunk == 0:
+            self.first_issued += 1
+        self.fetched[run] += 1
+        queue.append((self.cycle + ISSUE_DELAY, run, chunk))
+        return True
 
-    def pick(self):
-        for index, queue in enumerate(self.queues):
-            if index != URGENT and self.first_issued < self.runs:
-                return None
-            while queue and self.tokens[queue[0][0]] == 0:
-                queue.popleft()
-            if not queue:
+    # Forecast order: the read scheduler pulls into a pick-ahead
+
+    def pick_forecast(self):
+        if self.loads:
+            run = self.loads.popleft()
+            self.urgent_request(run)
+        if len(self.picked) >= self.pick_ahead:
+            return
+        while self.urgent:
+            run = self.urgent.popleft()
+            if self.fetch(run, self.picked):
+                return
+        if self.first_issued < self.runs or self.cycle < self.next_forecast_pick:
+            return
+        while self.forecast:
+            key, run, serial = self.forecast[0]
+            if self.waiting[run] == 0 or key not in self.forecast_key[run]:
+                heapq.heappop(self.forecast)
                 continue
-            run = queue[0][0]
-            if self.admissible(run):
-                queue.popleft()
-                return run
+            if not self.admissible():
+                return
+            heapq.heappop(self.forecast)
+            self.forecast_key[run].remove(key)
+            self.waiting[run] -= 1
+            self.admitted[run] += 1
+            self.admitted_at[run].append(self.cycle)
+            self.held[run] += 1
+            self.admission += self.lines_per_chunk
+            self.next_forecast_pick = self.cycle + self.pick_interval
+            self.fetch(run, self.picked)
+            return
 
-            # Move an urgent request whose run has since taken lines out of the way
-            if index == URGENT and self.move_urgent:
-                queue.popleft()
-                self.queues[self.staged_class(run) if self.order.startswith("staged")
-                            else RECENT].append((run, self.cycle))
-                continue
-            if self.order == "fifo" and index == RECENT:
-                return None
-        return None
+    # AR, memory and commit
 
-    def issue(self):
+    def issue_ar(self):
+        for arid in self.id_back.pop(self.cycle, ()):
+            self.free_ids.append(arid)
         if not self.free_ids:
             return
-        run = self.pick()
-        if run is None:
+        if self.order == "forecast":
+            queues = (self.picked,)
+        else:
+            queues = (self.ar_urgent, self.ar_normal)
+        for queue in queues:
+            if queue and queue[0][0] <= self.cycle:
+                _, run, chunk = queue.popleft()
+                break
+        else:
             return
-        if self.fetched[run] == 0:
-            self.first_issued += 1
-        arid = self.free_ids.popleft()
-        if self.last_issue[arid] is not None:
-            self.loops.append((self.cycle, self.cycle - self.last_issue[arid]))
-        self.last_issue[arid] = self.cycle
+        arid = self.free_ids.pop()
+        if self.last_ar[arid] is not None:
+            self.loops.append((self.cycle, self.cycle - self.last_ar[arid]))
+        self.last_ar[arid] = self.cycle
+        self.ar_at[run][chunk] = self.cycle
+        first = max(self.cycle + self.latency, self.bus_next)
+        rlast = first + self.beats - 1
+        self.bus_next = rlast + 1
+        self.rlast_at[run][chunk] = rlast
+        self.id_back[rlast + 1].append(arid)
+        self.commits[rlast].append((run, chunk))
 
-        chunk = self.fetched[run]
-        self.fetched[run] += 1
-        self.tokens[run] -= 1
-        self.held_lines[run] += self.chunk_lines(run, chunk)
-        self.total_held += self.chunk_lines(run, chunk)
-        self.held_keys[run] += self.chunk_entries(run, chunk)
-        if not self.fixed:
-            self.set_charge(run)
-        start = max(self.cycle + self.latency, self.bus_next)
-        done = start + self.beats - 1
-        self.bus_next = done + 1
-        self.events[done + 1].append(("id", arid))
-        self.events[done + KEY_DELAY].append(("chunk", run, chunk))
+    def commit(self):
+        for run, chunk in self.commits.pop(self.cycle, ()):
+            self.parked[run][chunk] = self.cycle
+            while self.landed[run] in self.parked[run]:
+                landed = self.landed[run]
+                del self.parked[run][landed]
+                self.landed[run] += 1
+                self.wakes[self.cycle + self.key_delay].append(("avail", run, landed))
 
-    def deliver(self, run, chunk):
+    def avail(self, run, chunk):
+        self.visible[run] += min(4, self.lengths[run] - 4 * chunk)
+        if chunk == 0 and self.chunk_count[run] > 1:
+            self.raise_request(run, urgent=False, key=self.ranks[run][3], staged=4)
         if chunk > 0:
-            self.deliveries.append((self.cycle, self.starved[run]))
-        self.starved[run] = False
-        self.visible[run] += self.chunk_entries(run, chunk)
+            dry = self.popped[run] == 4 * chunk
+            self.refills.append((self.cycle, run, chunk, dry))
         self.wake(self.levels, run // 2)
 
     # Main loop
-    def run(self, limit):
-        self.rank_owner = [None] * self.total
+
+    def idle_cause(self):
+        heap = self.dry_heap
+        while heap:
+            _, run, count = heap[0]
+            if self.popped[run] == count and self.visible[run] == count:
+                break
+            heapq.heappop(heap)
+        if not heap:
+            return 5
+        run = heap[0][1]
+        chunk = self.visible[run] // 4
+        rlast = self.rlast_at[run][chunk]
+        if rlast is not None and self.cycle > rlast:
+            return 4
+        if self.ar_at[run][chunk] is not None:
+            return 3
+        if self.admitted[run] > chunk:
+            return 2
+        return 1
+
+    def run(self, limit, progress):
         for run in range(self.runs):
-            for offset, rank in enumerate(self.ranks[run]):
-                self.rank_owner[rank] = (run, offset)
-        starts = {TABLE_START + run // 4: [] for run in range(self.runs)}
-        for run in range(self.runs):
-            starts[TABLE_START + run // 4].append(run)
-        for level in range(1, self.levels + 1):
+            self.loads.append(run)
+        self.cycle = TABLE_START
+        for level in range(self.levels, 0, -1):
             for channel in range(1 << (level - 1)):
                 self.wake(level, channel)
-
+        stall_limit = 200_000 + 20 * self.latency
         while len(self.out_times) < self.total:
-            if self.out_times and self.cycle - self.out_times[-1] > 100_000:
-                self.report_stall()
-                raise RuntimeError(f"stalled at cycle {self.cycle}, {len(self.out_times)} entries out")
+            if self.out_times and self.cycle - self.out_times[-1] > stall_limit:
+                raise RuntimeError(f"stalled at cycle {self.cycle}, {len(self.out_times)} "
+                                   f"of {self.total} entries out, A {self.admission}")
             if self.cycle > limit:
                 raise RuntimeError(f"no finish by cycle {limit}, {len(self.out_times)} entries out")
-            for run in starts.pop(self.cycle, ()):
-                self.raise_request(run)
-                if self.chunks > 1:
-                    self.raise_request(run, second=True)
-            for event in self.events.pop(self.cycle, ()):
-                if event[0] == "id":
-                    self.free_ids.append(event[1])
+
+            self.commit()
+            for item in self.wakes.pop(self.cycle, ()):
+                if item[0] == "avail":
+                    self.avail(item[1], item[2])
                 else:
-                    self.deliver(event[1], event[2])
-            for level, channel in self.wakes.pop(self.cycle, ()):
-                self.wake(level, channel)
-            self.run_tree()
-            self.root_output()
-            self.run_tree()
-            self.age_requests()
-            self.issue()
+                    self.wake(item[0], item[1])
+            self.step_tree()
+            if self.root_output():
+                self.codes.append(0)
+            elif self.out_times:
+                self.codes.append(self.idle_cause())
 
-            in_use = self.region_lines + self.total_held
-            self.max_in_use = max(self.max_in_use, in_use)
+            if self.order == "forecast":
+                self.pick_forecast()
+            else:
+                self.admit_classes()
+                self.take_refill()
+                self.issue_classes()
+            self.issue_ar()
+
             self.max_admission = max(self.max_admission, self.admission)
-            self.max_region = max(self.max_region, self.region_entries)
-            if self.region_entries > self.depth_e:
-                raise AssertionError(f"{self.region_entries} entries between leaf and root at "
-                                     f"cycle {self.cycle}, above E")
-            if not self.fixed and (self.admission > self.pool or in_use > self.pool):
-                raise AssertionError(f"pool overrun at cycle {self.cycle}: A {self.admission}, "
-                                     f"in use {in_use}")
+            if self.admission > self.pool:
+                raise AssertionError(f"A {self.admission} above the pool at cycle {self.cycle}")
             self.cycle += 1
-            if self.progress and self.cycle % 50_000 == 0:
+            if progress and self.cycle % 100_000 == 0:
                 print(f"  cycle {self.cycle}: {len(self.out_times)} out, A {self.admission}, "
-                      f"in use {in_use}, ARIDs free {len(self.free_ids)}", flush=True)
-
-    def report_stall(self):
-        dry = [run for run in range(self.runs)
-               if self.popped[run] == self.visible[run] < self.length and self.starved[run]]
-        print(f"  A {self.admission}, held {self.total_held}, region {self.region_lines}, "
-              f"{len(dry)} dry runs, queues {[len(queue) for queue in self.queues]}")
-        for run in dry[:8]:
-            print(f"  run {run}: popped {self.popped[run]}, fetched {self.fetched[run]}, "
-                  f"requested {self.requested[run]}, tokens {self.tokens[run]}, "
-                  f"held lines {self.held_lines[run]}, keys {self.held_keys[run]}, "
-                  f"charge {self.charge[run]}")
+                      f"ARIDs free {len(self.free_ids)}", flush=True)
 
     # Results
+
     def summary(self):
         times = self.out_times
-        low = int(0.1 * self.total)
-        high = int(0.9 * self.total)
-        window = (high - low) / (times[high] - times[low])
-        whole = self.total / (times[-1] - times[0] + 1)
-        gaps = [gap for cycle, gap in self.loops if times[low] <= cycle <= times[high]]
-        loop = sum(gaps) / max(1, len(gaps))
-        inside = [dry for cycle, dry in self.deliveries if times[low] <= cycle <= times[high]]
+        total = len(times)
+        low = times[total // 10]
+        high = times[total - 1 - total // 10]
+        span = high - low
+        inside = sum(1 for cycle in times if low <= cycle < high)
+        codes = self.codes[low - times[0]:high - times[0]]
+        causes = {name: codes.count(code + 1) for code, name in enumerate(STATES + ("tree",))}
+        loops = [gap for cycle, gap in self.loops if low <= cycle < high]
+        refills = [dry for cycle, _, _, dry in self.refills if low <= cycle < high]
+        late = 0
+        count = 0
+        waits = [0, 0, 0]
+        for run in range(self.runs):
+            for chunk in range(1, min(len(self.admitted_at[run]), self.landed[run])):
+                if not low <= self.rlast_at[run][chunk] < high:
+                    continue
+                count += 1
+                dry_at = self.dry_time(run, chunk)
+                if dry_at is not None and dry_at <= self.admitted_at[run][chunk]:
+                    late += 1
+                waits[0] += self.admitted_at[run][chunk] - self.raised_at[run][chunk - 1]
+                waits[1] += self.ar_at[run][chunk] - self.admitted_at[run][chunk]
+                waits[2] += self.rlast_at[run][chunk] - self.ar_at[run][chunk]
         return {
-            "window_rate": window,
-            "whole_rate": whole,
-            "first_output": times[0],
-            "cycles": times[-1] + 1,
+            "rate": inside / span,
+            "whole": total / (times[-1] - times[0] + 1),
+            "idle": {cause: causes[cause] / span for cause in STATES + ("tree",)},
+            "loop": sum(loops) / max(1, len(loops)),
+            "late": late / max(1, count),
+            "waits": [wait / max(1, count) for wait in waits],
+            "lost": [sum(1 for cycle in self.lost[level] if low <= cycle < high) / span
+                     for level in range(1, self.levels + 1)],
+            "starved": sum(refills) / max(1, len(refills)),
             "max_admission": self.max_admission,
-            "max_in_use": self.max_in_use,
-            "max_region": self.max_region,
-            "dry_share": sum(inside) / max(1, len(inside)),
-            "refills": len(inside),
-            "mean_loop": loop,
+            "cycles": times[-1],
         }
+
+    def dry_time(self, run, chunk):
+        pops = self.pop_times[run]
+        return pops[4 * chunk - 1] if 4 * chunk - 1 < len(pops) else None
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--entry", type=int, choices=(16, 32, 64), action="append")
-    parser.add_argument("--order", choices=ORDERS, action="append")
+    parser.add_argument("--entry", type=int, choices=(16, 32, 64), default=64)
+    parser.add_argument("--order", choices=ORDERS, default="classes")
+    parser.add_argument("--case", choices=("perf_4096x64b", "perf_4096x16b"))
     parser.add_argument("--keys", choices=("random", "equal", "presorted"), default="random")
-    parser.add_argument("--runs", type=int, default=RUNS)
-    parser.add_argument("--length", type=int, default=64)
-    parser.add_argument("--e", type=int, default=9800)
+    parser.add_argument("--runs", type=int, default=4096)
+    parser.add_argument("--length", type=int, default=62)
     parser.add_argument("--pool", type=int, default=POOL_LINES)
     parser.add_argument("--latency", type=int, default=LATENCY)
+    parser.add_argument("--pick-ahead", type=int, default=4)
+    parser.add_argument("--pick-interval", type=int, default=2)
+    parser.add_argument("--key-delay", type=int, default=KEY_DELAY)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--tree-latency", type=int,
-                        help="one refill time for every cell instead of the tree's own")
-    parser.add_argument("--fixed", action="store_true",
-                        help="fixed halves, refill when a half's last entry leaves the root")
+    parser.add_argument("--name", default="")
     parser.add_argument("--progress", action="store_true")
-    parser.add_argument("--no-promote", action="store_true",
-                        help="leave a waiting request in its class when its run runs dry")
-    parser.add_argument("--keep-urgent", action="store_true",
-                        help="leave an urgent request at the head when its run has taken lines")
-    parser.add_argument("--limit", type=int, default=50_000_000)
+    parser.add_argument("--limit", type=int, default=20_000_000)
     args = parser.parse_args()
-    entries = args.entry or [64, 16]
-    orders = args.order or ["recent"]
-    print(f"{'entry':>5} {'order':>14} {'rate':>7} {'whole':>7} {'first':>7} {'max A':>7} "
-          f"{'in use':>7} {'dry':>7} {'loop':>6}")
-    for entry in entries:
-        for order in orders:
-            args.entry = entry
-            args.order = order
-            started = time.time()
-            model = Model(args)
-            model.run(args.limit)
-            result = model.summary()
-            print(f"{entry:>5} {order:>14} {result['window_rate']:7.4f} {result['whole_rate']:7.4f} "
-                  f"{result['first_output']:7d} {result['max_admission']:7d} "
-                  f"{result['max_in_use']:7d} {result['dry_share']:7.4f} "
-                  f"{result['mean_loop']:6.1f}  ({time.time() - started:.0f} s)", flush=True)
+
+    started = time.time()
+    values = case_values(args.case) if args.case else make_values(args.keys, args.runs,
+                                                                 args.length, args.seed)
+    model = Model(args, ranks_from_values(values))
+    label = args.name or f"{args.order}_{args.entry}b"
+    print(f"rate model: {label}: {model.runs} runs, {model.total} entries, {args.entry}-byte "
+          f"entries, order {args.order}", flush=True)
+    try:
+        model.run(args.limit, args.progress)
+    except (RuntimeError, AssertionError) as error:
+        print(f"FAIL rate model {label}: {error}")
+        return 1
+    result = model.summary()
+    print(f"MEASURE rate_{label} {result['rate']:.4f} entries per cycle (window), "
+          f"{result['whole']:.4f} whole job, {result['cycles']} cycles "
+          f"({time.time() - started:.0f} s)")
+    for cause, share in result["idle"].items():
+        print(f"MEASURE idle_{cause}_{label} {100.0 * share:.3f}%")
+    print(f"MEASURE late_refills_{label} {100.0 * result['late']:.1f}%")
+    print(f"MEASURE arid_loop_{label} {result['loop']:.1f} cycles")
+    print(f"rate model: {label}: compare slots lost per cycle, cells 1 to {LEVELS}: "
+          + " ".join(f"{share:.4f}" for share in result["lost"]))
+    print(f"rate model: {label}: raise to admission {result['waits'][0]:.1f}, admission to AR "
+          f"{result['waits'][1]:.1f}, AR to RLAST {result['waits'][2]:.1f} cycles mean")
+    print(f"MEASURE max_admission_{label} {result['max_admission']}")
     return 0
 
 
