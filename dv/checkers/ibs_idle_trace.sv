@@ -1,0 +1,184 @@
+// Merge event trace
+
+module ibs_idle_trace
+  import ibs_pkg::*;
+#(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned KEY_W = 132,
+    parameter int unsigned ID_COUNT = RD_IDS,
+    parameter int unsigned TAGS = 2 * RD_IDS
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 job_start,
+    input logic                 load_valid,
+    input logic                 load_ready,
+    input logic [   LEVELS-1:0] load_run,
+    input logic                 refill_valid,
+    input logic                 refill_ready,
+    input logic [   LEVELS-1:0] refill_run,
+    input logic                 refill_urgent,
+    input logic                 refill_promote,
+    input logic                 drop_valid,
+    input logic [   LEVELS-1:0] drop_run,
+    input logic                 avail_valid,
+    input logic [   LEVELS-1:0] avail_run,
+    input logic [          2:0] avail_count,
+    input logic                 avail_last,
+    input logic                 pop_valid,
+    input logic [   LEVELS-1:0] pop_run,
+    input logic                 root_req,
+    input logic                 root_valid,
+    input logic                 root_fin,
+    input logic [    KEY_W-1:0] root_key,
+    input logic [   LEVELS-1:0] root_run,
+    input logic                 pred_hold,
+    input logic                 beat_valid,
+    input logic                 beat_ready,
+    input logic                 pool_at_limit,
+    input logic [         31:0] admit_count,
+    input logic [ ID_COUNT-1:0] id_busy,
+    input logic [ AXI_ID_W-1:0] arid,
+    input logic                 chunk_ar,
+    input logic [          7:0] chunk_ar_tag,
+    input logic [MAX_RUN_W-1:0] tag_run       [TAGS],
+    input logic [ AXI_ID_W-1:0] rid,
+    input logic                 rvalid,
+    input logic                 rready,
+    input logic                 rlast
+);
+
+  logic [LEVELS:1] slot_lost;
+  logic [LEVELS:1] slot_retry;
+
+  // Compare slots of every cell that pop nothing, and served retries
+  for (genvar k = 1; k <= LEVELS; k++) begin : g_cell
+    assign slot_lost[k] = u_tree.g_level[k].u_cell.c2.valid && !u_tree.g_level[k].u_cell.pop_valid;
+    assign slot_retry[k] = u_tree.g_level[k].u_cell.c2.valid && u_tree.g_level[k].u_cell.c2.retry
+        && u_tree.g_level[k].u_cell.pop_valid;
+  end
+
+  int fd;
+  bit enabled;
+  bit active;
+  bit beat_open[ID_COUNT];
+  int credit;
+  longint unsigned now;
+  string path;
+
+  // Open the trace file named by the plusarg
+  initial begin
+    enabled = 0;
+    if ($value$plusargs("idle_trace=%s", path)) begin
+      fd = $fopen(path, "w");
+      if (fd == 0) $fatal(1, "ibs_idle_trace: cannot open %s", path);
+      enabled = 1;
+      $display("idle trace: writing %s", path);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enabled && !rst_n) begin
+      now = 0;
+      active = 0;
+      credit = 0;
+      foreach (beat_open[i]) beat_open[i] = 0;
+    end else if (enabled) begin
+      now++;
+
+      if (job_start) begin
+        active = 1;
+        credit = 0;
+        $fwrite(fd, "%0d S\n", now);
+      end
+
+      // Requests and drops
+      if (load_valid && load_ready) $fwrite(fd, "%0d L %0d\n", now, load_run);
+      if (refill_valid && refill_ready) begin
+        if (refill_promote) $fwrite(fd, "%0d M %0d\n", now, refill_run);
+        else $fwrite(fd, "%0d Q %0d %0d\n", now, refill_run, refill_urgent);
+      end
+      if (drop_valid) $fwrite(fd, "%0d D %0d\n", now, drop_run);
+
+      // Bursts on the bus
+      if (chunk_ar) $fwrite(fd, "%0d A %0d %0d\n", now, tag_run[chunk_ar_tag], arid);
+      if (rvalid && rready) begin
+        if (!beat_open[rid]) $fwrite(fd, "%0d F %0d\n", now, rid);
+        beat_open[rid] = !rlast;
+        if (rlast) $fwrite(fd, "%0d E %0d\n", now, rid);
+      end
+
+      // Leaf arrivals and pops
+      if (avail_valid) $fwrite(fd, "%0d V %0d %0d %0d\n", now, avail_run, avail_count, avail_last);
+      if (pop_valid) $fwrite(fd, "%0d P %0d\n", now, pop_run);
+
+      // Root entries and idle root cycles
+      credit += int'(root_req) - int'(root_valid);
+      if (active && root_valid && !root_fin) begin
+        $fwrite(fd, "%0d O %0d %h\n", now, root_run, root_key);
+      end else if (active && !root_valid) begin
+        $fwrite(fd, "%0d I %0d %0d %0d %0d %0d\n", now, credit > 0, pred_hold, id_busy == '1,
+                beat_valid && !beat_ready, pool_at_limit);
+      end
+      if (active && (slot_lost != '0 || slot_retry != '0)) begin
+        $fwrite(fd, "%0d W %h %h\n", now, slot_lost, slot_retry);
+      end
+      if (active && now % 64 == 0) begin
+        $fwrite(fd, "%0d N %0d %0d\n", now, admit_count, $countones(id_busy));
+      end
+      if (active && root_valid && root_fin) begin
+        $fwrite(fd, "%0d Z\n", now);
+        $fflush(fd);
+        active = 0;
+      end
+    end
+  end
+
+  final begin
+    if (enabled) $fclose(fd);
+  end
+
+endmodule
+
+bind ibs_top ibs_idle_trace #(
+    .LEVELS(LEVELS)
+) u_idle_trace (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_start     (job_link.start),
+    .load_valid    (load_link.valid),
+    .load_ready    (load_link.ready),
+    .load_run      (load_link.run),
+    .refill_valid  (refill_link.valid),
+    .refill_ready  (refill_link.ready),
+    .refill_run    (refill_link.run),
+    .refill_urgent (refill_link.urgent),
+    .refill_promote(refill_link.promote),
+    .drop_valid    (refill_link.drop_valid),
+    .drop_run      (refill_link.drop_run),
+    .avail_valid   (key_link.avail_valid),
+    .avail_run     (key_link.avail_run),
+    .avail_count   (key_link.avail_count),
+    .avail_last    (key_link.avail_last),
+    .pop_valid     (key_link.pop_valid),
+    .pop_run       (key_link.pop_run),
+    .root_req      (root_link.req),
+    .root_valid    (root_link.valid),
+    .root_fin      (root_link.fin),
+    .root_key      (root_link.key),
+    .root_run      (root_link.run),
+    .pred_hold     (tree_evt.pred_hold),
+    .beat_valid    (beat_link.valid),
+    .beat_ready    (beat_link.ready),
+    .pool_at_limit (u_staging.pool_at_limit),
+    .admit_count   (32'(u_staging.admit_count)),
+    .id_busy       (u_read_sched.u_ids.id_busy),
+    .arid          (m_axi_rd_arid),
+    .chunk_ar      (u_read_sched.ar_fire && !u_read_sched.ar_ctrl_q && !u_read_sched.ar_retry_q),
+    .chunk_ar_tag  (u_read_sched.ar_tag_q),
+    .tag_run       (u_read_sched.u_tags.tag_run),
+    .rid           (m_axi_rd_rid),
+    .rvalid        (m_axi_rd_rvalid),
+    .rready        (m_axi_rd_rready),
+    .rlast         (m_axi_rd_rlast)
+);
