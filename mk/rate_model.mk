@@ -14,7 +14,17 @@ RATE_RUNS := \
   forecast_200runs:--runs,200,--length,320,--order,forecast \
   forecast_64runs:--runs,64,--length,1000,--order,forecast \
   forecast_equal:--keys,equal,--length,24,--order,forecast \
-  forecast_presorted:--keys,presorted,--length,24,--order,forecast
+  forecast_presorted:--keys,presorted,--length,24,--order,forecast \
+  forecast_64b_pick16:--case,perf_4096x64b,--order,forecast,--pick-ahead,16 \
+  forecast_64b_every_cycle:--case,perf_4096x64b,--order,forecast,--pick-interval,1 \
+  forecast_64b_dry_skip:--case,perf_4096x64b,--order,forecast,--dry-skip \
+  dry_in_order_64b:--case,perf_4096x64b,--order,forecast,--dry-order,forecast \
+  dry_in_order_32b:--entry,32,--order,forecast,--dry-order,forecast \
+  dry_in_order_16b:--case,perf_4096x16b,--entry,16,--order,forecast,--dry-order,forecast \
+  dry_in_order_200runs:--runs,200,--length,320,--order,forecast,--dry-order,forecast \
+  dry_in_order_64runs:--runs,64,--length,1000,--order,forecast,--dry-order,forecast \
+  dry_in_order_equal:--keys,equal,--length,24,--order,forecast,--dry-order,forecast \
+  dry_in_order_presorted:--keys,presorted,--length,24,--order,forecast,--dry-order,forecast
 RATE_NAMES := $(foreach run,$(RATE_RUNS),$(firstword $(subst :, ,$(run))))
 RATE_OUTS := $(addprefix $(RATE_DIR)/,$(addsuffix .txt,$(RATE_NAMES)))
 rate_options = $(subst $(comma), ,$(lastword $(subst :, ,$(filter $(1):%,$(RATE_RUNS)))))

@@ -34,7 +34,6 @@ KEY_DELAY = 19
 FINISHED = 1 << 62
 LINES_PER_CHUNK = {64: 4, 32: 2, 16: 1}
 ENTRIES_PER_LINE = {64: 1, 32: 2, 16: 4}
-ENTRY_SIZE_CODE = {16: 0, 32: 1, 64: 2}
 ORDERS = ("classes", "forecast")
 STATES = ("admission", "arid", "bus", "landing")
 
@@ -84,7 +83,6 @@ def make_values(keys, runs, length, seed):
 
 class Model:
     def __init__(self, args, ranks):
-        self.entry = args.entry
         self.lines_per_chunk = LINES_PER_CHUNK[args.entry]
         self.entries_per_line = ENTRIES_PER_LINE[args.entry]
         self.beats = self.lines_per_chunk
@@ -94,10 +92,11 @@ class Model:
         self.pick_ahead = args.pick_ahead
         self.pick_interval = args.pick_interval
         self.key_delay = args.key_delay
+        self.dry_skip = args.dry_skip
+        self.dry_order = args.dry_order
         self.ranks = ranks
         self.runs = len(ranks)
         self.levels = LEVELS
-        self.leaves = 1 << LEVELS
         self.lengths = [len(row) for row in ranks]
         self.total = sum(self.lengths)
         self.chunk_count = [(length + 3) // 4 for length in self.lengths]
@@ -132,7 +131,6 @@ class Model:
         # Staging account
         self.held = [1] * runs
         self.credits = [0] * runs
-        self.done = [False] * runs
         self.admission = DEPTH_E + self.lines_per_chunk * runs
         self.raised = [0] * runs
         self.admitted = [0] * runs
@@ -148,6 +146,8 @@ class Model:
         self.forecast = []
         self.forecast_key = [[] for _ in range(runs)]
         self.next_forecast_pick = 0
+        self.prepaid = [0] * runs
+        self.prepaid_heap = []
 
         # Read scheduler
         self.urgent = collections.deque()
@@ -173,9 +173,7 @@ class Model:
         self.cycle = 0
         self.out_times = []
         self.codes = bytearray()
-        self.refills = []
         self.max_admission = self.admission
-        self.in_use = 0
 
     # Tree: one item per cell and cycle, requests from above, retries of owed channels first
 
@@ -211,6 +209,14 @@ class Model:
             below = level + 1
             if below <= self.levels and self.outstanding[below] >= self.credit_limit[level]:
                 continue
+
+            # Record one request for a dry pair at admission, as a tile end is, when allowed
+            if (level == self.levels and self.dry_skip and requests
+                    and requests[0][0] <= self.cycle and self.dry_pair(requests[0][2])):
+                channel = heapq.heappop(requests)[2]
+                self.outstanding[level] -= 1
+                self.owed[level][channel] += 1
+
             if retries:
                 channel = retries.popleft()
                 self.queued[level][channel] = False
@@ -230,6 +236,9 @@ class Model:
             else:
                 continue
             self.serve(level, channel, retry)
+
+    def dry_pair(self, channel):
+        return self.head(self.levels, 2 * channel) is None or self.head(self.levels, 2 * channel + 1) is None
 
     def serve(self, level, channel, retry):
         left = self.head(level, 2 * channel)
@@ -318,7 +327,6 @@ class Model:
         length = self.lengths[run]
         if chunk == self.chunk_count[run] - 1:
             self.held[run] -= 1
-            self.done[run] = True
             self.admission -= self.lines_per_chunk
             return
         other_visible = self.visible[run] > 4 * (chunk + 1)
@@ -329,7 +337,11 @@ class Model:
 
         # A run left without a chunk is served urgently, and h stays 1
         if self.held[run] == 1:
-            if self.order == "forecast" and self.waiting[run]:
+            if self.order == "forecast" and self.dry_order == "forecast":
+                self.prepaid[run] += 1
+                self.raise_request(run, urgent=False, key=key, staged=staged)
+                heapq.heappush(self.prepaid_heap, (min(self.forecast_key[run]), run))
+            elif self.order == "forecast" and self.waiting[run]:
                 self.waiting[run] -= 1
                 self.forecast_key[run].pop(0)
                 self.urgent_request(run)
@@ -465,18 +477,34 @@ class Model:
             if self.waiting[run] == 0 or key not in self.forecast_key[run]:
                 heapq.heappop(self.forecast)
                 continue
-            if not self.admissible():
+            if not self.prepaid[run] and not self.admissible():
+                self.pick_prepaid()
                 return
             heapq.heappop(self.forecast)
-            self.forecast_key[run].remove(key)
-            self.waiting[run] -= 1
-            self.admitted[run] += 1
-            self.admitted_at[run].append(self.cycle)
+            self.take_forecast(run, key)
+            return
+
+    def pick_prepaid(self):
+        """Pass a held-back head for the smallest run that holds no chunk, which is always admitted."""
+        heap = self.prepaid_heap
+        while heap:
+            _, run = heapq.heappop(heap)
+            if self.prepaid[run] and self.waiting[run]:
+                self.take_forecast(run, min(self.forecast_key[run]))
+                return
+
+    def take_forecast(self, run, key):
+        self.forecast_key[run].remove(key)
+        self.waiting[run] -= 1
+        self.admitted[run] += 1
+        self.admitted_at[run].append(self.cycle)
+        if self.prepaid[run]:
+            self.prepaid[run] -= 1
+        else:
             self.held[run] += 1
             self.admission += self.lines_per_chunk
-            self.next_forecast_pick = self.cycle + self.pick_interval
-            self.fetch(run, self.picked)
-            return
+        self.next_forecast_pick = self.cycle + self.pick_interval
+        self.fetch(run, self.picked)
 
     # AR, memory and commit
 
@@ -520,9 +548,6 @@ class Model:
         self.visible[run] += min(4, self.lengths[run] - 4 * chunk)
         if chunk == 0 and self.chunk_count[run] > 1:
             self.raise_request(run, urgent=False, key=self.ranks[run][3], staged=4)
-        if chunk > 0:
-            dry = self.popped[run] == 4 * chunk
-            self.refills.append((self.cycle, run, chunk, dry))
         self.wake(self.levels, run // 2)
 
     # Main loop
@@ -602,7 +627,6 @@ class Model:
         codes = self.codes[low - times[0]:high - times[0]]
         causes = {name: codes.count(code + 1) for code, name in enumerate(STATES + ("tree",))}
         loops = [gap for cycle, gap in self.loops if low <= cycle < high]
-        refills = [dry for cycle, _, _, dry in self.refills if low <= cycle < high]
         late = 0
         count = 0
         waits = [0, 0, 0]
@@ -626,7 +650,6 @@ class Model:
             "waits": [wait / max(1, count) for wait in waits],
             "lost": [sum(1 for cycle in self.lost[level] if low <= cycle < high) / span
                      for level in range(1, self.levels + 1)],
-            "starved": sum(refills) / max(1, len(refills)),
             "max_admission": self.max_admission,
             "cycles": times[-1],
         }
@@ -649,6 +672,10 @@ def main():
     parser.add_argument("--pick-ahead", type=int, default=4)
     parser.add_argument("--pick-interval", type=int, default=2)
     parser.add_argument("--key-delay", type=int, default=KEY_DELAY)
+    parser.add_argument("--dry-skip", action="store_true",
+                        help="the leaf records a request for a dry pair without a compare slot")
+    parser.add_argument("--dry-order", choices=("urgent", "forecast"), default="urgent",
+                        help="serve a run that holds no chunk first, or in forecast order")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="")
     parser.add_argument("--progress", action="store_true")
