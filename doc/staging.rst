@@ -592,151 +592,264 @@ latency. This is a limit of the design.
 Rate model
 ----------
 
-``dv/model/rate_model.py`` is a cycle-stepped model of the read loop and the
-payload pool, written from the architecture and not from the RTL. You run it
-with ``make rate-model BUILD=<dir>``, which is not part of CI because it takes
-several minutes per configuration.
+``dv/model/rate_model.py`` is a cycle-stepped model of a merge job from the
+leaf pops to the read port. It is written from the unit pages (this page, the
+merge tree page and the read scheduler page), not from the RTL. You run it
+with ``make rate-model JOBS=2``. It is not part of CI, because each
+configuration takes up to a minute. Every configuration prints its figures as
+``MEASURE`` lines, and a configuration that stalls, overruns the pool or does
+not finish stops the target with ``FAIL rate-model: NAME did not complete``.
 
-The model keeps 4,096 runs of 64 entries (262,144 entries), the 128 ARIDs, an
-R channel that carries one 64-byte beat per cycle after a 500-cycle latency,
-and the pool of 32,768 lines with the admission count A (E = 9,800). Keys are
-uniform random 8-byte values, and every entry carries its rank in the merged
-order, so the root needs no compare. The tree is modelled as its FIFOs (depth
-8 in cells 1 to 7, depth 2 below) with the refill times of the tree timing
-(4 cycles in the deep cells, 7 below the boundary, 10 from the leaf) and two
-releases per boundary channel in any 10 cycles. A request is raised when the
-last key of a key half is popped into the tree, and the first chunks are
-requested as run-table entries arrive, 4 per cycle from cycle 1,010.
-
-Requests wait in an urgent queue (runs that hold no line) and in class queues,
-and the order decides which class head is tried first. A class head that is
-not admissible is passed over in favour of the next class, never searched
-behind. The orders compared are:
+The model contains the following parts.
 
 .. list-table::
    :header-rows: 1
 
-   * - Order
-     - Rule after the urgent queue
-   * - ``recent``
-     - Requests raised within the last 500 cycles, then older requests by the
-       number of keys staged or in flight when they aged (0 to 4), as the
-       architecture states
-   * - ``fifo``
-     - One queue in the order the requests were raised
-   * - ``staged``
-     - By keys staged or in flight when the request was raised
-   * - ``staged-refile``
-     - As ``staged``, and the request is queued again in its new class at
-       every pop of its run
+   * - Part
+     - Modelled as
+   * - Merge tree
+     - Twelve cells that each admit one item per cycle, retries of owed channels
+       ahead of requests from above. A request whose pair lacks a head spends its
+       compare slot and raises the owed count. FIFO depth 8 in cells 1 to 7 and
+       2 below, a request reaches the cell below 3 cycles after admission, a push
+       is readable 4 cycles after admission (7 at the leaf), the root output
+       follows in 3 cycles, 8 request credits per cell (16 into the predictor),
+       and two releases per boundary channel in any 9 cycles.
+   * - Staging account
+     - h and ``done`` per run, charges of max(1, h) chunks, line credits at pops,
+       A = E + L x (sum of the charges) with E = 9,824, and admission while
+       A + L stays at or below 32,768 lines.
+   * - Current request order (``classes``)
+     - The fresh queue, then the three older queues after 512 cycles, urgent
+       refills at a free with h = 1, promotions, a 16-entry urgent queue and a
+       normal queue served after every first chunk, five-entry AR queues.
+   * - Forecast order (``forecast``)
+     - Waiting requests keyed by the last landed (key, run), or by the last key of
+       the freed half while the chunk before is in flight. First chunks and runs
+       that hold no chunk go to the urgent queue. A pick-ahead of four bursts
+       that take their lines when picked and their ARID when they leave, and one
+       forecast pick every two cycles.
+   * - Read port
+     - 128 ARIDs, the first beat 500 cycles after the AR, one beat per cycle,
+       bursts in AR order without interleaving as the testbench's memory model
+       sends them, and the ARID reused in the cycle after ``RLAST``.
+   * - Key arrival
+     - Keys visible 19 cycles after ``RLAST``.
 
-A late refill is a chunk, other than a first chunk, whose leaf the tree asked
-for a key before the chunk landed. Rate, late refills and the ARID loop (AR to
-the next AR on the same ID) are taken over the middle 80% of the output. Max A
-is the largest admission count seen, against the pool of 32,768 lines.
+The specification does not give the time from ``RLAST`` to ``keys.avail``,
+so the model takes the 19.0 cycles that ``make trace-top-perf-64b`` measures.
+With 6 cycles the 64-byte rate of the current order moves by 0.0006.
+The 64- and 16-byte configurations regenerate the keys of
+``build/cases/perf_4096x64b`` and ``perf_4096x16b`` exactly as
+``gen_cases.py`` draws them. The other random configurations use uniform
+8-byte keys from NumPy with seed 1.
 
-.. list-table:: Random keys, ``make rate-model``
+For every idle root cycle the model names the dry leaf (a run with every
+landed key popped) that has the smallest last popped (key, run), and the state
+of its next chunk: waiting for admission, admitted and waiting for an ARID, on
+the bus, or landed and not yet visible. A late refill is a refill admitted or
+picked after its leaf ran dry. All figures are taken over the middle 80% of
+the root entries.
+
+Root idle of the 64-byte case
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make trace-top-perf-64b`` runs the case of ``make test-top-perf-64b`` with
+the event trace of ``dv/checkers/ibs_idle_trace.sv`` (plusarg
+``+idle_trace=FILE``) and names the cause of every idle root cycle with
+``dv/model/idle_trace.py``. The bench's own verdict on the case stays with
+``test-top-perf-64b``. The trace shows the following chain.
+
+#. The root is idle in 5,652 cycles of the window (2.707%), almost all single
+   cycles (4,637 of 1 cycle, 445 of 2, 41 longer, none above 4). 4,533 of them
+   follow a root item that popped nothing.
+#. The leaf cell is saturated. Every root entry needs one leaf pop, and the
+   leaf cell also spends a slot on every request that it defers because one run
+   of the pair is dry. It loses 0.0270 slots per cycle, so it uses 0.9729 +
+   0.0270 = 1.0000 slots per cycle. Cells 3 to 7 lose none, and the root loses
+   0.0217.
+#. On average 55.9 leaves are dry. Each dry leaf's channel is asked for an
+   entry about 0.973 x 2 / 4,096 times per cycle, which gives the 0.027
+   deferrals per cycle. The root rate is therefore close to
+   1 / (1 + 2 x dry leaves / 4,096), and 0.99 needs fewer than about 20 dry
+   leaves.
+#. For 52.0 of the 55.9 dry leaves the next chunk is on the bus. These are
+   urgent refills raised by a free with h = 1, whose run's earlier request had
+   waited 16,702 cycles for admission because A stays at the pool (32,712 to
+   32,768). The urgent refill reaches its AR in 26 cycles, and the leaf stays
+   dry for the 511 cycles on the bus and the 19 cycles to ``keys.avail``.
+   40.8% of the refills that land in the window are late in this way.
+
+The breakdown of ``dv/checkers/ibs_perf_chk.sv`` ("no free ARID" 1.62%,
+"refill in flight" 1.09%) names conditions that hold somewhere in the tree
+in those cycles, not the chain above. The ARID wait of the dry leaves' own
+refills is short.
+
+Agreement with the RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
    :header-rows: 1
 
-   * - Entry
-     - Order
+   * - Figure
+     - RTL
+     - RTL target
+     - Model (``make rate-model``)
+   * - Window rate, 64-byte entries
+     - 0.9729
+     - ``test-top-perf-64b``
+     - 0.9718
+   * - Window rate, 16-byte entries
+     - 0.9998
+     - ``test-top-perf-16b``
+     - 0.9980
+   * - Leaf cell slots lost per cycle
+     - 0.0270
+     - ``trace-top-perf-64b``
+     - 0.0282
+   * - Root slots lost per cycle
+     - 0.0217
+     - ``trace-top-perf-64b``
+     - 0.0202
+   * - Idle, driest leaf's refill on the bus
+     - 2.523%
+     - ``trace-top-perf-64b``
+     - 2.660%
+   * - Idle, landed and not yet visible
+     - 0.119%
+     - ``trace-top-perf-64b``
+     - 0.133%
+   * - Idle, waiting for an ARID
+     - 0.034%
+     - ``trace-top-perf-64b``
+     - 0.028%
+   * - Idle, waiting for admission
+     - 0.031%
+     - ``trace-top-perf-64b``
+     - 0.000%
+   * - Late refills
+     - 40.8%
+     - ``trace-top-perf-64b``
+     - 44.1%
+   * - ARID loop
+     - 515.9 cycles
+     - ``test-top-perf-64b``
+     - 512.2 cycles
+   * - Raise to admission, admission to AR
+     - 7,213 and 598 cycles
+     - ``trace-top-perf-64b``
+     - 7,789 and 1,269 cycles
+
+The margin of agreement is 0.005 on the window rate, 0.15 points of the
+window on each idle cause, 0.0015 per cycle on the lost slots and 4 points on
+the late refills. The model's requests wait longer in the read scheduler and
+its ARID loop is 3.7 cycles shorter, because an ARID never waits for a burst in
+the model, while the RTL has an ARID free and no burst waiting in 12.2% of the
+window. Those two figures are outside the margin and are not used to compare
+orders. At 16 bytes the root of the RTL is idle in 0.02% of the window
+(``test-top-perf-16b``) and that of the model in 0.20%, mostly with the driest
+leaf's refill on the bus.
+
+Forecast order
+~~~~~~~~~~~~~~
+
+.. list-table:: Forecast order with a pick-ahead of four, ``make rate-model``
+   :header-rows: 1
+
+   * - Configuration
      - Rate
-     - Rate, whole output
-     - Max A
      - Late refills
      - ARID loop
-   * - 64 bytes
-     - ``recent``
-     - 1.0000
-     - 0.9566
-     - 32,346
-     - 10.4%
-     - 516.2
-   * - 64 bytes
-     - ``fifo``
-     - 1.0000
-     - 0.9566
-     - 32,346
-     - 7.5%
-     - 516.2
-   * - 64 bytes
-     - ``staged``
-     - 1.0000
-     - 0.9566
-     - 32,346
-     - 7.5%
-     - 516.2
-   * - 64 bytes
-     - ``staged-refile``
-     - 1.0000
-     - 0.9566
-     - 32,346
-     - 8.2%
-     - 516.2
-   * - 16 bytes
-     - ``recent``
-     - 1.0000
-     - 0.9575
-     - 17,346
-     - 7.7%
-     - 517.2
-   * - 16 bytes
-     - ``fifo``
-     - 1.0000
-     - 0.9575
-     - 17,345
-     - 2.0%
-     - 517.2
-   * - 16 bytes
-     - ``staged``
-     - 1.0000
-     - 0.9575
-     - 17,345
-     - 2.0%
-     - 517.2
-   * - 16 bytes
-     - ``staged-refile``
-     - 1.0000
-     - 0.9575
-     - 17,345
-     - 1.8%
-     - 517.2
+     - Largest A
+   * - 64-byte entries, 4,096 runs of 62 (``forecast_64b``)
+     - 0.9708
+     - 47.7%
+     - 512.0
+     - 31,440
+   * - 32-byte entries, 4,096 runs of 62 (``forecast_32b``)
+     - 0.9823
+     - 26.4%
+     - 502.1
+     - 21,751
+   * - 16-byte entries, 4,096 runs of 62 (``forecast_16b``)
+     - 0.9828
+     - 25.5%
+     - 501.2
+     - 16,251
+   * - 200 runs of 320, 64-byte entries (``forecast_200runs``)
+     - 0.8157
+     - 0.0%
+     - 628.9
+     - 11,424
+   * - 64 runs of 1,000, 64-byte entries (``forecast_64runs``)
+     - 0.3086
+     - 0.0%
+     - 789.0
+     - 10,336
+   * - Every key equal, 4,096 runs of 24 (``forecast_equal``)
+     - 0.0227
+     - 0.0%
+     - 765.8
+     - 32,768
+   * - Presorted disjoint runs, 4,096 runs of 24 (``forecast_presorted``)
+     - 0.0227
+     - 0.0%
+     - 765.8
+     - 32,768
 
-The model's tree forgives late refills more than the RTL tree does. With the
-payload halves fixed per run and a refill raised when a half's last entry
-leaves the root (``--fixed``), the model gives 0.9951 at 64 bytes (36% late
-refills) and 0.9980 at 16 bytes (28%), where ``test-top-perf-64b`` measured
-0.9629 on that design. Read the rate column as an upper bound and compare the
-orders by their late refills.
+The forecast order does not reach 0.99 at any entry size, and at 16 bytes it
+falls below the current order (0.9980). Runs that hold no chunk go to the urgent
+queue, which is served ahead of the forecast tree, so once the read side is
+behind, every ARID serves dry runs in the order they ran dry and the forecast
+order is not used. The read side stays behind at 64 bytes, because 128
+bursts of four entries per 512-cycle loop carry exactly 1.0 entries per cycle
+and every run starts the merge with a second chunk still owed. A deeper
+pick-ahead (``forecast_64b_pick16``, 0.9707) and a forecast pick in every
+cycle (``forecast_64b_every_cycle``, 0.9708) change nothing.
 
-No order brings late refills under 1%, because the ARID pool runs full. Every
-free ARID is taken in the cycle it returns, and the loop of 516 to 517 cycles
-allows at most 128 x 4 / 516.2 = 0.992 entries per cycle at 64 bytes and
-0.990 at 16 bytes. The window rate of 1.0000 is drawn partly from the tree and
-staging, which the read side refills more slowly than the root empties them.
-0.99 is therefore reached only if the ARID loop stays within 517 cycles, and
-requests then wait for an ARID, not for pool space. At 64 bytes A comes within
-422 lines of the pool, at 16 bytes it never comes near it.
+With every key equal and with presorted runs the model gives 0.0227 entries
+per cycle, above the stated limit of about 0.016. The tree FIFOs on the path
+of the drained run hold some of its entries when the root reaches it, which the
+limit of 8 entries per round trip leaves out. The 200-run and 64-run jobs use
+leaves 0 to 199 and 0 to 63, so their entries pass through seven and two
+boundary channels, and they are bounded by the tree rather than by the order.
+Their requests are picked within a cycle of being raised.
 
-Serving recent requests first raises late refills by 3 points at 64 bytes and
-by 6 points at 16 bytes against ``fifo``, because with random keys the recent
-requests are those with four keys still staged. With every key equal (24
-entries per run, 64 bytes) ``recent`` gives 0.0218 entries per cycle and
-``fifo`` and ``staged`` 0.0207, so there the rule gains 5%. Presorted
-disjoint runs merge in the same order as equal keys, and the model gives them
-the same figures (``--keys presorted``).
+The following changes were tried in the model.
 
-Two rules of the request queues were found necessary in the model, because
-without either the job hangs with A at the pool:
+.. list-table::
+   :header-rows: 1
 
-* A waiting request whose run pops its last staged key, with no chunk in
-  flight, must move to the urgent queue. Popping that key frees a key half,
-  but a run that has already asked for its last chunk raises no new request,
-  so the waiting request is the only one left. With ``--no-promote`` a
-  4,096-run job of 16 entries per run (64 bytes) stops after 21,549 of its
-  65,536 entries.
-* A request in the urgent queue whose run has taken lines since it was queued
-  (both halves were free, and the other request was served first) must leave
-  the urgent queue for a class queue. Left at the head it is not admissible
-  and blocks every urgent request behind it. With ``--keep-urgent`` the same
-  job stops after 10,538 entries.
+   * - Change
+     - 64 bytes
+     - 32 bytes
+     - 16 bytes
+   * - A run that holds no chunk stays in the forecast tree and is admitted
+       without the A check (``dry_in_order_*``)
+     - 0.9936
+     - 0.9987
+     - 0.9988
+   * - The leaf records a request for a dry pair at admission without a compare
+       slot, as it does a tile end (``forecast_64b_dry_skip``)
+     - 0.9871
+     - (not run)
+     - (not run)
+
+The first change reaches 0.99 at every entry size and needs no memory
+beyond the forecast tree and the account table. The urgent queue is kept for
+first chunks, and it must also serve a run that holds no chunk whenever A holds
+the forecast head back, or a full pool could stop the job. In the model A never
+reached the pool with this change (largest A 32,089 at 64 bytes), so that
+fallback was not exercised. Late refills fall to 6.8% at 64 bytes and 1.7% at
+32 and 16 bytes. The 200-run, 64-run, all-equal and presorted figures are the
+same as with the forecast order.
+
+Limitations
+~~~~~~~~~~~
+
+The model leaves out the output assembler and write back-pressure, payload
+bank conflicts, the line supply rate of one line per cycle into the supply
+register, ``SLVERR`` retries, R interleaving, the slots of the fill sweep, the pops that
+a shallow cell's read does not see, and the forecast tree's group pass-over
+and replay time. Each configuration runs one seed. The forecast figures are the
+model's only, because no RTL of that design has been measured.
