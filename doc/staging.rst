@@ -616,7 +616,7 @@ The model contains the following parts.
        follows in 3 cycles, 8 request credits per cell (16 into the predictor),
        and two releases per boundary channel in any 9 cycles.
    * - Staging account
-     - h and ``done`` per run, charges of max(1, h) chunks, line credits at pops,
+     - h per run, charges of max(1, h) chunks, line credits at pops,
        A = E + L x (sum of the charges) with E = 9,824, and admission while
        A + L stays at or below 32,768 lines.
    * - Current request order (``classes``)
@@ -673,12 +673,14 @@ the event trace of ``dv/checkers/ibs_idle_trace.sv`` (plusarg
    deferrals per cycle. The root rate is therefore close to
    1 / (1 + 2 x dry leaves / 4,096), and 0.99 needs fewer than about 20 dry
    leaves.
-#. For 52.0 of the 55.9 dry leaves the next chunk is on the bus. These are
-   urgent refills raised by a free with h = 1, whose run's earlier request had
-   waited 16,702 cycles for admission because A stays at the pool (32,712 to
-   32,768). The urgent refill reaches its AR in 26 cycles, and the leaf stays
-   dry for the 511 cycles on the bus and the 19 cycles to ``keys.avail``.
-   40.8% of the refills that land in the window are late in this way.
+#. For 52.0 of the 55.9 dry leaves the next chunk is on the bus. The leaves
+   named at idle root cycles got that chunk as an urgent refill (98.6%) at the
+   free that left them without a chunk. Their run's request had waited
+   16,702 cycles on average from its raise until then, because A stays at the
+   pool (32,712 to 32,768 in the window). The urgent refill reaches its AR in
+   26 cycles, and the leaf stays dry for the 511 cycles on the bus and the 19
+   cycles to ``keys.avail``. 40.8% of the refills that land in the window are
+   admitted after their leaf ran dry.
 
 The breakdown of ``dv/checkers/ibs_perf_chk.sv`` ("no free ARID" 1.62%,
 "refill in flight" 1.09%) names conditions that hold somewhere in the tree
@@ -808,12 +810,16 @@ pick-ahead (``forecast_64b_pick16``, 0.9707) and a forecast pick in every
 cycle (``forecast_64b_every_cycle``, 0.9708) change nothing.
 
 With every key equal and with presorted runs the model gives 0.0227 entries
-per cycle, above the stated limit of about 0.016. The tree FIFOs on the path
-of the drained run hold some of its entries when the root reaches it, which the
-limit of 8 entries per round trip leaves out. The 200-run and 64-run jobs use
-leaves 0 to 199 and 0 to 63, so their entries pass through seven and two
-boundary channels, and they are bounded by the tree rather than by the order.
-Their requests are picked within a cycle of being raised.
+per cycle, above the stated limit of about 0.016. The difference was not
+traced. A likely reason is that the tree FIFOs on the drained run's path
+already hold some of its entries when the root reaches it.
+
+The requests of the 200-run and 64-run jobs are picked within a cycle of being
+raised (no late refills), so the order does not limit them. The 64-run job
+uses leaves 0 to 63 and passes through two boundary channels, which the
+predictor holds to 0.4 entries per cycle together. In the 200-run job the
+driest leaf has its next chunk on the bus in 14.4% of the window, because a
+run can have only two chunks staged or in flight.
 
 The following changes were tried in the model.
 
@@ -837,10 +843,10 @@ The following changes were tried in the model.
 
 The first change reaches 0.99 at every entry size and needs no memory
 beyond the forecast tree and the account table. The urgent queue is kept for
-first chunks, and it must also serve a run that holds no chunk whenever A holds
-the forecast head back, or a full pool could stop the job. In the model A never
-reached the pool with this change (largest A 32,089 at 64 bytes), so that
-fallback was not exercised. Late refills fall to 6.8% at 64 bytes and 1.7% at
+first chunks. While A holds the forecast head back, a run that holds no chunk
+must still be picked (the model takes the smallest such run), or a full pool
+could stop the job. In the model A never reached the pool with this change
+(largest A 32,089 at 64 bytes), so that path was not exercised. Late refills fall to 6.8% at 64 bytes and 1.7% at
 32 and 16 bytes. The 200-run, 64-run, all-equal and presorted figures are the
 same as with the forecast order.
 
@@ -849,7 +855,7 @@ Limitations
 
 The model leaves out the output assembler and write back-pressure, payload
 bank conflicts, the line supply rate of one line per cycle into the supply
-register, ``SLVERR`` retries, R interleaving, the slots of the fill sweep, the pops that
-a shallow cell's read does not see, and the forecast tree's group pass-over
-and replay time. Each configuration runs one seed. The forecast figures are the
+register, ``SLVERR`` retries, R interleaving, the slots of the fill sweep, the
+pops that a shallow cell's read does not see, and the forecast tree's group
+pass-over and replay time. Each configuration runs one seed. The forecast figures are the
 model's only, because no RTL of that design has been measured.
