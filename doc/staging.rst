@@ -845,8 +845,10 @@ The first change reaches 0.99 at every entry size and needs no memory
 beyond the forecast tree and the account table. The urgent queue is kept for
 first chunks. While A holds the forecast head back, a run that holds no chunk
 must still be picked (the model takes the smallest such run), or a full pool
-could stop the job. In the model A never reached the pool with this change
-(largest A 32,089 at 64 bytes), so that path was not exercised. Late refills fall to 6.8% at 64 bytes and 1.7% at
+could stop the job. With the full pool A never reached its limit with this
+change (largest A 32,089 at 64 bytes). With the pool cut to 28,672 lines
+(``dry_in_order_small_pool``) A reaches it, that path is taken, the job
+completes and the 64-byte rate falls to 0.9617. Late refills fall to 6.8% at 64 bytes and 1.7% at
 32 and 16 bytes. The 200-run, 64-run, all-equal and presorted figures are the
 same as with the forecast order.
 
