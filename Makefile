@@ -17,9 +17,19 @@ COVERAGE_RUNS = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVERAGE_DIR))/runs)
 # Options for the C++ build of every simulator, such as OPT_FAST=-O0 for a quick build
 SIM_MAKEFLAGS ?=
 
+# Compile through ccache when it is installed, so that a mutant row, built in a
+# copy of the tree, takes the objects of every file that its change leaves alone
+OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
+
+# Keep one object per generated file. Verilator would otherwise group the files
+# by the job count, and a build with another JOBS would share no object.
 VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
   $(if $(SIM_MAKEFLAGS),-MAKEFLAGS "$(SIM_MAKEFLAGS)") --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(JOBS) \
+  -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(JOBS) --output-groups 0 \
   --Mdir
 RESULT = scripts/result.sh $(BUILD)/results
 
@@ -27,6 +37,12 @@ LINT_TARGETS :=
 TEST_TARGETS :=
 ELAB_TARGETS :=
 FORMAL_TARGETS :=
+
+# Tests that make test starts first, longest first
+TEST_FIRST := test-top-rf_two_pass test-top-rf-perf-64b
+
+# Generated cases that make test writes beside the top-level bench build
+TEST_CASES = cases-large cases-future cases-runform cases-runform-large cases-pool $(POOL_LARGE_DONE)
 
 include $(sort $(wildcard mk/*.mk))
 
@@ -36,10 +52,14 @@ all: lint test elab
 
 lint: $(LINT_TARGETS)
 
+# Build the top-level bench and write the generated cases before any test starts.
+# Make defers a goal whose prerequisites are still being made behind every goal
+# after it, so the long cases would otherwise start last.
 test:
 	@rm -rf $(BUILD)/results $(COVERAGE_DIR)/runs
 	@mkdir -p $(BUILD)/results
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_TARGETS)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TB_OK) $(TEST_CASES)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(filter $(TEST_TARGETS),$(TEST_FIRST)) $(TEST_TARGETS)
 	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(TEST_TARGETS)
 
 elab: $(ELAB_TARGETS)
