@@ -3,8 +3,9 @@
 
 import argparse
 import collections
-import concurrent.futures
 import csv
+import heapq
+import os
 import pathlib
 import re
 import shutil
@@ -223,7 +224,7 @@ def run_one(row, timeout):
         return row["id"], "no-build"
     try:
         subprocess.run(
-            ["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2", "COVERAGE=0"],
+            ["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
             cwd=work,
             capture_output=True,
             text=True,
@@ -280,9 +281,9 @@ def fresh_result(results, test, since, wait):
 class Baseline:
     """Verdict of each test on the unmutated RTL, from a test run or run here once."""
 
-    def __init__(self, results, jobs, wait):
+    def __init__(self, results, slots, wait):
         self.results = results
-        self.jobs = jobs
+        self.slots = slots
         self.wait = wait
         self.since = time.time()
         self.verdicts = {}
@@ -293,17 +294,29 @@ class Baseline:
             if test not in self.verdicts:
                 result = fresh_result(self.results, test, self.since, self.wait)
                 if result is None:
-                    subprocess.run(
-                        ["make", "--no-print-directory", test, "BUILD=build/mutants/baseline",
-                         f"JOBS={self.jobs}", "COVERAGE=0"],
-                        cwd=ROOT,
-                        capture_output=True,
-                        text=True,
-                    )
+                    print(f"{test} has no verdict, running it without a mutant", flush=True)
+                    with self.slots:
+                        subprocess.run(
+                            ["make", "--no-print-directory", test, "BUILD=build/mutants/baseline", "JOBS=2"],
+                            cwd=ROOT,
+                            capture_output=True,
+                            text=True,
+                        )
                     result = ROOT / "build/mutants/baseline/results" / f"{test}.result"
                 self.verdicts[test] = result.read_text().split()[0] if result.exists() else "MISSING"
                 print(f"{test} {self.verdicts[test]} without a mutant", flush=True)
             return self.verdicts[test]
+
+
+def test_seconds(results, test):
+    """Wall-clock seconds of the test's last run, 0 when it has no time file."""
+    path = results / f"{test}.time" if results else None
+    if path is None or not path.exists():
+        return 0.0
+    try:
+        return float(path.read_text().split()[0])
+    except (IndexError, ValueError):
+        return 0.0
 
 
 def known_rows():
@@ -322,32 +335,68 @@ def run(args):
     selected = [
         row for row in rows if row["file"].startswith(args.only) and (wanted is None or row["id"] in wanted)
     ]
-    base = Baseline(args.results, args.jobs, args.wait)
+    slots = threading.Semaphore(args.jobs)
+    base = Baseline(args.results, slots, args.wait)
+    proofs = read_proofs()
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+    print(f"{len(selected)} of {len(rows)} mutants selected, {args.jobs} at a time", flush=True)
 
-    # Start the rows of early tests first, in the order of the units file
-    order = [unit["test"] for unit in read_units()]
-    selected.sort(key=lambda row: order.index(row["test"]) if row["test"] in order else len(order))
-
-    def attempt(row):
-        if base.verdict(row["test"]) != "PASS" and not args.all:
-            return row["id"], "held"
-        return run_one(row, args.timeout)
-
-    print(f"{len(selected)} of {len(rows)} mutants selected")
+    # Start rows with a proof first, then the rows of the slowest tests
+    ready = []
+    waiting = {row["test"] for row in selected}
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict in pool.map(attempt, selected):
-            outcome[ident] = verdict
-            print(f"{ident} {verdict}", flush=True)
+    lock = threading.Condition()
+
+    def wait_for(test):
+        verdict = base.verdict(test)
+        seconds = test_seconds(args.results, test)
+        with lock:
+            for number, row in enumerate(selected):
+                if row["test"] != test:
+                    continue
+                if verdict != "PASS" and not args.all:
+                    outcome[row["id"]] = "held"
+                else:
+                    heapq.heappush(ready, (row["id"] not in proofs, -seconds, number))
+            waiting.discard(test)
+            lock.notify_all()
+
+    def worker():
+        while True:
+            with lock:
+                while not ready and waiting:
+                    lock.wait()
+                if not ready:
+                    return
+                row = selected[heapq.heappop(ready)[2]]
+            ident = row["id"]
+            try:
+                with slots:
+                    print(f"{ident} started on {row['test']}", flush=True)
+                    verdict = run_one(row, args.timeout)[1]
+                print(f"{ident} {verdict}", flush=True)
+
+                # Prove a survivor at once rather than after the last row
+                if verdict == "survived" and ident in proofs:
+                    with slots:
+                        verdict = prove(proofs[ident], 2)
+                    print(f"{ident} {verdict} by equivalence proof", flush=True)
+            except (OSError, subprocess.SubprocessError) as error:
+                verdict = "crashed"
+                print(f"{ident} crashed: {error}", flush=True)
+            with lock:
+                outcome[ident] = verdict
+
+    threads = [threading.Thread(target=wait_for, args=(test,)) for test in sorted(waiting)]
+    threads += [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
     jobs = [row for row in selected if outcome[row["id"]] != "held"]
     held = [row for row in selected if outcome[row["id"]] == "held"]
     for row in held:
         print(f"{row['id']} not run: {row['test']} does not pass without the mutant")
-    proofs = read_proofs()
-    for row in jobs:
-        if outcome[row["id"]] == "survived" and row["id"] in proofs:
-            outcome[row["id"]] = prove(proofs[row["id"]], args.jobs)
-            print(f"{row['id']} {outcome[row['id']]} by equivalence proof", flush=True)
     known = known_rows()
     failed = 0
     for row in jobs:
