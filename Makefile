@@ -39,7 +39,10 @@ ELAB_TARGETS :=
 FORMAL_TARGETS :=
 
 # Tests that make test starts first, longest first
-TEST_FIRST := test-top-rf_two_pass test-top-rf-perf-64b
+TEST_FIRST := test-top-rf_two_pass test-run-former test-top-rf-perf-64b test-top-rf-perf-16b \
+  test-top-perf-64b test-top-perf-32b test-top-perf-16b test-top-runform-32tiles test-ckpt test-tree-l12 \
+  test-read test-top-ckpt_points_a test-top-ckpt_points_b test-top-ckpt_points_c test-top-ckpt_points_d \
+  test-top-pool_free_ecc test-top-ckpt_bad test-top-ckpt_codes_resumed
 
 # Generated cases that make test writes beside the top-level bench build
 TEST_CASES = cases-large cases-future cases-runform cases-runform-large cases-pool $(POOL_LARGE_DONE)
@@ -59,7 +62,8 @@ test:
 	@rm -rf $(BUILD)/results $(COVERAGE_DIR)/runs
 	@mkdir -p $(BUILD)/results
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TB_OK) $(TEST_CASES)
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(filter $(TEST_TARGETS),$(TEST_FIRST)) $(TEST_TARGETS)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(filter $(TEST_TARGETS),$(TEST_FIRST)) \
+	  $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(TEST_TARGETS)
 
 elab: $(ELAB_TARGETS)
