@@ -348,7 +348,11 @@ def run(args):
     lock = threading.Condition()
 
     def wait_for(test):
-        verdict = base.verdict(test)
+        try:
+            verdict = base.verdict(test)
+        except (OSError, subprocess.SubprocessError) as error:
+            verdict = "MISSING"
+            print(f"{test} has no verdict: {error}", flush=True)
         seconds = test_seconds(args.results, test)
         with lock:
             for number, row in enumerate(selected):
@@ -379,7 +383,7 @@ def run(args):
                 # Prove a survivor at once rather than after the last row
                 if verdict == "survived" and ident in proofs:
                     with slots:
-                        verdict = prove(proofs[ident], 2)
+                        verdict = prove(proofs[ident], args.jobs)
                     print(f"{ident} {verdict} by equivalence proof", flush=True)
             except (OSError, subprocess.SubprocessError) as error:
                 verdict = "crashed"
