@@ -1863,9 +1863,12 @@ The rows of ``rtl/tree/ibs_tree_table.sv``, ``ibs_tree_cell_table.sv`` and
 and M28, which is the limit of two.
 
 ``make mutants`` applies each row to a copy of the tree under
-``build/mutants/`` and runs its test there with ``COVERAGE=0``. A row counts
-as killed only when its test fails, which includes the testbench's cycle
-watchdog. A build error or a wall-clock time-out of 30 minutes is not a kill.
+``build/mutants/`` and runs its test there on the coverage build that ``make
+test`` uses. The copy compiles through the shared compiler cache described
+under Continuous integration, so a row compiles only the generated files that
+its line changes. A row counts as killed only when its test fails, which
+includes the testbench's cycle watchdog. A build error or a wall-clock time-out
+of 30 minutes is not a kill.
 
 A row runs only when its test passes on the unmutated RTL, so a unit's rows
 join CI as soon as the tests its rows name pass. ``make mutants`` takes these
@@ -1875,6 +1878,12 @@ that has no verdict there once, without a mutant, under
 and does not fail the target. ``dv/mutants/units.tsv`` maps each RTL path
 prefix to the test that its rows run, and ``make mutants-all`` also runs the
 held-back rows.
+
+``make mutants`` runs ``JOBS`` rows at a time, each with two build jobs, and a
+test run here without a mutant takes one of those places. A row starts as soon
+as its test has a verdict. Rows that have a proof in ``proofs.tsv`` go first,
+then the rows of the tests that took longest in ``build/results/``. The proof
+of a surviving row starts as soon as the row has survived, with ``JOBS`` jobs.
 
 To run some rows only, you name them in ``MUTANTS_ROWS`` or give a path prefix
 in ``MUTANTS_ONLY``, for example ``make mutants MUTANTS_ROWS=M58,M60``. The
@@ -1908,65 +1917,230 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what the image may lack (``make``, ``coreutils``,
-``util-linux``, ``git``, ``perl`` and ``g++`` with ``apt-get`` after an
-``apt-get update``, NumPy with ``pip``), then fails at once if any tool it
-calls is still missing, the EDA tools of the machine image included. It sets
-``HOME`` to ``/tmp/ibs-ci-home`` when it is empty. It then runs, in this
-order:
+``util-linux``, ``git``, ``perl``, ``g++`` and ``ccache`` with ``apt-get``
+after an ``apt-get update``, NumPy with ``pip``), then fails at once if any
+tool it calls is still missing, the EDA tools of the machine image included.
+It sets ``HOME`` to ``/tmp/ibs-ci-home`` when it is empty. It then starts
+every step at once and sizes the jobs from ``nproc``:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Runs beside
-   * - ``make formal`` with ``FORMAL_TIMEOUT=2400``, because the proofs share the cores with the tests
-     - ``make lint`` and ``make elab``, then the first tests
+     - Priority
+     - Jobs on 8 cores
+     - Jobs on 2 cores
+   * - ``make test COVERAGE=1``, then ``make coverage-report``
+     - normal
+     - 8
+     - 2
    * - ``make lint``, ``make elab``
-     - the proofs
-   * - ``make test`` on the coverage build, then ``make coverage-report``
-     - the mutants
-   * - ``make mutants`` at ``nice`` 10, each row starting once its test has a verdict from this ``make test``
-     - the tests
+     - normal
+     - 2 each
+     - 2 each
+   * - ``make formal FORMAL_TIMEOUT=2400``
+     - ``nice`` 5
+     - 6
+     - 2
+   * - ``make mutants MUTANTS_WAIT=5400 MUTANTS_TIMEOUT=3600``
+     - ``nice`` 10
+     - 4 rows of 2 build jobs
+     - 1 row of 2 build jobs
 
-Every step runs even when an earlier one failed, and the script fails when
-any of them did and names them. The proofs take one core each and run while
-lint and elaboration leave most cores free, which is why CI gives them 900
-seconds each rather than 600. The mutant rows fill the cores that the last
-long cases of ``make test`` leave idle, and a row may take up to an hour of
-wall-clock time there because it runs at the lower priority.
+Every step runs even when another one failed, and the script fails when any
+of them did and names them. The proofs and the mutant rows run on the cores
+that the tests leave idle, which is why CI gives a proof 2,400 seconds rather
+than 600 and a row an hour rather than 30 minutes. A proof or a row that runs
+out of its time still fails. At the end the script prints the hit count of
+the compiler cache.
 
-The whole of ``.ci/run`` has not been timed since coverage, formal and the
-tree's mutant rows joined it. Before that it took 35 minutes on 8 cores for
-``make lint test elab mutants``. The parts measured since, with the targets
-named, are these:
+Shared builds
+~~~~~~~~~~~~~
+
+The tests run on the coverage build, so ``make coverage-report`` needs no
+second run. Every Verilator build compiles through ccache (``OBJCACHE``) into
+``build/ccache``, and Verilator writes one object per generated file
+(``--output-groups 0``). Grouped files would depend on ``JOBS`` and would
+change as a whole whenever one of their parts changed. A mutant row builds
+its bench in a copy of the tree with the options of ``make test``, so it
+compiles only the generated files that its line changes and takes the rest
+from the cache. The Verilator run-time objects are shared by every bench in
+the same way.
+
+The cache is keyed on the file contents and the compiler options, never on
+the results of a test, so a row still builds and runs its own mutated
+design. ccache rewrites absolute paths below the tree to relative ones
+(``CCACHE_BASEDIR``), because each copy lies at its own path. Without ccache
+installed, the Makefile builds as before, only more slowly.
+
+Order of the tests
+~~~~~~~~~~~~~~~~~~
+
+``make test`` first builds the top-level bench and writes the generated cases
+of ``TEST_CASES`` side by side. It then starts the targets of ``TEST_FIRST``
+in their order, longest first, and after them the rest of ``TEST_TARGETS``.
+Make puts a goal whose prerequisites are still being made behind every goal
+after it, so without the first step the long top-level cases would start
+last and end the run alone. If you add a long test, you add it to
+``TEST_FIRST`` as well as to ``TEST_TARGETS``, and a target that writes its
+cases to ``TEST_CASES``.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+``make test`` runs 157 targets. They make 21 distinct Verilator builds, the
+top-level bench and 20 unit benches, and run 128 top-level simulations on the
+top-level bench. ``make mutants`` runs 58 rows that name 14 tests, which
+build 18 distinct benches. The figures below were measured one build at a
+time with ``JOBS=2`` on the shared 8-core machine while other builds ran, so
+a simulation took about three times its CPU time in wall-clock time. The load
+column gives the load average from ``uptime`` before and after each run, and
+the CPU times are the better guide. The top-level bench build with one object
+per generated file was started as well but stopped after 10 minutes, because
+at a load of 30 each compiler process got a fifth of a core. The two
+``test-keynorm`` rows give the cost of that change.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
+     - Make target
      - Measured
-     - Target
-   * - Coverage counters on the tests
-     - 18% more CPU for a top-level case, 25% more to build ``tb_top``, 32% to 37% more for a unit test with its build
-     - ``make test``
-   * - One mutant row of ``test-keynorm``, copy, build and run
-     - 189 to 196 seconds of CPU
-     - ``make mutants``
-   * - Proofs, CPU each
-     - 30 to 171 seconds for the tree, 114 seconds for the read scheduler
-     - ``make formal``
+     - Load
+   * - Top-level bench build with counters, two grouped files as before
+     - ``make tb-build``
+     - 1,037 s wall, 851 s CPU, 1.31 GB peak in one compiler process
+     - 1 to 23
+   * - Unit bench build and run with counters, two grouped files and no cache as before
+     - ``make test-keynorm``
+     - 178 s wall, 169 s CPU
+     - 21 to 23
+   * - Same with one object per generated file, cold cache
+     - ``make test-keynorm``
+     - 306 s wall, 177 s CPU
+     - 27
+   * - Unit bench build and run, cold cache
+     - ``make test-tree-l8`` (run by ``make mutants`` without a mutant), ``make test-tree-l12``
+     - 413 s wall and 215 s CPU, 426 s wall and 249 s CPU, of which 1 s and 11 s simulate
+     - 25 to 28
+   * - Verilator run-time objects of one bench, now taken from the cache by every later bench
+     - ``make test-keynorm``
+     - 18.6 s CPU
+     - 26
+   * - Longest top-level simulations
+     - ``make test-top-perf-64b``, ``test-top-rf-perf-64b``, ``test-top-runform-32tiles``
+     - 427 s wall and 139 s CPU, 374 s and 117 s, 363 s and 113 s
+     - 23 to 29
+   * - Checkpoint and pool simulations
+     - ``make test-top-ckpt_points_a``, ``test-top-pool_equal_64b``
+     - 263 s wall and 71 s CPU, 101 s and 32 s
+     - 26 to 28
+   * - Short top-level simulation
+     - ``make test-top-merge_2runs``
+     - 7 s wall, 3.9 s CPU
+     - 23
+   * - Tree bench on its ``LEVELS`` 12 build, the first two with the same jobs
+     - ``make test-tree-deep``, ``test-tree-deep-rate``, ``test-tree-rate``
+     - 51 s, 49 s and 44 s CPU
+     - 23 to 32
+   * - Run former, three benches built and run one after another
+     - ``make test-run-former``
+     - 788 s wall, 348 s CPU
+     - 21 to 29
+   * - Case generators, one after another
+     - ``make cases-large cases-future cases-runform cases-runform-large cases-pool``, pool performance case
+     - 389 s wall, 100 s CPU
+     - 23 to 27
+   * - Model checks
+     - ``make test-model``
+     - 222 s wall, 33 s CPU
+     - 25 to 34
+   * - Coverage report on 160 counter files
+     - ``make coverage-report``
+     - 33 s wall, 8.2 s CPU
+     - 27
+   * - Lint, one target after another
+     - ``make lint``
+     - 256 s wall, 71 s CPU
+     - 20
+   * - Proofs
+     - ``make formal-tree-fifo``, ``make formal-pool``
+     - 371 s wall and 103 s CPU, 9 s wall and 2.2 s CPU
+     - 27 to 29
+   * - Equivalence proofs of M43 and of the three tree rows
+     - ``make prove-ckpt-lane-loop``, ``make prove-tree-table-forward-reset``, ``prove-tree-cell-table-loop``, ``prove-tree-store-loop``
+     - 1,370 s wall and 675 s CPU with ``JOBS=2``, 1 to 4 s each for the tree rows
+     - 21 to 23
+   * - Mutant row M16 as before: copy, build without counters or cache, run
+     - ``make mutants MUTANTS_ROWS=M16``
+     - 267 s wall, 176 s CPU
+     - 23 to 27
+   * - Mutant row M16 now, after ``test-keynorm``
+     - ``make mutants MUTANTS_ROWS=M16``
+     - 32 s wall, 16 s CPU, 30 of 33 compiles from the cache
+     - 26
+   * - Mutant row M01 now, after its test ran once without a mutant
+     - ``make mutants MUTANTS_ROWS=M01``
+     - 81 s wall and 27 s CPU for the row, 499 s wall and 257 s CPU for the target
+     - 25 to 26
 
-The latest run of ``.ci/run`` on 8 cores, with an empty ``HOME`` and
-``CI=true``, took 3,509 seconds (58 minutes) while a layout run and a
-full-size synthesis shared the machine. Lint and elaboration ended after
-about 4 minutes and the six proofs passed beside them. ``make test`` ran 157
-targets with the coverage counters and ended after 37 minutes (154 passed,
-the 3 listed known issues failed), and the mutant rows, which start beside
-the tests, ended last (51 killed, 5 proved by eqy, M03 and M28 waived). The
-run failed in ``coverage-report`` on one exclusion line whose statement had
-moved. With the line corrected, ``make coverage-report`` on the same
-coverage data passed with 98.27% of lines, 98.08% of branches and 169 of 170
-cover points, the other one excluded.
+Expected time
+~~~~~~~~~~~~~
+
+The work of one ``.ci/run`` adds up to about 13,000 CPU seconds, estimated
+from the figures above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU seconds
+     - Basis
+   * - Top-level bench build
+     - 850
+     - measured
+   * - 20 unit benches, built and run
+     - 3,500
+     - 4 measured at 4 to 250 s each, with the run-time objects shared
+   * - 128 top-level simulations
+     - 4,400
+     - scaled from the 6 measured cases by their cycle limits
+   * - Tree bench simulations, case generators, model checks
+     - 500
+     - measured in part
+   * - Lint, elaboration, coverage report
+     - 250
+     - measured, elaboration from ``make elab-full``
+   * - Proofs
+     - 450
+     - ``formal-tree-fifo`` and ``formal-pool`` measured, the others from the last ``make formal``
+   * - 58 mutant rows
+     - 2,000
+     - 16 to 27 s for a row that fails early, 39 s for the row of ``test-run-former`` that fails in its first bench (M31) for a row of ``test-run-former``
+   * - Equivalence proofs of the 5 surviving rows
+     - 950
+     - ``prove-ckpt-lane-loop`` and the three ``prove-tree-*`` targets measured, ``prove-read-beats-lane-loop`` from its last run
+
+On 8 cores that is about 27 minutes with every core busy. The tests keep
+the cores busy until their last long case ends, and the mutant rows and their
+proofs then finish at the lower priority, so ``.ci/run`` is expected to take
+about 30 minutes on 8 cores that no other job shares. The same work on 2
+cores takes close to two hours, which is at the limit of CI. Before these
+changes the mutant rows alone took about 10,000 CPU seconds (58 rows of about
+176 s), and the tests built every bench with its own copy of the run-time
+objects.
+
+The last whole run of ``.ci/run``, before these changes, took 3,509 seconds
+(58 minutes) on 8 cores with an empty ``HOME`` and ``CI=true``, while a
+layout run and a full-size synthesis shared the machine. Lint and elaboration
+ended after about 4 minutes and the six proofs passed beside them. ``make
+test`` ran 157 targets with the coverage counters and ended after 37 minutes
+(154 passed, the 3 listed known issues failed), and the mutant rows ended
+last (51 killed, 5 proved by eqy, M03 and M28 waived). The run failed in
+``coverage-report`` on one exclusion line whose statement had moved. With the
+line corrected, ``make coverage-report`` on the same coverage data passed with
+98.27% of lines, 98.08% of branches and 169 of 170 cover points, the other one
+excluded.
 
 Payload pool cases
 ------------------

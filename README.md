@@ -84,9 +84,17 @@ the merged report, which must reach 90% of the RTL's lines and branches and hit
 every cover point. `make mutants` applies each mutant row whose test passes to
 a copy and runs that test, and a surviving row listed in `dv/mutants/proofs.tsv`
 must pass its eqy equivalence proof instead. `make formal` runs the SymbiYosys
-proofs side by side (bounded, each stating its depth). The latest run of `.ci/run` on 8 cores took
-58 minutes beside a layout and a full-size synthesis (`doc/verification.rst`). `make synth` and `make pnr` run
+proofs side by side (bounded, each stating its depth). `make synth` and `make pnr` run
 the ASAP7 flow (`doc/implementation.rst`).
+
+`.ci/run` needs `ccache` besides the tools above and installs it from Debian
+when it is missing. It starts lint, elaboration, the proofs and the mutant rows
+beside the tests, and the rows take the compiled objects of the tests from the
+cache. From the parts measured in `doc/verification.rst`, a whole run is
+expected to take about 30 minutes on 8 cores that no other job shares,
+and close to two hours on 2 cores. The whole run has not yet been timed with
+these changes. The last whole run before them took 58 minutes on 8 cores
+beside a layout and a full-size synthesis.
 
 ## Results
 
@@ -180,8 +188,9 @@ with the reasons given there and do not fail the run.
   lines are never issued. A burst whose write-manager data word is
   uncorrectable has already issued its AW, so it is sent with its strobes
   cleared rather than held back (`doc/output.rst`).
-- The latest `.ci/run` took 58 minutes on 8 cores shared with a layout run
-  and a full-size synthesis, within the hour but above the half hour it aims
-  at. Its one failure, a coverage exclusion line whose statement had moved,
-  was corrected and `make coverage-report` passed on the same data, but the
-  whole run was not repeated.
+- The last whole `.ci/run` took 58 minutes on 8 cores shared with a layout
+  run and a full-size synthesis, above the half hour it aims at. Its one
+  failure, a coverage exclusion line whose statement had moved, was corrected
+  and `make coverage-report` passed on the same data. The run has since been
+  cut to an expected 30 minutes on 8 cores of its own, from measured
+  parts, but the whole run has not been repeated.
