@@ -1997,8 +1997,9 @@ a simulation took about three times its CPU time in wall-clock time. The load
 column gives the load average from ``uptime`` before and after each run, and
 the CPU times are the better guide. The top-level bench build with one object
 per generated file was started as well but stopped after 10 minutes, because
-at a load of 30 each compiler process got a fifth of a core. The two
-``test-keynorm`` rows give the cost of that change.
+at a load of 30 each compiler process got a fifth of a core. Its compiler
+processes held 0.4 to 0.5 GB each, against 1.3 GB for a grouped file. The two
+``test-keynorm`` rows give the CPU cost of that change.
 
 .. list-table::
    :header-rows: 1
@@ -2013,15 +2014,15 @@ at a load of 30 each compiler process got a fifth of a core. The two
      - 1 to 23
    * - Unit bench build and run with counters, two grouped files and no cache as before
      - ``make test-keynorm``
-     - 178 s wall, 169 s CPU
+     - 178 s wall, 169 s CPU, 0.47 GB peak
      - 21 to 23
    * - Same with one object per generated file, cold cache
      - ``make test-keynorm``
-     - 306 s wall, 177 s CPU
+     - 306 s wall, 177 s CPU, 0.34 GB peak
      - 27
    * - Unit bench build and run, cold cache
      - ``make test-tree-l8`` (run by ``make mutants`` without a mutant), ``make test-tree-l12``
-     - 413 s wall and 215 s CPU, 426 s wall and 249 s CPU, of which 1 s and 11 s simulate
+     - 413 s wall and 215 s CPU, 426 s wall and 249 s CPU, of which 1 s and 11 s simulate, 0.62 GB peak
      - 25 to 28
    * - Verilator run-time objects of one bench, now taken from the cache by every later bench
      - ``make test-keynorm``
