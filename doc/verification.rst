@@ -1971,7 +1971,7 @@ The cache is keyed on the file contents and the compiler options, never on
 the results of a test, so a row still builds and runs its own mutated
 design. ccache rewrites absolute paths below the tree to relative ones
 (``CCACHE_BASEDIR``), because each copy lies at its own path. Without ccache
-installed, the Makefile builds as before, only more slowly.
+installed, the Makefile compiles every object itself.
 
 Order of the tests
 ~~~~~~~~~~~~~~~~~~
