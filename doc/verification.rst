@@ -1995,11 +1995,8 @@ build 18 distinct benches. The figures below were measured one build at a
 time with ``JOBS=2`` on the shared 8-core machine while other builds ran, so
 a simulation took about three times its CPU time in wall-clock time. The load
 column gives the load average from ``uptime`` before and after each run, and
-the CPU times are the better guide. The top-level bench build with one object
-per generated file was started as well but stopped after 10 minutes, because
-at a load of 30 each compiler process got a fifth of a core. Its compiler
-processes held 0.4 to 0.5 GB each, against 1.3 GB for a grouped file. The two
-``test-keynorm`` rows give the CPU cost of that change.
+the CPU times are the better guide. One object per generated file saves CPU
+on the large top-level bench and costs about 5% on a small unit bench.
 
 .. list-table::
    :header-rows: 1
@@ -2012,6 +2009,10 @@ processes held 0.4 to 0.5 GB each, against 1.3 GB for a grouped file. The two
      - ``make tb-build``
      - 1,037 s wall, 851 s CPU, 1.31 GB peak in one compiler process
      - 1 to 23
+   * - Same build with one object per generated file, cold cache
+     - ``make tb-build``
+     - 552 s wall, 565 s CPU, 1.14 GB peak in one compiler process
+     - 19 to 20
    * - Unit bench build and run with counters, two grouped files and no cache as before
      - ``make test-keynorm``
      - 178 s wall, 169 s CPU, 0.47 GB peak
@@ -2088,7 +2089,7 @@ processes held 0.4 to 0.5 GB each, against 1.3 GB for a grouped file. The two
 Expected time
 ~~~~~~~~~~~~~
 
-The work of one ``.ci/run`` adds up to about 13,000 CPU seconds, estimated
+The work of one ``.ci/run`` adds up to about 12,700 CPU seconds, estimated
 from the figures above:
 
 .. list-table::
@@ -2098,7 +2099,7 @@ from the figures above:
      - CPU seconds
      - Basis
    * - Top-level bench build
-     - 850
+     - 570
      - measured
    * - 20 unit benches, built and run
      - 3,500
@@ -2122,7 +2123,7 @@ from the figures above:
      - 950
      - ``prove-ckpt-lane-loop`` and the three ``prove-tree-*`` targets measured, ``prove-read-beats-lane-loop`` from its last run
 
-On 8 cores that is about 27 minutes with every core busy. The tests keep
+On 8 cores that is about 26 minutes with every core busy. The tests keep
 the cores busy until their last long case ends, and the mutant rows and their
 proofs then finish at the lower priority, so ``.ci/run`` is expected to take
 about 30 minutes on 8 cores that no other job shares. The same work on 2
