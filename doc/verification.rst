@@ -2103,7 +2103,7 @@ from the figures above:
      - measured
    * - 20 unit benches, built and run
      - 3,500
-     - 4 measured at 4 to 250 s each, with the run-time objects shared
+     - 7 measured at 4 to 250 s each, the others taken at 190 s, with the run-time objects shared
    * - 128 top-level simulations
      - 4,400
      - scaled from the 6 measured cases by their cycle limits
@@ -2118,7 +2118,7 @@ from the figures above:
      - ``formal-tree-fifo`` and ``formal-pool`` measured, the others from the last ``make formal``
    * - 58 mutant rows
      - 2,000
-     - 16 to 27 s for a row that fails early, 39 s for the row of ``test-run-former`` that fails in its first bench (M31) for a row of ``test-run-former``
+     - 16 to 27 s for a row that fails early, 39 s for the row of ``test-run-former`` that fails in its first bench (M31)
    * - Equivalence proofs of the 5 surviving rows
      - 950
      - ``prove-ckpt-lane-loop`` and the three ``prove-tree-*`` targets measured, ``prove-read-beats-lane-loop`` from its last run
