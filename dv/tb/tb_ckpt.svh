@@ -88,6 +88,9 @@
     string out_ecc_fifo;
     longint unsigned out_ecc_line;
     int unsigned out_ecc_bits;
+    int unsigned offset_flip_bits;
+    int unsigned offset_flip_run;
+    longint unsigned offset_flip_at;
     bit info;
     bit reset_after;
     bit fresh;
@@ -158,6 +161,7 @@
   longint last_data_resp = -1;
   longint record_b_cycle = -1;
   longint withheld_aw_cycle = -1;
+  int offset_flipped_run = -1;
 
   function automatic void ckpt_clear_monitor();
     attempt_rd_beats = 0;
@@ -169,6 +173,7 @@
     last_data_resp = -1;
     record_b_cycle = -1;
     withheld_aw_cycle = -1;
+    phase_clear();
   endfunction
 
   // Watch the AXI ports for triggers and the budget
@@ -519,17 +524,23 @@
 
   task automatic free_flip_after(int unsigned bits, longint unsigned writes);
 `ifdef TB_POOL_FREE
+    int unsigned written_word = 0;
     free_list_writes = 0;
     while (free_list_writes < writes && record_b_cycle < 0) begin
       @(negedge clk);
-      if (free_list_we) free_list_writes++;
+      if (free_list_we) begin
+        free_list_writes++;
+        written_word = free_list_waddr;
+      end
     end
     if (record_b_cycle >= 0) return;
-    @(negedge clk);
-    `TB_POOL_FREE_RAM.g_model.mem[free_list_waddr][FREE_FLIP_LOW] ^= 1'b1;
-    if (bits > 1) `TB_POOL_FREE_RAM.g_model.mem[free_list_waddr][FREE_FLIP_HIGH] ^= 1'b1;
+
+    // Flip the word of the counted write, which landed at the last rising edge. The
+    // address sampled at a later edge can name a word that is still to be written.
+    `TB_POOL_FREE_RAM.g_model.mem[written_word][FREE_FLIP_LOW] ^= 1'b1;
+    if (bits > 1) `TB_POOL_FREE_RAM.g_model.mem[written_word][FREE_FLIP_HIGH] ^= 1'b1;
     progress($sformatf("%0d bit(s) flipped in free-line list word %0d after %0d writes", bits,
-                       free_list_waddr, writes));
+                       written_word, writes));
 `else
     fail_now("the free-line list path is not in this build");
 `endif
@@ -1229,6 +1240,14 @@
         if (ckpt_plan[number].out_ecc_bits < 1 || ckpt_plan[number].out_ecc_bits > 2)
           fail_now("job.txt: 'ckpt_out_ecc' flips one or two bits");
       end
+      "ckpt_offset_flip": begin
+        need_args(tokens, 4, line);
+        ckpt_plan[number].offset_flip_bits = 32'(parse_num(tokens[2], 1'b0, key));
+        ckpt_plan[number].offset_flip_run = 32'(parse_num(tokens[3], 1'b0, key));
+        ckpt_plan[number].offset_flip_at = parse_num(tokens[4], 1'b0, key);
+        if (ckpt_plan[number].offset_flip_bits < 1 || ckpt_plan[number].offset_flip_bits > 2)
+          fail_now("job.txt: 'ckpt_offset_flip' flips one or two bits");
+      end
       "ckpt_parity_flip": begin
         need_args(tokens, 4, line);
         ckpt_plan[number].parity_flip_given = 1'b1;
@@ -1745,6 +1764,7 @@
     end
     $display("MEASURE %s_ckpt_budget %0d cycles at the ports, CKPT_CYCLES %0d (target <= %0d)",
              case_name, measured, counted, CKPT_BUDGET);
+    report_phases(attempt, record_b_cycle - measured, write_lo);
     if (measured > longint'(CKPT_BUDGET))
       error($sformatf("checkpoint budget %0d cycles above %0d", measured, CKPT_BUDGET));
     if (counted > CKPT_BUDGET) error($sformatf("CKPT_CYCLES %0d above %0d", counted, CKPT_BUDGET));
@@ -1885,6 +1905,11 @@
       if (plan.out_flip_given)
         fork
           out_flip_at_line(plan.out_flip_line, plan.out_flip_byte, plan.out_flip_count);
+        join_none
+      offset_flipped_run = -1;
+      if (plan.offset_flip_bits != 0)
+        fork
+          offset_flip_after(plan.offset_flip_bits, plan.offset_flip_run, plan.offset_flip_at);
         join_none
       out_ecc_hit = -1;
       out_ecc_watch = plan.out_ecc_given && plan.out_ecc_bits == 2;
@@ -2027,6 +2052,10 @@
               plan.out_ecc_fifo
               ));
       if (out_ecc_watch) check_out_ecc(attempt, plan.out_ecc_fifo, plan.out_ecc_line, record);
+      if (plan.offset_flip_bits != 0 && offset_flipped_run < 0)
+        error($sformatf("job %0d: the count word of run %0d was never flipped", attempt,
+                        plan.offset_flip_run));
+      else if (plan.offset_flip_bits > 1) check_offset_ecc(attempt, plan.offset_flip_run, record);
       out_ecc_watch = 1'b0;
       check_late_b(attempt, plan);
       check_late_b_commit(attempt, plan, record);

@@ -764,6 +764,8 @@ module tb_top #(
 
 `ifndef IBS_GATE
   `include "tb_ckpt.svh"
+  `include "tb_ckpt_phases.svh"
+  `include "tb_ckpt_faults.svh"
 `endif
   `include "tb_checks.svh"
   `include "tb_write_ids.svh"
