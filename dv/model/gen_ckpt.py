@@ -19,13 +19,15 @@ GENERATOR = "python3 dv/model/gen_ckpt.py"
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
 
 # Counters that the write-ID and output-buffer cases compare
-COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "FREE_CORR": 0x154, "OUT_CORR": 0x15C}
+COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "FREE_CORR": 0x154, "OUT_CORR": 0x15C,
+                "OFFSET_CORR": 0x160}
 
 # Second checkpoint area, so a resume never overwrites the checkpoint it loads
 AREA_B_OFFSET = 0x8_0000
 
 UNIT_STAGING = 3
 UNIT_TREE = 4
+UNIT_OUT_ASM = 5
 STATE_ECC = 0x13
 UNIT_CKPT = 8
 PAY_ECC = 0x20
@@ -35,6 +37,7 @@ TREE_TABLE = 0x31
 OUT_ORDER = 0x51
 ORDER_ECC = 0x54
 OUT_ECC = 0x55
+OFFSET_ECC = 0x56
 CKPT_ECC = 0x60
 
 # Record codes of a stopped job
@@ -57,8 +60,10 @@ class Attempt:
     def __init__(self, expect, stops=(), flips=(), arms=(), budget=False, pay_flip=None,
                  pokes=(), table_flip=None, fresh=False, queue_flip=0, tree_flip=None,
                  info=False, reset_after=False, key_flip=None, order_flip=None, out_flip=None,
-                 state_flip=None, count_flip=None, parity_flip=None, out_ecc=None):
+                 state_flip=None, count_flip=None, parity_flip=None, out_ecc=None,
+                 offset_flip=None):
         self.expect = expect
+        self.offset_flip = offset_flip
         self.out_ecc = out_ecc
         self.parity_flip = parity_flip
         self.count_flip = count_flip
@@ -244,6 +249,8 @@ class CkptCase:
                 lines.append("ckpt_count_flip %d %d" % (number, attempt.count_flip))
             if attempt.out_flip:
                 lines.append("ckpt_out_flip %d %d %d %d" % ((number,) + attempt.out_flip))
+            if attempt.offset_flip:
+                lines.append("ckpt_offset_flip %d %d %d %d" % ((number,) + attempt.offset_flip))
             if attempt.info:
                 lines.append("ckpt_info %d" % number)
             if attempt.reset_after:
@@ -728,6 +735,48 @@ def case_out_ecc(name, seed, fifo, unit):
     return plan
 
 
+# Every entry of this run carries the largest key, so the run leaves the tree last
+OFFSET_RUN = 50
+OFFSET_UNKNOWN = 0xFFFF_FFFF
+
+
+def offset_plan(name, seed):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(20, 40) for _ in range(64)]
+    runs = random_runs(plan.rng, lengths, 1, cols)
+    max_key_tail(runs, OFFSET_RUN, cols, count=len(runs[OFFSET_RUN]))
+    plan.merge(runs, 1, cols)
+    return plan
+
+
+def case_offset_ecc(name):
+    plan = offset_plan(name, 625)
+
+    # Flip the run's count word halfway through the output, long before its first entry
+    plan.add(Attempt(failed(UNIT_OUT_ASM, OFFSET_ECC, OFFSET_RUN, OFFSET_UNKNOWN),
+                     offset_flip=(2, OFFSET_RUN, plan.out_at(0.5))))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.counters = {"OFFSET_CORR": 0}
+    plan.case.notes.append("two count bits of run %d's word in the output assembler's count "
+                           "table flip once half the output is written, so the run's first "
+                           "entry ends the job with OFFSET_ECC, offset 0xFFFFFFFF and a "
+                           "checkpoint that commits nothing from that entry's burst on, and "
+                           "the resume is good" % OFFSET_RUN)
+    return plan
+
+
+def case_offset_corr(name):
+    plan = offset_plan(name, 626)
+    plan.add(Attempt(GOOD_RECORD, offset_flip=(1, OFFSET_RUN, plan.out_at(0.5))))
+    plan.counters = {"OFFSET_CORR": 1}
+    plan.case.notes.append("one count bit of run %d's word in the output assembler's count "
+                           "table flips once half the output is written, so the run's first "
+                           "entry reads a corrected count, OFFSET_CORR counts it once and the "
+                           "job completes good" % OFFSET_RUN)
+    return plan
+
+
 def case_merge_stops(name):
     plan = CkptCase(name, 624)
     cols = [Column(0, UNSIGNED, 4), Column(4, BYTES, 3, desc=1)]
@@ -795,6 +844,8 @@ CKPT = {
     "ckpt_out_ecc_checked": lambda name: case_out_ecc(name, 622, "checked", UNIT_INTEGRITY),
     "ckpt_out_ecc_write": lambda name: case_out_ecc(name, 623, "write", UNIT_WRITE),
     "ckpt_merge_stops": case_merge_stops,
+    "ckpt_offset_ecc": case_offset_ecc,
+    "ckpt_offset_corr": case_offset_corr,
 }
 
 
