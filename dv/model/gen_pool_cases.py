@@ -29,6 +29,12 @@ SHORT_RUNS = 4096 - TAIL_RUNS
 ABORT_READS = 16
 ABORT_BEATS = {0: 2500, 1: 4000, 2: 6000}
 
+# Lines of the pool at full size. A free-line list word written after the fresh lines
+# is read only once a job has taken this many lines, the words ahead of it and
+# some margin for the supply register.
+POOL_LINES = 32768
+FREE_MARGIN = 1000
+
 # Beats of a timed-out burst arrive this long after its AR
 LATE_CYCLES = 30_000
 LATE_TIMEOUT = 20_000
@@ -253,6 +259,55 @@ def case_free_ecc(name, seed):
     return plan
 
 
+def pool_lines(lengths, entry_size):
+    """Payload lines a job takes, one for every beat that carries an entry."""
+    per_line = 64 // ENTRY_BYTES[entry_size]
+    return sum((length + per_line - 1) // per_line for length in lengths)
+
+
+# Run lengths whose chunks take about 44,000 lines, by entry size
+FREE_LENGTHS = {0: (36, 48), 1: (18, 24)}
+
+
+def free_flip_plan(name, seed, entry_size, after):
+    plan = PlantedCase(name, seed)
+    low, high = FREE_LENGTHS[entry_size]
+    lengths = [plan.rng.randint(low, high) for _ in range(4096)]
+    lines = pool_lines(lengths, entry_size)
+    if lines < POOL_LINES + after + FREE_MARGIN:
+        raise ValueError("%d lines never reach the free-line list word written after %d "
+                         "returns" % (lines, after))
+    plan.merge(random_runs(plan.rng, lengths, entry_size, u64_key()), entry_size, u64_key())
+    return plan, lines
+
+
+def case_free_ecc_size(name, seed, entry_size, after=4000):
+    plan, lines = free_flip_plan(name, seed, entry_size, after)
+    plan.add(Attempt(failed(UNIT_STAGING, FREE_ECC)))
+    plan.extra.append("ckpt_free_flip 0 2 %d" % after)
+    plan.add(Attempt(GOOD_RECORD))
+    plan.counters = {"FREE_CORR": 0}
+    plan.case.notes.append("two bits of the free-line list word written by return %d are "
+                           "flipped in a job of %d-byte entries that takes %d lines, so the "
+                           "word is read after the fresh lines are spent and ends the job with "
+                           "FREE_ECC, run 0 and offset 0, and the resume is good"
+                           % (after, ENTRY_BYTES[entry_size], lines))
+    return plan
+
+
+def case_free_corr_size(name, seed, entry_size, after=2000):
+    plan, lines = free_flip_plan(name, seed, entry_size, after)
+    plan.add(Attempt(GOOD_RECORD))
+    plan.extra.append("ckpt_free_flip 0 1 %d" % after)
+    plan.counters = {"FREE_CORR": 1}
+    plan.case.notes.append("one bit of the free-line list word written by return %d is "
+                           "flipped in a job of %d-byte entries that takes %d lines, so the "
+                           "word is read after the fresh lines are spent, corrected and "
+                           "counted in FREE_CORR, and the job completes good"
+                           % (after, ENTRY_BYTES[entry_size], lines))
+    return plan
+
+
 # Read faults and stops
 
 def case_slverr(name, seed, entry_size=2):
@@ -338,7 +393,11 @@ PLANS = {"pool_resume_16b": lambda name: case_resume(name, 0, 741),
          "pool_tag_flip": lambda name: case_tag_flip(name, 746),
          "pool_tag_flip_16b": lambda name: case_tag_flip(name, 755, 0),
          "pool_tag_flip_64b": lambda name: case_tag_flip(name, 756, 2),
-         "pool_free_ecc": lambda name: case_free_ecc(name, 747)}
+         "pool_free_ecc": lambda name: case_free_ecc(name, 747),
+         "pool_free_ecc_16b": lambda name: case_free_ecc_size(name, 760, 0),
+         "pool_free_ecc_32b": lambda name: case_free_ecc_size(name, 761, 1),
+         "pool_free_corr_16b": lambda name: case_free_corr_size(name, 762, 0),
+         "pool_free_corr_32b": lambda name: case_free_corr_size(name, 763, 1)}
 
 LARGE = {"perf_4096x32b": lambda name: case_perf(name, 1, 303)}
 
