@@ -133,4 +133,4 @@ the test or run that covers it, or says that none exists yet.
      - A double-bit payload error mid-job: the assembler knows the run and the line, not the chunk, so the record cannot name the entry offset. Output-order faults have the same gap.
      - major
      - A per-run count of entries read by the output assembler, seeded with c_r at resume, gives every output entry's offset.
-     - ``test-top-pool_offsets_pay``, ``_16b``, ``_64b`` and ``test-top-pool_offsets_order``, ``_16b`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc`` (fresh and resumed), ``test-out-asm``, ``test-staging``
+     - ``test-top-pool_offsets_pay``, ``_16b``, ``_64b`` and ``test-top-pool_offsets_order``, ``_16b`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc`` (fresh and resumed), ``test-out-asm``, ``test-staging``. ``test-top-ckpt_offset_ecc`` and ``test-top-ckpt_offset_corr`` flip two bits and one bit of a run's word in that count table mid-merge (``OFFSET_ECC`` with a checkpoint and a good resume, or a corrected count counted in ``OFFSET_CORR``).

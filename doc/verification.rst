@@ -51,8 +51,10 @@ Test plan
      - ``test-staging``, ``test-tree-ecc``
    * - SECDED on the integrity checker's last-key table (``ORDER_ECC``)
      - ``test-integrity``
-   * - SECDED on the output assembler's count table (``OFFSET_ECC``, ``count_fixed``), with no top-level case because the top bench has no plant in that table
-     - ``test-out-asm``
+   * - SECDED on the output assembler's count table: two bits flipped in a run's word mid-merge (``OFFSET_ECC`` with the run and offset 0xFFFFFFFF, nothing committed from the entry's burst on, checkpoint, then a good resume), and one bit flipped (corrected, ``OFFSET_CORR`` = 1, good output)
+     - ``test-out-asm``, ``test-top-ckpt_offset_ecc``, ``test-top-ckpt_offset_corr``
+   * - SECDED on the free-line list of the payload pool at every entry size (``FREE_ECC`` with run 0 and offset 0 and a good resume, or a corrected word counted in ``FREE_CORR``)
+     - ``test-top-pool_free_ecc`` (64 bytes), ``test-top-pool_free_ecc_16b``, ``_32b``, ``test-top-pool_free_corr_16b``, ``_32b``
    * - Entry offsets in the records of ``IN_ORDER``, ``OUT_ORDER``, ``ORDER_ECC`` and ``PAY_ECC``, per-tile output order, resume seeds of both order checks
      - ``test-integrity``, ``test-staging``, ``test-out-asm``, and at the top level the checkpoint plans and ``test-top-resume_*``
    * - SECDED on the fetch state and ID table (S1)
@@ -803,6 +805,10 @@ the original merge from a freshly loaded memory.
      - When output line ``line`` of the model's stream is written into the output assembler FIFO RAM (its data compared in bits 371 to 882), set ``count`` bytes from ``byte`` of its first entry to 0xFF. The case slows W, so the line waits in the FIFO RAM rather than its prefetch registers. The generator picks a line whose second entry has a key below all ones and puts that entry's run and offset into the plan's record. The job fails its check when the line never passes through the RAM.
    * - ``ckpt_out_ecc <job> <checked|write> <line> <bits>``
      - When output line ``line`` is written into the integrity checker's output FIFO (``checked``) or the write manager's data FIFO (``write``), flip one or two adjacent data bits of the word. At the planting path of ``doc/output.rst``, the bench takes the first word that changes to hold the line's data, checked at every falling edge, and flips data bits 100 and 101 of the line, which lie in one group. The data must sit in bits 106 to 617 of the data FIFO word. ``doc/output.rst`` does not give its position in the checked FIFO word, and the bench expects bit 371 as in the assembler FIFO word. A line found at another position is an error, and the flip is then placed there. Two bits must end the job with ``OUT_ECC`` naming the run and offset of the line's first entry, with no entry committed from the burst that holds the line. From the checked FIFO no output AW may reach that burst. From the data FIFO the line's beat must be sent, and it and every later output beat of the job must have ``WSTRB`` clear, with no output AW after it. One bit must be corrected and counted in ``OUT_CORR``. The job fails its check when the line never passes through the RAM.
+   * - ``ckpt_offset_flip <job> <bits> <run> <offset>``
+     - Once an output AW at ``out_addr + offset`` has been accepted, flip bit 3 (one bit) or bits 3 and 17 (two bits) of the run's word in the output assembler's count table, at the path that ``doc/output.rst`` gives. The flip waits while the write sampled at the falling edge is the run's own. The case gives every entry of the run the largest key, so the run leaves the tree after the flip. With two bits, no entry may be committed and no output AW issued from the burst that holds the run's first entry in the model's order. The job fails its check when the word is never flipped.
+   * - ``ckpt_free_flip <job> <bits> <n>``
+     - At the falling edge after the n-th write of the job into the free-line list, flip bit 2 (one bit) or bits 2 and 9 (two bits) of the word that this write stored, at the path that ``doc/staging.rst`` gives. The bench compiles the flip only with ``TB_POOL_FREE`` set, and a plan that needs it fails otherwise.
    * - ``ckpt_stop_reads <job> <n>``
      - At every stop of the job, at least ``n`` read bursts must await their ``RLAST``
    * - ``ckpt_info <job>``
@@ -877,7 +883,12 @@ The checkpoint budget is measured at the ports, from the last ``RLAST`` or
 output B handshake to the B handshake of the job's completion record, and
 compared with ``CKPT_CYCLES``. The target is 4,096 cycles, and the two
 figures must agree within 8 cycles. The targets print ``MEASURE
-<case>_ckpt_budget``.
+<case>_ckpt_budget``. They also print ``PHASE`` lines with the cycles of the stop
+command, the last ``RLAST``, the output B responses after the stop and the
+AW, W and B handshakes of the checkpoint header, the committed and arrived
+count bursts, the error record and the completion record, each counted from
+the response the budget starts at. The plusarg ``+phase_bursts`` adds one
+line per checkpoint and record burst.
 
 Where the interface specification is silent, the plans take these readings.
 
@@ -2027,6 +2038,15 @@ job with ``LINE_LOST``.
      - Two bits, then one bit, flipped in a recycled free-line list word
      - ``FREE_ECC`` in the first job, a good resume after the corrected error,
        ``FREE_CORR`` = 1
+   * - ``pool_free_ecc_16b``, ``_32b``
+     - Two bits flipped in the free-line list word written by return 4,000,
+       in a job of about 44,000 lines of 16- or 32-byte entries
+     - ``FREE_ECC`` with run 0 and offset 0 and a checkpoint, then a good
+       resume, ``FREE_CORR`` = 0
+   * - ``pool_free_corr_16b``, ``_32b``
+     - One bit flipped in the word written by return 2,000, with the same
+       sizes
+     - Good completion, ``FREE_CORR`` = 1
    * - ``pool_slverr_16b``, ``_32b``, ``_64b``
      - ``SLVERR`` on two attempts of chunk 3 of run 2345, whose burst holds 1,
        2 or 4 payload lines
@@ -2067,7 +2087,14 @@ rates below come from the pooled design, the ``test-top-perf-32b`` row from
    * - ``test-top-merge_disjoint``
      - 0.0210 over the output window
 
-The free-line list case plants at ``u_staging.u_pool.u_list``, the path that
-``doc/staging.rst`` gives. It flips two bits of the word written after 4,000
-returned lines in the first job and one bit after 2,000 in the resumed job,
-and both jobs hold enough entries to read those words back.
+The free-line list cases plant at ``u_staging.u_pool.u_list``, the path that
+``doc/staging.rst`` gives. ``pool_free_ecc`` flips two bits of the word written
+after 4,000 returned lines in the first job and one bit after 2,000 in the
+resumed job, and both jobs hold enough entries to read those words back. A
+list word is read only after the job has spent the 32,768 fresh lines, so the
+generator rejects a 16- or 32-byte case whose runs take fewer than 32,768
+lines plus the planted return plus 1,000. A run takes one line for every beat
+that carries an entry, so its length is divided by 4 or 2 and rounded up.
+These four cases are also written into ``<build>/cases-faults`` by ``make
+cases-faults``, and ``make test-top-faults`` runs them with the two
+count-table cases, one simulation at a time.
