@@ -138,6 +138,61 @@ which its burst timed out.
    * - Total
      - about 3,600
 
+``make test-top-ckpt_budget_preempt`` preempts a job of 16-byte entries while
+128 output bursts await their B responses and 128 read bursts their ``RLAST``.
+The testbench releases the held B responses with the preempt, and the 2,048
+entries of those bursts are committed within 128 cycles. The measured figure rose from
+1,076 cycles (``CKPT_CYCLES`` 1,078) on the design at commit c661d0d to 1,194
+cycles (``CKPT_CYCLES`` 1,196) on the current design. The target prints the
+phases below at the write port. The c661d0d column comes from the same target
+on that design, with the testbench's phase printing added. Every figure is
+counted in cycles from the response the budget starts at, which in both
+designs is the last ``RLAST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase at the ports
+     - c661d0d
+     - Current design
+   * - ``CTRL`` write of the preempt
+     - -503
+     - -386
+   * - 128 output B responses
+     - -499 to -372
+     - -382 to -255
+   * - Last ``RLAST``
+     - 0
+     - 0
+   * - Header AW, W, B
+     - 193, 195 to 198, 248
+     - 310, 312 to 315, 365
+   * - 64 committed-count bursts, AW and W
+     - 199 to 577, 201 to 582
+     - 317 to 695, 319 to 700
+   * - 64 arrived-count bursts, AW and W, last B
+     - 583 to 961, 585 to 966, 1,016
+     - 701 to 1,079, 703 to 1,084, 1,134
+   * - Completion record AW, W, B
+     - 1,024, 1,026, 1,076
+     - 1,142, 1,144, 1,194
+
+In both designs the header AW comes 696 cycles after the preempt and 565
+cycles after the last output B, so the header follows the output B responses
+at a fixed distance and not the last read response. That distance holds the
+commit-queue drain of the 2,048 committed entries, and the drain takes the
+same time in both designs. The last read response comes 117 cycles earlier
+after the preempt (386 instead of 503 cycles), so more of the unchanged drain
+falls inside the measured window. The stop falls earlier in the job (cycle
+13,511 instead of 15,869, with 9,536 instead of 10,964 entries counted on
+input), so the 128 read bursts in flight at the stop were issued at other
+times. The ports do not show why they end earlier. The one further cycle lies
+between the header AW and the first count AW (7 cycles instead of 6). The
+count bursts, their B responses and the completion record take the same time
+in both designs, 6 cycles per 4-beat count burst. No error record is written,
+because a preempted job is not failed. ``CKPT_INFO.WRITING`` was not sampled,
+so the ports do not show where the drain ends and the header write begins.
+
 Loading a checkpoint
 --------------------
 
