@@ -2271,6 +2271,6 @@ list word is read only after the job has spent the 32,768 fresh lines, so the
 generator rejects a 16- or 32-byte case whose runs take fewer than 32,768
 lines plus the planted return plus 1,000. A run takes one line for every beat
 that carries an entry, so its length is divided by 4 or 2 and rounded up.
-These four cases are also written into ``<build>/cases-faults`` by ``make
-cases-faults``, and ``make test-top-faults`` runs them with the two
+The four 16- and 32-byte cases are written with the other pool cases by
+``make cases-pool``, and ``make test-top-faults`` runs them with the two
 count-table cases, one simulation at a time.

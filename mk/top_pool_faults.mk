@@ -1,32 +1,23 @@
-# Top-level count-table and free-line list faults
+# Top-level count-table and free-line list faults, after the pool cases they share
 
 $(TB_OK): dv/tb/tb_ckpt_faults.svh dv/tb/tb_ckpt_phases.svh
 
 # The count-table cases are committed in dv/tests/cases, so mk/top.mk gives them their targets
 OFFSET_FAULT_TARGETS := test-top-ckpt_offset_ecc test-top-ckpt_offset_corr
 
-# The free-line list cases hold 4,096 runs each, so they are written into the build folder
+# The free-line list cases are among the pool cases that cases-pool writes
 FREE_FAULT_CASES := pool_free_ecc_16b pool_free_ecc_32b pool_free_corr_16b pool_free_corr_32b
-FREE_FAULT_DIR := $(BUILD)/cases-faults
-FREE_FAULT_DONE := $(FREE_FAULT_DIR)/.generated
 FREE_FAULT_TARGETS := $(addprefix test-top-,$(FREE_FAULT_CASES))
 FAULT_TARGETS := $(OFFSET_FAULT_TARGETS) $(FREE_FAULT_TARGETS)
 
 TEST_TARGETS += $(FREE_FAULT_TARGETS)
 
-.PHONY: cases-faults test-top-faults $(FREE_FAULT_TARGETS)
+.PHONY: test-top-faults $(FREE_FAULT_TARGETS)
 
-cases-faults: $(FREE_FAULT_DONE)
-
-$(FREE_FAULT_DONE): $(MODEL_SRCS)
-	@mkdir -p $(FREE_FAULT_DIR)
-	$(PYTHON) $(MODEL_DIR)/gen_pool_cases.py --out $(FREE_FAULT_DIR) $(addprefix --only ,$(FREE_FAULT_CASES))
-	@touch $@
-
-$(FREE_FAULT_TARGETS): test-top-%: $(FREE_FAULT_DONE) $(TB_OK)
-	$(call tb_case,$@,$(FREE_FAULT_DIR)/$*,)
+$(FREE_FAULT_TARGETS): test-top-%: $(POOL_DONE) $(TB_OK)
+	$(call tb_case,$@,$(POOL_DIR)/$*,)
 
 # Run the fault cases one at a time, since each is a top-level simulation
-test-top-faults: $(FREE_FAULT_DONE) $(TB_OK)
+test-top-faults: $(POOL_DONE) $(TB_OK)
 	-@for target in $(FAULT_TARGETS); do $(MAKE) --no-print-directory $$target; done
 	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(FAULT_TARGETS)
