@@ -12,9 +12,10 @@ SYN_EXTRA ?=
 SYN_DIR = $(SYN_BUILD)/synth$(if $(filter ibs_top,$(SYN_TOP)),,-$(SYN_TOP))$(if $(filter 12,$(SYN_LEVELS)),,-l$(SYN_LEVELS))
 PNR_LEVELS ?= 8
 PNR_TARGET ?= finish
-PNR_TOP ?= ibs_top
-PNR_PARAMS ?= LEVELS $(PNR_LEVELS)
-PNR_DIR = $(SYN_BUILD)/pnr$(if $(filter ibs_top,$(PNR_TOP)),,-$(PNR_TOP))
+PNR_TOP ?=
+PNR_PARAMS ?= $(if $(filter ibs_top,$(PNR_TOP)),LEVELS $(PNR_LEVELS))
+PNR_NAME ?= $(PNR_TOP)
+PNR_DIR = $(SYN_BUILD)/pnr$(if $(filter ibs_top,$(PNR_NAME)),,-$(PNR_NAME))
 SYN_PATHS ?= 5
 SYN_ORFS = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(JOBS) IBS_EXTRA="$(notdir $(SYN_EXTRA))"
@@ -29,7 +30,27 @@ define syn_snapshot
 	$(if $(SYN_EXTRA),@cp $(SYN_EXTRA) $(1)/src/extra/)
 endef
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-units
+
+include syn/units.mk
+
+# One flow run per unit, one after the other, each in build/syn/pnr-<unit>.
+# A failed unit does not stop the list, but fails the target at the end.
+define pnr_unit_run
+	@echo "== unit $(1): $($(1)_TOP) ($($(1)_PARAMS))"
+	@$(MAKE) --no-print-directory pnr PNR_NAME=$(1) PNR_TOP=$($(1)_TOP) PNR_PARAMS="$($(1)_PARAMS)" \
+	  SYN_EXTRA="$($(1)_EXTRA)" || echo $(1) >>$(SYN_BUILD)/pnr-failed.txt
+
+endef
+
+define pnr_unit_report
+	@$(PYTHON) scripts/pnr_report.py $(SYN_BUILD)/pnr-$(1) --design $($(1)_TOP) \
+	  || echo $(1) >>$(SYN_BUILD)/pnr-report-failed.txt
+
+endef
+
+pnr-units:
+	@$(foreach unit,$(PNR_UNITS),printf '%-18s %-20s %s\n' $(unit) $($(unit)_TOP) "$($(unit)_PARAMS)";)
 
 synth:
 	$(call syn_snapshot,$(SYN_DIR))
@@ -48,11 +69,21 @@ synth:
 	$(PYTHON) scripts/syn_units.py $(SYN_DIR)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
 	  --top $(SYN_TOP) --libs $(SYN_DIR)/libs.txt >$(SYN_DIR)/units.rpt && cat $(SYN_DIR)/units.rpt
 
+ifeq ($(PNR_TOP),)
+pnr:
+	@mkdir -p $(SYN_BUILD)
+	@rm -f $(SYN_BUILD)/pnr-failed.txt
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_run,$(unit)))
+	@if [ -f $(SYN_BUILD)/pnr-failed.txt ]; then \
+	  echo "FAIL pnr: $$(tr '\n' ' ' <$(SYN_BUILD)/pnr-failed.txt)"; exit 1; fi
+	@echo "PASS pnr: $(words $(PNR_UNITS)) units"
+else
 pnr:
 	$(call syn_snapshot,$(PNR_DIR))
 	@echo "== OpenROAD flow on $(PNR_TOP) ($(PNR_PARAMS)), up to $(PNR_TARGET)"
 	cd $(PNR_DIR) && $(SYN_ORFS) WORK_HOME=$(PNR_DIR) IBS_SRC=$(PNR_DIR)/src \
 	  IBS_TOP=$(PNR_TOP) IBS_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) $(PNR_TARGET)
+endif
 
 # Macro tiling against a reference model, with the macro simulation models
 TEST_TARGETS += test-ram-tile
@@ -67,8 +98,17 @@ PNR_REPORT_DIR ?= $(PNR_DIR)
 
 .PHONY: pnr-report syn-units gate-merge gate-merge-rtl gate-reset gate-canon
 
+ifeq ($(PNR_TOP),)
+pnr-report:
+	@rm -f $(SYN_BUILD)/pnr-report-failed.txt
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_report,$(unit)))
+	@if [ -f $(SYN_BUILD)/pnr-report-failed.txt ]; then \
+	  echo "FAIL pnr-report: $$(tr '\n' ' ' <$(SYN_BUILD)/pnr-report-failed.txt)"; exit 1; fi
+	@echo "PASS pnr-report: $(words $(PNR_UNITS)) units"
+else
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py $(PNR_REPORT_DIR) --design $(PNR_TOP)
+endif
 
 # Cells and area by unit of the last synthesis
 syn-units:

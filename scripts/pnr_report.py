@@ -183,6 +183,73 @@ def corner_slack(reports):
     return found
 
 
+def bus_bits(declaration):
+    """Bit names of the ports in one input or output declaration of a netlist."""
+    match = re.fullmatch(r"(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(.+)", declaration.strip())
+    high, low, names = match.groups()
+    bits = []
+    for name in (item.strip().lstrip("\\") for item in names.split(",")):
+        if high is None:
+            bits.append(name)
+        else:
+            step = 1 if int(high) >= int(low) else -1
+            bits.extend(f"{name}[{index}]" for index in range(int(low), int(high) + step, step))
+    return bits
+
+
+def port_delays(results, design):
+    """Ports of the final netlist that lack a minimum or a maximum delay in the final SDC."""
+    netlist = results / "6_final.v"
+    sdc = results / "6_final.sdc"
+    for needed in (netlist, sdc):
+        if not needed.exists():
+            raise ReportError(f"{needed.name} is missing")
+    text = netlist.read_text()
+    start = re.search(r"^module\s+\\?" + re.escape(design) + r"\b", text, re.MULTILINE)
+    if not start:
+        raise ReportError(f"6_final.v: no module {design}")
+    end = text.find("endmodule", start.end())
+    ports = {"input": [], "output": []}
+    for match in re.finditer(r"^\s*(input|output|inout)\s+([^;]+);", text[start.end():end], re.MULTILINE):
+        if match.group(1) == "inout":
+            raise ReportError(f"6_final.v: inout port {match.group(2).strip()} has no delay rule")
+        ports[match.group(1)].extend(bus_bits(match.group(2)))
+    if not ports["input"] or not ports["output"]:
+        raise ReportError("6_final.v: no input or no output port found")
+
+    clocks = set()
+    delays = {("input", "min"): set(), ("input", "max"): set(),
+              ("output", "min"): set(), ("output", "max"): set()}
+    for line in sdc.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "create_clock" and "get_ports" in line:
+            match = re.search(r"\[get_ports (?:\{([^}]+)\}|([^\s\]]+))\]", line)
+            clocks.update((match.group(1) or match.group(2)).split())
+        if words[0] not in ("set_input_delay", "set_output_delay"):
+            continue
+        kind = "input" if words[0] == "set_input_delay" else "output"
+        match = re.search(r"\[get_ports (?:\{([^}]+)\}|([^\s\]]+))\]", line)
+        if not match:
+            raise ReportError(f"6_final.sdc: cannot parse '{line.strip()}'")
+        names = (match.group(1) or match.group(2)).split()
+        bounds = [bound for bound in ("min", "max") if f"-{bound}" in words] or ["min", "max"]
+        for bound in bounds:
+            delays[(kind, bound)].update(name.lstrip("\\") for name in names)
+
+    missing = []
+    for kind in ("input", "output"):
+        for name in ports[kind]:
+            if name in clocks:
+                continue
+            for bound in ("min", "max"):
+                if name not in delays[(kind, bound)]:
+                    missing.append(f"{name} {bound}")
+    return {"inputs": len(ports["input"]) - len(clocks & set(ports["input"])),
+            "outputs": len(ports["output"]), "missing": missing}
+
+
 def route(reports, logs):
     drc = reports / "5_route_drc.rpt"
     metrics_path = logs / "5_2_route.json"
@@ -276,6 +343,18 @@ def main():
     except (ReportError, ValueError, json.JSONDecodeError) as error:
         problem(f"route: {error}")
 
+    # Check for a minimum and a maximum delay on every port
+    print("== port delays")
+    delays = None
+    try:
+        delays = port_delays(args.run / "results" / "asap7" / args.design / "base", args.design)
+        print(f"inputs {delays['inputs']}, outputs {delays['outputs']}, "
+              f"bounds missing {len(delays['missing'])}", flush=True)
+        for item in delays["missing"][:10]:
+            print(f"no delay: {item}")
+    except (ReportError, ValueError) as error:
+        problem(f"port delays: {error}")
+
     # Judge the finished layout against the release criteria
     print("== release criteria")
     if found_corners is not None and routing is not None:
@@ -286,6 +365,13 @@ def main():
                 ok = value is not None and value >= 0.0
                 unmet += not ok
                 print(f"{'MET ' if ok else 'MISS'} {kind} slack at {corner} >= 0: {value}")
+        if delays is not None:
+            ok = not delays["missing"]
+            unmet += not ok
+            print(f"{'MET ' if ok else 'MISS'} minimum and maximum delay on every port")
+        else:
+            unmet += 1
+            print("MISS minimum and maximum delay on every port: not checked")
         for label, ok in (("every net routed", routing["routed"] == routing["nets"]),
                           ("no router DRC violation", routing["violations"] == 0)):
             unmet += not ok
