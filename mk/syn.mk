@@ -96,7 +96,7 @@ test-ram-tile:
 # Summary of a layout run, failing on a missing or unreadable report
 PNR_REPORT_DIR ?= $(PNR_DIR)
 
-.PHONY: pnr-report syn-units gate-merge gate-merge-rtl gate-reset gate-canon
+.PHONY: pnr-report elab-units syn-units gate-merge gate-merge-rtl gate-reset gate-canon
 
 ifeq ($(PNR_TOP),)
 pnr-report:
@@ -109,6 +109,17 @@ else
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py $(PNR_REPORT_DIR) --design $(PNR_TOP)
 endif
+
+# Word-level cells, flip-flop bits, memories and widest mux select by unit, before mapping
+ELAB_UNITS_LEVELS ?= 12
+ELAB_UNITS_READ = read_slang --unroll-limit=16384 --keep-hierarchy -D SYNTHESIS --ignore-assertions \
+  -f rtl/ibs.f --top ibs_top -G LEVELS=$(ELAB_UNITS_LEVELS)
+
+elab-units:
+	@mkdir -p $(BUILD)/elab
+	@echo "== yosys elaboration with the hierarchy kept, LEVELS=$(ELAB_UNITS_LEVELS)"
+	$(YOSYS) -q -l $(BUILD)/elab/units.log -p '$(ELAB_UNITS_READ); hierarchy -top ibs_top; proc; opt; memory_collect; tee -q -o $(BUILD)/elab/units.stat stat -width'
+	$(PYTHON) syn/elab_units.py $(BUILD)/elab/units.stat
 
 # Cells and area by unit of the last synthesis
 syn-units:
