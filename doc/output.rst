@@ -167,9 +167,8 @@ and the CRCs of the ``count`` entries present are added over two further
 stages. The result is ``sum`` on the outgoing line.
 
 **Output order.** The keys are derived again from the payload by
-``ibs_key_norm``: one four-lane instance for 16-byte lines and two one-lane
-instances for the first and second entry of 32- and 64-byte lines. Three
-cycles later each entry's (key, run) pair is compared with the pair before it,
+one four-lane ``ibs_key_norm``, whose lanes start at the entries of a line
+of any entry size, as they do in staging. Three cycles later each entry's (key, run) pair is compared with the pair before it,
 which for the first entry of a line is the last entry of the previous line.
 The 144-bit compare is split into two 72-bit halves over two stages. A pair
 below its predecessor marks the line ``bad``, pulses ``out_order`` and reports

@@ -86,8 +86,6 @@ module ibs_integrity #(
 
   // Output order
   logic [LANES-1:0][KEY_W-1:0] norm4_key;
-  logic [0:0][KEY_W-1:0] norm_low_key;
-  logic [0:0][KEY_W-1:0] norm_high_key;
   logic [LANES-1:0][PAIR_W-1:0] pair;
   logic [PAIR_W-1:0] last_pair;
   logic last_valid;
@@ -210,7 +208,8 @@ module ibs_integrity #(
     crc_sum <= crc_pair[0] + crc_pair[1];
   end
 
-  // Derive the keys again from the payload
+  // Derive the keys again from the payload. One four-lane normalizer serves every entry size,
+  // because its lanes start at the entries of a 32-byte or 64-byte line as well.
   ibs_key_norm #(
       .LANES(4),
       .KEY_W(KEY_W)
@@ -220,49 +219,22 @@ module ibs_integrity #(
       .cols     (job.cfg.cols),
       .num_cols (job.cfg.num_cols),
       .esz      (job.cfg.esz),
-      .in_valid (stage_valid[0] && !stage[0].eos && job.cfg.esz == ESZ_16),
+      .in_valid (stage_valid[0] && !stage[0].eos),
       .in_data  (stage[0].data),
       .out_valid(norm4_valid),
       .out_key  (norm4_key)
   );
 
-  ibs_key_norm #(
-      .LANES(1),
-      .KEY_W(KEY_W)
-  ) u_norm_low (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cols     (job.cfg.cols),
-      .num_cols (job.cfg.num_cols),
-      .esz      (job.cfg.esz),
-      .in_valid (stage_valid[0] && !stage[0].eos && job.cfg.esz != ESZ_16),
-      .in_data  (stage[0].data),
-      .out_valid(norm_low_valid),
-      .out_key  (norm_low_key)
-  );
-
-  ibs_key_norm #(
-      .LANES(1),
-      .KEY_W(KEY_W)
-  ) u_norm_high (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cols     (job.cfg.cols),
-      .num_cols (job.cfg.num_cols),
-      .esz      (job.cfg.esz),
-      .in_valid (stage_valid[0] && !stage[0].eos && job.cfg.esz == ESZ_32),
-      .in_data  (AXI_DATA_W'(stage[0].data >> (2 * LANE_W))),
-      .out_valid(norm_high_valid),
-      .out_key  (norm_high_key)
-  );
+  assign norm_low_valid  = norm4_valid;
+  assign norm_high_valid = norm4_valid;
 
   // Pair each entry key with its run
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       case (job.cfg.esz)
         ESZ_16:  pair[i] = {norm4_key[i], stage[3].runs[i]};
-        ESZ_32:  pair[i] = {i == 1 ? norm_high_key[0] : norm_low_key[0], stage[3].runs[i]};
-        default: pair[i] = {norm_low_key[0], stage[3].runs[i]};
+        ESZ_32:  pair[i] = {i == 1 ? norm4_key[1] : norm4_key[0], stage[3].runs[i]};
+        default: pair[i] = {norm4_key[0], stage[3].runs[i]};
       endcase
     end
   end
