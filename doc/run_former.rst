@@ -129,12 +129,18 @@ Sorting network
 layers of compare-exchange elements. Each element compares
 ``{pad, key, position}`` (137 bits), so every element is distinct and equal
 keys keep their input order. Entries beyond the end of a short group have
-``pad`` set and sort last. Each key's payload location travels beside it
-through every layer and takes no part in the compare. Every layer takes two
-register stages: the first
+``pad`` set and sort last. Every layer takes two register stages: the first
 compares the upper 69 bits and the lower 68 bits separately, and the second
 combines the two results and swaps. No stage is deeper than a 72-bit compare.
 The network accepts a group in every cycle and has a latency of 20 cycles.
+
+The payload locations and the group's placement fields take no part in the
+compare, so they do not pass through the layers. They are written to a
+32-word RAM (``u_side``, 286 bits wide) when the group enters and read back
+19 cycles later, as the group enters the last swap. Each output then takes
+its location from that word by the source position that it carries. The
+network never stalls, so the read slot is always the slot written 19 cycles
+before, and 32 slots hold every group in flight at one group per cycle.
 
 Payload tags
 ------------

@@ -25,11 +25,14 @@ module ibs_rf_sort_net #(
 
   // Batcher odd-even merge sort of 16 inputs, ten layers
   localparam int unsigned LAYERS = 10;
+  localparam int unsigned LATENCY = 2 * LAYERS;
+  localparam int unsigned SLOTS = 32;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned SIDE_W = WAYS * DATA_W + META_W;
   localparam int unsigned HI_W = (ELEM_W + 1) / 2;
   localparam int unsigned LO_W = ELEM_W - HI_W;
 
   typedef logic [ELEM_W-1:0] elem_t;
-  typedef logic [DATA_W-1:0] data_t;
 
   // Partner of way e in a layer, or e itself when the way only passes through
   function automatic int unsigned partner(int unsigned layer, int unsigned e);
@@ -62,39 +65,27 @@ module ibs_rf_sort_net #(
   // Two register stages per layer: split compare, then combine and swap
   for (genvar l = 0; l < LAYERS; l++) begin : g_layer
     elem_t [WAYS-1:0] elem_in;
-    data_t [WAYS-1:0] data_in;
     logic valid_in;
-    logic [META_W-1:0] meta_in;
     elem_t [WAYS-1:0] held;
-    data_t [WAYS-1:0] held_data;
     logic [WAYS-1:0] hi_lt;
     logic [WAYS-1:0] hi_eq;
     logic [WAYS-1:0] lo_lt;
     logic [WAYS-1:0] lower_small;
     logic held_valid;
-    logic [META_W-1:0] held_meta;
     elem_t [WAYS-1:0] elem_out;
-    data_t [WAYS-1:0] data_out;
     logic valid_out;
-    logic [META_W-1:0] meta_out;
 
     if (l == 0) begin : g_first
       assign elem_in  = stage_in;
-      assign data_in  = in_data;
       assign valid_in = in_valid;
-      assign meta_in  = in_meta;
     end else begin : g_next
       assign elem_in  = g_layer[l-1].elem_out;
-      assign data_in  = g_layer[l-1].data_out;
       assign valid_in = g_layer[l-1].valid_out;
-      assign meta_in  = g_layer[l-1].meta_out;
     end
 
     // Compare the lower way of each pair with its partner in two halves
     always_ff @(posedge clk) begin
       held <= elem_in;
-      held_data <= data_in;
-      held_meta <= meta_in;
       for (int unsigned e = 0; e < WAYS; e++) begin
         if (e < partner(l, e)) begin
           hi_lt[e] <= elem_in[e][ELEM_W-1:LO_W] < elem_in[partner(l, e)][ELEM_W-1:LO_W];
@@ -115,19 +106,15 @@ module ibs_rf_sort_net #(
       end
     end
 
-    // Swap, with the data following its element
+    // Swap
     always_ff @(posedge clk) begin
-      meta_out <= held_meta;
       for (int unsigned e = 0; e < WAYS; e++) begin
         if (partner(l, e) == e) begin
           elem_out[e] <= held[e];
-          data_out[e] <= held_data[e];
         end else if (e < partner(l, e)) begin
           elem_out[e] <= lower_small[e] ? held[e] : held[partner(l, e)];
-          data_out[e] <= lower_small[e] ? held_data[e] : held_data[partner(l, e)];
         end else begin
           elem_out[e] <= lower_small[partner(l, e)] ? held[e] : held[partner(l, e)];
-          data_out[e] <= lower_small[partner(l, e)] ? held_data[e] : held_data[partner(l, e)];
         end
       end
     end
@@ -143,6 +130,34 @@ module ibs_rf_sort_net #(
     end
   end
 
+  // Park data and meta in a RAM while the keys pass the network, and pick each element's data
+  // by its source position. The network never stalls, so a group's slot is read LATENCY - 1
+  // cycles after its write, as the group enters the last layer's swap.
+  logic [SLOT_W-1:0] slot;
+  logic [WAYS-1:0][DATA_W-1:0] side_data;
+  logic [META_W-1:0] side_meta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot <= '0;
+    end else begin
+      slot <= slot + 1'b1;
+    end
+  end
+
+  ibs_ram_1r1w #(
+      .WIDTH(SIDE_W),
+      .DEPTH(SLOTS)
+  ) u_side (
+      .clk  (clk),
+      .we   (in_valid),
+      .waddr(slot),
+      .wdata({in_meta, in_data}),
+      .re   (g_layer[LAYERS-1].held_valid),
+      .raddr(slot - SLOT_W'(LATENCY - 1)),
+      .rdata({side_meta, side_data})
+  );
+
   // Unpack
   logic [LAYERS-1:0] layer_busy;
 
@@ -151,13 +166,13 @@ module ibs_rf_sort_net #(
   end
 
   assign out_valid = g_layer[LAYERS-1].valid_out;
-  assign out_meta  = g_layer[LAYERS-1].meta_out;
+  assign out_meta  = side_meta;
   assign busy      = |layer_busy;
 
   for (genvar e = 0; e < WAYS; e++) begin : g_unpack
     assign out_key[e] = g_layer[LAYERS-1].elem_out[e][ELEM_W-2:POS_W];
     assign out_pos[e] = g_layer[LAYERS-1].elem_out[e][POS_W-1:0];
-    assign out_data[e] = g_layer[LAYERS-1].data_out[e];
+    assign out_data[e] = side_data[out_pos[e]];
   end
 
 endmodule
