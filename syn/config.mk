@@ -23,9 +23,6 @@ export SDC_FILE = $(IBS_SYN_DIR)/ibs.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The full-size per-run tables are updated by loops of 4,096 iterations,
-# above the default unroll limit of 4,000 in read_slang.
-export SYNTH_SLANG_ARGS = --unroll-limit=16384
 export ADDER_MAP_FILE :=
 
 # Units left as black boxes, to time the rest of the block without them
