@@ -3,18 +3,18 @@ Ironbridge-Sort implementation
 
 The block is taken to layout with the stock OpenROAD flow scripts (ORFS) on
 the ASAP7 platform. One configuration, ``syn/config.mk``, and one constraint
-file, ``syn/ibs.sdc``, serve both the full-size synthesis and the layout
-build. The layout build is the 256-way design (``LEVELS=8``), in which
-staging is scaled to 256 runs. The full-size design (``LEVELS=12``) is
-synthesized and timed but not laid out.
+file, ``syn/ibs.sdc``, serve both the full-size synthesis and the layout. The
+full-size design (``LEVELS=12``) is synthesized and timed. The 256-way build
+(``LEVELS=8``), in which staging is scaled to 256 runs, is well past 40,000
+cells, so it is laid out unit by unit.
 
 Running the flow
 ----------------
 
 You need the ORFS installation in ``$FLOW_HOME`` (``/opt/orfs/flow`` by
 default), with Yosys and ``read_slang``, OpenROAD and OpenSTA on the path.
-Both targets copy ``rtl/`` into their build folder when they start, so you
-can keep editing the RTL while a run goes on.
+``synth`` and ``pnr`` copy ``rtl/`` into their build folder when they start,
+so you can keep editing the RTL while a run goes on.
 
 .. list-table::
    :header-rows: 1
@@ -28,90 +28,112 @@ can keep editing the RTL while a run goes on.
    * - ``make syn-units``
      - Counts cells, flip-flops, macros and area by unit in the last ``synth`` netlist
      - ``build/syn/synth/units.rpt``
+   * - ``make elab-units``
+     - Elaborates ``LEVELS=12`` with the hierarchy kept and counts word-level cells, flip-flop bits, memories and the widest multiplexer select by unit, before any mapping
+     - ``build/elab/units.stat`` and standard output
    * - ``make pnr``
-     - Runs ORFS on ``LEVELS=8`` up to ``finish``
-     - ``build/syn/pnr/{logs,reports,results}/asap7/ibs_top/base``
+     - Lays out every unit of the 256-way build, one after the other, up to ``finish``
+     - ``build/syn/pnr-<unit>/{logs,reports,results}``
    * - ``make pnr-report``
-     - Summarizes the reports of a finished or partial ``pnr`` run
+     - Summarizes and judges the reports of every unit run
      - standard output
-   * - ``make gate-merge``
-     - Runs one merge case on the ``LEVELS=8`` netlist in Verilator
+   * - ``make pnr-units``
+     - Lists the units with their top modules and parameters
      - standard output
-   * - ``make gate-merge-rtl``
-     - Runs the same bench and case on the RTL
-     - standard output
-   * - ``make gate-reset``
-     - Starts the ``LEVELS=8`` netlist from X in Icarus and checks the control outputs after reset
-     - ``build/gate_reset/run.log``
+   * - ``make gate-merge``, ``gate-merge-rtl``, ``gate-reset``, ``gate-canon``
+     - Gate-level checks of a ``LEVELS=8`` netlist (see below)
+     - ``build/gate_*``
    * - ``make test-ram-tile``
      - Checks the macro tiling against a reference model
      - ``build/results/test-ram-tile.log``
 
-The variables ``SYN_LEVELS``, ``PNR_LEVELS``, ``PNR_TARGET`` (for example
-``grt`` to stop after global routing) and ``SYN_PATHS`` (paths listed per
-unit) can be set on the command line.
+``SYN_LEVELS``, ``PNR_TARGET`` (for example ``grt`` to stop after global
+routing), ``SYN_PATHS`` (paths listed per unit) and ``ELAB_UNITS_LEVELS`` can
+be set on the command line. Neither ``synth`` nor ``pnr`` is part of ``make
+test``, because they take far longer than the CI budget.
 
-``make synth`` runs the stock flow with ``SYNTH_HIERARCHICAL=1``
-(``SYN_HIERARCHICAL=0`` restores the flat run). Every module above 1,000 NAND2
-equivalents (the ASAP7 default of ``SYNTH_MINIMUM_KEEP_SIZE``) stays a module
-of its own, so ABC maps it alone, and smaller modules are flattened into their
-parents. The flat flow hands the whole block to ABC in one piece, which did
-not finish at full size. Paths between units are still timed, because OpenSTA
-links the hierarchical netlist. Optimization does not cross a kept module
-boundary, so the cell count can be higher than from a flat run. The CRC-64
-trees of ``ibs_read_beats``, for example, are separate modules that share no
-XOR terms.
-``make pnr`` still synthesizes flat.
+Unit runs
+~~~~~~~~~
 
+``make synth`` and ``make pnr`` also work on a single module. Set ``SYN_TOP``
+or ``PNR_TOP`` to a module with plain ports and ``SYN_PARAMS`` or
+``PNR_PARAMS`` to its parameters as name and value pairs. A unit with
+interface ports is synthesized through a wrapper with plain ports that is kept
+next to its testbench, and ``SYN_EXTRA`` lists such files, for example::
+
+   make synth SYN_TOP=ibs_staging_keys SYN_PARAMS="LEVELS 12 KEY_W 132"
+   make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv
+   make pnr PNR_TOP=ibs_rf_gab PNR_PARAMS="KEY_W 132 GROUPS 64"
+
+A unit synthesis works in ``build/syn/synth-<top>`` and a single layout in
+``build/syn/pnr-<top>``. ``make pnr PNR_TOP=ibs_top`` lays out the whole
+256-way block, and ``SYN_BLACKBOXES`` keeps the listed modules as black boxes
+in ``make synth``. A black box cuts every path through it. In a unit run the
+inputs are ports with the input delay of the SDC, where the whole block drives
+most of them from registers.
+
+``make synth`` runs with ``SYNTH_HIERARCHICAL=1``. Every module above 1,000
+NAND2 equivalents stays a module of its own, so ABC maps it alone, and
+smaller modules are flattened into their parents. Paths between modules are
+still timed, because OpenSTA links the hierarchical netlist, but optimization
+does not cross a kept boundary. ``SYN_HIERARCHICAL=0`` restores the flat run,
+which did not finish at full size. ``make synth`` stops at the Yosys netlist.
 The timing report groups paths by the first-level instance of their endpoint,
-or of their startpoint for a path that ends at an output. The tree is split
-one level further, so each tree cell (``u_tree.g_level[k]``) and the leaf
-units have their own rows. For each unit it
-lists the worst register-to-register paths apart from the worst port paths,
-then gives one summary table with the worst slack and the count of failing
-endpoints of each kind. The depth column counts the cells between the
-launching and the capturing point, and the slowest column gives the delay of
-the slowest gate on the path.
+or of their startpoint for a path that ends at an output, and splits the tree
+by level. For each unit it lists the worst register paths apart from the
+worst port paths. The depth column counts the cells between the launching and
+the capturing point, and the slowest column gives the delay of the slowest
+gate on the path. A failing path with a gate slower than 400 ps is counted as
+load-bound, because before placement such a gate drives an unbuffered net
+with many loads.
 
-``make synth`` can also work on one unit or leave units out. Set ``SYN_TOP``
-and ``SYN_PARAMS`` for a unit with plain ports, and ``SYN_BLACKBOXES`` to a
-list of modules that are kept as black boxes, for example::
+Layout units
+------------
 
-   make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"
-   make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
+``make pnr`` takes the units of the 256-way build from ``syn/units.mk``, one
+at a time, each with its parameters as the ``LEVELS=8`` build sets them. A
+unit whose run fails does not stop the list, but the target fails at the end
+and names it. ``make pnr PNR_UNITS="rf_gab ckpt"`` runs only the named units.
+Each run works in ``build/syn/pnr-<unit>``, and ``make pnr-report`` reads
+every one of them.
 
-In a flat netlist ABC names the combinational cells it creates without their
-instance path, so ``make syn-units`` can give only the flip-flops of each
-unit and counts the other cells under ``top``. In a hierarchical netlist a
-unit counts every cell of its kept modules.
+A unit is laid out whole when it is expected to stay under about 50,000
+cells at ``LEVELS=8``. The staging, the read scheduler, the run former and
+the merge tree are larger, so their submodules with plain ports are laid out
+instead. The sizes are judged from the full-size unit syntheses under
+Results, because the units have not been synthesized one by one at
+``LEVELS=8``.
 
-A black box cuts every path through it, so a run with black boxes says
-nothing about the paths of the units it leaves out. A unit run works in
-``build/syn/synth-<unit>``.
+.. list-table::
+   :header-rows: 1
 
-``make synth`` stops at the Yosys netlist and does not build the OpenROAD
-database, which is only needed for layout. Yosys writes the parameter list of
-every black box instance into the netlist, and the OpenSTA Verilog reader
-rejects it, so ``syn/timing.tcl`` times a copy of the netlist
-(``1_2_yosys_sta.v``) without those lists.
+   * - Units
+     - Top modules
+     - Reason
+   * - ``csr``, ``job_engine``, ``ckpt``, ``out``
+     - ``ibs_csr_lint``, ``ibs_job_lint``, ``ibs_ckpt_lint``, ``ibs_out_lint_top`` (assembler, integrity checker and write manager)
+     - whole unit through its lint wrapper
+   * - ``read_ids``, ``read_tags``, ``read_issue``, ``read_ar``, ``read_sums``, ``read_timer``, ``read_report``
+     - read scheduler submodules
+     - the CRC-64 sums alone were 70,925 cells at full size
+   * - ``key_norm``, ``staging_pay``, ``staging_keys``, ``staging_half``
+     - staging submodules
+     - the normalizer lanes, payload banks and key slots each carry a large share
+   * - ``rf_sort_net``, ``rf_gab``
+     - run former submodules
+     - the sorting network is the largest part
+   * - ``tree_cell_1`` to ``tree_cell_8``, ``tree_store_1`` to ``tree_store_7``, ``tree_leaf_src``, ``stall_predictor``
+     - one tree cell and one store per level
+     - eight levels of 132-bit compares
 
-A unit with interface ports can be synthesized through a wrapper with plain
-ports that is kept next to its testbench. ``SYN_EXTRA`` lists such files. They
-are copied into the run and added to the sources of both ``synth`` and
-``pnr``, for example::
-
-   make synth SYN_TOP=ibs_staging_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/staging/ibs_staging_lint.sv
-
-The whole block at ``LEVELS=8`` is well past 40,000 cells, so the layout can
-also be run unit by unit from the same configuration and SDC. Set
-``PNR_TOP`` to a unit with plain ports and ``PNR_PARAMS`` to its parameters
-as name and value pairs, for example::
-
-   make pnr PNR_TOP=ibs_key_norm PNR_PARAMS=
-   make pnr PNR_TOP=ibs_read_issue PNR_PARAMS="LEVELS 12"
-
-A unit run works in ``build/syn/pnr-<unit>``. Neither ``synth`` nor ``pnr`` is part of
-``make test``, because they take far longer than the CI budget.
+The glue of the split units is not laid out on its own, nor are the modules
+with interface ports and no wrapper (``ibs_read_commit``,
+``ibs_staging_admit``, ``ibs_staging_pool``, ``ibs_rf_fetch``,
+``ibs_rf_place`` and the tree glue) or the part of ``ibs_read_beats`` beside
+its sums. The parameters in
+``syn/units.mk`` are written out by hand from the instances, because ORFS
+needs them as plain values, so a change of a parameter in the RTL must be
+repeated there.
 
 Flow settings
 -------------
@@ -159,29 +181,20 @@ libraries use picoseconds.
 The block that drives an input launches it from its own clock tree, which is
 about as deep as the tree of this block (280 ps at the WC corner after clock
 tree synthesis of ``ibs_key_norm``). Input delays are therefore referred to
-``port_clk``, which carries that insertion delay as source latency. The
-minimum input delay then starts 280 ps after the ideal edge, as it does in
-silicon, and hold repair does not pad input paths. Before clock tree
-synthesis, ``core_clk`` carries the same 280 ps as ideal latency, so input
-paths keep their full budget in the synthesis timing.
+``port_clk``, which carries that insertion delay as source latency, so hold
+repair does not pad input paths. Before clock tree synthesis, ``core_clk``
+carries the same 280 ps as ideal latency. Output delays stay on ``core_clk``,
+because the tree is shorter at the BC corner (about 200 ps in
+``ibs_key_norm``) and a fixed latency on the capturing side would make hold
+repair pad every output path.
 
-Output delays stay on ``core_clk``. The clock tree is shorter at the BC
-corner (about 200 ps in ``ibs_key_norm``), so a fixed 280 ps on the
-capturing side would make hold repair pad every output path instead.
-
-The synthesis timing report leaves out paths from ``rst_n``. The reset net is
-unbuffered until placement, so its paths are only meaningful in the layout
-flow, where they are timed like every other input. This false path, set in
-``syn/timing.tcl``, is the only timing exception. The SDC itself has none.
-
-Every port other than ``clk`` carries both a minimum and a maximum delay. This
-was checked on the constraints that OpenSTA writes back (``write_sdc``) for
-the ``ibs_fifo`` test layout below, where each of the 35 inputs and 39
-outputs has one ``-min`` and one ``-max`` line.
-
-The period is set in a variable named ``clk_period``, because the flow reads
-the ABC delay target from a line of that form. Under any other name the
-target was empty.
+Every port other than ``clk`` carries a minimum and a maximum delay, and
+``make pnr-report`` checks this on the constraints that the flow writes back
+for every unit. The synthesis timing report leaves out paths from ``rst_n``,
+because the reset net is unbuffered until placement. This false path, set in
+``syn/timing.tcl``, is the only timing exception. The period is set in a
+variable named ``clk_period``, because the flow reads the ABC delay target
+from a line of that form.
 
 Memory macros
 -------------
@@ -194,9 +207,8 @@ used, so simulation is unchanged.
 ``ibs_ram_tile`` tiles one macro type in width and depth. It picks the macro
 with the smallest total footprint, counting a 2 um halo around each macro so
 that a few large macros win over many small ones. Two-port memories can only
-use the ``fakeregfile_*`` macros, which have one read and one write port.
-One-port memories can use any ``fakeram7_*`` or ``fakeregfile_*`` macro. The
-row read last is held in a register, so the output mux follows the 1-cycle
+use the ``fakeregfile_*`` macros. One-port memories can use any macro. The
+row read last is held in a register, so the output follows the 1-cycle
 registered read and holds between reads.
 
 The platform ships timing and abstract views of these macros only. The
@@ -219,47 +231,36 @@ The flow reports only the worst slack over both corners, which hides the
 setup slack at BC and the hold slack at WC. ``syn/config.mk`` therefore has
 ``syn/corner_slack.tcl`` sourced after detailed placement, clock tree
 synthesis, global routing and the final report. It appends the worst setup
-and hold slack of each corner to ``corner_slack.rpt`` in the report folder,
-named after the metrics file of the step (for example ``4_1_cts``).
+and hold slack of each corner to ``corner_slack.rpt`` in the report folder.
 
-``make pnr-report`` reads the reports of a run in ``PNR_REPORT_DIR`` (by
-default the folder of ``make pnr``) and prints the cell count and area of
-the synthesized netlist from ``synth_stat.txt``. For each timed stage it then
-prints the worst setup and hold path with its corner, the total negative
-slack, the violation counts, the standard cell and macro area, the
-utilization and the power at each corner. It then gives the slack at each corner, the routed nets
-and the router DRC count, and judges the finished layout against the release
-criteria:
+For each run, ``make pnr-report`` prints the cell count and area from
+``synth_stat.txt``, then for each timed stage the worst setup and hold path
+with its corner, the total negative slack, the violation counts, the area,
+the utilization and the power at each corner. It then gives the slack at
+each corner, the routed nets and the router DRC count, and the ports of
+``6_final.v`` that lack a minimum or a maximum delay in ``6_final.sdc``. It
+judges the finished layout against the release criteria:
 
 - setup and hold slack of at least 0 ps at WC and at BC after the final report
 - as many nets routed by the detailed router as the global router found
 - no router DRC violation
+- a minimum and a maximum delay on every port other than the clock
 
 A missing report, section or metric, a line it cannot parse, or an unmet
 criterion is printed as a ``FAIL`` line, and the target fails. A partial run
 therefore always fails, after it has printed what it found.
+``PNR_REPORT_DIR`` and ``PNR_TOP`` point it at a single run.
 
 Gate-level checks
 -----------------
 
 The netlist is checked with the top-level bench, ``dv/tb/tb_top.sv``,
-compiled with ``IBS_GATE``. That define makes it a port-only bench. It leaves
-out the checkpoint plans and the planted faults, which reach into the design,
-and it fails on a case key that needs them. It also fails on
-``measure_rate``, ``measure_tail_rate`` and ``measure_first_write``, because
-these tell completion records from output data by a flag inside the write
-manager. The rest is the code that the RTL tests run: the AXI memory models
-with their back-pressure and read gaps, the AXI-Lite driver, the checks of
-the outputs during reset, the register, counter and interrupt checks, the
-memory image check against ``expect.hex``, and the read-port monitor, which
-is bound to ``ibs_top`` by module name and so runs on a netlist as well.
-
-``IBS_NETLIST`` instantiates ``ibs_top`` without parameters, because a
-netlist has them built in. The signals and the instance of ``ibs_top`` are
-declared once, in ``dv/tb/tb_top_dut.svh``, which the reset bench
-``syn/check/tb_gate_reset.sv`` includes too. The reset bench is separate
-because Icarus does not compile the top-level bench (it has no unpacked
-structures).
+compiled with ``IBS_GATE``. That define makes it a port-only bench, which
+leaves out the checkpoint plans and the planted faults and fails on a case
+that needs them or that tells records from data inside the write manager
+(``measure_rate``, ``measure_tail_rate``, ``measure_first_write``). The cases
+are written for the 4,096-way build, so a job of more than 256 runs ends in
+an error record at ``LEVELS=8`` (``two_jobs`` fails for that reason).
 
 .. list-table::
    :header-rows: 1
@@ -267,697 +268,301 @@ structures).
    * - Target
      - Simulator
      - Design and models
-     - Defines
    * - ``make gate-merge``
      - Verilator
-     - ``GATE_NETLIST``, ASAP7 combinational cell models, ``syn/models/ibs_asap7_flops.v``, ``syn/models/ibs_fake_macros.sv``
-     - ``IBS_GATE``, ``IBS_NETLIST``
+     - ``GATE_NETLIST``, the ASAP7 combinational cells, ``syn/models/ibs_asap7_flops.v`` and ``syn/models/ibs_fake_macros.sv``
    * - ``make gate-merge-rtl``
      - Verilator
-     - RTL at ``GATE_LEVELS`` (8), with ``GATE_ASAP7=1`` also ``rtl/common/ibs_ram_tile.sv`` and ``syn/models/ibs_fake_macros.sv``
-     - ``IBS_GATE``, with ``GATE_ASAP7=1`` also ``IBS_ASAP7``
+     - the RTL at ``LEVELS=8``, with ``GATE_ASAP7=1`` also the macro tiling and models
    * - ``make gate-reset``
      - Icarus
-     - ``GATE_NETLIST``, every ASAP7 cell model including the flip-flops, ``syn/models/ibs_fake_macros.sv``
-     - ``IBS_NETLIST``
+     - ``GATE_NETLIST`` with every ASAP7 cell model, flip-flops included, and the macro models
    * - ``make gate-canon``
      - Yosys
      - writes ``build/gate_canon/ibs_top.v`` from ``GATE_RTLIL``
-     - none
 
-``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr`` by default, and
-``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. The cases are written for
-the 4,096-way build, so a job of more than 256 runs ends in an error record
-at ``LEVELS=8``. ``two_jobs``, whose second job has 300 runs, fails there
-for that reason. ``GATE_ARGS`` passes further options to the bench, for
-example ``GATE_ARGS=+reset_first`` for an AXI-Lite read and write in the
-first cycle after reset, or ``GATE_ARGS="+reset_port=rd +reset_at=500"`` for
-a reset while the read port is busy. ``make gate-merge-rtl``
-runs the same bench and case on the RTL, so that a fault of the bench can be
-told from a fault of the netlist. The library flip-flops are UDP tables,
-which Verilator does not read, so ``syn/models/ibs_asap7_flops.v`` gives the
-same functions without the timing checks. The simulation has no delays. Both
-Verilator targets build without coverage counters, and each writes its
-output to ``run.log`` in its build folder.
+``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr PNR_TOP=ibs_top`` by
+default, and ``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. ``GATE_ARGS``
+passes further options to the bench, for example ``+reset_first`` or
+``+reset_port=rd +reset_at=500``. ``make gate-reset`` holds reset for 16
+cycles with every VALID input low and every other input at X. At the end of
+reset and for 64 idle cycles after it, ``irq`` and every VALID and READY
+output must be known, and so must the attributes of any AXI request whose
+VALID is high. The bench then reads the ID register over AXI-Lite.
 
-The layout's synthesis writes the design as it elaborated it
-(``1_1_yosys_canonicalize.rtlil``, the default ``GATE_RTLIL``) within a few
-minutes of its start, long before the netlist. ``make gate-canon`` turns it
-into Verilog, which both gate targets take as ``GATE_NETLIST``. That checks
-the hookup, the macro tiling that only ``IBS_ASAP7`` selects, and the macro
-models at ``LEVELS=8`` while synthesis is still running. Its registers and
-multiplexers are Yosys cells written as Verilog expressions, so Icarus
-propagates X through them as it does through RTL, not through the library
-cells. Such a run does not replace the check of the netlist.
+``make gate-canon`` turns the design as the layout's synthesis elaborated it
+(``1_1_yosys_canonicalize.rtlil``) into Verilog within minutes of the start of
+a run, long before the netlist. It maps ``$bwmux`` and ``$shiftx`` to gates
+first, because ``write_verilog`` writes ``$shiftx`` as a part-select whose
+base can be negative, and Verilator 5.052 reads such a select wrongly. Note
+that the result checks the hookup and the macro tiling but propagates X as
+RTL does, so it does not replace the check of the netlist. To run the checks
+on a netlist with the memory of each build capped at 8 GB::
 
-``make gate-reset`` builds the netlist in Icarus with the library models, so
-every flip-flop and macro word starts at X. Reset is held for 16 cycles with
-every VALID input low and every other input at X. At the end of reset and for
-64 idle cycles after it, ``irq`` and every VALID and READY output must be
-known, and the attributes of any AXI request whose VALID is high must be
-known too. The bench then reads the ID register over AXI-Lite.
+   ulimit -v 8388608
+   make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
+   make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
 
 Results
 -------
 
-Slack is the setup slack at the WC corner in picoseconds, and depth counts
-the cells between the launching and the capturing point. Figures before
+Slack is the setup slack at the WC corner in picoseconds. Figures before
 placement have no wire load and no buffering of high-fanout nets.
 
-Full size without the merge tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Word-level census at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole block at ``LEVELS=12`` was synthesized with the four tree units as
-black boxes, with the tree CRC-64, the split checksum adds of the write
-manager and the registered payload read request of ``ibs_staging_pay``::
+``make elab-units`` took 10 minutes 43 seconds on the loaded shared machine, with a peak of 320 MB. No
+unit holds a loop that ``read_slang`` unrolls once per run, so the layout
+configuration no longer raises its unroll limit. The table gives word-level cells (before
+technology mapping, so a 132-bit compare is one cell), flip-flop bits,
+memories behind the RAM wrappers and the widest multiplexer select of each
+unit. A select of 6 bits is the 64:1 multiplexer that one pipeline stage can
+hold.
 
-   make synth SYN_BLACKBOXES="ibs_tree_cell ibs_tree_leaf_src ibs_tree_store ibs_stall_predictor"
-
-The RTL predates the registered macro ports of the staging half tables, the
-key-slot banks, the integrity last-key table and the fetch-state table of the
-read scheduler, whose unit runs are listed under Units. Synthesis gave 888,141 cells and 1,391,114 um\ :sup:`2`, macros included
-(240 ``fakeram7_2048x39``, 1,660 ``fakeregfile_128x64``, 53
-``fakeregfile_32x46`` and 13 ``fakeregfile_64x64``). OpenSTA timed 239,156
-endpoints. The table gives the worst register path of each unit.
-
-.. list-table::
+.. list-table:: ``make elab-units``, ``LEVELS=12``
    :header-rows: 1
 
    * - Unit
-     - Register paths, worst slack
-     - Failing endpoints
-     - Worst register path
-   * - ``u_tree`` (glue around the black boxes)
-     - 1,218.5
-     - 0
-     - depth 18, ``u_job_engine.job.cfg[427]`` to ``local_mode``
-   * - ``top``
-     - 961.2
-     - 0
-     - depth 28, ``u_job_engine.job.cfg[397]`` to a register of the top level
-   * - ``u_out_asm``
-     - 591.1
-     - 0
-     - depth 29, ``u_job_engine.job.cfg[424]`` to ``esz[0]``
-   * - ``u_csr``
-     - 487.5
-     - 0
-     - depth 32, ``out_entries[0]`` to ``out_entries[63]``
-   * - ``u_write_mgr``
-     - 384.8
-     - 0
-     - depth 34, ``u_out_track.u_payload`` macro read data to ``job.out_sum[30]``
-   * - ``u_job_engine``
-     - 374.8
-     - 0
-     - depth 33, ``u_resume.beat_data[66]`` to ``u_resume.quad[32]``
+     - Cells
+     - Flip-flop bits
+     - Memories
+     - Widest select
+   * - ``u_run_former``
+     - 6,809
+     - 52,416
+     - 5
+     - 6
+   * - ``u_staging``
+     - 8,863
+     - 35,756
+     - 46
+     - 5
+   * - ``u_tree``, all levels
+     - 15,965
+     - 29,444
+     - 279
+     - 5
+   * - ``u_integrity``
+     - 11,507
+     - 12,757
+     - 3
+     - 3
+   * - ``u_read_sched``
+     - 7,549
+     - 10,371
+     - 32
+     - 8
    * - ``u_ckpt``
-     - 360.0
-     - 0
-     - depth 21, ``u_job_engine.u_resume.load_we`` to the write address of the ``u_arrived`` macros
-   * - ``u_integrity``
-     - -1,263.6
-     - 929
-     - depth 18, ``u_in.seed_rd_ptr[0]`` to the write data of the ``u_in.u_last`` macros
-   * - ``u_read_sched``
-     - -1,493.3
-     - 1,446
-     - depth 10, ``u_issue.s3_valid`` to the write address of the ``u_issue.u_state`` macros
-   * - ``u_run_former``
-     - -2,437.8
-     - 512
-     - depth 5, ``u_place.step[1]`` to the write data of the ``u_place.u_tags`` macros
-   * - ``u_staging``
-     - -23,374.0
-     - 43,937
-     - depth 19, ``u_job_engine.job.cfg[427]`` to the write address of the ``u_keys`` macros
+     - 12,313
+     - 5,485
+     - 35
+     - 3
+   * - ``u_job_engine``
+     - 1,547
+     - 5,294
+     - 2
+     - 4
+   * - ``u_out_asm``
+     - 562
+     - 3,314
+     - 5
+     - 2
+   * - ``u_write_mgr``
+     - 5,561
+     - 2,779
+     - 6
+     - 2
+   * - ``u_csr``
+     - 451
+     - 834
+     - 1
+     - 6
+   * - Whole block
+     - 71,140
+     - 158,450
+     - 414
+     - 8
 
-Port paths have at least 344.5 ps of slack in every unit. Every one of the
-46,824 failing paths contains a gate slower than 400 ps, which drives an
-unbuffered net into the pins of many macros of a tiled memory. The table
-below gives that gate's delay for the worst path of each failing unit, and
-the slack the path would have if the gate took 50 ps. The estimate is
-negative where a second stage of the path also drives a large load.
+Most of the flip-flops of the run former are the 20 register stages of the
+sorting network, each 16 elements of 137 bits wide. The payload locations
+and placement fields used to travel through all 20 stages beside the keys.
+They now wait in one 286-bit word of a 32-word RAM, which takes 5,795
+flip-flop bits out of the network. The integrity checker derived the keys of
+32-byte and 64-byte entries in two one-lane normalizers beside its four-lane
+one, although the four-lane normalizer already places its lanes at those
+entries. Dropping the two copies took out 2,570 flip-flop bits and their
+byte multiplexers. Together these removed 8,075 of the 166,525 flip-flop
+bits that the same count gave before. The other large groups serve a
+function. The 17,536 bits of ``ibs_staging_pay`` are the write queues of
+eight single-port banks, which drain in parallel, and the stage pipeline of
+the integrity checker carries each line while its order and checksum are
+checked.
 
-.. list-table::
-   :header-rows: 1
+Only the read scheduler exceeds the 64:1 select. ``u_tags`` reads 256-entry
+flip-flop tables through 256:1 multiplexers, and ``u_timer``, ``u_beats``,
+``u_ids`` and the scheduler itself read 128-entry and 256-entry tables in the
+same way.
 
-   * - Unit
-     - Worst slack
-     - Slowest gate
-     - Slack with a 50 ps gate
-   * - ``u_staging``
-     - -23,374.0
-     - 24,536.3
-     - about 1,110
-   * - ``u_read_sched``
-     - -1,493.3
-     - 3,083.3
-     - about 1,540
-   * - ``u_integrity``
-     - -1,263.6
-     - 1,040.8
-     - about -270
-   * - ``u_run_former``
-     - -2,437.8
-     - 2,060.2
-     - about -430
+Full-size synthesis
+~~~~~~~~~~~~~~~~~~~
 
-The slowest gate is the ``slowest`` column of the timing report, and the
-summary counts the failing paths with a gate over 400 ps as load-bound. These
-two columns were added to ``syn/timing.tcl`` after the run, and the netlist of
-the run was timed again with it.
+The last full-size run (``make synth JOBS=2``, hierarchical) was made on the
+RTL before the payload pool, the per-bank key-slot read address, the per-lane
+count-table read and the broadcast copies of the tree. Yosys took 2 hours 30
+minutes with a peak of 4.0 GB. The netlist holds 1,873,829 cells and
+1,677,122 um\ :sup:`2` with the macros, and OpenSTA timed 422,501 endpoints.
+The worst register path was -6,967.6 ps.
 
-Full size with the merge tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These figures were measured with the large store and channel tables of the
-tree in ``ibs_ram_1r1w``, before the later change that reads a register-file
-store beside its tables.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-     - Command
-   * - Product-build elaboration, wall time and peak memory
-     - 44.7 s and 938 MB, no problems found (344 s before the change)
-     - ``make elab-full``
-   * - Whole-block synthesis, memory check
-     - passed, the largest memory Yosys infers is 4,096 bits
-     - ``make synth``
-   * - Whole-block synthesis, timing
-     - not measured, the run was stopped after 25 minutes in the Yosys passes before technology mapping, because ABC alone took 50 minutes on the block without the tree
-     - same run
-
-Full size, hierarchical synthesis
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth JOBS=2`` with ``SYNTH_HIERARCHICAL=1`` was run on the RTL
-before the payload pool, the four write IDs, the output FIFO codes and the
-tile-end skips (tree included), in a memory cgroup capped at 7 GB. The passes
-before technology mapping, where a flat run had been stopped after 25
-minutes, took about 45 minutes on a machine loaded to about 50 runnable
-processes, and ABC mapped each kept module alone. Yosys finished after 2
-hours 30 minutes with a peak of 4.0 GB. The netlist holds 1,873,829 cells
-and 1,677,122 um\ :sup:`2` with the macros, and OpenSTA timed 422,501
-endpoints at the WC corner before placement, so high-fanout nets are
-unbuffered.
-
-.. list-table:: ``make synth`` (``LEVELS=12``, hierarchical), worst setup slack in ps
+.. list-table:: ``make synth`` on the earlier RTL, worst setup slack in ps
    :header-rows: 1
 
    * - Unit
      - Register paths
-     - Failing endpoints, load-bound
-     - Port paths
-   * - ``u_csr``
-     - 1,614.2
+     - Failing endpoints
+   * - ``u_csr``, ``u_write_mgr``, ``u_out_asm``, ``u_job_engine``, ``u_integrity``, ``u_read_sched``
+     - 133.3 to 1,614.2
      - 0
-     - 1,110.9
-   * - ``u_tree`` levels 1 to 4 and the glue
-     - 783.2 to 1,197.3
+   * - ``u_tree`` levels 1 to 4 and 8 to 9
+     - 0.8 to 1,197.3
      - 0
-     - -
-   * - ``u_write_mgr``
-     - 890.7
-     - 0
-     - 851.8
-   * - ``u_out_asm``
-     - 721.8
-     - 0
-     - -
-   * - ``u_job_engine``
-     - 714.9
-     - 0
-     - 1,267.8
-   * - ``u_integrity``
-     - 636.6
-     - 0
-     - -
-   * - ``u_read_sched``
-     - 133.3
-     - 0
-     - 290.2
-   * - ``u_tree`` levels 8 and 9
-     - 109.6 and 0.8
-     - 0
-     - -
    * - ``u_tree`` levels 5, 6 and 7
      - -485.6, -5.6 and -227.0
-     - 40, 12 and 28, all load-bound
-     - -
+     - 80, all load-bound
    * - ``u_ckpt``
      - -727.6
      - 462, all load-bound
-     - -
-   * - ``u_tree`` level 10
-     - -898.6
-     - 62, all load-bound
-     - -
-   * - ``u_tree`` level 11
-     - -2,903.5
-     - 811, all load-bound
-     - -
+   * - ``u_tree`` levels 10, 11 and 12
+     - -898.6, -2,903.5 and -5,975.3
+     - 2,036, all load-bound
    * - ``u_staging``
      - -4,147.9
      - 5,376
-     - -
-   * - ``u_tree`` level 12
-     - -5,975.3
-     - 1,163, all load-bound
-     - -
    * - ``u_run_former``
      - -6,967.6
      - 832, all load-bound
-     - -
 
-A load-bound path holds a gate slower than 400 ps, which drives an unbuffered
-net with many loads, for example ``job.stop`` into every table copy of tree
-levels 10 to 12 (3,600 ps for one gate) and the state register of ``u_ckpt``
-into its count-table read lines. The worst path of ``u_run_former`` ends at the
-write data of its payload tag table, which the pooled design no longer has.
-The ``u_staging`` paths start at the leaf table's ``item_chan`` and end at the
-key-slot read addresses, which the pooled design now registers beside every
-bank. Both changes came after this run, so a second full-size run on the
-current RTL is needed to show whether they close. That run has not been
-made.
+The worst paths of ``u_ckpt``, ``u_staging`` and ``u_run_former`` ended at
+macro pins that the current RTL drives from registers of their own, or at a
+table that it no longer has. The unit runs below show each of them closing
+before placement. A full-size run on the current RTL is needed to show the
+same for the whole block.
 
-The memory report of the same run (``results/.../mem.json``, written before
-technology mapping) lists 211 memories that Yosys maps to flip-flops, all at
-or below 4,096 bits, with 153,928 bits in all. The deep ones need a read
-multiplexer far wider than the 64:1 byte multiplexer allowed in one stage:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Table
-     - Shape, copies
-     - Read select
-   * - ``u_tree.g_level[12].u_cell.u_table`` taken and woken bits
-     - 2,048 x 2, two copies each
-     - 2,048:1
-   * - ``u_tree.g_level[11].u_cell.u_table`` taken and woken bits
-     - 1,024 x 2, two copies each
-     - 1,024:1
-   * - ``u_tree.g_level[10].u_cell.u_table`` cell words, taken and woken bits
-     - 512 x 8 and 512 x 2, two copies each
-     - 512:1
-   * - ``u_tree.g_level[10].g_store.u_store`` push and pop tables
-     - 512 x 7 and 512 x 5, three copies each
-     - 512:1
-   * - ``u_tree.g_level[9]`` cell table, admit queues and store tables
-     - 256 rows, 1 to 9 bits
-     - 256:1
-   * - ``u_read_sched.u_tags`` and the commit and retry queues
-     - 256 x 12, 256 x 8, 256 x 2, two queues of 256 x 8
-     - 256:1
-
-The read address of these tables is registered, so each read is one stage of
-about 8 to 11 multiplexer levels plus the fan-out of the address. Whether
-they meet 2,222 ps is not known until the run ends. Packing the copies of one
-table into one wider word would take the level 11 and 12 tables over 4,096
-bits and onto register-file macros.
-
-Broadcast controls and the count-table read
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Two of the load-bound paths of the run above were changed in the RTL after it.
-
-Every tree level now takes its own registered copy of the job start, the flush,
-the run enable and the run-formation flag (``cell_start``, ``cell_clear``,
-``cell_run`` and ``cell_local`` in ``ibs_tree``). The leaf source, the stores
-and the stall predictor take the flush copy of their level. Start, flush and
-the rise of the run enable reach the cells one cycle later than before, all
-together, so their order is kept. A stop takes effect one cycle later, and
-``tree_idle`` follows the registered stop and stays low while the flush copy is
-in flight. Entries that the tree returns after a stop are dropped by the
-output assembler, as before. The copies carry the ``keep`` attribute, because
-Yosys merges flip-flops with equal inputs otherwise. Note that each copy still
-drives every load of its own cell, and the cell passes the run enable on to
-the write enables of its tables.
-
-The checkpoint count tables register the read request once per lane, so each
-copy drives the address pins of its own lane's macros only. Table data now
-arrives three cycles after the request. The writer already counts the reads in
-flight, and the resume lookup waits for the valid flag, so neither needed a
-change.
-
-The checkpoint manager was synthesized on its own through its lint top at
-``LEVELS=12``, before and after the change, the run former once on the RTL
-without its tag table, and one tree cell at level 10, the
-smallest level with tables in ``ibs_tree_table``, after the change. In a unit
-run the control inputs are ports with the 667 ps input delay of the SDC, where
-the whole block drives them from registers.
-
-.. list-table:: Unit runs before placement, worst setup slack in ps
-   :header-rows: 1
-
-   * - Design
-     - Figure
-     - Value
-     - Command
-   * - ``ibs_ckpt`` through ``ibs_ckpt_lint``, ``LEVELS=12``, shared read request
-     - Register paths, port paths
-     - 1,100.8 and -1,160.2, 462 failing port endpoints from ``lookup_line`` through the read address multiplexer (a 2,070.1 ps gate) to the count-table macros, 65,762 cells, 8,286 flip-flops, 112 macros
-     - ``make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``
-   * - ``ibs_ckpt`` through ``ibs_ckpt_lint``, ``LEVELS=12``, read request registered per lane
-     - Register paths, port paths
-     - 1,100.8 and 167.3, no failing endpoint, 66,325 cells, 8,574 flip-flops, 112 macros
-     - same command
-   * - ``ibs_run_former`` through ``ibs_runform_lint``, ``LEVELS=12``, without the tag table
-     - Register paths, port paths
-     - 1,265.2 (``u_gab`` macro read data to ``rd_key``) and 639.9, no failing endpoint, 162,357 cells, 24 macros
-     - ``make synth SYN_TOP=ibs_runform_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/runform/ibs_runform_lint.sv``
-   * - ``ibs_tree_cell``, ``LEVELS=12``, ``LEVEL=10``
-     - Worst path, worst path from the ``run`` port
-     - 256.5 (``wake_chan`` to ``rd_chan``), 659.6 (to ``rd_chan``), no failing endpoint
-     - ``make synth SYN_TOP=ibs_tree_cell SYN_PARAMS="LEVELS 12 LEVEL 10 KEY_W 132 LOOK 2 SRC_LAT 1 OWED_INIT 2 OWED_W 4 REQ_DEPTH 8 CREDITS 8 TABLE_MAX 256"``
-
-The slack from the ``run`` port was read from the same netlist with
-``report_checks -from [get_ports run]`` in OpenSTA. The 288 extra flip-flops
-of the checkpoint run are the 32 request copies of 9 bits, so the ``keep``
-attribute held. Its worst port path now starts at ``load_we``, which selects the
-write address of every lane through one net (a 1,049.4 ps gate). In the whole
-block that input comes from a register of the resume unit.
-
-Cells at levels 11 and 12 and the whole tree were not synthesized after the
-change, so this does not show that the tree levels close. Whether the run
-enable inside a level 11 or 12 cell, and the write enables of its tables, are
-load-bound needs the full-size run.
-
-Units
-~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - Figure
-     - Value
-     - Command
-   * - ``ibs_staging_pay``, ``LEVELS=12``
-     - Cells after synthesis, read request registered before the bank decode
-     - 116,228 cells with 240 ``fakeram7_2048x39``, 821,347 um\ :sup:`2`
-     - ``make synth SYN_TOP=ibs_staging_pay SYN_PARAMS="LEVELS 12"``
-   * - ``ibs_staging_pay``, ``LEVELS=12``
-     - Worst register path
-     - 288.5 ps, depth 15, ``req_run[0]`` to the chip enable of the bank 5 macros, no negative slack
-     - same run
-   * - ``ibs_staging_pay``, ``LEVELS=12``
-     - Worst port path
-     - 431.7 ps, depth 10, ``wr_run[1]`` to ``wr_ready``
-     - same run
-   * - ``ibs_staging_pay``, ``LEVELS=12``
-     - Worst port path, read request decoded from the ports (before the fix)
-     - -505.3 ps, depth 14, ``rd_run[1]`` to the chip enable of 15 macros in bank 3
-     - same command
-   * - ``ibs_staging`` through ``ibs_staging_lint``, ``LEVELS=12``
-     - Cells, worst register path, with registered macro ports in every half table and key-slot bank
-     - 304,464 cells, 1,280.1 ps (``u_norm`` stage 3), no failing register endpoint
-     - ``make synth SYN_TOP=ibs_staging_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/staging/ibs_staging_lint.sv``
-   * - ``ibs_staging`` through ``ibs_staging_lint``, ``LEVELS=12``
-     - Worst port path
-     - -10,830.2 ps, ``rd_chan`` to the read address of the 768 key-slot macros, 6,831 failing port endpoints
-     - same run
-   * - ``ibs_integrity`` through ``ibs_integrity_wrap``, ``LEVELS=12``
-     - Cells, worst register path, with the last-key table write port registered
-     - 103,822 cells, 582.8 ps (table read address to the seed queue search register), no failing endpoint
-     - ``make synth SYN_TOP=ibs_integrity_wrap SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/out/ibs_integrity_wrap.sv``
-   * - ``ibs_read_sched`` through ``ibs_read_sched_flat``, ``LEVELS=12``
-     - Cells, worst register path, with the fetch-state read request and write port registered
-     - 180,098 cells, 133.3 ps (``u_issue.refill_hold_run`` to the write data of the request queue macros), no failing endpoint
-     - ``make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv``
-   * - ``ibs_read_sched`` through ``ibs_read_sched_flat``, ``LEVELS=12``
-     - Worst port path
-     - 144.4 ps, depth 29, ``job_cfg`` to ``u_ids.stale``
-     - same run
-   * - ``ibs_read_beats``, ``LEVELS=12``
-     - Cells after synthesis
-     - 62,175 cells
-     - ``make pnr PNR_TOP=ibs_read_beats PNR_PARAMS="LEVELS 12"``
-   * - ``ibs_read_beats``, ``LEVELS=12``
-     - Worst register path, serial CRC-64 (before the fix)
-     - -9,288.9 ps, depth 166, ``c1_data[5]`` to ``cp_part[0][52]``
-     - same run, timed with ``syn/timing.tcl``
-   * - ``ibs_read_beats``, ``LEVELS=12``
-     - Cells after synthesis, tree CRC-64
-     - 49,757 cells
-     - ``make synth SYN_TOP=ibs_read_beats SYN_PARAMS="LEVELS 12"``
-   * - ``ibs_read_beats``, ``LEVELS=12``
-     - Worst register path, tree CRC-64
-     - 1,060.1 ps, depth 20, ``done_tag[6]`` to ``c5_sum[63]``, no negative slack
-     - same run
-   * - ``ibs_read_beats``, ``LEVELS=12``, hierarchical
-     - Cells, worst register path, worst port path
-     - 101,751 cells with 12 macros (70,925 cells in ``u_sums``), 1,052.2 ps (``u_sums``), 303.7 ps
-     - ``make synth SYN_TOP=ibs_read_beats SYN_PARAMS="LEVELS 12"``, ``make syn-units SYN_TOP=ibs_read_beats``
-   * - ``ibs_read_issue``, ``LEVELS=12``
-     - Cells after synthesis
-     - 18,543 cells with 160 ``fakeregfile_128x64`` macros
-     - ``make pnr PNR_TOP=ibs_read_issue PNR_PARAMS="LEVELS 12"``
-   * - ``ibs_read_issue``, ``LEVELS=12``
-     - Layout progress
-     - stopped in macro placement after 30 minutes
-     - same run
-   * - ``ibs_key_norm``
-     - Output endpoints with hold violations after global routing, outputs on ``port_clk``
-     - 534
-     - ``make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=grt``
-   * - ``ibs_key_norm``
-     - Clock insertion delay after clock tree synthesis, WC
-     - 289 ps to 350 ps
-     - same run
-   * - ``ibs_tree_cell``, ``LEVELS=12``, ``LEVEL=1``
-     - Worst path into a register before placement
-     - 984.4 ps, depth 11, ``snap_a[83]`` to ``par_bad_a_q[0]``
-     - ``make pnr PNR_TOP=ibs_tree_cell PNR_PARAMS="LEVELS 12 LEVEL 1" PNR_TARGET=synth``
-   * - ``ibs_top``, ``LEVELS=12``
-     - Worst setup slack before placement, tree included
-     - not measured
-     - ``make synth``
-
-The output hold figure above comes from an earlier constraint set, with
-output delays on ``port_clk``. It is the reason they are now on ``core_clk``.
-
-Layout of ``ibs_key_norm``
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``ibs_key_norm`` was taken through the flow with the current ``syn/ibs.sdc``
-and no macros::
-
-   make pnr PNR_TOP=ibs_key_norm PNR_PARAMS= PNR_TARGET=finish
-
-The run passed global routing about 80 minutes after its start on a loaded
-machine. Detailed routing spent the next 51 minutes in pin access, and its
-first iteration reached 50% with 4,686 violations after another 31 minutes
-at 11.3 GB. The run was stopped there to keep memory free for the test
-runs, so there is no routed figure and no final DRC count. The figures below
-are the last ones the flow reported.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Figure
-     - Value
-   * - Placement, after resizing
-     - Worst setup slack (WC), worst hold slack (BC)
-     - 770.4 ps, -13.3 ps
-   * - Clock tree synthesis
-     - Worst setup slack (WC), worst hold slack (BC)
-     - 789.6 ps, 0.1 ps
-   * - Clock tree synthesis
-     - Hold buffers inserted, instances
-     - 100, 47,054
-   * - Global routing
-     - Worst setup slack (WC), total negative setup slack
-     - 744.1 ps, 0
-   * - Global routing
-     - Worst hold slack (BC), hold violations
-     - 0.5 ps, 0
-   * - Global routing
-     - Hold buffers inserted after clock tree synthesis
-     - 5
-   * - Global routing
-     - Standard cell area, core area
-     - 5,201.8 um\ :sup:`2`, 17,453.3 um\ :sup:`2`
-   * - Detailed routing, first iteration at 50%
-     - Violations
-     - 4,686 (run stopped, no final DRC count)
-
-Layout of the 256-way block
+Unit syntheses at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr JOBS=3`` (``LEVELS=8``, flat synthesis) was run in a memory
-cgroup capped at 10 GB. It reached ABC technology mapping of the flattened
-block about 36 minutes after its start, at a peak of 5.74 GB, and the cap was
-never reached. The run was later started again and stopped after 14 minutes
-of Yosys synthesis, to free memory for test builds on the shared machine. A
-third run with hierarchical synthesis (``make pnr JOBS=4``, the default
-``SYN_HIERARCHICAL=1``) was still in ABC, mapping one kept module after the
-other, 3 hours 20 minutes after its start on a machine shared with the test
-builds and a full-size synthesis, at a peak of 3.4 GB. No netlist was
-written, so there is no cell count after synthesis and no layout figure for
-the whole block.
+Every run below was made on the current RTL with ``JOBS=2`` on the shared
+machine, one at a time.
 
-Layout of ``ibs_fifo``
-~~~~~~~~~~~~~~~~~~~~~~
+.. list-table:: Unit syntheses at ``LEVELS=12`` before placement, slack in ps
+   :header-rows: 1
 
-A 32-bit, 16-deep ``ibs_fifo`` (2,762 cells, no macros) was taken through
-the whole flow to try the corner slack report and ``make pnr-report`` on a
-finished run::
+   * - Unit
+     - Cells, flip-flops, macros
+     - Worst register path
+     - Worst port path
+     - Command
+   * - ``ibs_staging_keys``
+     - 97,087, 3,656, 768 ``fakeregfile_128x64``
+     - 1,616.4, the row register of a bank tile to ``rd_cw_a0``
+     - 842.1, ``wr_key`` to a bank write register
+     - ``make synth SYN_TOP=ibs_staging_keys SYN_PARAMS="LEVELS 12 KEY_W 132"``
+   * - ``ibs_run_former`` through ``ibs_runform_lint``
+     - 159,245, 51,033, 24 ``fakeregfile_128x64`` and 7 ``fakeregfile_32x46``
+     - 1,265.2, ``u_gab`` macro read data to ``rd_key``
+     - 639.9, ``cfg`` to ``u_fetch.addr``
+     - ``make synth SYN_TOP=ibs_runform_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/runform/ibs_runform_lint.sv``
+   * - ``ibs_ckpt`` through ``ibs_ckpt_lint``
+     - 65,509, 8,588, 112
+     - 1,087.3, ``u_commit.drain_entries`` to the read enable of the commit queue macros
+     - 189.6, ``load_we`` to the write address of the count-table macros
+     - ``make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``
+   * - ``ibs_read_beats``, hierarchical
+     - 101,751 with 12 macros, 70,925 cells in ``u_sums``
+     - 1,052.2, in ``u_sums``
+     - 303.7
+     - ``make synth SYN_TOP=ibs_read_beats SYN_PARAMS="LEVELS 12"``
 
-   make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"
-   make pnr-report PNR_TOP=ibs_fifo
+No unit has a failing endpoint. The staging key-slot read port, which failed
+by 10,830.2 ps when one request drove the read address of all 768 key-slot
+macros, now passes, because every bank registers its own read address from
+the channel that the leaf cell sends a cycle ahead. Each address register
+drives the 48 macros of its own bank. The run former paths that failed in the
+full-size run ended at the write data of a payload tag table, which the
+pooled design does not have. The paths through the side RAM of the sorting
+network have 1,288.1 ps (read data to ``u_place``) and 1,715.6 ps (into the
+macros), read with OpenSTA from the same netlist. Before that RAM, the run
+former gave 162,273 cells, 56,828 flip-flops and the same two worst paths
+(29 min 34 s wall and 773 MB, where the run with the RAM took 24 min 18 s and
+776 MB). The key-slot run took 10 min 14 s and 565 MB.
 
-The run took 57 minutes on a loaded machine, 46 of them in detailed routing,
-with a peak of 1.8 GB. ``corner_slack.tcl`` was changed to name its stage
-while the run was in placement, so the report has no corner line for the
-placement step and ``make pnr-report`` fails on that, as it should. Every
-other report was read.
+The checkpoint paths that failed by 727.6 ps in the full-size run went from
+the state register to the read lines of the count tables, which every lane
+now registers for its own macros. The worst port path starts at ``load_we``,
+which selects the write address of every lane through one gate of 1,049.4 ps
+before placement. In the whole block that input comes from a register of the
+resume unit. The checkpoint run took 7 min 53 s and 369 MB.
 
-.. list-table::
+Layouts
+~~~~~~~
+
+The group assembly buffer of the run former (``rf_gab``) was the first unit
+of the list to be laid out, because it holds macros at ``LEVELS=8`` and is
+small. Its synthesis gave 8,032 cells and 24 ``fakeregfile_128x64`` macros.
+The run was made with ``make pnr PNR_TOP=ibs_rf_gab PNR_PARAMS="KEY_W 132
+GROUPS 64" JOBS=2`` and read with ``make pnr-report PNR_TOP=ibs_rf_gab``.
+
+.. list-table:: ``ibs_rf_gab`` layout, slack in ps, area in um\ :sup:`2`
    :header-rows: 1
 
    * - Stage
      - Setup slack, WC and BC
      - Hold slack, WC and BC
      - Standard cell area, utilization
+   * - Detailed placement
+     - 501.6, 1,009.2
+     - 76.6, 14.5
+     - 1,396.2, 31.1 %
    * - Clock tree synthesis
-     - 585.6 ps, 1,037.2 ps
-     - 54.6 ps, 2.3 ps
-     - 407.4 um\ :sup:`2`, 31.4 %
+     - 546.2, 980.3
+     - 0.2, 0.0
+     - 1,523.3, 31.5 %
    * - Global routing
-     - 541.0 ps, 1,018.8 ps
-     - 55.3 ps, 2.5 ps
-     - 407.4 um\ :sup:`2`, 31.4 %
-   * - Final report
-     - 577.8 ps, 1,036.7 ps
-     - 54.1 ps, 1.6 ps
-     - 407.4 um\ :sup:`2`, 31.4 %
+     - 447.6, 900.8
+     - 56.2, 14.7
+     - 1,528.6, 31.6 %
 
-All 2,728 nets were routed, with no router DRC violation and no antenna
-violation. Power at the final report was 0.59 mW at WC and 0.94 mW at BC.
+The macros take 6,741.5 um\ :sup:`2`. Global routing was reached 55 minutes after
+the start of the run, with no setup or hold violation at either corner.
+Detailed routing reached 50 % of its first iteration with 742 violations at
+7.3 GB, so the run has no routed figure, no DRC count and no final slack, and
+``make pnr-report`` fails on the missing reports.
+
+A 32-bit, 16-deep
+``ibs_fifo`` (``make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"``)
+was routed in 57 minutes with 577.8 ps of setup slack at WC, 1.6 ps of hold
+slack at BC, all 2,728 nets routed and no DRC violation.
 
 Known limitations
 -----------------
 
-The only full-size synthesis with the merge tree ran on the RTL before the
-payload pool and times every unit before placement (table above). Tree
-levels 5 to 7 and 10 to 12, the checkpoint manager, the staging and the run
-former fail the 2,222 ps period there, most of them behind unbuffered nets
-with many loads. A second full-size run (``make synth JOBS=2``) on the pooled
-RTL, before the broadcast copies below, was still in ABC 3 hours 20 minutes
-after its start, so the current RTL has no full-size figure. The
-broadcast copies of the tree and the per-lane read request of the checkpoint
-tables were only timed in the unit runs listed under Broadcast controls and
-the count-table read.
+Only ``rf_gab`` of the 34 layout units has been laid out, so ``make pnr``
+and ``make pnr-report`` have no figure for the others. One unit of this size
+takes about an hour and a half on the shared machine, and detailed routing
+of ``rf_gab`` needed 6.5 GB at 40 %. The gate-level checks have not been run
+on a ``LEVELS=8`` netlist of ``ibs_top``, which ``make pnr PNR_TOP=ibs_top``
+writes. The whole-block layout has not been tried again after the flat and
+hierarchical runs on an earlier RTL, which did not leave technology mapping.
 
-The gate-level checks have not been run on the ``LEVELS=8`` netlist of
-``ibs_top``. The hierarchical layout run that writes it was still in
-technology mapping 110 minutes after its start, so neither ``make
-gate-merge`` nor ``make gate-reset`` has read that netlist, and their build
-time and memory on it are not known.
+The current RTL has no full-size synthesis of the whole block. The failing
+paths of the last run are shown closing in the unit runs above, where the
+unit inputs are ports with a 667 ps input delay. Whether the tree levels 5 to
+7 and 10 to 12 close needs the whole-block run, because their broadcast
+copies were timed in single cells only.
 
-The first Verilog of the elaborated design of that run failed the merge
-check. The job of ``merge_7runs`` ended in cycle 2,665 instead of 5,988,
-with one output order fault (``OUT_ORDER``), an error record, 1,909 bytes
-that differ from ``expect.hex`` and 37 lines written that should not be,
-whatever the initial register values. The RTL with the same macro tiling and
-macro models (``GATE_ASAP7=1``) passes in the same 6,332 cycles as without
-them. That Verilog wrote the Yosys ``$shiftx`` cells of ``u_run_former``
-and ``u_out_asm`` as part-selects with a negative base
-(``a[$signed(s) +: 16]``), and Verilator 5.052 reads such a select wrongly.
-With ``a = 4'b1010`` and ``s = -2`` it gives ``16'h0002`` where the in-range
-bits make ``16'h0028``, and Icarus gives all X. The failure is therefore
-most likely an artefact of the conversion. ``make gate-canon`` now maps
-``$shiftx`` to gates before it writes the Verilog, which takes 3 minutes
-and 7.0 GB in Yosys. The Verilator build of the merge check on that Verilog
-ran out of its 8 GB cap (``ulimit -v``) after 62 s, and the Icarus build of
-the reset check on it was stopped after 12 minutes at 4.6 GB, so both
-questions are still open. They need more memory and time than the shared
-machine had free.
-
-What was run on the shared bench is listed below, on a machine loaded to
-about 30 runnable processes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Result
-     - Command
-   * - Port-only bench on the RTL, ``merge_7runs``
-     - passed in 6,332 cycles, build 7 min 30 s wall with a peak of 652 MB
-     - ``make gate-merge-rtl``
-   * - Port-only bench on the RTL, other cases
-     - ``merge_2runs`` and ``wr_bresp_err`` passed, ``ckpt_bad`` was refused for its checkpoint keys, ``two_jobs`` failed with the expected error record
-     - ``build/gate_merge_rtl/tb +case=<case>`` after ``make gate-merge-rtl``
-   * - Port-only bench on the RTL, ``merge_7runs`` with a reset in the first cycle, in mid-traffic and on each of the three ports
-     - passed with ``+reset_first``, ``+reset_at=1000`` and ``+reset_port=rd``, ``wr`` and ``axil`` (each with ``+reset_at=500``), seed 3
-     - ``build/gate_merge_rtl/tb +case=dv/tests/cases/merge_7runs <options>``
-   * - Port-only bench on the RTL with the macro tiling and models, ``merge_7runs``
-     - passed in 6,332 cycles
-     - ``make gate-merge-rtl GATE_ASAP7=1``
-   * - Reset bench on the elaborated design of the layout run (``LEVELS=8``, macros and their models), ``$shiftx`` written as part-selects
-     - passed, ID read in cycle 84, 49 s wall with a peak of 1.1 GB
-     - ``make gate-canon``, then ``make gate-reset GATE_NETLIST=build/gate_canon/ibs_top.v``
-   * - Port-only bench on the same design, ``$shiftx`` written as part-selects, ``merge_7runs``
-     - failed (see above), build and run 25 min wall with a peak of 1.5 GB
-     - ``make gate-merge GATE_NETLIST=build/gate_canon/ibs_top.v JOBS=2`` before the change to ``gate-canon``
-   * - RTL bench after the move of the DUT hookup
-     - passed
-     - ``make test-top-merge_7runs test-top-merge_2runs test-top-ckpt_bad test-top-reset-mid``
-   * - Reset bench in Icarus with the shared hookup, against a stand-in ``ibs_top`` whose outputs are registers cleared by reset
-     - compiled, the output checks passed, and the ID read failed because the stand-in has no register file
-     - ``iverilog`` and ``vvp`` as in ``make gate-reset``, with the stand-in as ``GATE_NETLIST``
-   * - Layout reports of the run in progress
-     - failed on the missing ``synth_stat.txt`` and every later report, as it should
-     - ``make pnr-report PNR_REPORT_DIR=<run>``
-
-Earlier, the ASAP7 cell models were read by Icarus and by Verilator with the
-flip-flops of ``syn/models/ibs_asap7_flops.v`` on an ``ibs_fifo`` netlist,
-and the reset bench reported a stand-in with ``irq`` left out of the reset at
-the end of reset. To run both checks on a netlist, with the memory of each
-build capped at 8 GB::
-
-   ulimit -v 8388608
-   make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
-   make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
-
-After ``make synth SYN_LEVELS=8``, the netlist of your own synthesis is
-``build/syn/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v``, because a run
-with ``SYN_LEVELS`` other than 12 works in ``build/syn/synth-l<levels>``.
-
-The following paths fail the 2,222 ps period before placement (full size,
-tree as black boxes). The write manager's checksum sums, which failed by
-1,141.9 ps with a 64-bit add in one cycle, now pass with 384.8 ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Best slack so far
-     - Cause
-   * - ``u_staging`` key-slot macro write address from ``u_job_engine.job.cfg``
-     - -23,374.0 ps (whole block), no failing register path in the unit run with registered macro ports
-     - one unbuffered gate drives the address pins of every macro (24,536 ps)
-   * - ``ibs_staging`` tree read request ``rd_chan`` to the read address of the 768 key-slot macros (unit run)
-     - -10,830.2 ps
-     - one request drives every key-slot bank, unbuffered
-   * - ``u_read_sched`` ``u_issue.u_state`` macro write address from ``u_issue.s3_valid``
-     - -1,493.3 ps (whole block), 133.3 ps in the unit run with the fetch-state ports registered
-     - one unbuffered gate drives every macro of the table (3,083 ps)
-   * - ``u_integrity`` ``u_in.u_last`` macro write data from ``u_in.seed_rd_ptr``
-     - -1,263.6 ps (whole block), 582.8 ps in the unit run with the table write port registered
-     - unbuffered macro load, and about -270 ps at depth 18 without it
-   * - ``u_run_former`` ``u_place.u_tags`` macro write data from ``u_place.step``
-     - -2,437.8 ps
-     - more than one stage drives a large load, about -430 ps without the slowest
-
-Layout of a unit with many macros is slow. ``ibs_read_issue`` at
-``LEVELS=12`` places 160 macros and had not left macro placement after 30
-minutes. ``ibs_key_norm``, which has no macros, reached the end of global
-routing about 80 minutes after the start of its run on a loaded machine.
+The checkpoint count tables still take their write ports straight from the
+checkpoint manager's multiplexer, with the ``+ 1`` of the committed count and
+the SECDED encoder between the registers and the macro pins. The path has
+1,001.7 ps of slack in the checkpoint run (from ``u_commit.commit_offset``, read with OpenSTA from its netlist), so it was left in place. Registering the write port would move
+every table write one cycle later, after the point where a lookup that
+follows the sweep or the load may read the same line.

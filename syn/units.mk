@@ -1,8 +1,7 @@
 # Layout units of the 256-way build
 
-# Each unit has a top module, its parameters as the LEVELS 8 build sets
-# them, and the plain-port wrapper it is laid out through, if it needs one.
-# Units past about 50,000 cells are replaced by their submodules.
+# Parameters are copied by hand from the LEVELS 8 instances, because the flow
+# takes plain values. Units past about 50,000 cells are split into submodules.
 
 # Control and checkpoint
 PNR_UNITS += csr
