@@ -532,7 +532,7 @@ GROUPS 64" JOBS=2`` and read with ``make pnr-report PNR_TOP=ibs_rf_gab``.
      - 56.2, 14.7
      - 1,528.6, 31.6 %
 
-The macros take 6,741.5 um\ :sup:`2`. Global routing was reached 55 minutes after
+The macros take 6,741.5 um\ :sup:`2`. Global routing ended 49 minutes after
 the start of the run, with no setup or hold violation at either corner.
 Detailed routing reached 50 % of its first iteration with 742 violations at
 7.3 GB, so the run has no routed figure, no DRC count and no final slack, and

@@ -112,7 +112,7 @@ endif
 
 # Word-level cells, flip-flop bits, memories and widest mux select by unit, before mapping
 ELAB_UNITS_LEVELS ?= 12
-ELAB_UNITS_READ = read_slang --unroll-limit=16384 --keep-hierarchy -D SYNTHESIS --ignore-assertions \
+ELAB_UNITS_READ = read_slang --keep-hierarchy -D SYNTHESIS --ignore-assertions \
   -f rtl/ibs.f --top ibs_top -G LEVELS=$(ELAB_UNITS_LEVELS)
 
 elab-units:
