@@ -477,6 +477,11 @@ machine, one at a time.
      - 1,087.3, ``u_commit.drain_entries`` to the read enable of the commit queue macros
      - 189.6, ``load_we`` to the write address of the count-table macros
      - ``make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``
+   * - ``ibs_integrity`` through ``ibs_integrity_wrap``
+     - 116,736, 13,043, 119
+     - 632.0, ``u_in.pop_run`` to ``u_in.queue_key_q``
+     - 508.1, output FIFO to ``out_eos``
+     - ``make synth SYN_TOP=ibs_integrity_wrap SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/out/ibs_integrity_wrap.sv``
    * - ``ibs_read_beats``, hierarchical
      - 101,751 with 12 macros, 70,925 cells in ``u_sums``
      - 1,052.2, in ``u_sums``
@@ -534,9 +539,11 @@ GROUPS 64" JOBS=2`` and read with ``make pnr-report PNR_TOP=ibs_rf_gab``.
 
 The macros take 6,741.5 um\ :sup:`2`. Global routing ended 49 minutes after
 the start of the run, with no setup or hold violation at either corner.
-Detailed routing reached 50 % of its first iteration with 742 violations at
-7.3 GB, so the run has no routed figure, no DRC count and no final slack, and
-``make pnr-report`` fails on the missing reports.
+The first pass of detailed routing took 31 minutes more and left 3,436
+violations at a peak of 8.5 GB. The run was still in the repair iterations
+of detailed routing when these figures were taken, so it has no routed
+figure, no DRC count and no final slack, and ``make pnr-report`` fails on
+the missing reports.
 
 A 32-bit, 16-deep
 ``ibs_fifo`` (``make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"``)
@@ -546,10 +553,11 @@ slack at BC, all 2,728 nets routed and no DRC violation.
 Known limitations
 -----------------
 
-Only ``rf_gab`` of the 34 layout units has been laid out, so ``make pnr``
-and ``make pnr-report`` have no figure for the others. One unit of this size
-takes about an hour and a half on the shared machine, and detailed routing
-of ``rf_gab`` needed 6.5 GB at 40 %. The gate-level checks have not been run
+Only ``rf_gab`` of the 34 layout units has been taken into layout, and that
+run has not finished, so ``make pnr`` and ``make pnr-report`` have no final
+figure for any unit. One unit of this size
+takes more than an hour and a half on the shared machine, and detailed routing
+of ``rf_gab`` needed 8.5 GB. The gate-level checks have not been run
 on a ``LEVELS=8`` netlist of ``ibs_top``, which ``make pnr PNR_TOP=ibs_top``
 writes. The whole-block layout has not been tried again after the flat and
 hierarchical runs on an earlier RTL, which did not leave technology mapping.
@@ -563,6 +571,7 @@ copies were timed in single cells only.
 The checkpoint count tables still take their write ports straight from the
 checkpoint manager's multiplexer, with the ``+ 1`` of the committed count and
 the SECDED encoder between the registers and the macro pins. The path has
-1,001.7 ps of slack in the checkpoint run (from ``u_commit.commit_offset``, read with OpenSTA from its netlist), so it was left in place. Registering the write port would move
-every table write one cycle later, after the point where a lookup that
-follows the sweep or the load may read the same line.
+1,001.7 ps of slack in the checkpoint run (from ``u_commit.commit_offset``,
+read with OpenSTA from its netlist), so it was left in place. Registering the
+write port would move every table write one cycle later, after the point
+where a lookup that follows the sweep or the load may read the same line.
