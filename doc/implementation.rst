@@ -312,12 +312,12 @@ placement have no wire load and no buffering of high-fanout nets.
 Word-level census at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make elab-units`` took 10 minutes 43 seconds on the loaded shared machine, with a peak of 320 MB. No
-unit holds a loop that ``read_slang`` unrolls once per run, so the layout
-configuration no longer raises its unroll limit. The table gives word-level cells (before
-technology mapping, so a 132-bit compare is one cell), flip-flop bits,
-memories behind the RAM wrappers and the widest multiplexer select of each
-unit. A select of 6 bits is the 64:1 multiplexer that one pipeline stage can
+``make elab-units`` took 10 minutes 43 seconds on the loaded shared machine,
+with a peak of 320 MB. No unit holds a loop that ``read_slang`` unrolls once
+per run, so the layout configuration no longer raises its unroll limit. The
+table gives word-level cells (before technology mapping, so a 132-bit compare
+is one cell), flip-flop bits, memories behind the RAM wrappers and the widest
+multiplexer select of each unit. A select of 6 bits is the 64:1 multiplexer that one pipeline stage can
 hold.
 
 .. list-table:: ``make elab-units``, ``LEVELS=12``
@@ -451,8 +451,8 @@ same for the whole block.
 Unit syntheses at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run below was made on the current RTL with ``JOBS=2`` on the shared
-machine, one at a time.
+Every run below times the RTL as it stands. The first four were run one at a
+time with ``JOBS=2`` on the shared machine.
 
 .. list-table:: Unit syntheses at ``LEVELS=12`` before placement, slack in ps
    :header-rows: 1
