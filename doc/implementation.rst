@@ -508,9 +508,9 @@ which selects the write address of every lane through one gate of 1,049.4 ps
 before placement. In the whole block that input comes from a register of the
 resume unit. The checkpoint run took 7 min 53 s and 369 MB.
 
-The integrity checker with its two one-lane normalizers gave 178,547 cells,
-15,529 flip-flops and 22,805.1 um\ :sup:`2` of standard cells in the same
-run (register paths 642.0 ps, port paths 244.3 ps). With the one four-lane
+The same command on the integrity checker with its two one-lane normalizers
+gave 178,547 cells, 15,529 flip-flops and 22,805.1 um\ :sup:`2` of standard
+cells (register paths 642.0 ps, port paths 244.3 ps). With the one four-lane
 normalizer it gives 116,736 cells and 16,463.3 um\ :sup:`2`, so the copies
 were 61,811 cells. Both runs took 9 min 20 s, with peaks of 674 MB and
 530 MB.
