@@ -130,10 +130,13 @@ The glue of the split units is not laid out on its own, nor are the modules
 with interface ports and no wrapper (``ibs_read_commit``,
 ``ibs_staging_admit``, ``ibs_staging_pool``, ``ibs_rf_fetch``,
 ``ibs_rf_place`` and the tree glue) or the part of ``ibs_read_beats`` beside
-its sums. The parameters in
-``syn/units.mk`` are written out by hand from the instances, because ORFS
-needs them as plain values, so a change of a parameter in the RTL must be
-repeated there.
+its sums. Note that ``out`` holds the integrity checker, which gave 116,736
+cells at full size, mostly in its normalizer and CRC-64 trees, which do not
+shrink at ``LEVELS=8``. It may therefore be past the limit, and it is kept
+whole only because the assembler and the write manager have no wrapper of
+their own. The parameters in ``syn/units.mk`` are written out by hand from
+the instances, because ORFS needs them as plain values, so a change of a
+parameter in the RTL must be repeated there.
 
 Flow settings
 -------------
