@@ -410,46 +410,91 @@ same way.
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The last full-size run (``make synth JOBS=2``, hierarchical) was made on the
-RTL before the payload pool, the per-bank key-slot read address, the per-lane
-count-table read and the broadcast copies of the tree. Yosys took 2 hours 30
-minutes with a peak of 4.0 GB. The netlist holds 1,873,829 cells and
-1,677,122 um\ :sup:`2` with the macros, and OpenSTA timed 422,501 endpoints.
-The worst register path was -6,967.6 ps.
+The latest full-size run (``make synth JOBS=2``, hierarchical, ``LEVELS=12``)
+was made on the RTL before the forecast request order, the shared
+integrity-checker normalizer and the side RAM of the sorting network. It was
+started alone on the machine, and test builds joined it after a few minutes.
+The run took 1 hour 30 minutes of wall time, Yosys 1 hour 24 minutes with a
+peak of 4.4 GB, and the whole target a peak of 6.6 GB. The netlist holds
+2,051,194 cells, 312,398 flip-flops and 2,912 macros (279,934 um\ :sup:`2` of
+cells and 1,521,181 um\ :sup:`2` of macros). The worst register path is
+-10,673.9 ps and the total negative slack -14,170,214 ps.
 
-.. list-table:: ``make synth`` on the earlier RTL, worst setup slack in ps
+.. list-table:: ``make synth``, cells by unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``u_staging``
+     - 317,023
+     - 28,450
+     - 1,712
+   * - ``u_read_sched``
+     - 232,526
+     - 26,785
+     - 190
+   * - ``u_tree`` levels 10, 11 and 12
+     - 201,366, 94,957 and 172,186
+     - 33,755, 13,819 and 27,097
+     - 68, 208 and 288
+   * - ``u_tree`` levels 1 to 9, links and glue
+     - 428,094
+     - 85,129
+     - 116
+   * - ``u_integrity``
+     - 179,075
+     - 15,529
+     - 119
+   * - ``u_run_former``
+     - 162,632
+     - 56,828
+     - 24
+   * - ``u_ckpt``
+     - 67,505
+     - 8,588
+     - 112
+   * - ``u_job_engine``, ``u_write_mgr``, ``u_out_asm``, ``u_csr`` and the top
+     - 96,428
+     - 16,351
+     - 75
+
+.. list-table:: ``make synth``, worst setup slack before placement in ps
    :header-rows: 1
 
    * - Unit
      - Register paths
      - Failing endpoints
-   * - ``u_csr``, ``u_write_mgr``, ``u_out_asm``, ``u_job_engine``, ``u_integrity``, ``u_read_sched``
-     - 133.3 to 1,614.2
+   * - ``u_csr``, ``u_write_mgr``, ``u_out_asm``, ``u_job_engine``, ``u_integrity``, ``u_read_sched``, ``u_run_former``
+     - 114.8 to 1,601.3
      - 0
-   * - ``u_tree`` levels 1 to 4 and 8 to 9
-     - 0.8 to 1,197.3
+   * - ``u_tree`` levels 1 to 4 and the links
+     - 379.6 to 1,195.3
      - 0
-   * - ``u_tree`` levels 5, 6 and 7
-     - -485.6, -5.6 and -227.0
-     - 80, all load-bound
-   * - ``u_ckpt``
-     - -727.6
-     - 462, all load-bound
+   * - ``u_tree`` levels 5 to 9
+     - -720.5, -337.3, -390.4, -451.3 and -256.4
+     - 129, all load-bound
    * - ``u_tree`` levels 10, 11 and 12
-     - -898.6, -2,903.5 and -5,975.3
-     - 2,036, all load-bound
+     - -1,873.5, -4,068.6 and -2,063.7
+     - 8,419, all load-bound
+   * - ``u_ckpt``
+     - -387.2
+     - 16
    * - ``u_staging``
-     - -4,147.9
-     - 5,376
-   * - ``u_run_former``
-     - -6,967.6
-     - 832, all load-bound
+     - -10,673.9
+     - 10,346, of which 2,907 load-bound
 
-The worst paths of ``u_ckpt``, ``u_staging`` and ``u_run_former`` ended at
-macro pins that the current RTL drives from registers of their own, or at a
-table that it no longer has. The unit runs below show each of them closing
-before placement. A full-size run on the current RTL is needed to show the
-same for the whole block.
+The worst path runs from ``u_staging.u_pool.ret_line_q`` through the SECDED
+encoder of the free-line list to the write data of all 256 rows of its
+``fakeregfile_128x64`` tiles, one unbuffered net per bit. In the tree the
+failing paths start at the request channel register of the cell above
+(``ref_chan``, ``push_chan``) and end at the read address or write data of
+every bank copy of the cell's store, again through unbuffered nets. The
+``u_ckpt`` paths start in the integrity checker's output FIFO and end at the
+write data of the commit queue's macros. The read scheduler's worst path ends
+at the normal request queue, which the forecast order removed. No full-size
+run has been made since those changes.
 
 Unit syntheses at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -572,11 +617,13 @@ on a ``LEVELS=8`` netlist of ``ibs_top``, which ``make pnr PNR_TOP=ibs_top``
 writes. The whole-block layout has not been tried again after the flat and
 hierarchical runs on an earlier RTL, which did not leave technology mapping.
 
-The current RTL has no full-size synthesis of the whole block. The failing
-paths of the last run are shown closing in the unit runs above, where the
-unit inputs are ports with a 667 ps input delay. Whether the tree levels 5 to
-7 and 10 to 12 close needs the whole-block run, because their broadcast
-copies were timed in single cells only.
+Full-size timing is not closed. The last full-size run fails in the staging
+free-line list (-10,673.9 ps), tree levels 5 to 12 (down to -4,068.6 ps) and
+the checkpoint manager's commit queue (-387.2 ps). The staging and tree paths
+are unbuffered nets from one register to every tile row or bank copy, which
+need registered and replicated drivers in the RTL. The unit runs above pass
+because their inputs are ports with a 667 ps input delay and the free-line
+list was not among them.
 
 The checkpoint count tables still take their write ports straight from the
 checkpoint manager's multiplexer, with the ``+ 1`` of the committed count and
