@@ -1554,6 +1554,7 @@
       "out_pending": return out_pending >= stop.value;
       "ckpt_load": return load_ars >= stop.value;
       "ckpt_write": return ckpt_aws >= stop.value;
+      "ids_full": return fcst_ids_full(stop.value);
       default: fail_now($sformatf("job.txt: unknown trigger '%s'", stop.trigger));
     endcase
     return 1'b0;

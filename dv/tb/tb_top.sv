@@ -411,7 +411,8 @@ module tb_top #(
         default: fail_now($sformatf("job.txt: key '%s' is unknown or needs the design internals", key));
 `else
         default:
-        if (!ckpt_parse(tokens, line)) fail_now($sformatf("job.txt: unknown key '%s'", key));
+        if (!ckpt_parse(tokens, line) && !fcst_parse(tokens, line))
+          fail_now($sformatf("job.txt: unknown key '%s'", key));
 `endif
       endcase
     end
@@ -725,6 +726,9 @@ module tb_top #(
       end
     end
     if (tail_rate_enabled) report_tail_rate();
+`ifndef IBS_GATE
+    fcst_report();
+`endif
     u_dut.u_port_mon.report(case_name, entry_bytes_first, rate_enabled);
     if (first_write_enabled) begin
       longint delay = (first_out_aw < 0) ? -1 : first_out_aw - longint'(doorbell_cycle);
@@ -764,6 +768,7 @@ module tb_top #(
 
 `ifndef IBS_GATE
   `include "tb_ckpt.svh"
+  `include "tb_fcst.svh"
 `endif
   `include "tb_checks.svh"
   `include "tb_write_ids.svh"
