@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+# Forecast order case generator
+
+import argparse
+import os
+import sys
+import time
+
+import gen_cases
+import gen_pool_cases
+from gen_cases import Case, random_runs, tagged_run, u64_key
+from gen_ckpt import GOOD_RECORD, Attempt, stopped
+from gen_pool_cases import PlantedCase, fix_generator_line, keyed_run
+from model import ENTRY_BYTES, Fault, Options
+
+GENERATOR = "python3 dv/model/gen_fcst_cases.py"
+ENTRY_64B = 2
+CHUNK_BYTES = 4 * ENTRY_BYTES[ENTRY_64B]
+
+# Stated limit of a run drained alone, 8 entries per read round trip of 500 cycles.
+# It is also the floor, so a run held to one chunk in flight fails.
+DRAIN_LIMIT = 0.016
+DRAIN_RUNS = 6
+DRAIN_LENGTH = 96
+
+# Stops wait until this many read beats have landed and every ARID is taken. The fill
+# reads 1,024 run-table beats and then the first chunks of 4,096 runs.
+FILL_BEATS = 6000
+STEADY_FRACTION = 0.5
+
+# A burst counts as fetched in steady state when this many ARIDs are taken at its AR
+BUSY_IDS = 120
+
+
+# Random merges over fewer runs
+
+def case_random(name, runs, length, seed):
+    case = Case(name, seed)
+    lengths = [case.rng.randint(length - length // 8, length + length // 8) for _ in range(runs)]
+    case.add_merge(random_runs(case.rng, lengths, ENTRY_64B, u64_key()), ENTRY_64B, u64_key())
+    case.settings.update(rd_latency=500)
+    case.checks.append("report_window_rate")
+    case.notes.append("%d runs of about %d random 8-byte keys, 64-byte entries, %d entries, "
+                      "window rate reported with no target" % (runs, length, sum(lengths)))
+    return case
+
+
+# Runs drained alone
+
+def drain_lengths(rng):
+    return [rng.randint(1, 4) for _ in range(4096 - DRAIN_RUNS)] + [DRAIN_LENGTH] * DRAIN_RUNS
+
+
+def drain_check(case):
+    case.settings.update(rd_latency=500)
+    case.checks.append("measure_tail_rate %d %.3f %.3f" % (DRAIN_RUNS * DRAIN_LENGTH, DRAIN_LIMIT,
+                                                          DRAIN_LIMIT))
+
+
+def case_equal(name, seed):
+    case = Case(name, seed)
+    runs = [tagged_run(case.rng, run, length, ENTRY_64B, 0x0FED_CBA9_8765_4321)
+            for run, length in enumerate(drain_lengths(case.rng))]
+    case.add_merge(runs, ENTRY_64B, u64_key())
+    drain_check(case)
+    case.notes.append("every key equal across 4096 runs of 64-byte entries, the last %d runs "
+                      "hold %d entries each and are drained alone" % (DRAIN_RUNS, DRAIN_LENGTH))
+    return case
+
+
+def case_presorted(name, seed):
+    case = Case(name, seed)
+    runs = []
+    for run, length in enumerate(drain_lengths(case.rng)):
+        keys = sorted((run << 40) | case.rng.getrandbits(32) for _ in range(length))
+        runs.append(keyed_run(case.rng, keys, ENTRY_64B))
+    case.add_merge(runs, ENTRY_64B, u64_key())
+    drain_check(case)
+    case.notes.append("presorted disjoint runs of 64-byte entries, every key of run r above "
+                      "every key of run r-1, the last %d runs hold %d entries each"
+                      % (DRAIN_RUNS, DRAIN_LENGTH))
+    return case
+
+
+# Stops with every ARID taken
+
+def stop_merge(plan):
+    lengths = [plan.rng.randint(12, 20) for _ in range(4096)]
+    plan.merge(random_runs(plan.rng, lengths, ENTRY_64B, u64_key()), ENTRY_64B, u64_key())
+    plan.case.settings.update(rd_latency=500)
+    return sum(lengths) * ENTRY_BYTES[ENTRY_64B] // 64
+
+
+def case_stop(name, seed, kind, phase):
+    plan = PlantedCase(name, seed)
+    beats = stop_merge(plan)
+    after = FILL_BEATS if phase == "fill" else int(1024 + beats * STEADY_FRACTION)
+    if kind == "reset":
+        plan.add(Attempt(None, stops=[("reset", "ids_full", after)]))
+        follow = "the same merge again from the start"
+    else:
+        plan.add(Attempt(stopped(kind), stops=[(kind, "ids_full", after)]))
+        follow = "a resume from its checkpoint"
+    plan.add(Attempt(GOOD_RECORD))
+    where = "the initial fill" if phase == "fill" else "steady state"
+    plan.case.notes.append("%s of a 4096-run merge of 64-byte entries in %s, once %d read beats "
+                           "have landed and every ARID is taken, then %s" % (kind, where, after,
+                                                                           follow))
+    return plan
+
+
+# Read errors with every ARID taken
+
+def case_slverr(name, seed, attempts):
+    case = Case(name, seed)
+    lengths = [case.rng.randint(12, 20) for _ in range(4096)]
+    lengths[1717] = 40
+    desc, table = case.add_merge(random_runs(case.rng, lengths, ENTRY_64B, u64_key()), ENTRY_64B,
+                                 u64_key())
+
+    # Chunk 4 of a run of 40 is fetched well after the fill
+    addr = table[1717][0] + 4 * CHUNK_BYTES
+    case.faults.append(Fault("rd_slverr", addr, attempts))
+    case.settings.update(rd_latency=500)
+    case.checks.append("fcst_busy_ar %012x %d" % (addr, BUSY_IDS))
+    case.notes.append("SLVERR on %d attempt%s of chunk 4 of run 1717, whose first AR must find "
+                      "at least %d ARIDs taken" % (attempts, "s" if attempts > 1 else "",
+                                                   BUSY_IDS))
+    return case
+
+
+SMALL = {
+    "fcst_random_200": lambda name: case_random(name, 200, 400, 801),
+    "fcst_random_64": lambda name: case_random(name, 64, 1000, 802),
+    "fcst_equal_64b": lambda name: case_equal(name, 803),
+    "fcst_presorted_64b": lambda name: case_presorted(name, 804),
+    "fcst_slverr_x1": lambda name: case_slverr(name, 805, 1),
+    "fcst_slverr_x2": lambda name: case_slverr(name, 806, 2),
+}
+PLANS = {}
+for number, (kind, phase) in enumerate([(kind, phase) for kind in ("abort", "preempt", "reset")
+                                        for phase in ("fill", "steady")]):
+    PLANS["fcst_%s_%s" % (kind, phase)] = (
+        lambda name, kind=kind, phase=phase, seed=810 + number: case_stop(name, seed, kind, phase))
+
+
+def cases():
+    return dict(SMALL, **PLANS)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/cases-fcst")
+    parser.add_argument("--only", action="append", help="case name, can repeat")
+    args = parser.parse_args()
+
+    # Name this generator in every job.txt it writes
+    gen_cases.GENERATOR = GENERATOR
+    gen_pool_cases.GENERATOR = GENERATOR
+    table = cases()
+    for name in args.only or list(table):
+        if name not in table:
+            sys.exit("FAIL unknown case " + name)
+        start = time.time()
+        case = table[name](name)
+        path = os.path.join(args.out, name)
+        if isinstance(case, PlantedCase):
+            case.write(path)
+            fix_generator_line(path)
+            entries = len(case.result.merged)
+        else:
+            results = case.write(path, Options())
+            entries = sum(len(result.order) for result in results)
+        print("cases: %-22s %7d entries  %.1f s" % (name, entries, time.time() - start),
+              flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,33 @@
+# Forecast request order cases
+
+FCST_GEN := $(MODEL_DIR)/gen_fcst_cases.py
+FCST_DIR := $(BUILD)/cases-fcst
+FCST_DONE := $(FCST_DIR)/.generated
+
+FCST_CASES := fcst_random_200 fcst_random_64 fcst_equal_64b fcst_presorted_64b \
+  fcst_slverr_x1 fcst_slverr_x2
+FCST_CASES += $(foreach kind,abort preempt reset,fcst_$(kind)_fill fcst_$(kind)_steady)
+FCST_TARGETS := $(addprefix test-top-,$(FCST_CASES))
+
+TEST_TARGETS += $(FCST_TARGETS)
+
+# Rebuild the bench when the forecast checks change
+$(TB_OK): dv/tb/tb_fcst.svh
+
+.PHONY: cases-fcst test-fcst $(FCST_TARGETS)
+
+# Every case holds 64 to 4,096 runs of 64-byte entries, so they go into the build folder
+cases-fcst: $(FCST_DONE)
+
+$(FCST_DONE): $(MODEL_SRCS)
+	@mkdir -p $(FCST_DIR)
+	$(PYTHON) $(FCST_GEN) --out $(FCST_DIR)
+	@touch $@
+
+$(FCST_TARGETS): test-top-%: $(FCST_DONE) $(TB_OK)
+	$(call tb_case,$@,$(FCST_DIR)/$*,)
+
+# Run the forecast cases one after another, since each one is a full-size simulation
+test-fcst:
+	@for target in $(FCST_TARGETS); do $(MAKE) --no-print-directory $$target || true; done
+	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(FCST_TARGETS)
