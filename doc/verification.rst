@@ -69,6 +69,10 @@ Test plan
      - ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed``, ``test-top-rf_ckpt_bad``, ``test-top-rf_desc_align``
    * - Read-port figures, presorted disjoint runs, few distinct keys
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
+   * - Random merges of 200 and 64 runs with their window rates, runs drained alone against the stated limit, all keys equal and presorted (F2, F3)
+     - ``test-top-fcst_random_200``, ``_random_64``, ``_equal_64b``, ``_presorted_64b``
+   * - Abort, preempt and reset with every read ID taken, during the fill and in steady state, each followed by a good resume or rerun, and ``SLVERR`` on one and two attempts of a burst issued with every ID taken
+     - ``test-top-fcst_abort_fill``, ``_abort_steady``, ``_preempt_fill``, ``_preempt_steady``, ``_reset_fill``, ``_reset_steady``, ``_slverr_x1``, ``_slverr_x2``
    * - Bank spread for 16-byte entries (R11)
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
@@ -353,6 +357,12 @@ decimal.
      - Cycles from the doorbell write to the first output AW handshake
    * - ``report_rate``
      - Prints the output rate as ``measure_rate`` does, without a verdict
+   * - ``measure_tail_rate <entries> <limit> <floor>``
+     - Rate over the last ``entries`` output entries, from the W handshake before them to the last one, printed beside the stated ``limit``. The case fails below ``floor``.
+   * - ``report_window_rate``
+     - Prints the steady-state window rate and the whole-output rate of a merge, without a verdict
+   * - ``fcst_busy_ar <addr> <min>``
+     - At the first AR handshake of the burst at ``addr``, at least ``min`` read bursts must await their ``RLAST``
    * - ``stop <abort|preempt> <out|aw|ar> <value>``
      - Writes ``CTRL`` with ``ENABLE`` and the command once that many output W beats have been seen (``out``, decimal) or once an AW or AR handshake names the address (``aw``, ``ar``, hex). Several lines fire one after another in file order.
    * - ``stage_ecc2 <addr>``
@@ -835,6 +845,8 @@ the original merge from a freshly loaded memory.
      - n AR requests into the checkpoint being loaded have been accepted
    * - ``ckpt_write <n>``
      - n AW requests into the job's own checkpoint area have been accepted
+   * - ``ids_full <n>``
+     - n R beats of the job have been accepted and all 128 read IDs await their ``RLAST``
 
 ``wr_late <addr> <when>`` holds the B of the write burst at ``addr`` past the
 job's ``TIMEOUT``. With ``when`` 0 it is released once the time-out has passed
@@ -2071,3 +2083,94 @@ The free-line list case plants at ``u_staging.u_pool.u_list``, the path that
 ``doc/staging.rst`` gives. It flips two bits of the word written after 4,000
 returned lines in the first job and one bit after 2,000 in the resumed job,
 and both jobs hold enough entries to read those words back.
+
+Forecast order cases
+--------------------
+
+``dv/model/gen_fcst_cases.py`` writes the cases for the forecast request order
+into ``<build>/cases-fcst``, and ``make cases-fcst`` regenerates them. Every
+case has 64-byte entries and a 500-cycle read latency. Each runs through the
+top-level testbench as ``test-top-<case>``, and ``test-model-fcst``
+cross-checks every one against NumPy's stable sort. ``make test-fcst`` runs
+them one after another and prints the summary. Every job is checked against
+the model's output and records, and a job that completes good has returned
+every payload line, because a missing one ends the job with ``LINE_LOST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``fcst_random_200``
+     - 200 runs of 350 to 450 random 8-byte keys, 79,877 entries
+     - Output and record. Window and whole-output rates are reported with no
+       target (design review F3).
+   * - ``fcst_random_64``
+     - 64 runs of 875 to 1,125 random 8-byte keys, 65,507 entries
+     - As for ``fcst_random_200`` (F2)
+   * - ``fcst_equal_64b``
+     - Every key equal across 4,096 runs. Runs 0 to 4,089 hold 1 to 4
+       entries, the last 6 runs 96 entries each.
+     - Output and record. The rate over the last 576 entries, where the root
+       takes one run at a time, must reach the stated 0.016 entries per cycle
+       for a run drained alone (F2).
+   * - ``fcst_presorted_64b``
+     - Presorted disjoint runs with the same lengths
+     - As for ``fcst_equal_64b``
+   * - ``fcst_abort_fill``, ``fcst_preempt_fill``
+     - 4,096 runs of 12 to 20 random keys. The command is written once 6,000
+       read beats have landed and all 128 read IDs are taken, during the
+       initial fill.
+     - Aborted or preempted record and checkpoint, then a good resume with the
+       output of the uninterrupted job
+   * - ``fcst_abort_steady``, ``fcst_preempt_steady``
+     - As above, with the command written once half of the run data has been
+       read and all 128 read IDs are taken
+     - As above
+   * - ``fcst_reset_fill``, ``fcst_reset_steady``
+     - As above, with a reset instead of a command
+     - The same merge from the start after the reset, with the model's output
+       and record
+   * - ``fcst_slverr_x1``, ``fcst_slverr_x2``
+     - ``SLVERR`` on one and on two attempts of chunk 4 of run 1717 (40
+       entries), among 4,096 runs of 12 to 20 random keys
+     - At least 120 read bursts outstanding at the burst's first AR, good
+       completion and ``RD_RETRY`` = 1 or 2
+
+With every read ID taken the read scheduler holds its picked bursts and
+requests wait, so each stop case stops with bursts picked and not yet issued.
+The testbench cannot see the pick-ahead from the ports, and it checks only
+that all 128 IDs are taken at the command.
+
+The figures below come from the targets named, run one at a time on seed 1 on
+the design with the earlier request order (recent requests first, then fewer
+staged keys), before the forecast tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``test-top-fcst_random_200``
+     - Passes. 0.7763 entries per cycle over the steady-state window, 0.7781
+       over the whole output.
+   * - ``test-top-fcst_random_64``
+     - Passes. 0.2812 over the window, 0.2827 over the whole output.
+   * - ``test-top-fcst_equal_64b``
+     - Fails. 0.0152 over the last 576 entries against 0.016 (known issue).
+   * - ``test-top-fcst_presorted_64b``
+     - Fails. 0.0152 against 0.016 (known issue).
+   * - ``test-top-fcst_abort_fill``, ``_preempt_fill``, ``_reset_fill``
+     - Pass. The command came in cycle 10,563 with 128 reads outstanding and
+       no output written.
+   * - ``test-top-fcst_abort_steady``, ``_preempt_steady``, ``_reset_steady``
+     - Pass. The command came in cycle 38,323 to 38,350 with 128 reads and 13
+       output bursts outstanding.
+   * - ``test-top-fcst_slverr_x1``, ``_x2``
+     - Pass. 127 reads were outstanding at the first AR of the failing burst,
+       after 15,939 and 10,668 output beats.
+
+The measured drain rate is 8 entries per 526 cycles. It fits two chunks per
+run in flight over a round trip of the read latency plus about 26 cycles,
+while the stated figure takes the latency alone as the round trip.

@@ -9,12 +9,12 @@ FCST_CASES := fcst_random_200 fcst_random_64 fcst_equal_64b fcst_presorted_64b \
 FCST_CASES += $(foreach kind,abort preempt reset,fcst_$(kind)_fill fcst_$(kind)_steady)
 FCST_TARGETS := $(addprefix test-top-,$(FCST_CASES))
 
-TEST_TARGETS += $(FCST_TARGETS)
+TEST_TARGETS += $(FCST_TARGETS) test-model-fcst
 
 # Rebuild the bench when the forecast checks change
 $(TB_OK): dv/tb/tb_fcst.svh
 
-.PHONY: cases-fcst test-fcst $(FCST_TARGETS)
+.PHONY: cases-fcst test-fcst test-model-fcst $(FCST_TARGETS)
 
 # Every case holds 64 to 4,096 runs of 64-byte entries, so they go into the build folder
 cases-fcst: $(FCST_DONE)
@@ -31,3 +31,10 @@ $(FCST_TARGETS): test-top-%: $(FCST_DONE) $(TB_OK)
 test-fcst:
 	@for target in $(FCST_TARGETS); do $(MAKE) --no-print-directory $$target || true; done
 	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(FCST_TARGETS)
+
+# Cross-check every forecast case against NumPy's stable sort
+test-model-fcst: $(FCST_DONE)
+	@$(RESULT) test-model-fcst sh -c 'for name in $(FCST_CASES); do \
+	  test -f $(FCST_DIR)/$$name/job.txt || { echo "FAIL test-model-fcst: $$name is missing"; exit 1; }; done; \
+	  $(PYTHON) $(MODEL_DIR)/cross_check.py $(addprefix $(FCST_DIR)/,$(FCST_CASES)) \
+	  && echo "PASS test-model-fcst"'
