@@ -7,12 +7,17 @@ FCST_DONE := $(FCST_DIR)/.generated
 FCST_CASES := fcst_random_200 fcst_random_64 fcst_equal_64b fcst_presorted_64b \
   fcst_slverr_x1 fcst_slverr_x2
 FCST_CASES += $(foreach kind,abort preempt reset,fcst_$(kind)_fill fcst_$(kind)_steady)
+FCST_CASES += fcst_node_parity
 FCST_TARGETS := $(addprefix test-top-,$(FCST_CASES))
 
 TEST_TARGETS += $(FCST_TARGETS) test-model-fcst
 
 # Rebuild the bench when the forecast checks change
 $(TB_OK): dv/tb/tb_fcst.svh
+
+# Plant forecast node faults only in a staging that has the forecast tree and its raise unit
+TB_FCST_PLANT ?= $(if $(wildcard rtl/staging/ibs_staging_raise.sv),1,0)
+TB_DEFINES += $(if $(filter 1,$(TB_FCST_PLANT)),+define+TB_FCST_PLANT)
 
 .PHONY: cases-fcst test-fcst test-model-fcst $(FCST_TARGETS)
 

@@ -9,7 +9,7 @@ import time
 import gen_cases
 import gen_pool_cases
 from gen_cases import Case, random_runs, tagged_run, u64_key
-from gen_ckpt import GOOD_RECORD, Attempt, stopped
+from gen_ckpt import GOOD_RECORD, UNIT_STAGING, Attempt, failed, stopped
 from gen_pool_cases import PlantedCase, fix_generator_line, keyed_run
 from model import ENTRY_BYTES, Fault, Options
 
@@ -30,6 +30,12 @@ STEADY_FRACTION = 0.5
 
 # A burst counts as fetched in steady state when this many ARIDs are taken at its AR
 BUSY_IDS = 120
+
+FCST_PARITY = 0x24
+
+# Run whose level-1 forecast node word is planted. Runs 16 and 32 away share its node
+# and its sibling node, and long siblings replay often enough to read the flipped word.
+PLANT_RUN = 1717
 
 
 # Random merges over fewer runs
@@ -129,6 +135,26 @@ def case_slverr(name, seed, attempts):
     return case
 
 
+# Forecast tree fault
+
+def case_node_parity(name, seed):
+    plan = PlantedCase(name, seed)
+    lengths = [plan.rng.randint(12, 20) for _ in range(4096)]
+    lengths[PLANT_RUN ^ 16] = 1
+    for run in (PLANT_RUN, PLANT_RUN ^ 32, PLANT_RUN ^ 48):
+        lengths[run] = 200
+    plan.merge(random_runs(plan.rng, lengths, ENTRY_64B, u64_key()), ENTRY_64B, u64_key())
+    plan.case.settings.update(rd_latency=500)
+    plan.add(Attempt(failed(UNIT_STAGING, FCST_PARITY, PLANT_RUN, 0)))
+    plan.extra.append("fcst_node_flip %d %d" % (plan.out_at(0.3), PLANT_RUN))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a key bit of the level-1 forecast node word that holds run %d is "
+                           "flipped after every write of it from 30%% of the output on, so the "
+                           "job ends with FCST_PARITY naming that run, then a good resume"
+                           % PLANT_RUN)
+    return plan
+
+
 SMALL = {
     "fcst_random_200": lambda name: case_random(name, 200, 400, 801),
     "fcst_random_64": lambda name: case_random(name, 64, 1000, 802),
@@ -137,7 +163,7 @@ SMALL = {
     "fcst_slverr_x1": lambda name: case_slverr(name, 805, 1),
     "fcst_slverr_x2": lambda name: case_slverr(name, 806, 2),
 }
-PLANS = {}
+PLANS = {"fcst_node_parity": lambda name: case_node_parity(name, 820)}
 for number, (kind, phase) in enumerate([(kind, phase) for kind in ("abort", "preempt", "reset")
                                         for phase in ("fill", "steady")]):
     PLANS["fcst_%s_%s" % (kind, phase)] = (

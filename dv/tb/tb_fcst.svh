@@ -9,6 +9,9 @@
 
   bit fcst_window_rate = 1'b0;
   fcst_busy_t fcst_busy[$];
+  bit fcst_flip_given = 1'b0;
+  longint unsigned fcst_flip_offset;
+  int unsigned fcst_flip_run;
 
   // Take the keys of the forecast cases, return 0 for any other key
   function automatic bit fcst_parse(token_q tokens, string line);
@@ -25,6 +28,16 @@
         busy.ids_seen = -1;
         busy.cycle_seen = -1;
         fcst_busy.push_back(busy);
+      end
+      "fcst_node_flip": begin
+        need_args(tokens, 2, line);
+`ifdef TB_FCST_PLANT
+        fcst_flip_offset = parse_num(tokens[1], 1'b0, tokens[0]);
+        fcst_flip_run = 32'(parse_num(tokens[2], 1'b0, tokens[0]));
+        fcst_flip_given = 1'b1;
+`else
+        fail_now("fcst_node_flip needs a design with the forecast tree in staging");
+`endif
       end
       default: return 1'b0;
     endcase
@@ -90,3 +103,60 @@
     $display("MEASURE %s_rate_whole %.4f entries/cycle (whole output, no target)", case_name,
              real'(beats) * per_beat / real'(last_out_w - first_out_w + 1));
   endfunction
+
+`ifdef TB_FCST_PLANT
+  // Flip a key bit of the level-1 forecast node word over the slot pair of the planned run,
+  // right after each write that names the run as winner. A write from the run's own pair
+  // clears the flip, so it is planted again until a replay from the sibling pair reads it.
+`ifndef TB_FCST_TREE
+  `define TB_FCST_TREE u_dut.u_staging.u_forecast
+`endif
+  `define TB_FCST_NODE `TB_FCST_TREE.g_pair.g_level[1].u_level.g_ram.u_ram
+  localparam int unsigned FCST_NODE_FLIP_BIT = LEVELS + 100;
+
+  bit fcst_flip_armed = 1'b0;
+  int unsigned fcst_flip_address;
+  int unsigned fcst_flips = 0;
+  bit fcst_node_we;
+  int unsigned fcst_node_waddr;
+
+  always @(posedge clk) begin
+    fcst_node_we = `TB_FCST_NODE.we;
+    fcst_node_waddr = int'(`TB_FCST_NODE.waddr);
+  end
+
+  always @(negedge clk) begin
+    if (fcst_flip_armed && fcst_node_we && fcst_node_waddr == fcst_flip_address
+        && int'(`TB_FCST_NODE.g_model.mem[fcst_node_waddr][0+:LEVELS]) == int'(fcst_flip_run)) begin
+      `TB_FCST_NODE.g_model.mem[fcst_node_waddr][FCST_NODE_FLIP_BIT] ^= 1'b1;
+      if (fcst_flips == 0)
+        progress($sformatf(
+                 "bit %0d flipped in level-1 forecast node word %0d, winner run %0d",
+                 FCST_NODE_FLIP_BIT,
+                 fcst_node_waddr,
+                 fcst_flip_run
+                 ));
+      fcst_flips++;
+    end
+  end
+
+  // Arm in job 0 once the output passes the offset, disarm at its record
+  initial begin
+    @(negedge clk);
+    if (fcst_flip_given) begin
+      fcst_flip_address = (fcst_flip_run >> 5) * 16 + fcst_flip_run % 16;
+      while (record_b_cycle < 0 && !(out_aw_seen
+             && out_aw_top >= addr_t'(original_desc[191:128]) + 48'(fcst_flip_offset)))
+        @(negedge clk);
+      if (record_b_cycle >= 0) error("job 0 ended before the forecast node flip was armed");
+      fcst_flip_armed = 1'b1;
+      progress($sformatf("forecast node flip armed for run %0d", fcst_flip_run));
+      while (record_b_cycle < 0) @(negedge clk);
+      fcst_flip_armed = 1'b0;
+      progress($sformatf("forecast node flip disarmed after %0d flips", fcst_flips));
+      if (fcst_flips == 0) error("no level-1 forecast node write named the planned run");
+    end
+  end
+
+  `undef TB_FCST_NODE
+`endif
