@@ -73,6 +73,8 @@ Test plan
      - ``test-top-fcst_random_200``, ``_random_64``, ``_equal_64b``, ``_presorted_64b``
    * - Abort, preempt and reset with every read ID taken, during the fill and in steady state, each followed by a good resume or rerun, and ``SLVERR`` on one and two attempts of a burst issued with every ID taken
      - ``test-top-fcst_abort_fill``, ``_abort_steady``, ``_preempt_fill``, ``_preempt_steady``, ``_reset_fill``, ``_reset_steady``, ``_slverr_x1``, ``_slverr_x2``
+   * - A parity error in a forecast tree node word (``FCST_PARITY``), then a good resume
+     - ``test-top-fcst_node_parity``
    * - Bank spread for 16-byte entries (R11)
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
@@ -2137,40 +2139,77 @@ every payload line, because a missing one ends the job with ``LINE_LOST``.
        entries), among 4,096 runs of 12 to 20 random keys
      - At least 120 read bursts outstanding at the burst's first AR, good
        completion and ``RD_RETRY`` = 1 or 2
+   * - ``fcst_node_parity``
+     - 4,096 runs of 12 to 20 random keys, with runs 1,717, 1,749 and 1,765 of
+       200 entries and run 1,733 of one. From 30% of the output on, a key bit
+       of the level-1 forecast node word over runs 1,717 and 1,733 is flipped
+       after every write that names run 1,717 as the winner.
+     - ``FCST_PARITY`` (unit 3) naming run 1,717 with a checkpoint, then a
+       good resume
+
+The node word is planted at ``u_staging.u_forecast`` and the path within it
+that ``doc/staging.rst`` gives under Planting faults for the forecast tree. A
+write from the pair's own replays replaces the flipped word, so the bench
+flips each new word again until a replay from the sibling pair (runs 1,749
+and 1,765) reads one. The bench compiles the plant only when
+``rtl/staging/ibs_staging_raise.sv`` exists (``TB_FCST_PLANT``), and the case
+fails on a design without it.
 
 With every read ID taken the read scheduler holds its picked bursts and
 requests wait, so each stop case stops with bursts picked and not yet issued.
 The testbench cannot see the pick-ahead from the ports, and it checks only
 that all 128 IDs are taken at the command.
 
-The figures below come from the targets named, run one at a time on seed 1 on
-the design with the earlier request order (recent requests first, then fewer
-staged keys), before the forecast tree.
+The figures below come from the targets named, run one at a time on seed 1.
+The first column is the design with the earlier request order (recent
+requests first, then fewer staged keys), the second the design with the
+forecast tree and the pick-ahead of four.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Result
+     - Earlier request order
+     - Forecast tree
    * - ``test-top-fcst_random_200``
      - Passes. 0.7763 entries per cycle over the steady-state window, 0.7781
        over the whole output.
+     - Passes. 0.7581 over the window, 0.7599 over the whole output.
    * - ``test-top-fcst_random_64``
      - Passes. 0.2812 over the window, 0.2827 over the whole output.
+     - Passes. 0.2735 over the window, 0.2749 over the whole output.
    * - ``test-top-fcst_equal_64b``
      - Fails. 0.0152 over the last 576 entries against 0.016 (known issue).
+     - Fails. 0.0145 against 0.016 (known issue).
    * - ``test-top-fcst_presorted_64b``
      - Fails. 0.0152 against 0.016 (known issue).
+     - Fails. 0.0145 against 0.016 (known issue).
    * - ``test-top-fcst_abort_fill``, ``_preempt_fill``, ``_reset_fill``
      - Pass. The command came in cycle 10,563 with 128 reads outstanding and
        no output written.
+     - Pass, with the command in the same cycle.
    * - ``test-top-fcst_abort_steady``, ``_preempt_steady``, ``_reset_steady``
      - Pass. The command came in cycle 38,323 to 38,350 with 128 reads and 13
        output bursts outstanding.
+     - Pass, in the same cycles, with 12 or 13 output bursts outstanding.
    * - ``test-top-fcst_slverr_x1``, ``_x2``
      - Pass. 127 reads were outstanding at the first AR of the failing burst,
        after 15,939 and 10,668 output beats.
+     - Pass, with 127 reads outstanding at the first AR.
+   * - ``test-top-fcst_node_parity``
+     - Fails, because the bench has no forecast tree to plant (known issue).
+     - Passes. The first flip came 892 cycles after the plant was armed, and
+       ``FCST_PARITY`` with run 1,717 followed after the second flip.
 
-The measured drain rate is 8 entries per 526 cycles. It fits two chunks per
-run in flight over a round trip of the read latency plus about 26 cycles,
-while the stated figure takes the latency alone as the round trip.
+The measured drain rate is 8 entries per 526 cycles with the earlier request
+order and 8 per 552 cycles with the forecast tree. Both fit two chunks per run
+in flight over a round trip of the read latency plus 26 or 52 cycles, while
+the stated figure takes the latency alone as the round trip.
+
+In ``test-top-fcst_random_64`` the 64 runs sit on leaves 0 to 63, under one
+channel of cell 6. The root was held by the stall predictor in 33% of the
+window with the earlier order and 32% with the forecast tree, and it waited on
+an empty leaf with its refill in flight in 35% and 37%
+(``dv/checkers/ibs_perf_chk.sv``). No cycle had every read ID taken. The
+holds fit the limit of cells 6 and 7 that ``test-tree-deep-rate`` measures for
+keys under one deep channel, which has not been confirmed by a probe.
