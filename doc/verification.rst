@@ -2135,7 +2135,7 @@ every payload line, because a missing one ends the job with ``LINE_LOST``.
      - The same merge from the start after the reset, with the model's output
        and record
    * - ``fcst_slverr_x1``, ``fcst_slverr_x2``
-     - ``SLVERR`` on one and on two attempts of chunk 4 of run 1717 (40
+     - ``SLVERR`` on one and on two attempts of chunk 4 of run 1,717 (40
        entries), among 4,096 runs of 12 to 20 random keys
      - At least 120 read bursts outstanding at the burst's first AR, good
        completion and ``RD_RETRY`` = 1 or 2
@@ -2155,10 +2155,11 @@ and 1,765) reads one. The bench compiles the plant only when
 ``rtl/staging/ibs_staging_raise.sv`` exists (``TB_FCST_PLANT``), and the case
 fails on a design without it.
 
-With every read ID taken the read scheduler holds its picked bursts and
-requests wait, so each stop case stops with bursts picked and not yet issued.
-The testbench cannot see the pick-ahead from the ports, and it checks only
-that all 128 IDs are taken at the command.
+With the forecast tree the read scheduler keeps up to four picked bursts in
+its pick-ahead while it waits for an ID, so the stop cases are meant to stop
+with bursts picked and not yet issued. The testbench cannot see the
+pick-ahead from the ports, and it checks only that all 128 IDs are taken at
+the command.
 
 The figures below come from the targets named, run one at a time on seed 1.
 The first column is the design with the earlier request order (recent
