@@ -71,6 +71,12 @@ Test plan
      - ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed``, ``test-top-rf_ckpt_bad``, ``test-top-rf_desc_align``
    * - Read-port figures, presorted disjoint runs, few distinct keys
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
+   * - Random merges of 200 and 64 runs with their window rates, runs drained alone against the stated limit, all keys equal and presorted (F2, F3)
+     - ``test-top-fcst_random_200``, ``_random_64``, ``_equal_64b``, ``_presorted_64b``
+   * - Abort, preempt and reset with every read ID taken, during the fill and in steady state, each followed by a good resume or rerun, and ``SLVERR`` on one and two attempts of a burst issued with every ID taken
+     - ``test-top-fcst_abort_fill``, ``_abort_steady``, ``_preempt_fill``, ``_preempt_steady``, ``_reset_fill``, ``_reset_steady``, ``_slverr_x1``, ``_slverr_x2``
+   * - A parity error in a forecast tree node word (``FCST_PARITY``), then a good resume
+     - ``test-top-fcst_node_parity``
    * - Bank spread for 16-byte entries (R11)
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
@@ -355,6 +361,12 @@ decimal.
      - Cycles from the doorbell write to the first output AW handshake
    * - ``report_rate``
      - Prints the output rate as ``measure_rate`` does, without a verdict
+   * - ``measure_tail_rate <entries> <limit> <floor>``
+     - Rate over the last ``entries`` output entries, from the W handshake before them to the last one, printed beside the stated ``limit``. The case fails below ``floor``.
+   * - ``report_window_rate``
+     - Prints the steady-state window rate and the whole-output rate of a merge, without a verdict
+   * - ``fcst_busy_ar <addr> <min>``
+     - At the first AR handshake of the burst at ``addr``, at least ``min`` read bursts must await their ``RLAST``
    * - ``stop <abort|preempt> <out|aw|ar> <value>``
      - Writes ``CTRL`` with ``ENABLE`` and the command once that many output W beats have been seen (``out``, decimal) or once an AW or AR handshake names the address (``aw``, ``ar``, hex). Several lines fire one after another in file order.
    * - ``stage_ecc2 <addr>``
@@ -841,6 +853,8 @@ the original merge from a freshly loaded memory.
      - n AR requests into the checkpoint being loaded have been accepted
    * - ``ckpt_write <n>``
      - n AW requests into the job's own checkpoint area have been accepted
+   * - ``ids_full <n>``
+     - n R beats of the job have been accepted and all 128 read IDs await their ``RLAST``
 
 ``wr_late <addr> <when>`` holds the B of the write burst at ``addr`` past the
 job's ``TIMEOUT``. With ``when`` 0 it is released once the time-out has passed
@@ -2274,3 +2288,132 @@ that carries an entry, so its length is divided by 4 or 2 and rounded up.
 The four 16- and 32-byte cases are written with the other pool cases by
 ``make cases-pool``, and ``make test-top-faults`` runs them with the two
 count-table cases, one simulation at a time.
+
+Forecast order cases
+--------------------
+
+``dv/model/gen_fcst_cases.py`` writes the cases for the forecast request order
+into ``<build>/cases-fcst``, and ``make cases-fcst`` regenerates them. Every
+case has 64-byte entries and a 500-cycle read latency. Each runs through the
+top-level testbench as ``test-top-<case>``, and ``test-model-fcst``
+cross-checks every one against NumPy's stable sort. ``make test-fcst`` runs
+them one after another and prints the summary. Every job is checked against
+the model's output and records, and a job that completes good has returned
+every payload line, because a missing one ends the job with ``LINE_LOST``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``fcst_random_200``
+     - 200 runs of 350 to 450 random 8-byte keys, 79,877 entries
+     - Output and record. Window and whole-output rates are reported with no
+       target (design review F3).
+   * - ``fcst_random_64``
+     - 64 runs of 875 to 1,125 random 8-byte keys, 65,507 entries
+     - As for ``fcst_random_200`` (F2)
+   * - ``fcst_equal_64b``
+     - Every key equal across 4,096 runs. Runs 0 to 4,089 hold 1 to 4
+       entries, the last 6 runs 96 entries each.
+     - Output and record. The rate over the last 576 entries, where the root
+       takes one run at a time, must reach the stated 0.016 entries per cycle
+       for a run drained alone (F2).
+   * - ``fcst_presorted_64b``
+     - Presorted disjoint runs with the same lengths
+     - As for ``fcst_equal_64b``
+   * - ``fcst_abort_fill``, ``fcst_preempt_fill``
+     - 4,096 runs of 12 to 20 random keys. The command is written once 6,000
+       read beats have landed and all 128 read IDs are taken, during the
+       initial fill.
+     - Aborted or preempted record and checkpoint, then a good resume with the
+       output of the uninterrupted job
+   * - ``fcst_abort_steady``, ``fcst_preempt_steady``
+     - As above, with the command written once half of the run data has been
+       read and all 128 read IDs are taken
+     - As above
+   * - ``fcst_reset_fill``, ``fcst_reset_steady``
+     - As above, with a reset instead of a command
+     - The same merge from the start after the reset, with the model's output
+       and record
+   * - ``fcst_slverr_x1``, ``fcst_slverr_x2``
+     - ``SLVERR`` on one and on two attempts of chunk 4 of run 1,717 (40
+       entries), among 4,096 runs of 12 to 20 random keys
+     - At least 120 read bursts outstanding at the burst's first AR, good
+       completion and ``RD_RETRY`` = 1 or 2
+   * - ``fcst_node_parity``
+     - 4,096 runs of 12 to 20 random keys, with runs 1,717, 1,749 and 1,765 of
+       200 entries and run 1,733 of one. From 30% of the output on, a key bit
+       of the level-1 forecast node word over runs 1,717 and 1,733 is flipped
+       after every write that names run 1,717 as the winner.
+     - ``FCST_PARITY`` (unit 3) naming run 1,717 with a checkpoint, then a
+       good resume
+
+The node word is planted at ``u_staging.u_forecast`` and the path within it
+that ``doc/staging.rst`` gives under Planting faults for the forecast tree. A
+write from the pair's own replays replaces the flipped word, so the bench
+flips each new word again until a replay from the sibling pair (runs 1,749
+and 1,765) reads one. The bench compiles the plant only when
+``rtl/staging/ibs_staging_raise.sv`` exists (``TB_FCST_PLANT``), and the case
+fails on a design without it.
+
+With the forecast tree the read scheduler keeps up to four picked bursts in
+its pick-ahead while it waits for an ID, so the stop cases are meant to stop
+with bursts picked and not yet issued. The testbench cannot see the
+pick-ahead from the ports, and it checks only that all 128 IDs are taken at
+the command.
+
+The figures below come from the targets named, run one at a time on seed 1.
+The first column is the design with the earlier request order (recent
+requests first, then fewer staged keys), the second the design with the
+forecast tree and the pick-ahead of four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Earlier request order
+     - Forecast tree
+   * - ``test-top-fcst_random_200``
+     - Passes. 0.7763 entries per cycle over the steady-state window, 0.7781
+       over the whole output.
+     - Passes. 0.7581 over the window, 0.7599 over the whole output.
+   * - ``test-top-fcst_random_64``
+     - Passes. 0.2812 over the window, 0.2827 over the whole output.
+     - Passes. 0.2735 over the window, 0.2749 over the whole output.
+   * - ``test-top-fcst_equal_64b``
+     - Fails. 0.0152 over the last 576 entries against 0.016 (known issue).
+     - Fails. 0.0145 against 0.016 (known issue).
+   * - ``test-top-fcst_presorted_64b``
+     - Fails. 0.0152 against 0.016 (known issue).
+     - Fails. 0.0145 against 0.016 (known issue).
+   * - ``test-top-fcst_abort_fill``, ``_preempt_fill``, ``_reset_fill``
+     - Pass. The command came in cycle 10,563 with 128 reads outstanding and
+       no output written.
+     - Pass, with the command in the same cycle.
+   * - ``test-top-fcst_abort_steady``, ``_preempt_steady``, ``_reset_steady``
+     - Pass. The command came in cycle 38,323 to 38,350 with 128 reads and 13
+       output bursts outstanding.
+     - Pass, in the same cycles, with 12 or 13 output bursts outstanding.
+   * - ``test-top-fcst_slverr_x1``, ``_x2``
+     - Pass. 127 reads were outstanding at the first AR of the failing burst,
+       after 15,939 and 10,668 output beats.
+     - Pass, with 127 reads outstanding at the first AR.
+   * - ``test-top-fcst_node_parity``
+     - Fails, because the bench has no forecast tree to plant (known issue).
+     - Passes. The first flip came 892 cycles after the plant was armed, and
+       ``FCST_PARITY`` with run 1,717 followed after the second flip.
+
+The measured drain rate is 8 entries per 526 cycles with the earlier request
+order and 8 per 552 cycles with the forecast tree. Both fit two chunks per run
+in flight over a round trip of the read latency plus 26 or 52 cycles, while
+the stated figure takes the latency alone as the round trip.
+
+In ``test-top-fcst_random_64`` the 64 runs sit on leaves 0 to 63, under one
+channel of cell 6. The root was held by the stall predictor in 33% of the
+window with the earlier order and 32% with the forecast tree, and it waited on
+an empty leaf with its refill in flight in 35% and 37%
+(``dv/checkers/ibs_perf_chk.sv``). No cycle had every read ID taken. The
+holds fit the limit of cells 6 and 7 that ``test-tree-deep-rate`` measures for
+keys under one deep channel, which has not been confirmed by a probe.
