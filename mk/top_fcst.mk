@@ -11,6 +11,7 @@ FCST_CASES += fcst_node_parity
 FCST_TARGETS := $(addprefix test-top-,$(FCST_CASES))
 
 TEST_TARGETS += $(FCST_TARGETS) test-model-fcst
+TEST_CASES += cases-fcst
 
 # Rebuild the bench when the forecast checks change
 $(TB_OK): dv/tb/tb_fcst.svh
