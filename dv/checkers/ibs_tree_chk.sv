@@ -397,26 +397,88 @@ module ibs_tree_chk #(
           g_level[k].u_cell.rd_valid |-> g_level[k].u_cell.credits != '0);
     end
 
-    // Leave no channel eligible without a retry
-    a_requeue_defer :
+    // Count retries in flight behind stage C2 on its channel, and up to C2 on the woken one. A
+    // channel that the fill sweep has yet to visit has one more on its way.
+    int unsigned behind_m;
+    int unsigned flight_m;
+    logic sweep_wait_m;
+    logic [15:0] owed_after_m;
+
+    always_ff @(posedge clk) begin
+      if (off) begin
+        sweep_wait_m <= 1'b0;
+      end else if (g_level[k].u_cell.start) begin
+        sweep_wait_m <= 1'b1;
+      end else if (g_level[k].u_cell.sweep_go) begin
+        sweep_wait_m <= 1'b0;
+      end
+    end
+
+    logic wake_here_m;
+
+    assign wake_here_m = g_level[k].u_cell.wake_valid && g_level[k].u_cell.c2.valid
+        && g_level[k].u_cell.wake_chan == g_level[k].u_cell.c2.chan;
+
+    always_comb begin
+      behind_m = int'(sweep_wait_m || g_level[k].u_cell.u_admit.sweeping
+          && g_level[k].u_cell.c2.chan >= g_level[k].u_cell.u_admit.sweep_chan);
+      flight_m = int'(sweep_wait_m || g_level[k].u_cell.u_admit.sweeping
+          && g_level[k].u_cell.wake_chan >= g_level[k].u_cell.u_admit.sweep_chan);
+      for (int unsigned s = 0; s < SRC_LAT; s++) begin
+        if (g_level[k].u_cell.pipe[s].valid && g_level[k].u_cell.pipe[s].retry) begin
+          behind_m += int'(g_level[k].u_cell.pipe[s].chan == g_level[k].u_cell.c2.chan);
+          flight_m += int'(g_level[k].u_cell.pipe[s].chan == g_level[k].u_cell.wake_chan);
+        end
+      end
+    end
+
+    // Owed count of the decided channel after its decision
+    always_comb begin
+      owed_after_m = owed_m[g_level[k].u_cell.c2.chan];
+      if (g_level[k].u_cell.c2.valid && !stale_m) begin
+        if (g_level[k].u_cell.fin_push) begin
+          owed_after_m = '0;
+        end else if (g_level[k].u_cell.c2.retry && g_level[k].u_cell.pop_valid) begin
+          owed_after_m = owed_after_m - 16'd1;
+        end else if (!g_level[k].u_cell.c2.retry && !g_level[k].u_cell.pop_valid) begin
+          owed_after_m = owed_after_m + 16'd1;
+        end
+      end
+    end
+
+    // Leave no channel eligible without a retry. A channel is eligible while it owes more than
+    // the retries in flight for it and both inputs show a head after the decision.
+    a_requeue :
     assert property (@(posedge clk) disable iff (chk_off)
-        g_level[k].u_cell.defer && g_level[k].u_cell.ready_a_now
-        && g_level[k].u_cell.ready_b_now |=>
+        g_level[k].u_cell.c2.valid && !stale_m && !g_level[k].u_cell.both_fin
+        && (g_level[k].u_cell.defer || g_level[k].u_cell.c2.retry || wake_here_m)
+        && g_level[k].u_cell.ready_a_now && g_level[k].u_cell.ready_b_now
+        && int'(owed_after_m) > behind_m |=>
         queued_m[$past(
         g_level[k].u_cell.c2.chan
     )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
         g_level[k].u_cell.c2.chan
     ));
 
-    a_requeue_retry :
-    assert property (@(posedge clk) disable iff (chk_off)
-        g_level[k].u_cell.c2.retry && g_level[k].u_cell.serve
-        && g_level[k].u_cell.owed > 1 |=>
-        queued_m[$past(
-        g_level[k].u_cell.c2.chan
-    )] || g_level[k].u_cell.pipe[0].valid && g_level[k].u_cell.pipe[0].chan == $past(
-        g_level[k].u_cell.c2.chan
-    ));
+    // Send no retry to the compare for a channel that owes nothing, other than at the root
+    // and for a channel whose inputs have both finished. The fill sweep visits every channel
+    // once whatever its retries, so its items are left out.
+    if (!ROOT) begin : g_no_stale
+      logic [SRC_LAT:0] sweep_at;
+
+      always_ff @(posedge clk) begin
+        if (off) begin
+          sweep_at <= '0;
+        end else begin
+          sweep_at <= {sweep_at[SRC_LAT-1:0], g_level[k].u_cell.u_admit.sweep_take};
+        end
+      end
+
+      a_no_stale :
+      assert property (@(posedge clk) disable iff (chk_off)
+          g_level[k].u_cell.c2.valid && g_level[k].u_cell.c2.retry && !sweep_at[SRC_LAT] |->
+          owed_m[g_level[k].u_cell.c2.chan] != '0 || fin_a_m && fin_b_m);
+    end
 
     // Take a retry only for a channel marked queued, so no queue holds a stale copy
     a_retry_queued :
@@ -429,8 +491,8 @@ module ibs_tree_chk #(
 
     a_wake :
     assert property (@(posedge clk) disable iff (chk_off)
-        g_level[k].u_cell.wake_valid
-        && owed_m[g_level[k].u_cell.wake_chan] != '0
+        g_level[k].u_cell.wake_valid && !wake_here_m
+        && int'(owed_m[g_level[k].u_cell.wake_chan]) > flight_m
         && (g_level[k].u_cell.wake_a_ok || exh_a_m[g_level[k].u_cell.wake_chan])
         && (g_level[k].u_cell.wake_b_ok || exh_b_m[g_level[k].u_cell.wake_chan])
         |=> queued_m[$past(
@@ -569,19 +631,32 @@ module ibs_tree_chk #(
       logic can_go_b;
       assign defer_a = {g_level[k].u_cell.c2.chan, 1'b0};
       assign defer_b = {g_level[k].u_cell.c2.chan, 1'b1};
-      assign can_go_a = count_m[defer_a] != '0
+      logic pop_a_m;
+      logic pop_b_m;
+      assign pop_a_m = g_level[k].u_cell.pop_valid && !pop_in[0];
+      assign pop_b_m = g_level[k].u_cell.pop_valid && pop_in[0];
+      assign can_go_a = count_m[defer_a] > 4'(pop_a_m)
           || fin_m[defer_a]
           || exh_a_m[g_level[k].u_cell.c2.chan]
+          || pop_a_m && pop_eot_m
           || g_level[k].g_store.u_store.push_valid && push_idx == defer_a;
-      assign can_go_b = count_m[defer_b] != '0
+      assign can_go_b = count_m[defer_b] > 4'(pop_b_m)
           || fin_m[defer_b]
           || exh_b_m[g_level[k].u_cell.c2.chan]
+          || pop_b_m && pop_eot_m
           || g_level[k].g_store.u_store.push_valid && push_idx == defer_b;
 
       a_requeue_ready :
       assert property (@(posedge clk) disable iff (chk_off)
-          g_level[k].u_cell.defer && g_level[k].u_cell.requeue |->
+          g_level[k].u_cell.requeue |->
           (can_go_a || !g_level[k].u_cell.need_a) && (can_go_b || !g_level[k].u_cell.need_b));
+
+      // Tell apart a head that stays after the pop from one that goes with it
+      a_store_more :
+      assert property (@(posedge clk) disable iff (chk_off)
+          g_level[k].u_cell.c2.valid |->
+          g_level[k].g_store.u_store.q_a_more == (count_m[defer_a] > 4'd1)
+          && g_level[k].g_store.u_store.q_b_more == (count_m[defer_b] > 4'd1));
 
       a_refill_visible :
       assert property (@(posedge clk) disable iff (chk_off)

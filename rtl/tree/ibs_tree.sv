@@ -178,8 +178,10 @@ module ibs_tree #(
     logic [  CH_W-1:0]            q_chan;
     logic [  CH_W-1:0]            q_next_chan;
     logic                         q_a_some;
+    logic                         q_a_more;
     logic                         q_a_fin;
     logic                         q_b_some;
+    logic                         q_b_more;
     logic                         q_b_fin;
     logic                         pop_valid;
     logic [    CH_W:0]            pop_idx;
@@ -190,6 +192,8 @@ module ibs_tree #(
     logic [  CH_W-1:0]            wake_next_chan;
     logic                         wake_a_ok;
     logic                         wake_b_ok;
+    logic                         wake_to_a;
+    logic                         wake_to_b;
     logic [  CH_W-1:0]            cell_push_chan;
     logic [    CH_W:0]            cell_ref_chan;
     logic [    CH_W:0]            cell_ref_next_chan;
@@ -243,8 +247,10 @@ module ibs_tree #(
         .q_chan        (q_chan),
         .q_next_chan   (q_next_chan),
         .q_a_some      (q_a_some),
+        .q_a_more      (q_a_more),
         .q_a_fin       (q_a_fin),
         .q_b_some      (q_b_some),
+        .q_b_more      (q_b_more),
         .q_b_fin       (q_b_fin),
         .pop_valid     (pop_valid),
         .pop_idx       (pop_idx),
@@ -255,6 +261,8 @@ module ibs_tree #(
         .wake_next_chan(wake_next_chan),
         .wake_a_ok     (wake_a_ok),
         .wake_b_ok     (wake_b_ok),
+        .wake_to_a     (wake_to_a),
+        .wake_to_b     (wake_to_b),
         .clearing      (cell_clearing[k]),
         .table_bad     (cell_table_bad[k]),
         .table_chan    (cell_table_chan_k),
@@ -294,8 +302,10 @@ module ibs_tree #(
           .snap_bad_b     (snap_bad_b),
           .q_next_chan    (q_next_chan),
           .q_a_some       (q_a_some),
+          .q_a_more       (q_a_more),
           .q_a_fin        (q_a_fin),
           .q_b_some       (q_b_some),
+          .q_b_more       (q_b_more),
           .q_b_fin        (q_b_fin),
           .pop_valid      (pop_valid),
           .pop_idx        (pop_idx),
@@ -306,6 +316,8 @@ module ibs_tree #(
           .wake_next_chan (wake_next_chan),
           .wake_a_ok      (wake_a_ok),
           .wake_b_ok      (wake_b_ok),
+          .wake_to_a      (wake_to_a),
+          .wake_to_b      (wake_to_b),
           .rd_next_chan   (keys.rd_next_chan),
           .rd_en          (keys.rd_en),
           .rd_chan_o      (keys.rd_chan),
@@ -366,8 +378,10 @@ module ibs_tree #(
           .q_chan        (q_chan),
           .q_next_chan   (q_next_chan),
           .q_a_some      (q_a_some),
+          .q_a_more      (q_a_more),
           .q_a_fin       (q_a_fin),
           .q_b_some      (q_b_some),
+          .q_b_more      (q_b_more),
           .q_b_fin       (q_b_fin),
           .pop_valid     (pop_valid),
           .pop_idx       (pop_idx),
@@ -380,6 +394,8 @@ module ibs_tree #(
           .wake_next_chan(wake_next_chan),
           .wake_a_ok     (wake_a_ok),
           .wake_b_ok     (wake_b_ok),
+          .wake_to_a     (wake_to_a),
+          .wake_to_b     (wake_to_b),
           .table_bad     (store_table_bad[k]),
           .table_chan    (store_table_chan_k)
       );

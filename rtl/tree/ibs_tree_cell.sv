@@ -63,8 +63,10 @@ module ibs_tree_cell #(
     output logic [CH_W-1:0] q_chan,
     output logic [CH_W-1:0] q_next_chan,
     input  logic            q_a_some,
+    input  logic            q_a_more,
     input  logic            q_a_fin,
     input  logic            q_b_some,
+    input  logic            q_b_more,
     input  logic            q_b_fin,
 
     // Input source pop
@@ -79,6 +81,8 @@ module ibs_tree_cell #(
     input logic [CH_W-1:0] wake_next_chan,
     input logic            wake_a_ok,
     input logic            wake_b_ok,
+    input logic            wake_to_a,
+    input logic            wake_to_b,
 
     // Faults and events
     output logic                     clearing,
@@ -100,6 +104,7 @@ module ibs_tree_cell #(
   localparam int unsigned RUN_LSB = ENT_RUN_LSB;
   localparam int unsigned PAR_BIT = ENT_W - 1;
   localparam int unsigned CRED_W = $clog2(CREDITS + 1);
+  localparam int unsigned FLIGHT_W = $clog2(SRC_LAT + 3);
 
   typedef struct packed {
     logic valid;
@@ -136,6 +141,7 @@ module ibs_tree_cell #(
   logic [CRED_W-1:0] credits;
   logic cred_ok;
   logic sweeping;
+  logic [CH_W-1:0] sweep_chan;
   logic rq_empty;
   logic rq_take;
   logic [CH_W-1:0] rq_chan;
@@ -170,6 +176,7 @@ module ibs_tree_cell #(
       .sweep_go    (sweep_go),
       .sweep_done  (sweep_done),
       .sweeping    (sweeping),
+      .sweep_chan  (sweep_chan),
       .req_valid   (req_valid),
       .req_chan    (req_chan),
       .req_ended   (req_ended),
@@ -201,7 +208,7 @@ module ibs_tree_cell #(
 
   // Kept for the bound checker
   logic unused_admit;
-  assign unused_admit = ^{sweeping, rq_empty, wq_empty};
+  assign unused_admit = ^{rq_empty, wq_empty};
 
   // Pipeline from read to compare
 
@@ -312,6 +319,10 @@ module ibs_tree_cell #(
   logic need_b;
   logic ready_a_now;
   logic ready_b_now;
+  logic wake_here;
+  logic wake_ready;
+  logic [FLIGHT_W-1:0] behind;
+  logic [FLIGHT_W-1:0] wake_flight;
   logic end_set;
 
   assign q_chan = c2.chan;
@@ -387,19 +398,71 @@ module ibs_tree_cell #(
   assign need_a = !(ROOT && local_mode) || (cur_half ? q_b_fin : !q_a_fin);
   assign need_b = !(ROOT && local_mode) || (cur_half ? !q_b_fin : q_a_fin);
 
-  // Inputs ready again, counting a push landing now
-  assign ready_a_now = q_a_some || q_a_fin || exh_a || !need_a ||
-      (wake_valid && wake_chan == c2.chan && wake_a_ok);
-  assign ready_b_now = q_b_some || q_b_fin || exh_b || !need_b ||
-      (wake_valid && wake_chan == c2.chan && wake_b_ok);
+  // Inputs showing a head after this decision, counting its pop and a push landing now
+  assign wake_here = wake_valid && c2.valid && wake_chan == c2.chan;
+  assign ready_a_now = (serve && take_a ? q_a_more : q_a_some) || q_a_fin || exh_a_new
+      || !need_a || wake_here && wake_to_a;
+  assign ready_b_now = (serve && !take_a ? q_b_more : q_b_some) || q_b_fin || exh_b_new
+      || !need_b || wake_here && wake_to_b;
 
-  // Queue the channel again after a served retry or a deferral that can go now
-  assign requeue = !queued && (
-      (c2.retry && serve && owed > OWED_W'(1)) ||
-      (defer && ready_a_now && ready_b_now));
-  assign wake_enq = wake_valid && wake_owed != '0 && !wake_queued
-      && (wake_a_ok || wake_exh_a || !need_a) && (wake_b_ok || wake_exh_b || !need_b)
-      && !(requeue && wake_chan == c2.chan) && !clearing;
+  // Count a cycle ahead the retries behind the next decision and those in flight for the next
+  // woken channel. A retry taken from a queue in the current cycle needs no count, because its
+  // channel still reads as queued.
+  logic [FLIGHT_W-1:0] behind_next;
+  logic [FLIGHT_W-1:0] wake_flight_next;
+
+  always_comb begin
+    behind_next = FLIGHT_W'(r_item.valid && r_item.retry && r_item.chan == c1.chan);
+    wake_flight_next = FLIGHT_W'(r_item.valid && r_item.retry && r_item.chan == wake_next_chan);
+    for (int unsigned s = 0; s < SRC_LAT; s++) begin
+      if (s + 1 < SRC_LAT) begin
+        behind_next = behind_next
+            + FLIGHT_W'(pipe[s].valid && pipe[s].retry && pipe[s].chan == c1.chan);
+      end
+      wake_flight_next = wake_flight_next
+          + FLIGHT_W'(pipe[s].valid && pipe[s].retry && pipe[s].chan == wake_next_chan);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      behind <= '0;
+      wake_flight <= '0;
+    end else begin
+      behind <= behind_next;
+      wake_flight <= wake_flight_next;
+    end
+  end
+
+  // The fill sweep will still visit every channel from its current one on, and every channel
+  // from the job start until it begins, which counts as one retry on its way
+  logic sweep_wait;
+  logic sweep_c2;
+  logic sweep_wake;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sweep_wait <= 1'b0;
+    end else if (start) begin
+      sweep_wait <= 1'b1;
+    end else if (sweep_go) begin
+      sweep_wait <= 1'b0;
+    end
+  end
+
+  assign sweep_c2 = sweep_wait || sweeping && c2.chan >= sweep_chan;
+  assign sweep_wake = sweep_wait || sweeping && wake_chan >= sweep_chan;
+
+  // Queue a channel only while it owes more than the retries already on their way, so that no
+  // retry reaches the compare with nothing owed
+  assign requeue = !queued && (c2.retry && serve || defer)
+      && 32'(owed_new) > 32'(behind) + 32'(sweep_c2) && ready_a_now && ready_b_now;
+  assign wake_ready = wake_here
+      ? 32'(owed_new) > 32'(behind) + 32'(sweep_c2) && ready_a_now && ready_b_now
+      : 32'(wake_owed) > 32'(wake_flight) + 32'(sweep_wake)
+        && (wake_a_ok || wake_exh_a || !need_a) && (wake_b_ok || wake_exh_b || !need_b);
+  assign wake_enq = wake_valid && !wake_queued && wake_ready
+      && !(requeue && wake_here) && !clearing;
 
   // Decision history for the pending-pop count
   always_ff @(posedge clk) begin

@@ -14,9 +14,10 @@ module ibs_tree_cell_admit #(
     input logic local_mode,
 
     // Fill sweep
-    input  logic sweep_go,
-    output logic sweep_done,
-    output logic sweeping,
+    input  logic            sweep_go,
+    output logic            sweep_done,
+    output logic            sweeping,
+    output logic [CH_W-1:0] sweep_chan,
 
     // Requests from the cell above
     input  logic            req_valid,
@@ -53,7 +54,6 @@ module ibs_tree_cell_admit #(
 
   localparam int unsigned PENDING_W = 16;
 
-  logic [CH_W-1:0] sweep_chan;
   logic sweep_take;
   logic in_avail;
   logic [CH_W-1:0] in_chan;

@@ -31,8 +31,10 @@ module ibs_tree_leaf_src #(
     // Live state of the channel in the decision stage, addressed a cycle ahead
     input  logic [CH_W-1:0] q_next_chan,
     output logic            q_a_some,
+    output logic            q_a_more,
     output logic            q_a_fin,
     output logic            q_b_some,
+    output logic            q_b_more,
     output logic            q_b_fin,
 
     // Pop decided by the cell
@@ -47,6 +49,8 @@ module ibs_tree_leaf_src #(
     output logic [CH_W-1:0] wake_next_chan,
     output logic            wake_a_ok,
     output logic            wake_b_ok,
+    output logic            wake_to_a,
+    output logic            wake_to_b,
 
     // Key slot reads, frees and arrivals
     output logic [              CH_W-1:0] rd_next_chan,
@@ -140,8 +144,10 @@ module ibs_tree_leaf_src #(
       .item_eot_b    (item_eot_b),
       .next_chan     (q_next_chan),
       .q_a_some      (q_a_some),
+      .q_a_more      (q_a_more),
       .q_a_fin       (q_a_fin),
       .q_b_some      (q_b_some),
+      .q_b_more      (q_b_more),
       .q_b_fin       (q_b_fin),
       .pop_valid     (pop_valid),
       .pop_idx       (pop_idx),
@@ -156,6 +162,8 @@ module ibs_tree_leaf_src #(
       .wake_next_chan(wake_next_chan),
       .wake_a_ok     (wake_a_ok),
       .wake_b_ok     (wake_b_ok),
+      .wake_to_a     (wake_to_a),
+      .wake_to_b     (wake_to_b),
       .table_bad     (run_bad),
       .table_run     (run_bad_run)
   );

@@ -26,8 +26,10 @@ module ibs_tree_leaf_table #(
     // Live state of the channel in the decision stage, addressed a cycle ahead
     input  logic [CH_W-1:0] next_chan,
     output logic            q_a_some,
+    output logic            q_a_more,
     output logic            q_a_fin,
     output logic            q_b_some,
+    output logic            q_b_more,
     output logic            q_b_fin,
 
     // Pop decided in the same stage
@@ -46,6 +48,8 @@ module ibs_tree_leaf_table #(
     output logic [  CH_W-1:0] wake_next_chan,
     output logic              wake_a_ok,
     output logic              wake_b_ok,
+    output logic              wake_to_a,
+    output logic              wake_to_b,
 
     // Word that failed parity
     output logic              table_bad,
@@ -263,6 +267,8 @@ module ibs_tree_leaf_table #(
 
   assign q_a_some = visible(live_arrive[0].f.count, live_pop[0].count) != '0;
   assign q_b_some = visible(live_arrive[1].f.count, live_pop[1].count) != '0;
+  assign q_a_more = visible(live_arrive[0].f.count, live_pop[0].count) > 4'd1;
+  assign q_b_more = visible(live_arrive[1].f.count, live_pop[1].count) > 4'd1;
   assign q_a_fin = half_fin(
       live_arrive[0].f.last, live_arrive[0].f.count, live_pop[0].count, {live_chan, 1'b0}
   );
@@ -355,6 +361,8 @@ module ibs_tree_leaf_table #(
   assign wake_next_chan = avail_run[LEVELS-1:1];
   assign wake_a_ok = side_ready[0];
   assign wake_b_ok = side_ready[1];
+  assign wake_to_a = !arrive_run_q[0] && chunk_ready;
+  assign wake_to_b = arrive_run_q[0] && chunk_ready;
 
   // Write ports, the sweep first
   always_comb begin

@@ -28,8 +28,10 @@ module ibs_tree_store #(
     input  logic [CH_W-1:0] q_chan,
     input  logic [CH_W-1:0] q_next_chan,
     output logic            q_a_some,
+    output logic            q_a_more,
     output logic            q_a_fin,
     output logic            q_b_some,
+    output logic            q_b_more,
     output logic            q_b_fin,
 
     // Pop decided by the cell
@@ -48,6 +50,8 @@ module ibs_tree_store #(
     output logic [CH_W-1:0] wake_next_chan,
     output logic            wake_a_ok,
     output logic            wake_b_ok,
+    output logic            wake_to_a,
+    output logic            wake_to_b,
 
     // Table word that failed parity
     output logic            table_bad,
@@ -129,6 +133,8 @@ module ibs_tree_store #(
 
   assign wake_chan = push_idx[IN_W-1:1];
   assign wake_next_chan = push_next_idx[IN_W-1:1];
+  assign wake_to_a = !push_idx[0];
+  assign wake_to_b = push_idx[0];
 
   if (!TABLE_RAM) begin : g_flop
     logic [PTR_W-1:0] rd_ptr[NIN];
@@ -165,6 +171,8 @@ module ibs_tree_store #(
     // Live state
     assign q_a_some = count[{q_chan, 1'b0}] != '0;
     assign q_b_some = count[{q_chan, 1'b1}] != '0;
+    assign q_a_more = count[{q_chan, 1'b0}] > CNT_W'(1);
+    assign q_b_more = count[{q_chan, 1'b1}] > CNT_W'(1);
     assign q_a_fin = fin[{q_chan, 1'b0}] && count[{q_chan, 1'b0}] == '0;
     assign q_b_fin = fin[{q_chan, 1'b1}] && count[{q_chan, 1'b1}] == '0;
 
@@ -328,6 +336,8 @@ module ibs_tree_store #(
     assign live_push = push_rdata[PORT_LIVE];
     assign q_a_some  = held(live_push.ptr, live_pop.ptr, 1'b0) != '0;
     assign q_b_some  = held(live_push.ptr, live_pop.ptr, 1'b1) != '0;
+    assign q_a_more  = held(live_push.ptr, live_pop.ptr, 1'b0) > CNT_W'(1);
+    assign q_b_more  = held(live_push.ptr, live_pop.ptr, 1'b1) > CNT_W'(1);
     assign q_a_fin   = live_push.fin[0] && held(live_push.ptr, live_pop.ptr, 1'b0) == '0;
     assign q_b_fin   = live_push.fin[1] && held(live_push.ptr, live_pop.ptr, 1'b1) == '0;
 
