@@ -192,7 +192,8 @@ module ibs_tree_cell_table #(
     ibs_tree_table #(
         .WIDTH($bits(cell_word_t)),
         .DEPTH(NCH),
-        .PORTS(PORTS)
+        .PORTS(PORTS),
+        .REG_WRITE(1'b1)
     ) u_cell (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -210,7 +211,8 @@ module ibs_tree_cell_table #(
     ibs_tree_table #(
         .WIDTH(1),
         .DEPTH(NCH),
-        .PORTS(2)
+        .PORTS(2),
+        .REG_WRITE(1'b1)
     ) u_woken (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -228,7 +230,8 @@ module ibs_tree_cell_table #(
     ibs_tree_table #(
         .WIDTH(1),
         .DEPTH(NCH),
-        .PORTS(2)
+        .PORTS(2),
+        .REG_WRITE(1'b1)
     ) u_taken (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -246,7 +249,8 @@ module ibs_tree_cell_table #(
     ibs_tree_table #(
         .WIDTH(1),
         .DEPTH(NCH),
-        .PORTS(2)
+        .PORTS(2),
+        .REG_WRITE(1'b1)
     ) u_awake (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -264,7 +268,8 @@ module ibs_tree_cell_table #(
     ibs_tree_table #(
         .WIDTH(OWED_W),
         .DEPTH(NCH),
-        .PORTS(PORTS)
+        .PORTS(PORTS),
+        .REG_WRITE(1'b1)
     ) u_skipped (
         .clk     (clk),
         .rst_n   (rst_n),

@@ -55,13 +55,16 @@ module ibs_tree_retry_q #(
     logic arrive;
     logic [CH_W-1:0] arrive_ch;
     logic [CH_W-1:0] rdata;
+    (* keep *) logic ram_we;
+    (* keep *) logic [A_W-1:0] ram_waddr;
+    (* keep *) logic [CH_W-1:0] ram_wdata;
 
     // Two registers ahead of the RAM, so one entry leaves per cycle while the next is read
     assign empty     = !head_valid;
     assign head_ch   = head;
     assign kept      = 2'(head_valid) + 2'(next_valid) - 2'(pop);
     assign fetch     = stored != '0 && kept + 2'(fetching) < 2'd2;
-    assign to_buf    = push && stored == '0 && !fetching && kept < 2'd2;
+    assign to_buf    = push && stored == '0 && !ram_we && !fetching && kept < 2'd2;
     assign to_ram    = push && !to_buf;
     assign arrive    = fetching || to_buf;
     assign arrive_ch = fetching ? rdata : push_ch;
@@ -71,16 +74,24 @@ module ibs_tree_retry_q #(
         .DEPTH(NCH)
     ) u_ram (
         .clk  (clk),
-        .we   (to_ram),
-        .waddr(wr_ptr),
-        .wdata(push_ch),
+        .we   (ram_we),
+        .waddr(ram_waddr),
+        .wdata(ram_wdata),
         .re   (fetch),
         .raddr(rd_ptr),
         .rdata(rdata)
     );
 
+    // Write the RAM a cycle after the push from registers, and count the entry as stored only
+    // then, so a fetch never reads a word that is still being written
+    always_ff @(posedge clk) begin
+      ram_waddr <= wr_ptr;
+      ram_wdata <= push_ch;
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
+        ram_we <= 1'b0;
         wr_ptr <= '0;
         rd_ptr <= '0;
         stored <= '0;
@@ -91,13 +102,14 @@ module ibs_tree_retry_q #(
         fetching <= 1'b0;
       end else begin
         fetching <= fetch;
+        ram_we   <= to_ram;
         if (to_ram) begin
           wr_ptr <= wr_ptr + 1'b1;
         end
         if (fetch) begin
           rd_ptr <= rd_ptr + 1'b1;
         end
-        stored <= stored + (A_W + 1)'(to_ram) - (A_W + 1)'(fetch);
+        stored <= stored + (A_W + 1)'(ram_we) - (A_W + 1)'(fetch);
 
         // Shift out the popped head
         if (pop) begin
