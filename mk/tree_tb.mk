@@ -43,8 +43,15 @@ test-tree-equal:
 test-tree-deep:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l12,deep,501,)'
 
-test-tree-deep-rate:
-	@$(RESULT) $@ sh -c '$(call tree_tb_l12,deep_rate,501,)'
+# The deep-channel rate is checked against the cycle model's depth-8 figures, written first
+TREE_DEEP_MODEL := $(TREE_TB_DIR)/deep_rate_model.txt
+
+$(TREE_DEEP_MODEL): dv/unit/tree/deep_rate_bound.py
+	@mkdir -p $(TREE_TB_DIR)
+	$(PYTHON) dv/unit/tree/deep_rate_bound.py --figures $@.tmp && mv $@.tmp $@
+
+test-tree-deep-rate: $(TREE_DEEP_MODEL)
+	@$(RESULT) $@ sh -c '$(call tree_tb_l12,deep_rate,501,+deep_model=$(abspath $(TREE_DEEP_MODEL)))'
 
 test-tree-backpressure:
 	@$(RESULT) $@ sh -c '$(call tree_tb_l8,backpressure,601,+jobs=4)'

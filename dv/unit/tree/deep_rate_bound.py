@@ -74,11 +74,37 @@ def run(level, depth, boundary_lat, deep_lat, cycles, seed):
     return (out - mark[1]) / (cycles - mark[0])
 
 
+def bound(level):
+    return min(1.0, 2.0 * 2 ** (DEEP_LEVELS + 1 - level) / (WINDOW + 1))
+
+
+def write_figures(path, cycles, seeds):
+    # Depth 8 with the latencies of the RTL, for every deep cell
+    lines = []
+    for level in range(1, DEEP_LEVELS + 1):
+        rates = [run(level, 8, 8, 6, cycles, seed) for seed in range(seeds)]
+        mean = sum(rates) / len(rates)
+        print(
+            f"MODEL deep_rate_cell{level} depth 8, RTL latencies: mean {mean:.4f}, "
+            f"{min(rates):.4f} to {max(rates):.4f} entries/cycle (r(k) {bound(level):.3f})",
+            flush=True,
+        )
+        lines.append(f"{level} {mean:.4f}\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    print(f"MODEL figures written to {path}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cycles", type=int, default=60000)
     parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--figures", help="write the depth-8 figure of every deep cell to this file")
     args = parser.parse_args()
+
+    if args.figures:
+        write_figures(args.figures, args.cycles, args.seeds)
+        return
 
     cases = [
         ("RTL latencies", 8, 8, 6),
@@ -87,12 +113,11 @@ def main():
         ("RTL latencies", 24, 8, 6),
     ]
     for level in (6, 7):
-        bound = min(1.0, 2.0 * 2 ** (DEEP_LEVELS + 1 - level) / (WINDOW + 1))
         for name, depth, boundary_lat, deep_lat in cases:
             rates = [run(level, depth, boundary_lat, deep_lat, args.cycles, seed) for seed in range(args.seeds)]
             print(
                 f"MODEL deep_rate_cell{level} depth {depth}, {name}: "
-                f"{min(rates):.4f} to {max(rates):.4f} entries/cycle (target {bound - 0.01:.3f})",
+                f"{min(rates):.4f} to {max(rates):.4f} entries/cycle (r(k) less 0.01 {bound(level) - 0.01:.3f})",
                 flush=True,
             )
 

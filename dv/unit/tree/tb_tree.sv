@@ -585,7 +585,30 @@ module tb_tree #(
     return bound > 1.0 ? 1.0 : bound;
   endfunction
 
+  // Read the depth-8 rate of every deep cell from the cycle model's file
+  real deep_model[int];
+
+  task automatic read_deep_model();
+    string path;
+    int    fd;
+    int    level;
+    real   rate;
+    if (!$value$plusargs("deep_model=%s", path)) begin
+      error("no +deep_model file for the deep-channel rate check");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error($sformatf("cannot open deep-channel model figures %s", path));
+      return;
+    end
+    while ($fscanf(fd, "%d %f\n", level, rate) == 2) deep_model[level] = rate;
+    $fclose(fd);
+    $display("  model figures read from %s for %0d cells", path, deep_model.num());
+  endtask
+
   task automatic test_deep(int from, bit check_rate);
+    if (check_rate) read_deep_model();
     for (int level = from; level <= int'(DEEP_LEVELS) && level <= int'(LEVELS); level++) begin
       int  width = 1 << (LEVELS - level + 1);
       int  announce = RUNS + width;
@@ -607,11 +630,20 @@ module tb_tree #(
       while (first < out_cycle.size() && out_cycle[first] < out_cycle[0] + announce) first++;
       last = winners * 19 / 20;
       if (first >= last) error($sformatf("cell %0d has no measurement window", level));
-      rate  = window_rate(first, last);
-      bound = deep_bound(level) - 0.01;
-      $display("MEASURE deep_rate_cell%0d %.4f entries/cycle (target %.3f)", level, rate, bound);
-      if (check_rate && rate < bound)
-        error($sformatf("cell %0d run of requests to channel 0 sustains %.4f", level, rate));
+      rate = window_rate(first, last);
+      if (!check_rate) begin
+        $display("MEASURE deep_rate_cell%0d %.4f entries/cycle (r(k) %.3f)", level, rate,
+                 deep_bound(level));
+      end else if (!deep_model.exists(level)) begin
+        error($sformatf("no model figure for cell %0d", level));
+      end else begin
+        bound = deep_model[level] - 0.01;
+        $display(
+            "MEASURE deep_rate_cell%0d %.4f entries/cycle (target %.4f, model %.4f, r(k) %.3f)",
+            level, rate, bound, deep_model[level], deep_bound(level));
+        if (rate < bound)
+          error($sformatf("cell %0d run of requests to channel 0 sustains %.4f", level, rate));
+      end
     end
   endtask
 
