@@ -140,18 +140,41 @@ Deferral and retries
 A request whose pair has an input that is neither visible nor finished is
 deferred. The channel's owed count goes up by one and ``evt.tree_defer``
 pulses. A channel is eligible for a retry while its owed count is nonzero and
-both inputs show a head or are finished. A channel enters a retry queue when:
+both inputs show a head or are finished. An input shows a head after a
+decision when it still holds an entry once the decision's own pop is taken
+off, when it is finished or exhausted, or when a push lands on it in the same
+cycle. A channel enters a retry queue when:
 
 * a push (or, at the leaf, an ``avail`` event) touches it while it is eligible,
-* a deferral is recorded and both inputs are ready, counting a push in the same cycle,
-* a served retry leaves its owed count nonzero.
+* a deferral is recorded and both inputs show a head after it,
+* a served retry leaves its owed count nonzero and both inputs still show a head after its pop.
+
+A served retry whose pop empties an input therefore leaves the channel to the
+wake of the push that refills it. This keeps the retry from coming back
+before the refill and being deferred again. The wake of a push in the cycle of
+a decision on the same channel takes the decision's view (owed count after
+the decision, inputs after its pop), because the wake's table read cannot see
+that decision.
+
+A channel is queued only while its owed count exceeds the retries already on
+their way through the cell pipeline for that channel. Each of those retries
+serves one owed entry or is deferred and queues the channel again, so no
+retry reaches stage C2 for a channel that owes nothing, except after a
+finished push has cleared the count. The cell counts the retries in flight a
+cycle ahead, for the channel entering C2 and for the channel of the next
+wake. A retry admitted in the current cycle needs no count, because its
+channel still reads as queued in that cycle. A channel that the fill sweep
+has yet to visit, from the job start until the sweep passes it, counts as
+having one retry on its way. Apart from the finished case, only a sweep item
+can therefore find its owed count at zero, at most once per channel and job.
 
 A queued flag per channel keeps each channel in the queues at most once, so
 each queue holds one entry per channel (flops up to 64 channels,
 ``ibs_ram_1r1w`` above). The RAM form holds the next two channels in
 registers ahead of the RAM, so a cell can take a retry from it in every cycle
-while the following entry is read. A retry that finds its owed count at zero
-does nothing.
+while the following entry is read. It writes the RAM a cycle after the push
+from registers of its own and counts the entry as stored only then. A retry
+that finds its owed count at zero does nothing.
 
 Leaf run tables
 ---------------
@@ -222,6 +245,16 @@ that is issued in the cycle of a write to the same word takes the written
 word from a register of the write port, so it sees every earlier write. A
 field that two paths change is split into words that each path owns, and
 the value is formed after the read.
+
+The channel tables of a cell set ``REG_WRITE``. Each copy then has its own
+write enable, address and data registers, kept apart in synthesis, which
+drive its macro pins directly, and the RAM is written a cycle after the
+write port. A read therefore takes the newer of two registered writes, the
+one of its own cycle and the one of the cycle before, and a reader sees the
+same values as without the registers. The last swept word is still being
+written in the first cycle after the sweep, so parity is not checked on
+reads issued in that cycle. The stores keep direct writes, because their
+item port reads the banks and the tables without a bypass.
 
 A register-file store must have depth 2 with two entries read ahead, which
 gives one slot per bank word. The bank address is then the channel alone, so
@@ -337,12 +370,14 @@ last entry of the current tile passing the cell and the switch of halves at
 the root. Below the boundary that is about 1,000 cycles (cell 8) to 4,900
 cycles (the leaf), and in cell k above it about ``8 x 2**(k-1)`` cycles. Any
 slot that a cell loses in that time, to a deferral, a stale retry or an empty
-retry queue, delays the switch. ``test-tree-local-rate`` measures 0.9991 to
-0.9993 entries per cycle within each tile and 0.9881 over tiles 1 to 6
-against 0.99, about 105 cycles lost at each switch of halves. A trace of the
-same job shows cells 9 to 12 still busy with the fill of the new half when
-the root switches, while cells 2 to 7 wait for them. ``dv/known_issues.txt``
-records the measured causes.
+retry queue, delays the switch. ``test-tree-local-rate`` measures 0.9993
+entries per cycle within each tile and 0.9898 over tiles 1 to 6 against
+0.99, which is about 79 cycles lost at each switch of halves. No stale
+retry takes a slot in that job. The deep cells finish the fill of the other
+half only just before the switch (cell 3 one to three cycles before it), and
+cell 2 still serves about five fill retries of the new half after it. Each
+deep cell also spends about two slots per tile end on requests that arrive
+before the tile-end mark of their channel is written. ``dv/known_issues.txt`` records the miss.
 
 The mark of an arriving request is read a cycle ahead from the channel that
 the cell above pops in stage C2, and it is kept with the request while it
@@ -415,25 +450,79 @@ entries per cycle for every key pattern. The predictor cannot know at release
 time which leaf channel a request will reach, so it must allow for two
 requests to one boundary channel following the same path to the leaf.
 
-The bound also assumes that every boundary channel always has a request
-waiting. With random keys the share of each boundary channel drifts, and a
-channel that has to supply more than two releases per window for a while
-drains the depth-8 FIFOs above it. The predictor therefore needs enough
-waiting requests to find one for a clear channel. With an 8-entry queue and 8
-credits in cell ``DEEP_LEVELS``, cell 5 reached only 0.949 entries per cycle in
-the deep-channel jobs (now ``test-tree-deep-rate``) against its bound of 1,
-and with 16 of each it reaches 0.9952. Cells 6 and 7 stay below r(k) less 0.01 (0.7156 and 0.3708 in
-``test-tree-deep-rate``), as ``dv/known_issues.txt`` records.
-``test-tree-deep`` runs the same jobs and checks only their output.
+The bound r(k) is a ceiling that the predictor sets. It also assumes that
+every boundary channel always has a request waiting. With random keys the
+share of each boundary channel drifts, and a channel that has to supply more
+than two releases per window for a while drains the depth-8 FIFOs above it
+while the other channels have releases to spare. The predictor therefore
+needs enough waiting requests to find one for a clear channel, which is why
+it has a 16-entry queue and cell ``DEEP_LEVELS`` holds 16 credits. With 8 of
+each, cell 5 reached only 0.949 entries per cycle in the same jobs.
 
-``make tree-deep-bound`` runs a cycle model of the same jobs
-(``dv/unit/tree/deep_rate_bound.py``). It keeps the cells from k to the
-boundary, the FIFOs above the boundary and the predictor's rule, draws the
-winner of every pop at random and serves every request as soon as its winner
-has arrived, with no limit from credits, queues or compare slots. The
-latencies of the RTL are taken as 8 cycles from a release to a readable entry
-in cell ``DEEP_LEVELS`` and 6 cycles for a refill between deep cells. Over
-three seeds it gives:
+The rate that depth 8 allows under the predictor's rule comes from a cycle
+model of the same jobs (``dv/unit/tree/deep_rate_bound.py``). The model keeps
+the cells from k to the boundary, their depth-8 FIFOs and the predictor's
+release rule. It draws the winner of every pop at random and serves every
+request as soon as its winner has arrived, with no limit from credits,
+queues or compare slots. An entry released at the boundary becomes readable
+in cell ``DEEP_LEVELS`` 8 cycles later, and a refill between deep cells takes
+6 cycles, as in the RTL. Each figure is the mean over three seeds of 60,000
+cycles, measured after the first fifth.
+
+``test-tree-deep-rate`` checks cell k against the model's depth-8 figure
+less 0.01. The table gives the figures of ``make test-tree-deep-rate``. Its make target runs the model first, which writes the figure of
+every deep cell to ``build/tree-tb/deep_rate_model.txt``, and the testbench
+reads that file (``+deep_model``) and fails if the file or a cell's figure is
+missing. A pass shows that the RTL loses nothing to its own scheduling
+beyond what depth 8 and the predictor impose. ``test-tree-deep`` runs the
+same jobs and checks only their output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell k
+     - r(k)
+     - Model, depth 8
+     - Target
+     - RTL
+   * - 1
+     - 1
+     - 0.9996
+     - 0.9896
+     - 1.0000
+   * - 2
+     - 1
+     - 1.0000
+     - 0.9900
+     - 1.0000
+   * - 3
+     - 1
+     - 0.9999
+     - 0.9899
+     - 0.9999
+   * - 4
+     - 1
+     - 0.9998
+     - 0.9898
+     - 0.9999
+   * - 5
+     - 1
+     - 0.9990
+     - 0.9890
+     - 0.9956
+   * - 6
+     - 0.8
+     - 0.7133
+     - 0.7033
+     - 0.7177
+   * - 7
+     - 0.4
+     - 0.3751
+     - 0.3651
+     - 0.3709
+
+``make tree-deep-bound`` prints the model for cells 6 and 7 at other depths
+and latencies (three seeds, lowest to highest):
 
 .. list-table::
    :header-rows: 1
@@ -441,9 +530,6 @@ three seeds it gives:
    * - Case
      - Cell 6
      - Cell 7
-   * - Target, r(k) less 0.01
-     - 0.79
-     - 0.39
    * - Depth 8, latencies of the RTL
      - 0.7113 to 0.7155
      - 0.3738 to 0.3766
@@ -457,10 +543,8 @@ three seeds it gives:
      - 0.7693 to 0.7737
      - 0.3900 to 0.3940
 
-The model's depth-8 figures lie within 0.006 of the RTL's. With depth 8 the
-targets are out of reach even with one-cycle latencies, because a run of
-random winners that favours one boundary channel empties the FIFOs above it
-while the other channels have releases to spare.
+Even with one-cycle latencies depth 8 stays below r(k) less 0.01 in cells 6
+and 7, and cell 7 reaches it only at depth 24.
 
 Faults and events
 -----------------
@@ -526,6 +610,59 @@ build the leaf sits directly below cell 7, whose round trip is seven
 cycles, so that cell can fall short of one entry per cycle on an unbroken run
 of requests to one channel. No test measures this in the layout build.
 
+Synthesis of one cell
+---------------------
+
+Every table write enable inside a cell of levels 10 to 12 comes from a
+register of its own: one per copy of each register-file channel table, and
+one for the RAM of each retry queue. The write address and data have their
+own registers beside it. A single cell is synthesized at full size with the
+parameters that ``ibs_tree`` gives it, for example at level 10::
+
+   make synth SYN_TOP=ibs_tree_cell SYN_PARAMS="LEVELS 12 LEVEL 10 KEY_W 132 LOOK 2 SRC_LAT 1 OWED_INIT 2 OWED_W 4 REQ_DEPTH 8 CREDITS 8 TABLE_MAX 256" JOBS=2
+
+Level 12 is the leaf cell and takes ``SRC_LAT 4``. The figures are from
+OpenSTA at the slow corner before placement, with the 2,222 ps period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst register path, slack
+     - Worst port path, slack
+   * - 10
+     - 90,774
+     - 15,366
+     - 20
+     - 1,538.8 ps, ``pipe[0]`` to the read register of a skipped-count copy
+     - 258.8 ps, ``req_chan`` to ``rd_chan``
+   * - 11
+     - 84,336
+     - 13,882
+     - 64
+     - 1,297.1 ps, skipped-count macro read to ``push_ent``
+     - 250.2 ps, ``req_chan`` to ``rd_chan``
+   * - 12
+     - 159,259
+     - 26,307
+     - 128
+     - 1,139.0 ps, ``pipe[3]`` to the read register of an awake-toggle copy
+     - 2.0 ps, ``req_chan`` to ``rd_chan``
+
+Levels 10 and 11 were synthesized before the pending sweep visit was added to
+the retry count, which adds two compares of a channel against the sweep
+position. No endpoint fails in any of the three runs. A macro write-enable
+pin is reached from the registers of its own table copy or queue through at
+most the row decode of the macro tiling, which is three gates and 87.6 ps at
+level 12. The port paths include the input and output delays of
+``syn/ibs.sdc``, so they stand for paths that cross into the cells above and
+below. The level-12 port path from ``req_chan`` to ``rd_chan`` has a
+546.7 ps gate on a heavily loaded net and only 2.0 ps to spare, so it must be
+watched at placement.
+
 Verification
 ------------
 
@@ -537,8 +674,9 @@ reaches every level by hierarchical name. It asserts:
 * no FIFO overflow, no pop of an empty FIFO or an empty leaf run, no real entry after a finished one,
 * every leaf pop at the read position of its run, against a flop model of the leaf tables kept in the checker,
 * owed counts never above the depth of the FIFO above, admission only with a credit,
-* no channel left eligible without a retry (wake, deferral recheck and requeue),
-* a retry taken only for a channel marked queued, and a deferred channel requeued only when both of its inputs (at the root in run formation, the input it drains) hold a head, are finished or exhausted, or take a push in that cycle,
+* no channel left eligible without a retry (wake, deferral recheck and requeue), where a channel is eligible while it owes more than the retries in flight for it,
+* a retry taken only for a channel marked queued, and a channel requeued only when both of its inputs (at the root in run formation, the input it drains) hold a head after the decision's pop, are finished or exhausted, or take a push in that cycle,
+* no retry other than a sweep item in stage C2 of a cell below the root for a channel that owes nothing, unless both of its inputs are finished,
 * the serve and refill timing above,
 * no request deferral in a shallow cell while the tree is settled,
 * every store and cell table value used in stage C2, in a wake and at
