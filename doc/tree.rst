@@ -377,7 +377,8 @@ retry takes a slot in that job. The deep cells finish the fill of the other
 half only just before the switch (cell 3 one to three cycles before it), and
 cell 2 still serves about five fill retries of the new half after it. Each
 deep cell also spends about two slots per tile end on requests that arrive
-before the tile-end mark of their channel is written. ``dv/known_issues.txt`` records the miss.
+before the tile-end mark of their channel is written. ``dv/known_issues.txt``
+records the miss.
 
 The mark of an arriving request is read a cycle ahead from the channel that
 the cell above pops in stage C2, and it is kept with the request while it
@@ -470,10 +471,10 @@ in cell ``DEEP_LEVELS`` 8 cycles later, and a refill between deep cells takes
 cycles, measured after the first fifth.
 
 ``test-tree-deep-rate`` checks cell k against the model's depth-8 figure
-less 0.01. The table gives the figures of ``make test-tree-deep-rate``. Its make target runs the model first, which writes the figure of
+less 0.01. Its make target runs the model first, which writes the figure of
 every deep cell to ``build/tree-tb/deep_rate_model.txt``, and the testbench
 reads that file (``+deep_model``) and fails if the file or a cell's figure is
-missing. A pass shows that the RTL loses nothing to its own scheduling
+missing. The table gives the figures of ``make test-tree-deep-rate``. A pass shows that the RTL loses nothing to its own scheduling
 beyond what depth 8 and the predictor impose. ``test-tree-deep`` runs the
 same jobs and checks only their output.
 
