@@ -1086,16 +1086,26 @@ bounded by
    r(k) = min(1, 2 * 2**(DEEP_LEVELS + 1 - k) / (WINDOW + 1))
 
 entries per cycle, where ``WINDOW`` is the stall predictor window (9 in the
-product build). ``test-tree-deep`` checks every cell k against r(k) less 0.01.
+product build). r(k) is the predictor's ceiling. It assumes that every
+boundary channel always has a request waiting, which random winners do not
+give, so the rate that depth-8 FIFOs allow under the predictor's rule is
+lower. That rate, d(k), comes from the cycle model of the cells between k and
+the boundary (``dv/unit/tree/deep_rate_bound.py``, derivation in
+``doc/tree.rst``) with the latencies of the table above, and
+``test-tree-deep-rate`` checks every deep cell k against d(k) less 0.01.
 
 .. list-table::
    :header-rows: 1
 
    * - Cell k (product build)
      - r(k)
+     - d(k), ``make test-tree-deep-rate``
    * - 1 to 5
      - 1
+     - 0.9990 to 1.0000
    * - 6
      - 0.8
+     - 0.7133
    * - 7
      - 0.4
+     - 0.3751

@@ -1488,7 +1488,7 @@ when every run has been announced. ``pred_hold_rate`` is the number of
    * - ``pred_hold_rate``
      - below 0.005 holds per cycle
    * - ``deep_rate_cell1`` to ``deep_rate_cell7``
-     - at least 0.99 entries per cycle
+     - at least d(k) less 0.01, with d(k) read from the cycle model's output (``doc/interface.rst``)
 
 Run formation
 ~~~~~~~~~~~~~

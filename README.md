@@ -149,12 +149,6 @@ with the reasons given there and do not fail the run.
   cycles are lost at each switch of halves while the deep cells finish the
   fill of the other half (`doc/tree.rst`). Run formation at the top level
   meets 0.85.
-- With every key under one deep channel, cells 6 and 7 of the tree reach
-  0.718 and 0.371 entries per cycle (`test-tree-deep-rate`), which is below
-  the predictor's ceiling r(k) less 0.01 (0.79 and 0.39) but within 0.01 of
-  what depth-8 FIFOs under the predictor's release rule allow in the cycle
-  model (`make tree-deep-bound`). The test checks against the model, and cell
-  7 would need FIFOs of depth 24 to reach r(k) less 0.01.
 - Full-size timing is not closed. The one finished full-size synthesis
   (`make synth`, hierarchical) ran on the RTL before the payload pool and
   failed the 2,222 ps period before placement in tree levels 5 to 7 and 10
