@@ -1839,7 +1839,9 @@ table says so in its header. ``scripts/mutants.py draw`` drew 30 lines once
 with ``shuf`` from a fixed seed, 15 in control logic and 15 in data paths,
 and picked each fault from a fixed operator list. Later draws added rows for
 ``rtl/runform``, ``rtl/tree`` and ``rtl/ckpt``. Rows whose line was removed,
-or that no longer built, left the table, as its rules say.
+or that no longer built, left the table, as its rules say. M64, the lane
+loop of the integrity checker's one-lane normalizers, left it when the checker
+came to use its four-lane normalizer for every entry size.
 
 The row of the lane-write loop in ``rtl/ckpt/ibs_ckpt_queue.sv`` (M43, ``lt-to-le``)
 survives ``test-ckpt``. The loop then runs one pass for lane 16, whose writes
@@ -2015,7 +2017,7 @@ Where the time goes
 
 ``make test`` runs 157 targets. They make 21 distinct Verilator builds, the
 top-level bench and 20 unit benches, and run 128 top-level simulations on the
-top-level bench. ``make mutants`` runs 58 rows that name 14 tests, which
+top-level bench. ``make mutants`` runs 57 rows that name 14 tests, which
 build 18 distinct benches. The figures below were measured one build at a
 time with ``JOBS=2`` on the shared 8-core machine while other builds ran, so
 a simulation took about three times its CPU time in wall-clock time. The load
