@@ -6,9 +6,11 @@ in it. They worked concrete cases through the plan and kept only faults they
 could show. A second reading of the plan added cases S1 to S5, and the
 top-level rate measurement added P1, whose figures come from the idle-cycle
 breakdown of the performance tests. The payload pool that P1 led to was
-reviewed in the same way, which added Q1 to Q5. Every fault
-below was fixed in the plan or the specification, and the last column names
-the test or run that covers it, or says that none exists yet.
+reviewed in the same way, which added Q1 to Q5. The forecast request order
+that followed P1's second miss was reviewed again, which added F1 to F3, and
+the rate model added F4 before that order was built. Every fault below was
+fixed in the plan or the specification, and the last column names the test or
+run that covers it, or says that none exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -108,7 +110,7 @@ the test or run that covers it, or says that none exists yet.
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major
      - The read scheduler returns an ARID one cycle after ``RLAST`` and gives urgent bursts their own AR queue, which halved the ARID share but left the rate unchanged. The payload was then pooled (32,768 lines with a free-line list and the admission count), keys carry a payload tag, and a run asks for its next chunk as soon as a key half has been popped (rows Q1 to Q5).
-     - ``test-top-perf-64b``, ``test-top-perf-16b`` (breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``. With the payload pool and line credits at each pop, ``test-top-perf-16b`` measures 1.0000 and passes, and ``test-top-perf-64b`` measures 0.9730 with a 515.9-cycle ARID loop and stays a known issue (refills now wait for an ARID, see the read scheduler page). Promotions of a dry leaf's queued chunk and a refill taken every cycle leave it at 0.9729.
+     - ``test-top-perf-64b``, ``test-top-perf-16b`` (breakdown printed by ``dv/checkers/ibs_perf_chk.sv``), ``test-read``. With the payload pool and line credits at each pop, ``test-top-perf-16b`` measures 1.0000 and passes, and ``test-top-perf-64b`` measures 0.9730 with a 515.9-cycle ARID loop and stays a known issue (refills now wait for an ARID, see the read scheduler page). Promotions of a dry leaf's queued chunk and a refill taken every cycle leave it at 0.9729. With the forecast order and dry runs kept in it (F4), ``test-top-perf-64b`` measures 0.9952 and passes, and the promotions are gone.
    * - Q1
      - A 64-byte run of length 5 takes four lines for its one-entry second chunk, and three are never read or returned, so the job fails its line count. A resume of 4,096 such runs with c_r = 4 fetches seed chunks whose lines no key releases, and the admission count stays at the pool.
      - critical
@@ -134,3 +136,23 @@ the test or run that covers it, or says that none exists yet.
      - major
      - A per-run count of entries read by the output assembler, seeded with c_r at resume, gives every output entry's offset.
      - ``test-top-pool_offsets_pay``, ``_16b``, ``_64b`` and ``test-top-pool_offsets_order``, ``_16b`` (fresh and resumed, run and offset from the case plan), ``test-top-ckpt_pay_ecc`` (fresh and resumed), ``test-out-asm``, ``test-staging``. ``test-top-ckpt_offset_ecc`` and ``test-top-ckpt_offset_corr`` flip two bits and one bit of a run's word in that count table mid-merge (``OFFSET_ECC`` with a checkpoint and a good resume, or a corrected count counted in ``OFFSET_CORR``).
+   * - F1
+     - Run r pops its last staged key with nothing in flight, so its request leaves the forecast tree and a clear of its slot starts up the tree. A pick a few cycles later still sees r at its group's root and takes it again, or a pick and the take-off fall in one cycle. A good job then ends with a staging error or fetches a chunk twice.
+     - critical
+     - One waiting bit per run, tested and cleared by the pick and by every take-off in the same pipeline stage, so only the first takes the request. A group is passed over from the cycle a clear of one of its slots is raised until that clear has passed the group-root minimum.
+     - ``test-forecast`` (random raise, take-off and pick sequences against the bench's own model, and the take-off and the pick of one run in the same cycle and one cycle apart), ``test-forecast-parity`` (a cleared waiting bit ends the job with ``FCST_PICK``), ``formal-forecast`` (no request picked twice, unbounded at ``LEVELS`` 4; none lost, bounded at depth 18), the bound checker ``dv/checkers/ibs_forecast_chk.sv``, and the random 4,096-run merges ``test-top-perf-64b``, ``-32b`` and ``-16b``
+   * - F2
+     - A request raised while the chunk before it is in flight joins only when that chunk lands, so a run has one chunk in flight. A run drained alone falls to 4 entries per round trip, and a 64-run random merge to about 0.51.
+     - major
+     - Such a request joins at once, keyed by the last key of the half that has just freed, which is never later than the true forecast. Two chunks per run can be in flight.
+     - ``test-top-fcst_equal_64b`` and ``test-top-fcst_presorted_64b`` (8 entries per round trip, but the round trip is longer than the read latency, so both stay known issues against the stated 0.016), ``test-top-pool_equal_*`` and ``test-top-pool_presorted_*`` (against 0.012), ``test-top-fcst_random_64`` (reported)
+   * - F3
+     - With groups of 256 consecutive runs, a 200-run job sits in one group, and every pick passes that group over for 17 to 25 cycles, so most refills go out after their leaf is dry.
+     - major
+     - Groups by run mod 16 in every build.
+     - ``test-forecast`` (pick rate with requests in 1, 4 and 16 groups), ``test-top-fcst_random_200`` (reported)
+   * - F4
+     - 4,096 runs of random keys at 64-byte entries with the forecast order as first planned. A run that holds no chunk moves to the urgent queue, which is served ahead of the forecast tree. The read side runs at its capacity, so once it is behind every ARID serves dry runs in the order they ran dry, and the forecast order is not used. The rate model gives 0.9708, 0.9823 and 0.9828 at 64, 32 and 16 bytes, and the RTL built that way measured 0.9712, 0.9828 and 0.9838.
+     - major
+     - A dry run's request stays in the forecast tree in forecast order, is marked dry and is picked without the room check, since its run is already charged one chunk. A FIFO of dry runs is served when admission holds the forecast head back, so a run that holds no line is still always served. The urgent queue keeps only first chunks and seed reads.
+     - ``make rate-model`` (0.9936, 0.9987 and 0.9988 in the model), ``test-top-perf-64b``, ``-32b`` and ``-16b`` (0.9952, 0.9982 and 0.9983 in the steady-state window), ``test-forecast`` and ``test-staging`` (dry marks and the FIFO fallback), ``make formal-pool``
