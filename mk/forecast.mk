@@ -1,0 +1,25 @@
+# Staging forecast tree
+
+LINT_TARGETS += lint-forecast
+TEST_TARGETS += test-forecast
+
+FORECAST_RTL := rtl/staging/ibs_staging_forecast_level.sv rtl/staging/ibs_staging_forecast_min.sv \
+  rtl/staging/ibs_staging_forecast.sv
+FORECAST_LINT = $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) $(FORECAST_RTL) \
+  --top-module ibs_staging_forecast
+
+lint-forecast:
+	$(FORECAST_LINT)
+	$(FORECAST_LINT) -GLEVELS=8
+	$(FORECAST_LINT) -GLEVELS=4 -GKEY_W=4
+	$(FORECAST_LINT) -GLEVELS=3 -GKEY_W=4
+	$(SLANG) -q -f $(COMMON_F) $(FORECAST_RTL) --top ibs_staging_forecast
+	$(SLANG) -q -f $(COMMON_F) $(FORECAST_RTL) --top ibs_staging_forecast -G LEVELS=8
+
+FORECAST_TB = -f $(COMMON_F) $(FORECAST_RTL) dv/unit/forecast/tb_forecast.sv --top-module tb_forecast -o tb
+
+test-forecast:
+	@$(RESULT) test-forecast sh -c 'echo "== forecast tree, LEVELS=8" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/l8 $(FORECAST_TB) -GLEVELS=8 && $(BUILD)/forecast/l8/tb +seed=1 && \
+	  echo "== forecast tree, LEVELS=12" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/l12 $(FORECAST_TB) -GLEVELS=12 && $(BUILD)/forecast/l12/tb +seed=2'

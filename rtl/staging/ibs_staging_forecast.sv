@@ -1,0 +1,591 @@
+// Staging forecast tree
+
+module ibs_staging_forecast #(
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned KEY_W  = ibs_pkg::KEY_W_DEF
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              flush,
+    output logic              busy,
+    input  logic              raise_valid,
+    input  logic [LEVELS-1:0] raise_run,
+    input  logic [ KEY_W-1:0] raise_key,
+    input  logic              move_valid,
+    input  logic [LEVELS-1:0] move_run,
+    output logic              move_hit_valid,
+    output logic [LEVELS-1:0] move_hit_run,
+    input  logic              pick_enable,
+    output logic              pick_valid,
+    output logic [LEVELS-1:0] pick_run,
+    output logic              err_valid,
+    output logic [       7:0] err_code,
+    output logic [LEVELS-1:0] err_run
+);
+  import ibs_pkg::*;
+
+  localparam int unsigned RUNS = 2 ** LEVELS;
+  localparam int unsigned GROUPS = 16;
+  localparam int unsigned GROUP_LEVELS = LEVELS > 4 ? LEVELS - 4 : 0;
+  localparam int unsigned PAIR_W = KEY_W + LEVELS;
+  localparam int unsigned NODE_W = PAIR_W + 2;
+  localparam int unsigned SLOT_W = KEY_W + 1;
+  localparam int unsigned VALID_BIT = PAIR_W;
+  localparam int unsigned SLOT_DEPTH = GROUP_LEVELS > 0 ? 16 * 2 ** (GROUP_LEVELS - 1) : 16;
+  localparam int unsigned SLOT_ADDR_W = $clog2(SLOT_DEPTH);
+  localparam int unsigned COL_W = LEVELS < 6 ? LEVELS : 6;
+  localparam int unsigned COLS = 2 ** COL_W;
+  localparam int unsigned HOLD_W = LEVELS + 2;
+  localparam int unsigned PICK_QUEUE = 16;
+  localparam int unsigned MOVE_QUEUE = RUNS;
+
+  typedef logic [LEVELS-1:0] run_t;
+  typedef logic [COLS-1:0] row_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [3:0] group_of(run_t run);
+    return 4'(run);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic row_t row_of(logic [RUNS-1:0] bits, run_t run);
+    return bits[(32'(run)>>COL_W)*COLS+:COLS];
+  endfunction
+
+  function automatic logic [SLOT_ADDR_W-1:0] slot_addr(run_t run);
+    if (GROUP_LEVELS > 0) begin
+      return SLOT_ADDR_W'({run >> 5, 4'(run)});
+    end
+    return SLOT_ADDR_W'(run);
+  endfunction
+
+  logic kill;
+  logic sweeping;
+  logic [SLOT_ADDR_W-1:0] sweep_addr;
+  logic [RUNS-1:0] waiting;
+  logic [GROUPS-1:0][HOLD_W-1:0] hold;
+  logic [GROUPS-1:0] held;
+
+  assign kill = flush;
+  assign busy = sweeping;
+
+  // Node sweep after reset and flush
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sweeping   <= 1'b1;
+      sweep_addr <= '0;
+    end else if (sweeping) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == SLOT_ADDR_W'(SLOT_DEPTH - 1)) begin
+        sweeping <= 1'b0;
+      end
+    end
+  end
+
+  // Raise and move inputs
+  logic raise_take;
+  logic raise_q_valid;
+  run_t raise_q_run;
+  logic move_q_valid;
+  run_t move_q_run;
+
+  assign raise_take = raise_valid && !flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      raise_q_valid <= 1'b0;
+      move_q_valid  <= 1'b0;
+    end else begin
+      raise_q_valid <= raise_take;
+      move_q_valid  <= move_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    raise_q_run <= raise_run;
+    move_q_run  <= move_run;
+  end
+
+  // Pick stage
+  logic min_valid;
+  run_t min_run;
+  logic pick_issue;
+  logic pick_q_valid;
+  run_t pick_q_run;
+
+  assign pick_issue = pick_enable && !sweeping && !flush && min_valid && !held[group_of(min_run)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      pick_q_valid <= 1'b0;
+    end else begin
+      pick_q_valid <= pick_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_q_run <= min_run;
+  end
+
+  // Waiting rows of the pick and the move
+  logic w1_pick_valid;
+  run_t w1_pick_run;
+  row_t w1_pick_row;
+  logic w1_move_valid;
+  run_t w1_move_run;
+  row_t w1_move_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      w1_pick_valid <= 1'b0;
+      w1_move_valid <= 1'b0;
+    end else begin
+      w1_pick_valid <= pick_q_valid;
+      w1_move_valid <= move_q_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    w1_pick_run <= pick_q_run;
+    w1_pick_row <= row_of(waiting, pick_q_run);
+    w1_move_run <= move_q_run;
+    w1_move_row <= row_of(waiting, move_q_run);
+  end
+
+  // Waiting-bit writes of the previous cycle, which the registered rows miss
+  logic last_set_valid;
+  run_t last_set_run;
+  logic last_pick_clear;
+  run_t last_pick_run;
+  logic last_move_clear;
+  run_t last_move_run;
+
+  function automatic logic forward(logic bit_in, run_t run, logic use_set);
+    logic value = bit_in;
+    if (use_set && last_set_valid && last_set_run == run) value = 1'b1;
+    if (last_pick_clear && last_pick_run == run) value = 1'b0;
+    if (last_move_clear && last_move_run == run) value = 1'b0;
+    return value;
+  endfunction
+
+  // Test and clear the waiting bits
+  logic pick_bit;
+  logic move_bit;
+  logic same_run;
+  logic pick_take;
+  logic pick_drop;
+  logic pick_fault;
+  logic move_take;
+  logic move_miss;
+
+  assign pick_bit   = forward(w1_pick_row[w1_pick_run[COL_W-1:0]], w1_pick_run, 1'b1);
+  assign move_bit   = forward(w1_move_row[w1_move_run[COL_W-1:0]], w1_move_run, 1'b1);
+  assign same_run   = w1_move_valid && w1_pick_valid && w1_move_run == w1_pick_run;
+  assign move_take  = w1_move_valid && move_bit;
+  assign move_miss  = w1_move_valid && !move_bit;
+  assign pick_take  = w1_pick_valid && pick_bit && !same_run;
+  assign pick_drop  = w1_pick_valid && !pick_take;
+  assign pick_fault = w1_pick_valid && !pick_bit && !same_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      waiting <= '0;
+    end else begin
+      if (raise_take) begin
+        waiting[raise_run] <= 1'b1;
+      end
+      if (pick_take) begin
+        waiting[w1_pick_run] <= 1'b0;
+      end
+      if (move_take) begin
+        waiting[w1_move_run] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      last_set_valid  <= 1'b0;
+      last_pick_clear <= 1'b0;
+      last_move_clear <= 1'b0;
+    end else begin
+      last_set_valid  <= raise_take;
+      last_pick_clear <= pick_take;
+      last_move_clear <= move_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_set_run  <= raise_run;
+    last_pick_run <= w1_pick_run;
+    last_move_run <= w1_move_run;
+  end
+
+  // Pick and move results
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      pick_valid     <= 1'b0;
+      move_hit_valid <= 1'b0;
+    end else begin
+      pick_valid     <= pick_take;
+      move_hit_valid <= move_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_run     <= w1_pick_run;
+    move_hit_run <= w1_move_run;
+  end
+
+  // Clears waiting for the replay pipeline
+  logic queue_rst_n;
+  logic pick_pop;
+  logic pick_empty;
+  run_t pick_head;
+  logic move_pop;
+  logic move_empty;
+  run_t move_head;
+
+  // Queue levels for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pick_full;
+  logic [$clog2(PICK_QUEUE+1)-1:0] pick_count;
+  logic move_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign queue_rst_n = rst_n && !flush;
+
+  ibs_fifo #(
+      .WIDTH(LEVELS),
+      .DEPTH(PICK_QUEUE)
+  ) u_pick_queue (
+      .clk  (clk),
+      .rst_n(queue_rst_n),
+      .push (pick_take),
+      .wdata(w1_pick_run),
+      .pop  (pick_pop),
+      .rdata(pick_head),
+      .full (pick_full),
+      .empty(pick_empty),
+      .count(pick_count)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ibs_ram_fifo #(
+      .WIDTH(LEVELS),
+      .DEPTH(MOVE_QUEUE)
+  ) u_move_queue (
+      .clk    (clk),
+      .rst_n  (queue_rst_n),
+      .push   (move_take),
+      .wdata  (w1_move_run),
+      .pop    (move_pop),
+      .rdata  (move_head),
+      .full   (move_full),
+      .empty  (move_empty),
+      .drained()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Replay entry, a raise first, then picked and moved runs
+  logic entry_valid;
+  run_t entry_run;
+  logic entry_release;
+
+  assign pick_pop = !flush && !raise_q_valid && !pick_empty;
+  assign move_pop = !flush && !raise_q_valid && pick_empty && !move_empty;
+  assign entry_valid = !flush && (raise_q_valid || !pick_empty || !move_empty);
+  assign entry_run = raise_q_valid ? raise_q_run : (!pick_empty ? pick_head : move_head);
+  assign entry_release = !raise_q_valid;
+
+  logic e_valid;
+  run_t e_run;
+  logic e_release;
+  row_t e_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      e_valid <= 1'b0;
+    end else begin
+      e_valid <= entry_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    e_run     <= entry_run;
+    e_release <= entry_release;
+    e_row     <= row_of(waiting, entry_run);
+  end
+
+  // Slot words, written by a raise and read by the replay
+  logic [SLOT_W-1:0] raise_word;
+
+  assign raise_word = {^raise_key, raise_key};
+
+  logic root_write;
+  run_t root_run;
+  logic root_release;
+  logic [NODE_W-1:0] root_word;
+  logic slot_err;
+  run_t slot_err_run;
+  logic [GROUP_LEVELS:0] level_err;
+  run_t level_err_run[GROUP_LEVELS+1];
+
+  assign level_err[0] = 1'b0;
+  assign level_err_run[0] = '0;
+
+  if (GROUP_LEVELS > 0) begin : g_pair
+    logic [1:0][SLOT_W-1:0] slot_rdata;
+    logic [1:0] slot_valid;
+    logic [1:0][NODE_W-1:0] slot_node;
+    logic [1:0] slot_bad;
+    run_t slot_run[2];
+    logic [GROUP_LEVELS:1] lv_valid;
+    run_t lv_run[GROUP_LEVELS+1];
+    logic [GROUP_LEVELS:1] lv_release;
+    logic [NODE_W-1:0] lv_own[GROUP_LEVELS+1];
+    // The root level has no node RAM, so its sibling output stays unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NODE_W-1:0] lv_sibling[GROUP_LEVELS+1];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      ibs_ram_1r1w #(
+          .WIDTH(SLOT_W),
+          .DEPTH(SLOT_DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .we   (raise_take && raise_run[4] == 1'(b)),
+          .waddr(slot_addr(raise_run)),
+          .wdata(raise_word),
+          .re   (entry_valid),
+          .raddr(slot_addr(entry_run)),
+          .rdata(slot_rdata[b])
+      );
+
+      // A raise in the entry cycle is not forwarded, because its key is not in the read word yet.
+      // Its own replay enters next and covers it.
+      assign slot_run[b] = (e_run & ~run_t'(16)) | run_t'(b * 16);
+      assign slot_valid[b] = forward(e_row[slot_run[b][COL_W-1:0]], slot_run[b], 1'b0);
+      assign slot_node[b] = {
+        ^{slot_valid[b], slot_rdata[b][KEY_W-1:0], slot_run[b]},
+        slot_valid[b],
+        slot_rdata[b][KEY_W-1:0],
+        slot_run[b]
+      };
+      assign slot_bad[b] = e_valid && slot_valid[b] && ^slot_rdata[b];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || kill) begin
+        slot_err <= 1'b0;
+      end else begin
+        slot_err <= |slot_bad;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      slot_err_run <= slot_bad[0] ? slot_run[0] : slot_run[1];
+    end
+
+    // One level per two stages up to the group root
+    for (genvar j = 1; j <= GROUP_LEVELS; j++) begin : g_level
+      logic in_valid;
+      run_t in_run;
+      logic in_release;
+      logic [NODE_W-1:0] in_own;
+      logic [NODE_W-1:0] in_sibling;
+
+      if (j == 1) begin : g_first
+        assign in_valid = e_valid;
+        assign in_run = e_run;
+        assign in_release = e_release;
+        assign in_own = slot_node[e_run[4]];
+        assign in_sibling = slot_node[!e_run[4]];
+      end else begin : g_upper
+        assign in_valid = lv_valid[j-1];
+        assign in_run = lv_run[j-1];
+        assign in_release = lv_release[j-1];
+        assign in_own = lv_own[j-1];
+        assign in_sibling = lv_sibling[j-1];
+      end
+
+      ibs_staging_forecast_level #(
+          .LEVELS      (LEVELS),
+          .KEY_W       (KEY_W),
+          .GROUP_LEVELS(GROUP_LEVELS),
+          .LEVEL       (j),
+          .CHECK_IN    (j > 1)
+      ) u_level (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .kill       (kill),
+          .sweep      (sweeping),
+          .sweep_addr (sweep_addr[$clog2(16*2**(GROUP_LEVELS-j))-1:0]),
+          .in_valid   (in_valid),
+          .in_run     (in_run),
+          .in_release (in_release),
+          .in_own     (in_own),
+          .in_sibling (in_sibling),
+          .out_valid  (lv_valid[j]),
+          .out_run    (lv_run[j]),
+          .out_release(lv_release[j]),
+          .out_own    (lv_own[j]),
+          .out_sibling(lv_sibling[j]),
+          .err_valid  (level_err[j]),
+          .err_run    (level_err_run[j])
+      );
+    end
+
+    assign lv_run[0] = '0;
+    assign lv_own[0] = '0;
+    assign lv_sibling[0] = '0;
+    assign root_write = lv_valid[GROUP_LEVELS];
+    assign root_run = lv_run[GROUP_LEVELS];
+    assign root_release = lv_release[GROUP_LEVELS];
+    assign root_word = lv_own[GROUP_LEVELS];
+  end else begin : g_single
+    logic [SLOT_W-1:0] slot_rdata;
+    logic slot_valid;
+    logic slot_bad;
+
+    ibs_ram_1r1w #(
+        .WIDTH(SLOT_W),
+        .DEPTH(SLOT_DEPTH)
+    ) u_ram (
+        .clk  (clk),
+        .we   (raise_take),
+        .waddr(slot_addr(raise_run)),
+        .wdata(raise_word),
+        .re   (entry_valid),
+        .raddr(slot_addr(entry_run)),
+        .rdata(slot_rdata)
+    );
+
+    assign slot_valid = forward(e_row[e_run[COL_W-1:0]], e_run, 1'b0);
+    assign slot_bad   = e_valid && slot_valid && ^slot_rdata;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || kill) begin
+        slot_err <= 1'b0;
+      end else begin
+        slot_err <= slot_bad;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      slot_err_run <= e_run;
+    end
+
+    assign root_write = e_valid;
+    assign root_run = e_run;
+    assign root_release = e_release;
+    assign root_word = {1'b0, slot_valid, slot_rdata[KEY_W-1:0], e_run};
+  end
+
+  // Group roots
+  logic [GROUPS-1:0] root_valid;
+  logic [GROUPS-1:0][PAIR_W-1:0] root_pair;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      root_valid <= '0;
+    end else if (root_write) begin
+      root_valid[group_of(root_run)] <= root_word[VALID_BIT];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (root_write) begin
+      root_pair[group_of(root_run)] <= root_word[PAIR_W-1:0];
+    end
+  end
+
+  ibs_staging_forecast_min #(
+      .LEVELS(LEVELS),
+      .KEY_W (KEY_W)
+  ) u_min (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .kill      (kill),
+      .root_valid(root_valid),
+      .root_pair (root_pair),
+      .held      (held),
+      .min_valid (min_valid),
+      .min_run   (min_run)
+  );
+
+  // A clear releases its group once the minimum has taken the new root
+  logic [1:0] release_valid;
+  logic [1:0][3:0] release_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      release_valid <= '0;
+    end else begin
+      release_valid <= {release_valid[0], root_write && root_release};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_group <= {release_group[0], group_of(root_run)};
+  end
+
+  // Groups passed over
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      hold <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        hold[g] <= hold[g] + HOLD_W'(pick_issue && group_of(min_run) == 4'(g)) +
+            HOLD_W'(move_valid && group_of(move_run) == 4'(g)) -
+            HOLD_W'(pick_drop && group_of(w1_pick_run) == 4'(g)) -
+            HOLD_W'(move_miss && group_of(w1_move_run) == 4'(g)) -
+            HOLD_W'(release_valid[1] && release_group[1] == 4'(g));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      held[g] = hold[g] != '0;
+    end
+  end
+
+  // First error until the next flush
+  logic err_seen;
+  logic parity_err;
+  run_t parity_run;
+
+  always_comb begin
+    parity_err = slot_err;
+    parity_run = slot_err_run;
+    for (int j = GROUP_LEVELS; j >= 1; j--) begin
+      if (level_err[j]) begin
+        parity_err = 1'b1;
+        parity_run = level_err_run[j];
+      end
+    end
+    if (slot_err) begin
+      parity_run = slot_err_run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      err_seen  <= 1'b0;
+      err_valid <= 1'b0;
+    end else begin
+      err_valid <= !err_seen && (parity_err || pick_fault);
+      if (parity_err || pick_fault) begin
+        err_seen <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_code <= parity_err ? ERR_FCST_PARITY : ERR_FCST_PICK;
+    err_run  <= parity_err ? parity_run : w1_pick_run;
+  end
+
+endmodule
