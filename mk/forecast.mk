@@ -1,7 +1,7 @@
 # Staging forecast tree
 
 LINT_TARGETS += lint-forecast
-TEST_TARGETS += test-forecast
+TEST_TARGETS += test-forecast test-forecast-parity
 
 FORECAST_RTL := rtl/staging/ibs_staging_forecast_level.sv rtl/staging/ibs_staging_forecast_min.sv \
   rtl/staging/ibs_staging_forecast.sv
@@ -16,10 +16,17 @@ lint-forecast:
 	$(SLANG) -q -f $(COMMON_F) $(FORECAST_RTL) --top ibs_staging_forecast
 	$(SLANG) -q -f $(COMMON_F) $(FORECAST_RTL) --top ibs_staging_forecast -G LEVELS=8
 
-FORECAST_TB = -f $(COMMON_F) $(FORECAST_RTL) dv/unit/forecast/tb_forecast.sv --top-module tb_forecast -o tb
+FORECAST_BENCH = -f $(COMMON_F) $(FORECAST_RTL) dv/unit/forecast/tb_forecast.sv --top-module tb_forecast -o tb
+FORECAST_TB = $(FORECAST_BENCH) dv/checkers/ibs_forecast_chk.sv
 
 test-forecast:
 	@$(RESULT) test-forecast sh -c 'echo "== forecast tree, LEVELS=8" && \
 	  $(VERILATOR_SIM) $(BUILD)/forecast/l8 $(FORECAST_TB) -GLEVELS=8 && $(BUILD)/forecast/l8/tb +seed=1 && \
 	  echo "== forecast tree, LEVELS=12" && \
 	  $(VERILATOR_SIM) $(BUILD)/forecast/l12 $(FORECAST_TB) -GLEVELS=12 && $(BUILD)/forecast/l12/tb +seed=2'
+
+# Planted faults break the invariants that the bound checker asserts, so this build leaves it out.
+test-forecast-parity:
+	@$(RESULT) test-forecast-parity sh -c 'echo "== forecast tree faults, LEVELS=8" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/faults $(FORECAST_BENCH) -GLEVELS=8 && \
+	  $(BUILD)/forecast/faults/tb +seed=3 +faults'

@@ -33,6 +33,8 @@ module ibs_staging_forecast #(
   localparam int unsigned VALID_BIT = PAIR_W;
   localparam int unsigned SLOT_DEPTH = GROUP_LEVELS > 0 ? 16 * 2 ** (GROUP_LEVELS - 1) : 16;
   localparam int unsigned SLOT_ADDR_W = $clog2(SLOT_DEPTH);
+  // Only node RAMs need the sweep, and the first of them is the largest
+  localparam int unsigned SWEEP_LAST = GROUP_LEVELS > 1 ? SLOT_DEPTH - 1 : 0;
   localparam int unsigned COL_W = LEVELS < 6 ? LEVELS : 6;
   localparam int unsigned COLS = 2 ** COL_W;
   localparam int unsigned HOLD_W = LEVELS + 2;
@@ -76,7 +78,7 @@ module ibs_staging_forecast #(
       sweep_addr <= '0;
     end else if (sweeping) begin
       sweep_addr <= sweep_addr + 1'b1;
-      if (sweep_addr == SLOT_ADDR_W'(SLOT_DEPTH - 1)) begin
+      if (sweep_addr == SLOT_ADDR_W'(SWEEP_LAST)) begin
         sweeping <= 1'b0;
       end
     end

@@ -218,7 +218,7 @@ module tb_forecast #(
       end
       order_due[slot] = 1'b0;
       if (pick_enable) begin
-        if (!busy && !move_valid && edges - last_change_edge > QUIET &&
+        if (!busy && !move_valid && !expect_errors && edges - last_change_edge > QUIET &&
             edges - last_enable_edge > QUIET) begin
           order_due[slot] = 1'b1;
           order_any[slot] = model_min(expected);
@@ -430,6 +430,79 @@ module tb_forecast #(
     drain($sformatf("rate over %0d groups", groups));
   endtask
 
+  // Flip key bit `bit_index` of a slot word or a level-1 node word in the RAM models
+  task automatic flip_slot(int unsigned run, int unsigned bit_index);
+    int unsigned address = (run >> 5) * 16 + run % 16;
+    if (run & 16) begin
+      u_dut.g_pair.g_bank[1].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
+    end else begin
+      u_dut.g_pair.g_bank[0].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
+    end
+  endtask
+
+  task automatic flip_node(int unsigned run, int unsigned bit_index);
+    int unsigned address = (run >> 5) * 16 + run % 16;
+    u_dut.g_pair.g_level[1].u_level.g_ram.u_ram.g_model.mem[address][LEVELS+bit_index] ^= 1'b1;
+  endtask
+
+  task automatic expect_report(string name, logic [7:0] code, int unsigned run);
+    repeat (QUIET) @(negedge clk);
+    if (!err_seen) begin
+      error($sformatf("%s: no error report", name));
+    end else if (err_seen_code != code || err_seen_run != run) begin
+      error($sformatf(
+            "%s: code 0x%02x run %0d, expected 0x%02x run %0d",
+            name,
+            err_seen_code,
+            err_seen_run,
+            code,
+            run
+            ));
+    end else begin
+      $display("%s: code 0x%02x run %0d", name, err_seen_code, err_seen_run);
+    end
+  endtask
+
+  task automatic start_fault_case(int unsigned run);
+    do_flush();
+    err_seen = 1'b0;
+    raise_one(run, make_key(KEYS_SPREAD));
+    wait_quiet();
+    if (err_seen) error("error report before the fault was planted");
+    expect_errors = 1'b1;
+  endtask
+
+  // Faults planted in the RAM models and the waiting bits
+  task automatic fault_cases();
+    int unsigned run;
+    for (int k = 0; k < 4; k++) begin
+      run = $urandom_range(RUNS - 1);
+      start_fault_case(run);
+      flip_slot(run, $urandom_range(KEY_W - 1));
+      raise_one(run ^ 16, make_key(KEYS_SPREAD));
+      expect_report($sformatf("slot word of run %0d", run), ERR_FCST_PARITY, run);
+
+      run = $urandom_range(RUNS - 1);
+      start_fault_case(run);
+      flip_node(run, $urandom_range(KEY_W - 1));
+      raise_one(run ^ 32, make_key(KEYS_SPREAD));
+      expect_report($sformatf("level-1 node word of run %0d", run), ERR_FCST_PARITY, run);
+
+      run = $urandom_range(RUNS - 1);
+      start_fault_case(run);
+      u_dut.waiting[run] = 1'b0;
+      @(negedge clk);
+      pick_enable = 1'b1;
+      @(negedge clk);
+      pick_enable = 1'b0;
+      expect_report($sformatf("waiting bit of run %0d", run), ERR_FCST_PICK, run);
+      expect_errors = 1'b0;
+    end
+    do_flush();
+    traffic("spread keys after the faults", KEYS_SPREAD, 2000, 50, 30, 50);
+    drain("after the faults");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -442,6 +515,11 @@ module tb_forecast #(
     rst_n = 1'b1;
     $display("waiting for the reset sweep");
     wait_not_busy();
+
+    if ($test$plusargs("faults")) begin
+      fault_cases();
+      finish_test();
+    end
 
     // Order of quiet picks
     order_case("spread keys", KEYS_SPREAD, 100);
@@ -486,6 +564,10 @@ module tb_forecast #(
     $display("%0d raised, %0d picked, %0d moved, %0d picks checked for order", raised_total,
              picked_total, moved_total, order_checked);
     if (order_checked < 20) error("too few picks checked for order");
+    finish_test();
+  end
+
+  task automatic finish_test();
     if (errors == 0) begin
       $display("PASS tb_forecast LEVELS %0d", LEVELS);
     end else begin
@@ -493,6 +575,6 @@ module tb_forecast #(
       $fatal(1, "tb_forecast failed");
     end
     $finish;
-  end
+  endtask
 
 endmodule
