@@ -393,6 +393,302 @@ one cycle later, so the flip must follow the write closely. Choose a slot that
 holds an entry of the run, because only those are read. The merge tree
 decodes the codeword and reports ``KEY_ECC``.
 
+Forecast tree
+-------------
+
+``ibs_staging_forecast`` holds the waiting chunk requests and hands out the
+one whose run has the smallest forecast pair (132-bit normalized key, run
+index). Staging raises a request with its pair, the read scheduler pulls
+picks while ``pick_enable`` is high, and a request whose run must go urgent
+is taken out by a move. The module is built from ``ibs_staging_forecast``
+(waiting bits, pick and move stages, slot words, replay entry, group roots
+and errors), ``ibs_staging_forecast_level`` (one tree level of the replay
+with its node RAM) and ``ibs_staging_forecast_min`` (the group-root minimum).
+
+Every run has one waiting bit. A raise sets it and writes the key into the
+run's slot word. A pick and a move each test and clear the bit in the same
+pipeline stage, so only the first of them takes the request. When a pick and
+a move of one run meet in that stage, the move takes the request and the pick
+is dropped without an error. You must not raise a run whose waiting bit is
+set, and you must not raise while ``busy`` is high. A raise in the cycle of
+``flush`` is dropped.
+
+The runs are split into 16 groups by the low four bits of the run index, in
+every build, so any job of 16 runs or more spreads over all groups. Each
+group is a binary tournament tree over its ``2**(LEVELS-4)`` slots. A slot is
+occupied exactly when its waiting bit is set, and the slot word holds only the
+key and a parity bit. Every node of levels 1 to ``LEVELS`` - 5 keeps the
+winner (key, run, valid, parity) in a RAM of its level, with the 16 groups
+side by side in the address (node index above the group number). The group
+roots are registers. Parity is even over the whole word.
+
+Replays
+~~~~~~~
+
+Setting or clearing a slot replays the slot's path to its group root. One
+replay enters per cycle for the whole tree. A raise enters in the cycle after
+it is given, ahead of everything else. Picked runs and moved runs that took a
+request wait in their own queues and enter in cycles without a raise, picks
+first. A replay reads the slot pair and both waiting bits when it enters, and
+then takes two pipeline stages per level. The first stage compares the upper
+72 bits of the two (key, run) pairs and the second compares the lower bits
+and picks the winner. The winner is written to the node RAM of that level in
+the same cycle in which the sibling for the next level is read, so a replay
+always reads the nodes written by the replays ahead of it and needs no
+forwarding above the slots. Waiting-bit clears of the previous cycle are
+forwarded into the slot stage. A raise in the entry cycle is not forwarded,
+because its key is not yet in the slot word that was read. Its own replay
+enters next and covers it.
+
+Because every replay reads the current state instead of carrying a change,
+replays can enter in any order, and once none is in flight every node holds
+the minimum of its subtree.
+
+Group-root minimum
+~~~~~~~~~~~~~~~~~~
+
+The 16 roots are compared pairwise in 120 comparators over two stages (upper
+and lower 72 bits). A third stage masks the groups that are passed over and
+registers the run of the one group that is below all others. Comparing every
+pair costs area, but it lets a group that is passed over drop out of the
+minimum in the next cycle. A binary tree of compares would keep offering it
+for the whole depth of the tree.
+
+A group is passed over from the moment a clear of one of its slots is raised
+until that clear has passed the minimum. A pick counts from its pick stage
+and a move from the cycle it is given. The count is released when the replay
+of the clear has been in the compare stages for two cycles, or at the test
+stage when the pick or move took nothing. Sets do not pass a group over. A
+pick is issued only when ``pick_enable`` is high, no sweep runs, the minimum
+is valid and its group is not passed over.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``flush``
+     - in
+     - Pulse at job start and on flush. Clears every waiting bit, kills the
+       pipeline and starts the node sweep.
+   * - ``busy``
+     - out
+     - High during the sweep after reset and ``flush``
+   * - ``raise_valid``, ``raise_run``, ``raise_key``
+     - in
+     - Request of a run with its forecast key, at most one per cycle
+   * - ``move_valid``, ``move_run``
+     - in
+     - Take a run's request for the urgent queue, at most one per cycle, never
+       stalled
+   * - ``move_hit_valid``, ``move_hit_run``
+     - out
+     - The moved run was waiting and is now owed an urgent request
+   * - ``pick_enable``
+     - in
+     - A pick may be issued in this cycle
+   * - ``pick_valid``, ``pick_run``
+     - out
+     - The run whose request was picked
+   * - ``err_valid``, ``err_code``, ``err_run``
+     - out
+     - One-cycle report of the first error after reset or ``flush``
+
+``KEY_W`` (default ``KEY_W_DEF``, 132) sets the key width, so that the proof
+can use short keys. Every output is registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Latency
+   * - ``move_valid`` to ``move_hit_valid``
+     - 3 cycles
+   * - ``pick_enable`` (in the pick stage) to ``pick_valid``
+     - 3 cycles
+   * - ``raise_valid`` to the earliest pick stage that can take the request
+     - 2 x (``LEVELS`` - 4) + 6 cycles (22 at ``LEVELS`` 12)
+   * - Pick stage to the next pick stage of the same group
+     - 2 x (``LEVELS`` - 4) + 8 cycles (24 at ``LEVELS`` 12)
+   * - ``flush`` to ``busy`` low
+     - 8 x ``2**(LEVELS-4)`` + 1 cycles, or 2 cycles when ``LEVELS`` is at most 5
+
+Because the pick stage runs three cycles before ``pick_valid``, staging must
+lower ``pick_enable`` in time for the credits it holds. A pick issued while a
+move of the same run is given in the same cycle is dropped, so it can cost a
+credit for no request. Staging sees this as a pick stage without a
+``pick_valid``.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - ``err_run``
+   * - ``FCST_PARITY`` (0x24)
+     - A slot word of a waiting run or a node word read by a replay fails its
+       parity
+     - The run of the slot, or the run field of the node word
+   * - ``FCST_PICK`` (0x25)
+     - A pick finds its waiting bit clear and no move of that run in the same
+       stage
+     - The picked run
+
+Staging maps these onto its error interface with ``UNIT_STAGING``. Only slot
+words of waiting runs are checked, because the slot RAM is never cleared. The
+sweep writes every node word with zeros and good parity.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Words x bits at ``LEVELS`` 12
+     - Kind
+   * - Slot words, even and odd slot banks
+     - 2 x 2,048 x 133
+     - ``ibs_ram_1r1w``
+   * - Node RAMs, levels 1 to 7
+     - 2,048 + 1,024 + ... + 32 = 4,064 x 146
+     - ``ibs_ram_1r1w`` per level
+   * - Group roots
+     - 16 x 145
+     - Registers
+   * - Waiting bits
+     - 4,096 x 1
+     - Registers, read 64 at a time and then selected
+   * - Move queue
+     - 4,096 x 12
+     - ``ibs_ram_fifo``
+   * - Pick queue
+     - 16 x 12
+     - ``ibs_fifo``
+
+The slot pair of a replay is read from the two banks at one address, so a
+raise writes one bank while a replay reads both. Each group has at most one
+pick whose clear has not passed the minimum, so the pick queue holds 16. The
+move queue holds ``2**LEVELS`` move hits. It can overflow only if raises take
+nearly every entry cycle for thousands of cycles while the same runs are
+raised and moved again, and the bound checker asserts that it never
+overflows.
+
+Verification
+~~~~~~~~~~~~
+
+Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``lint-forecast``
+     - Verilator ``-Wall`` at ``LEVELS`` 12, 8, 4 and 3 (the last two with
+       4-bit keys) and slang at 12 and 8
+   * - ``test-forecast``
+     - ``dv/unit/forecast/tb_forecast.sv`` at ``LEVELS`` 8 and 12 on fixed
+       seeds, with the bound checker. A model of waiting runs and keys in the
+       bench checks that every pick and every move hit is a waiting run, that
+       a move of a waiting run hits unless a pick took it first, and that
+       every raised run leaves, after each drain. A pick enabled after 2 x
+       (``LEVELS`` - 4) + 24 quiet cycles must be the smallest waiting (key,
+       run) pair. Traffic uses equal keys, four distinct keys and random keys,
+       raise rates up to one per cycle, and a flush in the middle. Directed
+       cases place the move of one run in the cycle of its pick and one cycle
+       before and after it. The pick rate is measured with requests in 1, 4
+       and 16 groups.
+   * - ``test-forecast-parity``
+     - The same bench at ``LEVELS`` 8 with ``+faults``, without the bound
+       checker because the faults break its invariants. Four times each: a
+       flipped key bit in a slot word and in a level-1 node word
+       (``FCST_PARITY`` with that run) and a cleared waiting bit under the
+       minimum (``FCST_PICK`` with that run), then random traffic after a
+       flush.
+   * - ``formal-forecast``
+     - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
+       input free except that a raise is never given while busy or for a run
+       raised and not yet taken. ``forecast_once.sby`` (``LEVELS`` 5, so one
+       compare level over slot pairs, 4-bit keys, ``abc pdr``) proves without
+       a bound that every pick and every
+       move hit takes a request raised and not yet taken, that a move hits
+       exactly when its run is waiting at its test stage, and that no pick and
+       hit name one run in one cycle. ``forecast_live.sby`` (``LEVELS`` 3,
+       2-bit keys, ``abc bmc3``) checks for 18 cycles from reset that no error
+       is reported and that a waiting request is picked within 10 quiet
+       cycles. A quiet cycle has ``pick_enable`` high, no raise, move or pick,
+       and both queues empty.
+
+The bound checker ``dv/checkers/ibs_forecast_chk.sv`` asserts the raise rules,
+that every pick and move hit takes a request raised and not yet taken, that
+a move hit answers a move three cycles earlier and every move of a waiting
+run hits, that a waiting request is picked within 2 x (``LEVELS`` - 4) + 16
+quiet cycles, that every valid group root and the minimum name a waiting run
+unless their group is passed over, that neither queue overflows and that a
+group is never released while it is not passed over. The proof properties
+have the same form in the checker. There is only one pick port, so at most
+one pick per cycle holds by construction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests spread over
+     - ``LEVELS`` 8
+     - ``LEVELS`` 12
+   * - 1 group
+     - 0.062
+     - 0.042
+   * - 4 groups
+     - 0.263
+     - 0.169
+   * - 16 groups
+     - 0.500
+     - 0.500
+
+The table gives picks per cycle from ``test-forecast``, with ``pick_enable``
+held high and no other traffic. The target is a pick every two cycles (0.5)
+when requests are spread over four groups or more. It is met with 16 groups
+and missed with four, because a pick passes its group over for 2 x
+(``LEVELS`` - 4) + 8 cycles. Four groups then give four picks in that time.
+
+Planting faults
+~~~~~~~~~~~~~~~
+
+The paths below are relative to the ``ibs_staging_forecast`` instance
+(``u_dut`` in the unit bench). The slot banks exist for ``LEVELS`` of at
+least 5 and the level-1 node RAM for at least 6. Flip a key bit while no
+write to that word is due, as the bench does after a quiet period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Path
+     - Address and bits
+   * - Slot word of run r
+     - ``g_pair.g_bank[b].u_ram.g_model.mem[a]``
+     - ``b`` is bit 4 of r, ``a`` = 16 x (r >> 5) + (r mod 16), key bits 0 to
+       131
+   * - Level-1 node word holding run r
+     - ``g_pair.g_level[1].u_level.g_ram.u_ram.g_model.mem[a]``
+     - ``a`` as above, key bits ``LEVELS`` to ``LEVELS`` + 131
+   * - Waiting bit of run r
+     - ``waiting[r]``
+     - one bit
+
+A slot fault is seen when a replay of the run or of its pair partner (r xor
+16) enters, and a node fault when a replay in the sibling subtree of the next
+level (r xor 32) reads the word. Clearing the waiting bit of the run at the
+minimum gives ``FCST_PICK`` at its next pick.
+
 Key normalizer
 --------------
 

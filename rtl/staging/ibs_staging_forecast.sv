@@ -71,7 +71,7 @@ module ibs_staging_forecast #(
   assign kill = flush;
   assign busy = sweeping;
 
-  // Node sweep after reset and flush
+  // Sweep the node RAMs after reset and flush
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       sweeping   <= 1'b1;
@@ -84,7 +84,7 @@ module ibs_staging_forecast #(
     end
   end
 
-  // Raise and move inputs
+  // Register the raise and move inputs
   logic raise_take;
   logic raise_q_valid;
   run_t raise_q_run;
@@ -108,7 +108,7 @@ module ibs_staging_forecast #(
     move_q_run  <= move_run;
   end
 
-  // Pick stage
+  // Issue a pick
   logic min_valid;
   run_t min_run;
   logic pick_issue;
@@ -129,7 +129,7 @@ module ibs_staging_forecast #(
     pick_q_run <= min_run;
   end
 
-  // Waiting rows of the pick and the move
+  // Read the waiting rows of the pick and the move
   logic w1_pick_valid;
   run_t w1_pick_run;
   row_t w1_pick_row;
@@ -154,7 +154,7 @@ module ibs_staging_forecast #(
     w1_move_row <= row_of(waiting, move_q_run);
   end
 
-  // Waiting-bit writes of the previous cycle, which the registered rows miss
+  // Keep the waiting-bit writes of the previous cycle, which the registered rows miss
   logic last_set_valid;
   run_t last_set_run;
   logic last_pick_clear;
@@ -223,7 +223,7 @@ module ibs_staging_forecast #(
     last_move_run <= w1_move_run;
   end
 
-  // Pick and move results
+  // Register the pick and move results
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
       pick_valid     <= 1'b0;
@@ -239,7 +239,7 @@ module ibs_staging_forecast #(
     move_hit_run <= w1_move_run;
   end
 
-  // Clears waiting for the replay pipeline
+  // Queue the clears for the replay
   logic queue_rst_n;
   logic pick_pop;
   logic pick_empty;
@@ -289,7 +289,7 @@ module ibs_staging_forecast #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Replay entry, a raise first, then picked and moved runs
+  // Enter a replay, a raise first, then picked and moved runs
   logic entry_valid;
   run_t entry_run;
   logic entry_release;
@@ -319,7 +319,7 @@ module ibs_staging_forecast #(
     e_row     <= row_of(waiting, entry_run);
   end
 
-  // Slot words, written by a raise and read by the replay
+  // Write slot words on a raise and read them for the replay
   logic [SLOT_W-1:0] raise_word;
 
   assign raise_word = {^raise_key, raise_key};
@@ -390,7 +390,7 @@ module ibs_staging_forecast #(
       slot_err_run <= slot_bad[0] ? slot_run[0] : slot_run[1];
     end
 
-    // One level per two stages up to the group root
+    // Replay one level per two stages up to the group root
     for (genvar j = 1; j <= GROUP_LEVELS; j++) begin : g_level
       logic in_valid;
       run_t in_run;
@@ -485,7 +485,7 @@ module ibs_staging_forecast #(
     assign root_word = {1'b0, slot_valid, slot_rdata[KEY_W-1:0], e_run};
   end
 
-  // Group roots
+  // Hold the group roots
   logic [GROUPS-1:0] root_valid;
   logic [GROUPS-1:0][PAIR_W-1:0] root_pair;
 
@@ -533,7 +533,7 @@ module ibs_staging_forecast #(
     release_group <= {release_group[0], group_of(root_run)};
   end
 
-  // Groups passed over
+  // Count the clears that pass each group over
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
       hold <= '0;
@@ -554,7 +554,7 @@ module ibs_staging_forecast #(
     end
   end
 
-  // First error until the next flush
+  // Report the first error until the next flush
   logic err_seen;
   logic parity_err;
   run_t parity_run;

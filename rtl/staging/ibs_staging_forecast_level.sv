@@ -48,7 +48,7 @@ module ibs_staging_forecast_level #(
   logic              own_wins;
   logic [NODE_W-1:0] winner;
 
-  // Upper half of the pair compare
+  // Compare the upper halves of the pairs
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
       a_valid <= 1'b0;
@@ -79,7 +79,7 @@ module ibs_staging_forecast_level #(
     err_run <= in_sibling[LEVELS-1:0];
   end
 
-  // Lower half and winner
+  // Compare the lower halves and take the winner
   assign own_lt   = a_hi_lt || (a_hi_eq && a_own[LO_W-1:0] < a_sibling[LO_W-1:0]);
   assign own_wins = !a_sibling[VALID_BIT] || (a_own[VALID_BIT] && own_lt);
   assign winner   = own_wins ? a_own : a_sibling;
@@ -98,7 +98,7 @@ module ibs_staging_forecast_level #(
     out_own     <= winner;
   end
 
-  // Node RAM of this level, written by the replay or the sweep
+  // Write the node RAM from the replay or the sweep
   if (HAS_RAM) begin : g_ram
     logic              we;
     logic [ADDR_W-1:0] waddr;

@@ -33,7 +33,7 @@ module ibs_staging_forecast_min #(
   logic [GROUPS-1:0] wins;
   logic [LEVELS-1:0] win_run;
 
-  // Upper halves
+  // Compare the upper halves
   always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int h = 0; h < GROUPS; h++) begin
@@ -50,7 +50,7 @@ module ibs_staging_forecast_min #(
     end
   end
 
-  // Lower halves
+  // Compare the lower halves
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int h = 0; h < GROUPS; h++) begin
@@ -82,7 +82,7 @@ module ibs_staging_forecast_min #(
     end
   end
 
-  // Winner among the groups not passed over
+  // Take the winner among the groups not passed over
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       wins[g] = second_valid[g] && !held[g];
