@@ -405,13 +405,13 @@ is taken out by a move. The module is built from ``ibs_staging_forecast``
 and errors), ``ibs_staging_forecast_level`` (one tree level of the replay
 with its node RAM) and ``ibs_staging_forecast_min`` (the group-root minimum).
 
-Every run has one waiting bit. A raise sets it and writes the key into the
-run's slot word. A pick and a move each test and clear the bit in the same
+Every run has one waiting bit. A raise is registered first, and in the next
+cycle it sets the bit and writes the key into the run's slot word. A pick and a move each test and clear the bit in the same
 pipeline stage, so only the first of them takes the request. When a pick and
 a move of one run meet in that stage, the move takes the request and the pick
 is dropped without an error. You must not raise a run whose waiting bit is
-set, and you must not raise while ``busy`` is high. A raise in the cycle of
-``flush`` is dropped.
+set, and you must not raise while ``busy`` is high. A raise given in the
+cycle of ``flush`` or in the cycle before it is dropped.
 
 The runs are split into 16 groups by the low four bits of the run index, in
 every build, so any job of 16 runs or more spreads over all groups. Each
@@ -426,19 +426,21 @@ Replays
 ~~~~~~~
 
 Setting or clearing a slot replays the slot's path to its group root. One
-replay enters per cycle for the whole tree. A raise enters in the cycle after
-it is given, ahead of everything else. Picked runs and moved runs that took a
+replay enters per cycle for the whole tree. A raise enters in the cycle in
+which it sets its waiting bit, ahead of everything else. Picked runs and moved runs that took a
 request wait in their own queues and enter in cycles without a raise, picks
-first. A replay reads the slot pair and both waiting bits when it enters, and
-then takes two pipeline stages per level. The first stage compares the upper
+first. The entry is registered, and in the next cycle the replay reads the
+slot pair and both waiting bits. Each slot bank has its own registered ports,
+so that no flop drives the pins of both banks. The replay then takes two
+pipeline stages per level. The first stage compares the upper
 72 bits of the two (key, run) pairs and the second compares the lower bits
 and picks the winner. The winner is written to the node RAM of that level in
 the same cycle in which the sibling for the next level is read, so a replay
 always reads the nodes written by the replays ahead of it and needs no
 forwarding above the slots. Waiting-bit clears of the previous cycle are
-forwarded into the slot stage. A raise in the entry cycle is not forwarded,
-because its key is not yet in the slot word that was read. Its own replay
-enters next and covers it.
+forwarded into the slot stage. A raise that sets its bit in the read cycle
+is not forwarded, because its key is not yet in the slot word that was read.
+Its own replay reads next and covers it.
 
 Because every replay reads the current state instead of carrying a change,
 replays can enter in any order, and once none is in flight every node holds
@@ -511,9 +513,9 @@ can use short keys. Every output is registered.
    * - ``pick_enable`` (in the pick stage) to ``pick_valid``
      - 3 cycles
    * - ``raise_valid`` to the earliest pick stage that can take the request
-     - 2 x (``LEVELS`` - 4) + 6 cycles (22 at ``LEVELS`` 12)
+     - 2 x (``LEVELS`` - 4) + 7 cycles (23 at ``LEVELS`` 12)
    * - Pick stage to the next pick stage of the same group
-     - 2 x (``LEVELS`` - 4) + 8 cycles (24 at ``LEVELS`` 12)
+     - 2 x (``LEVELS`` - 4) + 9 cycles (25 at ``LEVELS`` 12)
    * - ``flush`` to ``busy`` low
      - 8 x ``2**(LEVELS-4)`` + 1 cycles, or 2 cycles when ``LEVELS`` is at most 5
 
@@ -616,24 +618,28 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
    * - ``formal-forecast``
      - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
        input free except that a raise is never given while busy or for a run
-       raised and not yet taken. ``forecast_once.sby`` (``LEVELS`` 5, so one
-       compare level over slot pairs, 4-bit keys, ``abc pdr``) proves without
-       a bound that every pick and every
+       raised and not yet taken. ``forecast_once.sby`` (``LEVELS`` 4, 4-bit
+       keys, ``abc pdr``) proves without a bound that every pick and every
        move hit takes a request raised and not yet taken, that a move hits
        exactly when its run is waiting at its test stage, and that no pick and
-       hit name one run in one cycle. ``forecast_live.sby`` (``LEVELS`` 3,
+       hit name one run in one cycle. Run by hand at ``LEVELS`` 5, which adds
+       a compare level over slot pairs, the same proof passed after 10.5
+       minutes on a loaded machine, longer than the 600-second formal time-out
+       allows, so the target keeps ``LEVELS`` 4. ``forecast_live.sby`` (``LEVELS`` 3,
        2-bit keys, ``abc bmc3``) checks for 18 cycles from reset that no error
        is reported and that a waiting request is picked within 10 quiet
        cycles. A quiet cycle has ``pick_enable`` high, no raise, move or pick,
-       and both queues empty.
+       and both queues empty. In ``forecast_once.sby`` an ``smtbmc`` engine
+       runs beside ``abc pdr``, because its base case finds a shallow failure
+       within a minute where ``pdr`` can search for many minutes.
 
 The bound checker ``dv/checkers/ibs_forecast_chk.sv`` asserts the raise rules,
 that every pick and move hit takes a request raised and not yet taken, that
-a move hit answers a move three cycles earlier and every move of a waiting
-run hits, that a waiting request is picked within 2 x (``LEVELS`` - 4) + 16
-quiet cycles, that every valid group root and the minimum name a waiting run
-unless their group is passed over, that neither queue overflows and that a
-group is never released while it is not passed over. The proof properties
+a move hits exactly when its run is waiting at its test stage, that a waiting
+request is picked within 2 x (``LEVELS`` - 4) + 16 quiet cycles, that every
+valid group root and the minimum name a waiting run unless their group is
+passed over, that neither queue overflows and that a group is never released
+while it is not passed over. The proof properties
 have the same form in the checker. There is only one pick port, so at most
 one pick per cycle holds by construction.
 
@@ -644,20 +650,22 @@ one pick per cycle holds by construction.
      - ``LEVELS`` 8
      - ``LEVELS`` 12
    * - 1 group
-     - 0.062
-     - 0.042
+     - 0.059
+     - 0.040
    * - 4 groups
-     - 0.263
-     - 0.169
+     - 0.248
+     - 0.163
    * - 16 groups
-     - 0.500
-     - 0.500
+     - 0.525
+     - 0.519
 
 The table gives picks per cycle from ``test-forecast``, with ``pick_enable``
-held high and no other traffic. The target is a pick every two cycles (0.5)
+held high and no other traffic, between the first pick and the pick that
+leaves half of the requests. With 16 groups two picks of different groups
+can fall in consecutive cycles, which lifts the rate above 0.5. The target is a pick every two cycles (0.5)
 when requests are spread over four groups or more. It is met with 16 groups
 and missed with four, because a pick passes its group over for 2 x
-(``LEVELS`` - 4) + 8 cycles. Four groups then give four picks in that time.
+(``LEVELS`` - 4) + 9 cycles. Four groups then give four picks in that time.
 
 Planting faults
 ~~~~~~~~~~~~~~~

@@ -36,14 +36,17 @@ module ibs_forecast_chk #(
     input logic [       3:0]             release_group
 );
 
-  localparam int unsigned MOVE_LAT = 3;
   localparam int unsigned GROUP_LEVELS = LEVELS > 4 ? LEVELS - 4 : 0;
   // Replay, release and pick latency with the clear queues empty, plus margin
   localparam int unsigned STALL_LIMIT = 2 * GROUP_LEVELS + 16;
 
   logic [RUNS-1:0] owed;
-  logic [MOVE_LAT-1:0] move_pipe;
-  logic [MOVE_LAT-1:0][LEVELS-1:0] move_pipe_run;
+  logic [1:0] move_pipe;
+  logic [1:0][LEVELS-1:0] move_pipe_run;
+  logic raise_last;
+  logic [LEVELS-1:0] raise_last_run;
+  logic hit_due;
+  logic [LEVELS-1:0] hit_due_run;
   logic [$clog2(STALL_LIMIT+1)-1:0] stall;
 
   // Requests raised and not yet taken
@@ -63,17 +66,27 @@ module ibs_forecast_chk #(
     end
   end
 
-  // Moves on their way to a hit
+  // Hits due three cycles after their move. A raise sets its waiting bit one cycle after it is
+  // given, so the raise of the cycle before the test stage does not count.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      move_pipe <= '0;
+      move_pipe  <= '0;
+      raise_last <= 1'b0;
+      hit_due    <= 1'b0;
     end else begin
-      move_pipe <= {move_pipe[MOVE_LAT-2:0], move_valid};
+      move_pipe <= {move_pipe[0], move_valid};
+      raise_last <= raise_valid;
+      hit_due <= move_pipe[1] && owed[move_pipe_run[1]] &&
+          !(raise_last && raise_last_run == move_pipe_run[1]) &&
+          !(pick_valid && pick_run == move_pipe_run[1]) &&
+          !(move_hit_valid && move_hit_run == move_pipe_run[1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    move_pipe_run <= {move_pipe_run[MOVE_LAT-2:0], move_run};
+    move_pipe_run  <= {move_pipe_run[0], move_run};
+    raise_last_run <= raise_run;
+    hit_due_run    <= move_pipe_run[1];
   end
 
   // Cycles with work waiting, picks enabled and no other traffic or queued clear
@@ -89,6 +102,9 @@ module ibs_forecast_chk #(
   // Inputs
   assert property (@(posedge clk) disable iff (!rst_n) raise_valid |-> !busy);
   assert property (@(posedge clk) disable iff (!rst_n) raise_valid |-> !waiting[raise_run]);
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      raise_valid |-> !owed[raise_run] || (pick_valid && pick_run == raise_run) ||
+      (move_hit_valid && move_hit_run == raise_run));
 
   // Every request leaves once
   assert property (@(posedge clk) disable iff (!rst_n || flush) pick_valid |-> owed[pick_run]);
@@ -97,12 +113,10 @@ module ibs_forecast_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       pick_valid && move_hit_valid |-> pick_run != move_hit_run);
 
-  // A hit answers a move, and a move of a waiting request is answered
+  // A move hits exactly when its run is waiting at its test stage
+  assert property (@(posedge clk) disable iff (!rst_n || flush) move_hit_valid == hit_due);
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      move_hit_valid |-> move_pipe[MOVE_LAT-1] && move_pipe_run[MOVE_LAT-1] == move_hit_run);
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      move_pipe[MOVE_LAT-1] && owed[move_pipe_run[MOVE_LAT-1]] &&
-      !(pick_valid && pick_run == move_pipe_run[MOVE_LAT-1]) |-> move_hit_valid);
+      move_hit_valid |-> move_hit_run == hit_due_run);
 
   // Nothing is lost
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stall) < STALL_LIMIT);

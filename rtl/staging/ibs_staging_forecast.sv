@@ -193,8 +193,8 @@ module ibs_staging_forecast #(
     if (!rst_n || flush) begin
       waiting <= '0;
     end else begin
-      if (raise_take) begin
-        waiting[raise_run] <= 1'b1;
+      if (raise_q_valid) begin
+        waiting[raise_q_run] <= 1'b1;
       end
       if (pick_take) begin
         waiting[w1_pick_run] <= 1'b0;
@@ -211,14 +211,14 @@ module ibs_staging_forecast #(
       last_pick_clear <= 1'b0;
       last_move_clear <= 1'b0;
     end else begin
-      last_set_valid  <= raise_take;
+      last_set_valid  <= raise_q_valid;
       last_pick_clear <= pick_take;
       last_move_clear <= move_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_set_run  <= raise_run;
+    last_set_run  <= raise_q_run;
     last_pick_run <= w1_pick_run;
     last_move_run <= w1_move_run;
   end
@@ -300,6 +300,24 @@ module ibs_staging_forecast #(
   assign entry_run = raise_q_valid ? raise_q_run : (!pick_empty ? pick_head : move_head);
   assign entry_release = !raise_q_valid;
 
+  logic entry_q_valid;
+  run_t entry_q_run;
+  logic entry_q_release;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      entry_q_valid <= 1'b0;
+    end else begin
+      entry_q_valid <= entry_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_q_run     <= entry_run;
+    entry_q_release <= entry_release;
+  end
+
+  // Read the waiting row of the slot pair
   logic e_valid;
   run_t e_run;
   logic e_release;
@@ -309,14 +327,14 @@ module ibs_staging_forecast #(
     if (!rst_n || kill) begin
       e_valid <= 1'b0;
     end else begin
-      e_valid <= entry_valid;
+      e_valid <= entry_q_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    e_run     <= entry_run;
-    e_release <= entry_release;
-    e_row     <= row_of(waiting, entry_run);
+    e_run     <= entry_q_run;
+    e_release <= entry_q_release;
+    e_row     <= row_of(waiting, entry_q_run);
   end
 
   // Write slot words on a raise and read them for the replay
@@ -352,21 +370,47 @@ module ibs_staging_forecast #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar b = 0; b < 2; b++) begin : g_bank
+      logic bank_we;
+      logic bank_re;
+      logic [SLOT_ADDR_W-1:0] bank_waddr;
+      logic [SLOT_W-1:0] bank_wdata;
+      logic [SLOT_ADDR_W-1:0] bank_raddr;
+
+      // Every bank registers its own ports, so that no flop drives the pins of both banks. The
+      // keep attribute stops synthesis from merging the copies.
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n || kill) begin
+          bank_we <= 1'b0;
+          bank_re <= 1'b0;
+        end else begin
+          bank_we <= raise_take && raise_run[4] == 1'(b);
+          bank_re <= entry_valid;
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        bank_waddr <= slot_addr(raise_run);
+        bank_wdata <= raise_word;
+        bank_raddr <= slot_addr(entry_run);
+      end
+
       ibs_ram_1r1w #(
           .WIDTH(SLOT_W),
           .DEPTH(SLOT_DEPTH)
       ) u_ram (
           .clk  (clk),
-          .we   (raise_take && raise_run[4] == 1'(b)),
-          .waddr(slot_addr(raise_run)),
-          .wdata(raise_word),
-          .re   (entry_valid),
-          .raddr(slot_addr(entry_run)),
+          .we   (bank_we),
+          .waddr(bank_waddr),
+          .wdata(bank_wdata),
+          .re   (bank_re),
+          .raddr(bank_raddr),
           .rdata(slot_rdata[b])
       );
 
-      // A raise in the entry cycle is not forwarded, because its key is not in the read word yet.
-      // Its own replay enters next and covers it.
+      // A raise that sets its waiting bit in the read cycle is not forwarded, because its key is
+      // not in the read word yet. Its own replay reads next and covers it.
       assign slot_run[b] = (e_run & ~run_t'(16)) | run_t'(b * 16);
       assign slot_valid[b] = forward(e_row[slot_run[b][COL_W-1:0]], slot_run[b], 1'b0);
       assign slot_node[b] = {
@@ -451,16 +495,38 @@ module ibs_staging_forecast #(
     logic slot_valid;
     logic slot_bad;
 
+    logic bank_we;
+    logic bank_re;
+    logic [SLOT_ADDR_W-1:0] bank_waddr;
+    logic [SLOT_W-1:0] bank_wdata;
+    logic [SLOT_ADDR_W-1:0] bank_raddr;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || kill) begin
+        bank_we <= 1'b0;
+        bank_re <= 1'b0;
+      end else begin
+        bank_we <= raise_take;
+        bank_re <= entry_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      bank_waddr <= slot_addr(raise_run);
+      bank_wdata <= raise_word;
+      bank_raddr <= slot_addr(entry_run);
+    end
+
     ibs_ram_1r1w #(
         .WIDTH(SLOT_W),
         .DEPTH(SLOT_DEPTH)
     ) u_ram (
         .clk  (clk),
-        .we   (raise_take),
-        .waddr(slot_addr(raise_run)),
-        .wdata(raise_word),
-        .re   (entry_valid),
-        .raddr(slot_addr(entry_run)),
+        .we   (bank_we),
+        .waddr(bank_waddr),
+        .wdata(bank_wdata),
+        .re   (bank_re),
+        .raddr(bank_raddr),
         .rdata(slot_rdata)
     );
 

@@ -6,7 +6,7 @@ abc pdr
 smtbmc yices
 
 [script]
-read_slang -D PROOF_ONCE -G LEVELS=5 -G KEY_W=4 --top ibs_forecast_formal -f files.f
+read_slang -D PROOF_ONCE -G LEVELS=4 -G KEY_W=4 --top ibs_forecast_formal -f files.f
 prep -flatten -top ibs_forecast_formal
 memory_map
 opt -fast

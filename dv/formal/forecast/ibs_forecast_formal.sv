@@ -91,7 +91,23 @@ module ibs_forecast_formal #(
     end
   end
 
-  // A move hits when its run is owed as its test stage runs
+  // A move hits when its run is owed as its test stage runs. A raise sets its waiting bit one
+  // cycle after it is given, so the raise of the cycle before does not count.
+  logic raise_last;
+  logic [LEVELS-1:0] raise_last_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      raise_last <= 1'b0;
+    end else begin
+      raise_last <= raise_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    raise_last_run <= raise_run;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       move_pipe <= '0;
@@ -99,6 +115,7 @@ module ibs_forecast_formal #(
     end else begin
       move_pipe <= {move_pipe[0], move_valid};
       hit_due <= move_pipe[1] && owed[move_pipe_run[1]] &&
+          !(raise_last && raise_last_run == move_pipe_run[1]) &&
           !(pick_valid && pick_run == move_pipe_run[1]) &&
           !(move_hit_valid && move_hit_run == move_pipe_run[1]);
     end
