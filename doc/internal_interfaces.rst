@@ -79,8 +79,8 @@ run with no chunk left is dropped. When a load holds more than one chunk,
 staging must have no refill request outstanding for the run when it is
 reloaded, because such a request would fetch the new load's second chunk
 early. Staging raises no refill in run formation. Only the first
-``num_runs`` loads count toward the first chunks that the normal request
-queue waits for at job start.
+``num_runs`` loads count toward the first chunks that the pick credits wait
+for at job start.
 
 Read data into staging (``ibs_beat_if``, ``ibs_chunk_if``)
 ----------------------------------------------------------
@@ -119,13 +119,14 @@ chunk's keys are readable.
 Refill (``ibs_refill_if``)
 --------------------------
 
-Staging requests the next chunk of run ``run`` when one of its key halves has
-been popped, and the second chunk when the first arrives, once the request
-has been admitted (``doc/staging.rst``). It sets ``urgent`` when the run
-holds no chunk, staged or in flight. ``half`` names the half that was freed
-and is not used by the read scheduler. The read scheduler drops a request
-for a run with no chunk left to read and reports it on ``drop_valid`` with
-``drop_run``, one pulse per dropped request.
+Staging sends a run on ``run`` when the run holds no line, that is no staged
+key and no chunk in flight, and it must fetch its next chunk (``doc/staging.rst``).
+Such a request is always admitted and already charged, and the read
+scheduler puts it in its urgent queue. A run has at most one urgent request
+outstanding. The read scheduler drops a request, urgent or picked, for a run
+with no chunk left to read and reports it on ``drop_valid`` with
+``drop_run``, one pulse per dropped request, so staging takes its charge
+back.
 
 Forecast picks (``ibs_pick_if``)
 --------------------------------
@@ -135,10 +136,10 @@ tree by credit. It pulses ``credit`` once for every pick-ahead slot that it
 frees while its urgent queue is empty and every first chunk of the job has
 been issued, and staging holds at most the credits it has been given. Staging
 sends a pick on ``valid`` only while it holds a credit, so the read scheduler
-takes every pick. A pick names the run and the half that the chunk will fill.
-At the pick staging has already tested and cleared the run's waiting bit and
-charged the chunk to the admission count. Credits are dropped at
-``job.start`` and ``flush``.
+takes every pick. A pick names the run. At the pick staging has already
+tested and cleared the run's waiting bit and charged the chunk to the
+admission count. Credits are dropped at ``job.start`` and ``flush``, and kept
+through ``stop``.
 
 Line allocation (``ibs_alloc_if``)
 ----------------------------------

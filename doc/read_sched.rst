@@ -16,9 +16,9 @@ list is ``rtl/read.f``.
    * - ``ibs_read_sched``
      - Wiring and ``rd_idle``
    * - ``ibs_read_issue``
-     - Loads, refills, the urgent and normal request queues, fetch state and the issue pipeline
+     - Loads, urgent refills, the urgent queue, forecast picks and their credits, fetch state and the issue pipeline
    * - ``ibs_read_ar``
-     - The urgent and normal AR queues and the AR stage
+     - The urgent and picked AR queues and the AR stage
    * - ``ibs_read_ids``
      - ARID pool
    * - ``ibs_read_tags``
@@ -74,7 +74,10 @@ Ports
      - One run-table entry per run, in run order
    * - ``refill``
      - ``ibs_refill_if.rd``
-     - Admitted chunk requests from staging in, dropped requests (``drop_valid``, ``drop_run``) out
+     - Urgent chunk requests from staging in, dropped requests (``drop_valid``, ``drop_run``) out
+   * - ``pick``
+     - ``ibs_pick_if.rd``
+     - Credits for free pick-ahead slots out, forecast picks in
    * - ``alloc``
      - ``ibs_alloc_if.rd``
      - Free payload lines offered by staging, and the lines taken
@@ -114,50 +117,43 @@ chunk event with count 0 and ``last`` set, and no read.
 
 Requests are served in this order:
 
-1. the urgent queue, which holds seed reads and first chunks in load order,
-   refills with ``urgent`` set (runs that hold no chunk) and promotions. It
-   holds 16 entries in flops.
-2. the normal queue, which holds the other refills, served only once every
-   first chunk of the job has been issued. It is a RAM of ``2**(LEVELS+1)``
-   entries with a parity bit each.
+1. the urgent queue, which holds first chunks (with a resumed run's seed
+   read) in load order and the urgent refills of staging, for runs that hold
+   no line. Each run has at most one entry, so the queue holds
+   ``2**LEVELS`` entries in ``ibs_ram_fifo``, each with a parity bit. A
+   resumed run that needs a seed-only read keeps its entry at the head for
+   one more request, which then fetches the first chunk.
+2. forecast picks from staging, which the read scheduler pulls by credit
+   once the urgent queue is empty and every first chunk of the job has been
+   issued. No second chunk therefore goes ahead of a first chunk.
 
-A refill is taken from ``refill`` in every cycle in which the queue it goes to
-has room.
+An urgent refill is taken from ``refill`` in every cycle, and the urgent queue
+never fills, which the bound checker asserts.
 
-Promotions
+Pick-ahead
 ----------
 
-Staging sends a promotion (``refill.promote``) when it frees a run's key half
-while the run's next chunk has been admitted but has not arrived, so the
-leaf is dry. That chunk may still wait in the normal queue
-behind older refills, and the leaf then stays dry for that wait plus a read
-latency. Before promotions, ``make test-top-perf-64b`` measured a mean wait of
-1,244 cycles from refill to AR. A promotion names the run and the half (``refill.half``) that
-the waiting chunk will fill. It is a hint and is never counted by staging's
-admission.
+The pick-ahead holds up to four chunk bursts between the request and the AR
+handshake: requests in the issue pipeline and bursts in the two AR queues. A
+request enters it only when it has room and ``alloc.count`` covers a chunk for
+it and for every request ahead of it in the pipeline. The pipeline's last
+stage takes the lines, so every burst in the AR queues holds its lines, and an
+ARID returned on ``RLAST`` goes to a waiting burst in the next cycle.
 
-A promotion enters the urgent queue and reads the run's fetch state like any
-other request. If the run's next chunk lands in the named half, the chunk has
-not been issued yet, and its normal refill is still queued. The promotion then
-issues the chunk as an urgent burst and sets the run's ``skip`` bit, and the
-next normal refill of the run only clears the bit and issues nothing. If the
-next chunk lands in the other half, the chunk is already on its way and the
-promotion is dropped. A promotion is also dropped when the urgent queue is
-full, before every first chunk of the job has been issued, when the run has
-no chunk left and when ``skip`` is already set. Neither a promotion nor a
-skipped refill raises ``refill.drop_valid``.
+While the urgent queue is empty and every first chunk has been issued, the
+read scheduler pulses ``pick.credit`` for each pick-ahead slot that is neither
+taken nor promised. Staging answers each credit with at most one pick, which
+waits in a four-entry queue until it enters the pick-ahead. Credits out and
+picks waiting count as taken slots, so the picks always find room. An urgent
+request does not wait for credits to be answered. It enters as soon as a slot
+holds no burst, which keeps a run that holds no line from waiting on
+admission, and a pick that arrives meanwhile waits in its queue. Staging and
+the read scheduler both drop their credits at ``job.start`` and ``flush``. A
+pick that comes during ``stop`` is counted and dropped.
 
-Staging keeps the promotions in an 8-entry queue of their own and sends them
-ahead of its other requests. A promotion is raised at the free that also
-raises the run's next request, so it reaches the read scheduler before any
-later request of the run, and the chunk it names cannot have been overtaken
-by the chunk after it. The chunk that a promotion moves ahead is always owed
-to a normal refill, because a run raises an urgent refill only while it holds
-no other admitted chunk.
-
-Staging raises the request for each run's second chunk when the first chunk
-arrives, so second chunks come through the normal queue and never go ahead of
-a first chunk.
+A pick for a run with no chunk left is dropped in the pipeline and named on
+``refill.drop_valid``, so staging takes its charge back. The same holds for an
+urgent refill.
 
 A burst is 1, 2 or 4 beats (``ARLEN`` 0, 1 or 3) at ``base + chunk x 64 x
 beats``. A run's last chunk and a resumed run's first chunk can be short. The
@@ -179,11 +175,11 @@ Every chunk burst holds a burst tag from issue to commit. A tag indexes the
 ID table (run, half, entry offset, slot limits, seed marks, address, attempt
 count, issue time and the attempt's partial count and CRC sum). There are
 twice as many tags as ARIDs. An issued burst waits for an ARID in one of two
-five-entry AR queues. Bursts issued from the urgent request queue (first
-chunks, seed reads and urgent refills) go into the urgent AR queue, which the
-AR stage serves first, so an urgent burst never waits behind normal ones for
-an ARID. Order among the AR stage's sources is chunk retries, control reads,
-urgent bursts and normal bursts.
+AR queues. Bursts issued from the urgent queue (first chunks, seed reads and
+urgent refills) go into the urgent AR queue, which the AR stage serves first,
+so an urgent burst never waits behind picked ones for an ARID. Order among the
+AR stage's sources is chunk retries, control reads, urgent bursts and picked
+bursts.
 
 The ARID is taken when the AR is loaded and is returned in the cycle of the
 burst's ``RLAST`` handshake. The lowest free ARID is picked one cycle ahead
@@ -238,8 +234,9 @@ A load with ``first`` > 0 and ``first`` < ``length`` also reads entry
 ``first - 1``, which only seeds the run's input-order check. The beat that
 carries it has ``beat.seed`` set and ``beat.seed_slot`` = (``first`` - 1) mod 4.
 When ``first`` is not a multiple of 4, the seed lies in the run's first chunk
-and its beat is an ordinary beat of that burst. Otherwise the load queues two
-urgent requests. The first reads chunk ``first / 4 - 1`` as a seed-only burst,
+and its beat is an ordinary beat of that burst. Otherwise the run's urgent
+entry is served twice. The first request reads chunk ``first / 4 - 1`` as a
+seed-only burst,
 whose beats all have ``beat.seed_only`` set and are not written to staging.
 It counts nothing, sends no chunk event and no ``arrive`` pulse, and the run's
 first chunk is chained behind it, so that chunk becomes visible only after
@@ -253,7 +250,7 @@ Every load starts its run afresh, with new fetch state, the first chunk
 urgent, chunk numbers from ``first / 4`` and no link to the chunks of the
 run's previous load. A run formation job reloads a run index once its previous
 load has sent its last chunk event. The count of first chunks that holds the
-normal queue back counts only the first ``num_runs`` loads, so reloads do not
+credits back counts only the first ``num_runs`` loads, so reloads do not
 disturb it. Staging raises no refill in run formation.
 
 ARID loop
@@ -463,10 +460,10 @@ of run ``R`` is
 
    tb_top.u_dut.u_read_sched.u_issue.u_state.g_model.mem[R]
 
-The word is 152 bits wide. Bits 142 to 0 hold the data fields of
-``fetch_state_t`` in declaration order from the top (``skip`` in bit 142,
-``line`` in bits 141 to 100, down to ``prev_tag`` in bits 7 to 0), bits 150
-to 143 the Hamming check bits and bit 151 the overall parity. Any two bits can be flipped (the unit
+The word is 151 bits wide. Bits 141 to 0 hold the data fields of
+``fetch_state_t`` in declaration order from the top (``line`` in bits 141 to
+100, down to ``prev_tag`` in bits 7 to 0), bits 149 to 142 the Hamming check
+bits and bit 150 the overall parity. Any two bits can be flipped (the unit
 testbench flips bits 3 and 77). The word is written by the run's load and
 then rewritten by every request for the run four cycles after it is read. A
 flip made between
@@ -542,8 +539,8 @@ ports, ``dv/unit/read/ibs_read_sched_flat.sv``::
    make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" \
      SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv
 
-The figures below were measured before the promotion path and the ``skip``
-bit were added, and they have not been measured again.
+The figures below were measured before the pulled request path replaced the
+normal request queue, and they have not been measured again.
 The figures are the setup slack at the WC corner before placement, with the
 port budgets of ``syn/ibs.sdc`` (``doc/implementation.rst``). The netlist
 has 180,098 cells and 75,175 um\ :sup:`2`. The path figures other than the

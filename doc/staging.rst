@@ -9,8 +9,10 @@ pool's free list, and the output assembler returns the line after it has read
 the last entry of the run in it. Keys stay per run, in two key halves of four
 slots. Each key carries the payload tag of its entry (line and position in the
 line), so the tree hands the tag to the output assembler with the key. A
-run's next chunk is requested when one of its key halves has been popped, and
-an admission count keeps the requests within the pool. The key column check
+run's next chunk is requested when one of its key halves has been popped. The
+request waits in the forecast tree, keyed by the last key the run has landed,
+until the read scheduler pulls it, and an admission count keeps the picks
+within the pool. The key column check
 (``ibs_key_check``) is the combinational part of descriptor validation that
 the job engine uses for the key columns.
 
@@ -26,7 +28,11 @@ the job engine uses for the key columns.
    * - ``ibs_staging_pool``
      - Free-line list (fresh-line counter and recycled-line FIFO), line supply for the read scheduler, line count
    * - ``ibs_staging_admit``
-     - Per-run account, admission count A, request classes and the refill output
+     - Event queues, per-run account, admission count A, pick credits, moves and the urgent output
+   * - ``ibs_staging_raise``
+     - Last-key table, request queue, raises into the forecast tree and the raise after a move
+   * - ``ibs_staging_forecast``
+     - Forecast tree of waiting requests
    * - ``ibs_staging_keys``
      - Key slot banks with their encoders and read muxes
    * - ``ibs_staging_half``
@@ -165,16 +171,38 @@ the count frees the half. Staging tells chunks of one half apart by an 8-bit
 count of the run's chunk events, and the same table word marks whether the
 run has had a chunk yet in this job, which makes the event the run's first.
 
-A run's requests come from two places. When a run's first chunk arrives and
-is not its last, staging raises the request for its second chunk. When a
-half is freed and its chunk was not the run's last, staging raises the
-request for the next one. Every request goes through admission.
+A run asks for one chunk per freed key half, and for its second chunk when
+its first chunk arrives and is not its last. A half that held the run's last
+chunk asks for nothing. Every request is keyed by its run's forecast pair,
+the last key of the newest chunk the run has landed and the run index. The
+request raised when a half is freed therefore takes the last key of the other
+half when that half holds staged keys, and the last key of the freed half
+when the next chunk is still in flight. Neither key is later than the true
+forecast, because keys within a run never decrease, so a run can have two
+chunks in flight.
+
+The keys come from a last-key table of ``2 x 2**LEVELS`` words, one per run
+and key half, in ``ibs_staging_raise``. Every beat that carries an entry to
+merge writes the normalized key of its ``last_lane`` at its run and half when
+the key leaves the normalizer, so the table holds the last key of each half's
+newest chunk once that chunk is visible. The key slots cannot serve this
+read, because the leaf cell uses their read ports in every cycle. The table
+has no check bits. A flipped bit can only change the order in which requests
+are served.
+
+A request waits in three places, one after the other:
+
+#. the event queues of ``ibs_staging_admit`` until the account has been
+   updated (a few cycles),
+#. a request queue of ``2 x 2**LEVELS`` entries while the forecast tree
+   sweeps after ``flush`` and ``job.start``,
+#. the forecast tree, until it is picked or moved.
 
 Admission
 ---------
 
 Staging keeps a per-run account in a table of ``2**LEVELS`` words: h, the
-run's chunks admitted and not yet freed, and ``done``, set once the run's
+run's chunks charged and not yet freed, and ``done``, set once the run's
 last chunk has been freed. The sweep after reset and ``flush`` leaves every
 run with h = 1, which stands for the first chunk that the read scheduler
 issues at load. A run is charged max(1, h) chunks of L lines while it is not
@@ -191,89 +219,107 @@ Every pop of 64-byte entries and every pop of an odd slot of 32-byte entries
 empties a line. The pop that frees the half takes no credit, and the free adds
 the half's credits back before it takes off the chunk's charge, so the table
 below holds as written. The credits are counted per half in the pop table.
-With the credits a run holding its next chunk is charged L plus the lines
-still held in its current chunk, as the architecture's count has it.
-Without them ``make test-top-perf-64b`` measured 0.9624 entries per cycle over
-the steady-state window, with a 530.8-cycle ARID loop and ARIDs returned 17.6
-cycles before a request was admitted for them. With them it measures 0.9730
-and a 515.9-cycle loop (see the read scheduler page). At 16 bytes A stays far
-below the pool and the credits change nothing.
+At 16 bytes A stays far below the pool and the credits change nothing.
 
-The account changes in one pipeline, one event per cycle:
+Admission is decided at the pick. The read scheduler hands out one credit per
+free pick-ahead slot on ``pick.credit``, and staging holds them. The forecast
+tree may pick only while ``pick_enable`` is high, and staging registers it
+high while it holds a credit that no pick has spent and A leaves room for one
+more chunk (A + L at or below the pool size). A pick leaves the forecast tree
+three cycles after the enabled cycle that let it go, so each enabled cycle in
+that window counts as a pick on its way, with its credit and its L lines. A
+pick adds L to A in the cycle it arrives, and the account then corrects its
+charge. A run that holds no line is charged one chunk already, so its pick
+leaves A as it is.
+
+The account changes in one pipeline, one event per cycle. Every event waits
+in a queue of its own, and the pipeline takes them in the order picks, move
+hits, drops, first chunks and frees. A pick is therefore counted before any
+free that follows it, and a run's second-chunk request is raised before its
+first chunk's half is freed.
 
 .. list-table::
    :header-rows: 1
 
    * - Event
      - Account
+     - Request
      - A
-   * - Half freed, not the run's last, h was 1
-     - h stays 1, the request is admitted at once and sent as urgent
-     - unchanged
    * - Half freed, not the run's last, h was 2
-     - h = 1, the request waits
+     - h = 1
+     - raised into the forecast tree
      - minus L
+   * - Half freed, not the run's last, h was 1
+     - h = 0
+     - the waiting request is moved, and this half's request is raised once
+       the move has been decided
+     - unchanged
+   * - Half freed, not the run's last, h was 1, a raise in progress
+     - h stays 1
+     - this half's request is sent urgent at once
+     - unchanged
    * - Half freed, the run's last chunk
      - h minus 1, ``done`` set
+     - the waiting request, if any, is moved and dropped
      - minus L
    * - First chunk of a run, not its last
-     - unchanged, the request waits
+     - unchanged
+     - raised, keyed by the chunk's last key
      - unchanged
    * - Chunk event with count 0 (a run with nothing to merge)
      - h = 0, ``done`` set
+     - none
      - minus L
-   * - Waiting request admitted
+   * - Pick
      - h plus 1
-     - plus L
-   * - Admitted request dropped by the read scheduler (``refill.drop_valid``)
+     - sent to the read scheduler by the forecast tree
+     - plus L, or unchanged when h was 0
+   * - Move hit, run not done
+     - h plus 1
+     - sent urgent on ``refill``
+     - unchanged
+   * - Request dropped by the read scheduler (``refill.drop_valid``)
      - h minus 1
+     - none
      - minus L
 
-A waiting request is admitted only while A + L stays at or below the pool
-size. A run that holds no chunk is always admitted, because it is still
-charged one chunk. Lines in use therefore never exceed A less L for every run
-holding none, and such a run finds its lines in the pool. The account is read
-two cycles after the event is picked, and the two writes still on their way
-to the table are forwarded. A free comes from a pop and cannot wait, so it
-takes the pipeline in its cycle. Drops, first chunks and admissions wait in
-that order. First chunks and drops cannot be held back and come in bursts
-(every run's first chunk at job start, drops as short runs end), so each
-waits in a queue of ``2**LEVELS`` entries in ``ibs_ram_fifo``. A run has one
-first chunk per job and at most one dropped request outstanding.
+Lines in use never exceed A less L for every run that holds none, and such a
+run is always admitted, because it is still charged one chunk. It therefore
+finds its lines in the pool, and the tree can never stop for want of payload
+space. The account is read two cycles after the event is taken, and the two
+writes still on their way to the table are forwarded.
 
-Waiting requests are kept in four queues in ``ibs_ram_fifo``. A request
-enters the fresh queue, and it moves to one of three older queues once it has
-waited 512 cycles (a read latency), by the keys staged in the run's other
-half when it was raised: 0 or 1, 2, and 3 or 4. Admission takes the head of
-the fresh queue first and then the older queues in that order. Every queue
-holds ``2**LEVELS`` requests, because a run waits with at most one.
-A request raised by a free reaches the head of the fresh queue about four
-cycles after the free has given back its lines. During those cycles the older
-queues are admitted only while room is left for the raised requests, so that
-they do not take the lines ahead of it. Admitted and urgent requests leave on
-``refill`` through a FIFO of ``2**(LEVELS+1)`` entries in ``ibs_ram_fifo``,
-one for every run and key half, because an urgent request raised by a pop
-cannot wait.
+Moves and urgent requests
+-------------------------
 
-``pool_at_limit`` is high in every cycle in which a waiting request is held
-back because admitting it would take A past the pool (A + L above the pool
-size, or above it less the lines of requests raised in the last four cycles).
-The top-level cover point for the pool at its limit samples it, and the bound
-checker prints the number of such cycles at the end of a simulation.
+A run whose key half is freed while it holds no other chunk (h was 1) holds
+no line, and its waiting request must not wait for admission. Staging sends
+a move of the run to the forecast tree. A move hit three cycles later means
+that the request was still waiting. The hit queues an event that charges the
+run and sends the urgent request on ``refill``. A move that misses means that
+a pick took the request first, and that pick is charged as usual. Either way,
+the request of the freed half is raised into the tree seven cycles after the
+move, when the waiting bit has been cleared.
 
-Promotions
-----------
+A move finds a request only after its raise has reached the waiting bits. A
+request still in the request queue, or taken from it in the last six cycles,
+would be missed. While the queue holds requests, or the run was taken in those
+cycles or waits for its raise after a move, staging sends the freed half's
+request urgent at once instead of moving, and the waiting request stays in the
+tree. Both ways leave the run with one chunk on its way and one request
+waiting. A raise passes the request queue when the queue is empty and the
+forecast tree is not sweeping, so the queue is empty in steady state.
 
-A free that finds the run's other half empty while the run still holds an
-admitted chunk (which therefore has not arrived) also sends a promotion of
-that chunk on ``refill`` with ``promote`` set and ``half`` naming the half
-the chunk will fill. The chunk's refill can still be waiting in the read
-scheduler's normal queue, and the promotion lets the read scheduler issue it
-at once (see the read scheduler page). A promotion changes no account and
-is not admitted. Promotions wait in an 8-entry queue of their own, which drops
-a promotion when full, and they go out ahead of the other requests. A request
-that has been offered on ``refill`` and not yet taken stays on the port until
-it is taken.
+Urgent requests leave on ``refill`` through a FIFO of ``2**LEVELS`` entries,
+because a run has at most one. Picks, frees, first chunks, drops and move hits
+wait in queues in ``ibs_ram_fifo`` (picks in a 4-entry FIFO in flops). A run
+has at most one of each outstanding, and at most two frees, so each queue is
+sized for every run and the bound checker asserts that none overflows.
+
+``pool_at_limit`` is high in every cycle in which staging holds a credit that
+admission keeps from being used. The top-level cover point for the pool at
+its limit samples it, and the bound checker prints the number of such cycles
+at the end of a simulation, with the picks, moves and urgent requests.
 
 Resume seeds
 ------------
@@ -324,10 +370,10 @@ Flush and reset
 ---------------
 
 ``job.flush`` and reset start a sweep that clears the half tables and the
-account table over ``2**LEVELS`` cycles. ``job.stg_idle`` stays low during
-the sweep and while any payload write, normalizer stage, delayed chunk event,
-free-list write or account event is in flight, or a request waits in the
-refill FIFO. Payload and key contents are not cleared. The integrity
+account table over ``2**LEVELS`` cycles. ``job.flush`` and ``job.start`` also
+sweep the forecast tree. ``job.stg_idle`` stays low during the sweeps and
+while any payload write, normalizer stage, delayed chunk event, free-list
+write, account event or raise is in flight, or a request waits in a queue. Payload and key contents are not cleared. The integrity
 checker's last-key table is cleared by a sweep of the same length from the
 same events, and relies on ``stg_idle`` to keep the next job from starting
 before its sweep ends.
@@ -729,6 +775,50 @@ that fits the type, lies inside the entry together with its null byte (when
 ``null_en`` is set), every unused column is all zero, and the widths sum to at
 most 16 bytes.
 
+Memories
+--------
+
+Every memory is an ``ibs_ram_1r1w``, directly or inside ``ibs_ram_fifo`` or
+``ibs_staging_table``, except the payload banks, which are single-port. The
+sizes are given for ``LINES`` pool lines and ``2**LEVELS`` runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Protection
+   * - Payload pool, eight banks
+     - ``LINES`` x 548
+     - SECDED per 128-bit quarter
+   * - Free-line list
+     - ``LINES`` x 21
+     - SECDED
+   * - Key slots, sixteen banks
+     - 16 x ``2**(LEVELS-1)`` x 159
+     - SECDED
+   * - Chunk count per run, key halves, pop counts (five tables)
+     - ``2**LEVELS`` x 9, 2 x ``2**LEVELS`` x 13, 2 x ``2**LEVELS`` x 15
+     - None
+   * - Account
+     - ``2**LEVELS`` x 4
+     - None
+   * - Last key of each key half
+     - 2 x ``2**LEVELS`` x 132
+     - None
+   * - Request queue ahead of the forecast tree
+     - 2 x ``2**LEVELS`` x (``LEVELS`` + 1)
+     - None
+   * - Free events
+     - 2 x ``2**LEVELS`` x (``LEVELS`` + 8)
+     - None
+   * - First-chunk events
+     - ``2**LEVELS`` x (``LEVELS`` + 5)
+     - None
+   * - Drops, move hits and urgent requests (three queues)
+     - ``2**LEVELS`` x ``LEVELS`` each
+     - None
+
 Verification
 ------------
 
@@ -758,28 +848,29 @@ with its drivers and cases in the ``tb_staging_*.svh`` files beside it.
        payload line and the admission count. Random chunks of 16-, 32- and
        64-byte entries (runs of 0 to 18 entries, runs of 1 and 5, resumed first
        chunks) check every offered line, key, tag, payload read and refill
-       request, and the line count after each drained job. Further cases: a key
-       half released by its last pop before any payload read, a line never
-       returned (``LINE_LOST`` with the count found), admission with every
-       run's second chunk raised (exactly (lines - E - 4 x runs) / 4 admitted
-       at 64 bytes, a freed half of a run holding two chunks admitting that
-       run's own request first, a run holding none served as urgent, a drop
-       admitting the oldest waiting request), a single and a double flip in a
+       request, and the line count after each drained job. The bench holds
+       four pick credits like an empty pick-ahead and counts every pick and
+       urgent request. Further cases: a key half released by its last pop
+       before any payload read, a line never returned (``LINE_LOST`` with the
+       count found), admission with every run's second chunk raised (exactly
+       (lines - E - 4 x runs) / 4 picked at 64 bytes, the room given back by a
+       freed half, by a drop and by four credited pops each picking the
+       waiting run with the smallest forecast pair from the bench's own keys,
+       a run holding none served by a move as urgent), a single and a double flip in a
        payload line at every entry size (the double flip reported once, by its
        own entry, with run and offset), a corrected and an uncorrectable
        free-list word (``FREE_ECC``), resume seeds, bank queue backpressure,
        one beat in and one read out per cycle at 16 bytes, and a reset
-       mid-traffic. The bench counts the promotions it receives and ignores
-       them. It does not check which run or half a promotion names, so that
-       check rests on ``test-read`` (promotions against queued refills, with
-       the skipped refills counted) and on the top-level data checks.
+       mid-traffic.
    * - ``formal-pool``
      - SymbiYosys on ``ibs_staging_pool`` with 8 lines and an 8-line supply,
        every input free except that the read side takes at most the offered
-       count and returns only lines in use (``dv/formal/staging``). It asserts
-       that no line is handed out while in use or twice in one take, and that
-       when four lines are free and nothing is taken, four are offered within
-       8 cycles. It is a bounded check of 12 cycles from reset (``abc
+       count, one burst per take into a pick-ahead of at most four bursts, and
+       returns only lines in use that the pick-ahead no longer holds
+       (``dv/formal/staging``). It asserts that no line is handed out while in
+       use or twice in one take, that the pick-ahead never holds more than four
+       bursts or a line not in use, and that when four lines are free and
+       nothing is taken, four are offered within 8 cycles. It is a bounded check of 12 cycles from reset (``abc
        bmc3``), which covers the fresh lines and the first returns but not a
        FIFO that has wrapped. An unbounded run with ``abc pdr`` was stopped
        undecided after 20 minutes.
@@ -789,8 +880,14 @@ test. Besides the handshake and latency rules it keeps its own bitmap of the
 lines in use from the allocation and return events and asserts that no line
 is handed out while in use and none is returned while free. It also asserts
 that A never exceeds the pool, that the lines in use never exceed A, that
-the entries between a leaf pop and their read never exceed E, and that the
-request FIFO never overflows. The bitmap check is the simulation mirror of
+the entries between a leaf pop and their read never exceed E, and that no
+event or request queue overflows. It keeps its own waiting bit per run and
+asserts that a run is raised only while not waiting and picked or moved only
+while waiting, so no run is picked twice without a new request between. A
+pick must follow an enabled cycle by three cycles, and staging never holds
+more than four credits. The read scheduler's checker asserts that the
+pick-ahead never holds more than four bursts and that every burst that
+carries an entry to merge takes its lines. The bitmap check is the simulation mirror of
 the first ``formal-pool`` property.
 
 Timing
@@ -912,7 +1009,9 @@ releases per boundary channel in any 10 cycles. A request is raised when the
 last key of a key half is popped into the tree, and the first chunks are
 requested as run-table entries arrive, 4 per cycle from cycle 1,010.
 
-Requests wait in an urgent queue (runs that hold no line) and in class queues,
+The model was written for the request classes that came before the forecast
+tree, and it has no forecast order. Requests wait in an urgent queue (runs
+that hold no line) and in class queues,
 and the order decides which class head is tried first. A class head that is
 not admissible is passed over in favour of the next class, never searched
 behind. The orders compared are:

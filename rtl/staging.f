@@ -7,4 +7,5 @@ rtl/staging/ibs_staging_forecast_level.sv
 rtl/staging/ibs_staging_forecast_min.sv
 rtl/staging/ibs_staging_forecast.sv
 rtl/staging/ibs_staging_admit.sv
+rtl/staging/ibs_staging_raise.sv
 rtl/staging/ibs_staging.sv

@@ -27,8 +27,10 @@ module ibs_perf_chk
     input logic                 chunk_valid,
     input logic [   LEVELS-1:0] chunk_run,
     input logic                 chunk_last,
-    input logic                 refill_take,
-    input logic [   LEVELS-1:0] refill_run,
+    input logic                 raise_take,
+    input logic [   LEVELS-1:0] raise_run,
+    input logic                 urgent_take,
+    input logic [   LEVELS-1:0] urgent_run,
     input logic                 avail_valid,
     input logic [   LEVELS-1:0] avail_run,
     input logic [          2:0] avail_count,
@@ -152,6 +154,17 @@ module ibs_perf_chk
       3: leaves_unrequested += sign;
       default: ;
     endcase
+  endfunction
+
+  // Count a chunk request of staging, raised into the forecast tree or sent urgent at once
+  function automatic void take_refill(int unsigned r);
+    if (last_seen[r]) return;
+    if (visible[r] == 0) late_refills++;
+    else early_refills++;
+    requested_at[r].push_back(now);
+    count_leaf(r, -1);
+    requested[r]++;
+    count_leaf(r, 1);
   endfunction
 
   // Start every job from empty leaves with nothing requested
@@ -340,6 +353,10 @@ module ibs_perf_chk
     $display(
         "perf: refills requested with the leaf already empty: %0d, with keys left: %0d (whole job)",
         late_refills, early_refills);
+    if (late_refills + early_refills > 0) begin
+      $display("MEASURE perf_late_refill_share %0.4f (refills requested with the leaf already empty, whole job)",
+               real'(late_refills) / real'(late_refills + early_refills));
+    end
     if (empties > 0) begin
       $display(
           "perf: a leaf emptied with its refill requested %0.1f cycles earlier, on average (%0d times)",
@@ -389,14 +406,8 @@ module ibs_perf_chk
         requested[load_run]++;
         count_leaf(32'(load_run), 1);
       end
-      if (refill_take && !last_seen[refill_run]) begin
-        if (visible[refill_run] == 0) late_refills++;
-        else early_refills++;
-        requested_at[refill_run].push_back(now);
-        count_leaf(32'(refill_run), -1);
-        requested[refill_run]++;
-        count_leaf(32'(refill_run), 1);
-      end
+      if (raise_take) take_refill(32'(raise_run));
+      if (urgent_take) take_refill(32'(urgent_run));
 
       // First attempts of chunk bursts on the bus
       if (chunk_ar) begin
@@ -552,8 +563,11 @@ bind ibs_top ibs_perf_chk #(
     .chunk_valid    (chunk_link.valid),
     .chunk_run      (chunk_link.run),
     .chunk_last     (chunk_link.last),
-    .refill_take    (refill_link.valid && refill_link.ready && !refill_link.promote),
-    .refill_run     (refill_link.run),
+    .raise_take     (u_staging.fcst_raise_valid),
+    .raise_run      (u_staging.fcst_raise_run),
+    .urgent_take    (u_staging.u_admit.e2_valid && u_staging.u_admit.do_urgent &&
+                     u_staging.u_admit.e2_kind == 3'd0),
+    .urgent_run     (u_staging.u_admit.e2_run),
     .avail_valid    (key_link.avail_valid),
     .avail_run      (key_link.avail_run),
     .avail_count    (key_link.avail_count),

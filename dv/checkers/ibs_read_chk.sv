@@ -29,7 +29,16 @@ module ibs_read_chk
     input logic [CTRL_TAG_W-1:0] rsp_tag,
     input err_t                  err,
     input logic [  ID_COUNT-1:0] id_busy,
-    input logic [  ID_COUNT-1:0] r_open
+    input logic [  ID_COUNT-1:0] r_open,
+    input logic [           3:0] pick_ahead,
+    input logic [           2:0] credits_out,
+    input logic                  urgent_push,
+    input logic                  urgent_full,
+    input logic                  pick_valid,
+    input logic [           2:0] picked_count,
+    input logic                  burst_valid,
+    input logic                  alloc_take,
+    input logic [           3:0] line_valid
 );
 
   localparam int unsigned SLOT_W = $clog2(ID_COUNT);
@@ -101,6 +110,20 @@ module ibs_read_chk
   // An ID with a burst on the bus stays out of the pool
   assert property (@(posedge clk) disable iff (!rst_n) (r_open & ~id_busy) == '0);
 
+  // The pick-ahead holds at most four bursts, and every pick finds its place
+  assert property (@(posedge clk) disable iff (!rst_n) pick_ahead <= 4'd4);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(picked_count) + 32'(credits_out) <= 4);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> credits_out != '0)
+  else $error("pick without a credit");
+
+  // One urgent request per run fits the urgent queue
+  assert property (@(posedge clk) disable iff (!rst_n) urgent_push |-> !urgent_full);
+
+  // A burst that carries an entry to merge takes its lines with it
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid && line_valid != '0 |->
+      alloc_take);
+
 endmodule
 
 bind ibs_read_sched ibs_read_chk #(
@@ -130,5 +153,14 @@ bind ibs_read_sched ibs_read_chk #(
     .rsp_tag     (ctrl.rsp_tag),
     .err         (err.err),
     .id_busy     (u_ids.id_busy),
-    .r_open      (r_open)
+    .r_open      (r_open),
+    .pick_ahead  (u_issue.bursts),
+    .credits_out (3'(u_issue.credits_out)),
+    .urgent_push (u_issue.urgent_push),
+    .urgent_full (u_issue.urgent_full),
+    .pick_valid  (pick.valid),
+    .picked_count(3'(u_issue.picked_count)),
+    .burst_valid (u_issue.burst_valid),
+    .alloc_take  (alloc.take),
+    .line_valid  (u_issue.burst_info.line_valid)
 );

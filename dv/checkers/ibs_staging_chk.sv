@@ -4,6 +4,7 @@ module ibs_staging_chk #(
     parameter int unsigned LEVELS  = 12,
     parameter int unsigned LINES   = 32768,
     parameter int unsigned E_LINES = 9824,
+    parameter int unsigned PICK_LAT = 3,
     localparam int unsigned COUNT_W  = $clog2(LINES) + 2
 ) (
     input logic              clk,
@@ -36,7 +37,17 @@ module ibs_staging_chk #(
     input logic [ COUNT_W-1:0] live,
     input logic              refill_valid,
     input logic              refill_ready,
-    input logic [LEVELS+2:0] refill_bits,
+    input logic [LEVELS-1:0] refill_run,
+    input logic              pick_enable,
+    input logic              pick_valid,
+    input logic [LEVELS-1:0] pick_run,
+    input logic [       2:0] credits,
+    input logic              raise_valid,
+    input logic [LEVELS-1:0] raise_run,
+    input logic              raise_busy,
+    input logic              hit_valid,
+    input logic [LEVELS-1:0] hit_run,
+    input logic              raise_overflow,
     input logic              pool_at_limit,
     input logic              sweeping,
     input logic              stg_idle,
@@ -74,9 +85,43 @@ module ibs_staging_chk #(
   // Requests are held until taken, and the request queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n || flush) refill_valid && !refill_ready |=>
       refill_valid && $stable(
-      refill_bits
+      refill_run
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !admit_overflow);
+  assert property (@(posedge clk) disable iff (!rst_n) !raise_overflow);
+
+  // A pick follows an enabled cycle by the forecast tree's latency, and staging never holds more
+  // credits than the pick-ahead
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> $past(pick_enable, PICK_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) raise_valid |-> !raise_busy);
+
+  // A run is raised only while not waiting, and picked or moved only once per raise
+  logic [2**LEVELS-1:0] waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      waiting <= '0;
+    end else begin
+      automatic logic [2**LEVELS-1:0] next = waiting;
+      if (pick_valid) begin
+        assert (next[pick_run])
+        else $error("run %0d picked without a waiting request", pick_run);
+        next[pick_run] = 1'b0;
+      end
+      if (hit_valid) begin
+        assert (next[hit_run])
+        else $error("run %0d moved without a waiting request", hit_run);
+        next[hit_run] = 1'b0;
+      end
+      if (raise_valid) begin
+        assert (!next[raise_run])
+        else $error("run %0d raised while waiting", raise_run);
+        next[raise_run] = 1'b1;
+      end
+      waiting <= next;
+    end
+  end
 
   // The channel sent a cycle ahead is the one read, because the banks address themselves from it
   logic [LEVELS-2:0] key_next_q;
@@ -150,20 +195,24 @@ module ibs_staging_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || runform_job || start)
       used_lines <= int'(admit_count));
 
-  // Count cycles at the admission limit and promotions sent
+  // Count cycles at the admission limit, picks and urgent requests
   longint unsigned limit_cycles = 0;
-  longint unsigned promotions = 0;
+  longint unsigned picks = 0;
+  longint unsigned urgent = 0;
+  longint unsigned moved = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       limit_cycles += longint'(pool_at_limit);
-      promotions += longint'(refill_valid && refill_ready && refill_bits[0]);
+      picks += longint'(pick_valid);
+      urgent += longint'(refill_valid && refill_ready);
+      moved += longint'(hit_valid);
     end
   end
 
   final begin
-    $display("staging: pool at its admission limit in %0d cycles, %0d promotions sent",
-             limit_cycles, promotions);
+    $display("staging: pool at its admission limit in %0d cycles, %0d picks, %0d urgent requests, %0d moved",
+             limit_cycles, picks, urgent, moved);
     if (max_live > 0) $display("staging: most entries between leaf pop and payload read %0d (E = %0d)", max_live, E_LINES);
   end
 
@@ -175,7 +224,8 @@ endmodule
 bind ibs_staging ibs_staging_chk #(
     .LEVELS (LEVELS),
     .LINES  (LINES),
-    .E_LINES(E_LINES)
+    .E_LINES(E_LINES),
+    .PICK_LAT(PICK_LAT)
 ) u_staging_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -207,7 +257,17 @@ bind ibs_staging ibs_staging_chk #(
     .live            (live),
     .refill_valid    (refill.valid),
     .refill_ready    (refill.ready),
-    .refill_bits     ({refill.run, refill.half, refill.urgent, refill.promote}),
+    .refill_run      (refill.run),
+    .pick_enable     (pick_enable),
+    .pick_valid      (pick.valid),
+    .pick_run        (pick.run),
+    .credits         (u_admit.credits),
+    .raise_valid     (fcst_raise_valid),
+    .raise_run       (fcst_raise_run),
+    .raise_busy      (fcst_busy),
+    .hit_valid       (fcst_hit_valid),
+    .hit_run         (fcst_hit_run),
+    .raise_overflow  (raise_overflow),
     .pool_at_limit   (pool_at_limit),
     .sweeping        (sweeping),
     .stg_idle        (job.stg_idle),

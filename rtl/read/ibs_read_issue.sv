@@ -6,6 +6,7 @@ module ibs_read_issue
 #(
     parameter int unsigned LEVELS = 12,
     parameter int unsigned AR_DEPTH = 4,
+    parameter int unsigned PICK_AHEAD = 4,
     localparam int unsigned RUNS = 2 ** LEVELS,
     localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1)
 ) (
@@ -26,9 +27,9 @@ module ibs_read_issue
     input  logic                        refill_valid,
     output logic                        refill_ready,
     input  logic        [   LEVELS-1:0] refill_run,
-    input  logic                        refill_urgent,
-    input  logic                        refill_promote,
-    input  logic                        refill_half,
+    output logic                        pick_credit,
+    input  logic                        pick_valid,
+    input  logic        [   LEVELS-1:0] pick_run,
     input  logic                        tag_free,
     input  logic        [TAG_IDX_W-1:0] tag_next,
     output logic                        tag_take,
@@ -61,7 +62,7 @@ module ibs_read_issue
     output logic                        idle
 );
 
-  localparam int unsigned URGENT_DEPTH = 16;
+  localparam int unsigned AHEAD_W = $clog2(PICK_AHEAD + 1);
 
   // Beats holding at least one slot in [first, limit)
   function automatic logic [3:0] merge_beats(logic [1:0] size, logic [1:0] first, logic [2:0] limit);
@@ -82,14 +83,12 @@ module ibs_read_issue
   typedef enum logic [1:0] {
     KIND_BURST = 2'd0,
     KIND_ZERO  = 2'd1,
-    KIND_DROP  = 2'd2,
-    KIND_SKIP  = 2'd3
+    KIND_DROP  = 2'd2
   } kind_e;
 
-  // Urgent queue entry
+  // Urgent queue entry. A resumed run that needs a seed read sends it from the same entry.
   typedef struct packed {
-    logic half;
-    logic promote;
+    logic parity;
     logic seed;
     logic first;
     logic [LEVELS-1:0] run;
@@ -101,18 +100,11 @@ module ibs_read_issue
   logic [LEVELS-1:0] load_hold_run;
   fetch_state_t load_hold_state;
   logic load_seed;
-  logic load_written;
   logic load_go;
-  logic load_done;
 
   logic refill_hold;
   logic [LEVELS-1:0] refill_hold_run;
-  logic refill_hold_urgent;
-  logic refill_hold_promote;
-  logic refill_hold_half;
   logic refill_go;
-  logic refill_urgent_push;
-  logic promote_push;
 
   logic urgent_push;
   urgent_t urgent_wdata;
@@ -120,14 +112,17 @@ module ibs_read_issue
   urgent_t urgent_head;
   logic urgent_full;
   logic urgent_empty;
+  logic urgent_drained;
+  logic urgent_bad;
+  logic seed_sent;
 
-  logic normal_push;
-  logic normal_pop;
-  logic [LEVELS:0] normal_head;
-  logic normal_full;
-  logic normal_empty;
-  logic normal_drained;
-  logic normal_bad;
+  logic picked_pop;
+  logic [LEVELS-1:0] picked_head;
+  logic picked_empty;
+  logic [AHEAD_W-1:0] picked_count;
+  logic [AHEAD_W-1:0] credits_out;
+  logic credit_next;
+  logic [3:0] slots_used;
 
   logic [12:0] first_done;
   logic [12:0] first_done_next;
@@ -136,11 +131,11 @@ module ibs_read_issue
   logic cand_valid;
   logic [LEVELS-1:0] cand_run;
   logic cand_seed;
-  logic cand_promote;
-  logic cand_half;
+  logic cand_first;
   logic [2:0] inflight;
+  logic [3:0] bursts;
   logic hazard;
-  logic credit;
+  logic room;
   logic go;
 
   logic lines_ready;
@@ -149,8 +144,6 @@ module ibs_read_issue
   logic s0_urgent;
   logic s0_refill;
   logic s0_seed;
-  logic s0_promote;
-  logic s0_half;
   logic [LEVELS-1:0] s0_run;
   logic [TAG_IDX_W-1:0] s0_tag;
 
@@ -158,8 +151,6 @@ module ibs_read_issue
   logic s1_urgent;
   logic s1_refill;
   logic s1_seed;
-  logic s1_promote;
-  logic s1_half;
   logic [LEVELS-1:0] s1_run;
   logic [TAG_IDX_W-1:0] s1_tag;
   logic [STATE_CW_W-1:0] state_rdata;
@@ -171,8 +162,6 @@ module ibs_read_issue
   logic s2_urgent;
   logic s2_refill;
   logic s2_seed;
-  logic s2_promote;
-  logic s2_half;
   logic [LEVELS-1:0] s2_run;
   logic [TAG_IDX_W-1:0] s2_tag;
   fetch_state_t s2_state;
@@ -215,44 +204,20 @@ module ibs_read_issue
   assign load_ready = !load_hold;
   assign refill_ready = !refill_hold || refill_go;
 
-  // Hold one load and one refill. A promotion is only a hint, so it is dropped rather than
-  // held when the urgent queue is full, and before every first chunk has been issued.
-  always_comb begin
-    refill_go = refill_hold && !normal_full;
-    if (refill_hold_promote) begin
-      refill_go = refill_hold;
-    end else if (refill_hold_urgent) begin
-      refill_go = refill_hold && !urgent_full;
-    end
-  end
-
-  assign refill_urgent_push = refill_go && refill_hold_urgent;
-  assign promote_push = refill_go && refill_hold_promote && !urgent_full && firsts_issued;
+  // Hold one load and one urgent refill, the refill first into the urgent queue
+  assign refill_go = refill_hold && !urgent_full;
   assign s3_write = s3_valid && s3_kind != KIND_DROP;
-  assign load_go = load_hold && !s3_write && !urgent_full && !refill_urgent_push && !promote_push;
-  assign load_done = load_go && !load_seed;
+  assign load_go = load_hold && !s3_write && !urgent_full && !refill_go;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || stop || flush) begin
-      load_hold    <= 1'b0;
-      load_seed    <= 1'b0;
-      load_written <= 1'b0;
-      refill_hold  <= 1'b0;
+      load_hold   <= 1'b0;
+      refill_hold <= 1'b0;
     end else begin
       if (load_valid && load_ready) begin
         load_hold <= 1'b1;
-      end else if (load_done) begin
-        load_hold <= 1'b0;
-      end
-
-      // A resumed run whose first entry opens a chunk reads the chunk before
-      // it for the seed entry, queued one cycle ahead of the first chunk
-      if (load_valid && load_ready) begin
-        load_seed <= load_first != '0 && load_first[1:0] == 2'd0 && load_first < load_length;
-        load_written <= 1'b0;
       end else if (load_go) begin
-        load_seed <= 1'b0;
-        load_written <= 1'b1;
+        load_hold <= 1'b0;
       end
 
       if (refill_valid && refill_ready) begin
@@ -263,9 +228,11 @@ module ibs_read_issue
     end
   end
 
+  // A resumed run whose first entry opens a chunk reads the chunk before it for the seed entry
   always_ff @(posedge clk) begin
     if (load_valid && load_ready) begin
       load_hold_run <= load_run;
+      load_seed <= load_first != '0 && load_first[1:0] == 2'd0 && load_first < load_length;
       load_hold_state.line <= load_line;
       load_hold_state.length <= load_length;
       load_hold_state.arrived <= load_arrived;
@@ -274,80 +241,74 @@ module ibs_read_issue
       load_hold_state.started <= 1'b0;
       load_hold_state.prev_valid <= 1'b0;
       load_hold_state.prev_tag <= '0;
-      load_hold_state.skip <= 1'b0;
     end
     if (refill_valid && refill_ready) begin
       refill_hold_run <= refill_run;
-      refill_hold_urgent <= refill_urgent;
-      refill_hold_promote <= refill_promote;
-      refill_hold_half <= refill_half;
     end
   end
 
-  // Urgent queue: seed reads, first chunks, urgent refills and promotions
-  assign urgent_push = refill_urgent_push || promote_push || load_go;
+  // Queue first chunks and urgent refills, one entry per run at most
+  assign urgent_push = refill_go || load_go;
 
   always_comb begin
-    urgent_wdata.half = refill_hold_half;
-    urgent_wdata.promote = promote_push;
     urgent_wdata.seed = 1'b0;
     urgent_wdata.first = 1'b0;
     urgent_wdata.run = refill_hold_run;
-    if (!refill_urgent_push && !promote_push) begin
+    if (!refill_go) begin
       urgent_wdata.seed = load_seed;
-      urgent_wdata.first = !load_seed;
+      urgent_wdata.first = 1'b1;
       urgent_wdata.run = load_hold_run;
     end
+    urgent_wdata.parity = ^{urgent_wdata.seed, urgent_wdata.first, urgent_wdata.run};
   end
 
-  // Unused FIFO status outputs are left open.
+  ibs_ram_fifo #(
+      .WIDTH($bits(urgent_t)),
+      .DEPTH(RUNS)
+  ) u_urgent (
+      .clk    (clk),
+      .rst_n  (queue_rst_n),
+      .push   (urgent_push),
+      .wdata  (urgent_wdata),
+      .pop    (urgent_pop),
+      .rdata  (urgent_head),
+      .full   (urgent_full),
+      .empty  (urgent_empty),
+      .drained(urgent_drained)
+  );
+
+  assign urgent_bad = ^urgent_head;
+
+  // Hold forecast picks until they enter the issue pipeline. The credits bound them.
   /* verilator lint_off PINCONNECTEMPTY */
   ibs_fifo #(
-      .WIDTH($bits(urgent_t)),
-      .DEPTH(URGENT_DEPTH)
-  ) u_urgent (
+      .WIDTH(LEVELS),
+      .DEPTH(PICK_AHEAD)
+  ) u_picked (
       .clk  (clk),
       .rst_n(queue_rst_n),
-      .push (urgent_push),
-      .wdata(urgent_wdata),
-      .pop  (urgent_pop),
-      .rdata(urgent_head),
-      .full (urgent_full),
-      .empty(urgent_empty),
-      .count()
+      .push (pick_valid),
+      .wdata(pick_run),
+      .pop  (picked_pop),
+      .rdata(picked_head),
+      .full (),
+      .empty(picked_empty),
+      .count(picked_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Normal queue: normal refills, with a parity bit per entry
-  assign normal_push = refill_go && !refill_hold_urgent && !refill_hold_promote;
-
-  ibs_ram_fifo #(
-      .WIDTH(LEVELS + 1),
-      .DEPTH(2 * RUNS)
-  ) u_normal (
-      .clk    (clk),
-      .rst_n  (queue_rst_n),
-      .push   (normal_push),
-      .wdata  ({^refill_hold_run, refill_hold_run}),
-      .pop    (normal_pop),
-      .rdata  (normal_head),
-      .full   (normal_full),
-      .empty  (normal_empty),
-      .drained(normal_drained)
-  );
-
-  assign normal_bad = ^normal_head;
-
-  // Pick urgent, then normal refills once every first chunk has been issued
+  // Take the urgent head first, then picks. The seed read of a resumed run leaves its entry at
+  // the head for the first chunk.
   always_comb begin
-    cand_valid = 1'b1;
-    cand_run   = urgent_head.run;
-    cand_seed  = !urgent_empty && urgent_head.seed;
-    cand_promote = !urgent_empty && urgent_head.promote;
-    cand_half  = urgent_head.half;
-    if (urgent_empty) begin
-      cand_run   = normal_head[LEVELS-1:0];
-      cand_valid = firsts_issued && !normal_empty && !normal_bad;
+    cand_valid = !picked_empty;
+    cand_run   = picked_head;
+    cand_seed  = 1'b0;
+    cand_first = 1'b0;
+    if (!urgent_empty) begin
+      cand_valid = !urgent_bad;
+      cand_run   = urgent_head.run;
+      cand_seed  = urgent_head.seed && !seed_sent;
+      cand_first = urgent_head.first && !cand_seed;
     end
   end
 
@@ -356,27 +317,56 @@ module ibs_read_issue
   assign hazard = (s0_valid && s0_run == cand_run) || (s1_valid && s1_run == cand_run) ||
       (s2_valid && s2_run == cand_run) ||
       (s3_valid && s3_run == cand_run);
-  // Urgent bursts have their own AR queue, so they never wait behind normal ones for an ARID
-  assign credit = 32'(urgent_empty ? ar_count : ar_urgent_count) + 32'(inflight) < AR_DEPTH &&
-      32'(zero_count) + 32'(inflight) < AR_DEPTH;
+
+  // Count the pick-ahead: requests in the pipeline and bursts waiting for an ARID
+  assign bursts = 4'(inflight) + 4'(ar_count) + 4'(ar_urgent_count);
+  assign room = 32'(bursts) < PICK_AHEAD && 32'(zero_count) + 32'(inflight) < AR_DEPTH;
+
   // Every request in the pipeline may take a chunk's lines at the end of it. Asking for no more
   // keeps a run that holds no chunk from waiting on lines that admission does not promise.
   assign lines_ready = 32'(alloc_count) >= (32'(inflight) + 1) << esz;
-  assign go = !stop && !flush && tag_free && cand_valid && !hazard && credit && lines_ready;
+  assign go = !stop && !flush && tag_free && cand_valid && !hazard && room && lines_ready;
 
   assign tag_take = go;
   assign name_valid = s0_valid;
   assign name_tag = s0_tag;
   assign name_run = s0_run;
-  assign urgent_pop = go && !urgent_empty;
-  assign normal_pop = (go && urgent_empty) ||
-      (!stop && !flush && urgent_empty && firsts_issued && !normal_empty && normal_bad);
+  assign urgent_pop = !urgent_empty && ((go && !cand_seed) || (!stop && !flush && urgent_bad));
+  assign picked_pop = go && urgent_empty;
 
-  // Count first chunks, so that no refill goes ahead of a first chunk
+  always_ff @(posedge clk) begin
+    if (!queue_rst_n) begin
+      seed_sent <= 1'b0;
+    end else if (urgent_pop) begin
+      seed_sent <= 1'b0;
+    end else if (go && cand_seed) begin
+      seed_sent <= 1'b1;
+    end
+  end
+
+  // Offer a freed slot to staging only while no urgent request waits. Credits already out count
+  // as taken, so every pick finds its slot in the picked queue.
+  assign slots_used = bursts + 4'(picked_count) + 4'(credits_out);
+  assign credit_next = queue_rst_n && firsts_issued && urgent_empty && !refill_hold &&
+      32'(slots_used) < PICK_AHEAD;
+
+  // Staging keeps its credits through a stop and drops them at start and flush, like this count.
+  // A pick that comes during a stop is counted and dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      pick_credit <= 1'b0;
+      credits_out <= '0;
+    end else begin
+      pick_credit <= credit_next;
+      credits_out <= credits_out + AHEAD_W'(credit_next) - AHEAD_W'(pick_valid);
+    end
+  end
+
+  // Count first chunks, so that no pick goes ahead of a first chunk
   always_comb begin
     first_done_next = first_done;
     // Count first loads only, so reloads leave the count alone
-    if (go && !urgent_empty && urgent_head.first && first_done != num_runs) begin
+    if (go && !urgent_empty && cand_first && first_done != num_runs) begin
       first_done_next = first_done + 1'b1;
     end
   end
@@ -405,10 +395,8 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s0_urgent <= !urgent_empty;
-    s0_refill <= urgent_empty || !(urgent_head.seed || urgent_head.first || urgent_head.promote);
+    s0_refill <= urgent_empty || !urgent_head.first;
     s0_seed <= cand_seed;
-    s0_promote <= cand_promote;
-    s0_half <= cand_half;
     s0_run <= cand_run;
     s0_tag <= tag_next;
   end
@@ -443,8 +431,6 @@ module ibs_read_issue
     s1_urgent <= s0_urgent;
     s1_refill <= s0_refill;
     s1_seed <= s0_seed;
-    s1_promote <= s0_promote;
-    s1_half <= s0_half;
     s1_run <= s0_run;
     s1_tag <= s0_tag;
   end
@@ -463,8 +449,6 @@ module ibs_read_issue
     s2_urgent <= s1_urgent;
     s2_refill <= s1_refill;
     s2_seed <= s1_seed;
-    s2_promote <= s1_promote;
-    s2_half <= s1_half;
     s2_run <= s1_run;
     s2_tag <= s1_tag;
     s2_state <= state_dec;
@@ -521,30 +505,12 @@ module ibs_read_issue
     end
   end
 
-  // A seed read links the first chunk behind it and leaves the run unstarted. A promotion
-  // fetches the run's next chunk only if it lands in the named half, which means that the normal
-  // request for it is still queued, and that request is then skipped.
+  // A seed read links the first chunk behind it and leaves the run unstarted
   always_comb begin
     state_next = s2_state;
     state_next.started = 1'b1;
     kind_next = KIND_DROP;
-    if (s2_promote) begin
-      state_next.started = s2_state.started;
-      if (!s2_uncorr) begin
-        kind_next = KIND_SKIP;
-      end
-      if (!s2_uncorr && s2_state.started && !s2_state.skip && !chunk_empty &&
-          s2_state.next_chunk[0] == s2_half) begin
-        kind_next = KIND_BURST;
-        state_next.next_chunk = s2_state.next_chunk + 1'b1;
-        state_next.prev_valid = 1'b1;
-        state_next.prev_tag = s2_tag;
-        state_next.skip = 1'b1;
-      end
-    end else if (!s2_urgent && !s2_uncorr && s2_state.skip) begin
-      kind_next = KIND_SKIP;
-      state_next.skip = 1'b0;
-    end else if (s2_seed) begin
+    if (s2_seed) begin
       state_next.started = s2_state.started;
       if (!s2_uncorr && !s2_state.started) begin
         kind_next = KIND_BURST;
@@ -578,7 +544,7 @@ module ibs_read_issue
   // Write back the fetch state or a newly loaded run, from flops for the same
   // reason as the read address. A request reads the RAM a cycle after it is
   // picked, so the write lands before any later read of the run.
-  assign write_next   = s3_write || (load_go && !load_written);
+  assign write_next   = s3_write || load_go;
   assign waddr_next   = s3_write ? s3_run : load_hold_run;
   assign wfields_next = s3_write ? s3_state : load_hold_state;
 
@@ -637,15 +603,15 @@ module ibs_read_issue
       ecc_uncorr <= 1'b0;
     end else begin
       ecc_corr   <= s2_valid && s2_corr;
-      ecc_uncorr <= (s2_valid && s2_uncorr) || normal_pop && normal_bad && !go;
+      ecc_uncorr <= (s2_valid && s2_uncorr) || (urgent_pop && urgent_bad);
     end
   end
 
   always_ff @(posedge clk) begin
-    ecc_run <= s2_valid ? s2_run : normal_head[LEVELS-1:0];
+    ecc_run <= s2_valid ? s2_run : urgent_head.run;
   end
 
-  assign idle = !load_hold && !refill_hold && urgent_empty && normal_drained && !s0_valid &&
+  assign idle = !load_hold && !refill_hold && urgent_drained && picked_empty && !s0_valid &&
       !s1_valid && !s2_valid && !s3_valid && !state_we;
 
 endmodule

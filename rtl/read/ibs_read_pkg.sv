@@ -10,7 +10,6 @@ package ibs_read_pkg;
 
   // Per-run fetch state, one SECDED word per run
   typedef struct packed {
-    logic skip;
     logic [LINE_W-1:0] line;
     logic [RUN_LEN_W-1:0] length;
     logic [RUN_LEN_W-1:0] arrived;

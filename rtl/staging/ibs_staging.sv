@@ -10,6 +10,7 @@ module ibs_staging #(
            ibs_beat_if.stg       beat,
            ibs_chunk_if.stg      chunk,
            ibs_refill_if.stg     refill,
+           ibs_pick_if.stg       pick,
            ibs_alloc_if.stg      alloc,
            ibs_keyslot_if.stg    keys,
            ibs_rf_if.stg         rf,
@@ -48,6 +49,8 @@ module ibs_staging #(
     return lines;
   endfunction
 
+  // A pick leaves the forecast tree three cycles after the enabled cycle that let it go
+  localparam int unsigned PICK_LAT = 3;
   localparam int unsigned E_LINES = entries_out(LEVELS, DEEP_LEVELS);
   localparam int unsigned LINES = pool_lines(LEVELS, E_LINES);
   localparam int unsigned LINE_W = $clog2(LINES);
@@ -104,6 +107,7 @@ module ibs_staging #(
   logic [KEYNORM_LAT-1:0] meta_seed_only;
   logic [KEYNORM_LAT-1:0][PTAG_LINE_W-1:0] meta_line;
   logic [KEYNORM_LAT-1:0][1:0] meta_last_lane;
+  logic [KEYNORM_LAT-1:0] meta_line_valid;
   logic [1:0] seed_lane;
 
   assign beat_fire = beat.valid && beat.ready;
@@ -130,6 +134,7 @@ module ibs_staging #(
     meta_seed_lane <= {meta_seed_lane[KEYNORM_LAT-2:0], seed_lane};
     meta_line <= {meta_line[KEYNORM_LAT-2:0], beat.line};
     meta_last_lane <= {meta_last_lane[KEYNORM_LAT-2:0], beat.last_lane};
+    meta_line_valid <= {meta_line_valid[KEYNORM_LAT-2:0], beat.line_valid};
   end
 
   always_ff @(posedge clk) begin
@@ -260,6 +265,7 @@ module ibs_staging #(
   logic sweeping;
   logic first_valid;
   logic [LEVELS-1:0] first_run;
+  logic first_half;
   logic [2:0] first_count;
   logic first_last;
   logic free_valid;
@@ -290,6 +296,7 @@ module ibs_staging #(
       .credit_valid(credit_valid),
       .first_valid(first_valid),
       .first_run  (first_run),
+      .first_half (first_half),
       .first_count(first_count),
       .first_last (first_last),
       .free_valid (free_valid),
@@ -300,42 +307,138 @@ module ibs_staging #(
       .free_credited(free_credited)
   );
 
-  // Admit refill requests
+  // Admit chunk requests
   logic [COUNT_W-1:0] admit_count;
   logic admit_event;
   logic pool_at_limit;
   logic admit_overflow;
   logic admit_idle;
+  logic pick_enable;
+  logic [LEVELS-1:0] event_run;
+  logic raise_quiet;
+  logic raise_push;
+  logic [LEVELS-1:0] raise_push_run;
+  logic raise_push_half;
+  logic move_push;
+  logic [LEVELS-1:0] move_push_run;
+  logic move_push_half;
+  logic move_again;
+  logic fcst_busy;
+  logic fcst_raise_valid;
+  logic [LEVELS-1:0] fcst_raise_run;
+  logic [KEY_W-1:0] fcst_raise_key;
+  logic fcst_move_valid;
+  logic [LEVELS-1:0] fcst_move_run;
+  logic fcst_hit_valid;
+  logic [LEVELS-1:0] fcst_hit_run;
+  logic fcst_err_valid;
+  logic [7:0] fcst_err_code;
+  logic [LEVELS-1:0] fcst_err_run;
+  logic raise_overflow;
+  logic raise_idle;
 
   ibs_staging_admit #(
-      .LEVELS (LEVELS),
-      .LINES  (LINES),
-      .E_LINES(E_LINES)
+      .LEVELS  (LEVELS),
+      .LINES   (LINES),
+      .E_LINES (E_LINES),
+      .PICK_LAT(PICK_LAT)
   ) u_admit (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (job.start),
-      .flush      (job.flush),
-      .enable     (!runform),
-      .esz        (job.cfg.esz),
-      .num_runs   (job.cfg.num_runs),
-      .free_valid (free_valid),
-      .free_run   (free_run),
-      .free_half  (free_half),
-      .free_last  (free_last),
-      .free_left  (free_left),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (job.start),
+      .flush        (job.flush),
+      .enable       (!runform),
+      .esz          (job.cfg.esz),
+      .num_runs     (job.cfg.num_runs),
+      .free_valid   (free_valid),
+      .free_run     (free_run),
+      .free_half    (free_half),
+      .free_last    (free_last),
+      .free_left    (free_left),
       .free_credited(free_credited),
-      .credit_valid(credit_valid),
-      .first_valid(first_valid),
-      .first_run  (first_run),
-      .first_count(first_count),
-      .first_last (first_last),
-      .refill     (refill),
-      .admit_count(admit_count),
-      .admit_event(admit_event),
-      .at_limit   (pool_at_limit),
-      .overflow   (admit_overflow),
-      .idle       (admit_idle)
+      .credit_valid (credit_valid),
+      .first_valid  (first_valid),
+      .first_run    (first_run),
+      .first_half   (first_half),
+      .first_count  (first_count),
+      .first_last   (first_last),
+      .refill       (refill),
+      .pick_credit  (pick.credit),
+      .pick_valid   (pick.valid),
+      .pick_run     (pick.run),
+      .pick_enable  (pick_enable),
+      .hit_valid    (fcst_hit_valid),
+      .hit_run      (fcst_hit_run),
+      .event_run    (event_run),
+      .raise_quiet  (raise_quiet),
+      .raise_push   (raise_push),
+      .raise_run    (raise_push_run),
+      .raise_half   (raise_push_half),
+      .move_push    (move_push),
+      .move_run     (move_push_run),
+      .move_half    (move_push_half),
+      .move_again   (move_again),
+      .admit_count  (admit_count),
+      .admit_event  (admit_event),
+      .at_limit     (pool_at_limit),
+      .overflow     (admit_overflow),
+      .idle         (admit_idle)
+  );
+
+  // Key requests by the last landed key of their run
+  ibs_staging_raise #(
+      .LEVELS(LEVELS),
+      .KEY_W (KEY_W)
+  ) u_raise (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (job.start),
+      .flush         (job.flush),
+      .key_valid     (norm_valid && !runform && !meta_seed_only[KEYNORM_LAT-1] &&
+                      meta_line_valid[KEYNORM_LAT-1]),
+      .key_run       (meta_run[KEYNORM_LAT-1]),
+      .key_half      (meta_half[KEYNORM_LAT-1]),
+      .key           (norm_key[meta_last_lane[KEYNORM_LAT-1]]),
+      .push          (raise_push),
+      .push_run      (raise_push_run),
+      .push_half     (raise_push_half),
+      .move_push     (move_push),
+      .move_push_run (move_push_run),
+      .move_push_half(move_push_half),
+      .move_again    (move_again),
+      .ask_run       (event_run),
+      .quiet         (raise_quiet),
+      .busy          (fcst_busy),
+      .raise_valid   (fcst_raise_valid),
+      .raise_run     (fcst_raise_run),
+      .raise_key     (fcst_raise_key),
+      .move_valid    (fcst_move_valid),
+      .move_run      (fcst_move_run),
+      .overflow      (raise_overflow),
+      .idle          (raise_idle)
+  );
+
+  // Order waiting requests by forecast
+  ibs_staging_forecast #(
+      .LEVELS(LEVELS)
+  ) u_forecast (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (job.flush || job.start),
+      .busy          (fcst_busy),
+      .raise_valid   (fcst_raise_valid),
+      .raise_run     (fcst_raise_run),
+      .raise_key     (fcst_raise_key),
+      .move_valid    (fcst_move_valid),
+      .move_run      (fcst_move_run),
+      .move_hit_valid(fcst_hit_valid),
+      .move_hit_run  (fcst_hit_run),
+      .pick_enable   (pick_enable),
+      .pick_valid    (pick.valid),
+      .pick_run      (pick.run),
+      .err_valid     (fcst_err_valid),
+      .err_code      (fcst_err_code),
+      .err_run       (fcst_err_run)
   );
 
   // Count entries between a leaf pop and their payload read, to know when a job has drained
@@ -432,6 +535,10 @@ module ibs_staging #(
       end else if (free_uncorr) begin
         err.err.valid <= 1'b1;
         err.err.code <= ERR_FREE_ECC;
+      end else if (fcst_err_valid) begin
+        err.err.valid <= 1'b1;
+        err.err.code <= fcst_err_code;
+        err.err.run <= 32'(fcst_err_run);
       end else if (check_done && line_lost && !lost_reported) begin
         err.err.valid <= 1'b1;
         err.err.code <= ERR_LINE_LOST;
@@ -439,7 +546,7 @@ module ibs_staging #(
       end
       if (job.start) begin
         lost_reported <= 1'b0;
-      end else if (check_done && line_lost && !pay_rsp_uncorr && !free_uncorr) begin
+      end else if (check_done && line_lost && !pay_rsp_uncorr && !free_uncorr && !fcst_err_valid) begin
         lost_reported <= 1'b1;
       end
       evt <= '0;
@@ -455,7 +562,8 @@ module ibs_staging #(
       job.stg_idle <= 1'b0;
     end else begin
       job.stg_idle <= !sweeping && !job.flush && pay_wr_idle && !beat.valid && pool_idle &&
-          ~|avail_valid && !keys.avail_valid && !norm_valid && admit_idle;
+          ~|avail_valid && !keys.avail_valid && !norm_valid && admit_idle && raise_idle &&
+          !fcst_busy;
     end
   end
 
@@ -463,6 +571,6 @@ module ibs_staging #(
   // left to the checker, because the banks take their own copies of the channel sent a cycle ahead.
   logic unused_job;
   assign unused_job = job.stop ^ keys.pop_pos[1] ^ admit_event ^ admit_overflow ^ pool_at_limit ^
-      (^admit_count) ^ (^keys.rd_chan);
+      (^admit_count) ^ (^keys.rd_chan) ^ raise_overflow;
 
 endmodule

@@ -21,6 +21,7 @@ module ibs_staging_half #(
     output logic              credit_valid,
     output logic              first_valid,
     output logic [LEVELS-1:0] first_run,
+    output logic              first_half,
     output logic [       2:0] first_count,
     output logic              first_last,
     output logic              free_valid,
@@ -169,6 +170,7 @@ module ibs_staging_half #(
     c3_run <= c2_run;
     c3_next <= c2_next;
     first_run <= c1_run;
+    first_half <= c1_half;
     first_count <= c1_count;
     first_last <= c1_last;
   end

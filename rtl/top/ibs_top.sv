@@ -78,6 +78,7 @@ module ibs_top
   ibs_beat_if #(.RUN_W(LEVELS)) beat_link ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_pick_if #(.RUN_W(LEVELS)) pick_link ();
   ibs_alloc_if alloc_link ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_keyslot_if #(
@@ -297,6 +298,7 @@ module ibs_top
       .chunk(chunk_link.rd),
       .arrive(arrive_link.rd),
       .refill(refill_link.rd),
+      .pick(pick_link.rd),
       .alloc(alloc_link.rd),
       .err(read_err.src),
       .evt(read_evt),
@@ -327,6 +329,7 @@ module ibs_top
       .beat(beat_link.stg),
       .chunk(chunk_link.stg),
       .refill(refill_link.stg),
+      .pick(pick_link.stg),
       .alloc(alloc_link.stg),
       .keys(key_link.stg),
       .rf(rf_link.stg),

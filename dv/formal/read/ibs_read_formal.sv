@@ -27,9 +27,8 @@ module ibs_read_formal
     input logic                  beat_ready,
     input logic                  refill_valid,
     input logic [    LEVELS-1:0] refill_run,
-    input logic                  refill_half,
-    input logic                  refill_urgent,
-    input logic                  refill_promote,
+    input logic                  pick_valid,
+    input logic [    LEVELS-1:0] pick_run,
     input logic [           5:0] alloc_count,
     input logic [          59:0] alloc_line,
     input logic                  arready,
@@ -54,6 +53,7 @@ module ibs_read_formal
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_bus ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive_bus ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_bus ();
+  ibs_pick_if #(.RUN_W(LEVELS)) pick_bus ();
   ibs_alloc_if alloc_bus ();
   ibs_err_if err_bus ();
 
@@ -112,9 +112,8 @@ module ibs_read_formal
     beat_bus.ready = beat_ready;
     refill_bus.valid = refill_valid;
     refill_bus.run = refill_run;
-    refill_bus.half = refill_half;
-    refill_bus.urgent = refill_urgent;
-    refill_bus.promote = refill_promote;
+    pick_bus.valid = pick_valid;
+    pick_bus.run = pick_run;
     alloc_bus.count = alloc_count;
     alloc_bus.line = alloc_line;
   end
@@ -132,6 +131,7 @@ module ibs_read_formal
       .chunk           (chunk_bus.rd),
       .arrive          (arrive_bus.rd),
       .refill          (refill_bus.rd),
+      .pick            (pick_bus.rd),
       .alloc           (alloc_bus.rd),
       .err             (err_bus.src),
       .evt             (evt),

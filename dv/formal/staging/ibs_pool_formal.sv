@@ -9,12 +9,14 @@ module ibs_pool_formal #(
     input logic              start,
     input logic              take,
     input logic [       2:0] take_count,
+    input logic              issue,
     input logic              ret_valid,
     input logic [LINE_W-1:0] ret_line
 );
   import ibs_pkg::*;
 
   localparam int unsigned WAIT_BOUND = 8;
+  localparam int unsigned PICK_AHEAD = 4;
 
   // The proof needs a known first cycle, which only this harness may rely on.
   /* verilator lint_off PROCASSINIT */
@@ -35,6 +37,9 @@ module ibs_pool_formal #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [LINES-1:0] in_use;
+  logic [LINES-1:0] ahead_lines;
+  logic [2:0] ahead;
+  logic issue_ok;
   logic take_ok;
   logic ret_ok;
   logic [$clog2(LINES+1)-1:0] used;
@@ -46,10 +51,12 @@ module ibs_pool_formal #(
 
   assign core_rst_n = rst_n && !init;
 
-  // The read side takes at most what is offered, and only lines in use come back
+  // The read side takes at most what is offered, one burst per take into a pick-ahead of four
+  // bursts, whose lines stay held until the burst is issued. Only issued lines come back.
+  assign issue_ok = issue && ahead != '0;
   assign take_ok = take && take_count != '0 && take_count <= 3'd4 &&
-      6'(take_count) <= alloc_bus.count;
-  assign ret_ok = ret_valid && in_use[ret_line] && !start;
+      6'(take_count) <= alloc_bus.count && (32'(ahead) < PICK_AHEAD || issue_ok);
+  assign ret_ok = ret_valid && in_use[ret_line] && !ahead_lines[ret_line] && !start;
   assign alloc_bus.take = take_ok && !start;
   assign alloc_bus.take_count = take_count;
 
@@ -72,16 +79,23 @@ module ibs_pool_formal #(
       .idle      (idle)
   );
 
-  // Own record of the lines in use
+  // Own record of the lines in use and of those held by the pick-ahead. An issue hands every
+  // burst of the pick-ahead to the bus at once, which keeps the harness small.
   always_ff @(posedge clk) begin
     if (!core_rst_n || start) begin
       in_use <= '0;
+      ahead_lines <= '0;
+      ahead <= '0;
     end else begin
+      automatic logic [LINES-1:0] held = issue_ok ? '0 : ahead_lines;
       for (int k = 0; k < 4; k++) begin
         if (alloc_bus.take && k < int'(take_count)) begin
           in_use[alloc_bus.line[k][LINE_W-1:0]] <= 1'b1;
+          held[alloc_bus.line[k][LINE_W-1:0]] = 1'b1;
         end
       end
+      ahead_lines <= held;
+      ahead <= issue_ok ? 3'(alloc_bus.take) : ahead + 3'(alloc_bus.take);
       if (ret_ok) begin
         in_use[ret_line] <= 1'b0;
       end
@@ -120,6 +134,8 @@ module ibs_pool_formal #(
     end
     if (core_rst_n) begin
       assert (32'(wait_cycles) <= WAIT_BOUND);
+      assert (32'(ahead) <= PICK_AHEAD);
+      assert ((ahead_lines & ~in_use) == '0);
     end
   end
 

@@ -54,9 +54,9 @@ module ibs_read_sched_flat
     input  logic                       refill_valid,
     output logic                       refill_ready,
     input  logic      [    LEVELS-1:0] refill_run,
-    input  logic                       refill_half,
-    input  logic                       refill_urgent,
-    input  logic                       refill_promote,
+    output logic                       pick_credit,
+    input  logic                       pick_valid,
+    input  logic      [    LEVELS-1:0] pick_run,
     output err_t                       err,
     output evt_t                       evt,
     output logic      [  AXI_ID_W-1:0] m_axi_rd_arid,
@@ -83,6 +83,7 @@ module ibs_read_sched_flat
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_link ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
+  ibs_pick_if #(.RUN_W(LEVELS)) pick_link ();
   ibs_err_if err_link ();
 
   // Flatten the interfaces
@@ -139,9 +140,9 @@ module ibs_read_sched_flat
   assign refill_link.valid = refill_valid;
   assign refill_ready = refill_link.ready;
   assign refill_link.run = refill_run;
-  assign refill_link.half = refill_half;
-  assign refill_link.urgent = refill_urgent;
-  assign refill_link.promote = refill_promote;
+  assign pick_credit = pick_link.credit;
+  assign pick_link.valid = pick_valid;
+  assign pick_link.run = pick_run;
 
   assign err = err_link.err;
 
@@ -157,6 +158,7 @@ module ibs_read_sched_flat
       .chunk           (chunk_link.rd),
       .arrive          (arrive_link.rd),
       .refill          (refill_link.rd),
+      .pick            (pick_link.rd),
       .err             (err_link.src),
       .evt             (evt),
       .m_axi_rd_arid   (m_axi_rd_arid),

@@ -28,6 +28,7 @@ module tb_read;
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk ();
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill ();
+  ibs_pick_if #(.RUN_W(LEVELS)) pick ();
   ibs_alloc_if alloc ();
   ibs_err_if err ();
   evt_t evt;
@@ -57,7 +58,6 @@ module tb_read;
   int unsigned n_beat = 0;
   int unsigned n_corr = 0;
   int unsigned n_uncorr = 0;
-  int unsigned n_skipped = 0;
   err_t errs[$];
   longint unsigned err_cycle;
   longint unsigned hang_ar_cycle;
@@ -118,6 +118,7 @@ module tb_read;
       .chunk           (chunk.rd),
       .arrive          (arrive.rd),
       .refill          (refill.rd),
+      .pick            (pick.rd),
       .alloc           (alloc.rd),
       .err             (err.src),
       .evt             (evt),
@@ -159,6 +160,7 @@ module tb_read;
   ) u_sink (
       .clk          (clk),
       .rst_n        (rst_n),
+      .drop_credits (job.start || job.flush),
       .beat_valid   (beat.valid),
       .beat_ready   (beat.ready),
       .beat_run     (beat.run),
@@ -178,9 +180,9 @@ module tb_read;
       .refill_valid (refill.valid),
       .refill_ready (refill.ready),
       .refill_run   (refill.run),
-      .refill_half  (refill.half),
-      .refill_urgent(refill.urgent),
-      .refill_promote(refill.promote)
+      .pick_credit  (pick.credit),
+      .pick_valid   (pick.valid),
+      .pick_run     (pick.run)
   );
 
   // Count events, collect errors and control responses, run the watchdog
@@ -195,10 +197,6 @@ module tb_read;
       n_beat += 32'(evt.rd_beat);
       n_corr += 32'(evt.state_corr);
       n_uncorr += 32'(evt.state_uncorr);
-      // Count refills skipped because a promotion already fetched their chunk
-      if (u_dut.u_issue.s3_valid && u_dut.u_issue.s3_kind == 2'd3 && !u_dut.u_issue.s3_urgent) begin
-        n_skipped++;
-      end
       if (err.err.valid) begin
         errs.push_back(err.err);
         err_cycle = cycle;
@@ -400,8 +398,8 @@ module tb_read;
     check_prefixes(name);
     end_job(0);
     job.seed = '0;
-    $display("[%0d] %s: %0d entries, checksum %h, %0d arrive pulses, %0d promotions and %0d skipped refills so far",
-             cycle, name, exp_count, exp_sum, arrive_pulses, u_sink.promotes_sent, n_skipped);
+    $display("[%0d] %s: %0d entries, checksum %h, %0d arrive pulses, %0d picks and %0d urgent refills so far",
+             cycle, name, exp_count, exp_sum, arrive_pulses, u_sink.picks_sent, u_sink.urgent_sent);
   endtask
 
   // Run a job that must end with one read error
@@ -586,7 +584,7 @@ module tb_read;
     $display("[%0d] reload: 40 runs of 32-byte entries", cycle);
     start_job(0);
     while (runs_done < num_runs && errs.size() == 0) tick();
-    while (u_sink.refills.size() > 0 || refill.valid) tick();
+    while (u_sink.refills.size() > 0 || u_sink.waiting.size() > 0 || refill.valid) tick();
     tick(8);
     reload_runs("reload", 12);
     tick(20);

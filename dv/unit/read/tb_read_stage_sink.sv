@@ -7,6 +7,7 @@ module tb_read_stage_sink
 ) (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              drop_credits,
     input  logic              beat_valid,
     output logic              beat_ready,
     input  logic [LEVELS-1:0] beat_run,
@@ -26,9 +27,9 @@ module tb_read_stage_sink
     output logic              refill_valid,
     input  logic              refill_ready,
     output logic [LEVELS-1:0] refill_run,
-    output logic              refill_half,
-    output logic              refill_urgent,
-    output logic              refill_promote
+    input  logic              pick_credit,
+    output logic              pick_valid,
+    output logic [LEVELS-1:0] pick_run
 );
 
   typedef struct {
@@ -42,8 +43,10 @@ module tb_read_stage_sink
   bit finished[MAX_RUNS];
   bit seed_seen[MAX_RUNS];
   refill_t refills[$];
-  refill_t promotes[$];
-  int unsigned promotes_sent = 0;
+  refill_t waiting[$];
+  int unsigned credits = 0;
+  int unsigned picks_sent = 0;
+  int unsigned urgent_sent = 0;
   longint unsigned cycle = 0;
   bit withdraw = 0;
 
@@ -55,7 +58,7 @@ module tb_read_stage_sink
   function automatic void clear();
     held.delete();
     refills.delete();
-    promotes.delete();
+    waiting.delete();
     withdraw = 1;
     for (int r = 0; r < MAX_RUNS; r++) begin
       next_chunk[r] = run_first[r] / 4;
@@ -145,15 +148,16 @@ module tb_read_stage_sink
     end
   endfunction
 
-  // Take beats, check chunks and ask for refills
+  // Take beats, check chunks, send urgent refills and answer credits with picks
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       beat_ready   <= 1'b0;
       refill_valid <= 1'b0;
-      refill_promote <= 1'b0;
+      pick_valid   <= 1'b0;
       refills.delete();
-      promotes.delete();
+      waiting.delete();
+      credits = 0;
     end else begin
       if (beat_valid && beat_ready) begin
         if (beat_seed) begin
@@ -179,40 +183,42 @@ module tb_read_stage_sink
         end
       end
 
-      // Follow half of the refills of even runs at once with a promotion of the same chunk, as
-      // staging does for a dry leaf. Even runs get no urgent refill, so that, as in staging, the
-      // promoted chunk is always owed to a normal refill.
-      if (refill_valid && refill_ready && !refill_urgent && !refill_promote && !withdraw &&
-          !refill_run[0] && $urandom_range(1) == 0) begin
-        refill_t p;
-        p.run = 32'(refill_run);
-        p.half = refill_half;
-        p.due = cycle;
-        promotes.push_back(p);
-      end
-      if (refill_valid && refill_ready && refill_promote) promotes_sent++;
+      // Credits are dropped at start and flush, as staging drops them
+      if (withdraw || drop_credits) credits = 0;
+      if (pick_credit && !withdraw && !drop_credits) credits++;
+
+      // A due request of an odd run goes urgent now and then, every other one waits for a pick
       if ((refill_valid && refill_ready) || withdraw) begin
         refill_valid <= 1'b0;
-        withdraw = 0;
       end
-      if ((!refill_valid || refill_ready) && promotes.size() > 0) begin
-        refill_t p;
-        p = promotes.pop_front();
-        refill_valid <= 1'b1;
-        refill_run <= LEVELS'(p.run);
-        refill_half <= p.half;
-        refill_urgent <= 1'b0;
-        refill_promote <= 1'b1;
-      end else if ((!refill_valid || refill_ready) && refills.size() > 0 &&
-                   refills[0].due <= cycle) begin
+      if (refills.size() > 0 && refills[0].due <= cycle) begin
         refill_t f;
-        f = refills.pop_front();
-        refill_valid <= 1'b1;
-        refill_run <= LEVELS'(f.run);
-        refill_half <= f.half;
-        refill_urgent <= f.run % 2 == 1 && $urandom_range(3) == 0;
-        refill_promote <= 1'b0;
+        f = refills[0];
+        if (f.run % 2 == 1 && $urandom_range(3) == 0) begin
+          if (!refill_valid || refill_ready) begin
+            void'(refills.pop_front());
+            refill_valid <= 1'b1;
+            refill_run <= LEVELS'(f.run);
+            urgent_sent++;
+          end
+        end else begin
+          void'(refills.pop_front());
+          waiting.push_back(f);
+        end
       end
+
+      // Pick any waiting request while a credit is held
+      pick_valid <= 1'b0;
+      if (credits > 0 && waiting.size() > 0 && !withdraw && !drop_credits) begin
+        int unsigned k;
+        k = $urandom_range(waiting.size() - 1);
+        pick_valid <= 1'b1;
+        pick_run <= LEVELS'(waiting[k].run);
+        waiting.delete(k);
+        credits--;
+        picks_sent++;
+      end
+      withdraw = 0;
     end
   end
 

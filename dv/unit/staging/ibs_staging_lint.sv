@@ -32,9 +32,9 @@ module ibs_staging_lint #(
     output logic                                        refill_valid,
     input  logic                                        refill_ready,
     output logic              [             LEVELS-1:0] refill_run,
-    output logic                                        refill_half,
-    output logic                                        refill_urgent,
-    output logic                                        refill_promote,
+    input  logic                                        pick_credit,
+    output logic                                        pick_valid,
+    output logic              [             LEVELS-1:0] pick_run,
     input  logic                                        drop_valid,
     input  logic              [             LEVELS-1:0] drop_run,
     output logic              [                    5:0] alloc_count,
@@ -80,6 +80,7 @@ module ibs_staging_lint #(
   ibs_beat_if #(.RUN_W(LEVELS)) beat_bus ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill ();
+  ibs_pick_if #(.RUN_W(LEVELS)) pick ();
   ibs_alloc_if alloc ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
@@ -124,9 +125,9 @@ module ibs_staging_lint #(
   assign refill_valid = refill.valid;
   assign refill.ready = refill_ready;
   assign refill_run = refill.run;
-  assign refill_half = refill.half;
-  assign refill_urgent = refill.urgent;
-  assign refill_promote = refill.promote;
+  assign pick.credit = pick_credit;
+  assign pick_valid = pick.valid;
+  assign pick_run = pick.run;
   assign refill.drop_valid = drop_valid;
   assign refill.drop_run = drop_run;
 
@@ -197,6 +198,7 @@ module ibs_staging_lint #(
       .beat  (beat_bus),
       .chunk (chunk),
       .refill(refill),
+      .pick(pick),
       .alloc (alloc),
       .keys  (keys),
       .rf    (rf),

@@ -63,7 +63,6 @@ module tb_staging #(
 
   typedef struct {
     int unsigned run;
-    int unsigned half;
     bit urgent;
   } refill_t;
 
@@ -76,6 +75,7 @@ module tb_staging #(
   ibs_beat_if #(.RUN_W(LEVELS)) beat_bus ();
   ibs_chunk_if #(.RUN_W(LEVELS)) chunk_bus ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_bus ();
+  ibs_pick_if #(.RUN_W(LEVELS)) pick_bus ();
   ibs_alloc_if alloc ();
   ibs_keyslot_if #(
       .RUN_W(LEVELS),
@@ -116,6 +116,7 @@ module tb_staging #(
       .beat    (beat_bus),
       .chunk   (chunk_bus),
       .refill  (refill_bus),
+      .pick    (pick_bus),
       .alloc   (alloc),
       .keys    (keys),
       .rf      (rf),
@@ -163,7 +164,8 @@ module tb_staging #(
   logic [LEVELS+131:0] seeds_seen[$];
   bit seed_hold = 0;
   refill_t refills[$];
-  int unsigned promotions_seen;
+  int unsigned credits_out = 0;
+  bit credit_hold = 0;
   int unsigned chunks_left[RUNS];
   int unsigned drops_sent = 0;
   pay_exp_t pay_pipe[$];
@@ -209,9 +211,24 @@ module tb_staging #(
     seed.ready <= rst_n && !seed_hold && $urandom_range(9) < 6;
   end
 
-  // Refill requests, taken when ready is high
+  // Urgent requests, taken when ready is high
   always @(negedge clk) begin
     refill_bus.ready <= rst_n && (refill_always_ready || $urandom_range(9) < 7);
+  end
+
+  // Keep four pick credits out, as the read scheduler does with an empty pick-ahead. Credits
+  // are dropped at start and flush.
+  always @(posedge clk) begin
+    if (!rst_n || job.start || job.flush) begin
+      credits_out = 0;
+    end else begin
+      credits_out = credits_out + int'(pick_bus.credit) - int'(pick_bus.valid);
+    end
+  end
+
+  always @(negedge clk) begin
+    pick_bus.credit = rst_n && !job.start && !job.flush && !credit_hold &&
+        credits_out + int'(pick_bus.credit) < 4;
   end
 
   // Note the list address of every returned line, sampled where it is stable
@@ -328,10 +345,12 @@ module tb_staging #(
         avail_number[keys.avail_run][keys.avail_first[2]] = int'(keys.avail_chunk);
         if (keys.avail_eot) error("avail_eot set in a merge job");
       end
-      if (refill_bus.valid && refill_bus.ready && refill_bus.promote) begin
-        promotions_seen++;
-      end else if (refill_bus.valid && refill_bus.ready) begin
-        refills.push_back('{int'(refill_bus.run), int'(refill_bus.half), refill_bus.urgent});
+      if (refill_bus.valid && refill_bus.ready) begin
+        refills.push_back('{int'(refill_bus.run), 1'b1});
+      end
+      if (pick_bus.valid) begin
+        if (credits_out == 0) error($sformatf("pick of run %0d without a credit", pick_bus.run));
+        refills.push_back('{int'(pick_bus.run), 1'b0});
       end
       if (beat_bus.valid) begin
         if (beat_bus.ready) beats_taken++;
@@ -348,13 +367,15 @@ module tb_staging #(
   // Act as the read scheduler: drop a request for a run that has no chunk left
   refill_t drop_queue[$];
 
+  function automatic void take_request(int unsigned run, bit urgent);
+    if (chunks_left[run] > 0) chunks_left[run]--;
+    else drop_queue.push_back('{run, urgent});
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && refill_bus.valid && refill_bus.ready && !refill_bus.promote && act_as_reader) begin
-      if (chunks_left[refill_bus.run] > 0) begin
-        chunks_left[refill_bus.run]--;
-      end else begin
-        drop_queue.push_back('{int'(refill_bus.run), int'(refill_bus.half), refill_bus.urgent});
-      end
+    if (rst_n && act_as_reader) begin
+      if (refill_bus.valid && refill_bus.ready) take_request(int'(refill_bus.run), 1'b1);
+      if (pick_bus.valid) take_request(int'(pick_bus.run), 1'b0);
     end
   end
 

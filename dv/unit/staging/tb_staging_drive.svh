@@ -11,7 +11,6 @@
     refills.delete();
     drop_queue.delete();
     drops_sent = 0;
-    promotions_seen = 0;
     errs_seen.delete();
     line_data.delete();
     line_bad.delete();
@@ -62,6 +61,8 @@
     job.start = 1;
     @(negedge clk);
     job.start = 0;
+    // The forecast tree sweeps again at the start. First chunks come a read latency later.
+    wait_idle();
   endtask
 
   task automatic wait_idle();
@@ -376,36 +377,31 @@
   endtask
 
   // Requests per run: the second chunk at the first chunk's event, one more per freed chunk
-  // that is not the run's last. Halves alternate from 1.
+  // that is not the run's last. The request raised by the last freed chunk but one fetches
+  // nothing. It is picked and dropped, or taken off the tree when the last chunk is freed.
   task automatic check_refills(int unsigned runs[$], int unsigned chunks[$], string phase);
-    int unsigned expected[int];
     int unsigned seen[int];
-    int unsigned total = 0;
-    foreach (runs[i]) begin
-      expected[runs[i]] = chunks[i] > 1 ? chunks[i] : 0;
-      seen[runs[i]] = 0;
-      total += expected[runs[i]];
-    end
+    int unsigned urgent = 0;
+    foreach (runs[i]) seen[runs[i]] = 0;
     foreach (refills[i]) begin
       refill_t r = refills[i];
       if (!seen.exists(r.run)) begin
         error($sformatf("%s: refill for run %0d, which has no chunk", phase, r.run));
         continue;
       end
-      if (r.half != (seen[r.run] + 1) % 2) begin
-        error($sformatf("%s: refill %0d of run %0d for half %0d", phase, seen[r.run], r.run,
-                        r.half));
-      end
       seen[r.run]++;
+      urgent += int'(r.urgent);
     end
     foreach (runs[i]) begin
-      if (seen[runs[i]] != expected[runs[i]]) begin
-        error($sformatf("%s: run %0d of %0d chunks had %0d refills, expected %0d", phase,
-                        runs[i], chunks[i], seen[runs[i]], expected[runs[i]]));
+      int unsigned low = chunks[i] > 1 ? chunks[i] - 1 : 0;
+      int unsigned high = chunks[i] > 1 ? chunks[i] : 0;
+      if (seen[runs[i]] < low || seen[runs[i]] > high) begin
+        error($sformatf("%s: run %0d of %0d chunks had %0d refills, expected %0d to %0d", phase,
+                        runs[i], chunks[i], seen[runs[i]], low, high));
       end
     end
-    $display("%s: %0d refills, %0d dropped by the bench, %0d promotions ignored", phase,
-             refills.size(), drops_sent, promotions_seen);
+    $display("%s: %0d refills, %0d of them urgent, %0d dropped by the bench", phase,
+             refills.size(), urgent, drops_sent);
   endtask
 
   // Signal the tree's end and expect the line count result

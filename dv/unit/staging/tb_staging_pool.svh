@@ -80,8 +80,8 @@
                                              refills.size()));
     consume(ch[0], 0);
     settle(40);
-    if (refills.size() != 2 || refills[1].half != 0) begin
-      error("no refill for half 0 at its last pop");
+    if (refills.size() != 2 || refills[1].urgent) begin
+      error("no picked refill for half 0 at its last pop");
     end
 
     // Lines return with the last entry of each line only
@@ -115,13 +115,29 @@
     end_job(1, LINES - 1, "lost line");
   endtask
 
-  // Admission: with every run's second chunk raised, only as many as the pool allows go out
+  // Forecast pair of a run: the last key of its newest landed chunk, then the run
+  function automatic logic [LEVELS+131:0] forecast(int unsigned run, int unsigned pos);
+    return {key_model[run][pos], LEVELS'(run)};
+  endfunction
+
+  // The waiting run with the smallest forecast pair
+  function automatic int unsigned first_forecast(int unsigned waiting[$], int unsigned pos[int]);
+    int unsigned best = waiting[0];
+    foreach (waiting[i]) begin
+      if (forecast(waiting[i], pos[waiting[i]]) < forecast(best, pos[best])) best = waiting[i];
+    end
+    return best;
+  endfunction
+
+  // Admission: with every run's second chunk raised, only as many as the pool allows are picked,
+  // and room given back picks the waiting request with the smallest forecast pair
   task automatic admission_case();
     col_t c[4];
     int unsigned n;
     int unsigned order[$];
     int unsigned admitted[$];
     int unsigned waiting[$];
+    int unsigned pos[int];
     int unsigned a_count;
     int unsigned expect_out;
     int unsigned mark;
@@ -141,100 +157,105 @@
     // Bench count A: E plus one chunk of four lines per run, and four more per admission
     a_count = E_LINES + 4 * RUNS;
     expect_out = (LINES - a_count) / 4 < RUNS ? (LINES - a_count) / 4 : RUNS;
-    foreach (order[i]) begin
-      chunk_t ch;
-      ch.run = order[i];
-      ch.index = 0;
-      ch.first = 0;
-      ch.count = 4;
-      ch.last = 0;
-      chunk_queue.push_back(ch);
+    begin
+      chunk_t list[$];
+      foreach (order[i]) begin
+        chunk_t ch;
+        make_chunk(order[i], 0, 0, 4, 0, ch);
+        list.push_back(ch);
+        pos[order[i]] = 3;
+      end
+      load(list);
     end
     while (chunk_queue.size() != 0) @(negedge clk);
     repeat (600) @(negedge clk);
     settle();
-    // First chunks take the engine ahead of admissions, so requests that waited a read latency
-    // meanwhile moved to the older queues behind the newer ones. Only the count is fixed.
+    // Requests are picked while they arrive, so only the count is fixed
     if (refills.size() != expect_out) begin
-      error($sformatf("%0d second chunks admitted, expected %0d", refills.size(), expect_out));
+      error($sformatf("%0d second chunks picked, expected %0d", refills.size(), expect_out));
     end
     begin
       bit taken[int];
       foreach (refills[i]) begin
-        if (taken.exists(refills[i].run) || refills[i].half != 1 || refills[i].urgent) begin
-          error($sformatf("refill %0d: run %0d half %0d urgent %b, expected a new run, half 1",
-                          i, refills[i].run, refills[i].half, refills[i].urgent));
+        if (taken.exists(refills[i].run) || refills[i].urgent) begin
+          error($sformatf("refill %0d: run %0d urgent %b, expected a new run, picked",
+                          i, refills[i].run, refills[i].urgent));
         end
         taken[refills[i].run] = 1;
         admitted.push_back(refills[i].run);
       end
       foreach (order[i]) if (!taken.exists(order[i])) waiting.push_back(order[i]);
     end
-    $display("A = %0d of %0d lines: %0d of %0d second chunks admitted", a_count + 4 * expect_out,
+    $display("A = %0d of %0d lines: %0d of %0d second chunks picked", a_count + 4 * expect_out,
              LINES, expect_out, RUNS);
-    if (waiting.size() < 2) begin
+    if (waiting.size() < 4) begin
       error("the pool holds every second chunk, so nothing waits");
       return;
     end
 
-    // A run that frees a half while holding two chunks gives back L, and its new request,
-    // raised within the last read latency, goes ahead of the older ones
+    // A run that frees a half while holding two chunks gives back L. Its new request joins with
+    // the freed half's last key, because its next chunk is still in flight.
+    // The pick can come before that request has joined, so either forecast is accepted.
     x = admitted[0];
     mark = refills.size();
+    y = first_forecast(waiting, pos);
     for (int unsigned s = 0; s < 4; s++) pop_key(x, s);
     settle();
-    if (refills.size() != mark + 1 || refills[mark].run != x || refills[mark].half != 0 ||
-        refills[mark].urgent) begin
-      error($sformatf("run %0d: freeing a half of two did not admit its own next chunk", x));
+    waiting.push_back(x);
+    w = first_forecast(waiting, pos);
+    if (refills.size() == mark + 1 && refills[mark].run == y) w = y;
+    if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].urgent) begin
+      error($sformatf("freeing a half of two did not pick run %0d, the first forecast", w));
     end
+    foreach (waiting[i]) if (waiting[i] == w) waiting.delete(i);
 
-    // A run holding one chunk that frees it is served at once and marked urgent
-    y = waiting[waiting.size()-1];
+    // A run holding one chunk that frees it moves its waiting request to the urgent path, and
+    // the freed half's request joins the tree
+    y = waiting[0];
+    if (y == x) y = waiting[1];
     mark = refills.size();
     for (int unsigned s = 0; s < 4; s++) pop_key(y, s);
     settle();
-    if (refills.size() != mark + 1 || refills[mark].run != y || refills[mark].half != 0 ||
-        !refills[mark].urgent) begin
-      error($sformatf("run %0d: a run holding no chunk was not served urgently", y));
+    if (refills.size() != mark + 1 || refills[mark].run != y || !refills[mark].urgent) begin
+      error($sformatf("run %0d: a run holding no line was not served urgently", y));
     end
 
-    // A dropped request gives back L, which admits the oldest waiting request
-    w = waiting[0];
+    // A dropped request gives back L, which picks the first forecast
     mark = refills.size();
+    w = first_forecast(waiting, pos);
     @(negedge clk);
-    drop_queue.push_back('{x, 0, 0});
+    drop_queue.push_back('{admitted[1], 1'b0});
     settle();
-    if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].half != 1) begin
-      error($sformatf("a drop did not admit run %0d, the oldest waiting", w));
+    if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].urgent) begin
+      error($sformatf("a drop did not pick run %0d, the first forecast", w));
     end
+    foreach (waiting[i]) if (waiting[i] == w) waiting.delete(i);
 
     // A pop that empties a line of a run whose next chunk has arrived gives that line back at
-    // once: four such pops over two runs make room for the oldest waiting request
-    if (admitted.size() < 3 || waiting.size() < 3) begin
+    // once: four such pops over two runs make room for one more pick
+    if (admitted.size() < 4 || waiting.size() < 2) begin
       error("too few runs admitted or waiting for the credit check");
       return;
     end
-    for (int unsigned k = 1; k < 3; k++) begin
+    for (int unsigned k = 2; k < 4; k++) begin
       chunk_t ch;
-      ch.run = admitted[k];
-      ch.index = 1;
-      ch.first = 0;
-      ch.count = 4;
-      ch.last = 0;
-      chunk_queue.push_back(ch);
+      chunk_t list[$];
+      make_chunk(admitted[k], 1, 0, 4, 0, ch);
+      list.push_back(ch);
+      load(list);
     end
     repeat (20) @(negedge clk);
     mark = refills.size();
-    pop_key(admitted[1], 0);
-    pop_key(admitted[1], 1);
     pop_key(admitted[2], 0);
-    settle();
-    if (refills.size() != mark) error("three credited lines admitted a chunk of four");
     pop_key(admitted[2], 1);
+    pop_key(admitted[3], 0);
     settle();
-    if (refills.size() != mark + 1 || refills[mark].run != waiting[1] ||
-        refills[mark].half != 1) begin
-      error($sformatf("four credited lines did not admit run %0d, the oldest waiting", waiting[1]));
+    if (refills.size() != mark) error("three credited lines picked a chunk of four");
+    w = first_forecast(waiting, pos);
+    pop_key(admitted[3], 1);
+    settle();
+    if (refills.size() != mark + 1 || refills[mark].run != w) begin
+      error($sformatf("four credited lines did not pick run %0d, the first forecast", w));
     end
     $display("admission: %0d refills in all", refills.size());
   endtask

@@ -9,19 +9,8 @@ interface ibs_pick_if #(
   // Admitted pick, charged and taken off the forecast tree
   logic valid;
   logic [RUN_W-1:0] run;
-  logic half;
 
-  modport stg(
-      input credit,
-      output valid,
-      output run,
-      output half
-  );
+  modport stg(input credit, output valid, output run);
 
-  modport rd(
-      output credit,
-      input valid,
-      input run,
-      input half
-  );
+  modport rd(output credit, input valid, input run);
 endinterface
