@@ -14,15 +14,20 @@ module ibs_forecast_chk #(
     input logic                          raise_valid,
     input logic [LEVELS-1:0]             raise_run,
     input logic                          move_valid,
-    input logic [LEVELS-1:0]             move_run,
-    input logic                          move_hit_valid,
-    input logic [LEVELS-1:0]             move_hit_run,
-    input logic                          pick_enable,
+    input logic                          dry_valid,
+    input logic                          pick_credit,
+    input logic                          pick_room,
     input logic                          pick_valid,
     input logic [LEVELS-1:0]             pick_run,
+    input logic                          pick_dry,
     input logic                          pick_empty,
     input logic                          move_empty,
     input logic [  RUNS-1:0]             waiting,
+    input logic [  RUNS-1:0]             dry,
+    input logic [  RUNS-1:0]             queued,
+    input logic                          queue_push,
+    input logic                          queue_full,
+    input logic                          queue_empty,
     input logic [GROUPS-1:0]             held,
     input logic [GROUPS-1:0]             root_valid,
     input logic [GROUPS-1:0][PAIR_W-1:0] root_pair,
@@ -31,6 +36,7 @@ module ibs_forecast_chk #(
     input logic                          pick_take,
     input logic                          pick_full,
     input logic                          move_take,
+    input logic [LEVELS-1:0]             move_take_run,
     input logic                          move_full,
     input logic                          release_due,
     input logic [       3:0]             release_group
@@ -41,13 +47,9 @@ module ibs_forecast_chk #(
   localparam int unsigned STALL_LIMIT = 2 * GROUP_LEVELS + 16;
 
   logic [RUNS-1:0] owed;
-  logic [1:0] move_pipe;
-  logic [1:0][LEVELS-1:0] move_pipe_run;
-  logic raise_last;
-  logic [LEVELS-1:0] raise_last_run;
-  logic hit_due;
-  logic [LEVELS-1:0] hit_due_run;
   logic [$clog2(STALL_LIMIT+1)-1:0] stall;
+  logic [$clog2(RUNS+STALL_LIMIT+1)-1:0] dry_stall;
+  logic [2:0] room_pipe;
 
   // Requests raised and not yet taken
   always_ff @(posedge clk) begin
@@ -55,8 +57,8 @@ module ibs_forecast_chk #(
       owed <= '0;
     end else begin
       for (int unsigned r = 0; r < RUNS; r++) begin
-        if ((pick_valid && pick_run == LEVELS'(r)) ||
-            (move_hit_valid && move_hit_run == LEVELS'(r))) begin
+        if ((pick_valid && pick_run == LEVELS'(r)) || (move_take && move_take_run == LEVELS'(r)))
+        begin
           owed[r] <= 1'b0;
         end
         if (raise_valid && raise_run == LEVELS'(r)) begin
@@ -66,36 +68,32 @@ module ibs_forecast_chk #(
     end
   end
 
-  // Hits due three cycles after their move. A raise sets its waiting bit one cycle after it is
-  // given, so the raise of the cycle before the test stage does not count.
+  // Cycles with work waiting, picks enabled with room and no other traffic or queued clear
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      move_pipe  <= '0;
-      raise_last <= 1'b0;
-      hit_due    <= 1'b0;
-    end else begin
-      move_pipe <= {move_pipe[0], move_valid};
-      raise_last <= raise_valid;
-      hit_due <= move_pipe[1] && owed[move_pipe_run[1]] &&
-          !(raise_last && raise_last_run == move_pipe_run[1]) &&
-          !(pick_valid && pick_run == move_pipe_run[1]) &&
-          !(move_hit_valid && move_hit_run == move_pipe_run[1]);
+    if (!rst_n || flush || pick_valid || raise_valid || move_valid || dry_valid || !pick_credit ||
+        !pick_room || owed == '0 || !pick_empty || !move_empty) begin
+      stall <= '0;
+    end else if (stall != '1) begin
+      stall <= stall + 1'b1;
+    end
+  end
+
+  // Quiet cycles with a dry run waiting and a credit held but no pick. Stale queue entries can
+  // pass first, one a cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || pick_valid || raise_valid || move_valid || dry_valid || !pick_credit ||
+        (waiting & dry) == '0 || !pick_empty || !move_empty) begin
+      dry_stall <= '0;
+    end else if (dry_stall != '1) begin
+      dry_stall <= dry_stall + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    move_pipe_run  <= {move_pipe_run[0], move_run};
-    raise_last_run <= raise_run;
-    hit_due_run    <= move_pipe_run[1];
-  end
-
-  // Cycles with work waiting, picks enabled and no other traffic or queued clear
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || pick_valid || raise_valid || move_valid || !pick_enable ||
-        owed == '0 || !pick_empty || !move_empty) begin
-      stall <= '0;
-    end else if (stall != '1) begin
-      stall <= stall + 1'b1;
+    if (!rst_n || flush) begin
+      room_pipe <= '0;
+    end else begin
+      room_pipe <= {room_pipe[1:0], pick_room};
     end
   end
 
@@ -104,22 +102,26 @@ module ibs_forecast_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) raise_valid |-> !waiting[raise_run]);
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       raise_valid |-> !owed[raise_run] || (pick_valid && pick_run == raise_run) ||
-      (move_hit_valid && move_hit_run == raise_run));
+      (move_take && move_take_run == raise_run));
+  assert property (@(posedge clk) disable iff (!rst_n) !(move_valid && dry_valid));
 
   // Every request leaves once
   assert property (@(posedge clk) disable iff (!rst_n || flush) pick_valid |-> owed[pick_run]);
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      move_hit_valid |-> owed[move_hit_run]);
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      pick_valid && move_hit_valid |-> pick_run != move_hit_run);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) move_take |-> owed[move_take_run]);
 
-  // A move hits exactly when its run is waiting at its test stage
-  assert property (@(posedge clk) disable iff (!rst_n || flush) move_hit_valid == hit_due);
+  // Only a dry run is picked without room, and every dry run that waits has a queue entry
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      move_hit_valid |-> move_hit_run == hit_due_run);
+      pick_valid && !room_pipe[2] |-> pick_dry);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (dry & ~waiting) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (waiting & dry & ~queued) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) queued == '0 |-> queue_empty);
 
   // Nothing is lost
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(stall) < STALL_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(stall) < STALL_LIMIT)
+  else $error("no pick for %0d cycles with room: minimum valid %0d run %0d, held groups %h, roots %h",
+              stall, min_valid, min_run, held, root_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(dry_stall) < RUNS + STALL_LIMIT);
 
   // A root or minimum that can be picked names a waiting run
   for (genvar g = 0; g < GROUPS; g++) begin : g_root
@@ -148,15 +150,20 @@ bind ibs_staging_forecast ibs_forecast_chk #(
     .raise_valid   (raise_valid),
     .raise_run     (raise_run),
     .move_valid    (move_valid),
-    .move_run      (move_run),
-    .move_hit_valid(move_hit_valid),
-    .move_hit_run  (move_hit_run),
-    .pick_enable   (pick_enable),
+    .dry_valid     (dry_valid),
+    .pick_credit   (pick_credit),
+    .pick_room     (pick_room),
     .pick_valid    (pick_valid),
     .pick_run      (pick_run),
+    .pick_dry      (pick_dry),
     .pick_empty    (pick_empty),
     .move_empty    (move_empty),
     .waiting       (waiting),
+    .dry           (dry),
+    .queued        (queued),
+    .queue_push    (queue_push),
+    .queue_full    (queue_full),
+    .queue_empty   (queue_empty),
     .held          (held),
     .root_valid    (root_valid),
     .root_pair     (root_pair),
@@ -165,6 +172,7 @@ bind ibs_staging_forecast ibs_forecast_chk #(
     .pick_take     (pick_take),
     .pick_full     (pick_full),
     .move_take     (move_take),
+    .move_take_run (w1_move_run),
     .move_full     (move_full),
     .release_due   (release_valid[1]),
     .release_group (release_group[1])

@@ -29,8 +29,6 @@ module ibs_perf_chk
     input logic                 chunk_last,
     input logic                 raise_take,
     input logic [   LEVELS-1:0] raise_run,
-    input logic                 urgent_take,
-    input logic [   LEVELS-1:0] urgent_run,
     input logic                 avail_valid,
     input logic [   LEVELS-1:0] avail_run,
     input logic [          2:0] avail_count,
@@ -407,7 +405,6 @@ module ibs_perf_chk
         count_leaf(32'(load_run), 1);
       end
       if (raise_take) take_refill(32'(raise_run));
-      if (urgent_take) take_refill(32'(urgent_run));
 
       // First attempts of chunk bursts on the bus
       if (chunk_ar) begin
@@ -565,9 +562,6 @@ bind ibs_top ibs_perf_chk #(
     .chunk_last     (chunk_link.last),
     .raise_take     (u_staging.fcst_raise_valid),
     .raise_run      (u_staging.fcst_raise_run),
-    .urgent_take    (u_staging.u_admit.e2_valid && u_staging.u_admit.do_urgent &&
-                     u_staging.u_admit.e2_kind == 3'd0),
-    .urgent_run     (u_staging.u_admit.e2_run),
     .avail_valid    (key_link.avail_valid),
     .avail_run      (key_link.avail_run),
     .avail_count    (key_link.avail_count),

@@ -35,18 +35,19 @@ module ibs_staging_chk #(
     input logic [ COUNT_W-1:0] admit_count,
     input logic              admit_overflow,
     input logic [ COUNT_W-1:0] live,
-    input logic              refill_valid,
-    input logic              refill_ready,
-    input logic [LEVELS-1:0] refill_run,
     input logic              pick_enable,
+    input logic              pick_room,
     input logic              pick_valid,
     input logic [LEVELS-1:0] pick_run,
+    input logic              pick_dry,
+    input logic              dry_event,
+    input logic [       2:0] dry_held,
     input logic [       2:0] credits,
     input logic              raise_valid,
     input logic [LEVELS-1:0] raise_run,
     input logic              raise_busy,
-    input logic              hit_valid,
-    input logic [LEVELS-1:0] hit_run,
+    input logic              move_take,
+    input logic [LEVELS-1:0] move_take_run,
     input logic              raise_overflow,
     input logic              pool_at_limit,
     input logic              sweeping,
@@ -82,21 +83,23 @@ module ibs_staging_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !pay_req_valid |->
       ##PAYLOAD_RD_LAT !pay_rsp_valid);
 
-  // Requests are held until taken, and the request queue never overflows
-  assert property (@(posedge clk) disable iff (!rst_n || flush) refill_valid && !refill_ready |=>
-      refill_valid && $stable(
-      refill_run
-  ));
+  // The request queues never overflow
   assert property (@(posedge clk) disable iff (!rst_n) !admit_overflow);
   assert property (@(posedge clk) disable iff (!rst_n) !raise_overflow);
 
   // A pick follows an enabled cycle by the forecast tree's latency, and staging never holds more
   // credits than the pick-ahead
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> $past(pick_enable, PICK_LAT));
+
+  // A pick without room is a dry run's, and a dry run's pick finds it holding no chunk
+  assert property (@(posedge clk) disable iff (!rst_n || flush || start)
+      pick_valid && !$past(pick_room, PICK_LAT) |-> pick_dry);
+  assert property (@(posedge clk) disable iff (!rst_n || flush || start)
+      dry_event |-> dry_held == 3'd0);
   assert property (@(posedge clk) disable iff (!rst_n) credits <= 3'd4);
   assert property (@(posedge clk) disable iff (!rst_n) raise_valid |-> !raise_busy);
 
-  // A run is raised only while not waiting, and picked or moved only once per raise
+  // A run is raised only while not waiting, and picked or taken off only once per raise
   logic [2**LEVELS-1:0] waiting;
 
   always_ff @(posedge clk) begin
@@ -109,10 +112,10 @@ module ibs_staging_chk #(
         else $error("run %0d picked without a waiting request", pick_run);
         next[pick_run] = 1'b0;
       end
-      if (hit_valid) begin
-        assert (next[hit_run])
-        else $error("run %0d moved without a waiting request", hit_run);
-        next[hit_run] = 1'b0;
+      if (move_take) begin
+        assert (next[move_take_run])
+        else $error("run %0d taken off without a waiting request", move_take_run);
+        next[move_take_run] = 1'b0;
       end
       if (raise_valid) begin
         assert (!next[raise_run])
@@ -195,24 +198,24 @@ module ibs_staging_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || runform_job || start)
       used_lines <= int'(admit_count));
 
-  // Count cycles at the admission limit, picks and urgent requests
+  // Count cycles at the admission limit, picks and dry picks
   longint unsigned limit_cycles = 0;
   longint unsigned picks = 0;
-  longint unsigned urgent = 0;
+  longint unsigned dry_picks = 0;
   longint unsigned moved = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       limit_cycles += longint'(pool_at_limit);
       picks += longint'(pick_valid);
-      urgent += longint'(refill_valid && refill_ready);
-      moved += longint'(hit_valid);
+      dry_picks += longint'(pick_valid && pick_dry);
+      moved += longint'(move_take);
     end
   end
 
   final begin
-    $display("staging: pool at its admission limit in %0d cycles, %0d picks, %0d urgent requests, %0d moved",
-             limit_cycles, picks, urgent, moved);
+    $display("staging: pool at its admission limit in %0d cycles, %0d picks, %0d dry picks, %0d taken off",
+             limit_cycles, picks, dry_picks, moved);
     if (max_live > 0) $display("staging: most entries between leaf pop and payload read %0d (E = %0d)", max_live, E_LINES);
   end
 
@@ -255,18 +258,19 @@ bind ibs_staging ibs_staging_chk #(
     .admit_count     (admit_count),
     .admit_overflow  (admit_overflow),
     .live            (live),
-    .refill_valid    (refill.valid),
-    .refill_ready    (refill.ready),
-    .refill_run      (refill.run),
     .pick_enable     (pick_enable),
+    .pick_room       (pick_room),
     .pick_valid      (pick.valid),
     .pick_run        (pick.run),
+    .pick_dry        (pick_dry),
+    .dry_event       (u_admit.e2_valid && u_admit.picked && u_admit.e2_dry),
+    .dry_held        (u_admit.held_before),
     .credits         (u_admit.credits),
     .raise_valid     (fcst_raise_valid),
     .raise_run       (fcst_raise_run),
     .raise_busy      (fcst_busy),
-    .hit_valid       (fcst_hit_valid),
-    .hit_run         (fcst_hit_run),
+    .move_take       (u_forecast.move_take),
+    .move_take_run   (u_forecast.w1_move_run),
     .raise_overflow  (raise_overflow),
     .pool_at_limit   (pool_at_limit),
     .sweeping        (sweeping),

@@ -24,9 +24,6 @@ module ibs_read_issue
     input  logic        [RUN_LEN_W-1:0] load_length,
     input  logic        [RUN_LEN_W-1:0] load_first,
     input  logic        [RUN_LEN_W-1:0] load_arrived,
-    input  logic                        refill_valid,
-    output logic                        refill_ready,
-    input  logic        [   LEVELS-1:0] refill_run,
     output logic                        pick_credit,
     input  logic                        pick_valid,
     input  logic        [   LEVELS-1:0] pick_run,
@@ -86,11 +83,11 @@ module ibs_read_issue
     KIND_DROP  = 2'd2
   } kind_e;
 
-  // Urgent queue entry. A resumed run that needs a seed read sends it from the same entry.
+  // Urgent queue entry, a first chunk. A resumed run that needs a seed read sends it from the
+  // same entry.
   typedef struct packed {
     logic parity;
     logic seed;
-    logic first;
     logic [LEVELS-1:0] run;
   } urgent_t;
 
@@ -101,10 +98,6 @@ module ibs_read_issue
   fetch_state_t load_hold_state;
   logic load_seed;
   logic load_go;
-
-  logic refill_hold;
-  logic [LEVELS-1:0] refill_hold_run;
-  logic refill_go;
 
   logic urgent_push;
   urgent_t urgent_wdata;
@@ -202,28 +195,19 @@ module ibs_read_issue
 
   assign queue_rst_n = rst_n && !start && !stop && !flush;
   assign load_ready = !load_hold;
-  assign refill_ready = !refill_hold || refill_go;
 
-  // Hold one load and one urgent refill, the refill first into the urgent queue
-  assign refill_go = refill_hold && !urgent_full;
+  // Hold one load for the urgent queue
   assign s3_write = s3_valid && s3_kind != KIND_DROP;
-  assign load_go = load_hold && !s3_write && !urgent_full && !refill_go;
+  assign load_go = load_hold && !s3_write && !urgent_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || stop || flush) begin
-      load_hold   <= 1'b0;
-      refill_hold <= 1'b0;
+      load_hold <= 1'b0;
     end else begin
       if (load_valid && load_ready) begin
         load_hold <= 1'b1;
       end else if (load_go) begin
         load_hold <= 1'b0;
-      end
-
-      if (refill_valid && refill_ready) begin
-        refill_hold <= 1'b1;
-      end else if (refill_go) begin
-        refill_hold <= 1'b0;
       end
     end
   end
@@ -242,24 +226,15 @@ module ibs_read_issue
       load_hold_state.prev_valid <= 1'b0;
       load_hold_state.prev_tag <= '0;
     end
-    if (refill_valid && refill_ready) begin
-      refill_hold_run <= refill_run;
-    end
   end
 
-  // Queue first chunks and urgent refills, one entry per run at most
-  assign urgent_push = refill_go || load_go;
+  // Queue first chunks, one entry per run at most
+  assign urgent_push = load_go;
 
   always_comb begin
-    urgent_wdata.seed = 1'b0;
-    urgent_wdata.first = 1'b0;
-    urgent_wdata.run = refill_hold_run;
-    if (!refill_go) begin
-      urgent_wdata.seed = load_seed;
-      urgent_wdata.first = 1'b1;
-      urgent_wdata.run = load_hold_run;
-    end
-    urgent_wdata.parity = ^{urgent_wdata.seed, urgent_wdata.first, urgent_wdata.run};
+    urgent_wdata.seed = load_seed;
+    urgent_wdata.run = load_hold_run;
+    urgent_wdata.parity = ^{urgent_wdata.seed, urgent_wdata.run};
   end
 
   ibs_ram_fifo #(
@@ -308,7 +283,7 @@ module ibs_read_issue
       cand_valid = !urgent_bad;
       cand_run   = urgent_head.run;
       cand_seed  = urgent_head.seed && !seed_sent;
-      cand_first = urgent_head.first && !cand_seed;
+      cand_first = !cand_seed;
     end
   end
 
@@ -347,7 +322,7 @@ module ibs_read_issue
   // Offer a freed slot to staging only while no urgent request waits. Credits already out count
   // as taken, so every pick finds its slot in the picked queue.
   assign slots_used = bursts + 4'(picked_count) + 4'(credits_out);
-  assign credit_next = queue_rst_n && firsts_issued && urgent_empty && !refill_hold &&
+  assign credit_next = queue_rst_n && firsts_issued && urgent_empty &&
       32'(slots_used) < PICK_AHEAD;
 
   // Staging keeps its credits through a stop and drops them at start and flush, like this count.
@@ -395,7 +370,7 @@ module ibs_read_issue
 
   always_ff @(posedge clk) begin
     s0_urgent <= !urgent_empty;
-    s0_refill <= urgent_empty || !urgent_head.first;
+    s0_refill <= urgent_empty;
     s0_seed <= cand_seed;
     s0_run <= cand_run;
     s0_tag <= tag_next;
@@ -611,7 +586,7 @@ module ibs_read_issue
     ecc_run <= s2_valid ? s2_run : urgent_head.run;
   end
 
-  assign idle = !load_hold && !refill_hold && urgent_drained && picked_empty && !s0_valid &&
+  assign idle = !load_hold && urgent_drained && picked_empty && !s0_valid &&
       !s1_valid && !s2_valid && !s3_valid && !state_we;
 
 endmodule

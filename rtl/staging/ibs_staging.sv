@@ -314,23 +314,19 @@ module ibs_staging #(
   logic admit_overflow;
   logic admit_idle;
   logic pick_enable;
-  logic [LEVELS-1:0] event_run;
-  logic raise_quiet;
+  logic pick_room;
+  logic pick_dry;
   logic raise_push;
   logic [LEVELS-1:0] raise_push_run;
   logic raise_push_half;
   logic move_push;
-  logic [LEVELS-1:0] move_push_run;
-  logic move_push_half;
-  logic move_again;
+  logic dry_push;
   logic fcst_busy;
   logic fcst_raise_valid;
   logic [LEVELS-1:0] fcst_raise_run;
   logic [KEY_W-1:0] fcst_raise_key;
   logic fcst_move_valid;
-  logic [LEVELS-1:0] fcst_move_run;
-  logic fcst_hit_valid;
-  logic [LEVELS-1:0] fcst_hit_run;
+  logic fcst_dry_valid;
   logic fcst_err_valid;
   logic [7:0] fcst_err_code;
   logic [LEVELS-1:0] fcst_err_run;
@@ -366,18 +362,14 @@ module ibs_staging #(
       .pick_credit  (pick.credit),
       .pick_valid   (pick.valid),
       .pick_run     (pick.run),
+      .pick_dry     (pick_dry),
       .pick_enable  (pick_enable),
-      .hit_valid    (fcst_hit_valid),
-      .hit_run      (fcst_hit_run),
-      .event_run    (event_run),
-      .raise_quiet  (raise_quiet),
+      .pick_room    (pick_room),
       .raise_push   (raise_push),
       .raise_run    (raise_push_run),
       .raise_half   (raise_push_half),
       .move_push    (move_push),
-      .move_run     (move_push_run),
-      .move_half    (move_push_half),
-      .move_again   (move_again),
+      .dry_push     (dry_push),
       .admit_count  (admit_count),
       .admit_event  (admit_event),
       .at_limit     (pool_at_limit),
@@ -400,20 +392,16 @@ module ibs_staging #(
       .key_half      (meta_half[KEYNORM_LAT-1]),
       .key           (norm_key[meta_last_lane[KEYNORM_LAT-1]]),
       .push          (raise_push),
+      .move_push     (move_push),
+      .dry_push      (dry_push),
       .push_run      (raise_push_run),
       .push_half     (raise_push_half),
-      .move_push     (move_push),
-      .move_push_run (move_push_run),
-      .move_push_half(move_push_half),
-      .move_again    (move_again),
-      .ask_run       (event_run),
-      .quiet         (raise_quiet),
       .busy          (fcst_busy),
       .raise_valid   (fcst_raise_valid),
       .raise_run     (fcst_raise_run),
       .raise_key     (fcst_raise_key),
       .move_valid    (fcst_move_valid),
-      .move_run      (fcst_move_run),
+      .dry_valid     (fcst_dry_valid),
       .overflow      (raise_overflow),
       .idle          (raise_idle)
   );
@@ -430,12 +418,14 @@ module ibs_staging #(
       .raise_run     (fcst_raise_run),
       .raise_key     (fcst_raise_key),
       .move_valid    (fcst_move_valid),
-      .move_run      (fcst_move_run),
-      .move_hit_valid(fcst_hit_valid),
-      .move_hit_run  (fcst_hit_run),
-      .pick_enable   (pick_enable),
+      .move_run      (fcst_raise_run),
+      .dry_valid     (fcst_dry_valid),
+      .dry_run       (fcst_raise_run),
+      .pick_credit   (pick_enable),
+      .pick_room     (pick_room),
       .pick_valid    (pick.valid),
       .pick_run      (pick.run),
+      .pick_dry      (pick_dry),
       .err_valid     (fcst_err_valid),
       .err_code      (fcst_err_code),
       .err_run       (fcst_err_run)

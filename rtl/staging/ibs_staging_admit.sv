@@ -30,18 +30,14 @@ module ibs_staging_admit #(
     input  logic                    pick_credit,
     input  logic                    pick_valid,
     input  logic [      LEVELS-1:0] pick_run,
+    input  logic                    pick_dry,
     output logic                    pick_enable,
-    input  logic                    hit_valid,
-    input  logic [      LEVELS-1:0] hit_run,
-    output logic [      LEVELS-1:0] event_run,
-    input  logic                    raise_quiet,
+    output logic                    pick_room,
     output logic                    raise_push,
     output logic [      LEVELS-1:0] raise_run,
     output logic                    raise_half,
     output logic                    move_push,
-    output logic [      LEVELS-1:0] move_run,
-    output logic                    move_half,
-    output logic                    move_again,
+    output logic                    dry_push,
     output logic [     COUNT_W-1:0] admit_count,
     output logic                    admit_event,
     output logic                    at_limit,
@@ -55,20 +51,27 @@ module ibs_staging_admit #(
 
   typedef logic [LEVELS-1:0] run_t;
 
-  typedef enum logic [2:0] {
-    EV_FREE   = 3'd0,
-    EV_DROP   = 3'd1,
-    EV_FIRST  = 3'd2,
-    EV_PICK   = 3'd3,
-    EV_URGENT = 3'd4
+  typedef enum logic [1:0] {
+    EV_FREE  = 2'd0,
+    EV_DROP  = 2'd1,
+    EV_FIRST = 2'd2,
+    EV_PICK  = 2'd3
   } event_e;
 
   // Per-run account: chunks charged and not yet freed (h, stored as h ^ 1 so that the sweep
-  // leaves every run holding its first chunk), and whether the run's last chunk is freed
+  // leaves every run holding its first chunk), whether the run's last chunk is freed, and the
+  // half whose request waits for the pick of a dry run
   typedef struct packed {
+    logic owed;
+    logic owed_half;
     logic done;
     logic [2:0] held_x;
   } account_t;
+
+  typedef struct packed {
+    run_t run;
+    logic dry;
+  } pick_t;
 
   typedef struct packed {
     run_t run;
@@ -106,18 +109,14 @@ module ibs_staging_admit #(
     end
   end
 
-  // Queue every event for the engine. Picks and move hits go first, so that a free never sees
-  // a run's account without a pick made before it. A first chunk goes ahead of the frees, so
-  // that the request for the second chunk is raised before the first chunk's half is freed.
+  // Queue every event for the engine. Picks go first, so that a free never sees a run's account
+  // without a pick made before it. A first chunk goes ahead of the frees, so that the request
+  // for the second chunk is raised before the first chunk's half is freed.
   logic queue_rst_n;
   logic pick_pop;
   logic pick_empty;
   logic pick_full;
-  run_t pick_head;
-  logic hit_pop;
-  logic hit_empty;
-  logic hit_full;
-  run_t hit_head;
+  pick_t pick_head;
   logic drop_pop;
   logic drop_empty;
   logic drop_full;
@@ -135,33 +134,18 @@ module ibs_staging_admit #(
 
   /* verilator lint_off PINCONNECTEMPTY */
   ibs_fifo #(
-      .WIDTH(LEVELS),
+      .WIDTH($bits(pick_t)),
       .DEPTH(4)
   ) u_pick (
       .clk  (clk),
       .rst_n(queue_rst_n),
       .push (pick_valid && enable),
-      .wdata(pick_run),
+      .wdata({pick_run, pick_dry}),
       .pop  (pick_pop),
       .rdata(pick_head),
       .full (pick_full),
       .empty(pick_empty),
       .count()
-  );
-
-  ibs_ram_fifo #(
-      .WIDTH(LEVELS),
-      .DEPTH(RUNS)
-  ) u_hit (
-      .clk    (clk),
-      .rst_n  (queue_rst_n),
-      .push   (hit_valid && enable),
-      .wdata  (hit_run),
-      .pop    (hit_pop),
-      .rdata  (hit_head),
-      .full   (hit_full),
-      .empty  (hit_empty),
-      .drained()
   );
 
   ibs_ram_fifo #(
@@ -216,21 +200,17 @@ module ibs_staging_admit #(
   run_t e0_run;
 
   assign pick_pop = enable && !pick_empty;
-  assign hit_pop = enable && pick_empty && !hit_empty;
-  assign drop_pop = enable && pick_empty && hit_empty && !drop_empty;
-  assign first_pop = enable && pick_empty && hit_empty && drop_empty && !first_empty;
-  assign free_pop = enable && pick_empty && hit_empty && drop_empty && first_empty && !free_empty;
-  assign e0_valid = pick_pop || hit_pop || drop_pop || first_pop || free_pop;
+  assign drop_pop = enable && pick_empty && !drop_empty;
+  assign first_pop = enable && pick_empty && drop_empty && !first_empty;
+  assign free_pop = enable && pick_empty && drop_empty && first_empty && !free_empty;
+  assign e0_valid = pick_pop || drop_pop || first_pop || free_pop;
 
   always_comb begin
     e0_kind = EV_FREE;
     e0_run = free_head.run;
     if (pick_pop) begin
       e0_kind = EV_PICK;
-      e0_run = pick_head;
-    end else if (hit_pop) begin
-      e0_kind = EV_URGENT;
-      e0_run = hit_head;
+      e0_run = pick_head.run;
     end else if (drop_pop) begin
       e0_kind = EV_DROP;
       e0_run = drop_head;
@@ -248,6 +228,8 @@ module ibs_staging_admit #(
   logic e1_last;
   logic [2:0] e1_left;
   logic [2:0] e1_credited;
+  logic e1_dry;
+  logic e2_dry;
   logic e2_valid;
   event_e e2_kind;
   run_t e2_run;
@@ -282,12 +264,14 @@ module ibs_staging_admit #(
     e1_last <= first_pop ? first_head.last : free_head.last;
     e1_left <= first_pop ? first_head.count : free_head.left;
     e1_credited <= free_pop ? free_head.credited : 3'd0;
+    e1_dry <= pick_pop && pick_head.dry;
     e2_kind <= e1_kind;
     e2_run <= e1_run;
     e2_half <= e1_half;
     e2_last <= e1_last;
     e2_left <= e1_left;
     e2_credited <= e1_credited;
+    e2_dry <= e1_dry;
   end
 
   ibs_staging_table #(
@@ -317,16 +301,16 @@ module ibs_staging_admit #(
     end
   end
 
-  assign event_run = e2_run;
-
   logic [2:0] held_before;
   logic [2:0] held_after;
   logic done_after;
+  logic owed_after;
+  logic owed_half_after;
   logic do_raise;
   logic raise_other;
+  logic raise_owed;
   logic do_move;
-  logic do_again;
-  logic do_urgent;
+  logic do_dry;
   logic picked;
   logic [2:0] charge_before;
   logic [2:0] charge_after;
@@ -335,11 +319,13 @@ module ibs_staging_admit #(
     held_before = e2_acct.held_x ^ 3'b001;
     held_after = held_before;
     done_after = e2_acct.done;
+    owed_after = e2_acct.owed;
+    owed_half_after = e2_acct.owed_half;
     do_raise = 1'b0;
     raise_other = 1'b0;
+    raise_owed = 1'b0;
     do_move = 1'b0;
-    do_again = 1'b0;
-    do_urgent = 1'b0;
+    do_dry = 1'b0;
     picked = 1'b0;
     unique case (e2_kind)
       EV_FREE: begin
@@ -347,21 +333,19 @@ module ibs_staging_admit #(
           held_after = held_before - 1'b1;
           done_after = 1'b1;
           // A request still waiting can only fetch nothing, so take it off the tree
-          do_move = raise_quiet;
+          do_move = 1'b1;
         end else if (held_before >= 3'd2) begin
           held_after = held_before - 1'b1;
           do_raise = 1'b1;
           raise_other = e2_left != 3'd0;
-        end else if (raise_quiet) begin
-          // The run holds no line. Its waiting request moves to the urgent path, and the
-          // request of this half joins the tree once the move has been decided.
-          held_after = 3'd0;
-          do_move = 1'b1;
-          do_again = 1'b1;
         end else begin
-          // The waiting request may still be on its way into the tree, where a move would miss
-          // it, so this half's request is sent as the urgent one instead
-          do_urgent = 1'b1;
+          // The run holds no line. Its waiting request stays in the tree and is marked dry, and
+          // the request of this half is raised when that one is picked, because a run waits
+          // in the tree only once.
+          held_after = 3'd0;
+          do_dry = 1'b1;
+          owed_after = 1'b1;
+          owed_half_after = e2_half;
         end
       end
       EV_DROP: begin
@@ -375,17 +359,16 @@ module ibs_staging_admit #(
           do_raise = 1'b1;
         end
       end
-      EV_PICK: begin
+      default: begin
         held_after = held_before + 1'b1;
         picked = 1'b1;
-      end
-      default: begin
-        if (!e2_acct.done) begin
-          held_after = held_before + 1'b1;
-          do_urgent = 1'b1;
-        end
+        do_raise = e2_acct.owed;
+        raise_owed = e2_acct.owed;
+        owed_after = 1'b0;
       end
     endcase
+    e2_next.owed = owed_after;
+    e2_next.owed_half = owed_half_after;
     e2_next.done = done_after;
     e2_next.held_x = held_after ^ 3'b001;
     charge_before = charge(e2_acct.done, held_before);
@@ -411,7 +394,7 @@ module ibs_staging_admit #(
 
   // Keep A. A pick adds L when it leaves the forecast tree and stage 2 corrects the charge. A
   // line credited by a pop comes off at once, and the free of its half adds it back before the
-  // chunk's charge is taken off.
+  // chunk's charge is taken off. A dry run already counts L, so its pick adds nothing.
   logic [COUNT_W-1:0] a_count;
   logic [COUNT_W-1:0] a_add;
   logic [COUNT_W-1:0] a_sub;
@@ -420,11 +403,11 @@ module ibs_staging_admit #(
   assign line_unit = COUNT_W'(1) << esz;
 
   always_comb begin
-    a_add = pick_valid ? line_unit : '0;
+    a_add = pick_valid && !pick_dry ? line_unit : '0;
     a_sub = COUNT_W'(credit_valid);
     if (e2_valid) begin
       a_add = a_add + (COUNT_W'(charge_after) << esz) + COUNT_W'(e2_credited);
-      a_sub = a_sub + (COUNT_W'(charge_before) << esz) + (picked ? line_unit : '0);
+      a_sub = a_sub + (COUNT_W'(charge_before) << esz) + (picked && !e2_dry ? line_unit : '0);
     end
   end
 
@@ -438,96 +421,76 @@ module ibs_staging_admit #(
     end
   end
 
-  // Hold the credits of the read scheduler and let the forecast tree pick while one is held and
-  // the pool has room for one more chunk. A pick leaves the forecast tree PICK_LAT cycles after
-  // the enable that let it go, so every enabled cycle still inside that window keeps a credit
-  // and a chunk of room. The room is taken from A and this cycle's pick only, to keep the
-  // engine's adders out of the path. What the engine changes in the same cycle never adds to A,
-  // so the room is never overstated.
+  // Hold the credits of the read scheduler and let the forecast tree pick while one is held.
+  // Room for one more chunk is flagged apart, because a dry run is picked without it. A pick
+  // leaves the forecast tree PICK_LAT cycles after the enable that let it go, so every enabled
+  // cycle still inside that window keeps a credit, and every one that also had room keeps a
+  // chunk of room. The room is taken from A and this cycle's pick only, to keep the engine's
+  // adders out of the path. What the engine changes in the same cycle never adds to A, so the
+  // room is never overstated.
   logic [CREDIT_W-1:0] credits;
   logic [CREDIT_W-1:0] credits_next;
   logic [PICK_LAT-2:0] enabled;
+  logic [PICK_LAT-2:0] roomed;
   logic [CREDIT_W-1:0] in_flight;
+  logic [CREDIT_W-1:0] room_flight;
   logic [COUNT_W-1:0] room_need;
 
   always_comb begin
     in_flight = CREDIT_W'(pick_enable);
+    room_flight = CREDIT_W'(pick_enable && pick_room);
     for (int unsigned i = 0; i < PICK_LAT - 1; i++) begin
       in_flight = in_flight + CREDIT_W'(enabled[i]);
+      room_flight = room_flight + CREDIT_W'(roomed[i]);
     end
   end
 
   assign credits_next = credits + CREDIT_W'(pick_credit) - CREDIT_W'(pick_valid);
-  assign room_need = (COUNT_W'(in_flight) + COUNT_W'(pick_valid) + 1'b1) << esz;
+  assign room_need = (COUNT_W'(room_flight) + COUNT_W'(pick_valid && !pick_dry) + 1'b1) << esz;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || flush) begin
       credits <= '0;
       enabled <= '0;
+      roomed <= '0;
       pick_enable <= 1'b0;
+      pick_room <= 1'b0;
     end else begin
       credits <= credits_next;
       enabled <= {enabled[PICK_LAT-3:0], pick_enable};
-      pick_enable <= enable && !sweeping && credits_next > in_flight &&
-          a_count + room_need <= COUNT_W'(LINES);
+      roomed <= {roomed[PICK_LAT-3:0], pick_enable && pick_room};
+      pick_enable <= enable && !sweeping && credits_next > in_flight;
+      pick_room <= a_count + room_need <= COUNT_W'(LINES);
     end
   end
 
-  // Stage 3: requests go to the forecast tree, moves and urgent requests out
-  logic out_push;
-  logic out_pop;
-  logic out_empty;
-  logic out_full;
-  logic out_drained;
-
+  // Stage 3: requests, take-off moves and dry marks go to the forecast tree in order
   always_ff @(posedge clk) begin
     if (!rst_n || start || flush) begin
       raise_push <= 1'b0;
       move_push <= 1'b0;
-      out_push <= 1'b0;
+      dry_push <= 1'b0;
     end else begin
       raise_push <= e2_valid && do_raise;
       move_push <= e2_valid && do_move;
-      out_push <= e2_valid && do_urgent;
+      dry_push <= e2_valid && do_dry;
     end
   end
 
   always_ff @(posedge clk) begin
     raise_run <= e2_run;
-    raise_half <= raise_other ? !e2_half : e2_half;
-    move_run <= e2_run;
-    move_half <= e2_half;
-    move_again <= do_again;
+    raise_half <= raise_owed ? e2_acct.owed_half : (raise_other ? !e2_half : e2_half);
   end
 
-  // Hold urgent requests for the read scheduler, at most one per run
-  ibs_ram_fifo #(
-      .WIDTH(LEVELS),
-      .DEPTH(RUNS)
-  ) u_out (
-      .clk    (clk),
-      .rst_n  (queue_rst_n),
-      .push   (out_push),
-      .wdata  (raise_run),
-      .pop    (out_pop),
-      .rdata  (refill.run),
-      .full   (out_full),
-      .empty  (out_empty),
-      .drained(out_drained)
-  );
-
-  assign out_pop = !out_empty && refill.ready;
-  assign refill.valid = !out_empty;
-
   assign admit_count = a_count;
-  assign admit_event = e2_valid && (picked || e2_kind == EV_URGENT);
+  assign admit_event = e2_valid && picked;
 
   // Flag a held credit that only the admission count holds back
-  assign at_limit = enable && !sweeping && credits != '0 && !pick_enable;
-  assign overflow = (pick_valid && enable && pick_full) || (hit_valid && enable && hit_full) ||
+  assign at_limit = pick_enable && !pick_room;
+  assign overflow = (pick_valid && enable && pick_full) ||
       (refill.drop_valid && enable && drop_full) || (first_valid && enable && first_full) ||
-      (free_valid && enable && free_full) || (out_push && out_full);
-  assign idle = !sweeping && !e1_valid && !e2_valid && !raise_push && !move_push && !out_push &&
-      out_drained && pick_empty && hit_empty && drop_empty && first_empty && free_empty;
+      (free_valid && enable && free_full);
+  assign idle = !sweeping && !e1_valid && !e2_valid && !raise_push && !move_push && !dry_push &&
+      pick_empty && drop_empty && first_empty && free_empty;
 
 endmodule

@@ -13,11 +13,13 @@ module ibs_staging_forecast #(
     input  logic [ KEY_W-1:0] raise_key,
     input  logic              move_valid,
     input  logic [LEVELS-1:0] move_run,
-    output logic              move_hit_valid,
-    output logic [LEVELS-1:0] move_hit_run,
-    input  logic              pick_enable,
+    input  logic              dry_valid,
+    input  logic [LEVELS-1:0] dry_run,
+    input  logic              pick_credit,
+    input  logic              pick_room,
     output logic              pick_valid,
     output logic [LEVELS-1:0] pick_run,
+    output logic              pick_dry,
     output logic              err_valid,
     output logic [       7:0] err_code,
     output logic [LEVELS-1:0] err_run
@@ -40,6 +42,11 @@ module ibs_staging_forecast #(
   localparam int unsigned HOLD_W = LEVELS + 2;
   localparam int unsigned PICK_QUEUE = 16;
   localparam int unsigned MOVE_QUEUE = RUNS;
+  localparam int unsigned DRY_GROUP_RUNS = RUNS >= 32 ? RUNS / 16 : 2;
+  localparam int unsigned DRY_INDEX_W = $clog2(DRY_GROUP_RUNS);
+  localparam int unsigned DRY_LOW_W = DRY_INDEX_W / 2 > 0 ? DRY_INDEX_W / 2 : 1;
+  localparam int unsigned DRY_ROW_BITS = 2 ** DRY_LOW_W;
+  localparam int unsigned DRY_ROWS = (DRY_GROUP_RUNS + DRY_ROW_BITS - 1) / DRY_ROW_BITS;
 
   typedef logic [LEVELS-1:0] run_t;
   typedef logic [COLS-1:0] row_t;
@@ -65,8 +72,11 @@ module ibs_staging_forecast #(
   logic sweeping;
   logic [SLOT_ADDR_W-1:0] sweep_addr;
   logic [RUNS-1:0] waiting;
+  logic [RUNS-1:0] dry;
+  logic [RUNS-1:0] queued;
   logic [GROUPS-1:0][HOLD_W-1:0] hold;
   logic [GROUPS-1:0] held;
+  logic queue_rst_n;
 
   assign kill = flush;
   assign busy = sweeping;
@@ -84,11 +94,12 @@ module ibs_staging_forecast #(
     end
   end
 
-  // Register the raise and move inputs
+  // Register the raise, move and dry inputs
   logic raise_take;
   logic raise_q_valid;
   run_t raise_q_run;
   logic move_q_valid;
+  logic move_q_dry;
   run_t move_q_run;
 
   assign raise_take = raise_valid && !flush;
@@ -99,23 +110,52 @@ module ibs_staging_forecast #(
       move_q_valid  <= 1'b0;
     end else begin
       raise_q_valid <= raise_take;
-      move_q_valid  <= move_valid;
+      move_q_valid  <= move_valid || dry_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     raise_q_run <= raise_run;
-    move_q_run  <= move_run;
+    move_q_dry  <= dry_valid;
+    move_q_run  <= dry_valid ? dry_run : move_run;
   end
 
-  // Issue a pick
   logic min_valid;
   run_t min_run;
-  logic pick_issue;
-  logic pick_q_valid;
-  run_t pick_q_run;
+  logic min_dry;
 
-  assign pick_issue = pick_enable && !sweeping && !flush && min_valid && !held[group_of(min_run)];
+  // Issue a pick, the minimum while admission has room or its run is dry, else the dry queue head.
+  // The dry bit can be a few cycles old. A bit not yet set only sends the minimum through
+  // admission, and a run whose bit was cleared by a pick has its group passed over.
+  //
+  // A queue head can be stale, so its group is passed over only once the test stage takes it.
+  // Until then no other pick of that group issues, which keeps one clear per group in flight.
+  logic tree_issue;
+  logic queue_issue;
+  logic pick_issue;
+  run_t issue_run;
+  logic queue_pop;
+  logic queue_empty;
+  run_t queue_head;
+  logic pick_q_valid;
+  logic pick_q_queue;
+  run_t pick_q_run;
+  logic w1_pick_valid;
+  logic w1_pick_queue;
+  run_t w1_pick_run;
+
+  function automatic logic queue_near(run_t run);
+    return (pick_q_valid && pick_q_queue && group_of(pick_q_run) == group_of(run)) ||
+        (w1_pick_valid && w1_pick_queue && group_of(w1_pick_run) == group_of(run));
+  endfunction
+
+  assign tree_issue = pick_credit && !sweeping && !flush && min_valid &&
+      !held[group_of(min_run)] && !queue_near(min_run) && (pick_room || min_dry);
+  assign queue_issue = pick_credit && !sweeping && !flush && !tree_issue && !queue_empty &&
+      !held[group_of(queue_head)] && !queue_near(queue_head);
+  assign pick_issue = tree_issue || queue_issue;
+  assign issue_run = tree_issue ? min_run : queue_head;
+  assign queue_pop = queue_issue;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -126,16 +166,18 @@ module ibs_staging_forecast #(
   end
 
   always_ff @(posedge clk) begin
-    pick_q_run <= min_run;
+    pick_q_run   <= issue_run;
+    pick_q_queue <= queue_issue;
   end
 
-  // Read the waiting rows of the pick and the move
-  logic w1_pick_valid;
-  run_t w1_pick_run;
+  // Read the waiting, dry and queued rows of the pick and the move
   row_t w1_pick_row;
+  row_t w1_pick_dry_row;
   logic w1_move_valid;
+  logic w1_move_dry;
   run_t w1_move_run;
   row_t w1_move_row;
+  row_t w1_move_queued_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -148,19 +190,27 @@ module ibs_staging_forecast #(
   end
 
   always_ff @(posedge clk) begin
-    w1_pick_run <= pick_q_run;
-    w1_pick_row <= row_of(waiting, pick_q_run);
-    w1_move_run <= move_q_run;
-    w1_move_row <= row_of(waiting, move_q_run);
+    w1_pick_queue      <= pick_q_queue;
+    w1_pick_run        <= pick_q_run;
+    w1_pick_row        <= row_of(waiting, pick_q_run);
+    w1_pick_dry_row    <= row_of(dry, pick_q_run);
+    w1_move_dry        <= move_q_dry;
+    w1_move_run        <= move_q_run;
+    w1_move_row        <= row_of(waiting, move_q_run);
+    w1_move_queued_row <= row_of(queued, move_q_run);
   end
 
-  // Keep the waiting-bit writes of the previous cycle, which the registered rows miss
+  // Keep the bit writes of the previous cycle, which the registered rows miss
   logic last_set_valid;
   run_t last_set_run;
   logic last_pick_clear;
   run_t last_pick_run;
   logic last_move_clear;
   run_t last_move_run;
+  logic last_dry_set;
+  logic last_queue_set;
+  logic last_queue_clear;
+  run_t last_queue_run;
 
   function automatic logic forward(logic bit_in, run_t run, logic use_set);
     logic value = bit_in;
@@ -170,77 +220,143 @@ module ibs_staging_forecast #(
     return value;
   endfunction
 
-  // Test and clear the waiting bits
+  function automatic logic forward_dry(logic bit_in, run_t run);
+    logic value = bit_in;
+    if (last_dry_set && last_move_run == run) value = 1'b1;
+    if (last_pick_clear && last_pick_run == run) value = 1'b0;
+    if (last_move_clear && last_move_run == run) value = 1'b0;
+    return value;
+  endfunction
+
+  function automatic logic forward_queued(logic bit_in, run_t run);
+    logic value = bit_in;
+    if (last_queue_clear && last_queue_run == run) value = 1'b0;
+    if (last_queue_set && last_move_run == run) value = 1'b1;
+    return value;
+  endfunction
+
+  // Test and clear the waiting bits. A take-off move wins over a pick of its run, a pick over a
+  // dry mark, and a queue head is served only while its run is still waiting and dry.
   logic pick_bit;
+  logic pick_dry_bit;
   logic move_bit;
+  logic queued_bit;
   logic same_run;
   logic pick_take;
   logic pick_drop;
   logic pick_fault;
   logic move_take;
   logic move_miss;
+  logic dry_take;
+  logic queue_push;
+  logic queue_refill;
 
-  assign pick_bit   = forward(w1_pick_row[w1_pick_run[COL_W-1:0]], w1_pick_run, 1'b1);
-  assign move_bit   = forward(w1_move_row[w1_move_run[COL_W-1:0]], w1_move_run, 1'b1);
-  assign same_run   = w1_move_valid && w1_pick_valid && w1_move_run == w1_pick_run;
-  assign move_take  = w1_move_valid && move_bit;
-  assign move_miss  = w1_move_valid && !move_bit;
-  assign pick_take  = w1_pick_valid && pick_bit && !same_run;
-  assign pick_drop  = w1_pick_valid && !pick_take;
-  assign pick_fault = w1_pick_valid && !pick_bit && !same_run;
+  assign pick_bit = forward(w1_pick_row[w1_pick_run[COL_W-1:0]], w1_pick_run, 1'b1);
+  assign pick_dry_bit = forward_dry(w1_pick_dry_row[w1_pick_run[COL_W-1:0]], w1_pick_run);
+  assign move_bit = forward(w1_move_row[w1_move_run[COL_W-1:0]], w1_move_run, 1'b1);
+  assign queued_bit = forward_queued(w1_move_queued_row[w1_move_run[COL_W-1:0]], w1_move_run);
+  assign same_run = w1_move_valid && w1_pick_valid && w1_move_run == w1_pick_run;
+  assign move_take = w1_move_valid && !w1_move_dry && move_bit;
+  assign move_miss = w1_move_valid && !w1_move_dry && !move_bit;
+  assign pick_take = w1_pick_valid && pick_bit && !(same_run && !w1_move_dry) &&
+      (!w1_pick_queue || pick_dry_bit);
+  assign pick_drop = w1_pick_valid && !pick_take;
+  assign pick_fault = w1_pick_valid && !w1_pick_queue && !pick_bit && !(same_run && !w1_move_dry);
+  assign dry_take = w1_move_valid && w1_move_dry && move_bit && !(same_run && pick_take);
+  assign queue_refill = same_run && w1_pick_queue;
+  assign queue_push = dry_take && (!queued_bit || queue_refill);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       waiting <= '0;
+      dry <= '0;
+      queued <= '0;
     end else begin
       if (raise_q_valid) begin
         waiting[raise_q_run] <= 1'b1;
       end
+      if (dry_take) begin
+        dry[w1_move_run] <= 1'b1;
+      end
       if (pick_take) begin
         waiting[w1_pick_run] <= 1'b0;
+        dry[w1_pick_run] <= 1'b0;
       end
       if (move_take) begin
         waiting[w1_move_run] <= 1'b0;
+        dry[w1_move_run] <= 1'b0;
+      end
+      if (w1_pick_valid && w1_pick_queue) begin
+        queued[w1_pick_run] <= 1'b0;
+      end
+      if (queue_push) begin
+        queued[w1_move_run] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
-      last_set_valid  <= 1'b0;
-      last_pick_clear <= 1'b0;
-      last_move_clear <= 1'b0;
+      last_set_valid   <= 1'b0;
+      last_pick_clear  <= 1'b0;
+      last_move_clear  <= 1'b0;
+      last_dry_set     <= 1'b0;
+      last_queue_set   <= 1'b0;
+      last_queue_clear <= 1'b0;
     end else begin
-      last_set_valid  <= raise_q_valid;
-      last_pick_clear <= pick_take;
-      last_move_clear <= move_take;
+      last_set_valid   <= raise_q_valid;
+      last_pick_clear  <= pick_take;
+      last_move_clear  <= move_take;
+      last_dry_set     <= dry_take;
+      last_queue_set   <= queue_push;
+      last_queue_clear <= w1_pick_valid && w1_pick_queue;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_set_run  <= raise_q_run;
-    last_pick_run <= w1_pick_run;
-    last_move_run <= w1_move_run;
+    last_set_run   <= raise_q_run;
+    last_pick_run  <= w1_pick_run;
+    last_move_run  <= w1_move_run;
+    last_queue_run <= w1_pick_run;
   end
 
-  // Register the pick and move results
+  // Register the pick
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
-      pick_valid     <= 1'b0;
-      move_hit_valid <= 1'b0;
+      pick_valid <= 1'b0;
     end else begin
-      pick_valid     <= pick_take;
-      move_hit_valid <= move_take;
+      pick_valid <= pick_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    pick_run     <= w1_pick_run;
-    move_hit_run <= w1_move_run;
+    pick_run <= w1_pick_run;
+    pick_dry <= pick_dry_bit;
   end
 
+  // Queue dry runs in the order they ran dry, one entry per run, so the queue never overflows
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ibs_ram_fifo #(
+      .WIDTH(LEVELS),
+      .DEPTH(RUNS)
+  ) u_dry_queue (
+      .clk    (clk),
+      .rst_n  (queue_rst_n),
+      .push   (queue_push),
+      .wdata  (w1_move_run),
+      .pop    (queue_pop),
+      .rdata  (queue_head),
+      .full   (queue_full),
+      .empty  (queue_empty),
+      .drained()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Queue the clears for the replay
-  logic queue_rst_n;
   logic pick_pop;
   logic pick_empty;
   run_t pick_head;
@@ -554,6 +670,7 @@ module ibs_staging_forecast #(
   // Hold the group roots
   logic [GROUPS-1:0] root_valid;
   logic [GROUPS-1:0][PAIR_W-1:0] root_pair;
+  logic [GROUPS-1:0] second_dry;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -569,6 +686,32 @@ module ibs_staging_forecast #(
     end
   end
 
+  // Look up the dry bit of every group root in two stages, beside the minimum's compare. A group
+  // holds only the runs of its own index mod 16, so each lookup covers RUNS / 16 bits.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_root_dry
+    logic [DRY_ROWS*DRY_ROW_BITS-1:0] group_bits;
+    logic [DRY_INDEX_W-1:0] index;
+    logic [DRY_ROW_BITS-1:0] row_q;
+    logic [DRY_LOW_W-1:0] low_q;
+
+    always_comb begin
+      group_bits = '0;
+      for (int unsigned k = 0; k < DRY_ROWS * DRY_ROW_BITS; k++) begin
+        if (16 * k + g < RUNS) begin
+          group_bits[k] = dry[16*k+g];
+        end
+      end
+    end
+
+    assign index = DRY_INDEX_W'(32'(root_pair[g][LEVELS-1:0]) >> 4);
+
+    always_ff @(posedge clk) begin
+      row_q <= group_bits[32'(index>>DRY_LOW_W)*DRY_ROW_BITS+:DRY_ROW_BITS];
+      low_q <= DRY_LOW_W'(index);
+      second_dry[g] <= row_q[low_q];
+    end
+  end
+
   ibs_staging_forecast_min #(
       .LEVELS(LEVELS),
       .KEY_W (KEY_W)
@@ -579,8 +722,10 @@ module ibs_staging_forecast #(
       .root_valid(root_valid),
       .root_pair (root_pair),
       .held      (held),
+      .second_dry(second_dry),
       .min_valid (min_valid),
-      .min_run   (min_run)
+      .min_run   (min_run),
+      .min_dry   (min_dry)
   );
 
   // A clear releases its group once the minimum has taken the new root
@@ -605,9 +750,10 @@ module ibs_staging_forecast #(
       hold <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        hold[g] <= hold[g] + HOLD_W'(pick_issue && group_of(min_run) == 4'(g)) +
+        hold[g] <= hold[g] + HOLD_W'(tree_issue && group_of(min_run) == 4'(g)) +
+            HOLD_W'(pick_take && w1_pick_queue && group_of(w1_pick_run) == 4'(g)) +
             HOLD_W'(move_valid && group_of(move_run) == 4'(g)) -
-            HOLD_W'(pick_drop && group_of(w1_pick_run) == 4'(g)) -
+            HOLD_W'(pick_drop && !w1_pick_queue && group_of(w1_pick_run) == 4'(g)) -
             HOLD_W'(move_miss && group_of(w1_move_run) == 4'(g)) -
             HOLD_W'(release_valid[1] && release_group[1] == 4'(g));
       end

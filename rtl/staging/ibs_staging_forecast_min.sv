@@ -12,8 +12,10 @@ module ibs_staging_forecast_min #(
     input  logic [GROUPS-1:0]             root_valid,
     input  logic [GROUPS-1:0][PAIR_W-1:0] root_pair,
     input  logic [GROUPS-1:0]             held,
+    input  logic [GROUPS-1:0]             second_dry,
     output logic                          min_valid,
-    output logic [LEVELS-1:0]             min_run
+    output logic [LEVELS-1:0]             min_run,
+    output logic                          min_dry
 );
 
   localparam int unsigned HI_W = (PAIR_W + 1) / 2;
@@ -111,8 +113,10 @@ module ibs_staging_forecast_min #(
     end
   end
 
+  // The dry bits of the roots arrive two stages after the roots, in step with the winner
   always_ff @(posedge clk) begin
     min_run <= win_run;
+    min_dry <= |(wins & second_dry);
   end
 
 endmodule

@@ -2,9 +2,7 @@
 
 module ibs_staging_raise #(
     parameter int unsigned LEVELS = 12,
-    parameter int unsigned KEY_W = 132,
-    parameter int unsigned MOVE_LAT = 3,
-    parameter int unsigned SETTLE = 4
+    parameter int unsigned KEY_W  = 132
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -15,30 +13,30 @@ module ibs_staging_raise #(
     input  logic              key_half,
     input  logic [ KEY_W-1:0] key,
     input  logic              push,
+    input  logic              move_push,
+    input  logic              dry_push,
     input  logic [LEVELS-1:0] push_run,
     input  logic              push_half,
-    input  logic              move_push,
-    input  logic [LEVELS-1:0] move_push_run,
-    input  logic              move_push_half,
-    input  logic              move_again,
-    input  logic [LEVELS-1:0] ask_run,
-    output logic              quiet,
     input  logic              busy,
     output logic              raise_valid,
     output logic [LEVELS-1:0] raise_run,
     output logic [ KEY_W-1:0] raise_key,
     output logic              move_valid,
-    output logic [LEVELS-1:0] move_run,
+    output logic              dry_valid,
     output logic              overflow,
     output logic              idle
 );
 
   localparam int unsigned RUNS = 2 ** LEVELS;
-  localparam int unsigned AGAIN_DEPTH = 4;
-  localparam int unsigned WAIT = MOVE_LAT + 2;
-  localparam int unsigned RECENT = SETTLE + 2;
+
+  typedef enum logic [1:0] {
+    KIND_RAISE = 2'd0,
+    KIND_MOVE  = 2'd1,
+    KIND_DRY   = 2'd2
+  } kind_e;
 
   typedef struct packed {
+    kind_e kind;
     logic [LEVELS-1:0] run;
     logic half;
   } request_t;
@@ -49,7 +47,7 @@ module ibs_staging_raise #(
   // Keep the last key of the newest chunk written to each key half. A run's next request is
   // keyed by it once the chunk has landed.
   logic read_en;
-  request_t read_addr;
+  logic [LEVELS:0] read_addr;
   logic [KEY_W-1:0] read_key;
 
   ibs_ram_1r1w #(
@@ -65,7 +63,10 @@ module ibs_staging_raise #(
       .rdata(read_key)
   );
 
-  // Queue raised requests while the forecast tree sweeps or others wait ahead of them
+  // Queue requests while the forecast tree sweeps or others wait ahead of them. Moves and dry
+  // marks share the queue, so that each one reaches the tree after every raise of its run.
+  logic any_push;
+  request_t push_req;
   logic bypass;
   logic queue_pop;
   logic queue_empty;
@@ -73,14 +74,27 @@ module ibs_staging_raise #(
   logic queue_drained;
   request_t queue_head;
 
+  assign any_push = push || move_push || dry_push;
+
+  always_comb begin
+    push_req.kind = KIND_RAISE;
+    if (move_push) begin
+      push_req.kind = KIND_MOVE;
+    end else if (dry_push) begin
+      push_req.kind = KIND_DRY;
+    end
+    push_req.run  = push_run;
+    push_req.half = push_half;
+  end
+
   ibs_ram_fifo #(
       .WIDTH($bits(request_t)),
       .DEPTH(2 * RUNS)
   ) u_queue (
       .clk    (clk),
       .rst_n  (queue_rst_n),
-      .push   (push && !bypass),
-      .wdata  ({push_run, push_half}),
+      .push   (any_push && !bypass),
+      .wdata  (push_req),
       .pop    (queue_pop),
       .rdata  (queue_head),
       .full   (queue_full),
@@ -88,59 +102,18 @@ module ibs_staging_raise #(
       .drained(queue_drained)
   );
 
-  // Send every move at once, and raise the freed half's request once the move has been decided
-  logic [WAIT-1:0] wait_valid;
-  request_t [WAIT-1:0] wait_req;
-
-  assign move_valid = move_push;
-  assign move_run = move_push_run;
-
-  always_ff @(posedge clk) begin
-    if (!queue_rst_n) begin
-      wait_valid <= '0;
-    end else begin
-      wait_valid <= {wait_valid[WAIT-2:0], move_push && move_again};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wait_req <= {wait_req[WAIT-2:0], {move_push_run, move_push_half}};
-  end
-
-  logic again_pop;
-  logic again_empty;
-  logic again_full;
-  request_t again_head;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ibs_fifo #(
-      .WIDTH($bits(request_t)),
-      .DEPTH(AGAIN_DEPTH)
-  ) u_again (
-      .clk  (clk),
-      .rst_n(queue_rst_n),
-      .push (wait_valid[WAIT-1]),
-      .wdata(wait_req[WAIT-1]),
-      .pop  (again_pop),
-      .rdata(again_head),
-      .full (again_full),
-      .empty(again_empty),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Take a request, the moved ones first, and read its key from flops, because the table's
-  // address fans out to every macro of it
+  // Take a request and read its key from flops, because the table's address fans out to every
+  // macro of it
   logic take;
-  logic sent;
   request_t read_next;
+  logic sent;
+  kind_e read_kind;
+  kind_e sent_kind;
 
-  assign read_next = again_pop ? again_head : queue_pop ? queue_head : {push_run, push_half};
-
-  assign again_pop = !busy && !again_empty;
-  assign queue_pop = !busy && again_empty && !queue_empty;
-  assign bypass = push && !busy && again_empty && queue_drained;
-  assign take = again_pop || queue_pop || bypass;
+  assign read_next = queue_pop ? queue_head : push_req;
+  assign queue_pop = !busy && !queue_empty;
+  assign bypass = any_push && !busy && queue_drained;
+  assign take = queue_pop || bypass;
 
   always_ff @(posedge clk) begin
     if (!queue_rst_n) begin
@@ -153,43 +126,17 @@ module ibs_staging_raise #(
   end
 
   always_ff @(posedge clk) begin
-    read_addr <= read_next;
-    raise_run <= read_addr.run;
+    read_addr <= {read_next.run, read_next.half};
+    read_kind <= read_next.kind;
+    sent_kind <= read_kind;
+    raise_run <= read_addr[LEVELS:1];
   end
 
-  assign raise_valid = sent;
+  assign raise_valid = sent && sent_kind == KIND_RAISE;
+  assign move_valid = sent && sent_kind == KIND_MOVE;
+  assign dry_valid = sent && sent_kind == KIND_DRY;
   assign raise_key = read_key;
-
-  // A move finds a request only once its raise has reached the waiting bits. A run counts as
-  // quiet while no raise of it is queued, taken in the last RECENT cycles or due after a move.
-  logic [RECENT-1:0] recent_valid;
-  logic [RECENT-1:0][LEVELS-1:0] recent_run;
-  logic seen;
-
-  always_ff @(posedge clk) begin
-    if (!queue_rst_n) begin
-      recent_valid <= '0;
-    end else begin
-      recent_valid <= {recent_valid[RECENT-2:0], take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    recent_run <= {recent_run[RECENT-2:0], read_next.run};
-  end
-
-  always_comb begin
-    seen = push && push_run == ask_run;
-    for (int unsigned i = 0; i < RECENT; i++) begin
-      seen = seen || (recent_valid[i] && recent_run[i] == ask_run);
-    end
-    for (int unsigned i = 0; i < WAIT; i++) begin
-      seen = seen || (wait_valid[i] && wait_req[i].run == ask_run);
-    end
-  end
-
-  assign quiet = !busy && queue_drained && again_empty && !seen;
-  assign overflow = (push && queue_full) || (wait_valid[WAIT-1] && again_full);
-  assign idle = queue_drained && again_empty && !(|wait_valid) && !read_en && !sent;
+  assign overflow = any_push && queue_full;
+  assign idle = queue_drained && !read_en && !sent;
 
 endmodule

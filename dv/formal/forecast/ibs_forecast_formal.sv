@@ -15,10 +15,12 @@ module ibs_forecast_formal #(
     input logic [ KEY_W-1:0] raise_key,
     input logic              move_valid,
     input logic [LEVELS-1:0] move_run,
-    input logic              pick_enable
+    input logic              dry_valid,
+    input logic [LEVELS-1:0] dry_run,
+    input logic              pick_credit,
+    input logic              pick_room
 );
   import ibs_pkg::*;
-
 
   // The proof needs a known first cycle, which only this harness may rely on.
   /* verilator lint_off PROCASSINIT */
@@ -27,10 +29,9 @@ module ibs_forecast_formal #(
   logic rst_n;
 
   logic busy;
-  logic move_hit_valid;
-  logic [LEVELS-1:0] move_hit_run;
   logic pick_valid;
   logic [LEVELS-1:0] pick_run;
+  logic pick_dry;
   logic err_valid;
   // Error details are not needed while no fault is planted
   /* verilator lint_off UNUSEDSIGNAL */
@@ -48,41 +49,46 @@ module ibs_forecast_formal #(
       .LEVELS(LEVELS),
       .KEY_W (KEY_W)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .busy          (busy),
-      .raise_valid   (raise_valid),
-      .raise_run     (raise_run),
-      .raise_key     (raise_key),
-      .move_valid    (move_valid),
-      .move_run      (move_run),
-      .move_hit_valid(move_hit_valid),
-      .move_hit_run  (move_hit_run),
-      .pick_enable   (pick_enable),
-      .pick_valid    (pick_valid),
-      .pick_run      (pick_run),
-      .err_valid     (err_valid),
-      .err_code      (err_code),
-      .err_run       (err_run)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .busy       (busy),
+      .raise_valid(raise_valid),
+      .raise_run  (raise_run),
+      .raise_key  (raise_key),
+      .move_valid (move_valid),
+      .move_run   (move_run),
+      .dry_valid  (dry_valid),
+      .dry_run    (dry_run),
+      .pick_credit(pick_credit),
+      .pick_room  (pick_room),
+      .pick_valid (pick_valid),
+      .pick_run   (pick_run),
+      .pick_dry   (pick_dry),
+      .err_valid  (err_valid),
+      .err_code   (err_code),
+      .err_run    (err_run)
   );
 
-  // Own record of the requests raised and not yet taken
+  // Own record of the requests raised and not yet taken, and of the dry marks that found one
   logic [RUNS-1:0] owed;
-  logic [1:0] move_pipe;
-  logic [1:0][LEVELS-1:0] move_pipe_run;
-  logic hit_due;
-  logic [LEVELS-1:0] hit_due_run;
+  logic [RUNS-1:0] marked;
+  logic [2:0] room_pipe;
   logic [$clog2(STALL_LIMIT+1)-1:0] stall;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      owed <= '0;
+      owed   <= '0;
+      marked <= '0;
     end else begin
       for (int unsigned r = 0; r < RUNS; r++) begin
         if ((pick_valid && pick_run == LEVELS'(r)) ||
-            (move_hit_valid && move_hit_run == LEVELS'(r))) begin
-          owed[r] <= 1'b0;
+            (u_dut.move_take && u_dut.w1_move_run == LEVELS'(r))) begin
+          owed[r]   <= 1'b0;
+          marked[r] <= 1'b0;
+        end
+        if (u_dut.dry_take && u_dut.w1_move_run == LEVELS'(r)) begin
+          marked[r] <= 1'b1;
         end
         if (raise_valid && raise_run == LEVELS'(r)) begin
           owed[r] <= 1'b1;
@@ -91,45 +97,18 @@ module ibs_forecast_formal #(
     end
   end
 
-  // A move hits when its run is owed as its test stage runs. A raise sets its waiting bit one
-  // cycle after it is given, so the raise of the cycle before does not count.
-  logic raise_last;
-  logic [LEVELS-1:0] raise_last_run;
-
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      raise_last <= 1'b0;
+      room_pipe <= '0;
     end else begin
-      raise_last <= raise_valid;
+      room_pipe <= {room_pipe[1:0], pick_room};
     end
   end
 
+  // Quiet cycles with requests waiting and picks enabled with room
   always_ff @(posedge clk) begin
-    raise_last_run <= raise_run;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      move_pipe <= '0;
-      hit_due   <= 1'b0;
-    end else begin
-      move_pipe <= {move_pipe[0], move_valid};
-      hit_due <= move_pipe[1] && owed[move_pipe_run[1]] &&
-          !(raise_last && raise_last_run == move_pipe_run[1]) &&
-          !(pick_valid && pick_run == move_pipe_run[1]) &&
-          !(move_hit_valid && move_hit_run == move_pipe_run[1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    move_pipe_run <= {move_pipe_run[0], move_run};
-    hit_due_run   <= move_pipe_run[1];
-  end
-
-  // Quiet cycles with requests waiting and picks enabled
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || pick_valid || raise_valid || move_valid || !pick_enable ||
-        owed == '0 || !u_dut.pick_empty || !u_dut.move_empty) begin
+    if (!rst_n || flush || pick_valid || raise_valid || move_valid || dry_valid ||
+        !pick_credit || !pick_room || owed == '0 || !u_dut.pick_empty || !u_dut.move_empty) begin
       stall <= '0;
     end else if (stall != '1) begin
       stall <= stall + 1'b1;
@@ -139,6 +118,7 @@ module ibs_forecast_formal #(
   // Constrain the environment
   always @(posedge clk) begin
     if (rst_n) begin
+      assume (!(move_valid && dry_valid));
       if (raise_valid) begin
         assume (!busy);
         assume (!owed[raise_run]);
@@ -147,17 +127,23 @@ module ibs_forecast_formal #(
   end
 
 `ifdef PROOF_ONCE
-  // Every request leaves once, by a pick or a move hit
+  // Every request leaves once, a dry mark only finds a waiting run, only a dry run is picked
+  // without room, and the dry queue never overflows
   always @(posedge clk) begin
     if (rst_n && !flush) begin
       if (pick_valid) begin
         assert (owed[pick_run]);
+        assert (pick_dry == marked[pick_run]);
+        assert (room_pipe[2] || pick_dry);
       end
-      assert (move_hit_valid == hit_due);
-      if (move_hit_valid) begin
-        assert (move_hit_run == hit_due_run);
+      if (u_dut.move_take) begin
+        assert (owed[u_dut.w1_move_run]);
       end
-      assert (!(pick_valid && move_hit_valid && pick_run == move_hit_run));
+      if (u_dut.dry_take) begin
+        assert (owed[u_dut.w1_move_run]);
+      end
+      assert (!(pick_valid && u_dut.move_take && pick_run == u_dut.w1_move_run));
+      assert (!(u_dut.queue_push && u_dut.queue_full));
     end
   end
 `endif

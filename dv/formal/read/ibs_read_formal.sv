@@ -25,8 +25,6 @@ module ibs_read_formal
     input logic [ RUN_LEN_W-1:0] load_first,
     input logic [ RUN_LEN_W-1:0] load_arrived,
     input logic                  beat_ready,
-    input logic                  refill_valid,
-    input logic [    LEVELS-1:0] refill_run,
     input logic                  pick_valid,
     input logic [    LEVELS-1:0] pick_run,
     input logic [           5:0] alloc_count,
@@ -110,8 +108,6 @@ module ibs_read_formal
     load_bus.first = load_first;
     load_bus.arrived = load_arrived;
     beat_bus.ready = beat_ready;
-    refill_bus.valid = refill_valid;
-    refill_bus.run = refill_run;
     pick_bus.valid = pick_valid;
     pick_bus.run = pick_run;
     alloc_bus.count = alloc_count;

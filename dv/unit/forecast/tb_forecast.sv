@@ -30,11 +30,13 @@ module tb_forecast #(
   key_t raise_key = '0;
   logic move_valid = 1'b0;
   logic [LEVELS-1:0] move_run = '0;
-  logic move_hit_valid;
-  logic [LEVELS-1:0] move_hit_run;
+  logic dry_valid = 1'b0;
+  logic [LEVELS-1:0] dry_run = '0;
   logic pick_enable = 1'b0;
+  logic pick_room = 1'b1;
   logic pick_valid;
   logic [LEVELS-1:0] pick_run;
+  logic pick_dry;
   logic err_valid;
   logic [7:0] err_code;
   logic [LEVELS-1:0] err_run;
@@ -52,11 +54,13 @@ module tb_forecast #(
       .raise_key     (raise_key),
       .move_valid    (move_valid),
       .move_run      (move_run),
-      .move_hit_valid(move_hit_valid),
-      .move_hit_run  (move_hit_run),
-      .pick_enable   (pick_enable),
+      .dry_valid     (dry_valid),
+      .dry_run       (dry_run),
+      .pick_credit   (pick_enable),
+      .pick_room     (pick_room),
       .pick_valid    (pick_valid),
       .pick_run      (pick_run),
+      .pick_dry      (pick_dry),
       .err_valid     (err_valid),
       .err_code      (err_code),
       .err_run       (err_run)
@@ -64,22 +68,49 @@ module tb_forecast #(
 
   always #5 clk = ~clk;
 
+  // Register the test-stage outcome of take-off moves and dry marks, which have no port of
+  // their own, so that it lines up with the picks
+  logic move_hit_valid;
+  logic [LEVELS-1:0] move_hit_run;
+  logic dry_hit_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      move_hit_valid <= 1'b0;
+      dry_hit_valid  <= 1'b0;
+    end else begin
+      move_hit_valid <= u_dut.move_take;
+      dry_hit_valid  <= u_dut.dry_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    move_hit_run <= u_dut.w1_move_run;
+  end
+
   int unsigned edges = 0;
   int unsigned errors = 0;
   bit expect_errors = 1'b0;
 
   // Reference model of the waiting runs
   bit waiting_model[RUNS];
+  bit dry_model[RUNS];
   key_t key_model[RUNS];
   int unsigned waiting_count = 0;
   int unsigned raised_total = 0;
   int unsigned picked_total = 0;
   int unsigned moved_total = 0;
+  int unsigned dry_total = 0;
+  int unsigned dry_picked_total = 0;
+  int unsigned dry_order[$];
+  bit check_dry_order = 1'b0;
+  bit room_pipe[8];
   int unsigned order_checked = 0;
   int unsigned last_move_edge[RUNS];
 
   // Moves and order expectations in flight, by sampling edge
   bit move_seen[8];
+  bit move_seen_dry[8];
   int unsigned move_seen_run[8];
   bit order_due[8];
   bit order_any[8];
@@ -119,12 +150,15 @@ module tb_forecast #(
   function automatic void model_clear();
     for (int unsigned r = 0; r < RUNS; r++) begin
       waiting_model[r]  = 1'b0;
+      dry_model[r]      = 1'b0;
       last_move_edge[r] = 0;
     end
     for (int unsigned k = 0; k < 8; k++) begin
       move_seen[k] = 1'b0;
       order_due[k] = 1'b0;
+      room_pipe[k] = 1'b1;
     end
+    dry_order.delete();
     waiting_count = 0;
   endfunction
 
@@ -147,12 +181,50 @@ module tb_forecast #(
           waiting_model[pick_run] = 1'b0;
           waiting_count--;
         end
+        if (pick_dry != dry_model[pick_run]) begin
+          error($sformatf("pick of run %0d flagged dry %0d, model %0d", pick_run, pick_dry,
+                          dry_model[pick_run]));
+        end
+        if (!room_pipe[(edges-PICK_LAT)%8] && !dry_model[pick_run]) begin
+          error($sformatf("run %0d picked without room and not dry", pick_run));
+        end
+        if (check_dry_order) begin
+          if (dry_order.size() == 0 || dry_order[0] != pick_run) begin
+            error($sformatf("fallback picked run %0d, oldest dry run is %0d", pick_run,
+                            dry_order.size() == 0 ? -1 : int'(dry_order[0])));
+          end
+        end
+        for (int k = 0; k < dry_order.size(); k++) begin
+          if (dry_order[k] == pick_run) begin
+            dry_order.delete(k);
+            break;
+          end
+        end
+        dry_picked_total += dry_model[pick_run];
+        dry_model[pick_run] = 1'b0;
         picked_total++;
         last_change_edge = edges;
       end
 
-      // Move hits of the previous edge
+      // Move and dry mark hits of the previous edge
       slot = (edges - MOVE_LAT) % 8;
+      if (dry_hit_valid) begin
+        if (!move_seen[slot] || !move_seen_dry[slot] || move_seen_run[slot] != move_hit_run) begin
+          error($sformatf("dry hit for run %0d without its mark", move_hit_run));
+        end else if (!waiting_model[move_hit_run]) begin
+          error($sformatf("dry hit for run %0d, which was not waiting", move_hit_run));
+        end else begin
+          dry_model[move_hit_run] = 1'b1;
+          dry_order.push_back(move_hit_run);
+        end
+        dry_total++;
+        last_change_edge = edges;
+      end else if (move_seen[slot] && move_seen_dry[slot] && waiting_model[move_seen_run[slot]]) begin
+        error($sformatf("dry mark of waiting run %0d missed", move_seen_run[slot]));
+      end
+      if (move_seen[slot] && move_seen_dry[slot]) begin
+        move_seen[slot] = 1'b0;
+      end
       if (move_hit_valid) begin
         if (!move_seen[slot] || move_seen_run[slot] != move_hit_run) begin
           error($sformatf(
@@ -161,6 +233,7 @@ module tb_forecast #(
           error($sformatf("hit for run %0d, which was not waiting", move_hit_run));
         end else begin
           waiting_model[move_hit_run] = 1'b0;
+          dry_model[move_hit_run] = 1'b0;
           waiting_count--;
         end
         moved_total++;
@@ -210,15 +283,18 @@ module tb_forecast #(
         last_change_edge = edges;
       end
       slot = edges % 8;
-      move_seen[slot] = move_valid;
-      move_seen_run[slot] = move_run;
-      if (move_valid) begin
-        last_move_edge[move_run] = edges;
+      move_seen[slot] = move_valid || dry_valid;
+      move_seen_dry[slot] = dry_valid;
+      move_seen_run[slot] = dry_valid ? dry_run : move_run;
+      if (move_valid || dry_valid) begin
+        last_move_edge[move_seen_run[slot]] = edges;
         last_change_edge = edges;
       end
+      room_pipe[slot] = pick_room;
       order_due[slot] = 1'b0;
       if (pick_enable) begin
-        if (!busy && !move_valid && !expect_errors && edges - last_change_edge > QUIET &&
+        if (!busy && !move_valid && !dry_valid && pick_room && !expect_errors &&
+            edges - last_change_edge > QUIET &&
             edges - last_enable_edge > QUIET) begin
           order_due[slot] = 1'b1;
           order_any[slot] = model_min(expected);
@@ -245,7 +321,9 @@ module tb_forecast #(
   task automatic idle_inputs();
     raise_valid = 1'b0;
     move_valid  = 1'b0;
+    dry_valid   = 1'b0;
     pick_enable = 1'b0;
+    pick_room   = 1'b1;
     flush       = 1'b0;
   endtask
 
@@ -271,6 +349,7 @@ module tb_forecast #(
 
   // A run that may be raised now: not waiting and no move of it in flight
   function automatic bit can_raise(int unsigned run);
+    if (waiting_model[run]) return 1'b0;
     return !waiting_model[run] && (last_move_edge[run] == 0 || edges - last_move_edge[run] > 4);
   endfunction
 
@@ -282,7 +361,8 @@ module tb_forecast #(
     return run;
   endfunction
 
-  // Random raises, moves and picks. The rates are in percent per cycle.
+  // Random raises, moves, dry marks and picks. The rates are in percent per cycle, and half of
+  // the moves are dry marks. Room is withheld in a quarter of the cycles.
   task automatic traffic(string name, key_mode_e mode, int unsigned cycles, int unsigned raise_pct,
                          int unsigned move_pct, int unsigned pick_pct);
     $display("%s: %0d cycles, raise %0d%%, move %0d%%, pick %0d%%", name, cycles, raise_pct,
@@ -291,6 +371,7 @@ module tb_forecast #(
       @(negedge clk);
       random_inputs(mode, raise_pct, move_pct);
       pick_enable = $urandom_range(99) < pick_pct;
+      pick_room = $urandom_range(3) != 0;
     end
     @(negedge clk);
     idle_inputs();
@@ -305,9 +386,15 @@ module tb_forecast #(
       raise_key   = make_key(mode);
     end
     if ($urandom_range(99) < move_pct) begin
-      move_valid = 1'b1;
-      move_run   = LEVELS'($urandom_range(1) ? some_waiting() : $urandom_range(RUNS - 1));
-      if (raise_valid && move_run == raise_run) move_valid = 1'b0;
+      move_run = LEVELS'($urandom_range(1) ? some_waiting() : $urandom_range(RUNS - 1));
+      if (!(raise_valid && move_run == raise_run)) begin
+        if ($urandom_range(1)) begin
+          dry_valid = 1'b1;
+          dry_run   = move_run;
+        end else begin
+          move_valid = 1'b1;
+        end
+      end
     end
   endtask
 
@@ -344,8 +431,81 @@ module tb_forecast #(
     if (waiting_count != 0) begin
       error($sformatf("%s: %0d runs still waiting after the drain", name, waiting_count));
     end
-    $display("%s: drained, %0d raised, %0d picked, %0d moved so far", name, raised_total,
-             picked_total, moved_total);
+    $display("%s: drained, %0d raised, %0d picked (%0d dry), %0d moved, %0d marked dry so far",
+             name, raised_total, picked_total, dry_picked_total, moved_total, dry_total);
+  endtask
+
+  // With no room, the dry runs are picked in the order they were marked while a run that is not
+  // dry holds the root of every group, and nothing else is picked
+  task automatic fallback_case(int unsigned marks);
+    int unsigned runs[$];
+    int unsigned guard = 0;
+    int unsigned dry_before;
+    $display("fallback: %0d dry runs behind a minimum that is not dry", marks);
+    do_flush();
+    for (int unsigned r = 0; r < 16 && r < RUNS; r++) begin
+      raise_one(r, '0);
+    end
+    for (int unsigned r = 16; r < RUNS; r++) begin
+      if ($urandom_range(1)) begin
+        raise_one(r, make_key(KEYS_SPREAD) | (key_t'(1) << (KEY_W - 1)));
+        runs.push_back(r);
+      end
+    end
+    runs.shuffle();
+    for (int unsigned k = 0; k < marks && k < runs.size(); k++) begin
+      @(negedge clk);
+      idle_inputs();
+      dry_valid = 1'b1;
+      dry_run   = LEVELS'(runs[k]);
+    end
+    wait_quiet();
+    dry_before = dry_picked_total;
+    check_dry_order = 1'b1;
+    pick_enable = 1'b1;
+    pick_room = 1'b0;
+    while (dry_order.size() != 0 && guard < 4 * RUNS + 1000) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (QUIET) @(negedge clk);
+    check_dry_order = 1'b0;
+    idle_inputs();
+    if (dry_order.size() != 0) begin
+      error($sformatf("fallback: %0d dry runs left unpicked", dry_order.size()));
+    end
+    $display("fallback: %0d dry runs picked in mark order", dry_picked_total - dry_before);
+    drain("fallback");
+  endtask
+
+  // A dry minimum is picked without room, in forecast order
+  task automatic dry_order_case(int unsigned rounds);
+    int unsigned expected;
+    int unsigned checked = 0;
+    for (int unsigned k = 0; k < rounds; k++) begin
+      do_flush();
+      for (int unsigned i = 0; i < 8; i++) begin
+        int unsigned run = $urandom_range(RUNS - 1);
+        if (!waiting_model[run]) raise_one(run, make_key(KEYS_SPREAD));
+      end
+      wait_quiet();
+      if (!model_min(expected)) continue;
+      @(negedge clk);
+      dry_valid = 1'b1;
+      dry_run   = LEVELS'(expected);
+      wait_quiet();
+      pick_enable = 1'b1;
+      pick_room = 1'b0;
+      @(negedge clk);
+      idle_inputs();
+      repeat (QUIET) @(negedge clk);
+      if (waiting_model[expected]) begin
+        error($sformatf("dry minimum run %0d not picked without room", expected));
+      end
+      checked++;
+    end
+    $display("dry minimum: %0d picks without room checked", checked);
+    drain("dry minimum");
   endtask
 
   task automatic raise_one(int unsigned run, key_t key);
@@ -556,13 +716,19 @@ module tb_forecast #(
     move_near_pick(-1);
     move_near_pick(1);
 
+    // Dry runs without room
+    dry_order_case(20);
+    fallback_case(RUNS / 4);
+    fallback_case(RUNS - 1);
+
     // Pick rate by the number of groups in use
     rate_case(1);
     rate_case(4);
     rate_case(16);
 
-    $display("%0d raised, %0d picked, %0d moved, %0d picks checked for order", raised_total,
-             picked_total, moved_total, order_checked);
+    $display("%0d raised, %0d picked, %0d dry picks, %0d moved, %0d picks checked for order",
+             raised_total, picked_total, dry_picked_total, moved_total, order_checked);
+    if (dry_picked_total == 0) error("no dry run was picked");
     if (order_checked < 20) error("too few picks checked for order");
     finish_test();
   end

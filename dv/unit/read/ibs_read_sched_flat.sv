@@ -51,9 +51,6 @@ module ibs_read_sched_flat
     output logic                       arrive_valid,
     output logic      [    LEVELS-1:0] arrive_run,
     output logic      [ RUN_LEN_W-1:0] arrive_count,
-    input  logic                       refill_valid,
-    output logic                       refill_ready,
-    input  logic      [    LEVELS-1:0] refill_run,
     output logic                       pick_credit,
     input  logic                       pick_valid,
     input  logic      [    LEVELS-1:0] pick_run,
@@ -137,9 +134,6 @@ module ibs_read_sched_flat
   assign arrive_run = arrive_link.run;
   assign arrive_count = arrive_link.count;
 
-  assign refill_link.valid = refill_valid;
-  assign refill_ready = refill_link.ready;
-  assign refill_link.run = refill_run;
   assign pick_credit = pick_link.credit;
   assign pick_link.valid = pick_valid;
   assign pick_link.run = pick_run;

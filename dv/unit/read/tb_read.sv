@@ -177,9 +177,6 @@ module tb_read;
       .chunk_count  (chunk.count),
       .chunk_last   (chunk.last),
       .chunk_number (chunk.number),
-      .refill_valid (refill.valid),
-      .refill_ready (refill.ready),
-      .refill_run   (refill.run),
       .pick_credit  (pick.credit),
       .pick_valid   (pick.valid),
       .pick_run     (pick.run)
@@ -398,8 +395,8 @@ module tb_read;
     check_prefixes(name);
     end_job(0);
     job.seed = '0;
-    $display("[%0d] %s: %0d entries, checksum %h, %0d arrive pulses, %0d picks and %0d urgent refills so far",
-             cycle, name, exp_count, exp_sum, arrive_pulses, u_sink.picks_sent, u_sink.urgent_sent);
+    $display("[%0d] %s: %0d entries, checksum %h, %0d arrive pulses, %0d picks so far",
+             cycle, name, exp_count, exp_sum, arrive_pulses, u_sink.picks_sent);
   endtask
 
   // Run a job that must end with one read error
@@ -584,7 +581,7 @@ module tb_read;
     $display("[%0d] reload: 40 runs of 32-byte entries", cycle);
     start_job(0);
     while (runs_done < num_runs && errs.size() == 0) tick();
-    while (u_sink.refills.size() > 0 || u_sink.waiting.size() > 0 || refill.valid) tick();
+    while (u_sink.refills.size() > 0 || u_sink.waiting.size() > 0) tick();
     tick(8);
     reload_runs("reload", 12);
     tick(20);

@@ -24,9 +24,6 @@ module tb_read_stage_sink
     input  logic [       2:0] chunk_count,
     input  logic              chunk_last,
     input  logic [      27:0] chunk_number,
-    output logic              refill_valid,
-    input  logic              refill_ready,
-    output logic [LEVELS-1:0] refill_run,
     input  logic              pick_credit,
     output logic              pick_valid,
     output logic [LEVELS-1:0] pick_run
@@ -46,7 +43,6 @@ module tb_read_stage_sink
   refill_t waiting[$];
   int unsigned credits = 0;
   int unsigned picks_sent = 0;
-  int unsigned urgent_sent = 0;
   longint unsigned cycle = 0;
   bit withdraw = 0;
 
@@ -148,12 +144,11 @@ module tb_read_stage_sink
     end
   endfunction
 
-  // Take beats, check chunks, send urgent refills and answer credits with picks
+  // Take beats, check chunks and answer credits with picks
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       beat_ready   <= 1'b0;
-      refill_valid <= 1'b0;
       pick_valid   <= 1'b0;
       refills.delete();
       waiting.delete();
@@ -187,24 +182,9 @@ module tb_read_stage_sink
       if (withdraw || drop_credits) credits = 0;
       if (pick_credit && !withdraw && !drop_credits) credits++;
 
-      // A due request of an odd run goes urgent now and then, every other one waits for a pick
-      if ((refill_valid && refill_ready) || withdraw) begin
-        refill_valid <= 1'b0;
-      end
+      // A due request waits for a pick
       if (refills.size() > 0 && refills[0].due <= cycle) begin
-        refill_t f;
-        f = refills[0];
-        if (f.run % 2 == 1 && $urandom_range(3) == 0) begin
-          if (!refill_valid || refill_ready) begin
-            void'(refills.pop_front());
-            refill_valid <= 1'b1;
-            refill_run <= LEVELS'(f.run);
-            urgent_sent++;
-          end
-        end else begin
-          void'(refills.pop_front());
-          waiting.push_back(f);
-        end
+        waiting.push_back(refills.pop_front());
       end
 
       // Pick any waiting request while a credit is held

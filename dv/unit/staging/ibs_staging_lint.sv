@@ -29,9 +29,6 @@ module ibs_staging_lint #(
     input  logic              [                    2:0] chunk_count,
     input  logic                                        chunk_last,
     input  logic              [ ibs_pkg::RUN_LEN_W-3:0] chunk_number,
-    output logic                                        refill_valid,
-    input  logic                                        refill_ready,
-    output logic              [             LEVELS-1:0] refill_run,
     input  logic                                        pick_credit,
     output logic                                        pick_valid,
     output logic              [             LEVELS-1:0] pick_run,
@@ -122,9 +119,6 @@ module ibs_staging_lint #(
   assign chunk.number = chunk_number;
 
   // Refill
-  assign refill_valid = refill.valid;
-  assign refill.ready = refill_ready;
-  assign refill_run = refill.run;
   assign pick.credit = pick_credit;
   assign pick_valid = pick.valid;
   assign pick_run = pick.run;

@@ -63,7 +63,7 @@ module tb_staging #(
 
   typedef struct {
     int unsigned run;
-    bit urgent;
+    bit dry;
   } refill_t;
 
   logic clk = 1'b0;
@@ -181,7 +181,6 @@ module tb_staging #(
   int unsigned lines_checked = 0;
   int unsigned beats_taken = 0;
   int unsigned beat_stall_cycles = 0;
-  bit refill_always_ready = 0;
   bit act_as_reader = 1;
   real beat_rate = 0.0;
   real read_rate = 0.0;
@@ -209,11 +208,6 @@ module tb_staging #(
   // Seed keys, taken when ready is high
   always @(negedge clk) begin
     seed.ready <= rst_n && !seed_hold && $urandom_range(9) < 6;
-  end
-
-  // Urgent requests, taken when ready is high
-  always @(negedge clk) begin
-    refill_bus.ready <= rst_n && (refill_always_ready || $urandom_range(9) < 7);
   end
 
   // Keep four pick credits out, as the read scheduler does with an empty pick-ahead. Credits
@@ -345,12 +339,9 @@ module tb_staging #(
         avail_number[keys.avail_run][keys.avail_first[2]] = int'(keys.avail_chunk);
         if (keys.avail_eot) error("avail_eot set in a merge job");
       end
-      if (refill_bus.valid && refill_bus.ready) begin
-        refills.push_back('{int'(refill_bus.run), 1'b1});
-      end
       if (pick_bus.valid) begin
         if (credits_out == 0) error($sformatf("pick of run %0d without a credit", pick_bus.run));
-        refills.push_back('{int'(pick_bus.run), 1'b0});
+        refills.push_back('{int'(pick_bus.run), dut.pick_dry});
       end
       if (beat_bus.valid) begin
         if (beat_bus.ready) beats_taken++;
@@ -367,15 +358,14 @@ module tb_staging #(
   // Act as the read scheduler: drop a request for a run that has no chunk left
   refill_t drop_queue[$];
 
-  function automatic void take_request(int unsigned run, bit urgent);
+  function automatic void take_request(int unsigned run, bit dry);
     if (chunks_left[run] > 0) chunks_left[run]--;
-    else drop_queue.push_back('{run, urgent});
+    else drop_queue.push_back('{run, dry});
   endfunction
 
   always @(posedge clk) begin
     if (rst_n && act_as_reader) begin
-      if (refill_bus.valid && refill_bus.ready) take_request(int'(refill_bus.run), 1'b1);
-      if (pick_bus.valid) take_request(int'(pick_bus.run), 1'b0);
+      if (pick_bus.valid) take_request(int'(pick_bus.run), dut.pick_dry);
     end
   end
 
@@ -404,7 +394,6 @@ module tb_staging #(
     esz = ESZ_16;
     for (int unsigned i = 0; i < 4; i++) cols[i] = '0;
     num_cols = 1;
-    refill_bus.ready = 0;
     $display("LEVELS %0d: E = %0d, pool of %0d lines", LEVELS, E_LINES, LINES);
     if (LINES != dut.LINES || E_LINES != dut.E_LINES) begin
       error($sformatf("staging sizes its pool at %0d lines with E = %0d", dut.LINES,

@@ -381,7 +381,7 @@
   // nothing. It is picked and dropped, or taken off the tree when the last chunk is freed.
   task automatic check_refills(int unsigned runs[$], int unsigned chunks[$], string phase);
     int unsigned seen[int];
-    int unsigned urgent = 0;
+    int unsigned dry = 0;
     foreach (runs[i]) seen[runs[i]] = 0;
     foreach (refills[i]) begin
       refill_t r = refills[i];
@@ -390,7 +390,7 @@
         continue;
       end
       seen[r.run]++;
-      urgent += int'(r.urgent);
+      dry += int'(r.dry);
     end
     foreach (runs[i]) begin
       int unsigned low = chunks[i] > 1 ? chunks[i] - 1 : 0;
@@ -400,8 +400,8 @@
                         runs[i], chunks[i], seen[runs[i]], low, high));
       end
     end
-    $display("%s: %0d refills, %0d of them urgent, %0d dropped by the bench", phase,
-             refills.size(), urgent, drops_sent);
+    $display("%s: %0d refills, %0d of them for dry runs, %0d dropped by the bench", phase,
+             refills.size(), dry, drops_sent);
   endtask
 
   // Signal the tree's end and expect the line count result

@@ -305,7 +305,6 @@
     $display("16-byte rate");
     n = pick_cols(ESZ_16, c);
     new_job(ESZ_16, n, c);
-    refill_always_ready = 1;
     act_as_reader = 0;
     for (int unsigned r = 0; r < nruns; r++) begin
       chunk_t ch;
@@ -365,7 +364,6 @@
       error($sformatf("%0d beat stalls at the 16-byte rate", beat_stall_cycles - stalls_before));
     end
     repeat (10) @(negedge clk);
-    refill_always_ready = 0;
     act_as_reader = 1;
   endtask
 
@@ -413,7 +411,7 @@
     @(negedge clk);
     if (job.stg_idle) error("idle during the reset sweep");
     for (int unsigned i = 0; i < PAYLOAD_RD_LAT + 2; i++) begin
-      if (pay.rsp_valid || keys.avail_valid || refill_bus.valid || err_bus.err.valid) begin
+      if (pay.rsp_valid || keys.avail_valid || pick_bus.valid || err_bus.err.valid) begin
         error("response after reset");
       end
       @(negedge clk);

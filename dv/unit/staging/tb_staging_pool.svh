@@ -80,7 +80,7 @@
                                              refills.size()));
     consume(ch[0], 0);
     settle(40);
-    if (refills.size() != 2 || refills[1].urgent) begin
+    if (refills.size() != 2 || refills[1].dry) begin
       error("no picked refill for half 0 at its last pop");
     end
 
@@ -177,9 +177,9 @@
     begin
       bit taken[int];
       foreach (refills[i]) begin
-        if (taken.exists(refills[i].run) || refills[i].urgent) begin
-          error($sformatf("refill %0d: run %0d urgent %b, expected a new run, picked",
-                          i, refills[i].run, refills[i].urgent));
+        if (taken.exists(refills[i].run) || refills[i].dry) begin
+          error($sformatf("refill %0d: run %0d dry %b, expected a new run, picked",
+                          i, refills[i].run, refills[i].dry));
         end
         taken[refills[i].run] = 1;
         admitted.push_back(refills[i].run);
@@ -204,20 +204,21 @@
     waiting.push_back(x);
     w = first_forecast(waiting, pos);
     if (refills.size() == mark + 1 && refills[mark].run == y) w = y;
-    if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].urgent) begin
+    if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].dry) begin
       error($sformatf("freeing a half of two did not pick run %0d, the first forecast", w));
     end
     foreach (waiting[i]) if (waiting[i] == w) waiting.delete(i);
 
-    // A run holding one chunk that frees it moves its waiting request to the urgent path, and
-    // the freed half's request joins the tree
+    // A run holding one chunk that frees it keeps its waiting request in the tree, marked dry,
+    // and that request is picked with A at its limit. The freed half's request joins the tree
+    // once it is picked.
     y = waiting[0];
     if (y == x) y = waiting[1];
     mark = refills.size();
     for (int unsigned s = 0; s < 4; s++) pop_key(y, s);
     settle();
-    if (refills.size() != mark + 1 || refills[mark].run != y || !refills[mark].urgent) begin
-      error($sformatf("run %0d: a run holding no line was not served urgently", y));
+    if (refills.size() != mark + 1 || refills[mark].run != y || !refills[mark].dry) begin
+      error($sformatf("run %0d: a run holding no line was not picked as a dry run", y));
     end
 
     // A dropped request gives back L, which picks the first forecast
@@ -226,7 +227,7 @@
     @(negedge clk);
     drop_queue.push_back('{admitted[1], 1'b0});
     settle();
-    if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].urgent) begin
+    if (refills.size() != mark + 1 || refills[mark].run != w || refills[mark].dry) begin
       error($sformatf("a drop did not pick run %0d, the first forecast", w));
     end
     foreach (waiting[i]) if (waiting[i] == w) waiting.delete(i);
