@@ -116,29 +116,26 @@ final chunk and ``number`` is the chunk's index within the run, so entry
 ``4 x number + slot`` is the entry's offset. Staging forwards the event to the leaf cell as ``avail`` once the
 chunk's keys are readable.
 
-Refill (``ibs_refill_if``)
---------------------------
+Dropped requests (``ibs_refill_if``)
+------------------------------------
 
-Staging sends a run on ``run`` when the run holds no line, that is no staged
-key and no chunk in flight, and it must fetch its next chunk (``doc/staging.rst``).
-Such a request is always admitted and already charged, and the read
-scheduler puts it in its urgent queue. A run has at most one urgent request
-outstanding. The read scheduler drops a request, urgent or picked, for a run
-with no chunk left to read and reports it on ``drop_valid`` with
-``drop_run``, one pulse per dropped request, so staging takes its charge
-back.
+The read scheduler drops a pick for a run with no chunk left to read and
+reports it on ``drop_valid`` with ``drop_run``, one pulse per dropped request,
+so staging takes its charge back. Every chunk after a run's first comes as a
+pick, including the chunk of a run that holds no line.
 
 Forecast picks (``ibs_pick_if``)
 --------------------------------
 
-The read scheduler pulls requests that are not urgent from staging's forecast
-tree by credit. It pulses ``credit`` once for every pick-ahead slot that it
+The read scheduler pulls every request after a run's first chunk from
+staging's forecast tree by credit. It pulses ``credit`` once for every pick-ahead slot that it
 frees while its urgent queue is empty and every first chunk of the job has
 been issued, and staging holds at most the credits it has been given. Staging
 sends a pick on ``valid`` only while it holds a credit, so the read scheduler
 takes every pick. A pick names the run. At the pick staging has already
 tested and cleared the run's waiting bit and charged the chunk to the
-admission count. Credits are dropped at ``job.start`` and ``flush``, and kept
+admission count. A run that holds no line is picked without the room check,
+because it is charged one chunk already. Credits are dropped at ``job.start`` and ``flush``, and kept
 through ``stop``.
 
 Line allocation (``ibs_alloc_if``)

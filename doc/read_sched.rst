@@ -1,7 +1,7 @@
 Read scheduler
 ==============
 
-``ibs_read_sched`` turns run loads, refill requests and control reads into
+``ibs_read_sched`` turns run loads, forecast picks and control reads into
 AXI4 read bursts, takes a payload line for each beat of a chunk burst from
 the staging pool, routes every R beat to its line and key half, and keeps the
 input entry count and checksum. It sits between the job engine, the staging
@@ -16,7 +16,7 @@ list is ``rtl/read.f``.
    * - ``ibs_read_sched``
      - Wiring and ``rd_idle``
    * - ``ibs_read_issue``
-     - Loads, urgent refills, the urgent queue, forecast picks and their credits, fetch state and the issue pipeline
+     - Loads, the urgent queue of first chunks, forecast picks and their credits, fetch state and the issue pipeline
    * - ``ibs_read_ar``
      - The urgent and picked AR queues and the AR stage
    * - ``ibs_read_ids``
@@ -110,7 +110,7 @@ request names only a run. The issue pipeline registers the picked request,
 reads the fetch state, takes the run's next chunk, writes the state back
 through a register and passes the burst to the AR stage, so every request
 fetches exactly one chunk and a chunk always lands in half
-``chunk mod 2``. A refill for a run with no chunk left is dropped, and
+``chunk mod 2``. A pick for a run with no chunk left is dropped, and
 ``refill.drop_valid`` names its run to staging, which has counted it in its
 admission count. A run with no entry to merge (``first == length``) gets one
 chunk event with count 0 and ``last`` set, and no read.
@@ -118,8 +118,7 @@ chunk event with count 0 and ``last`` set, and no read.
 Requests are served in this order:
 
 1. the urgent queue, which holds first chunks (with a resumed run's seed
-   read) in load order and the urgent refills of staging, for runs that hold
-   no line. Each run has at most one entry, so the queue holds
+   read) in load order. Each run has at most one entry, so the queue holds
    ``2**LEVELS`` entries in ``ibs_ram_fifo``, each with a parity bit. A
    resumed run that needs a seed-only read keeps its entry at the head for
    one more request, which then fetches the first chunk.
@@ -127,8 +126,10 @@ Requests are served in this order:
    once the urgent queue is empty and every first chunk of the job has been
    issued. No second chunk therefore goes ahead of a first chunk.
 
-An urgent refill is taken from ``refill`` in every cycle, and the urgent queue
-never fills, which the bound checker asserts.
+The urgent queue never fills, which the bound checker asserts. Every chunk
+after a run's first comes as a pick, including the chunk of a run that holds
+no line. Staging serves such runs in forecast order and admits them without
+the room check (``doc/staging.rst``).
 
 Pick-ahead
 ----------
@@ -144,16 +145,12 @@ While the urgent queue is empty and every first chunk has been issued, the
 read scheduler pulses ``pick.credit`` for each pick-ahead slot that is neither
 taken nor promised. Staging answers each credit with at most one pick, which
 waits in a four-entry queue until it enters the pick-ahead. Credits out and
-picks waiting count as taken slots, so the picks always find room. An urgent
-request does not wait for credits to be answered. It enters as soon as a slot
-holds no burst, which keeps a run that holds no line from waiting on
-admission, and a pick that arrives meanwhile waits in its queue. Staging and
+picks waiting count as taken slots, so the picks always find room. Staging and
 the read scheduler both drop their credits at ``job.start`` and ``flush``. A
 pick that comes during ``stop`` is counted and dropped.
 
 A pick for a run with no chunk left is dropped in the pipeline and named on
-``refill.drop_valid``, so staging takes its charge back. The same holds for an
-urgent refill.
+``refill.drop_valid``, so staging takes its charge back.
 
 A burst is 1, 2 or 4 beats (``ARLEN`` 0, 1 or 3) at ``base + chunk x 64 x
 beats``. A run's last chunk and a resumed run's first chunk can be short. The
@@ -175,8 +172,8 @@ Every chunk burst holds a burst tag from issue to commit. A tag indexes the
 ID table (run, half, entry offset, slot limits, seed marks, address, attempt
 count, issue time and the attempt's partial count and CRC sum). There are
 twice as many tags as ARIDs. An issued burst waits for an ARID in one of two
-AR queues. Bursts issued from the urgent queue (first chunks, seed reads and
-urgent refills) go into the urgent AR queue, which the AR stage serves first,
+AR queues. Bursts issued from the urgent queue (first chunks and seed reads)
+go into the urgent AR queue, which the AR stage serves first,
 so an urgent burst never waits behind picked ones for an ARID. Order among the
 AR stage's sources is chunk retries, control reads, urgent bursts and picked
 bursts.

@@ -28,9 +28,9 @@ the job engine uses for the key columns.
    * - ``ibs_staging_pool``
      - Free-line list (fresh-line counter and recycled-line FIFO), line supply for the read scheduler, line count
    * - ``ibs_staging_admit``
-     - Event queues, per-run account, admission count A, pick credits, moves and the urgent output
+     - Event queues, per-run account, admission count A, pick credits and room, dry marks
    * - ``ibs_staging_raise``
-     - Last-key table, request queue, raises into the forecast tree and the raise after a move
+     - Last-key table and the request queue that carries raises, take-offs and dry marks in order
    * - ``ibs_staging_forecast``
      - Forecast tree of waiting requests
    * - ``ibs_staging_keys``
@@ -196,7 +196,7 @@ A request waits in three places, one after the other:
    updated (a few cycles),
 #. a request queue of ``2 x 2**LEVELS`` entries while the forecast tree
    sweeps after ``flush`` and ``job.start``,
-#. the forecast tree, until it is picked or moved.
+#. the forecast tree, until it is picked or taken off.
 
 Admission
 ---------
@@ -222,21 +222,22 @@ below holds as written. The credits are counted per half in the pop table.
 At 16 bytes A stays far below the pool and the credits change nothing.
 
 Admission is decided at the pick. The read scheduler hands out one credit per
-free pick-ahead slot on ``pick.credit``, and staging holds them. The forecast
-tree may pick only while ``pick_enable`` is high, and staging registers it
-high while it holds a credit that no pick has spent and A leaves room for one
-more chunk (A + L at or below the pool size). A pick leaves the forecast tree
-three cycles after the enabled cycle that let it go, so each enabled cycle in
-that window counts as a pick on its way, with its credit and its L lines. A
-pick adds L to A in the cycle it arrives, and the account then corrects its
-charge. A run that holds no line is charged one chunk already, so its pick
-leaves A as it is.
+free pick-ahead slot on ``pick.credit``, and staging holds them. Staging
+registers two flags for the forecast tree. ``pick_enable`` is high while it
+holds a credit that no pick has spent, and ``pick_room`` is high while A leaves
+room for one more chunk (A + L at or below the pool size). A pick leaves the
+forecast tree three cycles after the enabled cycle that let it go, so each
+enabled cycle in that window counts as a pick on its way with its credit, and
+each one that also had room counts with its L lines. A pick adds L to A in the
+cycle it arrives, and the account then corrects its charge. A dry pick (see
+below) adds nothing, because the run is charged one chunk already.
 
 The account changes in one pipeline, one event per cycle. Every event waits
-in a queue of its own, and the pipeline takes them in the order picks, move
-hits, drops, first chunks and frees. A pick is therefore counted before any
-free that follows it, and a run's second-chunk request is raised before its
-first chunk's half is freed.
+in a queue of its own, and the pipeline takes them in the order picks, drops,
+first chunks and frees. A pick is therefore counted before any free that
+follows it, and a run's second-chunk request is raised before its first
+chunk's half is freed. Besides h and ``done``, the account word holds an owed
+flag and the half it belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -250,17 +251,12 @@ first chunk's half is freed.
      - raised into the forecast tree
      - minus L
    * - Half freed, not the run's last, h was 1
-     - h = 0
-     - the waiting request is moved, and this half's request is raised once
-       the move has been decided
-     - unchanged
-   * - Half freed, not the run's last, h was 1, a raise in progress
-     - h stays 1
-     - this half's request is sent urgent at once
+     - h = 0, owed set for this half
+     - the waiting request is marked dry
      - unchanged
    * - Half freed, the run's last chunk
      - h minus 1, ``done`` set
-     - the waiting request, if any, is moved and dropped
+     - the waiting request, if any, is taken off the tree
      - minus L
    * - First chunk of a run, not its last
      - unchanged
@@ -271,13 +267,10 @@ first chunk's half is freed.
      - none
      - minus L
    * - Pick
-     - h plus 1
-     - sent to the read scheduler by the forecast tree
-     - plus L, or unchanged when h was 0
-   * - Move hit, run not done
-     - h plus 1
-     - sent urgent on ``refill``
-     - unchanged
+     - h plus 1, owed cleared
+     - sent to the read scheduler by the forecast tree, and the owed half's
+       request is raised
+     - plus L, or unchanged for a dry run
    * - Request dropped by the read scheduler (``refill.drop_valid``)
      - h minus 1
      - none
@@ -289,37 +282,70 @@ finds its lines in the pool, and the tree can never stop for want of payload
 space. The account is read two cycles after the event is taken, and the two
 writes still on their way to the table are forwarded.
 
-Moves and urgent requests
--------------------------
+Dry runs
+--------
 
 A run whose key half is freed while it holds no other chunk (h was 1) holds
-no line, and its waiting request must not wait for admission. Staging sends
-a move of the run to the forecast tree. A move hit three cycles later means
-that the request was still waiting. The hit queues an event that charges the
-run and sends the urgent request on ``refill``. A move that misses means that
-a pick took the request first, and that pick is charged as usual. Either way,
-the request of the freed half is raised into the tree seven cycles after the
-move, when the waiting bit has been cleared.
+no line. Its request for the other half is already waiting in the forecast
+tree, or on its way there. That request stays in the tree in forecast order,
+and staging marks it dry. A dry request is picked without the room check,
+because its run is already charged the L lines of its chunk. Every chunk
+therefore goes out in forecast order, including the chunks of runs that have
+run dry, and no request is sent urgent. The freed half's own request is owed.
+A run waits in the tree only once, so staging raises the owed request when
+the dry request is picked, keyed by the freed half's last key.
 
-A move finds a request only after its raise has reached the waiting bits. A
-request still in the request queue, or taken from it in the last six cycles,
-would be missed. While the queue holds requests, or the run was taken in those
-cycles or waits for its raise after a move, staging sends the freed half's
-request urgent at once instead of moving, and the waiting request stays in the
-tree. Both ways leave the run with one chunk on its way and one request
-waiting. A raise passes the request queue when the queue is empty and the
-forecast tree is not sweeping, so the queue is empty in steady state.
+The forecast order matters most for dry runs. When the read side is behind,
+which it is at 64-byte entries, the urgent queue is served ahead of the tree,
+so sending dry runs urgent hands every ARID to dry runs in the order they ran
+dry and the forecast order is not used. The transaction-level rate model
+(``make rate-model``) gives the following window rates.
 
-Urgent requests leave on ``refill`` through a FIFO of ``2**LEVELS`` entries,
-because a run has at most one. Picks, frees, first chunks, drops and move hits
-wait in queues in ``ibs_ram_fifo`` (picks in a 4-entry FIFO in flops). A run
-has at most one of each outstanding, and at most two frees, so each queue is
-sized for every run and the bound checker asserts that none overflows.
+.. list-table::
+   :header-rows: 1
 
-``pool_at_limit`` is high in every cycle in which staging holds a credit that
-admission keeps from being used. The top-level cover point for the pool at
-its limit samples it, and the bound checker prints the number of such cycles
-at the end of a simulation, with the picks, moves and urgent requests.
+   * - Entry size
+     - Dry runs urgent
+     - Dry runs in forecast order
+   * - 64 bytes
+     - 0.9708
+     - 0.9936
+   * - 32 bytes
+     - 0.9823
+     - 0.9987
+   * - 16 bytes
+     - 0.9828
+     - 0.9988
+
+Marks and take-offs reach the forecast tree through the request queue of
+``ibs_staging_raise``, behind every raise made before them. A mark therefore
+always finds the run's request in the waiting bits, unless a pick has taken
+it, and then the pick is charged as usual. The queue holds ``2 x 2**LEVELS``
+entries, because a run has at most two raises, or one raise and one mark or
+take-off, outstanding. A raise, mark or take-off passes the queue when the
+queue is empty and the forecast tree is not sweeping, so the queue is empty in
+steady state.
+
+A request that is picked while admission holds the forecast head back can
+only be a dry one, so a full pool could stop the job if the dry runs sat
+behind that head. The forecast tree therefore keeps a FIFO of dry runs in the
+order they ran dry. When a credit is held and the minimum is held back by
+admission, or no minimum is offered, the tree takes the FIFO head instead.
+The head is served only if its run is still waiting and dry, and is dropped
+silently otherwise, so a FIFO entry never bypasses admission for a run that
+holds a line. With the full pool, admission rarely holds the head back, and
+the model gives 0.9617 at 64 bytes with the pool cut to 28,672 lines, where
+this path is taken.
+
+Picks, frees, first chunks and drops wait in queues in ``ibs_ram_fifo``
+(picks in a 4-entry FIFO in flops). A run has at most one of each
+outstanding, and at most two frees, so each queue is sized for every run and
+the bound checker asserts that none overflows.
+
+``pool_at_limit`` is high in every cycle in which staging holds a credit and
+admission has no room. The top-level cover point for the pool at its limit
+samples it, and the bound checker prints the number of such cycles at the end
+of a simulation, with the picks, dry picks and take-offs.
 
 Resume seeds
 ------------
@@ -444,20 +470,36 @@ Forecast tree
 
 ``ibs_staging_forecast`` holds the waiting chunk requests and hands out the
 one whose run has the smallest forecast pair (132-bit normalized key, run
-index). Staging raises a request with its pair, the read scheduler pulls
-picks while ``pick_enable`` is high, and a request whose run must go urgent
-is taken out by a move. The module is built from ``ibs_staging_forecast``
-(waiting bits, pick and move stages, slot words, replay entry, group roots
-and errors), ``ibs_staging_forecast_level`` (one tree level of the replay
-with its node RAM) and ``ibs_staging_forecast_min`` (the group-root minimum).
+index). Staging raises a request with its pair, marks it dry when its run
+runs out of lines, and takes it off when its run has no chunk left to fetch.
+The read scheduler pulls picks while ``pick_credit`` is high. The module is
+built from ``ibs_staging_forecast`` (waiting, dry and queued bits, pick and
+move stages, dry FIFO, slot words, replay entry, group roots and errors),
+``ibs_staging_forecast_level`` (one tree level of the replay with its node
+RAM) and ``ibs_staging_forecast_min`` (the group-root minimum).
 
-Every run has one waiting bit. A raise is registered first, and in the next
-cycle it sets the bit and writes the key into the run's slot word. A pick and a move each test and clear the bit in the same
-pipeline stage, so only the first of them takes the request. When a pick and
-a move of one run meet in that stage, the move takes the request and the pick
-is dropped without an error. You must not raise a run whose waiting bit is
-set, and you must not raise while ``busy`` is high. A raise given in the
-cycle of ``flush`` or in the cycle before it is dropped.
+Every run has one waiting bit, one dry bit and one queued bit. A raise is
+registered first, and in the next cycle it sets the waiting bit and writes the
+key into the run's slot word. A pick and a take-off each test and clear the
+waiting bit in the same pipeline stage, so only the first of them takes the
+request, and every taker clears the dry bit with it. When a pick and a
+take-off of one run meet in that stage, the take-off wins and the pick is
+dropped without an error. A dry mark tests the waiting bit in the same stage.
+It sets the dry bit only while the run is waiting and no pick takes it in that
+stage, and it pushes the run into the dry FIFO unless its queued bit is set.
+You must not raise a run whose waiting bit is set, and you must not raise
+while ``busy`` is high. A raise given in the cycle of ``flush`` or in the
+cycle before it is dropped.
+
+The pick stage takes the minimum when ``pick_credit`` is high and either
+``pick_room`` is high or the minimum's run is dry. Otherwise it takes the
+head of the dry FIFO. The FIFO pick tests the waiting and dry bits in the
+same stage as every other taker, clears the queued bit, and takes the request
+only if the run is still waiting and dry. A run that has left the tree since
+it was queued is dropped there without an error, so a FIFO entry can never
+take a request that needs admission. The queued bit keeps one FIFO entry per
+run, so the FIFO of ``2**LEVELS`` entries cannot overflow. A run that runs
+dry again while its old entry is still queued keeps that entry.
 
 The runs are split into 16 groups by the low four bits of the run index, in
 every build, so any job of 16 runs or more spreads over all groups. Each
@@ -473,9 +515,9 @@ Replays
 
 Setting or clearing a slot replays the slot's path to its group root. One
 replay enters per cycle for the whole tree. A raise enters in the cycle in
-which it sets its waiting bit, ahead of everything else. Picked runs and moved runs that took a
-request wait in their own queues and enter in cycles without a raise, picks
-first. The entry is registered, and in the next cycle the replay reads the
+which it sets its waiting bit, ahead of everything else. Picked runs and runs
+taken off wait in their own queues and enter in cycles without a raise, picks
+first. A dry mark changes no slot and needs no replay. The entry is registered, and in the next cycle the replay reads the
 slot pair and both waiting bits. Each slot bank has its own registered ports,
 so that no flop drives the pins of both banks. The replay then takes two
 pipeline stages per level. The first stage compares the upper
@@ -497,18 +539,28 @@ Group-root minimum
 
 The 16 roots are compared pairwise in 120 comparators over two stages (upper
 and lower 72 bits). A third stage masks the groups that are passed over and
-registers the run of the one group that is below all others. Comparing every
+registers the run of the one group that is below all others, with the dry
+bit of that run. Each group root's dry bit is looked up in two stages beside
+the first two compare stages. A group holds only runs of one index mod 16, so
+each lookup covers ``2**(LEVELS-4)`` bits. The bit can be a few cycles late.
+A late set only sends the minimum through admission, and a cleared bit
+belongs to a run whose group is passed over. Comparing every
 pair costs area, but it lets a group that is passed over drop out of the
 minimum in the next cycle. A binary tree of compares would keep offering it
 for the whole depth of the tree.
 
 A group is passed over from the moment a clear of one of its slots is raised
-until that clear has passed the minimum. A pick counts from its pick stage
-and a move from the cycle it is given. The count is released when the replay
-of the clear has been in the compare stages for two cycles, or at the test
-stage when the pick or move took nothing. Sets do not pass a group over. A
-pick is issued only when ``pick_enable`` is high, no sweep runs, the minimum
-is valid and its group is not passed over.
+until that clear has passed the minimum. A pick of the minimum counts from its
+pick stage and a take-off from the cycle it is given. The count is released
+when the replay of the clear has been in the compare stages for two cycles, or
+at the test stage when the pick or take-off took nothing. A FIFO head is often
+stale, so a FIFO pick counts only from the test stage that takes the request.
+Until then no other pick of its group issues. Sets and dry marks do not pass
+a group over. A pick of the minimum is issued only when ``pick_credit`` is
+high, no sweep runs, the minimum is valid and its group is neither passed
+over nor that of a FIFO pick still before its test stage. A FIFO pick needs
+the same for the group of the head, so each group has at most one clear in
+flight.
 
 Ports
 ~~~~~
@@ -531,17 +583,19 @@ Ports
      - Request of a run with its forecast key, at most one per cycle
    * - ``move_valid``, ``move_run``
      - in
-     - Take a run's request for the urgent queue, at most one per cycle, never
-       stalled
-   * - ``move_hit_valid``, ``move_hit_run``
-     - out
-     - The moved run was waiting and is now owed an urgent request
-   * - ``pick_enable``
+     - Take a run's request off the tree, at most one per cycle, never stalled
+   * - ``dry_valid``, ``dry_run``
+     - in
+     - Mark a run's request dry, never in a cycle with ``move_valid``
+   * - ``pick_credit``
      - in
      - A pick may be issued in this cycle
-   * - ``pick_valid``, ``pick_run``
+   * - ``pick_room``
+     - in
+     - Admission has room for a chunk in this cycle
+   * - ``pick_valid``, ``pick_run``, ``pick_dry``
      - out
-     - The run whose request was picked
+     - The run whose request was picked, and whether it was dry
    * - ``err_valid``, ``err_code``, ``err_run``
      - out
      - One-cycle report of the first error after reset or ``flush``
@@ -554,9 +608,9 @@ can use short keys. Every output is registered.
 
    * - Event
      - Latency
-   * - ``move_valid`` to ``move_hit_valid``
-     - 3 cycles
-   * - ``pick_enable`` (in the pick stage) to ``pick_valid``
+   * - ``move_valid`` or ``dry_valid`` to its test stage
+     - 2 cycles
+   * - ``pick_credit`` (in the pick stage) to ``pick_valid``
      - 3 cycles
    * - ``raise_valid`` to the earliest pick stage that can take the request
      - 2 x (``LEVELS`` - 4) + 7 cycles (23 at ``LEVELS`` 12)
@@ -566,10 +620,10 @@ can use short keys. Every output is registered.
      - 8 x ``2**(LEVELS-4)`` + 1 cycles, or 2 cycles when ``LEVELS`` is at most 5
 
 Because the pick stage runs three cycles before ``pick_valid``, staging must
-lower ``pick_enable`` in time for the credits it holds. A pick issued while a
-move of the same run is given in the same cycle is dropped, so it can cost a
-credit for no request. Staging sees this as a pick stage without a
-``pick_valid``.
+lower ``pick_credit`` in time for the credits it holds, and ``pick_room`` for
+the room. A pick that meets a take-off of its run, and a stale FIFO head, are
+dropped, so they can cost a credit for no request. Staging sees this as a pick
+stage without a ``pick_valid``.
 
 Errors
 ~~~~~~
@@ -585,8 +639,8 @@ Errors
        parity
      - The run of the slot, or the run field of the node word
    * - ``FCST_PICK`` (0x25)
-     - A pick finds its waiting bit clear and no move of that run in the same
-       stage
+     - A pick of the minimum finds its waiting bit clear and no take-off of
+       that run in the same stage
      - The picked run
 
 Staging maps these onto its error interface with ``UNIT_STAGING``. Only slot
@@ -611,11 +665,11 @@ Memories
    * - Group roots
      - 16 x 145
      - Registers
-   * - Waiting bits
-     - 4,096 x 1
+   * - Waiting, dry and queued bits
+     - 3 x 4,096 x 1
      - Registers, read 64 at a time and then selected
-   * - Move queue
-     - 4,096 x 12
+   * - Move queue and dry FIFO
+     - 2 x 4,096 x 12
      - ``ibs_ram_fifo``
    * - Pick queue
      - 16 x 12
@@ -624,9 +678,9 @@ Memories
 The slot pair of a replay is read from the two banks at one address, so a
 raise writes one bank while a replay reads both. Each group has at most one
 pick whose clear has not passed the minimum, so the pick queue holds 16. The
-move queue holds ``2**LEVELS`` move hits. It can overflow only if raises take
+move queue holds ``2**LEVELS`` take-offs. It can overflow only if raises take
 nearly every entry cycle for thousands of cycles while the same runs are
-raised and moved again, and the bound checker asserts that it never
+raised and taken off again, and the bound checker asserts that it never
 overflows.
 
 Verification
@@ -644,16 +698,21 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
        4-bit keys) and slang at 12 and 8
    * - ``test-forecast``
      - ``dv/unit/forecast/tb_forecast.sv`` at ``LEVELS`` 8 and 12 on fixed
-       seeds, with the bound checker. A model of waiting runs and keys in the
-       bench checks that every pick and every move hit is a waiting run, that
-       a move of a waiting run hits unless a pick took it first, and that
-       every raised run leaves, after each drain. A pick enabled after 2 x
+       seeds, with the bound checker. A model of waiting and dry runs and keys
+       in the bench checks that every pick, take-off and dry mark that takes
+       effect names a waiting run, that a take-off or mark of a waiting run
+       takes effect unless a pick took the run first, that ``pick_dry``
+       matches the model, that a pick without room is dry, and that every
+       raised run leaves, after each drain. A pick enabled with room after 2 x
        (``LEVELS`` - 4) + 24 quiet cycles must be the smallest waiting (key,
        run) pair. Traffic uses equal keys, four distinct keys and random keys,
-       raise rates up to one per cycle, and a flush in the middle. Directed
-       cases place the move of one run in the cycle of its pick and one cycle
-       before and after it. The pick rate is measured with requests in 1, 4
-       and 16 groups.
+       raise rates up to one per cycle, room withheld in a quarter of the
+       cycles, and a flush in the middle. Directed cases place the take-off of
+       one run in the cycle of its pick and one cycle before and after it,
+       pick a dry minimum without room, and, with a run that is not dry at
+       the root of every group and no room, check that the dry runs are
+       picked in the order they were marked. The pick rate is measured with
+       requests in 1, 4 and 16 groups.
    * - ``test-forecast-parity``
      - The same bench at ``LEVELS`` 8 with ``+faults``, without the bound
        checker because the faults break its invariants. Four times each: a
@@ -664,25 +723,29 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
    * - ``formal-forecast``
      - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
        input free except that a raise is never given while busy or for a run
-       raised and not yet taken. ``forecast_once.sby`` (``LEVELS`` 4, 4-bit
-       keys, ``abc pdr``) proves without a bound that every pick and every
-       move hit takes a request raised and not yet taken, that a move hits
-       exactly when its run is waiting at its test stage, and that no pick and
-       hit name one run in one cycle. Run by hand at ``LEVELS`` 5, which adds
+       raised and not yet taken, and that a take-off and a dry mark never come
+       in one cycle. ``forecast_once.sby`` (``LEVELS`` 4, 4-bit keys, ``abc
+       pdr``) proves without a bound that every pick, take-off and dry mark
+       that takes effect names a request raised and not yet taken, that a
+       pick's dry flag matches the marks that took effect, that a pick without
+       room is dry, that no pick and take-off name one run in one cycle, and
+       that the dry FIFO never overflows. Run by hand at ``LEVELS`` 5, which adds
        a compare level over slot pairs, the same proof passed after 10.5
        minutes on a loaded machine, longer than the 600-second formal time-out
        allows, so the target keeps ``LEVELS`` 4. ``forecast_live.sby`` (``LEVELS`` 3,
        2-bit keys, ``abc bmc3``) checks for 18 cycles from reset that no error
        is reported and that a waiting request is picked within 10 quiet
-       cycles. A quiet cycle has ``pick_enable`` high, no raise, move or pick,
-       and both queues empty. In ``forecast_once.sby`` an ``smtbmc`` engine
+       cycles. A quiet cycle has ``pick_credit`` and ``pick_room`` high, no
+       raise, take-off, mark or pick, and both queues empty. In ``forecast_once.sby`` an ``smtbmc`` engine
        runs beside ``abc pdr``, because its base case finds a shallow failure
        within a minute where ``pdr`` can search for many minutes.
 
 The bound checker ``dv/checkers/ibs_forecast_chk.sv`` asserts the raise rules,
-that every pick and move hit takes a request raised and not yet taken, that
-a move hits exactly when its run is waiting at its test stage, that a waiting
-request is picked within 2 x (``LEVELS`` - 4) + 16 quiet cycles, that every
+that every pick and take-off takes a request raised and not yet taken, that a
+pick without room is dry, that every dry run is waiting and every waiting dry
+run is queued, that the dry FIFO never overflows, that a waiting request is
+picked within 2 x (``LEVELS`` - 4) + 16 quiet cycles with room and a waiting
+dry run within ``2**LEVELS`` more without it, that every
 valid group root and the minimum name a waiting run unless their group is
 passed over, that neither queue overflows and that a group is never released
 while it is not passed over. The proof properties
@@ -705,7 +768,7 @@ one pick per cycle holds by construction.
      - 0.525
      - 0.519
 
-The table gives picks per cycle from ``test-forecast``, with ``pick_enable``
+The table gives picks per cycle from ``test-forecast``, with ``pick_credit``
 held high and no other traffic, between the first pick and the pick that
 leaves half of the requests. With 16 groups two picks of different groups
 can fall in consecutive cycles, which lifts the rate above 0.5. The target is a pick every two cycles (0.5)
@@ -815,8 +878,8 @@ sizes are given for ``LINES`` pool lines and ``2**LEVELS`` runs.
    * - First-chunk events
      - ``2**LEVELS`` x (``LEVELS`` + 5)
      - None
-   * - Drops, move hits and urgent requests (three queues)
-     - ``2**LEVELS`` x ``LEVELS`` each
+   * - Drops
+     - ``2**LEVELS`` x ``LEVELS``
      - None
 
 Verification
@@ -850,13 +913,14 @@ with its drivers and cases in the ``tb_staging_*.svh`` files beside it.
        chunks) check every offered line, key, tag, payload read and refill
        request, and the line count after each drained job. The bench holds
        four pick credits like an empty pick-ahead and counts every pick and
-       urgent request. Further cases: a key half released by its last pop
+       dry pick. Further cases: a key half released by its last pop
        before any payload read, a line never returned (``LINE_LOST`` with the
        count found), admission with every run's second chunk raised (exactly
        (lines - E - 4 x runs) / 4 picked at 64 bytes, the room given back by a
        freed half, by a drop and by four credited pops each picking the
        waiting run with the smallest forecast pair from the bench's own keys,
-       a run holding none served by a move as urgent), a single and a double flip in a
+       a run holding none picked as a dry run with A at its limit), a single
+       and a double flip in a
        payload line at every entry size (the double flip reported once, by its
        own entry, with run and offset), a corrected and an uncorrectable
        free-list word (``FREE_ECC``), resume seeds, bank queue backpressure,
