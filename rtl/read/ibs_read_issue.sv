@@ -117,6 +117,8 @@ module ibs_read_issue
   logic seed_sent;
 
   logic picked_pop;
+  logic pick_bypass;
+  logic pick_direct;
   logic [LEVELS-1:0] picked_head;
   logic picked_empty;
   logic [AHEAD_W-1:0] picked_count;
@@ -287,7 +289,7 @@ module ibs_read_issue
   ) u_picked (
       .clk  (clk),
       .rst_n(queue_rst_n),
-      .push (pick_valid),
+      .push (pick_valid && !pick_direct),
       .wdata(pick_run),
       .pop  (picked_pop),
       .rdata(picked_head),
@@ -297,11 +299,14 @@ module ibs_read_issue
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Take the urgent head first, then picks. The seed read of a resumed run leaves its entry at
-  // the head for the first chunk.
+  // Take the urgent head first, then picks. A pick that finds its queue empty is taken in its
+  // own cycle. The seed read of a resumed run leaves its entry at the head for the first chunk.
+  assign pick_bypass = urgent_empty && picked_empty && pick_valid;
+  assign pick_direct = pick_bypass && go;
+
   always_comb begin
-    cand_valid = !picked_empty;
-    cand_run   = picked_head;
+    cand_valid = !picked_empty || pick_bypass;
+    cand_run   = picked_empty ? pick_run : picked_head;
     cand_seed  = 1'b0;
     cand_first = 1'b0;
     if (!urgent_empty) begin
@@ -332,7 +337,7 @@ module ibs_read_issue
   assign name_tag = s0_tag;
   assign name_run = s0_run;
   assign urgent_pop = !urgent_empty && ((go && !cand_seed) || (!stop && !flush && urgent_bad));
-  assign picked_pop = go && urgent_empty;
+  assign picked_pop = go && urgent_empty && !picked_empty;
 
   always_ff @(posedge clk) begin
     if (!queue_rst_n) begin
