@@ -290,71 +290,49 @@ spent with the ARID in the pool, waiting for a chunk request.
 
 The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
 top level over the steady-state window of every job of 50,000 entries or
-more, together with a count of the idle root cycles by cause. The figures
-below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b`` on
-the pooled staging with promotions, the last column from ``make
-test-top-perf-64b`` with the fixed payload halves before the pool.
+more, together with a count of the idle root cycles by cause and the share of
+refills that staging requests with their leaf already empty. A refill counts
+as requested when it joins the forecast tree or is sent urgent at once. The
+figures below are from ``make test-top-perf-64b`` with the pulled request
+path.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - 64-byte entries
-     - 16-byte entries
-     - 64-byte entries, fixed halves
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 515.9 cycles mean, 3,248 max
-     - 506.5 cycles mean, 2,909 max
-     - 535.4 cycles mean, 2,963 max
+     - 512.1 cycles mean, 534 max
    * - AR handshake to ``RLAST`` handshake
-     - 511.3 cycles
-     - 500.0 cycles
-     - 514.1 cycles
+     - 511.0 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
-     - 4.6 cycles
-     - 6.5 cycles
-     - 21.3 cycles
+     - 1.1 cycles
    * - ARIDs between AR and ``RLAST``
-     - 127.1 mean
-     - 124.9 mean
-     - 122.5 mean
+     - 128.0 mean
    * - Window cycles with every ARID taken
-     - 83.8%
-     - 87.6%
-     - 52%
-   * - Refill request to AR handshake, whole job
-     - 1,254.3 cycles mean
-     - 2,862.3 cycles mean
-     - 37.4 cycles mean
+     - 99.1%
+   * - Refills requested with the leaf already empty, whole job
+     - 51.9%
    * - Root idle with a leaf's refill waiting for an ARID
-     - 1.60%
-     - 0.002%
-     - 0.58%
+     - 2.83%
    * - Root idle with a leaf's refill on the bus or not yet visible
-     - 1.10%
-     - 0.012%
-     - 3.21%
+     - 0.05%
    * - Merge rate over the steady-state window
-     - 0.9729
-     - 0.9998
-     - 0.9621
+     - 0.9712
+   * - Merge rate over the whole output
+     - 0.9673
+   * - First output write
+     - cycle 23,174
 
-With the pool the 64-byte ARID loop is within its 517-cycle budget, and the
-ARIDs are all taken in 83.8% of the window. The R channel carries a beat in
-almost every cycle at 64 bytes, so beats wait for it and a burst takes 511.3
-cycles from AR to ``RLAST`` against 503 without waiting. Refills wait for an
-ARID in the read scheduler's queues (1,254 cycles on average), and a leaf
-whose refill is queued behind them runs dry. The checker counts 25,778 of the
-61,495 refills of the job as requested with their run's leaf already empty,
-but only 585 times does a leaf empty while its next chunk is already
-requested, which is the case a promotion serves. Taking a refill every cycle
-and the promotions left the 64-byte rate where it was (0.9730 before, 0.9729
-after, ``make test-top-perf-64b``). Most dry leaves have their next chunk
-held back by admission and get it through an urgent refill, which then waits
-for an ARID. The ARIDs carry 127.1 x 4 / 511.3 = 0.994 entries per cycle, so
-the queue built up while the first chunks are read is never worked off. At
-16 bytes the ARIDs carry four entries per beat and the root is idle in
-0.02% of the window.
+The ARID loop is within its 517-cycle budget, and an ARID that returns is
+reused in the next cycle, because a picked burst waits in the pick-ahead. The
+read side therefore runs at its limit. Every ARID is taken in 99.1% of the
+window, and the R channel has a beat waiting in almost every window cycle, so
+a burst takes 511.0 cycles from AR to ``RLAST`` against 503 without waiting.
+The ARIDs carry 128.0 x 4 / 511.0 = 1.002 entries per cycle, which leaves no
+room to catch up once a leaf is dry, and the root still idles in 2.83% of
+the window on leaves whose refill waits for an ARID. The 64-byte rate misses
+0.99 (``dv/known_issues.txt``).
 
 Run formation loads every leaf with one chunk per tile, and the read
 scheduler takes a leaf's next load whatever the state of its previous one,

@@ -126,15 +126,15 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- The merge rate at 4,096 runs of 64-byte entries is 0.973 in the
-  steady-state window against 0.99 (`test-top-perf-64b`). The 16- and 32-byte
-  cases pass. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts
-  the lost cycles on leaves that run dry while their next chunk waits for
-  admission and then for an ARID as an urgent refill. The R channel is busy
-  in 96% of the window, so the read side barely runs ahead of the root.
-  Refills taken every cycle and the promotion of a dry leaf's admitted chunk
-  to the urgent queue follow the specification's request order but gave no
-  measurable gain (`doc/read_sched.rst`, `doc/staging.rst`).
+- The merge rate at 4,096 runs of 64-byte entries is 0.971 in the
+  steady-state window against 0.99 (`test-top-perf-64b`, 0.967 over the whole
+  output). Chunk requests are pulled from staging's forecast tree, the run
+  with the smallest last landed key first, after the urgent requests of runs
+  that hold no line. The read side then runs at its limit: every ARID is taken
+  in 99% of the window and the R channel has a beat waiting in almost every
+  cycle. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts the
+  lost cycles on leaves whose refill waits for an ARID (`doc/read_sched.rst`,
+  `doc/staging.rst`).
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.988 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.999, and about 105
   cycles are lost at each switch of halves while cells 9 to 12 still fill
