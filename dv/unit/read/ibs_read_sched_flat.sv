@@ -57,6 +57,12 @@ module ibs_read_sched_flat
     output logic                       pick_credit,
     input  logic                       pick_valid,
     input  logic      [    LEVELS-1:0] pick_run,
+    output logic                       drop_valid,
+    output logic      [    LEVELS-1:0] drop_run,
+    input  logic      [             5:0] alloc_count,
+    input  logic      [             3:0][PTAG_LINE_W-1:0] alloc_line,
+    output logic                       alloc_take,
+    output logic      [             2:0] alloc_take_count,
     output err_t                       err,
     output evt_t                       evt,
     output logic      [  AXI_ID_W-1:0] m_axi_rd_arid,
@@ -84,6 +90,7 @@ module ibs_read_sched_flat
   ibs_arrive_if #(.RUN_W(LEVELS)) arrive_link ();
   ibs_refill_if #(.RUN_W(LEVELS)) refill_link ();
   ibs_pick_if #(.RUN_W(LEVELS)) pick_link ();
+  ibs_alloc_if alloc_link ();
   ibs_err_if err_link ();
 
   // Flatten the interfaces
@@ -140,6 +147,12 @@ module ibs_read_sched_flat
   assign refill_link.valid = refill_valid;
   assign refill_ready = refill_link.ready;
   assign refill_link.run = refill_run;
+  assign drop_valid = refill_link.drop_valid;
+  assign drop_run = refill_link.drop_run;
+  assign alloc_link.count = alloc_count;
+  assign alloc_link.line = alloc_line;
+  assign alloc_take = alloc_link.take;
+  assign alloc_take_count = alloc_link.take_count;
   assign pick_credit = pick_link.credit;
   assign pick_link.valid = pick_valid;
   assign pick_link.run = pick_run;
@@ -159,6 +172,7 @@ module ibs_read_sched_flat
       .arrive          (arrive_link.rd),
       .refill          (refill_link.rd),
       .pick            (pick_link.rd),
+      .alloc           (alloc_link.rd),
       .err             (err_link.src),
       .evt             (evt),
       .m_axi_rd_arid   (m_axi_rd_arid),
