@@ -54,14 +54,14 @@ module ibs_forecast_chk #(
     if (!rst_n || flush) begin
       owed <= '0;
     end else begin
-      for (int unsigned r = 0; r < RUNS; r++) begin
-        if ((pick_valid && pick_run == LEVELS'(r)) ||
-            (move_hit_valid && move_hit_run == LEVELS'(r))) begin
-          owed[r] <= 1'b0;
-        end
-        if (raise_valid && raise_run == LEVELS'(r)) begin
-          owed[r] <= 1'b1;
-        end
+      if (pick_valid) begin
+        owed[pick_run] <= 1'b0;
+      end
+      if (move_hit_valid) begin
+        owed[move_hit_run] <= 1'b0;
+      end
+      if (raise_valid) begin
+        owed[raise_run] <= 1'b1;
       end
     end
   end
