@@ -101,16 +101,34 @@ module ibs_staging_forecast_level #(
   // Write the node RAM from the replay or the sweep
   if (HAS_RAM) begin : g_ram
     logic              we;
+    logic              re;
+    logic              sweeping;
     logic [ADDR_W-1:0] waddr;
-    logic [NODE_W-1:0] wdata;
     logic [ADDR_W-1:0] raddr;
     logic [LEVELS-1:0] node;
 
-    assign node  = a_run >> (4 + LEVEL);
-    assign we    = sweep || a_valid;
-    assign waddr = sweep ? sweep_addr : ADDR_W'({node, 4'(a_run)});
-    assign wdata = sweep ? '0 : winner;
-    assign raddr = ADDR_W'({node ^ LEVELS'(1), 4'(a_run)});
+    assign node = in_run >> (4 + LEVEL);
+
+    // The RAM ports get registers of their own beside the compare stage, because every address
+    // bit drives the pins of many macros. The keep attribute stops synthesis from merging them
+    // with the stage registers. A sweep write lands one cycle after the sweep names it.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || kill) begin
+        we <= 1'b0;
+        re <= 1'b0;
+      end else begin
+        we <= sweep || in_valid;
+        re <= in_valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      sweeping <= sweep;
+      waddr    <= sweep ? sweep_addr : ADDR_W'({node, 4'(in_run)});
+      raddr    <= ADDR_W'({node ^ LEVELS'(1), 4'(in_run)});
+    end
 
     ibs_ram_1r1w #(
         .WIDTH(NODE_W),
@@ -119,8 +137,8 @@ module ibs_staging_forecast_level #(
         .clk  (clk),
         .we   (we),
         .waddr(waddr),
-        .wdata(wdata),
-        .re   (a_valid),
+        .wdata(sweeping ? '0 : winner),
+        .re   (re),
         .raddr(raddr),
         .rdata(out_sibling)
     );
