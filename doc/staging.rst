@@ -667,6 +667,58 @@ when requests are spread over four groups or more. It is met with 16 groups
 and missed with four, because a pick passes its group over for 2 x
 (``LEVELS`` - 4) + 9 cycles. Four groups then give four picks in that time.
 
+Synthesis
+~~~~~~~~~
+
+The unit is synthesized on its own at ``LEVELS`` = 12:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=ibs_staging_forecast SYN_PARAMS="LEVELS 12" JOBS=2
+
+Slack is the setup slack at the WC corner before placement, in ps, with the
+port budgets of ``syn/ibs.sdc``. A load-bound path has a gate slower than
+400 ps, which before placement means an unbuffered net into many macro pins.
+The RAMs map to 221 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64`` and 4
+``fakeregfile_32x46`` macros, so an address bit of a 2,048-word RAM drives 48
+macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Macros
+     - Worst register path
+     - Failing register endpoints
+     - Worst port path
+     - Failing port endpoints
+   * - Replay entry and raise not registered
+     - 143,278
+     - 228
+     - -2,177.9 (replay entry to ``e_run`` and the slot bank read addresses)
+     - 973, all load-bound
+     - -1,179.4 (``raise_run`` to the waiting bits)
+     - 4,807
+   * - Raise and entry registered, slot banks with their own ports
+     - 143,493
+     - 228
+     - -36.5 (level-1 ``a_run`` to its node RAM write address)
+     - 288, all load-bound
+     - 807.8
+     - 0
+   * - Node RAMs with their own ports (current)
+     - 144,431
+     - 228
+     - 929.1 (``w1_move_run`` to the passed-over counts)
+     - 0
+     - 862.5
+     - 0
+
+Of the current cells, 54,238 are in the group-root minimum with its 120
+comparators. The unit holds 13,181 flops and 228 macros (61,834 um\ :sup:`2`
+of macros beside 18,159 um\ :sup:`2` of cells).
+
 Planting faults
 ~~~~~~~~~~~~~~~
 
