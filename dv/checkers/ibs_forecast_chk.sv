@@ -56,14 +56,14 @@ module ibs_forecast_chk #(
     if (!rst_n || flush) begin
       owed <= '0;
     end else begin
-      for (int unsigned r = 0; r < RUNS; r++) begin
-        if ((pick_valid && pick_run == LEVELS'(r)) || (move_take && move_take_run == LEVELS'(r)))
-        begin
-          owed[r] <= 1'b0;
-        end
-        if (raise_valid && raise_run == LEVELS'(r)) begin
-          owed[r] <= 1'b1;
-        end
+      if (pick_valid) begin
+        owed[pick_run] <= 1'b0;
+      end
+      if (move_take) begin
+        owed[move_take_run] <= 1'b0;
+      end
+      if (raise_valid) begin
+        owed[raise_run] <= 1'b1;
       end
     end
   end

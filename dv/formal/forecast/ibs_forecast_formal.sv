@@ -81,18 +81,19 @@ module ibs_forecast_formal #(
       owed   <= '0;
       marked <= '0;
     end else begin
-      for (int unsigned r = 0; r < RUNS; r++) begin
-        if ((pick_valid && pick_run == LEVELS'(r)) ||
-            (u_dut.move_take && u_dut.w1_move_run == LEVELS'(r))) begin
-          owed[r]   <= 1'b0;
-          marked[r] <= 1'b0;
-        end
-        if (u_dut.dry_take && u_dut.w1_move_run == LEVELS'(r)) begin
-          marked[r] <= 1'b1;
-        end
-        if (raise_valid && raise_run == LEVELS'(r)) begin
-          owed[r] <= 1'b1;
-        end
+      if (u_dut.dry_take) begin
+        marked[u_dut.w1_move_run] <= 1'b1;
+      end
+      if (pick_valid) begin
+        owed[pick_run]   <= 1'b0;
+        marked[pick_run] <= 1'b0;
+      end
+      if (u_dut.move_take) begin
+        owed[u_dut.w1_move_run]   <= 1'b0;
+        marked[u_dut.w1_move_run] <= 1'b0;
+      end
+      if (raise_valid) begin
+        owed[raise_run] <= 1'b1;
       end
     end
   end
