@@ -289,9 +289,9 @@ The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
 top level over the steady-state window of every job of 50,000 entries or
 more, together with a count of the idle root cycles by cause and the share of
 refills that staging requests with their leaf already empty. A refill counts
-as requested when it joins the forecast tree or is sent urgent at once. The
-figures below are from ``make test-top-perf-64b`` with the pulled request
-path.
+as requested when it joins the forecast tree. The figures below are from
+``make test-top-perf-64b`` with the pulled request path and dry runs served
+in forecast order.
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +299,7 @@ path.
    * - Figure
      - 64-byte entries
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 512.1 cycles mean, 534 max
+     - 512.1 cycles mean, 621 max
    * - AR handshake to ``RLAST`` handshake
      - 511.0 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
@@ -307,29 +307,27 @@ path.
    * - ARIDs between AR and ``RLAST``
      - 128.0 mean
    * - Window cycles with every ARID taken
-     - 99.1%
+     - 99.2%
    * - Refills requested with the leaf already empty, whole job
-     - 51.9%
-   * - Root idle with a leaf's refill waiting for an ARID
-     - 2.83%
-   * - Root idle with a leaf's refill on the bus or not yet visible
-     - 0.05%
+     - 12.9%
+   * - Root idle with no ARID free
+     - 0.47%
+   * - Root idle with a leaf's refill on the bus
+     - 0.00%
    * - Merge rate over the steady-state window
-     - 0.9712
+     - 0.9952
    * - Merge rate over the whole output
-     - 0.9673
+     - 0.9613
    * - First output write
-     - cycle 23,174
+     - cycle 21,992
 
 The ARID loop is within its 517-cycle budget, and an ARID that returns is
 reused in the next cycle, because a picked burst waits in the pick-ahead. The
-read side therefore runs at its limit. Every ARID is taken in 99.1% of the
-window, and the R channel has a beat waiting in almost every window cycle, so
+read side runs at its limit. Every ARID is taken in 99.2% of the window, and
 a burst takes 511.0 cycles from AR to ``RLAST`` against 503 without waiting.
-The ARIDs carry 128.0 x 4 / 511.0 = 1.002 entries per cycle, which leaves no
-room to catch up once a leaf is dry, and the root still idles in 2.83% of
-the window on leaves whose refill waits for an ARID. The 64-byte rate misses
-0.99 (``dv/known_issues.txt``).
+Because the chunks of dry runs are picked in forecast order like every other
+chunk, the ARIDs go to the runs that the merge needs first, and the 64-byte
+rate meets 0.99.
 
 Run formation loads every leaf with one chunk per tile, and the read
 scheduler takes a leaf's next load whatever the state of its previous one,

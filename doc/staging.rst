@@ -317,6 +317,24 @@ dry and the forecast order is not used. The transaction-level rate model
      - 0.9828
      - 0.9988
 
+The RTL with dry runs in forecast order measures the following window rates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry size
+     - Window rate
+     - Make target
+   * - 64 bytes
+     - 0.9952
+     - ``test-top-perf-64b``
+   * - 32 bytes
+     - 0.9982
+     - ``test-top-perf-32b``
+   * - 16 bytes
+     - 0.9983
+     - ``test-top-perf-16b``
+
 Marks and take-offs reach the forecast tree through the request queue of
 ``ibs_staging_raise``, behind every raise made before them. A mark therefore
 always finds the run's request in the waiting bits, unless a pick has taken

@@ -97,20 +97,20 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.9729 (missed) | `make test` (`test-top-perf-64b`) |
-| Same run, whole output | no target | 0.951 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, same run | 24,000 cycles | 23,578 | `make test` (`test-top-perf-64b`) |
-| AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 515.9 cycles | `make test` (`test-top-perf-64b`) |
-| Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 1.0000 | `make test` (`test-top-perf-32b`) |
-| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9998 | `make test` (`test-top-perf-16b`) |
-| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,537 and 21,496 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
+| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.9952 | `make test` (`test-top-perf-64b`) |
+| Same run, whole output | no target | 0.961 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, same run | 24,000 cycles | 21,992 | `make test` (`test-top-perf-64b`) |
+| AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 512.1 cycles | `make test` (`test-top-perf-64b`) |
+| Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9982 | `make test` (`test-top-perf-32b`) |
+| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9983 | `make test` (`test-top-perf-16b`) |
+| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,545 and 21,515 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
 | Rate of a run drained alone, every key equal across 4,096 runs, last 384 entries | stated limit about 0.016 | 0.0171 (16-byte entries) | `make test` (`test-top-pool_equal_16b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.021 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
 | Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9881 (missed) | `make test` (`test-tree-local-rate`) |
-| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9909 to 0.9926 | `make test` (`test-read`) |
+| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9914 to 0.9917 | `make test` (`test-read`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9352 | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | 0.9483 | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,718 | `make test` (`test-top-ckpt_slverr_4095`) |
@@ -126,15 +126,6 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- The merge rate at 4,096 runs of 64-byte entries is 0.971 in the
-  steady-state window against 0.99 (`test-top-perf-64b`, 0.967 over the whole
-  output). Chunk requests are pulled from staging's forecast tree, the run
-  with the smallest last landed key first, after the urgent requests of runs
-  that hold no line. The read side then runs at its limit: every ARID is taken
-  in 99% of the window and the R channel has a beat waiting in almost every
-  cycle. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts the
-  lost cycles on leaves whose refill waits for an ARID (`doc/read_sched.rst`,
-  `doc/staging.rst`).
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.988 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.999, and about 105
   cycles are lost at each switch of halves while cells 9 to 12 still fill
