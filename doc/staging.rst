@@ -743,14 +743,15 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
        input free except that a raise is never given while busy or for a run
        raised and not yet taken, and that a take-off and a dry mark never come
        in one cycle. ``forecast_once.sby`` (``LEVELS`` 4, 4-bit keys, ``abc
-       pdr``) proves without a bound that every pick, take-off and dry mark
-       that takes effect names a request raised and not yet taken, that a
-       pick's dry flag matches the marks that took effect, that a pick without
-       room is dry, that no pick and take-off name one run in one cycle, and
-       that the dry FIFO never overflows. Run by hand at ``LEVELS`` 5, which adds
-       a compare level over slot pairs, the same proof passed after 10.5
-       minutes on a loaded machine, longer than the 600-second formal time-out
-       allows, so the target keeps ``LEVELS`` 4. ``forecast_live.sby`` (``LEVELS`` 3,
+       pdr``) is meant to prove without a bound that every pick, take-off and
+       dry mark that takes effect names a request raised and not yet taken,
+       that a pick's dry flag matches the marks that took effect, that a pick
+       without room is dry, that no pick and take-off name one run in one
+       cycle, and that the dry FIFO never overflows. With the dry bits and the
+       dry FIFO in the design, ``pdr`` has not decided it in 25 minutes, also
+       without the overflow property, so the target fails
+       (``dv/known_issues.txt``). Its ``smtbmc`` base case found no failure in
+       the first 19 steps. ``forecast_live.sby`` (``LEVELS`` 3,
        2-bit keys, ``abc bmc3``) checks for 18 cycles from reset that no error
        is reported and that a waiting request is picked within 10 quiet
        cycles. A quiet cycle has ``pick_credit`` and ``pick_room`` high, no

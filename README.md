@@ -126,6 +126,10 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
+- The unbounded forecast-tree proof (`formal-forecast`, `forecast_once.sby`)
+  is undecided since the tree keeps dry runs in forecast order with a FIFO
+  fallback. The bound checker and the unit and top-level benches check the
+  same properties (`doc/staging.rst`).
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.988 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.999, and about 105
   cycles are lost at each switch of halves while cells 9 to 12 still fill
