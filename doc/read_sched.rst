@@ -293,45 +293,72 @@ top level over the steady-state window of every job of 50,000 entries or
 more, together with a count of the idle root cycles by cause and the share of
 refills that staging requests with their leaf already empty. A refill counts
 as requested when it joins the forecast tree or is sent urgent at once. The
-figures below are from ``make test-top-perf-64b`` with the pulled request
-path.
+figures below are from ``make test-top-perf-64b``, ``make test-top-perf-16b``
+and ``make test-top-perf-32b`` with the pulled request path.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - 64-byte entries
+     - 16-byte entries
+     - 32-byte entries
    * - ARID loop, AR handshake to the next AR handshake of the same ID
      - 512.1 cycles mean, 534 max
+     - 501.5 cycles mean, 844 max
+     - 502.3 cycles mean, 552 max
    * - AR handshake to ``RLAST`` handshake
      - 511.0 cycles
+     - 500.0 cycles
+     - 501.0 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
      - 1.1 cycles
+     - 1.5 cycles
+     - 1.3 cycles
    * - ARIDs between AR and ``RLAST``
      - 128.0 mean
+     - 127.9 mean
+     - 127.9 mean
    * - Window cycles with every ARID taken
      - 99.1%
+     - 93.8%
+     - 95.7%
    * - Refills requested with the leaf already empty, whole job
      - 51.9%
+     - 33.7%
+     - 34.9%
    * - Root idle with a leaf's refill waiting for an ARID
      - 2.83%
+     - 1.44%
+     - 1.59%
    * - Root idle with a leaf's refill on the bus or not yet visible
      - 0.05%
+     - 0.18%
+     - 0.13%
    * - Merge rate over the steady-state window
      - 0.9712
+     - 0.9838
+     - 0.9828
    * - Merge rate over the whole output
      - 0.9673
+     - 0.9794
+     - 0.9776
    * - First output write
      - cycle 23,174
+     - cycle 23,409
+     - cycle 23,050
 
-The ARID loop is within its 517-cycle budget, and an ARID that returns is
-reused in the next cycle, because a picked burst waits in the pick-ahead. The
-read side therefore runs at its limit. Every ARID is taken in 99.1% of the
-window, and the R channel has a beat waiting in almost every window cycle, so
-a burst takes 511.0 cycles from AR to ``RLAST`` against 503 without waiting.
-The ARIDs carry 128.0 x 4 / 511.0 = 1.002 entries per cycle, which leaves no
-room to catch up once a leaf is dry, and the root still idles in 2.83% of
-the window on leaves whose refill waits for an ARID. The 64-byte rate misses
+The ARID loop is within its 517-cycle budget at every entry size, and an
+ARID that returns is reused within two cycles on average. At 64 bytes the
+read side runs at its limit. Every ARID is taken in 99.1% of the window, and
+the R channel has a beat waiting in almost every window cycle, so a burst
+takes 511.0 cycles from AR to ``RLAST`` against 503 without waiting. The
+ARIDs carry 128.0 x 4 / 511.0 = 1.002 entries per cycle, which leaves no room
+to catch up once a leaf is dry. At 16 and 32 bytes the ARIDs could carry more
+than the root takes, but an ARID is free with no burst waiting for it in 3.6%
+and 2.5% of the window, because the loop from a credit to a burst in the AR
+queue (about eleven cycles) is long against four slots. The root idles on
+leaves whose refill waits for an ARID in every case, and no entry size reaches
 0.99 (``dv/known_issues.txt``).
 
 Run formation loads every leaf with one chunk per tile, and the read

@@ -126,15 +126,17 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- The merge rate at 4,096 runs of 64-byte entries is 0.971 in the
-  steady-state window against 0.99 (`test-top-perf-64b`, 0.967 over the whole
-  output). Chunk requests are pulled from staging's forecast tree, the run
-  with the smallest last landed key first, after the urgent requests of runs
-  that hold no line. The read side then runs at its limit: every ARID is taken
-  in 99% of the window and the R channel has a beat waiting in almost every
-  cycle. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts the
-  lost cycles on leaves whose refill waits for an ARID (`doc/read_sched.rst`,
-  `doc/staging.rst`).
+- The merge rate at 4,096 runs is 0.971, 0.984 and 0.983 in the steady-state
+  window for 64-, 16- and 32-byte entries against 0.99 (`test-top-perf-64b`,
+  `test-top-perf-16b`, `test-top-perf-32b`). Chunk requests are pulled from
+  staging's forecast tree, the run with the smallest last landed key first,
+  after the urgent requests of runs that hold no line. At 64 bytes the read
+  side runs at its limit, with every ARID taken in 99% of the window. At 16
+  and 32 bytes an ARID is free with no burst waiting in 2.5 to 3.6% of the
+  window, because the loop from a pick credit to a burst ready for an ARID is
+  long against the pick-ahead of four. In every case the idle-cycle breakdown
+  of `dv/checkers/ibs_perf_chk.sv` puts the lost cycles on leaves whose refill
+  waits for an ARID (`doc/read_sched.rst`).
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.988 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.999, and about 105
   cycles are lost at each switch of halves while cells 9 to 12 still fill
