@@ -1,7 +1,7 @@
 Read scheduler
 ==============
 
-``ibs_read_sched`` turns run loads, refill requests and control reads into
+``ibs_read_sched`` turns run loads, forecast picks and control reads into
 AXI4 read bursts, takes a payload line for each beat of a chunk burst from
 the staging pool, routes every R beat to its line and key half, and keeps the
 input entry count and checksum. It sits between the job engine, the staging
@@ -16,9 +16,9 @@ list is ``rtl/read.f``.
    * - ``ibs_read_sched``
      - Wiring and ``rd_idle``
    * - ``ibs_read_issue``
-     - Loads, refills, the urgent and normal request queues, fetch state and the issue pipeline
+     - Loads, the urgent queue of first chunks, forecast picks and their credits, fetch state and the issue pipeline
    * - ``ibs_read_ar``
-     - The urgent and normal AR queues and the AR stage
+     - The urgent and picked AR queues and the AR stage
    * - ``ibs_read_ids``
      - ARID pool
    * - ``ibs_read_tags``
@@ -74,7 +74,10 @@ Ports
      - One run-table entry per run, in run order
    * - ``refill``
      - ``ibs_refill_if.rd``
-     - Admitted chunk requests from staging in, dropped requests (``drop_valid``, ``drop_run``) out
+     - Urgent chunk requests from staging in, dropped requests (``drop_valid``, ``drop_run``) out
+   * - ``pick``
+     - ``ibs_pick_if.rd``
+     - Credits for free pick-ahead slots out, forecast picks in
    * - ``alloc``
      - ``ibs_alloc_if.rd``
      - Free payload lines offered by staging, and the lines taken
@@ -107,57 +110,49 @@ request names only a run. The issue pipeline registers the picked request,
 reads the fetch state, takes the run's next chunk, writes the state back
 through a register and passes the burst to the AR stage, so every request
 fetches exactly one chunk and a chunk always lands in half
-``chunk mod 2``. A refill for a run with no chunk left is dropped, and
+``chunk mod 2``. A pick for a run with no chunk left is dropped, and
 ``refill.drop_valid`` names its run to staging, which has counted it in its
 admission count. A run with no entry to merge (``first == length``) gets one
 chunk event with count 0 and ``last`` set, and no read.
 
 Requests are served in this order:
 
-1. the urgent queue, which holds seed reads and first chunks in load order,
-   refills with ``urgent`` set (runs that hold no chunk) and promotions. It
-   holds 16 entries in flops.
-2. the normal queue, which holds the other refills, served only once every
-   first chunk of the job has been issued. It is a RAM of ``2**(LEVELS+1)``
-   entries with a parity bit each.
+1. the urgent queue, which holds first chunks (with a resumed run's seed
+   read) in load order. Each run has at most one entry, so the queue holds
+   ``2**LEVELS`` entries in ``ibs_ram_fifo``, each with a parity bit. A
+   resumed run that needs a seed-only read keeps its entry at the head for
+   one more request, which then fetches the first chunk.
+2. forecast picks from staging, which the read scheduler pulls by credit
+   once the urgent queue is empty and every first chunk of the job has been
+   issued. No second chunk therefore goes ahead of a first chunk.
 
-A refill is taken from ``refill`` in every cycle in which the queue it goes to
-has room.
+The urgent queue never fills, which the bound checker asserts. Every chunk
+after a run's first comes as a pick, including the chunk of a run that holds
+no line. Staging serves such runs in forecast order and admits them without
+the room check (``doc/staging.rst``).
 
-Promotions
+Pick-ahead
 ----------
 
-Staging sends a promotion (``refill.promote``) when it frees a run's key half
-while the run's next chunk has been admitted but has not arrived, so the
-leaf is dry. That chunk may still wait in the normal queue
-behind older refills, and the leaf then stays dry for that wait plus a read
-latency. Before promotions, ``make test-top-perf-64b`` measured a mean wait of
-1,244 cycles from refill to AR. A promotion names the run and the half (``refill.half``) that
-the waiting chunk will fill. It is a hint and is never counted by staging's
-admission.
+The pick-ahead holds up to four chunk bursts between the request and the AR
+handshake: requests in the issue pipeline and bursts in the two AR queues. A
+request enters it only when it has room and ``alloc.count`` covers a chunk for
+it and for every request ahead of it in the pipeline. The pipeline's last
+stage takes the lines, so every burst in the AR queues holds its lines, and an
+ARID returned on ``RLAST`` goes to a waiting burst in the next cycle. A pick
+that arrives while the picked queue is empty and the pipeline can take it
+enters in its own cycle.
 
-A promotion enters the urgent queue and reads the run's fetch state like any
-other request. If the run's next chunk lands in the named half, the chunk has
-not been issued yet, and its normal refill is still queued. The promotion then
-issues the chunk as an urgent burst and sets the run's ``skip`` bit, and the
-next normal refill of the run only clears the bit and issues nothing. If the
-next chunk lands in the other half, the chunk is already on its way and the
-promotion is dropped. A promotion is also dropped when the urgent queue is
-full, before every first chunk of the job has been issued, when the run has
-no chunk left and when ``skip`` is already set. Neither a promotion nor a
-skipped refill raises ``refill.drop_valid``.
+While the urgent queue is empty and every first chunk has been issued, the
+read scheduler pulses ``pick.credit`` for each pick-ahead slot that is neither
+taken nor promised. Staging answers each credit with at most one pick, which
+waits in a four-entry queue until it enters the pick-ahead. Credits out and
+picks waiting count as taken slots, so the picks always find room. Staging and
+the read scheduler both drop their credits at ``job.start`` and ``flush``. A
+pick that comes during ``stop`` is counted and dropped.
 
-Staging keeps the promotions in an 8-entry queue of their own and sends them
-ahead of its other requests. A promotion is raised at the free that also
-raises the run's next request, so it reaches the read scheduler before any
-later request of the run, and the chunk it names cannot have been overtaken
-by the chunk after it. The chunk that a promotion moves ahead is always owed
-to a normal refill, because a run raises an urgent refill only while it holds
-no other admitted chunk.
-
-Staging raises the request for each run's second chunk when the first chunk
-arrives, so second chunks come through the normal queue and never go ahead of
-a first chunk.
+A pick for a run with no chunk left is dropped in the pipeline and named on
+``refill.drop_valid``, so staging takes its charge back.
 
 A burst is 1, 2 or 4 beats (``ARLEN`` 0, 1 or 3) at ``base + chunk x 64 x
 beats``. A run's last chunk and a resumed run's first chunk can be short. The
@@ -179,11 +174,11 @@ Every chunk burst holds a burst tag from issue to commit. A tag indexes the
 ID table (run, half, entry offset, slot limits, seed marks, address, attempt
 count, issue time and the attempt's partial count and CRC sum). There are
 twice as many tags as ARIDs. An issued burst waits for an ARID in one of two
-five-entry AR queues. Bursts issued from the urgent request queue (first
-chunks, seed reads and urgent refills) go into the urgent AR queue, which the
-AR stage serves first, so an urgent burst never waits behind normal ones for
-an ARID. Order among the AR stage's sources is chunk retries, control reads,
-urgent bursts and normal bursts.
+AR queues. Bursts issued from the urgent queue (first chunks and seed reads)
+go into the urgent AR queue, which the AR stage serves first,
+so an urgent burst never waits behind picked ones for an ARID. Order among the
+AR stage's sources is chunk retries, control reads, urgent bursts and picked
+bursts.
 
 The ARID is taken when the AR is loaded and is returned in the cycle of the
 burst's ``RLAST`` handshake. The lowest free ARID is picked one cycle ahead
@@ -238,8 +233,9 @@ A load with ``first`` > 0 and ``first`` < ``length`` also reads entry
 ``first - 1``, which only seeds the run's input-order check. The beat that
 carries it has ``beat.seed`` set and ``beat.seed_slot`` = (``first`` - 1) mod 4.
 When ``first`` is not a multiple of 4, the seed lies in the run's first chunk
-and its beat is an ordinary beat of that burst. Otherwise the load queues two
-urgent requests. The first reads chunk ``first / 4 - 1`` as a seed-only burst,
+and its beat is an ordinary beat of that burst. Otherwise the run's urgent
+entry is served twice. The first request reads chunk ``first / 4 - 1`` as a
+seed-only burst,
 whose beats all have ``beat.seed_only`` set and are not written to staging.
 It counts nothing, sends no chunk event and no ``arrive`` pulse, and the run's
 first chunk is chained behind it, so that chunk becomes visible only after
@@ -253,7 +249,7 @@ Every load starts its run afresh, with new fetch state, the first chunk
 urgent, chunk numbers from ``first / 4`` and no link to the chunks of the
 run's previous load. A run formation job reloads a run index once its previous
 load has sent its last chunk event. The count of first chunks that holds the
-normal queue back counts only the first ``num_runs`` loads, so reloads do not
+credits back counts only the first ``num_runs`` loads, so reloads do not
 disturb it. Staging raises no refill in run formation.
 
 ARID loop
@@ -291,10 +287,12 @@ spent with the ARID in the pool, waiting for a chunk request.
 
 The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
 top level over the steady-state window of every job of 50,000 entries or
-more, together with a count of the idle root cycles by cause. The figures
-below are from ``make test-top-perf-64b`` and ``make test-top-perf-16b`` on
-the pooled staging with promotions, the last column from ``make
-test-top-perf-64b`` with the fixed payload halves before the pool.
+more, together with a count of the idle root cycles by cause and the share of
+refills that staging requests with their leaf already empty. A refill counts
+as requested when it joins the forecast tree. The figures below are from
+``make test-top-perf-64b``, ``make test-top-perf-16b`` and
+``make test-top-perf-32b`` with the pulled request path and dry runs served
+in forecast order.
 
 .. list-table::
    :header-rows: 1
@@ -302,60 +300,66 @@ test-top-perf-64b`` with the fixed payload halves before the pool.
    * - Figure
      - 64-byte entries
      - 16-byte entries
-     - 64-byte entries, fixed halves
+     - 32-byte entries
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 515.9 cycles mean, 3,248 max
-     - 506.5 cycles mean, 2,909 max
-     - 535.4 cycles mean, 2,963 max
+     - 512.1 cycles mean, 621 max
+     - 501.6 cycles mean, 1,305 max
+     - 502.6 cycles mean, 1,670 max
    * - AR handshake to ``RLAST`` handshake
-     - 511.3 cycles
+     - 511.0 cycles
      - 500.0 cycles
-     - 514.1 cycles
+     - 501.0 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
-     - 4.6 cycles
-     - 6.5 cycles
-     - 21.3 cycles
+     - 1.1 cycles
+     - 1.6 cycles
+     - 1.6 cycles
    * - ARIDs between AR and ``RLAST``
-     - 127.1 mean
-     - 124.9 mean
-     - 122.5 mean
+     - 128.0 mean
+     - 127.8 mean
+     - 127.8 mean
    * - Window cycles with every ARID taken
-     - 83.8%
-     - 87.6%
-     - 52%
-   * - Refill request to AR handshake, whole job
-     - 1,254.3 cycles mean
-     - 2,862.3 cycles mean
-     - 37.4 cycles mean
-   * - Root idle with a leaf's refill waiting for an ARID
-     - 1.60%
-     - 0.002%
-     - 0.58%
-   * - Root idle with a leaf's refill on the bus or not yet visible
-     - 1.10%
-     - 0.012%
-     - 3.21%
+     - 99.2%
+     - 96.5%
+     - 96.1%
+   * - Window cycles with an ARID free and no burst waiting for it
+     - 0.6%
+     - 2.5%
+     - 2.8%
+   * - Refills requested with the leaf already empty, whole job
+     - 12.9%
+     - 9.2%
+     - 9.2%
+   * - Root idle with no ARID free
+     - 0.47%
+     - 0.18%
+     - 0.18%
+   * - Root idle with a leaf's refill on the bus
+     - 0.00%
+     - 0.00%
+     - 0.00%
    * - Merge rate over the steady-state window
-     - 0.9729
-     - 0.9998
-     - 0.9621
+     - 0.9952
+     - 0.9983
+     - 0.9982
+   * - Merge rate over the whole output
+     - 0.9613
+     - 0.9646
+     - 0.9641
+   * - First output write
+     - cycle 21,992
+     - cycle 21,545
+     - cycle 21,515
 
-With the pool the 64-byte ARID loop is within its 517-cycle budget, and the
-ARIDs are all taken in 83.8% of the window. The R channel carries a beat in
-almost every cycle at 64 bytes, so beats wait for it and a burst takes 511.3
-cycles from AR to ``RLAST`` against 503 without waiting. Refills wait for an
-ARID in the read scheduler's queues (1,254 cycles on average), and a leaf
-whose refill is queued behind them runs dry. The checker counts 25,778 of the
-61,495 refills of the job as requested with their run's leaf already empty,
-but only 585 times does a leaf empty while its next chunk is already
-requested, which is the case a promotion serves. Taking a refill every cycle
-and the promotions left the 64-byte rate where it was (0.9730 before, 0.9729
-after, ``make test-top-perf-64b``). Most dry leaves have their next chunk
-held back by admission and get it through an urgent refill, which then waits
-for an ARID. The ARIDs carry 127.1 x 4 / 511.3 = 0.994 entries per cycle, so
-the queue built up while the first chunks are read is never worked off. At
-16 bytes the ARIDs carry four entries per beat and the root is idle in
-0.02% of the window.
+The ARID loop is within its 517-cycle budget at every entry size, and an
+ARID that returns is reused within two cycles on average. At 64 bytes the
+read side runs at its limit. Every ARID is taken in 99.2% of the window, and
+a burst takes 511.0 cycles from AR to ``RLAST`` against 503 without waiting.
+At 16 and 32 bytes an ARID is free with no burst waiting for it in 2.5% and
+2.8% of the window, because the loop from a credit to a burst in the AR queue
+is long against four slots, and the ARIDs still carry more than the root
+takes. Because the chunks of dry runs are picked in forecast order like every
+other chunk, the ARIDs go to the runs that the merge needs first, and every
+entry size meets 0.99.
 
 Run formation loads every leaf with one chunk per tile, and the read
 scheduler takes a leaf's next load whatever the state of its previous one,
@@ -463,10 +467,10 @@ of run ``R`` is
 
    tb_top.u_dut.u_read_sched.u_issue.u_state.g_model.mem[R]
 
-The word is 152 bits wide. Bits 142 to 0 hold the data fields of
-``fetch_state_t`` in declaration order from the top (``skip`` in bit 142,
-``line`` in bits 141 to 100, down to ``prev_tag`` in bits 7 to 0), bits 150
-to 143 the Hamming check bits and bit 151 the overall parity. Any two bits can be flipped (the unit
+The word is 151 bits wide. Bits 141 to 0 hold the data fields of
+``fetch_state_t`` in declaration order from the top (``line`` in bits 141 to
+100, down to ``prev_tag`` in bits 7 to 0), bits 149 to 142 the Hamming check
+bits and bit 150 the overall parity. Any two bits can be flipped (the unit
 testbench flips bits 3 and 77). The word is written by the run's load and
 then rewritten by every request for the run four cycles after it is read. A
 flip made between
@@ -542,8 +546,8 @@ ports, ``dv/unit/read/ibs_read_sched_flat.sv``::
    make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" \
      SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv
 
-The figures below were measured before the promotion path and the ``skip``
-bit were added, and they have not been measured again.
+The figures below were measured before the pulled request path replaced the
+normal request queue, and they have not been measured again.
 The figures are the setup slack at the WC corner before placement, with the
 port budgets of ``syn/ibs.sdc`` (``doc/implementation.rst``). The netlist
 has 180,098 cells and 75,175 um\ :sup:`2`. The path figures other than the
@@ -658,15 +662,16 @@ seeds 1 to 3 (``make test-read``).
    * - ``read_beat_rate_interleaved``
      - Beats per cycle, each beat from a random ready burst
      - at least 0.99
-     - 0.9907 to 0.9932
+     - 0.9910 to 0.9920
    * - ``read_ctrl_table_cycles``
      - Cycles for 1,024 beats of control reads
      - at most 10,000
      - 8,300
 
 Random per-beat interleaving stretches every burst over several cycles, so
-each ARID returns later. The margin is thin: with a 32-entry urgent queue,
-seed 2 measured 0.9892 and failed, so the urgent queue stays at 16 entries. Over the window the bench also prints the mean time
+each ARID returns later. The margin is thin: before a pick that finds the
+picked queue empty was taken in its own cycle, seed 2 measured 0.9892 and
+failed. Over the window the bench also prints the mean time
 from AR to ``RLAST`` (511 cycles oldest first, 514 to 516 interleaved) and
 from ``RLAST`` to the next AR with the same ID (1 cycle), and it fails if
 that mean exceeds 1.05 cycles or ``RREADY`` is low in the window. ``RREADY``

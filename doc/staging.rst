@@ -9,8 +9,10 @@ pool's free list, and the output assembler returns the line after it has read
 the last entry of the run in it. Keys stay per run, in two key halves of four
 slots. Each key carries the payload tag of its entry (line and position in the
 line), so the tree hands the tag to the output assembler with the key. A
-run's next chunk is requested when one of its key halves has been popped, and
-an admission count keeps the requests within the pool. The key column check
+run's next chunk is requested when one of its key halves has been popped. The
+request waits in the forecast tree, keyed by the last key the run has landed,
+until the read scheduler pulls it, and an admission count keeps the picks
+within the pool. The key column check
 (``ibs_key_check``) is the combinational part of descriptor validation that
 the job engine uses for the key columns.
 
@@ -26,7 +28,11 @@ the job engine uses for the key columns.
    * - ``ibs_staging_pool``
      - Free-line list (fresh-line counter and recycled-line FIFO), line supply for the read scheduler, line count
    * - ``ibs_staging_admit``
-     - Per-run account, admission count A, request classes and the refill output
+     - Event queues, per-run account, admission count A, pick credits and room, dry marks
+   * - ``ibs_staging_raise``
+     - Last-key table and the request queue that carries raises, take-offs and dry marks in order
+   * - ``ibs_staging_forecast``
+     - Forecast tree of waiting requests
    * - ``ibs_staging_keys``
      - Key slot banks with their encoders and read muxes
    * - ``ibs_staging_half``
@@ -165,16 +171,38 @@ the count frees the half. Staging tells chunks of one half apart by an 8-bit
 count of the run's chunk events, and the same table word marks whether the
 run has had a chunk yet in this job, which makes the event the run's first.
 
-A run's requests come from two places. When a run's first chunk arrives and
-is not its last, staging raises the request for its second chunk. When a
-half is freed and its chunk was not the run's last, staging raises the
-request for the next one. Every request goes through admission.
+A run asks for one chunk per freed key half, and for its second chunk when
+its first chunk arrives and is not its last. A half that held the run's last
+chunk asks for nothing. Every request is keyed by its run's forecast pair,
+the last key of the newest chunk the run has landed and the run index. The
+request raised when a half is freed therefore takes the last key of the other
+half when that half holds staged keys, and the last key of the freed half
+when the next chunk is still in flight. Neither key is later than the true
+forecast, because keys within a run never decrease, so a run can have two
+chunks in flight.
+
+The keys come from a last-key table of ``2 x 2**LEVELS`` words, one per run
+and key half, in ``ibs_staging_raise``. Every beat that carries an entry to
+merge writes the normalized key of its ``last_lane`` at its run and half when
+the key leaves the normalizer, so the table holds the last key of each half's
+newest chunk once that chunk is visible. The key slots cannot serve this
+read, because the leaf cell uses their read ports in every cycle. The table
+has no check bits. A flipped bit can only change the order in which requests
+are served.
+
+A request waits in three places, one after the other:
+
+#. the event queues of ``ibs_staging_admit`` until the account has been
+   updated (a few cycles),
+#. a request queue of ``2 x 2**LEVELS`` entries while the forecast tree
+   sweeps after ``flush`` and ``job.start``,
+#. the forecast tree, until it is picked or taken off.
 
 Admission
 ---------
 
 Staging keeps a per-run account in a table of ``2**LEVELS`` words: h, the
-run's chunks admitted and not yet freed, and ``done``, set once the run's
+run's chunks charged and not yet freed, and ``done``, set once the run's
 last chunk has been freed. The sweep after reset and ``flush`` leaves every
 run with h = 1, which stands for the first chunk that the read scheduler
 issues at load. A run is charged max(1, h) chunks of L lines while it is not
@@ -191,89 +219,151 @@ Every pop of 64-byte entries and every pop of an odd slot of 32-byte entries
 empties a line. The pop that frees the half takes no credit, and the free adds
 the half's credits back before it takes off the chunk's charge, so the table
 below holds as written. The credits are counted per half in the pop table.
-With the credits a run holding its next chunk is charged L plus the lines
-still held in its current chunk, as the architecture's count has it.
-Without them ``make test-top-perf-64b`` measured 0.9624 entries per cycle over
-the steady-state window, with a 530.8-cycle ARID loop and ARIDs returned 17.6
-cycles before a request was admitted for them. With them it measures 0.9730
-and a 515.9-cycle loop (see the read scheduler page). At 16 bytes A stays far
-below the pool and the credits change nothing.
+At 16 bytes A stays far below the pool and the credits change nothing.
 
-The account changes in one pipeline, one event per cycle:
+Admission is decided at the pick. The read scheduler hands out one credit per
+free pick-ahead slot on ``pick.credit``, and staging holds them. Staging
+registers two flags for the forecast tree. ``pick_enable`` is high while it
+holds a credit that no pick has spent, and ``pick_room`` is high while A leaves
+room for one more chunk (A + L at or below the pool size). A pick leaves the
+forecast tree three cycles after the enabled cycle that let it go, so each
+enabled cycle in that window counts as a pick on its way with its credit, and
+each one that also had room counts with its L lines. A pick adds L to A in the
+cycle it arrives, and the account then corrects its charge. A dry pick (see
+below) adds nothing, because the run is charged one chunk already.
+
+The account changes in one pipeline, one event per cycle. Every event waits
+in a queue of its own, and the pipeline takes them in the order picks, drops,
+first chunks and frees. A pick is therefore counted before any free that
+follows it, and a run's second-chunk request is raised before its first
+chunk's half is freed. Besides h and ``done``, the account word holds an owed
+flag and the half it belongs to.
 
 .. list-table::
    :header-rows: 1
 
    * - Event
      - Account
+     - Request
      - A
-   * - Half freed, not the run's last, h was 1
-     - h stays 1, the request is admitted at once and sent as urgent
-     - unchanged
    * - Half freed, not the run's last, h was 2
-     - h = 1, the request waits
+     - h = 1
+     - raised into the forecast tree
      - minus L
+   * - Half freed, not the run's last, h was 1
+     - h = 0, owed set for this half
+     - the waiting request is marked dry
+     - unchanged
    * - Half freed, the run's last chunk
      - h minus 1, ``done`` set
+     - the waiting request, if any, is taken off the tree
      - minus L
    * - First chunk of a run, not its last
-     - unchanged, the request waits
+     - unchanged
+     - raised, keyed by the chunk's last key
      - unchanged
    * - Chunk event with count 0 (a run with nothing to merge)
      - h = 0, ``done`` set
+     - none
      - minus L
-   * - Waiting request admitted
-     - h plus 1
-     - plus L
-   * - Admitted request dropped by the read scheduler (``refill.drop_valid``)
+   * - Pick
+     - h plus 1, owed cleared
+     - sent to the read scheduler by the forecast tree, and the owed half's
+       request is raised
+     - plus L, or unchanged for a dry run
+   * - Request dropped by the read scheduler (``refill.drop_valid``)
      - h minus 1
+     - none
      - minus L
 
-A waiting request is admitted only while A + L stays at or below the pool
-size. A run that holds no chunk is always admitted, because it is still
-charged one chunk. Lines in use therefore never exceed A less L for every run
-holding none, and such a run finds its lines in the pool. The account is read
-two cycles after the event is picked, and the two writes still on their way
-to the table are forwarded. A free comes from a pop and cannot wait, so it
-takes the pipeline in its cycle. Drops, first chunks and admissions wait in
-that order. First chunks and drops cannot be held back and come in bursts
-(every run's first chunk at job start, drops as short runs end), so each
-waits in a queue of ``2**LEVELS`` entries in ``ibs_ram_fifo``. A run has one
-first chunk per job and at most one dropped request outstanding.
+Lines in use never exceed A less L for every run that holds none, and such a
+run is always admitted, because it is still charged one chunk. It therefore
+finds its lines in the pool, and the tree can never stop for want of payload
+space. The account is read two cycles after the event is taken, and the two
+writes still on their way to the table are forwarded.
 
-Waiting requests are kept in four queues in ``ibs_ram_fifo``. A request
-enters the fresh queue, and it moves to one of three older queues once it has
-waited 512 cycles (a read latency), by the keys staged in the run's other
-half when it was raised: 0 or 1, 2, and 3 or 4. Admission takes the head of
-the fresh queue first and then the older queues in that order. Every queue
-holds ``2**LEVELS`` requests, because a run waits with at most one.
-A request raised by a free reaches the head of the fresh queue about four
-cycles after the free has given back its lines. During those cycles the older
-queues are admitted only while room is left for the raised requests, so that
-they do not take the lines ahead of it. Admitted and urgent requests leave on
-``refill`` through a FIFO of ``2**(LEVELS+1)`` entries in ``ibs_ram_fifo``,
-one for every run and key half, because an urgent request raised by a pop
-cannot wait.
+Dry runs
+--------
 
-``pool_at_limit`` is high in every cycle in which a waiting request is held
-back because admitting it would take A past the pool (A + L above the pool
-size, or above it less the lines of requests raised in the last four cycles).
-The top-level cover point for the pool at its limit samples it, and the bound
-checker prints the number of such cycles at the end of a simulation.
+A run whose key half is freed while it holds no other chunk (h was 1) holds
+no line. Its request for the other half is already waiting in the forecast
+tree, or on its way there. That request stays in the tree in forecast order,
+and staging marks it dry. A dry request is picked without the room check,
+because its run is already charged the L lines of its chunk. Every chunk
+therefore goes out in forecast order, including the chunks of runs that have
+run dry, and no request is sent urgent. The freed half's own request is owed.
+A run waits in the tree only once, so staging raises the owed request when
+the dry request is picked, keyed by the freed half's last key.
 
-Promotions
-----------
+The forecast order matters most for dry runs. When the read side is behind,
+which it is at 64-byte entries, the urgent queue is served ahead of the tree,
+so sending dry runs urgent hands every ARID to dry runs in the order they ran
+dry and the forecast order is not used. The transaction-level rate model
+(``make rate-model``) gives the following window rates.
 
-A free that finds the run's other half empty while the run still holds an
-admitted chunk (which therefore has not arrived) also sends a promotion of
-that chunk on ``refill`` with ``promote`` set and ``half`` naming the half
-the chunk will fill. The chunk's refill can still be waiting in the read
-scheduler's normal queue, and the promotion lets the read scheduler issue it
-at once (see the read scheduler page). A promotion changes no account and
-is not admitted. Promotions wait in an 8-entry queue of their own, which drops
-a promotion when full, and they go out ahead of the other requests. A request
-that has been offered on ``refill`` and not yet taken stays on the port until
-it is taken.
+.. list-table::
+   :header-rows: 1
+
+   * - Entry size
+     - Dry runs urgent
+     - Dry runs in forecast order
+   * - 64 bytes
+     - 0.9708
+     - 0.9936
+   * - 32 bytes
+     - 0.9823
+     - 0.9987
+   * - 16 bytes
+     - 0.9828
+     - 0.9988
+
+The RTL with dry runs in forecast order measures the following window rates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry size
+     - Window rate
+     - Make target
+   * - 64 bytes
+     - 0.9952
+     - ``test-top-perf-64b``
+   * - 32 bytes
+     - 0.9982
+     - ``test-top-perf-32b``
+   * - 16 bytes
+     - 0.9983
+     - ``test-top-perf-16b``
+
+Marks and take-offs reach the forecast tree through the request queue of
+``ibs_staging_raise``, behind every raise made before them. A mark therefore
+always finds the run's request in the waiting bits, unless a pick has taken
+it, and then the pick is charged as usual. The queue holds ``2 x 2**LEVELS``
+entries, because a run has at most two raises, or one raise and one mark or
+take-off, outstanding. A raise, mark or take-off passes the queue when the
+queue is empty and the forecast tree is not sweeping, so the queue is empty in
+steady state.
+
+A request that is picked while admission holds the forecast head back can
+only be a dry one, so a full pool could stop the job if the dry runs sat
+behind that head. The forecast tree therefore keeps a FIFO of dry runs in the
+order they ran dry. When a credit is held and the minimum is held back by
+admission, or no minimum is offered, the tree takes the FIFO head instead.
+The head is served only if its run is still waiting and dry, and is dropped
+silently otherwise, so a FIFO entry never bypasses admission for a run that
+holds a line. With the full pool, admission rarely holds the head back, and
+the model gives 0.9617 at 64 bytes with the pool cut to 28,672 lines, where
+this path is taken.
+
+Picks, frees, first chunks and drops wait in queues in ``ibs_ram_fifo``
+(picks in a 4-entry FIFO in flops). A run has at most one of each
+outstanding, and at most two frees, so each queue is sized for every run and
+the bound checker asserts that none overflows.
+
+``pool_at_limit`` is high in every cycle in which staging holds a credit and
+admission has no room. The top-level cover point for the pool at its limit
+samples it, and the bound checker prints the number of such cycles at the end
+of a simulation, with the picks, dry picks and take-offs.
 
 Resume seeds
 ------------
@@ -324,10 +414,10 @@ Flush and reset
 ---------------
 
 ``job.flush`` and reset start a sweep that clears the half tables and the
-account table over ``2**LEVELS`` cycles. ``job.stg_idle`` stays low during
-the sweep and while any payload write, normalizer stage, delayed chunk event,
-free-list write or account event is in flight, or a request waits in the
-refill FIFO. Payload and key contents are not cleared. The integrity
+account table over ``2**LEVELS`` cycles. ``job.flush`` and ``job.start`` also
+sweep the forecast tree. ``job.stg_idle`` stays low during the sweeps and
+while any payload write, normalizer stage, delayed chunk event, free-list
+write, account event or raise is in flight, or a request waits in a queue. Payload and key contents are not cleared. The integrity
 checker's last-key table is cleared by a sweep of the same length from the
 same events, and relies on ``stg_idle`` to keep the next job from starting
 before its sweep ends.
@@ -393,6 +483,400 @@ one cycle later, so the flip must follow the write closely. Choose a slot that
 holds an entry of the run, because only those are read. The merge tree
 decodes the codeword and reports ``KEY_ECC``.
 
+Forecast tree
+-------------
+
+``ibs_staging_forecast`` holds the waiting chunk requests and hands out the
+one whose run has the smallest forecast pair (132-bit normalized key, run
+index). Staging raises a request with its pair, marks it dry when its run
+runs out of lines, and takes it off when its run has no chunk left to fetch.
+The read scheduler pulls picks while ``pick_credit`` is high. The module is
+built from ``ibs_staging_forecast`` (waiting, dry and queued bits, pick and
+move stages, dry FIFO, slot words, replay entry, group roots and errors),
+``ibs_staging_forecast_level`` (one tree level of the replay with its node
+RAM) and ``ibs_staging_forecast_min`` (the group-root minimum).
+
+Every run has one waiting bit, one dry bit and one queued bit. A raise is
+registered first, and in the next cycle it sets the waiting bit and writes the
+key into the run's slot word. A pick and a take-off each test and clear the
+waiting bit in the same pipeline stage, so only the first of them takes the
+request, and every taker clears the dry bit with it. When a pick and a
+take-off of one run meet in that stage, the take-off wins and the pick is
+dropped without an error. A dry mark tests the waiting bit in the same stage.
+It sets the dry bit only while the run is waiting and no pick takes it in that
+stage, and it pushes the run into the dry FIFO unless its queued bit is set.
+You must not raise a run whose waiting bit is set, and you must not raise
+while ``busy`` is high. A raise given in the cycle of ``flush`` or in the
+cycle before it is dropped.
+
+The pick stage takes the minimum when ``pick_credit`` is high and either
+``pick_room`` is high or the minimum's run is dry. Otherwise it takes the
+head of the dry FIFO. The FIFO pick tests the waiting and dry bits in the
+same stage as every other taker, clears the queued bit, and takes the request
+only if the run is still waiting and dry. A run that has left the tree since
+it was queued is dropped there without an error, so a FIFO entry can never
+take a request that needs admission. The queued bit keeps one FIFO entry per
+run, so the FIFO of ``2**LEVELS`` entries cannot overflow. A run that runs
+dry again while its old entry is still queued keeps that entry.
+
+The runs are split into 16 groups by the low four bits of the run index, in
+every build, so any job of 16 runs or more spreads over all groups. Each
+group is a binary tournament tree over its ``2**(LEVELS-4)`` slots. A slot is
+occupied exactly when its waiting bit is set, and the slot word holds only the
+key and a parity bit. Every node of levels 1 to ``LEVELS`` - 5 keeps the
+winner (key, run, valid, parity) in a RAM of its level, with the 16 groups
+side by side in the address (node index above the group number). The group
+roots are registers. Parity is even over the whole word.
+
+Replays
+~~~~~~~
+
+Setting or clearing a slot replays the slot's path to its group root. One
+replay enters per cycle for the whole tree. A raise enters in the cycle in
+which it sets its waiting bit, ahead of everything else. Picked runs and runs
+taken off wait in their own queues and enter in cycles without a raise, picks
+first. A dry mark changes no slot and needs no replay. The entry is registered, and in the next cycle the replay reads the
+slot pair and both waiting bits. Each slot bank has its own registered ports,
+so that no flop drives the pins of both banks. The replay then takes two
+pipeline stages per level. The first stage compares the upper
+72 bits of the two (key, run) pairs and the second compares the lower bits
+and picks the winner. The winner is written to the node RAM of that level in
+the same cycle in which the sibling for the next level is read, so a replay
+always reads the nodes written by the replays ahead of it and needs no
+forwarding above the slots. Waiting-bit clears of the previous cycle are
+forwarded into the slot stage. A raise that sets its bit in the read cycle
+is not forwarded, because its key is not yet in the slot word that was read.
+Its own replay reads next and covers it.
+
+Because every replay reads the current state instead of carrying a change,
+replays can enter in any order, and once none is in flight every node holds
+the minimum of its subtree.
+
+Group-root minimum
+~~~~~~~~~~~~~~~~~~
+
+The 16 roots are compared pairwise in 120 comparators over two stages (upper
+and lower 72 bits). A third stage masks the groups that are passed over and
+registers the run of the one group that is below all others, with the dry
+bit of that run. Each group root's dry bit is looked up in two stages beside
+the first two compare stages. A group holds only runs of one index mod 16, so
+each lookup covers ``2**(LEVELS-4)`` bits. The bit can be a few cycles late.
+A late set only sends the minimum through admission, and a cleared bit
+belongs to a run whose group is passed over. Comparing every
+pair costs area, but it lets a group that is passed over drop out of the
+minimum in the next cycle. A binary tree of compares would keep offering it
+for the whole depth of the tree.
+
+A group is passed over from the moment a clear of one of its slots is raised
+until that clear has passed the minimum. A pick of the minimum counts from its
+pick stage and a take-off from the cycle it is given. The count is released
+when the replay of the clear has been in the compare stages for two cycles, or
+at the test stage when the pick or take-off took nothing. A FIFO head is often
+stale, so a FIFO pick counts only from the test stage that takes the request.
+Until then no other pick of its group issues. Sets and dry marks do not pass
+a group over. A pick of the minimum is issued only when ``pick_credit`` is
+high, no sweep runs, the minimum is valid and its group is neither passed
+over nor that of a FIFO pick still before its test stage. A FIFO pick needs
+the same for the group of the head, so each group has at most one clear in
+flight.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``flush``
+     - in
+     - Pulse at job start and on flush. Clears every waiting bit, kills the
+       pipeline and starts the node sweep.
+   * - ``busy``
+     - out
+     - High during the sweep after reset and ``flush``
+   * - ``raise_valid``, ``raise_run``, ``raise_key``
+     - in
+     - Request of a run with its forecast key, at most one per cycle
+   * - ``move_valid``, ``move_run``
+     - in
+     - Take a run's request off the tree, at most one per cycle, never stalled
+   * - ``dry_valid``, ``dry_run``
+     - in
+     - Mark a run's request dry, never in a cycle with ``move_valid``
+   * - ``pick_credit``
+     - in
+     - A pick may be issued in this cycle
+   * - ``pick_room``
+     - in
+     - Admission has room for a chunk in this cycle
+   * - ``pick_valid``, ``pick_run``, ``pick_dry``
+     - out
+     - The run whose request was picked, and whether it was dry
+   * - ``err_valid``, ``err_code``, ``err_run``
+     - out
+     - One-cycle report of the first error after reset or ``flush``
+
+``KEY_W`` (default ``KEY_W_DEF``, 132) sets the key width, so that the proof
+can use short keys. Every output is registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Latency
+   * - ``move_valid`` or ``dry_valid`` to its test stage
+     - 2 cycles
+   * - ``pick_credit`` (in the pick stage) to ``pick_valid``
+     - 3 cycles
+   * - ``raise_valid`` to the earliest pick stage that can take the request
+     - 2 x (``LEVELS`` - 4) + 7 cycles (23 at ``LEVELS`` 12)
+   * - Pick stage to the next pick stage of the same group
+     - 2 x (``LEVELS`` - 4) + 9 cycles (25 at ``LEVELS`` 12)
+   * - ``flush`` to ``busy`` low
+     - 8 x ``2**(LEVELS-4)`` + 1 cycles, or 2 cycles when ``LEVELS`` is at most 5
+
+Because the pick stage runs three cycles before ``pick_valid``, staging must
+lower ``pick_credit`` in time for the credits it holds, and ``pick_room`` for
+the room. A pick that meets a take-off of its run, and a stale FIFO head, are
+dropped, so they can cost a credit for no request. Staging sees this as a pick
+stage without a ``pick_valid``.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - ``err_run``
+   * - ``FCST_PARITY`` (0x24)
+     - A slot word of a waiting run or a node word read by a replay fails its
+       parity
+     - The run of the slot, or the run field of the node word
+   * - ``FCST_PICK`` (0x25)
+     - A pick of the minimum finds its waiting bit clear and no take-off of
+       that run in the same stage
+     - The picked run
+
+Staging maps these onto its error interface with ``UNIT_STAGING``. Only slot
+words of waiting runs are checked, because the slot RAM is never cleared. The
+sweep writes every node word with zeros and good parity.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Words x bits at ``LEVELS`` 12
+     - Kind
+   * - Slot words, even and odd slot banks
+     - 2 x 2,048 x 133
+     - ``ibs_ram_1r1w``
+   * - Node RAMs, levels 1 to 7
+     - 2,048 + 1,024 + ... + 32 = 4,064 x 146
+     - ``ibs_ram_1r1w`` per level
+   * - Group roots
+     - 16 x 145
+     - Registers
+   * - Waiting, dry and queued bits
+     - 3 x 4,096 x 1
+     - Registers, read 64 at a time and then selected
+   * - Move queue and dry FIFO
+     - 2 x 4,096 x 12
+     - ``ibs_ram_fifo``
+   * - Pick queue
+     - 16 x 12
+     - ``ibs_fifo``
+
+The slot pair of a replay is read from the two banks at one address, so a
+raise writes one bank while a replay reads both. Each group has at most one
+pick whose clear has not passed the minimum, so the pick queue holds 16. The
+move queue holds ``2**LEVELS`` take-offs. It can overflow only if raises take
+nearly every entry cycle for thousands of cycles while the same runs are
+raised and taken off again, and the bound checker asserts that it never
+overflows.
+
+Verification
+~~~~~~~~~~~~
+
+Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``lint-forecast``
+     - Verilator ``-Wall`` at ``LEVELS`` 12, 8, 4 and 3 (the last two with
+       4-bit keys) and slang at 12 and 8
+   * - ``test-forecast``
+     - ``dv/unit/forecast/tb_forecast.sv`` at ``LEVELS`` 8 and 12 on fixed
+       seeds, with the bound checker. A model of waiting and dry runs and keys
+       in the bench checks that every pick, take-off and dry mark that takes
+       effect names a waiting run, that a take-off or mark of a waiting run
+       takes effect unless a pick took the run first, that ``pick_dry``
+       matches the model, that a pick without room is dry, and that every
+       raised run leaves, after each drain. A pick enabled with room after 2 x
+       (``LEVELS`` - 4) + 24 quiet cycles must be the smallest waiting (key,
+       run) pair. Traffic uses equal keys, four distinct keys and random keys,
+       raise rates up to one per cycle, room withheld in a quarter of the
+       cycles, and a flush in the middle. Directed cases place the take-off of
+       one run in the cycle of its pick and one cycle before and after it,
+       pick a dry minimum without room, and, with a run that is not dry at
+       the root of every group and no room, check that the dry runs are
+       picked in the order they were marked. The pick rate is measured with
+       requests in 1, 4 and 16 groups.
+   * - ``test-forecast-parity``
+     - The same bench at ``LEVELS`` 8 with ``+faults``, without the bound
+       checker because the faults break its invariants. Four times each: a
+       flipped key bit in a slot word and in a level-1 node word
+       (``FCST_PARITY`` with that run) and a cleared waiting bit under the
+       minimum (``FCST_PICK`` with that run), then random traffic after a
+       flush.
+   * - ``formal-forecast``
+     - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
+       input free except that a raise is never given while busy or for a run
+       raised and not yet taken, and that a take-off and a dry mark never come
+       in one cycle. ``forecast_once.sby`` (``LEVELS`` 4, 4-bit keys, ``abc
+       pdr``) is meant to prove without a bound that every pick, take-off and
+       dry mark that takes effect names a request raised and not yet taken,
+       that a pick's dry flag matches the marks that took effect, that a pick
+       without room is dry, that no pick and take-off name one run in one
+       cycle, and that the dry FIFO never overflows. With the dry bits and the
+       dry FIFO in the design, ``pdr`` has not decided it in 25 minutes, also
+       without the overflow property, so the target fails
+       (``dv/known_issues.txt``). Its ``smtbmc`` base case found no failure in
+       the first 19 steps. ``forecast_live.sby`` (``LEVELS`` 3,
+       2-bit keys, ``abc bmc3``) checks for 18 cycles from reset that no error
+       is reported and that a waiting request is picked within 10 quiet
+       cycles. A quiet cycle has ``pick_credit`` and ``pick_room`` high, no
+       raise, take-off, mark or pick, and both queues empty. In ``forecast_once.sby`` an ``smtbmc`` engine
+       runs beside ``abc pdr``, because its base case finds a shallow failure
+       within a minute where ``pdr`` can search for many minutes.
+
+The bound checker ``dv/checkers/ibs_forecast_chk.sv`` asserts the raise rules,
+that every pick and take-off takes a request raised and not yet taken, that a
+pick without room is dry, that every dry run is waiting and every waiting dry
+run is queued, that the dry FIFO never overflows, that a waiting request is
+picked within 2 x (``LEVELS`` - 4) + 16 quiet cycles with room and a waiting
+dry run within ``2**LEVELS`` more without it, that every
+valid group root and the minimum name a waiting run unless their group is
+passed over, that neither queue overflows and that a group is never released
+while it is not passed over. The proof properties
+have the same form in the checker. There is only one pick port, so at most
+one pick per cycle holds by construction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests spread over
+     - ``LEVELS`` 8
+     - ``LEVELS`` 12
+   * - 1 group
+     - 0.059
+     - 0.040
+   * - 4 groups
+     - 0.248
+     - 0.163
+   * - 16 groups
+     - 0.525
+     - 0.519
+
+The table gives picks per cycle from ``test-forecast``, with ``pick_credit``
+held high and no other traffic, between the first pick and the pick that
+leaves half of the requests. With 16 groups two picks of different groups
+can fall in consecutive cycles, which lifts the rate above 0.5. The target is a pick every two cycles (0.5)
+when requests are spread over four groups or more. It is met with 16 groups
+and missed with four, because a pick passes its group over for 2 x
+(``LEVELS`` - 4) + 9 cycles. Four groups then give four picks in that time.
+
+Synthesis
+~~~~~~~~~
+
+The unit is synthesized on its own at ``LEVELS`` = 12:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=ibs_staging_forecast SYN_PARAMS="LEVELS 12" JOBS=2
+
+Slack is the setup slack at the WC corner before placement, in ps, with the
+port budgets of ``syn/ibs.sdc``. A load-bound path has a gate slower than
+400 ps, which before placement means an unbuffered net into many macro pins.
+The RAMs map to 221 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64`` and 4
+``fakeregfile_32x46`` macros, so an address bit of a 2,048-word RAM drives 48
+macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Macros
+     - Worst register path
+     - Failing register endpoints
+     - Worst port path
+     - Failing port endpoints
+   * - Replay entry and raise not registered
+     - 143,278
+     - 228
+     - -2,177.9 (replay entry to ``e_run`` and the slot bank read addresses)
+     - 973, all load-bound
+     - -1,179.4 (``raise_run`` to the waiting bits)
+     - 4,807
+   * - Raise and entry registered, slot banks with their own ports
+     - 143,493
+     - 228
+     - -36.5 (level-1 ``a_run`` to its node RAM write address)
+     - 288, all load-bound
+     - 807.8
+     - 0
+   * - Node RAMs with their own ports (current)
+     - 144,431
+     - 228
+     - 929.1 (``w1_move_run`` to the passed-over counts)
+     - 0
+     - 862.5
+     - 0
+
+Of the current cells, 54,238 are in the group-root minimum with its 120
+comparators. The unit holds 13,181 flops and 228 macros (61,834 um\ :sup:`2`
+of macros beside 18,159 um\ :sup:`2` of cells).
+
+Planting faults
+~~~~~~~~~~~~~~~
+
+The paths below are relative to the ``ibs_staging_forecast`` instance
+(``u_dut`` in the unit bench). The slot banks exist for ``LEVELS`` of at
+least 5 and the level-1 node RAM for at least 6. Flip a key bit while no
+write to that word is due, as the bench does after a quiet period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Path
+     - Address and bits
+   * - Slot word of run r
+     - ``g_pair.g_bank[b].u_ram.g_model.mem[a]``
+     - ``b`` is bit 4 of r, ``a`` = 16 x (r >> 5) + (r mod 16), key bits 0 to
+       131
+   * - Level-1 node word holding run r
+     - ``g_pair.g_level[1].u_level.g_ram.u_ram.g_model.mem[a]``
+     - ``a`` as above, key bits ``LEVELS`` to ``LEVELS`` + 131
+   * - Waiting bit of run r
+     - ``waiting[r]``
+     - one bit
+
+A slot fault is seen when a replay of the run or of its pair partner (r xor
+16) enters, and a node fault when a replay in the sibling subtree of the next
+level (r xor 32) reads the word. Clearing the waiting bit of the run at the
+minimum gives ``FCST_PICK`` at its next pick.
+
 Key normalizer
 --------------
 
@@ -425,6 +909,50 @@ that fits the type, lies inside the entry together with its null byte (when
 ``null_en`` is set), every unused column is all zero, and the widths sum to at
 most 16 bytes.
 
+Memories
+--------
+
+Every memory is an ``ibs_ram_1r1w``, directly or inside ``ibs_ram_fifo`` or
+``ibs_staging_table``, except the payload banks, which are single-port. The
+sizes are given for ``LINES`` pool lines and ``2**LEVELS`` runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Protection
+   * - Payload pool, eight banks
+     - ``LINES`` x 548
+     - SECDED per 128-bit quarter
+   * - Free-line list
+     - ``LINES`` x 21
+     - SECDED
+   * - Key slots, sixteen banks
+     - 16 x ``2**(LEVELS-1)`` x 159
+     - SECDED
+   * - Chunk count per run, key halves, pop counts (five tables)
+     - ``2**LEVELS`` x 9, 2 x ``2**LEVELS`` x 13, 2 x ``2**LEVELS`` x 15
+     - None
+   * - Account
+     - ``2**LEVELS`` x 4
+     - None
+   * - Last key of each key half
+     - 2 x ``2**LEVELS`` x 132
+     - None
+   * - Request queue ahead of the forecast tree
+     - 2 x ``2**LEVELS`` x (``LEVELS`` + 1)
+     - None
+   * - Free events
+     - 2 x ``2**LEVELS`` x (``LEVELS`` + 8)
+     - None
+   * - First-chunk events
+     - ``2**LEVELS`` x (``LEVELS`` + 5)
+     - None
+   * - Drops
+     - ``2**LEVELS`` x ``LEVELS``
+     - None
+
 Verification
 ------------
 
@@ -454,28 +982,30 @@ with its drivers and cases in the ``tb_staging_*.svh`` files beside it.
        payload line and the admission count. Random chunks of 16-, 32- and
        64-byte entries (runs of 0 to 18 entries, runs of 1 and 5, resumed first
        chunks) check every offered line, key, tag, payload read and refill
-       request, and the line count after each drained job. Further cases: a key
-       half released by its last pop before any payload read, a line never
-       returned (``LINE_LOST`` with the count found), admission with every
-       run's second chunk raised (exactly (lines - E - 4 x runs) / 4 admitted
-       at 64 bytes, a freed half of a run holding two chunks admitting that
-       run's own request first, a run holding none served as urgent, a drop
-       admitting the oldest waiting request), a single and a double flip in a
+       request, and the line count after each drained job. The bench holds
+       four pick credits like an empty pick-ahead and counts every pick and
+       dry pick. Further cases: a key half released by its last pop
+       before any payload read, a line never returned (``LINE_LOST`` with the
+       count found), admission with every run's second chunk raised (exactly
+       (lines - E - 4 x runs) / 4 picked at 64 bytes, the room given back by a
+       freed half, by a drop and by four credited pops each picking the
+       waiting run with the smallest forecast pair from the bench's own keys,
+       a run holding none picked as a dry run with A at its limit), a single
+       and a double flip in a
        payload line at every entry size (the double flip reported once, by its
        own entry, with run and offset), a corrected and an uncorrectable
        free-list word (``FREE_ECC``), resume seeds, bank queue backpressure,
        one beat in and one read out per cycle at 16 bytes, and a reset
-       mid-traffic. The bench counts the promotions it receives and ignores
-       them. It does not check which run or half a promotion names, so that
-       check rests on ``test-read`` (promotions against queued refills, with
-       the skipped refills counted) and on the top-level data checks.
+       mid-traffic.
    * - ``formal-pool``
      - SymbiYosys on ``ibs_staging_pool`` with 8 lines and an 8-line supply,
        every input free except that the read side takes at most the offered
-       count and returns only lines in use (``dv/formal/staging``). It asserts
-       that no line is handed out while in use or twice in one take, and that
-       when four lines are free and nothing is taken, four are offered within
-       8 cycles. It is a bounded check of 12 cycles from reset (``abc
+       count, one burst per take into a pick-ahead of at most four bursts, and
+       returns only lines in use that the pick-ahead no longer holds
+       (``dv/formal/staging``). It asserts that no line is handed out while in
+       use or twice in one take, that the pick-ahead never holds more than four
+       bursts or a line not in use, and that when four lines are free and
+       nothing is taken, four are offered within 8 cycles. It is a bounded check of 12 cycles from reset (``abc
        bmc3``), which covers the fresh lines and the first returns but not a
        FIFO that has wrapped. An unbounded run with ``abc pdr`` was stopped
        undecided after 20 minutes.
@@ -485,8 +1015,14 @@ test. Besides the handshake and latency rules it keeps its own bitmap of the
 lines in use from the allocation and return events and asserts that no line
 is handed out while in use and none is returned while free. It also asserts
 that A never exceeds the pool, that the lines in use never exceed A, that
-the entries between a leaf pop and their read never exceed E, and that the
-request FIFO never overflows. The bitmap check is the simulation mirror of
+the entries between a leaf pop and their read never exceed E, and that no
+event or request queue overflows. It keeps its own waiting bit per run and
+asserts that a run is raised only while not waiting and picked or moved only
+while waiting, so no run is picked twice without a new request between. A
+pick must follow an enabled cycle by three cycles, and staging never holds
+more than four credits. The read scheduler's checker asserts that the
+pick-ahead never holds more than four bursts and that every burst that
+carries an entry to merge takes its lines. The bitmap check is the simulation mirror of
 the first ``formal-pool`` property.
 
 Timing

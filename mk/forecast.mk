@@ -1,0 +1,48 @@
+# Staging forecast tree
+
+LINT_TARGETS += lint-forecast
+TEST_TARGETS += test-forecast test-forecast-parity
+
+FORECAST_RTL := rtl/staging/ibs_staging_forecast_level.sv rtl/staging/ibs_staging_forecast_min.sv \
+  rtl/staging/ibs_staging_forecast.sv
+FORECAST_LINT = $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) $(FORECAST_RTL) \
+  --top-module ibs_staging_forecast
+
+lint-forecast:
+	$(FORECAST_LINT)
+	$(FORECAST_LINT) -GLEVELS=8
+	$(FORECAST_LINT) -GLEVELS=4 -GKEY_W=4
+	$(FORECAST_LINT) -GLEVELS=3 -GKEY_W=4
+	$(SLANG) -q -f $(COMMON_F) $(FORECAST_RTL) --top ibs_staging_forecast
+	$(SLANG) -q -f $(COMMON_F) $(FORECAST_RTL) --top ibs_staging_forecast -G LEVELS=8
+
+FORECAST_BENCH = -f $(COMMON_F) $(FORECAST_RTL) dv/unit/forecast/tb_forecast.sv --top-module tb_forecast -o tb
+FORECAST_TB = $(FORECAST_BENCH) dv/checkers/ibs_forecast_chk.sv
+
+test-forecast:
+	@$(RESULT) test-forecast sh -c 'echo "== forecast tree, LEVELS=8" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/l8 $(FORECAST_TB) -GLEVELS=8 && $(BUILD)/forecast/l8/tb +seed=1 && \
+	  echo "== forecast tree, LEVELS=12" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/l12 $(FORECAST_TB) -GLEVELS=12 && $(BUILD)/forecast/l12/tb +seed=2'
+
+# Planted faults break the invariants that the bound checker asserts, so this build leaves it out.
+test-forecast-parity:
+	@$(RESULT) test-forecast-parity sh -c 'echo "== forecast tree faults, LEVELS=8" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/faults $(FORECAST_BENCH) -GLEVELS=8 && \
+	  $(BUILD)/forecast/faults/tb +seed=3 +faults'
+
+FORMAL_TARGETS += formal-forecast
+FORECAST_FORMAL_DIR = $(BUILD)/forecast/formal
+
+# Both proofs must finish with a pass, because sby leaves a failed or undecided run non-zero.
+formal-forecast:
+	rm -rf $(FORECAST_FORMAL_DIR)
+	mkdir -p $(FORECAST_FORMAL_DIR)
+	cat $(COMMON_F) | sed 's#^#$(CURDIR)/#' > $(FORECAST_FORMAL_DIR)/files.f
+	for file in $(FORECAST_RTL) dv/formal/forecast/ibs_forecast_formal.sv; do \
+	  echo $(CURDIR)/$$file >> $(FORECAST_FORMAL_DIR)/files.f; done
+	cp dv/formal/forecast/forecast_once.sby dv/formal/forecast/forecast_live.sby $(FORECAST_FORMAL_DIR)/
+	@echo "== forecast tree: each request leaves once (abc pdr, unbounded)"
+	cd $(FORECAST_FORMAL_DIR) && $(SBY) -f forecast_once.sby
+	@echo "== forecast tree: nothing lost, no pick error (abc bmc3, 18 cycles)"
+	cd $(FORECAST_FORMAL_DIR) && $(SBY) -f forecast_live.sby

@@ -105,13 +105,13 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.9729 (missed) | `make test` (`test-top-perf-64b`) |
-| Same run, whole output | no target | 0.951 | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, same run | 24,000 cycles | 23,578 | `make test` (`test-top-perf-64b`) |
-| AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 515.9 cycles | `make test` (`test-top-perf-64b`) |
-| Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 1.0000 | `make test` (`test-top-perf-32b`) |
-| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9998 | `make test` (`test-top-perf-16b`) |
-| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,537 and 21,496 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
+| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.9952 | `make test` (`test-top-perf-64b`) |
+| Same run, whole output | no target | 0.961 | `make test` (`test-top-perf-64b`) |
+| Job start to first output write, same run | 24,000 cycles | 21,992 | `make test` (`test-top-perf-64b`) |
+| AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 512.1 cycles | `make test` (`test-top-perf-64b`) |
+| Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9982 | `make test` (`test-top-perf-32b`) |
+| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9983 | `make test` (`test-top-perf-16b`) |
+| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,545 and 21,515 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
 | Rate of a run drained alone, every key equal across 4,096 runs, last 384 entries | stated limit about 0.016 | 0.0171 (16-byte entries) | `make test` (`test-top-pool_equal_16b`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.021 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
@@ -135,15 +135,10 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- The merge rate at 4,096 runs of 64-byte entries is 0.973 in the
-  steady-state window against 0.99 (`test-top-perf-64b`). The 16- and 32-byte
-  cases pass. The idle-cycle breakdown of `dv/checkers/ibs_perf_chk.sv` puts
-  the lost cycles on leaves that run dry while their next chunk waits for
-  admission and then for an ARID as an urgent refill. The R channel is busy
-  in 96% of the window, so the read side barely runs ahead of the root.
-  Refills taken every cycle and the promotion of a dry leaf's admitted chunk
-  to the urgent queue follow the specification's request order but gave no
-  measurable gain (`doc/read_sched.rst`, `doc/staging.rst`).
+- The unbounded forecast-tree proof (`formal-forecast`, `forecast_once.sby`)
+  is undecided since the tree keeps dry runs in forecast order with a FIFO
+  fallback. The bound checker and the unit and top-level benches check the
+  same properties (`doc/staging.rst`).
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.9898 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.9993, and about 79
   cycles are lost at each switch of halves while the deep cells finish the
