@@ -704,7 +704,7 @@ overflows.
 Verification
 ~~~~~~~~~~~~
 
-Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
+Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``. The last runs ``formal-forecast-once`` and ``formal-forecast-live``, which ``make formal`` also runs side by side.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +749,8 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``.
        without room is dry, that no pick and take-off name one run in one
        cycle, and that the dry FIFO never overflows. With the dry bits and the
        dry FIFO in the design, ``pdr`` has not decided it in 25 minutes, also
-       without the overflow property, so the target fails
+       without the overflow property. The file gives the engines 900 seconds,
+       after which ``formal-forecast-once`` fails as undecided
        (``dv/known_issues.txt``). Its ``smtbmc`` base case found no failure in
        the first 19 steps. ``forecast_live.sby`` (``LEVELS`` 3,
        2-bit keys, ``abc bmc3``) checks for 18 cycles from reset that no error

@@ -31,18 +31,20 @@ test-forecast-parity:
 	  $(VERILATOR_SIM) $(BUILD)/forecast/faults $(FORECAST_BENCH) -GLEVELS=8 && \
 	  $(BUILD)/forecast/faults/tb +seed=3 +faults'
 
-FORMAL_TARGETS += formal-forecast
+FORMAL_TARGETS += formal-forecast-once formal-forecast-live
 FORECAST_FORMAL_DIR = $(BUILD)/forecast/formal
 
-# Both proofs must finish with a pass, because sby leaves a failed or undecided run non-zero.
-formal-forecast:
-	rm -rf $(FORECAST_FORMAL_DIR)
-	mkdir -p $(FORECAST_FORMAL_DIR)
-	cat $(COMMON_F) | sed 's#^#$(CURDIR)/#' > $(FORECAST_FORMAL_DIR)/files.f
+.PHONY: formal-forecast formal-forecast-once formal-forecast-live
+
+formal-forecast: formal-forecast-once formal-forecast-live
+
+# Each proof has its own folder, so both can run side by side. Sby leaves a failed or undecided run non-zero.
+formal-forecast-once formal-forecast-live: formal-forecast-%:
+	rm -rf $(FORECAST_FORMAL_DIR)/$*
+	mkdir -p $(FORECAST_FORMAL_DIR)/$*
+	cat $(COMMON_F) | sed 's#^#$(CURDIR)/#' > $(FORECAST_FORMAL_DIR)/$*/files.f
 	for file in $(FORECAST_RTL) dv/formal/forecast/ibs_forecast_formal.sv; do \
-	  echo $(CURDIR)/$$file >> $(FORECAST_FORMAL_DIR)/files.f; done
-	cp dv/formal/forecast/forecast_once.sby dv/formal/forecast/forecast_live.sby $(FORECAST_FORMAL_DIR)/
-	@echo "== forecast tree: each request leaves once (abc pdr, unbounded)"
-	cd $(FORECAST_FORMAL_DIR) && $(SBY) -f forecast_once.sby
-	@echo "== forecast tree: nothing lost, no pick error (abc bmc3, 18 cycles)"
-	cd $(FORECAST_FORMAL_DIR) && $(SBY) -f forecast_live.sby
+	  echo $(CURDIR)/$$file >> $(FORECAST_FORMAL_DIR)/$*/files.f; done
+	cp dv/formal/forecast/forecast_$*.sby $(FORECAST_FORMAL_DIR)/$*/
+	@echo "== forecast tree proof $*"
+	cd $(FORECAST_FORMAL_DIR)/$* && $(SBY) -f forecast_$*.sby

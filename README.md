@@ -135,7 +135,7 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- The unbounded forecast-tree proof (`formal-forecast`, `forecast_once.sby`)
+- The unbounded forecast-tree proof (`formal-forecast-once`, `forecast_once.sby`)
   is undecided since the tree keeps dry runs in forecast order with a FIFO
   fallback. The bound checker and the unit and top-level benches check the
   same properties (`doc/staging.rst`).
