@@ -1195,7 +1195,10 @@ Root idle of the 64-byte case
 the event trace of ``dv/checkers/ibs_idle_trace.sv`` (plusarg
 ``+idle_trace=FILE``) and names the cause of every idle root cycle with
 ``dv/model/idle_trace.py``. The bench's own verdict on the case stays with
-``test-top-perf-64b``. The trace shows the following chain.
+``test-top-perf-64b``. The figures below were traced on the request classes
+that came before the forecast tree. The trace now records each forecast pick
+where it recorded a refill request, so on the current design its wait from
+request to admission is not measured. The trace showed the following chain.
 
 #. The root is idle in 5,652 cycles of the window (2.707%), almost all single
    cycles (4,637 of 1 cycle, 445 of 2, 41 longer, none above 4). 4,533 of them

@@ -14,11 +14,8 @@ module ibs_idle_trace
     input logic                 load_valid,
     input logic                 load_ready,
     input logic [   LEVELS-1:0] load_run,
-    input logic                 refill_valid,
-    input logic                 refill_ready,
-    input logic [   LEVELS-1:0] refill_run,
-    input logic                 refill_urgent,
-    input logic                 refill_promote,
+    input logic                 pick_valid,
+    input logic [   LEVELS-1:0] pick_run,
     input logic                 drop_valid,
     input logic [   LEVELS-1:0] drop_run,
     input logic                 avail_valid,
@@ -94,9 +91,8 @@ module ibs_idle_trace
 
       // Requests and drops
       if (load_valid && load_ready) $fwrite(fd, "%0d L %0d\n", now, load_run);
-      if (refill_valid && refill_ready) begin
-        if (refill_promote) $fwrite(fd, "%0d M %0d\n", now, refill_run);
-        else $fwrite(fd, "%0d Q %0d %0d\n", now, refill_run, refill_urgent);
+      if (pick_valid) begin
+        $fwrite(fd, "%0d Q %0d 0\n", now, pick_run);
       end
       if (drop_valid) $fwrite(fd, "%0d D %0d\n", now, drop_run);
 
@@ -149,11 +145,8 @@ bind ibs_top ibs_idle_trace #(
     .load_valid    (load_link.valid),
     .load_ready    (load_link.ready),
     .load_run      (load_link.run),
-    .refill_valid  (refill_link.valid),
-    .refill_ready  (refill_link.ready),
-    .refill_run    (refill_link.run),
-    .refill_urgent (refill_link.urgent),
-    .refill_promote(refill_link.promote),
+    .pick_valid    (pick_link.valid),
+    .pick_run      (pick_link.run),
     .drop_valid    (refill_link.drop_valid),
     .drop_run      (refill_link.drop_run),
     .avail_valid   (key_link.avail_valid),
