@@ -245,7 +245,7 @@ each corner, the routed nets and the router DRC count, and the ports of
 judges the finished layout against the release criteria:
 
 - setup and hold slack of at least 0 ps at WC and at BC after the final report
-- as many nets routed by the detailed router as the global router found
+- as many nets routed by the detailed router as the design holds when the detailed router reads it, which counts the buffers that the repair after global routing inserts
 - no router DRC violation
 - a minimum and a maximum delay on every port other than the clock
 
@@ -591,14 +591,21 @@ GROUPS 64" JOBS=2`` and read with ``make pnr-report PNR_TOP=ibs_rf_gab``.
      - 447.6, 900.8
      - 56.2, 14.7
      - 1,528.6, 31.6 %
+   * - Final report
+     - 374.7, 873.3
+     - 82.5, 12.6
+     - 1,528.6, 31.6 %
 
 The macros take 6,741.5 um\ :sup:`2`. Global routing ended 49 minutes after
-the start of the run, with no setup or hold violation at either corner.
-The first pass of detailed routing took 31 minutes more and left 3,436
-violations at a peak of 8.5 GB. The run was still in the repair iterations
-of detailed routing when these figures were taken, so it has no routed
-figure, no DRC count and no final slack, and ``make pnr-report`` fails on
-the missing reports.
+the start of the run, with no setup or hold violation at either corner, and
+the repair after it inserted 24 buffers. The first detailed-routing run was
+killed in its repair iterations together with the job that had started it.
+Detailed routing and the finishing steps were then run again from the global
+routing result in the same folder, alone on the flow, and took 48 minutes
+with a peak of 10.0 GB. The router left no DRC violation after its fourth
+iteration and routed all 14,704 nets, with no antenna violation. Every port
+has a minimum and a maximum delay (618 inputs, 604 outputs), and ``make
+pnr-report PNR_TOP=ibs_rf_gab`` passes every release criterion.
 
 A 32-bit, 16-deep
 ``ibs_fifo`` (``make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"``)
@@ -608,14 +615,13 @@ slack at BC, all 2,728 nets routed and no DRC violation.
 Known limitations
 -----------------
 
-Only ``rf_gab`` of the 34 layout units has been taken into layout, and that
-run has not finished, so ``make pnr`` and ``make pnr-report`` have no final
-figure for any unit. One unit of this size
-takes more than an hour and a half on the shared machine, and detailed routing
-of ``rf_gab`` needed 8.5 GB. The gate-level checks have not been run
-on a ``LEVELS=8`` netlist of ``ibs_top``, which ``make pnr PNR_TOP=ibs_top``
-writes. The whole-block layout has not been tried again after the flat and
-hierarchical runs on an earlier RTL, which did not leave technology mapping.
+Only ``rf_gab`` of the 34 layout units has a finished layout. One unit of
+this size takes about an hour and a half and up to 10 GB, so the others need
+a machine of their own for about two days. The gate-level checks have not
+been run on a ``LEVELS=8`` netlist of ``ibs_top``, which ``make pnr
+PNR_TOP=ibs_top`` writes, and the whole-block layout has not been tried again
+after the flat and hierarchical runs on an earlier RTL, which did not leave
+technology mapping.
 
 Full-size timing is not closed. The last full-size run fails in the staging
 free-line list (-10,673.9 ps), tree levels 5 to 12 (down to -4,068.6 ps) and

@@ -253,8 +253,7 @@ def port_delays(results, design):
 def route(reports, logs):
     drc = reports / "5_route_drc.rpt"
     metrics_path = logs / "5_2_route.json"
-    grt_log = logs / "5_1_grt.log"
-    for needed in (drc, metrics_path, grt_log):
+    for needed in (drc, metrics_path):
         if not needed.exists():
             raise ReportError(f"{needed.name} is missing")
     violations = sum(1 for line in drc.read_text().splitlines()
@@ -265,9 +264,14 @@ def route(reports, logs):
         raise ReportError(f"5_route_drc.rpt lists {violations} violations, the metrics {drc_metric}")
     routed = int(metric(metrics, metrics_path, "detailedroute__route__net"))
     antenna = int(metric(metrics, metrics_path, "detailedroute__antenna__violating__nets"))
-    match = re.search(r"^Number of nets:\s+(\d+)$", grt_log.read_text(), re.MULTILINE)
+    # Count the nets of the design as the detailed router read it, since the repair after
+    # global routing inserts buffers and so adds nets to the count that 5_1_grt.log gives
+    route_log = logs / "5_2_route.log"
+    if not route_log.exists():
+        raise ReportError(f"{route_log.name} is missing")
+    match = re.search(r"^Number of nets:\s+(\d+)$", route_log.read_text(), re.MULTILINE)
     if not match:
-        raise ReportError("5_1_grt.log: no 'Number of nets' line")
+        raise ReportError("5_2_route.log: no 'Number of nets' line")
     return {"violations": violations, "routed": routed, "nets": int(match.group(1)), "antenna": antenna}
 
 
