@@ -601,9 +601,9 @@ the start of the run, with no setup or hold violation at either corner, and
 the repair after it inserted 24 buffers. The first detailed-routing run was
 killed in its repair iterations together with the job that had started it.
 Detailed routing and the finishing steps were then run again from the global
-routing result in the same folder, alone on the flow, and took 48 minutes
-with a peak of 10.0 GB. The router left no DRC violation after its fourth
-iteration and routed all 14,704 nets, with no antenna violation. Every port
+routing result in the same folder, on a machine shared with test runs, and
+took 48 minutes with a peak of 10.0 GB. The router left no DRC violation
+after its last repair iteration and routed all 14,704 nets, with no antenna violation. Every port
 has a minimum and a maximum delay (618 inputs, 604 outputs), and ``make
 pnr-report PNR_TOP=ibs_rf_gab`` passes every release criterion.
 

@@ -736,7 +736,8 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``. T
        checker because the faults break its invariants. Four times each: a
        flipped key bit in a slot word and in a level-1 node word
        (``FCST_PARITY`` with that run) and a cleared waiting bit under the
-       minimum (``FCST_PICK`` with that run), then random traffic after a
+       minimum (``FCST_PICK`` with that run). After each parity report, picks
+       over the bad word must give no second report. Random traffic follows a
        flush.
    * - ``formal-forecast``
      - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every

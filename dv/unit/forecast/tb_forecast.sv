@@ -263,6 +263,11 @@ module tb_forecast #(
         if (!expect_errors) begin
           error($sformatf("error code 0x%02x run %0d", err_code, err_run));
         end
+
+        // Report only the first error after a flush
+        if (err_seen) begin
+          error($sformatf("second error report, code 0x%02x run %0d", err_code, err_run));
+        end
         err_seen = 1'b1;
         err_seen_code = err_code;
         err_seen_run = err_run;
@@ -623,6 +628,14 @@ module tb_forecast #(
     end
   endtask
 
+  // Pick over the bad word, which must not be reported a second time
+  task automatic read_again();
+    pick_enable = 1'b1;
+    repeat (4) @(negedge clk);
+    pick_enable = 1'b0;
+    repeat (QUIET) @(negedge clk);
+  endtask
+
   task automatic start_fault_case(int unsigned run);
     do_flush();
     err_seen = 1'b0;
@@ -641,12 +654,14 @@ module tb_forecast #(
       flip_slot(run, $urandom_range(KEY_W - 1));
       raise_one(run ^ 16, make_key(KEYS_SPREAD));
       expect_report($sformatf("slot word of run %0d", run), ERR_FCST_PARITY, run);
+      read_again();
 
       run = $urandom_range(RUNS - 1);
       start_fault_case(run);
       flip_node(run, $urandom_range(KEY_W - 1));
       raise_one(run ^ 32, make_key(KEYS_SPREAD));
       expect_report($sformatf("level-1 node word of run %0d", run), ERR_FCST_PARITY, run);
+      read_again();
 
       run = $urandom_range(RUNS - 1);
       start_fault_case(run);

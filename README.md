@@ -138,49 +138,42 @@ with the reasons given there and do not fail the run.
 - The unbounded forecast-tree proof (`formal-forecast-once`, `forecast_once.sby`)
   is undecided since the tree keeps dry runs in forecast order with a FIFO
   fallback. The bound checker and the unit and top-level benches check the
-  same properties (`doc/staging.rst`).
+  same properties, and `formal-forecast-live` passes (`doc/staging.rst`).
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.9898 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.9993, and about 79
   cycles are lost at each switch of halves while the deep cells finish the
   fill of the other half (`doc/tree.rst`). Run formation at the top level
   meets 0.85.
-- Full-size timing is not closed. The one finished full-size synthesis
-  (`make synth`, hierarchical) ran on the RTL before the payload pool and
-  failed the 2,222 ps period before placement in tree levels 5 to 7 and 10
-  to 12, the checkpoint manager, the staging and the run former, worst
-  -6,967.6 ps, most paths behind unbuffered nets with many loads. Since then
-  the checkpoint count-table read request and the tree's job controls are
-  registered per lane and per level, which clears the checkpoint manager on
-  its own (`make synth SYN_TOP=ibs_ckpt_lint`, +167.3 ps) and leaves a
-  level-10 cell with +256.5 ps (`make synth SYN_TOP=ibs_tree_cell`,
-  parameters in `doc/implementation.rst`). Tree levels 11 and 12 were not
-  synthesized again, and inside each cell one register still drives every
-  table write enable. A second full-size run of the pooled RTL was still in
-  ABC after 3 hours 20 minutes and has given no figure yet.
-- No layout of the 256-way build exists. The third `make pnr` run, started
-  with hierarchical synthesis, was still in Yosys technology mapping (ABC,
-  module by module) after 3 hours 20 minutes, at a peak of 3.4 GB. The first
-  run was killed by the kernel's out-of-memory killer in ABC after 40
-  minutes and the second was stopped to free memory. `make pnr-report` fails
-  plainly on the missing reports. The gate-level checks (`make gate-merge`,
-  `make gate-reset`) have not read a synthesized netlist of `ibs_top`. Their
-  shared bench passes on the RTL (`make gate-merge-rtl`), and on the design
-  as the layout's synthesis elaborated it (`make gate-canon`) the reset
-  check passes. The merge check failed there on a Verilog form of the Yosys
-  shift cells that Verilator misreads, and its build on the corrected form
-  ran out of an 8 GB cap (`doc/implementation.rst`).
+- A run drained alone (every key equal, or presorted disjoint runs) is merged
+  at 8 entries per read round trip, which takes the 500-cycle latency plus
+  about 50 cycles, so `test-top-fcst_equal_64b` and
+  `test-top-fcst_presorted_64b` measure 0.0145 against the stated 0.016.
+- Full-size timing is not closed. The latest full-size synthesis (`make
+  synth`, on the RTL before the forecast order) fails the 2,222 ps period
+  before placement in the staging free-line list (-10,673.9 ps), tree levels
+  5 to 12 (down to -4,068.6 ps) and the checkpoint manager's commit queue
+  (-387.2 ps), all behind nets from one register to every macro row or bank
+  copy (`doc/implementation.rst`). The forecast tree alone closes at full size
+  (`make synth SYN_TOP=ibs_staging_forecast`, +929.1 ps).
+- One of the 34 layout units of the 256-way build has a finished layout
+  (`rf_gab`, every release criterion met, `make pnr-report
+  PNR_TOP=ibs_rf_gab`). The others, the whole-block 256-way netlist and the
+  gate-level checks on it (`make gate-merge`, `make gate-reset`) have not been
+  run (`doc/implementation.rst`).
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
-  and its progress part covers the free-line supply, not the admission
-  order.
-- No top-level case plants a fault in the output assembler's count table,
-  which only its unit testbench covers. After an uncorrectable count word the
-  run's later entries carry offsets counted on from the bad word, but their
-  lines are never issued. A burst whose write-manager data word is
-  uncorrectable has already issued its AW, so it is sent with its strobes
-  cleared rather than held back (`doc/output.rst`).
-- The last whole `.ci/run` took 58 minutes on 8 cores shared with a layout
-  run and a full-size synthesis, above the half hour it aims at. Its one
-  failure, a coverage exclusion line whose statement had moved, was corrected
-  and `make coverage-report` passed on the same data. The run has since been
-  cut to an expected 30 minutes on 8 cores of its own, from measured
-  parts, but the whole run has not been repeated.
+  and its progress part covers the free-line supply, not the admission order
+  or the rule that picks dry runs without the room check.
+- The forecast tree sustains a pick every two cycles only with requests over
+  all 16 groups. With four groups it gives 0.16 to 0.25 picks per cycle,
+  because each pick passes its group over for 25 cycles (`test-forecast`).
+- After an uncorrectable count word the run's later entries carry offsets
+  counted on from the bad word, but their lines are never issued. A burst
+  whose write-manager data word is uncorrectable has already issued its AW,
+  so it is sent with its strobes cleared rather than held back
+  (`doc/output.rst`).
+- The checkpoint count tables go out at four beats every six cycles, while
+  `doc/checkpoint.rst` describes one line per cycle. The budget is met
+  (`test-top-ckpt_budget_preempt`).
+- `ibs_staging_forecast.sv` (805 lines) and `ibs_read_issue.sv` (622 lines)
+  are past the 600-line guideline.
+CI_PLACEHOLDER
