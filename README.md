@@ -25,11 +25,15 @@ root.
 ## Features
 
 - Merge of up to 4,096 sorted runs, stable on (key, run index). The tree sustains one entry per
-  cycle on its own, and the whole block reaches 0.97 to 1.00 in steady state (see the results).
+  cycle on its own, and the whole block reaches 0.994 to 0.998 in steady state at 4,096 runs of
+  random keys (see the results).
 - Payload staging as one pool of 32,768 lines of 64 bytes with a free-line list and an
   admission count that keeps a line free for every run that holds none, so the tree never
   stops for want of payload space (`doc/staging.rst`). Every key carries its payload tag
   through the tree.
+- Chunk requests served in forecast order: a tournament tree over the runs picks the run whose
+  last landed key the merge will pass first, and the read scheduler pulls picks into a
+  pick-ahead of four bursts whose lines are already allocated.
 - Entries of 16, 32 or 64 bytes with up to four key columns: unsigned and two's-complement
   integers, IEEE 754 binary32 and binary64 (with -0.0 equal to +0.0 and NaN last), and byte
   strings, each ascending or descending with an optional null bit.
@@ -90,11 +94,11 @@ the ASAP7 flow (`doc/implementation.rst`).
 `.ci/run` needs `ccache` besides the tools above and installs it from Debian
 when it is missing. It starts lint, elaboration, the proofs and the mutant rows
 beside the tests, and the rows take the compiled objects of the tests from the
-cache. From the parts measured in `doc/verification.rst`, a whole run is
-expected to take about 30 minutes on 8 cores that no other job shares,
-and close to two hours on 2 cores. The whole run has not yet been timed with
-these changes. The last whole run before them took 58 minutes on 8 cores
-beside a layout and a full-size synthesis.
+cache. The latest whole run, in a fresh clone with `CI=true` and no `HOME`,
+took 2,167 seconds (36 minutes) on 8 cores. For its first ten minutes it
+shared the machine with the detailed routing of a unit layout on two threads,
+and for about fifteen minutes with six mutant rows run at low priority
+(`doc/verification.rst`). It has not been timed on a machine of its own.
 
 ## Results
 
@@ -105,32 +109,37 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.9952 | `make test` (`test-top-perf-64b`) |
-| Same run, whole output | no target | 0.961 | `make test` (`test-top-perf-64b`) |
+| Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries | 0.99 entries/cycle | 0.9943 | `make test` (`test-top-perf-64b`) |
+| Same run, whole output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
+| Refills asked for with their leaf already dry, same run | no target | 13.5% | `make test` (`test-top-perf-64b`) |
 | Job start to first output write, same run | 24,000 cycles | 21,992 | `make test` (`test-top-perf-64b`) |
 | AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 512.1 cycles | `make test` (`test-top-perf-64b`) |
-| Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9982 | `make test` (`test-top-perf-32b`) |
-| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9983 | `make test` (`test-top-perf-16b`) |
-| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,545 and 21,515 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
-| Rate of a run drained alone, every key equal across 4,096 runs, last 384 entries | stated limit about 0.016 | 0.0171 (16-byte entries) | `make test` (`test-top-pool_equal_16b`) |
-| Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.021 | `make test` (`test-top-merge_disjoint`) |
-| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.252 | `make test` (`test-top-merge_few_keys`) |
+| Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9980 | `make test` (`test-top-perf-32b`) |
+| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9981 | `make test` (`test-top-perf-16b`) |
+| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,541 and 21,515 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
+| Rate of a run drained alone, every key equal across 4,096 runs, last 384 entries | stated limit about 0.016 | 0.0165 (16-byte entries) | `make test` (`test-top-pool_equal_16b`) |
+| Same, last 576 entries, every key equal or presorted disjoint runs, 64-byte entries | stated limit about 0.016 | 0.0147 (missed) | `make test` (`test-top-fcst_equal_64b`, `test-top-fcst_presorted_64b`) |
+| Merge rate, 200 and 64 runs of random keys, 64-byte entries, steady-state window | no target | 0.759 and 0.274 | `make test` (`test-top-fcst_random_200`, `test-top-fcst_random_64`) |
+| Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.020 | `make test` (`test-top-merge_disjoint`) |
+| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.251 | `make test` (`test-top-merge_few_keys`) |
+| Forecast tree picks per cycle, requests over 4 and 16 groups, `LEVELS` 12 | one every two cycles from 4 groups | 0.163 (missed) and 0.520 | `make test` (`test-forecast`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
 | Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9898 (missed) | `make test` (`test-tree-local-rate`) |
 | Merge tree, every key under one channel of deep cell k, cells 1 to 7 | cycle model's depth-8 figure less 0.01 (0.3651 to 0.9900) | 1.0000 to 0.9956 for cells 1 to 5, 0.7177 and 0.3709 for cells 6 and 7, all met | `make test` (`test-tree-deep-rate`) |
-| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9909 to 0.9926 | `make test` (`test-read`) |
-| Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9352 | `make test` (`test-top-rf-perf-64b`) |
-| Same with 16-byte entries | 0.85 entries/cycle | 0.9483 | `make test` (`test-top-rf-perf-16b`) |
-| Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,718 | `make test` (`test-top-ckpt_slverr_4095`) |
-| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,194 | `make test` (`test-top-ckpt_budget_preempt`) |
+| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9914 to 0.9917 | `make test` (`test-read`) |
+| Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9350 | `make test` (`test-top-rf-perf-64b`) |
+| Same with 16-byte entries | 0.85 entries/cycle | 0.9485 | `make test` (`test-top-rf-perf-16b`) |
+| Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,718 (`CKPT_CYCLES` 1,720) | `make test` (`test-top-ckpt_slverr_4095`) |
+| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,076 (`CKPT_CYCLES` 1,078) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 958) | `make test` (`test-top-ckpt_wr_timeout`) |
-| RTL lines and branches hit by the tests, merged | 90% each | 98.27% and 98.08% | `make coverage` |
-| Cover points hit | all 170 | 169, and `UNSUPPORTED`, which this build cannot produce, excluded with its reason | `make coverage` |
-| Mutant rows killed or proved equivalent | every row, at most two waived | 51 killed and 5 proved of 58, M03 and M28 waived | `make mutants` |
-| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -6,967.6 ps, on the RTL before the payload pool | `make synth` |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.34% and 98.03% | `make coverage` |
+| Cover points hit | all 170 | 168, with `UNSUPPORTED` (which this build cannot produce) and the admission limit (not reached by any case) excluded with their reasons | `make coverage` |
+| Mutant rows killed or proved equivalent | every row, at most two waived | 56 killed and 5 proved of 63, M03 and M28 waived | `make mutants` |
+| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -10,673.9 ps, on the RTL before the forecast order | `make synth` |
+| Layout of the 256-way build's units at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | `rf_gab`: setup 374.7 and 873.3 ps, hold 82.5 and 12.6 ps, all met. The other 33 units not run | `make pnr PNR_TOP=ibs_rf_gab`, `make pnr-report` |
 
-`make test` runs 157 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 176 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
@@ -176,4 +185,17 @@ with the reasons given there and do not fail the run.
   (`test-top-ckpt_budget_preempt`).
 - `ibs_staging_forecast.sv` (805 lines) and `ibs_read_issue.sv` (622 lines)
   are past the 600-line guideline.
-CI_PLACEHOLDER
+- The admission limit of the payload pool is not reached by any top-level
+  case since dry runs are served in forecast order, so its cover point is
+  excluded and the room check and the dry-run fallback are exercised only by
+  the forecast unit bench (`test-forecast`). A trial of 4,096 runs of 24
+  64-byte entries with split key halves stayed below the limit too.
+- `test-top-pool_tag_flip_64b` passed before the forecast order was merged
+  and fails since. In the resumed job a flipped payload-tag bit in a stored
+  cell-2 entry is read at once, and the output assembler returns the line the
+  damaged tag names before the `TREE_PARITY` record, so the staging checker
+  stops on a line returned while free. That a tree entry with a parity error
+  still reaches the output assembler is reasoned, not traced
+  (`dv/known_issues.txt`).
+- `.ci/run` took 36 minutes in its latest whole run, beside other work for
+  part of it, against the half hour it aims at.
