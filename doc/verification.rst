@@ -2159,7 +2159,24 @@ changes the mutant rows alone took about 10,000 CPU seconds (58 rows of about
 176 s), and the tests built every bench with its own copy of the run-time
 objects.
 
-The last whole run of ``.ci/run``, before these changes, took 3,509 seconds
+The latest whole run of ``.ci/run``, with these changes and the forecast
+request order, took 2,167 seconds (36 minutes) on 8 cores in a fresh clone
+with no ``HOME`` and ``CI=true``. The detailed routing of a unit layout (two
+threads, 10 GB) shared the machine for its first ten minutes, and six mutant
+rows of a new draw, run by hand at low priority, for about fifteen minutes.
+``make test`` ran 176 targets and ended after 33 minutes (175 passed,
+``test-top-pool_tag_flip_64b`` failed, and the three listed known issues
+failed). ``coverage-report`` then failed on the admission-limit cover point,
+which no case reaches since dry runs are served in forecast order. The seven
+proofs passed and ``formal-forecast-once`` was undecided after its 900
+seconds, as listed. The mutant rows ended last (50 killed, 5 proved by eqy,
+M03 and M28 waived, 0 survived). The known issue and the exclusion for those
+two failures were added afterwards, and ``make coverage-report`` on the same
+counters then passed, but the whole run was not repeated. Its time is above
+the half hour that CI aims at, and no run has been timed on a machine of its
+own.
+
+The run before these changes took 3,509 seconds
 (58 minutes) on 8 cores with an empty ``HOME`` and ``CI=true``, while a
 layout run and a full-size synthesis shared the machine. Lint and elaboration
 ended after about 4 minutes and the six proofs passed beside them. ``make
