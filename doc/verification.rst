@@ -2164,7 +2164,7 @@ request order, took 2,167 seconds (36 minutes) on 8 cores in a fresh clone
 with no ``HOME`` and ``CI=true``. The detailed routing of a unit layout (two
 threads, 10 GB) shared the machine for its first ten minutes, and six mutant
 rows of a new draw, run by hand at low priority, for about fifteen minutes.
-``make test`` ran 176 targets and ended after 33 minutes (175 passed,
+``make test`` ran 179 targets and ended after 33 minutes (175 passed,
 ``test-top-pool_tag_flip_64b`` failed, and the three listed known issues
 failed). ``coverage-report`` then failed on the admission-limit cover point,
 which no case reaches since dry runs are served in forecast order. The seven

@@ -139,7 +139,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -10,673.9 ps, on the RTL before the forecast order | `make synth` |
 | Layout of the 256-way build's units at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | `rf_gab`: setup 374.7 and 873.3 ps, hold 82.5 and 12.6 ps, all met. The other 33 units not run | `make pnr PNR_TOP=ibs_rf_gab`, `make pnr-report` |
 
-`make test` runs 176 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 179 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
