@@ -2,16 +2,14 @@
 # Forecast order case generator
 
 import argparse
-import os
 import sys
-import time
 
 import gen_cases
 import gen_pool_cases
 from gen_cases import Case, random_runs, tagged_run, u64_key
 from gen_ckpt import GOOD_RECORD, UNIT_STAGING, Attempt, failed, stopped
-from gen_pool_cases import PlantedCase, fix_generator_line, keyed_run
-from model import ENTRY_BYTES, Fault, Options
+from gen_pool_cases import PlantedCase, keyed_run
+from model import ENTRY_BYTES, Fault
 
 GENERATOR = "python3 dv/model/gen_fcst_cases.py"
 ENTRY_64B = 2
@@ -183,22 +181,7 @@ def main():
     # Name this generator in every job.txt it writes
     gen_cases.GENERATOR = GENERATOR
     gen_pool_cases.GENERATOR = GENERATOR
-    table = cases()
-    for name in args.only or list(table):
-        if name not in table:
-            sys.exit("FAIL unknown case " + name)
-        start = time.time()
-        case = table[name](name)
-        path = os.path.join(args.out, name)
-        if isinstance(case, PlantedCase):
-            case.write(path)
-            fix_generator_line(path)
-            entries = len(case.result.merged)
-        else:
-            results = case.write(path, Options())
-            entries = sum(len(result.order) for result in results)
-        print("cases: %-22s %7d entries  %.1f s" % (name, entries, time.time() - start),
-              flush=True)
+    gen_pool_cases.write_cases(cases(), args.only, args.out)
     return 0
 
 

@@ -415,13 +415,18 @@ def main():
 
     # Name this generator in every job.txt it writes
     gen_cases.GENERATOR = GENERATOR
-    table = LARGE if args.large else cases()
-    for name in args.only or list(table):
+    write_cases(LARGE if args.large else cases(), args.only, args.out)
+    return 0
+
+
+def write_cases(table, names, out):
+    """Write the named cases of table, or all of them, each into its folder below out."""
+    for name in names or list(table):
         if name not in table:
             sys.exit("FAIL unknown case " + name)
         start = time.time()
         case = table[name](name)
-        path = os.path.join(args.out, name)
+        path = os.path.join(out, name)
         if isinstance(case, CkptCase):
             case.write(path)
             fix_generator_line(path)
@@ -431,7 +436,6 @@ def main():
             entries = sum(len(result.order) for result in results)
         print("cases: %-22s %7d entries  %.1f s" % (name, entries, time.time() - start),
               flush=True)
-    return 0
 
 
 def fix_generator_line(path):
