@@ -47,6 +47,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Let detailed placement move repeaters off the macros. Repair inserts them on
+# the straight line of a net, and between tightly packed macros the nearest free
+# site can be farther than the default displacement allows.
+export DETAIL_PLACEMENT_ARGS = -max_displacement 2000
 export TNS_END_PERCENT = 100
 
 # Worst slack by corner after every timed stage
