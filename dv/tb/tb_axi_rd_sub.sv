@@ -34,6 +34,7 @@ module tb_axi_rd_sub (
     bit noresp;
     bit late;
     int corrupt;
+    int slverr_beat;
   } burst_t;
 
   burst_t burst[IDS];
@@ -83,7 +84,9 @@ module tb_axi_rd_sub (
     // The beat is offered after the edge in which it falls due, so subtract
     // one to make rd_latency the distance between the two handshakes.
     entry.due = cycle + ((rd_latency > 0) ? rd_latency - 1 : 0);
+    if (rd_latency_jitter > 0) entry.due += longint'($urandom_range(rd_latency_jitter));
     entry.slverr = rd_slverr_attempts.exists(araddr) && attempt <= rd_slverr_attempts[araddr];
+    entry.slverr_beat = rd_slverr_beat.exists(araddr) ? int'(rd_slverr_beat[araddr]) : int'(arlen);
     entry.decerr = rd_decerr_addr.exists(araddr);
     entry.noresp = rd_noresp_addr.exists(araddr) && attempt == 1;
 
@@ -206,7 +209,7 @@ module tb_axi_rd_sub (
           rdata <= data;
           rlast <= last;
           if (entry.decerr) rresp <= RESP_DECERR;
-          else if (entry.slverr && last) rresp <= RESP_SLVERR;
+          else if (entry.slverr && int'(entry.beat) == entry.slverr_beat) rresp <= RESP_SLVERR;
           else rresp <= RESP_OKAY;
         end
       end

@@ -30,8 +30,12 @@ package tb_pkg;
   // A burst in rd_noresp_addr answers this many cycles after its AR when nonzero
   int unsigned rd_late = 0;
 
+  // Add up to this many cycles to each burst's latency, so bursts complete out of order
+  int unsigned rd_latency_jitter = 0;
+
   // Fault table, keyed by burst address
   int unsigned rd_slverr_attempts[addr_t];
+  int unsigned rd_slverr_beat[addr_t];
   bit rd_decerr_addr[addr_t];
   bit rd_noresp_addr[addr_t];
   logic [1:0] wr_bresp_addr[addr_t];

@@ -60,6 +60,21 @@ module tb_port_mon (
   longint unsigned idle_free_at_last = 0;
   longint unsigned r_stall_at_last = 0;
 
+  // ID stress figures and the least of each that the case asks for
+  int unsigned ids_peak = 0;
+  longint rlast_at[RD_IDS];
+  logic [6:0] ar_order[$];
+  logic [6:0] beat_id_prev;
+  bit beat_open = 1'b0;
+  longint unsigned reuse_next = 0;
+  longint unsigned interleaved = 0;
+  longint unsigned out_of_order = 0;
+  longint unsigned want_ids_peak = 0;
+  longint unsigned want_reuse_next = 0;
+  longint unsigned want_interleaved = 0;
+  longint unsigned want_out_of_order = 0;
+  bit id_figures = 1'b0;
+
   function automatic bit parse_number(string text, bit hex, output longint unsigned value);
     value = 0;
     if (text.len() == 0) return 1'b0;
@@ -118,6 +133,18 @@ module tb_port_mon (
         stop.label = $sformatf("%s on %s %s", words[1], words[2], words[3]);
         stops.push_back(stop);
       end
+      "expect_rd_ids_peak", "expect_rd_reuse_next", "expect_rd_interleaved",
+          "expect_rd_out_of_order": begin
+        if (words.size() != 2 || !parse_number(words[1], 1'b0, value))
+          return $sformatf("%s takes one decimal count", words[0]);
+        id_figures = 1'b1;
+        case (words[0])
+          "expect_rd_ids_peak": want_ids_peak = value;
+          "expect_rd_reuse_next": want_reuse_next = value;
+          "expect_rd_interleaved": want_interleaved = value;
+          default: want_out_of_order = value;
+        endcase
+      end
       default: return $sformatf("unknown key '%s'", words[0]);
     endcase
     return "";
@@ -158,8 +185,11 @@ module tb_port_mon (
       foreach (id_busy[i]) begin
         id_busy[i] = 1'b0;
         ar_last[i] = -1;
+        rlast_at[i] = -1;
       end
       ids_busy = 0;
+      ar_order.delete();
+      beat_open = 1'b0;
     end else begin
       cycles_total++;
       busy_sum_total += ids_busy;
@@ -185,6 +215,29 @@ module tb_port_mon (
         ar_last[m_axi_rd_arid] = longint'(cycle);
         if (!id_busy[m_axi_rd_arid]) ids_busy++;
         id_busy[m_axi_rd_arid] = 1'b1;
+        if (ids_busy > ids_peak) ids_peak = ids_busy;
+        if (rlast_at[m_axi_rd_arid] >= 0 && longint'(cycle) == rlast_at[m_axi_rd_arid] + 1)
+          reuse_next++;
+        ar_order.push_back(m_axi_rd_arid);
+      end
+
+      // Count beats that cut into another open burst
+      if (m_axi_rd_rvalid && m_axi_rd_rready) begin
+        if (beat_open && m_axi_rd_rid != beat_id_prev) interleaved++;
+        beat_id_prev = m_axi_rd_rid;
+        beat_open = !m_axi_rd_rlast;
+      end
+
+      // Count bursts that end ahead of an older one
+      if (m_axi_rd_rvalid && m_axi_rd_rready && m_axi_rd_rlast && id_busy[m_axi_rd_rid]) begin
+        rlast_at[m_axi_rd_rid] = longint'(cycle);
+        foreach (ar_order[i]) begin
+          if (ar_order[i] == m_axi_rd_rid) begin
+            if (i > 0) out_of_order++;
+            ar_order.delete(i);
+            break;
+          end
+        end
       end
 
       // Retire the ID on RLAST
@@ -200,11 +253,33 @@ module tb_port_mon (
     end
   end
 
+  // Print the ID stress figures and hold each to the least the case asks for
+  function automatic void check_id_figures(string name);
+    $display("MEASURE %s_rd_ids_peak %0d (at least %0d)", name, ids_peak, want_ids_peak);
+    $display("MEASURE %s_rd_reuse_next %0d (ARs on an ID in the cycle after its RLAST, at least %0d)",
+             name, reuse_next, want_reuse_next);
+    $display("MEASURE %s_rd_interleaved %0d (beats cutting into an open burst, at least %0d)",
+             name, interleaved, want_interleaved);
+    $display("MEASURE %s_rd_out_of_order %0d (RLASTs ahead of an older burst, at least %0d)",
+             name, out_of_order, want_out_of_order);
+    if (ids_peak < want_ids_peak)
+      error($sformatf("at most %0d read IDs in flight, the case needs %0d", ids_peak, want_ids_peak));
+    if (reuse_next < want_reuse_next)
+      error($sformatf("%0d IDs reused in the cycle after RLAST, the case needs %0d", reuse_next,
+                      want_reuse_next));
+    if (interleaved < want_interleaved)
+      error($sformatf("%0d interleaved R beats, the case needs %0d", interleaved, want_interleaved));
+    if (out_of_order < want_out_of_order)
+      error($sformatf("%0d bursts completed out of order, the case needs %0d", out_of_order,
+                      want_out_of_order));
+  endfunction
+
   // Check the stops, then print the read-port figures from the first AR to the last RLAST
   function automatic void report(string name, int unsigned entry_bytes, bit rate_measured);
     longint unsigned window = cycles_at_last - cycles_at_first;
     real entries = (entry_bytes != 0) ? real'(out_w_beats) * real'(64 / entry_bytes) : 0.0;
     if (stops.size() != 0) error($sformatf("stop trigger '%s' never fired", stops[0].label));
+    if (id_figures) check_id_figures(name);
     if (!rate_measured && !report_rate) return;
     if (out_w_beats < 2 || entry_bytes == 0) begin
       error("rate: fewer than two output W beats or unknown entry size");

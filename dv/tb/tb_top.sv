@@ -343,6 +343,14 @@ module tb_top #(
           rd_slverr_attempts[48'(parse_num(tokens[1], 1'b1, key))] =
               32'(parse_num(tokens[2], 1'b0, key));
         end
+        "rd_slverr_beat": begin
+          need_args(tokens, 2, line);
+          rd_slverr_beat[48'(parse_num(tokens[1], 1'b1, key))] = 32'(parse_num(tokens[2], 1'b0, key));
+        end
+        "rd_latency_jitter": begin
+          need_args(tokens, 1, line);
+          rd_latency_jitter = 32'(parse_num(tokens[1], 1'b0, key));
+        end
         "rd_decerr": begin
           need_args(tokens, 1, line);
           rd_decerr_addr[48'(parse_num(tokens[1], 1'b1, key))] = 1'b1;
@@ -403,7 +411,8 @@ module tb_top #(
           late_window_record = 48'(parse_num(tokens[3], 1'b1, key));
         end
         "notes": ;
-        "stop", "report_rate", "stage_ecc2": begin
+        "stop", "report_rate", "stage_ecc2", "expect_rd_ids_peak", "expect_rd_reuse_next",
+            "expect_rd_interleaved", "expect_rd_out_of_order": begin
           string problem = u_dut.u_port_mon.parse_key(line);
           if (problem != "") fail_now($sformatf("job.txt: %s", problem));
         end
