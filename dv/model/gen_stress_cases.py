@@ -8,6 +8,7 @@ import time
 
 import gen_cases
 from gen_cases import Case, random_runs, u64_key
+from gen_pool_cases import keyed_run
 from model import ENTRY_BYTES, Fault, Options
 
 GENERATOR = "python3 dv/model/gen_stress_cases.py"
@@ -51,21 +52,28 @@ def admission_peak(entry_size):
 def case_pool_limit(name, entry_size, seed):
     case = StressCase(name, seed, slow=100 // POOL_W_READY_PCT)
 
-    # Alternate short runs of one chunk with long runs of three to five chunks
-    lengths = []
+    # Every key of an even run lies below every key of an odd run. The tree fill
+    # and the output then pop only even runs, which are long enough to stay charged,
+    # while the odd runs keep both chunks charged in full once their second chunks
+    # have been read in spare read slots.
+    runs = []
     for run in range(RUNS):
-        lengths.append(case.rng.randint(1, 4) if run % 2 else case.rng.randint(9, 20))
-    case.add_merge(random_runs(case.rng, lengths, entry_size, u64_key()), entry_size, u64_key())
+        top = (run % 2) << 63
+        length = case.rng.randint(5, 8) if run % 2 else case.rng.randint(16, 24)
+        keys = sorted(top | case.rng.getrandbits(63) for _ in range(length))
+        runs.append(keyed_run(case.rng, keys, entry_size))
+    case.add_merge(runs, entry_size, u64_key())
     case.settings.update(rd_latency=500, w_ready_pct=POOL_W_READY_PCT)
     peak, lines = admission_peak(entry_size)
-    reach = ("so the admission count passes the pool of %d lines once about %d long runs "
-             "hold a second chunk" % (POOL_LINES, (POOL_LINES - E_LINES - lines * RUNS) // lines)
+    reach = ("so the admission count passes the pool of %d lines once about %d runs hold a "
+             "second chunk" % (POOL_LINES, (POOL_LINES - E_LINES - lines * RUNS) // lines)
              if peak > POOL_LINES else
              "and the admission count can reach at most %d of the %d lines, so the room check "
-             "is exercised near its top but never refuses" % (peak, POOL_LINES))
-    case.notes.append("4096 runs of %d-byte entries, even runs of 9 to 20 entries and odd runs "
-                      "of 1 to 4, 500-cycle read latency and output W beats accepted in %d%% "
-                      "of cycles, %s" % (ENTRY_BYTES[entry_size], POOL_W_READY_PCT, reach))
+             "never refuses" % (peak, POOL_LINES))
+    case.notes.append("4096 runs of %d-byte entries, even runs of 16 to 24 entries with every "
+                      "key below every key of the odd runs of 5 to 8 entries, 500-cycle read "
+                      "latency and output W beats accepted in %d%% of cycles, %s"
+                      % (ENTRY_BYTES[entry_size], POOL_W_READY_PCT, reach))
     return case
 
 
@@ -92,14 +100,16 @@ def case_interleave(name, entry_size, seed):
     lengths = [case.rng.randint(1, 24) for _ in range(512)]
     case.add_merge(random_runs(case.rng, lengths, entry_size, u64_key()), entry_size, u64_key())
 
-    # A short base latency returns a reused ID's burst within a few cycles of its AR
-    case.settings.update(rd_latency=8, rd_latency_jitter=300, rd_interleave=1, rd_gap_pct=10)
-    case.checks += ["expect_rd_out_of_order 500", "expect_rd_reuse_next 20"]
+    # The latency keeps all IDs taken during the fill, and only then must a returned
+    # ID go out again in the next cycle
+    case.settings.update(rd_latency=100, rd_latency_jitter=300, rd_interleave=1, rd_gap_pct=10)
+    case.checks += ["expect_rd_ids_peak %d" % RD_IDS, "expect_rd_out_of_order 500",
+                    "expect_rd_reuse_next 20"]
 
     # Single-beat chunk bursts cannot interleave, so only 64-byte entries ask for it
     if ENTRY_BYTES[entry_size] == 64:
         case.checks.append("expect_rd_interleaved 200")
-    case.notes.append("512 runs of 1 to 24 %d-byte entries, each burst answered 8 to 308 "
+    case.notes.append("512 runs of 1 to 24 %d-byte entries, each burst answered 100 to 400 "
                       "cycles after its AR with R beats of the ready bursts interleaved at "
                       "random, so bursts, including two chunks of one run, complete out of "
                       "order" % ENTRY_BYTES[entry_size])
@@ -111,13 +121,15 @@ def case_fast_reuse(name, entry_size, seed):
     lengths = [case.rng.randint(1, 16) for _ in range(512)]
     case.add_merge(random_runs(case.rng, lengths, entry_size, u64_key()), entry_size, u64_key())
 
-    # Answer every burst in the cycle after its AR, so a burst on an ID reused in the
-    # cycle after its RLAST lands while the last burst's beats are still on their way
+    # Answer every burst in the cycle after its AR, so a burst on a just returned ID
+    # lands while the last burst's beats are still on their way. Few IDs are taken at
+    # once, so a free one is always held ready and the returned ID waits a cycle or two.
     case.settings.update(rd_latency=1, rd_interleave=1)
-    case.checks += ["expect_rd_reuse_next 10"]
+    case.checks += ["expect_rd_out_of_order 1"]
     case.notes.append("512 runs of 1 to 16 %d-byte entries, every read burst answered in the "
-                      "cycle after its AR with ready bursts interleaved beat by beat, so IDs "
-                      "return and are reused within a few cycles" % ENTRY_BYTES[entry_size])
+                      "cycle after its AR with ready bursts interleaved beat by beat, so the "
+                      "lowest IDs return and are reused within a few cycles"
+                      % ENTRY_BYTES[entry_size])
     return case
 
 
