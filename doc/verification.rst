@@ -77,6 +77,12 @@ Test plan
      - ``test-top-fcst_abort_fill``, ``_abort_steady``, ``_preempt_fill``, ``_preempt_steady``, ``_reset_fill``, ``_reset_steady``, ``_slverr_x1``, ``_slverr_x2``
    * - A parity error in a forecast tree node word (``FCST_PARITY``), then a good resume
      - ``test-top-fcst_node_parity``
+   * - The payload pool at its admission limit, read from the run's own coverage file, and the same stimulus at 16 and 32 bytes
+     - ``test-top-pool_limit_64b``, ``_16b``, ``_32b``, ``test-model-stress``
+   * - All 128 read IDs in flight, an ID presented again in the cycle after its ``RLAST``, R beats of different IDs interleaved beat by beat, bursts completing out of order, every burst answered in the cycle after its AR
+     - ``test-top-rd_ids_all_16b``, ``_64b``, ``test-top-rd_interleave_16b``, ``_64b``, ``test-top-rd_fast_reuse_16b``, ``_64b``
+   * - ``SLVERR`` on a middle beat of middle chunk bursts, once and twice, two chunks of one run among them, under interleaving and out-of-order completion
+     - ``test-top-rd_retry_mid_16b``, ``_64b``
    * - Bank spread for 16-byte entries (R11)
      - ``test-staging``, ``test-top-perf-16b``
    * - Merge rate and first output write (R7)
@@ -349,6 +355,12 @@ decimal.
      - Memory-model settings
    * - ``rd_slverr <addr> <attempts>``
      - The read burst at ``addr`` answers ``SLVERR`` on its last beat for that many attempts
+   * - ``rd_slverr_beat <addr> <beat>``
+     - Moves the ``SLVERR`` of the burst at ``addr`` to beat ``beat`` (0 is the first), so it can fall on a middle beat
+   * - ``rd_latency_jitter <cycles>``
+     - Adds a random 0 to ``cycles`` to each read burst's latency, so bursts complete out of order
+   * - ``expect_rd_ids_peak <n>``, ``expect_rd_reuse_next <n>``, ``expect_rd_interleaved <n>``, ``expect_rd_out_of_order <n>``
+     - Least count over the case, as counted at the read port: read IDs in flight at once, AR handshakes on an ID in the cycle after its ``RLAST``, R beats of one ID taken while another burst has taken some beats and not its ``RLAST``, and ``RLAST`` handshakes of a burst while an older AR still awaits its ``RLAST``. The four counts are printed as ``MEASURE`` lines.
    * - ``rd_decerr <addr>``, ``rd_noresp <addr>``
      - The read burst at ``addr`` answers ``DECERR``, or its first attempt never answers
    * - ``wr_bresp <addr> <resp>``, ``wr_nob <addr>``
@@ -678,6 +690,9 @@ drop every burst and queued response while ``rst_n`` is low, because
    * - ``rd_interleave``
      - 0
      - 0 returns bursts whole in AR order, 1 picks a random ready burst for every beat
+   * - ``rd_latency_jitter``
+     - 0
+     - Largest random number of cycles added to each burst's latency
    * - ``ar_ready_pct``, ``aw_ready_pct``, ``w_ready_pct``
      - 100
      - Chance in percent that the READY is high in a cycle
@@ -691,8 +706,10 @@ drop every burst and queued response while ``rst_n`` is low, because
 Once its latency has passed, a burst is answered at one beat per cycle while
 ``RREADY`` is high. The read model holds up to 128 bursts, one per ID, and
 counts attempts per ``ARADDR``, so ``rd_slverr`` answers ``SLVERR`` on the
-last beat of the first n attempts and ``rd_noresp`` withholds only the first
-attempt. A ``DECERR`` burst answers ``DECERR`` with zero data on every beat.
+last beat (or the beat that ``rd_slverr_beat`` names) of the first n attempts
+and ``rd_noresp`` withholds only the first attempt. With
+``rd_latency_jitter`` each burst falls due at its own random time, so a later
+AR can be answered first. A ``DECERR`` burst answers ``DECERR`` with zero data on every beat.
 The write model pairs W beats with AW in order, also when W arrives first,
 applies ``WSTRB``, records every written byte and answers B in completion
 order, except that the B responses of one AWID stay in order behind a B held
@@ -1670,8 +1687,11 @@ and the abort from ``rf_stop_edges``. The
 pool bin samples ``u_staging.pool_at_limit``, the staging's flag for a chunk
 request that waits because admitting it would take the admission count past
 the pool. The staging checker prints the number of cycles with the flag set
-at the end of every top-level run. ``test-top-pool_split_64b`` sets it in
-19,680 cycles and ``test-top-pool_free_ecc`` in 91,174.
+at the end of every top-level run. ``test-top-pool_split_64b`` set it in
+19,680 cycles and ``test-top-pool_free_ecc`` in 91,174 on the design before
+the forecast order. On the current design ``test-top-pool_limit_64b`` sets it
+in 68,602 cycles and fails unless its own coverage file counts the bin (see
+Stress cases).
 
 Results
 ~~~~~~~
@@ -2436,3 +2456,110 @@ an empty leaf with its refill in flight in 35% and 37%
 (``dv/checkers/ibs_perf_chk.sv``). No cycle had every read ID taken. The
 holds fit the limit of cells 6 and 7 that ``test-tree-deep-rate`` measures for
 keys under one deep channel, which has not been confirmed by a probe.
+
+Stress cases
+------------
+
+``dv/model/gen_stress_cases.py`` writes two groups of cases. The read-port
+cases hold 512 or 1,024 runs and are committed in ``dv/tests/cases``, so each
+runs as ``test-top-<case>`` like the other committed cases. The pool cases
+hold 4,096 runs and are written into ``<build>/cases-stress`` by ``make
+cases-stress``. ``test-model-stress`` regenerates the committed cases, compares
+them with the files, and cross-checks every stress case against NumPy's stable
+sort. ``make test-stress`` runs the eleven simulations one after another and
+prints the summary. Every case checks the output bytes, the records and the
+counters against the model, and a job that completes good has returned every
+payload line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``pool_limit_64b``
+     - 4,096 runs. Even runs hold 16 to 24 entries and odd runs 5 to 8, and
+       every key of an even run lies below every key of an odd run. 500-cycle
+       read latency, and output W beats accepted in 25% of cycles.
+     - ``flow_cg.pool_admission_limit.at_limit`` counted in the run's own
+       coverage file (``scripts/cover_hit.py``). The target fails when the
+       bench is built with ``COVERAGE=0``.
+   * - ``pool_limit_16b``, ``_32b``
+     - The same stimulus with 16- and 32-byte entries
+     - Output and record only
+   * - ``rd_ids_all_16b``, ``_64b``
+     - 1,024 runs of 1 to 12 entries, 500-cycle latency
+     - All 128 IDs in flight at once, and at least 100 AR handshakes on an ID
+       in the cycle after its ``RLAST``
+   * - ``rd_interleave_16b``, ``_64b``
+     - 512 runs of 1 to 24 entries, each burst answered 100 to 400 cycles
+       after its AR, a random ready burst for every beat, 10% read gaps
+     - All 128 IDs in flight, at least 500 bursts completing ahead of an older
+       one, 20 next-cycle reuses, and at 64 bytes 200 interleaved beats
+   * - ``rd_fast_reuse_16b``, ``_64b``
+     - 512 runs of 1 to 16 entries, every burst answered in the cycle after
+       its AR, a random ready burst for every beat
+     - At least one burst completing ahead of an older one
+   * - ``rd_retry_mid_16b``, ``_64b``
+     - 512 runs of 5 to 20 entries. ``SLVERR`` on six chunk bursts after each
+       run's first (chunks 2 and 3 of one run among them), once or twice each,
+       on beat 1 or 2 of a 64-byte burst. 200 to 400 cycles of latency and a
+       random ready burst for every beat.
+     - ``RD_SLVERR`` = ``RD_RETRY`` = 9, and at least 200 bursts completing
+       ahead of an older one
+
+The read scheduler keeps a free ID ready one cycle ahead, so an ID that
+returns is presented again in the next cycle only while every ID is taken.
+The read cases therefore ask for next-cycle reuse only where they also ask
+for all 128 IDs in flight.
+
+The admission count can pass the pool only with 64-byte entries. Every run is
+charged at most two chunks of L lines, so the count stays at or below
+E + 2 x L x 4,096, which is 18,016 lines at 16 bytes and 26,208 at 32 bytes,
+both below the 32,768 of the pool. The 16- and 32-byte pool cases therefore
+check the output under the same stimulus and cannot reach the cover point. At
+64 bytes the limit is passed once about 1,640 runs hold a second chunk beside
+their first. The split keys keep the odd runs out of the tree fill and the
+output until every even run is done, so their two chunks stay charged in full
+while the slowed output leaves read slots for their second chunks. Two
+earlier versions of the case, with the same slowed output, had the flag set in
+0 cycles: one with random keys (even runs of 9 to 20 entries, odd runs of 1
+to 4), and one with the split keys but even runs of 5 to 12 entries and odd
+runs of 9 to 20. The likely reason, reasoned and not traced, is that the tree
+fill and the output finished most short runs before the long runs held two
+chunks, which took the short runs' charges back.
+
+The figures below come from ``make test-top-<case> JOBS=2``, run one at a
+time on seed 1 on the current design. All eleven simulations pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Figures
+   * - ``test-top-pool_limit_64b``
+     - 133 s
+     - Pool at its limit in 68,602 cycles, 14,999 picks, 1,969 dry. 54,159
+       entries, record at cycle 237,866.
+   * - ``test-top-pool_limit_32b``, ``_16b``
+     - 87 s, 47 s
+     - Pool at its limit in 0 cycles, as the bound above requires
+   * - ``test-top-rd_ids_all_16b``, ``_64b``
+     - 11 s each
+     - 128 IDs in flight, 821 and 1,381 next-cycle reuses
+   * - ``test-top-rd_interleave_16b``, ``_64b``
+     - 11 s each
+     - 128 IDs, 49 and 721 next-cycle reuses, 31 and 5,161 interleaved beats,
+       1,547 and 1,766 bursts out of order
+   * - ``test-top-rd_fast_reuse_16b``, ``_64b``
+     - 9 s each
+     - At most 15 and 98 IDs in flight, no next-cycle reuse, 71 and 3,251
+       interleaved beats, 49 and 960 bursts out of order
+   * - ``test-top-rd_retry_mid_16b``, ``_64b``
+     - 10 s, 9 s
+     - 141 and 224 next-cycle reuses, 23 and 4,912 interleaved beats, 1,541
+       and 1,642 bursts out of order
+   * - ``test-model-stress``
+     - 7 s
+     - Committed files equal a fresh run, every case agrees with NumPy
