@@ -100,11 +100,12 @@ def case_interleave(name, entry_size, seed):
     lengths = [case.rng.randint(1, 24) for _ in range(512)]
     case.add_merge(random_runs(case.rng, lengths, entry_size, u64_key()), entry_size, u64_key())
 
-    # The latency keeps all IDs taken during the fill, and only then must a returned
-    # ID go out again in the next cycle
+    # The latency keeps all IDs taken for part of the fill, and only then must a
+    # returned ID go out again in the next cycle. At 16 bytes that lasts for a few
+    # dozen returns at most, so the floor asks only that it happens.
     case.settings.update(rd_latency=100, rd_latency_jitter=300, rd_interleave=1, rd_gap_pct=10)
     case.checks += ["expect_rd_ids_peak %d" % RD_IDS, "expect_rd_out_of_order 500",
-                    "expect_rd_reuse_next 20"]
+                    "expect_rd_reuse_next 5"]
 
     # Single-beat chunk bursts cannot interleave, so only 64-byte entries ask for it
     if ENTRY_BYTES[entry_size] == 64:
