@@ -2498,7 +2498,8 @@ payload line.
        one, 5 next-cycle reuses, and at 64 bytes 200 interleaved beats
    * - ``rd_fast_reuse_16b``, ``_64b``
      - 512 runs of 1 to 16 entries, every burst answered in the cycle after
-       its AR, a random ready burst for every beat
+       its AR, a random ready burst for every beat, ``ARREADY`` high in 60% of
+       cycles
      - At least one burst completing ahead of an older one
    * - ``rd_retry_mid_16b``, ``_64b``
      - 512 runs of 5 to 20 entries. ``SLVERR`` on six chunk bursts after each
@@ -2553,9 +2554,9 @@ time on seed 1 on the current design. All eleven simulations pass.
      - 128 IDs, 49 and 721 next-cycle reuses, 31 and 5,161 interleaved beats,
        1,547 and 1,766 bursts out of order
    * - ``test-top-rd_fast_reuse_16b``, ``_64b``
-     - 9 s each
-     - At most 15 and 98 IDs in flight, no next-cycle reuse, 71 and 3,251
-       interleaved beats, 49 and 960 bursts out of order
+     - 6 s, 7 s
+     - At most 15 and 97 IDs in flight, no next-cycle reuse, 58 and 3,238
+       interleaved beats, 41 and 957 bursts out of order
    * - ``test-top-rd_retry_mid_16b``, ``_64b``
      - 10 s, 9 s
      - 141 and 224 next-cycle reuses, 23 and 4,912 interleaved beats, 1,541

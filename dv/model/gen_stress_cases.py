@@ -125,12 +125,12 @@ def case_fast_reuse(name, entry_size, seed):
     # Answer every burst in the cycle after its AR, so a burst on a just returned ID
     # lands while the last burst's beats are still on their way. Few IDs are taken at
     # once, so a free one is always held ready and the returned ID waits a cycle or two.
-    case.settings.update(rd_latency=1, rd_interleave=1)
+    case.settings.update(rd_latency=1, rd_interleave=1, ar_ready_pct=60)
     case.checks += ["expect_rd_out_of_order 1"]
     case.notes.append("512 runs of 1 to 16 %d-byte entries, every read burst answered in the "
                       "cycle after its AR with ready bursts interleaved beat by beat, so the "
-                      "lowest IDs return and are reused within a few cycles"
-                      % ENTRY_BYTES[entry_size])
+                      "lowest IDs return and are reused within a few cycles, and ARREADY "
+                      "high in 60%% of cycles" % ENTRY_BYTES[entry_size])
     return case
 
 
