@@ -42,7 +42,7 @@ FORMAL_TARGETS :=
 TEST_FIRST := test-top-rf_two_pass test-run-former test-top-rf-perf-64b test-top-rf-perf-16b \
   test-top-perf-64b test-top-perf-32b test-top-perf-16b test-top-runform-32tiles test-ckpt test-tree-l12 \
   test-read test-top-ckpt_points_a test-top-ckpt_points_b test-top-ckpt_points_c test-top-ckpt_points_d \
-  test-top-pool_free_ecc test-top-ckpt_bad test-top-ckpt_codes_resumed
+  test-top-pool_free_ecc test-top-ckpt_bad test-top-ckpt_codes_resumed test-top-pool_limit_64b
 
 # Generated cases that make test writes beside the top-level bench build
 TEST_CASES = cases-large cases-future cases-runform cases-runform-large cases-pool $(POOL_LARGE_DONE)
