@@ -214,10 +214,24 @@ use the ``fakeregfile_*`` macros. One-port memories can use any macro. The
 row read last is held in a register, so the output follows the 1-cycle
 registered read and holds between reads.
 
+A deep tile drives the write data and address of every macro row from one
+net. With ``REG_WRITE`` set, ``ibs_ram_1r1w`` registers the write port once
+for every group of rows, with at most 16 macro pins on each register bit
+(16 rows of one column, fewer when a word spans several columns). The copies
+carry ``(* keep *)`` so that Yosys does not merge them. The write then lands
+one cycle late, so the tile holds a copy of the pending write and returns its
+data to a read of the same word in the next cycle. Every user therefore sees
+the read and write behaviour of the plain wrapper. Only the free-line list of
+the payload pool (``u_staging.u_pool.u_list``, 86 rows of
+``fakeregfile_128x64`` at full size) sets ``REG_WRITE``. It is not available
+for one-port memories, because the late write would take the port from a
+read. ``make test-ram-tile`` includes two registered shapes and checks reads
+in the cycle of a write, the cycle after it and the cycle after that.
+
 The platform ships timing and abstract views of these macros only. The
 simulation models in ``syn/models/ibs_fake_macros.sv`` assume an ordinary
 synchronous SRAM: the output changes only on a read, and a read of the word
-being written returns the old word. ``make test-ram-tile`` runs seven memory
+being written returns the old word. ``make test-ram-tile`` runs nine memory
 shapes from the design through the tiling against a reference model.
 
 The flow keeps its default memory limit of 4,096 bits, so synthesis stops

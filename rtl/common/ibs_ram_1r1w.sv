@@ -1,9 +1,13 @@
 // Two-port RAM wrapper, one read and one write port
 
 module ibs_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DEPTH  = 1024,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned WIDTH     = 64,
+    parameter  int unsigned DEPTH     = 1024,
+    // Only the macro tiling registers the write, because the model has no fan-out to split.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          REG_WRITE = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W    = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              we,
@@ -23,9 +27,10 @@ module ibs_ram_1r1w #(
 
   if (USE_MACRO) begin : g_macro
     ibs_ram_tile #(
-        .WIDTH   (WIDTH),
-        .DEPTH   (DEPTH),
-        .ONE_PORT(1'b0)
+        .WIDTH    (WIDTH),
+        .DEPTH    (DEPTH),
+        .ONE_PORT (1'b0),
+        .REG_WRITE(REG_WRITE)
     ) u_tile (
         .clk  (clk),
         .we   (we),

@@ -4,6 +4,7 @@ module ibs_ram_tile #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 1024,
     parameter bit ONE_PORT = 1'b0,
+    parameter bit REG_WRITE = 1'b0,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -79,21 +80,24 @@ module ibs_ram_tile #(
   localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
   localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
 
+  // Rows that share one copy of the write registers
+  localparam int unsigned PIN_LIMIT = 16;
+  localparam int unsigned GROUP_ROWS = COLS >= PIN_LIMIT ? 1 : PIN_LIMIT / COLS;
+  localparam int unsigned GROUPS = REG_WRITE ? (ROWS + GROUP_ROWS - 1) / GROUP_ROWS : 1;
+
+  if (REG_WRITE && ONE_PORT) begin : g_bad_reg_write
+    $error("ibs_ram_tile: a registered write needs a macro with its own write port");
+  end
+
   // Split addresses into macro row and word
-  logic [MA-1:0] waddr_word;
   logic [MA-1:0] raddr_word;
-  logic [ROW_W-1:0] waddr_row;
   logic [ROW_W-1:0] raddr_row;
 
   if (ROWS > 1) begin : g_rows
-    assign waddr_word = waddr[MA-1:0];
     assign raddr_word = raddr[MA-1:0];
-    assign waddr_row  = waddr[ADDR_W-1:MA];
     assign raddr_row  = raddr[ADDR_W-1:MA];
   end else begin : g_one_row
-    assign waddr_word = MA'(waddr);
     assign raddr_word = MA'(raddr);
-    assign waddr_row  = '0;
     assign raddr_row  = '0;
   end
 
@@ -106,26 +110,94 @@ module ibs_ram_tile #(
     end
   end
 
-  // Pad the write word to whole macros
-  logic [COLS*MW-1:0] wdata_wide;
-  logic [COLS*MW-1:0] row_rdata  [ROWS];
+  // Write port of each group of rows
+  logic group_we[GROUPS];
+  logic [ADDR_W-1:0] group_waddr[GROUPS];
+  logic [WIDTH-1:0] group_wdata[GROUPS];
 
-  assign wdata_wide = (COLS * MW)'(wdata);
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    // Give every group its own write registers, so that no net drives the pins of more
+    // than about PIN_LIMIT macros. Keep them apart, or Yosys merges the copies.
+    if (REG_WRITE) begin : g_reg
+      (* keep *) logic we_r;
+      (* keep *) logic [ADDR_W-1:0] waddr_r;
+      (* keep *) logic [WIDTH-1:0] wdata_r;
+
+      // The wrappers have no reset. we_r follows the user's reset write enable a cycle later.
+      always_ff @(posedge clk) begin
+        we_r <= we;
+        waddr_r <= waddr;
+        wdata_r <= wdata;
+      end
+
+      assign group_we[g] = we_r;
+      assign group_waddr[g] = waddr_r;
+      assign group_wdata[g] = wdata_r;
+    end else begin : g_direct
+      assign group_we[g] = we;
+      assign group_waddr[g] = waddr;
+      assign group_wdata[g] = wdata;
+    end
+  end
+
+  // Forward the write that lands at the same edge as a read of its word
+  logic forward_q;
+  logic [WIDTH-1:0] forward_data;
+  logic [WIDTH-1:0] macro_rdata;
+
+  if (REG_WRITE) begin : g_forward
+    logic pending_we;
+    logic [ADDR_W-1:0] pending_waddr;
+    logic [WIDTH-1:0] pending_wdata;
+
+    always_ff @(posedge clk) begin
+      pending_we <= we;
+      pending_waddr <= waddr;
+      pending_wdata <= wdata;
+    end
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        forward_q <= pending_we && pending_waddr == raddr;
+      end
+      if (re && pending_we && pending_waddr == raddr) begin
+        forward_data <= pending_wdata;
+      end
+    end
+  end else begin : g_no_forward
+    assign forward_q = 1'b0;
+    assign forward_data = '0;
+  end
 
   // Pad columns of the last macro are written with zero and never read.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [COLS*MW-1:0] row_rdata  [ROWS];
   logic [COLS*MW-1:0] rdata_wide;
   /* verilator lint_on UNUSEDSIGNAL */
+
   assign rdata_wide = row_rdata[read_row];
-  assign rdata = rdata_wide[WIDTH-1:0];
+  assign macro_rdata = rdata_wide[WIDTH-1:0];
+  assign rdata = forward_q ? forward_data : macro_rdata;
 
   // Macro array
   for (genvar r = 0; r < ROWS; r++) begin : g_row
+    localparam int unsigned GROUP = REG_WRITE ? r / GROUP_ROWS : 0;
+
     logic row_we;
     logic row_re;
+    logic [MA-1:0] waddr_word;
+    logic [COLS*MW-1:0] wdata_wide;
 
-    assign row_we = we && waddr_row == ROW_W'(r);
+    assign wdata_wide = (COLS * MW)'(group_wdata[GROUP]);
     assign row_re = re && raddr_row == ROW_W'(r);
+
+    if (ROWS > 1) begin : g_decode
+      assign waddr_word = group_waddr[GROUP][MA-1:0];
+      assign row_we = group_we[GROUP] && group_waddr[GROUP][ADDR_W-1:MA] == ROW_W'(r);
+    end else begin : g_single
+      assign waddr_word = MA'(group_waddr[GROUP]);
+      assign row_we = group_we[GROUP];
+    end
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       logic [MW-1:0] col_wdata;
