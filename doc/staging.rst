@@ -123,13 +123,21 @@ Free-line list
 --------------
 
 ``job.start`` resets the list. A fresh-line counter then hands out lines 0 to
-``lines - 1`` once, so no sweep is needed, and returned lines go into a FIFO
-of ``lines`` words in ``ibs_ram_1r1w``. Each FIFO word is the 15-bit line
-number (the pool's own width) with its SECDED code. Once the counter is
-spent, lines come from the FIFO. One line per cycle moves into a 32-line
-supply register, which offers its four oldest lines and its count on
-``alloc``. The read scheduler takes up to four lines per cycle from the front
-of it.
+``lines - 1`` once, so no sweep is needed, and returned lines go into a FIFO.
+Once the counter is spent, lines come from the FIFO. One line per cycle moves
+into a 32-line supply register, which offers its four oldest lines and its
+count on ``alloc``. The read scheduler takes up to four lines per cycle from
+the front of it.
+
+The FIFO keeps each line as its 15-bit number (the pool's own width) with its
+SECDED code, 21 bits in all. A gather register collects three returned
+codewords and writes them as one 63-bit row into an ``ibs_ram_1r1w`` of
+``ceil(lines / 3)`` rows, so that a row fills a 64-bit macro. A row read from
+the RAM is handed out one line per cycle through a scatter register, and the
+next row is read while the last lines of the one before are taken. A line is taken from the gather register only when no row is stored or
+read, so lines leave in the order in which they were returned, and a line
+never waits for two more returns. The RAM is read only while the supply has
+room.
 
 A corrected FIFO word pulses ``evt.free_corr``. An uncorrectable one is not
 handed out and ends the job with ``UNIT_STAGING``, ``ERR_FREE_ECC``, run 0 and
@@ -137,8 +145,9 @@ offset 0.
 
 After a job whose tree has sent its end (``tree_end``) without a stop or
 flush, staging waits until every popped entry has been read and no return is
-in flight, and then counts the free lines: unused fresh lines, FIFO words,
-supply lines and a line in flight between them. If the count is not the
+in flight, and then counts the free lines: unused fresh lines, the lines in
+the gather register, in the RAM rows, in the row read and in the scatter
+register, supply lines and a line in flight between them. If the count is not the
 pool size, the job ends with ``UNIT_STAGING``, ``ERR_LINE_LOST``, run 0 and
 the count found as the offset. A job that was stopped is not checked, and its
 lines come back with the next ``job.start``.
@@ -453,7 +462,7 @@ damaged word.
      - two data bits of quarter q, inside bits ``137 x q`` to ``137 x q + 127``
    * - ``FREE_ECC`` (staging)
      - ``u_staging.u_pool.u_list.g_model.mem[a]``
-     - two of the data bits 0 to ``log2(lines) - 1``
+     - two data bits of slot s, inside bits ``w x s`` to ``w x s + log2(lines) - 1``
    * - ``KEY_ECC`` (merge tree)
      - ``u_staging.u_keys.g_par[p].g_pos[q].u_ram.g_model.mem[a]``
      - two of the data bits 0 to 149
@@ -470,8 +479,10 @@ Flip bits in a quarter of the entry you mean to fail. Its read returns
 output assembler sends with the read. The other entries of the line read
 without an error.
 
-For ``FREE_ECC``, watch ``u_staging.u_pool.u_list.we`` and ``waddr`` (a
-returned line being written). A word is read once, when the fresh lines are
+For ``FREE_ECC``, watch ``u_staging.u_pool.u_list.we`` and ``waddr`` (a row
+of three returned lines being written). Slot s of the row holds the line in
+bits ``w x s`` upward, where w is ``log2(lines)`` plus its SECDED check bits
+(21 at full size), and slot 0 holds the line returned first. A word is read once, when the fresh lines are
 spent and the FIFO reaches it, so the fault is seen only in a job that uses
 more lines than the pool holds (at full size, more than 32,768 lines in all).
 The read ends the job with ``FREE_ECC``.
@@ -928,8 +939,8 @@ sizes are given for ``LINES`` pool lines and ``2**LEVELS`` runs.
      - ``LINES`` x 548
      - SECDED per 128-bit quarter
    * - Free-line list
-     - ``LINES`` x 21
-     - SECDED
+     - ``ceil(LINES / 3)`` x 63
+     - SECDED per line
    * - Key slots, sixteen banks
      - 16 x ``2**(LEVELS-1)`` x 159
      - SECDED

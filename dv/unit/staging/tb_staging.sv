@@ -29,6 +29,8 @@ module tb_staging #(
   localparam int unsigned E_LINES = bench_e();
   localparam int unsigned LINES = bench_lines();
   localparam int unsigned LINE_W = $clog2(LINES);
+  localparam int unsigned LIST_SLOTS = 3;
+  localparam int unsigned LIST_CW_W = LINE_W + ibs_secded_pkg::chk_bits(LINE_W);
 
   // One chunk as the read scheduler delivers it, with the line of every beat
   typedef struct {
@@ -156,6 +158,7 @@ module tb_staging #(
   logic [TAG_W-1:0] tag_model[RUNS][8];
   int unsigned free_q[$];
   int unsigned list_addr[int];
+  int unsigned list_slot[int];
   chunk_t chunk_queue[$];
   int unsigned avail_seen[RUNS][2];
   logic [2:0] avail_fields[RUNS][2][3];
@@ -225,10 +228,14 @@ module tb_staging #(
         credits_out + int'(pick_bus.credit) < 4;
   end
 
-  // Note the list address of every returned line, sampled where it is stable
+  // Note the list row and slot of every returned line, sampled where they are stable
   always @(negedge clk) begin
     if (rst_n && dut.u_pool.u_list.we) begin
-      list_addr[int'(dut.u_pool.ret_line_q)] = int'(dut.u_pool.u_list.waddr);
+      for (int unsigned slot = 0; slot < LIST_SLOTS; slot++) begin
+        automatic int line = int'(dut.u_pool.u_list.wdata[slot*LIST_CW_W+:LINE_W]);
+        list_addr[line] = int'(dut.u_pool.u_list.waddr);
+        list_slot[line] = slot;
+      end
     end
   end
 

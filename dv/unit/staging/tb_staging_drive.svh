@@ -16,6 +16,7 @@
     line_bad.delete();
     line_soft.delete();
     list_addr.delete();
+    list_slot.delete();
     free_q.delete();
     for (int unsigned l = 0; l < LINES; l++) free_q.push_back(l);
   endtask

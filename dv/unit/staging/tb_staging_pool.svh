@@ -317,9 +317,9 @@
     // One correctable and one uncorrectable list word
     corr_before = free_corr_events;
     errs_before = errs_seen.size();
-    dut.u_pool.u_list.g_model.mem[list_addr[ret[1]]][0] ^= 1'b1;
-    dut.u_pool.u_list.g_model.mem[list_addr[ret[4]]][1] ^= 1'b1;
-    dut.u_pool.u_list.g_model.mem[list_addr[ret[4]]][LINE_W-1] ^= 1'b1;
+    dut.u_pool.u_list.g_model.mem[list_addr[ret[1]]][list_slot[ret[1]]*LIST_CW_W] ^= 1'b1;
+    dut.u_pool.u_list.g_model.mem[list_addr[ret[4]]][list_slot[ret[4]]*LIST_CW_W+1] ^= 1'b1;
+    dut.u_pool.u_list.g_model.mem[list_addr[ret[4]]][list_slot[ret[4]]*LIST_CW_W+LINE_W-1] ^= 1'b1;
     foreach (free_q[i]) begin
       if (free_q[i] == ret[4]) begin
         free_q.delete(i);
