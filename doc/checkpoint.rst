@@ -20,7 +20,9 @@ an ``ibs_ram_fifo`` of 1,024 words) until their burst is committed. A burst that
 leaves its lines in the queue, and they are dropped at the next job start.
 
 Each queue word holds one line in two SECDED codewords (entries, and count,
-burst end and key). The word is corrected on its way to the drain stage.
+burst end and key). The codewords are registered ahead of the queue RAM, so a
+line is written one cycle after ``ckpt_line``, and its word is corrected on
+its way to the drain stage.
 
 Committed and arrived counts
 ----------------------------

@@ -119,14 +119,30 @@ module ibs_ckpt_queue
       .cw  (push_info_cw)
   );
 
+  // Register the codewords, so that the macro write data starts at a flip-flop
+  logic queue_push_q;
+  logic [ENTRIES_CW+INFO_CW-1:0] queue_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      queue_push_q <= 1'b0;
+    end else begin
+      queue_push_q <= queue_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    queue_wdata_q <= {push_entries_cw, push_info_cw};
+  end
+
   ibs_ram_fifo #(
       .WIDTH(ENTRIES_CW + INFO_CW),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n && !(flush || start)),
-      .push   (queue_push),
-      .wdata  ({push_entries_cw, push_info_cw}),
+      .push   (queue_push_q),
+      .wdata  (queue_wdata_q),
       .pop    (queue_pop),
       .rdata  (queue_head),
       .full   (queue_full),
