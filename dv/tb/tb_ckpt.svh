@@ -510,6 +510,7 @@
   `define TB_POOL_FREE_RAM u_dut.u_staging.u_pool.u_list
   localparam int unsigned FREE_FLIP_LOW = 2;
   localparam int unsigned FREE_FLIP_HIGH = 9;
+  localparam int unsigned FREE_LINES_PER_WORD = 3;
 
   bit free_list_we;
   int unsigned free_list_waddr;
@@ -528,8 +529,9 @@
     free_list_writes = 0;
     while (free_list_writes < writes && record_b_cycle < 0) begin
       @(negedge clk);
+      // Count returned lines, three to a list word, and flip bits of the first line's codeword
       if (free_list_we) begin
-        free_list_writes++;
+        free_list_writes += FREE_LINES_PER_WORD;
         written_word = free_list_waddr;
       end
     end
