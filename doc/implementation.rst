@@ -508,7 +508,8 @@ every bank copy of the cell's store, again through unbuffered nets. The
 ``u_ckpt`` paths start in the integrity checker's output FIFO and end at the
 write data of the commit queue's macros. The read scheduler's worst path ends
 at the normal request queue, which the forecast order removed. No full-size
-run has been made since those changes.
+run has been made since those changes, nor since the free-line list was
+packed and the commit queue write registered (see the unit syntheses below).
 
 Unit syntheses at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -535,10 +536,15 @@ time with ``JOBS=2`` on the shared machine.
      - 639.9, ``cfg`` to ``u_fetch.addr``
      - ``make synth SYN_TOP=ibs_runform_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/runform/ibs_runform_lint.sv``
    * - ``ibs_ckpt`` through ``ibs_ckpt_lint``
-     - 65,509, 8,588, 112
-     - 1,087.3, ``u_commit.drain_entries`` to the read enable of the commit queue macros
+     - 66,437, 8,911, 112
+     - 1,103.6, ``u_commit.drain_entries`` to the read enable of the commit queue macros
      - 189.6, ``load_we`` to the write address of the count-table macros
      - ``make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``
+   * - ``ibs_staging_pool`` through ``ibs_staging_pool_syn``
+     - 19,346, 930, 86 ``fakeregfile_128x64``
+     - 728.7, ``rd_ptr`` to its own increment
+     - 956.8, ``supply_rd`` to ``line``
+     - ``make synth SYN_TOP=ibs_staging_pool_syn SYN_PARAMS="LINES 32768" SYN_EXTRA=dv/unit/staging/ibs_staging_pool_syn.sv``
    * - ``ibs_integrity`` through ``ibs_integrity_wrap``
      - 116,736, 13,043, 119
      - 632.0, ``u_in.pop_run`` to ``u_in.queue_key_q``
@@ -563,12 +569,24 @@ former gave 162,273 cells, 56,828 flip-flops and the same two worst paths
 (29 min 34 s wall and 773 MB, where the run with the RAM took 24 min 18 s and
 776 MB). The key-slot run took 10 min 14 s and 565 MB.
 
+The pool top registers every input, so that its paths start at a flip-flop
+as in the whole block. Before the free-line list was packed and its write
+registered, the same command gave 17,190 cells, 641 flip-flops and 256
+``fakeregfile_128x64`` macros, with a worst register path of -10,049.4 ps from
+``ret_line_q`` through the SECDED encoder to the write data of every list
+macro, and 8,990 failing endpoints. Yosys took 56 s for the packed pool.
+
+The commit queue registers its codewords ahead of the queue RAM, which adds
+323 flip-flops to the checkpoint unit. In this unit run the line inputs are
+ports, so the path from the integrity checker's output FIFO that failed by
+387.2 ps in the full-size run is timed only in the whole block.
+
 The checkpoint paths that failed by 727.6 ps in the full-size run went from
 the state register to the read lines of the count tables, which every lane
 now registers for its own macros. The worst port path starts at ``load_we``,
 which selects the write address of every lane through one gate of 1,049.4 ps
 before placement. In the whole block that input comes from a register of the
-resume unit. The checkpoint run took 7 min 53 s and 369 MB.
+resume unit. In the checkpoint run Yosys took 3 min 57 s and 253 MB.
 
 The same command on the integrity checker with its two one-lane normalizers
 gave 178,547 cells, 15,529 flip-flops and 22,805.1 um\ :sup:`2` of standard
