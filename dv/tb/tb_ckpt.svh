@@ -541,8 +541,8 @@
     // address sampled at a later edge can name a word that is still to be written.
     `TB_POOL_FREE_RAM.g_model.mem[written_word][FREE_FLIP_LOW] ^= 1'b1;
     if (bits > 1) `TB_POOL_FREE_RAM.g_model.mem[written_word][FREE_FLIP_HIGH] ^= 1'b1;
-    progress($sformatf("%0d bit(s) flipped in free-line list word %0d after %0d writes", bits,
-                       written_word, writes));
+    progress($sformatf("%0d bit(s) flipped in free-line list word %0d after %0d returned lines",
+                       bits, written_word, writes));
 `else
     fail_now("the free-line list path is not in this build");
 `endif
