@@ -8,6 +8,14 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+KINDS = (("flip-flops", re.compile(r"DFF|DHL|DLL|SDF|ICG")),
+         ("AO/OA", re.compile(r"AO|OA|A2O|O2A")),
+         ("XOR", re.compile(r"XOR|XNOR")),
+         ("INV/BUF", re.compile(r"INV|BUF|CKINV|HB")),
+         ("macros", re.compile(r"fake")),
+         ("other", re.compile(r"")))
+DETAILED_UNITS = 5
+SUBMODULES = 6
 INSTANCE = re.compile(r"^  (\\\S+|[A-Za-z_$][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 MODULE = re.compile(r"^module (\\\S+ |\S+?)\s*\(")
 
@@ -86,6 +94,50 @@ def unit_name(instance, depth, module):
     return unit
 
 
+def kind_of(cell):
+    return next(kind for kind, pattern in KINDS if pattern.match(cell))
+
+
+def submodule(path):
+    """Path below the unit up to its first instance, loop indices dropped. The
+    cells that ABC made have no name of their own, so they stay with the
+    module that holds them."""
+    parts = re.sub(r"\[\d+\]", "[]", ".".join(path).replace("\\", "")).split(".")
+    for index, part in enumerate(parts[:-1]):
+        if part.startswith("u_"):
+            return ".".join(parts[:index + 1])
+    return "unnamed cells" if parts[-1].startswith("_") else "named cells"
+
+
+def below(name, kept):
+    """Path of an instance under the unit that the first level of its name gives."""
+    parts = name.lstrip("\\").split(".")
+    return parts[1:] if kept or len(parts) > 1 else parts
+
+
+def describe(unit, roots, modules):
+    """Cells of a unit by kind and by submodule."""
+    kinds = defaultdict(int)
+    parts = defaultdict(lambda: defaultdict(int))
+
+    def walk(kind, path):
+        if kind in modules:
+            for inner_kind, inner_name in modules[kind]:
+                walk(inner_kind, path + [inner_name])
+            return
+        kinds[kind_of(kind)] += 1
+        parts[submodule(path)][kind_of(kind)] += 1
+
+    for kind, path in roots:
+        walk(kind, path)
+    def spell(counts):
+        return ", ".join(f"{counts[kind]} {kind}" for kind, _ in KINDS if counts[kind])
+
+    print(f"\n== {unit}: {spell(kinds)}")
+    for name, counts in sorted(parts.items(), key=lambda item: -sum(item[1].values()))[:SUBMODULES]:
+        print(f"   {name:46} {spell(counts)}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", type=Path)
@@ -128,14 +180,17 @@ def main():
 
     # Group the top-level instances by unit, splitting the tree by its own instances
     units = defaultdict(Tally)
+    roots = defaultdict(list)
     for kind, name in modules[args.top]:
         unit = unit_name(name, 0, kind in modules)
         if unit == "u_tree" and kind in modules:
             for inner_kind, inner_name in modules[kind]:
                 inner_unit = unit_name(inner_name, 1, inner_kind in modules)
                 units["u_tree." + inner_unit].add(instance_tally(inner_kind))
+                roots["u_tree." + inner_unit].append((inner_kind, below(inner_name, inner_kind in modules)))
         else:
             units[unit].add(instance_tally(kind))
+            roots[unit].append((kind, below(name, kind in modules)))
 
     whole = Tally()
     print(f"{'unit':24} {'cells':>10} {'flops':>9} {'area um2':>12} {'macros':>7} {'macro um2':>12}")
@@ -146,6 +201,10 @@ def main():
               f"{tally.macros:7d} {tally.macro_area:12.1f}")
     print(f"{'total':24} {whole.cells:10d} {whole.flops:9d} {whole.area:12.1f} "
           f"{whole.macros:7d} {whole.macro_area:12.1f}", flush=True)
+
+    # Cells of the largest units by kind and by submodule
+    for unit in sorted(units, key=lambda name: -units[name].cells)[:DETAILED_UNITS]:
+        describe(unit, roots[unit], modules)
     return 0
 
 

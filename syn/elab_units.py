@@ -11,6 +11,10 @@ from pathlib import Path
 FLOPS = ("$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$aldff", "$aldffe",
          "$dffsr", "$dffsre")
 MUXES = ("$bmux", "$shiftx", "$pmux", "$demux")
+KINDS = (("flop bits", FLOPS), ("mux", MUXES + ("$mux", "$bwmux")), ("XOR", ("$xor", "$xnor", "$reduce_xor", "$reduce_xnor")),
+         ("NOT", ("$not", "$logic_not")), ("memories", ("$mem",)), ("other", None))
+DETAILED_UNITS = 5
+SUBMODULES = 6
 
 
 class Tally:
@@ -20,6 +24,7 @@ class Tally:
         self.memories = 0
         self.widest = 0
         self.widest_cell = ""
+        self.kinds = defaultdict(int)
 
     def add(self, other):
         self.cells += other.cells
@@ -49,6 +54,10 @@ def read_stat(path):
             continue
         count = int(float(match.group(1)))
         what = match.group(2)
+        if what.startswith("$"):
+            name, *sizes = what.split("_")
+            kind = next(kind for kind, names in KINDS if names is None or name in names)
+            current.kinds[kind] += count * int(sizes[0]) if kind == "flop bits" else count
         if what == "cells":
             current.cells = count
         elif what == "$mem_v2":
@@ -82,6 +91,32 @@ def unit_of(module, top):
     return unit
 
 
+def below(module, top):
+    """Submodule of a unit up to its first instance, loop indices dropped."""
+    path = re.sub(r"\[\d+\]", "[]", module.split("$", 1)[-1]).split(".")[2:]
+    if path and path[0].startswith("g_level"):
+        path = path[1:]
+    first = next((index for index, part in enumerate(path) if part.startswith("u_")), None)
+    return "own logic" if first is None else ".".join(path[:first + 1])
+
+
+def describe(unit, names, modules, top):
+    """Word-level cells of a unit by kind and by submodule."""
+    kinds = defaultdict(int)
+    parts = defaultdict(lambda: defaultdict(int))
+    for name in names:
+        for kind, count in modules[name].kinds.items():
+            kinds[kind] += count
+            parts[below(name, top)][kind] += count
+
+    def spell(counts):
+        return ", ".join(f"{counts[kind]} {kind}" for kind, _ in KINDS if counts[kind])
+
+    print(f"\n== {unit}: {spell(kinds)}")
+    for name, counts in sorted(parts.items(), key=lambda item: -sum(item[1].values()))[:SUBMODULES]:
+        print(f"   {name:40} {spell(counts)}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("stat", type=Path)
@@ -107,6 +142,10 @@ def main():
               f"{tally.widest:7d}  {tally.widest_cell}")
     print(f"{'total':24} {whole.cells:9d} {whole.flop_bits:10d} {whole.memories:9d} "
           f"{whole.widest:7d}  {whole.widest_cell}", flush=True)
+
+    # Cells of the largest units by kind and by submodule
+    for unit in sorted(units, key=lambda name: -units[name].cells)[:DETAILED_UNITS]:
+        describe(unit, [name for name in modules if unit_of(name, args.top) == unit], modules, args.top)
     return 0
 
 
