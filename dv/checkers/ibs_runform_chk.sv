@@ -25,7 +25,6 @@ module ibs_runform_chk #(
     input logic launch,
     input logic net_valid,
     input logic placing,
-    input logic [1:0] step,
     input logic sweeping,
 
     input logic wr_valid,
@@ -56,9 +55,9 @@ module ibs_runform_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) launch |=> !launch);
   assert property (@(posedge clk) disable iff (!rst_n || flush) halted |-> !feed_take);
 
-  // A sorted group never overruns the one being placed
-  assert property (@(posedge clk) disable iff (!rst_n || flush) net_valid |->
-      !placing || step == 2'd3);
+  // A sorted group arrives only after the one before it is placed, which is read from the
+  // network's output
+  assert property (@(posedge clk) disable iff (!rst_n || flush) net_valid |-> !placing);
 
   // Leaves are announced one cycle after their keys are written, and empty ones only finish
   assert property (@(posedge clk) disable iff (!rst_n || flush) avail_valid && avail_count != '0 |->
@@ -105,7 +104,6 @@ bind ibs_run_former ibs_runform_chk #(
     .launch        (launch),
     .net_valid     (net_valid),
     .placing       (u_place.placing),
-    .step          (u_place.step),
     .sweeping      (sweeping),
     .wr_valid      (rf.wr_valid),
     .wr_run        (rf.wr_run),

@@ -51,30 +51,9 @@ module ibs_rf_place #(
     end
   end
 
-  // Hold the group while its four leaves are written
-  logic [WAYS-1:0][KEY_W-1:0] key;
-  logic [WAYS-1:0][LOC_W-1:0] loc;
-  logic [WAYS-1:0] last;
-  logic [1:0] tile;
-  logic [GRP_W-1:0] group;
-  logic [4:0] count;
-  logic last_all;
-  logic next_short;
+  // The network holds the group at its output until the next one, so it is read in place
   logic placing;
   logic [1:0] step;
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      key <= in_key;
-      loc <= in_loc;
-      last <= in_last;
-      tile <= in_tile;
-      group <= in_group;
-      count <= in_count;
-      last_all <= in_last_all;
-      next_short <= in_next_short;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -94,9 +73,9 @@ module ibs_rf_place #(
   logic [2:0] leaf_count;
   logic [LANE_W-1:0] lane;
 
-  assign above = count - {1'b0, step, 2'b00};
-  assign leaf_count = count <= {1'b0, step, 2'b00} ? 3'd0 : above[4:2] != '0 ? 3'd4 : above[2:0];
-  assign lane = {group, step};
+  assign above = in_count - {1'b0, step, 2'b00};
+  assign leaf_count = in_count <= {1'b0, step, 2'b00} ? 3'd0 : above[4:2] != '0 ? 3'd4 : above[2:0];
+  assign lane = {in_group, step};
 
   // Write the leaf, then announce it one cycle later
   logic wr_last;
@@ -111,14 +90,14 @@ module ibs_rf_place #(
   end
 
   always_ff @(posedge clk) begin
-    rf.wr_run  <= {tile[0], lane};
-    rf.wr_half <= tile[1];
+    rf.wr_run  <= {in_tile[0], lane};
+    rf.wr_half <= in_tile[1];
     for (int unsigned i = 0; i < 4; i++) begin
-      rf.wr_key[i] <= key[4*step+i];
-      rf.wr_tag[i] <= {last[4*step+i], loc[4*step+i]};
+      rf.wr_key[i] <= in_key[4*step+i];
+      rf.wr_tag[i] <= {in_last[4*step+i], in_loc[4*step+i]};
     end
     wr_count <= leaf_count;
-    wr_last  <= last_all || (next_short && {1'b0, lane} >= short_lanes);
+    wr_last  <= in_last_all || (in_next_short && {1'b0, lane} >= short_lanes);
   end
 
   // Sweep the leaves that no tile reaches

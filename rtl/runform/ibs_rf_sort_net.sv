@@ -106,15 +106,18 @@ module ibs_rf_sort_net #(
       end
     end
 
-    // Swap
+    // Swap. The last layer keeps its group until the next one arrives, because the placement
+    // reads the group from these registers while it writes the four leaves.
     always_ff @(posedge clk) begin
-      for (int unsigned e = 0; e < WAYS; e++) begin
-        if (partner(l, e) == e) begin
-          elem_out[e] <= held[e];
-        end else if (e < partner(l, e)) begin
-          elem_out[e] <= lower_small[e] ? held[e] : held[partner(l, e)];
-        end else begin
-          elem_out[e] <= lower_small[partner(l, e)] ? held[e] : held[partner(l, e)];
+      if (l != LAYERS - 1 || held_valid) begin
+        for (int unsigned e = 0; e < WAYS; e++) begin
+          if (partner(l, e) == e) begin
+            elem_out[e] <= held[e];
+          end else if (e < partner(l, e)) begin
+            elem_out[e] <= lower_small[e] ? held[e] : held[partner(l, e)];
+          end else begin
+            elem_out[e] <= lower_small[partner(l, e)] ? held[e] : held[partner(l, e)];
+          end
         end
       end
     end
