@@ -127,7 +127,7 @@ syn-units:
 	  --top $(SYN_TOP) --libs $(SYN_DIR)/libs.txt >$(SYN_DIR)/units.rpt && cat $(SYN_DIR)/units.rpt
 
 # Gate-level checks of the 256-way netlist, outside CI
-GATE_NETLIST ?= $(SYN_BUILD)/pnr/results/asap7/ibs_top/base/1_2_yosys.v
+GATE_NETLIST ?= $(SYN_BUILD)/synth-l8/results/asap7/ibs_top/base/1_2_yosys.v
 GATE_LEVELS ?= 8
 GATE_CASE ?= dv/tests/cases/merge_7runs
 GATE_CELLS = $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SIMPLE_RVT_TT_201020,\
@@ -177,11 +177,11 @@ gate-reset:
 	vvp -n $(BUILD)/gate_reset/tb | tee $(BUILD)/gate_reset/run.log
 	@grep -q '^PASS gate-reset' $(BUILD)/gate_reset/run.log
 
-# Verilog of the design as the layout's synthesis elaborated it, before any mapping.
+# Verilog of the design as the 256-way synthesis elaborated it, before any mapping.
 # write_verilog has no form for $bwmux, and it writes $shiftx as a part-select whose
 # base can be negative, which neither Verilator nor Icarus reads as Yosys means it.
 # Both are mapped to gates first.
-GATE_RTLIL ?= $(SYN_BUILD)/pnr/results/asap7/ibs_top/base/1_1_yosys_canonicalize.rtlil
+GATE_RTLIL ?= $(SYN_BUILD)/synth-l8/results/asap7/ibs_top/base/1_1_yosys_canonicalize.rtlil
 GATE_CANON = $(BUILD)/gate_canon/ibs_top.v
 
 gate-canon:
