@@ -26,10 +26,10 @@ so you can keep editing the RTL while a run goes on.
      - Synthesizes ``LEVELS=12``, times the Yosys netlist at the WC corner and counts cells by unit
      - ``build/syn/synth/timing.rpt``, ``build/syn/synth/units.rpt``
    * - ``make syn-units``
-     - Counts cells, flip-flops, macros and area by unit in the last ``synth`` netlist
+     - Counts cells, flip-flops, macros and area by unit in the last ``synth`` netlist, and the cells of the five largest units by kind and by submodule
      - ``build/syn/synth/units.rpt``
    * - ``make elab-units``
-     - Elaborates ``LEVELS=12`` with the hierarchy kept and counts word-level cells, flip-flop bits, memories and the widest multiplexer select by unit, before any mapping
+     - Elaborates ``LEVELS=12`` with the hierarchy kept and counts word-level cells, flip-flop bits, memories and the widest multiplexer select by unit, before any mapping, and the cells of the five largest units by kind and by submodule
      - ``build/elab/units.stat`` and standard output
    * - ``make pnr``
      - Lays out every unit of the 256-way build, one after the other, up to ``finish``
@@ -315,13 +315,13 @@ placement have no wire load and no buffering of high-fanout nets.
 Word-level census at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make elab-units`` took 10 minutes 43 seconds on the loaded shared machine,
-with a peak of 320 MB. No unit holds a loop that ``read_slang`` unrolls once
-per run, so the layout configuration no longer raises its unroll limit. The
-table gives word-level cells (before technology mapping, so a 132-bit compare
-is one cell), flip-flop bits, memories behind the RAM wrappers and the widest
-multiplexer select of each unit. A select of 6 bits is the 64:1 multiplexer that one pipeline stage can
-hold.
+``make elab-units`` took 2 minutes 16 seconds with a peak of 369 MB. No unit
+holds a loop that ``read_slang`` unrolls once per run, so the layout
+configuration does not raise its unroll limit. The table gives word-level
+cells (before technology mapping, so a 132-bit compare is one cell),
+flip-flop bits, memories behind the RAM wrappers and the widest multiplexer
+select of each unit. A select of 6 bits is the 64:1 multiplexer that one
+pipeline stage can hold.
 
 .. list-table:: ``make elab-units``, ``LEVELS=12``
    :header-rows: 1
@@ -331,19 +331,19 @@ hold.
      - Flip-flop bits
      - Memories
      - Widest select
+   * - ``u_staging``
+     - 11,228
+     - 59,039
+     - 55
+     - 12
    * - ``u_run_former``
-     - 6,809
-     - 52,416
+     - 6,849
+     - 49,999
      - 5
      - 6
-   * - ``u_staging``
-     - 8,863
-     - 35,756
-     - 46
-     - 5
    * - ``u_tree``, all levels
-     - 15,965
-     - 29,444
+     - 16,671
+     - 30,141
      - 279
      - 5
    * - ``u_integrity``
@@ -352,8 +352,8 @@ hold.
      - 3
      - 3
    * - ``u_read_sched``
-     - 7,549
-     - 10,371
+     - 7,485
+     - 10,340
      - 32
      - 8
    * - ``u_ckpt``
@@ -382,30 +382,51 @@ hold.
      - 1
      - 6
    * - Whole block
-     - 71,140
-     - 158,450
-     - 414
-     - 8
+     - 74,187
+     - 179,982
+     - 423
+     - 12
 
-Most of the flip-flops of the run former are the 20 register stages of the
-sorting network, each 16 elements of 137 bits wide. The payload locations
-and placement fields used to travel through all 20 stages beside the keys.
-They now wait in one 286-bit word of a 32-word RAM, which takes 5,795
-flip-flop bits out of the network. The integrity checker derived the keys of
-32-byte and 64-byte entries in two one-lane normalizers beside its four-lane
-one, although the four-lane normalizer already places its lanes at those
-entries. Dropping the two copies took out 2,570 flip-flop bits and their
-byte multiplexers. Together these removed 8,075 of the 166,525 flip-flop
-bits that the same count gave before. The other large groups serve a
-function. The 17,536 bits of ``ibs_staging_pay`` are the write queues of
-eight single-port banks, which drain in parallel, and the stage pipeline of
-the integrity checker carries each line while its order and checksum are
-checked.
+For the five units with the most cells, the target then counts the cells by
+kind (flip-flop bits, multiplexers, XOR, NOT, memories and the rest) and
+names the six largest submodules. A submodule is the path below the unit up
+to its first instance, with loop indices dropped, so ``g_par[].g_pos[].u_ram``
+stands for all 16 key-slot banks. ``make syn-units`` gives the same two views
+of a mapped netlist, with ASAP7 cells sorted into flip-flops, AND-OR and
+OR-AND gates (the library has no multiplexer cell), XOR and XNOR, inverters
+and buffers, macros and the rest. ABC leaves the gates it makes without a
+name, so in a netlist only the flip-flops and the kept modules can be placed
+in a submodule, and the other gates of a flattened submodule are counted as
+unnamed cells of the module that holds them.
 
-Only the read scheduler exceeds the 64:1 select. ``u_tags`` reads 256-entry
-flip-flop tables through 256:1 multiplexers, and ``u_timer``, ``u_beats``,
-``u_ids`` and the scheduler itself read 128-entry and 256-entry tables in the
-same way.
+Most of the flip-flops of the run former (44,280) are the 20 register stages
+of the sorting network. The staging holds two large groups. The payload
+banks (``u_pay``, 23,975 bits) are mostly the write queues of eight
+single-port banks, which drain in parallel (17,536 bits), and the read
+registers of the bank models. The forecast order (``u_forecast``, 23,348
+bits) keeps three flags per run (``waiting``, ``dry`` and ``queued``, 12,288
+bits), which are set and cleared one run at a time through 12-bit decoders
+and read as 64-bit rows. These decoders give the unit its 12-bit select, which
+is a write enable and not a read multiplexer. The stage pipeline of the
+integrity checker (5,750 bits) carries each line while its order and checksum
+are checked.
+
+Three changes have taken out logic that no function needed. The payload
+locations and placement fields of the sorting network wait in a 32-word RAM
+instead of passing through all 20 stages, which saved 5,795 flip-flop bits.
+The integrity checker lost its two one-lane normalizers, because the
+four-lane normalizer already places its lanes at 32-byte and 64-byte entries
+(2,570 bits and their byte multiplexers). The leaf placement of the run
+former kept a second copy of every sorted group, 16 keys with their payload
+locations and placement fields, while it wrote the four leaves. The last
+layer of the network now holds its group until the next one, which comes at
+least seven cycles later, and the placement reads the group there. This took
+the run former from 52,416 to 49,999 flip-flop bits.
+
+Only the read scheduler reads a table through more than a 64:1 multiplexer.
+``u_tags`` reads its 256-entry flip-flop tables through 256:1 multiplexers,
+and ``u_timer``, ``u_beats``, ``u_ids`` and the scheduler itself read
+128-entry and 256-entry tables in the same way.
 
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
