@@ -284,7 +284,7 @@ an error record at ``LEVELS=8`` (``two_jobs`` fails for that reason).
      - Yosys
      - writes ``build/gate_canon/ibs_top.v`` from ``GATE_RTLIL``
 
-``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr PNR_TOP=ibs_top`` by
+``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make synth SYN_LEVELS=8`` by
 default, and ``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. ``GATE_ARGS``
 passes further options to the bench, for example ``+reset_first`` or
 ``+reset_port=rd +reset_at=500``. ``make gate-reset`` holds reset for 16
@@ -293,7 +293,7 @@ reset and for 64 idle cycles after it, ``irq`` and every VALID and READY
 output must be known, and so must the attributes of any AXI request whose
 VALID is high. The bench then reads the ID register over AXI-Lite.
 
-``make gate-canon`` turns the design as the layout's synthesis elaborated it
+``make gate-canon`` turns the design as that synthesis elaborated it
 (``1_1_yosys_canonicalize.rtlil``) into Verilog within minutes of the start of
 a run, long before the netlist. It maps ``$bwmux`` and ``$shiftx`` to gates
 first, because ``write_verilog`` writes ``$shiftx`` as a part-select whose
