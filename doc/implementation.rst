@@ -428,6 +428,65 @@ Only the read scheduler reads a table through more than a 64:1 multiplexer.
 and ``u_timer``, ``u_beats``, ``u_ids`` and the scheduler itself read
 128-entry and 256-entry tables in the same way.
 
+Netlist census of the 256-way build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYN_LEVELS=8 JOBS=2`` was run on the RTL before the placement
+read the network output. Yosys took 1 hour 38 minutes with a peak of 4.3 GB.
+``make syn-units SYN_LEVELS=8`` on its netlist counts 1,731,833 cells,
+283,570 flip-flops and 677 macros (244,559 um\ :sup:`2` of cells and
+164,997 um\ :sup:`2` of macros).
+
+.. list-table:: ``make syn-units SYN_LEVELS=8``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``u_staging``
+     - 467,676
+     - 62,927
+     - 404
+   * - ``u_tree``, all levels, links and glue
+     - 495,815
+     - 82,874
+     - 84
+   * - ``u_read_sched``
+     - 228,627
+     - 27,978
+     - 36
+   * - ``u_ckpt``
+     - 176,101
+     - 29,536
+     - 48
+   * - ``u_run_former``
+     - 159,676
+     - 51,013
+     - 31
+   * - ``u_integrity``
+     - 110,363
+     - 12,975
+     - 29
+   * - ``u_job_engine``, ``u_write_mgr``, ``u_out_asm``, ``u_csr`` and the top
+     - 93,575
+     - 16,267
+     - 45
+
+At ``LEVELS=8`` most per-run memories hold 256 words and fall under the
+4,096-bit limit for a macro, so the RAM wrappers build them from flip-flops
+with a 256:1 read multiplexer. The 35 wrapper instances that the synthesis
+kept hold 82,756 flip-flops, among them the key-slot tables of
+``u_staging.u_half`` (four of 3,341 and 3,855), the first-line table of
+``u_staging.u_admit`` (3,341), the arrival tables of the level-8 leaves
+(three of 4,128) and the banks of the level-4 store (2,788 each). The two
+checkpoint count tables, ``u_ckpt.u_arrived`` and ``u_ckpt.u_committed``,
+hold 11,212 flip-flops each. The read scheduler has 61,036 XOR and XNOR
+cells in ``u_beats``, more than the rest of the block, and the staging
+forecast order holds 11,860 flip-flops. Only the run former and
+``u_tree.g_level[4]`` have a single submodule with most of their cells
+(``u_net``, 43,628 flip-flops, and ``g_store.u_store``, 22,440).
+
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
