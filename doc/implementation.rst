@@ -300,11 +300,22 @@ first, because ``write_verilog`` writes ``$shiftx`` as a part-select whose
 base can be negative, and Verilator 5.052 reads such a select wrongly. Note
 that the result checks the hookup and the macro tiling but propagates X as
 RTL does, so it does not replace the check of the netlist. To run the checks
-on a netlist with the memory of each build capped at 8 GB::
+on a netlist with the memory of each build capped at 12 GB::
 
-   ulimit -v 8388608
+   ulimit -v 12582912
    make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
    make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
+
+Neither check fits that cap on the netlist of ``make synth SYN_LEVELS=8``
+(1,731,833 cells, 237 MB of Verilog). The Icarus build of ``make gate-reset``
+stopped with ``std::bad_alloc`` after 9 minutes 48 seconds at a peak of
+12.6 GB, and the Verilator build of ``make gate-merge`` stopped in the same
+way after 2 minutes 41 seconds at 12.5 GB, before it wrote any C++. The same
+cell and macro models compile in Icarus and pass Verilator's lint with the
+20,143-cell netlist of ``ibs_staging_keys``, so the models are not the cause.
+On the RTL, ``make gate-merge-rtl GATE_ASAP7=1 JOBS=2`` passes ``merge_7runs``
+in 6,231 cycles (6 minutes 37 seconds, 451 MB). The netlist checks need a
+machine with more memory free than the cap.
 
 Results
 -------
@@ -698,8 +709,8 @@ Known limitations
 Only ``rf_gab`` of the 34 layout units has a finished layout. One unit of
 this size takes about an hour and a half and up to 10 GB, so the others need
 a machine of their own for about two days. The gate-level checks have not
-been run on a ``LEVELS=8`` netlist of ``ibs_top``, which ``make pnr
-PNR_TOP=ibs_top`` writes, and the whole-block layout has not been tried again
+completed on a ``LEVELS=8`` netlist of ``ibs_top``, because both builds ran
+out of a 12 GB cap, and the whole-block layout has not been tried again
 after the flat and hierarchical runs on an earlier RTL, which did not leave
 technology mapping.
 
