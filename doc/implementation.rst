@@ -26,10 +26,10 @@ so you can keep editing the RTL while a run goes on.
      - Synthesizes ``LEVELS=12``, times the Yosys netlist at the WC corner and counts cells by unit
      - ``build/syn/synth/timing.rpt``, ``build/syn/synth/units.rpt``
    * - ``make syn-units``
-     - Counts cells, flip-flops, macros and area by unit in the last ``synth`` netlist
+     - Counts cells, flip-flops, macros and area by unit in the last ``synth`` netlist, and the cells of the five largest units by kind and by submodule
      - ``build/syn/synth/units.rpt``
    * - ``make elab-units``
-     - Elaborates ``LEVELS=12`` with the hierarchy kept and counts word-level cells, flip-flop bits, memories and the widest multiplexer select by unit, before any mapping
+     - Elaborates ``LEVELS=12`` with the hierarchy kept and counts word-level cells, flip-flop bits, memories and the widest multiplexer select by unit, before any mapping, and the cells of the five largest units by kind and by submodule
      - ``build/elab/units.stat`` and standard output
    * - ``make pnr``
      - Lays out every unit of the 256-way build, one after the other, up to ``finish``
@@ -298,7 +298,7 @@ an error record at ``LEVELS=8`` (``two_jobs`` fails for that reason).
      - Yosys
      - writes ``build/gate_canon/ibs_top.v`` from ``GATE_RTLIL``
 
-``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make pnr PNR_TOP=ibs_top`` by
+``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make synth SYN_LEVELS=8`` by
 default, and ``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. ``GATE_ARGS``
 passes further options to the bench, for example ``+reset_first`` or
 ``+reset_port=rd +reset_at=500``. ``make gate-reset`` holds reset for 16
@@ -307,18 +307,29 @@ reset and for 64 idle cycles after it, ``irq`` and every VALID and READY
 output must be known, and so must the attributes of any AXI request whose
 VALID is high. The bench then reads the ID register over AXI-Lite.
 
-``make gate-canon`` turns the design as the layout's synthesis elaborated it
+``make gate-canon`` turns the design as that synthesis elaborated it
 (``1_1_yosys_canonicalize.rtlil``) into Verilog within minutes of the start of
 a run, long before the netlist. It maps ``$bwmux`` and ``$shiftx`` to gates
 first, because ``write_verilog`` writes ``$shiftx`` as a part-select whose
 base can be negative, and Verilator 5.052 reads such a select wrongly. Note
 that the result checks the hookup and the macro tiling but propagates X as
 RTL does, so it does not replace the check of the netlist. To run the checks
-on a netlist with the memory of each build capped at 8 GB::
+on a netlist with the memory of each build capped at 12 GB::
 
-   ulimit -v 8388608
+   ulimit -v 12582912
    make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
    make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
+
+Neither check fits that cap on the netlist of ``make synth SYN_LEVELS=8``
+(1,731,833 cells, 237 MB of Verilog). The Icarus build of ``make gate-reset``
+stopped with ``std::bad_alloc`` after 9 minutes 48 seconds at a peak of
+12.6 GB, and the Verilator build of ``make gate-merge`` stopped in the same
+way after 2 minutes 41 seconds at 12.5 GB, before it wrote any C++. The same
+cell and macro models compile in Icarus and pass Verilator's lint with the
+20,143-cell netlist of ``ibs_staging_keys``, so the models are not the cause.
+On the RTL, ``make gate-merge-rtl GATE_ASAP7=1 JOBS=2`` passes ``merge_7runs``
+in 6,231 cycles (6 minutes 37 seconds, 451 MB). The netlist checks need a
+machine with more memory free than the cap.
 
 Results
 -------
@@ -329,13 +340,13 @@ placement have no wire load and no buffering of high-fanout nets.
 Word-level census at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make elab-units`` took 10 minutes 43 seconds on the loaded shared machine,
-with a peak of 320 MB. No unit holds a loop that ``read_slang`` unrolls once
-per run, so the layout configuration no longer raises its unroll limit. The
-table gives word-level cells (before technology mapping, so a 132-bit compare
-is one cell), flip-flop bits, memories behind the RAM wrappers and the widest
-multiplexer select of each unit. A select of 6 bits is the 64:1 multiplexer that one pipeline stage can
-hold.
+``make elab-units`` took 2 minutes 16 seconds with a peak of 369 MB. No unit
+holds a loop that ``read_slang`` unrolls once per run, so the layout
+configuration does not raise its unroll limit. The table gives word-level
+cells (before technology mapping, so a 132-bit compare is one cell),
+flip-flop bits, memories behind the RAM wrappers and the widest multiplexer
+select of each unit. A select of 6 bits is the 64:1 multiplexer that one
+pipeline stage can hold.
 
 .. list-table:: ``make elab-units``, ``LEVELS=12``
    :header-rows: 1
@@ -345,19 +356,19 @@ hold.
      - Flip-flop bits
      - Memories
      - Widest select
+   * - ``u_staging``
+     - 11,228
+     - 59,039
+     - 55
+     - 12
    * - ``u_run_former``
-     - 6,809
-     - 52,416
+     - 6,849
+     - 49,999
      - 5
      - 6
-   * - ``u_staging``
-     - 8,863
-     - 35,756
-     - 46
-     - 5
    * - ``u_tree``, all levels
-     - 15,965
-     - 29,444
+     - 16,671
+     - 30,141
      - 279
      - 5
    * - ``u_integrity``
@@ -366,8 +377,8 @@ hold.
      - 3
      - 3
    * - ``u_read_sched``
-     - 7,549
-     - 10,371
+     - 7,485
+     - 10,340
      - 32
      - 8
    * - ``u_ckpt``
@@ -396,30 +407,110 @@ hold.
      - 1
      - 6
    * - Whole block
-     - 71,140
-     - 158,450
-     - 414
-     - 8
+     - 74,187
+     - 179,982
+     - 423
+     - 12
 
-Most of the flip-flops of the run former are the 20 register stages of the
-sorting network, each 16 elements of 137 bits wide. The payload locations
-and placement fields used to travel through all 20 stages beside the keys.
-They now wait in one 286-bit word of a 32-word RAM, which takes 5,795
-flip-flop bits out of the network. The integrity checker derived the keys of
-32-byte and 64-byte entries in two one-lane normalizers beside its four-lane
-one, although the four-lane normalizer already places its lanes at those
-entries. Dropping the two copies took out 2,570 flip-flop bits and their
-byte multiplexers. Together these removed 8,075 of the 166,525 flip-flop
-bits that the same count gave before. The other large groups serve a
-function. The 17,536 bits of ``ibs_staging_pay`` are the write queues of
-eight single-port banks, which drain in parallel, and the stage pipeline of
-the integrity checker carries each line while its order and checksum are
-checked.
+For the five units with the most cells, the target then counts the cells by
+kind (flip-flop bits, multiplexers, XOR, NOT, memories and the rest) and
+names the six largest submodules. A submodule is the path below the unit up
+to its first instance, with loop indices dropped, so ``g_par[].g_pos[].u_ram``
+stands for all 16 key-slot banks. ``make syn-units`` gives the same two views
+of a mapped netlist, with ASAP7 cells sorted into flip-flops, AND-OR and
+OR-AND gates (the library has no multiplexer cell), XOR and XNOR, inverters
+and buffers, macros and the rest. ABC leaves the gates it makes without a
+name, so in a netlist only the flip-flops and the kept modules can be placed
+in a submodule, and the other gates of a flattened submodule are counted as
+unnamed cells of the module that holds them.
 
-Only the read scheduler exceeds the 64:1 select. ``u_tags`` reads 256-entry
-flip-flop tables through 256:1 multiplexers, and ``u_timer``, ``u_beats``,
-``u_ids`` and the scheduler itself read 128-entry and 256-entry tables in the
-same way.
+Most of the flip-flops of the run former (44,280) are the 20 register stages
+of the sorting network. The staging holds two large groups. The payload
+banks (``u_pay``, 23,975 bits) are mostly the write queues of eight
+single-port banks, which drain in parallel (17,536 bits), and the read
+registers of the bank models. The forecast order (``u_forecast``, 23,348
+bits) keeps three flags per run (``waiting``, ``dry`` and ``queued``, 12,288
+bits), which are set and cleared one run at a time through 12-bit decoders
+and read as 64-bit rows. These decoders give the unit its 12-bit select, which
+is a write enable and not a read multiplexer. The stage pipeline of the
+integrity checker (5,750 bits) carries each line while its order and checksum
+are checked.
+
+Three changes have taken out logic that no function needed. The payload
+locations and placement fields of the sorting network wait in a 32-word RAM
+instead of passing through all 20 stages, which saved 5,795 flip-flop bits.
+The integrity checker lost its two one-lane normalizers, because the
+four-lane normalizer already places its lanes at 32-byte and 64-byte entries
+(2,570 bits and their byte multiplexers). The leaf placement of the run
+former kept a second copy of every sorted group, 16 keys with their payload
+locations and placement fields, while it wrote the four leaves. The last
+layer of the network now holds its group until the next one, which comes at
+least seven cycles later, and the placement reads the group there. This took
+the run former from 52,416 to 49,999 flip-flop bits.
+
+Only the read scheduler reads a table through more than a 64:1 multiplexer.
+``u_tags`` reads its 256-entry flip-flop tables through 256:1 multiplexers,
+and ``u_timer``, ``u_beats``, ``u_ids`` and the scheduler itself read
+128-entry and 256-entry tables in the same way.
+
+Netlist census of the 256-way build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYN_LEVELS=8 JOBS=2`` was run on the RTL before the placement
+read the network output. Yosys took 1 hour 38 minutes with a peak of 4.3 GB.
+``make syn-units SYN_LEVELS=8`` on its netlist counts 1,731,833 cells,
+283,570 flip-flops and 677 macros (244,559 um\ :sup:`2` of cells and
+164,997 um\ :sup:`2` of macros).
+
+.. list-table:: ``make syn-units SYN_LEVELS=8``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``u_staging``
+     - 467,676
+     - 62,927
+     - 404
+   * - ``u_tree``, all levels, links and glue
+     - 495,815
+     - 82,874
+     - 84
+   * - ``u_read_sched``
+     - 228,627
+     - 27,978
+     - 36
+   * - ``u_ckpt``
+     - 176,101
+     - 29,536
+     - 48
+   * - ``u_run_former``
+     - 159,676
+     - 51,013
+     - 31
+   * - ``u_integrity``
+     - 110,363
+     - 12,975
+     - 29
+   * - ``u_job_engine``, ``u_write_mgr``, ``u_out_asm``, ``u_csr`` and the top
+     - 93,575
+     - 16,267
+     - 45
+
+At ``LEVELS=8`` most per-run memories hold 256 words and fall under the
+4,096-bit limit for a macro, so the RAM wrappers build them from flip-flops
+with a 256:1 read multiplexer. The 35 wrapper instances that the synthesis
+kept hold 82,756 flip-flops, among them the key-slot tables of
+``u_staging.u_half`` (four of 3,341 and 3,855), the first-line table of
+``u_staging.u_admit`` (3,341), the arrival tables of the level-8 leaves
+(three of 4,128) and the banks of the level-4 store (2,788 each). The two
+checkpoint count tables, ``u_ckpt.u_arrived`` and ``u_ckpt.u_committed``,
+hold 11,212 flip-flops each. The read scheduler has 61,036 XOR and XNOR
+cells in ``u_beats``, more than the rest of the block, and the staging
+forecast order holds 11,860 flip-flops. Only the run former and
+``u_tree.g_level[4]`` have a single submodule with most of their cells
+(``u_net``, 43,628 flip-flops, and ``g_store.u_store``, 22,440).
 
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
@@ -650,8 +741,8 @@ Known limitations
 Only ``rf_gab`` of the 34 layout units has a finished layout. One unit of
 this size takes about an hour and a half and up to 10 GB, so the others need
 a machine of their own for about two days. The gate-level checks have not
-been run on a ``LEVELS=8`` netlist of ``ibs_top``, which ``make pnr
-PNR_TOP=ibs_top`` writes, and the whole-block layout has not been tried again
+completed on a ``LEVELS=8`` netlist of ``ibs_top``, because both builds ran
+out of a 12 GB cap, and the whole-block layout has not been tried again
 after the flat and hierarchical runs on an earlier RTL, which did not leave
 technology mapping.
 
