@@ -490,11 +490,27 @@ Forecast tree
 one whose run has the smallest forecast pair (132-bit normalized key, run
 index). Staging raises a request with its pair, marks it dry when its run
 runs out of lines, and takes it off when its run has no chunk left to fetch.
-The read scheduler pulls picks while ``pick_credit`` is high. The module is
-built from ``ibs_staging_forecast`` (waiting, dry and queued bits, pick and
-move stages, dry FIFO, slot words, replay entry, group roots and errors),
-``ibs_staging_forecast_level`` (one tree level of the replay with its node
-RAM) and ``ibs_staging_forecast_min`` (the group-root minimum).
+The read scheduler pulls picks while ``pick_credit`` is high. The tree is
+built from the modules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ibs_staging_forecast``
+     - Input registers, pick issue, clear queues, replay entry, group roots
+       with their dry lookup, passed-over counts and errors
+   * - ``ibs_staging_forecast_take``
+     - Waiting, dry and queued bits, the stage in which picks, take-offs and
+       dry marks test and clear them, the pick outputs and the dry FIFO
+   * - ``ibs_staging_forecast_slots``
+     - Slot words in one bank (``LEVELS`` up to 4) or two banks, their parity
+       check and the slot nodes that start a replay
+   * - ``ibs_staging_forecast_level``
+     - One tree level of the replay with its node RAM
+   * - ``ibs_staging_forecast_min``
+     - The group-root minimum
 
 Every run has one waiting bit, one dry bit and one queued bit. A raise is
 registered first, and in the next cycle it sets the waiting bit and writes the
@@ -853,8 +869,9 @@ Planting faults
 ~~~~~~~~~~~~~~~
 
 The paths below are relative to the ``ibs_staging_forecast`` instance
-(``u_dut`` in the unit bench). The slot banks exist for ``LEVELS`` of at
-least 5 and the level-1 node RAM for at least 6. Flip a key bit while no
+(``u_dut`` in the unit bench). The addresses below hold for ``LEVELS`` of at
+least 5, where there are two slot banks, and the level-1 node RAM exists for
+``LEVELS`` of at least 6. Flip a key bit while no
 write to that word is due, as the bench does after a quiet period.
 
 .. list-table::
@@ -864,14 +881,14 @@ write to that word is due, as the bench does after a quiet period.
      - Path
      - Address and bits
    * - Slot word of run r
-     - ``g_pair.g_bank[b].u_ram.g_model.mem[a]``
+     - ``u_slots.g_bank[b].u_ram.g_model.mem[a]``
      - ``b`` is bit 4 of r, ``a`` = 16 x (r >> 5) + (r mod 16), key bits 0 to
        131
    * - Level-1 node word holding run r
      - ``g_pair.g_level[1].u_level.g_ram.u_ram.g_model.mem[a]``
      - ``a`` as above, key bits ``LEVELS`` to ``LEVELS`` + 131
    * - Waiting bit of run r
-     - ``waiting[r]``
+     - ``u_take.waiting[r]``
      - one bit
 
 A slot fault is seen when a replay of the run or of its pair partner (r xor

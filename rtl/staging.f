@@ -3,6 +3,8 @@ rtl/staging/ibs_staging_keys.sv
 rtl/staging/ibs_staging_table.sv
 rtl/staging/ibs_staging_half.sv
 rtl/staging/ibs_staging_pool.sv
+rtl/staging/ibs_staging_forecast_take.sv
+rtl/staging/ibs_staging_forecast_slots.sv
 rtl/staging/ibs_staging_forecast_level.sv
 rtl/staging/ibs_staging_forecast_min.sv
 rtl/staging/ibs_staging_forecast.sv

@@ -31,8 +31,8 @@ module ibs_staging_forecast #(
   localparam int unsigned GROUP_LEVELS = LEVELS > 4 ? LEVELS - 4 : 0;
   localparam int unsigned PAIR_W = KEY_W + LEVELS;
   localparam int unsigned NODE_W = PAIR_W + 2;
-  localparam int unsigned SLOT_W = KEY_W + 1;
   localparam int unsigned VALID_BIT = PAIR_W;
+  localparam int unsigned BANKS = GROUP_LEVELS > 0 ? 2 : 1;
   localparam int unsigned SLOT_DEPTH = GROUP_LEVELS > 0 ? 16 * 2 ** (GROUP_LEVELS - 1) : 16;
   localparam int unsigned SLOT_ADDR_W = $clog2(SLOT_DEPTH);
   // Only node RAMs need the sweep, and the first of them is the largest
@@ -57,23 +57,9 @@ module ibs_staging_forecast #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic row_t row_of(logic [RUNS-1:0] bits, run_t run);
-    return bits[(32'(run)>>COL_W)*COLS+:COLS];
-  endfunction
-
-  function automatic logic [SLOT_ADDR_W-1:0] slot_addr(run_t run);
-    if (GROUP_LEVELS > 0) begin
-      return SLOT_ADDR_W'({run >> 5, 4'(run)});
-    end
-    return SLOT_ADDR_W'(run);
-  endfunction
-
   logic kill;
   logic sweeping;
   logic [SLOT_ADDR_W-1:0] sweep_addr;
-  logic [RUNS-1:0] waiting;
-  logic [RUNS-1:0] dry;
-  logic [RUNS-1:0] queued;
   logic [GROUPS-1:0][HOLD_W-1:0] hold;
   logic [GROUPS-1:0] held;
   logic queue_rst_n;
@@ -170,191 +156,72 @@ module ibs_staging_forecast #(
     pick_q_queue <= queue_issue;
   end
 
-  // Read the waiting, dry and queued rows of the pick and the move
-  row_t w1_pick_row;
-  row_t w1_pick_dry_row;
-  logic w1_move_valid;
-  logic w1_move_dry;
-  run_t w1_move_run;
-  row_t w1_move_row;
-  row_t w1_move_queued_row;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || kill) begin
-      w1_pick_valid <= 1'b0;
-      w1_move_valid <= 1'b0;
-    end else begin
-      w1_pick_valid <= pick_q_valid;
-      w1_move_valid <= move_q_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    w1_pick_queue      <= pick_q_queue;
-    w1_pick_run        <= pick_q_run;
-    w1_pick_row        <= row_of(waiting, pick_q_run);
-    w1_pick_dry_row    <= row_of(dry, pick_q_run);
-    w1_move_dry        <= move_q_dry;
-    w1_move_run        <= move_q_run;
-    w1_move_row        <= row_of(waiting, move_q_run);
-    w1_move_queued_row <= row_of(queued, move_q_run);
-  end
-
-  // Keep the bit writes of the previous cycle, which the registered rows miss
-  logic last_set_valid;
-  run_t last_set_run;
-  logic last_pick_clear;
-  run_t last_pick_run;
-  logic last_move_clear;
-  run_t last_move_run;
-  logic last_dry_set;
-  logic last_queue_set;
-  logic last_queue_clear;
-  run_t last_queue_run;
-
-  function automatic logic forward(logic bit_in, run_t run, logic use_set);
-    logic value = bit_in;
-    if (use_set && last_set_valid && last_set_run == run) value = 1'b1;
-    if (last_pick_clear && last_pick_run == run) value = 1'b0;
-    if (last_move_clear && last_move_run == run) value = 1'b0;
-    return value;
-  endfunction
-
-  function automatic logic forward_dry(logic bit_in, run_t run);
-    logic value = bit_in;
-    if (last_dry_set && last_move_run == run) value = 1'b1;
-    if (last_pick_clear && last_pick_run == run) value = 1'b0;
-    if (last_move_clear && last_move_run == run) value = 1'b0;
-    return value;
-  endfunction
-
-  function automatic logic forward_queued(logic bit_in, run_t run);
-    logic value = bit_in;
-    if (last_queue_clear && last_queue_run == run) value = 1'b0;
-    if (last_queue_set && last_move_run == run) value = 1'b1;
-    return value;
-  endfunction
-
-  // Test and clear the waiting bits. A take-off move wins over a pick of its run, a pick over a
-  // dry mark, and a queue head is served only while its run is still waiting and dry.
-  logic pick_bit;
-  logic pick_dry_bit;
-  logic move_bit;
-  logic queued_bit;
-  logic same_run;
+  // Test and clear the waiting bits of picks and moves. Only the bound checker and the benches
+  // read these signals here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RUNS-1:0] waiting;
+  logic [RUNS-1:0] queued;
+  logic dry_take;
+  logic queue_push;
+  logic queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RUNS-1:0] dry;
   logic pick_take;
   logic pick_drop;
   logic pick_fault;
   logic move_take;
   logic move_miss;
-  logic dry_take;
-  logic queue_push;
-  logic queue_refill;
+  run_t w1_move_run;
+  row_t e_row;
+  logic last_pick_clear;
+  run_t last_pick_run;
+  logic last_move_clear;
+  run_t last_move_run;
+  logic entry_q_valid;
+  run_t entry_q_run;
 
-  assign pick_bit = forward(w1_pick_row[w1_pick_run[COL_W-1:0]], w1_pick_run, 1'b1);
-  assign pick_dry_bit = forward_dry(w1_pick_dry_row[w1_pick_run[COL_W-1:0]], w1_pick_run);
-  assign move_bit = forward(w1_move_row[w1_move_run[COL_W-1:0]], w1_move_run, 1'b1);
-  assign queued_bit = forward_queued(w1_move_queued_row[w1_move_run[COL_W-1:0]], w1_move_run);
-  assign same_run = w1_move_valid && w1_pick_valid && w1_move_run == w1_pick_run;
-  assign move_take = w1_move_valid && !w1_move_dry && move_bit;
-  assign move_miss = w1_move_valid && !w1_move_dry && !move_bit;
-  assign pick_take = w1_pick_valid && pick_bit && !(same_run && !w1_move_dry) &&
-      (!w1_pick_queue || pick_dry_bit);
-  assign pick_drop = w1_pick_valid && !pick_take;
-  assign pick_fault = w1_pick_valid && !w1_pick_queue && !pick_bit && !(same_run && !w1_move_dry);
-  assign dry_take = w1_move_valid && w1_move_dry && move_bit && !(same_run && pick_take);
-  assign queue_refill = same_run && w1_pick_queue;
-  assign queue_push = dry_take && (!queued_bit || queue_refill);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      waiting <= '0;
-      dry <= '0;
-      queued <= '0;
-    end else begin
-      if (raise_q_valid) begin
-        waiting[raise_q_run] <= 1'b1;
-      end
-      if (dry_take) begin
-        dry[w1_move_run] <= 1'b1;
-      end
-      if (pick_take) begin
-        waiting[w1_pick_run] <= 1'b0;
-        dry[w1_pick_run] <= 1'b0;
-      end
-      if (move_take) begin
-        waiting[w1_move_run] <= 1'b0;
-        dry[w1_move_run] <= 1'b0;
-      end
-      if (w1_pick_valid && w1_pick_queue) begin
-        queued[w1_pick_run] <= 1'b0;
-      end
-      if (queue_push) begin
-        queued[w1_move_run] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || kill) begin
-      last_set_valid   <= 1'b0;
-      last_pick_clear  <= 1'b0;
-      last_move_clear  <= 1'b0;
-      last_dry_set     <= 1'b0;
-      last_queue_set   <= 1'b0;
-      last_queue_clear <= 1'b0;
-    end else begin
-      last_set_valid   <= raise_q_valid;
-      last_pick_clear  <= pick_take;
-      last_move_clear  <= move_take;
-      last_dry_set     <= dry_take;
-      last_queue_set   <= queue_push;
-      last_queue_clear <= w1_pick_valid && w1_pick_queue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    last_set_run   <= raise_q_run;
-    last_pick_run  <= w1_pick_run;
-    last_move_run  <= w1_move_run;
-    last_queue_run <= w1_pick_run;
-  end
-
-  // Register the pick
-  always_ff @(posedge clk) begin
-    if (!rst_n || kill) begin
-      pick_valid <= 1'b0;
-    end else begin
-      pick_valid <= pick_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pick_run <= w1_pick_run;
-    pick_dry <= pick_dry_bit;
-  end
-
-  // Queue dry runs in the order they ran dry, one entry per run, so the queue never overflows
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic queue_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ibs_ram_fifo #(
-      .WIDTH(LEVELS),
-      .DEPTH(RUNS)
-  ) u_dry_queue (
-      .clk    (clk),
-      .rst_n  (queue_rst_n),
-      .push   (queue_push),
-      .wdata  (w1_move_run),
-      .pop    (queue_pop),
-      .rdata  (queue_head),
-      .full   (queue_full),
-      .empty  (queue_empty),
-      .drained()
+  ibs_staging_forecast_take #(
+      .LEVELS(LEVELS)
+  ) u_take (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .raise_valid    (raise_q_valid),
+      .raise_run      (raise_q_run),
+      .pick_in_valid  (pick_q_valid),
+      .pick_in_queue  (pick_q_queue),
+      .pick_in_run    (pick_q_run),
+      .move_in_valid  (move_q_valid),
+      .move_in_dry    (move_q_dry),
+      .move_in_run    (move_q_run),
+      .queue_pop      (queue_pop),
+      .replay_run     (entry_q_run),
+      .replay_row     (e_row),
+      .waiting        (waiting),
+      .dry            (dry),
+      .queued         (queued),
+      .w1_pick_valid  (w1_pick_valid),
+      .w1_pick_queue  (w1_pick_queue),
+      .w1_pick_run    (w1_pick_run),
+      .w1_move_run    (w1_move_run),
+      .pick_take      (pick_take),
+      .pick_drop      (pick_drop),
+      .pick_fault     (pick_fault),
+      .move_take      (move_take),
+      .move_miss      (move_miss),
+      .dry_take       (dry_take),
+      .queue_push     (queue_push),
+      .queue_full     (queue_full),
+      .queue_empty    (queue_empty),
+      .queue_head     (queue_head),
+      .last_pick_clear(last_pick_clear),
+      .last_pick_run  (last_pick_run),
+      .last_move_clear(last_move_clear),
+      .last_move_run  (last_move_run),
+      .pick_valid     (pick_valid),
+      .pick_run       (pick_run),
+      .pick_dry       (pick_dry)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Queue the clears for the replay
   logic pick_pop;
@@ -416,8 +283,6 @@ module ibs_staging_forecast #(
   assign entry_run = raise_q_valid ? raise_q_run : (!pick_empty ? pick_head : move_head);
   assign entry_release = !raise_q_valid;
 
-  logic entry_q_valid;
-  run_t entry_q_run;
   logic entry_q_release;
 
   always_ff @(posedge clk) begin
@@ -433,11 +298,10 @@ module ibs_staging_forecast #(
     entry_q_release <= entry_release;
   end
 
-  // Read the waiting row of the slot pair
+  // Read the slot pair
   logic e_valid;
   run_t e_run;
   logic e_release;
-  row_t e_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -450,20 +314,42 @@ module ibs_staging_forecast #(
   always_ff @(posedge clk) begin
     e_run     <= entry_q_run;
     e_release <= entry_q_release;
-    e_row     <= row_of(waiting, entry_q_run);
   end
 
-  // Write slot words on a raise and read them for the replay
-  logic [SLOT_W-1:0] raise_word;
+  logic [BANKS-1:0][NODE_W-1:0] slot_node;
+  logic slot_err;
+  run_t slot_err_run;
 
-  assign raise_word = {^raise_key, raise_key};
+  ibs_staging_forecast_slots #(
+      .LEVELS(LEVELS),
+      .KEY_W (KEY_W),
+      .BANKS (BANKS)
+  ) u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kill           (kill),
+      .raise_take     (raise_take),
+      .raise_run      (raise_run),
+      .raise_key      (raise_key),
+      .entry_valid    (entry_valid),
+      .entry_run      (entry_run),
+      .e_valid        (e_valid),
+      .e_run          (e_run),
+      .e_row          (e_row),
+      .last_pick_clear(last_pick_clear),
+      .last_pick_run  (last_pick_run),
+      .last_move_clear(last_move_clear),
+      .last_move_run  (last_move_run),
+      .slot_node      (slot_node),
+      .slot_err       (slot_err),
+      .slot_err_run   (slot_err_run)
+  );
 
+  // Replay one level per two stages up to the group root
   logic root_write;
   run_t root_run;
   logic root_release;
   logic [NODE_W-1:0] root_word;
-  logic slot_err;
-  run_t slot_err_run;
   logic [GROUP_LEVELS:0] level_err;
   run_t level_err_run[GROUP_LEVELS+1];
 
@@ -471,11 +357,6 @@ module ibs_staging_forecast #(
   assign level_err_run[0] = '0;
 
   if (GROUP_LEVELS > 0) begin : g_pair
-    logic [1:0][SLOT_W-1:0] slot_rdata;
-    logic [1:0] slot_valid;
-    logic [1:0][NODE_W-1:0] slot_node;
-    logic [1:0] slot_bad;
-    run_t slot_run[2];
     logic [GROUP_LEVELS:1] lv_valid;
     run_t lv_run[GROUP_LEVELS+1];
     logic [GROUP_LEVELS:1] lv_release;
@@ -485,72 +366,6 @@ module ibs_staging_forecast #(
     logic [NODE_W-1:0] lv_sibling[GROUP_LEVELS+1];
     /* verilator lint_on UNUSEDSIGNAL */
 
-    for (genvar b = 0; b < 2; b++) begin : g_bank
-      logic bank_we;
-      logic bank_re;
-      logic [SLOT_ADDR_W-1:0] bank_waddr;
-      logic [SLOT_W-1:0] bank_wdata;
-      logic [SLOT_ADDR_W-1:0] bank_raddr;
-
-      // Every bank registers its own ports, so that no flop drives the pins of both banks. The
-      // keep attribute stops synthesis from merging the copies.
-      (* keep *)
-      always_ff @(posedge clk) begin
-        if (!rst_n || kill) begin
-          bank_we <= 1'b0;
-          bank_re <= 1'b0;
-        end else begin
-          bank_we <= raise_take && raise_run[4] == 1'(b);
-          bank_re <= entry_valid;
-        end
-      end
-
-      (* keep *)
-      always_ff @(posedge clk) begin
-        bank_waddr <= slot_addr(raise_run);
-        bank_wdata <= raise_word;
-        bank_raddr <= slot_addr(entry_run);
-      end
-
-      ibs_ram_1r1w #(
-          .WIDTH(SLOT_W),
-          .DEPTH(SLOT_DEPTH)
-      ) u_ram (
-          .clk  (clk),
-          .we   (bank_we),
-          .waddr(bank_waddr),
-          .wdata(bank_wdata),
-          .re   (bank_re),
-          .raddr(bank_raddr),
-          .rdata(slot_rdata[b])
-      );
-
-      // A raise that sets its waiting bit in the read cycle is not forwarded, because its key is
-      // not in the read word yet. Its own replay reads next and covers it.
-      assign slot_run[b] = (e_run & ~run_t'(16)) | run_t'(b * 16);
-      assign slot_valid[b] = forward(e_row[slot_run[b][COL_W-1:0]], slot_run[b], 1'b0);
-      assign slot_node[b] = {
-        ^{slot_valid[b], slot_rdata[b][KEY_W-1:0], slot_run[b]},
-        slot_valid[b],
-        slot_rdata[b][KEY_W-1:0],
-        slot_run[b]
-      };
-      assign slot_bad[b] = e_valid && slot_valid[b] && ^slot_rdata[b];
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || kill) begin
-        slot_err <= 1'b0;
-      end else begin
-        slot_err <= |slot_bad;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      slot_err_run <= slot_bad[0] ? slot_run[0] : slot_run[1];
-    end
-
-    // Replay one level per two stages up to the group root
     for (genvar j = 1; j <= GROUP_LEVELS; j++) begin : g_level
       logic in_valid;
       run_t in_run;
@@ -607,64 +422,10 @@ module ibs_staging_forecast #(
     assign root_release = lv_release[GROUP_LEVELS];
     assign root_word = lv_own[GROUP_LEVELS];
   end else begin : g_single
-    logic [SLOT_W-1:0] slot_rdata;
-    logic slot_valid;
-    logic slot_bad;
-
-    logic bank_we;
-    logic bank_re;
-    logic [SLOT_ADDR_W-1:0] bank_waddr;
-    logic [SLOT_W-1:0] bank_wdata;
-    logic [SLOT_ADDR_W-1:0] bank_raddr;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || kill) begin
-        bank_we <= 1'b0;
-        bank_re <= 1'b0;
-      end else begin
-        bank_we <= raise_take;
-        bank_re <= entry_valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      bank_waddr <= slot_addr(raise_run);
-      bank_wdata <= raise_word;
-      bank_raddr <= slot_addr(entry_run);
-    end
-
-    ibs_ram_1r1w #(
-        .WIDTH(SLOT_W),
-        .DEPTH(SLOT_DEPTH)
-    ) u_ram (
-        .clk  (clk),
-        .we   (bank_we),
-        .waddr(bank_waddr),
-        .wdata(bank_wdata),
-        .re   (bank_re),
-        .raddr(bank_raddr),
-        .rdata(slot_rdata)
-    );
-
-    assign slot_valid = forward(e_row[e_run[COL_W-1:0]], e_run, 1'b0);
-    assign slot_bad   = e_valid && slot_valid && ^slot_rdata;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || kill) begin
-        slot_err <= 1'b0;
-      end else begin
-        slot_err <= slot_bad;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      slot_err_run <= e_run;
-    end
-
     assign root_write = e_valid;
     assign root_run = e_run;
     assign root_release = e_release;
-    assign root_word = {1'b0, slot_valid, slot_rdata[KEY_W-1:0], e_run};
+    assign root_word = slot_node[0];
   end
 
   // Hold the group roots

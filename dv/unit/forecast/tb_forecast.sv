@@ -599,9 +599,9 @@ module tb_forecast #(
   task automatic flip_slot(int unsigned run, int unsigned bit_index);
     int unsigned address = (run >> 5) * 16 + run % 16;
     if (run & 16) begin
-      u_dut.g_pair.g_bank[1].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
+      u_dut.u_slots.g_bank[1].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
     end else begin
-      u_dut.g_pair.g_bank[0].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
+      u_dut.u_slots.g_bank[0].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
     end
   endtask
 
@@ -665,7 +665,7 @@ module tb_forecast #(
 
       run = $urandom_range(RUNS - 1);
       start_fault_case(run);
-      u_dut.waiting[run] = 1'b0;
+      u_dut.u_take.waiting[run] = 1'b0;
       @(negedge clk);
       pick_enable = 1'b1;
       @(negedge clk);
