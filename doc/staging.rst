@@ -720,7 +720,7 @@ overflows.
 Verification
 ~~~~~~~~~~~~
 
-Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``. The last runs ``formal-forecast-once`` and ``formal-forecast-live``, which ``make formal`` also runs side by side.
+Run ``make lint-forecast test-forecast test-forecast-parity test-forecast-rate formal-forecast``. The last runs ``formal-forecast-once`` and ``formal-forecast-live``, which ``make formal`` also runs side by side.
 
 .. list-table::
    :header-rows: 1
@@ -755,6 +755,11 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``. T
        minimum (``FCST_PICK`` with that run). After each parity report, picks
        over the bad word must give no second report. Random traffic follows a
        flush.
+   * - ``test-forecast-rate``
+     - The same bench with the bound checker and ``+rate`` at ``LEVELS`` 12
+       and 8. It runs only the pick rate cases, reports the shortest time
+       between two picks of one group, and fails when requests over four or
+       16 groups give less than 0.5 picks per cycle.
    * - ``formal-forecast``
      - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
        input free except that a raise is never given while busy or for a run
@@ -802,16 +807,26 @@ one pick per cycle holds by construction.
      - 0.248
      - 0.163
    * - 16 groups
-     - 0.525
+     - 0.527
      - 0.519
 
-The table gives picks per cycle from ``test-forecast``, with ``pick_credit``
-held high and no other traffic, between the first pick and the pick that
-leaves half of the requests. With 16 groups two picks of different groups
-can fall in consecutive cycles, which lifts the rate above 0.5. The target is a pick every two cycles (0.5)
-when requests are spread over four groups or more. It is met with 16 groups
-and missed with four, because a pick passes its group over for 2 x
-(``LEVELS`` - 4) + 9 cycles. Four groups then give four picks in that time.
+The table gives picks per cycle from ``make test-forecast-rate``, with
+``pick_credit`` held high and no other traffic, between the first pick and
+the pick that leaves half of the requests. With 16 groups two picks of
+different groups can fall in consecutive cycles, which lifts the rate above
+0.5. The target is a pick every two cycles (0.5) when requests are spread
+over four groups or more. It is met with 16 groups and missed with four.
+
+The miss follows from the pass-over rule. A pick passes its group over until
+its replay has passed the minimum, and the same target measures 2 x
+(``LEVELS`` - 4) + 9 cycles between two picks of one group (25 at ``LEVELS``
+12, 17 at ``LEVELS`` 8). Four groups therefore give at most four picks in
+that time. The replay alone takes 2 x (``LEVELS`` - 4) cycles, so four groups
+could reach 0.5 only if a group took its next pick 8 cycles after the last,
+which at ``LEVELS`` 12 is shorter than the replay itself. The remaining 9
+cycles are the register stages of the pick, the test stage, the replay entry,
+the group root and the minimum. ``test-forecast-rate`` fails on the
+four-group figure and is listed in ``dv/known_issues.txt``.
 
 Synthesis
 ~~~~~~~~~

@@ -1,7 +1,7 @@
 # Staging forecast tree
 
 LINT_TARGETS += lint-forecast
-TEST_TARGETS += test-forecast test-forecast-parity
+TEST_TARGETS += test-forecast test-forecast-parity test-forecast-rate
 
 FORECAST_RTL := rtl/staging/ibs_staging_forecast_take.sv rtl/staging/ibs_staging_forecast_slots.sv \
   rtl/staging/ibs_staging_forecast_level.sv rtl/staging/ibs_staging_forecast_min.sv \
@@ -31,6 +31,17 @@ test-forecast-parity:
 	@$(RESULT) test-forecast-parity sh -c 'echo "== forecast tree faults, LEVELS=8" && \
 	  $(VERILATOR_SIM) $(BUILD)/forecast/faults $(FORECAST_BENCH) -GLEVELS=8 && \
 	  $(BUILD)/forecast/faults/tb +seed=3 +faults'
+
+# The rate cases alone, which fail below 0.5 picks per cycle with requests over four groups or more
+test-forecast-rate:
+	@$(RESULT) test-forecast-rate sh -c 'status=0; \
+	  echo "== forecast pick rate, LEVELS=12" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/rate12 $(FORECAST_TB) -GLEVELS=12 && \
+	  $(BUILD)/forecast/rate12/tb +seed=4 +rate || status=1; \
+	  echo "== forecast pick rate, LEVELS=8" && \
+	  $(VERILATOR_SIM) $(BUILD)/forecast/rate8 $(FORECAST_TB) -GLEVELS=8 && \
+	  $(BUILD)/forecast/rate8/tb +seed=5 +rate || status=1; \
+	  exit $$status'
 
 FORMAL_TARGETS += formal-forecast-once formal-forecast-live
 FORECAST_FORMAL_DIR = $(BUILD)/forecast/formal

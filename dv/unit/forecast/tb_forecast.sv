@@ -13,6 +13,8 @@ module tb_forecast #(
   localparam int unsigned PICK_LAT = 3;
   // Longest time from a change to the minimum seeing it, with margin
   localparam int unsigned QUIET = 2 * GROUP_LEVELS + 24;
+  localparam real RATE_FLOOR = 0.5;
+  localparam int unsigned RATE_FLOOR_GROUPS = 4;
 
   typedef logic [KEY_W-1:0] key_t;
   typedef enum int {
@@ -564,14 +566,17 @@ module tb_forecast #(
   endtask
 
   // Pick rate with every request in the first `groups` groups, taken between the first pick and
-  // the pick that leaves half of the requests
-  task automatic rate_case(int unsigned groups);
+  // the pick that leaves half of the requests. With `check` set, the rate must reach its floor
+  // and the shortest time between two picks of one group is reported.
+  task automatic rate_case(int unsigned groups, bit check);
     int unsigned per_group = RUNS / 16 < 64 ? RUNS / 16 : 64;
     int unsigned target = per_group * groups / 2;
     int unsigned first_edge = 0;
     int unsigned last_edge = 0;
     int unsigned guard = 0;
     int unsigned start_picks;
+    int unsigned group_edge[16];
+    int unsigned group_gap = 0;
     real rate;
     do_flush();
     for (int unsigned i = 0; i < per_group; i++) begin
@@ -587,11 +592,28 @@ module tb_forecast #(
       guard++;
       if (picked_total - start_picks == 1 && first_edge == 0) first_edge = edges;
       last_edge = edges;
+
+      // Gap between picks of one group
+      if (pick_valid) begin
+        if (group_edge[pick_run%16] != 0 &&
+            (group_gap == 0 || edges - group_edge[pick_run%16] < group_gap)) begin
+          group_gap = edges - group_edge[pick_run%16];
+        end
+        group_edge[pick_run%16] = edges;
+      end
     end
     rate = real'(target - 1) / real'(last_edge - first_edge);
     $display(
         "MEASURE forecast_pick_rate_l%0d_g%0d %0.3f picks_per_cycle (target 0.5 from 4 groups)",
         LEVELS, groups, rate);
+    if (check) begin
+      $display("MEASURE forecast_group_gap_l%0d_g%0d %0d cycles (shortest between picks of one group)",
+               LEVELS, groups, group_gap);
+      if (groups >= RATE_FLOOR_GROUPS && rate < RATE_FLOOR) begin
+        error($sformatf(
+              "pick rate %0.3f with %0d groups is below %0.1f", rate, groups, RATE_FLOOR));
+      end
+    end
     drain($sformatf("rate over %0d groups", groups));
   endtask
 
@@ -696,6 +718,14 @@ module tb_forecast #(
       finish_test();
     end
 
+    // Pick rate against its floor
+    if ($test$plusargs("rate")) begin
+      rate_case(1, 1'b1);
+      rate_case(4, 1'b1);
+      rate_case(16, 1'b1);
+      finish_test();
+    end
+
     // Order of quiet picks
     order_case("spread keys", KEYS_SPREAD, 100);
     drain("spread keys, quiet picks");
@@ -737,9 +767,9 @@ module tb_forecast #(
     fallback_case(RUNS - 1);
 
     // Pick rate by the number of groups in use
-    rate_case(1);
-    rate_case(4);
-    rate_case(16);
+    rate_case(1, 1'b0);
+    rate_case(4, 1'b0);
+    rate_case(16, 1'b0);
 
     $display("%0d raised, %0d picked, %0d dry picks, %0d moved, %0d picks checked for order",
              raised_total, picked_total, dry_picked_total, moved_total, order_checked);
