@@ -501,11 +501,27 @@ Forecast tree
 one whose run has the smallest forecast pair (132-bit normalized key, run
 index). Staging raises a request with its pair, marks it dry when its run
 runs out of lines, and takes it off when its run has no chunk left to fetch.
-The read scheduler pulls picks while ``pick_credit`` is high. The module is
-built from ``ibs_staging_forecast`` (waiting, dry and queued bits, pick and
-move stages, dry FIFO, slot words, replay entry, group roots and errors),
-``ibs_staging_forecast_level`` (one tree level of the replay with its node
-RAM) and ``ibs_staging_forecast_min`` (the group-root minimum).
+The read scheduler pulls picks while ``pick_credit`` is high. The tree is
+built from the modules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ibs_staging_forecast``
+     - Input registers, pick issue, clear queues, replay entry, group roots
+       with their dry lookup, passed-over counts and errors
+   * - ``ibs_staging_forecast_take``
+     - Waiting, dry and queued bits, the stage in which picks, take-offs and
+       dry marks test and clear them, the pick outputs and the dry FIFO
+   * - ``ibs_staging_forecast_slots``
+     - Slot words in one bank (``LEVELS`` up to 4) or two banks, their parity
+       check and the slot nodes that start a replay
+   * - ``ibs_staging_forecast_level``
+     - One tree level of the replay with its node RAM
+   * - ``ibs_staging_forecast_min``
+     - The group-root minimum
 
 Every run has one waiting bit, one dry bit and one queued bit. A raise is
 registered first, and in the next cycle it sets the waiting bit and writes the
@@ -715,7 +731,7 @@ overflows.
 Verification
 ~~~~~~~~~~~~
 
-Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``. The last runs ``formal-forecast-once`` and ``formal-forecast-live``, which ``make formal`` also runs side by side.
+Run ``make lint-forecast test-forecast test-forecast-parity test-forecast-rate formal-forecast``. The last runs ``formal-forecast-once`` and ``formal-forecast-live``, which ``make formal`` also runs side by side.
 
 .. list-table::
    :header-rows: 1
@@ -750,6 +766,11 @@ Run ``make lint-forecast test-forecast test-forecast-parity formal-forecast``. T
        minimum (``FCST_PICK`` with that run). After each parity report, picks
        over the bad word must give no second report. Random traffic follows a
        flush.
+   * - ``test-forecast-rate``
+     - The same bench with the bound checker and ``+rate`` at ``LEVELS`` 12
+       and 8. It runs only the pick rate cases, reports the shortest time
+       between two picks of one group, and fails when requests over four or
+       16 groups give less than 0.5 picks per cycle.
    * - ``formal-forecast``
      - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
        input free except that a raise is never given while busy or for a run
@@ -797,16 +818,26 @@ one pick per cycle holds by construction.
      - 0.248
      - 0.163
    * - 16 groups
-     - 0.525
+     - 0.527
      - 0.519
 
-The table gives picks per cycle from ``test-forecast``, with ``pick_credit``
-held high and no other traffic, between the first pick and the pick that
-leaves half of the requests. With 16 groups two picks of different groups
-can fall in consecutive cycles, which lifts the rate above 0.5. The target is a pick every two cycles (0.5)
-when requests are spread over four groups or more. It is met with 16 groups
-and missed with four, because a pick passes its group over for 2 x
-(``LEVELS`` - 4) + 9 cycles. Four groups then give four picks in that time.
+The table gives picks per cycle from ``make test-forecast-rate``, with
+``pick_credit`` held high and no other traffic, between the first pick and
+the pick that leaves half of the requests. With 16 groups two picks of
+different groups can fall in consecutive cycles, which lifts the rate above
+0.5. The target is a pick every two cycles (0.5) when requests are spread
+over four groups or more. It is met with 16 groups and missed with four.
+
+The miss follows from the pass-over rule. A pick passes its group over until
+its replay has passed the minimum, and the same target measures 2 x
+(``LEVELS`` - 4) + 9 cycles between two picks of one group (25 at ``LEVELS``
+12, 17 at ``LEVELS`` 8). Four groups therefore give at most four picks in
+that time. The replay alone takes 2 x (``LEVELS`` - 4) cycles, so four groups
+could reach 0.5 only if a group took its next pick 8 cycles after the last,
+which at ``LEVELS`` 12 is shorter than the replay itself. The remaining 9
+cycles are the register stages of the pick, the test stage, the replay entry,
+the group root and the minimum. ``test-forecast-rate`` fails on the
+four-group figure and is listed in ``dv/known_issues.txt``.
 
 Synthesis
 ~~~~~~~~~
@@ -864,8 +895,9 @@ Planting faults
 ~~~~~~~~~~~~~~~
 
 The paths below are relative to the ``ibs_staging_forecast`` instance
-(``u_dut`` in the unit bench). The slot banks exist for ``LEVELS`` of at
-least 5 and the level-1 node RAM for at least 6. Flip a key bit while no
+(``u_dut`` in the unit bench). The addresses below hold for ``LEVELS`` of at
+least 5, where there are two slot banks, and the level-1 node RAM exists for
+``LEVELS`` of at least 6. Flip a key bit while no
 write to that word is due, as the bench does after a quiet period.
 
 .. list-table::
@@ -875,14 +907,14 @@ write to that word is due, as the bench does after a quiet period.
      - Path
      - Address and bits
    * - Slot word of run r
-     - ``g_pair.g_bank[b].u_ram.g_model.mem[a]``
+     - ``u_slots.g_bank[b].u_ram.g_model.mem[a]``
      - ``b`` is bit 4 of r, ``a`` = 16 x (r >> 5) + (r mod 16), key bits 0 to
        131
    * - Level-1 node word holding run r
      - ``g_pair.g_level[1].u_level.g_ram.u_ram.g_model.mem[a]``
      - ``a`` as above, key bits ``LEVELS`` to ``LEVELS`` + 131
    * - Waiting bit of run r
-     - ``waiting[r]``
+     - ``u_take.waiting[r]``
      - one bit
 
 A slot fault is seen when a replay of the run or of its pair partner (r xor
