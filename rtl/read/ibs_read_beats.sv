@@ -54,6 +54,7 @@ module ibs_read_beats
     output logic                      beat_line_valid,
     output logic     [PTAG_LINE_W-1:0] beat_line,
     output logic     [           1:0] beat_last_lane,
+    output logic     [ TAG_IDX_W-1:0] done_early,
     output logic                      done_valid,
     output logic     [ TAG_IDX_W-1:0] done_tag,
     output outcome_e                  done_outcome,
@@ -90,13 +91,25 @@ module ibs_read_beats
     logic [AXI_DATA_W-1:0] data;
   } beat_entry_t;
 
+  // Per-ID table, read by RID over two cycles
+  typedef struct packed {
+    logic [TAG_IDX_W-1:0] tag;
+    logic [1:0] beat;
+    logic slverr;
+    logic decerr;
+    logic stale;
+    logic ctrl;
+  } id_entry_t;
+
   // Burst tag of every ARID
-  logic [TAG_IDX_W-1:0] tag_of[ID_COUNT];
+  logic [ID_COUNT-1:0][TAG_IDX_W-1:0] tag_of;
 
   // Per-ID R state
-  logic [1:0] beat_count[ID_COUNT];
+  logic [ID_COUNT-1:0][1:0] beat_count;
   logic [ID_COUNT-1:0] slverr_seen;
   logic [ID_COUNT-1:0] decerr_seen;
+  logic [ID_COUNT-1:0][$bits(id_entry_t)-1:0] id_entries;
+  id_entry_t r0_entry;
 
   logic rready_q;
   logic take;
@@ -195,14 +208,35 @@ module ibs_read_beats
       r0_resp <= rresp;
       r0_last <= rlast;
       r0_open <= port_open;
-      r0_stale <= port_open && stale[port_slot];
-      r0_ctrl <= is_ctrl[port_slot];
-      r0_tag <= tag_of[port_slot];
-      r0_beat <= beat_count[port_slot];
-      r0_slverr <= slverr_seen[port_slot];
-      r0_decerr <= decerr_seen[port_slot];
     end
   end
+
+  // Read the ID's entry in two halves of 64 and pick the half at r0. Every
+  // write lands in the cycle of its beat or AR load, so the read needs no
+  // forwarding.
+  always_comb begin
+    for (int i = 0; i < ID_COUNT; i++) begin
+      id_entries[i] = {tag_of[i], beat_count[i], slverr_seen[i], decerr_seen[i], stale[i],
+                       is_ctrl[i]};
+    end
+  end
+
+  ibs_read_split #(
+      .WIDTH($bits(id_entry_t)),
+      .COUNT(ID_COUNT)
+  ) u_id_read (
+      .clk    (clk),
+      .entries(id_entries),
+      .index  (port_slot),
+      .value  (r0_entry)
+  );
+
+  assign r0_stale = r0_open && r0_entry.stale;
+  assign r0_ctrl = r0_entry.ctrl;
+  assign r0_tag = r0_entry.tag;
+  assign r0_beat = r0_entry.beat;
+  assign r0_slverr = r0_entry.slverr;
+  assign r0_decerr = r0_entry.decerr;
 
   // Classify the beat
   always_comb begin
@@ -222,31 +256,35 @@ module ibs_read_beats
 
   // Note the tag when its AR is loaded
   always_ff @(posedge clk) begin
-    if (map_we) begin
-      tag_of[SLOT_W'(map_id)] <= map_tag;
+    for (int i = 0; i < ID_COUNT; i++) begin
+      if (map_we && SLOT_W'(map_id) == SLOT_W'(i)) begin
+        tag_of[i] <= map_tag;
+      end
     end
   end
 
   // Count beats and note errors per ID
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < ID_COUNT; i++) begin
-        beat_count[i] <= '0;
-      end
+      beat_count <= '0;
       slverr_seen <= '0;
       decerr_seen <= '0;
-    end else if (take && port_open) begin
-      if (rlast) begin
-        beat_count[port_slot]  <= '0;
-        slverr_seen[port_slot] <= 1'b0;
-        decerr_seen[port_slot] <= 1'b0;
-      end else begin
-        beat_count[port_slot] <= beat_count[port_slot] + 1'b1;
-        if (rresp == RESP_SLVERR) begin
-          slverr_seen[port_slot] <= 1'b1;
-        end
-        if (rresp == RESP_DECERR) begin
-          decerr_seen[port_slot] <= 1'b1;
+    end else begin
+      for (int i = 0; i < ID_COUNT; i++) begin
+        if (take && port_open && port_slot == SLOT_W'(i)) begin
+          if (rlast) begin
+            beat_count[i]  <= '0;
+            slverr_seen[i] <= 1'b0;
+            decerr_seen[i] <= 1'b0;
+          end else begin
+            beat_count[i] <= beat_count[i] + 1'b1;
+            if (rresp == RESP_SLVERR) begin
+              slverr_seen[i] <= 1'b1;
+            end
+            if (rresp == RESP_DECERR) begin
+              decerr_seen[i] <= 1'b1;
+            end
+          end
         end
       end
     end
@@ -425,6 +463,7 @@ module ibs_read_beats
       .sum_rdata   (sum_rdata),
       .sum_bad     (sum_bad),
       .sum_run     (sum_run),
+      .done_early  (done_early),
       .done_valid  (done_valid),
       .done_tag    (done_tag),
       .done_outcome(done_outcome),

@@ -29,6 +29,7 @@ module ibs_read_commit
     input  logic                            commit_succ_valid,
     input  logic            [TAG_IDX_W-1:0] commit_succ,
     input  logic                            commit_succ_parked,
+    input  logic                            commit_parked,
     input  logic                            zero_valid,
     input  logic            [   LEVELS-1:0] zero_run,
     input  logic            [  CHUNK_W-1:0] zero_chunk,
@@ -43,6 +44,7 @@ module ibs_read_commit
     output logic                            retry_push,
     output logic                            commit_go,
     output logic            [TAG_SEL_W-1:0] commit_tag,
+    output logic            [TAG_IDX_W-1:0] commit_early,
     output logic                            chain_valid,
     output logic                            retry_hold,
     output request_t                        retry_hold_req,
@@ -81,6 +83,7 @@ module ibs_read_commit
   look_e l0_kind;
   logic [TAG_IDX_W-1:0] l0_tag;
   logic l1_valid;
+  logic l1_chain;
   look_e l1_kind;
   logic [TAG_IDX_W-1:0] l1_tag;
   logic [LEVELS+CHUNK_W-1:0] l1_zero;
@@ -89,6 +92,7 @@ module ibs_read_commit
   logic info_b_corr;
   logic info_b_uncorr;
   logic l2_valid;
+  logic l2_chain;
   look_e l2_kind;
   logic [TAG_IDX_W-1:0] l2_tag;
   logic [LEVELS+CHUNK_W-1:0] l2_zero;
@@ -219,6 +223,7 @@ module ibs_read_commit
   end
 
   always_ff @(posedge clk) begin
+    l1_chain <= chain_valid;
     l1_kind <= l0_kind;
     l1_tag  <= l0_tag;
     l1_zero <= zero_head;
@@ -234,6 +239,7 @@ module ibs_read_commit
   );
 
   always_ff @(posedge clk) begin
+    l2_chain <= l1_chain;
     l2_kind <= l1_kind;
     l2_tag <= l1_tag;
     l2_zero <= l1_zero;
@@ -245,10 +251,14 @@ module ibs_read_commit
   end
 
   assign commit_tag = TAG_SEL_W'(l2_tag);
+  assign commit_early = l1_tag;
   // Commit nothing once the job has failed. A chunk issued after its
   // predecessor failed for good is not chained, and would otherwise be shown
-  // to staging out of order.
-  assign commit_go  = l2_valid && l2_kind == LOOK_COMMIT && !l2_uncorr && !job_failed;
+  // to staging out of order. A chained chunk must still be parked, because
+  // the mark that chained it is kept at the predecessor's tag, which a failed
+  // or dropped predecessor may have passed on to another burst.
+  assign commit_go  = l2_valid && l2_kind == LOOK_COMMIT && !l2_uncorr && !job_failed &&
+      (!l2_chain || commit_parked);
 
   // Add a committed chunk to the job totals and show it to staging
   always_ff @(posedge clk) begin

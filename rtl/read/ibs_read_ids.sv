@@ -36,6 +36,14 @@ module ibs_read_ids
   logic [SLOT_W-1:0] id_pick;
   id_mask_t id_alloc;
   id_mask_t id_release;
+  id_mask_t stale_set;
+  id_mask_t stale_keep;
+
+  function automatic id_mask_t id_bit(input logic [AXI_ID_W-1:0] id);
+    for (int i = 0; i < ID_COUNT; i++) begin
+      id_bit[i] = SLOT_W'(id) == SLOT_W'(i);
+    end
+  endfunction
 
   // Pick the lowest free ARID a cycle ahead. The held candidate is left out of
   // the pick so the next one is ready when it is taken. With no candidate
@@ -69,16 +77,22 @@ module ibs_read_ids
   end
 
   // Take ARIDs at AR load and return them at RLAST
+  assign id_alloc   = ar_load ? id_bit(cand) : '0;
+  assign id_release = free_valid ? id_bit(free_id) : '0;
+
+  // An ID freed by RLAST in the cycle its deadline passes may already be
+  // taken again, so the new burst must not inherit the stale mark.
   always_comb begin
-    id_alloc   = '0;
-    id_release = '0;
-    if (ar_load) begin
-      id_alloc[SLOT_W'(cand)] = 1'b1;
+    stale_set = '0;
+    if (expire_valid && !(ar_load && cand == expire_id)) begin
+      stale_set = stale_set | id_bit(expire_id);
     end
-    if (free_valid) begin
-      id_release[SLOT_W'(free_id)] = 1'b1;
+    if (ctrl_expired && !(ar_load && cand == ctrl_id)) begin
+      stale_set = stale_set | id_bit(ctrl_id);
     end
   end
+
+  assign stale_keep = (stale & ~id_alloc) | stale_set;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,32 +102,13 @@ module ibs_read_ids
       is_ctrl <= '0;
     end else begin
       id_busy <= (id_busy & ~id_release) | id_alloc;
-      if (ar_load) begin
-        is_ctrl[SLOT_W'(cand)] <= ar_load_ctrl;
-        stale[SLOT_W'(cand)]   <= 1'b0;
-      end
-      if (ar_fire) begin
-        r_open[SLOT_W'(ar_id)] <= 1'b1;
-      end
-      if (free_valid) begin
-        r_open[SLOT_W'(free_id)] <= 1'b0;
-      end
-
-      // An ID freed by RLAST in the cycle its deadline passes may already be
-      // taken again, so the new burst must not inherit the stale mark.
-      if (expire_valid && !(ar_load && cand == expire_id)) begin
-        stale[SLOT_W'(expire_id)] <= 1'b1;
-      end
-      if (ctrl_expired && !(ar_load && cand == ctrl_id)) begin
-        stale[SLOT_W'(ctrl_id)] <= 1'b1;
-      end
+      is_ctrl <= (is_ctrl & ~id_alloc) | (ar_load_ctrl ? id_alloc : '0);
+      r_open  <= (r_open | (ar_fire ? id_bit(ar_id) : '0)) & ~id_release;
+      stale   <= stale_keep;
 
       // Leave every chunk burst still on the bus to return on its own RLAST
       if (flush) begin
-        stale <= stale | (r_open & ~is_ctrl);
-        if (ar_pending_chunk) begin
-          stale[SLOT_W'(ar_id)] <= 1'b1;
-        end
+        stale <= stale | (r_open & ~is_ctrl) | (ar_pending_chunk ? id_bit(ar_id) : '0);
       end
     end
   end

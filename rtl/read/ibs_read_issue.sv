@@ -48,6 +48,7 @@ module ibs_read_issue
     output burst_info_t                 burst_info,
     output logic                        burst_prev_valid,
     output logic        [TAG_IDX_W-1:0] burst_prev_tag,
+    output logic        [TAG_IDX_W-1:0] prev_early,
     output logic                        release_valid,
     output logic        [TAG_IDX_W-1:0] release_tag,
     output logic                        zero_valid,
@@ -570,6 +571,7 @@ module ibs_read_issue
   assign drop_run = s3_run;
   assign burst_prev_valid = s3_prev_valid;
   assign burst_prev_tag = s3_prev_tag;
+  assign prev_early = s2_state.prev_tag;
   assign release_valid = s3_valid && s3_kind != KIND_BURST;
   assign release_tag = s3_tag;
   assign zero_valid = s3_valid && s3_kind == KIND_ZERO;

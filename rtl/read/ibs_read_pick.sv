@@ -16,9 +16,8 @@ module ibs_read_pick #(
 
   // Leave out the slot already held in the register
   always_comb begin
-    held_mask = '0;
-    if (held) begin
-      held_mask[held_index] = 1'b1;
+    for (int i = 0; i < COUNT; i++) begin
+      held_mask[i] = held && held_index == INDEX_W'(i);
     end
   end
 

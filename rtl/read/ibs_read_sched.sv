@@ -53,8 +53,6 @@ module ibs_read_sched
   logic [AXI_ID_W-1:0] id_cand;
   logic free_valid;
   logic [AXI_ID_W-1:0] free_id;
-  tag_mask_t tag_open;
-  logic [AXI_ID_W-1:0] tag_id[TAGS];
   logic tag_free;
   logic [TAG_IDX_W-1:0] tag_next;
   logic done_orphan;
@@ -62,7 +60,10 @@ module ibs_read_sched
   logic [1:0] done_attempt;
   logic commit_succ_valid;
   logic commit_succ_parked;
-  logic [MAX_RUN_W-1:0] time_bad_run;
+  logic commit_parked;
+  logic [1:0] sweep_open;
+  logic [AXI_ID_W-1:0] sweep_id[2];
+  logic [MAX_RUN_W-1:0] sweep_run[2];
 
 
   // Issue pipeline
@@ -75,6 +76,7 @@ module ibs_read_sched
   burst_info_t burst_info;
   logic burst_prev_valid;
   logic [TAG_IDX_W-1:0] burst_prev_tag;
+  logic [TAG_IDX_W-1:0] prev_early;
   logic release_valid;
   logic [TAG_IDX_W-1:0] release_tag;
   logic zero_valid;
@@ -120,6 +122,7 @@ module ibs_read_sched
   logic [AXI_DATA_W-1:0] ctrl_beat_data;
   logic ctrl_beat_last;
   outcome_e ctrl_beat_outcome;
+  logic [TAG_IDX_W-1:0] done_early;
   logic done_valid;
   logic [TAG_IDX_W-1:0] done_tag;
   outcome_e done_outcome;
@@ -147,6 +150,7 @@ module ibs_read_sched
   logic [TAG_IDX_W-1:0] to_tag;
   logic [TAG_IDX_W-1:0] sum_raddr;
   logic [TAG_SEL_W-1:0] l2_index;
+  logic [TAG_IDX_W-1:0] commit_early;
   logic commit_go;
   logic [TAG_IDX_W-1:0] succ_of_commit;
   logic look_timeout;
@@ -157,7 +161,9 @@ module ibs_read_sched
   logic commit_idle;
 
   // Timeout sweep over the tags
-  logic [TAG_SEL_W-1:0] hit_index;
+  logic hit_bank;
+  logic [AXI_ID_W-1:0] hit_id;
+  logic [TAG_SEL_W-2:0] sweep_row;
   logic expire_chunk;
   logic time_bad;
 
@@ -193,7 +199,7 @@ module ibs_read_sched
       .free_valid      (free_valid),
       .free_id         (free_id),
       .expire_valid    (expire_chunk || time_bad),
-      .expire_id       (tag_id[hit_index]),
+      .expire_id       (hit_id),
       .ctrl_expired    (ctrl_expired),
       .ctrl_id         (ctrl_id),
       .cand_valid      (id_cand_valid),
@@ -217,6 +223,7 @@ module ibs_read_sched
       .name_run          (name_run),
       .release_valid     (release_valid),
       .release_tag       (release_tag),
+      .prev_early        (prev_early),
       .burst_valid       (burst_valid),
       .burst_tag         (burst_tag),
       .burst_run         (burst_info.run),
@@ -227,11 +234,13 @@ module ibs_read_sched
       .ar_id             (ar_id_q),
       .end_open          (end_valid && !end_ctrl && !end_stale),
       .end_tag           (end_tag),
+      .done_early        (done_early),
       .done_valid        (done_valid),
       .done_tag          (done_index),
       .done_fail         (done_outcome != OUT_OKAY && !retry_push),
       .done_park         (done_live && done_outcome == OUT_OKAY && !commit_push),
       .retry_push        (retry_push),
+      .commit_early      (commit_early),
       .commit_go         (commit_go),
       .commit_tag        (l2_index),
       .drop_hold         (job.stop && retry_hold),
@@ -240,18 +249,19 @@ module ibs_read_sched
       .drop_queued_tag   (arq_tag),
       .drop_retry        (job.stop && !retry_empty),
       .drop_retry_tag    (retry_head),
-      .look_tag          (hit_index),
+      .sweep_row         (sweep_row),
       .free              (tag_free),
       .next              (tag_next),
-      .open              (tag_open),
       .done_orphan       (done_orphan),
       .done_pred_pending (done_pred_pending),
       .done_attempt      (done_attempt),
       .commit_succ_valid (commit_succ_valid),
       .commit_succ       (succ_of_commit),
       .commit_succ_parked(commit_succ_parked),
-      .tag_id            (tag_id),
-      .look_run          (time_bad_run)
+      .commit_parked     (commit_parked),
+      .sweep_open        (sweep_open),
+      .sweep_id          (sweep_id),
+      .sweep_run         (sweep_run)
   );
 
   ibs_read_issue #(
@@ -296,6 +306,7 @@ module ibs_read_sched
       .burst_info      (burst_info),
       .burst_prev_valid(burst_prev_valid),
       .burst_prev_tag  (burst_prev_tag),
+      .prev_early      (prev_early),
       .release_valid   (release_valid),
       .release_tag     (release_tag),
       .zero_valid      (zero_valid),
@@ -413,6 +424,7 @@ module ibs_read_sched
       .beat_line_valid(beat.line_valid),
       .beat_line(beat.line),
       .beat_last_lane(beat.last_lane),
+      .done_early(done_early),
       .done_valid(done_valid),
       .done_tag(done_tag),
       .done_outcome(done_outcome),
@@ -457,6 +469,7 @@ module ibs_read_sched
       .commit_succ_valid (commit_succ_valid),
       .commit_succ       (succ_of_commit),
       .commit_succ_parked(commit_succ_parked),
+      .commit_parked     (commit_parked),
       .zero_valid        (zero_valid),
       .zero_run          (zero_run),
       .zero_chunk        (zero_chunk),
@@ -471,6 +484,7 @@ module ibs_read_sched
       .retry_push        (retry_push),
       .commit_go         (commit_go),
       .commit_tag        (l2_index),
+      .commit_early      (commit_early),
       .chain_valid       (chain_valid),
       .retry_hold        (retry_hold),
       .retry_hold_req    (retry_hold_req),
@@ -498,13 +512,14 @@ module ibs_read_sched
       .timeout      (job.cfg.timeout),
       .ar_fire_chunk(ar_fire && !ar_ctrl_q),
       .ar_tag       (ar_index),
-      .tag_open     (tag_open),
-      .stale        (stale),
-      .tag_id       (tag_id),
+      .sweep_row    (sweep_row),
+      .sweep_open   (sweep_open),
+      .sweep_id     (sweep_id),
       .hold         (chain_valid),
       .expire       (expire_chunk),
       .time_bad     (time_bad),
-      .hit_tag      (hit_index),
+      .hit_bank     (hit_bank),
+      .hit_id       (hit_id),
       .pending      (to_pending),
       .pending_tag  (to_tag)
   );
@@ -583,7 +598,7 @@ module ibs_read_sched
       .sum_bad       (sum_bad),
       .bad_run       (bad_run),
       .time_bad      (time_bad),
-      .time_bad_run  (time_bad_run),
+      .time_bad_run  (sweep_run[hit_bank]),
       .expire_chunk  (expire_chunk),
       .accepted      (accepted),
       .stray         (stray),

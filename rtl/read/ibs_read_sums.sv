@@ -24,6 +24,7 @@ module ibs_read_sums
     output partial_t                  sum_rdata,
     output logic                      sum_bad,
     output logic     [ MAX_RUN_W-1:0] sum_run,
+    output logic     [ TAG_IDX_W-1:0] done_early,
     output logic                      done_valid,
     output logic     [ TAG_IDX_W-1:0] done_tag,
     output outcome_e                  done_outcome,
@@ -295,6 +296,7 @@ module ibs_read_sums
   assign sum_bad = c5_valid && c5_ram_bad;
   assign sum_run = c5_run;
 
+  assign done_early = c4_meta.tag;
   assign done_valid = c5_valid && c5_last;
   assign done_tag = c5_tag;
   assign done_outcome = c5_outcome;

@@ -6,9 +6,9 @@ module ibs_read_timer
 #(
     parameter int unsigned ID_COUNT = 128,
     localparam int unsigned TAGS = 2 * ID_COUNT,
-    localparam int unsigned SLOT_W = $clog2(ID_COUNT),
     localparam int unsigned TAG_SEL_W = $clog2(TAGS),
-    localparam int unsigned SWEEP_W = TAG_SEL_W - 1
+    localparam int unsigned SWEEP_W = TAG_SEL_W - 1,
+    localparam int unsigned BANK = TAGS / 2
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -16,13 +16,14 @@ module ibs_read_timer
     input  logic [         31:0] timeout,
     input  logic                 ar_fire_chunk,
     input  logic [TAG_SEL_W-1:0] ar_tag,
-    input  logic [     TAGS-1:0] tag_open,
-    input  logic [ ID_COUNT-1:0] stale,
-    input  logic [ AXI_ID_W-1:0] tag_id       [TAGS],
+    output logic [  SWEEP_W-1:0] sweep_row,
+    input  logic [          1:0] sweep_open,
+    input  logic [ AXI_ID_W-1:0] sweep_id     [2],
     input  logic                 hold,
     output logic                 expire,
     output logic                 time_bad,
-    output logic [TAG_SEL_W-1:0] hit_tag,
+    output logic                 hit_bank,
+    output logic [ AXI_ID_W-1:0] hit_id,
     output logic                 pending,
     output logic [TAG_IDX_W-1:0] pending_tag
 );
@@ -40,6 +41,9 @@ module ibs_read_timer
   logic [1:0] t2_perr;
   logic [1:0] t2_live;
   logic [1:0] t2_expired;
+  logic [TAGS-1:0] expired;
+  logic [1:0] t2_done;
+  logic [TAG_SEL_W-1:0] hit_tag;
 
   // Sweep the issue times of the tags
   always_ff @(posedge clk) begin
@@ -78,8 +82,24 @@ module ibs_read_timer
       t2_perr[b]  <= ^time_rdata[b];
     end
 
-    assign t2_live[b] = t2_valid && t2_fresh[b] && tag_open[{t2_index, 1'(b)}] &&
-        !stale[SLOT_W'(tag_id[{t2_index, 1'(b)}])];
+    // Read the expired marks of the row with the tag fields
+    logic [BANK-1:0] bank_expired;
+
+    for (genvar row = 0; row < BANK; row++) begin : g_row
+      assign bank_expired[row] = expired[2*row+b];
+    end
+
+    ibs_read_split #(
+        .WIDTH(1),
+        .COUNT(BANK)
+    ) u_expired (
+        .clk    (clk),
+        .entries(bank_expired),
+        .index  (t1_index),
+        .value  (t2_done[b])
+    );
+
+    assign t2_live[b] = t2_valid && t2_fresh[b] && sweep_open[b] && !t2_done[b];
     assign t2_expired[b] = t2_live[b] && !t2_perr[b] && timeout != '0 &&
         t2_age[b] > TIME_W'(timeout);
   end
@@ -99,6 +119,26 @@ module ibs_read_timer
 
   assign expire   = t2_expired[hit_tag[0]] && !pending;
   assign time_bad = t2_live[hit_tag[0]] && t2_perr[hit_tag[0]] && !t2_expired[hit_tag[0]];
+  assign hit_id   = sweep_id[hit_tag[0]];
+  assign hit_bank = hit_tag[0];
+  assign sweep_row = t1_index;
+
+  // Mark a reported tag so that the sweep passes over it until its next AR. Its
+  // ARID turns stale, so its RLAST leaves the tag open.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired <= '0;
+    end else begin
+      for (int i = 0; i < TAGS; i++) begin
+        if ((expire || time_bad) && hit_tag == TAG_SEL_W'(i)) begin
+          expired[i] <= 1'b1;
+        end
+        if (ar_fire_chunk && ar_tag == TAG_SEL_W'(i)) begin
+          expired[i] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Keep an expired tag until the lookup takes it
   always_ff @(posedge clk) begin
