@@ -781,7 +781,7 @@ module tb_read;
       loop_on = 1;
       while (n_beat < beats_start + 30000) tick();
       loop_on = 0;
-      $display("[%0d] %0d bursts, AR to RLAST %0.1f cycles, RLAST to next AR %0.1f (max %0d)",
+      $display("[%0d] %0d bursts, AR to RLAST %0.1f cycles, RLAST to next AR %0.3f (max %0d)",
                cycle, loop_bursts, real'(loop_bus_sum) / real'(loop_bursts),
                real'(loop_gap_sum) / real'(loop_bursts), loop_gap_max);
       $display("[%0d] RREADY low %0d cycles, RVALID low %0d cycles of %0d", cycle,
