@@ -5,7 +5,7 @@ TEST_TARGETS += test-read
 FORMAL_TARGETS += formal-read
 
 READ_F := rtl/read.f
-READ_TB := dv/unit/read/tb_read_pkg.sv dv/unit/read/tb_read_axi_mem.sv \
+READ_TB := dv/unit/read/ibs_read_tags_chk.sv dv/unit/read/tb_read_pkg.sv dv/unit/read/tb_read_axi_mem.sv \
   dv/unit/read/tb_read_stage_sink.sv dv/unit/read/tb_read.sv
 READ_FORMAL := dv/formal/read/ibs_read_formal.sv
 
