@@ -530,6 +530,11 @@ time with ``JOBS=2`` on the shared machine.
      - 632.0, ``u_in.pop_run`` to ``u_in.queue_key_q``
      - 508.1, output FIFO to ``out_eos``
      - ``make synth SYN_TOP=ibs_integrity_wrap SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/out/ibs_integrity_wrap.sv``
+   * - ``ibs_read_tags``
+     - 76,842, 11,798, 0
+     - 1,605.8, the orphan read's group register to ``done_retry_attempt_q``
+     - 862.1, ``name_tag`` to the sweep's run read
+     - ``make synth SYN_TOP=ibs_read_tags SYN_PARAMS="LEVELS 12 TAGS 256"``
    * - ``ibs_read_beats``, hierarchical
      - 101,751 with 12 macros, 70,925 cells in ``u_sums``
      - 1,052.2, in ``u_sums``

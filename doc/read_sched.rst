@@ -25,6 +25,8 @@ list is ``rtl/read.f``.
      - Burst tags, the per-tag table and the chunk order within a run
    * - ``ibs_read_pick``
      - Lowest free slot of a mask, shared by the ARID pool and the burst tags
+   * - ``ibs_read_split``
+     - Read of a flop table over two registered stages of at most 64 entries each
    * - ``ibs_read_beats``
      - R beat routing and the beat FIFO
    * - ``ibs_read_sums``
@@ -447,7 +449,8 @@ read reports run 0 and offset 0 and returns one response with ``rsp_err`` and
 ``rsp_last`` in its place in request order. Chunk bursts are timed by a sweep
 that reads an even and an odd tag every cycle and passes over all 256 tags in
 128 cycles, so a timeout is reported within ``TIMEOUT + 256`` cycles of the AR
-handshake. Control reads have their own sweep over the 16 slots and are
+handshake. A tag whose timeout has been reported is marked, and the sweep
+passes over it until its next AR, so every attempt is reported at most once. Control reads have their own sweep over the 16 slots and are
 reported within ``TIMEOUT + 20`` cycles. A burst is timed only between its AR
 handshake and its ``RLAST``, so the time it waits for ``ARREADY`` or an ARID
 never counts. A ``TIMEOUT`` of 0 turns the check off.
@@ -537,6 +540,72 @@ Memories
      - 64 x 512
      - None
 
+Flop tables
+-----------
+
+The per-tag and per-ARID state is held in flip-flops. Every table with more
+than 64 entries is read over two registered stages by ``ibs_read_split``. The
+first stage reads each group of 64 entries at the low index bits into a
+register, and the second stage picks one group with the high bits. The index
+of every read below is known a cycle before the value is needed, so the
+split adds no cycle to any path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries x bits
+     - Read for
+     - First stage, index from
+   * - Busy mark and run of each tag
+     - 256 x 13
+     - Chaining a burst to its predecessor at the last issue stage, and the run of a timed-out tag
+     - The corrected fetch state (``prev_tag``), or the sweep row
+   * - Successor tag, successor valid and done marks, park mark
+     - 256 x 11
+     - Commit and chained commit
+     - The first lookup stage of ``ibs_read_commit``
+   * - Predecessor tag, orphan mark, pending predecessor, attempt count
+     - 256 x 12
+     - End of an attempt
+     - The last stage before the partial sum is written
+   * - Open mark, ARID and expired mark of each tag
+     - 256 x 9
+     - Timeout sweep
+     - The sweep row
+   * - Tag, beat count, error marks, stale and control marks of each ARID
+     - 128 x 14
+     - Every R beat
+     - ``RID`` at the handshake
+
+A table that is written in the cycle of its first stage is read in one of two
+ways. Either the first stage reads the table's next value, or each write of
+that cycle compares its index with the read index and replaces the registered
+value after the second stage. The ARID table needs neither, because every
+write to it lands in the cycle of its own beat or AR load, which the read of
+the next beat already sees.
+
+A chunk that finishes before its predecessor is committed is parked, and its
+done mark is also set at the predecessor's tag, which the predecessor tag
+table gives. The commit reads this mark with the successor and starts the
+chained lookup in the next cycle. A predecessor that fails for good or is
+dropped at ``stop`` frees its tag while the successor still names it, so the
+mark can reach the wrong burst. A chained lookup therefore commits only if
+the chunk's own park mark is set. The park mark stays set until the tag is
+taken again.
+
+One select stays above 64:1. The ARID of an ``RLAST`` handshake returns to
+the pool in the same cycle (see ARID loop), so ``RID`` selects its outstanding
+bit out of 128 before any register. The select is one bit wide and lies on
+the only path from the R inputs that does not start at a flop. Registering
+``RID`` first would add a cycle to every ARID loop.
+
+No table holds more than 4,096 bits, so none would map onto a macro, and
+packing several into one word is not possible either. Every table is written
+at several indexes in one cycle by different events (issue, link, AR, commit
+and the end of an attempt), and the ASAP7 macros have one write port with no
+mask.
+
 Timing
 ------
 
@@ -590,6 +659,19 @@ by up to 1,478.5 ps in the same flow. The RID path is the only path from the R
 inputs that does not start at a flop, and it keeps 546.2 ps with the 667 ps
 input delay.
 
+The burst tag table is also synthesized alone::
+
+   make synth SYN_TOP=ibs_read_tags SYN_PARAMS="LEVELS 12 TAGS 256"
+
+The netlist has 76,842 cells, 11,798 flip-flops and no macro. The worst
+register path keeps 1,605.8 ps (9 cells, from the group register of the
+orphan read to the next attempt count), and the worst port path keeps
+862.1 ps (15 cells, from ``name_tag`` to a first-stage register of the
+sweep's run read). Before the tables were read over two stages, the same run
+gave 60,310 cells and 9,225 flip-flops, and its worst path was the 20-cell
+port path from ``commit_tag`` through the successor and park reads to
+``commit_succ_parked``, with 5.0 ps.
+
 Verification
 ------------
 
@@ -607,7 +689,10 @@ chunk order with their slot counts and numbers, every seed beat (run, slot,
 beat, ``seed_only`` and, for the last one before the run's first chunk event,
 its data), every ``arrive`` pulse against the run's arrived count and length,
 the input totals against a bitwise CRC-64/XZ computed in the bench, and every
-control response against memory, its tag and the request order.
+control response against memory, its tag and the request order. The bench
+also binds ``dv/unit/read/ibs_read_tags_chk.sv`` into the burst tag table. It
+checks every two-stage read against a direct read of the table in the cycle
+the value is used.
 
 .. list-table::
    :header-rows: 1

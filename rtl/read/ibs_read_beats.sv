@@ -216,8 +216,9 @@ module ibs_read_beats
   // forwarding.
   always_comb begin
     for (int i = 0; i < ID_COUNT; i++) begin
-      id_entries[i] = {tag_of[i], beat_count[i], slverr_seen[i], decerr_seen[i], stale[i],
-                       is_ctrl[i]};
+      id_entries[i] = {
+        tag_of[i], beat_count[i], slverr_seen[i], decerr_seen[i], stale[i], is_ctrl[i]
+      };
     end
   end
 

@@ -224,9 +224,9 @@ module ibs_read_commit
 
   always_ff @(posedge clk) begin
     l1_chain <= chain_valid;
-    l1_kind <= l0_kind;
-    l1_tag  <= l0_tag;
-    l1_zero <= zero_head;
+    l1_kind  <= l0_kind;
+    l1_tag   <= l0_tag;
+    l1_zero  <= zero_head;
   end
 
   ibs_secded_dec #(

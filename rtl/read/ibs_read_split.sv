@@ -9,9 +9,9 @@ module ibs_read_split #(
     localparam int unsigned GROUPS  = COUNT / ROWS
 ) (
     input  logic                          clk,
-    input  logic [COUNT-1:0][  WIDTH-1:0] entries,
-    input  logic            [INDEX_W-1:0] index,
-    output logic            [  WIDTH-1:0] value
+    input  logic [  COUNT-1:0][WIDTH-1:0] entries,
+    input  logic [INDEX_W-1:0]            index,
+    output logic [  WIDTH-1:0]            value
 );
 
   logic [GROUPS-1:0][WIDTH-1:0] part;

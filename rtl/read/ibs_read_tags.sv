@@ -266,7 +266,7 @@ module ibs_read_tags
         end
         if (burst_valid && link && prev_index == TAG_SEL_W'(i)) begin
           succ_valid[i] <= 1'b1;
-          succ_done[i] <= 1'b0;
+          succ_done[i]  <= 1'b0;
         end
         if (done_park && done_tag == TAG_SEL_W'(i)) begin
           parked[i] <= 1'b1;
@@ -524,8 +524,8 @@ module ibs_read_tags
 
     for (genvar row = 0; row < BANK; row++) begin : g_row
       assign bank_open[row] = open_next[2*row+bank];
-      assign bank_id[row] = id_next[2*row+bank];
-      assign bank_run[row] = run_next[2*row+bank];
+      assign bank_id[row]   = id_next[2*row+bank];
+      assign bank_run[row]  = run_next[2*row+bank];
     end
 
     ibs_read_split #(

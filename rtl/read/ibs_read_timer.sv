@@ -117,9 +117,9 @@ module ibs_read_timer
     end
   end
 
-  assign expire   = t2_expired[hit_tag[0]] && !pending;
+  assign expire = t2_expired[hit_tag[0]] && !pending;
   assign time_bad = t2_live[hit_tag[0]] && t2_perr[hit_tag[0]] && !t2_expired[hit_tag[0]];
-  assign hit_id   = sweep_id[hit_tag[0]];
+  assign hit_id = sweep_id[hit_tag[0]];
   assign hit_bank = hit_tag[0];
   assign sweep_row = t1_index;
 
