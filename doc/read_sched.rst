@@ -450,8 +450,9 @@ read reports run 0 and offset 0 and returns one response with ``rsp_err`` and
 that reads an even and an odd tag every cycle and passes over all 256 tags in
 128 cycles, so a timeout is reported within ``TIMEOUT + 256`` cycles of the AR
 handshake. A tag whose timeout has been reported is marked, and the sweep
-passes over it until its next AR, so every attempt is reported at most once. Control reads have their own sweep over the 16 slots and are
-reported within ``TIMEOUT + 20`` cycles. A burst is timed only between its AR
+passes over it until its next AR, so every attempt is reported at most once.
+Control reads have their own sweep over the 16 slots and are reported within
+``TIMEOUT + 20`` cycles. A burst is timed only between its AR
 handshake and its ``RLAST``, so the time it waits for ``ARREADY`` or an ARID
 never counts. A ``TIMEOUT`` of 0 turns the check off.
 
@@ -581,9 +582,9 @@ split adds no cycle to any path.
 A table that is written in the cycle of its first stage is read in one of two
 ways. Either the first stage reads the table's next value, or each write of
 that cycle compares its index with the read index and replaces the registered
-value after the second stage. The ARID table needs neither, because every
-write to it lands in the cycle of its own beat or AR load, which the read of
-the next beat already sees.
+value after the second stage. The ARID table needs neither, because a beat
+uses the entry as it stands in the cycle of its handshake, before the beat's
+own update.
 
 A chunk that finishes before its predecessor is committed is parked, and its
 done mark is also set at the predecessor's tag, which the predecessor tag
