@@ -108,10 +108,7 @@ module ibs_integrity_chk #(
     input logic fifo_full,
     input logic stage_eos,
     input logic stage_valid,
-    input logic [1:0] esz,
     input logic norm4_valid,
-    input logic norm_low_valid,
-    input logic norm_high_valid,
     input logic in_fault,
     input logic ecc_fault,
     input logic out_fault,
@@ -123,13 +120,7 @@ module ibs_integrity_chk #(
 
   // Keys return with their line
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      stage_valid && !stage_eos && esz == ibs_pkg::ESZ_16 |-> norm4_valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      stage_valid && !stage_eos && esz != ibs_pkg::ESZ_16 |-> norm_low_valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      stage_valid && !stage_eos && esz == ibs_pkg::ESZ_32 |-> norm_high_valid);
+      stage_valid && !stage_eos |-> norm4_valid);
 
   // Output stream holds its line until taken
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -300,33 +291,30 @@ bind ibs_integrity ibs_integrity_chk #(
     .LINE_W($bits(head)),
     .LEVELS(LEVELS)
 ) u_integrity_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (job.flush),
-    .check          (!runform),
-    .pop_valid      (pop.valid),
-    .pop_run        (pop.run),
-    .seed_valid     (seed.valid),
-    .seed_run       (seed.run),
-    .out_valid      (out.valid),
-    .out_ready      (out.ready),
-    .out_fields     (head),
-    .start          (job.start),
-    .sweeping       (in_sweeping),
-    .seed_push      (u_in.seed_in.valid),
-    .seed_full      (u_in.seed_count == 4'd8 && !u_in.seed_drain),
-    .push           (stage_valid[5]),
-    .fifo_full      (fifo_full),
-    .stage_eos      (stage[3].eos),
-    .stage_valid    (stage_valid[3]),
-    .esz            (job.cfg.esz),
-    .norm4_valid    (norm4_valid),
-    .norm_low_valid (norm_low_valid),
-    .norm_high_valid(norm_high_valid),
-    .in_fault       (in_fault),
-    .ecc_fault      (ecc_fault),
-    .out_fault      (out_fault),
-    .err_valid      (err.err.valid)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (job.flush),
+    .check      (!runform),
+    .pop_valid  (pop.valid),
+    .pop_run    (pop.run),
+    .seed_valid (seed.valid),
+    .seed_run   (seed.run),
+    .out_valid  (out.valid),
+    .out_ready  (out.ready),
+    .out_fields (head),
+    .start      (job.start),
+    .sweeping   (in_sweeping),
+    .seed_push  (u_in.seed_in.valid),
+    .seed_full  (u_in.seed_count == 4'd8 && !u_in.seed_drain),
+    .push       (stage_valid[5]),
+    .fifo_full  (fifo_full),
+    .stage_eos  (stage[3].eos),
+    .stage_valid(stage_valid[3]),
+    .norm4_valid(norm4_valid),
+    .in_fault   (in_fault),
+    .ecc_fault  (ecc_fault),
+    .out_fault  (out_fault),
+    .err_valid  (err.err.valid)
 );
 
 bind ibs_write_mgr ibs_write_mgr_chk u_write_mgr_chk (

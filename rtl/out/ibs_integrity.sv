@@ -58,8 +58,6 @@ module ibs_integrity #(
   logic fifo_full;
   logic fifo_empty;
   logic norm4_valid;
-  logic norm_low_valid;
-  logic norm_high_valid;
   logic in_sweeping;
   /* verilator lint_on UNUSEDSIGNAL */
   line_t head;
@@ -224,9 +222,6 @@ module ibs_integrity #(
       .out_valid(norm4_valid),
       .out_key  (norm4_key)
   );
-
-  assign norm_low_valid  = norm4_valid;
-  assign norm_high_valid = norm4_valid;
 
   // Pair each entry key with its run
   always_comb begin
