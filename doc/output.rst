@@ -27,7 +27,7 @@ Output assembler
      - Run loads of merge and resume jobs, whose ``first`` starts each run's offset count
    * - ``tree``
      - ``ibs_tree_out_if.out``
-     - One ``req`` pulse per credit, entries with their key, payload tag and ``eot``, and the ``fin`` entry in
+     - One ``req`` pulse per credit, entries with their key, payload tag, ``eot`` and ``bad``, and the ``fin`` entry in
    * - ``pay``
      - ``ibs_payload_rd_if.out``
      - One payload read per entry, with the line, the position in it, the line return, and the entry's run and offset
@@ -70,6 +70,15 @@ open line with ``last`` set and with ``strb`` clearing the bytes past its last
 entry, so the final burst can be short. One cycle later an ``eos`` transfer
 with no data follows. A job without entries sends only the ``eos`` transfer.
 An entry whose payload line came back with ``rsp_err`` marks its line ``bad``.
+
+**Tree parity faults.** The tree sets ``bad`` on every entry from its first
+``TREE_PARITY`` report of the job on, because a cell pushes an entry that
+failed its parity check on to the root and its payload tag can name a line
+that it does not hold, even a free one. Such an entry issues no payload read,
+so it returns no line to the pool, and it marks its line ``bad``, so the write
+manager writes neither it nor any later entry. Its place in the line and its
+offset are still counted, and the lines of the job that are not returned come
+back with the next ``job.start``.
 
 **Entry offsets.** The count table has ``2**LEVELS`` words in
 ``ibs_ram_1r1w``, one per run, each holding the count of the run's entries
@@ -595,7 +604,7 @@ AXI subordinate.
    * - Target
      - Covers
    * - ``test-out-asm``
-     - Random entries of every size with a tree latency of 2 to 12 cycles, payload reads by line and position with lane selection, line returns (every line of a job read with ``req_free`` exactly once, by its last read, and never read after it), line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, per-run offsets from seeded and unseeded run loads with random and few runs, back-to-back entries of one run, run-formation offsets per leaf and tile with loads that must be ignored, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink, one and two flipped bits in a run's count word before its first entry with four runs and with one run read back to back (one ``count_fixed`` pulse, or one ``OFFSET_ECC`` report with the run and offset 0xFFFFFFFF, the entry's line ``bad`` and the run's later offsets counted on from the flipped word), and no fault report or ``count_fixed`` pulse in any other job
+     - Random entries of every size with a tree latency of 2 to 12 cycles, payload reads by line and position with lane selection, line returns (every line of a job read with ``req_free`` exactly once, by its last read, and never read after it), line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, per-run offsets from seeded and unseeded run loads with random and few runs, back-to-back entries of one run, run-formation offsets per leaf and tile with loads that must be ignored, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink, one and two flipped bits in a run's count word before its first entry with four runs and with one run read back to back (one ``count_fixed`` pulse, or one ``OFFSET_ECC`` report with the run and offset 0xFFFFFFFF, the entry's line ``bad`` and the run's later offsets counted on from the flipped word), entries marked ``bad`` by the tree from the 121st of a 16-byte job and the 50th of a 64-byte job on (no payload read and no line return from that entry on, and every line from the one holding it ``bad``), and no fault report or ``count_fixed`` pulse in any other job
    * - ``test-integrity``
      - Both ``LEVELS`` 12 and 8: one flipped bit and two flipped bits in different groups of an output FIFO word (corrected, one ``out_corr`` per word), two bits in one group (``OUT_ECC`` with the line's run and offset, the line leaves ``bad``) and two bits in the group holding the offset (run and offset all ones), sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset, ``order_corr`` for each corrected word that is read), the table cleared between jobs
    * - ``test-write-mgr``

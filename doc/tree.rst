@@ -731,7 +731,9 @@ word and ``offset`` set to its position field. For a tag bit, flip bit
 ``test-tree-table`` does in cell 3). The slot is not written again before the
 entry is popped. Note that the cell pushes the entry on with parity formed
 over the flipped word, so a top-level test must expect the job to end
-with the parity record, not with a payload fault for the wrong line. Note
+with the parity record, not with a payload fault for the wrong line. The
+tree sets ``bad`` on its output for that entry and every later one, so the
+output assembler reads no payload for them and returns no line. Note
 that forcing the bank's ``rdata`` for one cycle instead raises the fault only
 if the cell serves that entry in the same pass, which depends on the keys.
 

@@ -16,6 +16,8 @@ module ibs_out_asm_chk #(
     input logic pay_rsp_valid,
     input logic entry_valid,
     input logic entry_fin,
+    input logic entry_damaged,
+    input logic open_bad,
     input logic push,
     input logic fifo_full,
     input logic line_valid,
@@ -53,9 +55,15 @@ module ibs_out_asm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       pay_req_valid |-> ##4 pay_rsp_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n || flush) entry_valid && !entry_fin |-> $past(
-      pay_rsp_valid
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      entry_valid && !entry_fin && !entry_damaged |-> $past(pay_rsp_valid));
+
+  // Entries from a tree parity fault on read nothing and spoil their line
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      entry_valid && entry_damaged |-> !$past(pay_rsp_valid));
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush || start)
+      place && entry_damaged && active |=> open_bad);
 
   // Stream rules
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -275,6 +283,8 @@ bind ibs_out_asm ibs_out_asm_chk #(
     .entry_valid  (entry.valid),
     .entry_fin    (entry.fin),
     .push         (push),
+    .entry_damaged(entry_damaged),
+    .open_bad     (packed_line.bad),
     .fifo_full    (fifo_full),
     .line_valid   (line.valid),
     .line_ready   (line.ready),

@@ -70,16 +70,19 @@ module ibs_out_asm #(
   logic [PTAG_LINE_W-1:0] issue_line;
   logic issue_free;
   logic issue_tile;
+  logic issue_damaged;
   meta_t ask;
   logic [RUN_LEN_W-1:0] ask_offset;
   meta_t delay[LAT];
   logic [LAT-1:0][RUN_LEN_W-1:0] delay_offset;
   logic [LAT-1:0] delay_lost;
+  logic [LAT-1:0] delay_damaged;
   meta_t entry;
   logic [RUN_LEN_W-1:0] entry_offset;
   logic [AXI_DATA_W-1:0] entry_word;
   logic entry_err;
   logic entry_lost;
+  logic entry_damaged;
   logic entry_bad;
   logic [AXI_DATA_W-1:0] entry_data;
 
@@ -158,6 +161,7 @@ module ibs_out_asm #(
     issue.key <= tree.key;
     issue_line <= tree_tag.line;
     issue_free <= tree_tag.last;
+    issue_damaged <= tree.bad;
   end
 
   // Count tile ends, so that a run-formation leaf starts from 0 in every second tile
@@ -223,6 +227,7 @@ module ibs_out_asm #(
   logic [PTAG_LINE_W-1:0] counted_line;
   logic counted_free;
   logic counted_tile;
+  logic counted_damaged;
   count_t stored_count;
   logic stored_corrected;
   logic stored_uncorrectable;
@@ -245,6 +250,7 @@ module ibs_out_asm #(
     counted_line <= issue_line;
     counted_free <= issue_free;
     counted_tile <= issue_tile;
+    counted_damaged <= issue_damaged;
     stored_count <= read_count;
     stored_corrected <= read_corrected;
     stored_uncorrectable <= read_uncorrectable;
@@ -352,6 +358,7 @@ module ibs_out_asm #(
   logic [PTAG_LINE_W-1:0] ask_line;
   logic ask_free;
   logic ask_lost;
+  logic ask_damaged;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job.flush) begin
@@ -371,9 +378,11 @@ module ibs_out_asm #(
     ask.key <= counted.key;
     ask_line <= counted_line;
     ask_free <= counted_free;
+    ask_damaged <= counted_damaged;
   end
 
-  assign pay.req_valid  = ask.valid && !ask.fin;
+  // Entries from a tree parity fault on may name a line they do not hold, so they read none
+  assign pay.req_valid  = ask.valid && !ask.fin && !ask_damaged;
   assign pay.req_line   = ask_line;
   assign pay.req_pos    = ask.pos;
   assign pay.req_free   = ask_free;
@@ -418,12 +427,14 @@ module ibs_out_asm #(
     entry_offset <= delay_offset[LAT-1];
     delay_lost <= {delay_lost[LAT-2:0], ask_lost};
     entry_lost <= delay_lost[LAT-1];
+    delay_damaged <= {delay_damaged[LAT-2:0], ask_damaged};
+    entry_damaged <= delay_damaged[LAT-1];
     entry_word <= pay.rsp_data;
     entry_err <= pay.rsp_err && pay.rsp_valid;
   end
 
   // Mark the line of an entry whose payload or offset cannot be trusted
-  assign entry_bad = entry_err || entry_lost;
+  assign entry_bad = entry_err || entry_lost || entry_damaged;
 
   // Select the entry from its payload word
   always_comb begin

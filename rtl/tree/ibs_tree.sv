@@ -473,6 +473,19 @@ module ibs_tree #(
 
   // Tree output from the root push
 
+  // Mark every entry from the first parity fault on. The cells push a failed entry on with fresh
+  // parity, so its damaged payload tag must not reach a payload read or a line return.
+  logic parity_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || job.start) begin
+      parity_seen <= 1'b0;
+    end else if (|evt_parity) begin
+      parity_seen <= 1'b1;
+    end
+  end
+
+  assign out.bad = parity_seen || |evt_parity;
   assign out.valid = push_valid[1];
   assign out.key = push_ent[1][KEY_LSB+:KEY_W];
   assign out.run = push_ent[1][RUN_LSB+:LEVELS];

@@ -24,6 +24,7 @@ module ibs_out_lint_top
     input logic [TAG_W-1:0] tree_tag,
     input logic tree_fin,
     input logic tree_eot,
+    input logic tree_bad,
     output logic pay_req_valid,
     output logic [PTAG_LINE_W-1:0] pay_req_line,
     output logic [PTAG_POS_W-1:0] pay_req_pos,
@@ -132,6 +133,7 @@ module ibs_out_lint_top
   assign tree.tag = tree_tag;
   assign tree.fin = tree_fin;
   assign tree.eot = tree_eot;
+  assign tree.bad = tree_bad;
   assign pay_req_valid = pay.req_valid;
   assign pay_req_line = pay.req_line;
   assign pay_req_pos = pay.req_pos;

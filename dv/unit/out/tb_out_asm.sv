@@ -60,6 +60,7 @@ module tb_out_asm;
   int sink_stall;
   int bad_entry;
   int lost_entry;
+  int damaged_entry;
   int unsigned data_seed;
 
   // Entries in output order, with the offsets and line returns the bench expects
@@ -100,6 +101,7 @@ module tb_out_asm;
       tree.fin   <= 1'b0;
       tree.eot   <= 1'b0;
       tree.key   <= '0;
+      tree.bad   <= 1'b0;
       if (tree.req) begin
         grant_time.push_back(cycle);
       end
@@ -109,6 +111,7 @@ module tb_out_asm;
           ) >= tree_gap) begin
         void'(grant_time.pop_front());
         tree.valid <= 1'b1;
+        tree.bad   <= damaged_entry >= 0 && sent >= damaged_entry;
         if (sent == total) begin
           tree.fin <= 1'b1;
           tree.run <= '0;
@@ -247,6 +250,9 @@ module tb_out_asm;
         logic [7:0] want;
         want = line_byte(entry_tag[n].line, int'(entry_tag[n].pos) * bytes + b);
         expected_strb[e*bytes+b] = 1'b1;
+        if (damaged_entry >= 0 && n >= damaged_entry) begin
+          continue;
+        end
         if (line.data[8*(e*bytes+b)+:8] !== want) begin
           $display("ERROR line %0d entry %0d byte %0d is %h, expected %h", line_index, e, b,
                    line.data[8*(e*bytes+b)+:8], want);
@@ -272,7 +278,7 @@ module tb_out_asm;
         $display("ERROR line %0d tile end %0b, expected %0b", line_index, line.eot, entry_eot[n]);
         errors++;
       end
-      if (n == bad_entry || n == lost_entry) begin
+      if (n == bad_entry || n == lost_entry || (damaged_entry >= 0 && n >= damaged_entry)) begin
         expected_bad = 1'b1;
       end
     end
@@ -561,8 +567,11 @@ module tb_out_asm;
   task automatic run_job(input logic [1:0] size, input int entries, input int gap, input int stall,
                          input int bad, input string name, input string measure,
                          input int run_pool = 0, input int window = 16, input bit seeded = 1'b0,
-                         input bit rf = 1'b0, input int flip_bits = 0);
+                         input bit rf = 1'b0, input int flip_bits = 0,
+                         input int damaged = -1);
     int start_cycle;
+    int want_reads;
+    int want_freed;
     logic [LEVELS-1:0] flip_run;
     esz = size;
     runform = rf;
@@ -570,6 +579,7 @@ module tb_out_asm;
     tree_gap = gap;
     sink_stall = stall;
     bad_entry = bad;
+    damaged_entry = damaged;
     data_seed = $urandom;
     build_entries(entries, run_pool, window, seeded);
     lost_entry = -1;
@@ -614,8 +624,15 @@ module tb_out_asm;
                taken);
       errors++;
     end
-    if (lines_freed != lines_in_job) begin
-      $display("ERROR job %s: %0d of %0d lines returned", name, lines_freed, lines_in_job);
+    // Entries from a tree parity fault on read no line and return none
+    want_reads = damaged < 0 ? total : damaged;
+    want_freed = 0;
+    for (int i = 0; i < want_reads; i++) begin
+      want_freed += int'(entry_tag[i].last);
+    end
+    if (requested != want_reads || lines_freed != want_freed) begin
+      $display("ERROR job %s: %0d payload reads and %0d of %0d lines returned, expected %0d and %0d",
+               name, requested, lines_freed, lines_in_job, want_reads, want_freed);
       errors++;
     end
     check_count_faults(name, flip_bits, flip_run);
@@ -645,6 +662,7 @@ module tb_out_asm;
     sink_stall = 50;
     bad_entry = -1;
     lost_entry = -1;
+    damaged_entry = -1;
     data_seed = $urandom;
     build_entries(total, 0, 8, 1'b0);
     line_index = 0;
@@ -689,6 +707,7 @@ module tb_out_asm;
     feeding = 1'b0;
     bad_entry = -1;
     lost_entry = -1;
+    damaged_entry = -1;
     total = 0;
     tile_size = 0;
     noise_loads = 0;
@@ -729,6 +748,10 @@ module tb_out_asm;
     $display("checking an uncorrectable payload word");
     run_job(ESZ_16, 100, 10, 20, 37, "payerr16", "");
     run_job(ESZ_64, 100, 10, 20, 64, "payerr64", "");
+
+    $display("checking entries from a tree parity fault on");
+    run_job(ESZ_16, 300, 10, 20, -1, "damaged16", "", 0, 16, 1'b0, 1'b0, 0, 121);
+    run_job(ESZ_64, 200, 0, 0, -1, "damaged64", "", 0, 16, 1'b1, 1'b0, 0, 50);
 
     $display("checking single and double bit flips in the count table");
     run_job(ESZ_16, 400, 10, 20, -1, "count_fix16", "", 4, 4, 1'b1, 1'b0, 1);

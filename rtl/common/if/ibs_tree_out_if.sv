@@ -13,8 +13,27 @@ interface ibs_tree_out_if #(
   logic [TAG_W-1:0] tag;
   logic fin;
   logic eot;
+  logic bad;
 
-  modport tree(input req, output valid, output key, output run, output tag, output fin, output eot);
+  modport tree(
+      input req,
+      output valid,
+      output key,
+      output run,
+      output tag,
+      output fin,
+      output eot,
+      output bad
+  );
 
-  modport out(output req, input valid, input key, input run, input tag, input fin, input eot);
+  modport out(
+      output req,
+      input valid,
+      input key,
+      input run,
+      input tag,
+      input fin,
+      input eot,
+      input bad
+  );
 endinterface
