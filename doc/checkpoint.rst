@@ -141,9 +141,9 @@ which its burst timed out.
 ``make test-top-ckpt_budget_preempt`` preempts a job of 16-byte entries while
 128 output bursts await their B responses and 128 read bursts their ``RLAST``.
 The testbench releases the held B responses with the preempt, and the 2,048
-entries of those bursts are committed within 128 cycles. The measured figure rose from
-1,076 cycles (``CKPT_CYCLES`` 1,078) on the design at commit c661d0d to 1,194
-cycles (``CKPT_CYCLES`` 1,196) on the current design. The target prints the
+entries of those bursts are committed within 128 cycles. The measured figure
+is 822 cycles (``CKPT_CYCLES`` 824) on the current design and was 1,076 cycles
+(``CKPT_CYCLES`` 1,078) on the design at commit c661d0d. The target prints the
 phases below at the write port. The c661d0d column comes from the same target
 on that design, with the testbench's phase printing added. Every figure is
 counted in cycles from the response the budget starts at, which in both
@@ -157,41 +157,35 @@ designs is the last ``RLAST``.
      - Current design
    * - ``CTRL`` write of the preempt
      - -503
-     - -386
+     - -504
    * - 128 output B responses
      - -499 to -372
-     - -382 to -255
+     - -500 to -373
    * - Last ``RLAST``
      - 0
      - 0
    * - Header AW, W, B
      - 193, 195 to 198, 248
-     - 310, 312 to 315, 365
+     - 192, 194 to 197, 247
    * - 64 committed-count bursts, AW and W
      - 199 to 577, 201 to 582
-     - 317 to 695, 319 to 700
+     - 199 to 451, 201 to 456
    * - 64 arrived-count bursts, AW and W, last B
      - 583 to 961, 585 to 966, 1,016
-     - 701 to 1,079, 703 to 1,084, 1,134
+     - 455 to 707, 457 to 712, 762
    * - Completion record AW, W, B
      - 1,024, 1,026, 1,076
-     - 1,142, 1,144, 1,194
+     - 770, 772, 822
 
 In both designs the header AW comes 696 cycles after the preempt and 565
-cycles after the last output B, so the header follows the output B responses
-at a fixed distance and not the last read response. That distance holds the
-commit-queue drain of the 2,048 committed entries, and the drain takes the
-same time in both designs. The last read response comes 117 cycles earlier
-after the preempt (386 instead of 503 cycles), so more of the unchanged drain
-falls inside the measured window. The stop falls earlier in the job (cycle
-13,511 instead of 15,869, with 9,536 instead of 10,964 entries counted on
-input), so the 128 read bursts in flight at the stop were issued at other
-times. The ports do not show why they end earlier. The one further cycle lies
-between the header AW and the first count AW (7 cycles instead of 6). The
-count bursts, their B responses and the completion record take the same time
-in both designs, 6 cycles per 4-beat count burst. No error record is written,
-because a preempted job is not failed. ``CKPT_INFO.WRITING`` was not sampled,
-so the ports do not show where the drain ends and the header write begins.
+cycles after the last output B. That distance holds the commit-queue drain of
+the 2,048 committed entries. The 512 count beats now go out in 512
+consecutive cycles, one 4-beat burst every 4 cycles, because the write manager
+loads the AW of the next record while the beats of the one before are still
+waiting for W. On c661d0d each count burst took 6 cycles. No error record is
+written, because a preempted job is not failed. ``CKPT_INFO.WRITING`` was not
+sampled, so the ports do not show where the drain ends and the header write
+begins.
 
 Loading a checkpoint
 --------------------
@@ -317,7 +311,7 @@ written image (header, 4,096 committed and 4,096 arrived counts) with it.
    * - Burst closed at the end of the stream
      - The final burst closed without a line
    * - Drain rate
-     - 64 bursts of lines with four lanes each, at least two entries per drain cycle, and the table beats at one per cycle (``MEASURE ckpt_drain_entries_per_cycle``, ``MEASURE ckpt_table_beat_cycles``)
+     - 64 bursts of lines with four lanes each, at least two entries per drain cycle, and the table beats at one per cycle on the record port while it is ready (``MEASURE ckpt_drain_entries_per_cycle``, ``MEASURE ckpt_table_beat_cycles``, 512 cycles for 512 beats)
    * - Lane conflicts
      - Runs sharing a lane and entries overwritten within a line
    * - Cleared checkpoint

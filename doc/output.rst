@@ -321,9 +321,13 @@ of a job.
 
 **W.** Each AW handshake puts the burst (output or record, length) into a
 four-entry order queue, and the W path sends the bursts in that order. Output
-beats come from the data FIFO, and record beats are taken from ``rec`` as they
-are sent. The W register has a skid register behind it, so neither source sees
-``WREADY`` combinationally.
+beats come from the data FIFO. A record's AW is loaded with its first beat,
+only while the AW register is empty, and from then on its beats are taken from
+``rec`` into a four-beat record buffer, which the W path reads. The next
+record's AW can therefore go out while the beats of the one before still wait
+for W, and back-to-back 4-beat records such as the checkpoint bursts are
+written at one beat per cycle. The W register has a skid register behind it,
+so neither source sees ``WREADY`` combinationally.
 
 **Write IDs.** The write manager owns AWIDs 0 to 3 (``WR_IDS``). All bursts,
 output and records alike, go out on one current ID, which starts at 0 after
@@ -608,7 +612,7 @@ AXI subordinate.
    * - ``test-integrity``
      - Both ``LEVELS`` 12 and 8: one flipped bit and two flipped bits in different groups of an output FIFO word (corrected, one ``out_corr`` per word), two bits in one group (``OUT_ECC`` with the line's run and offset, the line leaves ``bad``) and two bits in the group holding the offset (run and offset all ones), sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset, ``order_corr`` for each corrected word that is read), the table cleared between jobs
    * - ``test-write-mgr``
-     - W rate with a ready subordinate, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers in the first cycle after reset
+     - W rate with a ready subordinate, 32 back-to-back 4-beat records with a ready subordinate (one W beat per cycle), random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers in the first cycle after reset
 
 Measured results:
 
@@ -624,6 +628,9 @@ Measured results:
    * - ``wr_beat_rate``: W beats per cycle over 500 bursts with a ready subordinate
      - at least 0.99
      - 1.0000
+   * - ``wr_record_beat_cycles`` (``make test-write-mgr``): cycles from the first to the last W beat of 32 back-to-back 4-beat records with a ready subordinate
+     - 128, one beat per cycle
+     - 128
    * - ``wr_drain_128``: cycles from a stop with 128 output bursts outstanding, whose B responses return together, to ``wr_idle``
      - at most 144 cycles
      - 132 cycles

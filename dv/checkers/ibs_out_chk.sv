@@ -191,8 +191,9 @@ module ibs_write_mgr_chk (
     input logic [4:0] burst_fill,
     input logic order_push,
     input logic order_full,
-    input logic rec_valid,
-    input logic rec_ready,
+    input logic rec_push,
+    input logic rec_full,
+    input logic rec_pop,
     input logic rec_last,
     input logic up_last
 );
@@ -235,10 +236,10 @@ module ibs_write_mgr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> !data_full);
   assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> burst_fill != 5'd16);
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !rec_full);
 
   // Record beats end where the record says
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && rec_ready && !sink |-> rec_last == up_last);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> rec_last == up_last);
 
   // W beats follow AW order and AWLEN
   always_ff @(posedge clk) begin
@@ -282,9 +283,9 @@ bind ibs_out_asm ibs_out_asm_chk #(
     .pay_rsp_valid(pay.rsp_valid),
     .entry_valid  (entry.valid),
     .entry_fin    (entry.fin),
-    .push         (push),
     .entry_damaged(entry_damaged),
     .open_bad     (packed_line.bad),
+    .push         (push),
     .fifo_full    (fifo_full),
     .line_valid   (line.valid),
     .line_ready   (line.ready),
@@ -355,8 +356,9 @@ bind ibs_write_mgr ibs_write_mgr_chk u_write_mgr_chk (
     .burst_fill     (burst_fill),
     .order_push     (aw_fire),
     .order_full     (order_full),
-    .rec_valid      (rec.valid),
-    .rec_ready      (rec.ready),
-    .rec_last       (rec.last),
+    .rec_push       (rec_take),
+    .rec_full       (rec_full),
+    .rec_pop        (rec_pop),
+    .rec_last       (rec_head.last),
     .up_last        (up_last)
 );

@@ -36,6 +36,7 @@ module ibs_write_mgr (
   localparam int unsigned DATA_DEPTH = 32;
   localparam int unsigned BURST_DEPTH = 16;
   localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned REC_DEPTH = 4;
   localparam int unsigned TRACK_W = $clog2(WR_OUTSTANDING) + 1;
   localparam int unsigned OPEN_W = 10;
   localparam int unsigned BURST_BYTES = 4 * BEAT_BYTES;
@@ -84,6 +85,12 @@ module ibs_write_mgr (
     logic record;
     logic [1:0] len;
   } order_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;
+  } rec_beat_t;
 
   // Job state
   logic active;
@@ -145,13 +152,24 @@ module ibs_write_mgr (
   logic aw_fire;
   logic aw_record;
   burst_t aw_burst;
-  logic rec_issued;
+  logic rec_open;
   logic load_record;
   logic load_output;
   logic order_empty;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_fill;
   order_t order_head;
   logic order_pop;
+
+  // Record beats taken ahead of their W slot
+  logic rec_take;
+  logic rec_pop;
+  logic rec_full;
+  logic rec_empty;
+  // Record buffer count and last flags kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  rec_beat_t rec_head;
+  logic [$clog2(REC_DEPTH+1)-1:0] rec_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Data channel
   logic [1:0] beat;
@@ -329,15 +347,17 @@ module ibs_write_mgr (
   assign aw_fire = m_axi_wr_awvalid && m_axi_wr_awready;
   assign pending = m_axi_wr_awvalid;
 
-  // Issue nothing while the tracker gives up a retired ID or once every ID is retired
+  // Issue nothing while the tracker gives up a retired ID or once every ID is retired. A record's
+  // AW is loaded with its first beat, only into an empty AW register, so that rec.ready does not
+  // depend on AWREADY.
   always_comb begin
     load_record = 1'b0;
     load_output = 1'b0;
-    if (aw_free && !flushing && !sink && 32'(order_fill) + 32'(m_axi_wr_awvalid) < ORDER_DEPTH
+    if (!flushing && !sink && 32'(order_fill) + 32'(m_axi_wr_awvalid) < ORDER_DEPTH
         && 32'(outstanding) + 32'(pending) < WR_OUTSTANDING) begin
-      if (rec.valid && !rec_issued) begin
-        load_record = 1'b1;
-      end else if (!burst_empty && active && !halt) begin
+      if (rec.valid && !rec_open) begin
+        load_record = !m_axi_wr_awvalid && !rec_full;
+      end else if (aw_free && !burst_empty && active && !halt) begin
         load_output = 1'b1;
       end
     end
@@ -348,20 +368,39 @@ module ibs_write_mgr (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_wr_awvalid <= 1'b0;
-      rec_issued <= 1'b0;
+      rec_open <= 1'b0;
     end else begin
       if (load_record || load_output) begin
         m_axi_wr_awvalid <= 1'b1;
       end else if (aw_fire) begin
         m_axi_wr_awvalid <= 1'b0;
       end
-      if (load_record) begin
-        rec_issued <= 1'b1;
-      end else if (rec.valid && rec.ready && up_last) begin
-        rec_issued <= 1'b0;
+      if (load_record && !rec.last) begin
+        rec_open <= 1'b1;
+      end else if (rec_take && rec.last) begin
+        rec_open <= 1'b0;
       end
     end
   end
+
+  // Buffer record beats from the AW on, so the next record's AW can go out while these beats
+  // still wait for W. Back-to-back checkpoint bursts then keep W busy in every cycle.
+  assign rec_take = load_record || (rec_open && rec.valid && !rec_full);
+
+  ibs_fifo #(
+      .WIDTH($bits(rec_beat_t)),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_beats (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (rec_take),
+      .wdata({rec.data, rec.strb, rec.last}),
+      .pop  (rec_pop),
+      .rdata(rec_head),
+      .full (rec_full),
+      .empty(rec_empty),
+      .count(rec_fill)
+  );
 
   always_ff @(posedge clk) begin
     if (load_record) begin
@@ -421,9 +460,9 @@ module ibs_write_mgr (
     end
     if (!order_empty) begin
       if (order_head.record) begin
-        up_valid = rec.valid;
-        up_beat.data = rec.data;
-        up_beat.strb = rec.strb;
+        up_valid = !rec_empty;
+        up_beat.data = rec_head.data;
+        up_beat.strb = rec_head.strb;
       end else begin
         up_valid = data_valid;
       end
@@ -434,6 +473,7 @@ module ibs_write_mgr (
   assign up_ready  = !skid_valid;
   assign up_fire   = up_valid && up_ready;
   assign data_pop  = up_fire && !order_head.record;
+  assign rec_pop   = up_fire && order_head.record;
 
   // A word that cannot be corrected is sent with no strobes, and so is every later beat of
   // the job, because its AW is already on the bus. Bursts issued before it still commit.
@@ -477,7 +517,7 @@ module ibs_write_mgr (
     end
   end
   assign order_pop = up_fire && up_last;
-  assign rec.ready = (!order_empty && order_head.record && up_ready) || sink;
+  assign rec.ready = rec_take || sink;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -696,7 +736,7 @@ module ibs_write_mgr (
       job.wr_idle <= 1'b0;
     end else begin
       job.wr_idle <= outstanding == '0 && !flushing && !m_axi_wr_awvalid && order_empty
-          && !m_axi_wr_wvalid && !skid_valid && !retire
+          && rec_empty && !m_axi_wr_wvalid && !skid_valid && !retire
           && (!active || job.stop || job.out_done);
     end
   end

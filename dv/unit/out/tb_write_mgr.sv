@@ -525,8 +525,9 @@ module tb_write_mgr;
     end
   end
 
+  // With more set, rec.valid stays high for the next record, so the records follow without a gap
   task automatic send_record(input logic [AXI_ADDR_W-1:0] addr, input int beats,
-                             input logic [7:0] fill);
+                             input logic [7:0] fill, input bit more = 1'b0);
     record_waiting = 1'b1;
     passed_by = 0;
     for (int b = 0; b < beats; b++) begin
@@ -540,7 +541,9 @@ module tb_write_mgr;
       while (!rec.ready) @(negedge clk);
       @(posedge clk);
     end
-    rec.valid <= 1'b0;
+    if (!more) begin
+      rec.valid <= 1'b0;
+    end
     rec_sent++;
   endtask
 
@@ -889,6 +892,29 @@ module tb_write_mgr;
       errors++;
     end
     end_job();
+
+    $display("checking back-to-back 4-beat records with a ready subordinate");
+    clear_counts();
+    w_first = -1;
+    w_beats = 0;
+    for (int r = 0; r < 32; r++) begin
+      send_record(REC_BASE + 48'h8000 + 48'(256 * r), 4, 8'(r), r < 31);
+    end
+    for (int n = 0; n < 2000 && n_done < 32; n++) @(posedge clk);
+    expect_equal("back-to-back records done", n_done, 32);
+    $display("MEASURE wr_record_beat_cycles %0d for %0d beats (target %0d)",
+             w_last - w_first + 1, w_beats, w_beats);
+    if (w_last - w_first + 1 != w_beats) begin
+      $display("ERROR record beats left W idle");
+      errors++;
+    end
+    for (int r = 0; r < 32; r++) begin
+      if (!record_ok(REC_BASE + 48'h8000 + 48'(256 * r), 4, 8'(r))) begin
+        $display("ERROR back-to-back record %0d not written", r);
+        errors++;
+      end
+    end
+    wait_for("wr_idle after back-to-back records", 1, 200);
 
     $display("checking random AWREADY, WREADY and B latency");
     aw_stall = 40;
