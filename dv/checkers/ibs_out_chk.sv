@@ -16,6 +16,8 @@ module ibs_out_asm_chk #(
     input logic pay_rsp_valid,
     input logic entry_valid,
     input logic entry_fin,
+    input logic entry_damaged,
+    input logic open_bad,
     input logic push,
     input logic fifo_full,
     input logic line_valid,
@@ -53,9 +55,15 @@ module ibs_out_asm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       pay_req_valid |-> ##4 pay_rsp_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n || flush) entry_valid && !entry_fin |-> $past(
-      pay_rsp_valid
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      entry_valid && !entry_fin && !entry_damaged |-> $past(pay_rsp_valid));
+
+  // Entries from a tree parity fault on read nothing and spoil their line
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      entry_valid && entry_damaged |-> !$past(pay_rsp_valid));
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush || start)
+      place && entry_damaged && active |=> open_bad);
 
   // Stream rules
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -108,10 +116,7 @@ module ibs_integrity_chk #(
     input logic fifo_full,
     input logic stage_eos,
     input logic stage_valid,
-    input logic [1:0] esz,
     input logic norm4_valid,
-    input logic norm_low_valid,
-    input logic norm_high_valid,
     input logic in_fault,
     input logic ecc_fault,
     input logic out_fault,
@@ -123,13 +128,7 @@ module ibs_integrity_chk #(
 
   // Keys return with their line
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      stage_valid && !stage_eos && esz == ibs_pkg::ESZ_16 |-> norm4_valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      stage_valid && !stage_eos && esz != ibs_pkg::ESZ_16 |-> norm_low_valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      stage_valid && !stage_eos && esz == ibs_pkg::ESZ_32 |-> norm_high_valid);
+      stage_valid && !stage_eos |-> norm4_valid);
 
   // Output stream holds its line until taken
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -192,8 +191,9 @@ module ibs_write_mgr_chk (
     input logic [4:0] burst_fill,
     input logic order_push,
     input logic order_full,
-    input logic rec_valid,
-    input logic rec_ready,
+    input logic rec_push,
+    input logic rec_full,
+    input logic rec_pop,
     input logic rec_last,
     input logic up_last
 );
@@ -236,10 +236,10 @@ module ibs_write_mgr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> !data_full);
   assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> burst_fill != 5'd16);
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !rec_full);
 
   // Record beats end where the record says
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && rec_ready && !sink |-> rec_last == up_last);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> rec_last == up_last);
 
   // W beats follow AW order and AWLEN
   always_ff @(posedge clk) begin
@@ -283,6 +283,8 @@ bind ibs_out_asm ibs_out_asm_chk #(
     .pay_rsp_valid(pay.rsp_valid),
     .entry_valid  (entry.valid),
     .entry_fin    (entry.fin),
+    .entry_damaged(entry_damaged),
+    .open_bad     (packed_line.bad),
     .push         (push),
     .fifo_full    (fifo_full),
     .line_valid   (line.valid),
@@ -300,33 +302,30 @@ bind ibs_integrity ibs_integrity_chk #(
     .LINE_W($bits(head)),
     .LEVELS(LEVELS)
 ) u_integrity_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (job.flush),
-    .check          (!runform),
-    .pop_valid      (pop.valid),
-    .pop_run        (pop.run),
-    .seed_valid     (seed.valid),
-    .seed_run       (seed.run),
-    .out_valid      (out.valid),
-    .out_ready      (out.ready),
-    .out_fields     (head),
-    .start          (job.start),
-    .sweeping       (in_sweeping),
-    .seed_push      (u_in.seed_in.valid),
-    .seed_full      (u_in.seed_count == 4'd8 && !u_in.seed_drain),
-    .push           (stage_valid[5]),
-    .fifo_full      (fifo_full),
-    .stage_eos      (stage[3].eos),
-    .stage_valid    (stage_valid[3]),
-    .esz            (job.cfg.esz),
-    .norm4_valid    (norm4_valid),
-    .norm_low_valid (norm_low_valid),
-    .norm_high_valid(norm_high_valid),
-    .in_fault       (in_fault),
-    .ecc_fault      (ecc_fault),
-    .out_fault      (out_fault),
-    .err_valid      (err.err.valid)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (job.flush),
+    .check      (!runform),
+    .pop_valid  (pop.valid),
+    .pop_run    (pop.run),
+    .seed_valid (seed.valid),
+    .seed_run   (seed.run),
+    .out_valid  (out.valid),
+    .out_ready  (out.ready),
+    .out_fields (head),
+    .start      (job.start),
+    .sweeping   (in_sweeping),
+    .seed_push  (u_in.seed_in.valid),
+    .seed_full  (u_in.seed_count == 4'd8 && !u_in.seed_drain),
+    .push       (stage_valid[5]),
+    .fifo_full  (fifo_full),
+    .stage_eos  (stage[3].eos),
+    .stage_valid(stage_valid[3]),
+    .norm4_valid(norm4_valid),
+    .in_fault   (in_fault),
+    .ecc_fault  (ecc_fault),
+    .out_fault  (out_fault),
+    .err_valid  (err.err.valid)
 );
 
 bind ibs_write_mgr ibs_write_mgr_chk u_write_mgr_chk (
@@ -357,8 +356,9 @@ bind ibs_write_mgr ibs_write_mgr_chk u_write_mgr_chk (
     .burst_fill     (burst_fill),
     .order_push     (aw_fire),
     .order_full     (order_full),
-    .rec_valid      (rec.valid),
-    .rec_ready      (rec.ready),
-    .rec_last       (rec.last),
+    .rec_push       (rec_take),
+    .rec_full       (rec_full),
+    .rec_pop        (rec_pop),
+    .rec_last       (rec_head.last),
     .up_last        (up_last)
 );
