@@ -109,16 +109,41 @@ module ibs_tree_leaf_table #(
   assign port_re[PORT_ARRIVE] = avail_valid;
   assign port_raddr[PORT_ARRIVE] = avail_run[LEVELS-1:1];
 
-  // Keep one copy of each table per read port
+  // Keep one copy of each table per read port, each written from registers of its own, so no
+  // net drives the pins of more than one copy. The RAM is written a cycle after the write port.
   for (genvar p = 0; p < PORTS; p++) begin : g_copy
+    (* keep *) logic arrive_we_r;
+    (* keep *) logic [CH_W-1:0] arrive_waddr_r;
+    (* keep *) arrive_word_t arrive_wdata_r;
+    (* keep *) logic pop_we_r;
+    (* keep *) logic [CH_W-1:0] pop_waddr_r;
+    (* keep *) pop_word_t pop_wdata_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        arrive_we_r <= 1'b0;
+        pop_we_r <= 1'b0;
+      end else begin
+        arrive_we_r <= arrive_we;
+        pop_we_r <= pop_we;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      arrive_waddr_r <= arrive_waddr;
+      arrive_wdata_r <= arrive_wdata;
+      pop_waddr_r <= pop_waddr;
+      pop_wdata_r <= pop_wdata;
+    end
+
     ibs_ram_1r1w #(
         .WIDTH(ARRIVE_W),
         .DEPTH(NCH)
     ) u_arrive (
         .clk  (clk),
-        .we   (arrive_we),
-        .waddr(arrive_waddr),
-        .wdata(arrive_wdata),
+        .we   (arrive_we_r),
+        .waddr(arrive_waddr_r),
+        .wdata(arrive_wdata_r),
         .re   (port_re[p]),
         .raddr(port_raddr[p]),
         .rdata(arrive_rdata[p])
@@ -129,9 +154,9 @@ module ibs_tree_leaf_table #(
         .DEPTH(NCH)
     ) u_pop (
         .clk  (clk),
-        .we   (pop_we),
-        .waddr(pop_waddr),
-        .wdata(pop_wdata),
+        .we   (pop_we_r),
+        .waddr(pop_waddr_r),
+        .wdata(pop_wdata_r),
         .re   (port_re[p]),
         .raddr(port_raddr[p]),
         .rdata(pop_rdata[p])
@@ -153,13 +178,22 @@ module ibs_tree_leaf_table #(
     end
   end
 
-  // Register every write for the reads issued in its cycle, which see old data
+  // Register the writes that a read cannot see yet: the one of its own cycle, and the one of the
+  // cycle before, which is still in the write registers of the copies
   logic arrive_we_q;
   logic [CH_W-1:0] arrive_waddr_q;
   arrive_word_t arrive_wdata_q;
   logic pop_we_q;
   logic [CH_W-1:0] pop_waddr_q;
   pop_word_t pop_wdata_q;
+  logic arrive_we_late;
+  logic [CH_W-1:0] arrive_waddr_late;
+  arrive_word_t arrive_wdata_late;
+  logic pop_we_late;
+  logic [CH_W-1:0] pop_waddr_late;
+  pop_word_t pop_wdata_late;
+  logic swept_q;
+  logic read_swept_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,6 +203,14 @@ module ibs_tree_leaf_table #(
       pop_we_q <= 1'b0;
       pop_waddr_q <= '0;
       pop_wdata_q <= '0;
+      arrive_we_late <= 1'b0;
+      arrive_waddr_late <= '0;
+      arrive_wdata_late <= '0;
+      pop_we_late <= 1'b0;
+      pop_waddr_late <= '0;
+      pop_wdata_late <= '0;
+      swept_q <= 1'b0;
+      read_swept_q <= 1'b0;
     end else begin
       arrive_we_q <= arrive_we;
       arrive_waddr_q <= arrive_waddr;
@@ -176,8 +218,30 @@ module ibs_tree_leaf_table #(
       pop_we_q <= pop_we;
       pop_waddr_q <= pop_waddr;
       pop_wdata_q <= pop_wdata;
+      arrive_we_late <= arrive_we_q;
+      arrive_waddr_late <= arrive_waddr_q;
+      arrive_wdata_late <= arrive_wdata_q;
+      pop_we_late <= pop_we_q;
+      pop_waddr_late <= pop_waddr_q;
+      pop_wdata_late <= pop_wdata_q;
+      swept_q <= clearing;
+      read_swept_q <= swept_q;
     end
   end
+
+  // Take the newest write to the word, or the stored word
+  function automatic arrive_word_t arrive_fwd(logic [CH_W-1:0] addr, logic own,
+                                              arrive_word_t stored);
+    if (own && arrive_we_q && arrive_waddr_q == addr) return arrive_wdata_q;
+    if (arrive_we_late && arrive_waddr_late == addr) return arrive_wdata_late;
+    return stored;
+  endfunction
+
+  function automatic pop_word_t pop_fwd(logic [CH_W-1:0] addr, logic own, pop_word_t stored);
+    if (own && pop_we_q && pop_waddr_q == addr) return pop_wdata_q;
+    if (pop_we_late && pop_waddr_late == addr) return pop_wdata_late;
+    return stored;
+  endfunction
 
   function automatic logic arrive_bad(arrive_word_t word);
     return (word[0].parity != ^word[0].f) || (word[1].parity != ^word[1].f);
@@ -213,9 +277,10 @@ module ibs_tree_leaf_table #(
     end
   end
 
-  // Pops not yet written are counted by the cell, so the item read takes no bypass
-  assign item_arrive = arrive_rdata[PORT_ITEM];
-  assign item_pop = pop_rdata[PORT_ITEM];
+  // Pops of the read cycle are counted by the cell, so the item read takes only the write of
+  // the cycle before, which it would have seen in the RAM without the write registers
+  assign item_arrive = arrive_fwd(item_addr_q, 1'b0, arrive_rdata[PORT_ITEM]);
+  assign item_pop = pop_fwd(item_addr_q, 1'b0, pop_rdata[PORT_ITEM]);
   assign item_chan = item_addr_q;
   assign item_check_q = item_valid;
 
@@ -261,9 +326,8 @@ module ibs_tree_leaf_table #(
   end
 
   // Forward the writes made while the live read was in flight
-  assign live_arrive = arrive_we_q && arrive_waddr_q == live_chan ? arrive_wdata_q
-      : arrive_rdata[PORT_LIVE];
-  assign live_pop = pop_we_q && pop_waddr_q == live_chan ? pop_wdata_q : pop_rdata[PORT_LIVE];
+  assign live_arrive = arrive_fwd(live_chan, 1'b1, arrive_rdata[PORT_LIVE]);
+  assign live_pop = pop_fwd(live_chan, 1'b1, pop_rdata[PORT_LIVE]);
 
   assign q_a_some = visible(live_arrive[0].f.count, live_pop[0].count) != '0;
   assign q_b_some = visible(live_arrive[1].f.count, live_pop[1].count) != '0;
@@ -314,9 +378,8 @@ module ibs_tree_leaf_table #(
   end
 
   // A stale pop count only makes the wake more eager, which costs a retry at most
-  assign arrive_now = arrive_we_q && arrive_waddr_q == arrive_run_q[LEVELS-1:1] ? arrive_wdata_q
-      : arrive_rdata[PORT_ARRIVE];
-  assign arrive_pop = pop_rdata[PORT_ARRIVE];
+  assign arrive_now = arrive_fwd(arrive_run_q[LEVELS-1:1], 1'b1, arrive_rdata[PORT_ARRIVE]);
+  assign arrive_pop = pop_fwd(arrive_run_q[LEVELS-1:1], 1'b0, pop_rdata[PORT_ARRIVE]);
 
   // Add the chunk to its side
   always_comb begin
@@ -383,18 +446,23 @@ module ibs_tree_leaf_table #(
     end
   end
 
-  // Check parity on every read that is used
+  // Check parity on every read that is used, on the stored word. The last swept word is still
+  // being written in the first cycle after the sweep, so reads issued then are not checked.
   logic item_bad;
   logic live_bad;
   logic wake_bad;
 
-  assign item_bad = item_check_q && (arrive_bad(item_arrive) || pop_bad(item_pop));
-  assign live_bad = live_check_q && (arrive_bad(
+  assign item_bad = item_check_q && !read_swept_q && (arrive_bad(
+      arrive_rdata[PORT_ITEM]
+  ) || pop_bad(
+      pop_rdata[PORT_ITEM]
+  ));
+  assign live_bad = live_check_q && !read_swept_q && (arrive_bad(
       arrive_rdata[PORT_LIVE]
   ) || pop_bad(
       pop_rdata[PORT_LIVE]
   ));
-  assign wake_bad = arrive_valid_q && (arrive_bad(
+  assign wake_bad = arrive_valid_q && !read_swept_q && (arrive_bad(
       arrive_rdata[PORT_ARRIVE]
   ) || pop_bad(
       pop_rdata[PORT_ARRIVE]
@@ -417,7 +485,7 @@ module ibs_tree_leaf_table #(
         table_run <= {live_chan, odd_bad(arrive_rdata[PORT_LIVE][1], pop_rdata[PORT_LIVE][1])};
       end
       if (item_bad) begin
-        table_run <= {item_chan, odd_bad(item_arrive[1], item_pop[1])};
+        table_run <= {item_chan, odd_bad(arrive_rdata[PORT_ITEM][1], pop_rdata[PORT_ITEM][1])};
       end
     end
   end
