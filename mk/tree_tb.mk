@@ -4,7 +4,8 @@ TREE_TB_DIR := $(BUILD)/tree-tb
 TREE_TB_RTL ?= -f rtl/tree.f
 TREE_TB_SRC := dv/unit/tree/tb_tree_pkg.sv dv/unit/tree/tb_tree_ref.sv \
   dv/unit/tree/tb_tree_leaves.sv dv/unit/tree/tb_tree_root.sv dv/unit/tree/tb_tree.sv
-TREE_TB_CHK = $(wildcard dv/checkers/ibs_fifo_chk.sv dv/checkers/ibs_tree_chk.sv)
+TREE_TB_CHK = $(wildcard dv/checkers/ibs_fifo_chk.sv dv/checkers/ibs_tree_chk.sv) \
+  dv/unit/tree/tb_tree_copy_chk.sv
 
 # Build one bench configuration under a lock, because several tests share it
 tree_tb_run = mkdir -p $(TREE_TB_DIR) && \

@@ -26,6 +26,7 @@ module ibs_tree #(
   localparam int unsigned RUN_LSB = ENT_RUN_LSB;
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
   localparam int unsigned TABLE_MAX = 256;
+  localparam int unsigned MAX_COPIES = 8;
 
   // The last shallow cell sees a refill from the leaf 10 cycles after its own
   // request, so the window spans 9 cycles. With only the leaf below the
@@ -93,12 +94,12 @@ module ibs_tree #(
       if (!rst_n) begin
         cell_start[k] <= 1'b0;
         cell_clear[k] <= 1'b0;
-        cell_run[k] <= 1'b0;
+        cell_run[k]   <= 1'b0;
         cell_local[k] <= 1'b0;
       end else begin
         cell_start[k] <= job.start && !clear;
         cell_clear[k] <= clear;
-        cell_run[k] <= active && !job.stop && !fin_next && !clear;
+        cell_run[k]   <= active && !job.stop && !fin_next && !clear;
         if (clear) begin
           cell_local[k] <= 1'b0;
         end else if (job.start) begin
@@ -136,6 +137,7 @@ module ibs_tree #(
   logic ref_take[LEVELS+1];
   logic push_valid[LEVELS+2];
   logic [LEVELS-1:0] push_chan[LEVELS+2];
+  logic [MAX_COPIES-1:0][LEVELS-1:0] push_copy[LEVELS+2];
   logic [ENT_W-1:0] push_ent[LEVELS+2];
   logic sweep_go[LEVELS+1];
   logic sweep_done[LEVELS+1];
@@ -164,55 +166,65 @@ module ibs_tree #(
     localparam int unsigned LOOK_W = $clog2(LOOK + 1);
     localparam int unsigned CH_W = k > 1 ? k - 1 : 1;
     localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? DEEP_DEPTH : SHALLOW_DEPTH;
+    // A register-file store reads each bank and its tables, and the cell below writes each bank,
+    // from channel registers of their own
+    localparam int unsigned READ_COPIES = !LEAF && 2 ** k > TABLE_MAX ? 2 * (LOOK > 2 ? 4 : 2) + 1
+        : 1;
+    localparam int unsigned PUSH_COPIES = k > 1 && 2 ** (k - 1) > TABLE_MAX
+        ? 2 * (k - 1 <= DEEP_LEVELS ? 4 : 2) : 1;
 
-    logic                         rd_valid;
-    logic [  CH_W-1:0]            rd_chan;
-    logic [  LOOK-1:0][ENT_W-1:0] snap_a;
-    logic [  LOOK-1:0][ENT_W-1:0] snap_b;
-    logic [LOOK_W-1:0]            snap_cnt_a;
-    logic [LOOK_W-1:0]            snap_cnt_b;
-    logic [  LOOK-1:0]            snap_corr_a;
-    logic [  LOOK-1:0]            snap_corr_b;
-    logic [  LOOK-1:0]            snap_bad_a;
-    logic [  LOOK-1:0]            snap_bad_b;
-    logic [  CH_W-1:0]            q_chan;
-    logic [  CH_W-1:0]            q_next_chan;
-    logic                         q_a_some;
-    logic                         q_a_more;
-    logic                         q_a_fin;
-    logic                         q_b_some;
-    logic                         q_b_more;
-    logic                         q_b_fin;
-    logic                         pop_valid;
-    logic [    CH_W:0]            pop_idx;
-    logic [ KEY_W-1:0]            pop_key;
-    logic [ENT_POS_W-1:0]         pop_pos;
-    logic                         wake_valid;
-    logic [  CH_W-1:0]            wake_chan;
-    logic [  CH_W-1:0]            wake_next_chan;
-    logic                         wake_a_ok;
-    logic                         wake_b_ok;
-    logic                         wake_to_a;
-    logic                         wake_to_b;
-    logic [  CH_W-1:0]            cell_push_chan;
-    logic [    CH_W:0]            cell_ref_chan;
-    logic [    CH_W:0]            cell_ref_next_chan;
-    logic [  CH_W-1:0]            cell_table_chan_k;
+    logic                              rd_valid;
+    logic [       CH_W-1:0]            rd_chan;
+    logic [READ_COPIES-1:0][ CH_W-1:0] rd_chan_copy;
+    logic [       LOOK-1:0][ENT_W-1:0] snap_a;
+    logic [       LOOK-1:0][ENT_W-1:0] snap_b;
+    logic [     LOOK_W-1:0]            snap_cnt_a;
+    logic [     LOOK_W-1:0]            snap_cnt_b;
+    logic [       LOOK-1:0]            snap_corr_a;
+    logic [       LOOK-1:0]            snap_corr_b;
+    logic [       LOOK-1:0]            snap_bad_a;
+    logic [       LOOK-1:0]            snap_bad_b;
+    logic [       CH_W-1:0]            q_chan;
+    logic [       CH_W-1:0]            q_next_chan;
+    logic                              q_a_some;
+    logic                              q_a_more;
+    logic                              q_a_fin;
+    logic                              q_b_some;
+    logic                              q_b_more;
+    logic                              q_b_fin;
+    logic                              pop_valid;
+    logic [         CH_W:0]            pop_idx;
+    logic [      KEY_W-1:0]            pop_key;
+    logic [  ENT_POS_W-1:0]            pop_pos;
+    logic                              wake_valid;
+    logic [       CH_W-1:0]            wake_chan;
+    logic [       CH_W-1:0]            wake_next_chan;
+    logic                              wake_a_ok;
+    logic                              wake_b_ok;
+    logic                              wake_to_a;
+    logic                              wake_to_b;
+    logic [       CH_W-1:0]            cell_push_chan;
+    logic [PUSH_COPIES-1:0][ CH_W-1:0] cell_push_copy;
+    logic [         CH_W:0]            cell_ref_chan;
+    logic [         CH_W:0]            cell_ref_next_chan;
+    logic [       CH_W-1:0]            cell_table_chan_k;
 
     // Sweep bottom up
     assign sweep_go[k] = LEAF ? leaf_sweep : sweep_done[k+1];
 
     ibs_tree_cell #(
-        .LEVELS   (LEVELS),
-        .LEVEL    (k),
-        .KEY_W    (KEY_W),
-        .LOOK     (LOOK),
-        .SRC_LAT  (LEAF ? LEAF_LAT : 1),
-        .OWED_INIT(ROOT ? 0 : OWED_INIT),
-        .OWED_W   (ROOT ? 16 : 4),
-        .REQ_DEPTH(REQ_DEPTH),
-        .CREDITS  (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH),
-        .TABLE_MAX(TABLE_MAX)
+        .LEVELS     (LEVELS),
+        .LEVEL      (k),
+        .KEY_W      (KEY_W),
+        .LOOK       (LOOK),
+        .SRC_LAT    (LEAF ? LEAF_LAT : 1),
+        .OWED_INIT  (ROOT ? 0 : OWED_INIT),
+        .OWED_W     (ROOT ? 16 : 4),
+        .REQ_DEPTH  (REQ_DEPTH),
+        .CREDITS    (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH),
+        .TABLE_MAX  (TABLE_MAX),
+        .READ_COPIES(READ_COPIES),
+        .PUSH_COPIES(PUSH_COPIES)
     ) u_cell (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -229,6 +241,7 @@ module ibs_tree #(
         .req_take      (req_take[k]),
         .push_valid    (push_valid[k]),
         .push_chan     (cell_push_chan),
+        .push_chan_copy(cell_push_copy),
         .push_ent      (push_ent[k]),
         .ref_valid     (ref_valid[k]),
         .ref_chan      (cell_ref_chan),
@@ -236,6 +249,7 @@ module ibs_tree #(
         .ref_take      (ref_take[k]),
         .rd_valid      (rd_valid),
         .rd_chan       (rd_chan),
+        .rd_chan_copy  (rd_chan_copy),
         .snap_a        (snap_a),
         .snap_b        (snap_b),
         .snap_cnt_a    (snap_cnt_a),
@@ -274,6 +288,10 @@ module ibs_tree #(
     );
 
     assign push_chan[k] = LEVELS'(cell_push_chan);
+
+    for (genvar g = 0; g < MAX_COPIES; g++) begin : g_push_copy
+      assign push_copy[k][g] = LEVELS'(cell_push_copy[g<PUSH_COPIES?g : 0]);
+    end
     assign ref_chan[k] = LEVELS'(cell_ref_chan);
     assign ref_next_chan[k] = LEVELS'(cell_ref_next_chan);
     assign dec_chan[k] = LEVELS'(q_chan);
@@ -353,17 +371,27 @@ module ibs_tree #(
       assign store_table_chan[k] = '0;
 
       logic unused_leaf;
-      assign unused_leaf = ^q_chan;
+      assign unused_leaf = ^{q_chan, rd_chan_copy};
     end else begin : g_store
+      localparam int unsigned STORE_COPIES = 2 ** k > TABLE_MAX ? 2 * (LOOK > 2 ? 4 : 2) : 1;
+
       logic [CH_W-1:0] store_table_chan_k;
+      logic [STORE_COPIES-1:0][CH_W-1:0] store_push_copy;
+
+      // The cell below sends its push channel, the input index, with the side bit dropped
+      for (genvar g = 0; g < STORE_COPIES; g++) begin : g_copy
+        assign store_push_copy[g] = push_copy[k+1][g][CH_W:1];
+      end
 
       ibs_tree_store #(
-          .LEVEL    (k),
-          .ENT_W    (ENT_W),
-          .FIN_BIT  (1),
-          .DEPTH    (DEEP ? DEEP_DEPTH : SHALLOW_DEPTH),
-          .LOOK     (LOOK),
-          .TABLE_MAX(TABLE_MAX)
+          .LEVEL      (k),
+          .ENT_W      (ENT_W),
+          .FIN_BIT    (1),
+          .DEPTH      (DEEP ? DEEP_DEPTH : SHALLOW_DEPTH),
+          .LOOK       (LOOK),
+          .TABLE_MAX  (TABLE_MAX),
+          .READ_COPIES(READ_COPIES),
+          .PUSH_COPIES(STORE_COPIES)
       ) u_store (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -371,6 +399,7 @@ module ibs_tree #(
           .clearing      (store_clearing[k]),
           .rd_valid      (rd_valid),
           .rd_chan       (rd_chan),
+          .rd_chan_copy  (rd_chan_copy),
           .snap_a        (snap_a),
           .snap_b        (snap_b),
           .snap_cnt_a    (snap_cnt_a),
@@ -387,6 +416,7 @@ module ibs_tree #(
           .pop_idx       (pop_idx),
           .push_valid    (push_valid[k+1]),
           .push_idx      ((CH_W + 1)'(push_chan[k+1])),
+          .push_chan_copy(store_push_copy),
           .push_ent      (push_ent[k+1]),
           .push_next_idx ((CH_W + 1)'(dec_chan[k+1])),
           .wake_valid    (wake_valid),
@@ -416,7 +446,7 @@ module ibs_tree #(
 
   // Take root requests only inside a job
   assign req_valid[1] = out.req && (active || job.start);
-  assign req_chan[1]  = '0;
+  assign req_chan[1] = '0;
   assign req_next_chan[1] = '0;
 
   for (genvar k = 2; k <= LEVELS; k++) begin : g_link
@@ -444,14 +474,20 @@ module ibs_tree #(
 
       assign req_chan[k] = LEVELS'(pred_chan);
 
+      // The read copies need the channel of the next request a cycle ahead, which the predictor
+      // does not give
+      if (2 ** k > TABLE_MAX) begin : g_bad_copies
+        $error("cell %0d below the predictor must not copy its read channel", k);
+      end
+
       // Only a cell with flop tables may take the predictor's requests
       assign req_next_chan[k] = '0;
       if (2 ** (k - 1) > TABLE_MAX) begin : g_bad_table
         $error("cell %0d below the predictor needs flop tables", k);
       end
     end else begin : g_direct
-      assign req_valid[k]  = ref_valid[k-1];
-      assign req_chan[k]   = ref_chan[k-1];
+      assign req_valid[k] = ref_valid[k-1];
+      assign req_chan[k] = ref_chan[k-1];
       assign req_next_chan[k] = ref_next_chan[k-1];
       assign ref_take[k-1] = req_take[k];
     end
@@ -464,6 +500,7 @@ module ibs_tree #(
   assign ref_take[LEVELS] = 1'b0;
   assign push_valid[LEVELS+1] = 1'b0;
   assign push_chan[LEVELS+1] = '0;
+  assign push_copy[LEVELS+1] = '0;
   assign push_ent[LEVELS+1] = '0;
   assign dec_chan[LEVELS+1] = '0;
   assign dec_chan[0] = '0;

@@ -11,6 +11,8 @@ module ibs_tree_cell #(
     parameter int unsigned REQ_DEPTH = 8,
     parameter int unsigned CREDITS = 8,
     parameter int unsigned TABLE_MAX = 256,
+    parameter int unsigned READ_COPIES = 1,
+    parameter int unsigned PUSH_COPIES = 1,
     localparam bit ROOT = LEVEL == 1,
     localparam bit LEAF = LEVEL == LEVELS,
     localparam int unsigned ENT_W = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
@@ -37,9 +39,10 @@ module ibs_tree_cell #(
     output logic            req_take,
 
     // Pushes into the cell above, or the tree output at the root
-    output logic             push_valid,
-    output logic [ CH_W-1:0] push_chan,
-    output logic [ENT_W-1:0] push_ent,
+    output logic                             push_valid,
+    output logic [       CH_W-1:0]           push_chan,
+    output logic [PUSH_COPIES-1:0][CH_W-1:0] push_chan_copy,
+    output logic [      ENT_W-1:0]           push_ent,
 
     // Refill requests to the cell below
     output logic            ref_valid,
@@ -48,16 +51,17 @@ module ibs_tree_cell #(
     input  logic            ref_take,
 
     // Input source read
-    output logic                         rd_valid,
-    output logic [  CH_W-1:0]            rd_chan,
-    input  logic [  LOOK-1:0][ENT_W-1:0] snap_a,
-    input  logic [  LOOK-1:0][ENT_W-1:0] snap_b,
-    input  logic [LOOK_W-1:0]            snap_cnt_a,
-    input  logic [LOOK_W-1:0]            snap_cnt_b,
-    input  logic [  LOOK-1:0]            snap_corr_a,
-    input  logic [  LOOK-1:0]            snap_corr_b,
-    input  logic [  LOOK-1:0]            snap_bad_a,
-    input  logic [  LOOK-1:0]            snap_bad_b,
+    output logic                              rd_valid,
+    output logic [       CH_W-1:0]            rd_chan,
+    output logic [READ_COPIES-1:0][ CH_W-1:0] rd_chan_copy,
+    input  logic [       LOOK-1:0][ENT_W-1:0] snap_a,
+    input  logic [       LOOK-1:0][ENT_W-1:0] snap_b,
+    input  logic [     LOOK_W-1:0]            snap_cnt_a,
+    input  logic [     LOOK_W-1:0]            snap_cnt_b,
+    input  logic [       LOOK-1:0]            snap_corr_a,
+    input  logic [       LOOK-1:0]            snap_corr_b,
+    input  logic [       LOOK-1:0]            snap_bad_a,
+    input  logic [       LOOK-1:0]            snap_bad_b,
 
     // Input source live state, now and for the next cycle
     output logic [CH_W-1:0] q_chan,
@@ -70,9 +74,9 @@ module ibs_tree_cell #(
     input  logic            q_b_fin,
 
     // Input source pop
-    output logic                      pop_valid,
-    output logic [          IN_W-1:0] pop_idx,
-    output logic [         KEY_W-1:0] pop_key,
+    output logic                          pop_valid,
+    output logic [              IN_W-1:0] pop_idx,
+    output logic [             KEY_W-1:0] pop_key,
     output logic [ibs_pkg::ENT_POS_W-1:0] pop_pos,
 
     // Input source wake
@@ -165,42 +169,45 @@ module ibs_tree_cell #(
   ibs_tree_cell_admit #(
       .CH_W     (CH_W),
       .ROOT     (ROOT),
-      .REQ_DEPTH(REQ_DEPTH)
+      .REQ_DEPTH(REQ_DEPTH),
+      .COPIES   (READ_COPIES)
   ) u_admit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .run         (run),
-      .cred_ok     (cred_ok),
-      .local_mode  (local_mode),
-      .sweep_go    (sweep_go),
-      .sweep_done  (sweep_done),
-      .sweeping    (sweeping),
-      .sweep_chan  (sweep_chan),
-      .req_valid   (req_valid),
-      .req_chan    (req_chan),
-      .req_ended   (req_ended),
-      .req_take    (req_take),
-      .skip_valid  (skip_valid),
-      .skip_chan   (skip_chan),
-      .requeue     (requeue),
-      .requeue_chan(c2.chan),
-      .requeue_tag (requeue_tag),
-      .wake_enq    (wake_enq),
-      .wake_valid  (wake_valid),
-      .wake_chan   (wake_chan),
-      .wake_tag    (wake_tag),
-      .rq_take     (rq_take),
-      .rq_chan     (rq_chan),
-      .rq_tag      (rq_tag),
-      .rq_empty    (rq_empty),
-      .wq_take     (wq_take),
-      .wq_chan     (wq_chan),
-      .wq_tag      (wq_tag),
-      .wq_empty    (wq_empty),
-      .item_valid  (r_item.valid),
-      .item_retry  (r_item.retry),
-      .item_chan   (r_item.chan)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .run           (run),
+      .cred_ok       (cred_ok),
+      .local_mode    (local_mode),
+      .sweep_go      (sweep_go),
+      .sweep_done    (sweep_done),
+      .sweeping      (sweeping),
+      .sweep_chan    (sweep_chan),
+      .req_valid     (req_valid),
+      .req_chan      (req_chan),
+      .req_next_chan (req_next_chan),
+      .req_ended     (req_ended),
+      .req_take      (req_take),
+      .skip_valid    (skip_valid),
+      .skip_chan     (skip_chan),
+      .requeue       (requeue),
+      .requeue_chan  (c2.chan),
+      .requeue_tag   (requeue_tag),
+      .wake_enq      (wake_enq),
+      .wake_valid    (wake_valid),
+      .wake_chan     (wake_chan),
+      .wake_tag      (wake_tag),
+      .rq_take       (rq_take),
+      .rq_chan       (rq_chan),
+      .rq_tag        (rq_tag),
+      .rq_empty      (rq_empty),
+      .wq_take       (wq_take),
+      .wq_chan       (wq_chan),
+      .wq_tag        (wq_tag),
+      .wq_empty      (wq_empty),
+      .item_valid    (r_item.valid),
+      .item_retry    (r_item.retry),
+      .item_chan     (r_item.chan),
+      .item_chan_copy(rd_chan_copy)
   );
 
   assign rd_valid = r_item.valid;
@@ -605,6 +612,23 @@ module ibs_tree_cell #(
       ref_valid <= serve && !LEAF;
       ref_chan  <= pop_idx;
     end
+  end
+
+  // Give every bank of the store above a push channel register of its own
+  if (PUSH_COPIES > 1) begin : g_push_copies
+    (* keep *) logic [PUSH_COPIES-1:0][CH_W-1:0] push_chan_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        push_chan_r <= '0;
+      end else begin
+        push_chan_r <= {PUSH_COPIES{c2.chan}};
+      end
+    end
+
+    assign push_chan_copy = push_chan_r;
+  end else begin : g_push_single
+    assign push_chan_copy = push_chan;
   end
 
   // Report faults on the popped entry

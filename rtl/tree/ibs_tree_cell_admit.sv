@@ -4,6 +4,7 @@ module ibs_tree_cell_admit #(
     parameter int unsigned CH_W = 4,
     parameter bit ROOT = 1'b0,
     parameter int unsigned REQ_DEPTH = 8,
+    parameter int unsigned COPIES = 1,
     localparam int unsigned NCH = 2 ** CH_W
 ) (
     input logic clk,
@@ -22,6 +23,7 @@ module ibs_tree_cell_admit #(
     // Requests from the cell above
     input  logic            req_valid,
     input  logic [CH_W-1:0] req_chan,
+    input  logic [CH_W-1:0] req_next_chan,
     input  logic            req_ended,
     output logic            req_take,
 
@@ -49,7 +51,10 @@ module ibs_tree_cell_admit #(
     // Admitted item
     output logic            item_valid,
     output logic            item_retry,
-    output logic [CH_W-1:0] item_chan
+    output logic [CH_W-1:0] item_chan,
+
+    // Channel of the admitted item, one copy per group of read pins
+    output logic [COPIES-1:0][CH_W-1:0] item_chan_copy
 );
 
   localparam int unsigned PENDING_W = 16;
@@ -61,6 +66,10 @@ module ibs_tree_cell_admit #(
   logic in_take;
   logic retry_avail;
   logic in_first;
+  logic in_item;
+  logic [COPIES-1:0][CH_W-1:0] in_copy;
+  logic [COPIES-1:0][CH_W:0] rq_copy;
+  logic [COPIES-1:0][CH_W:0] wq_copy;
 
   assign retry_avail = !rq_empty || !wq_empty;
 
@@ -73,6 +82,7 @@ module ibs_tree_cell_admit #(
     rq_take = 1'b0;
     wq_take = 1'b0;
     in_take = 1'b0;
+    in_item = 1'b0;
     skip_valid = 1'b0;
     item_valid = 1'b0;
     item_retry = 1'b0;
@@ -89,6 +99,7 @@ module ibs_tree_cell_admit #(
         item_chan  = sweep_chan;
       end else if (in_avail && !in_ended && (in_first || !retry_avail)) begin
         in_take    = 1'b1;
+        in_item    = 1'b1;
         item_valid = 1'b1;
         item_chan  = in_chan;
       end else if (!rq_empty) begin
@@ -107,7 +118,40 @@ module ibs_tree_cell_admit #(
 
   assign skip_chan = in_chan;
 
-  assign req_take = in_take;
+  assign req_take  = in_take;
+
+  // Form each copy from registers of its own, so that only the four selects are shared between
+  // the groups of read pins. A single item channel would drive every bank address of the store.
+  if (COPIES > 1) begin : g_copies
+    (* keep *) logic [COPIES-1:0][CH_W-1:0] sweep_chan_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        sweep_chan_r <= '0;
+      end else if (sweep_go) begin
+        sweep_chan_r <= '0;
+      end else if (sweep_take) begin
+        for (int unsigned g = 0; g < COPIES; g++) begin
+          sweep_chan_r[g] <= sweep_chan_r[g] + 1'b1;
+        end
+      end
+    end
+
+    for (genvar g = 0; g < COPIES; g++) begin : g_copy
+      assign item_chan_copy[g] = {CH_W{sweep_take}} & sweep_chan_r[g]
+          | {CH_W{in_item}} & in_copy[g]
+          | {CH_W{rq_take}} & rq_copy[g][CH_W-1:0]
+          | {CH_W{wq_take}} & wq_copy[g][CH_W-1:0];
+    end
+
+    logic unused_tag;
+    assign unused_tag = ^{rq_copy, wq_copy};
+  end else begin : g_single
+    assign item_chan_copy[0] = item_chan;
+
+    logic unused_copy;
+    assign unused_copy = ^{in_copy, rq_copy, wq_copy, in_item, req_next_chan};
+  end
 
   // Sweep every channel once per job
   always_ff @(posedge clk) begin
@@ -137,6 +181,7 @@ module ibs_tree_cell_admit #(
     assign in_avail = pending != '0 || req_valid;
     assign in_chan  = '0;
     assign in_ended = 1'b0;
+    assign in_copy  = '0;
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -147,7 +192,7 @@ module ibs_tree_cell_admit #(
     end
 
     logic unused_chan;
-    assign unused_chan = ^{req_chan, req_ended, wake_valid};
+    assign unused_chan = ^{req_chan, req_next_chan, req_ended, wake_valid};
   end else begin : g_queue_in
     localparam int unsigned PTR_W = $clog2(REQ_DEPTH);
     localparam int unsigned CNT_W = $clog2(REQ_DEPTH + 1);
@@ -187,7 +232,7 @@ module ibs_tree_cell_admit #(
           end
         end
         if (q_push) begin
-          q_chan[q_wr]  <= req_chan;
+          q_chan[q_wr] <= req_chan;
           q_ended[q_wr] <= req_ended && !(wake_valid && wake_chan == req_chan);
           q_wr <= q_wr == PTR_W'(REQ_DEPTH - 1) ? '0 : q_wr + 1'b1;
         end
@@ -197,35 +242,72 @@ module ibs_tree_cell_admit #(
         q_count <= q_count + CNT_W'(q_push) - CNT_W'(q_pop);
       end
     end
+
+    // Copy the channel that the queue head or the next request will carry
+    if (COPIES > 1) begin : g_in_copies
+      logic [CNT_W-1:0] count_next;
+      logic [PTR_W-1:0] rd_next;
+      logic [CH_W-1:0] head_next;
+      (* keep *) logic [COPIES-1:0][CH_W-1:0] in_chan_r;
+
+      assign count_next = q_count + CNT_W'(q_push) - CNT_W'(q_pop);
+      assign rd_next = !q_pop ? q_rd : q_rd == PTR_W'(REQ_DEPTH - 1) ? '0 : q_rd + 1'b1;
+
+      always_comb begin
+        if (clear || count_next == '0) begin
+          head_next = req_next_chan;
+        end else if (q_push && q_wr == rd_next) begin
+          head_next = req_chan;
+        end else begin
+          head_next = q_chan[rd_next];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          in_chan_r <= '0;
+        end else begin
+          in_chan_r <= {COPIES{head_next}};
+        end
+      end
+
+      assign in_copy = in_chan_r;
+    end else begin : g_in_single
+      assign in_copy = '0;
+    end
   end
 
   // Retry queues
   ibs_tree_retry_q #(
-      .CH_W(CH_W + 1),
-      .NCH (NCH)
+      .CH_W  (CH_W + 1),
+      .NCH   (NCH),
+      .COPIES(COPIES)
   ) u_requeue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .push   (requeue),
-      .push_ch({requeue_tag, requeue_chan}),
-      .pop    (rq_take),
-      .head_ch({rq_tag, rq_chan}),
-      .empty  (rq_empty)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (requeue),
+      .push_ch  ({requeue_tag, requeue_chan}),
+      .pop      (rq_take),
+      .head_ch  ({rq_tag, rq_chan}),
+      .head_copy(rq_copy),
+      .empty    (rq_empty)
   );
 
   ibs_tree_retry_q #(
-      .CH_W(CH_W + 1),
-      .NCH (NCH)
+      .CH_W  (CH_W + 1),
+      .NCH   (NCH),
+      .COPIES(COPIES)
   ) u_wakeq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .push   (wake_enq),
-      .push_ch({wake_tag, wake_chan}),
-      .pop    (wq_take),
-      .head_ch({wq_tag, wq_chan}),
-      .empty  (wq_empty)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (wake_enq),
+      .push_ch  ({wake_tag, wake_chan}),
+      .pop      (wq_take),
+      .head_ch  ({wq_tag, wq_chan}),
+      .head_copy(wq_copy),
+      .empty    (wq_empty)
   );
 
 endmodule

@@ -2,16 +2,18 @@
 
 module ibs_tree_retry_q #(
     parameter int unsigned CH_W = 4,
-    parameter int unsigned NCH  = 16
+    parameter int unsigned NCH = 16,
+    parameter int unsigned COPIES = 1
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            clear,
-    input  logic            push,
-    input  logic [CH_W-1:0] push_ch,
-    input  logic            pop,
-    output logic [CH_W-1:0] head_ch,
-    output logic            empty
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  logic                        push,
+    input  logic [  CH_W-1:0]           push_ch,
+    input  logic                        pop,
+    output logic [  CH_W-1:0]           head_ch,
+    output logic [COPIES-1:0][CH_W-1:0] head_copy,
+    output logic                        empty
 );
 
   localparam int unsigned FLOP_MAX = 64;
@@ -34,6 +36,8 @@ module ibs_tree_retry_q #(
         .empty(empty),
         .count(count)
     );
+
+    assign head_copy = {COPIES{head_ch}};
 
     logic unused;
     assign unused = full ^ ^count;
@@ -127,6 +131,25 @@ module ibs_tree_retry_q #(
           next <= arrive_ch;
         end
       end
+    end
+
+    // Copy the head for each group of read pins that the cell drives from it
+    if (COPIES > 1) begin : g_copies
+      (* keep *) logic [COPIES-1:0][CH_W-1:0] head_r;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || clear) begin
+          head_r <= '0;
+        end else if (arrive && kept == '0) begin
+          head_r <= {COPIES{arrive_ch}};
+        end else if (pop) begin
+          head_r <= {COPIES{next}};
+        end
+      end
+
+      assign head_copy = head_r;
+    end else begin : g_single
+      assign head_copy = head;
     end
   end
 

@@ -7,6 +7,8 @@ module ibs_tree_store #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned LOOK = 3,
     parameter int unsigned TABLE_MAX = 256,
+    parameter int unsigned READ_COPIES = 1,
+    parameter int unsigned PUSH_COPIES = 1,
     localparam int unsigned CH_W = LEVEL > 1 ? LEVEL - 1 : 1,
     localparam int unsigned IN_W = CH_W + 1,
     localparam int unsigned LOOK_W = $clog2(LOOK + 1)
@@ -17,12 +19,13 @@ module ibs_tree_store #(
     output logic clearing,
 
     // Read of both inputs of one channel
-    input  logic                         rd_valid,
-    input  logic [  CH_W-1:0]            rd_chan,
-    output logic [  LOOK-1:0][ENT_W-1:0] snap_a,
-    output logic [  LOOK-1:0][ENT_W-1:0] snap_b,
-    output logic [LOOK_W-1:0]            snap_cnt_a,
-    output logic [LOOK_W-1:0]            snap_cnt_b,
+    input  logic                              rd_valid,
+    input  logic [       CH_W-1:0]            rd_chan,
+    input  logic [READ_COPIES-1:0][ CH_W-1:0] rd_chan_copy,
+    output logic [       LOOK-1:0][ENT_W-1:0] snap_a,
+    output logic [       LOOK-1:0][ENT_W-1:0] snap_b,
+    output logic [     LOOK_W-1:0]            snap_cnt_a,
+    output logic [     LOOK_W-1:0]            snap_cnt_b,
 
     // Live state of one channel, and its address a cycle ahead
     input  logic [CH_W-1:0] q_chan,
@@ -39,10 +42,11 @@ module ibs_tree_store #(
     input logic [IN_W-1:0] pop_idx,
 
     // Push from the cell below, and its input a cycle ahead
-    input logic             push_valid,
-    input logic [ IN_W-1:0] push_idx,
-    input logic [ENT_W-1:0] push_ent,
-    input logic [ IN_W-1:0] push_next_idx,
+    input logic                             push_valid,
+    input logic [       IN_W-1:0]           push_idx,
+    input logic [PUSH_COPIES-1:0][CH_W-1:0] push_chan_copy,
+    input logic [      ENT_W-1:0]           push_ent,
+    input logic [       IN_W-1:0]           push_next_idx,
 
     // Channel touched by the push
     output logic            wake_valid,
@@ -72,7 +76,7 @@ module ibs_tree_store #(
 
   // Bank read and write positions, set by the table form below
   logic bank_re;
-  logic [CH_W-1:0] bank_chan;
+  logic [2*NB-1:0][CH_W-1:0] bank_chan;
   logic [1:0][PTR_W-1:0] bank_base;
   logic [1:0][CNT_W-1:0] bank_count;
   logic [PTR_W-1:0] wr_slot;
@@ -96,6 +100,8 @@ module ibs_tree_store #(
   // Bank arrays, one per side and slot residue
   for (genvar side = 0; side < 2; side++) begin : g_side
     for (genvar bank = 0; bank < NB; bank++) begin : g_bank
+      localparam int unsigned PUSH_COPY = PUSH_COPIES > side * NB + bank ? side * NB + bank : 0;
+
       logic [PTR_W-1:0] base;
       logic [PTR_W-1:0] slot;
       logic we;
@@ -110,10 +116,10 @@ module ibs_tree_store #(
       ) u_ram (
           .clk  (clk),
           .we   (we),
-          .waddr(bank_addr(push_idx[IN_W-1:1], wr_slot)),
+          .waddr(bank_addr(push_chan_copy[PUSH_COPY], wr_slot)),
           .wdata(push_ent),
           .re   (bank_re),
-          .raddr(bank_addr(bank_chan, slot)),
+          .raddr(bank_addr(bank_chan[side*NB+bank], slot)),
           .rdata(bank_rd[side][bank])
       );
     end
@@ -143,7 +149,7 @@ module ibs_tree_store #(
 
     // Read the pointers with the banks
     assign bank_re = rd_valid;
-    assign bank_chan = rd_chan;
+    assign bank_chan = {2 * NB{rd_chan}};
     assign bank_base[0] = rd_ptr[{rd_chan, 1'b0}];
     assign bank_base[1] = rd_ptr[{rd_chan, 1'b1}];
     assign bank_count[0] = count[{rd_chan, 1'b0}];
@@ -210,7 +216,7 @@ module ibs_tree_store #(
     assign table_chan = '0;
 
     logic unused_next;
-    assign unused_next = ^{q_next_chan, push_next_idx};
+    assign unused_next = ^{q_next_chan, push_next_idx, rd_chan_copy, push_chan_copy};
   end else begin : g_ram
     localparam int unsigned PORTS = 3;
     localparam int unsigned PORT_ITEM = 0;
@@ -240,8 +246,11 @@ module ibs_tree_store #(
     logic [PORTS-1:0] pop_bad;
     logic [PORTS-1:0] push_bad;
 
+    // Read each bank and the item port of the tables from a channel copy of their own
+    localparam int unsigned TABLE_COPY = READ_COPIES > 2 * NB ? 2 * NB : 0;
+
     assign port_re[PORT_ITEM] = rd_valid;
-    assign port_raddr[PORT_ITEM] = rd_chan;
+    assign port_raddr[PORT_ITEM] = rd_chan_copy[TABLE_COPY];
     assign port_re[PORT_LIVE] = 1'b1;
     assign port_raddr[PORT_LIVE] = q_next_chan;
     assign port_re[PORT_PUSH] = 1'b1;
@@ -315,8 +324,12 @@ module ibs_tree_store #(
     end
 
     assign bank_re   = rd_valid;
-    assign bank_chan = rd_chan;
     assign bank_base = '0;
+
+    for (genvar b = 0; b < 2 * NB; b++) begin : g_bank_chan
+      localparam int unsigned READ_COPY = READ_COPIES > b ? b : 0;
+      assign bank_chan[b] = rd_chan_copy[READ_COPY];
+    end
 
     always_comb begin
       for (int unsigned s = 0; s < 2; s++) begin
