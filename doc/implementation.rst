@@ -535,8 +535,16 @@ time with ``JOBS=2`` on the shared machine.
      - 1,052.2, in ``u_sums``
      - 303.7
      - ``make synth SYN_TOP=ibs_read_beats SYN_PARAMS="LEVELS 12"``
+   * - Tree level 11 through ``ibs_tree_level_syn``, hierarchical
+     - 97,133, 14,287, 208
+     - -305.7, the push channel of the cell below through admission to the read address of one bank tile (656 failing endpoints, all load-bound)
+     - -48.2, to ``req_take``
+     - ``make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 11" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2``
 
-No unit has a failing endpoint. The staging key-slot read port, which failed
+No unit other than the tree level has a failing endpoint. The tree level
+wrapper launches its inputs from registers, as the cells around it do, and
+the merge tree page gives its figures before and after the channel copies.
+The staging key-slot read port, which failed
 by 10,830.2 ps when one request drove the read address of all 768 key-slot
 macros, now passes, because every bank registers its own read address from
 the channel that the leaf cell sends a cycle ahead. Each address register

@@ -216,13 +216,18 @@ write goes to all copies:
   and writes back one cycle later, and which also forms the wake of the
   channel.
 
-A read returns the old word when its address is written in the same cycle.
-The live and arrival ports therefore take the word written in their read
-cycle from a register of the write port. The item port takes no bypass,
-because pops not yet written are counted by the cell as pending pops and an
-arrival not yet written only delays a key by one retry. The wake uses a pop
-count that can be a few pops old. That can only make an input look ready,
-which costs at most one retry and never loses a wake.
+Each copy has its own write enable, address and data registers, which drive
+its macro pins directly, and the RAM is written a cycle after the write port.
+A read returns the old word when its address is written in the same cycle, so
+a read misses the writes of its own cycle and of the cycle before. Registers
+of the write port hold both. The live and arrival ports take the newer of the
+two that matches their word, so they see every earlier write. The item port
+and the pop word of the arrival port take only the write of the cycle before,
+so they see what a directly written RAM would show. The item port needs no
+more, because pops not yet written are counted by the cell as pending pops
+and an arrival not yet written only delays a key by one retry. The wake uses
+a pop count that can be a few pops old. That can only make an input look
+ready, which costs at most one retry and never loses a wake.
 
 The leaf sweeps every table word to zero after reset and after
 ``job.flush``, one channel per cycle, and holds ``tree_idle`` low until the
@@ -232,7 +237,10 @@ key of its half can be popped, so it needs no sweep.
 
 A word that fails its parity check on any port ends the job with
 ``UNIT_TREE``, ``ERR_TREE_TABLE``, the run of the failed half and ``offset``
-set to ``LEVELS``, and pulses ``evt.tree_table``.
+set to ``LEVELS``, and pulses ``evt.tree_table``. Parity is checked on the
+stored word, not on a forwarded one. The last swept word is still being
+written in the first cycle after the sweep, so reads issued then are not
+checked.
 
 Store and cell tables
 ---------------------
@@ -263,6 +271,22 @@ the counts are formed in C1 from the table words. The item read takes no
 bypass, so it sees the same pushes as the banks, and the pops still in
 flight are counted by the cell as with flop tables. A register-file store
 therefore adds no cycle to the cell pipeline.
+
+The banks and the item port of a register-file store are read from channel
+registers of their own, so no register or gate drives the pins of more than
+one bank (24 macros at cell 11). The admission stage keeps one copy per bank,
+and one for the tables, of every register that it picks the item channel
+from: the sweep position, the head of the request queue, and the heads of the
+two retry queues. The copy of the request queue head is loaded a cycle ahead,
+from the queue or, when the queue will be empty, from the refill channel that
+the cell above sends a cycle ahead (``ref_next_chan``). Each copy of the item
+channel is then an AND-OR of its own registers with the four admission
+selects, and only the selects are shared between the banks. In the same way
+the cell below keeps one copy of its push channel register per bank of the
+store, which gives the bank write address. Neither adds a cycle. A cell fed
+by the stall predictor does not get its request channel a cycle ahead, so
+its store must have flop tables, and an elaboration check rejects a build
+that breaks this.
 
 .. list-table::
    :header-rows: 1
@@ -663,6 +687,64 @@ level 12. The port paths include the input and output delays of
 below. The level-12 port path from ``req_chan`` to ``rd_chan`` has a
 546.7 ps gate on a heavily loaded net and only 2.0 ps to spare, so it must be
 watched at placement.
+
+Synthesis of one level
+----------------------
+
+In the whole block the inputs of a cell come from registers of the cells
+around it, and a single register or admission gate drove the read address or
+write data of every bank copy of a store, through an unbuffered net. The
+single-cell runs above take those inputs from ports with the input delay of
+the SDC, so they do not show these paths. ``dv/unit/tree/ibs_tree_level_syn.sv``
+holds one cell with its store, or with the leaf source at the leaf, set up as
+``ibs_tree`` sets up level ``LEVEL``, and launches every input from a register
+of its own. The refill channel sent a cycle ahead is a register there, where
+the whole tree forms it in the decision stage of the cell above. For
+example, at level 11::
+
+   make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 11" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2
+
+The table gives the figures of that command for levels 10 to 12 before the
+read and push channel copies and the leaf table write registers described
+above, and for level 11 after them. Slack is from OpenSTA at the slow corner before
+placement, and the failing endpoints are register paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - RTL
+     - Cells, flip-flops, macros
+     - Worst register path, slack
+     - Failing endpoints
+   * - 10
+     - before
+     - 203,129, 34,148, 68
+     - -494.4 ps, admission item channel to the item read of a store table (flops)
+     - 29
+   * - 11
+     - before
+     - 96,385, 14,230, 208
+     - -4,356.1 ps, admission item channel (3,628.1 ps gate) through the bank read addresses to ``wake_flight``
+     - 801
+   * - 12
+     - before
+     - 173,931, 27,398, 288
+     - -3,119.5 ps, leaf pop table read to the pop write data of all three copies
+     - 1,006
+   * - 11
+     - after
+     - 97,133, 14,287, 208
+     - -305.7 ps, push channel of the cell below through the admission selects to the read address of one bank (789.6 ps gate into 24 macro pins)
+     - 656
+
+At level 11 the read address of the banks failed by 4,356.1 ps, because the
+admission output drove the 96 macros of the four banks and the 16 macros of
+the table item ports. With the copies every remaining failing endpoint is a
+read address pin of the store: 576 bank pins, which a copy reaches through
+one AND-OR gate into the 24 macros of its bank tile (789.6 ps before
+buffering), and 80 table pins at -50.3 ps. Splitting each bank into two tiles
+of half the depth, each with its own copy, would halve the bank load.
 
 Verification
 ------------

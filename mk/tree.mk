@@ -5,6 +5,7 @@ FORMAL_TARGETS += formal-tree
 
 TREE_F := rtl/tree.f
 TREE_WRAP := dv/formal/tree/ibs_tree_formal.sv
+TREE_SYN_WRAP := dv/unit/tree/ibs_tree_level_syn.sv
 TREE_BUILDS := 3,1,4 8,7,132 12,7,132
 TREE_PROOFS := sorted conserve fifo latency
 
@@ -16,6 +17,11 @@ lint-tree:
 	    --top-module ibs_tree_formal -GLEVELS=$$1 -GDEEP_LEVELS=$$2 -GKEY_W=$$3 || exit 1; \
 	  $(SLANG) -q -f $(COMMON_F) -f $(TREE_F) $(TREE_WRAP) --top ibs_tree_formal \
 	    -G LEVELS=$$1 -G DEEP_LEVELS=$$2 -G KEY_W=$$3 || exit 1; \
+	done
+	@for level in 10 11 12; do \
+	  echo "lint-tree: synthesis wrapper, LEVEL=$$level"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(TREE_F) $(TREE_SYN_WRAP) \
+	    --top-module ibs_tree_level_syn -GLEVEL=$$level || exit 1; \
 	done
 
 formal-tree:
