@@ -540,6 +540,11 @@ time with ``JOBS=2`` on the shared machine.
      - -305.7, the push channel of the cell below through admission to the read address of one bank tile (656 failing endpoints, all load-bound)
      - -48.2, to ``req_take``
      - ``make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 11" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2``
+   * - Tree level 12 through ``ibs_tree_level_syn``, hierarchical
+     - 174,556, 27,541, 288
+     - -552.7, the leaf pop table read through the decision to the pop write register (38 failing endpoints, all load-bound)
+     - -898.8, to ``ref_next_chan``
+     - ``make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 12" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2``
 
 No unit other than the tree level has a failing endpoint. The tree level
 wrapper launches its inputs from registers, as the cells around it do, and

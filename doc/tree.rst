@@ -706,7 +706,7 @@ example, at level 11::
 
 The table gives the figures of that command for levels 10 to 12 before the
 read and push channel copies and the leaf table write registers described
-above, and for level 11 after them. Slack is from OpenSTA at the slow corner before
+above, and for levels 11 and 12 after them. Slack is from OpenSTA at the slow corner before
 placement, and the failing endpoints are register paths.
 
 .. list-table::
@@ -737,6 +737,11 @@ placement, and the failing endpoints are register paths.
      - 97,133, 14,287, 208
      - -305.7 ps, push channel of the cell below through the admission selects to the read address of one bank (789.6 ps gate into 24 macro pins)
      - 656
+   * - 12
+     - after
+     - 174,556, 27,541, 288
+     - -552.7 ps, leaf pop table read through the decision (1,078.5 ps gate in the cell) to the pop write register
+     - 38
 
 At level 11 the read address of the banks failed by 4,356.1 ps, because the
 admission output drove the 96 macros of the four banks and the 16 macros of
@@ -745,6 +750,13 @@ read address pin of the store: 576 bank pins, which a copy reaches through
 one AND-OR gate into the 24 macros of its bank tile (789.6 ps before
 buffering), and 80 table pins at -50.3 ps. Splitting each bank into two tiles
 of half the depth, each with its own copy, would halve the bank load.
+
+At level 12 the write ports of the leaf tables failed by 3,119.5 ps, because
+the pop decision drove the write data of the 48 macros of the three pop table
+copies. With the write registers of each copy the 38 remaining endpoints are
+reached from the decision of the cell, whose slowest gate (1,078.5 ps) drives
+the winner select, and from ``keys.avail_run``, which addresses the
+2,048-word flop copies of the woken and dequeue toggles (-264.6 ps).
 
 Verification
 ------------
