@@ -105,7 +105,7 @@ run that covers it, or says that none exists yet.
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - ``test-top-ckpt_slverr_4095`` (1,717 cycles), ``test-top-ckpt_budget_preempt`` (1,075 cycles) and ``test-top-ckpt_wr_timeout`` (959 cycles from the time-out) measure the budget at the ports and read ``CKPT_CYCLES``. Every checkpoint plan checks the arrived counts against the input totals. ``test-ckpt`` writes both tables at one beat per cycle, and ``test-read`` checks the arrived-count pulses that feed them.
+     - ``test-top-ckpt_slverr_4095`` (1,464 cycles), ``test-top-ckpt_budget_preempt`` (822 cycles) and ``test-top-ckpt_wr_timeout`` (705 cycles from the time-out) measure the budget at the ports and read ``CKPT_CYCLES``. Every checkpoint plan checks the arrived counts against the input totals. ``test-ckpt`` writes both tables at one beat per cycle, and ``test-read`` checks the arrived-count pulses that feed them.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major

@@ -100,43 +100,72 @@ every one of them.
 A unit is laid out whole when it is expected to stay under about 50,000
 cells at ``LEVELS=8``. The staging, the read scheduler, the run former and
 the merge tree are larger, so their submodules with plain ports are laid out
-instead. The sizes are judged from the full-size unit syntheses under
-Results, because the units have not been synthesized one by one at
-``LEVELS=8``.
+instead.
 
 .. list-table::
    :header-rows: 1
 
    * - Units
      - Top modules
-     - Reason
    * - ``csr``, ``job_engine``, ``ckpt``, ``out``
      - ``ibs_csr_lint``, ``ibs_job_lint``, ``ibs_ckpt_lint``, ``ibs_out_lint_top`` (assembler, integrity checker and write manager)
-     - whole unit through its lint wrapper
    * - ``read_ids``, ``read_tags``, ``read_issue``, ``read_ar``, ``read_sums``, ``read_timer``, ``read_report``
      - read scheduler submodules
-     - the CRC-64 sums alone were 70,925 cells at full size
    * - ``key_norm``, ``staging_pay``, ``staging_keys``, ``staging_half``
      - staging submodules
-     - the normalizer lanes, payload banks and key slots each carry a large share
    * - ``rf_sort_net``, ``rf_gab``
      - run former submodules
-     - the sorting network is the largest part
    * - ``tree_cell_1`` to ``tree_cell_8``, ``tree_store_1`` to ``tree_store_7``, ``tree_leaf_src``, ``stall_predictor``
      - one tree cell and one store per level
-     - eight levels of 132-bit compares
 
 The glue of the split units is not laid out on its own, nor are the modules
 with interface ports and no wrapper (``ibs_read_commit``,
-``ibs_staging_admit``, ``ibs_staging_pool``, ``ibs_rf_fetch``,
-``ibs_rf_place`` and the tree glue) or the part of ``ibs_read_beats`` beside
-its sums. Note that ``out`` holds the integrity checker, which gave 116,736
-cells at full size, mostly in its normalizer and CRC-64 trees, which do not
-shrink at ``LEVELS=8``. It may therefore be past the limit, and it is kept
-whole only because the assembler and the write manager have no wrapper of
-their own. The parameters in ``syn/units.mk`` are written out by hand from
-the instances, because ORFS needs them as plain values, so a change of a
-parameter in the RTL must be repeated there.
+``ibs_staging_admit``, ``ibs_staging_pool``, ``ibs_staging_forecast``,
+``ibs_rf_fetch``, ``ibs_rf_place`` and the tree glue) or the part of
+``ibs_read_beats`` beside its sums. The parameters in ``syn/units.mk`` are
+written out by hand from the instances, because ORFS needs them as plain
+values, so a change of a parameter in the RTL must be repeated there.
+
+The netlist of ``make synth SYN_LEVELS=8`` gives the size of each instance
+at ``LEVELS=8``, counted over its submodules. It was made on the RTL before
+the two-stage table reads of the read scheduler, the packed free-line list
+and the channel copies of the tree. Nine layout units are past
+50,000 cells in it and must be split further before they can be routed on a
+24 GB machine.
+
+.. list-table:: Layout units past 50,000 cells in the ``make synth SYN_LEVELS=8`` netlist
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Largest part
+   * - ``ckpt``
+     - 176,149
+     - the two count tables, 62,392 and 62,355 (flip-flops at ``LEVELS=8``)
+   * - ``out``
+     - 157,249
+     - the integrity checker, 110,392, of which 47,471 in its normalizer
+   * - ``staging_pay``
+     - 154,643
+     - eight banks of 36 macros with their write queues and tile multiplexers
+   * - ``rf_sort_net``
+     - 119,149
+     - 20 register stages of 16 keys
+   * - ``tree_store_4``
+     - 118,414
+     - bank tables held in flip-flops, under the macro limit at ``LEVELS=8``
+   * - ``tree_leaf_src``
+     - 93,647
+     - the run tables, 88,668, three copies of 22,094 each for the arrival port
+   * - ``read_sums``
+     - 70,966
+     - the CRC-64 sums of 256 tags
+   * - ``tree_store_3``
+     - 64,844
+     - as ``tree_store_4``
+   * - ``read_tags``
+     - 51,533
+     - the tag tables and their two-stage reads
 
 Flow settings
 -------------
@@ -448,16 +477,23 @@ layer of the network now holds its group until the next one, which comes at
 least seven cycles later, and the placement reads the group there. This took
 the run former from 52,416 to 49,999 flip-flop bits.
 
-Only the read scheduler reads a table through more than a 64:1 multiplexer.
-``u_tags`` reads its 256-entry flip-flop tables through 256:1 multiplexers,
-and ``u_timer``, ``u_beats``, ``u_ids`` and the scheduler itself read
-128-entry and 256-entry tables in the same way.
+The table was made before the read scheduler read its tables over two
+registered stages. It then read 256-entry and 128-entry flip-flop tables in
+``u_tags``, ``u_timer``, ``u_beats``, ``u_ids`` and the scheduler itself
+through single multiplexers of up to 256:1. A Yosys elaboration of
+``ibs_read_sched_flat`` with the same options after the change gives a
+widest select of 7 bits, the RID lookup of the outstanding mask, which the
+read scheduler page explains. ``make elab-units`` has not been run since.
 
 Netlist census of the 256-way build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth SYN_LEVELS=8 JOBS=2`` was run on the RTL before the placement
-read the network output. Yosys took 1 hour 38 minutes with a peak of 4.3 GB.
+read the network output, the two-stage table reads of the read scheduler, the
+packed free-line list and the channel copies of the tree. It shared the
+machine with unit syntheses, test builds and a layout. Yosys took 1 hour 38
+minutes with a peak of 4.3 GB, and the whole target 1 hour 44 minutes with a
+peak of 5.3 GB.
 ``make syn-units SYN_LEVELS=8`` on its netlist counts 1,731,833 cells,
 283,570 flip-flops and 677 macros (244,559 um\ :sup:`2` of cells and
 164,997 um\ :sup:`2` of macros).
@@ -512,101 +548,35 @@ forecast order holds 11,860 flip-flops. Only the run former and
 ``u_tree.g_level[4]`` have a single submodule with most of their cells
 (``u_net``, 43,628 flip-flops, and ``g_store.u_store``, 22,440).
 
+Before placement the worst register path of that netlist is -640.4 ps. It
+fails in tree levels 5, 6 and 7 (-640.4, -393.7 and -361.2 ps, 108
+endpoints, all load-bound), from the push channel of the cell below through
+the admission logic to the read address of every bank of the store, and in
+the checkpoint manager (-389.7 ps, 16 endpoints), from the integrity
+checker's output FIFO to the write data of the commit queue. Every other unit
+has at least 159.3 ps. The registered commit-queue codewords address the
+checkpoint path. The channel copies of the tree do not address the tree
+paths, because a level k takes copies only where 2\ :sup:`k` exceeds
+``TABLE_MAX`` (256), which no level of the 256-way build does.
+
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The latest full-size run (``make synth JOBS=2``, hierarchical, ``LEVELS=12``)
-was made on the RTL before the forecast request order, the shared
-integrity-checker normalizer and the side RAM of the sorting network. It was
-started alone on the machine, and test builds joined it after a few minutes.
-The run took 1 hour 30 minutes of wall time, Yosys 1 hour 24 minutes with a
-peak of 4.4 GB, and the whole target a peak of 6.6 GB. The netlist holds
-2,051,194 cells, 312,398 flip-flops and 2,912 macros (279,934 um\ :sup:`2` of
-cells and 1,521,181 um\ :sup:`2` of macros). The worst register path is
--10,673.9 ps and the total negative slack -14,170,214 ps.
-
-.. list-table:: ``make synth``, cells by unit
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flip-flops
-     - Macros
-   * - ``u_staging``
-     - 317,023
-     - 28,450
-     - 1,712
-   * - ``u_read_sched``
-     - 232,526
-     - 26,785
-     - 190
-   * - ``u_tree`` levels 10, 11 and 12
-     - 201,366, 94,957 and 172,186
-     - 33,755, 13,819 and 27,097
-     - 68, 208 and 288
-   * - ``u_tree`` levels 1 to 9, links and glue
-     - 428,094
-     - 85,129
-     - 116
-   * - ``u_integrity``
-     - 179,075
-     - 15,529
-     - 119
-   * - ``u_run_former``
-     - 162,632
-     - 56,828
-     - 24
-   * - ``u_ckpt``
-     - 67,505
-     - 8,588
-     - 112
-   * - ``u_job_engine``, ``u_write_mgr``, ``u_out_asm``, ``u_csr`` and the top
-     - 96,428
-     - 16,351
-     - 75
-
-.. list-table:: ``make synth``, worst setup slack before placement in ps
-   :header-rows: 1
-
-   * - Unit
-     - Register paths
-     - Failing endpoints
-   * - ``u_csr``, ``u_write_mgr``, ``u_out_asm``, ``u_job_engine``, ``u_integrity``, ``u_read_sched``, ``u_run_former``
-     - 114.8 to 1,601.3
-     - 0
-   * - ``u_tree`` levels 1 to 4 and the links
-     - 379.6 to 1,195.3
-     - 0
-   * - ``u_tree`` levels 5 to 9
-     - -720.5, -337.3, -390.4, -451.3 and -256.4
-     - 129, all load-bound
-   * - ``u_tree`` levels 10, 11 and 12
-     - -1,873.5, -4,068.6 and -2,063.7
-     - 8,419, all load-bound
-   * - ``u_ckpt``
-     - -387.2
-     - 16
-   * - ``u_staging``
-     - -10,673.9
-     - 10,346, of which 2,907 load-bound
-
-The worst path runs from ``u_staging.u_pool.ret_line_q`` through the SECDED
-encoder of the free-line list to the write data of all 256 rows of its
-``fakeregfile_128x64`` tiles, one unbuffered net per bit. In the tree the
-failing paths start at the request channel register of the cell above
-(``ref_chan``, ``push_chan``) and end at the read address or write data of
-every bank copy of the cell's store, again through unbuffered nets. The
-``u_ckpt`` paths start in the integrity checker's output FIFO and end at the
-write data of the commit queue's macros. The read scheduler's worst path ends
-at the normal request queue, which the forecast order removed. No full-size
-run has been made since those changes, nor since the free-line list was
-packed and the commit queue write registered (see the unit syntheses below).
+The latest finished full-size run (``make synth JOBS=2``, on the RTL before
+the forecast request order) took 1 hour 30 minutes with a peak of 6.6 GB. Its netlist held
+2,051,194 cells, 312,398 flip-flops and 2,912 macros, and its worst register
+path was -10,673.9 ps, from ``u_staging.u_pool.ret_line_q`` through the
+SECDED encoder of the free-line list to the write data of all 256 rows of its
+tiles. Tree levels 5 to 9 failed by -256.4 to -720.5 ps and levels 10 to 12
+by -1,873.5, -4,068.6 and -2,063.7 ps, from the channel registers of the
+neighbouring cell to the address and data pins of every bank copy, and the
+checkpoint manager by -387.2 ps into the commit queue.
 
 Unit syntheses at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run below times the RTL as it stands. The first four were run one at a
-time with ``JOBS=2`` on the shared machine.
+Every run below times the RTL as it stands and was run with ``JOBS=2`` on a
+shared machine.
 
 .. list-table:: Unit syntheses at ``LEVELS=12`` before placement, slack in ps
    :header-rows: 1
@@ -662,115 +632,102 @@ time with ``JOBS=2`` on the shared machine.
      - -898.8, to ``ref_next_chan``
      - ``make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 12" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2``
 
-No unit other than the tree level has a failing endpoint. The tree level
-wrapper launches its inputs from registers, as the cells around it do, and
-the merge tree page gives its figures before and after the channel copies.
-The staging key-slot read port, which failed
-by 10,830.2 ps when one request drove the read address of all 768 key-slot
-macros, now passes, because every bank registers its own read address from
-the channel that the leaf cell sends a cycle ahead. Each address register
-drives the 48 macros of its own bank. The run former paths that failed in the
-full-size run ended at the write data of a payload tag table, which the
-pooled design does not have. The paths through the side RAM of the sorting
-network have 1,288.1 ps (read data to ``u_place``) and 1,715.6 ps (into the
-macros), read with OpenSTA from the same netlist. Before that RAM, the run
-former gave 162,273 cells, 56,828 flip-flops and the same two worst paths
-(29 min 34 s wall and 773 MB, where the run with the RAM took 24 min 18 s and
-776 MB). The key-slot run took 10 min 14 s and 565 MB.
+No unit other than the tree levels has a failing endpoint. The pool and
+tree-level tops launch every input from a register, so their paths start at
+a flip-flop as in the whole block. The other units take their inputs from
+ports with the 667 ps input delay of the SDC.
 
-The pool top registers every input, so that its paths start at a flip-flop
-as in the whole block. Before the free-line list was packed and its write
-registered, the same command gave 17,190 cells, 641 flip-flops and 256
-``fakeregfile_128x64`` macros, with a worst register path of -10,049.4 ps from
-``ret_line_q`` through the SECDED encoder to the write data of every list
-macro, and 8,990 failing endpoints. Yosys took 56 s for the packed pool.
+.. list-table:: The same commands before the last change of each unit
+   :header-rows: 1
 
-The commit queue registers its codewords ahead of the queue RAM, which adds
-323 flip-flops to the checkpoint unit. In this unit run the line inputs are
-ports, so the path from the integrity checker's output FIFO that failed by
-387.2 ps in the full-size run is timed only in the whole block.
-
-The checkpoint paths that failed by 727.6 ps in the full-size run went from
-the state register to the read lines of the count tables, which every lane
-now registers for its own macros. The worst port path starts at ``load_we``,
-which selects the write address of every lane through one gate of 1,049.4 ps
-before placement. In the whole block that input comes from a register of the
-resume unit. In the checkpoint run Yosys took 3 min 57 s and 253 MB.
-
-The same command on the integrity checker with its two one-lane normalizers
-gave 178,547 cells, 15,529 flip-flops and 22,805.1 um\ :sup:`2` of standard
-cells (register paths 642.0 ps, port paths 244.3 ps). With the one four-lane
-normalizer it gives 116,736 cells and 16,463.3 um\ :sup:`2`, so the copies
-were 61,811 cells. Both runs took 9 min 20 s, with peaks of 674 MB and
-530 MB.
+   * - Unit
+     - Before
+     - Change
+   * - ``ibs_staging_pool_syn``
+     - 17,190 cells, 256 ``fakeregfile_128x64``, -10,049.4 ps from ``ret_line_q`` through the encoder to every list macro, 8,990 failing endpoints
+     - three codewords per row through gather and scatter registers, registered write port per group of rows
+   * - ``ibs_tree_level_syn``, level 11
+     - 96,385 cells, -4,356.1 ps, 801 failing endpoints, one admission gate of 3,628 ps on 112 macro pins
+     - per-bank copies of the item channel and of the push channel of the cell below
+   * - ``ibs_tree_level_syn``, level 12
+     - 173,931 cells, -3,119.5 ps, 1,006 failing endpoints, the pop write data on 48 pins
+     - write registers per copy of the leaf run tables
+   * - ``ibs_tree_level_syn``, level 10
+     - 203,129 cells, 34,148 flip-flops, 68 macros, -494.4 ps, 29 failing endpoints
+     - not run after the change
+   * - ``ibs_read_tags``
+     - 60,310 cells, no register path, port path 5.0 ps through two 256:1 reads in series
+     - reads over two registered stages of at most 64 entries
+   * - ``ibs_integrity_wrap``
+     - 178,547 cells, 15,529 flip-flops
+     - one four-lane normalizer instead of three (61,811 cells fewer)
 
 Layouts
 ~~~~~~~
 
-The group assembly buffer of the run former (``rf_gab``) was the first unit
-of the list to be laid out, because it holds macros at ``LEVELS=8`` and is
-small. Its synthesis gave 8,032 cells and 24 ``fakeregfile_128x64`` macros.
-The run was made with ``make pnr PNR_TOP=ibs_rf_gab PNR_PARAMS="KEY_W 132
-GROUPS 64" JOBS=2`` and read with ``make pnr-report PNR_TOP=ibs_rf_gab``.
+Each layout below was run with ``JOBS=2`` and read with ``make pnr-report
+PNR_TOP=<top> PNR_REPORT_DIR=build/syn/pnr-<unit>``. Slack is given at WC
+and BC in picoseconds.
 
-.. list-table:: ``ibs_rf_gab`` layout, slack in ps, area in um\ :sup:`2`
+.. list-table:: Unit layouts of the 256-way build
    :header-rows: 1
 
-   * - Stage
-     - Setup slack, WC and BC
-     - Hold slack, WC and BC
-     - Standard cell area, utilization
-   * - Detailed placement
-     - 501.6, 1,009.2
-     - 76.6, 14.5
-     - 1,396.2, 31.1 %
-   * - Clock tree synthesis
-     - 546.2, 980.3
-     - 0.2, 0.0
-     - 1,523.3, 31.5 %
-   * - Global routing
-     - 447.6, 900.8
-     - 56.2, 14.7
-     - 1,528.6, 31.6 %
-   * - Final report
+   * - Unit
+     - Cells after synthesis
+     - Furthest stage
+     - Setup slack
+     - Hold slack
+     - Result
+   * - ``rf_gab``
+     - 8,032 and 24 ``fakeregfile_128x64``
+     - final report
      - 374.7, 873.3
      - 82.5, 12.6
-     - 1,528.6, 31.6 %
+     - every release criterion met, all 14,704 nets routed, no DRC violation, every port with a minimum and a maximum delay
+   * - ``staging_keys``
+     - 20,191 and 48 ``fakeregfile_128x64``
+     - detailed placement
+     - 494.4, 971.1
+     - -1.6, -51.6 (before clock tree synthesis)
+     - the first run stopped in detailed placement (``DPL-0036``), because 17 repeaters that repair had put on top of macros were farther from a free site than the default displacement allows. With ``-max_displacement 2000``, now in ``syn/config.mk``, detailed placement passes. The later steps have not been run.
+   * - ``read_sums``
+     - 70,946
+     - global routing
+     - 379.2, 828.6
+     - 51.2, 0.1
+     - detailed routing was stopped by the kernel's out-of-memory killer 40 minutes after the start of the step, at a peak of 18.0 GB, on a machine shared with a CI run and a full-size synthesis. The unit is past 50,000 cells.
+   * - ``staging_pay``
+     - 157,384 and 288 macros
+     - macro placement
+     - none
+     - none
+     - stopped by hand after 25 minutes of macro placement, because the unit is three times past 50,000 cells and cannot be routed in 24 GB
 
-The macros take 6,741.5 um\ :sup:`2`. Global routing ended 49 minutes after
-the start of the run, with no setup or hold violation at either corner, and
-the repair after it inserted 24 buffers. The first detailed-routing run was
-killed in its repair iterations together with the job that had started it.
-Detailed routing and the finishing steps were then run again from the global
-routing result in the same folder, on a machine shared with test runs, and
-took 48 minutes with a peak of 10.0 GB. The router left no DRC violation
-after its last repair iteration and routed all 14,704 nets, with no antenna violation. Every port
-has a minimum and a maximum delay (618 inputs, 604 outputs), and ``make
-pnr-report PNR_TOP=ibs_rf_gab`` passes every release criterion.
-
-A 32-bit, 16-deep
-``ibs_fifo`` (``make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"``)
-was routed in 57 minutes with 577.8 ps of setup slack at WC, 1.6 ps of hold
-slack at BC, all 2,728 nets routed and no DRC violation.
+``rf_gab`` took 49 minutes to global routing and 48 minutes of detailed
+routing, with a peak of 10.0 GB. A 32-bit, 16-deep ``ibs_fifo`` (``make pnr
+PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"``) was routed in 57 minutes
+with 577.8 ps of setup slack at WC, 1.6 ps of hold slack at BC, all 2,728
+nets routed and no DRC violation.
 
 Known limitations
 -----------------
 
-Only ``rf_gab`` of the 34 layout units has a finished layout. One unit of
-this size takes about an hour and a half and up to 10 GB, so the others need
-a machine of their own for about two days. The gate-level checks have not
-completed on a ``LEVELS=8`` netlist of ``ibs_top``, because both builds ran
-out of a 12 GB cap, and the whole-block layout has not been tried again
-after the flat and hierarchical runs on an earlier RTL, which did not leave
-technology mapping.
+Full-size timing is not closed (see Full-size synthesis). The tree levels
+that keep their stores in macros but take no channel copies (levels 5 to 8
+at ``LEVELS=12`` and 5 to 7 at ``LEVELS=8``) still drive every bank from one
+channel register, and at levels 11 and 12 the one-level runs fail by 305.7
+and 552.7 ps after the copies.
 
-Full-size timing is not closed. The last full-size run fails in the staging
-free-line list (-10,673.9 ps), tree levels 5 to 12 (down to -4,068.6 ps) and
-the checkpoint manager's commit queue (-387.2 ps). The staging and tree paths
-are unbuffered nets from one register to every tile row or bank copy, which
-need registered and replicated drivers in the RTL. The unit runs above pass
-because their inputs are ports with a 667 ps input delay and the free-line
-list was not among them.
+Only ``rf_gab`` has a finished layout. A unit of about 30,000 cells takes
+about an hour and a half and up to 10 GB, and ``read_sums`` (70,946 cells)
+needed more than 18 GB in detailed routing, so the nine units past 50,000
+cells must be split further and the others need a machine of their own for
+about two days. The gate-level checks have not run on a netlist of
+``ibs_top``, because the builds need more than 12 GB.
+
+At ``LEVELS=8`` the per-run memories of 256 words stay under the 4,096-bit
+macro limit and become flip-flop tables read through 256:1 multiplexers,
+which is past the 64:1 budget of one pipeline stage.
 
 The checkpoint count tables still take their write ports straight from the
 checkpoint manager's multiplexer, with the ``+ 1`` of the committed count and

@@ -2179,22 +2179,25 @@ changes the mutant rows alone took about 10,000 CPU seconds (58 rows of about
 176 s), and the tests built every bench with its own copy of the run-time
 objects.
 
-The latest whole run of ``.ci/run``, with these changes and the forecast
-request order, took 2,167 seconds (36 minutes) on 8 cores in a fresh clone
-with no ``HOME`` and ``CI=true``. The detailed routing of a unit layout (two
-threads, 10 GB) shared the machine for its first ten minutes, and six mutant
-rows of a new draw, run by hand at low priority, for about fifteen minutes.
-``make test`` ran 179 targets and ended after 33 minutes (175 passed,
-``test-top-pool_tag_flip_64b`` failed, and the three listed known issues
-failed). ``coverage-report`` then failed on the admission-limit cover point,
-which no case reaches since dry runs are served in forecast order. The seven
+The latest whole run of ``.ci/run`` took 3,997 seconds (67 minutes) on 8
+cores in a fresh clone with no ``HOME`` and ``CI=true``. It shared the
+machine for its whole length with a full-size synthesis (one core, up to
+5 GB) and the layout of two units (two threads, one of which the kernel
+stopped at 18 GB in detailed routing). It passed. ``make test`` ran 192
+targets with the coverage counters and ended after 60 minutes (188 passed,
+and the four listed known issues ``test-forecast-rate``,
+``test-tree-local-rate``, ``test-top-fcst_equal_64b`` and
+``test-top-fcst_presorted_64b`` failed). ``coverage-report`` passed with
+98.34% of lines, 97.83% of branches and 169 of 170 cover points, the one
+exclusion being ``UNSUPPORTED``. Lint and elaboration passed, the seven
 proofs passed and ``formal-forecast-once`` was undecided after its 900
-seconds, as listed. The mutant rows ended last (50 killed, 5 proved by eqy,
-M03 and M28 waived, 0 survived). The known issue and the exclusion for those
-two failures were added afterwards, and ``make coverage-report`` on the same
-counters then passed, but the whole run was not repeated. Its time is above
-the half hour that CI aims at, and no run has been timed on a machine of its
-own.
+seconds, as listed. The mutant rows gave 56 killed and 5 proved by eqy, with
+M03 and M28 waived and none surviving. Its time is above the half hour that
+CI aims at, and no run has been timed on a machine of its own.
+
+The run before it took 2,167 seconds (36 minutes), beside ten minutes of the
+detailed routing of a unit layout and fifteen minutes of mutant rows run by
+hand. ``make test`` then ran 179 targets in 33 minutes.
 
 The run before these changes took 3,509 seconds
 (58 minutes) on 8 cores with an empty ``HOME`` and ``CI=true``, while a

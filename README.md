@@ -95,9 +95,8 @@ the ASAP7 flow (`doc/implementation.rst`).
 when it is missing. It starts lint, elaboration, the proofs and the mutant rows
 beside the tests, and the rows take the compiled objects of the tests from the
 cache. The latest whole run, in a fresh clone with `CI=true` and no `HOME`,
-took 2,167 seconds (36 minutes) on 8 cores. For its first ten minutes it
-shared the machine with the detailed routing of a unit layout on two threads,
-and for about fifteen minutes with six mutant rows run at low priority
+took 3,997 seconds (67 minutes) on 8 cores, sharing the machine with a
+full-size synthesis and a unit layout for its whole length
 (`doc/verification.rst`). It has not been timed on a machine of its own.
 
 ## Results
@@ -122,7 +121,8 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Merge rate, 200 and 64 runs of random keys, 64-byte entries, steady-state window | no target | 0.759 and 0.274 | `make test` (`test-top-fcst_random_200`, `test-top-fcst_random_64`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.020 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.251 | `make test` (`test-top-merge_few_keys`) |
-| Forecast tree picks per cycle, requests over 4 and 16 groups, `LEVELS` 12 | one every two cycles from 4 groups | 0.163 (missed) and 0.520 | `make test` (`test-forecast`) |
+| Forecast tree picks per cycle, requests over 4 and 16 groups, `LEVELS` 12 | one every two cycles from 4 groups | 0.163 (missed) and 0.519 | `make test` (`test-forecast-rate`) |
+| Cycles at the payload pool's admission limit, 4,096 runs of 64-byte entries with split keys and W ready 25% of the time | reached (cover point) | 68,602 | `make test` (`test-top-pool_limit_64b`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
 | Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9898 (missed) | `make test` (`test-tree-local-rate`) |
@@ -130,24 +130,66 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Read beats accepted per cycle under random R interleaving | 0.99 | 0.9914 to 0.9917 | `make test` (`test-read`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9350 | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | 0.9485 | `make test` (`test-top-rf-perf-16b`) |
-| Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,718 (`CKPT_CYCLES` 1,720) | `make test` (`test-top-ckpt_slverr_4095`) |
-| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 1,076 (`CKPT_CYCLES` 1,078) | `make test` (`test-top-ckpt_budget_preempt`) |
-| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 959 (`CKPT_CYCLES` 958) | `make test` (`test-top-ckpt_wr_timeout`) |
-| RTL lines and branches hit by the tests, merged | 90% each | 98.34% and 98.03% | `make coverage` |
-| Cover points hit | all 170 | 168, with `UNSUPPORTED` (which this build cannot produce) and the admission limit (not reached by any case) excluded with their reasons | `make coverage` |
+| Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,464 (`CKPT_CYCLES` 1,466) | `make test` (`test-top-ckpt_slverr_4095`) |
+| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 822 (`CKPT_CYCLES` 824) | `make test` (`test-top-ckpt_budget_preempt`) |
+| Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.34% and 97.83% | `make coverage` |
+| Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 56 killed and 5 proved of 63, M03 and M28 waived | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -10,673.9 ps, on the RTL before the forecast order | `make synth` |
-| Layout of the 256-way build's units at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | `rf_gab`: setup 374.7 and 873.3 ps, hold 82.5 and 12.6 ps, all met. The other 33 units not run | `make pnr PNR_TOP=ibs_rf_gab`, `make pnr-report` |
+| Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on the RTL before the packed free-line list, the tree channel copies and the registered commit-queue codewords | `make synth SYN_LEVELS=8` |
+| Layout of `rf_gab` (256-way build) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 374.7 and 873.3 ps, hold 82.5 and 12.6 ps, all 14,704 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_gab`, `make pnr-report` |
+| Layout of `staging_keys` | same | detailed placement only: setup 494.4 and 971.1 ps, later steps not run | `make pnr PNR_UNITS=staging_keys` |
+| Layout of `read_sums` | same | global routing only: setup 379.2 and 828.6 ps, hold 51.2 and 0.1 ps. Detailed routing killed at 18.0 GB (70,946 cells) | `make pnr PNR_UNITS=read_sums` |
+| Layout of `staging_pay` | same | stopped in macro placement (157,384 cells, 288 macros, past 50,000) | `make pnr PNR_UNITS=staging_pay` |
+| Layout of the other 30 units | same | not run | `make pnr` |
 
-`make test` runs 179 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 192 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
 
+- Full-size timing is not closed. The latest finished full-size synthesis
+  (`make synth`, on the RTL before the forecast order) failed before
+  placement in the staging free-line list (-10,673.9 ps), tree levels 5 to 12
+  (down to -4,068.6 ps) and the commit queue (-387.2 ps). Unit runs of the
+  changed RTL (`doc/implementation.rst`) give the packed free-line list
+  +728.7 ps and the checkpoint unit +1,103.6 ps, while tree levels 11 and 12
+  still fail by 305.7 and 552.7 ps after the channel copies, and the levels
+  whose stores take no copies (5 to 8) are unchanged. The 256-way netlist
+  fails by 640.4 ps in tree levels 5 to 7 and by 389.7 ps in the commit
+  queue (before the copies and the registered codewords).
+- Of the 34 layout units of the 256-way build, `rf_gab` meets every release
+  criterion (`make pnr-report PNR_TOP=ibs_rf_gab`). `staging_keys` passes
+  detailed placement and its later steps have not been run. `read_sums`
+  (70,946 cells) reached global routing with positive setup and hold slack
+  at both corners, and its detailed routing was killed by the kernel at
+  18.0 GB. `staging_pay` (157,384 cells with 288 macros) was stopped in macro
+  placement. Nine units are past 50,000 cells at `LEVELS` 8 and must be split
+  further, and the others have not been run (`doc/implementation.rst`).
+- The gate-level checks of the 256-way netlist (`make gate-reset` in Icarus,
+  `make gate-merge` in Verilator) have not run. Both builds of the
+  1,731,833-cell netlist of `make synth SYN_LEVELS=8` stopped at a 12 GB
+  memory cap (12.6 GB and 12.5 GB), and they have not been tried with more
+  memory on a machine of their own. `make gate-merge-rtl GATE_ASAP7=1` passes
+  on the RTL with the macro tiling and models.
+- At `LEVELS` 8 the per-run memories of 256 words are under the 4,096-bit
+  macro limit, so 35 RAM-wrapper instances (82,756 flip-flops) are built from
+  flip-flops with 256:1 read multiplexers, past the 64:1 budget. In the read
+  scheduler the RID lookup of the outstanding mask stays 128:1 so that an
+  ARID returns in the cycle of its `RLAST` (`doc/read_sched.rst`), and its
+  256-deep commit and retry FIFOs are flip-flop FIFOs read through 256:1
+  multiplexers.
 - The unbounded forecast-tree proof (`formal-forecast-once`, `forecast_once.sby`)
   is undecided since the tree keeps dry runs in forecast order with a FIFO
   fallback. The bound checker and the unit and top-level benches check the
   same properties, and `formal-forecast-live` passes (`doc/staging.rst`).
+- The forecast tree sustains a pick every two cycles only with requests over
+  16 groups (0.519). With four groups it gives 0.163 picks per cycle at
+  `LEVELS` 12 (`test-forecast-rate`), because each pick passes its group over
+  for 2 x (`LEVELS` - 4) + 9 cycles until its replay has passed the minimum.
+  Four groups can reach the stated rate only with a faster replay or more
+  than one clear per group in flight, which is an architecture change.
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.9898 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.9993, and about 79
   cycles are lost at each switch of halves while the deep cells finish the
@@ -155,47 +197,18 @@ with the reasons given there and do not fail the run.
   meets 0.85.
 - A run drained alone (every key equal, or presorted disjoint runs) is merged
   at 8 entries per read round trip, which takes the 500-cycle latency plus
-  about 50 cycles, so `test-top-fcst_equal_64b` and
-  `test-top-fcst_presorted_64b` measure 0.0145 against the stated 0.016.
-- Full-size timing is not closed. The latest full-size synthesis (`make
-  synth`, on the RTL before the forecast order) fails the 2,222 ps period
-  before placement in the staging free-line list (-10,673.9 ps), tree levels
-  5 to 12 (down to -4,068.6 ps) and the checkpoint manager's commit queue
-  (-387.2 ps), all behind nets from one register to every macro row or bank
-  copy (`doc/implementation.rst`). The forecast tree alone closes at full size
-  (`make synth SYN_TOP=ibs_staging_forecast`, +929.1 ps).
-- One of the 34 layout units of the 256-way build has a finished layout
-  (`rf_gab`, every release criterion met, `make pnr-report
-  PNR_TOP=ibs_rf_gab`). The others, the whole-block 256-way netlist and the
-  gate-level checks on it (`make gate-merge`, `make gate-reset`) have not been
-  run (`doc/implementation.rst`).
+  about 44 cycles, so `test-top-fcst_equal_64b` and
+  `test-top-fcst_presorted_64b` measure 0.0147 against the stated 0.016.
 - The pool proof (`make formal-pool`) is bounded at 12 cycles with 8 lines,
   and its progress part covers the free-line supply, not the admission order
   or the rule that picks dry runs without the room check.
-- The forecast tree sustains a pick every two cycles only with requests over
-  all 16 groups. With four groups it gives 0.16 to 0.25 picks per cycle,
-  because each pick passes its group over for 25 cycles (`test-forecast`).
 - After an uncorrectable count word the run's later entries carry offsets
   counted on from the bad word, but their lines are never issued. A burst
   whose write-manager data word is uncorrectable has already issued its AW,
   so it is sent with its strobes cleared rather than held back
   (`doc/output.rst`).
-- The checkpoint count tables go out at four beats every six cycles, while
-  `doc/checkpoint.rst` describes one line per cycle. The budget is met
-  (`test-top-ckpt_budget_preempt`).
-- `ibs_staging_forecast.sv` (805 lines) and `ibs_read_issue.sv` (622 lines)
-  are past the 600-line guideline.
-- The admission limit of the payload pool is not reached by any top-level
-  case since dry runs are served in forecast order, so its cover point is
-  excluded and the room check and the dry-run fallback are exercised only by
-  the forecast unit bench (`test-forecast`). A trial of 4,096 runs of 24
-  64-byte entries with split key halves stayed below the limit too.
-- `test-top-pool_tag_flip_64b` passed before the forecast order was merged
-  and fails since. In the resumed job a flipped payload-tag bit in a stored
-  cell-2 entry is read at once, and the output assembler returns the line the
-  damaged tag names before the `TREE_PARITY` record, so the staging checker
-  stops on a line returned while free. That a tree entry with a parity error
-  still reaches the output assembler is reasoned, not traced
-  (`dv/known_issues.txt`).
-- `.ci/run` took 36 minutes in its latest whole run, beside other work for
-  part of it, against the half hour it aims at.
+- `ibs_write_mgr.sv` (780 lines), `ibs_tree_cell.sv` (674),
+  `ibs_job_engine.sv` (622) and `ibs_read_sched.sv` (621) are past the
+  600-line guideline.
+- `.ci/run` took 67 minutes in its latest whole run, beside a full-size
+  synthesis and a unit layout, against the half hour it aims at.
