@@ -673,19 +673,19 @@ and BC in picoseconds.
    :header-rows: 1
 
    * - Unit
-     - Cells after synthesis
+     - Instances at floorplan
      - Furthest stage
      - Setup slack
      - Hold slack
      - Result
    * - ``rf_gab``
-     - 8,032 and 24 ``fakeregfile_128x64``
+     - 8,032 cells after synthesis with 24 ``fakeregfile_128x64``
      - final report
      - 374.7, 873.3
      - 82.5, 12.6
      - every release criterion met, all 14,704 nets routed, no DRC violation, every port with a minimum and a maximum delay
    * - ``staging_keys``
-     - 20,191 and 48 ``fakeregfile_128x64``
+     - 20,191 with 48 ``fakeregfile_128x64``
      - detailed placement
      - 494.4, 971.1
      - -1.6, -51.6 (before clock tree synthesis)
@@ -696,8 +696,14 @@ and BC in picoseconds.
      - 379.2, 828.6
      - 51.2, 0.1
      - detailed routing was stopped by the kernel's out-of-memory killer 40 minutes after the start of the step, at a peak of 18.0 GB, on a machine shared with a CI run and a full-size synthesis. The unit is past 50,000 cells.
+   * - ``key_norm``
+     - 47,310
+     - global routing
+     - 771.0, 1,049.1
+     - 51.1, 0.2
+     - detailed routing had not finished after 31 minutes (9,467 violations left at 60% of its first iteration, 11.7 GB)
    * - ``staging_pay``
-     - 157,384 and 288 macros
+     - 157,384 with 288 macros
      - macro placement
      - none
      - none

@@ -141,8 +141,9 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Layout of `rf_gab` (256-way build) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 374.7 and 873.3 ps, hold 82.5 and 12.6 ps, all 14,704 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_gab`, `make pnr-report` |
 | Layout of `staging_keys` | same | detailed placement only: setup 494.4 and 971.1 ps, later steps not run | `make pnr PNR_UNITS=staging_keys` |
 | Layout of `read_sums` | same | global routing only: setup 379.2 and 828.6 ps, hold 51.2 and 0.1 ps. Detailed routing killed at 18.0 GB (70,946 cells) | `make pnr PNR_UNITS=read_sums` |
+| Layout of `key_norm` | same | global routing only: setup 771.0 and 1,049.1 ps, hold 51.1 and 0.2 ps. Detailed routing not finished | `make pnr PNR_UNITS=key_norm` |
 | Layout of `staging_pay` | same | stopped in macro placement (157,384 cells, 288 macros, past 50,000) | `make pnr PNR_UNITS=staging_pay` |
-| Layout of the other 30 units | same | not run | `make pnr` |
+| Layout of the other 29 units | same | not run | `make pnr` |
 
 `make test` runs 192 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
@@ -161,7 +162,9 @@ with the reasons given there and do not fail the run.
   queue (before the copies and the registered codewords).
 - Of the 34 layout units of the 256-way build, `rf_gab` meets every release
   criterion (`make pnr-report PNR_TOP=ibs_rf_gab`). `staging_keys` passes
-  detailed placement and its later steps have not been run. `read_sums`
+  detailed placement and its later steps have not been run. `key_norm`
+  reached global routing with positive slack, and its detailed routing had
+  not finished when these figures were taken. `read_sums`
   (70,946 cells) reached global routing with positive setup and hold slack
   at both corners, and its detailed routing was killed by the kernel at
   18.0 GB. `staging_pay` (157,384 cells with 288 macros) was stopped in macro
