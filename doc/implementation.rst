@@ -562,8 +562,100 @@ paths, because a level k takes copies only where 2\ :sup:`k` exceeds
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The latest finished full-size run (``make synth JOBS=2``, on the RTL before
-the forecast request order) took 1 hour 30 minutes with a peak of 6.6 GB. Its netlist held
+The latest full-size run (``make synth JOBS=2``) was made on the RTL with the
+forecast request order, the packed free-line list, the registered commit-queue
+codewords, the tree channel copies and the two-stage read-scheduler tables,
+but before the tree marked entries after a parity fault and before the write
+manager sent record addresses ahead of their data. It shared the machine with
+test builds, unit syntheses, a CI run and a unit layout. It took 2 hours 27
+minutes of wall time, Yosys 2 hours 20 minutes with a peak of 5.2 GB, and the
+whole target a peak of 7.2 GB. The netlist holds 2,229,868 cells, 327,592
+flip-flops and 3,105 macros (302,405 um\ :sup:`2` of cells and
+1,572,035 um\ :sup:`2` of macros). The worst register path is -574.6 ps and
+the total negative slack -82,424.5 ps, over 295 failing endpoints, all
+load-bound.
+
+.. list-table:: ``make synth``, ``LEVELS=12``, by unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst register path, ps
+     - Failing endpoints
+   * - ``u_staging``
+     - 546,291
+     - 50,438
+     - 1,930
+     - 36.3
+     - 0
+   * - ``u_read_sched``
+     - 244,887
+     - 29,395
+     - 158
+     - 467.6
+     - 0
+   * - ``u_tree`` levels 10, 11 and 12
+     - 202,051, 96,479 and 173,964
+     - 33,985, 14,069 and 27,439
+     - 68, 208 and 288
+     - 679.0, 356.4 and -411.6
+     - 38 at level 12
+   * - ``u_tree`` levels 5, 7 and 8
+     - 19,968, 35,478 and 39,009
+     - 1,895, 3,858 and 5,259
+     - 32, 24 and 12
+     - -374.8, -220.0 and -574.6
+     - 40, 28 and 45
+   * - ``u_tree`` levels 1 to 4, 6 and 9, links and glue
+     - 434,072
+     - 74,333
+     - 48
+     - 269.6 to 1,283.1
+     - 0
+   * - ``u_run_former``
+     - 158,440
+     - 48,616
+     - 31
+     - -387.4
+     - 144
+   * - ``u_integrity``
+     - 117,111
+     - 13,043
+     - 119
+     - 51.2
+     - 0
+   * - ``u_ckpt``
+     - 65,868
+     - 8,911
+     - 112
+     - 116.7
+     - 0
+   * - ``u_job_engine``, ``u_write_mgr``, ``u_out_asm``, ``u_csr`` and the top
+     - 96,250
+     - 16,351
+     - 75
+     - 114.8 to 1,601.3
+     - 0
+
+The staging, which failed by 10,673.9 ps in the run before, now passes. Its
+cells grew with the forecast order (``u_forecast``, 21,954 flip-flops and 260
+macros). The remaining failures are all nets from one register to many pins:
+
+- Tree levels 5 and 7 drive the read address of every bank macro of their
+  store from the push channel register of the cell above, because levels
+  below 9 take no channel copies.
+- Tree level 8 runs from the window of the stall predictor through 49 cells
+  of admission to the snapshot count of its store.
+- Tree level 12 runs from a leaf pop-table macro through the pop decision to
+  the pop write registers.
+- The run former's group assembly buffer takes its write address from
+  ``rf.key_run`` in the staging, one register that also drives the key-slot
+  banks.
+
+The run before this one, on the RTL before the forecast request order, took
+1 hour 30 minutes with a peak of 6.6 GB. Its netlist held
 2,051,194 cells, 312,398 flip-flops and 2,912 macros, and its worst register
 path was -10,673.9 ps, from ``u_staging.u_pool.ret_line_q`` through the
 SECDED encoder of the free-line list to the write data of all 256 rows of its
@@ -718,11 +810,13 @@ nets routed and no DRC violation.
 Known limitations
 -----------------
 
-Full-size timing is not closed (see Full-size synthesis). The tree levels
-that keep their stores in macros but take no channel copies (levels 5 to 8
-at ``LEVELS=12`` and 5 to 7 at ``LEVELS=8``) still drive every bank from one
-channel register, and at levels 11 and 12 the one-level runs fail by 305.7
-and 552.7 ps after the copies.
+Full-size timing is not closed after two attempts (see Full-size
+synthesis). Tree levels 5 to 8 still drive every bank of their store from one
+channel register, level 8 has 49 cells from the stall predictor to its store,
+level 12 goes from a macro through the pop decision into its write
+registers, and the run former takes its buffer's write address from a
+register in the staging. Each needs a registered copy near its macros, with
+the launch moved a cycle earlier where the copy would add a cycle.
 
 Only ``rf_gab`` has a finished layout. A unit of about 30,000 cells takes
 about an hour and a half and up to 10 GB, and ``read_sums`` (70,946 cells)

@@ -136,7 +136,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | RTL lines and branches hit by the tests, merged | 90% each | 98.34% and 97.83% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 56 killed and 5 proved of 63, M03 and M28 waived | `make mutants` |
-| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -10,673.9 ps, on the RTL before the forecast order | `make synth` |
+| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -574.6 ps (295 failing endpoints, all load-bound, in tree levels 5, 7, 8 and 12 and the run former), on the RTL before the tree's parity marking and the write manager's early record address | `make synth` |
 | Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on the RTL before the packed free-line list, the tree channel copies and the registered commit-queue codewords | `make synth SYN_LEVELS=8` |
 | Layout of `rf_gab` (256-way build) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 374.7 and 873.3 ps, hold 82.5 and 12.6 ps, all 14,704 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_gab`, `make pnr-report` |
 | Layout of `staging_keys` | same | detailed placement only: setup 494.4 and 971.1 ps, later steps not run | `make pnr PNR_UNITS=staging_keys` |
@@ -150,16 +150,17 @@ with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- Full-size timing is not closed. The latest finished full-size synthesis
-  (`make synth`, on the RTL before the forecast order) failed before
-  placement in the staging free-line list (-10,673.9 ps), tree levels 5 to 12
-  (down to -4,068.6 ps) and the commit queue (-387.2 ps). Unit runs of the
-  changed RTL (`doc/implementation.rst`) give the packed free-line list
-  +728.7 ps and the checkpoint unit +1,103.6 ps, while tree levels 11 and 12
-  still fail by 305.7 and 552.7 ps after the channel copies, and the levels
-  whose stores take no copies (5 to 8) are unchanged. The 256-way netlist
-  fails by 640.4 ps in tree levels 5 to 7 and by 389.7 ps in the commit
-  queue (before the copies and the registered codewords).
+- Full-size timing is not closed. The latest full-size synthesis (`make
+  synth`) fails the 2,222 ps period before placement by 574.6 ps, with 295
+  failing endpoints, all behind nets from one register to many pins: tree
+  levels 5 and 7 (-374.8 and -220.0 ps, the channel register of the cell
+  above to every bank macro of the store, which levels below 9 do not copy),
+  level 8 (-574.6 ps, from the stall predictor through admission), level 12
+  (-411.6 ps, from a leaf pop-table macro through the pop decision) and the
+  run former (-387.4 ps, the staging's `rf.key_run` register to the group
+  assembly buffer's macros). The staging, checkpoint and read scheduler pass
+  (`doc/implementation.rst`). This was the second full-size attempt at
+  closing timing in the RTL.
 - Of the 34 layout units of the 256-way build, `rf_gab` meets every release
   criterion (`make pnr-report PNR_TOP=ibs_rf_gab`). `staging_keys` passes
   detailed placement and its later steps have not been run. `key_norm`
