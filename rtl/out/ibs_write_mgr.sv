@@ -165,7 +165,7 @@ module ibs_write_mgr (
   logic rec_pop;
   logic rec_full;
   logic rec_empty;
-  // Record buffer count and last flags kept for the bound checker
+  // The buffer count goes unread, and the head's last flag is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   rec_beat_t rec_head;
   logic [$clog2(REC_DEPTH+1)-1:0] rec_fill;
