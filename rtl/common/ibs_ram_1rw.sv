@@ -13,9 +13,14 @@ module ibs_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Map large memories onto ASAP7 macros in the layout build
+  // Map deep or large memories onto ASAP7 macros in the layout build
 `ifdef IBS_ASAP7
-  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+  localparam int unsigned FLOP_DEPTH_MAX = 64;
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  // A flop table deeper than 64 words needs a read multiplexer wider than one stage allows at
+  // 450 MHz, so it goes onto macros however few bits it holds.
+  localparam bit USE_MACRO = DEPTH > FLOP_DEPTH_MAX || WIDTH * DEPTH > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
