@@ -85,11 +85,12 @@ pnr:
 	  IBS_TOP=$(PNR_TOP) IBS_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) $(PNR_TARGET)
 endif
 
-# Macro tiling against a reference model, with the macro simulation models
+# Macro tiling and the layout-build wrappers against a reference model, with the macro simulation models
 TEST_TARGETS += test-ram-tile
 
 test-ram-tile:
-	@$(RESULT) test-ram-tile sh -c '$(VERILATOR_SIM) $(BUILD)/ram_tile rtl/common/ibs_ram_tile.sv \
+	@$(RESULT) test-ram-tile sh -c '$(VERILATOR_SIM) $(BUILD)/ram_tile +define+IBS_ASAP7 \
+	  rtl/common/ibs_ram_1r1w.sv rtl/common/ibs_ram_1rw.sv rtl/common/ibs_ram_tile.sv \
 	  syn/models/ibs_fake_macros.sv syn/check/tb_ram_tile.sv --top-module tb_ram_tile -o tb && \
 	  $(BUILD)/ram_tile/tb +verilator+seed+1 +verilator+rand+reset+2'
 

@@ -5,6 +5,8 @@ module tb_ram_case #(
     parameter int unsigned DEPTH = 1024,
     parameter bit ONE_PORT = 1'b0,
     parameter bit REG_WRITE = 1'b0,
+    parameter bit WRAPPER = 1'b0,
+    parameter bit MACRO = 1'b1,
     parameter int unsigned CYCLES = 4000
 ) (
     input  logic clk,
@@ -21,20 +23,57 @@ module tb_ram_case #(
   logic [ADDR_W-1:0] raddr;
   logic [ WIDTH-1:0] rdata;
 
-  ibs_ram_tile #(
-      .WIDTH    (WIDTH),
-      .DEPTH    (DEPTH),
-      .ONE_PORT (ONE_PORT),
-      .REG_WRITE(REG_WRITE)
-  ) u_dut (
-      .clk  (clk),
-      .we   (we),
-      .waddr(waddr),
-      .wdata(wdata),
-      .re   (re),
-      .raddr(raddr),
-      .rdata(rdata)
-  );
+  bit                wrapper_macro;
+
+  if (!WRAPPER) begin : g_tile
+    ibs_ram_tile #(
+        .WIDTH    (WIDTH),
+        .DEPTH    (DEPTH),
+        .ONE_PORT (ONE_PORT),
+        .REG_WRITE(REG_WRITE)
+    ) u_dut (
+        .clk  (clk),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+
+    assign wrapper_macro = 1'b1;
+  end else if (ONE_PORT) begin : g_1rw
+    // The steps never read and write in one cycle of a one-port case
+    ibs_ram_1rw #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk  (clk),
+        .en   (we || re),
+        .we   (we),
+        .addr (we ? waddr : raddr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+
+    assign wrapper_macro = u_dut.USE_MACRO;
+  end else begin : g_1r1w
+    ibs_ram_1r1w #(
+        .WIDTH    (WIDTH),
+        .DEPTH    (DEPTH),
+        .REG_WRITE(REG_WRITE)
+    ) u_dut (
+        .clk  (clk),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+
+    assign wrapper_macro = u_dut.USE_MACRO;
+  end
 
   logic [WIDTH-1:0] model[DEPTH];
   bit written[DEPTH];
@@ -101,6 +140,9 @@ module tb_ram_case #(
     string name;
     name = $sformatf("%0d x %0d", DEPTH, WIDTH);
     name = {name, ONE_PORT ? string'(" 1rw") : string'(" 1r1w")};
+    if (WRAPPER) begin
+      name = {name, MACRO ? string'(" wrapper on macros") : string'(" wrapper on flops")};
+    end
     if (REG_WRITE) begin
       name = {name, " registered"};
     end
@@ -125,6 +167,14 @@ module tb_ram_case #(
     raddr = '0;
     wdata = '0;
     $display("case %s: %0d cycles", case_name(), CYCLES);
+
+    // Check that the wrapper picked the expected storage
+    #1;
+    if (wrapper_macro !== MACRO) begin
+      errors++;
+      $display("ERROR %s: wrapper maps onto %s", case_name(),
+               wrapper_macro ? string'("macros") : string'("flops"));
+    end
 
     // Fill the whole memory once
     for (int unsigned fill = 0; fill < DEPTH; fill++) begin
@@ -178,7 +228,7 @@ endmodule
 
 module tb_ram_tile;
 
-  localparam int unsigned CASES = 9;
+  localparam int unsigned CASES = 18;
   localparam int unsigned WATCHDOG = 200000;
 
   logic clk = 1'b0;
@@ -262,6 +312,92 @@ module tb_ram_tile;
       .clk(clk),
       .done(done[8]),
       .errors(errors[8])
+  );
+
+  // Small memories deeper than 64 words, and the deepest that stays on flops
+  tb_ram_case #(
+      .WIDTH  (13),
+      .DEPTH  (256),
+      .WRAPPER(1'b1)
+  ) u_key_half (
+      .clk(clk),
+      .done(done[9]),
+      .errors(errors[9])
+  );
+  tb_ram_case #(
+      .WIDTH  (15),
+      .DEPTH  (256),
+      .WRAPPER(1'b1)
+  ) u_key_used (
+      .clk(clk),
+      .done(done[10]),
+      .errors(errors[10])
+  );
+  tb_ram_case #(
+      .WIDTH  (32),
+      .DEPTH  (128),
+      .WRAPPER(1'b1)
+  ) u_leaf_arrive (
+      .clk(clk),
+      .done(done[11]),
+      .errors(errors[11])
+  );
+  tb_ram_case #(
+      .WIDTH  (10),
+      .DEPTH  (128),
+      .WRAPPER(1'b1)
+  ) u_leaf_pop (
+      .clk(clk),
+      .done(done[12]),
+      .errors(errors[12])
+  );
+  tb_ram_case #(
+      .WIDTH  (2),
+      .DEPTH  (2048),
+      .WRAPPER(1'b1)
+  ) u_woken (
+      .clk(clk),
+      .done(done[13]),
+      .errors(errors[13])
+  );
+  tb_ram_case #(
+      .WIDTH  (5),
+      .DEPTH  (512),
+      .WRAPPER(1'b1)
+  ) u_skipped (
+      .clk(clk),
+      .done(done[14]),
+      .errors(errors[14])
+  );
+  tb_ram_case #(
+      .WIDTH(13),
+      .DEPTH(256),
+      .ONE_PORT(1'b1),
+      .WRAPPER(1'b1)
+  ) u_one_port_narrow (
+      .clk(clk),
+      .done(done[15]),
+      .errors(errors[15])
+  );
+  tb_ram_case #(
+      .WIDTH(44),
+      .DEPTH(256),
+      .ONE_PORT(1'b1),
+      .WRAPPER(1'b1)
+  ) u_one_port_rows (
+      .clk(clk),
+      .done(done[16]),
+      .errors(errors[16])
+  );
+  tb_ram_case #(
+      .WIDTH  (39),
+      .DEPTH  (64),
+      .WRAPPER(1'b1),
+      .MACRO  (1'b0)
+  ) u_lane (
+      .clk(clk),
+      .done(done[17]),
+      .errors(errors[17])
   );
 
   initial begin
