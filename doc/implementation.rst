@@ -231,10 +231,16 @@ from a line of that form.
 Memory macros
 -------------
 
-With ``IBS_ASAP7`` defined, ``ibs_ram_1rw`` and ``ibs_ram_1r1w`` map every
-memory over 4,096 bits onto ASAP7 fake macros through ``ibs_ram_tile``.
-Smaller memories stay as flops. Without the define, the behavioural model is
-used, so simulation is unchanged.
+With ``IBS_ASAP7`` defined, ``ibs_ram_1rw`` and ``ibs_ram_1r1w`` map a
+memory onto ASAP7 fake macros through ``ibs_ram_tile`` when it is deeper than
+64 words or holds more than 4,096 bits. Other memories stay as flops. The
+depth limit keeps the read multiplexer of a flop table within the 64:1 that
+one pipeline stage can hold at 450 MHz. A narrow table of 256 words (the
+key-slot tables of ``ibs_staging_half`` at ``LEVELS=8``, for example) is
+therefore placed in macros although it holds fewer than 4,096 bits. Such a
+table uses little of each macro. The 2-bit tables of 2,048 words in tree level
+12 at full size take 16 rows of ``fakeregfile_128x64`` each. Without the
+define, the behavioural model is used, so simulation is unchanged.
 
 ``ibs_ram_tile`` tiles one macro type in width and depth. It picks the macro
 with the smallest total footprint, counting a 2 um halo around each macro so
@@ -261,7 +267,11 @@ The platform ships timing and abstract views of these macros only. The
 simulation models in ``syn/models/ibs_fake_macros.sv`` assume an ordinary
 synchronous SRAM: the output changes only on a read, and a read of the word
 being written returns the old word. ``make test-ram-tile`` runs nine memory
-shapes from the design through the tiling against a reference model.
+shapes from the design through the tiling against a reference model, and
+nine more through the wrappers with ``IBS_ASAP7`` defined. The wrapper cases
+are narrow memories of 128 to 2,048 words, two of them one-port, and one of
+64 words. Each case also fails if its wrapper does not pick the storage that
+the case expects, macros for the deep memories and flops for the 64-word one.
 
 The flow keeps its default memory limit of 4,096 bits, so synthesis stops
 with an error when Yosys infers a larger memory outside the wrappers. Note
