@@ -191,6 +191,9 @@ module ibs_write_mgr_chk (
     input logic [4:0] burst_fill,
     input logic order_push,
     input logic order_full,
+    input logic rec_valid,
+    input logic rec_ready,
+    input logic [627:0] rec_fields,
     input logic rec_push,
     input logic rec_full,
     input logic rec_pop,
@@ -237,6 +240,11 @@ module ibs_write_mgr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> burst_fill != 5'd16);
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full);
   assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !rec_full);
+
+  // A record source holds each beat until the write manager takes it
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_fields
+  ));
 
   // Record beats end where the record says
   assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> rec_last == up_last);
@@ -342,23 +350,26 @@ bind ibs_write_mgr ibs_write_mgr_chk u_write_mgr_chk (
     .wfields        ({m_axi_wr_wdata, m_axi_wr_wstrb}),
     .bready         (m_axi_wr_bready),
     .outstanding    (outstanding),
-    .owed           (owed),
-    .retired        (retired),
+    .owed           (u_response.owed),
+    .retired        (u_response.retired),
     .cur_id         (cur_id),
     .load           (load_record || load_output),
-    .b_current      (b_current),
-    .b_late         (b_late),
-    .b_id           (b_id),
+    .b_current      (u_response.b_current),
+    .b_late         (u_response.b_late),
+    .b_id           (u_response.b_id),
     .sink           (sink),
     .data_push      (line_keep),
     .data_full      (data_full),
     .burst_push     (close_burst),
     .burst_fill     (burst_fill),
     .order_push     (aw_fire),
-    .order_full     (order_full),
-    .rec_push       (rec_take),
-    .rec_full       (rec_full),
+    .order_full     (u_beats.order_full),
+    .rec_valid      (rec.valid),
+    .rec_ready      (rec.ready),
+    .rec_fields     ({rec.addr, rec.data, rec.strb, rec.beats, rec.last}),
+    .rec_push       (u_record.take),
+    .rec_full       (u_record.full),
     .rec_pop        (rec_pop),
-    .rec_last       (rec_head.last),
-    .up_last        (up_last)
+    .rec_last       (u_record.head_last),
+    .up_last        (u_beats.up_last)
 );

@@ -36,21 +36,14 @@ module ibs_write_mgr (
   localparam int unsigned DATA_DEPTH = 32;
   localparam int unsigned BURST_DEPTH = 16;
   localparam int unsigned ORDER_DEPTH = 4;
-  localparam int unsigned REC_DEPTH = 4;
   localparam int unsigned TRACK_W = $clog2(WR_OUTSTANDING) + 1;
   localparam int unsigned OPEN_W = 10;
   localparam int unsigned BURST_BYTES = 4 * BEAT_BYTES;
   localparam int unsigned ENTRY_SHIFT_MIN = 4;
   localparam int unsigned SUM_HALF_W = CRC_W / 2;
   localparam int unsigned SUM_LOW_W = SUM_HALF_W + 2;
-  localparam int unsigned OWED_W = $clog2(WR_OUTSTANDING) + 1;
   localparam int unsigned GROUP_W = 128;
   localparam int unsigned CORR_W = 3;
-
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } beat_t;
 
   // Data FIFO word: the line and its first entry's place, which lies in SECDED group 0
   typedef struct packed {
@@ -81,17 +74,6 @@ module ibs_write_mgr (
     part_sum_t sum;
   } commit_t;
 
-  typedef struct packed {
-    logic record;
-    logic [1:0] len;
-  } order_t;
-
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-    logic last;
-  } rec_beat_t;
-
   // Job state
   logic active;
   logic eos_seen;
@@ -120,7 +102,6 @@ module ibs_write_mgr (
   /* verilator lint_off UNUSEDSIGNAL */
   logic data_empty;
   logic [$clog2(BURST_DEPTH+1)-1:0] burst_fill;
-  logic order_full;
   /* verilator lint_on UNUSEDSIGNAL */
   logic data_valid;
   logic data_pop;
@@ -152,45 +133,23 @@ module ibs_write_mgr (
   logic aw_fire;
   logic aw_record;
   burst_t aw_burst;
-  logic rec_open;
+  logic aw_room;
+  logic rec_waiting;
   logic load_record;
   logic load_output;
-  logic order_empty;
-  logic [$clog2(ORDER_DEPTH+1)-1:0] order_fill;
-  order_t order_head;
-  logic order_pop;
-
-  // Record beats taken ahead of their W slot
-  logic rec_take;
-  logic rec_pop;
-  logic rec_full;
-  logic rec_empty;
-  // The buffer count goes unread, and the head's last flag is read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  rec_beat_t rec_head;
-  logic [$clog2(REC_DEPTH+1)-1:0] rec_fill;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AXI_ADDR_W-1:0] rec_addr;
+  logic [1:0] rec_len;
 
   // Data channel
-  logic [1:0] beat;
-  logic up_valid;
-  logic up_ready;
-  logic up_fire;
-  beat_t up_beat;
-  logic up_last;
-  logic skid_valid;
-  beat_t skid_beat;
-  logic skid_last;
-  logic w_take;
+  logic order_empty;
+  logic [$clog2(ORDER_DEPTH+1)-1:0] order_fill;
+  logic rec_pop;
+  logic rec_empty;
+  logic [AXI_DATA_W-1:0] rec_data;
+  logic [AXI_STRB_W-1:0] rec_strb;
+  logic w_busy;
 
   // Response channel
-  logic b_valid;
-  logic [AXI_ID_W-1:0] b_id;
-  logic [1:0] b_resp;
-  logic b_known;
-  logic b_current;
-  logic b_late;
-  logic b_stray;
   logic retire;
   logic retire_okay;
   logic retire_lost;
@@ -198,21 +157,12 @@ module ibs_write_mgr (
   logic out_retire;
   logic out_okay;
   logic rec_retire;
-  logic rec_okay;
   logic expire;
   logic expire_record;
   logic flushing;
-  logic flush_done;
   logic [TRACK_W-1:0] outstanding;
-  logic pending;
-  logic sink_done;
-
-  // Write IDs
+  logic b_stray;
   logic [WR_ID_W-1:0] cur_id;
-  logic [WR_IDS-1:0] retired;
-  logic [WR_IDS-1:0][OWED_W-1:0] owed;
-  logic [WR_IDS-1:0] free_ids;
-  logic [WR_ID_W-1:0] free_id;
   logic sink;
 
   // Free-running time base for B ages
@@ -345,71 +295,51 @@ module ibs_write_mgr (
   // Choose the next AW, records first between bursts
   assign aw_free = !m_axi_wr_awvalid || m_axi_wr_awready;
   assign aw_fire = m_axi_wr_awvalid && m_axi_wr_awready;
-  assign pending = m_axi_wr_awvalid;
 
-  // Issue nothing while the tracker gives up a retired ID or once every ID is retired. A record's
-  // AW is loaded with its first beat, only into an empty AW register, so that rec.ready does not
-  // depend on AWREADY.
-  always_comb begin
-    load_record = 1'b0;
-    load_output = 1'b0;
-    if (!flushing && !sink && 32'(order_fill) + 32'(m_axi_wr_awvalid) < ORDER_DEPTH
-        && 32'(outstanding) + 32'(pending) < WR_OUTSTANDING) begin
-      if (rec.valid && !rec_open) begin
-        load_record = !m_axi_wr_awvalid && !rec_full;
-      end else if (aw_free && !burst_empty && active && !halt) begin
-        load_output = 1'b1;
-      end
-    end
-  end
-
+  // Issue nothing while the tracker gives up a retired ID or once every ID is retired
+  assign aw_room = !flushing && !sink && 32'(order_fill) + 32'(m_axi_wr_awvalid) < ORDER_DEPTH
+      && 32'(outstanding) + 32'(m_axi_wr_awvalid) < WR_OUTSTANDING;
+  assign load_output = aw_room && !rec_waiting && aw_free && !burst_empty && active && !halt;
   assign burst_pop = load_output;
+
+  // A record's AW is loaded with its first beat and only into an empty AW register, so that
+  // rec.ready does not depend on AWREADY
+  ibs_wr_record u_record (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rec        (rec),
+      .aw_open    (aw_room && !m_axi_wr_awvalid),
+      .sink       (sink),
+      .beat_pop   (rec_pop),
+      .retire     (rec_retire),
+      .retire_okay(retire_okay),
+      .waiting    (rec_waiting),
+      .load       (load_record),
+      .aw_addr    (rec_addr),
+      .aw_len     (rec_len),
+      .empty      (rec_empty),
+      .head_data  (rec_data),
+      .head_strb  (rec_strb)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_wr_awvalid <= 1'b0;
-      rec_open <= 1'b0;
-    end else begin
-      if (load_record || load_output) begin
-        m_axi_wr_awvalid <= 1'b1;
-      end else if (aw_fire) begin
-        m_axi_wr_awvalid <= 1'b0;
-      end
-      if (load_record && !rec.last) begin
-        rec_open <= 1'b1;
-      end else if (rec_take && rec.last) begin
-        rec_open <= 1'b0;
-      end
+    end else if (load_record || load_output) begin
+      m_axi_wr_awvalid <= 1'b1;
+    end else if (aw_fire) begin
+      m_axi_wr_awvalid <= 1'b0;
     end
   end
-
-  // Buffer record beats from the AW on, so the next record's AW can go out while these beats
-  // still wait for W. Back-to-back checkpoint bursts then keep W busy in every cycle.
-  assign rec_take = load_record || (rec_open && rec.valid && !rec_full);
-
-  ibs_fifo #(
-      .WIDTH($bits(rec_beat_t)),
-      .DEPTH(REC_DEPTH)
-  ) u_rec_beats (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (rec_take),
-      .wdata({rec.data, rec.strb, rec.last}),
-      .pop  (rec_pop),
-      .rdata(rec_head),
-      .full (rec_full),
-      .empty(rec_empty),
-      .count(rec_fill)
-  );
 
   always_ff @(posedge clk) begin
     if (load_record) begin
       aw_record <= 1'b1;
       m_axi_wr_awid <= AXI_ID_W'(cur_id);
-      m_axi_wr_awaddr <= rec.addr;
-      m_axi_wr_awlen <= 8'(rec.beats - 1'b1);
+      m_axi_wr_awaddr <= rec_addr;
+      m_axi_wr_awlen <= 8'(rec_len);
       aw_burst <= '0;
-      aw_burst.len <= 2'(rec.beats - 1'b1);
+      aw_burst.len <= rec_len;
     end else if (load_output) begin
       aw_record <= 1'b0;
       m_axi_wr_awid <= AXI_ID_W'(cur_id);
@@ -434,46 +364,33 @@ module ibs_write_mgr (
     end
   end
 
-  // Queue W work in AW order
-  ibs_fifo #(
-      .WIDTH($bits(order_t)),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (aw_fire),
-      .wdata({aw_record, aw_burst.len}),
-      .pop  (order_pop),
-      .rdata(order_head),
-      .full (order_full),
-      .empty(order_empty),
-      .count(order_fill)
+  // Send W beats in AW order
+  ibs_wr_beats #(
+      .ORDER_DEPTH(ORDER_DEPTH)
+  ) u_beats (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .aw_fire        (aw_fire),
+      .aw_record      (aw_record),
+      .aw_len         (aw_burst.len),
+      .data_valid     (data_valid),
+      .data_data      (data_head.data),
+      .data_strb      (data_head.strb),
+      .data_blank     (data_uncorr || ecc_stop),
+      .data_pop       (data_pop),
+      .rec_valid      (!rec_empty),
+      .rec_data       (rec_data),
+      .rec_strb       (rec_strb),
+      .rec_pop        (rec_pop),
+      .order_fill     (order_fill),
+      .order_empty    (order_empty),
+      .busy           (w_busy),
+      .m_axi_wr_wdata (m_axi_wr_wdata),
+      .m_axi_wr_wstrb (m_axi_wr_wstrb),
+      .m_axi_wr_wlast (m_axi_wr_wlast),
+      .m_axi_wr_wvalid(m_axi_wr_wvalid),
+      .m_axi_wr_wready(m_axi_wr_wready)
   );
-
-  // Feed W beats from the buffer or the record source
-  always_comb begin
-    up_valid = 1'b0;
-    up_beat.data = data_head.data;
-    up_beat.strb = data_head.strb;
-    if (data_uncorr || ecc_stop) begin
-      up_beat.strb = '0;
-    end
-    if (!order_empty) begin
-      if (order_head.record) begin
-        up_valid = !rec_empty;
-        up_beat.data = rec_head.data;
-        up_beat.strb = rec_head.strb;
-      end else begin
-        up_valid = data_valid;
-      end
-    end
-  end
-
-  assign up_last   = beat == order_head.len;
-  assign up_ready  = !skid_valid;
-  assign up_fire   = up_valid && up_ready;
-  assign data_pop  = up_fire && !order_head.record;
-  assign rec_pop   = up_fire && order_head.record;
 
   // A word that cannot be corrected is sent with no strobes, and so is every later beat of
   // the job, because its AW is already on the bus. Bursts issued before it still commit.
@@ -516,156 +433,42 @@ module ibs_write_mgr (
       corr_owed <= corr_owed + CORR_W'(corr_add) - CORR_W'(corr_emit);
     end
   end
-  assign order_pop = up_fire && up_last;
-  assign rec.ready = rec_take || sink;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat <= '0;
-    end else if (up_fire) begin
-      beat <= up_last ? 2'd0 : beat + 1'b1;
-    end
-  end
-
-  // Hold W in a skid pair so the sources never see WREADY
-  assign w_take = m_axi_wr_wvalid && m_axi_wr_wready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      m_axi_wr_wvalid <= 1'b0;
-      skid_valid <= 1'b0;
-    end else if (skid_valid) begin
-      if (w_take) begin
-        skid_valid <= 1'b0;
-      end
-    end else if (up_fire) begin
-      if (m_axi_wr_wvalid && !w_take) begin
-        skid_valid <= 1'b1;
-      end else begin
-        m_axi_wr_wvalid <= 1'b1;
-      end
-    end else if (w_take) begin
-      m_axi_wr_wvalid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (skid_valid) begin
-      if (w_take) begin
-        m_axi_wr_wdata <= skid_beat.data;
-        m_axi_wr_wstrb <= skid_beat.strb;
-        m_axi_wr_wlast <= skid_last;
-      end
-    end else if (up_fire) begin
-      if (m_axi_wr_wvalid && !w_take) begin
-        skid_beat <= up_beat;
-        skid_last <= up_last;
-      end else begin
-        m_axi_wr_wdata <= up_beat.data;
-        m_axi_wr_wstrb <= up_beat.strb;
-        m_axi_wr_wlast <= up_last;
-      end
-    end
-  end
 
   // Take every B outside reset. BREADY follows rst_n directly so that a B in the
   // first cycle after reset is accepted and dropped as stray.
   assign m_axi_wr_bready = rst_n;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid <= 1'b0;
-    end else begin
-      b_valid <= m_axi_wr_bvalid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    b_id   <= m_axi_wr_bid;
-    b_resp <= m_axi_wr_bresp;
-  end
-
-  // Sort each B by its ID: the current ID's queue, a retired ID's late answer, or stray
-  assign b_known = 32'(b_id) < WR_IDS && owed[WR_ID_W'(b_id)] != '0;
-  assign b_current = b_valid && b_known && WR_ID_W'(b_id) == cur_id && !retired[cur_id];
-  assign b_late = b_valid && b_known && retired[WR_ID_W'(b_id)];
-  assign b_stray = b_valid && !b_current;
-
-  ibs_wr_track #(
+  ibs_wr_response #(
       .PAYLOAD_W($bits(commit_t))
-  ) u_track (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .now             (now),
-      .timeout         (timeout),
-      .push            (aw_fire),
-      .push_payload    ({aw_record, aw_burst.count, aw_burst.sum}),
-      .push_record     (aw_record),
-      .b_valid         (b_current),
-      .b_okay          (b_resp == RESP_OKAY),
-      .aw_pending      (m_axi_wr_awvalid),
-      .retire_valid    (retire),
-      .retire_okay     (retire_okay),
-      .retire_lost     (retire_lost),
-      .retire_payload  (retire_payload),
-      .timed_out       (expire),
-      .timed_out_record(expire_record),
-      .flushing        (flushing),
-      .flush_done      (flush_done),
-      .outstanding     (outstanding)
+  ) u_response (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now           (now),
+      .timeout       (timeout),
+      .aw_fire       (aw_fire),
+      .aw_pending    (m_axi_wr_awvalid),
+      .aw_id         (m_axi_wr_awid),
+      .aw_record     (aw_record),
+      .aw_payload    ({aw_record, aw_burst.count, aw_burst.sum}),
+      .bid           (m_axi_wr_bid),
+      .bresp         (m_axi_wr_bresp),
+      .bvalid        (m_axi_wr_bvalid),
+      .cur_id        (cur_id),
+      .sink          (sink),
+      .retire        (retire),
+      .retire_okay   (retire_okay),
+      .retire_lost   (retire_lost),
+      .retire_payload(retire_payload),
+      .expire        (expire),
+      .expire_record (expire_record),
+      .flushing      (flushing),
+      .outstanding   (outstanding),
+      .b_stray       (b_stray)
   );
 
   assign out_retire = retire && !retire_payload.record;
-  assign out_okay   = retire_okay;
+  assign out_okay = retire_okay;
   assign rec_retire = retire && retire_payload.record;
-  assign rec_okay   = retire_okay;
-
-  // Count the bursts each ID still owes a B
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed <= '0;
-    end else begin
-      for (int i = 0; i < WR_IDS; i++) begin
-        owed[i] <= owed[i] + OWED_W'(aw_fire && m_axi_wr_awid == AXI_ID_W'(i))
-            - OWED_W'((b_current || b_late) && b_id == AXI_ID_W'(i));
-      end
-    end
-  end
-
-  // Retire the current ID on a time-out and take it back once every burst on it is answered
-  always_comb begin
-    for (int i = 0; i < WR_IDS; i++) begin
-      free_ids[i] = !retired[i] || (owed[i] == '0 && !(m_axi_wr_awvalid && cur_id == WR_ID_W'(i)));
-    end
-    free_id = '0;
-    for (int i = WR_IDS - 1; i >= 0; i--) begin
-      if (free_ids[i]) begin
-        free_id = WR_ID_W'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      retired <= '0;
-      cur_id <= '0;
-      sink <= 1'b0;
-    end else begin
-      for (int i = 0; i < WR_IDS; i++) begin
-        if (retired[i] && owed[i] == '0 && !(flushing && cur_id == WR_ID_W'(i)) && !sink) begin
-          retired[i] <= 1'b0;
-        end
-      end
-      if (expire) begin
-        retired[cur_id] <= 1'b1;
-      end
-      if (flush_done) begin
-        cur_id <= free_id;
-        sink <= sink || free_ids == '0;
-      end
-    end
-  end
-
   assign job.wr_ids_retired = sink;
 
   // Feed the checkpoint commit queue
@@ -736,15 +539,10 @@ module ibs_write_mgr (
       job.wr_idle <= 1'b0;
     end else begin
       job.wr_idle <= outstanding == '0 && !flushing && !m_axi_wr_awvalid && order_empty
-          && rec_empty && !m_axi_wr_wvalid && !skid_valid && !retire
+          && rec_empty && !w_busy && !retire
           && (!active || job.stop || job.out_done);
     end
   end
-
-  // Record outcomes, failing records at once when no ID is left
-  assign sink_done = sink && rec.valid && rec.last;
-  assign rec.done  = rec_retire && rec_okay;
-  assign rec.err   = (rec_retire && !rec_okay) || sink_done;
 
   // Report faults and events
   always_ff @(posedge clk) begin

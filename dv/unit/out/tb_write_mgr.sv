@@ -525,26 +525,72 @@ module tb_write_mgr;
     end
   end
 
-  // With more set, rec.valid stays high for the next record, so the records follow without a gap
-  task automatic send_record(input logic [AXI_ADDR_W-1:0] addr, input int beats,
-                             input logic [7:0] fill, input bit more = 1'b0);
+  // Record beats waiting for the driver, each with the idle cycles to leave in front of it
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0] fill;
+    int beat;
+    int beats;
+    int gap;
+  } rec_beat_t;
+
+  rec_beat_t rec_queue[$];
+  int rec_gap = 0;
+  int rec_beats_sent;
+
+  // Drive records from a register, as the checkpoint writer and the record writer do. A beat is
+  // held with stable fields until the write manager takes it, and the next beat follows in the
+  // same cycle unless a gap is due.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec.valid <= 1'b0;
+      rec_queue.delete();
+    end else begin
+      if (rec.valid && rec.ready) begin
+        rec_beats_sent++;
+        void'(rec_queue.pop_front());
+      end
+      if (!rec.valid || rec.ready) begin
+        if (rec_queue.size() > 0 && rec_queue[0].gap == 0) begin
+          rec.valid <= 1'b1;
+          rec.addr  <= rec_queue[0].addr;
+          rec.beats <= 3'(rec_queue[0].beats);
+          rec.last  <= rec_queue[0].beat == rec_queue[0].beats - 1;
+          rec.strb  <= '1;
+          rec.data  <= {AXI_STRB_W{rec_queue[0].fill + 8'(rec_queue[0].beat)}};
+        end else begin
+          rec.valid <= 1'b0;
+          if (rec_queue.size() > 0) begin
+            rec_queue[0].gap--;
+          end
+        end
+      end
+    end
+  end
+
+  // Queue a record, with random idle cycles before its beats when rec_gap is set
+  task automatic queue_record(input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                              input logic [7:0] fill);
     record_waiting = 1'b1;
     passed_by = 0;
     for (int b = 0; b < beats; b++) begin
-      rec.valid <= 1'b1;
-      rec.addr  <= addr;
-      rec.beats <= 3'(beats);
-      rec.last  <= b == beats - 1;
-      rec.strb  <= '1;
-      rec.data  <= {AXI_STRB_W{fill + 8'(b)}};
-      @(negedge clk);
-      while (!rec.ready) @(negedge clk);
-      @(posedge clk);
-    end
-    if (!more) begin
-      rec.valid <= 1'b0;
+      rec_beat_t x;
+      x.addr = addr;
+      x.fill = fill;
+      x.beat = b;
+      x.beats = beats;
+      x.gap = 0;
+      while ($urandom_range(99) < rec_gap) x.gap++;
+      rec_queue.push_back(x);
     end
     rec_sent++;
+  endtask
+
+  // Queue a record and return once its last beat has been taken
+  task automatic send_record(input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                             input logic [7:0] fill);
+    queue_record(addr, beats, fill);
+    while (rec_queue.size() != 0) @(posedge clk);
   endtask
 
   function automatic int record_ok(input logic [AXI_ADDR_W-1:0] addr, input int beats,
@@ -898,7 +944,7 @@ module tb_write_mgr;
     w_first = -1;
     w_beats = 0;
     for (int r = 0; r < 32; r++) begin
-      send_record(REC_BASE + 48'h8000 + 48'(256 * r), 4, 8'(r), r < 31);
+      queue_record(REC_BASE + 48'h8000 + 48'(256 * r), 4, 8'(r));
     end
     for (int n = 0; n < 2000 && n_done < 32; n++) @(posedge clk);
     expect_equal("back-to-back records done", n_done, 32);
@@ -915,6 +961,26 @@ module tb_write_mgr;
       end
     end
     wait_for("wr_idle after back-to-back records", 1, 200);
+
+    $display("checking queued records of 1 to 4 beats with random gaps");
+    clear_counts();
+    mem.delete();
+    rec_gap = 30;
+    w_stall = 20;
+    for (int r = 0; r < 32; r++) begin
+      queue_record(REC_BASE + 48'h8000 + 48'(256 * r), r % 4 + 1, 8'(r + 64));
+    end
+    for (int n = 0; n < 4000 && n_done < 32; n++) @(posedge clk);
+    expect_equal("records with gaps done", n_done, 32);
+    for (int r = 0; r < 32; r++) begin
+      if (!record_ok(REC_BASE + 48'h8000 + 48'(256 * r), r % 4 + 1, 8'(r + 64))) begin
+        $display("ERROR record %0d with gaps not written", r);
+        errors++;
+      end
+    end
+    rec_gap = 0;
+    w_stall = 0;
+    wait_for("wr_idle after records with gaps", 1, 200);
 
     $display("checking random AWREADY, WREADY and B latency");
     aw_stall = 40;
@@ -1148,7 +1214,6 @@ module tb_write_mgr;
     join_any
     disable fork;
     stream.valid <= 1'b0;
-    rec.valid <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     inject_valid <= 1'b1;
