@@ -80,6 +80,21 @@ manager writes neither it nor any later entry. Its place in the line and its
 offset are still counted, and the lines of the job that are not returned come
 back with the next ``job.start``.
 
+**Key slot faults.** An uncorrectable key slot spoils the entry's payload tag
+as well as its key, because staging stores the tag under the same code. The
+tree reports ``KEY_ECC`` when the leaf pops the entry but does not set
+``bad`` on it. The entry is kept from a payload read by ``job.stop`` instead.
+``job.stop`` reaches the assembler six register stages after the pop (the
+leaf cell's and the tree's report registers, then the job engine's input
+register, pick register, stop reason and ``job.stop``). Every cell above the
+leaf needs at least three cycles from a request to its push (``doc/tree.rst``),
+so the entry reaches the tree output no earlier than 21 cycles after the pop
+at ``LEVELS`` 8 and 33 cycles at ``LEVELS`` 12. The assembler takes no entry
+while ``job.stop`` is high, so the entry is dropped at the input. It issues
+no payload read, returns no line and never reaches a line. ``test-out-asm``
+presents such an entry, with the tag of a later entry's line, in the cycle in
+which ``job.stop`` rises.
+
 **Entry offsets.** The count table has ``2**LEVELS`` words in
 ``ibs_ram_1r1w``, one per run, each holding the count of the run's entries
 read so far and one tile bit (31 bits), with a SECDED code of 7 bits above
@@ -328,6 +343,33 @@ record's AW can therefore go out while the beats of the one before still wait
 for W, and back-to-back 4-beat records such as the checkpoint bursts are
 written at one beat per cycle. The W register has a skid register behind it,
 so neither source sees ``WREADY`` combinationally.
+
+``rec.ready`` is computed from ``rec.valid`` in the same cycle, because a beat
+is taken only when it can be placed: the first beat of a record while the AW
+register is empty, and later beats while the record buffer has room. The
+interface allows this, since only ``valid`` must not depend on ``ready``. A
+record source must therefore raise ``valid`` without waiting for ``ready`` and
+hold it with stable fields until the transfer. The checkpoint writer, the
+record writer and the run-table writer all drive ``valid`` from a register,
+and the bound checker asserts the hold rule on ``rec``.
+
+The write manager is built from the following submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instance
+     - Contents
+   * - ``ibs_wr_record``
+     - ``u_record``
+     - Record handshake, the four-beat record buffer and the ``done`` and ``err`` outcomes
+   * - ``ibs_wr_beats``
+     - ``u_beats``
+     - W order queue, beat selection between the data FIFO and the record buffer, W and skid registers
+   * - ``ibs_wr_response``
+     - ``u_response``
+     - B register and sorting, the tracker ``ibs_wr_track`` (``u_response.u_track``), owed counts, retired flags and the current ID
 
 **Write IDs.** The write manager owns AWIDs 0 to 3 (``WR_IDS``). All bursts,
 output and records alike, go out on one current ID, which starts at 0 after
@@ -589,6 +631,11 @@ sum are covered only by the end-of-job compare.
 
 The three writes kept for forwarding are flops without a code.
 
+A ``KEY_ECC`` entry is kept out of the output only because ``job.stop``
+arrives before it, and no checker asserts that order. Marking the entry and
+every later one ``bad`` in the tree, as for ``TREE_PARITY``, would remove the
+dependence, and the assembler already handles such entries.
+
 Verification
 ------------
 
@@ -608,11 +655,11 @@ AXI subordinate.
    * - Target
      - Covers
    * - ``test-out-asm``
-     - Random entries of every size with a tree latency of 2 to 12 cycles, payload reads by line and position with lane selection, line returns (every line of a job read with ``req_free`` exactly once, by its last read, and never read after it), line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, per-run offsets from seeded and unseeded run loads with random and few runs, back-to-back entries of one run, run-formation offsets per leaf and tile with loads that must be ignored, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink, one and two flipped bits in a run's count word before its first entry with four runs and with one run read back to back (one ``count_fixed`` pulse, or one ``OFFSET_ECC`` report with the run and offset 0xFFFFFFFF, the entry's line ``bad`` and the run's later offsets counted on from the flipped word), entries marked ``bad`` by the tree from the 121st of a 16-byte job and the 50th of a 64-byte job on (no payload read and no line return from that entry on, and every line from the one holding it ``bad``), and no fault report or ``count_fixed`` pulse in any other job
+     - Random entries of every size with a tree latency of 2 to 12 cycles, payload reads by line and position with lane selection, line returns (every line of a job read with ``req_free`` exactly once, by its last read, and never read after it), line and burst packing, strobes of short final bursts, ``fin`` without entries, ``rsp_err``, per-run offsets from seeded and unseeded run loads with random and few runs, back-to-back entries of one run, run-formation offsets per leaf and tile with loads that must be ignored, the last entry's tree key, tile ends of every entry size, random backpressure, stop and a job after it, rate with a ready sink, one and two flipped bits in a run's count word before its first entry with four runs and with one run read back to back (one ``count_fixed`` pulse, or one ``OFFSET_ECC`` report with the run and offset 0xFFFFFFFF, the entry's line ``bad`` and the run's later offsets counted on from the flipped word), entries marked ``bad`` by the tree from the 121st of a 16-byte job and the 50th of a 64-byte job on (no payload read and no line return from that entry on, and every line from the one holding it ``bad``), an uncorrectable key slot in the 158th entry of a 16-byte job and the 62nd of a 64-byte job, whose tag names a later entry's line and which arrives in the cycle ``job.stop`` rises (no read or line return for it or any later entry, only full lines of earlier entries written, no ``eos``), and no fault report or ``count_fixed`` pulse in any other job
    * - ``test-integrity``
      - Both ``LEVELS`` 12 and 8: one flipped bit and two flipped bits in different groups of an output FIFO word (corrected, one ``out_corr`` per word), two bits in one group (``OUT_ECC`` with the line's run and offset, the line leaves ``bad``) and two bits in the group holding the offset (run and offset all ones), sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset, ``order_corr`` for each corrected word that is read), the table cleared between jobs
    * - ``test-write-mgr``
-     - W rate with a ready subordinate, 32 back-to-back 4-beat records with a ready subordinate (one W beat per cycle), random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers in the first cycle after reset
+     - W rate with a ready subordinate, 32 back-to-back 4-beat records with a ready subordinate (one W beat per cycle), 32 records of 1 to 4 beats with random gaps in ``rec.valid`` and random ``WREADY``, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers in the first cycle after reset
 
 Measured results:
 

@@ -61,6 +61,8 @@ module tb_out_asm;
   int bad_entry;
   int lost_entry;
   int damaged_entry;
+  int key_ecc_entry;
+  ptag_t key_ecc_tag;
   int unsigned data_seed;
 
   // Entries in output order, with the offsets and line returns the bench expects
@@ -121,6 +123,14 @@ module tb_out_asm;
           tree.tag <= entry_tag[sent];
           tree.key <= entry_key[sent];
           tree.eot <= entry_eot[sent];
+        end
+
+        // Give an uncorrectable key slot a wrong tag and key. The job engine's stop for the
+        // tree's report reaches the assembler no later than the entry itself.
+        if (sent == key_ecc_entry) begin
+          tree.tag <= key_ecc_tag;
+          tree.key <= ~entry_key[sent];
+          job.stop <= 1'b1;
         end
         sent <= sent + 1;
       end
@@ -698,6 +708,72 @@ module tb_out_asm;
     $display("job stop: idle %0d cycles after stop, %0d entries read", wait_cycles, requested);
   endtask
 
+  // An uncorrectable key slot in entry k, whose tag names a later entry's line with its last flag
+  task automatic key_ecc_job(input logic [1:0] size, input int entries, input int k);
+    int want_freed;
+    int later;
+    esz = size;
+    runform = 1'b0;
+    total = entries;
+    tree_gap = 10;
+    sink_stall = 20;
+    bad_entry = -1;
+    lost_entry = -1;
+    damaged_entry = -1;
+    data_seed = $urandom;
+    build_entries(entries, 0, 8, 1'b1);
+    later = k + 1;
+    while (later < entries - 1
+           && !(entry_tag[later].last && entry_tag[later].line != entry_tag[k].line)) begin
+      later++;
+    end
+    key_ecc_tag = entry_tag[later];
+    line_index = 0;
+    checked = 0;
+    first_pop = -1;
+    eos_count = 0;
+    taken = 0;
+    requested = 0;
+    sent = 0;
+    fixed_count = 0;
+    err_count = 0;
+    $display("job key_ecc%0d: %0d entries of %0d bytes, entry %0d carries the tag of entry %0d (line %0d)",
+             entry_bytes(size), entries, entry_bytes(size), k, later, key_ecc_tag.line);
+    start_job(size, 1'b0);
+    load_runs();
+    key_ecc_entry = k;
+    feeding <= 1'b1;
+    wait (job.stop);
+    repeat (4) @(posedge clk);
+    wait (job.out_idle);
+    feeding <= 1'b0;
+    repeat (20) @(posedge clk);
+
+    // Nothing from the damaged entry on is read, returned or written
+    want_freed = 0;
+    for (int i = 0; i < k; i++) begin
+      want_freed += int'(entry_tag[i].last);
+    end
+    if (taken != k || requested != k || lines_freed != want_freed) begin
+      $display("ERROR job key_ecc: %0d taken, %0d payload reads, %0d lines returned, expected %0d, %0d and %0d",
+               taken, requested, lines_freed, k, k, want_freed);
+      errors++;
+    end
+    if (checked > k || eos_count != 0 || err_count != 0 || tree.req) begin
+      $display("ERROR job key_ecc: %0d entries written, %0d eos, %0d faults, tree req %0b",
+               checked, eos_count, err_count, tree.req);
+      errors++;
+    end
+    key_ecc_entry = -1;
+    job.stop  <= 1'b0;
+    job.flush <= 1'b1;
+    @(posedge clk);
+    job.flush <= 1'b0;
+    @(posedge clk);
+    $display("job key_ecc%0d: %0d entries read and %0d written before the stop", entry_bytes(size),
+             requested, checked);
+  endtask
+
   initial begin
     void'($urandom(32'd11));
     job.start = 1'b0;
@@ -708,6 +784,7 @@ module tb_out_asm;
     bad_entry = -1;
     lost_entry = -1;
     damaged_entry = -1;
+    key_ecc_entry = -1;
     total = 0;
     tile_size = 0;
     noise_loads = 0;
@@ -752,6 +829,10 @@ module tb_out_asm;
     $display("checking entries from a tree parity fault on");
     run_job(ESZ_16, 300, 10, 20, -1, "damaged16", "", 0, 16, 1'b0, 1'b0, 0, 121);
     run_job(ESZ_64, 200, 0, 0, -1, "damaged64", "", 0, 16, 1'b1, 1'b0, 0, 50);
+
+    $display("checking an uncorrectable key slot, stopped no later than its entry arrives");
+    key_ecc_job(ESZ_16, 400, 157);
+    key_ecc_job(ESZ_64, 200, 61);
 
     $display("checking single and double bit flips in the count table");
     run_job(ESZ_16, 400, 10, 20, -1, "count_fix16", "", 4, 4, 1'b1, 1'b0, 1);
