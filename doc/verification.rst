@@ -137,6 +137,8 @@ Test plan
      - ``test-job`` (a resumed job on ``ibs_job_runform`` alone), and the ``ibs_job_runform`` checker in every top-level run-formation case
    * - Run-formation preempt and resume from a tile boundary (S2)
      - ``test-top-rf_preempt_mid``, ``test-top-rf_preempt_boundary``, ``test-top-rf_slverr_x3``, ``test-top-rf_stage_ecc2``, ``test-ckpt`` (tile-boundary image) and ``test-job`` (tile counts judged at resume)
+   * - ``PAY_ECC``, ``KEY_ECC``, ``FREE_ECC``, ``FCST_PARITY``, ``TREE_PARITY`` and ``TREE_TABLE`` planted in the middle of a merge of 64- and of 16-byte entries, then the same merge again on the block without a reset
+     - ``test-top-err_<code>_64b``, ``_16b`` (``make test-top-errors``), ``test-model-errors``
 
 Reference model
 ---------------
@@ -804,6 +806,10 @@ the original merge from a freshly loaded memory.
      - Expected record fields
    * - ``ckpt_fresh <job>``
      - The job is the original merge again instead of a resume
+   * - ``ckpt_scrub <job>``
+     - Before the job's doorbell, fill the original output area with 0xA5 in the memory model without recording a write, so the final compare sees only what this job and later ones wrote
+   * - ``ckpt_write_stop <job> <offset>``
+     - No output AW of the job may reach ``out_addr + offset`` (a burst boundary), and the record's ``out_count`` times the entry size may not pass it
    * - ``ckpt_flip <job> <offset> <mask>``
      - XOR one byte of the checkpoint that the job loads, restored after the job
    * - ``ckpt_poke <job> <addr> <mask>``
@@ -1054,6 +1060,91 @@ cycles at the ports (``CKPT_CYCLES`` 1,719) for ``test-top-ckpt_slverr_4095``,
 1,075 cycles (``CKPT_CYCLES`` 1,077) for ``test-top-ckpt_budget_preempt`` and
 959 cycles from the time-out (``CKPT_CYCLES`` 957) for
 ``test-top-ckpt_wr_timeout``, against 4,096.
+
+Error and recovery cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/gen_error_cases.py`` writes twelve checkpoint plans into
+``build/cases-errors/`` (``make cases-errors``). Each plants one
+uncorrectable error of staging or the merge tree in the middle of a merge of
+64-byte or 16-byte entries, and then submits the same merge again on the
+block without a reset (``ckpt_fresh``). The output area is scrubbed before
+the second job (``ckpt_scrub``), so the final compare sees only what that job
+wrote. ``make test-top-errors`` runs the cases one after another, and
+``test-model-errors`` cross-checks them with NumPy. You can write one case
+with ``python3 dv/model/gen_error_cases.py --only <case>``.
+
+In the payload, key and parity cases run 12 holds 32 entries below every
+other key and then 8 entries at the median key, so entry 37 leaves the tree
+in the middle of the output and its own chunk waits in staging behind the
+entries of the same key.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Planted fault
+     - Record of the failed job and further checks
+   * - ``err_pay_ecc_64b``, ``_16b``
+     - Two bits of the staged payload quarter of entry 37 of run 12 (``ckpt_pay_flip``)
+     - ``PAY_ECC``, run 12, offset 37. No output AW from the burst that holds the entry (``ckpt_write_stop``), ``ECC_PAY_UNCORR`` 1 and ``ECC_PAY_CORR`` 0.
+   * - ``err_key_ecc_64b``, ``_16b``
+     - Two bits of the key slot codeword of the same entry (``ckpt_key_flip``)
+     - ``KEY_ECC``, run 12, offset 37, ``ECC_KEY_UNCORR`` 1 and ``ECC_KEY_CORR`` 0
+   * - ``err_free_ecc_64b``, ``_16b``
+     - Two bits of the free-line list word written by return 1,000, in a 4,096-run merge that takes more lines than the pool holds (``ckpt_free_flip``)
+     - ``FREE_ECC``, run 0, offset 0
+   * - ``err_fcst_parity_64b``, ``_16b``
+     - A key bit of the level-1 forecast node word of run 1717, after every write of it from 30% of the output on (``fcst_node_flip``)
+     - ``FCST_PARITY``, run 1717, offset 0
+   * - ``err_tree_parity_64b``, ``_16b``
+     - The parity bit of entry 37 of run 12 in the cell 2 store, armed at 30% of the output (``ckpt_parity_flip``)
+     - ``TREE_PARITY``, run 12, offset 5. No output AW from the burst that holds the entry, ``TREE_PARITY`` counter 1.
+   * - ``err_tree_table_64b``, ``_16b``
+     - One leaf arrival-table read of runs 36 and 37 after 30% of the output (``ckpt_tree_flip``). Run 37 is empty, so the record can name only run 36.
+     - ``TREE_TABLE``, run 36, offset 12, ``TREE_TABLE`` counter 1
+
+Each failed job must write a checkpoint whose committed counts are a prefix
+of the model's order that is already in memory, and its record totals must
+equal those of the checkpoint. The second job must complete good with the
+model's output bytes, counts and sums, which a ``LINE_LOST`` fault would
+prevent, and ``JOBS_DONE`` and ``JOBS_FAILED`` must each read 1.
+
+The failed job's output is bounded only where the specification fixes it.
+``doc/output.rst`` marks the line of an entry whose payload read fails, and
+every entry from the first ``TREE_PARITY`` report on, as bad, and the write
+manager issues no burst from a bad line on. The specification does not say
+which bursts may still go out after ``KEY_ECC``, ``FREE_ECC``,
+``FCST_PARITY`` or ``TREE_TABLE``, so those cases check the committed prefix
+only.
+
+The results below are from ``make test-top-err_<case>`` on the product build
+with seed 1. Every case passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Entries committed by the failed job
+     - Output position of the planted entry
+   * - ``err_pay_ecc_64b``, ``_16b``
+     - 972 of 1,914, 1,008 of 1,992
+     - 975, 1,013
+   * - ``err_key_ecc_64b``, ``_16b``
+     - 964 of 1,965, 912 of 1,876
+     - 999, 955
+   * - ``err_free_ecc_64b``, ``_16b``
+     - 16,632 of 40,904, 106,256 of 141,347
+     - none
+   * - ``err_fcst_parity_64b``, ``_16b``
+     - 20,396 of 66,258, 20,944 of 66,282
+     - none
+   * - ``err_tree_parity_64b``, ``_16b``
+     - 952 of 1,897, 944 of 1,892
+     - 965, 964
+   * - ``err_tree_table_64b``, ``_16b``
+     - 612 of 1,895, 592 of 1,870
+     - none
 
 Run-formation and read-port cases
 ---------------------------------

@@ -94,6 +94,9 @@
     bit info;
     bit reset_after;
     bit fresh;
+    bit scrub;
+    bit write_stop_given;
+    longint unsigned write_stop_at;
     ckpt_stop_t stops[$];
     ckpt_flip_t flips[$];
     ckpt_poke_t pokes[$];
@@ -1196,6 +1199,17 @@
         need_args(tokens, 1, line);
         ckpt_plan[number].fresh = 1'b1;
       end
+      "ckpt_scrub": begin
+        need_args(tokens, 1, line);
+        ckpt_plan[number].scrub = 1'b1;
+      end
+      "ckpt_write_stop": begin
+        need_args(tokens, 2, line);
+        ckpt_plan[number].write_stop_given = 1'b1;
+        ckpt_plan[number].write_stop_at = parse_num(tokens[2], 1'b0, key);
+        if (ckpt_plan[number].write_stop_at % 256 != 0)
+          fail_now("job.txt: 'ckpt_write_stop' names the offset of an output burst");
+      end
       "ckpt_queue_flip": begin
         need_args(tokens, 2, line);
         ckpt_plan[number].queue_flip = 32'(parse_num(tokens[2], 1'b0, key));
@@ -1852,6 +1866,7 @@
                 last_flags
                 ));
       end
+      if (plan.scrub) scrub_output(attempt);
       if (plan.queue_flip != 0) b_hold_output = 1'b1;
       csr_write(REG_CTRL, 32'h1);
       u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
@@ -2059,6 +2074,7 @@
         error($sformatf("job %0d: the count word of run %0d was never flipped", attempt,
                         plan.offset_flip_run));
       else if (plan.offset_flip_bits > 1) check_offset_ecc(attempt, plan.offset_flip_run, record);
+      if (plan.write_stop_given) check_write_stop(attempt, plan.write_stop_at, record);
       out_ecc_watch = 1'b0;
       check_late_b(attempt, plan);
       check_late_b_commit(attempt, plan, record);

@@ -62,3 +62,51 @@
              burst_offset
              ));
   endfunction
+
+// Output area scrub and write stop
+
+  localparam logic [7:0] SCRUB_BYTE = 8'hA5;
+
+  // Fill the output area in the memory model without recording a write, so the final
+  // compare sees only what later jobs wrote
+  function automatic void scrub_output(int attempt);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    longint unsigned bytes = total_out_count * entry_bytes_of_job();
+    for (longint unsigned offset = 0; offset < bytes; offset += 64)
+      mem_lines[out_addr+48'(offset)] = {64{SCRUB_BYTE}};
+    progress($sformatf("job %0d: output area %h scrubbed over %0d bytes", attempt, out_addr,
+                       bytes));
+  endfunction
+
+  // Check that no output burst at or past the offset was issued or committed
+  function automatic void check_write_stop(int attempt, longint unsigned stop_offset,
+                                           record_t record);
+    addr_t out_addr = addr_t'(original_desc[191:128]);
+    bit clean = 1'b1;
+    if (record.out_count * entry_bytes_of_job() > stop_offset) begin
+      error($sformatf(
+            "job %0d: %0d entries committed, past the output burst at offset %0d",
+            attempt,
+            record.out_count,
+            stop_offset
+            ));
+      clean = 1'b0;
+    end
+    if (out_aw_seen && out_aw_top >= out_addr + 48'(stop_offset)) begin
+      error($sformatf(
+            "job %0d: output AW at %h issued, nothing may go out from %h on",
+            attempt,
+            out_aw_top,
+            out_addr + 48'(stop_offset)
+            ));
+      clean = 1'b0;
+    end
+    if (clean)
+      progress($sformatf(
+               "job %0d: %0d entries committed, %0d output bursts issued, none from offset %0d on",
+               attempt,
+               record.out_count,
+               out_aws,
+               stop_offset
+               ));
+  endfunction
