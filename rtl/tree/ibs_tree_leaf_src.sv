@@ -142,7 +142,6 @@ module ibs_tree_leaf_src #(
       .item_cnt_b    (item_cnt_b),
       .item_eot_a    (item_eot_a),
       .item_eot_b    (item_eot_b),
-      .next_chan     (q_next_chan),
       .q_a_some      (q_a_some),
       .q_a_more      (q_a_more),
       .q_a_fin       (q_a_fin),
@@ -167,6 +166,11 @@ module ibs_tree_leaf_src #(
       .table_bad     (run_bad),
       .table_run     (run_bad_run)
   );
+
+  // The table follows the item channel itself to read the live state a cycle earlier, so the
+  // channel that the cell sends ahead is left to the bound checker
+  logic unused_next;
+  assign unused_next = ^q_next_chan;
 
   // Issue the key slot read once the positions are back. The channel goes out a cycle ahead as
   // well, because the table read that returns the positions takes that cycle.

@@ -23,14 +23,13 @@ module ibs_tree_leaf_table #(
     output logic [LOOK-1:0] item_eot_a,
     output logic [LOOK-1:0] item_eot_b,
 
-    // Live state of the channel in the decision stage, addressed a cycle ahead
-    input  logic [CH_W-1:0] next_chan,
-    output logic            q_a_some,
-    output logic            q_a_more,
-    output logic            q_a_fin,
-    output logic            q_b_some,
-    output logic            q_b_more,
-    output logic            q_b_fin,
+    // Live state of the channel in the decision stage
+    output logic q_a_some,
+    output logic q_a_more,
+    output logic q_a_fin,
+    output logic q_b_some,
+    output logic q_b_more,
+    output logic q_b_fin,
 
     // Pop decided in the same stage
     input logic              pop_valid,
@@ -61,6 +60,7 @@ module ibs_tree_leaf_table #(
   localparam int unsigned PORT_ITEM = 0;
   localparam int unsigned PORT_LIVE = 1;
   localparam int unsigned PORT_ARRIVE = 2;
+  localparam int unsigned LEAD = ibs_pkg::KEYSLOT_RD_LAT + 1;
 
   // Arrival side of a run, written only by arrivals
   typedef struct packed {
@@ -97,6 +97,7 @@ module ibs_tree_leaf_table #(
   logic [CH_W-1:0] pop_waddr;
   pop_word_t pop_wdata;
 
+  logic [LEAD-1:0][CH_W-1:0] lead_chan;
   logic [PORTS-1:0] port_re;
   logic [PORTS-1:0][CH_W-1:0] port_raddr;
   arrive_word_t arrive_rdata[PORTS];
@@ -105,7 +106,7 @@ module ibs_tree_leaf_table #(
   assign port_re[PORT_ITEM] = rd_valid;
   assign port_raddr[PORT_ITEM] = rd_chan;
   assign port_re[PORT_LIVE] = 1'b1;
-  assign port_raddr[PORT_LIVE] = next_chan;
+  assign port_raddr[PORT_LIVE] = lead_chan[LEAD-2];
   assign port_re[PORT_ARRIVE] = avail_valid;
   assign port_raddr[PORT_ARRIVE] = avail_run[LEVELS-1:1];
 
@@ -230,14 +231,17 @@ module ibs_tree_leaf_table #(
   end
 
   // Take the newest write to the word, or the stored word
-  function automatic arrive_word_t arrive_fwd(logic [CH_W-1:0] addr, logic own,
+  function automatic arrive_word_t arrive_fwd(logic [CH_W-1:0] addr, logic now, logic own,
                                               arrive_word_t stored);
+    if (now && arrive_we && arrive_waddr == addr) return arrive_wdata;
     if (own && arrive_we_q && arrive_waddr_q == addr) return arrive_wdata_q;
     if (arrive_we_late && arrive_waddr_late == addr) return arrive_wdata_late;
     return stored;
   endfunction
 
-  function automatic pop_word_t pop_fwd(logic [CH_W-1:0] addr, logic own, pop_word_t stored);
+  function automatic pop_word_t pop_fwd(logic [CH_W-1:0] addr, logic now, logic own,
+                                        pop_word_t stored);
+    if (now && pop_we && pop_waddr == addr) return pop_wdata;
     if (own && pop_we_q && pop_waddr_q == addr) return pop_wdata_q;
     if (pop_we_late && pop_waddr_late == addr) return pop_wdata_late;
     return stored;
@@ -277,10 +281,11 @@ module ibs_tree_leaf_table #(
     end
   end
 
-  // Pops of the read cycle are counted by the cell, so the item read takes only the write of
-  // the cycle before, which it would have seen in the RAM without the write registers
-  assign item_arrive = arrive_fwd(item_addr_q, 1'b0, arrive_rdata[PORT_ITEM]);
-  assign item_pop = pop_fwd(item_addr_q, 1'b0, pop_rdata[PORT_ITEM]);
+  // Show the item read what a directly written RAM would hold. Pops of the read cycle and later
+  // are counted by the cell. A pop reaches the write port a cycle after its decision, so the
+  // item read takes both registered pop writes but only the older arrival write.
+  assign item_arrive = arrive_fwd(item_addr_q, 1'b0, 1'b0, arrive_rdata[PORT_ITEM]);
+  assign item_pop = pop_fwd(item_addr_q, 1'b0, 1'b1, pop_rdata[PORT_ITEM]);
   assign item_chan = item_addr_q;
   assign item_check_q = item_valid;
 
@@ -309,42 +314,116 @@ module ibs_tree_leaf_table #(
 
   // Live stage
 
-  logic [CH_W-1:0] live_chan;
+  logic [CH_W-1:0] live_read_chan;
   logic live_check_q;
-  arrive_word_t live_arrive;
+  arrive_word_t live_arrive_now;
+  pop_word_t live_pop_now;
+  pop_word_t live_pop_q;
   pop_word_t live_pop;
+  logic [1:0] some_q;
+  logic [1:0] more_q;
+  logic [1:0] fin_q;
+  logic [1:0] some_after_q;
+  logic [1:0] more_after_q;
+  logic [1:0] fin_after_q;
+  logic pend_valid;
+  logic pend_same_q;
+  logic [CH_W-1:0] pend_addr;
+  logic pend_side;
+  pop_word_t pend_word;
   pop_word_t pop_next;
+  logic [1:0] pend_taken;
 
+  // Follow the item channel down the cell pipeline, cleared with it. The live read is issued
+  // two cycles before the decision and its result is registered, so no macro read reaches the
+  // decision.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live_chan <= '0;
-      live_check_q <= 1'b0;
+    if (!rst_n || clear) begin
+      lead_chan <= '0;
     end else begin
-      live_chan <= next_chan;
-      live_check_q <= !clearing;
+      lead_chan[0] <= item_addr_q;
+      for (int unsigned s = 1; s < LEAD; s++) begin
+        lead_chan[s] <= lead_chan[s-1];
+      end
     end
   end
 
-  // Forward the writes made while the live read was in flight
-  assign live_arrive = arrive_fwd(live_chan, 1'b1, arrive_rdata[PORT_LIVE]);
-  assign live_pop = pop_fwd(live_chan, 1'b1, pop_rdata[PORT_LIVE]);
+  assign live_read_chan = lead_chan[LEAD-1];
 
-  assign q_a_some = visible(live_arrive[0].f.count, live_pop[0].count) != '0;
-  assign q_b_some = visible(live_arrive[1].f.count, live_pop[1].count) != '0;
-  assign q_a_more = visible(live_arrive[0].f.count, live_pop[0].count) > 4'd1;
-  assign q_b_more = visible(live_arrive[1].f.count, live_pop[1].count) > 4'd1;
-  assign q_a_fin = half_fin(
-      live_arrive[0].f.last, live_arrive[0].f.count, live_pop[0].count, {live_chan, 1'b0}
-  );
-  assign q_b_fin = half_fin(
-      live_arrive[1].f.last, live_arrive[1].f.count, live_pop[1].count, {live_chan, 1'b1}
-  );
+  // Take every write up to the current one into the returned word
+  assign live_arrive_now = arrive_fwd(live_read_chan, 1'b1, 1'b1, arrive_rdata[PORT_LIVE]);
+  assign live_pop_now = pop_fwd(live_read_chan, 1'b1, 1'b1, pop_rdata[PORT_LIVE]);
+
+  // Register the state of both runs as it is and as it will be after one more pop. A pop
+  // decided while the word returns is on the write port only in the cycle of this decision.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_check_q <= 1'b0;
+      live_pop_q <= '0;
+      some_q <= '0;
+      more_q <= '0;
+      fin_q <= '0;
+      some_after_q <= '0;
+      more_after_q <= '0;
+      fin_after_q <= '0;
+      pend_same_q <= 1'b0;
+    end else begin
+      live_check_q <= !clearing;
+      live_pop_q   <= live_pop_now;
+      for (int unsigned side = 0; side < 2; side++) begin
+        logic [3:0] held;
+        logic [3:0] held_after;
+        logic [3:0] arrived;
+        logic [3:0] popped;
+        logic last;
+        arrived = live_arrive_now[side].f.count;
+        popped = live_pop_now[side].count;
+        last = live_arrive_now[side].f.last;
+        held = visible(arrived, popped);
+        held_after = visible(arrived, popped + 4'd1);
+        some_q[side] <= held != '0;
+        more_q[side] <= held > 4'd1;
+        fin_q[side] <= half_fin(last, arrived, popped, {live_read_chan, 1'(side)});
+        some_after_q[side] <= held_after != '0;
+        more_after_q[side] <= held_after > 4'd1;
+        fin_after_q[side] <= half_fin(last, arrived, popped + 4'd1, {live_read_chan, 1'(side)});
+      end
+      pend_same_q <= pop_idx[LEVELS-1:1] == live_read_chan;
+    end
+  end
+
+  // Count the pop of the cycle before, which is on the write port now
+  assign pend_taken[0] = pend_valid && pend_same_q && !pend_side;
+  assign pend_taken[1] = pend_valid && pend_same_q && pend_side;
+  assign live_pop = pend_valid && pend_same_q ? pop_next : live_pop_q;
+
+  assign q_a_some = pend_taken[0] ? some_after_q[0] : some_q[0];
+  assign q_b_some = pend_taken[1] ? some_after_q[1] : some_q[1];
+  assign q_a_more = pend_taken[0] ? more_after_q[0] : more_q[0];
+  assign q_b_more = pend_taken[1] ? more_after_q[1] : more_q[1];
+  assign q_a_fin = pend_taken[0] ? fin_after_q[0] : fin_q[0];
+  assign q_b_fin = pend_taken[1] ? fin_after_q[1] : fin_q[1];
+
+  // Hold the pop for a cycle, so the decision drives only these registers
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pend_valid <= 1'b0;
+    end else begin
+      pend_valid <= pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pend_addr <= pop_idx[LEVELS-1:1];
+    pend_side <= pop_idx[0];
+    pend_word <= live_pop;
+  end
 
   // Count the pop on its own side
   always_comb begin
-    pop_next = live_pop;
-    pop_next[pop_idx[0]].count = live_pop[pop_idx[0]].count + 1'b1;
-    pop_next[pop_idx[0]].parity = ^pop_next[pop_idx[0]].count;
+    pop_next = pend_word;
+    pop_next[pend_side].count = pend_word[pend_side].count + 1'b1;
+    pop_next[pend_side].parity = ^pop_next[pend_side].count;
   end
 
   // Arrival stage
@@ -378,8 +457,8 @@ module ibs_tree_leaf_table #(
   end
 
   // A stale pop count only makes the wake more eager, which costs a retry at most
-  assign arrive_now = arrive_fwd(arrive_run_q[LEVELS-1:1], 1'b1, arrive_rdata[PORT_ARRIVE]);
-  assign arrive_pop = pop_fwd(arrive_run_q[LEVELS-1:1], 1'b0, pop_rdata[PORT_ARRIVE]);
+  assign arrive_now = arrive_fwd(arrive_run_q[LEVELS-1:1], 1'b0, 1'b1, arrive_rdata[PORT_ARRIVE]);
+  assign arrive_pop = pop_fwd(arrive_run_q[LEVELS-1:1], 1'b0, 1'b1, pop_rdata[PORT_ARRIVE]);
 
   // Add the chunk to its side
   always_comb begin
@@ -440,8 +519,8 @@ module ibs_tree_leaf_table #(
       arrive_we = arrive_valid_q;
       arrive_waddr = arrive_run_q[LEVELS-1:1];
       arrive_wdata = arrive_next;
-      pop_we = pop_valid;
-      pop_waddr = pop_idx[LEVELS-1:1];
+      pop_we = pend_valid;
+      pop_waddr = pend_addr;
       pop_wdata = pop_next;
     end
   end
@@ -482,7 +561,7 @@ module ibs_tree_leaf_table #(
         table_run <= {wake_chan, odd_bad(arrive_rdata[PORT_ARRIVE][1], pop_rdata[PORT_ARRIVE][1])};
       end
       if (live_bad) begin
-        table_run <= {live_chan, odd_bad(arrive_rdata[PORT_LIVE][1], pop_rdata[PORT_LIVE][1])};
+        table_run <= {live_read_chan, odd_bad(arrive_rdata[PORT_LIVE][1], pop_rdata[PORT_LIVE][1])};
       end
       if (item_bad) begin
         table_run <= {item_chan, odd_bad(arrive_rdata[PORT_ITEM][1], pop_rdata[PORT_ITEM][1])};

@@ -782,8 +782,8 @@ module tb_tree #(
           `TB_FLIP(`TB_LEAF.u_table.g_copy[0].u_arrive.rdata)
         end
         1: begin
-          // The live read of this item returns four cycles later
-          repeat (3) @(negedge clk);
+          // The live read of this item returns three cycles later
+          repeat (2) @(negedge clk);
           flip_run = 2 * chan;
           @(negedge clk);
           `TB_FLIP(`TB_LEAF.u_table.g_copy[1].u_pop.rdata)
