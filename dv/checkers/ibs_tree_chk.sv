@@ -17,6 +17,7 @@ module ibs_tree_chk #(
     input logic          [LEVELS-1:0] out_run,
     input logic          [       2:0] out_pos,
     input logic                       out_fin,
+    input logic                       out_bad,
     input ibs_pkg::evt_t              evt
 );
 
@@ -49,6 +50,32 @@ module ibs_tree_chk #(
       || g_level[LEVELS].g_leaf.u_src.u_table.wake_bad
       || g_level[LEVELS].g_leaf.u_src.chunk_bad;
   assign chk_off = off || table_fault || leaf_bad_now || |table_bad_now;
+
+  // Mark every output from the first popped entry with bad parity on, until a flush or a job
+  // start
+  logic [LEVELS:1] pop_parity_bad;
+  logic parity_now_m;
+  logic parity_seen_m;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_now_m <= 1'b0;
+    end else begin
+      parity_now_m <= |pop_parity_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (off || job_start) begin
+      parity_seen_m <= 1'b0;
+    end else if (parity_now_m) begin
+      parity_seen_m <= 1'b1;
+    end
+  end
+
+  a_out_bad :
+  assert property (@(posedge clk) disable iff (off)
+      out_valid |-> out_bad == (parity_seen_m || parity_now_m));
 
   // Track grants, order and the end of the job
   logic [31:0] granted;
@@ -205,6 +232,13 @@ module ibs_tree_chk #(
     localparam int unsigned DEPTH = k <= DEEP_LEVELS ? 8 : 2;
     localparam int unsigned NCH = 2 ** (k > 1 ? k - 1 : 1);
     localparam int unsigned IN_W = (k > 1 ? k - 1 : 1) + 1;
+
+    // Recompute the parity of every entry that a cell above the leaf pops
+    if (LEAF) begin : g_no_entry_parity
+      assign pop_parity_bad[k] = 1'b0;
+    end else begin : g_entry_parity
+      assign pop_parity_bad[k] = g_level[k].u_cell.serve && ^g_level[k].u_cell.win_ent;
+    end
 
     // Parity failures seen by the register-file tables of this level
     if (NCH > 256) begin : g_cell_bad
@@ -679,6 +713,11 @@ module ibs_tree_chk #(
       assert property (@(posedge clk) disable iff (chk_off)
           g_level[k].g_leaf.u_src.pop_valid |->
           g_level[k].g_leaf.u_src.pop_pos == leaf_pos[g_level[k].g_leaf.u_src.pop_idx]);
+
+      // Read the live state for the channel that enters the decision next
+      a_leaf_live_chan :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_level[k].g_leaf.u_src.u_table.live_read_chan == g_level[k].g_leaf.u_src.q_next_chan);
     end
   end
 
@@ -701,5 +740,6 @@ bind ibs_tree ibs_tree_chk #(
     .out_run   (out.run),
     .out_pos   (push_ent[1][ibs_pkg::ENT_POS_LSB+:ibs_pkg::ENT_POS_W]),
     .out_fin   (out.fin),
+    .out_bad   (out.bad),
     .evt       (evt)
 );
