@@ -210,8 +210,8 @@ Each of the arrival and pop tables has one copy per read port, and every
 write goes to all copies:
 
 * the item port, read in stage R for the channel being admitted,
-* the live port, read one cycle before C2 for the channel entering C2, which
-  gives the visible and finished state of both runs to the decision,
+* the live port, read two cycles before C2 for the channel that reaches C2,
+  which gives the visible and finished state of both runs to the decision,
 * the arrival port, read in the cycle of ``avail``, which the arrival adds to
   and writes back one cycle later, and which also forms the wake of the
   channel.
@@ -220,11 +220,13 @@ Each copy has its own write enable, address and data registers, which drive
 its macro pins directly, and the RAM is written a cycle after the write port.
 A read returns the old word when its address is written in the same cycle, so
 a read misses the writes of its own cycle and of the cycle before. Registers
-of the write port hold both. The live and arrival ports take the newer of the
-two that matches their word, so they see every earlier write. The item port
-and the pop word of the arrival port take only the write of the cycle before,
-so they see what a directly written RAM would show. The item port needs no
-more, because pops not yet written are counted by the cell as pending pops
+of the write port hold both. A pop reaches the write port one cycle after its
+decision, as described in `Leaf live read and pop write`_. The arrival port
+takes the newer of the two registered writes that matches its word, so it
+sees every earlier arrival and every pop decided before the ``avail`` cycle.
+The item port takes both registered pop writes but only the older arrival
+write, so it sees what a directly written RAM would show. The item port needs
+no more, because pops not yet written are counted by the cell as pending pops
 and an arrival not yet written only delays a key by one retry. The wake uses
 a pop count that can be a few pops old. That can only make an input look
 ready, which costs at most one retry and never loses a wake.
@@ -241,6 +243,81 @@ set to ``LEVELS``, and pulses ``evt.tree_table``. Parity is checked on the
 stored word, not on a forwarded one. The last swept word is still being
 written in the first cycle after the sweep, so reads issued then are not
 checked.
+
+Leaf live read and pop write
+----------------------------
+
+The pop decision of the leaf cell starts from registers of the leaf and drives
+no table write directly. Otherwise the path from a pop table read through the
+decision to the pop write registers fails the 2,222 ps period at ``LEVELS``
+12.
+
+The leaf follows the item channel through its own copy of the cell pipeline
+registers, cleared with the cell, and issues the live read two cycles before
+stage C2. In the cycle in which the word returns, the leaf adds every write to
+that word up to the one on the write port in that cycle. It then registers
+three flags for each run (a key shown, two keys shown, finished), once for
+the word as it stands and once for the word after one more pop. In stage
+C2 the only pop that this view can miss is the one decided in the cycle
+before on the same channel, and that pop selects the second set. The cell
+still sends ``q_next_chan``, which the leaf leaves unused, and the bound
+checker asserts in every cycle that the channel of the live read equals it
+(``a_leaf_live_chan``).
+
+The pop of stage C2 is held for one cycle in registers, together with its run
+and the live word it was decided on. The new count and parity are formed in
+the next cycle on the write port, so the RAM is written two cycles after the
+decision. The decision therefore drives only these registers, the chunk table
+read and the pop reports. The item and arrival ports take the registered pop
+writes as described in `Leaf run tables`_, so every port sees the same pops
+as before, and the pipeline and the pending-pop count of the cell are
+unchanged.
+
+A parity failure on the live port is reported for the channel of the read, in
+the cycle after the word returns. To flip a live read from a testbench, force
+the read data three cycles after ``keys.rd_en`` of the item, as
+``test-tree-table`` does.
+
+The one-level synthesis of `Synthesis of one level`_ shows the effect at
+``LEVELS`` 12::
+
+   make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 12" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2
+
+The figures are from OpenSTA at the slow corner before placement. The row
+before the change is the run given in that section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells, flip-flops, macros
+     - Worst register path, slack
+     - Failing register endpoints
+     - Worst port path, slack
+   * - Before
+     - 174,556, 27,541, 288
+     - -552.7 ps, leaf pop table read through the decision to the pop write register
+     - 38
+     - -898.8 ps, to ``ref_next_chan``
+   * - After
+     - 175,022, 27,609, 288
+     - -264.6 ps, ``keys.avail_run`` to the flop copies of the woken and dequeue toggles in the cell
+     - 7
+     - -576.1 ps, to ``ref_next_chan``
+
+After the change no failing endpoint is in the leaf source, whose worst
+register path has 68.4 ps of slack (the decision to ``slot_pop_pos``). The
+seven failing endpoints are in the cell and start at ``keys.avail_run``, which
+addresses the toggle copies and the wake flight count, and the change does not
+touch them. The port path to ``ref_next_chan`` runs from
+the pending-pop match of the cell through the winner select (a 1,078.6 ps
+gate on a heavily loaded net) to the port. At the leaf ``ref_next_chan`` is
+the run of the pop, which ``ibs_tree`` leaves unconnected because no cell
+lies below the leaf. The path therefore exists only in the wrapper, where
+the port carries the output delay and load of ``syn/ibs.sdc``. The next port
+path, -303.8 ps from the request queue count of the admission stage to
+``key_rd_next_chan``, exists in the whole block, where ``ibs_staging_keys``
+registers the channel as its bank read address.
 
 Store and cell tables
 ---------------------
