@@ -857,7 +857,15 @@ reaches every level by hierarchical name. It asserts:
   values the design writes,
 * a request skipped at admission only for a channel past its tile end and not
   woken in that cycle, and no entry stored behind a tile end in a FIFO,
-* the root output latency above.
+* the root output latency above,
+* ``out.bad`` on exactly the outputs from the first popped entry with bad
+  parity on, with the parity of every entry popped above the leaf recomputed
+  by the checker.
+
+In the tree testbench ``dv/unit/tree/tb_tree_copy_chk.sv`` also checks that
+every copy of the item channel in the admission stage names the item channel
+while an item is admitted, and that every copy of the push channel of a cell
+names the push channel while a push is valid.
 
 The tree is settled when every leaf run holds two keys or is finished,
 nothing is owed, queued or swept in the cells at and below
