@@ -11,9 +11,7 @@ speculative compare and a predicting boundary stage between deep and shallow
 levels.
 
 The unit is ``ibs_tree`` (``rtl/tree.f``). It instantiates ``ibs_tree_cell``
-once per level (with its admission stage in ``ibs_tree_cell_admit``, its
-compare stage in ``ibs_tree_cell_cmp`` and its channel tables in
-``ibs_tree_cell_table``), an
+once per level, an
 ``ibs_tree_store`` beside every cell except the leaf, an
 ``ibs_tree_leaf_src`` with its run tables in ``ibs_tree_leaf_table`` beside
 the leaf and one ``ibs_stall_predictor`` between cell ``DEEP_LEVELS`` and cell
@@ -49,6 +47,27 @@ Ports
 
 Parameters are ``LEVELS`` (12 product, 8 layout, 3 formal), ``DEEP_LEVELS``
 (7, 7, 1) and ``KEY_W`` (132, 132, 4).
+
+A cell keeps its decision logic in ``ibs_tree_cell`` and the rest in
+submodules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``ibs_tree_cell_admit``
+     - Fill sweep, request queue, retry queues, admission and the read channel copies
+   * - ``ibs_tree_cell_cmp``
+     - Pair compares of stage C1 and the head selection
+   * - ``ibs_tree_cell_pend``
+     - Pops that the read of the item in stage C2 did not see
+   * - ``ibs_tree_cell_flight``
+     - Retries on their way to stage C2 and to the next wake, and the sweep visits still due
+   * - ``ibs_tree_cell_table``
+     - Owed counts, queued, exhausted and tile-end flags of every channel
+   * - ``ibs_tree_cell_out``
+     - Push, refill and fault registers, and the push channel copies
 
 Entries and storage
 -------------------
@@ -272,21 +291,34 @@ bypass, so it sees the same pushes as the banks, and the pops still in
 flight are counted by the cell as with flop tables. A register-file store
 therefore adds no cycle to the cell pipeline.
 
-The banks and the item port of a register-file store are read from channel
-registers of their own, so no register or gate drives the pins of more than
-one bank (24 macros at cell 11). The admission stage keeps one copy per bank,
-and one for the tables, of every register that it picks the item channel
-from: the sweep position, the head of the request queue, and the heads of the
-two retry queues. The copy of the request queue head is loaded a cycle ahead,
-from the queue or, when the queue will be empty, from the refill channel that
-the cell above sends a cycle ahead (``ref_next_chan``). Each copy of the item
-channel is then an AND-OR of its own registers with the four admission
-selects, and only the selects are shared between the banks. In the same way
-the cell below keeps one copy of its push channel register per bank of the
-store, which gives the bank write address. Neither adds a cycle. A cell fed
-by the stall predictor does not get its request channel a cycle ahead, so
-its store must have flop tables, and an elaboration check rejects a build
-that breaks this.
+Every store with macro banks (32 inputs and more, cells 5 to 11 in the product
+build) reads each bank from channel registers of its own. The admission stage
+keeps one copy per bank, and one for the tables, of every register that it
+picks the item channel from: the sweep position, the head of the request
+queue and the heads of the two retry queues. The copy of the request queue
+head is loaded a cycle ahead, from the queue or, when the queue will be empty,
+from the refill channel that the cell above sends a cycle ahead
+(``ref_next_chan``). Each copy of the read channel is an AND-OR of its own
+registers with four selects. The selects leave out the run and credit gates,
+which only decide whether the item goes, so a copy can differ from the item
+channel in a cycle without an item. A flop-table store looks up its counts
+and head rotation with the table copy, and each bank of a depth-8 store looks
+up the read pointer for its own word with its own copy.
+
+A register-file store splits each bank by width into ``ceil(ENT_W / 64)``
+parts (three parts of 56 bits in the product build), one per column of 64-bit
+macros, and every part has its own copy. A copy then drives the address pins
+of 8 macros at cell 11 instead of 24. The cell below keeps one copy of its
+push channel register per bank, which gives the write address of every part
+of that bank.
+
+Two terms of the admission are formed a cycle ahead and registered, to keep a
+compare and a table mux off the read address. The match between the channel
+of the next wake and the next request queue head is compared from the
+channels that the cells above and below send a cycle ahead, and the wake
+valid of the admission cycle gates it. A cell with flop tables reads the
+tile-end mark of the next request a cycle ahead, with the writes of that
+cycle. None of the copies and early terms adds a cycle to the pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -351,10 +383,9 @@ The read ports are:
      - The cycle before a request arrives, for the channel in stage C2 of the cell above (tile-end and awake toggles), and the admission cycle of a skipped request (skipped count)
 
 Each table keeps one ``ibs_ram_1r1w`` copy per port that reads it, with the
-parity bit checked on every copy. A cell with register-file tables must take
-its requests directly from the cell above, which holds in the product build
-because the predictor feeds cell 8, whose tables are flops. An elaboration
-check rejects a build that breaks this.
+parity bit checked on every copy. The admission port needs the channel of
+the next request a cycle ahead, which the cell above and the stall predictor
+both send.
 
 Every table sweeps its words to zero after reset and after ``job.flush``
 and holds ``tree_idle`` low until the sweep is done, like the leaf tables.
@@ -449,6 +480,13 @@ are independent, so a blocked channel does not hold back the others. A cycle
 in which requests wait, the cell below has a credit and none can be released
 counts in ``evt.pred_hold``.
 
+A released request reaches cell ``DEEP_LEVELS + 1`` from a register of the
+predictor one cycle after its release, and the predictor sends its channel a
+cycle ahead (``out_next_chan``) like any cell above. The register keeps the
+window compare and the pick out of the admission and store reads of the cell
+below. Every release is delayed alike, so the window still spans the same
+refill round trip.
+
 The window is 9 cycles when a shallow cell feeds another shallow cell and 5
 cycles when only the leaf is below. The refill of a shallow FIFO fed by the
 leaf becomes readable 10 cycles after the request reached the cell that owns
@@ -491,7 +529,9 @@ release rule. It draws the winner of every pop at random and serves every
 request as soon as its winner has arrived, with no limit from credits,
 queues or compare slots. An entry released at the boundary becomes readable
 in cell ``DEEP_LEVELS`` 8 cycles later, and a refill between deep cells takes
-6 cycles, as in the RTL. Each figure is the mean over three seeds of 60,000
+6 cycles. The RTL takes 9 cycles at the boundary, because the predictor sends
+its release from a register, so the model is one cycle ahead of the RTL
+there. Each figure is the mean over three seeds of 60,000
 cycles, measured after the first fifth.
 
 ``test-tree-deep-rate`` checks cell k against the model's depth-8 figure
@@ -699,8 +739,10 @@ the SDC, so they do not show these paths. ``dv/unit/tree/ibs_tree_level_syn.sv``
 holds one cell with its store, or with the leaf source at the leaf, set up as
 ``ibs_tree`` sets up level ``LEVEL``, and launches every input from a register
 of its own. The refill channel sent a cycle ahead is a register there, where
-the whole tree forms it in the decision stage of the cell above. For
-example, at level 11::
+the whole tree forms it in the decision stage of the cell above. At level
+``DEEP_LEVELS + 1`` the wrapper also holds the stall predictor, whose input
+comes from registers, so the path from the predictor into the cell is timed
+as in the whole block. For example, at level 11::
 
    make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 11" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2
 
@@ -830,6 +872,11 @@ tree sets ``bad`` on its output for that entry and every later one, so the
 output assembler reads no payload for them and returns no line. Note
 that forcing the bank's ``rdata`` for one cycle instead raises the fault only
 if the cell serves that entry in the same pass, which depends on the keys.
+
+In a register-file store (cells 9 to 11 of the product build) ``u_ram`` holds
+only the low part of the word, bits 0 to 55. Bits ``56 x p`` to
+``56 x p + 55`` are held in ``g_bank[b].g_part[p].u_ram`` (p is 1 or 2), at
+bit ``i - 56 x p`` of its word.
 
 Table fault injection
 ---------------------

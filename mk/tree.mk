@@ -18,7 +18,7 @@ lint-tree:
 	  $(SLANG) -q -f $(COMMON_F) -f $(TREE_F) $(TREE_WRAP) --top ibs_tree_formal \
 	    -G LEVELS=$$1 -G DEEP_LEVELS=$$2 -G KEY_W=$$3 || exit 1; \
 	done
-	@for level in 10 11 12; do \
+	@for level in 5 8 10 11 12; do \
 	  echo "lint-tree: synthesis wrapper, LEVEL=$$level"; \
 	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(TREE_F) $(TREE_SYN_WRAP) \
 	    --top-module ibs_tree_level_syn -GLEVEL=$$level || exit 1; \

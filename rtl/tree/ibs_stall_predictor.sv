@@ -16,9 +16,10 @@ module ibs_stall_predictor #(
     input  logic [CH_W-1:0] in_chan,
     output logic            in_take,
 
-    // Requests into the shallow side
+    // Requests into the shallow side, and the channel of the next one a cycle ahead
     output logic            out_valid,
     output logic [CH_W-1:0] out_chan,
+    output logic [CH_W-1:0] out_next_chan,
     input  logic            out_take,
 
     output logic hold
@@ -79,10 +80,27 @@ module ibs_stall_predictor #(
   assign release_now = found && credits != '0;
   assign from_queue = release_now && pick != SEL_W'(DEPTH);
   assign hold = (queue[0].valid || in_valid) && credits != '0 && !release_now;
-
-  assign out_valid = release_now;
-  assign out_chan = cand[pick].chan;
   assign in_take = release_now;
+  assign out_next_chan = cand[pick].chan;
+
+  // Send the released request from a register, so that the window compare ends here and not
+  // in the admission and store reads of the cell below. Every release is a cycle later, so the
+  // window still spans the same round trip.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= release_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_chan <= '0;
+    end else begin
+      out_chan <= out_next_chan;
+    end
+  end
 
   // Close the gap of a released entry and append the new request
   always_ff @(posedge clk) begin
@@ -113,7 +131,7 @@ module ibs_stall_predictor #(
       end
       credits <= CRED_W'(CREDITS);
     end else begin
-      window[0] <= '{valid: release_now, chan: out_chan};
+      window[0] <= '{valid: release_now, chan: out_next_chan};
       for (int unsigned x = 1; x < WINDOW; x++) begin
         window[x] <= window[x-1];
       end

@@ -28,6 +28,12 @@ module ibs_tree #(
   localparam int unsigned TABLE_MAX = 256;
   localparam int unsigned MAX_COPIES = 8;
 
+  // Stores of this many inputs and more keep their banks in macros
+  localparam int unsigned COPY_MIN = 32;
+
+  // Width of the two-port macros, by which the banks of a register-file store are split
+  localparam int unsigned MACRO_W = 64;
+
   // The last shallow cell sees a refill from the leaf 10 cycles after its own
   // request, so the window spans 9 cycles. With only the leaf below the
   // boundary it covers the leaf's five pops in flight.
@@ -166,10 +172,11 @@ module ibs_tree #(
     localparam int unsigned LOOK_W = $clog2(LOOK + 1);
     localparam int unsigned CH_W = k > 1 ? k - 1 : 1;
     localparam int unsigned OWED_INIT = k - 1 <= DEEP_LEVELS ? DEEP_DEPTH : SHALLOW_DEPTH;
-    // A register-file store reads each bank and its tables, and the cell below writes each bank,
-    // from channel registers of their own
-    localparam int unsigned READ_COPIES = !LEAF && 2 ** k > TABLE_MAX ? 2 * (LOOK > 2 ? 4 : 2) + 1
-        : 1;
+    // A store with macro banks reads each bank and its tables from channel registers of their
+    // own, and the cell below writes each bank of a register-file store in the same way
+    localparam int unsigned PARTS = !LEAF && 2 ** k > TABLE_MAX ? (ENT_W + MACRO_W - 1) / MACRO_W : 1;
+    localparam int unsigned READ_COPIES = !LEAF && 2 ** k >= COPY_MIN
+        ? 2 * (LOOK > 2 ? 4 : 2) * PARTS + 1 : 1;
     localparam int unsigned PUSH_COPIES = k > 1 && 2 ** (k - 1) > TABLE_MAX
         ? 2 * (k - 1 <= DEEP_LEVELS ? 4 : 2) : 1;
 
@@ -390,6 +397,7 @@ module ibs_tree #(
           .DEPTH      (DEEP ? DEEP_DEPTH : SHALLOW_DEPTH),
           .LOOK       (LOOK),
           .TABLE_MAX  (TABLE_MAX),
+          .PARTS      (PARTS),
           .READ_COPIES(READ_COPIES),
           .PUSH_COPIES(STORE_COPIES)
       ) u_store (
@@ -452,6 +460,7 @@ module ibs_tree #(
   for (genvar k = 2; k <= LEVELS; k++) begin : g_link
     if (k == DEEP_LEVELS + 1) begin : g_pred
       logic [k-2:0] pred_chan;
+      logic [k-2:0] pred_next_chan;
 
       ibs_stall_predictor #(
           .CH_W   (k - 1),
@@ -460,31 +469,21 @@ module ibs_tree #(
           .DEPTH  (PRED_DEPTH),
           .CREDITS(REQ_DEPTH)
       ) u_pred (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (cell_clear[k]),
-          .in_valid (ref_valid[k-1]),
-          .in_chan  ((k - 1)'(ref_chan[k-1])),
-          .in_take  (ref_take[k-1]),
-          .out_valid(req_valid[k]),
-          .out_chan (pred_chan),
-          .out_take (req_take[k]),
-          .hold     (pred_hold)
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (cell_clear[k]),
+          .in_valid     (ref_valid[k-1]),
+          .in_chan      ((k - 1)'(ref_chan[k-1])),
+          .in_take      (ref_take[k-1]),
+          .out_valid    (req_valid[k]),
+          .out_chan     (pred_chan),
+          .out_next_chan(pred_next_chan),
+          .out_take     (req_take[k]),
+          .hold         (pred_hold)
       );
 
       assign req_chan[k] = LEVELS'(pred_chan);
-
-      // The read copies need the channel of the next request a cycle ahead, which the predictor
-      // does not give
-      if (2 ** k > TABLE_MAX) begin : g_bad_copies
-        $error("cell %0d below the predictor must not copy its read channel", k);
-      end
-
-      // Only a cell with flop tables may take the predictor's requests
-      assign req_next_chan[k] = '0;
-      if (2 ** (k - 1) > TABLE_MAX) begin : g_bad_table
-        $error("cell %0d below the predictor needs flop tables", k);
-      end
+      assign req_next_chan[k] = LEVELS'(pred_next_chan);
     end else begin : g_direct
       assign req_valid[k] = ref_valid[k-1];
       assign req_chan[k] = ref_chan[k-1];

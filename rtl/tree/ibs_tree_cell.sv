@@ -104,9 +104,7 @@ module ibs_tree_cell #(
   localparam int unsigned PEND = SRC_LAT + 1;
   localparam int unsigned PEND_W = $clog2(PEND + 1);
   localparam int unsigned EOT_BIT = 0;
-  localparam int unsigned FIN_BIT = 1;
   localparam int unsigned RUN_LSB = ENT_RUN_LSB;
-  localparam int unsigned PAR_BIT = ENT_W - 1;
   localparam int unsigned CRED_W = $clog2(CREDITS + 1);
   localparam int unsigned FLIGHT_W = $clog2(SRC_LAT + 3);
 
@@ -115,12 +113,6 @@ module ibs_tree_cell #(
     logic retry;
     logic [CH_W-1:0] chan;
   } item_t;
-
-  typedef struct packed {
-    logic [CH_W-1:0] chan;
-    logic pop_a;
-    logic pop_b;
-  } hist_t;
 
   // Channel state
 
@@ -195,6 +187,7 @@ module ibs_tree_cell #(
       .wake_enq      (wake_enq),
       .wake_valid    (wake_valid),
       .wake_chan     (wake_chan),
+      .wake_next_chan(wake_next_chan),
       .wake_tag      (wake_tag),
       .rq_take       (rq_take),
       .rq_chan       (rq_chan),
@@ -219,10 +212,6 @@ module ibs_tree_cell #(
 
   // Pipeline from read to compare
 
-  hist_t hist[PEND];
-  logic [PEND-1:0] c1_same;
-  logic [PEND-1:0] c2_same;
-
   assign c1 = pipe[SRC_LAT-1];
 
   always_ff @(posedge clk) begin
@@ -231,22 +220,12 @@ module ibs_tree_cell #(
         pipe[s] <= '0;
       end
       c2 <= '0;
-      c2_same <= '0;
     end else begin
       pipe[0] <= r_item;
       for (int unsigned s = 1; s < SRC_LAT; s++) begin
         pipe[s] <= pipe[s-1];
       end
       c2 <= c1;
-      c2_same <= c1_same;
-    end
-  end
-
-  // Match the channel against decisions still unseen by the read
-  always_comb begin
-    c1_same[0] = c2.valid && c2.chan == c1.chan;
-    for (int unsigned x = 1; x < PEND; x++) begin
-      c1_same[x] = (hist[x-1].pop_a || hist[x-1].pop_b) && hist[x-1].chan == c1.chan;
     end
   end
 
@@ -336,14 +315,21 @@ module ibs_tree_cell #(
   assign q_next_chan = c1.chan;
 
   // Count pops still in flight on this channel
-  always_comb begin
-    pend_a = '0;
-    pend_b = '0;
-    for (int unsigned x = 0; x < PEND; x++) begin
-      pend_a = pend_a + PEND_W'(c2_same[x] && hist[x].pop_a);
-      pend_b = pend_b + PEND_W'(c2_same[x] && hist[x].pop_b);
-    end
-  end
+  ibs_tree_cell_pend #(
+      .CH_W   (CH_W),
+      .SRC_LAT(SRC_LAT)
+  ) u_pend (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .c1_chan(c1.chan),
+      .c2_valid(c2.valid),
+      .c2_chan(c2.chan),
+      .pop_a  (serve && take_a),
+      .pop_b  (serve && !take_a),
+      .pend_a (pend_a),
+      .pend_b (pend_b)
+  );
 
   assign head_a_ok = PEND_W'(pend_a) < PEND_W'(cnt_a_q);
   assign head_b_ok = PEND_W'(pend_b) < PEND_W'(cnt_b_q);
@@ -412,53 +398,37 @@ module ibs_tree_cell #(
   assign ready_b_now = (serve && !take_a ? q_b_more : q_b_some) || q_b_fin || exh_b_new
       || !need_b || wake_here && wake_to_b;
 
-  // Count a cycle ahead the retries behind the next decision and those in flight for the next
-  // woken channel. A retry taken from a queue in the current cycle needs no count, because its
-  // channel still reads as queued.
-  logic [FLIGHT_W-1:0] behind_next;
-  logic [FLIGHT_W-1:0] wake_flight_next;
-
-  always_comb begin
-    behind_next = FLIGHT_W'(r_item.valid && r_item.retry && r_item.chan == c1.chan);
-    wake_flight_next = FLIGHT_W'(r_item.valid && r_item.retry && r_item.chan == wake_next_chan);
-    for (int unsigned s = 0; s < SRC_LAT; s++) begin
-      if (s + 1 < SRC_LAT) begin
-        behind_next = behind_next
-            + FLIGHT_W'(pipe[s].valid && pipe[s].retry && pipe[s].chan == c1.chan);
-      end
-      wake_flight_next = wake_flight_next
-          + FLIGHT_W'(pipe[s].valid && pipe[s].retry && pipe[s].chan == wake_next_chan);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      behind <= '0;
-      wake_flight <= '0;
-    end else begin
-      behind <= behind_next;
-      wake_flight <= wake_flight_next;
-    end
-  end
-
-  // The fill sweep will still visit every channel from its current one on, and every channel
-  // from the job start until it begins, which counts as one retry on its way
-  logic sweep_wait;
+  // Retries on their way
+  logic [SRC_LAT-1:0][CH_W+1:0] pipe_bits;
   logic sweep_c2;
   logic sweep_wake;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      sweep_wait <= 1'b0;
-    end else if (start) begin
-      sweep_wait <= 1'b1;
-    end else if (sweep_go) begin
-      sweep_wait <= 1'b0;
-    end
+  for (genvar s = 0; s < SRC_LAT; s++) begin : g_pipe_bits
+    assign pipe_bits[s] = pipe[s];
   end
 
-  assign sweep_c2 = sweep_wait || sweeping && c2.chan >= sweep_chan;
-  assign sweep_wake = sweep_wait || sweeping && wake_chan >= sweep_chan;
+  ibs_tree_cell_flight #(
+      .CH_W   (CH_W),
+      .SRC_LAT(SRC_LAT)
+  ) u_flight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .start         (start),
+      .sweep_go      (sweep_go),
+      .sweeping      (sweeping),
+      .sweep_chan    (sweep_chan),
+      .pipe          (pipe_bits),
+      .item          (r_item),
+      .c1_chan       (c1.chan),
+      .c2_chan       (c2.chan),
+      .wake_chan     (wake_chan),
+      .wake_next_chan(wake_next_chan),
+      .behind        (behind),
+      .wake_flight   (wake_flight),
+      .sweep_c2      (sweep_c2),
+      .sweep_wake    (sweep_wake)
+  );
 
   // Queue a channel only while it owes more than the retries already on their way, so that no
   // retry reaches the compare with nothing owed
@@ -470,20 +440,6 @@ module ibs_tree_cell #(
         && (wake_a_ok || wake_exh_a || !need_a) && (wake_b_ok || wake_exh_b || !need_b);
   assign wake_enq = wake_valid && !wake_queued && wake_ready
       && !(requeue && wake_here) && !clearing;
-
-  // Decision history for the pending-pop count
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int unsigned x = 0; x < PEND; x++) begin
-        hist[x] <= '0;
-      end
-    end else begin
-      hist[0] <= '{chan: c2.chan, pop_a: serve && take_a, pop_b: serve && !take_a};
-      for (int unsigned x = 1; x < PEND; x++) begin
-        hist[x] <= hist[x-1];
-      end
-    end
-  end
 
   // Next channel state
   always_comb begin
@@ -589,79 +545,44 @@ module ibs_tree_cell #(
     end
   end
 
-  // Push the winner, or a finished entry
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      push_valid <= 1'b0;
-      push_chan  <= '0;
-      push_ent   <= '0;
-      ref_valid  <= 1'b0;
-      ref_chan   <= '0;
-    end else begin
-      push_valid <= serve || fin_push;
-      push_chan  <= c2.chan;
-      if (fin_push) begin
-        push_ent <= '0;
-        push_ent[FIN_BIT] <= 1'b1;
-        push_ent[PAR_BIT] <= 1'b1;
-      end else begin
-        push_ent <= win_ent;
-        push_ent[EOT_BIT] <= pass_eot;
-        push_ent[PAR_BIT] <= win_dpar ^ win_eot ^ pass_eot;
-      end
-      ref_valid <= serve && !LEAF;
-      ref_chan  <= pop_idx;
-    end
-  end
-
-  // Give every bank of the store above a push channel register of its own
-  if (PUSH_COPIES > 1) begin : g_push_copies
-    (* keep *) logic [PUSH_COPIES-1:0][CH_W-1:0] push_chan_r;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        push_chan_r <= '0;
-      end else begin
-        push_chan_r <= {PUSH_COPIES{c2.chan}};
-      end
-    end
-
-    assign push_chan_copy = push_chan_r;
-  end else begin : g_push_single
-    assign push_chan_copy = push_chan;
-  end
-
-  // Report faults on the popped entry
-  logic win_pbad;
-  logic win_ebad;
-  logic win_corr;
-
-  assign win_pbad = take_a ? head_a_pbad : head_b_pbad;
-  assign win_ebad = take_a ? head_a_ebad : head_b_ebad;
-  assign win_corr = take_a ? head_a_corr : head_b_corr;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err <= '0;
-      evt_defer <= 1'b0;
-      evt_parity <= 1'b0;
-      evt_corr <= 1'b0;
-      evt_uncorr <= 1'b0;
-    end else begin
-      err <= '0;
-      if (serve && (win_pbad || win_ebad)) begin
-        err.valid <= 1'b1;
-        err.unit <= UNIT_TREE;
-        err.code <= win_ebad ? ERR_KEY_ECC : ERR_TREE_PARITY;
-        err.run <= 32'(win_ent[RUN_LSB+:LEVELS]);
-        err.offset <= 32'(win_ent[ENT_POS_LSB+:ENT_POS_W]);
-      end
-      evt_defer  <= !c2.retry && defer;
-      evt_parity <= serve && win_pbad;
-      evt_corr   <= serve && win_corr;
-      evt_uncorr <= serve && win_ebad;
-    end
-  end
+  // Push, refill and fault registers
+  ibs_tree_cell_out #(
+      .LEVELS     (LEVELS),
+      .KEY_W      (KEY_W),
+      .CH_W       (CH_W),
+      .LEAF       (LEAF),
+      .PUSH_COPIES(PUSH_COPIES)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .serve         (serve),
+      .fin_push      (fin_push),
+      .defer         (defer),
+      .retry         (c2.retry),
+      .chan          (c2.chan),
+      .take_a        (take_a),
+      .win_ent       (win_ent),
+      .win_dpar      (win_dpar),
+      .pass_eot      (pass_eot),
+      .pop_idx       (pop_idx),
+      .head_a_pbad   (head_a_pbad),
+      .head_b_pbad   (head_b_pbad),
+      .head_a_ebad   (head_a_ebad),
+      .head_b_ebad   (head_b_ebad),
+      .head_a_corr   (head_a_corr),
+      .head_b_corr   (head_b_corr),
+      .push_valid    (push_valid),
+      .push_chan     (push_chan),
+      .push_chan_copy(push_chan_copy),
+      .push_ent      (push_ent),
+      .ref_valid     (ref_valid),
+      .ref_chan      (ref_chan),
+      .err           (err),
+      .evt_defer     (evt_defer),
+      .evt_parity    (evt_parity),
+      .evt_corr      (evt_corr),
+      .evt_uncorr    (evt_uncorr)
+  );
 
   // Work in flight
   always_comb begin

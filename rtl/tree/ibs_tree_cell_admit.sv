@@ -38,6 +38,7 @@ module ibs_tree_cell_admit #(
     input  logic            wake_enq,
     input  logic            wake_valid,
     input  logic [CH_W-1:0] wake_chan,
+    input  logic [CH_W-1:0] wake_next_chan,
     input  logic            wake_tag,
     output logic            rq_take,
     output logic [CH_W-1:0] rq_chan,
@@ -67,6 +68,7 @@ module ibs_tree_cell_admit #(
   logic retry_avail;
   logic in_first;
   logic in_item;
+  logic read_in;
   logic [COPIES-1:0][CH_W-1:0] in_copy;
   logic [COPIES-1:0][CH_W:0] rq_copy;
   logic [COPIES-1:0][CH_W:0] wq_copy;
@@ -118,6 +120,10 @@ module ibs_tree_cell_admit #(
 
   assign skip_chan = in_chan;
 
+  // Choose the read channel without the run and credit gates, which only decide whether an item
+  // goes. It equals the item channel whenever an item is admitted.
+  assign read_in = !sweeping && in_avail && !in_ended && (in_first || !retry_avail);
+
   assign req_take  = in_take;
 
   // Form each copy from registers of its own, so that only the four selects are shared between
@@ -137,20 +143,26 @@ module ibs_tree_cell_admit #(
       end
     end
 
+    logic read_rq;
+    logic read_wq;
+
+    assign read_rq = !sweeping && !read_in && !rq_empty;
+    assign read_wq = !sweeping && !read_in && rq_empty;
+
     for (genvar g = 0; g < COPIES; g++) begin : g_copy
-      assign item_chan_copy[g] = {CH_W{sweep_take}} & sweep_chan_r[g]
-          | {CH_W{in_item}} & in_copy[g]
-          | {CH_W{rq_take}} & rq_copy[g][CH_W-1:0]
-          | {CH_W{wq_take}} & wq_copy[g][CH_W-1:0];
+      assign item_chan_copy[g] = {CH_W{sweeping}} & sweep_chan_r[g]
+          | {CH_W{read_in}} & in_copy[g]
+          | {CH_W{read_rq}} & rq_copy[g][CH_W-1:0]
+          | {CH_W{read_wq}} & wq_copy[g][CH_W-1:0];
     end
 
     logic unused_tag;
-    assign unused_tag = ^{rq_copy, wq_copy};
+    assign unused_tag = ^{rq_copy, wq_copy, in_item};
   end else begin : g_single
     assign item_chan_copy[0] = item_chan;
 
     logic unused_copy;
-    assign unused_copy = ^{in_copy, rq_copy, wq_copy, in_item, req_next_chan};
+    assign unused_copy = ^{in_copy, rq_copy, wq_copy, in_item, read_in};
   end
 
   // Sweep every channel once per job
@@ -192,7 +204,7 @@ module ibs_tree_cell_admit #(
     end
 
     logic unused_chan;
-    assign unused_chan = ^{req_chan, req_next_chan, req_ended, wake_valid};
+    assign unused_chan = ^{req_chan, req_next_chan, req_ended, wake_valid, wake_next_chan};
   end else begin : g_queue_in
     localparam int unsigned PTR_W = $clog2(REQ_DEPTH);
     localparam int unsigned CNT_W = $clog2(REQ_DEPTH + 1);
@@ -205,16 +217,42 @@ module ibs_tree_cell_admit #(
     logic q_empty;
     logic q_push;
     logic q_pop;
-    logic woken_now;
+    logic [CNT_W-1:0] count_next;
+    logic [PTR_W-1:0] rd_next;
+    logic [CH_W-1:0] head_next;
+    logic woken;
 
     // A wake in this cycle clears the past-the-end mark of its channel
     assign q_empty = q_count == '0;
     assign in_avail = !q_empty || req_valid;
     assign in_chan = q_empty ? req_chan : q_chan[q_rd];
-    assign woken_now = wake_valid && wake_chan == in_chan;
-    assign in_ended = local_mode && !woken_now && (q_empty ? req_ended : q_ended[q_rd]);
+    assign in_ended = local_mode && !(wake_valid && woken) && (q_empty ? req_ended : q_ended[q_rd]);
     assign q_pop = in_take && !q_empty;
     assign q_push = req_valid && !(in_take && q_empty);
+
+    // Form the channel that the queue head or the next request will carry
+    assign count_next = q_count + CNT_W'(q_push) - CNT_W'(q_pop);
+    assign rd_next = !q_pop ? q_rd : q_rd == PTR_W'(REQ_DEPTH - 1) ? '0 : q_rd + 1'b1;
+
+    always_comb begin
+      if (clear || count_next == '0) begin
+        head_next = req_next_chan;
+      end else if (q_push && q_wr == rd_next) begin
+        head_next = req_chan;
+      end else begin
+        head_next = q_chan[rd_next];
+      end
+    end
+
+    // Compare the next wake with the next head a cycle ahead, to keep the compare off the read
+    // address. Both channels are exact a cycle ahead, and the wake valid still gates the match.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        woken <= 1'b0;
+      end else begin
+        woken <= wake_next_chan == head_next;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -243,25 +281,9 @@ module ibs_tree_cell_admit #(
       end
     end
 
-    // Copy the channel that the queue head or the next request will carry
+    // Copy the next head
     if (COPIES > 1) begin : g_in_copies
-      logic [CNT_W-1:0] count_next;
-      logic [PTR_W-1:0] rd_next;
-      logic [CH_W-1:0] head_next;
       (* keep *) logic [COPIES-1:0][CH_W-1:0] in_chan_r;
-
-      assign count_next = q_count + CNT_W'(q_push) - CNT_W'(q_pop);
-      assign rd_next = !q_pop ? q_rd : q_rd == PTR_W'(REQ_DEPTH - 1) ? '0 : q_rd + 1'b1;
-
-      always_comb begin
-        if (clear || count_next == '0) begin
-          head_next = req_next_chan;
-        end else if (q_push && q_wr == rd_next) begin
-          head_next = req_chan;
-        end else begin
-          head_next = q_chan[rd_next];
-        end
-      end
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin

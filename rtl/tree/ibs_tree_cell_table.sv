@@ -80,7 +80,6 @@ module ibs_tree_cell_table #(
     assign wake_exh_b = exh_b_q[wake_chan];
     assign requeue_tag = 1'b0;
     assign wake_tag = 1'b0;
-    assign req_ended = ended_q[req_chan];
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -122,12 +121,29 @@ module ibs_tree_cell_table #(
       end
     end
 
+    // Read the mark of the next request a cycle ahead, with the writes of this cycle, so that
+    // the table mux stays off the admission path
+    logic req_ended_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        req_ended_q <= 1'b0;
+      end else if (start) begin
+        req_ended_q <= ended_q[req_next_chan];
+      end else begin
+        req_ended_q <= !(wake_valid && wake_chan == req_next_chan)
+            && (ended_q[req_next_chan] || write && end_set && chan == req_next_chan);
+      end
+    end
+
+    assign req_ended  = req_ended_q;
+
     assign clearing   = 1'b0;
     assign table_bad  = 1'b0;
     assign table_chan = '0;
 
     logic unused_flop;
-    assign unused_flop = ^{next_chan, wake_next_chan, deq_tag, req_next_chan, req_valid};
+    assign unused_flop = ^{next_chan, wake_next_chan, deq_tag, req_chan, req_valid};
   end else begin : g_ram
     localparam int unsigned PORTS = 3;
     localparam int unsigned PORT_CELL = 0;

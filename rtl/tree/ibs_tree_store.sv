@@ -7,6 +7,7 @@ module ibs_tree_store #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned LOOK = 3,
     parameter int unsigned TABLE_MAX = 256,
+    parameter int unsigned PARTS = 1,
     parameter int unsigned READ_COPIES = 1,
     parameter int unsigned PUSH_COPIES = 1,
     localparam int unsigned CH_W = LEVEL > 1 ? LEVEL - 1 : 1,
@@ -73,11 +74,13 @@ module ibs_tree_store #(
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned NB_W = $clog2(NB);
   localparam bit TABLE_RAM = NIN > TABLE_MAX;
+  localparam int unsigned PART_W = (ENT_W + PARTS - 1) / PARTS;
+  localparam int unsigned LOW_W = PARTS > 1 ? PART_W : ENT_W;
 
   // Bank read and write positions, set by the table form below
   logic bank_re;
-  logic [2*NB-1:0][CH_W-1:0] bank_chan;
-  logic [1:0][PTR_W-1:0] bank_base;
+  logic [2*NB*PARTS-1:0][CH_W-1:0] bank_chan;
+  logic [2*NB-1:0][PTR_W-1:0] bank_head;
   logic [1:0][CNT_W-1:0] bank_count;
   logic [PTR_W-1:0] wr_slot;
   logic push_store;
@@ -106,22 +109,46 @@ module ibs_tree_store #(
       logic [PTR_W-1:0] slot;
       logic we;
 
-      assign base = bank_base[side];
+      assign base = bank_head[side*NB+bank];
       assign slot = PTR_W'(base + PTR_W'((NB_W'(bank) - NB_W'(base)) & NB_W'(NB - 1)));
       assign we   = push_store && push_idx[0] == 1'(side) && NB_W'(wr_slot) == NB_W'(bank);
 
+      logic [ENT_W-1:0] rd_word;
+
+      // Keep the low part in u_ram and split the rest by width, each part read from its own
+      // channel copy, so that no copy drives the address pins of a whole macro tile
       ibs_ram_1r1w #(
-          .WIDTH(ENT_W),
+          .WIDTH(LOW_W),
           .DEPTH(BANK_DEPTH)
       ) u_ram (
           .clk  (clk),
           .we   (we),
           .waddr(bank_addr(push_chan_copy[PUSH_COPY], wr_slot)),
-          .wdata(push_ent),
+          .wdata(push_ent[LOW_W-1:0]),
           .re   (bank_re),
-          .raddr(bank_addr(bank_chan[side*NB+bank], slot)),
-          .rdata(bank_rd[side][bank])
+          .raddr(bank_addr(bank_chan[(side*NB+bank)*PARTS], slot)),
+          .rdata(rd_word[LOW_W-1:0])
       );
+
+      for (genvar part = 1; part < PARTS; part++) begin : g_part
+        localparam int unsigned LSB = part * PART_W;
+        localparam int unsigned WIDTH = ENT_W - LSB < PART_W ? ENT_W - LSB : PART_W;
+
+        ibs_ram_1r1w #(
+            .WIDTH(WIDTH),
+            .DEPTH(BANK_DEPTH)
+        ) u_ram (
+            .clk  (clk),
+            .we   (we),
+            .waddr(bank_addr(push_chan_copy[PUSH_COPY], wr_slot)),
+            .wdata(push_ent[LSB+:WIDTH]),
+            .re   (bank_re),
+            .raddr(bank_addr(bank_chan[(side*NB+bank)*PARTS+part], slot)),
+            .rdata(rd_word[LSB+:WIDTH])
+        );
+      end
+
+      assign bank_rd[side][bank] = rd_word;
     end
   end
 
@@ -147,13 +174,29 @@ module ibs_tree_store #(
     logic [CNT_W-1:0] count[NIN];
     logic fin[NIN];
 
-    // Read the pointers with the banks
+    // Read the pointers with the banks, each bank from its own channel copy
+    localparam int unsigned TABLE_COPY = READ_COPIES > 2 * NB ? 2 * NB : 0;
+
+    if (PARTS != 1) begin : g_parts
+      $error("a store with flop tables keeps its banks whole");
+    end
+
+    logic [CH_W-1:0] table_rd_chan;
+    logic [1:0][PTR_W-1:0] bank_base;
+
     assign bank_re = rd_valid;
-    assign bank_chan = {2 * NB{rd_chan}};
-    assign bank_base[0] = rd_ptr[{rd_chan, 1'b0}];
-    assign bank_base[1] = rd_ptr[{rd_chan, 1'b1}];
-    assign bank_count[0] = count[{rd_chan, 1'b0}];
-    assign bank_count[1] = count[{rd_chan, 1'b1}];
+    assign table_rd_chan = rd_chan_copy[TABLE_COPY];
+
+    for (genvar b = 0; b < 2 * NB; b++) begin : g_bank_chan
+      localparam int unsigned READ_COPY = READ_COPIES > b ? b : 0;
+      assign bank_chan[b] = rd_chan_copy[READ_COPY];
+      assign bank_head[b] = rd_ptr[{bank_chan[b], 1'(b/NB)}];
+    end
+
+    assign bank_base[0] = rd_ptr[{table_rd_chan, 1'b0}];
+    assign bank_base[1] = rd_ptr[{table_rd_chan, 1'b1}];
+    assign bank_count[0] = count[{table_rd_chan, 1'b0}];
+    assign bank_count[1] = count[{table_rd_chan, 1'b1}];
     assign wr_slot = PTR_W'(rd_ptr[push_idx] + PTR_W'(count[push_idx]));
 
     // Snapshot counts and rotation
@@ -216,7 +259,7 @@ module ibs_tree_store #(
     assign table_chan = '0;
 
     logic unused_next;
-    assign unused_next = ^{q_next_chan, push_next_idx, rd_chan_copy, push_chan_copy};
+    assign unused_next = ^{q_next_chan, push_next_idx, rd_chan, push_chan_copy};
   end else begin : g_ram
     localparam int unsigned PORTS = 3;
     localparam int unsigned PORT_ITEM = 0;
@@ -247,7 +290,7 @@ module ibs_tree_store #(
     logic [PORTS-1:0] push_bad;
 
     // Read each bank and the item port of the tables from a channel copy of their own
-    localparam int unsigned TABLE_COPY = READ_COPIES > 2 * NB ? 2 * NB : 0;
+    localparam int unsigned TABLE_COPY = READ_COPIES > 2 * NB * PARTS ? 2 * NB * PARTS : 0;
 
     assign port_re[PORT_ITEM] = rd_valid;
     assign port_raddr[PORT_ITEM] = rd_chan_copy[TABLE_COPY];
@@ -324,9 +367,9 @@ module ibs_tree_store #(
     end
 
     assign bank_re   = rd_valid;
-    assign bank_base = '0;
+    assign bank_head = '0;
 
-    for (genvar b = 0; b < 2 * NB; b++) begin : g_bank_chan
+    for (genvar b = 0; b < 2 * NB * PARTS; b++) begin : g_bank_chan
       localparam int unsigned READ_COPY = READ_COPIES > b ? b : 0;
       assign bank_chan[b] = rd_chan_copy[READ_COPY];
     end

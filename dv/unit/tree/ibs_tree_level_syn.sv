@@ -86,7 +86,9 @@ module ibs_tree_level_syn
   localparam int unsigned LOOK = DEEP && !LEAF ? 3 : 2;
   localparam int unsigned LOOK_W = $clog2(LOOK + 1);
   localparam int unsigned OWED_INIT = LEVEL - 1 <= DEEP_LEVELS ? 8 : 2;
-  localparam int unsigned READ_COPIES = !LEAF && 2 ** LEVEL > 256 ? 2 * (LOOK > 2 ? 4 : 2) + 1 : 1;
+  localparam int unsigned PARTS = !LEAF && 2 ** LEVEL > 256 ? (ENT_W + 63) / 64 : 1;
+  localparam int unsigned READ_COPIES = !LEAF && 2 ** LEVEL >= 32
+      ? 2 * (LOOK > 2 ? 4 : 2) * PARTS + 1 : 1;
   localparam int unsigned PUSH_COPIES = LEVEL > 1 && 2 ** (LEVEL - 1) > 256
       ? 2 * (LEVEL - 1 <= DEEP_LEVELS ? 4 : 2) : 1;
   localparam int unsigned STORE_COPIES = !LEAF && 2 ** LEVEL > 256 ? 2 * (LOOK > 2 ? 4 : 2) : 1;
@@ -203,6 +205,44 @@ module ibs_tree_level_syn
   logic cell_bad;
   logic [CH_W-1:0] cell_chan;
 
+  // Requests, through the stall predictor below the deep levels
+  logic cell_req_valid;
+  logic [CH_W-1:0] cell_req_chan;
+  logic [CH_W-1:0] cell_req_next_chan;
+  logic cell_req_take;
+
+  if (LEVEL == DEEP_LEVELS + 1) begin : g_pred
+    logic pred_hold;
+
+    ibs_stall_predictor #(
+        .CH_W   (CH_W),
+        .WINDOW (LEVELS > DEEP_LEVELS + 1 ? 9 : 5),
+        .COVER  (2),
+        .DEPTH  (16),
+        .CREDITS(8)
+    ) u_pred (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear_q),
+        .in_valid (req_valid_q),
+        .in_chan  (req_chan_q),
+        .in_take  (req_take),
+        .out_valid(cell_req_valid),
+        .out_chan (cell_req_chan),
+        .out_next_chan(cell_req_next_chan),
+        .out_take (cell_req_take),
+        .hold     (pred_hold)
+    );
+
+    logic unused_pred;
+    assign unused_pred = ^{pred_hold, req_next_chan_q};
+  end else begin : g_direct
+    assign cell_req_valid = req_valid_q;
+    assign cell_req_chan = req_chan_q;
+    assign cell_req_next_chan = req_next_chan_q;
+    assign req_take = cell_req_take;
+  end
+
   ibs_tree_cell #(
       .LEVELS     (LEVELS),
       .LEVEL      (LEVEL),
@@ -226,10 +266,10 @@ module ibs_tree_level_syn
       .sweep_go      (sweep_go_q),
       .sweep_done    (sweep_done),
       .busy          (busy),
-      .req_valid     (req_valid_q),
-      .req_chan      (req_chan_q),
-      .req_next_chan (req_next_chan_q),
-      .req_take      (req_take),
+      .req_valid     (cell_req_valid),
+      .req_chan      (cell_req_chan),
+      .req_next_chan (cell_req_next_chan),
+      .req_take      (cell_req_take),
       .push_valid    (push_valid),
       .push_chan     (push_chan),
       .push_chan_copy(push_chan_copy),
@@ -365,6 +405,7 @@ module ibs_tree_level_syn
         .DEPTH      (DEEP ? 8 : 2),
         .LOOK       (LOOK),
         .TABLE_MAX  (256),
+        .PARTS      (PARTS),
         .READ_COPIES(READ_COPIES),
         .PUSH_COPIES(STORE_COPIES)
     ) u_store (
