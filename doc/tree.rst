@@ -426,7 +426,7 @@ the root. Below the boundary that is about 1,000 cycles (cell 8) to 4,900
 cycles (the leaf), and in cell k above it about ``8 x 2**(k-1)`` cycles. Any
 slot that a cell loses in that time, to a deferral, a stale retry or an empty
 retry queue, delays the switch. ``test-tree-local-rate`` measures 0.9993
-entries per cycle within each tile and 0.9898 over tiles 1 to 6 against
+entries per cycle within each tile and 0.9899 over tiles 1 to 6 against
 0.99, which is about 79 cycles lost at each switch of halves. No stale
 retry takes a slot in that job. The deep cells finish the fill of the other
 half only just before the switch (cell 3 one to three cycles before it), and
@@ -540,7 +540,9 @@ every deep cell to ``build/tree-tb/deep_rate_model.txt``, and the testbench
 reads that file (``+deep_model``) and fails if the file or a cell's figure is
 missing. The table gives the figures of ``make test-tree-deep-rate``. A pass shows that the RTL loses nothing to its own scheduling
 beyond what depth 8 and the predictor impose. ``test-tree-deep`` runs the
-same jobs and checks only their output.
+same jobs and checks only their output. Before the predictor sent its release
+from a register, the same target measured 0.9956, 0.7177 and 0.3709 for cells
+5 to 7, and the cycle of the register costs up to 0.0022 of that.
 
 .. list-table::
    :header-rows: 1
@@ -574,17 +576,17 @@ same jobs and checks only their output.
      - 1
      - 0.9990
      - 0.9890
-     - 0.9956
+     - 0.9951
    * - 6
      - 0.8
      - 0.7133
      - 0.7033
-     - 0.7177
+     - 0.7155
    * - 7
      - 0.4
      - 0.3751
      - 0.3651
-     - 0.3709
+     - 0.3702
 
 ``make tree-deep-bound`` prints the model for cells 6 and 7 at other depths
 and latencies (three seeds, lowest to highest):
@@ -790,8 +792,7 @@ admission output drove the 96 macros of the four banks and the 16 macros of
 the table item ports. With the copies every remaining failing endpoint is a
 read address pin of the store: 576 bank pins, which a copy reaches through
 one AND-OR gate into the 24 macros of its bank tile (789.6 ps before
-buffering), and 80 table pins at -50.3 ps. Splitting each bank into two tiles
-of half the depth, each with its own copy, would halve the bank load.
+buffering), and 80 table pins at -50.3 ps.
 
 At level 12 the write ports of the leaf tables failed by 3,119.5 ps, because
 the pop decision drove the write data of the 48 macros of the three pop table
@@ -799,6 +800,55 @@ copies. With the write registers of each copy the 38 remaining endpoints are
 reached from the decision of the cell, whose slowest gate (1,078.5 ps) drives
 the winner select, and from ``keys.avail_run``, which addresses the
 2,048-word flop copies of the woken and dequeue toggles (-264.6 ps).
+
+The next table gives the same command at levels 5, 8 and 11 before and after
+the read copies of the flop-table stores, the bank parts of the register-file
+stores, the early wake match and tile-end mark, and the registered predictor
+release. The level-8 row before them comes from the earlier RTL with the
+predictor added to the wrapper. No endpoint fails after the changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - RTL
+     - Cells, flip-flops, macros
+     - Worst register path, slack
+     - Failing endpoints
+   * - 5
+     - before
+     - 20,347, 2,089, 32
+     - -772.4 ps, push channel of the cell below through the wake match and the admission selects to the read address of every bank (1,058.0 ps gate)
+     - 42
+   * - 8
+     - before
+     - 43,381, 5,701, 12
+     - -374.6 ps, predictor queue through the pick, the admission and the count lookup (51 cells) to ``snap_cnt`` of the store
+     - 14
+   * - 11
+     - before
+     - 97,133, 14,287, 208
+     - -305.7 ps, as in the table above
+     - 656
+   * - 5
+     - after
+     - 21,398, 2,160, 32
+     - 191.0 ps, request queue read pointer through the admission to the credit count
+     - 0
+   * - 8
+     - after
+     - 43,059, 5,710, 12
+     - 629.8 ps, stage C2 channel through the pop to a read pointer of the store
+     - 0
+   * - 11
+     - after
+     - 98,254, 14,392, 208
+     - 57.9 ps, push channel of the cell below to the write address register of the store push table (988.7 ps gate)
+     - 0
+
+At level 5 the read enable of the banks (``rd_valid``) is now the slowest
+control into the macros, at 663.9 ps of slack with a 1,076.6 ps gate on its
+32 pins. At level 8 the predictor's own paths keep 1,024.5 ps.
 
 Verification
 ------------
@@ -874,9 +924,9 @@ that forcing the bank's ``rdata`` for one cycle instead raises the fault only
 if the cell serves that entry in the same pass, which depends on the keys.
 
 In a register-file store (cells 9 to 11 of the product build) ``u_ram`` holds
-only the low part of the word, bits 0 to 55. Bits ``56 x p`` to
-``56 x p + 55`` are held in ``g_bank[b].g_part[p].u_ram`` (p is 1 or 2), at
-bit ``i - 56 x p`` of its word.
+only bits 0 to 55 of the word. Bit ``i`` of 56 and above is held in
+``g_bank[b].g_part[p].u_ram`` with ``p = i / 56``, as bit ``i - 56 x p`` of
+that part.
 
 Table fault injection
 ---------------------
