@@ -319,16 +319,16 @@ module ibs_tree_cell #(
       .CH_W   (CH_W),
       .SRC_LAT(SRC_LAT)
   ) u_pend (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .c1_chan(c1.chan),
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (clear),
+      .c1_chan (c1.chan),
       .c2_valid(c2.valid),
-      .c2_chan(c2.chan),
-      .pop_a  (serve && take_a),
-      .pop_b  (serve && !take_a),
-      .pend_a (pend_a),
-      .pend_b (pend_b)
+      .c2_chan (c2.chan),
+      .pop_a   (serve && take_a),
+      .pop_b   (serve && !take_a),
+      .pend_a  (pend_a),
+      .pend_b  (pend_b)
   );
 
   assign head_a_ok = PEND_W'(pend_a) < PEND_W'(cnt_a_q);

@@ -122,7 +122,7 @@ module ibs_tree_cell_admit #(
 
   // Choose the read channel without the run and credit gates, which only decide whether an item
   // goes. It equals the item channel whenever an item is admitted.
-  assign read_in = !sweeping && in_avail && !in_ended && (in_first || !retry_avail);
+  assign read_in   = !sweeping && in_avail && !in_ended && (in_first || !retry_avail);
 
   assign req_take  = in_take;
 

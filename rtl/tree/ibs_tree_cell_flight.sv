@@ -17,7 +17,7 @@ module ibs_tree_cell_flight #(
 
     // Admitted item and the items between read and compare, each {valid, retry, chan}
     input logic [SRC_LAT-1:0][CH_W+1:0] pipe,
-    input logic             [CH_W+1:0] item,
+    input logic [   CH_W+1:0]           item,
 
     // Channels of the decision and of the wake, now and a cycle ahead
     input logic [CH_W-1:0] c1_chan,
@@ -77,7 +77,7 @@ module ibs_tree_cell_flight #(
     end
   end
 
-  assign sweep_c2 = sweep_wait || sweeping && c2_chan >= sweep_chan;
+  assign sweep_c2   = sweep_wait || sweeping && c2_chan >= sweep_chan;
   assign sweep_wake = sweep_wait || sweeping && wake_chan >= sweep_chan;
 
 endmodule

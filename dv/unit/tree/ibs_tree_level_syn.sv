@@ -221,17 +221,17 @@ module ibs_tree_level_syn
         .DEPTH  (16),
         .CREDITS(8)
     ) u_pred (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (clear_q),
-        .in_valid (req_valid_q),
-        .in_chan  (req_chan_q),
-        .in_take  (req_take),
-        .out_valid(cell_req_valid),
-        .out_chan (cell_req_chan),
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (clear_q),
+        .in_valid     (req_valid_q),
+        .in_chan      (req_chan_q),
+        .in_take      (req_take),
+        .out_valid    (cell_req_valid),
+        .out_chan     (cell_req_chan),
         .out_next_chan(cell_req_next_chan),
-        .out_take (cell_req_take),
-        .hold     (pred_hold)
+        .out_take     (cell_req_take),
+        .hold         (pred_hold)
     );
 
     logic unused_pred;
