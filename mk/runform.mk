@@ -5,6 +5,7 @@ TEST_TARGETS += test-run-former
 
 RUNFORM_F := rtl/runform.f
 RUNFORM_LINT := dv/unit/runform/ibs_runform_lint.sv
+RUNFORM_SYN_WRAP := dv/unit/runform/ibs_runform_syn.sv
 RUNFORM_TB = -f $(COMMON_F) -f $(RUNFORM_F) dv/checkers/ibs_runform_chk.sv \
   dv/unit/runform/tb_run_former.sv --top-module tb_run_former -o tb
 
@@ -14,6 +15,11 @@ lint-runform:
 	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_LINT) \
 	    --top-module ibs_runform_lint -GLEVELS=$$l || exit 1; \
 	  $(SLANG) -q -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_LINT) --top ibs_runform_lint \
+	    -G LEVELS=$$l || exit 1; \
+	  echo "lint-runform: synthesis wrapper, LEVELS=$$l"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_SYN_WRAP) \
+	    --top-module ibs_runform_syn -GLEVELS=$$l || exit 1; \
+	  $(SLANG) -q -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_SYN_WRAP) --top ibs_runform_syn \
 	    -G LEVELS=$$l || exit 1; \
 	done
 
@@ -28,6 +34,18 @@ test-run-former:
 	  echo "== run former, LEVELS=12" && \
 	  $(VERILATOR_SIM) $(BUILD)/runform/l12 $(RUNFORM_TB) -GLEVELS=12 && \
 	  $(BUILD)/runform/l12/tb +seed=3'
+
+# The same bench with the memories on the macro models, as synthesis maps them, to run the
+# registered buffer write. The fault cases flip words of the RTL memory model and are left out.
+TEST_TARGETS += test-run-former-macros
+RUNFORM_MACROS := +define+IBS_ASAP7 rtl/common/ibs_ram_tile.sv syn/models/ibs_fake_macros.sv
+
+test-run-former-macros:
+	@$(RESULT) test-run-former-macros sh -c 'echo "== run former on macro models, LEVELS=8" && \
+	  $(VERILATOR_SIM) $(BUILD)/runform/macros $(RUNFORM_MACROS) $(RUNFORM_TB) -GLEVELS=8 && \
+	  for test in sizes disorder rate resume stop reset; do \
+	    $(BUILD)/runform/macros/tb +seed=4 +test=$$test || exit 1; \
+	  done'
 
 # Whole-block run-formation jobs on cases from the reference model
 RF_TOP_DIR := $(BUILD)/cases-future

@@ -69,9 +69,12 @@ module ibs_rf_gab #(
       we = we && wr_valid;
     end
 
+    // Register the write in the macro tiles, because the write address comes straight from a
+    // staging register that also drives the key-slot banks.
     ibs_ram_1r1w #(
-        .WIDTH(CW_W),
-        .DEPTH(GROUPS * 4)
+        .WIDTH    (CW_W),
+        .DEPTH    (GROUPS * 4),
+        .REG_WRITE(1'b1)
     ) u_ram (
         .clk  (clk),
         .we   (we),

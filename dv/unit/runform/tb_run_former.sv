@@ -517,12 +517,16 @@ module tb_run_former #(
     logic [CW_W-1:0] mask = '0;
     mask[flip_loc ? KEY_W + 3 : 5] = 1'b1;
     if (done_chunk.flip > 1) mask[flip_loc ? KEY_W + 11 : 77] = 1'b1;
+`ifdef IBS_ASAP7
+    fail($sformatf("no buffer model to flip word %0d with mask %h", addr, mask));
+`else
     case (done_chunk.flip_slot)
       0: dut.u_gab.g_bank[0].u_ram.g_model.mem[addr] ^= mask;
       1: dut.u_gab.g_bank[1].u_ram.g_model.mem[addr] ^= mask;
       2: dut.u_gab.g_bank[2].u_ram.g_model.mem[addr] ^= mask;
       default: dut.u_gab.g_bank[3].u_ram.g_model.mem[addr] ^= mask;
     endcase
+`endif
   endfunction
 
   // Defaults for the memory and tree models
