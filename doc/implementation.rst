@@ -688,6 +688,11 @@ shared machine.
      - 1,265.2, ``u_gab`` macro read data to ``rd_key``
      - 639.9, ``cfg`` to ``u_fetch.addr``
      - ``make synth SYN_TOP=ibs_runform_lint SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/runform/ibs_runform_lint.sv``
+   * - ``ibs_run_former`` through ``ibs_runform_syn``
+     - 165,902, 51,424, 24 ``fakeregfile_128x64`` and 7 ``fakeregfile_32x46``
+     - 801.1, ``tiles_out`` through the load issue to the group table
+     - 1,363.9, ``err`` to ``err_out``
+     - ``make synth SYN_TOP=ibs_runform_syn SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/runform/ibs_runform_syn.sv JOBS=2``
    * - ``ibs_ckpt`` through ``ibs_ckpt_lint``
      - 66,437, 8,911, 112
      - 1,103.6, ``u_commit.drain_entries`` to the read enable of the commit queue macros
@@ -724,10 +729,10 @@ shared machine.
      - -898.8, to ``ref_next_chan``
      - ``make synth SYN_TOP=ibs_tree_level_syn SYN_PARAMS="LEVELS 12 LEVEL 12" SYN_EXTRA=dv/unit/tree/ibs_tree_level_syn.sv JOBS=2``
 
-No unit other than the tree levels has a failing endpoint. The pool and
-tree-level tops launch every input from a register, so their paths start at
-a flip-flop as in the whole block. The other units take their inputs from
-ports with the 667 ps input delay of the SDC.
+No unit other than the tree levels has a failing endpoint. The pool,
+tree-level and ``ibs_runform_syn`` tops launch every input from a register,
+so their paths start at a flip-flop as in the whole block. The other units
+take their inputs from ports with the 667 ps input delay of the SDC.
 
 .. list-table:: The same commands before the last change of each unit
    :header-rows: 1
@@ -753,6 +758,9 @@ ports with the 667 ps input delay of the SDC.
    * - ``ibs_integrity_wrap``
      - 178,547 cells, 15,529 flip-flops
      - one four-lane normalizer instead of three (61,811 cells fewer)
+   * - ``ibs_runform_syn``
+     - 160,306 cells, 50,120 flip-flops, 812.6 ps, no failing endpoint, each ``rf.key_run`` register on 24 macro address pins
+     - group assembly buffer write registered in its macro tiles
 
 Layouts
 ~~~~~~~
@@ -801,6 +809,7 @@ and BC in picoseconds.
      - none
      - stopped by hand after 25 minutes of macro placement, because the unit is three times past 50,000 cells and cannot be routed in 24 GB
 
+The ``rf_gab`` layout was run before the buffer registered its write.
 ``rf_gab`` took 49 minutes to global routing and 48 minutes of detailed
 routing, with a peak of 10.0 GB. A 32-bit, 16-deep ``ibs_fifo`` (``make pnr
 PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH 16"``) was routed in 57 minutes
@@ -814,9 +823,9 @@ Full-size timing is not closed after two attempts (see Full-size
 synthesis). Tree levels 5 to 8 still drive every bank of their store from one
 channel register, level 8 has 49 cells from the stall predictor to its store,
 level 12 goes from a macro through the pop decision into its write
-registers, and the run former takes its buffer's write address from a
-register in the staging. Each needs a registered copy near its macros, with
-the launch moved a cycle earlier where the copy would add a cycle.
+registers. Each needs a registered copy near its macros, with the launch moved
+a cycle earlier where the copy would add a cycle. The run former's buffer now
+registers its write in the macro tiles, which has not been timed at full size.
 
 Only ``rf_gab`` has a finished layout. A unit of about 30,000 cells takes
 about an hour and a half and up to 10 GB, and ``read_sums`` (70,946 cells)

@@ -122,6 +122,16 @@ the group is read, so at most ``GROUPS`` groups are loaded and unsorted at a
 time. With 64 slots, 1,024 entries can be in flight, which covers the
 500-cycle read latency at one entry per cycle.
 
+Each bank registers its write enable, address and codeword in the macro tiles
+(``REG_WRITE`` of ``ibs_ram_1r1w``), so a key reaches the macros one cycle
+after it arrives on ``rf.key_*``. The register is needed because
+``rf.key_run`` comes straight from a staging register that also drives the
+staging's own memories, and the buffer takes the low bits of the run as its
+write address without any logic between. A group is read at least three
+cycles after its last key, and the tile forwards a late write to a read of the
+same word in any case. The RTL memory model writes without the register, so in
+simulation a key lands in the cycle after it arrives, as before.
+
 Sorting network
 ---------------
 
@@ -207,6 +217,52 @@ the ``ibs_rf_if`` instance in ``ibs_top``.
      - From ``rf_link.chunk_valid`` of the leaf's chunk until the group is read.
        Flipping in the cycle of that chunk event is always in time.
 
+Timing
+------
+
+The unit is synthesized at ``LEVELS=12`` through ``ibs_runform_syn``, which
+launches every input from a register as the neighbouring units do in the
+block::
+
+   make synth SYN_TOP=ibs_runform_syn SYN_PARAMS="LEVELS 12" SYN_EXTRA=dv/unit/runform/ibs_runform_syn.sv JOBS=2
+
+These are its figures before placement, with slack in ps, before and after
+the buffer registered its write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 160,306
+     - 165,902
+   * - Flip-flops (``u_gab``)
+     - 50,120 (608)
+     - 51,424 (1,912)
+   * - Macros
+     - 24 ``fakeregfile_128x64`` and 7 ``fakeregfile_32x46``
+     - the same
+   * - Worst register path
+     - 812.6, ``tiles_out`` through the load issue to the group table
+     - 801.1, ``tiles_out`` to the group table
+   * - Failing endpoints
+     - 0
+     - 0
+   * - Load on each ``rf.key_run`` register
+     - 24 macro address pins, 295.6 ps gate delay
+     - 4 flip-flops, 103.4 ps
+   * - Worst path into a buffer macro write pin
+     - 1,308.5, ``rf.key`` through the encoder
+     - 1,898.0, from the registered write enable
+
+The wrapper does not reproduce the failure of the full-size synthesis, where
+``rf.key_run`` is driven out of the staging, which also loads it with its
+last-key table, and the buffer's 24 macros hung on the same net. The added
+flip-flops are the write and forwarding registers of the four tiles. The
+full-size synthesis has not been run since.
+
 Verification
 ------------
 
@@ -265,6 +321,12 @@ boundary already taken, that the snapshot queue never overflows, and that the
 input and output sums at every committed boundary are equal. Every top-level
 run-formation case runs these assertions.
 
+``make test-run-former-macros`` builds ``tb_run_former`` at ``LEVELS`` 8 with
+``IBS_ASAP7`` defined, so the buffer and the side RAM of the network are tiled
+onto the macro models as in synthesis, and the registered buffer write is
+simulated. It runs every case above except the faults, because those flip
+words of the RTL memory model, which this build does not contain.
+
 At the top level, three targets run cases from the reference model
 (``make cases-future`` writes them, each target generates its own):
 
@@ -282,16 +344,16 @@ At the top level, three targets run cases from the reference model
      - pass
    * - ``test-top-runform-32tiles``
      - 32 tiles of 16-byte entries, rate target 0.85 entries per cycle
-     - output and records correct, rate 0.637 (missed)
+     - output and records correct, rate 0.948 over the whole output
 
-These results and the figures below were measured before the payload was
-pooled and the payload tags were carried through the former.
+The figures below were measured before the payload was pooled and the
+payload tags were carried through the former.
 
 Rate
 ~~~~
 
-The 32-tile rate is below the 0.85 target, and the merge tree in local mode
-sets it. ``dv/checkers/ibs_rf_perf_chk.sv`` prints, for every run-formation
+At that time the 32-tile case gave 0.637, below the 0.85 target, and the merge
+tree in local mode set the rate. ``dv/checkers/ibs_rf_perf_chk.sv`` prints, for every run-formation
 job at the top level, the cycles in which each tile is loaded, placed and
 output, and breaks down the former's load port and the tree root over the
 tiles from 2 to the third last. These are the figures of
