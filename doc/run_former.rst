@@ -352,13 +352,31 @@ payload tags were carried through the former.
 Rate
 ~~~~
 
-At that time the 32-tile case gave 0.637, below the 0.85 target, and the merge
-tree in local mode set the rate. ``dv/checkers/ibs_rf_perf_chk.sv`` prints, for every run-formation
-job at the top level, the cycles in which each tile is loaded, placed and
-output, and breaks down the former's load port and the tree root over the
-tiles from 2 to the third last. These are the figures of
-``test-top-rf-perf-64b`` (500-cycle reads) and ``test-top-rf_tile_ends``
-(20-cycle reads, 16-byte entries, 8 tiles):
+``dv/checkers/ibs_rf_perf_chk.sv`` prints, for every run-formation job at
+the top level, the cycles in which each tile is loaded, placed and output,
+and breaks down the former's load port and the tree root over the tiles from
+2 to the third last. On the current RTL ``test-top-rf-perf-64b`` (500-cycle
+reads, 64-byte entries, 32 tiles) gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Entries per cycle, tiles 2 to 29
+     - 0.941
+   * - Cycles to output one tile
+     - 8,203 to 8,205
+   * - Root cycles with an entry out, waiting for the tile to be placed, waiting for the tree
+     - 94.1%, 3.8%, 2.1%
+   * - Former load port: load taken, held by the read scheduler, waiting for tile t - 2, no free group slot
+     - 23.5%, 18.3%, 11.5%, 41.5%
+
+The tree now outputs a tile at one entry per cycle, and the loads of the next
+tile set the rate. Before that, the 32-tile case gave 0.637, below the 0.85
+target, because the merge tree in local mode set it. These are the figures of
+that time from ``test-top-rf-perf-64b`` (500-cycle reads) and
+``test-top-rf_tile_ends`` (20-cycle reads, 16-byte entries, 8 tiles):
 
 .. list-table::
    :header-rows: 1
