@@ -19,8 +19,11 @@ they share (descriptor, run-table entry, record and stop reason) are in
    * - Module
      - Contents
    * - ``ibs_job_engine``
-     - Job sequencer: submission ring index, descriptor fetch request and the
-       job state machine
+     - Wiring of the submodules, the descriptor capture and the CSR status
+       outputs
+   * - ``ibs_job_seq``
+     - Job sequencer: submission ring index, descriptor fetch request, the
+       job state machine and the job configuration it drives
    * - ``ibs_job_fault``
      - Error collection, the stop reason, the end-of-job compare and the stop
        timing for ``CKPT_CYCLES``

@@ -6,4 +6,5 @@ rtl/job/ibs_job_rec_mux.sv
 rtl/job/ibs_job_fault.sv
 rtl/job/ibs_job_runform.sv
 rtl/job/ibs_job_resume.sv
+rtl/job/ibs_job_seq.sv
 rtl/job/ibs_job_engine.sv

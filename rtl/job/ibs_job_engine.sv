@@ -57,10 +57,8 @@ module ibs_job_engine
 
   state_e state;
 
-  // Ring indices
+  // Ring index
   logic [RING_IDX_W-1:0] sq_head;
-  logic [RING_IDX_W-1:0] sq_mask;
-  logic sq_pending;
 
   // Descriptor, whose flags only the check reads
   /* verilator lint_off UNUSEDSIGNAL */
@@ -91,9 +89,7 @@ module ibs_job_engine
   logic capture;
   logic capture_abort;
   logic all_idle;
-  logic fetch_idle;
   logic out_done_late;
-  logic [3:0] drain_age;
   logic drain_exit;
   logic table_failed;
   logic verdict_bad;
@@ -107,7 +103,6 @@ module ibs_job_engine
   logic verify_end;
   logic [15:0] resume_tag;
   logic [7:0] resume_opcode;
-  logic [AXI_ADDR_W-1:0] resume_ckpt_addr;
   logic raw_start;
   logic raw_valid;
   logic copy_beat;
@@ -124,13 +119,8 @@ module ibs_job_engine
 
   // Records
   logic [63:0] cycles;
-  logic job_failed_end;
   logic cq_wait;
   logic records_done;
-
-  // Ring masks and occupancy
-  assign sq_mask = RING_IDX_W'((17'd1 << csr.sq_size) - 17'd1);
-  assign sq_pending = (csr.sq_tail & sq_mask) != sq_head;
 
   // Descriptor decode and check
   assign desc_capture = (state == S_FETCH_WAIT && ctrl.rsp_valid && !ctrl.rsp_err) || copy_beat;
@@ -151,9 +141,6 @@ module ibs_job_engine
   // Control reads and run loads
   ibs_run_load_if #(.RUN_W(LEVELS)) merge_load ();
 
-  // Fetch while the other units still sweep their tables
-  assign desc_fetch  = state == S_IDLE && csr.enable && sq_pending && fetch_idle
-      && !job.wr_ids_retired;
   assign load_active = state inside {S_RUN, S_LOAD, S_VERIFY} && !stop_pending;
 
   // The run table is read into the loader's buffer while the units finish their sweeps. No
@@ -278,9 +265,6 @@ module ibs_job_engine
   );
 
   // Stop reason and end-of-job verdict
-  assign drain_exit = state == S_DRAIN && drain_age[3] && all_idle && ctrl_pending == '0
-      && !load_pending;
-
   ibs_job_fault #(
       .LEVELS(LEVELS)
   ) u_fault (
@@ -357,8 +341,6 @@ module ibs_job_engine
       .finish(records_done)
   );
 
-  assign job_failed_end = reason.valid;
-
   // Share the record port
   ibs_job_rec_mux u_rec_mux (
       .ckpt_sel(state == S_CKPT),
@@ -371,241 +353,57 @@ module ibs_job_engine
   assign ckpt_desc = AXI_DATA_W'(desc);
 
   // Main sequence
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= S_IDLE;
-      sq_head <= '0;
-      started <= 1'b0;
-      all_idle <= 1'b0;
-      fetch_idle <= 1'b0;
-      drain_age <= '0;
-      ckpt_written <= 1'b0;
-      ckpt_stands <= 1'b0;
-      resume_job <= 1'b0;
-      resume_loaded <= 1'b0;
-      ckpt_passed <= 1'b0;
-      verify_started <= 1'b0;
-      table_begun <= 1'b0;
-      ckpt_write_req <= 1'b0;
-      ckpt_write_clear <= 1'b0;
-      job.start <= 1'b0;
-      job.stop <= 1'b0;
-      job.flush <= 1'b0;
-      csr.job_start <= 1'b0;
-      csr.enable_clr <= 1'b0;
-      csr.job_good <= 1'b0;
-      csr.job_failed <= 1'b0;
-      csr.cur_opcode <= '0;
-      csr.cur_tag <= '0;
-    end else begin
-      job.start <= 1'b0;
-      job.flush <= 1'b0;
-      csr.job_start <= 1'b0;
-      csr.enable_clr <= 1'b0;
-      csr.job_good <= 1'b0;
-      csr.job_failed <= 1'b0;
-      ckpt_write_req <= 1'b0;
-
-      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle
-          && job.ckpt_idle && job.rf_idle;
-      fetch_idle <= job.rd_idle && job.wr_idle;
-      drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
-
-      if (capture && capture_abort) begin
-        csr.enable_clr <= 1'b1;
-      end
-      unique case (state)
-        S_IDLE: begin
-          if (desc_fetch) begin
-            ckpt_written <= 1'b0;
-            ckpt_stands <= 1'b0;
-            resume_job <= 1'b0;
-            resume_loaded <= 1'b0;
-            ckpt_passed <= 1'b0;
-            verify_started <= 1'b0;
-            table_begun <= 1'b0;
-            cycles <= '0;
-            state <= S_FETCH;
-          end
-        end
-
-        S_FETCH: begin
-          if (ctrl.req_ready) begin
-            state <= S_FETCH_WAIT;
-          end
-        end
-
-        S_FETCH_WAIT: begin
-          if (ctrl.rsp_valid) begin
-            sq_head <= (sq_head + 1'b1) & sq_mask;
-            if (ctrl.rsp_err) begin
-              state <= S_DRAIN;
-            end else begin
-              state <= S_CHECK;
-            end
-          end
-        end
-
-        S_CHECK: begin
-          if (!resume_loaded) begin
-            csr.cur_opcode <= desc.opcode;
-            csr.cur_tag <= desc.tag;
-          end
-          state <= S_DECIDE;
-        end
-
-        S_DECIDE: begin
-          job.cfg.opcode <= desc.opcode;
-          job.cfg.esz <= desc.entry_size[1:0];
-          job.cfg.tag <= desc.tag;
-          job.cfg.num_runs <= desc.opcode == OP_RUNFORM ? 13'(2 ** LEVELS) : desc.num_runs[12:0];
-          job.cfg.num_cols <= desc.num_cols[2:0];
-          job.cfg.cols <= desc.cols;
-          job.cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
-          job.cfg.out_addr <= desc.out_addr[AXI_ADDR_W-1:0];
-          job.cfg.ckpt_addr <= resume_loaded ? resume_ckpt_addr : desc.ckpt_addr[AXI_ADDR_W-1:0];
-          job.cfg.num_entries <= desc.num_entries[39:0];
-          job.cfg.table_out_addr <= desc.table_out_addr[AXI_ADDR_W-1:0];
-          job.cfg.timeout <= csr.timeout;
-          if (stop_pending || capture) begin
-            state <= S_DRAIN;
-          end else if (resume_loaded) begin
-            state <= S_VERIFY;
-          end else if (desc.opcode == OP_RESUME) begin
-            if (all_idle) begin
-              resume_job <= 1'b1;
-              resume_tag <= desc.tag;
-              resume_opcode <= desc.opcode;
-              resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
-              state <= S_LOAD;
-            end
-          end else begin
-            state <= S_START;
-          end
-        end
-
-        // Read the whole checkpoint image, then check the descriptor copy
-        S_LOAD: begin
-          if (stop_pending || capture) begin
-            state <= S_DRAIN;
-          end else if (ckpt_loaded && ctrl_pending == '0) begin
-            resume_loaded <= 1'b1;
-            state <= S_CHECK;
-          end
-        end
-
-        // Walk the run table once to check the counts before any run is loaded
-        S_VERIFY: begin
-          if (table_start) begin
-            verify_started <= 1'b1;
-          end
-          if (stop_pending || capture) begin
-            state <= S_DRAIN;
-          end else if (verify_end) begin
-            ckpt_passed <= 1'b1;
-            state <= S_START;
-          end
-        end
-
-        // A fault in the run-table reads ahead of the start still starts the job and then stops
-        // it, so its record and checkpoint do not depend on how long the sweeps took.
-        S_START: begin
-          if (table_start) begin
-            table_begun <= 1'b1;
-          end
-          if (stop_pending && (!table_begun || command_stop)) begin
-            state <= S_DRAIN;
-          end else if (all_idle && !capture) begin
-            job.start <= 1'b1;
-            csr.job_start <= 1'b1;
-            started <= 1'b1;
-            state <= S_RUN;
-          end
-        end
-
-        S_RUN: begin
-          if (stop_pending) begin
-            job.stop <= 1'b1;
-            state <= S_DRAIN;
-          end else if (!capture && out_done_late && ctrl_pending == '0
-              && (runform || (loads_done && table_done))) begin
-            state <= S_COMPARE;
-          end
-        end
-
-        // Stay at least four cycles, so the units see stop before idle is trusted and a
-        // late read-fault report still arrives. Every control read in flight must return first,
-        // because its tag is reused by the next job.
-        S_DRAIN: begin
-          if (drain_exit) begin
-            if (started && !table_failed) begin
-              ckpt_write_req <= 1'b1;
-              ckpt_write_clear <= 1'b0;
-              state <= S_CKPT;
-            end else begin
-              state <= S_RECORD;
-            end
-          end
-        end
-
-        S_COMPARE: begin
-          state <= S_VERDICT;
-        end
-
-        S_VERDICT: begin
-          if (verdict_bad) begin
-            ckpt_write_req <= 1'b1;
-            ckpt_write_clear <= 1'b1;
-            state <= S_CKPT;
-          end else begin
-            state <= runform ? S_TABLE : S_RECORD;
-          end
-        end
-
-        // A failed run-table write still leaves every tile committed, so it checkpoints them
-        S_TABLE: begin
-          if (table_done_rf && table_err) begin
-            ckpt_write_req <= 1'b1;
-            ckpt_write_clear <= 1'b0;
-            state <= S_CKPT;
-          end else if (table_done_rf) begin
-            state <= S_RECORD;
-          end
-        end
-
-        S_CKPT: begin
-          if (ckpt_write_done) begin
-            ckpt_written <= ckpt_write_ok;
-            state <= S_RECORD;
-          end
-        end
-
-        S_RECORD: begin
-          if (records_done) begin
-            csr.job_good <= !job_failed_end;
-            csr.job_failed <= job_failed_end;
-            job.flush <= 1'b1;
-            state <= S_FLUSH;
-          end
-        end
-
-        S_FLUSH: begin
-          ckpt_stands <= resume_job && !ckpt_passed;
-          job.stop <= 1'b0;
-          started <= 1'b0;
-          csr.cur_opcode <= '0;
-          csr.cur_tag <= '0;
-          state <= S_IDLE;
-        end
-
-        default: state <= S_IDLE;
-      endcase
-
-      if (state != S_IDLE) begin
-        cycles <= cycles + 64'd1;
-      end
-    end
-  end
+  ibs_job_seq #(
+      .LEVELS(LEVELS)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr),
+      .job(job),
+      .ctrl_req_ready(ctrl.req_ready),
+      .ctrl_rsp_valid(ctrl.rsp_valid),
+      .ctrl_rsp_err(ctrl.rsp_err),
+      .ctrl_idle(ctrl_pending == '0),
+      .desc(desc),
+      .stop_pending(stop_pending),
+      .capture(capture),
+      .capture_abort(capture_abort),
+      .table_start(table_start),
+      .command_stop(command_stop),
+      .ckpt_loaded(ckpt_loaded),
+      .verify_end(verify_end),
+      .runform(runform),
+      .out_done_late(out_done_late),
+      .loads_done(loads_done),
+      .table_done(table_done),
+      .load_pending(load_pending),
+      .table_failed(table_failed),
+      .verdict_bad(verdict_bad),
+      .table_done_rf(table_done_rf),
+      .table_err(table_err),
+      .ckpt_write_done(ckpt_write_done),
+      .ckpt_write_ok(ckpt_write_ok),
+      .records_done(records_done),
+      .job_failed_end(reason.valid),
+      .state(state),
+      .desc_fetch(desc_fetch),
+      .sq_head(sq_head),
+      .started(started),
+      .all_idle(all_idle),
+      .drain_exit(drain_exit),
+      .resume_job(resume_job),
+      .resume_loaded(resume_loaded),
+      .verify_started(verify_started),
+      .table_begun(table_begun),
+      .ckpt_passed(ckpt_passed),
+      .ckpt_stands(ckpt_stands),
+      .ckpt_written(ckpt_written),
+      .ckpt_write_req(ckpt_write_req),
+      .ckpt_write_clear(ckpt_write_clear),
+      .cycles(cycles),
+      .resume_tag(resume_tag),
+      .resume_opcode(resume_opcode)
+  );
 
   // Register outputs
   assign csr.busy = state != S_IDLE;

@@ -1,0 +1,315 @@
+// Job engine sequence
+
+module ibs_job_seq
+  import ibs_pkg::*;
+  import ibs_job_pkg::*;
+#(
+    parameter int unsigned LEVELS = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    ibs_csr_if.engine csr,
+    ibs_job_if.engine job,
+    input logic ctrl_req_ready,
+    input logic ctrl_rsp_valid,
+    input logic ctrl_rsp_err,
+    input logic ctrl_idle,
+    // Only the fields that configure the job are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input desc_t desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic stop_pending,
+    input logic capture,
+    input logic capture_abort,
+    input logic table_start,
+    input logic command_stop,
+    input logic ckpt_loaded,
+    input logic verify_end,
+    input logic runform,
+    input logic out_done_late,
+    input logic loads_done,
+    input logic table_done,
+    input logic load_pending,
+    input logic table_failed,
+    input logic verdict_bad,
+    input logic table_done_rf,
+    input logic table_err,
+    input logic ckpt_write_done,
+    input logic ckpt_write_ok,
+    input logic records_done,
+    input logic job_failed_end,
+    output state_e state,
+    output logic desc_fetch,
+    output logic [RING_IDX_W-1:0] sq_head,
+    output logic started,
+    output logic all_idle,
+    output logic drain_exit,
+    output logic resume_job,
+    output logic resume_loaded,
+    output logic verify_started,
+    output logic table_begun,
+    output logic ckpt_passed,
+    output logic ckpt_stands,
+    output logic ckpt_written,
+    output logic ckpt_write_req,
+    output logic ckpt_write_clear,
+    output logic [63:0] cycles,
+    output logic [15:0] resume_tag,
+    output logic [7:0] resume_opcode
+);
+
+  logic [RING_IDX_W-1:0] sq_mask;
+  logic sq_pending;
+  logic fetch_idle;
+  logic [3:0] drain_age;
+  logic [AXI_ADDR_W-1:0] resume_ckpt_addr;
+
+  // Ring masks and occupancy
+  assign sq_mask = RING_IDX_W'((17'd1 << csr.sq_size) - 17'd1);
+  assign sq_pending = (csr.sq_tail & sq_mask) != sq_head;
+
+  // Fetch while the other units still sweep their tables
+  assign desc_fetch = state == S_IDLE && csr.enable && sq_pending && fetch_idle
+      && !job.wr_ids_retired;
+
+  // Leave the drain once every unit is idle
+  assign drain_exit = state == S_DRAIN && drain_age[3] && all_idle && ctrl_idle && !load_pending;
+
+  // Main sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      sq_head <= '0;
+      started <= 1'b0;
+      all_idle <= 1'b0;
+      fetch_idle <= 1'b0;
+      drain_age <= '0;
+      ckpt_written <= 1'b0;
+      ckpt_stands <= 1'b0;
+      resume_job <= 1'b0;
+      resume_loaded <= 1'b0;
+      ckpt_passed <= 1'b0;
+      verify_started <= 1'b0;
+      table_begun <= 1'b0;
+      ckpt_write_req <= 1'b0;
+      ckpt_write_clear <= 1'b0;
+      job.start <= 1'b0;
+      job.stop <= 1'b0;
+      job.flush <= 1'b0;
+      csr.job_start <= 1'b0;
+      csr.enable_clr <= 1'b0;
+      csr.job_good <= 1'b0;
+      csr.job_failed <= 1'b0;
+      csr.cur_opcode <= '0;
+      csr.cur_tag <= '0;
+    end else begin
+      job.start <= 1'b0;
+      job.flush <= 1'b0;
+      csr.job_start <= 1'b0;
+      csr.enable_clr <= 1'b0;
+      csr.job_good <= 1'b0;
+      csr.job_failed <= 1'b0;
+      ckpt_write_req <= 1'b0;
+
+      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle
+          && job.ckpt_idle && job.rf_idle;
+      fetch_idle <= job.rd_idle && job.wr_idle;
+      drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
+
+      if (capture && capture_abort) begin
+        csr.enable_clr <= 1'b1;
+      end
+      unique case (state)
+        S_IDLE: begin
+          if (desc_fetch) begin
+            ckpt_written <= 1'b0;
+            ckpt_stands <= 1'b0;
+            resume_job <= 1'b0;
+            resume_loaded <= 1'b0;
+            ckpt_passed <= 1'b0;
+            verify_started <= 1'b0;
+            table_begun <= 1'b0;
+            cycles <= '0;
+            state <= S_FETCH;
+          end
+        end
+
+        S_FETCH: begin
+          if (ctrl_req_ready) begin
+            state <= S_FETCH_WAIT;
+          end
+        end
+
+        S_FETCH_WAIT: begin
+          if (ctrl_rsp_valid) begin
+            sq_head <= (sq_head + 1'b1) & sq_mask;
+            if (ctrl_rsp_err) begin
+              state <= S_DRAIN;
+            end else begin
+              state <= S_CHECK;
+            end
+          end
+        end
+
+        S_CHECK: begin
+          if (!resume_loaded) begin
+            csr.cur_opcode <= desc.opcode;
+            csr.cur_tag <= desc.tag;
+          end
+          state <= S_DECIDE;
+        end
+
+        S_DECIDE: begin
+          job.cfg.opcode <= desc.opcode;
+          job.cfg.esz <= desc.entry_size[1:0];
+          job.cfg.tag <= desc.tag;
+          job.cfg.num_runs <= desc.opcode == OP_RUNFORM ? 13'(2 ** LEVELS) : desc.num_runs[12:0];
+          job.cfg.num_cols <= desc.num_cols[2:0];
+          job.cfg.cols <= desc.cols;
+          job.cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
+          job.cfg.out_addr <= desc.out_addr[AXI_ADDR_W-1:0];
+          job.cfg.ckpt_addr <= resume_loaded ? resume_ckpt_addr : desc.ckpt_addr[AXI_ADDR_W-1:0];
+          job.cfg.num_entries <= desc.num_entries[39:0];
+          job.cfg.table_out_addr <= desc.table_out_addr[AXI_ADDR_W-1:0];
+          job.cfg.timeout <= csr.timeout;
+          if (stop_pending || capture) begin
+            state <= S_DRAIN;
+          end else if (resume_loaded) begin
+            state <= S_VERIFY;
+          end else if (desc.opcode == OP_RESUME) begin
+            if (all_idle) begin
+              resume_job <= 1'b1;
+              resume_tag <= desc.tag;
+              resume_opcode <= desc.opcode;
+              resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
+              state <= S_LOAD;
+            end
+          end else begin
+            state <= S_START;
+          end
+        end
+
+        // Read the whole checkpoint image, then check the descriptor copy
+        S_LOAD: begin
+          if (stop_pending || capture) begin
+            state <= S_DRAIN;
+          end else if (ckpt_loaded && ctrl_idle) begin
+            resume_loaded <= 1'b1;
+            state <= S_CHECK;
+          end
+        end
+
+        // Walk the run table once to check the counts before any run is loaded
+        S_VERIFY: begin
+          if (table_start) begin
+            verify_started <= 1'b1;
+          end
+          if (stop_pending || capture) begin
+            state <= S_DRAIN;
+          end else if (verify_end) begin
+            ckpt_passed <= 1'b1;
+            state <= S_START;
+          end
+        end
+
+        // A fault in the run-table reads ahead of the start still starts the job and then stops
+        // it, so its record and checkpoint do not depend on how long the sweeps took.
+        S_START: begin
+          if (table_start) begin
+            table_begun <= 1'b1;
+          end
+          if (stop_pending && (!table_begun || command_stop)) begin
+            state <= S_DRAIN;
+          end else if (all_idle && !capture) begin
+            job.start <= 1'b1;
+            csr.job_start <= 1'b1;
+            started <= 1'b1;
+            state <= S_RUN;
+          end
+        end
+
+        S_RUN: begin
+          if (stop_pending) begin
+            job.stop <= 1'b1;
+            state <= S_DRAIN;
+          end else if (!capture && out_done_late && ctrl_idle
+              && (runform || (loads_done && table_done))) begin
+            state <= S_COMPARE;
+          end
+        end
+
+        // Stay at least four cycles, so the units see stop before idle is trusted and a
+        // late read-fault report still arrives. Every control read in flight must return first,
+        // because its tag is reused by the next job.
+        S_DRAIN: begin
+          if (drain_exit) begin
+            if (started && !table_failed) begin
+              ckpt_write_req <= 1'b1;
+              ckpt_write_clear <= 1'b0;
+              state <= S_CKPT;
+            end else begin
+              state <= S_RECORD;
+            end
+          end
+        end
+
+        S_COMPARE: begin
+          state <= S_VERDICT;
+        end
+
+        S_VERDICT: begin
+          if (verdict_bad) begin
+            ckpt_write_req <= 1'b1;
+            ckpt_write_clear <= 1'b1;
+            state <= S_CKPT;
+          end else begin
+            state <= runform ? S_TABLE : S_RECORD;
+          end
+        end
+
+        // A failed run-table write still leaves every tile committed, so it checkpoints them
+        S_TABLE: begin
+          if (table_done_rf && table_err) begin
+            ckpt_write_req <= 1'b1;
+            ckpt_write_clear <= 1'b0;
+            state <= S_CKPT;
+          end else if (table_done_rf) begin
+            state <= S_RECORD;
+          end
+        end
+
+        S_CKPT: begin
+          if (ckpt_write_done) begin
+            ckpt_written <= ckpt_write_ok;
+            state <= S_RECORD;
+          end
+        end
+
+        S_RECORD: begin
+          if (records_done) begin
+            csr.job_good <= !job_failed_end;
+            csr.job_failed <= job_failed_end;
+            job.flush <= 1'b1;
+            state <= S_FLUSH;
+          end
+        end
+
+        S_FLUSH: begin
+          ckpt_stands <= resume_job && !ckpt_passed;
+          job.stop <= 1'b0;
+          started <= 1'b0;
+          csr.cur_opcode <= '0;
+          csr.cur_tag <= '0;
+          state <= S_IDLE;
+        end
+
+        default: state <= S_IDLE;
+      endcase
+
+      if (state != S_IDLE) begin
+        cycles <= cycles + 64'd1;
+      end
+    end
+  end
+
+endmodule
