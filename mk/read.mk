@@ -1,7 +1,7 @@
 # Read scheduler
 
 LINT_TARGETS += lint-read
-TEST_TARGETS += test-read
+TEST_TARGETS += test-read test-read-fifo
 FORMAL_TARGETS += formal-read
 
 READ_F := rtl/read.f
@@ -23,6 +23,15 @@ test-read:
 	  for seed in $(READ_SEEDS); do \
 	    echo "running seed $$seed"; \
 	    $(BUILD)/read/tb/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	  done'
+
+# The commit and retry queues are read over two stages, so their FIFO has its own bench
+test-read-fifo:
+	@$(RESULT) test-read-fifo sh -c '$(VERILATOR_SIM) $(BUILD)/read/fifo -f $(COMMON_F) rtl/read/ibs_read_split.sv \
+	  rtl/read/ibs_read_fifo.sv dv/unit/read/tb_read_fifo.sv --top-module tb_read_fifo -o tb && \
+	  for seed in $(READ_SEEDS); do \
+	    echo "running seed $$seed"; \
+	    $(BUILD)/read/fifo/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	  done'
 
 formal-read:

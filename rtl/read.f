@@ -5,6 +5,7 @@ rtl/read/ibs_read_beats.sv
 rtl/read/ibs_read_ctrl.sv
 rtl/read/ibs_read_pick.sv
 rtl/read/ibs_read_split.sv
+rtl/read/ibs_read_fifo.sv
 rtl/read/ibs_read_ids.sv
 rtl/read/ibs_read_tags.sv
 rtl/read/ibs_read_timer.sv

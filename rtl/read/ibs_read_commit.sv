@@ -72,7 +72,9 @@ module ibs_read_commit
   logic commit_pop;
   logic [TAG_IDX_W-1:0] commit_head;
   logic commit_empty;
+  logic commit_drained;
   logic retry_pop;
+  logic retry_drained;
   logic zero_pop;
   logic [LEVELS+CHUNK_W-1:0] zero_head;
   logic zero_empty;
@@ -125,38 +127,36 @@ module ibs_read_commit
   assign retry_push = done_live && done_outcome == OUT_SLVERR && !stop &&
       done_attempt < 2'(RD_RETRIES);
 
-  // Unused FIFO status outputs are left open.
-  /* verilator lint_off PINCONNECTEMPTY */
-  ibs_fifo #(
+  ibs_read_fifo #(
       .WIDTH(TAG_IDX_W),
       .DEPTH(TAGS)
   ) u_commit_q (
-      .clk  (clk),
-      .rst_n(rst_n && !flush),
-      .push (commit_push),
-      .wdata(done_tag),
-      .pop  (commit_pop),
-      .rdata(commit_head),
-      .full (),
-      .empty(commit_empty),
-      .count()
+      .clk    (clk),
+      .rst_n  (rst_n && !flush),
+      .push   (commit_push),
+      .wdata  (done_tag),
+      .pop    (commit_pop),
+      .rdata  (commit_head),
+      .empty  (commit_empty),
+      .drained(commit_drained)
   );
 
-  ibs_fifo #(
+  ibs_read_fifo #(
       .WIDTH(TAG_IDX_W),
       .DEPTH(TAGS)
   ) u_retry_q (
-      .clk  (clk),
-      .rst_n(rst_n && !flush),
-      .push (retry_push),
-      .wdata(done_tag),
-      .pop  (retry_pop),
-      .rdata(retry_head),
-      .full (),
-      .empty(retry_empty),
-      .count()
+      .clk    (clk),
+      .rst_n  (rst_n && !flush),
+      .push   (retry_push),
+      .wdata  (done_tag),
+      .pop    (retry_pop),
+      .rdata  (retry_head),
+      .empty  (retry_empty),
+      .drained(retry_drained)
   );
 
+  // Unused FIFO status outputs are left open.
+  /* verilator lint_off PINCONNECTEMPTY */
   ibs_fifo #(
       .WIDTH(LEVELS + CHUNK_W),
       .DEPTH(AR_DEPTH)
@@ -354,7 +354,7 @@ module ibs_read_commit
   assign look_run = l2_info.run;
   assign look_offset = l2_info.offset;
 
-  assign idle = commit_empty && retry_empty && zero_empty && !l1_valid && !l2_valid &&
+  assign idle = commit_drained && retry_drained && zero_empty && !l1_valid && !l2_valid &&
       !chain_valid && !retry_hold;
 
 endmodule
