@@ -12,4 +12,5 @@ rtl/read/ibs_read_timer.sv
 rtl/read/ibs_read_commit.sv
 rtl/read/ibs_read_ar.sv
 rtl/read/ibs_read_report.sv
+rtl/read/ibs_read_finish.sv
 rtl/read/ibs_read_sched.sv

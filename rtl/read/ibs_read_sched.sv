@@ -145,23 +145,14 @@ module ibs_read_sched
   logic [TAG_IDX_W-1:0] retry_head;
   logic retry_empty;
   logic [AR_CNT_W-1:0] zero_count;
-  logic chain_valid;
-  logic to_pending;
-  logic [TAG_IDX_W-1:0] to_tag;
   logic [TAG_IDX_W-1:0] sum_raddr;
   logic [TAG_SEL_W-1:0] l2_index;
   logic [TAG_IDX_W-1:0] commit_early;
   logic commit_go;
   logic [TAG_IDX_W-1:0] succ_of_commit;
-  logic look_timeout;
-  logic look_corr;
-  logic look_uncorr;
-  logic [MAX_RUN_W-1:0] look_run;
-  logic [RUN_LEN_W-1:0] look_offset;
-  logic commit_idle;
+  logic finish_idle;
 
   // Timeout sweep over the tags
-  logic hit_bank;
   logic [AXI_ID_W-1:0] hit_id;
   logic [TAG_SEL_W-2:0] sweep_row;
   logic expire_chunk;
@@ -180,9 +171,6 @@ module ibs_read_sched
   logic ctrl_slverr;
   logic ctrl_decerr;
   logic ctrl_idle;
-
-  // Errors
-  logic job_failed;
 
   // ARID pool
   ibs_read_ids #(
@@ -444,26 +432,27 @@ module ibs_read_sched
   assign done_index = TAG_SEL_W'(done_tag);
   assign done_live = done_valid && !job.flush && !done_orphan;
 
-  // Commit finished bursts in chunk order
-  ibs_read_commit #(
+  // Commit, timeouts and reports
+  ibs_read_finish #(
       .LEVELS  (LEVELS),
-      .TAGS    (TAGS),
+      .ID_COUNT(ID_COUNT),
       .AR_DEPTH(AR_DEPTH)
-  ) u_commit (
+  ) u_finish (
       .clk               (clk),
       .rst_n             (rst_n),
-      .start             (job.start),
-      .stop              (job.stop),
-      .flush             (job.flush),
-      .seed_count        (job.seed.in_count),
-      .seed_sum          (job.seed.in_sum),
-      .job_failed        (job_failed),
+      .job               (job),
+      .chunk             (chunk),
+      .arrive            (arrive),
+      .err               (err),
+      .evt               (evt),
       .info_we           (burst_valid),
       .info_waddr        (burst_tag),
       .info_wdata        (info_wdata),
       .done_live         (done_live),
       .done_tag          (done_tag),
       .done_outcome      (done_outcome),
+      .done_run          (done_run),
+      .done_offset       (done_offset),
       .done_attempt      (done_attempt),
       .done_pred_pending (done_pred_pending),
       .commit_succ_valid (commit_succ_valid),
@@ -477,51 +466,41 @@ module ibs_read_sched
       .sum_re            (sum_re),
       .sum_raddr         (sum_raddr),
       .sum_rdata         (sum_rdata),
-      .to_pending        (to_pending),
-      .to_tag            (to_tag),
       .retry_taken       (ar_load && use_retry),
+      .retry_fired       (ar_fire && ar_retry_q),
+      .ar_fire_chunk     (ar_fire && !ar_ctrl_q),
+      .ar_tag            (ar_index),
+      .sweep_row         (sweep_row),
+      .sweep_open        (sweep_open),
+      .sweep_id          (sweep_id),
+      .sweep_run         (sweep_run),
+      .ctrl_fail         (ctrl_fail),
+      .ctrl_fail_code    (ctrl_fail_code),
+      .ctrl_slverr       (ctrl_slverr),
+      .ctrl_decerr       (ctrl_decerr),
+      .ctrl_expired      (ctrl_expired),
+      .issue_corr        (issue_ecc_corr),
+      .issue_uncorr      (issue_ecc_uncorr),
+      .issue_run         (issue_ecc_run),
+      .info_corr         (info_corr),
+      .info_uncorr       (info_uncorr),
+      .sum_bad           (sum_bad),
+      .bad_run           (bad_run),
+      .accepted          (accepted),
+      .stray             (stray),
       .commit_push       (commit_push),
       .retry_push        (retry_push),
       .commit_go         (commit_go),
       .commit_tag        (l2_index),
       .commit_early      (commit_early),
-      .chain_valid       (chain_valid),
       .retry_hold        (retry_hold),
       .retry_hold_req    (retry_hold_req),
       .retry_empty       (retry_empty),
       .retry_head        (retry_head),
-      .look_timeout      (look_timeout),
-      .look_corr         (look_corr),
-      .look_uncorr       (look_uncorr),
-      .look_run          (look_run),
-      .look_offset       (look_offset),
-      .in_count          (job.in_count),
-      .in_sum            (job.in_sum),
-      .chunk             (chunk),
-      .arrive            (arrive),
-      .idle              (commit_idle)
-  );
-
-  // Time the chunk bursts
-  ibs_read_timer #(
-      .ID_COUNT(ID_COUNT)
-  ) u_timer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (job.flush),
-      .timeout      (job.cfg.timeout),
-      .ar_fire_chunk(ar_fire && !ar_ctrl_q),
-      .ar_tag       (ar_index),
-      .sweep_row    (sweep_row),
-      .sweep_open   (sweep_open),
-      .sweep_id     (sweep_id),
-      .hold         (chain_valid),
-      .expire       (expire_chunk),
-      .time_bad     (time_bad),
-      .hit_bank     (hit_bank),
-      .hit_id       (hit_id),
-      .pending      (to_pending),
-      .pending_tag  (to_tag)
+      .expire_chunk      (expire_chunk),
+      .time_bad          (time_bad),
+      .hit_id            (hit_id),
+      .idle              (finish_idle)
   );
 
   // Control reads
@@ -566,55 +545,13 @@ module ibs_read_sched
       .idle        (ctrl_idle)
   );
 
-  // Faults and counter events
-  ibs_read_report #(
-      .LEVELS(LEVELS)
-  ) u_report (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (job.start),
-      .stop          (job.stop),
-      .flush         (job.flush),
-      .done_live     (done_live),
-      .done_outcome  (done_outcome),
-      .done_run      (done_run),
-      .done_offset   (done_offset),
-      .retry_push    (retry_push),
-      .look_timeout  (look_timeout),
-      .look_corr     (look_corr),
-      .look_uncorr   (look_uncorr),
-      .look_run      (look_run),
-      .look_offset   (look_offset),
-      .ctrl_fail     (ctrl_fail),
-      .ctrl_fail_code(ctrl_fail_code),
-      .ctrl_slverr   (ctrl_slverr),
-      .ctrl_decerr   (ctrl_decerr),
-      .ctrl_expired  (ctrl_expired),
-      .issue_corr    (issue_ecc_corr),
-      .issue_uncorr  (issue_ecc_uncorr),
-      .issue_run     (issue_ecc_run),
-      .info_corr     (info_corr),
-      .info_uncorr   (info_uncorr),
-      .sum_bad       (sum_bad),
-      .bad_run       (bad_run),
-      .time_bad      (time_bad),
-      .time_bad_run  (sweep_run[hit_bank]),
-      .expire_chunk  (expire_chunk),
-      .accepted      (accepted),
-      .stray         (stray),
-      .retry_fired   (ar_fire && ar_retry_q),
-      .err           (err.err),
-      .job_failed    (job_failed),
-      .evt           (evt)
-  );
-
   // Idle once nothing live is outstanding or queued
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job.rd_idle <= 1'b0;
     end else begin
       job.rd_idle <= !(|(r_open & ~stale)) && issue_idle && beats_idle && arq_empty &&
-          !ar_valid_q && commit_idle && !to_pending && ctrl_idle;
+          !ar_valid_q && finish_idle && ctrl_idle;
     end
   end
 
