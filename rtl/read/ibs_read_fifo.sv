@@ -58,9 +58,11 @@ module ibs_read_fifo #(
   end
 
   // Storage
-  always_ff @(posedge clk) begin
-    if (store) begin
-      entries[wr_ptr] <= wdata;
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (store && wr_ptr == PTR_W'(entry)) begin
+        entries[entry] <= wdata;
+      end
     end
   end
 
