@@ -31,12 +31,16 @@ list is ``rtl/read.f``.
      - R beat routing and the beat FIFO
    * - ``ibs_read_sums``
      - Per-lane CRC-64 and the per-burst partial sums
-   * - ``ibs_read_report``
-     - Fault priority, error records and counter events
+   * - ``ibs_read_finish``
+     - Wiring of the commit, the timeout sweep and the reports
    * - ``ibs_read_commit``
      - Commit, retry and zero-chunk queues, commit in chunk order, input totals
+   * - ``ibs_read_fifo``
+     - The commit and retry queues, 256 tags each, read over two stages
    * - ``ibs_read_timer``
      - Timeout sweep over the burst tags
+   * - ``ibs_read_report``
+     - Fault priority, error records and counter events
    * - ``ibs_read_ctrl``
      - Control reads for the job engine
 
@@ -586,6 +590,14 @@ value after the second stage. The ARID table needs neither, because a beat
 uses the entry as it stands in the cycle of its handshake, before the beat's
 own update.
 
+The commit and retry queues of ``ibs_read_commit`` hold up to 256 tags each.
+Each is an ``ibs_read_fifo``, a flop table that ``ibs_read_split`` reads into
+a four-word show-ahead buffer. A push goes straight into the buffer while no
+older tag is stored in the table or on its way out of it. A queue that never
+holds more than four tags therefore has the timing of a flop FIFO, and a
+deeper queue still gives one tag per cycle. The idle term of the commit uses
+the queue's ``drained`` output, because ``empty`` only covers the buffer.
+
 A chunk that finishes before its predecessor is committed is parked, and its
 done mark is also set at the predecessor's tag, which the predecessor tag
 table gives. The commit reads this mark with the successor and starts the
@@ -615,6 +627,36 @@ ports, ``dv/unit/read/ibs_read_sched_flat.sv``::
 
    make synth SYN_TOP=ibs_read_sched_flat SYN_PARAMS="LEVELS 12" \
      SYN_EXTRA=dv/unit/read/ibs_read_sched_flat.sv
+
+A run with ``JOBS=2`` on the RTL with the commit and retry queues in
+``ibs_read_fifo`` gives the figures below. The netlist has 246,418 cells, 29,530
+flip-flops and 158 macros (34,892.1 um\ :sup:`2` of cells and 43,112.8
+um\ :sup:`2` of macros). The slack is the setup slack at the WC corner
+before placement, with the port budgets of ``syn/ibs.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - Depth (cells)
+   * - Worst register path (``u_issue.name_run`` to the read enable of an urgent queue macro)
+     - 449.6
+     - 12
+   * - Worst port path (``m_axi_rd_rid`` to a slot state register of ``u_ctrl``)
+     - 367.0
+     - 25
+   * - Failing endpoints
+     - 0 of 40,261 timed
+     - \-
+
+``make elab-read`` elaborates the same wrapper with the options of
+``make elab-units`` and prints the widest select, which is 7 bits, the RID
+lookup of the outstanding mask. Each queue is read through four 64:1 selects
+(6 bits) into registers and one 4:1 select after them. The elaboration of the
+RTL before the change also gave 7 bits, because it kept the two flop FIFOs
+as memories, which synthesis then built from flip-flops with a 256:1 read
+select.
 
 The figures below were measured before the pulled request path replaced the
 normal request queue, and they have not been measured again.
@@ -748,7 +790,7 @@ seeds 1 to 3 (``make test-read``).
    * - ``read_beat_rate_interleaved``
      - Beats per cycle, each beat from a random ready burst
      - at least 0.99
-     - 0.9910 to 0.9920
+     - 0.9914 to 0.9917
    * - ``read_ctrl_table_cycles``
      - Cycles for 1,024 beats of control reads
      - at most 10,000
@@ -763,6 +805,31 @@ from ``RLAST`` to the next AR with the same ID (1 cycle), and it fails if
 that mean exceeds 1.05 cycles or ``RREADY`` is low in the window. ``RREADY``
 was never low, and the interleaved rate is limited only by the time the
 subordinate takes to finish each burst.
+
+``make test-read-fifo`` runs a testbench of ``ibs_read_fifo`` alone, with
+256 entries of 8 bits, once for every seed in ``READ_SEEDS``. It compares
+every head with a queue model under random push and pop rates and checks that
+``drained`` is set exactly when the model is empty. While the queue has held
+at most four words since it was last empty, ``empty`` must match the model
+in every cycle, as in a flop FIFO. It then fills the table, drains it with a
+pop in every cycle that shows a head, pushes and pops in every cycle with
+words stored, and resets the FIFO with words stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MEASURE`` name
+     - Figure
+     - Target
+     - Measured
+   * - ``read_fifo_drain_cycles``
+     - Cycles to pop 255 stored words
+     - at most 258
+     - 255 to 257
+   * - ``read_fifo_steady_pops``
+     - Pops in 1,000 cycles of push and pop with words stored
+     - 1,000
+     - 1,000
 
 ``make formal-read`` runs a SymbiYosys bounded proof on the build with
 ``LEVELS`` = 2 and ``ID_COUNT`` = 4 (8 tags). The harness tracks every ARID

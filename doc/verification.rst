@@ -1847,7 +1847,9 @@ from ``out_tag``. ``dv/known_issues.txt`` lists both. An earlier run on the
 RTL before that change, on a lightly loaded machine, passed
 ``formal-tree-sorted`` in 36 seconds, ``formal-tree-conserve`` in 259 seconds
 (171 seconds of CPU) and ``formal-read`` in 157 seconds (148 seconds of CPU).
-``formal-read`` has not been run to its end on the current RTL.
+On the RTL with the commit and retry queues in ``ibs_read_fifo``,
+``make formal-read`` run alone passed all 24 steps in 185 seconds (107
+seconds of CPU).
 
 Mutants
 -------

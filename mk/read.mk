@@ -41,3 +41,15 @@ formal-read:
 	echo $(CURDIR)/$(READ_FORMAL) >> $(BUILD)/read/formal/files.f
 	cp dv/formal/read/read.sby $(BUILD)/read/formal/
 	cd $(BUILD)/read/formal && $(SBY) -f read.sby
+
+# Word-level cells and the widest select of the full-size read scheduler, before mapping
+ELAB_READ_SCRIPT = read_slang --keep-hierarchy -D SYNTHESIS --ignore-assertions -f $(COMMON_F) -f $(READ_F) \
+  dv/unit/read/ibs_read_sched_flat.sv --top ibs_read_sched_flat -G LEVELS=12; hierarchy -top ibs_read_sched_flat; \
+  proc; opt; memory_collect; tee -q -o $(BUILD)/elab/read.stat stat -width
+
+.PHONY: elab-read
+elab-read:
+	@mkdir -p $(BUILD)/elab
+	@echo "== yosys elaboration of ibs_read_sched_flat, LEVELS=12"
+	$(YOSYS) -q -l $(BUILD)/elab/read.log -p '$(ELAB_READ_SCRIPT)'
+	$(PYTHON) syn/elab_units.py $(BUILD)/elab/read.stat --top ibs_read_sched_flat

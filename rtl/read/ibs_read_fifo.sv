@@ -33,17 +33,17 @@ module ibs_read_fifo #(
   logic [AHEAD_W-1:0] ahead_count;
 
   // Pass a push straight on while nothing older is stored or on its way
-  assign bypass = push && stored == '0 && !fetch_q && 32'(ahead_count) - 32'(pop) < AHEAD;
-  assign store = push && !bypass;
-  assign fetch = stored != '0 && 32'(ahead_count) + 32'(fetch_q) - 32'(pop) < AHEAD;
+  assign bypass  = push && stored == '0 && !fetch_q && 32'(ahead_count) - 32'(pop) < AHEAD;
+  assign store   = push && !bypass;
+  assign fetch   = stored != '0 && 32'(ahead_count) + 32'(fetch_q) - 32'(pop) < AHEAD;
   assign drained = stored == '0 && !fetch_q && empty;
 
   // Pointers and occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr <= '0;
-      rd_ptr <= '0;
-      stored <= '0;
+      wr_ptr  <= '0;
+      rd_ptr  <= '0;
+      stored  <= '0;
       fetch_q <= 1'b0;
     end else begin
       if (store) begin
@@ -52,7 +52,7 @@ module ibs_read_fifo #(
       if (fetch) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      stored <= stored + CNT_W'(store) - CNT_W'(fetch);
+      stored  <= stored + CNT_W'(store) - CNT_W'(fetch);
       fetch_q <= fetch;
     end
   end

@@ -91,8 +91,8 @@ module tb_read_fifo;
   // Drive one cycle of random traffic
   task automatic random_cycle();
     @(negedge clk);
-    pop  = !empty && ($urandom_range(99) < pop_percent);
-    push = model.size() < DEPTH - 1 && ($urandom_range(99) < push_percent);
+    pop   = !empty && ($urandom_range(99) < pop_percent);
+    push  = model.size() < DEPTH - 1 && ($urandom_range(99) < push_percent);
     wdata = WIDTH'($urandom);
   endtask
 
@@ -127,8 +127,8 @@ module tb_read_fifo;
     $display("running fill and drain");
     while (model.size() < DEPTH - 1) begin
       @(negedge clk);
-        pop = 1'b0;
-      push = 1'b1;
+      pop   = 1'b0;
+      push  = 1'b1;
       wdata = WIDTH'($urandom);
     end
     @(negedge clk);
@@ -137,7 +137,7 @@ module tb_read_fifo;
     drain_cycles = 0;
     while (model.size() != 0) begin
       @(negedge clk);
-        pop = !empty;
+      pop = !empty;
       drain_cycles++;
     end
     @(negedge clk);
@@ -152,20 +152,20 @@ module tb_read_fifo;
     $display("running steady traffic through the table");
     for (int unsigned step = 0; step < 2 * AHEAD + 8; step++) begin
       @(negedge clk);
-        pop = 1'b0;
-      push = 1'b1;
+      pop   = 1'b0;
+      push  = 1'b1;
       wdata = WIDTH'($urandom);
     end
     start = pops;
     for (int unsigned step = 0; step < 1_000; step++) begin
       @(negedge clk);
-        pop = !empty;
-      push = 1'b1;
+      pop   = !empty;
+      push  = 1'b1;
       wdata = WIDTH'($urandom);
     end
     @(negedge clk);
     push = 1'b0;
-    pop = 1'b0;
+    pop  = 1'b0;
     $display("MEASURE read_fifo_steady_pops %0d pops in 1000 cycles (target 1000)", pops - start);
     if (pops - start != 1_000) begin
       fail("steady traffic lost a pop");

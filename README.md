@@ -181,9 +181,7 @@ with the reasons given there and do not fail the run.
   macro limit, so 35 RAM-wrapper instances (82,756 flip-flops) are built from
   flip-flops with 256:1 read multiplexers, past the 64:1 budget. In the read
   scheduler the RID lookup of the outstanding mask stays 128:1 so that an
-  ARID returns in the cycle of its `RLAST` (`doc/read_sched.rst`), and its
-  256-deep commit and retry FIFOs are flip-flop FIFOs read through 256:1
-  multiplexers.
+  ARID returns in the cycle of its `RLAST` (`doc/read_sched.rst`).
 - The unbounded forecast-tree proof (`formal-forecast-once`, `forecast_once.sby`)
   is undecided since the tree keeps dry runs in forecast order with a FIFO
   fallback. The bound checker and the unit and top-level benches check the
@@ -211,8 +209,7 @@ with the reasons given there and do not fail the run.
   whose write-manager data word is uncorrectable has already issued its AW,
   so it is sent with its strobes cleared rather than held back
   (`doc/output.rst`).
-- `ibs_write_mgr.sv` (780 lines), `ibs_tree_cell.sv` (674),
-  `ibs_job_engine.sv` (622) and `ibs_read_sched.sv` (621) are past the
+- `ibs_write_mgr.sv` (780 lines) and `ibs_tree_cell.sv` (674) are past the
   600-line guideline.
 - `.ci/run` took 67 minutes in its latest whole run, beside a full-size
   synthesis and a unit layout, against the half hour it aims at.
