@@ -59,6 +59,8 @@ Test plan
      - ``test-integrity``, ``test-staging``, ``test-out-asm``, and at the top level the checkpoint plans and ``test-top-resume_*``
    * - SECDED on the fetch state and ID table (S1)
      - ``test-read``
+   * - Order and rate of the read scheduler's commit and retry queues, read over two stages
+     - ``test-read-fifo``
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
      - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
    * - Local mode and the end of the last tile (R2)
