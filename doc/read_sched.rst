@@ -646,9 +646,25 @@ before placement, with the port budgets of ``syn/ibs.sdc``.
    * - Worst port path (``m_axi_rd_rid`` to a slot state register of ``u_ctrl``)
      - 367.0
      - 25
+   * - First read stage of the commit or retry queue (``rd_ptr`` through the 64:1 select to ``u_read.part``)
+     - 1,695.8
+     - 10
+   * - Second read stage (``u_read.group_q`` through the 4:1 select to the show-ahead buffer)
+     - 1,708.2
+     - 9
+   * - Commit queue head to the lookup register (``u_commit_q`` to ``commit_early``)
+     - 1,346.8
+     - 10
+   * - Port into a queue table (``job_stop`` to a table entry enable)
+     - 830.2
+     - 16
    * - Failing endpoints
      - 0 of 40,261 timed
      - \-
+
+The first two rows come from the synthesis report. The queue rows were read
+from the same netlist with OpenSTA ``report_checks``, and their depth counts
+the gates between the registers.
 
 ``make elab-read`` elaborates the same wrapper with the options of
 ``make elab-units`` and prints the widest select, which is 7 bits, the RID
