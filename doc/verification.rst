@@ -59,6 +59,8 @@ Test plan
      - ``test-integrity``, ``test-staging``, ``test-out-asm``, and at the top level the checkpoint plans and ``test-top-resume_*``
    * - SECDED on the fetch state and ID table (S1)
      - ``test-read``
+   * - Order and rate of the read scheduler's commit and retry queues, read over two stages
+     - ``test-read-fifo``
    * - One request per cycle for unbroken runs to one channel (R1), deferral and retry (R6)
      - ``test-tree-deep``, ``test-tree-basic``, ``formal-tree``
    * - Local mode and the end of the last tile (R2)
@@ -1938,7 +1940,9 @@ from ``out_tag``. ``dv/known_issues.txt`` lists both. An earlier run on the
 RTL before that change, on a lightly loaded machine, passed
 ``formal-tree-sorted`` in 36 seconds, ``formal-tree-conserve`` in 259 seconds
 (171 seconds of CPU) and ``formal-read`` in 157 seconds (148 seconds of CPU).
-``formal-read`` has not been run to its end on the current RTL.
+On the RTL with the commit and retry queues in ``ibs_read_fifo``,
+``make formal-read`` run alone passed all 24 steps in 185 seconds (107
+seconds of CPU).
 
 Mutants
 -------

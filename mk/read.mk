@@ -1,7 +1,7 @@
 # Read scheduler
 
 LINT_TARGETS += lint-read
-TEST_TARGETS += test-read
+TEST_TARGETS += test-read test-read-fifo
 FORMAL_TARGETS += formal-read
 
 READ_F := rtl/read.f
@@ -25,6 +25,15 @@ test-read:
 	    $(BUILD)/read/tb/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	  done'
 
+# The commit and retry queues are read over two stages, so their FIFO has its own bench
+test-read-fifo:
+	@$(RESULT) test-read-fifo sh -c '$(VERILATOR_SIM) $(BUILD)/read/fifo -f $(COMMON_F) rtl/read/ibs_read_split.sv \
+	  rtl/read/ibs_read_fifo.sv dv/unit/read/tb_read_fifo.sv --top-module tb_read_fifo -o tb && \
+	  for seed in $(READ_SEEDS); do \
+	    echo "running seed $$seed"; \
+	    $(BUILD)/read/fifo/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	  done'
+
 formal-read:
 	rm -rf $(BUILD)/read/formal
 	mkdir -p $(BUILD)/read/formal
@@ -32,3 +41,15 @@ formal-read:
 	echo $(CURDIR)/$(READ_FORMAL) >> $(BUILD)/read/formal/files.f
 	cp dv/formal/read/read.sby $(BUILD)/read/formal/
 	cd $(BUILD)/read/formal && $(SBY) -f read.sby
+
+# Word-level cells and the widest select of the full-size read scheduler, before mapping
+ELAB_READ_SCRIPT = read_slang --keep-hierarchy -D SYNTHESIS --ignore-assertions -f $(COMMON_F) -f $(READ_F) \
+  dv/unit/read/ibs_read_sched_flat.sv --top ibs_read_sched_flat -G LEVELS=12; hierarchy -top ibs_read_sched_flat; \
+  proc; opt; memory_collect; tee -q -o $(BUILD)/elab/read.stat stat -width
+
+.PHONY: elab-read
+elab-read:
+	@mkdir -p $(BUILD)/elab
+	@echo "== yosys elaboration of ibs_read_sched_flat, LEVELS=12"
+	$(YOSYS) -q -l $(BUILD)/elab/read.log -p '$(ELAB_READ_SCRIPT)'
+	$(PYTHON) syn/elab_units.py $(BUILD)/elab/read.stat --top ibs_read_sched_flat
