@@ -200,8 +200,8 @@ The output assembler grants one entry per ``req`` pulse. The tree presents
 at most as many entries (``valid`` pulses) as it has been granted. An entry
 with ``fin`` set marks the end of the job and is presented once, after every
 real entry. ``eot`` marks a tile's last entry in run formation. ``bad`` is
-set on every entry from the tree's first ``TREE_PARITY`` report of the job
-on, and the output assembler then neither reads nor returns the line that the
+set on every entry from the tree's first ``TREE_PARITY`` or ``KEY_ECC``
+report of the job on, and the output assembler then neither reads nor returns the line that the
 entry's payload tag names.
 
 Output stream (``ibs_wr_stream_if``)

@@ -71,29 +71,19 @@ entry, so the final burst can be short. One cycle later an ``eos`` transfer
 with no data follows. A job without entries sends only the ``eos`` transfer.
 An entry whose payload line came back with ``rsp_err`` marks its line ``bad``.
 
-**Tree parity faults.** The tree sets ``bad`` on every entry from its first
-``TREE_PARITY`` report of the job on, because a cell pushes an entry that
-failed its parity check on to the root and its payload tag can name a line
-that it does not hold, even a free one. Such an entry issues no payload read,
+**Tree parity and key slot faults.** The tree sets ``bad`` on every entry
+from its first ``TREE_PARITY`` or ``KEY_ECC`` report of the job on. A cell
+pushes an entry that failed its parity check on to the root, and its payload
+tag can name a line that it does not hold, even a free one. An uncorrectable
+key slot spoils the entry's payload tag as well as its key, because staging
+stores the tag under the same code. Such an entry issues no payload read,
 so it returns no line to the pool, and it marks its line ``bad``, so the write
 manager writes neither it nor any later entry. Its place in the line and its
 offset are still counted, and the lines of the job that are not returned come
-back with the next ``job.start``.
-
-**Key slot faults.** An uncorrectable key slot spoils the entry's payload tag
-as well as its key, because staging stores the tag under the same code. The
-tree reports ``KEY_ECC`` when the leaf pops the entry but does not set
-``bad`` on it. The entry is kept from a payload read by ``job.stop`` instead.
-``job.stop`` reaches the assembler six register stages after the pop (the
-leaf cell's and the tree's report registers, then the job engine's input
-register, pick register, stop reason and ``job.stop``). Every cell above the
-leaf needs at least three cycles from a request to its push (``doc/tree.rst``),
-so the entry reaches the tree output no earlier than 21 cycles after the pop
-at ``LEVELS`` 8 and 33 cycles at ``LEVELS`` 12. The assembler takes no entry
-while ``job.stop`` is high, so the entry is dropped at the input. It issues
-no payload read, returns no line and never reaches a line. ``test-out-asm``
-presents such an entry, with the tag of a later entry's line, in the cycle in
-which ``job.stop`` rises.
+back with the next ``job.start``. The assembler also takes no entry while
+``job.stop`` is high. ``test-out-asm`` presents an uncorrectable key slot
+entry, with the tag of a later entry's line, in the cycle in which
+``job.stop`` rises.
 
 **Entry offsets.** The count table has ``2**LEVELS`` words in
 ``ibs_ram_1r1w``, one per run, each holding the count of the run's entries
@@ -630,11 +620,6 @@ burst queue of the write manager is flops without a code, and its count and
 sum are covered only by the end-of-job compare.
 
 The three writes kept for forwarding are flops without a code.
-
-A ``KEY_ECC`` entry is kept out of the output only because ``job.stop``
-arrives before it, and no checker asserts that order. Marking the entry and
-every later one ``bad`` in the tree, as for ``TREE_PARITY``, would remove the
-dependence, and the assembler already handles such entries.
 
 Verification
 ------------

@@ -951,8 +951,8 @@ reaches every level by hierarchical name. It asserts:
   woken in that cycle, and no entry stored behind a tile end in a FIFO,
 * the root output latency above,
 * ``out.bad`` on exactly the outputs from the first popped entry with bad
-  parity on, with the parity of every entry popped above the leaf recomputed
-  by the checker.
+  parity or a failed key slot on, with the parity of every entry popped above
+  the leaf recomputed by the checker and the key check taken from the cell.
 
 In the tree testbench ``dv/unit/tree/tb_tree_copy_chk.sv`` also checks that
 every copy of the item channel in the admission stage names the item channel

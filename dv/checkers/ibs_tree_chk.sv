@@ -51,31 +51,32 @@ module ibs_tree_chk #(
       || g_level[LEVELS].g_leaf.u_src.chunk_bad;
   assign chk_off = off || table_fault || leaf_bad_now || |table_bad_now;
 
-  // Mark every output from the first popped entry with bad parity on, until a flush or a job
-  // start
+  // Mark every output from the first popped entry with bad parity or a failed key slot on, until
+  // a flush or a job start
   logic [LEVELS:1] pop_parity_bad;
-  logic parity_now_m;
-  logic parity_seen_m;
+  logic [LEVELS:1] pop_key_bad;
+  logic fault_now_m;
+  logic fault_seen_m;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      parity_now_m <= 1'b0;
+      fault_now_m <= 1'b0;
     end else begin
-      parity_now_m <= |pop_parity_bad;
+      fault_now_m <= |pop_parity_bad || |pop_key_bad;
     end
   end
 
   always_ff @(posedge clk) begin
     if (off || job_start) begin
-      parity_seen_m <= 1'b0;
-    end else if (parity_now_m) begin
-      parity_seen_m <= 1'b1;
+      fault_seen_m <= 1'b0;
+    end else if (fault_now_m) begin
+      fault_seen_m <= 1'b1;
     end
   end
 
   a_out_bad :
   assert property (@(posedge clk) disable iff (off)
-      out_valid |-> out_bad == (parity_seen_m || parity_now_m));
+      out_valid |-> out_bad == (fault_seen_m || fault_now_m));
 
   // Track grants, order and the end of the job
   logic [31:0] granted;
@@ -239,6 +240,9 @@ module ibs_tree_chk #(
     end else begin : g_entry_parity
       assign pop_parity_bad[k] = g_level[k].u_cell.serve && ^g_level[k].u_cell.win_ent;
     end
+
+    // Take the key check of every popped entry from the cell
+    assign pop_key_bad[k] = g_level[k].u_cell.serve && g_level[k].u_cell.u_out.win_ebad;
 
     // Parity failures seen by the register-file tables of this level
     if (NCH > 256) begin : g_cell_bad

@@ -509,19 +509,20 @@ module ibs_tree #(
 
   // Tree output from the root push
 
-  // Mark every entry from the first parity fault on. The cells push a failed entry on with fresh
-  // parity, so its damaged payload tag must not reach a payload read or a line return.
-  logic parity_seen;
+  // Mark every entry from the first parity or key fault on. The cells push a failed entry on with
+  // fresh parity, and a key slot that fails its check shares its code word with the payload tag,
+  // so the damaged tag must not reach a payload read or a line return.
+  logic fault_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || job.start) begin
-      parity_seen <= 1'b0;
-    end else if (|evt_parity) begin
-      parity_seen <= 1'b1;
+      fault_seen <= 1'b0;
+    end else if (|evt_parity || |evt_uncorr) begin
+      fault_seen <= 1'b1;
     end
   end
 
-  assign out.bad = parity_seen || |evt_parity;
+  assign out.bad = fault_seen || |evt_parity || |evt_uncorr;
   assign out.valid = push_valid[1];
   assign out.key = push_ent[1][KEY_LSB+:KEY_W];
   assign out.run = push_ent[1][RUN_LSB+:LEVELS];
