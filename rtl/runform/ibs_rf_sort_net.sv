@@ -8,19 +8,19 @@ module ibs_rf_sort_net #(
     localparam int unsigned POS_W  = 4,
     localparam int unsigned ELEM_W = 1 + KEY_W + POS_W
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    input  logic [  WAYS-1:0]            in_pad,
-    input  logic [  WAYS-1:0][KEY_W-1:0] in_key,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid,
+    input  logic [  WAYS-1:0]             in_pad,
+    input  logic [  WAYS-1:0][ KEY_W-1:0] in_key,
     input  logic [  WAYS-1:0][DATA_W-1:0] in_data,
-    input  logic [META_W-1:0]            in_meta,
-    output logic                         out_valid,
-    output logic [  WAYS-1:0][KEY_W-1:0] out_key,
-    output logic [  WAYS-1:0][POS_W-1:0] out_pos,
+    input  logic [META_W-1:0]             in_meta,
+    output logic                          out_valid,
+    output logic [  WAYS-1:0][ KEY_W-1:0] out_key,
+    output logic [  WAYS-1:0][ POS_W-1:0] out_pos,
     output logic [  WAYS-1:0][DATA_W-1:0] out_data,
-    output logic [META_W-1:0]            out_meta,
-    output logic                         busy
+    output logic [META_W-1:0]             out_meta,
+    output logic                          busy
 );
 
   // Batcher odd-even merge sort of 16 inputs, ten layers
@@ -29,31 +29,14 @@ module ibs_rf_sort_net #(
   localparam int unsigned SLOTS = 32;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned SIDE_W = WAYS * DATA_W + META_W;
-  localparam int unsigned HI_W = (ELEM_W + 1) / 2;
-  localparam int unsigned LO_W = ELEM_W - HI_W;
+
+  // Split the layers into four layout units of similar size. The layers hold 8, 8, 4, 8, 4, 6,
+  // 8, 4, 6 and 7 compare-exchanges.
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned PART_FIRST[PARTS] = '{0, 2, 5, 7};
+  localparam int unsigned PART_COUNT[PARTS] = '{2, 3, 2, 3};
 
   typedef logic [ELEM_W-1:0] elem_t;
-
-  // Partner of way e in a layer, or e itself when the way only passes through
-  function automatic int unsigned partner(int unsigned layer, int unsigned e);
-    int unsigned index = 0;
-    for (int unsigned p = 1; p < WAYS; p = 2 * p) begin
-      for (int unsigned k = p; k > 0; k = k / 2) begin
-        if (index == layer) begin
-          for (int unsigned j = k % p; j + k < WAYS; j = j + 2 * k) begin
-            for (int unsigned i = 0; i < k; i++) begin
-              if (i + j + k < WAYS && (i + j) / (2 * p) == (i + j + k) / (2 * p)) begin
-                if (e == i + j) return i + j + k;
-                if (e == i + j + k) return i + j;
-              end
-            end
-          end
-        end
-        index++;
-      end
-    end
-    return e;
-  endfunction
 
   // Pack pad, key and position so that unsigned order is the sort order
   elem_t [WAYS-1:0] stage_in;
@@ -62,75 +45,33 @@ module ibs_rf_sort_net #(
     assign stage_in[e] = {in_pad[e], in_key[e], POS_W'(e)};
   end
 
-  // Two register stages per layer: split compare, then combine and swap
-  for (genvar l = 0; l < LAYERS; l++) begin : g_layer
-    elem_t [WAYS-1:0] elem_in;
-    logic valid_in;
-    elem_t [WAYS-1:0] held;
-    logic [WAYS-1:0] hi_lt;
-    logic [WAYS-1:0] hi_eq;
-    logic [WAYS-1:0] lo_lt;
-    logic [WAYS-1:0] lower_small;
-    logic held_valid;
-    elem_t [WAYS-1:0] elem_out;
-    logic valid_out;
+  // Chain the layer groups
+  elem_t [PARTS:0][WAYS-1:0] part_elem;
+  logic [PARTS:0] part_valid;
+  // Only the last group's held stage times the side RAM read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PARTS-1:0] part_held_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PARTS-1:0] part_busy;
 
-    if (l == 0) begin : g_first
-      assign elem_in  = stage_in;
-      assign valid_in = in_valid;
-    end else begin : g_next
-      assign elem_in  = g_layer[l-1].elem_out;
-      assign valid_in = g_layer[l-1].valid_out;
-    end
+  assign part_elem[0]  = stage_in;
+  assign part_valid[0] = in_valid;
 
-    // Compare the lower way of each pair with its partner in two halves
-    always_ff @(posedge clk) begin
-      held <= elem_in;
-      for (int unsigned e = 0; e < WAYS; e++) begin
-        if (e < partner(l, e)) begin
-          hi_lt[e] <= elem_in[e][ELEM_W-1:LO_W] < elem_in[partner(l, e)][ELEM_W-1:LO_W];
-          hi_eq[e] <= elem_in[e][ELEM_W-1:LO_W] == elem_in[partner(l, e)][ELEM_W-1:LO_W];
-          lo_lt[e] <= elem_in[e][LO_W-1:0] < elem_in[partner(l, e)][LO_W-1:0];
-        end else begin
-          hi_lt[e] <= 1'b0;
-          hi_eq[e] <= 1'b0;
-          lo_lt[e] <= 1'b0;
-        end
-      end
-    end
-
-    // Lower way keeps the smaller element, and positions make every element distinct
-    always_comb begin
-      for (int unsigned e = 0; e < WAYS; e++) begin
-        lower_small[e] = hi_lt[e] || (hi_eq[e] && lo_lt[e]);
-      end
-    end
-
-    // Swap. The last layer keeps its group until the next one arrives, because the placement
-    // reads the group from these registers while it writes the four leaves.
-    always_ff @(posedge clk) begin
-      if (l != LAYERS - 1 || held_valid) begin
-        for (int unsigned e = 0; e < WAYS; e++) begin
-          if (partner(l, e) == e) begin
-            elem_out[e] <= held[e];
-          end else if (e < partner(l, e)) begin
-            elem_out[e] <= lower_small[e] ? held[e] : held[partner(l, e)];
-          end else begin
-            elem_out[e] <= lower_small[partner(l, e)] ? held[e] : held[partner(l, e)];
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        held_valid <= 1'b0;
-        valid_out  <= 1'b0;
-      end else begin
-        held_valid <= valid_in;
-        valid_out  <= held_valid;
-      end
-    end
+  for (genvar part = 0; part < PARTS; part++) begin : g_part
+    ibs_rf_sort_layers #(
+        .KEY_W(KEY_W),
+        .FIRST(PART_FIRST[part]),
+        .COUNT(PART_COUNT[part])
+    ) u_layers (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .in_valid       (part_valid[part]),
+        .in_elem        (part_elem[part]),
+        .last_held_valid(part_held_valid[part]),
+        .out_valid      (part_valid[part+1]),
+        .out_elem       (part_elem[part+1]),
+        .busy           (part_busy[part])
+    );
   end
 
   // Park data and meta in a RAM while the keys pass the network, and pick each element's data
@@ -156,25 +97,19 @@ module ibs_rf_sort_net #(
       .we   (in_valid),
       .waddr(slot),
       .wdata({in_meta, in_data}),
-      .re   (g_layer[LAYERS-1].held_valid),
+      .re   (part_held_valid[PARTS-1]),
       .raddr(slot - SLOT_W'(LATENCY - 1)),
       .rdata({side_meta, side_data})
   );
 
   // Unpack
-  logic [LAYERS-1:0] layer_busy;
-
-  for (genvar l = 0; l < LAYERS; l++) begin : g_busy
-    assign layer_busy[l] = g_layer[l].held_valid || g_layer[l].valid_out;
-  end
-
-  assign out_valid = g_layer[LAYERS-1].valid_out;
+  assign out_valid = part_valid[PARTS];
   assign out_meta  = side_meta;
-  assign busy      = |layer_busy;
+  assign busy      = |part_busy;
 
   for (genvar e = 0; e < WAYS; e++) begin : g_unpack
-    assign out_key[e] = g_layer[LAYERS-1].elem_out[e][ELEM_W-2:POS_W];
-    assign out_pos[e] = g_layer[LAYERS-1].elem_out[e][POS_W-1:0];
+    assign out_key[e]  = part_elem[PARTS][e][ELEM_W-2:POS_W];
+    assign out_pos[e]  = part_elem[PARTS][e][POS_W-1:0];
     assign out_data[e] = side_data[out_pos[e]];
   end
 
