@@ -458,7 +458,7 @@ damaged word.
      - Memory word
      - Bits to flip
    * - ``PAY_ECC`` (staging)
-     - ``u_staging.u_pay.g_bank[b].u_ram.g_model.mem[a]``
+     - ``u_staging.u_pay.g_bank[b].u_bank.u_ram.g_model.mem[a]``
      - two data bits of quarter q, inside bits ``137 x q`` to ``137 x q + 127``
    * - ``FREE_ECC`` (staging)
      - ``u_staging.u_pool.u_list.g_model.mem[a]``
@@ -473,7 +473,7 @@ them and the overall parity bit at the top.
 For ``PAY_ECC``, take the line from the beat: ``u_staging.beat.line`` while
 ``beat.valid``, ``beat.ready`` and ``beat.line_valid`` are high. Then ``b`` is
 the line modulo 8 and ``a`` the line divided by 8. The bank queue writes the
-word within a few cycles of its beat (watch ``u_pay.g_bank[b].u_ram.we``).
+word within a few cycles of its beat (watch ``u_pay.g_bank[b].u_bank.u_ram.we``).
 Flip bits in a quarter of the entry you mean to fail. Its read returns
 ``rsp_err``, and staging reports ``PAY_ECC`` with the run and offset that the
 output assembler sends with the read. The other entries of the line read

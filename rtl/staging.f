@@ -1,3 +1,4 @@
+rtl/staging/ibs_staging_pay_bank.sv
 rtl/staging/ibs_staging_pay.sv
 rtl/staging/ibs_staging_keys.sv
 rtl/staging/ibs_staging_table.sv

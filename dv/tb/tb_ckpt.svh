@@ -271,36 +271,36 @@
     int unsigned high = PAY_QUARTER_BITS * quarter + 90;
     case (bank)
       0: begin
-        u_dut.u_staging.u_pay.g_bank[0].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[0].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[0].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[0].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
       1: begin
-        u_dut.u_staging.u_pay.g_bank[1].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[1].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[1].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[1].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
       2: begin
-        u_dut.u_staging.u_pay.g_bank[2].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[2].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[2].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[2].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
       3: begin
-        u_dut.u_staging.u_pay.g_bank[3].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[3].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[3].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[3].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
       4: begin
-        u_dut.u_staging.u_pay.g_bank[4].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[4].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[4].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[4].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
       5: begin
-        u_dut.u_staging.u_pay.g_bank[5].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[5].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[5].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[5].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
       6: begin
-        u_dut.u_staging.u_pay.g_bank[6].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[6].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[6].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[6].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
       default: begin
-        u_dut.u_staging.u_pay.g_bank[7].u_ram.g_model.mem[row][low] ^= 1'b1;
-        u_dut.u_staging.u_pay.g_bank[7].u_ram.g_model.mem[row][high] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[7].u_bank.u_ram.g_model.mem[row][low] ^= 1'b1;
+        u_dut.u_staging.u_pay.g_bank[7].u_bank.u_ram.g_model.mem[row][high] ^= 1'b1;
       end
     endcase
     progress($sformatf(

@@ -59,14 +59,14 @@ module tb_stage_fault #(
     int unsigned first;
     first = PAY_QW_W + 5;
     case (bank)
-      0: u_staging.u_pay.g_bank[0].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
-      1: u_staging.u_pay.g_bank[1].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
-      2: u_staging.u_pay.g_bank[2].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
-      3: u_staging.u_pay.g_bank[3].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
-      4: u_staging.u_pay.g_bank[4].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
-      5: u_staging.u_pay.g_bank[5].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
-      6: u_staging.u_pay.g_bank[6].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
-      default: u_staging.u_pay.g_bank[7].u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      0: u_staging.u_pay.g_bank[0].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      1: u_staging.u_pay.g_bank[1].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      2: u_staging.u_pay.g_bank[2].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      3: u_staging.u_pay.g_bank[3].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      4: u_staging.u_pay.g_bank[4].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      5: u_staging.u_pay.g_bank[5].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      6: u_staging.u_pay.g_bank[6].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
+      default: u_staging.u_pay.g_bank[7].u_bank.u_ram.g_model.mem[addr][first+:2] ^= 2'b11;
     endcase
   endtask
 

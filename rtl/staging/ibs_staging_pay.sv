@@ -25,30 +25,24 @@ module ibs_staging_pay #(
   localparam int unsigned BANK_W = 3;
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned QW = 128;
-  localparam int unsigned SLOT_W = $clog2(WQ_DEPTH);
 
   typedef logic [LINE_W-BANK_W-1:0] bank_addr_t;
   typedef logic [PAY_CW_W-1:0] pay_cw_t;
 
-  // Write queues
-  logic [BANKS-1:0][WQ_DEPTH-1:0] slot_valid;
-  bank_addr_t [BANKS-1:0][WQ_DEPTH-1:0] slot_addr;
-  pay_cw_t [BANKS-1:0][WQ_DEPTH-1:0] slot_data;
-
   logic [BANK_W-1:0] wr_bank;
   bank_addr_t wr_addr;
   pay_cw_t wr_cw;
-  logic wr_fire;
-  logic [SLOT_W-1:0] wr_slot;
 
   logic req_valid;
   logic [LINE_W-1:0] req_line;
   logic [BANK_W-1:0] rd_bank;
   bank_addr_t rd_addr;
 
-  logic [BANKS-1:0] drain;
-  logic [BANKS-1:0][SLOT_W-1:0] drain_slot;
-  logic [BANKS-1:0][PAY_CW_W-1:0] ram_rdata;
+  logic [BANKS-1:0] bank_full;
+  logic [BANKS-1:0] bank_idle;
+  logic [BANKS-1:0] bank_fwd_hit;
+  pay_cw_t [BANKS-1:0] bank_fwd_cw;
+  pay_cw_t [BANKS-1:0] ram_rdata;
 
   // Encode each quarter
   for (genvar q = 0; q < QUARTERS; q++) begin : g_enc
@@ -65,27 +59,7 @@ module ibs_staging_pay #(
   assign wr_addr  = wr_line[LINE_W-1:BANK_W];
   assign rd_bank  = req_line[BANK_W-1:0];
   assign rd_addr  = req_line[LINE_W-1:BANK_W];
-  assign wr_ready = !(&slot_valid[wr_bank]);
-  assign wr_fire  = wr_valid && wr_ready;
-
-  // Pick the slot: the one holding the same word, else the first free one
-  always_comb begin
-    logic found;
-    found   = 1'b0;
-    wr_slot = '0;
-    for (int unsigned s = 0; s < WQ_DEPTH; s++) begin
-      if (!found && slot_valid[wr_bank][s] && slot_addr[wr_bank][s] == wr_addr) begin
-        found   = 1'b1;
-        wr_slot = SLOT_W'(s);
-      end
-    end
-    for (int unsigned s = 0; s < WQ_DEPTH; s++) begin
-      if (!found && !slot_valid[wr_bank][s]) begin
-        found   = 1'b1;
-        wr_slot = SLOT_W'(s);
-      end
-    end
-  end
+  assign wr_ready = !bank_full[wr_bank];
 
   // Register the read request before the bank decode. The decode drives the chip
   // enables of every macro in a bank, which an input port cannot reach in time.
@@ -101,68 +75,26 @@ module ibs_staging_pay #(
     req_line <= rd_line;
   end
 
-  // Drain one slot per bank when the bank is not read
-  always_comb begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      drain[b] = 1'b0;
-      drain_slot[b] = '0;
-      for (int unsigned s = 0; s < WQ_DEPTH; s++) begin
-        if (!drain[b] && slot_valid[b][s]) begin
-          drain[b] = 1'b1;
-          drain_slot[b] = SLOT_W'(s);
-        end
-      end
-      if (req_valid && rd_bank == BANK_W'(b)) begin
-        drain[b] = 1'b0;
-      end
-    end
-  end
+  assign wr_idle = &bank_idle;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid <= '0;
-    end else begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        if (drain[b]) begin
-          slot_valid[b][drain_slot[b]] <= 1'b0;
-        end
-      end
-      if (wr_fire) begin
-        slot_valid[wr_bank][wr_slot] <= 1'b1;
-      end
-    end
-  end
-
-  // Keep the queue data packed and written per slot. As an unpacked array
-  // Yosys infers it as a 17,536-bit memory outside the RAM wrappers.
-  always_ff @(posedge clk) begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned s = 0; s < WQ_DEPTH; s++) begin
-        if (wr_fire && wr_bank == BANK_W'(b) && wr_slot == SLOT_W'(s)) begin
-          slot_addr[b][s] <= wr_addr;
-          slot_data[b][s] <= wr_cw;
-        end
-      end
-    end
-  end
-
-  assign wr_idle = ~|slot_valid;
-
-  // Build the banks
+  // Build the banks, each with its own write queue
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic rd_here;
-    assign rd_here = req_valid && rd_bank == BANK_W'(b);
-
-    ibs_ram_1rw #(
-        .WIDTH(PAY_CW_W),
-        .DEPTH(LINES / BANKS)
-    ) u_ram (
-        .clk  (clk),
-        .en   (rd_here || drain[b]),
-        .we   (!rd_here),
-        .addr (rd_here ? rd_addr : slot_addr[b][drain_slot[b]]),
-        .wdata(slot_data[b][drain_slot[b]]),
-        .rdata(ram_rdata[b])
+    ibs_staging_pay_bank #(
+        .DEPTH   (LINES / BANKS),
+        .WQ_DEPTH(WQ_DEPTH)
+    ) u_bank (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .wr_valid(wr_valid && wr_ready && wr_bank == BANK_W'(b)),
+        .wr_addr (wr_addr),
+        .wr_cw   (wr_cw),
+        .full    (bank_full[b]),
+        .rd_valid(req_valid && rd_bank == BANK_W'(b)),
+        .rd_addr (rd_addr),
+        .fwd_hit (bank_fwd_hit[b]),
+        .fwd_cw  (bank_fwd_cw[b]),
+        .rd_cw   (ram_rdata[b]),
+        .idle    (bank_idle[b])
     );
   end
 
@@ -180,14 +112,8 @@ module ibs_staging_pay #(
   // Take a word still waiting in the write queue over the RAM copy
   always_ff @(posedge clk) begin
     p1_bank <= rd_bank;
-    p1_fwd <= 1'b0;
-    p1_fwd_data <= '0;
-    for (int unsigned s = 0; s < WQ_DEPTH; s++) begin
-      if (slot_valid[rd_bank][s] && slot_addr[rd_bank][s] == rd_addr) begin
-        p1_fwd <= 1'b1;
-        p1_fwd_data <= slot_data[rd_bank][s];
-      end
-    end
+    p1_fwd <= bank_fwd_hit[rd_bank];
+    p1_fwd_data <= bank_fwd_cw[rd_bank];
     p2_cw <= p1_fwd ? p1_fwd_data : ram_rdata[p1_bank];
   end
 

@@ -52,14 +52,14 @@
     int unsigned bank = line % 8;
     int unsigned addr = line / 8;
     case (bank)
-      0: dut.u_pay.g_bank[0].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
-      1: dut.u_pay.g_bank[1].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
-      2: dut.u_pay.g_bank[2].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
-      3: dut.u_pay.g_bank[3].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
-      4: dut.u_pay.g_bank[4].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
-      5: dut.u_pay.g_bank[5].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
-      6: dut.u_pay.g_bank[6].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
-      default: dut.u_pay.g_bank[7].u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      0: dut.u_pay.g_bank[0].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      1: dut.u_pay.g_bank[1].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      2: dut.u_pay.g_bank[2].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      3: dut.u_pay.g_bank[3].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      4: dut.u_pay.g_bank[4].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      5: dut.u_pay.g_bank[5].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      6: dut.u_pay.g_bank[6].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
+      default: dut.u_pay.g_bank[7].u_bank.u_ram.g_model.mem[addr][bit_index] ^= 1'b1;
     endcase
   endtask
 
