@@ -50,7 +50,7 @@ define pnr_unit_report
 endef
 
 pnr-units:
-	@$(foreach unit,$(PNR_UNITS),printf '%-18s %-20s %s\n' $(unit) $($(unit)_TOP) "$($(unit)_PARAMS)";)
+	@$(foreach unit,$(PNR_UNITS),printf '%-18s %-22s %s\n' $(unit) $($(unit)_TOP) "$($(unit)_PARAMS)";)
 
 synth:
 	$(call syn_snapshot,$(SYN_DIR))

@@ -36,9 +36,18 @@ PNR_UNITS += read_ar
 read_ar_TOP := ibs_read_ar
 read_ar_PARAMS := AR_DEPTH 5
 
-PNR_UNITS += read_sums
-read_sums_TOP := ibs_read_sums
-read_sums_PARAMS := TAGS 256
+# The sums are laid out as their four lane CRCs and the per-tag accumulator
+define read_sums_lane
+PNR_UNITS += read_sums_$(1)
+read_sums_$(1)_TOP := ibs_read_sums_lane
+read_sums_$(1)_PARAMS := LANE $(1)
+endef
+
+$(foreach lane,0 1 2 3,$(eval $(call read_sums_lane,$(lane))))
+
+PNR_UNITS += read_sums_acc
+read_sums_acc_TOP := ibs_read_sums_acc
+read_sums_acc_PARAMS := TAGS 256
 
 PNR_UNITS += read_timer
 read_timer_TOP := ibs_read_timer
@@ -53,9 +62,10 @@ PNR_UNITS += key_norm
 key_norm_TOP := ibs_key_norm
 key_norm_PARAMS := LANES 4 KEY_W 132
 
-PNR_UNITS += staging_pay
-staging_pay_TOP := ibs_staging_pay
-staging_pay_PARAMS := LINES 4096
+# One bank stands for all eight, which share their parameters
+PNR_UNITS += staging_pay_bank
+staging_pay_bank_TOP := ibs_staging_pay_bank
+staging_pay_bank_PARAMS := DEPTH 512 WQ_DEPTH 4
 
 PNR_UNITS += staging_keys
 staging_keys_TOP := ibs_staging_keys
@@ -65,10 +75,22 @@ PNR_UNITS += staging_half
 staging_half_TOP := ibs_staging_half
 staging_half_PARAMS := LEVELS 8
 
-# Run former
-PNR_UNITS += rf_sort_net
-rf_sort_net_TOP := ibs_rf_sort_net
-rf_sort_net_PARAMS := KEY_W 132 META_W 14 DATA_W 17
+# Run former. The sorting network is laid out as its four layer groups.
+PNR_UNITS += rf_sort_net_a
+rf_sort_net_a_TOP := ibs_rf_sort_layers
+rf_sort_net_a_PARAMS := KEY_W 132 FIRST 0 COUNT 2
+
+PNR_UNITS += rf_sort_net_b
+rf_sort_net_b_TOP := ibs_rf_sort_layers
+rf_sort_net_b_PARAMS := KEY_W 132 FIRST 2 COUNT 3
+
+PNR_UNITS += rf_sort_net_c
+rf_sort_net_c_TOP := ibs_rf_sort_layers
+rf_sort_net_c_PARAMS := KEY_W 132 FIRST 5 COUNT 2
+
+PNR_UNITS += rf_sort_net_d
+rf_sort_net_d_TOP := ibs_rf_sort_layers
+rf_sort_net_d_PARAMS := KEY_W 132 FIRST 7 COUNT 3
 
 PNR_UNITS += rf_gab
 rf_gab_TOP := ibs_rf_gab
@@ -102,8 +124,23 @@ PNR_UNITS += stall_predictor
 stall_predictor_TOP := ibs_stall_predictor
 stall_predictor_PARAMS := CH_W 7 WINDOW 5 COVER 2 DEPTH 16 CREDITS 8
 
-# Output path
-PNR_UNITS += out
-out_TOP := ibs_out_lint_top
-out_PARAMS := LEVELS 8 KEY_W 132
-out_EXTRA := dv/unit/out/ibs_out_lint_top.sv
+# Output path. The integrity checker's normalizer is the key_norm unit.
+PNR_UNITS += out_asm
+out_asm_TOP := ibs_out_asm_wrap
+out_asm_PARAMS := LEVELS 8 KEY_W 132
+out_asm_EXTRA := dv/unit/out/ibs_out_asm_wrap.sv
+
+PNR_UNITS += out_integrity_in
+out_integrity_in_TOP := ibs_integrity_in_wrap
+out_integrity_in_PARAMS := LEVELS 8 KEY_W 132
+out_integrity_in_EXTRA := dv/unit/out/ibs_integrity_in_wrap.sv
+
+# WIDTH is the width of the checker's line record
+PNR_UNITS += out_fifo
+out_fifo_TOP := ibs_out_ecc_fifo
+out_fifo_PARAMS := WIDTH 947 DEPTH 16 GROUP_W 128
+
+PNR_UNITS += out_write_mgr
+out_write_mgr_TOP := ibs_write_mgr_wrap
+out_write_mgr_PARAMS :=
+out_write_mgr_EXTRA := dv/unit/out/ibs_write_mgr_wrap.sv
