@@ -62,7 +62,7 @@ module ibs_read_sums
       .pop_run     (pop_run),
       .pop_offset  (pop_offset),
       .pop_mask    (pop_mask),
-      .lane_part   (lane_part),
+      .cp_part     (lane_part),
       .sum_re      (sum_re),
       .sum_raddr   (sum_raddr),
       .sum_rdata   (sum_rdata),

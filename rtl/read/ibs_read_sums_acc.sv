@@ -18,7 +18,7 @@ module ibs_read_sums_acc
     input  logic     [MAX_RUN_W-1:0]            pop_run,
     input  logic     [RUN_LEN_W-1:0]            pop_offset,
     input  logic     [          3:0]            pop_mask,
-    input  logic     [          3:0][CRC_W-1:0] lane_part,
+    input  logic     [          3:0][CRC_W-1:0] cp_part,
     input  logic                                sum_re,
     input  logic     [TAG_IDX_W-1:0]            sum_raddr,
     output partial_t                            sum_rdata,
@@ -142,10 +142,10 @@ module ibs_read_sums_acc
   always_comb begin
     for (int j = 0; j < 4; j++) begin
       case (esz)
-        ESZ_16: lane_crc[j] = lane_part[j];
-        ESZ_32: lane_crc[j] = j < 2 ? lane_part[2*(j%2)] ^ lane_part[2*(j%2)+1] ^ zero32 : '0;
+        ESZ_16: lane_crc[j] = cp_part[j];
+        ESZ_32: lane_crc[j] = j < 2 ? cp_part[2*(j%2)] ^ cp_part[2*(j%2)+1] ^ zero32 : '0;
         default:
-        lane_crc[j] = j == 0 ? lane_part[0] ^ lane_part[1] ^ lane_part[2] ^ lane_part[3] ^ zero64 : '0;
+        lane_crc[j] = j == 0 ? cp_part[0] ^ cp_part[1] ^ cp_part[2] ^ cp_part[3] ^ zero64 : '0;
       endcase
       if (!cp_mask[j]) begin
         lane_crc[j] = '0;
