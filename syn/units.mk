@@ -114,7 +114,17 @@ tree_store_$(1)_PARAMS := LEVEL $(1) ENT_W 164 FIN_BIT 1 DEPTH 8 LOOK 3 TABLE_MA
 endef
 
 $(foreach level,1 2 3 4 5 6 7 8,$(eval $(call tree_level,$(level))))
-$(foreach level,1 2 3 4 5 6 7,$(eval $(call tree_store,$(level))))
+$(foreach level,1 2 5 6 7,$(eval $(call tree_store,$(level))))
+
+# The stores of levels 3 and 4 keep their banks in flip-flops, because a bank
+# is 8 or 16 words deep. One bank stands for the eight of its store.
+PNR_UNITS += tree_store_3_bank
+tree_store_3_bank_TOP := ibs_ram_1r1w
+tree_store_3_bank_PARAMS := WIDTH 164 DEPTH 8
+
+PNR_UNITS += tree_store_4_bank
+tree_store_4_bank_TOP := ibs_ram_1r1w
+tree_store_4_bank_PARAMS := WIDTH 164 DEPTH 16
 
 PNR_UNITS += tree_leaf_src
 tree_leaf_src_TOP := ibs_tree_leaf_src
