@@ -95,43 +95,59 @@ at a time, each with its parameters as the ``LEVELS=8`` build sets them. A
 unit whose run fails does not stop the list, but the target fails at the end
 and names it. ``make pnr PNR_UNITS="rf_gab ckpt"`` runs only the named units.
 Each run works in ``build/syn/pnr-<unit>``, and ``make pnr-report`` reads
-every one of them.
+every one of them. ``make pnr-units`` lists the units with their top modules
+and parameters.
 
-A unit is laid out whole when it is expected to stay under about 50,000
-cells at ``LEVELS=8``. The staging, the read scheduler, the run former and
-the merge tree are larger, so their submodules with plain ports are laid out
-instead.
+A unit must stay under about 50,000 cells at ``LEVELS=8``, because a larger
+unit needs more than 18 GB in detailed routing. The block is therefore laid
+out as submodules with plain ports. A submodule with interface ports is laid
+out through a wrapper with plain ports that is kept next to its testbench.
 
 .. list-table::
    :header-rows: 1
 
    * - Units
      - Top modules
-   * - ``csr``, ``job_engine``, ``ckpt``, ``out``
-     - ``ibs_csr_lint``, ``ibs_job_lint``, ``ibs_ckpt_lint``, ``ibs_out_lint_top`` (assembler, integrity checker and write manager)
-   * - ``read_ids``, ``read_tags``, ``read_issue``, ``read_ar``, ``read_sums``, ``read_timer``, ``read_report``
+   * - ``csr``, ``job_engine``, ``ckpt``
+     - ``ibs_csr_lint``, ``ibs_job_lint``, ``ibs_ckpt_lint``
+   * - ``out_asm``, ``out_integrity_in``, ``out_fifo``, ``out_write_mgr``
+     - ``ibs_out_asm_wrap``, ``ibs_integrity_in_wrap``, the output FIFO of the integrity checker (``ibs_out_ecc_fifo``) and ``ibs_write_mgr_wrap``
+   * - ``read_ids``, ``read_tags``, ``read_issue``, ``read_ar``, ``read_timer``, ``read_report``
      - read scheduler submodules
-   * - ``key_norm``, ``staging_pay``, ``staging_keys``, ``staging_half``
+   * - ``read_sums_0`` to ``read_sums_3``, ``read_sums_acc``
+     - ``ibs_read_sums_lane`` for each beat lane and ``ibs_read_sums_acc``
+   * - ``key_norm``, ``staging_keys``, ``staging_half``
      - staging submodules
-   * - ``rf_sort_net``, ``rf_gab``
-     - run former submodules
-   * - ``tree_cell_1`` to ``tree_cell_8``, ``tree_store_1`` to ``tree_store_7``, ``tree_leaf_src``, ``stall_predictor``
-     - one tree cell and one store per level
+   * - ``staging_pay_bank``
+     - ``ibs_staging_pay_bank``, one of the eight payload banks
+   * - ``rf_sort_net_a`` to ``rf_sort_net_d``, ``rf_gab``
+     - ``ibs_rf_sort_layers`` with layers 0 and 1, 2 to 4, 5 and 6, and 7 to 9 of the sorting network, and ``ibs_rf_gab``
+   * - ``tree_cell_1`` to ``tree_cell_8``, ``tree_store_1``, ``tree_store_2``, ``tree_store_5`` to ``tree_store_7``, ``tree_leaf_src``, ``stall_predictor``
+     - one tree cell per level and the stores of the other levels
+   * - ``tree_store_3_bank``, ``tree_store_4_bank``
+     - ``ibs_ram_1r1w``, one of the eight banks of the store of level 3 and of level 4
 
-The glue of the split units is not laid out on its own, nor are the modules
-with interface ports and no wrapper (``ibs_read_commit``,
-``ibs_staging_admit``, ``ibs_staging_pool``, ``ibs_staging_forecast``,
-``ibs_rf_fetch``, ``ibs_rf_place`` and the tree glue) or the part of
-``ibs_read_beats`` beside its sums. The parameters in ``syn/units.mk`` are
-written out by hand from the instances, because ORFS needs them as plain
-values, so a change of a parameter in the RTL must be repeated there.
+Identical instances are laid out once. ``staging_pay_bank`` and the two
+store bank units stand for all eight banks of their module, and ``key_norm``
+stands for the normalizer of the staging and ``u_norm4`` of the integrity
+checker, which have the same parameters.
+
+The glue of the split units is not laid out. Neither are the modules with
+interface ports and no wrapper (``ibs_read_commit``, ``ibs_staging_admit``,
+``ibs_staging_pool``, ``ibs_staging_forecast``, ``ibs_rf_fetch``,
+``ibs_rf_place`` and the tree glue) or the part of ``ibs_read_beats`` beside
+its sums. The parameters in ``syn/units.mk`` are written out by hand from
+the instances, because ORFS needs them as plain values, so a change of a
+parameter in the RTL must be repeated there.
+
+Split units
+~~~~~~~~~~~
 
 The netlist of ``make synth SYN_LEVELS=8`` gives the size of each instance
 at ``LEVELS=8``, counted over its submodules. It was made on the RTL before
-the two-stage table reads of the read scheduler, the packed free-line list
-and the channel copies of the tree. Nine layout units are past
-50,000 cells in it and must be split further before they can be routed on a
-24 GB machine.
+the two-stage table reads of the read scheduler, the packed free-line list,
+the channel copies of the tree and the macro mapping of every wrapper memory
+deeper than 64 words. Nine layout units were past 50,000 cells in it.
 
 .. list-table:: Layout units past 50,000 cells in the ``make synth SYN_LEVELS=8`` netlist
    :header-rows: 1
@@ -166,6 +182,187 @@ and the channel copies of the tree. Nine layout units are past
    * - ``read_tags``
      - 51,533
      - the tag tables and their two-stage reads
+
+Six of them have been replaced by smaller units:
+
+- The sorting network (``ibs_rf_sort_net``) chains four ``ibs_rf_sort_layers``
+  groups. Layers with fewer compare-exchanges share a group, so the groups
+  are of similar size. The side RAM, the packing and the output data
+  multiplexer stay in ``ibs_rf_sort_net``.
+- The read sums (``ibs_read_sums``) hold one ``ibs_read_sums_lane`` per
+  16-byte lane of the beat, with the lane register and its 16-, 32- and
+  64-byte CRCs, and ``ibs_read_sums_acc`` with the lane adders, both sum RAMs
+  and the forwarding. The CRC trees are split by lane rather than by tag,
+  because they hold most of the cells and every tag uses all of them.
+- Each payload bank of the staging (``ibs_staging_pay_bank``) holds its
+  write queue, its drain and its RAM. The encoders, the read request
+  register, the forwarding multiplexer and the decoders stay in
+  ``ibs_staging_pay``.
+- The output side is laid out as its assembler, write manager, input-order
+  check and output FIFO, without any change to the RTL.
+- The stores of levels 3 and 4 are laid out as one of their eight bank RAMs
+  (``ibs_ram_1r1w``), also without a change to the RTL.
+
+The macro mapping of every wrapper memory deeper than 64 words was merged
+before the other five units were measured again. It puts the run tables of
+``tree_leaf_src`` onto 10 macros, so that unit falls to 6,775 cells
+(``make synth SYN_TOP=ibs_tree_leaf_src SYN_PARAMS="LEVELS 8 KEY_W 132"
+JOBS=2``) and stays whole. It does not reach ``ckpt`` and the stores. A
+count table of the checkpoint manager keeps 16 lines of one lane per RAM at
+``LEVELS=8``, and a bank of the level-3 or level-4 store
+holds 8 or 16 words, so all of them stay in flip-flops. ``ckpt`` is still
+past 50,000 cells (175,107), with 62,399 and 62,389 cells in ``u_arrived``
+and ``u_committed``. It cannot be split further without new submodules in
+``ibs_ckpt_table``, for example one per group of eight lanes, so it stays
+one unit and can be expected to need more than 18 GB in detailed routing.
+``read_tags`` has no wrapper memory and has grown to 75,065 cells with the
+two-stage table reads, of which 52,474 are in its own flip-flop tables and
+their reads. It also stays one unit until ``ibs_read_tags`` is split.
+
+.. list-table:: Split units at ``LEVELS=8`` before placement
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``rf_sort_net_a``
+     - 26,644
+     - 8,820
+     - 0
+   * - ``rf_sort_net_b``
+     - 30,687
+     - 13,206
+     - 0
+   * - ``rf_sort_net_c``
+     - 24,391
+     - 8,814
+     - 0
+   * - ``rf_sort_net_d``
+     - 38,717
+     - 13,209
+     - 0
+   * - glue of ``ibs_rf_sort_net``
+     - 6,620
+     - 5
+     - 7 ``fakeregfile_32x46``
+   * - ``read_sums_0``
+     - 13,260
+     - 192
+     - 0
+   * - ``read_sums_1`` to ``read_sums_3``, each
+     - 13,244
+     - 192
+     - 0
+   * - ``read_sums_acc``
+     - 15,648
+     - 945
+     - 8 ``fakeregfile_128x64``
+   * - glue of ``ibs_read_sums``
+     - 2,277
+     - 0
+     - 0
+   * - ``staging_pay_bank``
+     - 16,301
+     - 2,234
+     - 36 ``fakeregfile_128x64``
+   * - glue of ``ibs_staging_pay``
+     - 23,134
+     - 1,636
+     - 0
+   * - ``out_asm``
+     - 18,810
+     - 4,699
+     - 22
+   * - ``out_write_mgr``
+     - 39,850
+     - 6,753
+     - 18
+   * - ``out_integrity_in``
+     - 11,339
+     - 2,570
+     - 6
+   * - ``out_fifo``
+     - 16,699
+     - 2,058
+     - 23
+   * - ``u_norm4`` of the integrity checker, laid out as ``key_norm``
+     - 46,830
+     - 2,683
+     - 0
+   * - glue of ``ibs_integrity``, its CRC trees and line pipeline
+     - 34,332
+     - 5,664
+     - 0
+   * - ``tree_store_3_bank``
+     - 7,300
+     - 1,476
+     - 0
+   * - glue of ``ibs_tree_store`` at level 3
+     - 6,150
+     - 72
+     - 0
+   * - ``tree_store_4_bank``
+     - 14,202
+     - 2,788
+     - 0
+   * - glue of ``ibs_tree_store`` at level 4
+     - 6,800
+     - 136
+     - 0
+   * - ``ckpt``, not split
+     - 175,107
+     - 29,859
+     - 48
+   * - ``read_tags``, not split
+     - 75,065
+     - 11,798
+     - 0
+
+The run former rows come from ``make synth SYN_TOP=ibs_rf_sort_net
+SYN_PARAMS="KEY_W 132 META_W 14 DATA_W 17" JOBS=2``, which keeps every layer
+group as a module of its own and counts it by instance. The network holds
+127,059 cells in that run, against 119,149 in the census. ``rf_sort_net_d``
+holds 7,872 inverters and buffers, more than twice as many as any other
+group. Its last layer is the only one that loads its 2,192 flip-flops under
+an enable. No endpoint
+fails before placement. The worst register path has 1,503.5 ps of slack and
+the worst port path 1,046.4 ps. The largest group alone (``make synth
+SYN_TOP=ibs_rf_sort_layers SYN_PARAMS="KEY_W 132 FIRST 7 COUNT 3" JOBS=2``)
+gives the same 38,717 cells and 13,209 flip-flops.
+
+The read sums rows come from ``make synth SYN_TOP=ibs_read_sums
+SYN_PARAMS="TAGS 256" JOBS=2`` in the same way (70,917 cells, 70,966 in the
+census). The glue is mostly the entry-size multiplexer of each lane, which is
+too small to stay a module of its own and is flattened into the parent, so a
+lane laid out alone is slightly larger than its row. Note that 11,164 of the
+accumulator cells are in ``u_zero32`` and ``u_zero64``, whose result is a
+constant. Both are kept as modules of their own, so their zero input is not
+propagated into them.
+
+The payload bank row comes from ``make synth SYN_TOP=ibs_staging_pay_bank
+SYN_PARAMS="DEPTH 512 WQ_DEPTH 4" JOBS=2``. Of its cells, 4,223 are in the
+macro tiling and the rest in the write queue, its drain and its forwarding
+lookup. The glue row comes from ``make synth SYN_TOP=ibs_staging_pay
+SYN_PARAMS="LINES 4096" JOBS=2`` (160,022 cells), in which each bank counts
+17,111 cells.
+
+The output rows come from ``make synth SYN_TOP=ibs_out_lint_top
+SYN_PARAMS="LEVELS 8 KEY_W 132" SYN_EXTRA=dv/unit/out/ibs_out_lint_top.sv
+JOBS=2`` (167,893 cells, 157,249 in the census), counted by instance, so the
+wrappers add nothing to them. The CRC trees of the integrity checker
+(22,554 cells) and its line pipeline have no module of their own and stay in
+its glue, which is therefore not laid out. No endpoint fails before
+placement.
+
+The store rows come from ``make synth SYN_TOP=ibs_tree_store
+SYN_PARAMS="LEVEL 4 ENT_W 164 FIN_BIT 1 DEPTH 8 LOOK 3 TABLE_MAX 256" JOBS=2``
+(120,262 cells) and the same command with ``LEVEL 3`` (64,550 cells), in
+which every bank is a module of its own. The ``ckpt`` row comes from ``make
+synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 8"
+SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv JOBS=2`` and the ``read_tags`` row
+from ``make synth SYN_TOP=ibs_read_tags SYN_PARAMS="LEVELS 8 TAGS 256"
+JOBS=2``.
 
 Flow settings
 -------------
@@ -267,7 +464,7 @@ The flow keeps its default memory limit of 4,096 bits, so synthesis stops
 with an error when Yosys infers a larger memory outside the wrappers. Note
 that Yosys infers a memory from an unpacked register array that is written at
 a variable index, even when every entry is read in parallel. Such arrays
-(``slot_data`` in ``ibs_staging_pay``, ``stage`` in ``ibs_integrity``) are
+(``slot_data`` in ``ibs_staging_pay_bank``, ``stage`` in ``ibs_integrity``) are
 declared packed and written per entry.
 
 Layout reports
@@ -820,9 +1017,10 @@ the launch moved a cycle earlier where the copy would add a cycle.
 
 Only ``rf_gab`` has a finished layout. A unit of about 30,000 cells takes
 about an hour and a half and up to 10 GB, and ``read_sums`` (70,946 cells)
-needed more than 18 GB in detailed routing, so the nine units past 50,000
-cells must be split further and the others need a machine of their own for
-about two days. The gate-level checks have not run on a netlist of
+needed more than 18 GB in detailed routing before it was split. None of the
+split units of ``syn/units.mk`` has been laid out yet, and ``ckpt`` and
+``read_tags`` are still past 50,000 cells (see Split units). The units need a machine of their own
+for about two days. The gate-level checks have not run on a netlist of
 ``ibs_top``, because the builds need more than 12 GB.
 
 At ``LEVELS=8`` the per-run memories of 256 words stay under the 4,096-bit
