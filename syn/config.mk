@@ -48,10 +48,11 @@ export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
-# Let detailed placement move repeaters and clock buffers off the macros. Repair
-# and clock tree synthesis insert them on the straight line of a net, and
+# Let every detailed placement move repeaters and clock buffers off the macros.
+# Repair and clock tree synthesis insert them on the straight line of a net, and
 # between tightly packed macros the nearest free site can be farther than the
-# default displacement allows.
+# default displacement allows. The stage hooks also let hold repair insert as
+# many buffers as it needs.
 export IBS_MAX_DISPLACEMENT = 2000
 export DETAIL_PLACEMENT_ARGS = -max_displacement $(IBS_MAX_DISPLACEMENT)
 export IBS_MAX_BUFFER_PERCENT = 100
@@ -59,6 +60,10 @@ IBS_STAGE_HOOKS = $(IBS_SYN_DIR)/stage_hooks.tcl
 export PRE_CTS_TCL = $(IBS_STAGE_HOOKS)
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(IBS_STAGE_HOOKS)
 export PRE_GLOBAL_ROUTE_TCL = $(IBS_STAGE_HOOKS)
+
+# Leave hold repair a margin for the change in parasitics from global to
+# detailed routing, after which the flow repairs no more
+export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100
 
 # Worst slack by corner after every timed stage
