@@ -8,7 +8,8 @@ top-level rate measurement added P1, whose figures come from the idle-cycle
 breakdown of the performance tests. The payload pool that P1 led to was
 reviewed in the same way, which added Q1 to Q5. The forecast request order
 that followed P1's second miss was reviewed again, which added F1 to F3, and
-the rate model added F4 before that order was built. Every fault below was
+the rate model added F4 before that order was built. The error and recovery
+cases added K1. Every fault below was
 fixed in the plan or the specification, and the last column names the test or
 run that covers it, or says that none exists yet.
 
@@ -156,3 +157,8 @@ run that covers it, or says that none exists yet.
      - major
      - A dry run's request stays in the forecast tree in forecast order, is marked dry and is picked without the room check, since its run is already charged one chunk. A FIFO of dry runs is served when admission holds the forecast head back, so a run that holds no line is still always served. The urgent queue keeps only first chunks and seed reads.
      - ``make rate-model`` (0.9936, 0.9987 and 0.9988 in the model), ``test-top-perf-64b``, ``-32b`` and ``-16b`` (0.9952, 0.9982 and 0.9983 in the steady-state window), ``test-forecast`` and ``test-staging`` (dry marks and the FIFO fallback), ``make formal-pool``
+   * - K1
+     - An uncorrectable key slot is popped in the middle of a merge. Staging keeps the payload tag under the same code as the key, so the tag can name another entry's line or a free one. The tree reports ``KEY_ECC`` but passes the entry on unmarked, and only the stop that the report causes, six register stages later, keeps the output assembler from reading and returning that line.
+     - major
+     - The tree marks every output ``bad`` from the first ``KEY_ECC`` report of a job on, as from the first ``TREE_PARITY`` report, so the assembler issues no payload read and returns no line for the entry or any later one.
+     - ``test-top-err_key_ecc_64b`` and ``_16b`` (fault mid-merge, then a clean job on the same block), ``test-out-asm`` (the entry in the cycle of the stop), the ``a_out_bad`` checker in ``test-tree-ecc`` and ``test-tree-table``

@@ -720,7 +720,7 @@ Units and error codes
    * - 4 merge tree
      - 0x21
      - ``KEY_ECC``
-     - Uncorrectable key slot
+     - Uncorrectable key slot. The key slot also holds the entry's payload tag, so the committed output ends at the latest before the burst holding the entry, which is never issued, and no payload line is read for it or any later entry of the job.
    * - 3 staging
      - 0x22
      - ``FREE_ECC``
@@ -740,7 +740,7 @@ Units and error codes
    * - 4 merge tree
      - 0x30
      - ``TREE_PARITY``
-     - Parity error in a tree FIFO
+     - Parity error in a tree FIFO. The committed output ends at the latest before the burst holding the entry, which is never issued, and no payload line is read for it or any later entry of the job.
    * - 4 merge tree
      - 0x31
      - ``TREE_TABLE``
