@@ -22,7 +22,13 @@ list is ``rtl/read.f``.
    * - ``ibs_read_ids``
      - ARID pool
    * - ``ibs_read_tags``
-     - Burst tags, the per-tag table and the chunk order within a run
+     - Wiring of the burst tags
+   * - ``ibs_read_tag_state``
+     - Tag allocation, the busy, last-beat and orphan marks, and the predecessor check of a new chunk
+   * - ``ibs_read_tag_chain``
+     - The chunk order within a run, the park marks and the attempt counts, with their reads at commit and at the end of an attempt
+   * - ``ibs_read_tag_fields``
+     - The run, ARID and open mark of every tag, with the predecessor run read and the timeout sweep read
    * - ``ibs_read_pick``
      - Lowest free slot of a mask, shared by the ARID pool and the burst tags
    * - ``ibs_read_split``

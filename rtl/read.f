@@ -9,6 +9,9 @@ rtl/read/ibs_read_pick.sv
 rtl/read/ibs_read_split.sv
 rtl/read/ibs_read_fifo.sv
 rtl/read/ibs_read_ids.sv
+rtl/read/ibs_read_tag_state.sv
+rtl/read/ibs_read_tag_chain.sv
+rtl/read/ibs_read_tag_fields.sv
 rtl/read/ibs_read_tags.sv
 rtl/read/ibs_read_timer.sv
 rtl/read/ibs_read_commit.sv

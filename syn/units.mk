@@ -24,9 +24,18 @@ PNR_UNITS += read_ids
 read_ids_TOP := ibs_read_ids
 read_ids_PARAMS := ID_COUNT 128
 
-PNR_UNITS += read_tags
-read_tags_TOP := ibs_read_tags
-read_tags_PARAMS := LEVELS 8 TAGS 256
+# The burst tags are laid out as their allocation state and their two tables
+PNR_UNITS += read_tag_state
+read_tag_state_TOP := ibs_read_tag_state
+read_tag_state_PARAMS := TAGS 256
+
+PNR_UNITS += read_tag_chain
+read_tag_chain_TOP := ibs_read_tag_chain
+read_tag_chain_PARAMS := TAGS 256
+
+PNR_UNITS += read_tag_fields
+read_tag_fields_TOP := ibs_read_tag_fields
+read_tag_fields_PARAMS := LEVELS 8 TAGS 256
 
 PNR_UNITS += read_issue
 read_issue_TOP := ibs_read_issue

@@ -169,7 +169,7 @@ bind ibs_top ibs_idle_trace #(
     .arid          (m_axi_rd_arid),
     .chunk_ar      (u_read_sched.ar_fire && !u_read_sched.ar_ctrl_q && !u_read_sched.ar_retry_q),
     .chunk_ar_tag  (u_read_sched.ar_tag_q),
-    .tag_run       (u_read_sched.u_tags.tag_run),
+    .tag_run       (u_read_sched.u_tags.u_fields.tag_run),
     .rid           (m_axi_rd_rid),
     .rvalid        (m_axi_rd_rvalid),
     .rready        (m_axi_rd_rready),

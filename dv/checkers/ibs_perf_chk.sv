@@ -578,5 +578,5 @@ bind ibs_top ibs_perf_chk #(
     .request_waiting(!u_read_sched.arq_empty || u_read_sched.retry_hold),
     .chunk_ar       (u_read_sched.ar_fire && !u_read_sched.ar_ctrl_q && !u_read_sched.ar_retry_q),
     .chunk_ar_tag   (u_read_sched.ar_tag_q),
-    .tag_run        (u_read_sched.u_tags.tag_run)
+    .tag_run        (u_read_sched.u_tags.u_fields.tag_run)
 );
