@@ -32,6 +32,17 @@ is its own ``ibs_ram_1r1w`` of 256 words of 39 bits (32 data bits and 7 SECDED
 check bits), so every lane can be written at its own line in the same cycle.
 Run r is in lane ``r mod 16`` of line ``r / 16``.
 
+A lane (``ibs_ckpt_lane``) contains its encoder, its RAM, its decoder and its
+own copy of the read request register. The table (``ibs_ckpt_table``) adds
+the output register of the whole line and the OR of the lane error flags, so
+a line is read three cycles after the request. The lanes are modules of their
+own because at ``LEVELS=8`` a table of 16 lines is held in flip-flops and is
+too large for one layout unit. It holds about 62,400 cells in ``make synth
+SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 8"
+SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``. You can lay out one lane as the
+``ckpt_lane`` unit of ``syn/units.mk``, which stands for all 32 lanes of both
+tables.
+
 The committed count of a run is the offset of its last committed entry plus
 one, so the drain writes the count directly and never reads the table. The
 drain takes one queue word per cycle. An entry that a later entry of the same
@@ -57,10 +68,10 @@ parity bit 38.
      - Path
      - Word
    * - Committed counts, lane l
-     - ``u_ckpt.u_committed.g_lane[l].u_ram.g_model.mem[line]``
+     - ``u_ckpt.u_committed.g_lane[l].u_lane.u_ram.g_model.mem[line]``
      - 39 bits, run ``16 x line + l``
    * - Arrived counts, lane l
-     - ``u_ckpt.u_arrived.g_lane[l].u_ram.g_model.mem[line]``
+     - ``u_ckpt.u_arrived.g_lane[l].u_lane.u_ram.g_model.mem[line]``
      - 39 bits, run ``16 x line + l``
    * - Commit queue
      - ``u_ckpt.u_commit.u_queue.u_ram.g_model.mem[slot]``

@@ -14,10 +14,16 @@ job_engine_TOP := ibs_job_lint
 job_engine_PARAMS := LEVELS 8
 job_engine_EXTRA := dv/unit/job/ibs_job_lint.sv
 
-PNR_UNITS += ckpt
-ckpt_TOP := ibs_ckpt_lint
-ckpt_PARAMS := LEVELS 8
-ckpt_EXTRA := dv/unit/ckpt/ibs_ckpt_lint.sv
+# The checkpoint manager is laid out as its commit queue and one lane of a count
+# table, which stands for the 32 lanes of both tables. The rest of ibs_ckpt has
+# interface ports and is not laid out on its own.
+PNR_UNITS += ckpt_queue
+ckpt_queue_TOP := ibs_ckpt_queue
+ckpt_queue_PARAMS := LEVELS 8 LANES 16 OWED_W 10
+
+PNR_UNITS += ckpt_lane
+ckpt_lane_TOP := ibs_ckpt_lane
+ckpt_lane_PARAMS := LINES 16 COUNT_W 32
 
 # Read scheduler
 PNR_UNITS += read_ids

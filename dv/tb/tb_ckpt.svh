@@ -344,11 +344,11 @@
   for (genvar lane = 0; lane < TABLE_LANES; lane++) begin : g_table_flip
     always @(table_flip_event) begin
       if (table_flip_lane == lane && table_flip_arrived) begin
-        u_dut.u_ckpt.u_arrived.g_lane[lane].u_ram.g_model.mem[table_flip_line][3] ^= 1'b1;
-        u_dut.u_ckpt.u_arrived.g_lane[lane].u_ram.g_model.mem[table_flip_line][17] ^= 1'b1;
+        u_dut.u_ckpt.u_arrived.g_lane[lane].u_lane.u_ram.g_model.mem[table_flip_line][3] ^= 1'b1;
+        u_dut.u_ckpt.u_arrived.g_lane[lane].u_lane.u_ram.g_model.mem[table_flip_line][17] ^= 1'b1;
       end else if (table_flip_lane == lane) begin
-        u_dut.u_ckpt.u_committed.g_lane[lane].u_ram.g_model.mem[table_flip_line][3] ^= 1'b1;
-        u_dut.u_ckpt.u_committed.g_lane[lane].u_ram.g_model.mem[table_flip_line][17] ^= 1'b1;
+        u_dut.u_ckpt.u_committed.g_lane[lane].u_lane.u_ram.g_model.mem[table_flip_line][3] ^= 1'b1;
+        u_dut.u_ckpt.u_committed.g_lane[lane].u_lane.u_ram.g_model.mem[table_flip_line][17] ^= 1'b1;
       end
     end
   end

@@ -24,68 +24,28 @@ module ibs_ckpt_table #(
     output logic uncorrectable
 );
 
-  localparam int unsigned CW_W = COUNT_W + ibs_secded_pkg::chk_bits(COUNT_W);
-
-  logic [LANES-1:0][CW_W-1:0] write_cw;
-  logic [LANES-1:0][CW_W-1:0] read_cw;
   logic [LANES-1:0][COUNT_W-1:0] read_data;
   logic [LANES-1:0] lane_corrected;
   logic [LANES-1:0] lane_uncorrectable;
-  logic [LANES-1:0] lane_re;
-  logic [LANES-1:0][LINE_W-1:0] lane_raddr;
   logic request_pending;
   logic read_pending;
   logic [LINE_W-1:0] request_line;
   logic [LINE_W-1:0] read_line;
 
-  // Register the read request once per lane. One shared request net would drive the address
-  // pins of every macro of the table, so each lane gets its own copy, kept apart from the others
-  // by the keep attribute, which stops Yosys from merging the equal registers.
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_request
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lane_re[lane] <= 1'b0;
-      end else begin
-        lane_re[lane] <= re;
-      end
-    end
-
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (re) begin
-        lane_raddr[lane] <= raddr;
-      end
-    end
-  end
-
   // One RAM per lane, so lanes of different lines can be written in one cycle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    ibs_secded_enc #(
-        .DATA_W(COUNT_W)
-    ) u_enc (
-        .data(wdata[lane]),
-        .cw  (write_cw[lane])
-    );
-
-    ibs_ram_1r1w #(
-        .WIDTH(CW_W),
-        .DEPTH(LINES)
-    ) u_ram (
-        .clk  (clk),
-        .we   (we[lane]),
+    ibs_ckpt_lane #(
+        .LINES  (LINES),
+        .COUNT_W(COUNT_W)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .we(we[lane]),
         .waddr(waddr[lane]),
-        .wdata(write_cw[lane]),
-        .re   (lane_re[lane]),
-        .raddr(lane_raddr[lane]),
-        .rdata(read_cw[lane])
-    );
-
-    ibs_secded_dec #(
-        .DATA_W(COUNT_W)
-    ) u_dec (
-        .cw(read_cw[lane]),
-        .data(read_data[lane]),
+        .wdata(wdata[lane]),
+        .re(re),
+        .raddr(raddr),
+        .rdata(read_data[lane]),
         .corrected(lane_corrected[lane]),
         .uncorrectable(lane_uncorrectable[lane])
     );
