@@ -35,13 +35,7 @@ Run r is in lane ``r mod 16`` of line ``r / 16``.
 A lane (``ibs_ckpt_lane``) contains its encoder, its RAM, its decoder and its
 own copy of the read request register. The table (``ibs_ckpt_table``) adds
 the output register of the whole line and the OR of the lane error flags, so
-a line is read three cycles after the request. The lanes are modules of their
-own because at ``LEVELS=8`` a table of 16 lines is held in flip-flops and is
-too large for one layout unit. It holds about 62,400 cells in ``make synth
-SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 8"
-SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``. You can lay out one lane as the
-``ckpt_lane`` unit of ``syn/units.mk``, which stands for all 32 lanes of both
-tables.
+a line is read three cycles after the request.
 
 The committed count of a run is the offset of its last committed entry plus
 one, so the drain writes the count directly and never reads the table. The
@@ -305,6 +299,41 @@ ignored, so it cannot stop the run-table write. A run-table burst that fails
 ends the job with ``WR_RESP`` once every tile is committed, and the job still
 writes its checkpoint, with ``tiles_done`` equal to the tile count. A resume
 of it forms no tile and writes the whole run table again.
+
+Layout
+------
+
+The lanes of a count table are modules of their own because at ``LEVELS=8``
+a table of 16 lines is held in flip-flops and is too large for one layout
+unit. It holds about 62,400 cells in ``make synth SYN_TOP=ibs_ckpt_lint
+SYN_PARAMS="LEVELS 8" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``. You can lay
+out one lane as the ``ckpt_lane`` unit of ``syn/units.mk``, which stands for
+all 32 lanes of both tables, and the commit queue as the ``ckpt_queue`` unit.
+The rest of ``ibs_ckpt``, with the writer, the beat buffer and the table
+output registers, has interface ports and is not laid out on its own.
+
+.. list-table:: Checkpoint layout units at ``LEVELS=8`` before placement
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst setup slack
+   * - ``ckpt_lane``
+     - 3,756
+     - 668
+     - 0
+     - 979.9 ps
+   * - ``ckpt_queue``
+     - 18,174
+     - 2,348
+     - 48
+     - 544.8 ps
+
+The rows come from ``make synth SYN_TOP=ibs_ckpt_lane SYN_PARAMS="LINES 16
+COUNT_W 32" JOBS=2`` and ``make synth SYN_TOP=ibs_ckpt_queue
+SYN_PARAMS="LEVELS 8 LANES 16 OWED_W 10" JOBS=2``.
 
 Verification
 ------------
