@@ -32,6 +32,11 @@ is its own ``ibs_ram_1r1w`` of 256 words of 39 bits (32 data bits and 7 SECDED
 check bits), so every lane can be written at its own line in the same cycle.
 Run r is in lane ``r mod 16`` of line ``r / 16``.
 
+A lane (``ibs_ckpt_lane``) contains its encoder, its RAM, its decoder and its
+own copy of the read request register. The table (``ibs_ckpt_table``) adds
+the output register of the whole line and the OR of the lane error flags, so
+a line is read three cycles after the request.
+
 The committed count of a run is the offset of its last committed entry plus
 one, so the drain writes the count directly and never reads the table. The
 drain takes one queue word per cycle. An entry that a later entry of the same
@@ -57,10 +62,10 @@ parity bit 38.
      - Path
      - Word
    * - Committed counts, lane l
-     - ``u_ckpt.u_committed.g_lane[l].u_ram.g_model.mem[line]``
+     - ``u_ckpt.u_committed.g_lane[l].u_lane.u_ram.g_model.mem[line]``
      - 39 bits, run ``16 x line + l``
    * - Arrived counts, lane l
-     - ``u_ckpt.u_arrived.g_lane[l].u_ram.g_model.mem[line]``
+     - ``u_ckpt.u_arrived.g_lane[l].u_lane.u_ram.g_model.mem[line]``
      - 39 bits, run ``16 x line + l``
    * - Commit queue
      - ``u_ckpt.u_commit.u_queue.u_ram.g_model.mem[slot]``
@@ -294,6 +299,41 @@ ignored, so it cannot stop the run-table write. A run-table burst that fails
 ends the job with ``WR_RESP`` once every tile is committed, and the job still
 writes its checkpoint, with ``tiles_done`` equal to the tile count. A resume
 of it forms no tile and writes the whole run table again.
+
+Layout
+------
+
+The lanes of a count table are modules of their own because at ``LEVELS=8``
+a table of 16 lines is held in flip-flops and is too large for one layout
+unit. It holds about 62,400 cells in ``make synth SYN_TOP=ibs_ckpt_lint
+SYN_PARAMS="LEVELS 8" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``. You can lay
+out one lane as the ``ckpt_lane`` unit of ``syn/units.mk``, which stands for
+all 32 lanes of both tables, and the commit queue as the ``ckpt_queue`` unit.
+The rest of ``ibs_ckpt``, with the writer, the beat buffer and the table
+output registers, has interface ports and is not laid out on its own.
+
+.. list-table:: Checkpoint layout units at ``LEVELS=8`` before placement
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst setup slack
+   * - ``ckpt_lane``
+     - 3,756
+     - 668
+     - 0
+     - 979.9 ps
+   * - ``ckpt_queue``
+     - 18,174
+     - 2,348
+     - 48
+     - 544.8 ps
+
+The rows come from ``make synth SYN_TOP=ibs_ckpt_lane SYN_PARAMS="LINES 16
+COUNT_W 32" JOBS=2`` and ``make synth SYN_TOP=ibs_ckpt_queue
+SYN_PARAMS="LEVELS 8 LANES 16 OWED_W 10" JOBS=2``.
 
 Verification
 ------------
