@@ -2274,23 +2274,28 @@ changes the mutant rows alone took about 10,000 CPU seconds (58 rows of about
 176 s), and the tests built every bench with its own copy of the run-time
 objects.
 
-The latest whole run of ``.ci/run`` took 3,997 seconds (67 minutes) on 8
+The latest whole run of ``.ci/run`` took 5,864 seconds (98 minutes) on 8
 cores in a fresh clone with no ``HOME`` and ``CI=true``. It shared the
-machine for its whole length with a full-size synthesis (one core, up to
-5 GB) and the layout of two units (two threads, one of which the kernel
-stopped at 18 GB in detailed routing). It passed. ``make test`` ran 192
-targets with the coverage counters and ended after 60 minutes (188 passed,
-and the four listed known issues ``test-forecast-rate``,
-``test-tree-local-rate``, ``test-top-fcst_equal_64b`` and
-``test-top-fcst_presorted_64b`` failed). ``coverage-report`` passed with
-98.34% of lines, 97.83% of branches and 169 of 170 cover points, the one
-exclusion being ``UNSUPPORTED``. Lint and elaboration passed, the seven
-proofs passed and ``formal-forecast-once`` was undecided after its 900
-seconds, as listed. The mutant rows gave 56 killed and 5 proved by eqy, with
-M03 and M28 waived and none surviving. Its time is above the half hour that
-CI aims at, and no run has been timed on a machine of its own.
+machine for its whole length with the layouts of two units at the lowest
+priority (one of which the kernel stopped at 14.7 GB in detailed routing).
+``make test`` ran 208 targets with the coverage counters, and the four listed
+known issues ``test-forecast-rate``, ``test-tree-local-rate``,
+``test-top-fcst_equal_64b`` and ``test-top-fcst_presorted_64b`` failed.
+``coverage-report`` failed, because an exclusion still named the job
+engine's state machine at ``ibs_job_engine.sv`` after it had moved to
+``ibs_job_seq.sv``. With the exclusion moved, ``make coverage-report`` on the
+same counters passes with 98.40% of lines, 97.82% of branches and 169 of 170
+cover points, the one exclusion being ``UNSUPPORTED``. Lint and elaboration
+passed, the seven proofs passed and ``formal-forecast-once`` was undecided
+after its 900 seconds, as listed. The 66 mutant rows gave 59 killed and 5
+proved by eqy, with M03 and M28 waived and none surviving. Its time is above
+the half hour that CI aims at, and no run has been timed on a machine of its
+own.
 
-The run before it took 2,167 seconds (36 minutes), beside ten minutes of the
+The run before it took 3,997 seconds (67 minutes) beside a full-size
+synthesis and a unit layout and passed with 192 targets.
+
+An earlier run took 2,167 seconds (36 minutes), beside ten minutes of the
 detailed routing of a unit layout and fifteen minutes of mutant rows run by
 hand. ``make test`` then ran 179 targets in 33 minutes.
 

@@ -95,9 +95,9 @@ the ASAP7 flow (`doc/implementation.rst`).
 when it is missing. It starts lint, elaboration, the proofs and the mutant rows
 beside the tests, and the rows take the compiled objects of the tests from the
 cache. The latest whole run, in a fresh clone with `CI=true` and no `HOME`,
-took 3,997 seconds (67 minutes) on 8 cores, sharing the machine with a
-full-size synthesis and a unit layout for its whole length
-(`doc/verification.rst`). It has not been timed on a machine of its own.
+took 5,864 seconds (98 minutes) on 8 cores, sharing the machine with two
+unit layouts for its whole length (`doc/verification.rst`). It has not been
+timed on a machine of its own.
 
 ## Results
 
@@ -125,63 +125,68 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Cycles at the payload pool's admission limit, 4,096 runs of 64-byte entries with split keys and W ready 25% of the time | reached (cover point) | 68,602 | `make test` (`test-top-pool_limit_64b`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
-| Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9898 (missed) | `make test` (`test-tree-local-rate`) |
-| Merge tree, every key under one channel of deep cell k, cells 1 to 7 | cycle model's depth-8 figure less 0.01 (0.3651 to 0.9900) | 1.0000 to 0.9956 for cells 1 to 5, 0.7177 and 0.3709 for cells 6 and 7, all met | `make test` (`test-tree-deep-rate`) |
+| Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9899 (missed) | `make test` (`test-tree-local-rate`) |
+| Merge tree, every key under one channel of deep cell k, cells 1 to 7 | cycle model's depth-8 figure less 0.01 (0.3651 to 0.9900) | 1.0000 to 0.9951 for cells 1 to 5, 0.7155 and 0.3702 for cells 6 and 7, all met | `make test` (`test-tree-deep-rate`) |
 | Read beats accepted per cycle under random R interleaving | 0.99 | 0.9914 to 0.9917 | `make test` (`test-read`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9350 | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | 0.9485 | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,464 (`CKPT_CYCLES` 1,466) | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 822 (`CKPT_CYCLES` 824) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
-| RTL lines and branches hit by the tests, merged | 90% each | 98.34% and 97.83% | `make coverage` |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.40% and 97.82% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
-| Mutant rows killed or proved equivalent | every row, at most two waived | 56 killed and 5 proved of 63, M03 and M28 waived | `make mutants` |
-| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -574.6 ps (295 failing endpoints, all load-bound, in tree levels 5, 7, 8 and 12 and the run former), on the RTL before the tree's parity marking and the write manager's early record address | `make synth` |
-| Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on the RTL before the packed free-line list, the tree channel copies and the registered commit-queue codewords | `make synth SYN_LEVELS=8` |
+| Mutant rows killed or proved equivalent | every row, at most two waived | 59 killed and 5 proved of 66, M03 and M28 waived | `make mutants` |
+| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -574.6 ps (295 failing endpoints, all load-bound, in tree levels 5, 7, 8 and 12 and the run former), on the RTL before this release's timing changes | `make synth` |
+| Same, tree levels 5, 8 and 11 alone, inputs from registers | 450 MHz (2,222 ps) | 191.0, 629.8 and 57.9 ps | `make synth SYN_TOP=ibs_tree_level_syn` (`doc/implementation.rst`) |
+| Same, tree level 12 alone | 450 MHz (2,222 ps) | -264.6 ps (7 endpoints in the cell, missed) | `make synth SYN_TOP=ibs_tree_level_syn` |
+| Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on older RTL | `make synth SYN_LEVELS=8` |
 | Layout of `rf_gab` (256-way build) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 374.7 and 873.3 ps, hold 82.5 and 12.6 ps, all 14,704 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_gab`, `make pnr-report` |
-| Layout of `staging_keys` | same | detailed placement only: setup 494.4 and 971.1 ps, later steps not run | `make pnr PNR_UNITS=staging_keys` |
-| Layout of `read_sums` | same | global routing only: setup 379.2 and 828.6 ps, hold 51.2 and 0.1 ps. Detailed routing killed at 18.0 GB (70,946 cells) | `make pnr PNR_UNITS=read_sums` |
-| Layout of `key_norm` | same | global routing only: setup 771.0 and 1,049.1 ps, hold 51.1 and 0.2 ps. Detailed routing not finished | `make pnr PNR_UNITS=key_norm` |
-| Layout of `staging_pay` | same | stopped in macro placement (157,384 cells, 288 macros, past 50,000) | `make pnr PNR_UNITS=staging_pay` |
-| Layout of the other 29 units | same | not run | `make pnr` |
+| Layout of `tree_cell_1` | same | setup 25.9 and 286.6 ps, hold 73.1 and 9.2 ps, all 10,770 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_cell_1` |
+| Layout of `tree_cell_2` | same | setup 32.2 and 296.4 ps, hold 49.4 and -0.7 ps, all 10,614 nets routed, no DRC violation (BC hold missed by 0.7 ps) | `make pnr PNR_UNITS=tree_cell_2` |
+| Layout of `tree_cell_3` | same | setup 28.5 and 268.1 ps, hold 61.2 and 6.2 ps, all 10,972 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_cell_3` |
+| Layout of `tree_store_1` | same | global routing only: setup 171.7 and 350.9 ps, hold 79.0 and 11.6 ps. Detailed routing killed at 14.7 GB on a shared machine | `make pnr PNR_UNITS=tree_store_1` |
+| Layout of `staging_keys` | same | stopped in clock tree synthesis after hold repair (setup 494.4 and 971.1 ps after detailed placement) | `make pnr PNR_UNITS=staging_keys` |
+| Layout of `key_norm` | same | global routing only: setup 771.0 and 1,049.1 ps, hold 51.1 and 0.2 ps | `make pnr PNR_UNITS=key_norm` |
+| Layout of the other units | same | not run | `make pnr` |
+| Error and recovery: each of `PAY_ECC`, `KEY_ECC`, `FREE_ECC`, `FCST_PARITY`, `TREE_PARITY` and `TREE_TABLE` planted mid-merge at 64 and 16 bytes, then a clean job without reset | record, committed output and the next job exactly as the model gives | 12 of 12 cases pass | `make test` (`test-top-err_*`) |
 
-`make test` runs 192 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 208 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
 
-- Full-size timing is not closed. The latest full-size synthesis (`make
-  synth`) fails the 2,222 ps period before placement by 574.6 ps, with 295
-  failing endpoints, all behind nets from one register to many pins: tree
-  levels 5 and 7 (-374.8 and -220.0 ps, the channel register of the cell
-  above to every bank macro of the store, which levels below 9 do not copy),
-  level 8 (-574.6 ps, from the stall predictor through admission), level 12
-  (-411.6 ps, from a leaf pop-table macro through the pop decision) and the
-  run former (-387.4 ps, the staging's `rf.key_run` register to the group
-  assembly buffer's macros). The staging, checkpoint and read scheduler pass
-  (`doc/implementation.rst`). This was the second full-size attempt at
-  closing timing in the RTL.
-- Of the 34 layout units of the 256-way build, `rf_gab` meets every release
-  criterion (`make pnr-report PNR_TOP=ibs_rf_gab`). `staging_keys` passes
-  detailed placement and its later steps have not been run. `key_norm`
-  reached global routing with positive slack, and its detailed routing had
-  not finished when these figures were taken. `read_sums`
-  (70,946 cells) reached global routing with positive setup and hold slack
-  at both corners, and its detailed routing was killed by the kernel at
-  18.0 GB. `staging_pay` (157,384 cells with 288 macros) was stopped in macro
-  placement. Nine units are past 50,000 cells at `LEVELS` 8 and must be split
-  further, and the others have not been run (`doc/implementation.rst`).
+- Full-size timing is not closed after two attempts. The latest full-size
+  synthesis (`make synth`) fails the 2,222 ps period before placement by
+  574.6 ps, with 295 failing endpoints, all load-bound, in tree levels 5, 7,
+  8 and 12 and the run former. Since then the tree stores read their banks
+  from registered channel copies, the stall predictor releases from a
+  register, the leaf reads and writes its run tables through registers and
+  the run former registers its buffer write. Unit syntheses of tree levels 5,
+  8 and 11 now pass (191.0, 629.8 and 57.9 ps). Tree level 12 still fails by
+  264.6 ps in its cell (7 endpoints, `avail_run_q` to the wake and dequeue
+  copies), and the full-size run has not been repeated on the new RTL
+  (`doc/implementation.rst`).
+- The layouts are not finished. `make pnr` now has 47 units of the 256-way
+  build, each under 50,000 cells after the splits of the sorting network, the
+  read sums and tags, the payload banks, the checkpoint tables, the level-3
+  and level-4 stores and the output side (`doc/implementation.rst`).
+  `rf_gab`, `tree_cell_1` and `tree_cell_3` meet every release criterion.
+  `tree_cell_2` is routed and misses only hold at BC, by 0.7 ps, in a run
+  made before the 10 ps hold margin. `tree_store_1` reached global routing
+  with positive slack, and its detailed routing was killed at 14.7 GB while a
+  second layout and a CI run shared the machine. `staging_keys` stopped in
+  clock tree synthesis after a hold repair of 21,925 buffers (the fake
+  macros' clock pins arrive 134 ps late), and `key_norm` reached global
+  routing in an earlier run. `tree_store_2` was stopped in detailed routing,
+  and the other 39 units have not been run.
 - The gate-level checks of the 256-way netlist (`make gate-reset` in Icarus,
   `make gate-merge` in Verilator) have not run. Both builds of the
   1,731,833-cell netlist of `make synth SYN_LEVELS=8` stopped at a 12 GB
   memory cap (12.6 GB and 12.5 GB), and they have not been tried with more
   memory on a machine of their own. `make gate-merge-rtl GATE_ASAP7=1` passes
   on the RTL with the macro tiling and models.
-- At `LEVELS` 8 the per-run memories of 256 words are under the 4,096-bit
-  macro limit, so 35 RAM-wrapper instances (82,756 flip-flops) are built from
-  flip-flops with 256:1 read multiplexers, past the 64:1 budget. In the read
-  scheduler the RID lookup of the outstanding mask stays 128:1 so that an
-  ARID returns in the cycle of its `RLAST` (`doc/read_sched.rst`).
+- In the read scheduler the RID lookup of the outstanding mask stays 128:1 so
+  that an ARID returns in the cycle of its `RLAST` (`doc/read_sched.rst`).
 - The unbounded forecast-tree proof (`formal-forecast-once`, `forecast_once.sby`)
   is undecided since the tree keeps dry runs in forecast order with a FIFO
   fallback. The bound checker and the unit and top-level benches check the
@@ -192,7 +197,7 @@ with the reasons given there and do not fail the run.
   for 2 x (`LEVELS` - 4) + 9 cycles until its replay has passed the minimum.
   Four groups can reach the stated rate only with a faster replay or more
   than one clear per group in flight, which is an architecture change.
-- The merge tree alone in local mode drains tiles 1 to 6 at 0.9898 against
+- The merge tree alone in local mode drains tiles 1 to 6 at 0.9899 against
   0.99 (`test-tree-local-rate`). Each tile drains at 0.9993, and about 79
   cycles are lost at each switch of halves while the deep cells finish the
   fill of the other half (`doc/tree.rst`). Run formation at the top level
@@ -209,7 +214,8 @@ with the reasons given there and do not fail the run.
   whose write-manager data word is uncorrectable has already issued its AW,
   so it is sent with its strobes cleared rather than held back
   (`doc/output.rst`).
-- `ibs_write_mgr.sv` (780 lines) and `ibs_tree_cell.sv` (674) are past the
-  600-line guideline.
-- `.ci/run` took 67 minutes in its latest whole run, beside a full-size
-  synthesis and a unit layout, against the half hour it aims at.
+- `.ci/run` took 98 minutes in its latest whole run, beside two unit
+  layouts, against the half hour it aims at. That run failed
+  `coverage-report` only because a coverage exclusion still named the job
+  engine's state machine at its old file. With the exclusion moved,
+  `make coverage-report` on the same counters passes.
