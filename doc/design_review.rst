@@ -61,7 +61,7 @@ run that covers it, or says that none exists yet.
      - Tile ends that cost a compare slot per leaf pair cut run formation to about 0.867 entries per cycle.
      - major
      - The tile end is a flag on the last entry with per-input exhausted marks. A request that reaches a leaf pair past its tile end is added to the channel's owed count at admission and takes no compare slot, which in cells 10 to 12 needs a further read of the channel tables a cycle ahead of admission and an owed count split by writer.
-     - ``test-tree-local``, ``test-tree-local-rate`` (0.9898 over tiles 1 to 6 against 0.99, a known issue, each tile drained at 0.9993), ``test-top-runform-32tiles`` (0.9480) and ``test-top-rf-perf-64b`` (0.9352) against 0.85, ``test-top-rf-perf-16b`` and the reported rate of ``test-top-rf_tile_ends``
+     - ``test-tree-local``, ``test-tree-local-rate`` (0.9899 over tiles 1 to 6 against 0.99, a known issue, each tile drained at 0.9993), ``test-top-runform-32tiles`` (0.9480) and ``test-top-rf-perf-64b`` (0.9352) against 0.85, ``test-top-rf-perf-16b`` and the reported rate of ``test-top-rf_tile_ends``
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
