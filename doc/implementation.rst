@@ -617,7 +617,10 @@ Layouts
 Each layout below was read with ``make pnr-report PNR_UNITS=<unit>``. Slack
 is given at WC and BC in picoseconds after the furthest stage. The runs were
 made on a shared machine beside unit syntheses and test builds, and the tree
-cells and stores two at a time (``JOBS=4`` or ``JOBS=6`` each).
+cells and stores two at a time (``JOBS=4`` or ``JOBS=6`` each). Every run was
+made on the RTL before the tree's registered channel copies and leaf
+registers, the macro mapping of deep memories and the unit splits, so the
+tree cell and store layouts must be repeated on the current RTL.
 
 .. list-table:: Unit layouts of the 256-way build
    :header-rows: 1

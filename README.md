@@ -166,19 +166,20 @@ with the reasons given there and do not fail the run.
   264.6 ps in its cell (7 endpoints, `avail_run_q` to the wake and dequeue
   copies), and the full-size run has not been repeated on the new RTL
   (`doc/implementation.rst`).
-- The layouts are not finished. `make pnr` now has 47 units of the 256-way
-  build, each under 50,000 cells after the splits of the sorting network, the
-  read sums and tags, the payload banks, the checkpoint tables, the level-3
-  and level-4 stores and the output side (`doc/implementation.rst`).
-  `rf_gab`, `tree_cell_1` and `tree_cell_3` meet every release criterion.
-  `tree_cell_2` is routed and misses only hold at BC, by 0.7 ps, in a run
-  made before the 10 ps hold margin. `tree_store_1` reached global routing
-  with positive slack, and its detailed routing was killed at 14.7 GB while a
-  second layout and a CI run shared the machine. `staging_keys` stopped in
-  clock tree synthesis after a hold repair of 21,925 buffers (the fake
-  macros' clock pins arrive 134 ps late), and `key_norm` reached global
-  routing in an earlier run. `tree_store_2` was stopped in detailed routing,
-  and the other 39 units have not been run.
+- The layouts are not finished, and the ones below were made on the RTL
+  before the timing changes and unit splits of this release. `make pnr` now
+  has 47 units of the 256-way build, each under 50,000 cells after the splits
+  of the sorting network, the read sums and tags, the payload banks, the
+  checkpoint tables, the level-3 and level-4 stores and the output side
+  (`doc/implementation.rst`). `rf_gab`, `tree_cell_1` and `tree_cell_3` meet
+  every release criterion. `tree_cell_2` is routed and misses only hold at
+  BC, by 0.7 ps, in a run made before the 10 ps hold margin. `tree_store_1`
+  reached global routing with positive slack, and its detailed routing was
+  killed at 14.7 GB while a second layout and a CI run shared the machine.
+  `staging_keys` stopped in clock tree synthesis after a hold repair of
+  21,925 buffers (the fake macros' clock pins arrive 134 ps late), and
+  `key_norm` reached global routing in an earlier run. `tree_store_2` was
+  stopped in detailed routing, and the other 39 units have not been run.
 - The gate-level checks of the 256-way netlist (`make gate-reset` in Icarus,
   `make gate-merge` in Verilator) have not run. Both builds of the
   1,731,833-cell netlist of `make synth SYN_LEVELS=8` stopped at a 12 GB
