@@ -136,7 +136,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | RTL lines and branches hit by the tests, merged | 90% each | 98.40% and 97.82% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 59 killed and 5 proved of 66, M03 and M28 waived | `make mutants` |
-| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -574.6 ps (295 failing endpoints, all load-bound, in tree levels 5, 7, 8 and 12 and the run former), on the RTL before this release's timing changes | `make synth` |
+| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -574.6 ps (295 failing endpoints, all load-bound, in tree levels 5, 7, 8 and 12 and the run former), on the RTL before the timing changes listed under the known issues | `make synth` |
 | Same, tree levels 5, 8 and 11 alone, inputs from registers | 450 MHz (2,222 ps) | 191.0, 629.8 and 57.9 ps | `make synth SYN_TOP=ibs_tree_level_syn` (`doc/implementation.rst`) |
 | Same, tree level 12 alone | 450 MHz (2,222 ps) | -264.6 ps (7 endpoints in the cell, missed) | `make synth SYN_TOP=ibs_tree_level_syn` |
 | Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on older RTL | `make synth SYN_LEVELS=8` |
@@ -167,7 +167,7 @@ with the reasons given there and do not fail the run.
   copies), and the full-size run has not been repeated on the new RTL
   (`doc/implementation.rst`).
 - The layouts are not finished, and the ones below were made on the RTL
-  before the timing changes and unit splits of this release. `make pnr` now
+  before the current timing changes and unit splits. `make pnr` now
   has 47 units of the 256-way build, each under 50,000 cells after the splits
   of the sorting network, the read sums and tags, the payload banks, the
   checkpoint tables, the level-3 and level-4 stores and the output side
