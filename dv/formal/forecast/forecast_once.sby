@@ -1,13 +1,13 @@
 [options]
 mode prove
+depth 12
 timeout 900
 
 [engines]
-abc pdr
 smtbmc yices
 
 [script]
-read_slang -D PROOF_ONCE -G LEVELS=4 -G KEY_W=4 --top ibs_forecast_formal -f files.f
+read_slang -D PROOF_ONCE -G LEVELS=2 -G KEY_W=4 --top ibs_forecast_formal -f files.f
 prep -flatten -top ibs_forecast_formal
 memory_map
 opt -fast

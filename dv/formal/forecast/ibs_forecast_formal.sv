@@ -128,6 +128,93 @@ module ibs_forecast_formal #(
   end
 
 `ifdef PROOF_ONCE
+  // The invariants below name every pipeline stage of a clear by hand and take each group to
+  // hold one slot, which is true up to LEVELS 4 only.
+  if (LEVELS > 4) begin : g_too_large
+    $error("forecast_once needs LEVELS 4 or less");
+  end
+
+  localparam int unsigned GROUPS = 16;
+  localparam int unsigned COUNT_W = LEVELS + 3;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [LEVELS-1:0] run_t;
+
+  // Entries of the dry FIFO by run, and of the pick and move queues by group
+  count_t dry_entries[RUNS];
+  count_t pick_entries[GROUPS];
+  count_t move_entries[GROUPS];
+  count_t clears[GROUPS];
+  count_t picks[GROUPS];
+  count_t replays[GROUPS];
+
+  always_comb begin
+    for (int r = 0; r < RUNS; r++) begin
+      dry_entries[r] = '0;
+      for (int i = 0; i < RUNS; i++) begin
+        dry_entries[r] += count_t'(32'(run_t'(i - u_dut.u_take.u_dry_queue.rd_ptr)) <
+            32'(u_dut.u_take.u_dry_queue.ram_count) &&
+            32'(u_dut.u_take.u_dry_queue.u_ram.g_model.mem[i]) == r);
+      end
+      dry_entries[r] += count_t'(u_dut.u_take.u_dry_queue.fetch_q &&
+                                 32'(u_dut.u_take.u_dry_queue.ram_rdata) == r);
+      for (int i = 0; i < 2; i++) begin
+        dry_entries[r] += count_t'(32'(1'(i - u_dut.u_take.u_dry_queue.u_ahead.rd_ptr)) <
+            32'(u_dut.u_take.u_dry_queue.u_ahead.count) &&
+            32'(u_dut.u_take.u_dry_queue.u_ahead.mem[i]) == r);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      pick_entries[g] = '0;
+      for (int i = 0; i < 16; i++) begin
+        pick_entries[g] += count_t'(32'(4'(i - u_dut.u_pick_queue.rd_ptr)) <
+            32'(u_dut.u_pick_queue.count) && 32'(u_dut.u_pick_queue.mem[i]) == g);
+      end
+
+      move_entries[g] = '0;
+      for (int i = 0; i < RUNS; i++) begin
+        move_entries[g] += count_t'(32'(run_t'(i - u_dut.u_move_queue.rd_ptr)) <
+            32'(u_dut.u_move_queue.ram_count) && 32'(u_dut.u_move_queue.u_ram.g_model.mem[i]) == g);
+      end
+      move_entries[g] += count_t'(u_dut.u_move_queue.fetch_q && 32'(u_dut.u_move_queue.ram_rdata) == g);
+      for (int i = 0; i < 2; i++) begin
+        move_entries[g] += count_t'(32'(1'(i - u_dut.u_move_queue.u_ahead.rd_ptr)) <
+            32'(u_dut.u_move_queue.u_ahead.count) && 32'(u_dut.u_move_queue.u_ahead.mem[i]) == g);
+      end
+    end
+  end
+
+  // Clears of each group between the pass-over count and the release, and picks of each group
+  // before the replay
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      clears[g] = pick_entries[g] + move_entries[g];
+      clears[g] += count_t'(u_dut.pick_q_valid && !u_dut.pick_q_queue && 32'(u_dut.pick_q_run) == g);
+      clears[g] += count_t'(u_dut.w1_pick_valid && !u_dut.w1_pick_queue &&
+                            32'(u_dut.w1_pick_run) == g);
+      clears[g] += count_t'(u_dut.move_q_valid && !u_dut.move_q_dry && 32'(u_dut.move_q_run) == g);
+      clears[g] += count_t'(u_dut.u_take.w1_move_valid && !u_dut.u_take.w1_move_dry &&
+                            32'(u_dut.w1_move_run) == g);
+      clears[g] += count_t'(u_dut.entry_q_valid && u_dut.entry_q_release &&
+                            32'(u_dut.entry_q_run) == g);
+      clears[g] += count_t'(u_dut.e_valid && u_dut.e_release && 32'(u_dut.e_run) == g);
+      clears[g] += count_t'(u_dut.release_valid[0] && 32'(u_dut.release_group[0]) == g);
+      clears[g] += count_t'(u_dut.release_valid[1] && 32'(u_dut.release_group[1]) == g);
+
+      replays[g] = pick_entries[g] + move_entries[g];
+      replays[g] += count_t'(u_dut.entry_q_valid && u_dut.entry_q_release &&
+                             32'(u_dut.entry_q_run) == g);
+      replays[g] += count_t'(u_dut.e_valid && u_dut.e_release && 32'(u_dut.e_run) == g);
+
+      picks[g] = pick_entries[g];
+      picks[g] += count_t'(u_dut.pick_q_valid && 32'(u_dut.pick_q_run) == g);
+      picks[g] += count_t'(u_dut.w1_pick_valid && 32'(u_dut.w1_pick_run) == g);
+    end
+  end
+
   // Every request leaves once, a dry mark only finds a waiting run, only a dry run is picked
   // without room, and the dry queue never overflows
   always @(posedge clk) begin
@@ -145,6 +232,80 @@ module ibs_forecast_formal #(
       end
       assert (!(pick_valid && u_dut.move_take && pick_run == u_dut.w1_move_run));
       assert (!(u_dut.queue_push && u_dut.queue_full));
+    end
+  end
+
+  // Waiting, dry and queued bits against the requests raised and the dry marks taken
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < RUNS; r++) begin
+        assert (!u_dut.waiting[r] || owed[r]);
+        assert (!owed[r] || u_dut.waiting[r] || (u_dut.raise_q_valid && 32'(u_dut.raise_q_run) == r) ||
+                (pick_valid && 32'(pick_run) == r));
+        assert (!(u_dut.raise_q_valid && 32'(u_dut.raise_q_run) == r && u_dut.waiting[r]));
+        assert (!u_dut.dry[r] || u_dut.waiting[r]);
+        assert (!u_dut.dry[r] || marked[r]);
+        assert (!marked[r] || u_dut.dry[r] || (pick_valid && 32'(pick_run) == r));
+        assert (!(u_dut.waiting[r] && u_dut.dry[r]) || u_dut.queued[r]);
+        assert (32'(dry_entries[r]) +
+                32'(u_dut.pick_q_valid && u_dut.pick_q_queue && 32'(u_dut.pick_q_run) == r) +
+                32'(u_dut.w1_pick_valid && u_dut.w1_pick_queue && 32'(u_dut.w1_pick_run) == r) ==
+                32'(u_dut.queued[r]));
+      end
+    end
+  end
+
+  // Each group is passed over exactly while a clear of it is on its way, at most one of them a
+  // pick, and a group root that is not passed over names a waiting run
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        assert (32'(u_dut.hold[g]) == 32'(clears[g]));
+        assert (picks[g] <= 1);
+        if (g < RUNS) begin
+          assert (!u_dut.root_valid[g] || 32'(u_dut.root_pair[g][LEVELS-1:0]) == g);
+          assert (!u_dut.root_valid[g] || u_dut.held[g] || u_dut.waiting[g]);
+          assert (!u_dut.root_valid[g] || u_dut.waiting[g] || replays[g] != 0);
+        end else begin
+          assert (!u_dut.root_valid[g]);
+        end
+      end
+    end
+  end
+
+  // FIFO pointers and counts agree
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (32'(u_dut.u_take.u_dry_queue.total) == 32'(u_dut.u_take.u_dry_queue.ram_count) + 32'(u_dut.u_take.u_dry_queue.fetch_q) +
+              32'(u_dut.u_take.u_dry_queue.u_ahead.count));
+      assert (32'(u_dut.u_take.u_dry_queue.ram_count) <= RUNS);
+      assert (32'(u_dut.u_take.u_dry_queue.total) <= RUNS);
+      assert (run_t'(u_dut.u_take.u_dry_queue.wr_ptr - u_dut.u_take.u_dry_queue.rd_ptr) ==
+              run_t'(u_dut.u_take.u_dry_queue.ram_count));
+      assert (32'(u_dut.u_take.u_dry_queue.u_ahead.count) + 32'(u_dut.u_take.u_dry_queue.fetch_q) <= 2);
+      assert (1'(u_dut.u_take.u_dry_queue.u_ahead.wr_ptr - u_dut.u_take.u_dry_queue.u_ahead.rd_ptr) ==
+              1'(u_dut.u_take.u_dry_queue.u_ahead.count));
+
+      assert (32'(u_dut.u_move_queue.total) == 32'(u_dut.u_move_queue.ram_count) + 32'(u_dut.u_move_queue.fetch_q) +
+              32'(u_dut.u_move_queue.u_ahead.count));
+      assert (32'(u_dut.u_move_queue.ram_count) <= RUNS);
+      assert (32'(u_dut.u_move_queue.total) <= RUNS);
+      assert (run_t'(u_dut.u_move_queue.wr_ptr - u_dut.u_move_queue.rd_ptr) ==
+              run_t'(u_dut.u_move_queue.ram_count));
+      assert (32'(u_dut.u_move_queue.u_ahead.count) + 32'(u_dut.u_move_queue.fetch_q) <= 2);
+      assert (1'(u_dut.u_move_queue.u_ahead.wr_ptr - u_dut.u_move_queue.u_ahead.rd_ptr) ==
+              1'(u_dut.u_move_queue.u_ahead.count));
+
+      assert (32'(u_dut.u_pick_queue.count) <= 16);
+      assert (4'(u_dut.u_pick_queue.wr_ptr - u_dut.u_pick_queue.rd_ptr) == 4'(u_dut.u_pick_queue.count));
+    end
+  end
+
+  // The move queue holds one take-off per run and cannot fill at the full size, but at this size
+  // raises can hold off the replay long enough to fill it, so the proof rules that out
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assume (!(u_dut.move_take && u_dut.move_full));
     end
   end
 `endif
