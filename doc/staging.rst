@@ -775,23 +775,62 @@ Run ``make lint-forecast test-forecast test-forecast-parity test-forecast-rate f
      - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
        input free except that a raise is never given while busy or for a run
        raised and not yet taken, and that a take-off and a dry mark never come
-       in one cycle. ``forecast_once.sby`` (``LEVELS`` 4, 4-bit keys, ``abc
-       pdr``) is meant to prove without a bound that every pick, take-off and
-       dry mark that takes effect names a request raised and not yet taken,
-       that a pick's dry flag matches the marks that took effect, that a pick
-       without room is dry, that no pick and take-off name one run in one
-       cycle, and that the dry FIFO never overflows. With the dry bits and the
-       dry FIFO in the design, ``pdr`` has not decided it in 25 minutes, also
-       without the overflow property. The file gives the engines 900 seconds,
-       after which ``formal-forecast-once`` fails as undecided
-       (``dv/known_issues.txt``). Its ``smtbmc`` base case found no failure in
-       the first 19 steps. ``forecast_live.sby`` (``LEVELS`` 3,
-       2-bit keys, ``abc bmc3``) checks for 18 cycles from reset that no error
-       is reported and that a waiting request is picked within 10 quiet
-       cycles. A quiet cycle has ``pick_credit`` and ``pick_room`` high, no
-       raise, take-off, mark or pick, and both queues empty. In ``forecast_once.sby`` an ``smtbmc`` engine
-       runs beside ``abc pdr``, because its base case finds a shallow failure
-       within a minute where ``pdr`` can search for many minutes.
+       in one cycle. ``forecast_once.sby`` (``LEVELS`` 2, 4-bit keys,
+       ``smtbmc yices``) proves by k-induction of length 12, so without a
+       bound on the trace, that every pick, take-off and dry mark that takes
+       effect names a request raised and not yet taken, that a pick's dry flag
+       matches the marks that took effect, that a pick without room is dry,
+       that no pick and take-off name one run in one cycle, and that the dry
+       FIFO never overflows. ``forecast_live.sby`` (``LEVELS`` 3, 2-bit keys,
+       ``abc bmc3``) checks for 18 cycles from reset that no error is reported
+       and that a waiting request is picked within 10 quiet cycles. A quiet
+       cycle has ``pick_credit`` and ``pick_room`` high, no raise, take-off,
+       mark or pick, and both queues empty.
+
+The induction rests on invariants of the long-lived state, which the harness
+asserts beside the claims, so each is proved as well:
+
+* every waiting run has a request raised and not yet taken, and every such
+  request is waiting, in its raise stage or picked in this cycle
+* every dry run is waiting and has a dry mark that took effect, and every
+  waiting dry run is queued
+* the dry FIFO holds every queued run exactly once, except a run whose FIFO
+  pick is between its issue and its test stage, which it no longer holds
+* the count that passes a group over equals the clears of that group on
+  their way, from the pick or take-off to the release, and at most one of
+  them is a pick
+* a valid group root names a waiting run unless a replay of a clear of its
+  group is on its way, and a group root names a run of its own group
+* the pointers and counts of the dry FIFO, the move queue and the pick queue
+  agree
+
+These invariants name the pipeline stages of a clear (pick, test, the two
+queues, entry, slot read and the two release stages), and they take every
+group to hold one slot, so the harness stops with an error above ``LEVELS``
+4. A change to the replay path needs the harness changed with it.
+``LEVELS`` 2 is used because it has four groups that meet at the minimum,
+and a dry FIFO and a move queue of four runs each. ``make
+formal-forecast-once`` passed in 188 seconds (155 seconds of CPU) with the
+machine shared by other builds. The following runs were made by hand with
+``sby`` on the same harness, outside any make target. At ``LEVELS`` 4 the
+last induction step (length 8) had not finished after 20 minutes and was
+stopped. Before the invariants were added, ``abc pdr`` had not decided the
+claims at ``LEVELS`` 2 or 3 after 3 minutes.
+
+The proof assumes that the move queue never overflows. With that
+assumption turned into an assertion, a bounded run by hand found the four
+entries of the ``LEVELS`` 2 queue full in step 9, with a raise in every cycle
+and each raised run taken off at once, because raises go ahead of the
+replays. The queue holds ``2**LEVELS`` take-offs, and the bound checker
+asserts that it never overflows. The proof leaves out the replay levels and
+node RAMs, which only exist from ``LEVELS`` 5 on, and parity errors, and it
+makes no claim that a request is ever picked. That claim is the bounded
+``forecast_live.sby``.
+
+With a one-line fault in a copy of ``ibs_staging_forecast_take.sv`` that
+queues every dry mark (``queue_push = dry_take``), ``forecast_once.sby`` run
+by hand fails in its base case at step 7 on the invariant that the dry FIFO
+holds every queued run once.
 
 The bound checker ``dv/checkers/ibs_forecast_chk.sv`` asserts the raise rules,
 that every pick and take-off takes a request raised and not yet taken, that a
@@ -801,9 +840,12 @@ picked within 2 x (``LEVELS`` - 4) + 16 quiet cycles with room and a waiting
 dry run within ``2**LEVELS`` more without it, that every
 valid group root and the minimum name a waiting run unless their group is
 passed over, that neither queue overflows and that a group is never released
-while it is not passed over. The proof properties
-have the same form in the checker. There is only one pick port, so at most
-one pick per cycle holds by construction.
+while it is not passed over. It also asserts every invariant of the induction
+above at the build's own size. It keeps the contents of the three queues, the
+dry marks and the replays between the entry and the release from their own
+events, where the proof reads the FIFO memories and the stage registers. The
+proof properties have the same form in the checker. There is only one pick
+port, so at most one pick per cycle holds by construction.
 
 .. list-table::
    :header-rows: 1
@@ -1043,17 +1085,37 @@ with its drivers and cases in the ``tb_staging_*.svh`` files beside it.
        one beat in and one read out per cycle at 16 bytes, and a reset
        mid-traffic.
    * - ``formal-pool``
-     - SymbiYosys on ``ibs_staging_pool`` with 8 lines and an 8-line supply,
-       every input free except that the read side takes at most the offered
-       count, one burst per take into a pick-ahead of at most four bursts, and
-       returns only lines in use that the pick-ahead no longer holds
-       (``dv/formal/staging``). It asserts that no line is handed out while in
-       use or twice in one take, that the pick-ahead never holds more than four
-       bursts or a line not in use, and that when four lines are free and
-       nothing is taken, four are offered within 8 cycles. It is a bounded check of 12 cycles from reset (``abc
-       bmc3``), which covers the fresh lines and the first returns but not a
-       FIFO that has wrapped. An unbounded run with ``abc pdr`` was stopped
-       undecided after 20 minutes.
+     - SymbiYosys on ``ibs_staging_pool`` with 8 lines and an 8-line supply
+       (``dv/formal/staging``). Every input is free except that the read side
+       takes at most the offered count, one burst of at most one chunk (1, 2
+       or 4 lines, fixed at job start) per take into a pick-ahead of at most
+       four bursts, and returns only lines in use that the pick-ahead no
+       longer holds. The harness keeps the admission count of two runs as the
+       sum over the runs of one chunk or the lines the run holds, whichever
+       is larger. A take for a run that holds no line is dry. It charges
+       nothing and needs no room, which is how the dry FIFO is served while
+       admission holds the minimum back. Any other take is made only while
+       the count stays within the pool. It asserts that no line is handed out
+       while in use or twice in one take, that the pick-ahead never holds more
+       than four bursts or a line not in use, that four lines are offered
+       within 8 cycles when four are free and nothing is taken, that the
+       admission count never passes the pool, that the lines in use leave one
+       chunk free for every dry run, and that a dry run with room in the
+       pick-ahead finds a chunk offered within 8 cycles when nothing is
+       taken. It is a bounded check of 12 cycles from reset (``abc bmc3``).
+
+The 12 cycles of ``formal-pool`` cover the fresh lines, the first returns
+and every entry size, but not a free list that has wrapped. Each step costs
+about four times the one before from step 11 on (a run by hand at a depth
+of 24 reached step 11 after 32 seconds, step 12 after 115 and step 13 after
+473, and was stopped), so the depth stays at 12. An unbounded run with ``abc pdr`` on the
+harness before the dry rule was stopped undecided after 20 minutes. The
+harness leaves out the entries between a leaf pop and their line's return
+(E is taken as zero), runs that have no chunk left, more than two runs, the
+forecast tree and its dry marks (a take is dry when the harness's own count
+of the run's lines is zero), and bursts that leave the pick-ahead one at a
+time (an issue sends every burst it holds). ``make
+formal-pool`` passed in 29 seconds (13 seconds of CPU).
 
 The bound checker ``dv/checkers/ibs_staging_chk.sv`` runs in every top-level
 test. Besides the handshake and latency rules it keeps its own bitmap of the

@@ -1862,8 +1862,9 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys proof as its own target, side by side
 with ``-j``, and prints one verdict per proof with its wall-clock and CPU
-time. Each proof is bounded model checking with ``abc bmc3`` to the depth
-below. A proof passes only when SymbiYosys reports ``PASS`` within
+time. Every proof but one is bounded model checking to the depth below.
+``formal-forecast-once`` is a k-induction proof, which holds without a bound
+on the trace. A proof passes only when SymbiYosys reports ``PASS`` within
 ``FORMAL_TIMEOUT`` (600 seconds unless you set it), so a counterexample, an
 undecided proof, a time-out and a crash all fail it. The verdicts and logs go
 to ``build/formal/results/``. ``make formal-tree`` and ``make formal-read``
@@ -1875,30 +1876,58 @@ still run the proofs alone.
    * - Target
      - Harness and build
      - Property
+     - Engine
      - Depth
    * - ``formal-tree-sorted``
      - ``dv/formal/tree/ibs_tree_formal.sv``, ``LEVELS`` 3, ``DEEP_LEVELS`` 1, ``KEY_W`` 4
      - Output sorted on (key, run), every run in its own order
+     - ``abc bmc3``
      - 31
    * - ``formal-tree-conserve``
      - As above
      - Every entry once with its own key, only granted entries, the finished entry after all of them
+     - ``abc bmc3``
      - 31
    * - ``formal-tree-fifo``
      - As above
      - No FIFO overflow or empty pop, no shallow deferral once settled
+     - ``abc bmc3``
      - 29
    * - ``formal-tree-latency``
      - As above
      - Root output latency of 3 cycles
+     - ``abc bmc3``
      - 35
    * - ``formal-read``
      - ``dv/formal/read/ibs_read_formal.sv``, ``LEVELS`` 2, ``ID_COUNT`` 4
      - No AR presented with an outstanding ARID
+     - ``abc bmc3``
      - 24
+   * - ``formal-forecast-once``
+     - ``dv/formal/forecast/ibs_forecast_formal.sv``, ``LEVELS`` 2, ``KEY_W`` 4
+     - No request picked twice or without a raise, a pick's dry flag right, a
+       pick without room dry, no dry FIFO overflow, and the invariants that
+       carry the induction
+     - ``smtbmc yices``
+     - unbounded (k-induction of length 12)
+   * - ``formal-forecast-live``
+     - As above, ``LEVELS`` 3, ``KEY_W`` 2
+     - No error, a waiting request picked within 10 quiet cycles
+     - ``abc bmc3``
+     - 18
+   * - ``formal-pool``
+     - ``dv/formal/staging/ibs_pool_formal.sv``, ``LINES`` 8
+     - No line handed out in use or twice, at most four bursts ahead, four
+       free lines offered within 8 cycles, admission within the pool, one
+       chunk free for every dry run and offered to it within 8 cycles
+     - ``abc bmc3``
+     - 12
 
-The tree proofs are described in the merge tree page and the read proof in
-the read scheduler page, with what each depth reaches.
+The tree proofs are described in the merge tree page, the read proof in the
+read scheduler page and the forecast and pool proofs in the staging page,
+with what each depth reaches and what each proof leaves out. The
+``formal-forecast-once`` harness holds only up to ``LEVELS`` 4, and it
+assumes that the move queue never overflows, which can happen at its size.
 
 The last ``make formal`` ran the five proofs side by side on the current RTL
 while the machine carried a load of 40 to 60 on 8 cores from other builds,
@@ -1943,6 +1972,31 @@ RTL before that change, on a lightly loaded machine, passed
 On the RTL with the commit and retry queues in ``ibs_read_fifo``,
 ``make formal-read`` run alone passed all 24 steps in 185 seconds (107
 seconds of CPU).
+
+The forecast and pool proofs were last run on their own, each through the
+verdict target that ``make formal`` uses, with ``FORMAL_TIMEOUT=2400`` and a
+load of 19 to 28 on 8 cores from other builds. ``formal-forecast-once`` ran
+alone, and the other two ran side by side after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Verdict
+     - Wall clock
+     - CPU
+   * - ``make formal-verdict-formal-forecast-once``
+     - pass (k-induction of length 12)
+     - 188 s
+     - 155 s
+   * - ``make formal-verdict-formal-forecast-live``
+     - pass (18 steps)
+     - 28 s
+     - 10 s
+   * - ``make formal-verdict-formal-pool``
+     - pass (12 steps)
+     - 29 s
+     - 13 s
 
 Mutants
 -------

@@ -1,3 +1,6 @@
+# Unbounded, by k-induction of length 12. The harness asserts the invariants that carry the
+# induction and holds only up to LEVELS 4. It assumes that the move queue never overflows,
+# which free raises and take-offs can make happen at this size.
 [options]
 mode prove
 depth 12
