@@ -810,7 +810,7 @@ group to hold one slot, so the harness stops with an error above ``LEVELS``
 4. A change to the replay path needs the harness changed with it.
 ``LEVELS`` 2 is used because it has four groups that meet at the minimum,
 and a dry FIFO and a move queue of four runs each. ``make
-formal-forecast-once`` passed in 188 seconds (155 seconds of CPU) with the
+formal-forecast-once`` passed in 258 seconds (121 seconds of CPU) with the
 machine shared by other builds. The following runs were made by hand with
 ``sby`` on the same harness, outside any make target. At ``LEVELS`` 4 the
 last induction step (length 8) had not finished after 20 minutes and was
@@ -1115,7 +1115,7 @@ harness leaves out the entries between a leaf pop and their line's return
 forecast tree and its dry marks (a take is dry when the harness's own count
 of the run's lines is zero), and bursts that leave the pick-ahead one at a
 time (an issue sends every burst it holds). ``make
-formal-pool`` passed in 29 seconds (13 seconds of CPU).
+formal-pool`` passed in 30 seconds (12 seconds of CPU).
 
 The bound checker ``dv/checkers/ibs_staging_chk.sv`` runs in every top-level
 test. Besides the handshake and latency rules it keeps its own bitmap of the

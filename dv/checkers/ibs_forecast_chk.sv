@@ -245,13 +245,17 @@ module ibs_forecast_chk #(
       end
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        pick_entries[g] <= pick_entries[g] + count_t'(pick_take && group_of(w1_pick_run) == 4'(g)) -
+        pick_entries[g] <= pick_entries[g] +
+            count_t'(pick_take && group_of(w1_pick_run) == 4'(g)) -
             count_t'(pick_pop && group_of(pick_head) == 4'(g));
-        move_entries[g] <= move_entries[g] + count_t'(move_take && group_of(move_take_run) == 4'(g)) -
+        move_entries[g] <= move_entries[g] +
+            count_t'(move_take && group_of(move_take_run) == 4'(g)) -
             count_t'(move_pop && group_of(move_head) == 4'(g));
-        entered[g] <= entered[g] + count_t'(entry_valid && entry_release && group_of(entry_run) == 4'(g)) -
+        entered[g] <= entered[g] +
+            count_t'(entry_valid && entry_release && group_of(entry_run) == 4'(g)) -
             count_t'(root_write && root_release && group_of(root_run) == 4'(g));
-        released[g] <= released[g] + count_t'(root_write && root_release && group_of(root_run) == 4'(g)) -
+        released[g] <= released[g] +
+            count_t'(root_write && root_release && group_of(root_run) == 4'(g)) -
             count_t'(release_due && release_group == 4'(g));
       end
     end
@@ -277,10 +281,16 @@ module ibs_forecast_chk #(
 
   // Waiting and dry bits against the requests raised and the marks taken
   assert property (@(posedge clk) disable iff (!rst_n) (waiting & ~owed) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) (owed & ~waiting & ~raise_flight & ~pick_flight) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (owed & ~waiting & ~raise_flight & ~pick_flight) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) raise_q_valid |-> !waiting[raise_q_run]);
   assert property (@(posedge clk) disable iff (!rst_n) (dry & ~marked) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (marked & ~dry & ~pick_flight) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pick_valid |-> pick_dry == marked[pick_run]);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) dry_take |-> owed[move_take_run]);
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      !(pick_valid && move_take && pick_run == move_take_run));
 
   // The dry FIFO holds exactly the queued runs that no FIFO pick has taken yet
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !in_dry_fifo[move_take_run]);
@@ -316,21 +326,25 @@ module ibs_forecast_chk #(
 
   // FIFO pointers and counts agree
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(dry_fifo_total) == 32'(dry_fifo_ram_count) + 32'(dry_fifo_fetch) + 32'(dry_fifo_ahead));
+      32'(dry_fifo_total) ==
+      32'(dry_fifo_ram_count) + 32'(dry_fifo_fetch) + 32'(dry_fifo_ahead));
   assert property (@(posedge clk) disable iff (!rst_n) 32'(dry_fifo_total) <= RUNS);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(dry_fifo_ram_count) <= RUNS);
   assert property (@(posedge clk) disable iff (!rst_n)
       LEVELS'(dry_fifo_wr_ptr - dry_fifo_rd_ptr) == LEVELS'(dry_fifo_ram_count));
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(dry_fifo_ahead) + 32'(dry_fifo_fetch) <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(dry_fifo_ahead) + 32'(dry_fifo_fetch) <= 2);
   assert property (@(posedge clk) disable iff (!rst_n)
       (dry_fifo_ahead_wr_ptr ^ dry_fifo_ahead_rd_ptr) == dry_fifo_ahead[0]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(move_fifo_total) == 32'(move_fifo_ram_count) + 32'(move_fifo_fetch) + 32'(move_fifo_ahead));
+      32'(move_fifo_total) ==
+      32'(move_fifo_ram_count) + 32'(move_fifo_fetch) + 32'(move_fifo_ahead));
   assert property (@(posedge clk) disable iff (!rst_n) 32'(move_fifo_total) <= RUNS);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(move_fifo_ram_count) <= RUNS);
   assert property (@(posedge clk) disable iff (!rst_n)
       LEVELS'(move_fifo_wr_ptr - move_fifo_rd_ptr) == LEVELS'(move_fifo_ram_count));
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(move_fifo_ahead) + 32'(move_fifo_fetch) <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(move_fifo_ahead) + 32'(move_fifo_fetch) <= 2);
   assert property (@(posedge clk) disable iff (!rst_n)
       (move_fifo_ahead_wr_ptr ^ move_fifo_ahead_rd_ptr) == move_fifo_ahead[0]);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pick_fifo_count) <= 16);

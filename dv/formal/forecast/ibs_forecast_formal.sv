@@ -177,12 +177,15 @@ module ibs_forecast_formal #(
       move_entries[g] = '0;
       for (int i = 0; i < RUNS; i++) begin
         move_entries[g] += count_t'(32'(run_t'(i - u_dut.u_move_queue.rd_ptr)) <
-            32'(u_dut.u_move_queue.ram_count) && 32'(u_dut.u_move_queue.u_ram.g_model.mem[i]) == g);
+            32'(u_dut.u_move_queue.ram_count) &&
+            32'(u_dut.u_move_queue.u_ram.g_model.mem[i]) == g);
       end
-      move_entries[g] += count_t'(u_dut.u_move_queue.fetch_q && 32'(u_dut.u_move_queue.ram_rdata) == g);
+      move_entries[g] += count_t'(u_dut.u_move_queue.fetch_q &&
+                                  32'(u_dut.u_move_queue.ram_rdata) == g);
       for (int i = 0; i < 2; i++) begin
         move_entries[g] += count_t'(32'(1'(i - u_dut.u_move_queue.u_ahead.rd_ptr)) <
-            32'(u_dut.u_move_queue.u_ahead.count) && 32'(u_dut.u_move_queue.u_ahead.mem[i]) == g);
+            32'(u_dut.u_move_queue.u_ahead.count) &&
+            32'(u_dut.u_move_queue.u_ahead.mem[i]) == g);
       end
     end
   end
@@ -192,7 +195,8 @@ module ibs_forecast_formal #(
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       clears[g] = pick_entries[g] + move_entries[g];
-      clears[g] += count_t'(u_dut.pick_q_valid && !u_dut.pick_q_queue && 32'(u_dut.pick_q_run) == g);
+      clears[g] += count_t'(u_dut.pick_q_valid && !u_dut.pick_q_queue &&
+                            32'(u_dut.pick_q_run) == g);
       clears[g] += count_t'(u_dut.w1_pick_valid && !u_dut.w1_pick_queue &&
                             32'(u_dut.w1_pick_run) == g);
       clears[g] += count_t'(u_dut.move_q_valid && !u_dut.move_q_dry && 32'(u_dut.move_q_run) == g);
@@ -240,7 +244,8 @@ module ibs_forecast_formal #(
     if (rst_n) begin
       for (int r = 0; r < RUNS; r++) begin
         assert (!u_dut.waiting[r] || owed[r]);
-        assert (!owed[r] || u_dut.waiting[r] || (u_dut.raise_q_valid && 32'(u_dut.raise_q_run) == r) ||
+        assert (!owed[r] || u_dut.waiting[r] ||
+                (u_dut.raise_q_valid && 32'(u_dut.raise_q_run) == r) ||
                 (pick_valid && 32'(pick_run) == r));
         assert (!(u_dut.raise_q_valid && 32'(u_dut.raise_q_run) == r && u_dut.waiting[r]));
         assert (!u_dut.dry[r] || u_dut.waiting[r]);
@@ -276,17 +281,21 @@ module ibs_forecast_formal #(
   // FIFO pointers and counts agree
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (32'(u_dut.u_take.u_dry_queue.total) == 32'(u_dut.u_take.u_dry_queue.ram_count) + 32'(u_dut.u_take.u_dry_queue.fetch_q) +
+      assert (32'(u_dut.u_take.u_dry_queue.total) ==
+              32'(u_dut.u_take.u_dry_queue.ram_count) + 32'(u_dut.u_take.u_dry_queue.fetch_q) +
               32'(u_dut.u_take.u_dry_queue.u_ahead.count));
       assert (32'(u_dut.u_take.u_dry_queue.ram_count) <= RUNS);
       assert (32'(u_dut.u_take.u_dry_queue.total) <= RUNS);
       assert (run_t'(u_dut.u_take.u_dry_queue.wr_ptr - u_dut.u_take.u_dry_queue.rd_ptr) ==
               run_t'(u_dut.u_take.u_dry_queue.ram_count));
-      assert (32'(u_dut.u_take.u_dry_queue.u_ahead.count) + 32'(u_dut.u_take.u_dry_queue.fetch_q) <= 2);
-      assert (1'(u_dut.u_take.u_dry_queue.u_ahead.wr_ptr - u_dut.u_take.u_dry_queue.u_ahead.rd_ptr) ==
+      assert (32'(u_dut.u_take.u_dry_queue.u_ahead.count) +
+              32'(u_dut.u_take.u_dry_queue.fetch_q) <= 2);
+      assert ((u_dut.u_take.u_dry_queue.u_ahead.wr_ptr ^
+               u_dut.u_take.u_dry_queue.u_ahead.rd_ptr) ==
               1'(u_dut.u_take.u_dry_queue.u_ahead.count));
 
-      assert (32'(u_dut.u_move_queue.total) == 32'(u_dut.u_move_queue.ram_count) + 32'(u_dut.u_move_queue.fetch_q) +
+      assert (32'(u_dut.u_move_queue.total) ==
+              32'(u_dut.u_move_queue.ram_count) + 32'(u_dut.u_move_queue.fetch_q) +
               32'(u_dut.u_move_queue.u_ahead.count));
       assert (32'(u_dut.u_move_queue.ram_count) <= RUNS);
       assert (32'(u_dut.u_move_queue.total) <= RUNS);
@@ -297,12 +306,13 @@ module ibs_forecast_formal #(
               1'(u_dut.u_move_queue.u_ahead.count));
 
       assert (32'(u_dut.u_pick_queue.count) <= 16);
-      assert (4'(u_dut.u_pick_queue.wr_ptr - u_dut.u_pick_queue.rd_ptr) == 4'(u_dut.u_pick_queue.count));
+      assert (4'(u_dut.u_pick_queue.wr_ptr - u_dut.u_pick_queue.rd_ptr) ==
+              4'(u_dut.u_pick_queue.count));
     end
   end
 
-  // The move queue holds one take-off per run and cannot fill at the full size, but at this size
-  // raises can hold off the replay long enough to fill it, so the proof rules that out
+  // A raise in every cycle holds off the replays long enough to fill the move queue of this
+  // size, so the proof rules its overflow out. The bound checker asserts it at every size.
   always @(posedge clk) begin
     if (rst_n) begin
       assume (!(u_dut.move_take && u_dut.move_full));
