@@ -773,9 +773,10 @@ Run ``make lint-forecast test-forecast test-forecast-parity test-forecast-rate f
        16 groups give less than 0.5 picks per cycle.
    * - ``formal-forecast``
      - SymbiYosys on ``dv/formal/forecast/ibs_forecast_formal.sv`` with every
-       input free except that a raise is never given while busy or for a run
-       raised and not yet taken, and that a take-off and a dry mark never come
-       in one cycle. ``forecast_once.sby`` (``LEVELS`` 2, 4-bit keys,
+       input free except that a raise is never given while busy, nor for a run
+       raised and not yet taken unless that run is picked or taken off in the
+       same cycle, and that a take-off and a dry mark never come in one cycle.
+       ``forecast_once.sby`` (``LEVELS`` 2, 4-bit keys,
        ``smtbmc yices``) proves by k-induction of length 12, so without a
        bound on the trace, that every pick, take-off and dry mark that takes
        effect names a request raised and not yet taken, that a pick's dry flag
@@ -810,18 +811,19 @@ group to hold one slot, so the harness stops with an error above ``LEVELS``
 4. A change to the replay path needs the harness changed with it.
 ``LEVELS`` 2 is used because it has four groups that meet at the minimum,
 and a dry FIFO and a move queue of four runs each. ``make
-formal-forecast-once`` passed in 258 seconds (121 seconds of CPU) with the
+formal-forecast-once`` passed in 164 seconds (109 seconds of CPU) with the
 machine shared by other builds. The following runs were made by hand with
-``sby`` on the same harness, outside any make target. At ``LEVELS`` 4 the
-last induction step (length 8) had not finished after 20 minutes and was
-stopped. Before the invariants were added, ``abc pdr`` had not decided the
-claims at ``LEVELS`` 2 or 3 after 3 minutes.
+``sby``, outside any make target, on the harness before it allowed a raise
+in the cycle of its run's pick or take-off. At ``LEVELS`` 3 (length 12) and
+``LEVELS`` 4 (length 8) the induction had not finished after 8 and 20
+minutes and was stopped. Before the invariants were added, ``abc pdr`` had
+not decided the claims at ``LEVELS`` 2 or 3 after 3 minutes.
 
 The proof assumes that the move queue never overflows. With that
-assumption turned into an assertion, a bounded run by hand found the four
-entries of the ``LEVELS`` 2 queue full in step 9, with a raise in every cycle
-and each raised run taken off at once, because raises go ahead of the
-replays. The queue holds ``2**LEVELS`` take-offs, and the bound checker
+assumption turned into an assertion, a bounded run by hand on that harness
+found the four entries of the ``LEVELS`` 2 queue full in step 9, with a
+raise in every cycle and each raised run taken off at once, because raises
+go ahead of the replays. The queue holds ``2**LEVELS`` take-offs, and the bound checker
 asserts that it never overflows. The proof leaves out the replay levels and
 node RAMs, which only exist from ``LEVELS`` 5 on, and parity errors, and it
 makes no claim that a request is ever picked. That claim is the bounded
@@ -829,8 +831,8 @@ makes no claim that a request is ever picked. That claim is the bounded
 
 With a one-line fault in a copy of ``ibs_staging_forecast_take.sv`` that
 queues every dry mark (``queue_push = dry_take``), ``forecast_once.sby`` run
-by hand fails in its base case at step 7 on the invariant that the dry FIFO
-holds every queued run once.
+by hand on that harness fails in its base case at step 7 on the invariant
+that the dry FIFO holds every queued run once.
 
 The bound checker ``dv/checkers/ibs_forecast_chk.sv`` asserts the raise rules,
 that every pick and take-off takes a request raised and not yet taken, that a
@@ -1115,7 +1117,7 @@ harness leaves out the entries between a leaf pop and their line's return
 forecast tree and its dry marks (a take is dry when the harness's own count
 of the run's lines is zero), and bursts that leave the pick-ahead one at a
 time (an issue sends every burst it holds). ``make
-formal-pool`` passed in 30 seconds (12 seconds of CPU).
+formal-pool`` passed in 44 seconds (17 seconds of CPU).
 
 The bound checker ``dv/checkers/ibs_staging_chk.sv`` runs in every top-level
 test. Besides the handshake and latency rules it keeps its own bitmap of the

@@ -1975,9 +1975,8 @@ seconds of CPU).
 
 The forecast and pool proofs were last run on their own, each through the
 verdict target that ``make formal`` uses, with ``FORMAL_TIMEOUT=2400`` and a
-load of 22 to 26 on 8 cores from other builds. ``formal-forecast-once`` ran
-beside a build of ``test-forecast`` and no other proof, and the other two
-ran side by side after it.
+load of 26 to 29 on 8 cores from other builds. ``formal-forecast-once`` ran
+alone, and the other two ran side by side after it.
 
 .. list-table::
    :header-rows: 1
@@ -1988,16 +1987,16 @@ ran side by side after it.
      - CPU
    * - ``make formal-verdict-formal-forecast-once``
      - pass (k-induction of length 12)
-     - 258 s
-     - 121 s
+     - 164 s
+     - 109 s
    * - ``make formal-verdict-formal-forecast-live``
      - pass (18 steps)
-     - 27 s
-     - 9 s
+     - 37 s
+     - 12 s
    * - ``make formal-verdict-formal-pool``
      - pass (12 steps)
-     - 30 s
-     - 12 s
+     - 44 s
+     - 17 s
 
 Mutants
 -------

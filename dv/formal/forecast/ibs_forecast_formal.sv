@@ -122,7 +122,8 @@ module ibs_forecast_formal #(
       assume (!(move_valid && dry_valid));
       if (raise_valid) begin
         assume (!busy);
-        assume (!owed[raise_run]);
+        assume (!owed[raise_run] || (pick_valid && pick_run == raise_run) ||
+                (u_dut.move_take && u_dut.w1_move_run == raise_run));
       end
     end
   end
