@@ -1117,7 +1117,10 @@ harness leaves out the entries between a leaf pop and their line's return
 forecast tree and its dry marks (a take is dry when the harness's own count
 of the run's lines is zero), and bursts that leave the pick-ahead one at a
 time (an issue sends every burst it holds). ``make
-formal-pool`` passed in 44 seconds (17 seconds of CPU).
+formal-pool`` passed in 44 seconds (17 seconds of CPU). The bound checker
+mirrors only the first of the three admission properties (A stays within the
+pool). It does not count dry runs, so the free chunk of every dry run and
+the time a dry run waits for its lines are checked in the proof alone.
 
 The bound checker ``dv/checkers/ibs_staging_chk.sv`` runs in every top-level
 test. Besides the handshake and latency rules it keeps its own bitmap of the

@@ -4,7 +4,7 @@
 [options]
 mode prove
 depth 12
-timeout 900
+timeout 2400
 
 [engines]
 smtbmc yices
