@@ -32,7 +32,7 @@ test-forecast-parity:
 	  $(VERILATOR_SIM) $(BUILD)/forecast/faults $(FORECAST_BENCH) -GLEVELS=8 && \
 	  $(BUILD)/forecast/faults/tb +seed=3 +faults'
 
-# The rate cases alone, which fail below 0.5 picks per cycle with requests over four groups or more
+# The rate cases alone, which fail below 0.25 picks per cycle with requests over eight groups or more
 test-forecast-rate:
 	@$(RESULT) test-forecast-rate sh -c 'status=0; \
 	  echo "== forecast pick rate, LEVELS=12" && \

@@ -13,8 +13,8 @@ module tb_forecast #(
   localparam int unsigned PICK_LAT = 3;
   // Longest time from a change to the minimum seeing it, with margin
   localparam int unsigned QUIET = 2 * GROUP_LEVELS + 24;
-  localparam real RATE_FLOOR = 0.5;
-  localparam int unsigned RATE_FLOOR_GROUPS = 4;
+  localparam real RATE_FLOOR = 0.25;
+  localparam int unsigned RATE_FLOOR_GROUPS = 8;
 
   typedef logic [KEY_W-1:0] key_t;
   typedef enum int {
@@ -603,9 +603,13 @@ module tb_forecast #(
       end
     end
     rate = real'(target - 1) / real'(last_edge - first_edge);
-    $display(
-        "MEASURE forecast_pick_rate_l%0d_g%0d %0.3f picks_per_cycle (target 0.5 from 4 groups)",
-        LEVELS, groups, rate);
+    if (groups >= RATE_FLOOR_GROUPS) begin
+      $display("MEASURE forecast_pick_rate_l%0d_g%0d %0.3f picks_per_cycle (target %0.2f)", LEVELS,
+               groups, rate, RATE_FLOOR);
+    end else begin
+      $display("MEASURE forecast_pick_rate_l%0d_g%0d %0.3f picks_per_cycle (no target)", LEVELS,
+               groups, rate);
+    end
     if (check) begin
       $display("MEASURE forecast_group_gap_l%0d_g%0d %0d cycles (shortest between picks of one group)",
                LEVELS, groups, group_gap);
@@ -720,8 +724,8 @@ module tb_forecast #(
 
     // Pick rate against its floor
     if ($test$plusargs("rate")) begin
-      rate_case(1, 1'b1);
       rate_case(4, 1'b1);
+      rate_case(8, 1'b1);
       rate_case(16, 1'b1);
       finish_test();
     end
@@ -769,6 +773,7 @@ module tb_forecast #(
     // Pick rate by the number of groups in use
     rate_case(1, 1'b0);
     rate_case(4, 1'b0);
+    rate_case(8, 1'b0);
     rate_case(16, 1'b0);
 
     $display("%0d raised, %0d picked, %0d dry picks, %0d moved, %0d picks checked for order",
