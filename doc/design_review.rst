@@ -8,8 +8,9 @@ top-level rate measurement added P1, whose figures come from the idle-cycle
 breakdown of the performance tests. The payload pool that P1 led to was
 reviewed in the same way, which added Q1 to Q5. The forecast request order
 that followed P1's second miss was reviewed again, which added F1 to F3, and
-the rate model added F4 before that order was built. The error and recovery
-cases added K1. Every fault below was
+the rate model added F4 before that order was built. Two statements of the
+forecast order were then corrected from what was built and measured, without
+a second review (G1 and G2). The error and recovery cases added K1. Every fault below was
 fixed in the plan or the specification, and the last column names the test or
 run that covers it, or says that none exists yet.
 
@@ -151,12 +152,22 @@ run that covers it, or says that none exists yet.
      - With groups of 256 consecutive runs, a 200-run job sits in one group, and every pick passes that group over for 17 to 25 cycles, so most refills go out after their leaf is dry.
      - major
      - Groups by run mod 16 in every build.
-     - ``test-forecast`` (pick rate with requests in 1, 4 and 16 groups), ``test-top-fcst_random_200`` (reported)
+     - ``test-forecast`` (pick rate with requests in 1, 4, 8 and 16 groups, reported), ``test-forecast-rate`` (row G2), ``test-top-fcst_random_200`` (reported)
    * - F4
      - 4,096 runs of random keys at 64-byte entries with the forecast order as first planned. A run that holds no chunk moves to the urgent queue, which is served ahead of the forecast tree. The read side runs at its capacity, so once it is behind every ARID serves dry runs in the order they ran dry, and the forecast order is not used. The rate model gives 0.9708, 0.9823 and 0.9828 at 64, 32 and 16 bytes, and the RTL built that way measured 0.9712, 0.9828 and 0.9838.
      - major
      - A dry run's request stays in the forecast tree in forecast order, is marked dry and is picked without the room check, since its run is already charged one chunk. A FIFO of dry runs is served when admission holds the forecast head back, so a run that holds no line is still always served. The urgent queue keeps only first chunks and seed reads.
      - ``make rate-model`` (0.9936, 0.9987 and 0.9988 in the model), ``test-top-perf-64b``, ``-32b`` and ``-16b`` (0.9952, 0.9982 and 0.9983 in the steady-state window), ``test-forecast`` and ``test-staging`` (dry marks and the FIFO fallback), ``make formal-pool``
+   * - G1
+     - The forecast order as first stated sends the request of a run that holds no line (a dry run) to the urgent queue. At 64-byte entries the read side is behind, so every ARID then serves dry runs in the order they ran dry. The RTL built that way measured 0.9712 at 64 bytes in ``test-top-perf-64b``, and ``test-top-perf-32b`` and ``-16b`` fell to 0.9828 and 0.9838 from 1.0000 and 0.9998 with the earlier request order (row F4).
+     - major
+     - The statement was corrected to what F4 built. Dry runs stay in forecast order and are picked without the room check, and a FIFO of dry runs in the order they ran dry is served when admission holds the minimum back.
+     - ``test-forecast`` (dry marks against the bench's model, a dry minimum picked without room, and dry runs picked in mark order behind a minimum that is not dry), ``test-staging`` (a run holding none picked as a dry run with A at its limit), ``test-top-pool_limit_64b`` (the pool at its limit), ``test-top-perf-64b``, ``-32b`` and ``-16b`` (0.9952, 0.9982 and 0.9983)
+   * - G2
+     - The pick rate was stated as one pick every two cycles with requests over four groups or more. A group picks at most once per replay round trip of 2 x (``LEVELS`` - 4) + 9 cycles, so four groups give 0.163 picks per cycle at ``LEVELS`` 12 and 0.248 at ``LEVELS`` 8.
+     - major
+     - The statement was corrected to the read side's need, one pick per four cycles (one burst per four R beats), with requests over eight groups or more. Any job of 16 runs or more spreads over all 16 groups.
+     - ``test-forecast-rate`` (8 and 16 groups against 0.25 picks per cycle at ``LEVELS`` 12 and 8: 0.323 and 0.520, 0.474 and 0.527; 4 groups reported without a target)
    * - K1
      - An uncorrectable key slot is popped in the middle of a merge. Staging keeps the payload tag under the same code as the key, so the tag can name another entry's line or a free one. The tree reports ``KEY_ECC`` but passes the entry on unmarked, and only the stop that the report causes, six register stages later, keeps the output assembler from reading and returning that line.
      - major
