@@ -44,3 +44,17 @@ test-model-fcst: $(FCST_DONE)
 	  test -f $(FCST_DIR)/$$name/job.txt || { echo "FAIL test-model-fcst: $$name is missing"; exit 1; }; done; \
 	  $(PYTHON) $(MODEL_DIR)/cross_check.py $(addprefix $(FCST_DIR)/,$(FCST_CASES)) \
 	  && echo "PASS test-model-fcst"'
+
+# Trace a drain case and give the round trip of a run drained alone stage by stage. The case's
+# own rate verdict belongs to its test-top target, so only the trace analysis decides here.
+FCST_TRACE_TARGETS := trace-top-fcst_equal_64b trace-top-fcst_presorted_64b
+
+.PHONY: $(FCST_TRACE_TARGETS)
+
+$(FCST_TRACE_TARGETS): trace-top-%: $(FCST_DONE) $(TB_OK)
+	@mkdir -p $(TRACE_DIR)
+	@rm -f $(TRACE_DIR)/$*.trace
+	-@$(RESULT) $@-sim sh -c '$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+	  +case=$(FCST_DIR)/$* +idle_trace=$(abspath $(TRACE_DIR))/$*.trace'
+	@$(RESULT) $@ sh -c '$(PYTHON) $(MODEL_DIR)/drain_trace.py $(TRACE_DIR)/$*.trace'; status=$$?; \
+	  grep -h '^drain trace\|^MEASURE' $(BUILD)/results/$@.log; exit $$status

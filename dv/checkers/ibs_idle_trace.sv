@@ -42,7 +42,47 @@ module ibs_idle_trace
     input logic [ AXI_ID_W-1:0] rid,
     input logic                 rvalid,
     input logic                 rready,
-    input logic                 rlast
+    input logic                 rlast,
+    input logic                 free_valid,
+    input logic [   LEVELS-1:0] free_run,
+    input logic                 free_half,
+    input logic                 free_take,
+    input logic [   LEVELS-1:0] free_take_run,
+    input logic                 raise_push,
+    input logic [   LEVELS-1:0] raise_push_run,
+    input logic                 raise_push_half,
+    input logic                 fcst_raise,
+    input logic                 fcst_move,
+    input logic                 fcst_dry,
+    input logic [   LEVELS-1:0] fcst_run,
+    input logic                 group_root_write,
+    input logic [   LEVELS-1:0] group_root_run,
+    input logic [KEY_W+LEVELS+1:0] group_root_word,
+    input logic                 min_valid,
+    input logic [   LEVELS-1:0] min_run,
+    input logic                 pick_credit,
+    input logic                 pick_room,
+    input logic                 pick_issue,
+    input logic                 pick_issue_fifo,
+    input logic [   LEVELS-1:0] pick_issue_run,
+    input logic                 pick_dry,
+    input logic                 issue_go,
+    input logic                 issue_urgent,
+    input logic [   LEVELS-1:0] issue_run,
+    input logic                 burst_valid,
+    input logic [   LEVELS-1:0] burst_run,
+    input logic                 stage_beat_valid,
+    input logic                 stage_beat_ready,
+    input logic [   LEVELS-1:0] stage_beat_run,
+    input logic                 stage_beat_half,
+    input logic [          1:0] stage_beat_index,
+    input logic                 chunk_valid,
+    input logic [   LEVELS-1:0] chunk_run,
+    input logic                 chunk_half,
+    input logic [         15:0] chunk_number,
+    input logic                 key_write,
+    input logic [   LEVELS-1:0] key_write_run,
+    input logic                 key_write_half
 );
 
   logic [LEVELS:1] slot_lost;
@@ -62,6 +102,10 @@ module ibs_idle_trace
   int credit;
   longint unsigned now;
   string path;
+  bit min_seen;
+  logic [LEVELS-1:0] min_last;
+  bit credit_last;
+  bit room_last;
 
   // Open the trace file named by the plusarg
   initial begin
@@ -89,12 +133,37 @@ module ibs_idle_trace
         $fwrite(fd, "%0d S\n", now);
       end
 
-      // Requests and drops
+      // Loads, picks and drops
       if (load_valid && load_ready) $fwrite(fd, "%0d L %0d\n", now, load_run);
-      if (pick_valid) begin
-        $fwrite(fd, "%0d Q %0d 0\n", now, pick_run);
-      end
+      if (pick_valid) $fwrite(fd, "%0d Q %0d %0d\n", now, pick_run, pick_dry);
       if (drop_valid) $fwrite(fd, "%0d D %0d\n", now, drop_run);
+
+      // Half frees through the admission engine to the forecast tree
+      if (free_valid) $fwrite(fd, "%0d HF %0d %0d\n", now, free_run, free_half);
+      if (free_take) $fwrite(fd, "%0d HT %0d\n", now, free_take_run);
+      if (raise_push) $fwrite(fd, "%0d RQ %0d %0d\n", now, raise_push_run, raise_push_half);
+      if (fcst_raise) $fwrite(fd, "%0d RT %0d\n", now, fcst_run);
+      if (fcst_dry) $fwrite(fd, "%0d DM %0d\n", now, fcst_run);
+      if (fcst_move) $fwrite(fd, "%0d TO %0d\n", now, fcst_run);
+
+      // Forecast tree replays, minimum and pick stage
+      if (group_root_write) begin
+        $fwrite(fd, "%0d GR %0d %0d %0d\n", now, group_root_run,
+                group_root_word[LEVELS-1:0], group_root_word[KEY_W+LEVELS]);
+      end
+      if (min_valid && (!min_seen || min_run != min_last)) $fwrite(fd, "%0d MN %0d\n", now, min_run);
+      min_seen = min_valid;
+      min_last = min_run;
+      if (active && (pick_credit != credit_last || pick_room != room_last)) begin
+        $fwrite(fd, "%0d CR %0d %0d\n", now, pick_credit, pick_room);
+      end
+      credit_last = pick_credit;
+      room_last = pick_room;
+      if (pick_issue) $fwrite(fd, "%0d PS %0d %0d\n", now, pick_issue_run, pick_issue_fifo);
+
+      // Read scheduler issue pipeline
+      if (issue_go) $fwrite(fd, "%0d IS %0d %0d\n", now, issue_run, issue_urgent);
+      if (burst_valid) $fwrite(fd, "%0d IB %0d\n", now, burst_run);
 
       // Bursts on the bus
       if (chunk_ar) $fwrite(fd, "%0d A %0d %0d\n", now, tag_run[chunk_ar_tag], arid);
@@ -103,6 +172,13 @@ module ibs_idle_trace
         beat_open[rid] = !rlast;
         if (rlast) $fwrite(fd, "%0d E %0d\n", now, rid);
       end
+
+      // Beats into staging, chunk events and key slot writes
+      if (stage_beat_valid && stage_beat_ready) begin
+        $fwrite(fd, "%0d BT %0d %0d %0d\n", now, stage_beat_run, stage_beat_half, stage_beat_index);
+      end
+      if (chunk_valid) $fwrite(fd, "%0d CE %0d %0d %0d\n", now, chunk_run, chunk_half, chunk_number);
+      if (key_write) $fwrite(fd, "%0d KW %0d %0d\n", now, key_write_run, key_write_half);
 
       // Leaf arrivals and pops
       if (avail_valid) $fwrite(fd, "%0d V %0d %0d %0d\n", now, avail_run, avail_count, avail_last);
@@ -173,5 +249,45 @@ bind ibs_top ibs_idle_trace #(
     .rid           (m_axi_rd_rid),
     .rvalid        (m_axi_rd_rvalid),
     .rready        (m_axi_rd_rready),
-    .rlast         (m_axi_rd_rlast)
+    .rlast         (m_axi_rd_rlast),
+    .free_valid    (u_staging.free_valid),
+    .free_run      (u_staging.free_run),
+    .free_half     (u_staging.free_half),
+    .free_take     (u_staging.u_admit.free_pop),
+    .free_take_run (u_staging.u_admit.free_head.run),
+    .raise_push    (u_staging.raise_push),
+    .raise_push_run(u_staging.raise_push_run),
+    .raise_push_half(u_staging.raise_push_half),
+    .fcst_raise    (u_staging.fcst_raise_valid),
+    .fcst_move     (u_staging.fcst_move_valid),
+    .fcst_dry      (u_staging.fcst_dry_valid),
+    .fcst_run      (u_staging.fcst_raise_run),
+    .group_root_write(u_staging.u_forecast.root_write),
+    .group_root_run(u_staging.u_forecast.root_run),
+    .group_root_word(u_staging.u_forecast.root_word),
+    .min_valid     (u_staging.u_forecast.min_valid),
+    .min_run       (u_staging.u_forecast.min_run),
+    .pick_credit   (u_staging.pick_enable),
+    .pick_room     (u_staging.pick_room),
+    .pick_issue    (u_staging.u_forecast.pick_issue),
+    .pick_issue_fifo(u_staging.u_forecast.queue_issue),
+    .pick_issue_run(u_staging.u_forecast.issue_run),
+    .pick_dry      (u_staging.pick_dry),
+    .issue_go      (u_read_sched.u_issue.go),
+    .issue_urgent  (!u_read_sched.u_issue.urgent_empty),
+    .issue_run     (u_read_sched.u_issue.cand_run),
+    .burst_valid   (u_read_sched.u_issue.burst_valid),
+    .burst_run     (u_read_sched.u_issue.s3_run),
+    .stage_beat_valid(beat_link.valid),
+    .stage_beat_ready(beat_link.ready),
+    .stage_beat_run(beat_link.run),
+    .stage_beat_half(beat_link.half),
+    .stage_beat_index(beat_link.beat),
+    .chunk_valid   (chunk_link.valid),
+    .chunk_run     (chunk_link.run),
+    .chunk_half    (chunk_link.half),
+    .chunk_number  (16'(chunk_link.number)),
+    .key_write     (u_staging.u_keys.wr_valid),
+    .key_write_run (u_staging.u_keys.wr_run),
+    .key_write_half(u_staging.u_keys.wr_half)
 );

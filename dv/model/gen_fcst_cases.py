@@ -15,9 +15,13 @@ GENERATOR = "python3 dv/model/gen_fcst_cases.py"
 ENTRY_64B = 2
 CHUNK_BYTES = 4 * ENTRY_BYTES[ENTRY_64B]
 
-# Stated limit of a run drained alone, 8 entries per read round trip of 500 cycles.
-# It is also the floor, so a run held to one chunk in flight fails.
-DRAIN_LIMIT = 0.016
+# Limit of a run drained alone, two chunks of four entries per round trip from the free of a
+# key half to its next chunk's keys in the leaf. The stage counts are those that
+# doc/staging.rst takes from the pages: raise queue, replay and group minimum at LEVELS 12,
+# pick, pick-ahead entry, AR register, read latency, four beats, normalizer and key slot write.
+# The limit is also the floor, so a run held to one chunk in flight fails.
+DRAIN_ROUND_TRIP = 8 + (2 * (12 - 4) + 7) + 3 + 0 + 1 + 500 + 3 + 3 + 2
+DRAIN_LIMIT = 8 / DRAIN_ROUND_TRIP
 DRAIN_RUNS = 6
 DRAIN_LENGTH = 96
 
@@ -57,7 +61,7 @@ def drain_lengths(rng):
 
 def drain_check(case):
     case.settings.update(rd_latency=500)
-    case.checks.append("measure_tail_rate %d %.3f %.3f" % (DRAIN_RUNS * DRAIN_LENGTH, DRAIN_LIMIT,
+    case.checks.append("measure_tail_rate %d %.6f %.6f" % (DRAIN_RUNS * DRAIN_LENGTH, DRAIN_LIMIT,
                                                           DRAIN_LIMIT))
 
 

@@ -6,10 +6,11 @@ import collections
 import heapq
 import sys
 
-STATES = ("admission", "arid", "bus", "landing", "none")
+STATES = ("unraised", "forecast", "ahead", "bus", "landing", "none")
 STATE_NAMES = {
-    "admission": "refill raised, waiting for admission",
-    "arid": "refill admitted, waiting for an ARID",
+    "unraised": "next chunk not yet requested",
+    "forecast": "request waiting in the forecast tree",
+    "ahead": "picked, waiting for its AR",
     "bus": "refill on the bus (AR to RLAST)",
     "landing": "refill landed, keys not yet visible",
     "none": "no refill outstanding",
@@ -21,9 +22,9 @@ class Run:
         self.pops = []
         self.avails = []
         self.takes = []
+        self.raises = []
         self.ars = []
         self.rlasts = []
-        self.promotes = []
         self.keys = []
 
 
@@ -46,11 +47,12 @@ def read_trace(path):
                 runs[int(fields[2])].pops.append(cycle)
             elif code == "V":
                 runs[int(fields[2])].avails.append((cycle, int(fields[3]), int(fields[4])))
-            elif code in ("L", "Q"):
-                urgent = code == "L" or fields[3] == "1"
-                runs[int(fields[2])].takes.append((cycle, urgent))
-            elif code == "M":
-                runs[int(fields[2])].promotes.append(cycle)
+            elif code == "L":
+                runs[int(fields[2])].takes.append((cycle, False))
+            elif code == "Q":
+                runs[int(fields[2])].takes.append((cycle, fields[3] == "1"))
+            elif code == "RT":
+                runs[int(fields[2])].raises.append(cycle)
             elif code == "A":
                 run = int(fields[2])
                 runs[run].ars.append(cycle)
@@ -71,7 +73,8 @@ def read_trace(path):
                 slots[cycle] = (int(fields[2], 16), int(fields[3], 16))
             elif code == "Z":
                 finished = True
-            elif code in ("S", "F", "D"):
+            elif code in ("S", "F", "D", "HF", "HT", "RQ", "DM", "TO", "GR", "MN", "CR", "PS",
+                          "IS", "IB", "BT", "CE", "KW"):
                 pass
             else:
                 raise ValueError(f"unknown trace code {code!r}")
@@ -109,46 +112,47 @@ def dry_leaves(chunk_of, low, high):
     parts = collections.Counter()
     for chunks in chunk_of.values():
         for chunk in chunks:
-            if chunk["dry"] is None or None in (chunk["take"], chunk["ar"], chunk["rlast"]):
+            if chunk["dry"] is None or None in (chunk["raised"], chunk["take"], chunk["ar"],
+                                                chunk["rlast"]):
                 continue
-            marks = [chunk["dry"], max(chunk["dry"], chunk["take"]), max(chunk["dry"], chunk["ar"]),
-                     max(chunk["dry"], chunk["rlast"]), max(chunk["dry"], chunk["visible"])]
+            marks = [chunk["dry"]] + [max(chunk["dry"], chunk[name]) for name in
+                                      ("raised", "take", "ar", "rlast", "visible")]
             for state, start, end in zip(STATES, marks, marks[1:]):
                 start = max(start, low)
                 end = min(end, high)
                 if end > start:
                     parts[state] += end - start
-    return {state: parts[state] / (high - low) for state in STATES[:4]}
+    return {state: parts[state] / (high - low) for state in STATES[:5]}
 
 
 def refill_times(run):
-    """Raise, take, AR, RLAST and visible cycles of every chunk after the first."""
+    """Raise, pick, AR, RLAST and visible cycles of every chunk after the first. The request of
+    chunk c is the run's raise number c - 1 into the forecast tree, and its pick the run's pick
+    number c - 1 (the first chunk is loaded, not picked)."""
     chunks = []
     for chunk in range(1, len(run.avails)):
-        if chunk == 1:
-            raised = run.avails[0][0]
-        else:
-            index = 4 * (chunk - 2) + 3
-            raised = run.pops[index] if index < len(run.pops) else None
+        raised = run.raises[chunk - 1] if chunk - 1 < len(run.raises) else None
         take = run.takes[chunk][0] if chunk < len(run.takes) else None
-        urgent = run.takes[chunk][1] if chunk < len(run.takes) else False
+        dry_pick = run.takes[chunk][1] if chunk < len(run.takes) else False
         ar = run.ars[chunk] if chunk < len(run.ars) else None
         rlast = run.rlasts[chunk] if chunk < len(run.rlasts) else None
         visible = run.avails[chunk][0]
         dry_index = 4 * chunk - 1
         dry = run.pops[dry_index] if dry_index < len(run.pops) else None
-        chunks.append({"chunk": chunk, "raised": raised, "take": take, "urgent": urgent, "ar": ar,
-                       "rlast": rlast, "visible": visible, "dry": dry})
+        chunks.append({"chunk": chunk, "raised": raised, "take": take, "dry_pick": dry_pick,
+                       "ar": ar, "rlast": rlast, "visible": visible, "dry": dry})
     return chunks
 
 
 def blocker_state(chunk, cycle):
     if chunk is None:
         return "none"
+    if chunk["raised"] is None or cycle < chunk["raised"]:
+        return "unraised"
     if chunk["take"] is None or cycle < chunk["take"]:
-        return "admission"
+        return "forecast"
     if chunk["ar"] is None or cycle < chunk["ar"]:
-        return "arid"
+        return "ahead"
     if chunk["rlast"] is None or cycle < chunk["rlast"]:
         return "bus"
     return "landing"
@@ -271,26 +275,31 @@ def analyse(args):
         if not rows:
             return
         count = len(rows)
-        admission = sum(row["take"] - row["raised"] for row in rows) / count
-        arid = sum(row["ar"] - row["take"] for row in rows) / count
+        forecast = sum(row["take"] - row["raised"] for row in rows) / count
+        ahead = sum(row["ar"] - row["take"] for row in rows) / count
         bus = sum(row["rlast"] - row["ar"] for row in rows) / count
         landing = sum(row["visible"] - row["rlast"] for row in rows) / count
-        urgent = sum(row["urgent"] for row in rows) / count
+        dry_picks = sum(row["dry_pick"] for row in rows) / count
         late = sum(1 for row in rows if row["dry"] is not None and row["dry"] < row["take"]) / count
-        print(f"idle trace: {label}: {count} refills, raise to admission {admission:.1f}, "
-              f"admission to AR {arid:.1f}, AR to RLAST {bus:.1f}, RLAST to visible "
-              f"{landing:.1f} cycles mean, urgent {100.0 * urgent:.1f}%, "
-              f"admitted after the leaf ran dry {100.0 * late:.1f}%")
+        print(f"idle trace: {label}: {count} refills, raise to pick {forecast:.1f}, "
+              f"pick to AR {ahead:.1f}, AR to RLAST {bus:.1f}, RLAST to visible "
+              f"{landing:.1f} cycles mean, dry picks {100.0 * dry_picks:.1f}%, "
+              f"picked after the leaf ran dry {100.0 * late:.1f}%")
+        return forecast, ahead
 
     window_refills = [chunk for chunks in chunk_of.values() for chunk in chunks
                       if low <= chunk["visible"] < high]
-    summary(window_refills, "every refill landing in the window")
+    waits = summary(window_refills, "every refill landing in the window")
+    if waits is None:
+        raise SystemExit("FAIL idle trace: no refill in the window has a raise, pick, AR and RLAST")
+    print(f"MEASURE trace_raise_to_pick {waits[0]:.1f} cycles mean (window)")
+    print(f"MEASURE trace_pick_to_ar {waits[1]:.1f} cycles mean (window)")
     blocking = [stretch["chunk"] for stretch in stretch_rows if stretch["chunk"] is not None]
     summary(blocking, "refills of the blocking leaves")
     late = sum(1 for chunk in window_refills if chunk["dry"] is not None
-               and chunk["dry"] < chunk["take"])
+               and chunk["take"] is not None and chunk["dry"] < chunk["take"])
     print(f"MEASURE trace_late_refills {100.0 * late / max(1, len(window_refills)):.1f}% "
-          f"(admitted after the leaf ran dry, window)")
+          f"(picked after the leaf ran dry, window)")
 
     # Where the blocking leaves sit in the merge
     distinct = len(blockers)
@@ -308,14 +317,14 @@ def analyse(args):
           f"and the pool was at its limit {100.0 * at_limit / cycles:.1f}% of the time")
 
     # Longest stretches with their refill history
-    print("idle trace: longest stretches (start, cycles, run, chunk, raised, admitted, AR, RLAST, "
-          "visible, dry since, urgent):")
+    print("idle trace: longest stretches (start, cycles, run, chunk, raised, picked, AR, RLAST, "
+          "visible, dry since, dry pick):")
     for stretch in sorted(stretch_rows, key=lambda row: -row["cycles"])[:args.show]:
         chunk = stretch["chunk"] or {}
         print(f"idle trace:   {stretch['start']:8d} {stretch['cycles']:5d} run {stretch['run']:4d} "
               f"chunk {chunk.get('chunk')} {chunk.get('raised')} {chunk.get('take')} "
               f"{chunk.get('ar')} {chunk.get('rlast')} {chunk.get('visible')} {chunk.get('dry')} "
-              f"{int(chunk.get('urgent', 0))}")
+              f"{int(chunk.get('dry_pick', 0))}")
     return 0
 
 
