@@ -147,7 +147,7 @@ run that covers it, or says that none exists yet.
      - A request raised while the chunk before it is in flight joins only when that chunk lands, so a run has one chunk in flight. A run drained alone falls to 4 entries per round trip, and a 64-run random merge to about 0.51.
      - major
      - Such a request joins at once, keyed by the last key of the half that has just freed, which is never later than the true forecast. Two chunks per run can be in flight.
-     - ``test-top-fcst_equal_64b`` and ``test-top-fcst_presorted_64b`` (8 entries per round trip, but the round trip is longer than the read latency, so both stay known issues against the stated 0.016), ``test-top-pool_equal_*`` and ``test-top-pool_presorted_*`` (against 0.012), ``test-top-fcst_random_64`` (reported)
+     - ``test-top-fcst_equal_64b`` and ``test-top-fcst_presorted_64b`` against 8 entries per round trip of 543 cycles, which ``doc/staging.rst`` derives stage by stage (both measure 0.0147 and stay known issues, because the keys reach the leaf 562 cycles after the free, see ``trace-top-fcst_equal_64b``), ``test-top-pool_equal_*`` and ``test-top-pool_presorted_*`` (against 0.012), ``test-top-fcst_random_64`` (reported)
    * - F3
      - With groups of 256 consecutive runs, a 200-run job sits in one group, and every pick passes that group over for 17 to 25 cycles, so most refills go out after their leaf is dry.
      - major

@@ -202,10 +202,17 @@ are served.
 A request waits in three places, one after the other:
 
 #. the event queues of ``ibs_staging_admit`` until the account has been
-   updated (a few cycles),
+   updated,
 #. a request queue of ``2 x 2**LEVELS`` entries while the forecast tree
    sweeps after ``flush`` and ``job.start``,
 #. the forecast tree, until it is picked or taken off.
+
+With every queue empty, a free reaches the forecast tree's ``raise_valid``
+8 cycles after ``free_valid``. The free event spends 3 cycles in its queue,
+which is an ``ibs_ram_fifo`` with two words read ahead. The account is read
+two cycles after the engine takes the event, the raise is registered in the
+next cycle, and the request queue passes it in 2 cycles, the first of which
+reads the last-key table.
 
 Admission
 ---------
@@ -373,6 +380,119 @@ the bound checker asserts that none overflows.
 admission has no room. The top-level cover point for the pool at its limit
 samples it, and the bound checker prints the number of such cycles at the end
 of a simulation, with the picks, dry picks and take-offs.
+
+Run drained alone
+-----------------
+
+When the root takes one run at a time (every key equal, or presorted disjoint
+runs), the merge waits on that run's chunks. The run has two key halves, so it
+can have at most two chunks staged or in flight, and the request for a half
+is raised only when that half is freed. The run therefore gets at most 8
+entries per round trip from the free of a key half to the next chunk's keys
+in the leaf.
+
+The table gives that round trip stage by stage at ``LEVELS`` 12 with a read
+latency of 500 cycles. Each count is the one that the named page gives. The
+last column is what ``make trace-top-fcst_equal_64b`` measures on the 120
+chunks of the last six runs of ``fcst_equal_64b`` that were raised at a free,
+and ``make trace-top-fcst_presorted_64b`` measures the same counts on
+``fcst_presorted_64b``. Every chunk took exactly these counts, give or take
+one cycle in the raise queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Span
+     - Count
+     - Page
+     - Measured
+   * - Raise queue
+     - ``free_valid`` to ``raise_valid`` at the forecast tree
+     - 8
+     - this page, Key halves and requests
+     - 8
+   * - Replay and group minimum
+     - ``raise_valid`` to the earliest pick stage
+     - 2 x (``LEVELS`` - 4) + 7 = 23
+     - this page, Forecast tree
+     - 23 (19 to the group root, 4 to the pick stage)
+   * - Pick
+     - Pick stage to ``pick_valid``
+     - 3
+     - this page, Forecast tree
+     - 3
+   * - Pick-ahead
+     - ``pick_valid`` to the issue pipeline
+     - 0
+     - ``doc/read_sched.rst``, Pick-ahead
+     - 0
+   * - Issue pipeline
+     - Issue pipeline to the AR queue
+     - none given
+     - ``doc/read_sched.rst``
+     - 4
+   * - AR
+     - AR queue to the AR handshake
+     - 1, the AR register (the queue has no count)
+     - ``doc/read_sched.rst``, ARID loop
+     - 2
+   * - Read latency
+     - AR handshake to the first beat
+     - 500
+     - ``doc/interface.rst``, Performance targets
+     - 500
+   * - Four beats
+     - First beat to ``RLAST``
+     - 3
+     - ``doc/read_sched.rst``, ARID loop
+     - 3
+   * - R beat path
+     - ``RLAST`` to the last beat on ``beat``
+     - none given
+     - ``doc/read_sched.rst``
+     - 4
+   * - Normalizer
+     - Last beat on ``beat`` to its keys
+     - 3 (``KEYNORM_LAT``)
+     - this page, Key slots
+     - 3
+   * - Key slot write
+     - Keys to ``keys.avail``
+     - 2, with the chunk event in the cycle of the last beat
+     - this page, Key slots
+     - 12
+   * - Round trip
+     -
+     - 543
+     -
+     - 562
+
+The limit is 8 entries per 543 cycles, 0.014733 entries per cycle.
+``dv/model/gen_fcst_cases.py`` computes it from the counts above, and
+``test-top-fcst_equal_64b`` and ``test-top-fcst_presorted_64b`` take it as
+their floor. Both measure 0.0147 over the last 576 entries and fail
+(``dv/known_issues.txt``). The earlier figure of 0.016 took the read latency
+alone as the round trip.
+
+Every stage with a count takes that count except the key slot write. The
+read scheduler sends the chunk event 10 cycles after the chunk's last beat
+(14 after ``RLAST``), so the keys wait in their slots for 10 cycles before
+staging announces them, 5 cycles after the event. The issue pipeline, the AR
+queue and the R beat path, which no page counts, add 9 cycles. All of these
+are in the read scheduler. ``make trace-top-fcst_equal_64b`` and
+``trace-top-fcst_presorted_64b`` fail on the key slot write for that reason.
+
+The loop closes through the pops of the chunk's four keys, which take 27
+cycles from ``keys.avail`` to the free in the same trace and have no count on
+the merge tree page. The run being drained therefore gets 8 entries per 589
+cycles (0.0136). The rate over the last 576 entries is higher, because each
+of the six runs starts its turn with two chunks that were fetched while the
+run before it was drained.
+
+The pool drain cases (``test-top-pool_equal_*`` and
+``test-top-pool_presorted_*``) keep their floor of 0.012, which lies between
+this limit and the 0.008 of a run refilled only once it has run dry.
 
 Resume seeds
 ------------
@@ -1178,9 +1298,9 @@ per-bank read enables (still decoded from ``rd_pos_*`` in the read cycle) has
 not been measured.
 
 A run drained alone by the root (presorted disjoint runs, every key equal)
-can have at most two chunks staged or in flight, so it is merged at about 8
-entries per read round trip, 0.016 entries per cycle at 500 cycles of
-latency. This is a limit of the design.
+can have at most two chunks staged or in flight, so it is merged at 8
+entries per round trip of its request path (see Run drained alone). This is
+a limit of the design.
 
 Rate model
 ----------
@@ -1251,40 +1371,68 @@ Root idle of the 64-byte case
 the event trace of ``dv/checkers/ibs_idle_trace.sv`` (plusarg
 ``+idle_trace=FILE``) and names the cause of every idle root cycle with
 ``dv/model/idle_trace.py``. The bench's own verdict on the case stays with
-``test-top-perf-64b``. The figures below were traced on the request classes
-that came before the forecast tree. The trace now records each forecast pick
-where it recorded a refill request, so on the current design its wait from
-request to admission is not measured. The trace showed the following chain.
+``test-top-perf-64b``. For every chunk after a run's first, the trace
+records the raise of its request into the forecast tree, its pick, its AR,
+its ``RLAST`` and its ``keys.avail``. The wait of a request is therefore
+split into its time in the forecast tree (raise to pick) and in the
+pick-ahead (pick to AR). A late refill is one picked after its leaf ran dry.
 
-#. The root is idle in 5,652 cycles of the window (2.707%), almost all single
-   cycles (4,637 of 1 cycle, 445 of 2, 41 longer, none above 4). 4,533 of them
-   follow a root item that popped nothing.
-#. The leaf cell is saturated. Every root entry needs one leaf pop, and the
-   leaf cell also spends a slot on every request that it defers because one run
-   of the pair is dry. It loses 0.0270 slots per cycle, so it uses 0.9729 +
-   0.0270 = 1.0000 slots per cycle. Cells 3 to 7 lose none, and the root loses
-   0.0217.
-#. On average 55.9 leaves are dry. Each dry leaf's channel is asked for an
-   entry about 0.973 x 2 / 4,096 times per cycle, which gives the 0.027
-   deferrals per cycle. The root rate is therefore close to
-   1 / (1 + 2 x dry leaves / 4,096), and 0.99 needs fewer than about 20 dry
-   leaves.
-#. For 52.0 of the 55.9 dry leaves the next chunk is on the bus. The leaves
-   named at idle root cycles got that chunk as an urgent refill (98.6%) at the
-   free that left them without a chunk. Their run's request had waited
-   16,702 cycles on average from its raise until then, because A stays at the
-   pool (32,712 to 32,768 in the window). The urgent refill reaches its AR in
-   26 cycles, and the leaf stays dry for the 511 cycles on the bus and the 19
-   cycles to ``keys.avail``. 40.8% of the refills that land in the window are
-   admitted after their leaf ran dry.
+The figures below are from the current design and cover the middle 80% of
+the root entries. The trace's window rate of 0.9943 is taken over root
+entries, and the same simulation measured 0.9943 over the output W beats.
 
-The breakdown of ``dv/checkers/ibs_perf_chk.sv`` ("no free ARID" 1.62%,
-"refill in flight" 1.09%) names conditions that hold somewhere in the tree
-in those cycles, not the chain above. The ARID wait of the dry leaves' own
-refills is short.
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``trace-top-perf-64b``
+   * - Idle root cycles in the window
+     - 1,155 (0.565%), each with a dry leaf
+   * - Idle, driest leaf's refill on the bus
+     - 0.370%
+   * - Idle, landed and not yet visible
+     - 0.196%
+   * - Idle, request in the forecast tree or in the pick-ahead
+     - 0.000%
+   * - Dry leaves, mean
+     - 44.7 (35.3 with the request in the forecast tree, 0.2 picked, 8.8 on the
+       bus, 0.4 landed)
+   * - Leaf cell and root slots lost per cycle
+     - 0.0049 and 0.0047
+   * - Raise to pick, pick to AR, AR to ``RLAST``, ``RLAST`` to ``keys.avail``
+     - 9,523.5, 10.9, 511.0 and 19.0 cycles mean over the 51,072 refills that
+       land in the window
+   * - Late refills
+     - 6.3% (6.2% of the picks are dry)
+   * - Refills of the leaves named at idle root cycles
+     - 1,036, 86.2% of them late and 85.4% picked dry, 19,087 cycles mean
+       from raise to pick
+   * - Admission count A in the window
+     - 31,191 to 32,145
+   * - ARIDs in use, mean
+     - 128.0
+
+Requests wait about 9,500 cycles in the forecast tree, because the read side
+runs at its capacity and every ARID is taken. The forecast order still picks
+93.7% of the refills before their leaf runs dry, and no idle root cycle waits
+on a request that has not reached the bus. The idle cycles that remain come
+from leaves whose refill was picked late and is on the bus, and from keys that
+have landed but are not yet visible. Of the 19 cycles from ``RLAST`` to
+``keys.avail``, 10 are the wait for the chunk event after the last beat (see
+Run drained alone).
+
+The trace before the forecast tree, on the request classes, showed the root
+idle in 2.707% of the window with 55.9 dry leaves. There the dry leaves'
+refills were urgent refills raised at the free that left the leaf without a
+chunk, after their run's request had waited for admission.
 
 Agreement with the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
+
+The model's earlier order (``classes``) was compared with the RTL of that
+order, before the forecast tree. The RTL column gives the figures of that RTL,
+measured by the targets named. The current design no longer has that order,
+so those figures cannot be measured again.
 
 .. list-table::
    :header-rows: 1

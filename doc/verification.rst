@@ -73,7 +73,7 @@ Test plan
      - ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed``, ``test-top-rf_ckpt_bad``, ``test-top-rf_desc_align``
    * - Read-port figures, presorted disjoint runs, few distinct keys
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
-   * - Random merges of 200 and 64 runs with their window rates, runs drained alone against the stated limit, all keys equal and presorted (F2, F3)
+   * - Random merges of 200 and 64 runs with their window rates, runs drained alone against the limit derived from the stated round trip, all keys equal and presorted (F2, F3)
      - ``test-top-fcst_random_200``, ``_random_64``, ``_equal_64b``, ``_presorted_64b``
    * - Abort, preempt and reset with every read ID taken, during the fill and in steady state, each followed by a good resume or rerun, and ``SLVERR`` on one and two attempts of a burst issued with every ID taken
      - ``test-top-fcst_abort_fill``, ``_abort_steady``, ``_preempt_fill``, ``_preempt_steady``, ``_reset_fill``, ``_reset_steady``, ``_slverr_x1``, ``_slverr_x2``
@@ -2460,8 +2460,9 @@ every payload line, because a missing one ends the job with ``LINE_LOST``.
      - Every key equal across 4,096 runs. Runs 0 to 4,089 hold 1 to 4
        entries, the last 6 runs 96 entries each.
      - Output and record. The rate over the last 576 entries, where the root
-       takes one run at a time, must reach the stated 0.016 entries per cycle
-       for a run drained alone (F2).
+       takes one run at a time, must reach the limit for a run drained alone,
+       8 entries per round trip of 543 cycles (0.014733 entries per cycle),
+       which ``doc/staging.rst`` derives stage by stage (F2).
    * - ``fcst_presorted_64b``
      - Presorted disjoint runs with the same lengths
      - As for ``fcst_equal_64b``
@@ -2526,10 +2527,12 @@ forecast tree and the pick-ahead of four.
      - Passes. 0.2735 over the window, 0.2749 over the whole output.
    * - ``test-top-fcst_equal_64b``
      - Fails. 0.0152 over the last 576 entries against 0.016 (known issue).
-     - Fails. 0.0145 against 0.016 (known issue).
+     - Fails. 0.0145 against 0.016. Against the derived 0.014733 on the
+       current design, 0.0147 (known issue).
    * - ``test-top-fcst_presorted_64b``
      - Fails. 0.0152 against 0.016 (known issue).
-     - Fails. 0.0145 against 0.016 (known issue).
+     - Fails. 0.0145 against 0.016. Against the derived 0.014733 on the
+       current design, 0.0147 (known issue).
    * - ``test-top-fcst_abort_fill``, ``_preempt_fill``, ``_reset_fill``
      - Pass. The command came in cycle 10,563 with 128 reads outstanding and
        no output written.
@@ -2547,10 +2550,14 @@ forecast tree and the pick-ahead of four.
      - Passes. The first flip came 892 cycles after the plant was armed, and
        ``FCST_PARITY`` with run 1,717 followed after the second flip.
 
-The measured drain rate is 8 entries per 526 cycles with the earlier request
-order and 8 per 552 cycles with the forecast tree. Both fit two chunks per run
-in flight over a round trip of the read latency plus 26 or 52 cycles, while
-the stated figure takes the latency alone as the round trip.
+With the forecast tree the last 576 entries take 39,164 cycles on the
+current design. ``make trace-top-fcst_equal_64b`` and
+``trace-top-fcst_presorted_64b`` trace the round trip of the drained runs
+stage by stage. The keys of a chunk reach the leaf 562 cycles after the free
+that raised its request, against 543 from the stated counts, and the 19
+cycles more are in the read scheduler (``doc/staging.rst``, Run drained
+alone). Both trace targets fail, because the key slot write stage takes 12
+cycles against its stated 2 while the keys wait for the chunk event.
 
 In ``test-top-fcst_random_64`` the 64 runs sit on leaves 0 to 63, under one
 channel of cell 6. The root was held by the stall predictor in 33% of the
