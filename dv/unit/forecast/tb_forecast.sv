@@ -615,7 +615,7 @@ module tb_forecast #(
                LEVELS, groups, group_gap);
       if (groups >= RATE_FLOOR_GROUPS && rate < RATE_FLOOR) begin
         error($sformatf(
-              "pick rate %0.3f with %0d groups is below %0.1f", rate, groups, RATE_FLOOR));
+              "pick rate %0.3f with %0d groups is below %0.2f", rate, groups, RATE_FLOOR));
       end
     end
     drain($sformatf("rate over %0d groups", groups));
