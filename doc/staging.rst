@@ -351,6 +351,11 @@ The RTL with dry runs in forecast order measures the following window rates.
      - 0.9983
      - ``test-top-perf-16b``
 
+These rates were measured when dry runs were first kept in forecast order.
+On the current RTL, after later changes to several units,
+``test-top-perf-64b`` measures 0.9943. The 32- and 16-byte cases were not run
+again, and the cause of the change was not traced.
+
 Marks and take-offs reach the forecast tree through the request queue of
 ``ibs_staging_raise``, behind every raise made before them. A mark therefore
 always finds the run's request in the waiting bits, unless a pick has taken
@@ -1379,7 +1384,8 @@ pick-ahead (pick to AR). A late refill is one picked after its leaf ran dry.
 
 The figures below are from the current design and cover the middle 80% of
 the root entries. The trace's window rate of 0.9943 is taken over root
-entries, and the same simulation measured 0.9943 over the output W beats.
+entries, and the same simulation measured 0.9943 over the output W beats, as
+``test-top-perf-64b`` does without the trace.
 
 .. list-table::
    :header-rows: 1
