@@ -1560,8 +1560,8 @@ pick-ahead (``forecast_64b_pick16``, 0.9707) and a forecast pick in every
 cycle (``forecast_64b_every_cycle``, 0.9708) change nothing.
 
 With every key equal and with presorted runs the model gives 0.0227 entries
-per cycle, above the stated limit of about 0.016. The difference was not
-traced. A likely reason is that the tree FIFOs on the drained run's path
+per cycle, above the limit of 0.014733 that Run drained alone derives and
+the 0.0147 that the RTL measures. The difference was not traced. A likely reason is that the tree FIFOs on the drained run's path
 already hold some of its entries when the root reaches it.
 
 The requests of the 200-run and 64-run jobs are picked within a cycle of being
@@ -1609,5 +1609,6 @@ The model leaves out the output assembler and write back-pressure, payload
 bank conflicts, the line supply rate of one line per cycle into the supply
 register, ``SLVERR`` retries, R interleaving, the slots of the fill sweep, the
 pops that a shallow cell's read does not see, and the forecast tree's group
-pass-over and replay time. Each configuration runs one seed. The forecast figures are the
-model's only, because no RTL of that design has been measured.
+pass-over and replay time. Each configuration runs one seed. The RTL rates of
+both forecast designs are given under Dry runs and in the design review
+(row F4).
