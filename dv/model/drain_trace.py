@@ -6,6 +6,8 @@ import collections
 import statistics
 import sys
 
+from gen_fcst_cases import DRAIN_ROUND_TRIP
+
 LEVELS = 12
 
 # Stage boundaries in loop order. A chunk's loop starts at the free of the key half that raises
@@ -180,21 +182,23 @@ def analyse(args):
     print(f"drain trace: {len(outputs)} root entries, the last {args.tail_entries} from runs "
           f"{', '.join(str(run) for run in drained)}")
 
+    # Take every chunk but each run's first two and its last
     rows = []
-    owed = 0
+    skipped = 0
     for number in drained:
         run = runs[number]
         chunks = len(run.lists["avail"])
         for chunk in range(2, chunks - 1):
             marks = chunk_marks(run, chunk)
             if marks is None:
-                owed += 1
+                skipped += 1
                 continue
             rows.append(marks)
     if len(rows) < 10:
         raise SystemExit(f"FAIL drain trace: only {len(rows)} chunks raised at a free")
-    print(f"drain trace: {len(rows)} chunks raised at the free of a key half, {owed} raised "
-          f"otherwise (owed at a pick, or the run's first two and last chunks) are left out")
+    print(f"drain trace: {len(rows)} chunks raised at the free of a key half, {skipped} raised "
+          f"otherwise (owed until a pick) left out, and so are each run's first two chunks and "
+          f"its last")
 
     print("drain trace: marks in loop order, cycles from the free (min, median, max):")
     for mark in MARKS:
@@ -206,22 +210,26 @@ def analyse(args):
     # that run's turn, so its pops and its loop are given by their median
     print("drain trace: stages (stated count and page, then min, median and max measured):")
     longer = []
-    for name, start, end, stated, page in STAGES:
+    for name, start, end, count, page in STAGES:
         values = spans(rows, start, end)
-        low, mean, high = min(values), statistics.median(values), max(values)
-        shown = "-" if stated is None else str(stated)
-        print(f"drain trace:   {name:58s} stated {shown:>4s}  measured {low:4d} {mean:7.1f} "
-              f"{high:4d}  ({page})")
-        key = name.split(" (")[0].replace(" ", "_").replace(",", "")
-        print(f"MEASURE drain_stage_{key} {mean:.1f} cycles median, {low} min"
-              + ("" if stated is None else f" (stated {stated})"))
-        if stated is not None and low > stated:
-            longer.append((name, stated, low, mean))
+        low, median, high = min(values), statistics.median(values), max(values)
+        shown = "-" if count is None else str(count)
+        print(f"drain trace:   {name:34s} stated {shown:>4s}  measured {low:4d} {median:7.1f} "
+              f"{high:5d}  ({page})")
+        key = name.replace(" ", "_").replace(".", "_")
+        print(f"MEASURE drain_stage_{key} {median:.1f} cycles median, {low} min"
+              + ("" if count is None else f" (stated {count})"))
+        if count is not None and low > count:
+            longer.append((name, count, low, median))
 
-    stated = AR_REGISTER + sum(count for name, start, end, count, page in STAGES
-                               if count is not None)
-    print(f"MEASURE drain_stated_round_trip {stated} cycles (stated counts from the free to the "
-          f"keys in the leaf), limit {8.0 / stated:.5f} entries per cycle")
+    # Sum the stated counts from the free to the keys in the leaf
+    round_trip = AR_REGISTER + sum(count for _, _, _, count, _ in STAGES if count is not None)
+    print(f"MEASURE drain_stated_round_trip {round_trip} cycles (stated counts from the free to "
+          f"the keys in the leaf), limit {8.0 / round_trip:.6f} entries per cycle")
+    if round_trip != DRAIN_ROUND_TRIP:
+        print(f"FAIL drain trace: the stage counts give {round_trip} cycles, the cases take "
+              f"{DRAIN_ROUND_TRIP}")
+        return 1
     loops = spans(rows, "free", "freed")
     to_leaf = spans(rows, "free", "avail")
     loop = statistics.median(loops)
@@ -231,15 +239,16 @@ def analyse(args):
           f"of the same half)")
     print(f"MEASURE drain_loop_rate {8.0 / loop:.4f} entries per cycle (two chunks of four per "
           f"loop)")
-    for cycle_first, cycle_last, number in ((min(c for c, r in outputs if r == run),
-                                             max(c for c, r in outputs if r == run), run)
-                                            for run in drained):
-        entries = sum(1 for _, r in outputs if r == number)
-        print(f"drain trace:   run {number}: {entries} root entries in "
-              f"{cycle_last - cycle_first + 1} cycles")
-    for name, stated, low, mean in longer:
-        print(f"drain trace: {name} takes longer than stated: stated {stated}, measured {low} "
-              f"min, {mean:.1f} median")
+
+    # Time of each drained run at the root
+    for number in drained:
+        cycles = [cycle for cycle, run in outputs if run == number]
+        print(f"drain trace:   run {number}: {len(cycles)} root entries in "
+              f"{cycles[-1] - cycles[0] + 1} cycles")
+
+    for name, count, low, median in longer:
+        print(f"drain trace: {name} takes longer than stated: stated {count}, measured {low} "
+              f"min, {median:.1f} median")
     if longer:
         print(f"FAIL drain trace: {len(longer)} stages take longer than stated")
         return 1
