@@ -958,8 +958,8 @@ one pick per cycle holds by construction.
 The table gives picks per cycle from ``make test-forecast`` (1 to 16 groups)
 and ``make test-forecast-rate`` (4 to 16 groups), with ``pick_credit`` held
 high and no other traffic, between the first pick and the pick that leaves
-half of the requests. The two targets draw their requests from the random
-sequence at different points, which moves the 16-group figure by 0.002.
+half of the requests. The two targets run on different seeds, which moves
+the 16-group figure by up to 0.002.
 With 16 groups two picks of different groups can fall in consecutive cycles,
 which lifts the rate above 0.5.
 
