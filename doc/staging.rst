@@ -976,6 +976,32 @@ groups it gives less. Any job of 16 runs or more spreads over all 16 groups
 other 9 are the register stages of the pick, the test stage, the replay
 entry, the group root and the minimum.
 
+The rate model (``make rate-model``) was run with a forecast pick in every
+fourth cycle and nothing faster, beside its usual pick in every second
+cycle. Dry runs are in forecast order in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry size
+     - Every fourth cycle
+     - Every second cycle
+   * - 64 bytes
+     - 0.9936 (``dry_in_order_64b_pick4``)
+     - 0.9936 (``dry_in_order_64b``)
+   * - 32 bytes
+     - 0.9946 (``dry_in_order_32b_pick4``)
+     - 0.9987 (``dry_in_order_32b``)
+   * - 16 bytes
+     - 0.9941 (``dry_in_order_16b_pick4``)
+     - 0.9988 (``dry_in_order_16b``)
+
+At 64 bytes the read side is the limit and the slower pick costs nothing. At
+32 and 16 bytes a pick in exactly every fourth cycle leaves no slack to catch
+up, and late refills rise from 1.7% to 6.4% and 6.7%. The tree picks faster
+than that floor with requests over 8 groups or more (table above), and the
+RTL's 32- and 16-byte rates under Dry runs were measured with it.
+
 Synthesis
 ~~~~~~~~~
 

@@ -25,7 +25,10 @@ RATE_RUNS := \
   dry_in_order_64runs:--runs,64,--length,1000,--order,forecast,--dry-order,forecast \
   dry_in_order_equal:--keys,equal,--length,24,--order,forecast,--dry-order,forecast \
   dry_in_order_presorted:--keys,presorted,--length,24,--order,forecast,--dry-order,forecast \
-  dry_in_order_small_pool:--case,perf_4096x64b,--order,forecast,--dry-order,forecast,--pool,28672
+  dry_in_order_small_pool:--case,perf_4096x64b,--order,forecast,--dry-order,forecast,--pool,28672 \
+  dry_in_order_64b_pick4:--case,perf_4096x64b,--order,forecast,--dry-order,forecast,--pick-interval,4 \
+  dry_in_order_32b_pick4:--entry,32,--order,forecast,--dry-order,forecast,--pick-interval,4 \
+  dry_in_order_16b_pick4:--case,perf_4096x16b,--entry,16,--order,forecast,--dry-order,forecast,--pick-interval,4
 RATE_NAMES := $(foreach run,$(RATE_RUNS),$(firstword $(subst :, ,$(run))))
 RATE_OUTS := $(addprefix $(RATE_DIR)/,$(addsuffix .txt,$(RATE_NAMES)))
 rate_options = $(subst $(comma), ,$(lastword $(subst :, ,$(filter $(1):%,$(RATE_RUNS)))))
