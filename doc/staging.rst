@@ -1372,7 +1372,7 @@ The model contains the following parts.
        the freed half while the chunk before is in flight. First chunks and runs
        that hold no chunk go to the urgent queue. A pick-ahead of four bursts
        that take their lines when picked and their ARID when they leave, and one
-       forecast pick every two cycles.
+       forecast pick every two cycles (``--pick-interval`` sets the interval).
    * - Read port
      - 128 ARIDs, the first beat 500 cycles after the AR, one beat per cycle,
        bursts in AR order without interleaving as the testbench's memory model
