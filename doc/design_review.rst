@@ -162,7 +162,7 @@ run that covers it, or says that none exists yet.
      - The forecast order as first stated sends the request of a run that holds no line (a dry run) to the urgent queue. At 64-byte entries the read side is behind, so every ARID then serves dry runs in the order they ran dry. The RTL built that way measured 0.9712 at 64 bytes in ``test-top-perf-64b``, and ``test-top-perf-32b`` and ``-16b`` fell to 0.9828 and 0.9838 from 1.0000 and 0.9998 with the earlier request order (row F4).
      - major
      - The statement was corrected to what F4 built. Dry runs stay in forecast order and are picked without the room check, and a FIFO of dry runs in the order they ran dry is served when admission holds the minimum back.
-     - ``test-forecast`` (dry marks against the bench's model, a dry minimum picked without room, and dry runs picked in mark order behind a minimum that is not dry), ``test-staging`` (a run holding none picked as a dry run with A at its limit), ``test-top-pool_limit_64b`` (the pool at its limit), ``test-top-perf-64b``, ``-32b`` and ``-16b`` (0.9952, 0.9982 and 0.9983)
+     - ``test-forecast`` (dry marks against the bench's model, a dry minimum picked without room, and dry runs picked in mark order behind a minimum that is not dry), ``test-staging`` (a run holding none picked as a dry run with A at its limit), ``test-top-pool_limit_64b`` (the pool at its limit), ``test-top-perf-64b``, ``-32b`` and ``-16b`` (0.9952, 0.9982 and 0.9983 when the change was made, and 0.9943 at 64 bytes on the current RTL)
    * - G2
      - The pick rate was stated as one pick every two cycles with requests over four groups or more. A group picks at most once per replay round trip of 2 x (``LEVELS`` - 4) + 9 cycles, so four groups give 0.163 picks per cycle at ``LEVELS`` 12 and 0.248 at ``LEVELS`` 8.
      - major

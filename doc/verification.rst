@@ -2550,8 +2550,9 @@ forecast tree and the pick-ahead of four.
      - Passes. The first flip came 892 cycles after the plant was armed, and
        ``FCST_PARITY`` with run 1,717 followed after the second flip.
 
-With the forecast tree the last 576 entries take 39,164 cycles on the
-current design. ``make trace-top-fcst_equal_64b`` and
+With the forecast tree the last 576 root entries of ``fcst_equal_64b`` take
+39,164 cycles on the current design (``make trace-top-fcst_equal_64b``),
+which is 8 entries per 544 cycles. ``make trace-top-fcst_equal_64b`` and
 ``trace-top-fcst_presorted_64b`` trace the round trip of the drained runs
 stage by stage. The keys of a chunk reach the leaf 562 cycles after the free
 that raised its request, against 543 from the stated counts, and the 19
