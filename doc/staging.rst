@@ -353,8 +353,9 @@ The RTL with dry runs in forecast order measures the following window rates.
 
 These rates were measured when dry runs were first kept in forecast order.
 On the current RTL, after later changes to several units,
-``test-top-perf-64b`` measures 0.9943. The 32- and 16-byte cases were not run
-again, and the cause of the change was not traced.
+``test-top-perf-64b`` measures 0.9943, with and without the added trace
+points of ``dv/checkers/ibs_idle_trace.sv``. The 32- and 16-byte cases were
+not run again, and the cause of the change was not traced.
 
 Marks and take-offs reach the forecast tree through the request queue of
 ``ibs_staging_raise``, behind every raise made before them. A mark therefore
