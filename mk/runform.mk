@@ -6,6 +6,8 @@ TEST_TARGETS += test-run-former
 RUNFORM_F := rtl/runform.f
 RUNFORM_LINT := dv/unit/runform/ibs_runform_lint.sv
 RUNFORM_SYN_WRAP := dv/unit/runform/ibs_runform_syn.sv
+RUNFORM_FETCH_WRAP := dv/unit/runform/ibs_rf_fetch_wrap.sv
+RUNFORM_PLACE_WRAP := dv/unit/runform/ibs_rf_place_wrap.sv
 RUNFORM_TB = -f $(COMMON_F) -f $(RUNFORM_F) dv/checkers/ibs_runform_chk.sv \
   dv/unit/runform/tb_run_former.sv --top-module tb_run_former -o tb
 
@@ -20,6 +22,16 @@ lint-runform:
 	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_SYN_WRAP) \
 	    --top-module ibs_runform_syn -GLEVELS=$$l || exit 1; \
 	  $(SLANG) -q -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_SYN_WRAP) --top ibs_runform_syn \
+	    -G LEVELS=$$l || exit 1; \
+	  echo "lint-runform: layout wrapper of the chunk loads, LEVELS=$$l"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_FETCH_WRAP) \
+	    --top-module ibs_rf_fetch_wrap -GLEVELS=$$l -GTILE_W=$$((40 - l)) || exit 1; \
+	  $(SLANG) -q -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_FETCH_WRAP) --top ibs_rf_fetch_wrap \
+	    -G LEVELS=$$l -G TILE_W=$$((40 - l)) || exit 1; \
+	  echo "lint-runform: layout wrapper of the leaf placement, LEVELS=$$l"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_PLACE_WRAP) \
+	    --top-module ibs_rf_place_wrap -GLEVELS=$$l || exit 1; \
+	  $(SLANG) -q -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_PLACE_WRAP) --top ibs_rf_place_wrap \
 	    -G LEVELS=$$l || exit 1; \
 	done
 
