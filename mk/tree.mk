@@ -23,6 +23,12 @@ lint-tree:
 	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(TREE_F) $(TREE_SYN_WRAP) \
 	    --top-module ibs_tree_level_syn -GLEVEL=$$level || exit 1; \
 	done
+	@for top in ibs_tree_ctrl ibs_tree_report; do \
+	  echo "lint-tree: layout unit $$top, LEVELS=8"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(TREE_F) \
+	    --top-module $$top -GLEVELS=8 || exit 1; \
+	  $(SLANG) -q -f $(COMMON_F) -f $(TREE_F) --top $$top -G LEVELS=8 || exit 1; \
+	done
 
 formal-tree:
 	@mkdir -p $(BUILD)/tree/formal

@@ -11,4 +11,6 @@ rtl/tree/ibs_tree_cell_flight.sv
 rtl/tree/ibs_tree_cell_out.sv
 rtl/tree/ibs_tree_cell.sv
 rtl/tree/ibs_stall_predictor.sv
+rtl/tree/ibs_tree_ctrl.sv
+rtl/tree/ibs_tree_report.sv
 rtl/tree/ibs_tree.sv

@@ -39,97 +39,20 @@ module ibs_tree #(
   // boundary it covers the leaf's five pops in flight.
   localparam int unsigned PRED_WINDOW = LEVELS > DEEP_LEVELS + 1 ? 9 : 5;
 
-  // Job state
-
-  logic active;
-  // Kept for the bound checker, the cells take their own copies
+  // Job state, kept here for the bound checker, and per-level controls
   /* verilator lint_off UNUSEDSIGNAL */
+  logic active;
   logic local_mode;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [12:0] num_runs;
-  logic start_q;
-  logic fin_seen;
-  logic any_busy;
-  logic clear;
-  logic leaf_clearing;
-  logic tables_clearing;
-
-  assign clear = job.flush;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      active <= 1'b0;
-      local_mode <= 1'b0;
-      num_runs <= '0;
-      start_q <= 1'b0;
-      fin_seen <= 1'b0;
-    end else begin
-      start_q <= job.start;
-      if (job.start) begin
-        active <= 1'b1;
-        local_mode <= job.cfg.opcode == OP_RUNFORM;
-        num_runs <= job.cfg.num_runs;
-      end
-      if (out.valid && out.fin) begin
-        fin_seen <= 1'b1;
-      end
-    end
-  end
-
-  // Per-level copies of the job controls
-
-  // Each level gets its own registered copy of start, flush, run and the run-formation flag,
-  // because one net into every level drives the table and queue enables of levels 10 to 12.
-  // The keep attribute stops Yosys from merging the equal copies. Start, flush and the rise of
-  // run reach the cells a cycle late, all together, so they keep their order. A stop takes
-  // effect a cycle late, and the idle flag waits for the delayed copy.
   logic [LEVELS:1] cell_start;
   logic [LEVELS:1] cell_clear;
   logic [LEVELS:1] cell_run;
   logic [LEVELS:1] cell_local;
-  logic fin_next;
-  logic stopped;
-  logic clear_q;
   logic leaf_sweep;
-
-  assign fin_next = fin_seen || (out.valid && out.fin);
-
-  for (genvar k = 1; k <= LEVELS; k++) begin : g_copy
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        cell_start[k] <= 1'b0;
-        cell_clear[k] <= 1'b0;
-        cell_run[k]   <= 1'b0;
-        cell_local[k] <= 1'b0;
-      end else begin
-        cell_start[k] <= job.start && !clear;
-        cell_clear[k] <= clear;
-        cell_run[k]   <= active && !job.stop && !fin_next && !clear;
-        if (clear) begin
-          cell_local[k] <= 1'b0;
-        end else if (job.start) begin
-          cell_local[k] <= job.cfg.opcode == OP_RUNFORM;
-        end
-      end
-    end
-  end
-
-  // Track the stop and flush as the cells see them
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stopped <= 1'b0;
-      clear_q <= 1'b0;
-      leaf_sweep <= 1'b0;
-    end else begin
-      stopped <= job.stop;
-      clear_q <= clear;
-      leaf_sweep <= start_q && !clear;
-    end
-  end
-
-  assign job.tree_idle = !clear_q && !leaf_clearing && !tables_clearing
-      && (!active || ((stopped || fin_seen) && !any_busy));
+  logic leaf_clearing;
+  logic root_req_valid;
+  logic leaf_avail_valid;
 
   // Level-to-level wiring, sized for the widest level
 
@@ -147,8 +70,8 @@ module ibs_tree #(
   logic [ENT_W-1:0] push_ent[LEVELS+2];
   logic sweep_go[LEVELS+1];
   logic sweep_done[LEVELS+1];
-  logic busy[LEVELS+1];
-  err_t cell_err[LEVELS+1];
+  logic [LEVELS:1] busy;
+  err_t [LEVELS:1] cell_err;
   logic [LEVELS:1] evt_defer;
   logic [LEVELS:1] evt_parity;
   logic [LEVELS:1] evt_corr;
@@ -157,9 +80,9 @@ module ibs_tree #(
   logic [LEVELS:1] cell_clearing;
   logic [LEVELS:1] store_clearing;
   logic [LEVELS:1] cell_table_bad;
-  logic [LEVELS-1:0] cell_table_chan[LEVELS+1];
+  logic [LEVELS:1][LEVELS-1:0] cell_table_chan;
   logic [LEVELS:1] store_table_bad;
-  logic [LEVELS-1:0] store_table_chan[LEVELS+1];
+  logic [LEVELS:1][LEVELS-1:0] store_table_chan;
   logic pred_hold;
   logic leaf_table_bad;
   logic [LEVELS-1:0] leaf_table_run;
@@ -357,7 +280,7 @@ module ibs_tree #(
           .slot_pop_valid (keys.pop_valid),
           .slot_pop_run   (keys.pop_run),
           .slot_pop_pos   (keys.pop_pos),
-          .avail_valid    (keys.avail_valid && (active || job.start)),
+          .avail_valid    (leaf_avail_valid),
           .avail_run      (keys.avail_run),
           .avail_first    (keys.avail_first),
           .avail_count    (keys.avail_count),
@@ -452,8 +375,8 @@ module ibs_tree #(
 
   // Requests between levels
 
-  // Take root requests only inside a job
-  assign req_valid[1] = out.req && (active || job.start);
+  // Root requests, taken only inside a job
+  assign req_valid[1] = root_req_valid;
   assign req_chan[1] = '0;
   assign req_next_chan[1] = '0;
 
@@ -503,90 +426,77 @@ module ibs_tree #(
   assign push_ent[LEVELS+1] = '0;
   assign dec_chan[LEVELS+1] = '0;
   assign dec_chan[0] = '0;
-  assign cell_table_chan[0] = '0;
-  assign store_table_chan[0] = '0;
   assign sweep_done[0] = 1'b0;
 
+  // Job control
+  ibs_tree_ctrl #(
+      .LEVELS(LEVELS)
+  ) u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_start       (job.start),
+      .job_stop        (job.stop),
+      .job_flush       (job.flush),
+      .job_opcode      (job.cfg.opcode),
+      .job_num_runs    (job.cfg.num_runs),
+      .tree_idle       (job.tree_idle),
+      .root_req        (out.req),
+      .root_req_valid  (root_req_valid),
+      .avail_valid     (keys.avail_valid),
+      .leaf_avail_valid(leaf_avail_valid),
+      .root_valid      (push_valid[1]),
+      .root_fin        (push_ent[1][1]),
+      .active          (active),
+      .local_mode      (local_mode),
+      .num_runs        (num_runs),
+      .cell_start      (cell_start),
+      .cell_clear      (cell_clear),
+      .cell_run        (cell_run),
+      .cell_local      (cell_local),
+      .leaf_sweep      (leaf_sweep),
+      .busy            (busy),
+      .cell_clearing   (cell_clearing),
+      .store_clearing  (store_clearing),
+      .leaf_clearing   (leaf_clearing)
+  );
+
   // Tree output from the root push
-
-  // Mark every entry from the first parity or key fault on. The cells push a failed entry on with
-  // fresh parity, and a key slot that fails its check shares its code word with the payload tag,
-  // so the damaged tag must not reach a payload read or a line return.
-  logic fault_seen;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear || job.start) begin
-      fault_seen <= 1'b0;
-    end else if (|evt_parity || |evt_uncorr) begin
-      fault_seen <= 1'b1;
-    end
-  end
-
-  assign out.bad = fault_seen || |evt_parity || |evt_uncorr;
   assign out.valid = push_valid[1];
-  assign out.key = push_ent[1][KEY_LSB+:KEY_W];
-  assign out.run = push_ent[1][RUN_LSB+:LEVELS];
-  assign out.tag = push_ent[1][ENT_TAG_LSB+:TAG_W];
-  assign out.fin = push_ent[1][1];
-  assign out.eot = push_ent[1][0];
+  assign out.key   = push_ent[1][KEY_LSB+:KEY_W];
+  assign out.run   = push_ent[1][RUN_LSB+:LEVELS];
+  assign out.tag   = push_ent[1][ENT_TAG_LSB+:TAG_W];
+  assign out.fin   = push_ent[1][1];
+  assign out.eot   = push_ent[1][0];
 
   // Faults and events
-
-  assign tables_clearing = |{cell_clearing, store_clearing};
-
-  always_comb begin
-    any_busy = 1'b0;
-    for (int unsigned k = 1; k <= LEVELS; k++) begin
-      any_busy = any_busy || busy[k];
-    end
-  end
-
-  // Report one fault per cycle, the leaf first
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.err <= '0;
-      evt <= '0;
-    end else begin
-      err.err <= '0;
-      for (int k = LEVELS - 1; k >= 1; k--) begin
-        if (cell_err[k].valid) begin
-          err.err <= cell_err[k];
-        end
-      end
-      for (int k = 1; k <= LEVELS; k++) begin
-        if (cell_table_bad[k] || store_table_bad[k]) begin
-          err.err.valid <= 1'b1;
-          err.err.unit <= UNIT_TREE;
-          err.err.code <= ERR_TREE_TABLE;
-          err.err.run <= 32'(cell_table_bad[k] ? cell_table_chan[k] : store_table_chan[k]);
-          err.err.offset <= 32'(k);
-        end
-      end
-      if (cell_err[LEVELS].valid) begin
-        err.err <= cell_err[LEVELS];
-        err.err.offset <= 32'(pop.offset);
-      end
-      if (leaf_table_bad) begin
-        err.err.valid <= 1'b1;
-        err.err.unit <= UNIT_TREE;
-        err.err.code <= ERR_TREE_TABLE;
-        err.err.run <= 32'(leaf_table_run);
-        err.err.offset <= 32'(LEVELS);
-      end
-      evt <= '0;
-      evt.ecc_key_corr <= |evt_corr;
-      evt.ecc_key_uncorr <= |evt_uncorr;
-      evt.tree_parity <= |evt_parity;
-      evt.tree_table <= leaf_table_bad || |cell_table_bad || |store_table_bad;
-      evt.tree_defer <= |evt_defer;
-      evt.pred_hold <= pred_hold;
-    end
-  end
+  ibs_tree_report #(
+      .LEVELS(LEVELS)
+  ) u_report (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (job.flush),
+      .start           (job.start),
+      .cell_err        (cell_err),
+      .cell_table_bad  (cell_table_bad),
+      .cell_table_chan (cell_table_chan),
+      .store_table_bad (store_table_bad),
+      .store_table_chan(store_table_chan),
+      .leaf_table_bad  (leaf_table_bad),
+      .leaf_table_run  (leaf_table_run),
+      .leaf_offset     (pop.offset),
+      .evt_defer       (evt_defer),
+      .evt_parity      (evt_parity),
+      .evt_corr        (evt_corr),
+      .evt_uncorr      (evt_uncorr),
+      .pred_hold       (pred_hold),
+      .out_bad         (out.bad),
+      .err             (err.err),
+      .evt             (evt)
+  );
 
   logic unused;
   assign unused = ^{job.cfg, req_take[1], ref_valid[LEVELS], ref_chan[LEVELS],
                     ref_next_chan[LEVELS],
-                    push_chan[1], sweep_done[1], dec_chan[0], dec_chan[1],
-                    cell_table_chan[0], store_table_chan[0]};
+                    push_chan[1], sweep_done[1], dec_chan[0], dec_chan[1]};
 
 endmodule
