@@ -169,7 +169,27 @@ foreach unit $units {
   puts [format "%-20s %12s %8s %10s %12s %8s" {*}$row]
 }
 
-puts "== worst path in full"
+# The worst path to an endpoint can start at an input port and hide the register
+# paths into the same endpoint, so the worst path from a flip-flop to anything but
+# an output port is searched on its own
+puts "== worst register-to-register path"
+set register_worst ""
+foreach path_end [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+    -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack] {
+  if {![[get_property $path_end endpoint] is_top_level_port]} {
+    set register_worst $path_end
+    break
+  }
+}
+if {$register_worst eq ""} {
+  puts "worst register slack none"
+} else {
+  puts [format "worst register slack %.1f ps, depth %d, slowest %.1f ps, %s -> %s" \
+    [get_property $register_worst slack] [logic_depth $register_worst] \
+    [slowest_gate $register_worst] [get_full_name [get_property $register_worst startpoint]] \
+    [get_full_name [get_property $register_worst endpoint]]]
+}
+
 report_checks -path_delay max -format full -digits 1
 
 puts [format "total negative slack %.1f ps" [total_negative_slack -max]]
