@@ -15,6 +15,7 @@ PNR_TARGET ?= finish
 PNR_TOP ?=
 PNR_PARAMS ?= $(if $(filter ibs_top,$(PNR_TOP)),LEVELS $(PNR_LEVELS))
 PNR_NAME ?= $(PNR_TOP)
+PNR_FLOW ?=
 PNR_DIR = $(SYN_BUILD)/pnr$(if $(filter ibs_top,$(PNR_NAME)),,-$(PNR_NAME))
 SYN_PATHS ?= 5
 SYN_ORFS = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
@@ -39,7 +40,7 @@ include syn/units.mk
 define pnr_unit_run
 	@echo "== unit $(1): $($(1)_TOP) ($($(1)_PARAMS))"
 	@$(MAKE) --no-print-directory pnr PNR_NAME=$(1) PNR_TOP=$($(1)_TOP) PNR_PARAMS="$($(1)_PARAMS)" \
-	  SYN_EXTRA="$($(1)_EXTRA)" || echo $(1) >>$(SYN_BUILD)/pnr-failed.txt
+	  SYN_EXTRA="$($(1)_EXTRA)" PNR_FLOW="$($(1)_FLOW)" || echo $(1) >>$(SYN_BUILD)/pnr-failed.txt
 
 endef
 
@@ -50,7 +51,7 @@ define pnr_unit_report
 endef
 
 pnr-units:
-	@$(foreach unit,$(PNR_UNITS),printf '%-18s %-22s %s\n' $(unit) $($(unit)_TOP) "$($(unit)_PARAMS)";)
+	@$(foreach unit,$(PNR_UNITS),printf '%-18s %-22s %s\n' $(unit) $($(unit)_TOP) "$($(unit)_PARAMS)$(if $($(unit)_FLOW), with $($(unit)_FLOW))";)
 
 synth:
 	$(call syn_snapshot,$(SYN_DIR))
@@ -80,9 +81,9 @@ pnr:
 else
 pnr:
 	$(call syn_snapshot,$(PNR_DIR))
-	@echo "== OpenROAD flow on $(PNR_TOP) ($(PNR_PARAMS)), up to $(PNR_TARGET)"
+	@echo "== OpenROAD flow on $(PNR_TOP) ($(PNR_PARAMS)$(if $(PNR_FLOW), with $(PNR_FLOW))), up to $(PNR_TARGET)"
 	cd $(PNR_DIR) && $(SYN_ORFS) WORK_HOME=$(PNR_DIR) IBS_SRC=$(PNR_DIR)/src \
-	  IBS_TOP=$(PNR_TOP) IBS_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) $(PNR_TARGET)
+	  IBS_TOP=$(PNR_TOP) IBS_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) $(PNR_FLOW) $(PNR_TARGET)
 endif
 
 # Macro tiling and the layout-build wrappers against a reference model, with the macro simulation models

@@ -2,6 +2,8 @@
 
 # Parameters are copied by hand from the LEVELS 8 instances, because the flow
 # takes plain values. Units past about 50,000 cells are split into submodules.
+# <unit>_FLOW passes flow variables of its own, such as a lower utilization for
+# a unit with many ports.
 
 # Control and checkpoint
 PNR_UNITS += csr
@@ -111,6 +113,20 @@ PNR_UNITS += rf_gab
 rf_gab_TOP := ibs_rf_gab
 rf_gab_PARAMS := KEY_W 132 GROUPS 64
 
+# The chunk loads and the leaf placement have interface ports, so they are laid
+# out through wrappers with plain ports. TILE_W is 40 - LEVELS.
+PNR_UNITS += rf_fetch
+rf_fetch_TOP := ibs_rf_fetch_wrap
+rf_fetch_PARAMS := LEVELS 8 GROUPS 64 TILE_W 32
+rf_fetch_EXTRA := dv/unit/runform/ibs_rf_fetch_wrap.sv
+
+PNR_UNITS += rf_place
+rf_place_TOP := ibs_rf_place_wrap
+rf_place_PARAMS := LEVELS 8 KEY_W 132
+rf_place_EXTRA := dv/unit/runform/ibs_rf_place_wrap.sv
+# 3,056 ports need a die edge of about 300 um, which 30 % utilization does not give
+rf_place_FLOW := CORE_UTILIZATION=12
+
 # Merge tree, one cell and one store per level
 TREE_CELL_PARAMS = LEVELS 8 LEVEL $(1) KEY_W 132 LOOK $(if $(filter 8,$(1)),2,3) \
   SRC_LAT $(if $(filter 8,$(1)),4,1) OWED_INIT $(if $(filter 1,$(1)),0,8) \
@@ -148,6 +164,18 @@ tree_leaf_src_PARAMS := LEVELS 8 KEY_W 132
 PNR_UNITS += stall_predictor
 stall_predictor_TOP := ibs_stall_predictor
 stall_predictor_PARAMS := CH_W 7 WINDOW 5 COVER 2 DEPTH 16 CREDITS 8
+
+# The job control and the fault report hold the logic of ibs_tree outside its
+# cells, stores, leaf source and predictor. The rest of ibs_tree is wiring.
+PNR_UNITS += tree_ctrl
+tree_ctrl_TOP := ibs_tree_ctrl
+tree_ctrl_PARAMS := LEVELS 8
+
+PNR_UNITS += tree_report
+tree_report_TOP := ibs_tree_report
+tree_report_PARAMS := LEVELS 8
+# 982 ports, about as many pin sites as the die edge holds at 30 % utilization
+tree_report_FLOW := CORE_UTILIZATION=15
 
 # Output path. The integrity checker's normalizer is the key_norm unit.
 PNR_UNITS += out_asm
