@@ -87,6 +87,12 @@ gate on the path. A failing path with a gate slower than 400 ps is counted as
 load-bound, because before placement such a gate drives an unbuffered net
 with many loads.
 
+Each endpoint is listed with its worst path only. In a unit run, where most
+inputs are ports, a register endpoint is then often listed with a path from
+an input port, and the register paths into it are hidden. The line ``worst
+register slack`` therefore gives the worst path that starts at a flip-flop
+and does not end at an output port, searched on its own.
+
 Layout units
 ------------
 
@@ -124,10 +130,14 @@ out through a wrapper with plain ports that is kept next to its testbench.
      - ``ibs_staging_pay_bank``, one of the eight payload banks
    * - ``rf_sort_net_a`` to ``rf_sort_net_d``, ``rf_gab``
      - ``ibs_rf_sort_layers`` with layers 0 and 1, 2 to 4, 5 and 6, and 7 to 9 of the sorting network, and ``ibs_rf_gab``
+   * - ``rf_fetch``, ``rf_place``
+     - ``ibs_rf_fetch_wrap`` and ``ibs_rf_place_wrap``, the chunk loads and the leaf placement of the run former
    * - ``tree_cell_1`` to ``tree_cell_8``, ``tree_store_1``, ``tree_store_2``, ``tree_store_5`` to ``tree_store_7``, ``tree_leaf_src``, ``stall_predictor``
      - one tree cell per level and the stores of the other levels
    * - ``tree_store_3_bank``, ``tree_store_4_bank``
      - ``ibs_ram_1r1w``, one of the eight banks of the store of level 3 and of level 4
+   * - ``tree_ctrl``, ``tree_report``
+     - ``ibs_tree_ctrl``, the job state of the tree and the per-level copies of the job controls, and ``ibs_tree_report``, the fault mark on the output and the error and event registers
 
 Identical instances are laid out once. ``staging_pay_bank`` and the two
 store bank units stand for all eight banks of their module, ``ckpt_lane``
@@ -135,14 +145,42 @@ for every lane of both checkpoint count tables, and ``key_norm``
 stands for the normalizer of the staging and ``u_norm4`` of the integrity
 checker, which have the same parameters.
 
-The glue of the split units is not laid out. Neither are the modules with
-interface ports and no wrapper (``ibs_read_commit``, ``ibs_staging_admit``,
-``ibs_staging_pool``, ``ibs_staging_forecast``, ``ibs_rf_fetch``,
-``ibs_rf_place``, the checkpoint manager around its tables and queue, and the tree glue), the part of ``ibs_read_beats`` beside
-its sums, or the CRC trees and line pipeline of the integrity checker, which
-have no module of their own. The parameters in ``syn/units.mk`` are written
-out by hand from the instances, because ORFS needs them as plain values, so
-a change of a parameter in the RTL must be repeated there.
+The modules with interface ports and no wrapper (``ibs_read_commit``,
+``ibs_staging_admit``, ``ibs_staging_pool``, ``ibs_staging_forecast`` and the
+checkpoint manager around its tables and queue) are not laid out. Neither are
+``ibs_read_ctrl`` and ``ibs_staging_raise``, which have plain ports but no
+unit in ``syn/units.mk``. The parameters in ``syn/units.mk`` are written out
+by hand from the instances, because ORFS needs them as plain values, so a
+change of a parameter in the RTL must be repeated there.
+
+The glue that joins the laid-out children inside a split parent is not laid
+out. It is timed only by ``make synth`` at full size and by ``make synth
+SYN_LEVELS=8``, which take the whole block, so its paths are timed before
+placement, without wires, and never after a layout. The glue is the logic of
+these parents outside their laid-out children:
+
+- ``ibs_rf_sort_net`` around its four layer groups, with its seven ``fakeregfile_32x46`` macros
+- ``ibs_run_former`` around ``ibs_rf_fetch``, ``ibs_rf_gab``, ``ibs_rf_sort_net`` and ``ibs_rf_place``, which is the group table, the feed of complete groups, the collection of their rows and the buffer fault report
+- ``ibs_read_sums`` around its lanes and accumulator, and ``ibs_read_beats`` beside its sums
+- ``ibs_read_tags`` around its state and two tables, and ``ibs_read_sched`` and ``ibs_read_finish`` around their submodules
+- ``ibs_staging_pay`` around its banks, and ``ibs_staging`` around its submodules
+- ``ibs_tree_store`` of levels 3 and 4 around their banks
+- ``ibs_integrity`` around ``u_norm4``, its input stage and its output FIFO, which is its CRC trees and line pipeline
+- the OR of the event bits in ``ibs_top``
+
+``ibs_tree`` holds only wiring between its laid-out children, because its job
+control and fault report are the units ``tree_ctrl`` and ``tree_report``.
+
+A unit can pass flow variables of its own in ``<unit>_FLOW``. ``rf_place``
+has 3,056 ports. ``make pnr PNR_UNITS=rf_place PNR_TARGET=floorplan`` at the
+default utilization of 30 % gave a die of 59.4 um, and ``place_pins`` with the
+layers of the flow, run by hand on its ``2_floorplan.odb``, found only 2,412
+pin sites at its spacing of two tracks and asked for a die edge of 293.4 um.
+``rf_place`` is therefore laid out at ``CORE_UTILIZATION=12``, which gives a
+die of 92.8 um on which the same pin placement succeeds. ``tree_report`` has
+982 ports, which at about ten pin sites per micron would fill nearly every
+site of its die at 30 %, so it is laid out at ``CORE_UTILIZATION=15``. Its
+floorplan has not been run.
 
 The sizes below come from ``make synth`` runs of the parent module at
 ``LEVELS=8``, counted by instance, for example ``make synth
@@ -266,6 +304,69 @@ endpoint of these runs fails before placement.
      - 7,605
      - 791
      - 0
+   * - ``rf_fetch``
+     - 2,374
+     - 261
+     - 0
+   * - ``rf_place``
+     - 7,640
+     - 642
+     - 0
+   * - glue of ``ibs_run_former``
+     - 14,682
+     - 3,461
+     - 0
+   * - ``tree_ctrl``
+     - 143
+     - 50
+     - 0
+   * - ``tree_report``
+     - 1,187
+     - 88
+     - 0
+
+``rf_fetch``, ``rf_place``, ``tree_ctrl`` and ``tree_report`` were
+synthesized on their own, with the parameters of ``syn/units.mk``, by ``make
+synth SYN_TOP=<top> SYN_PARAMS="<parameters>" SYN_EXTRA=<wrapper>
+SYN_LEVELS=8 JOBS=2``, for example::
+
+   make synth SYN_TOP=ibs_rf_place_wrap SYN_PARAMS="LEVELS 8 KEY_W 132" SYN_EXTRA=dv/unit/runform/ibs_rf_place_wrap.sv SYN_LEVELS=8 JOBS=2
+   make synth SYN_TOP=ibs_tree_ctrl SYN_PARAMS="LEVELS 8" SYN_LEVELS=8 JOBS=2
+
+Their inputs are ports, so their worst register path is the ``worst register
+slack`` line of the timing report. No endpoint fails in any of the four runs.
+The glue of ``ibs_run_former`` is the part of ``u_former`` outside its
+submodules in ``make synth SYN_TOP=ibs_runform_syn SYN_PARAMS="LEVELS 8"
+SYN_EXTRA=dv/unit/runform/ibs_runform_syn.sv SYN_LEVELS=8 JOBS=2``. That run
+holds 166,884 cells, 51,826 flip-flops and 31 macros, launches every input from
+a register, and has no failing endpoint. Its worst register path, 887.1 ps,
+runs from ``tiles_out`` through the issue decision of ``rf_fetch`` to the
+group table.
+
+.. list-table:: Slack of the run former and tree units before placement, in ps
+   :header-rows: 1
+
+   * - Unit
+     - Worst register path
+     - Worst port path
+   * - ``rf_fetch``
+     - 1,277.2, ``left`` to ``chunks_out``, 15 cells
+     - 77.1, ``tiles_out`` through the issue decision to ``alloc_valid``
+   * - ``rf_place``
+     - 1,754.6, ``sweep_lane`` to itself
+     - 1,081.3, ``in_loc`` through the last-reader mark to ``wr_tag``
+   * - ``tree_ctrl``
+     - 1,953.6, ``fin_seen`` to ``cell_run``
+     - 612.9, ``store_clearing`` to ``tree_idle``
+   * - ``tree_report``
+     - 1,977.5, ``fault_seen`` to itself
+     - 644.6, ``evt_parity`` to ``out_bad``
+
+The port path of ``rf_fetch`` runs from an input to an output, so it carries
+both the input and the output delay of the SDC. In the block, ``tiles_out``
+comes from a register of ``ibs_run_former`` and ``alloc_valid`` writes its
+group table in the same cycle. A layout of the unit can fail on this path
+although the block would not.
 
 Flow settings
 -------------

@@ -15,7 +15,10 @@ once per level, an
 ``ibs_tree_store`` beside every cell except the leaf, an
 ``ibs_tree_leaf_src`` with its run tables in ``ibs_tree_leaf_table`` beside
 the leaf and one ``ibs_stall_predictor`` between cell ``DEEP_LEVELS`` and cell
-``DEEP_LEVELS + 1``.
+``DEEP_LEVELS + 1``. The job state, the per-level copies of the job controls
+and the idle flag are kept in ``ibs_tree_ctrl``, and the fault mark on the
+output and the error and event registers in ``ibs_tree_report``, so that
+``ibs_tree`` itself holds only wiring.
 
 Ports
 -----
