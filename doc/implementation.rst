@@ -156,8 +156,9 @@ change of a parameter in the RTL must be repeated there.
 The glue that joins the laid-out children inside a split parent is not laid
 out. It is timed only by ``make synth`` at full size and by ``make synth
 SYN_LEVELS=8``, which take the whole block, so its paths are timed before
-placement, without wires, and never after a layout. The glue is the logic of
-these parents outside their laid-out children:
+placement, without wires, and never after a layout. The latest runs of both
+were made on older RTL (see Results). The glue is the logic of these parents
+outside their laid-out children:
 
 - ``ibs_rf_sort_net`` around its four layer groups, with its seven ``fakeregfile_32x46`` macros
 - ``ibs_run_former`` around ``ibs_rf_fetch``, ``ibs_rf_gab``, ``ibs_rf_sort_net`` and ``ibs_rf_place``, which is the group table, the feed of complete groups, the collection of their rows and the buffer fault report
@@ -387,7 +388,7 @@ Flow settings
    * - Macro placement
      - ``MACRO_PLACE_HALO = 2 2``
    * - Floorplan
-     - ``CORE_UTILIZATION = 30``, ``PLACE_DENSITY = 0.55``
+     - ``CORE_UTILIZATION = 30`` (12 for ``rf_place`` and 15 for ``tree_report``), ``PLACE_DENSITY = 0.55``
    * - Detailed placement
      - ``-max_displacement 2000`` in every stage that places cells, through ``syn/stage_hooks.tcl``
    * - Hold repair
