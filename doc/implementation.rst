@@ -91,7 +91,9 @@ Each endpoint is listed with its worst path only. In a unit run, where most
 inputs are ports, a register endpoint is then often listed with a path from
 an input port, and the register paths into it are hidden. The line ``worst
 register slack`` therefore gives the worst path that starts at a flip-flop
-and does not end at an output port, searched on its own.
+and does not end at an output port, searched on its own among the 1,000 worst
+paths from flip-flops. It reads ``unknown`` when all of them end at outputs.
+Paths launched by a macro are not searched.
 
 Layout units
 ------------

@@ -174,15 +174,18 @@ foreach unit $units {
 # an output port is searched on its own
 puts "== worst register-to-register path"
 set register_worst ""
-foreach path_end [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
-    -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack] {
+set register_paths [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+  -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
+foreach path_end $register_paths {
   if {![[get_property $path_end endpoint] is_top_level_port]} {
     set register_worst $path_end
     break
   }
 }
-if {$register_worst eq ""} {
-  puts "worst register slack none"
+if {$register_worst eq "" && [llength $register_paths] >= 1000} {
+  puts "worst register slack unknown, the 1000 worst paths from flip-flops all end at outputs"
+} elseif {$register_worst eq ""} {
+  puts "worst register slack none, no path from a flip-flop ends at a register"
 } else {
   puts [format "worst register slack %.1f ps, depth %d, slowest %.1f ps, %s -> %s" \
     [get_property $register_worst slack] [logic_depth $register_worst] \
