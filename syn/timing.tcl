@@ -169,7 +169,30 @@ foreach unit $units {
   puts [format "%-20s %12s %8s %10s %12s %8s" {*}$row]
 }
 
-puts "== worst path in full"
+# The worst path to an endpoint can start at an input port and hide the register
+# paths into the same endpoint, so the worst path from a flip-flop to anything but
+# an output port is searched on its own
+puts "== worst register-to-register path"
+set register_worst ""
+set register_paths [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+  -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
+foreach path_end $register_paths {
+  if {![[get_property $path_end endpoint] is_top_level_port]} {
+    set register_worst $path_end
+    break
+  }
+}
+if {$register_worst eq "" && [llength $register_paths] >= 1000} {
+  puts "worst register slack unknown, the 1000 worst paths from flip-flops all end at outputs"
+} elseif {$register_worst eq ""} {
+  puts "worst register slack none, no path from a flip-flop ends at a register"
+} else {
+  puts [format "worst register slack %.1f ps, depth %d, slowest %.1f ps, %s -> %s" \
+    [get_property $register_worst slack] [logic_depth $register_worst] \
+    [slowest_gate $register_worst] [get_full_name [get_property $register_worst startpoint]] \
+    [get_full_name [get_property $register_worst endpoint]]]
+}
+
 report_checks -path_delay max -format full -digits 1
 
 puts [format "total negative slack %.1f ps" [total_negative_slack -max]]
