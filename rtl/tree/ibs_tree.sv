@@ -175,10 +175,13 @@ module ibs_tree #(
     // A store with macro banks reads each bank and its tables from channel registers of their
     // own, and the cell below writes each bank of a register-file store in the same way
     localparam int unsigned PARTS = !LEAF && 2 ** k > TABLE_MAX ? (ENT_W + MACRO_W - 1) / MACRO_W : 1;
-    localparam int unsigned READ_COPIES = !LEAF && 2 ** k >= COPY_MIN
+    // The leaf reads its arrival and pop tables, the key slots and the wake count from copies
+    localparam int unsigned LEAF_COPIES = 4;
+    localparam int unsigned READ_COPIES = LEAF ? LEAF_COPIES : 2 ** k >= COPY_MIN
         ? 2 * (LOOK > 2 ? 4 : 2) * PARTS + 1 : 1;
     localparam int unsigned PUSH_COPIES = k > 1 && 2 ** (k - 1) > TABLE_MAX
         ? 2 * (k - 1 <= DEEP_LEVELS ? 4 : 2) : 1;
+    localparam int unsigned WAKE_COPIES = LEAF && 2 ** (k - 1) > TABLE_MAX ? 5 : 1;
 
     logic                              rd_valid;
     logic [       CH_W-1:0]            rd_chan;
@@ -205,7 +208,7 @@ module ibs_tree #(
     logic [  ENT_POS_W-1:0]            pop_pos;
     logic                              wake_valid;
     logic [       CH_W-1:0]            wake_chan;
-    logic [       CH_W-1:0]            wake_next_chan;
+    logic [WAKE_COPIES-1:0][ CH_W-1:0] wake_next_chan;
     logic                              wake_a_ok;
     logic                              wake_b_ok;
     logic                              wake_to_a;
@@ -231,7 +234,8 @@ module ibs_tree #(
         .CREDITS    (k == DEEP_LEVELS ? PRED_DEPTH : REQ_DEPTH),
         .TABLE_MAX  (TABLE_MAX),
         .READ_COPIES(READ_COPIES),
-        .PUSH_COPIES(PUSH_COPIES)
+        .PUSH_COPIES(PUSH_COPIES),
+        .WAKE_COPIES(WAKE_COPIES)
     ) u_cell (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -306,9 +310,11 @@ module ibs_tree #(
 
     if (LEAF) begin : g_leaf
       ibs_tree_leaf_src #(
-          .LEVELS(LEVELS),
-          .KEY_W (KEY_W),
-          .ENT_W (ENT_W)
+          .LEVELS     (LEVELS),
+          .KEY_W      (KEY_W),
+          .ENT_W      (ENT_W),
+          .READ_COPIES(READ_COPIES),
+          .WAKE_COPIES(WAKE_COPIES)
       ) u_src (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -317,6 +323,7 @@ module ibs_tree #(
           .clearing       (leaf_clearing),
           .rd_valid       (rd_valid),
           .rd_chan        (rd_chan),
+          .rd_chan_copy   (rd_chan_copy),
           .snap_a         (snap_a),
           .snap_b         (snap_b),
           .snap_cnt_a     (snap_cnt_a),
@@ -378,7 +385,7 @@ module ibs_tree #(
       assign store_table_chan[k] = '0;
 
       logic unused_leaf;
-      assign unused_leaf = ^{q_chan, rd_chan_copy};
+      assign unused_leaf = ^q_chan;
     end else begin : g_store
       localparam int unsigned STORE_COPIES = 2 ** k > TABLE_MAX ? 2 * (LOOK > 2 ? 4 : 2) : 1;
 

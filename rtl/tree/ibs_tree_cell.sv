@@ -13,6 +13,7 @@ module ibs_tree_cell #(
     parameter int unsigned TABLE_MAX = 256,
     parameter int unsigned READ_COPIES = 1,
     parameter int unsigned PUSH_COPIES = 1,
+    parameter int unsigned WAKE_COPIES = 1,
     localparam bit ROOT = LEVEL == 1,
     localparam bit LEAF = LEVEL == LEVELS,
     localparam int unsigned ENT_W = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
@@ -80,13 +81,13 @@ module ibs_tree_cell #(
     output logic [ibs_pkg::ENT_POS_W-1:0] pop_pos,
 
     // Input source wake
-    input logic            wake_valid,
-    input logic [CH_W-1:0] wake_chan,
-    input logic [CH_W-1:0] wake_next_chan,
-    input logic            wake_a_ok,
-    input logic            wake_b_ok,
-    input logic            wake_to_a,
-    input logic            wake_to_b,
+    input logic                             wake_valid,
+    input logic [       CH_W-1:0]           wake_chan,
+    input logic [WAKE_COPIES-1:0][CH_W-1:0] wake_next_chan,
+    input logic                             wake_a_ok,
+    input logic                             wake_b_ok,
+    input logic                             wake_to_a,
+    input logic                             wake_to_b,
 
     // Faults and events
     output logic                     clearing,
@@ -187,7 +188,7 @@ module ibs_tree_cell #(
       .wake_enq      (wake_enq),
       .wake_valid    (wake_valid),
       .wake_chan     (wake_chan),
-      .wake_next_chan(wake_next_chan),
+      .wake_next_chan(wake_next_chan[0]),
       .wake_tag      (wake_tag),
       .rq_take       (rq_take),
       .rq_chan       (rq_chan),
@@ -407,6 +408,14 @@ module ibs_tree_cell #(
     assign pipe_bits[s] = pipe[s];
   end
 
+  // Compare the wake against a read copy of the item channel at the leaf, which is exact while
+  // the item is valid, to keep the compare off the loaded item channel
+  item_t flight_item;
+
+  assign flight_item.valid = r_item.valid;
+  assign flight_item.retry = r_item.retry;
+  assign flight_item.chan  = LEAF && READ_COPIES > 1 ? rd_chan_copy[READ_COPIES-1] : r_item.chan;
+
   ibs_tree_cell_flight #(
       .CH_W   (CH_W),
       .SRC_LAT(SRC_LAT)
@@ -419,11 +428,11 @@ module ibs_tree_cell #(
       .sweeping      (sweeping),
       .sweep_chan    (sweep_chan),
       .pipe          (pipe_bits),
-      .item          (r_item),
+      .item          (flight_item),
       .c1_chan       (c1.chan),
       .c2_chan       (c2.chan),
       .wake_chan     (wake_chan),
-      .wake_next_chan(wake_next_chan),
+      .wake_next_chan(wake_next_chan[0]),
       .behind        (behind),
       .wake_flight   (wake_flight),
       .sweep_c2      (sweep_c2),
@@ -475,10 +484,11 @@ module ibs_tree_cell #(
   end
 
   ibs_tree_cell_table #(
-      .CH_W     (CH_W),
-      .OWED_W   (OWED_W),
-      .OWED_INIT(OWED_INIT),
-      .TABLE_MAX(TABLE_MAX)
+      .CH_W       (CH_W),
+      .OWED_W     (OWED_W),
+      .OWED_INIT  (OWED_INIT),
+      .TABLE_MAX  (TABLE_MAX),
+      .WAKE_COPIES(WAKE_COPIES)
   ) u_table (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -5,6 +5,7 @@ module ibs_tree_cell_table #(
     parameter int unsigned OWED_W = 4,
     parameter int unsigned OWED_INIT = 8,
     parameter int unsigned TABLE_MAX = 256,
+    parameter int unsigned WAKE_COPIES = 1,
     localparam int unsigned NCH = 2 ** CH_W
 ) (
     input  logic clk,
@@ -41,15 +42,15 @@ module ibs_tree_cell_table #(
     input logic [CH_W-1:0] skip_chan,
 
     // Woken channel, and its address a cycle ahead
-    input  logic [  CH_W-1:0] wake_next_chan,
-    input  logic              wake_valid,
-    input  logic [  CH_W-1:0] wake_chan,
-    output logic [OWED_W-1:0] wake_owed,
-    output logic              wake_queued,
-    output logic              wake_exh_a,
-    output logic              wake_exh_b,
-    output logic              wake_tag,
-    input  logic              wake_enq,
+    input  logic [WAKE_COPIES-1:0][CH_W-1:0] wake_next_chan,
+    input  logic                             wake_valid,
+    input  logic [       CH_W-1:0]           wake_chan,
+    output logic [     OWED_W-1:0]           wake_owed,
+    output logic                             wake_queued,
+    output logic                             wake_exh_a,
+    output logic                             wake_exh_b,
+    output logic                             wake_tag,
+    input  logic                             wake_enq,
 
     // Retry taken from a queue, with the tag it was queued with
     input logic            deq,
@@ -150,6 +151,13 @@ module ibs_tree_cell_table #(
     localparam int unsigned PORT_WAKE = 1;
     localparam int unsigned PORT_SIDE = 2;
 
+    // Give each table its own copy of the wake channel, when there are copies. The first goes to
+    // the logic of the cell.
+    localparam int unsigned WAKE_CELL = WAKE_COPIES > 1 ? 1 : 0;
+    localparam int unsigned WAKE_WOKEN = WAKE_COPIES > 2 ? 2 : 0;
+    localparam int unsigned WAKE_TAKEN = WAKE_COPIES > 3 ? 3 : 0;
+    localparam int unsigned WAKE_SKIPPED = WAKE_COPIES > 4 ? 4 : 0;
+
     // Owed counts are kept relative to their job-start value, so a swept word starts the job
     typedef struct packed {
       logic [OWED_W-1:0] owed_rel;
@@ -175,15 +183,21 @@ module ibs_tree_cell_table #(
     logic [1:0][CH_W-1:0] awake_raddr;
     logic [PORTS-1:0] skipped_bad;
     logic [PORTS-1:0][CH_W-1:0] port_raddr;
+    logic [1:0][CH_W-1:0] woken_raddr;
+    logic [1:0][CH_W-1:0] taken_raddr;
     logic [PORTS-1:0][CH_W-1:0] skip_raddr;
 
     assign port_raddr[PORT_CELL] = next_chan;
-    assign port_raddr[PORT_WAKE] = wake_next_chan;
+    assign port_raddr[PORT_WAKE] = wake_next_chan[WAKE_CELL];
     assign port_raddr[PORT_SIDE] = req_next_chan;
+    assign woken_raddr[PORT_CELL] = next_chan;
+    assign woken_raddr[PORT_WAKE] = wake_next_chan[WAKE_WOKEN];
+    assign taken_raddr[PORT_CELL] = next_chan;
+    assign taken_raddr[PORT_WAKE] = wake_next_chan[WAKE_TAKEN];
     assign awake_raddr[0] = next_chan;
     assign awake_raddr[1] = req_next_chan;
     assign skip_raddr[PORT_CELL] = next_chan;
-    assign skip_raddr[PORT_WAKE] = wake_next_chan;
+    assign skip_raddr[PORT_WAKE] = wake_next_chan[WAKE_SKIPPED];
     assign skip_raddr[PORT_SIDE] = skip_chan;
 
     // Record a skipped request a cycle after its admission, once its count is read
@@ -238,7 +252,7 @@ module ibs_tree_cell_table #(
         .waddr   (wake_chan),
         .wdata   (!woken_rdata[PORT_WAKE]),
         .re      ('1),
-        .raddr   (port_raddr[1:0]),
+        .raddr   (woken_raddr),
         .rdata   (woken_rdata),
         .rbad    (woken_bad)
     );
@@ -257,7 +271,7 @@ module ibs_tree_cell_table #(
         .waddr   (deq_chan),
         .wdata   (deq_tag),
         .re      ('1),
-        .raddr   (port_raddr[1:0]),
+        .raddr   (taken_raddr),
         .rdata   (taken_rdata),
         .rbad    (taken_bad)
     );

@@ -1,14 +1,16 @@
 // Leaf key source over the staging key slots
 
 module ibs_tree_leaf_src #(
-    parameter  int unsigned LEVELS = 12,
-    parameter  int unsigned KEY_W  = 132,
-    parameter  int unsigned ENT_W  = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
-    localparam int unsigned LOOK   = 2,
-    localparam int unsigned CH_W   = LEVELS - 1,
+    parameter int unsigned LEVELS = 12,
+    parameter int unsigned KEY_W = 132,
+    parameter int unsigned ENT_W = KEY_W + LEVELS + ibs_pkg::ENT_FIXED_W,
+    parameter int unsigned READ_COPIES = 1,
+    parameter int unsigned WAKE_COPIES = 1,
+    localparam int unsigned LOOK = 2,
+    localparam int unsigned CH_W = LEVELS - 1,
     localparam int unsigned LOOK_W = 2,
     localparam int unsigned SLOT_W = KEY_W + ibs_pkg::TAG_W,
-    localparam int unsigned CW_W   = SLOT_W + ibs_secded_pkg::chk_bits(SLOT_W)
+    localparam int unsigned CW_W = SLOT_W + ibs_secded_pkg::chk_bits(SLOT_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,16 +19,17 @@ module ibs_tree_leaf_src #(
     output logic clearing,
 
     // Read of both runs of one channel
-    input  logic                         rd_valid,
-    input  logic [  CH_W-1:0]            rd_chan,
-    output logic [  LOOK-1:0][ENT_W-1:0] snap_a,
-    output logic [  LOOK-1:0][ENT_W-1:0] snap_b,
-    output logic [LOOK_W-1:0]            snap_cnt_a,
-    output logic [LOOK_W-1:0]            snap_cnt_b,
-    output logic [  LOOK-1:0]            snap_corr_a,
-    output logic [  LOOK-1:0]            snap_corr_b,
-    output logic [  LOOK-1:0]            snap_bad_a,
-    output logic [  LOOK-1:0]            snap_bad_b,
+    input  logic                              rd_valid,
+    input  logic [       CH_W-1:0]            rd_chan,
+    input  logic [READ_COPIES-1:0][ CH_W-1:0] rd_chan_copy,
+    output logic [       LOOK-1:0][ENT_W-1:0] snap_a,
+    output logic [       LOOK-1:0][ENT_W-1:0] snap_b,
+    output logic [     LOOK_W-1:0]            snap_cnt_a,
+    output logic [     LOOK_W-1:0]            snap_cnt_b,
+    output logic [       LOOK-1:0]            snap_corr_a,
+    output logic [       LOOK-1:0]            snap_corr_b,
+    output logic [       LOOK-1:0]            snap_bad_a,
+    output logic [       LOOK-1:0]            snap_bad_b,
 
     // Live state of the channel in the decision stage, addressed a cycle ahead
     input  logic [CH_W-1:0] q_next_chan,
@@ -44,13 +47,13 @@ module ibs_tree_leaf_src #(
     input logic [       2:0] pop_pos,
 
     // Channel touched by an arriving chunk
-    output logic            wake_valid,
-    output logic [CH_W-1:0] wake_chan,
-    output logic [CH_W-1:0] wake_next_chan,
-    output logic            wake_a_ok,
-    output logic            wake_b_ok,
-    output logic            wake_to_a,
-    output logic            wake_to_b,
+    output logic                             wake_valid,
+    output logic [       CH_W-1:0]           wake_chan,
+    output logic [WAKE_COPIES-1:0][CH_W-1:0] wake_next_chan,
+    output logic                             wake_a_ok,
+    output logic                             wake_b_ok,
+    output logic                             wake_to_a,
+    output logic                             wake_to_b,
 
     // Key slot reads, frees and arrivals
     output logic [              CH_W-1:0] rd_next_chan,
@@ -92,6 +95,11 @@ module ibs_tree_leaf_src #(
   localparam int unsigned KEY_LSB = RUN_LSB + LEVELS;
   localparam int unsigned LAT = ibs_pkg::KEYSLOT_RD_LAT;
 
+  // Read copies of the item channel, each exact while the item is valid
+  localparam int unsigned COPY_ARRIVE = 0;
+  localparam int unsigned COPY_POP = READ_COPIES > 1 ? 1 : 0;
+  localparam int unsigned COPY_SLOT = READ_COPIES > 2 ? 2 : 0;
+
   logic              item_valid;
   logic [  CH_W-1:0] item_chan;
   logic [       2:0] item_pos_a;
@@ -118,6 +126,53 @@ module ibs_tree_leaf_src #(
   snap_t snap_now;
   snap_t snap_pipe[LAT+1];
 
+  // Arrival registers
+
+  localparam int unsigned CHUNK_W = ibs_pkg::RUN_LEN_W - 2;
+
+  logic arrive_valid;
+  logic [LEVELS-1:0] arrive_run;
+  logic [2:0] arrive_first;
+  logic [2:0] arrive_count;
+  logic arrive_last;
+  logic arrive_eot;
+  logic [CH_W-1:0] table_next_chan;
+  (* keep *) logic [WAKE_COPIES-1:0][CH_W-1:0] wake_next_r;
+  (* keep *) logic chunk_we_r;
+  (* keep *) logic [LEVELS:0] chunk_waddr_r;
+  (* keep *) logic [CHUNK_W:0] chunk_wdata_r;
+
+  // Take every arrival into registers of the leaf, with a copy of its channel for each group of
+  // table pins, so that the staging register drives only these. The wake reaches the cell a
+  // cycle later than the arrival.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      arrive_valid <= 1'b0;
+      arrive_run <= '0;
+      arrive_first <= '0;
+      arrive_count <= '0;
+      arrive_last <= 1'b0;
+      arrive_eot <= 1'b0;
+      wake_next_r <= '0;
+      chunk_we_r <= 1'b0;
+      chunk_waddr_r <= '0;
+      chunk_wdata_r <= '0;
+    end else begin
+      arrive_valid <= avail_valid;
+      arrive_run <= avail_run;
+      arrive_first <= avail_first;
+      arrive_count <= avail_count;
+      arrive_last <= avail_last;
+      arrive_eot <= avail_eot;
+      wake_next_r <= {WAKE_COPIES{avail_run[LEVELS-1:1]}};
+      chunk_we_r <= avail_valid;
+      chunk_waddr_r <= {avail_run, avail_first[2]};
+      chunk_wdata_r <= {^avail_chunk, avail_chunk};
+    end
+  end
+
+  assign wake_next_chan = wake_next_r;
+
   logic [KEY_W-1:0] key_dec[4];
   logic [ibs_pkg::TAG_W-1:0] tag_dec[4];
   logic corr_dec[4];
@@ -134,6 +189,8 @@ module ibs_tree_leaf_src #(
       .clearing      (clearing),
       .rd_valid      (rd_valid),
       .rd_chan       (rd_chan),
+      .rd_arrive_chan(rd_chan_copy[COPY_ARRIVE]),
+      .rd_pop_chan   (rd_chan_copy[COPY_POP]),
       .item_valid    (item_valid),
       .item_chan     (item_chan),
       .item_pos_a    (item_pos_a),
@@ -150,15 +207,15 @@ module ibs_tree_leaf_src #(
       .q_b_fin       (q_b_fin),
       .pop_valid     (pop_valid),
       .pop_idx       (pop_idx),
-      .avail_valid   (avail_valid),
-      .avail_run     (avail_run),
-      .avail_first   (avail_first),
-      .avail_count   (avail_count),
-      .avail_last    (avail_last),
-      .avail_eot     (avail_eot),
+      .avail_valid   (arrive_valid),
+      .avail_run     (arrive_run),
+      .avail_first   (arrive_first),
+      .avail_count   (arrive_count),
+      .avail_last    (arrive_last),
+      .avail_eot     (arrive_eot),
       .wake_valid    (wake_valid),
       .wake_chan     (wake_chan),
-      .wake_next_chan(wake_next_chan),
+      .wake_next_chan(table_next_chan),
       .wake_a_ok     (wake_a_ok),
       .wake_b_ok     (wake_b_ok),
       .wake_to_a     (wake_to_a),
@@ -170,11 +227,12 @@ module ibs_tree_leaf_src #(
   // The table follows the item channel itself to read the live state a cycle earlier, so the
   // channel that the cell sends ahead is left to the bound checker
   logic unused_next;
-  assign unused_next = ^q_next_chan;
+  assign unused_next = ^{q_next_chan, table_next_chan};
 
   // Issue the key slot read once the positions are back. The channel goes out a cycle ahead as
   // well, because the table read that returns the positions takes that cycle.
-  assign rd_next_chan = rd_chan;
+  // The key slots take the read channel a cycle ahead and use it only when the read is valid
+  assign rd_next_chan = rd_chan_copy[COPY_SLOT];
   assign rd_en = item_valid;
   assign rd_chan_o = item_chan;
   assign rd_pos_a0 = item_pos_a;
@@ -270,8 +328,6 @@ module ibs_tree_leaf_src #(
   end
 
   // Chunk number of every run half, with even parity
-  localparam int unsigned CHUNK_W = ibs_pkg::RUN_LEN_W - 2;
-
   logic [CHUNK_W:0] chunk_word;
   logic [1:0] pop_slot_q;
 
@@ -280,9 +336,9 @@ module ibs_tree_leaf_src #(
       .DEPTH(2 * NRUN)
   ) u_chunk (
       .clk  (clk),
-      .we   (avail_valid),
-      .waddr({avail_run, avail_first[2]}),
-      .wdata({^avail_chunk, avail_chunk}),
+      .we   (chunk_we_r),
+      .waddr(chunk_waddr_r),
+      .wdata(chunk_wdata_r),
       .re   (pop_valid),
       .raddr({pop_idx, pop_pos[2]}),
       .rdata(chunk_word)

@@ -14,6 +14,8 @@ module ibs_tree_leaf_table #(
     // Item read, answered one cycle later
     input  logic            rd_valid,
     input  logic [CH_W-1:0] rd_chan,
+    input  logic [CH_W-1:0] rd_arrive_chan,
+    input  logic [CH_W-1:0] rd_pop_chan,
     output logic            item_valid,
     output logic [CH_W-1:0] item_chan,
     output logic [     2:0] item_pos_a,
@@ -100,6 +102,8 @@ module ibs_tree_leaf_table #(
   logic [LEAD-1:0][CH_W-1:0] lead_chan;
   logic [PORTS-1:0] port_re;
   logic [PORTS-1:0][CH_W-1:0] port_raddr;
+  logic [PORTS-1:0][CH_W-1:0] arrive_raddr;
+  logic [PORTS-1:0][CH_W-1:0] pop_raddr;
   arrive_word_t arrive_rdata[PORTS];
   pop_word_t pop_rdata[PORTS];
 
@@ -109,6 +113,14 @@ module ibs_tree_leaf_table #(
   assign port_raddr[PORT_LIVE] = lead_chan[LEAD-2];
   assign port_re[PORT_ARRIVE] = avail_valid;
   assign port_raddr[PORT_ARRIVE] = avail_run[LEVELS-1:1];
+
+  // Address the item port of each table from a copy of the item channel of its own
+  always_comb begin
+    arrive_raddr = port_raddr;
+    pop_raddr = port_raddr;
+    arrive_raddr[PORT_ITEM] = rd_arrive_chan;
+    pop_raddr[PORT_ITEM] = rd_pop_chan;
+  end
 
   // Keep one copy of each table per read port, each written from registers of its own, so no
   // net drives the pins of more than one copy. The RAM is written a cycle after the write port.
@@ -146,7 +158,7 @@ module ibs_tree_leaf_table #(
         .waddr(arrive_waddr_r),
         .wdata(arrive_wdata_r),
         .re   (port_re[p]),
-        .raddr(port_raddr[p]),
+        .raddr(arrive_raddr[p]),
         .rdata(arrive_rdata[p])
     );
 
@@ -159,7 +171,7 @@ module ibs_tree_leaf_table #(
         .waddr(pop_waddr_r),
         .wdata(pop_wdata_r),
         .re   (port_re[p]),
-        .raddr(port_raddr[p]),
+        .raddr(pop_raddr[p]),
         .rdata(pop_rdata[p])
     );
   end

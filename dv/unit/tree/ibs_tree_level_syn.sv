@@ -87,11 +87,12 @@ module ibs_tree_level_syn
   localparam int unsigned LOOK_W = $clog2(LOOK + 1);
   localparam int unsigned OWED_INIT = LEVEL - 1 <= DEEP_LEVELS ? 8 : 2;
   localparam int unsigned PARTS = !LEAF && 2 ** LEVEL > 256 ? (ENT_W + 63) / 64 : 1;
-  localparam int unsigned READ_COPIES = !LEAF && 2 ** LEVEL >= 32
+  localparam int unsigned READ_COPIES = LEAF ? 4 : 2 ** LEVEL >= 32
       ? 2 * (LOOK > 2 ? 4 : 2) * PARTS + 1 : 1;
   localparam int unsigned PUSH_COPIES = LEVEL > 1 && 2 ** (LEVEL - 1) > 256
       ? 2 * (LEVEL - 1 <= DEEP_LEVELS ? 4 : 2) : 1;
   localparam int unsigned STORE_COPIES = !LEAF && 2 ** LEVEL > 256 ? 2 * (LOOK > 2 ? 4 : 2) : 1;
+  localparam int unsigned WAKE_COPIES = LEAF && 2 ** (LEVEL - 1) > 256 ? 5 : 1;
 
   // Launch every input from a register, as the neighbouring cells do, so that the paths into
   // the macro pins of this level are timed from registers. The refill channel sent a cycle
@@ -195,7 +196,7 @@ module ibs_tree_level_syn
   logic [ENT_POS_W-1:0] pop_pos;
   logic wake_valid;
   logic [CH_W-1:0] wake_chan;
-  logic [CH_W-1:0] wake_next_chan;
+  logic [WAKE_COPIES-1:0][CH_W-1:0] wake_next_chan;
   logic wake_a_ok;
   logic wake_b_ok;
   logic wake_to_a;
@@ -204,6 +205,31 @@ module ibs_tree_level_syn
   logic source_clearing;
   logic cell_bad;
   logic [CH_W-1:0] cell_chan;
+  logic cell_ref_valid;
+  logic [IN_W-1:0] cell_ref_chan;
+  logic [IN_W-1:0] cell_ref_next_chan;
+  logic cell_ref_take;
+  logic [CH_W-1:0] cell_q_chan;
+
+  // Leave the refill outputs and the decision channel of the leaf open and hold its refill take
+  // low, as the whole tree does, so that no path ends at them
+  if (LEAF) begin : g_leaf_refill
+    assign ref_valid = 1'b0;
+    assign ref_chan = '0;
+    assign ref_next_chan = '0;
+    assign q_chan = '0;
+    assign cell_ref_take = 1'b0;
+
+    logic unused_refill;
+    assign unused_refill = ^{cell_ref_valid, cell_ref_chan, cell_ref_next_chan, cell_q_chan,
+                             ref_take_q};
+  end else begin : g_refill
+    assign ref_valid = cell_ref_valid;
+    assign ref_chan = cell_ref_chan;
+    assign ref_next_chan = cell_ref_next_chan;
+    assign q_chan = cell_q_chan;
+    assign cell_ref_take = ref_take_q;
+  end
 
   // Requests, through the stall predictor below the deep levels
   logic cell_req_valid;
@@ -255,7 +281,8 @@ module ibs_tree_level_syn
       .CREDITS    (LEVEL == DEEP_LEVELS ? 16 : 8),
       .TABLE_MAX  (256),
       .READ_COPIES(READ_COPIES),
-      .PUSH_COPIES(PUSH_COPIES)
+      .PUSH_COPIES(PUSH_COPIES),
+      .WAKE_COPIES(WAKE_COPIES)
   ) u_cell (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -274,10 +301,10 @@ module ibs_tree_level_syn
       .push_chan     (push_chan),
       .push_chan_copy(push_chan_copy),
       .push_ent      (push_ent),
-      .ref_valid     (ref_valid),
-      .ref_chan      (ref_chan),
-      .ref_next_chan (ref_next_chan),
-      .ref_take      (ref_take_q),
+      .ref_valid     (cell_ref_valid),
+      .ref_chan      (cell_ref_chan),
+      .ref_next_chan (cell_ref_next_chan),
+      .ref_take      (cell_ref_take),
       .rd_valid      (rd_valid),
       .rd_chan       (rd_chan),
       .rd_chan_copy  (rd_chan_copy),
@@ -289,7 +316,7 @@ module ibs_tree_level_syn
       .snap_corr_b   (snap_corr_b),
       .snap_bad_a    (snap_bad_a),
       .snap_bad_b    (snap_bad_b),
-      .q_chan        (q_chan),
+      .q_chan        (cell_q_chan),
       .q_next_chan   (q_next_chan),
       .q_a_some      (q_a_some),
       .q_a_more      (q_a_more),
@@ -325,9 +352,11 @@ module ibs_tree_level_syn
     logic [LEVELS-1:0] leaf_run;
 
     ibs_tree_leaf_src #(
-        .LEVELS(LEVELS),
-        .KEY_W (KEY_W),
-        .ENT_W (ENT_W)
+        .LEVELS     (LEVELS),
+        .KEY_W      (KEY_W),
+        .ENT_W      (ENT_W),
+        .READ_COPIES(READ_COPIES),
+        .WAKE_COPIES(WAKE_COPIES)
     ) u_src (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -336,6 +365,7 @@ module ibs_tree_level_syn
         .clearing       (source_clearing),
         .rd_valid       (rd_valid),
         .rd_chan        (rd_chan),
+        .rd_chan_copy   (rd_chan_copy),
         .snap_a         (snap_a),
         .snap_b         (snap_b),
         .snap_cnt_a     (snap_cnt_a),
@@ -396,7 +426,7 @@ module ibs_tree_level_syn
 
     logic unused_leaf;
     assign unused_leaf = ^{below_valid_q, below_idx_q, below_ent_q, below_next_idx_q, leaf_run[0],
-                           rd_chan_copy, below_copy_q};
+                           below_copy_q};
   end else begin : g_store
     ibs_tree_store #(
         .LEVEL      (LEVEL),
@@ -420,7 +450,7 @@ module ibs_tree_level_syn
         .snap_b        (snap_b),
         .snap_cnt_a    (snap_cnt_a),
         .snap_cnt_b    (snap_cnt_b),
-        .q_chan        (q_chan),
+        .q_chan        (cell_q_chan),
         .q_next_chan   (q_next_chan),
         .q_a_some      (q_a_some),
         .q_a_more      (q_a_more),

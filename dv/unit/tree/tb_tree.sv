@@ -471,7 +471,8 @@ module tb_tree #(
     if (!rst_n) begin
       for (int age = 0; age < HAZARD_AGE; age++) write_chan[age] = -1;
     end else begin
-      if (`TB_LEAF.pop_valid && `TB_LEAF.avail_valid && `TB_LEAF.pop_idx == `TB_LEAF.avail_run)
+      if (`TB_LEAF.pop_valid && `TB_LEAF.u_table.avail_valid
+          && `TB_LEAF.pop_idx == `TB_LEAF.u_table.avail_run)
         hazard_same_run++;
       if (`TB_LEAF.u_table.rd_valid) begin
         for (int age = 0; age < HAZARD_AGE; age++) begin
@@ -789,12 +790,13 @@ module tb_tree #(
           `TB_FLIP(`TB_LEAF.u_table.g_copy[1].u_pop.rdata)
         end
         2: begin
-          @(negedge clk);
+          // The leaf registers the arrival, and its read returns a cycle later
+          repeat (2) @(negedge clk);
           flip_run = 2 * chan;
           `TB_FLIP(`TB_LEAF.u_table.g_copy[2].u_arrive.rdata)
         end
         3: begin
-          @(negedge clk);
+          repeat (2) @(negedge clk);
           flip_run = 2 * chan;
           `TB_FLIP(`TB_LEAF.u_table.g_copy[2].u_pop.rdata)
         end
