@@ -9,6 +9,12 @@ DEEP_LEVELS = 7
 WINDOW = 9
 COVER = 2
 
+# Latencies of the RTL: a release becomes readable in cell DEEP_LEVELS 8 cycles after it leaves
+# the window, plus the cycle of the predictor's release register, and a refill between deep
+# cells takes 6 cycles
+BOUNDARY_LAT = 9
+DEEP_LAT = 6
+
 
 def run(level, depth, boundary_lat, deep_lat, cycles, seed):
     rnd = random.Random(seed)
@@ -82,7 +88,7 @@ def write_figures(path, cycles, seeds):
     # Depth 8 with the latencies of the RTL, for every deep cell
     lines = []
     for level in range(1, DEEP_LEVELS + 1):
-        rates = [run(level, 8, 8, 6, cycles, seed) for seed in range(seeds)]
+        rates = [run(level, 8, BOUNDARY_LAT, DEEP_LAT, cycles, seed) for seed in range(seeds)]
         mean = sum(rates) / len(rates)
         print(
             f"MODEL deep_rate_cell{level} depth 8, RTL latencies: mean {mean:.4f}, "
@@ -107,10 +113,10 @@ def main():
         return
 
     cases = [
-        ("RTL latencies", 8, 8, 6),
+        ("RTL latencies", 8, BOUNDARY_LAT, DEEP_LAT),
         ("one-cycle latencies", 8, 1, 1),
-        ("RTL latencies", 16, 8, 6),
-        ("RTL latencies", 24, 8, 6),
+        ("RTL latencies", 16, BOUNDARY_LAT, DEEP_LAT),
+        ("RTL latencies", 24, BOUNDARY_LAT, DEEP_LAT),
     ]
     for level in (6, 7):
         for name, depth, boundary_lat, deep_lat in cases:
