@@ -585,14 +585,14 @@ register, so their paths start at a flip-flop as in the whole block.
      - 629.8
      - same with ``LEVEL 8``
    * - Tree level 11
-     - 98,254, 14,392, 208
+     - 25,275, 2,110, 256
      - -305.7 (656), push channel of the cell below through admission to a bank tile's read address
-     - 57.9
+     - 41.3, store pop table read through the pop to the pop table write data (1,152.1 ps gate). 57.9 before the toggle tables moved onto macros.
      - same with ``LEVEL 11``
    * - Tree level 12
-     - 175,022, 27,609, 288
-     - -552.7 (38), leaf pop table through the pop decision to the pop write register
-     - -264.6 (7 endpoints, all in the cell), ``avail_run_q`` to the cell's wake and dequeue copies. The leaf source has 68.4.
+     - 30,083, 3,180, 384
+     - -762.3 (570), request queue read pointer through the admission and the loaded item channel to ``wake_flight``, with the toggle tables on macros
+     - 65.1, with the leaf arrival registers and item channel copies (pending-pop match through the winner select to ``leaf_pop_pos``)
      - same with ``LEVEL 12``
    * - Run former
      - 165,902, 51,424, 31
@@ -607,9 +607,9 @@ register, so their paths start at a flip-flop as in the whole block.
 
 The run former unit does not reproduce the full-size failure, because in the
 block the same staging register also drives the staging's own last-key
-table. The level-12 run still fails in the cell, and its port path to
-``ref_next_chan`` (-576.1 ps) is an artefact of the wrapper, which loads an
-output that ``ibs_tree`` leaves open at the leaf.
+table. The tree-level wrapper leaves the refill outputs of the leaf open, as
+``ibs_tree`` does, so the level-12 port path to ``ref_next_chan`` (-576.1 ps
+in the earlier run) no longer appears. Its worst port path has 689.6 ps.
 
 Layouts
 ~~~~~~~
@@ -695,10 +695,10 @@ Known limitations
 -----------------
 
 Full-size timing is not closed after two attempts (see Full-size synthesis).
-The unit syntheses show the failing paths of tree levels 5, 8 and 11 fixed,
-but tree level 12 still fails by 264.6 ps in its cell, from ``avail_run_q``
-to the wake and dequeue copies, and the full-size run has not been repeated
-on the new RTL. The run former's buffer now registers its write in the macro
+The unit syntheses show the failing paths of tree levels 5, 8, 11 and 12
+fixed, and the full-size run has not been repeated on the new RTL. Levels 11
+and 12 keep only 41.3 and 65.1 ps, each through a gate of over 1,000 ps on a
+heavily loaded net. The run former's buffer now registers its write in the macro
 tiles, which has not been timed at full size, and the staging's own load on
 ``rf.key_run`` may still fail there.
 

@@ -1102,10 +1102,10 @@ the boundary (``dv/unit/tree/deep_rate_bound.py``, derivation in
      - d(k), ``make test-tree-deep-rate``
    * - 1 to 5
      - 1
-     - 0.9990 to 1.0000
+     - 0.9984 to 1.0000
    * - 6
      - 0.8
-     - 0.7133
+     - 0.7123
    * - 7
      - 0.4
-     - 0.3751
+     - 0.3752

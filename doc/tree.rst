@@ -210,13 +210,13 @@ paths:
      - Written by
      - Fields per run
    * - Arrival
-     - ``avail``, one cycle after the event
+     - ``avail``, two cycles after the event
      - Keys arrived (modulo 16), start position, seen, last, tile-end valid and slot of each half
    * - Pop
      - The pop in stage C2
      - Keys popped (modulo 16)
    * - Chunk
-     - ``avail``, in the cycle of the event
+     - ``avail``, one cycle after the event
      - Chunk number of each half (one word per run half)
 
 The visible count of a run is the arrived count less the popped count, and
@@ -231,9 +231,9 @@ write goes to all copies:
 * the item port, read in stage R for the channel being admitted,
 * the live port, read two cycles before C2 for the channel that reaches C2,
   which gives the visible and finished state of both runs to the decision,
-* the arrival port, read in the cycle of ``avail``, which the arrival adds to
-  and writes back one cycle later, and which also forms the wake of the
-  channel.
+* the arrival port, read in the cycle after ``avail`` from the arrival
+  registers of the leaf, which the arrival adds to and writes back one cycle
+  later, and which also forms the wake of the channel.
 
 Each copy has its own write enable, address and data registers, which drive
 its macro pins directly, and the RAM is written a cycle after the write port.
@@ -324,19 +324,78 @@ before the change is the run given in that section.
      - 7
      - -576.1 ps, to ``ref_next_chan``
 
-After the change no failing endpoint is in the leaf source, whose worst
-register path has 68.4 ps of slack (the decision to ``slot_pop_pos``). The
-seven failing endpoints are in the cell and start at ``keys.avail_run``, which
-addresses the toggle copies and the wake flight count, and the change does not
-touch them. The port path to ``ref_next_chan`` runs from
-the pending-pop match of the cell through the winner select (a 1,078.6 ps
-gate on a heavily loaded net) to the port. At the leaf ``ref_next_chan`` is
-the run of the pop, which ``ibs_tree`` leaves unconnected because no cell
-lies below the leaf. The path therefore exists only in the wrapper, where
-the port carries the output delay and load of ``syn/ibs.sdc``. The next port
-path, -303.8 ps from the request queue count of the admission stage to
-``key_rd_next_chan``, exists in the whole block, where ``ibs_staging_keys``
-registers the channel as its bank read address.
+After the change no failing endpoint was in the leaf source, whose worst
+register path had 68.4 ps of slack (the decision to ``slot_pop_pos``). The
+seven endpoints that still failed started at ``keys.avail_run``. They and the
+port paths of that run are taken up in `Leaf arrival registers and read
+copies`_.
+
+Leaf arrival registers and read copies
+--------------------------------------
+
+The leaf takes every ``avail`` into registers of its own before it reaches a
+table, so the staging register drives only these registers. They hold one
+copy of the arrival for the leaf tables, one copy of its channel for each of
+the five readers of the wake channel in the leaf cell, and a write enable,
+address and data for the chunk table. The five readers are the wake flight
+count with the wake match of the admission, and the wake ports of the
+decision, wake, dequeue and skipped tables (``WAKE_COPIES``). Each table
+copy is addressed by one channel register, so no register drives the pins of
+more than one table. The arrival is written to the leaf tables two cycles
+after ``avail`` and wakes its channel in the leaf cell (``wake_valid``) two
+cycles after ``avail``, one cycle later than without the registers. The chunk
+table is written one cycle after ``avail``, long before a key of that chunk
+can be popped.
+
+The admission stage of the leaf cell keeps four copies of the item channel
+(``READ_COPIES``), formed as for the stores with macro banks in `Store and
+cell tables`_. They address the item port of the arrival table, the item
+port of the pop table, the key slot read sent a cycle ahead
+(``keys.rd_next_chan``), and the compare of the retries in flight for the
+wake. Each copy equals the item channel whenever an item is admitted, which
+is all that these readers need. The key slots use ``keys.rd_next_chan`` only
+for a read that ``keys.rd_en`` confirms a cycle later. The item channel itself
+still feeds the cell pipeline and the item registers of the leaf.
+
+Without these registers and copies, ``keys.avail_run`` addressed every
+wake-port reader and the arrival port of the leaf tables and wrote the chunk
+table, and the item channel, loaded with the item ports of both leaf tables,
+fed the wake flight count and ``keys.rd_next_chan``. The one-level synthesis
+at ``LEVELS`` 12 gives the figures below. The row before is the same command
+on the RTL without the change. Its toggle tables had moved from flops onto
+macros since the run in `Leaf live read and pop write`_, which changed its
+paths, and its wrapper still loaded the refill outputs of the leaf. The
+wrapper now leaves ``ref_valid``, ``ref_chan``, ``ref_next_chan`` and
+``q_chan`` of the leaf open and holds ``ref_take`` low, as ``ibs_tree``
+does, so no path ends at them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells, flip-flops, macros
+     - Worst register path, slack
+     - Failing register endpoints
+     - Worst port path, slack
+   * - Before
+     - 28,800, 3,043, 384
+     - -762.3 ps, request queue read pointer through the admission and the item channel (1,080.6 ps gate) to ``wake_flight``
+     - 570
+     - -1,025.4 ps, the same start to ``key_rd_next_chan``
+   * - After
+     - 30,083, 3,180, 384
+     - 65.1 ps, pending-pop match of stage C2 through the winner select (1,051.6 ps gate) to ``leaf_pop_pos``
+     - 0
+     - 689.6 ps, awake toggle read to ``key_rd_next_chan``
+
+The worst path after the change is the one that the pop write registers left
+in the leaf source, and the winner select still drives the chunk table read
+address (321.5 ps of slack), so both must be watched at placement.
+
+The extra cycle of the wake left the rates of the tree unchanged:
+``test-tree-rate`` measures 1.0000 entries per cycle and
+``test-tree-local-rate`` 0.9899, and the deep-channel figures are given in
+`Rate of one deep channel`_.
 
 Store and cell tables
 ---------------------
@@ -604,12 +663,11 @@ model of the same jobs (``dv/unit/tree/deep_rate_bound.py``). The model keeps
 the cells from k to the boundary, their depth-8 FIFOs and the predictor's
 release rule. It draws the winner of every pop at random and serves every
 request as soon as its winner has arrived, with no limit from credits,
-queues or compare slots. An entry released at the boundary becomes readable
-in cell ``DEEP_LEVELS`` 8 cycles later, and a refill between deep cells takes
-6 cycles. The RTL takes 9 cycles at the boundary, because the predictor sends
-its release from a register, so the model is one cycle ahead of the RTL
-there. Each figure is the mean over three seeds of 60,000
-cycles, measured after the first fifth.
+queues or compare slots. It takes the latencies of the RTL. An entry released
+at the boundary becomes readable in cell ``DEEP_LEVELS`` 9 cycles later, 8
+cycles through the cells below plus the release register of the predictor,
+and a refill between deep cells takes 6 cycles. Each figure is the mean over
+three seeds of 60,000 cycles, measured after the first fifth.
 
 ``test-tree-deep-rate`` checks cell k against the model's depth-8 figure
 less 0.01. Its make target runs the model first, which writes the figure of
@@ -631,8 +689,8 @@ from a register, the same target measured 0.9956, 0.7177 and 0.3709 for cells
      - RTL
    * - 1
      - 1
-     - 0.9996
-     - 0.9896
+     - 0.9984
+     - 0.9884
      - 1.0000
    * - 2
      - 1
@@ -641,8 +699,8 @@ from a register, the same target measured 0.9956, 0.7177 and 0.3709 for cells
      - 1.0000
    * - 3
      - 1
-     - 0.9999
-     - 0.9899
+     - 0.9996
+     - 0.9896
      - 0.9999
    * - 4
      - 1
@@ -651,18 +709,18 @@ from a register, the same target measured 0.9956, 0.7177 and 0.3709 for cells
      - 0.9999
    * - 5
      - 1
-     - 0.9990
-     - 0.9890
+     - 0.9992
+     - 0.9892
      - 0.9951
    * - 6
      - 0.8
-     - 0.7133
-     - 0.7033
+     - 0.7123
+     - 0.7023
      - 0.7155
    * - 7
      - 0.4
-     - 0.3751
-     - 0.3651
+     - 0.3752
+     - 0.3652
      - 0.3702
 
 ``make tree-deep-bound`` prints the model for cells 6 and 7 at other depths
@@ -675,17 +733,17 @@ and latencies (three seeds, lowest to highest):
      - Cell 6
      - Cell 7
    * - Depth 8, latencies of the RTL
-     - 0.7113 to 0.7155
+     - 0.7089 to 0.7149
      - 0.3738 to 0.3766
    * - Depth 8, every latency one cycle
      - 0.7271 to 0.7382
      - 0.3773 to 0.3802
    * - Depth 16, latencies of the RTL
-     - 0.7560 to 0.7576
-     - 0.3848 to 0.3891
+     - 0.7588 to 0.7641
+     - 0.3849 to 0.3872
    * - Depth 24, latencies of the RTL
-     - 0.7693 to 0.7737
-     - 0.3900 to 0.3940
+     - 0.7689 to 0.7756
+     - 0.3909 to 0.3933
 
 Even with one-cycle latencies depth 8 stays below r(k) less 0.01 in cells 6
 and 7, and cell 7 reaches it only at depth 24.
@@ -747,6 +805,8 @@ Timing figures
      - 7 cycles
    * - Root output latency: an ``out.req`` in cycle t, with both root heads present and no retry pending at the root, gives ``out.valid`` in cycle t + 3
      - 3 cycles
+   * - Arrival to wake: a ``keys.avail_valid`` in cycle t wakes its channel in the leaf cell (``wake_valid``) in cycle t + 2
+     - 2 cycles
 
 Note that depth 8 with three entries read ahead covers a round trip of at
 most six cycles. The product build meets it in every deep cell. In the layout
@@ -876,7 +936,8 @@ the pop decision drove the write data of the 48 macros of the three pop table
 copies. With the write registers of each copy the 38 remaining endpoints are
 reached from the decision of the cell, whose slowest gate (1,078.5 ps) drives
 the winner select, and from ``keys.avail_run``, which addresses the
-2,048-word flop copies of the woken and dequeue toggles (-264.6 ps).
+2,048-word flop copies of the woken and dequeue toggles (-264.6 ps). `Leaf
+arrival registers and read copies`_ gives the runs that followed.
 
 The next table gives the same command at levels 5, 8 and 11 before and after
 the read copies of the flop-table stores, the bank parts of the register-file
@@ -926,6 +987,29 @@ predictor added to the wrapper. No endpoint fails after the changes.
 At level 5 the read enable of the banks (``rd_valid``) is now the slowest
 control into the macros, at 663.9 ps of slack with a 1,076.6 ps gate on its
 32 pins. At level 8 the predictor's own paths keep 1,024.5 ps.
+
+The toggle tables of the cells have since moved from flops onto macros. On
+the current RTL, with the leaf arrival registers and item channel copies, the
+same command gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Cells, flip-flops, macros
+     - Worst register path, slack
+     - Failing endpoints
+   * - 11
+     - 25,275, 2,110, 256
+     - 41.3 ps, store pop table read through the pop to the write data of a pop table macro (1,152.1 ps gate)
+     - 0
+   * - 12
+     - 30,083, 3,180, 384
+     - 65.1 ps, as in `Leaf arrival registers and read copies`_
+     - 0
+
+At level 11 the store's pop table is still written from the decision without
+a register, which leaves the smallest margin of the two levels.
 
 Verification
 ------------
@@ -1039,7 +1123,7 @@ data of one wrapper copy for one cycle. From the top of the block
 Bit 0 of an arrival or pop word belongs to the even run of the channel, and
 the upper half of the word to the odd run. Force the value in a cycle in which
 the port's read is used (``keys.rd_en`` for the item port, every cycle for the
-live port, the cycle after ``keys.avail_valid`` for the arrival port, the
+live port, two cycles after ``keys.avail_valid`` for the arrival port, the
 cycle of ``pop.valid`` for the chunk table) and release it at the next clock
 edge. The wrapper path is the same in the layout build, because the port
 belongs to ``ibs_ram_1r1w`` whether or not a macro sits behind it.
