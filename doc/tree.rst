@@ -339,9 +339,8 @@ copy of the arrival for the leaf tables, one copy of its channel for each of
 the five readers of the wake channel in the leaf cell, and a write enable,
 address and data for the chunk table. The five readers are the wake flight
 count with the wake match of the admission, and the wake ports of the
-decision, wake, dequeue and skipped tables (``WAKE_COPIES``). Each table
-copy is addressed by one channel register, so no register drives the pins of
-more than one table. The arrival is written to the leaf tables two cycles
+decision, wake, dequeue and skipped tables (``WAKE_COPIES``), so the wake
+port of each cell table has a channel register of its own. The arrival is written to the leaf tables two cycles
 after ``avail`` and wakes its channel in the leaf cell (``wake_valid``) two
 cycles after ``avail``, one cycle later than without the registers. The chunk
 table is written one cycle after ``avail``, long before a key of that chunk
@@ -395,7 +394,9 @@ address (321.5 ps of slack), so both must be watched at placement.
 The extra cycle of the wake left the rates of the tree unchanged:
 ``test-tree-rate`` measures 1.0000 entries per cycle and
 ``test-tree-local-rate`` 0.9899, and the deep-channel figures are given in
-`Rate of one deep channel`_.
+`Rate of one deep channel`_. ``test-top-perf-64b`` measures 0.9942 entries
+per cycle in its steady-state window against 0.99, where the RTL before the
+change was recorded at 0.9943.
 
 Store and cell tables
 ---------------------
