@@ -242,7 +242,7 @@ a read misses the writes of its own cycle and of the cycle before. Registers
 of the write port hold both. A pop reaches the write port one cycle after its
 decision, as described in `Leaf live read and pop write`_. The arrival port
 takes the newer of the two registered writes that matches its word, so it
-sees every earlier arrival and every pop decided before the ``avail`` cycle.
+sees every earlier arrival and every pop decided before the cycle of its read.
 The item port takes both registered pop writes but only the older arrival
 write, so it sees what a directly written RAM would show. The item port needs
 no more, because pops not yet written are counted by the cell as pending pops
