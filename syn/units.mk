@@ -130,7 +130,12 @@ rf_place_FLOW := CORE_UTILIZATION=12
 # Merge tree, one cell and one store per level
 TREE_CELL_PARAMS = LEVELS 8 LEVEL $(1) KEY_W 132 LOOK $(if $(filter 8,$(1)),2,3) \
   SRC_LAT $(if $(filter 8,$(1)),4,1) OWED_INIT $(if $(filter 1,$(1)),0,8) \
-  OWED_W $(if $(filter 1,$(1)),16,4) REQ_DEPTH 8 CREDITS $(if $(filter 7,$(1)),16,8) TABLE_MAX 256
+  OWED_W $(if $(filter 1,$(1)),16,4) REQ_DEPTH 8 CREDITS $(if $(filter 7,$(1)),16,8) TABLE_MAX 256 \
+  READ_COPIES $(call TREE_READ_COPIES,$(1))
+
+# Channel copies as ibs_tree sets them at LEVELS 8: nine for the levels of 32
+# inputs and more, four at the leaf, none of the push or wake copies
+TREE_READ_COPIES = $(if $(filter 5 6 7,$(1)),9,$(if $(filter 8,$(1)),4,1))
 
 define tree_level
 PNR_UNITS += tree_cell_$(1)
@@ -141,7 +146,7 @@ endef
 define tree_store
 PNR_UNITS += tree_store_$(1)
 tree_store_$(1)_TOP := ibs_tree_store
-tree_store_$(1)_PARAMS := LEVEL $(1) ENT_W 164 FIN_BIT 1 DEPTH 8 LOOK 3 TABLE_MAX 256
+tree_store_$(1)_PARAMS := LEVEL $(1) ENT_W 164 FIN_BIT 1 DEPTH 8 LOOK 3 TABLE_MAX 256 READ_COPIES $(call TREE_READ_COPIES,$(1))
 endef
 
 $(foreach level,1 2 3 4 5 6 7 8,$(eval $(call tree_level,$(level))))
@@ -159,7 +164,7 @@ tree_store_4_bank_PARAMS := WIDTH 164 DEPTH 16
 
 PNR_UNITS += tree_leaf_src
 tree_leaf_src_TOP := ibs_tree_leaf_src
-tree_leaf_src_PARAMS := LEVELS 8 KEY_W 132
+tree_leaf_src_PARAMS := LEVELS 8 KEY_W 132 READ_COPIES 4
 
 PNR_UNITS += stall_predictor
 stall_predictor_TOP := ibs_stall_predictor
