@@ -17,8 +17,10 @@ lint-top:
 	$(SLANG) -q -f $(TOP_F) --top ibs_top -G LEVELS=8
 
 # The leaf cell clears and updates its 4,096-entry per-run tables in loops, so
-# read_slang needs a higher unroll limit than its default of 4,000.
-ELAB_SLANG := read_slang --unroll-limit=16384 -f $(TOP_F) --top ibs_top
+# read_slang needs a higher unroll limit than its default of 4,000. The
+# hierarchy is kept, as in synthesis, so that two submodules driving one
+# interface field are seen before flattening merges them.
+ELAB_SLANG := read_slang --keep-hierarchy --unroll-limit=16384 -f $(TOP_F) --top ibs_top
 
 elab-top:
 	@mkdir -p $(BUILD)/elab

@@ -1,6 +1,9 @@
 # Elaboration checks on the whole design
 yosys hierarchy -check -top ibs_top
 yosys proc
+
+# Fail on a net driven by two kept modules, as synthesis does
+yosys check -assert
 yosys flatten
 yosys opt_clean
 

@@ -8,8 +8,28 @@ module ibs_job_seq
 ) (
     input logic clk,
     input logic rst_n,
-    ibs_csr_if.engine csr,
-    ibs_job_if.engine job,
+    input logic csr_enable,
+    input logic [31:0] csr_timeout,
+    input logic [3:0] csr_sq_size,
+    input logic [15:0] csr_sq_tail,
+    output logic [7:0] csr_cur_opcode,
+    output logic [15:0] csr_cur_tag,
+    output logic csr_job_start,
+    output logic csr_enable_clr,
+    output logic csr_job_good,
+    output logic csr_job_failed,
+    output logic job_start,
+    output logic job_stop,
+    output logic job_flush,
+    output job_cfg_t job_cfg,
+    input logic job_rd_idle,
+    input logic job_stg_idle,
+    input logic job_tree_idle,
+    input logic job_out_idle,
+    input logic job_wr_idle,
+    input logic job_wr_ids_retired,
+    input logic job_ckpt_idle,
+    input logic job_rf_idle,
     input logic ctrl_req_ready,
     input logic ctrl_rsp_valid,
     input logic ctrl_rsp_err,
@@ -65,12 +85,12 @@ module ibs_job_seq
   logic [AXI_ADDR_W-1:0] resume_ckpt_addr;
 
   // Ring masks and occupancy
-  assign sq_mask = RING_IDX_W'((17'd1 << csr.sq_size) - 17'd1);
-  assign sq_pending = (csr.sq_tail & sq_mask) != sq_head;
+  assign sq_mask = RING_IDX_W'((17'd1 << csr_sq_size) - 17'd1);
+  assign sq_pending = (csr_sq_tail & sq_mask) != sq_head;
 
   // Fetch while the other units still sweep their tables
-  assign desc_fetch = state == S_IDLE && csr.enable && sq_pending && fetch_idle
-      && !job.wr_ids_retired;
+  assign desc_fetch = state == S_IDLE && csr_enable && sq_pending && fetch_idle
+      && !job_wr_ids_retired;
 
   // Leave the drain once every unit is idle
   assign drain_exit = state == S_DRAIN && drain_age[3] && all_idle && ctrl_idle && !load_pending;
@@ -93,31 +113,31 @@ module ibs_job_seq
       table_begun <= 1'b0;
       ckpt_write_req <= 1'b0;
       ckpt_write_clear <= 1'b0;
-      job.start <= 1'b0;
-      job.stop <= 1'b0;
-      job.flush <= 1'b0;
-      csr.job_start <= 1'b0;
-      csr.enable_clr <= 1'b0;
-      csr.job_good <= 1'b0;
-      csr.job_failed <= 1'b0;
-      csr.cur_opcode <= '0;
-      csr.cur_tag <= '0;
+      job_start <= 1'b0;
+      job_stop <= 1'b0;
+      job_flush <= 1'b0;
+      csr_job_start <= 1'b0;
+      csr_enable_clr <= 1'b0;
+      csr_job_good <= 1'b0;
+      csr_job_failed <= 1'b0;
+      csr_cur_opcode <= '0;
+      csr_cur_tag <= '0;
     end else begin
-      job.start <= 1'b0;
-      job.flush <= 1'b0;
-      csr.job_start <= 1'b0;
-      csr.enable_clr <= 1'b0;
-      csr.job_good <= 1'b0;
-      csr.job_failed <= 1'b0;
+      job_start <= 1'b0;
+      job_flush <= 1'b0;
+      csr_job_start <= 1'b0;
+      csr_enable_clr <= 1'b0;
+      csr_job_good <= 1'b0;
+      csr_job_failed <= 1'b0;
       ckpt_write_req <= 1'b0;
 
-      all_idle <= job.rd_idle && job.stg_idle && job.tree_idle && job.out_idle && job.wr_idle
-          && job.ckpt_idle && job.rf_idle;
-      fetch_idle <= job.rd_idle && job.wr_idle;
+      all_idle <= job_rd_idle && job_stg_idle && job_tree_idle && job_out_idle && job_wr_idle
+          && job_ckpt_idle && job_rf_idle;
+      fetch_idle <= job_rd_idle && job_wr_idle;
       drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
 
       if (capture && capture_abort) begin
-        csr.enable_clr <= 1'b1;
+        csr_enable_clr <= 1'b1;
       end
       unique case (state)
         S_IDLE: begin
@@ -153,25 +173,25 @@ module ibs_job_seq
 
         S_CHECK: begin
           if (!resume_loaded) begin
-            csr.cur_opcode <= desc.opcode;
-            csr.cur_tag <= desc.tag;
+            csr_cur_opcode <= desc.opcode;
+            csr_cur_tag <= desc.tag;
           end
           state <= S_DECIDE;
         end
 
         S_DECIDE: begin
-          job.cfg.opcode <= desc.opcode;
-          job.cfg.esz <= desc.entry_size[1:0];
-          job.cfg.tag <= desc.tag;
-          job.cfg.num_runs <= desc.opcode == OP_RUNFORM ? 13'(2 ** LEVELS) : desc.num_runs[12:0];
-          job.cfg.num_cols <= desc.num_cols[2:0];
-          job.cfg.cols <= desc.cols;
-          job.cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
-          job.cfg.out_addr <= desc.out_addr[AXI_ADDR_W-1:0];
-          job.cfg.ckpt_addr <= resume_loaded ? resume_ckpt_addr : desc.ckpt_addr[AXI_ADDR_W-1:0];
-          job.cfg.num_entries <= desc.num_entries[39:0];
-          job.cfg.table_out_addr <= desc.table_out_addr[AXI_ADDR_W-1:0];
-          job.cfg.timeout <= csr.timeout;
+          job_cfg.opcode <= desc.opcode;
+          job_cfg.esz <= desc.entry_size[1:0];
+          job_cfg.tag <= desc.tag;
+          job_cfg.num_runs <= desc.opcode == OP_RUNFORM ? 13'(2 ** LEVELS) : desc.num_runs[12:0];
+          job_cfg.num_cols <= desc.num_cols[2:0];
+          job_cfg.cols <= desc.cols;
+          job_cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
+          job_cfg.out_addr <= desc.out_addr[AXI_ADDR_W-1:0];
+          job_cfg.ckpt_addr <= resume_loaded ? resume_ckpt_addr : desc.ckpt_addr[AXI_ADDR_W-1:0];
+          job_cfg.num_entries <= desc.num_entries[39:0];
+          job_cfg.table_out_addr <= desc.table_out_addr[AXI_ADDR_W-1:0];
+          job_cfg.timeout <= csr_timeout;
           if (stop_pending || capture) begin
             state <= S_DRAIN;
           end else if (resume_loaded) begin
@@ -221,8 +241,8 @@ module ibs_job_seq
           if (stop_pending && (!table_begun || command_stop)) begin
             state <= S_DRAIN;
           end else if (all_idle && !capture) begin
-            job.start <= 1'b1;
-            csr.job_start <= 1'b1;
+            job_start <= 1'b1;
+            csr_job_start <= 1'b1;
             started <= 1'b1;
             state <= S_RUN;
           end
@@ -230,7 +250,7 @@ module ibs_job_seq
 
         S_RUN: begin
           if (stop_pending) begin
-            job.stop <= 1'b1;
+            job_stop <= 1'b1;
             state <= S_DRAIN;
           end else if (!capture && out_done_late && ctrl_idle
               && (runform || (loads_done && table_done))) begin
@@ -287,19 +307,19 @@ module ibs_job_seq
 
         S_RECORD: begin
           if (records_done) begin
-            csr.job_good <= !job_failed_end;
-            csr.job_failed <= job_failed_end;
-            job.flush <= 1'b1;
+            csr_job_good <= !job_failed_end;
+            csr_job_failed <= job_failed_end;
+            job_flush <= 1'b1;
             state <= S_FLUSH;
           end
         end
 
         S_FLUSH: begin
           ckpt_stands <= resume_job && !ckpt_passed;
-          job.stop <= 1'b0;
+          job_stop <= 1'b0;
           started <= 1'b0;
-          csr.cur_opcode <= '0;
-          csr.cur_tag <= '0;
+          csr_cur_opcode <= '0;
+          csr_cur_tag <= '0;
           state <= S_IDLE;
         end
 
