@@ -9,6 +9,8 @@ lint-ckpt:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(CKPT_F) \
 	  dv/unit/ckpt/ibs_ckpt_lint.sv --top-module ibs_ckpt_lint
 	$(SLANG) -q -f $(COMMON_F) -f $(CKPT_F) dv/unit/ckpt/ibs_ckpt_lint.sv --top ibs_ckpt_lint
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(CKPT_F) --top-module ibs_ckpt_ctrl
+	$(SLANG) -q -f $(COMMON_F) -f $(CKPT_F) --top ibs_ckpt_ctrl
 
 test-ckpt:
 	@$(RESULT) test-ckpt sh -c '$(VERILATOR_SIM) $(BUILD)/ckpt/sim -f $(COMMON_F) \

@@ -132,7 +132,7 @@ module tb_ckpt;
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_ckpt: watchdog at cycle %0d, writer state %s", cycle, u_dut.state.name());
+      $display("FAIL tb_ckpt: watchdog at cycle %0d, writer state %s", cycle, u_dut.u_ctrl.state.name());
       $finish;
     end
   end
