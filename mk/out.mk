@@ -16,8 +16,10 @@ lint-out:
 	  $(OUT_LINT_TOP) --top-module ibs_out_lint_top -GLEVELS=8
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) \
 	  dv/unit/out/ibs_integrity_wrap.sv --top-module ibs_integrity_wrap
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(OUT_F) --top-module ibs_integrity_out
 	@echo "== slang, output side"
 	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) $(OUT_LINT_TOP) --top ibs_out_lint_top
+	$(SLANG) -q -f $(COMMON_F) -f $(OUT_F) --top ibs_integrity_out
 
 test-out-asm:
 	@$(RESULT) test-out-asm sh -c '$(VERILATOR_SIM) $(BUILD)/out/asm -f $(COMMON_F) -f $(OUT_F) \

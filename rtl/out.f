@@ -6,4 +6,5 @@ rtl/out/ibs_wr_record.sv
 rtl/out/ibs_wr_beats.sv
 rtl/out/ibs_write_mgr.sv
 rtl/out/ibs_integrity_in.sv
+rtl/out/ibs_integrity_out.sv
 rtl/out/ibs_integrity.sv
