@@ -303,14 +303,21 @@ of it forms no tile and writes the whole run table again.
 Layout
 ------
 
-The lanes of a count table are modules of their own because at ``LEVELS=8``
-a table of 16 lines is held in flip-flops and is too large for one layout
-unit. It holds about 62,400 cells in ``make synth SYN_TOP=ibs_ckpt_lint
-SYN_PARAMS="LEVELS 8" SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``. You can lay
-out one lane as the ``ckpt_lane`` unit of ``syn/units.mk``, which stands for
-all 32 lanes of both tables, and the commit queue as the ``ckpt_queue`` unit.
-The rest of ``ibs_ckpt``, with the writer, the beat buffer and the table
-output registers, has interface ports and is not laid out on its own.
+The manager is laid out as three units of ``syn/units.mk``. The lanes of a
+count table are modules of their own because at ``LEVELS=8`` a table of 16
+lines is held in flip-flops and is too large for one layout unit. It holds
+about 62,400 cells in ``make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 8"
+SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv``. The ``ckpt_lane`` unit is one lane
+and stands for all 32 lanes of both tables. The ``ckpt_queue`` unit is the
+commit queue. The ``ckpt_ctrl`` unit is ``ibs_ckpt_ctrl``, which holds the
+rest of the manager's logic: the table write select and sweep, the registered
+arrived-count updates, the writer with its header, its 8-line beat buffer and
+its burst counters, and the fault and event reports. It has plain ports, so
+``ibs_ckpt`` contains only the queue, the two tables, this module and their
+wiring, and no unit is laid out twice.
+
+The output register of each table (``ibs_ckpt_table``), with the line number
+and the OR of the lane flags, is in no unit and is not laid out.
 
 .. list-table:: Checkpoint layout units at ``LEVELS=8`` before placement
    :header-rows: 1
@@ -330,10 +337,20 @@ output registers, has interface ports and is not laid out on its own.
      - 2,348
      - 48
      - 544.8 ps
+   * - ``ckpt_ctrl``
+     - 33,288
+     - 5,087
+     - 0
+     - 311.7 ps
 
 The rows come from ``make synth SYN_TOP=ibs_ckpt_lane SYN_PARAMS="LINES 16
-COUNT_W 32" JOBS=2`` and ``make synth SYN_TOP=ibs_ckpt_queue
-SYN_PARAMS="LEVELS 8 LANES 16 OWED_W 10" JOBS=2``.
+COUNT_W 32" JOBS=2``, ``make synth SYN_TOP=ibs_ckpt_queue SYN_PARAMS="LEVELS
+8 LANES 16 OWED_W 10" JOBS=2`` and ``make synth SYN_TOP=ibs_ckpt_ctrl
+SYN_PARAMS="LEVELS 8 LANES 16 OWED_W 10" SYN_LEVELS=8 JOBS=2``. In
+``ckpt_ctrl`` the beat buffer (``u_beats``) holds 21,874 of the cells and
+4,109 of the flip-flops. Its worst path runs from the ``commit_offset`` port
+through the increment to the ``committed_wdata`` port, and its worst register
+path, with 1,746.7 ps of slack, from ``bursts_total`` to ``write_ok``.
 
 Verification
 ------------

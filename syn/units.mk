@@ -14,9 +14,9 @@ job_engine_TOP := ibs_job_lint
 job_engine_PARAMS := LEVELS 8
 job_engine_EXTRA := dv/unit/job/ibs_job_lint.sv
 
-# The checkpoint manager is laid out as its commit queue and one lane of a count
-# table, which stands for the 32 lanes of both tables. The rest of ibs_ckpt has
-# interface ports and is not laid out on its own.
+# The checkpoint manager is laid out as its commit queue, one lane of a count
+# table, which stands for the 32 lanes of both tables, and the writer and table
+# control. The output registers of the two tables are not laid out.
 PNR_UNITS += ckpt_queue
 ckpt_queue_TOP := ibs_ckpt_queue
 ckpt_queue_PARAMS := LEVELS 8 LANES 16 OWED_W 10
@@ -24,6 +24,10 @@ ckpt_queue_PARAMS := LEVELS 8 LANES 16 OWED_W 10
 PNR_UNITS += ckpt_lane
 ckpt_lane_TOP := ibs_ckpt_lane
 ckpt_lane_PARAMS := LINES 16 COUNT_W 32
+
+PNR_UNITS += ckpt_ctrl
+ckpt_ctrl_TOP := ibs_ckpt_ctrl
+ckpt_ctrl_PARAMS := LEVELS 8 LANES 16 OWED_W 10
 
 # Read scheduler
 PNR_UNITS += read_ids
@@ -159,6 +163,11 @@ PNR_UNITS += out_integrity_in
 out_integrity_in_TOP := ibs_integrity_in_wrap
 out_integrity_in_PARAMS := LEVELS 8 KEY_W 132
 out_integrity_in_EXTRA := dv/unit/out/ibs_integrity_in_wrap.sv
+
+# The line pipeline, checksums and output-order check of the integrity checker
+PNR_UNITS += out_integrity_out
+out_integrity_out_TOP := ibs_integrity_out
+out_integrity_out_PARAMS := KEY_W 132 FIFO_DEPTH 16
 
 # WIDTH is the width of the checker's line record
 PNR_UNITS += out_fifo
