@@ -110,10 +110,10 @@ out through a wrapper with plain ports that is kept next to its testbench.
      - Top modules
    * - ``csr``, ``job_engine``
      - ``ibs_csr_lint``, ``ibs_job_lint``
-   * - ``ckpt_lane``, ``ckpt_queue``
-     - ``ibs_ckpt_lane``, one of the 32 lanes of the two count tables, and the commit queue ``ibs_ckpt_queue``
-   * - ``out_asm``, ``out_integrity_in``, ``out_fifo``, ``out_write_mgr``
-     - ``ibs_out_asm_wrap``, ``ibs_integrity_in_wrap``, the output FIFO of the integrity checker (``ibs_out_ecc_fifo``) and ``ibs_write_mgr_wrap``
+   * - ``ckpt_lane``, ``ckpt_queue``, ``ckpt_ctrl``
+     - ``ibs_ckpt_lane``, one of the 32 lanes of the two count tables, the commit queue ``ibs_ckpt_queue``, and ``ibs_ckpt_ctrl`` with the checkpoint writer and the table control
+   * - ``out_asm``, ``out_integrity_in``, ``out_integrity_out``, ``out_fifo``, ``out_write_mgr``
+     - ``ibs_out_asm_wrap``, ``ibs_integrity_in_wrap``, ``ibs_integrity_out`` with the line pipeline, checksums and output-order check of the integrity checker, its output FIFO (``ibs_out_ecc_fifo``) and ``ibs_write_mgr_wrap``
    * - ``read_ids``, ``read_tag_state``, ``read_tag_chain``, ``read_tag_fields``, ``read_issue``, ``read_ar``, ``read_timer``, ``read_report``
      - read scheduler submodules
    * - ``read_sums_0`` to ``read_sums_3``, ``read_sums_acc``
@@ -138,9 +138,10 @@ checker, which have the same parameters.
 The glue of the split units is not laid out. Neither are the modules with
 interface ports and no wrapper (``ibs_read_commit``, ``ibs_staging_admit``,
 ``ibs_staging_pool``, ``ibs_staging_forecast``, ``ibs_rf_fetch``,
-``ibs_rf_place``, the checkpoint manager around its tables and queue, and the tree glue), the part of ``ibs_read_beats`` beside
-its sums, or the CRC trees and line pipeline of the integrity checker, which
-have no module of their own. The parameters in ``syn/units.mk`` are written
+``ibs_rf_place`` and the tree glue), the part of ``ibs_read_beats`` beside
+its sums, the output registers of the two checkpoint count tables, or the FIFO
+head handling and fault reports of the integrity checker, which have no module
+of their own. The parameters in ``syn/units.mk`` are written
 out by hand from the instances, because ORFS needs them as plain values, so
 a change of a parameter in the RTL must be repeated there.
 
@@ -153,7 +154,28 @@ SYN_TOP=ibs_read_tags SYN_PARAMS="LEVELS 8 TAGS 256" SYN_LEVELS=8 JOBS=2``,
 and for the checkpoint units from ``make synth SYN_TOP=ibs_ckpt_lane
 SYN_PARAMS="LINES 16 COUNT_W 32"`` and ``make synth SYN_TOP=ibs_ckpt_queue
 SYN_PARAMS="LEVELS 8 LANES 16 OWED_W 10"``. No
-endpoint of these runs fails before placement.
+endpoint of these runs fails before placement. The rows of ``ckpt_ctrl`` and
+``out_integrity_out`` come from unit runs of those modules, ``make synth
+SYN_TOP=ibs_ckpt_ctrl SYN_PARAMS="LEVELS 8 LANES 16 OWED_W 10" SYN_LEVELS=8
+JOBS=2`` and ``make synth SYN_TOP=ibs_integrity_out SYN_PARAMS="KEY_W 132
+FIFO_DEPTH 16" SYN_LEVELS=8 JOBS=2``. Their worst register paths have
+1,746.7 ps (``bursts_total`` to ``write_ok``) and 1,406.7 ps (the entry CRCs
+to their pair sums) of slack, and their worst port paths 311.7 ps and
+835.1 ps.
+
+The glue rows of ``ibs_ckpt`` and ``ibs_integrity`` come from flat runs of
+their wrappers with the laid-out children as black boxes, because the
+hierarchical run stops on a black box without cost information. The
+``ibs_ckpt`` row is ``make synth SYN_TOP=ibs_ckpt_lint SYN_PARAMS="LEVELS 8"
+SYN_EXTRA=dv/unit/ckpt/ibs_ckpt_lint.sv SYN_BLACKBOXES="ibs_ckpt_lane
+ibs_ckpt_queue ibs_ckpt_ctrl" SYN_HIERARCHICAL=0 SYN_LEVELS=8 JOBS=2``.
+``ibs_integrity_in`` has interface ports and cannot be a black box, so the
+``ibs_integrity`` row is the flat run of ``ibs_integrity_wrap`` with
+``SYN_BLACKBOXES="ibs_key_norm ibs_integrity_out ibs_out_ecc_fifo"`` less
+the flat run of ``ibs_integrity_in_wrap`` (``SYN_PARAMS="LEVELS 8 KEY_W
+132" SYN_HIERARCHICAL=0``), which makes it approximate. Both glue runs fail
+in their last step, because ``scripts/syn_units.py`` cannot read a black-box
+instance, so their counts were read from the flow's ``synth_stat.txt``.
 
 .. list-table:: Split units at ``LEVELS=8`` before placement
    :header-rows: 1
@@ -226,9 +248,13 @@ endpoint of these runs fails before placement.
      - 46,830
      - 2,683
      - 0
-   * - glue of ``ibs_integrity``, its CRC trees and line pipeline
-     - 34,332
-     - 5,664
+   * - ``out_integrity_out``
+     - 35,489
+     - 5,566
+     - 0
+   * - glue of ``ibs_integrity``
+     - about 330
+     - about 100
      - 0
    * - ``tree_store_3_bank``
      - 7,300
@@ -254,6 +280,14 @@ endpoint of these runs fails before placement.
      - 18,174
      - 2,348
      - 48
+   * - ``ckpt_ctrl``
+     - 33,288
+     - 5,087
+     - 0
+   * - glue of ``ibs_ckpt``, the output registers of its two count tables
+     - 3,422
+     - 1,058
+     - 0
    * - ``read_tag_chain``
      - 33,610
      - 5,756
@@ -386,7 +420,7 @@ The flow keeps its default memory limit of 4,096 bits, so synthesis stops
 with an error when Yosys infers a larger memory outside the wrappers. Note
 that Yosys infers a memory from an unpacked register array that is written at
 a variable index, even when every entry is read in parallel. Such arrays
-(``slot_data`` in ``ibs_staging_pay_bank``, ``stage`` in ``ibs_integrity``) are
+(``slot_data`` in ``ibs_staging_pay_bank``, ``stage`` in ``ibs_integrity_out``) are
 declared packed and written per entry.
 
 Layout reports

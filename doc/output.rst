@@ -168,6 +168,14 @@ Integrity checker
      - ``evt_t``
      - ``in_order``, ``out_order``, ``order_corr``, ``out_corr``
 
+The checker contains four submodules with plain ports and little logic
+around them. ``ibs_integrity_out`` (``u_out``) holds the line pipeline, the
+checksums and the output-order compare. ``ibs_key_norm`` (``u_norm4``)
+derives the keys again, ``ibs_integrity_in`` (``u_in``) checks input order,
+and ``ibs_out_ecc_fifo`` (``u_fifo``) is the output FIFO. ``ibs_integrity``
+itself builds the FIFO word, handles the FIFO head's corrections and merges
+the fault reports.
+
 Lines pass through a six-stage pipeline that never stalls, followed by a
 16-line FIFO with SECDED (see Output buffer codes). ``in.ready`` is high
 while fewer than 16 lines are held in the pipeline and the FIFO together, so the FIFO can never overflow. Every field
@@ -601,6 +609,13 @@ Both runs use the CRC-64 built from XOR trees, and no CRC path is among the
 worst. The second run also had a separate register for the table read
 address, which synthesis merged with ``pop_run[0]`` because both load the
 same value. The RTL now drives the read port from ``pop_run[0]`` directly.
+
+For layout at ``LEVELS=8`` the checker is split into four units of
+``syn/units.mk``: ``out_integrity_out`` (``ibs_integrity_out``),
+``key_norm``, which also stands for the normalizer of the staging,
+``out_integrity_in`` and ``out_fifo``. The FIFO head handling and the fault
+reports left in ``ibs_integrity`` are not laid out. The sizes and the commands
+that measured them are in ``doc/implementation.rst``.
 
 Limits
 ------
