@@ -139,7 +139,7 @@ module ibs_ckpt
       .pop_first_bad(pop_first_bad)
   );
 
-  // Committed and arrived counts
+  // Keep the committed and arrived counts
   ibs_ckpt_table #(
       .LINES(LINES),
       .LANES(LANES)
@@ -176,7 +176,7 @@ module ibs_ckpt
       .uncorrectable(arrived_uncorrectable)
   );
 
-  // Table writes, checkpoint writer and fault reports
+  // Write the tables and the checkpoint, and report faults
   ibs_ckpt_ctrl #(
       .LEVELS(LEVELS),
       .LANES (LANES),

@@ -83,7 +83,7 @@ module ibs_integrity #(
 
   assign out_fire = out.valid && out.ready;
 
-  // Line pipeline, checksums and output order
+  // Check output order and sum the lines
   ibs_integrity_out #(
       .KEY_W     (KEY_W),
       .FIFO_DEPTH(FIFO_DEPTH)

@@ -286,7 +286,7 @@ module ibs_integrity_out
     out_fault_offset <= fault_offset;
   end
 
-  // Checked line
+  // Pass the checked line to the FIFO
   assign push = stage_valid[5];
   assign push_data = stage[5].data;
   assign push_strb = stage[5].strb;
