@@ -1963,9 +1963,11 @@ survives ``test-ckpt``. The loop then runs one pass for lane 16, whose writes
 fall outside the 16-lane registers. ``make prove-ckpt-lane-loop`` checks the
 mutant against the product with eqy (``dv/mutants/ckpt_lane_loop.eqy``). It
 blackboxes the count tables, the commit-queue FIFO, the SECDED coders and the
-beat FIFO, which are the same in both designs, and proves every one of the 6,040
+beat FIFO, which are the same in both designs, and proves every one of the 6,045
 partitions of the remaining logic equal (``sat`` strategy of depth 5, with
-``sby`` as the fallback). The target fails unless eqy reports the designs
+``sby`` as the fallback). The remaining logic includes the writer and table
+control (``ibs_ckpt_ctrl``), and the target took 20 minutes on a shared
+machine. The target fails unless eqy reports the designs
 equivalent. As a check of the setup, before the commit queue moved into its
 own module, the same run on a copy whose loop stops one lane short (``lane < LANES - 1``) reported the ``commit_we`` and
 ``committed_waddr`` partitions not equivalent. ``dv/mutants/proofs.tsv`` names
