@@ -34,6 +34,8 @@ list is ``rtl/read.f``.
    * - ``ibs_read_split``
      - Read of a flop table over two registered stages of at most 64 entries each
    * - ``ibs_read_beats``
+     - Wiring of the beat path and the sums
+   * - ``ibs_read_route``
      - R beat routing and the beat FIFO
    * - ``ibs_read_sums``
      - Per-lane CRC-64 and the per-burst partial sums

@@ -29,7 +29,7 @@ mutants-check:
 # Equivalence proofs of surviving mutants with eqy: target name, row, module.
 # The .eqy files read the mutated copy from build/eqy, so these run with BUILD=build.
 EQY ?= eqy
-EQY_PROOF_ROWS := ckpt-lane-loop:M43:ibs_ckpt_queue read-beats-lane-loop:M58:ibs_read_beats
+EQY_PROOF_ROWS := ckpt-lane-loop:M43:ibs_ckpt_queue read-route-lane-loop:M58:ibs_read_route
 EQY_PROOF_TARGETS := $(foreach p,$(EQY_PROOF_ROWS),prove-$(word 1,$(subst :, ,$(p))))
 
 .PHONY: $(EQY_PROOF_TARGETS)

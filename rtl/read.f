@@ -3,6 +3,7 @@ rtl/read/ibs_read_issue.sv
 rtl/read/ibs_read_sums_lane.sv
 rtl/read/ibs_read_sums_acc.sv
 rtl/read/ibs_read_sums.sv
+rtl/read/ibs_read_route.sv
 rtl/read/ibs_read_beats.sv
 rtl/read/ibs_read_ctrl.sv
 rtl/read/ibs_read_pick.sv
