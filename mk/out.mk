@@ -16,8 +16,19 @@ lint-out:
 	  $(OUT_LINT_TOP) --top-module ibs_out_lint_top -GLEVELS=8
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) \
 	  dv/unit/out/ibs_integrity_wrap.sv --top-module ibs_integrity_wrap
+	@echo "== verilator, output layout wrappers"
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(OUT_F) dv/unit/out/ibs_out_asm_wrap.sv \
+	  --top-module ibs_out_asm_wrap -GLEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) \
+	  dv/unit/out/ibs_integrity_in_wrap.sv --top-module ibs_integrity_in_wrap -GLEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(OUT_F) dv/unit/out/ibs_write_mgr_wrap.sv \
+	  --top-module ibs_write_mgr_wrap
 	@echo "== slang, output side"
 	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) $(OUT_LINT_TOP) --top ibs_out_lint_top
+	$(SLANG) -q -f $(COMMON_F) -f $(OUT_F) dv/unit/out/ibs_out_asm_wrap.sv --top ibs_out_asm_wrap -G LEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) dv/unit/out/ibs_integrity_in_wrap.sv \
+	  --top ibs_integrity_in_wrap -G LEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(OUT_F) dv/unit/out/ibs_write_mgr_wrap.sv --top ibs_write_mgr_wrap
 
 test-out-asm:
 	@$(RESULT) test-out-asm sh -c '$(VERILATOR_SIM) $(BUILD)/out/asm -f $(COMMON_F) -f $(OUT_F) \

@@ -8,11 +8,18 @@ READ_F := rtl/read.f
 READ_TB := dv/unit/read/ibs_read_tags_chk.sv dv/unit/read/tb_read_pkg.sv dv/unit/read/tb_read_axi_mem.sv \
   dv/unit/read/tb_read_stage_sink.sv dv/unit/read/tb_read.sv
 READ_FORMAL := dv/formal/read/ibs_read_formal.sv
+READ_COMMIT_WRAP := dv/unit/read/ibs_read_commit_wrap.sv
 
 lint-read:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(READ_F) $(READ_FORMAL) \
 	  --top-module ibs_read_formal
 	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) $(READ_FORMAL) --top ibs_read_formal
+	@echo "== verilator and slang, read layout units at LEVELS=8"
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(READ_F) --top-module ibs_read_route -GLEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(READ_F) $(READ_COMMIT_WRAP) \
+	  --top-module ibs_read_commit_wrap -GLEVELS=8 -GAR_DEPTH=5
+	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) --top ibs_read_route -G LEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) $(READ_COMMIT_WRAP) --top ibs_read_commit_wrap -G LEVELS=8 -G AR_DEPTH=5
 
 READ_SEEDS ?= 1 2 3
 

@@ -5,6 +5,8 @@ TEST_TARGETS += test-staging test-keynorm
 
 KEYNORM_F := rtl/keynorm.f
 STAGING_F := rtl/staging.f
+STAGING_ADMIT_WRAP := dv/unit/staging/ibs_staging_admit_wrap.sv
+STAGING_POOL_WRAP := dv/unit/staging/ibs_staging_pool_syn.sv
 
 lint-keynorm:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) --top-module ibs_key_norm
@@ -18,6 +20,16 @@ lint-staging:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top-module ibs_staging_lint -GLEVELS=8
 	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top ibs_staging_lint
 	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top ibs_staging_lint -G LEVELS=8
+	@echo "== verilator and slang, staging layout units at LEVELS=8"
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) --top-module ibs_staging_forecast -GLEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) $(STAGING_ADMIT_WRAP) \
+	  --top-module ibs_staging_admit_wrap -GLEVELS=8 -GLINES=4096 -GE_LINES=2128
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) $(STAGING_POOL_WRAP) \
+	  --top-module ibs_staging_pool_syn -GLINES=4096
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) --top ibs_staging_forecast -G LEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) $(STAGING_ADMIT_WRAP) --top ibs_staging_admit_wrap \
+	  -G LEVELS=8 -G LINES=4096 -G E_LINES=2128
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) $(STAGING_POOL_WRAP) --top ibs_staging_pool_syn -G LINES=4096
 
 test-keynorm:
 	@$(RESULT) test-keynorm sh -c '$(VERILATOR_SIM) $(BUILD)/keynorm -f $(COMMON_F) -f $(KEYNORM_F) \

@@ -1,6 +1,8 @@
 `verilator_config
 // The package serves every unit, so each unit build leaves some of it unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/ibs_pkg.sv"
+// The read package serves the whole scheduler, so a build of one read submodule leaves some of it unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/read/ibs_read_pkg.sv"
 // Interfaces carry fields that only some builds read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/if/*"
 // The register field is named ABORT; Verilator mangles the C++ keyword by itself.
