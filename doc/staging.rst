@@ -510,6 +510,8 @@ built from the modules below.
    * - Module
      - Contents
    * - ``ibs_staging_forecast``
+     - Wiring of the core and the group-root minimum
+   * - ``ibs_staging_forecast_core``
      - Input registers, pick issue, clear queues, replay entry, group roots
        with their dry lookup, passed-over counts and errors
    * - ``ibs_staging_forecast_take``
@@ -521,7 +523,12 @@ built from the modules below.
    * - ``ibs_staging_forecast_level``
      - One tree level of the replay with its node RAM
    * - ``ibs_staging_forecast_min``
-     - The group-root minimum
+     - Wiring of the group-root minimum
+   * - ``ibs_staging_forecast_cmp``
+     - The compares of a range of group roots with every later root, over two
+       stages
+   * - ``ibs_staging_forecast_win``
+     - The winner among the groups not passed over
 
 Every run has one waiting bit, one dry bit and one queued bit. A raise is
 registered first, and in the next cycle it sets the waiting bit and writes the
@@ -894,8 +901,8 @@ of macros beside 18,159 um\ :sup:`2` of cells).
 Planting faults
 ~~~~~~~~~~~~~~~
 
-The paths below are relative to the ``ibs_staging_forecast`` instance
-(``u_dut`` in the unit bench). The addresses below hold for ``LEVELS`` of at
+The paths below are relative to the ``u_core`` instance of
+``ibs_staging_forecast`` (``u_dut.u_core`` in the unit bench). The addresses below hold for ``LEVELS`` of at
 least 5, where there are two slot banks, and the level-1 node RAM exists for
 ``LEVELS`` of at least 6. Flip a key bit while no
 write to that word is due, as the bench does after a quiet period.

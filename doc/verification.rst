@@ -2492,7 +2492,7 @@ every payload line, because a missing one ends the job with ``LINE_LOST``.
      - ``FCST_PARITY`` (unit 3) naming run 1,717 with a checkpoint, then a
        good resume
 
-The node word is planted at ``u_staging.u_forecast`` and the path within it
+The node word is planted at ``u_staging.u_forecast.u_core`` and the path within it
 that ``doc/staging.rst`` gives under Planting faults for the forecast tree. A
 write from the pair's own replays replaces the flipped word, so the bench
 flips each new word again until a replay from the sibling pair (runs 1,749

@@ -4,8 +4,9 @@ LINT_TARGETS += lint-forecast
 TEST_TARGETS += test-forecast test-forecast-parity test-forecast-rate
 
 FORECAST_RTL := rtl/staging/ibs_staging_forecast_take.sv rtl/staging/ibs_staging_forecast_slots.sv \
-  rtl/staging/ibs_staging_forecast_level.sv rtl/staging/ibs_staging_forecast_min.sv \
-  rtl/staging/ibs_staging_forecast.sv
+  rtl/staging/ibs_staging_forecast_level.sv rtl/staging/ibs_staging_forecast_cmp.sv \
+  rtl/staging/ibs_staging_forecast_win.sv rtl/staging/ibs_staging_forecast_min.sv \
+  rtl/staging/ibs_staging_forecast_core.sv rtl/staging/ibs_staging_forecast.sv
 FORECAST_LINT = $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) $(FORECAST_RTL) \
   --top-module ibs_staging_forecast
 

@@ -139,7 +139,7 @@ module ibs_forecast_chk #(
 
 endmodule
 
-bind ibs_staging_forecast ibs_forecast_chk #(
+bind ibs_staging_forecast_core ibs_forecast_chk #(
     .LEVELS(LEVELS),
     .KEY_W (KEY_W)
 ) u_forecast_chk (

@@ -109,7 +109,7 @@
   // right after each write that names the run as winner. A write from the run's own pair
   // clears the flip, so it is planted again until a replay from the sibling pair reads it.
 `ifndef TB_FCST_TREE
-  `define TB_FCST_TREE u_dut.u_staging.u_forecast
+  `define TB_FCST_TREE u_dut.u_staging.u_forecast.u_core
 `endif
   `define TB_FCST_NODE `TB_FCST_TREE.g_pair.g_level[1].u_level.g_ram.u_ram
   localparam int unsigned FCST_NODE_FLIP_BIT = LEVELS + 100;

@@ -81,16 +81,16 @@ module ibs_forecast_formal #(
       owed   <= '0;
       marked <= '0;
     end else begin
-      if (u_dut.dry_take) begin
-        marked[u_dut.w1_move_run] <= 1'b1;
+      if (u_dut.u_core.dry_take) begin
+        marked[u_dut.u_core.w1_move_run] <= 1'b1;
       end
       if (pick_valid) begin
         owed[pick_run]   <= 1'b0;
         marked[pick_run] <= 1'b0;
       end
-      if (u_dut.move_take) begin
-        owed[u_dut.w1_move_run]   <= 1'b0;
-        marked[u_dut.w1_move_run] <= 1'b0;
+      if (u_dut.u_core.move_take) begin
+        owed[u_dut.u_core.w1_move_run]   <= 1'b0;
+        marked[u_dut.u_core.w1_move_run] <= 1'b0;
       end
       if (raise_valid) begin
         owed[raise_run] <= 1'b1;
@@ -109,7 +109,8 @@ module ibs_forecast_formal #(
   // Quiet cycles with requests waiting and picks enabled with room
   always_ff @(posedge clk) begin
     if (!rst_n || flush || pick_valid || raise_valid || move_valid || dry_valid ||
-        !pick_credit || !pick_room || owed == '0 || !u_dut.pick_empty || !u_dut.move_empty) begin
+        !pick_credit || !pick_room || owed == '0 || !u_dut.u_core.pick_empty ||
+        !u_dut.u_core.move_empty) begin
       stall <= '0;
     end else if (stall != '1) begin
       stall <= stall + 1'b1;
@@ -137,14 +138,14 @@ module ibs_forecast_formal #(
         assert (pick_dry == marked[pick_run]);
         assert (room_pipe[2] || pick_dry);
       end
-      if (u_dut.move_take) begin
-        assert (owed[u_dut.w1_move_run]);
+      if (u_dut.u_core.move_take) begin
+        assert (owed[u_dut.u_core.w1_move_run]);
       end
-      if (u_dut.dry_take) begin
-        assert (owed[u_dut.w1_move_run]);
+      if (u_dut.u_core.dry_take) begin
+        assert (owed[u_dut.u_core.w1_move_run]);
       end
-      assert (!(pick_valid && u_dut.move_take && pick_run == u_dut.w1_move_run));
-      assert (!(u_dut.queue_push && u_dut.queue_full));
+      assert (!(pick_valid && u_dut.u_core.move_take && pick_run == u_dut.u_core.w1_move_run));
+      assert (!(u_dut.u_core.queue_push && u_dut.u_core.queue_full));
     end
   end
 `endif

@@ -81,13 +81,13 @@ module tb_forecast #(
       move_hit_valid <= 1'b0;
       dry_hit_valid  <= 1'b0;
     end else begin
-      move_hit_valid <= u_dut.move_take;
-      dry_hit_valid  <= u_dut.dry_take;
+      move_hit_valid <= u_dut.u_core.move_take;
+      dry_hit_valid  <= u_dut.u_core.dry_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    move_hit_run <= u_dut.w1_move_run;
+    move_hit_run <= u_dut.u_core.w1_move_run;
   end
 
   int unsigned edges = 0;
@@ -621,15 +621,15 @@ module tb_forecast #(
   task automatic flip_slot(int unsigned run, int unsigned bit_index);
     int unsigned address = (run >> 5) * 16 + run % 16;
     if (run & 16) begin
-      u_dut.u_slots.g_bank[1].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
+      u_dut.u_core.u_slots.g_bank[1].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
     end else begin
-      u_dut.u_slots.g_bank[0].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
+      u_dut.u_core.u_slots.g_bank[0].u_ram.g_model.mem[address][bit_index] ^= 1'b1;
     end
   endtask
 
   task automatic flip_node(int unsigned run, int unsigned bit_index);
     int unsigned address = (run >> 5) * 16 + run % 16;
-    u_dut.g_pair.g_level[1].u_level.g_ram.u_ram.g_model.mem[address][LEVELS+bit_index] ^= 1'b1;
+    u_dut.u_core.g_pair.g_level[1].u_level.g_ram.u_ram.g_model.mem[address][LEVELS+bit_index] ^= 1'b1;
   endtask
 
   task automatic expect_report(string name, logic [7:0] code, int unsigned run);
@@ -687,7 +687,7 @@ module tb_forecast #(
 
       run = $urandom_range(RUNS - 1);
       start_fault_case(run);
-      u_dut.u_take.waiting[run] = 1'b0;
+      u_dut.u_core.u_take.waiting[run] = 1'b0;
       @(negedge clk);
       pick_enable = 1'b1;
       @(negedge clk);
