@@ -77,9 +77,6 @@ module ibs_read_beats
   logic [RUN_LEN_W-1:0] pop_offset;
   logic [3:0] pop_mask;
   logic [AXI_DATA_W-1:0] pop_data;
-  logic broken_valid;
-  logic [MAX_RUN_W-1:0] broken_run;
-  logic route_idle;
   logic [MAX_RUN_W-1:0] sum_run;
   logic sums_idle;
 
@@ -143,9 +140,10 @@ module ibs_read_beats
       .pop_data       (pop_data),
       .info_corr      (info_corr),
       .info_uncorr    (info_uncorr),
-      .broken_valid   (broken_valid),
-      .broken_run     (broken_run),
-      .idle           (route_idle)
+      .sum_run        (sum_run),
+      .sums_idle      (sums_idle),
+      .bad_run        (bad_run),
+      .idle           (idle)
   );
 
   // Sum the counted entries of every burst
@@ -177,9 +175,5 @@ module ibs_read_beats
       .done_offset (done_offset),
       .idle        (sums_idle)
   );
-
-  assign bad_run = broken_valid ? broken_run : sum_run;
-
-  assign idle = route_idle && sums_idle;
 
 endmodule

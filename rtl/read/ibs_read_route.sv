@@ -65,8 +65,9 @@ module ibs_read_route
     output logic     [ AXI_DATA_W-1:0] pop_data,
     output logic                       info_corr,
     output logic                       info_uncorr,
-    output logic                       broken_valid,
-    output logic     [  MAX_RUN_W-1:0] broken_run,
+    input  logic     [  MAX_RUN_W-1:0] sum_run,
+    input  logic                       sums_idle,
+    output logic     [  MAX_RUN_W-1:0] bad_run,
     output logic                       idle
 );
 
@@ -451,9 +452,8 @@ module ibs_read_route
   assign pop_mask = head.mask;
   assign pop_data = head.data;
 
-  assign broken_valid = r2_valid && r2_uncorr;
-  assign broken_run = r2_run;
+  assign bad_run = r2_valid && r2_uncorr ? r2_run : sum_run;
 
-  assign idle = !r0_valid && !r1_valid && !r2_valid && fifo_empty;
+  assign idle = !r0_valid && !r1_valid && !r2_valid && fifo_empty && sums_idle;
 
 endmodule
