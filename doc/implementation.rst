@@ -118,10 +118,16 @@ out through a wrapper with plain ports that is kept next to its testbench.
      - read scheduler submodules
    * - ``read_sums_0`` to ``read_sums_3``, ``read_sums_acc``
      - ``ibs_read_sums_lane`` for each beat lane and ``ibs_read_sums_acc``
+   * - ``read_commit``, ``read_route``, ``read_ctrl``
+     - ``ibs_read_commit_wrap``, the beat path of ``ibs_read_beats`` (``ibs_read_route``) and the control reads (``ibs_read_ctrl``)
    * - ``key_norm``, ``staging_keys``, ``staging_half``
      - staging submodules
    * - ``staging_pay_bank``
      - ``ibs_staging_pay_bank``, one of the eight payload banks
+   * - ``staging_admit``, ``staging_pool``, ``staging_raise``
+     - ``ibs_staging_admit_wrap``, ``ibs_staging_pool_syn`` and ``ibs_staging_raise``
+   * - ``staging_forecast_core``, ``staging_forecast_cmp_low``, ``staging_forecast_cmp_high``, ``staging_forecast_win``
+     - ``ibs_staging_forecast_core``, ``ibs_staging_forecast_cmp`` with rows 0 to 3 and 4 to 15 of the compare matrix of the group-root minimum, and ``ibs_staging_forecast_win``
    * - ``rf_sort_net_a`` to ``rf_sort_net_d``, ``rf_gab``
      - ``ibs_rf_sort_layers`` with layers 0 and 1, 2 to 4, 5 and 6, and 7 to 9 of the sorting network, and ``ibs_rf_gab``
    * - ``tree_cell_1`` to ``tree_cell_8``, ``tree_store_1``, ``tree_store_2``, ``tree_store_5`` to ``tree_store_7``, ``tree_leaf_src``, ``stall_predictor``
@@ -136,11 +142,10 @@ stands for the normalizer of the staging and ``u_norm4`` of the integrity
 checker, which have the same parameters.
 
 The glue of the split units is not laid out. Neither are the modules with
-interface ports and no wrapper (``ibs_read_commit``, ``ibs_staging_admit``,
-``ibs_staging_pool``, ``ibs_staging_forecast``, ``ibs_rf_fetch``,
-``ibs_rf_place``, the checkpoint manager around its tables and queue, and the tree glue), the part of ``ibs_read_beats`` beside
-its sums, or the CRC trees and line pipeline of the integrity checker, which
-have no module of their own. The parameters in ``syn/units.mk`` are written
+interface ports and no wrapper (``ibs_rf_fetch``,
+``ibs_rf_place``, the checkpoint manager around its tables and queue, and the tree glue), or the CRC trees and line pipeline of the integrity checker, which
+have no module of their own. ``ibs_read_beats``, ``ibs_staging_forecast`` and
+``ibs_staging_forecast_min`` only connect their units and hold no logic. The parameters in ``syn/units.mk`` are written
 out by hand from the instances, because ORFS needs them as plain values, so
 a change of a parameter in the RTL must be repeated there.
 
@@ -266,6 +271,113 @@ endpoint of these runs fails before placement.
      - 7,605
      - 791
      - 0
+   * - ``read_commit``
+     - 29,093
+     - 5,026
+     - 6 ``fakeregfile_128x64``
+   * - ``read_route``
+     - 34,690
+     - 6,791
+     - 6 ``fakeregfile_128x64``
+   * - ``read_ctrl``
+     - 9,805
+     - 1,607
+     - 8 ``fakeregfile_64x64``
+   * - ``staging_admit``
+     - 2,599
+     - 371
+     - 10 ``fakeregfile_128x64``
+   * - ``staging_pool``
+     - 7,221
+     - 764
+     - 11 ``fakeregfile_128x64``
+   * - ``staging_raise``
+     - 1,572
+     - 93
+     - 16 ``fakeregfile_128x64``
+   * - ``staging_forecast_core``
+     - 28,419
+     - 6,124
+     - 13 ``fakeregfile_128x64``, 4 ``fakeregfile_32x46``, 3 ``fakeregfile_64x64``
+   * - ``staging_forecast_cmp_low``
+     - 24,547
+     - 1,282
+     - 0
+   * - ``staging_forecast_cmp_high``
+     - 29,242
+     - 1,038
+     - 0
+   * - ``staging_forecast_win``
+     - 823
+     - 298
+     - 0
+
+The staging and read units in the rows from ``read_commit`` down were
+synthesized on their own at ``LEVELS=8``, each with the top and parameters
+that ``syn/units.mk`` gives it. The whole forecast tree first came to 80,604
+cells, 52,660 of them in its group-root minimum (``make synth
+SYN_TOP=ibs_staging_forecast SYN_PARAMS="LEVELS 8 KEY_W 132" SYN_LEVELS=8
+JOBS=2``), so the compare matrix of the minimum was split by rows into two
+units and its winner into a third. A compare unit registers the lower key
+halves of every group it needs, so the two hold 1,120 and 840 of these flops
+where the minimum held one set of 1,120.
+
+.. list-table:: Staging and read units at ``LEVELS=8`` before placement, slack in ps
+   :header-rows: 1
+
+   * - Unit
+     - Worst register path
+     - Worst port path
+     - Command
+   * - ``read_commit``
+     - 1,246.5
+     - 372.6
+     - ``make synth SYN_TOP=ibs_read_commit_wrap SYN_PARAMS="LEVELS 8 TAGS 256 AR_DEPTH 5" SYN_EXTRA=dv/unit/read/ibs_read_commit_wrap.sv SYN_LEVELS=8 JOBS=2``
+   * - ``read_route``
+     - 1,144.7
+     - 311.8
+     - ``make synth SYN_TOP=ibs_read_route SYN_PARAMS="LEVELS 8 ID_COUNT 128" SYN_LEVELS=8 JOBS=2``
+   * - ``read_ctrl``
+     - 1,290.2
+     - -82.2 (3 endpoints), ``beat_slot`` to ``slverr``, ``decerr`` and ``fail``
+     - ``make synth SYN_TOP=ibs_read_ctrl SYN_PARAMS="" SYN_LEVELS=8 JOBS=2``
+   * - ``staging_admit``
+     - 1,567.0
+     - 526.1
+     - ``make synth SYN_TOP=ibs_staging_admit_wrap SYN_PARAMS="LEVELS 8 LINES 4096 E_LINES 2128 PICK_LAT 3" SYN_EXTRA=dv/unit/staging/ibs_staging_admit_wrap.sv SYN_LEVELS=8 JOBS=2``
+   * - ``staging_pool``
+     - 1,377.3
+     - 973.8
+     - ``make synth SYN_TOP=ibs_staging_pool_syn SYN_PARAMS="LINES 4096" SYN_EXTRA=dv/unit/staging/ibs_staging_pool_syn.sv SYN_LEVELS=8 JOBS=2``
+   * - ``staging_raise``
+     - 1,793.1
+     - 603.1
+     - ``make synth SYN_TOP=ibs_staging_raise SYN_PARAMS="LEVELS 8 KEY_W 132" SYN_LEVELS=8 JOBS=2``
+   * - ``staging_forecast_core``
+     - 1,235.8
+     - 595.8
+     - ``make synth SYN_TOP=ibs_staging_forecast_core SYN_PARAMS="LEVELS 8 KEY_W 132" SYN_LEVELS=8 JOBS=2``
+   * - ``staging_forecast_cmp_low``
+     - 1,547.8
+     - 993.5
+     - ``make synth SYN_TOP=ibs_staging_forecast_cmp SYN_PARAMS="LEVELS 8 KEY_W 132 FIRST 0 COUNT 4" SYN_LEVELS=8 JOBS=2``
+   * - ``staging_forecast_cmp_high``
+     - 1,530.0
+     - 982.5
+     - ``make synth SYN_TOP=ibs_staging_forecast_cmp SYN_PARAMS="LEVELS 8 KEY_W 132 FIRST 4 COUNT 12" SYN_LEVELS=8 JOBS=2``
+   * - ``staging_forecast_win``
+     - 2,053.4
+     - 1,152.7
+     - ``make synth SYN_TOP=ibs_staging_forecast_win SYN_PARAMS="LEVELS 8" SYN_LEVELS=8 JOBS=2``
+
+No register path of these units fails. The port path of ``read_ctrl`` runs
+from the control beat's slot through the slot state to the error outputs,
+which in the block are a path from the beat pipeline's registers to the
+error register of ``ibs_read_report``. In the unit run it has only the
+838.8 ps that the input and output delays and the clock uncertainty leave of
+the period, and it takes 921.0 ps, so the unit will miss setup on it in
+layout unless buffering shortens its slowest gate (276.8 ps, a NOR2 that
+drives the write enable of the eight macros of the held beats).
 
 Flow settings
 -------------

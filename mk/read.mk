@@ -18,7 +18,9 @@ lint-read:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(READ_F) --top-module ibs_read_route -GLEVELS=8
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(READ_F) $(READ_COMMIT_WRAP) \
 	  --top-module ibs_read_commit_wrap -GLEVELS=8 -GAR_DEPTH=5
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(READ_F) --top-module ibs_read_ctrl
 	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) --top ibs_read_route -G LEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) --top ibs_read_ctrl
 	$(SLANG) -q -f $(COMMON_F) -f $(READ_F) $(READ_COMMIT_WRAP) --top ibs_read_commit_wrap -G LEVELS=8 -G AR_DEPTH=5
 
 READ_SEEDS ?= 1 2 3

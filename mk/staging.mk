@@ -21,12 +21,22 @@ lint-staging:
 	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top ibs_staging_lint
 	$(SLANG) -q -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/staging/ibs_staging_lint.sv --top ibs_staging_lint -G LEVELS=8
 	@echo "== verilator and slang, staging layout units at LEVELS=8"
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) --top-module ibs_staging_forecast -GLEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) --top-module ibs_staging_forecast_core -GLEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) --top-module ibs_staging_forecast_cmp \
+	  -GLEVELS=8 -GFIRST=0 -GCOUNT=4
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) --top-module ibs_staging_forecast_cmp \
+	  -GLEVELS=8 -GFIRST=4 -GCOUNT=12
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) --top-module ibs_staging_forecast_win -GLEVELS=8
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) $(STAGING_ADMIT_WRAP) \
 	  --top-module ibs_staging_admit_wrap -GLEVELS=8 -GLINES=4096 -GE_LINES=2128
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) $(STAGING_POOL_WRAP) \
 	  --top-module ibs_staging_pool_syn -GLINES=4096
-	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) --top ibs_staging_forecast -G LEVELS=8
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(COMMON_F) -f $(STAGING_F) --top-module ibs_staging_raise -GLEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) --top ibs_staging_forecast_core -G LEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) --top ibs_staging_forecast_cmp -G LEVELS=8 -G FIRST=0 -G COUNT=4
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) --top ibs_staging_forecast_cmp -G LEVELS=8 -G FIRST=4 -G COUNT=12
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) --top ibs_staging_forecast_win -G LEVELS=8
+	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) --top ibs_staging_raise -G LEVELS=8
 	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) $(STAGING_ADMIT_WRAP) --top ibs_staging_admit_wrap \
 	  -G LEVELS=8 -G LINES=4096 -G E_LINES=2128
 	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) $(STAGING_POOL_WRAP) --top ibs_staging_pool_syn -G LINES=4096

@@ -72,6 +72,20 @@ PNR_UNITS += read_report
 read_report_TOP := ibs_read_report
 read_report_PARAMS := LEVELS 8
 
+PNR_UNITS += read_commit
+read_commit_TOP := ibs_read_commit_wrap
+read_commit_PARAMS := LEVELS 8 TAGS 256 AR_DEPTH 5
+read_commit_EXTRA := dv/unit/read/ibs_read_commit_wrap.sv
+
+# The beat path of ibs_read_beats, beside its sums
+PNR_UNITS += read_route
+read_route_TOP := ibs_read_route
+read_route_PARAMS := LEVELS 8 ID_COUNT 128
+
+PNR_UNITS += read_ctrl
+read_ctrl_TOP := ibs_read_ctrl
+read_ctrl_PARAMS :=
+
 # Staging
 PNR_UNITS += key_norm
 key_norm_TOP := ibs_key_norm
@@ -89,6 +103,39 @@ staging_keys_PARAMS := LEVELS 8 KEY_W 132
 PNR_UNITS += staging_half
 staging_half_TOP := ibs_staging_half
 staging_half_PARAMS := LEVELS 8
+
+# LINES and E_LINES are the pool size and E that ibs_staging derives at LEVELS 8
+PNR_UNITS += staging_admit
+staging_admit_TOP := ibs_staging_admit_wrap
+staging_admit_PARAMS := LEVELS 8 LINES 4096 E_LINES 2128 PICK_LAT 3
+staging_admit_EXTRA := dv/unit/staging/ibs_staging_admit_wrap.sv
+
+PNR_UNITS += staging_pool
+staging_pool_TOP := ibs_staging_pool_syn
+staging_pool_PARAMS := LINES 4096
+staging_pool_EXTRA := dv/unit/staging/ibs_staging_pool_syn.sv
+
+PNR_UNITS += staging_raise
+staging_raise_TOP := ibs_staging_raise
+staging_raise_PARAMS := LEVELS 8 KEY_W 132
+
+# The forecast tree is laid out as its core, the two halves of the compare
+# matrix of its group-root minimum and the winner
+PNR_UNITS += staging_forecast_core
+staging_forecast_core_TOP := ibs_staging_forecast_core
+staging_forecast_core_PARAMS := LEVELS 8 KEY_W 132
+
+PNR_UNITS += staging_forecast_cmp_low
+staging_forecast_cmp_low_TOP := ibs_staging_forecast_cmp
+staging_forecast_cmp_low_PARAMS := LEVELS 8 KEY_W 132 FIRST 0 COUNT 4
+
+PNR_UNITS += staging_forecast_cmp_high
+staging_forecast_cmp_high_TOP := ibs_staging_forecast_cmp
+staging_forecast_cmp_high_PARAMS := LEVELS 8 KEY_W 132 FIRST 4 COUNT 12
+
+PNR_UNITS += staging_forecast_win
+staging_forecast_win_TOP := ibs_staging_forecast_win
+staging_forecast_win_PARAMS := LEVELS 8
 
 # Run former. The sorting network is laid out as its four layer groups.
 PNR_UNITS += rf_sort_net_a
