@@ -1972,19 +1972,22 @@ own module, the same run on a copy whose loop stops one lane short (``lane < LAN
 the proof, and ``make mutants`` runs it for the surviving row and counts the
 row as proved, not waived.
 
-The row of the last-lane loop in ``rtl/read/ibs_read_beats.sv`` (M58,
+The row of the last-lane loop in ``rtl/read/ibs_read_route.sv`` (M58,
 ``lt-to-le``) survives ``test-read``. Its extra pass has lane 4, which never
 passes the check against the entries per beat (1, 2 or 4), and the slot value
-it computes is not read after the loop. ``make prove-read-beats-lane-loop``
+it computes is not read after the loop. ``make prove-read-route-lane-loop``
 proves the mutant equal to the product with eqy
-(``dv/mutants/read_beats_lane_loop.eqy``, default parameters). It blackboxes
-the burst-information RAM, the beat FIFO, the SECDED decoder and
-``ibs_read_sums``, and proves all 1,754 partitions of the remaining logic
-equal with the ``sat`` strategy, ``r2_last_lane`` among them. The target took
-8 to 9.5 minutes of wall-clock time (4.5 minutes of process time) on a shared
-machine. As a check of the setup, the same configuration run by hand on a copy
-whose loop stops one lane short (``j < 3``) failed on the ``r2_last_lane``
-partition alone and proved the other 1,753.
+(``dv/mutants/read_route_lane_loop.eqy``, default parameters). It blackboxes
+the burst-information RAM, the beat FIFO and the SECDED decoder, and proves
+all 6,173 partitions of the remaining logic equal with the ``sat`` strategy,
+``r2_last_lane`` among them. The target took 30 minutes of wall-clock time
+(13 minutes of process time) on a heavily shared machine. It has more
+partitions than it had when the loop sat in ``ibs_read_beats``, because every
+bit of the popped entry is now an output of the module instead of an input of
+the blackboxed sums. As a check of the setup, the earlier configuration on
+``ibs_read_beats``, run by hand on a copy whose loop stops one lane short
+(``j < 3``), failed on the ``r2_last_lane`` partition alone and proved the
+other 1,753. That check has not been repeated on ``ibs_read_route``.
 
 The row that keeps ``ibs_job_resume`` from marking its looked-up count line as
 held (M60, ``one-to-zero``) is not equivalent. With it, no run ever finds its
@@ -2231,7 +2234,7 @@ on the large top-level bench and costs about 5% on a small unit bench.
 Expected time
 ~~~~~~~~~~~~~
 
-The work of one ``.ci/run`` adds up to about 12,700 CPU seconds, estimated
+The work of one ``.ci/run`` adds up to about 13,100 CPU seconds, estimated
 from the figures above:
 
 .. list-table::
@@ -2262,10 +2265,10 @@ from the figures above:
      - 2,000
      - 16 to 27 s for a row that fails early, 39 s for the row of ``test-run-former`` that fails in its first bench (M31)
    * - Equivalence proofs of the 5 surviving rows
-     - 950
-     - ``prove-ckpt-lane-loop`` and the three ``prove-tree-*`` targets measured, ``prove-read-beats-lane-loop`` from its last run
+     - 1,460
+     - ``prove-ckpt-lane-loop`` and the three ``prove-tree-*`` targets measured, ``prove-read-route-lane-loop`` measured at 780 on a shared machine
 
-On 8 cores that is about 26 minutes with every core busy. The tests keep
+On 8 cores that is about 27 minutes with every core busy. The tests keep
 the cores busy until their last long case ends, and the mutant rows and their
 proofs then finish at the lower priority, so ``.ci/run`` is expected to take
 about 30 minutes on 8 cores that no other job shares. The same work on 2
