@@ -379,6 +379,13 @@ the period, and it takes 921.0 ps, so the unit will miss setup on it in
 layout unless buffering shortens its slowest gate (276.8 ps, a NOR2 that
 drives the write enable of the eight macros of the held beats).
 
+``ibs_staging_pool_syn`` registers the inputs of the pool, so the
+``staging_pool`` unit holds 15 flops that the block does not have. None of
+these units has been laid out. As a check of the flow's front end on a
+wrapper, ``make pnr PNR_UNITS=staging_admit PNR_TARGET=floorplan JOBS=2`` ran
+synthesis, floorplan, macro placement and the power grid without error in 4
+minutes 49 seconds, with a peak of 334 MB.
+
 Flow settings
 -------------
 
