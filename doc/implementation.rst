@@ -144,10 +144,11 @@ checker, which have the same parameters.
 The glue of the split units is not laid out. Neither are the modules with
 interface ports and no wrapper (``ibs_rf_fetch``,
 ``ibs_rf_place``, the checkpoint manager around its tables and queue, and the tree glue), or the CRC trees and line pipeline of the integrity checker, which
-have no module of their own. ``ibs_read_beats``, ``ibs_staging_forecast`` and
-``ibs_staging_forecast_min`` only connect their units and hold no logic. The parameters in ``syn/units.mk`` are written
-out by hand from the instances, because ORFS needs them as plain values, so
-a change of a parameter in the RTL must be repeated there.
+have no module of their own. ``ibs_read_beats``, ``ibs_staging_forecast``
+and ``ibs_staging_forecast_min`` only connect their units and hold no logic.
+The parameters in ``syn/units.mk`` are written out by hand from the
+instances, because ORFS needs them as plain values, so a change of a
+parameter in the RTL must be repeated there.
 
 The sizes below come from ``make synth`` runs of the parent module at
 ``LEVELS=8``, counted by instance, for example ``make synth
