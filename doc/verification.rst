@@ -1984,10 +1984,10 @@ all 6,173 partitions of the remaining logic equal with the ``sat`` strategy,
 (13 minutes of process time) on a heavily shared machine. It has more
 partitions than it had when the loop sat in ``ibs_read_beats``, because every
 bit of the popped entry is now an output of the module instead of an input of
-the blackboxed sums. As a check of the setup, the earlier configuration on
-``ibs_read_beats``, run by hand on a copy whose loop stops one lane short
-(``j < 3``), failed on the ``r2_last_lane`` partition alone and proved the
-other 1,753. That check has not been repeated on ``ibs_read_route``.
+the blackboxed sums. As a check of the setup, the same configuration run by
+hand on a copy whose loop stops one lane short (``j < 3``) failed on the
+``r2_last_lane`` partition alone and proved the other 6,172, in 14 minutes
+of wall-clock time.
 
 The row that keeps ``ibs_job_resume`` from marking its looked-up count line as
 held (M60, ``one-to-zero``) is not equivalent. With it, no run ever finds its
