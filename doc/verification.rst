@@ -1981,10 +1981,11 @@ proves the mutant equal to the product with eqy
 the burst-information RAM, the beat FIFO and the SECDED decoder, and proves
 all 6,173 partitions of the remaining logic equal with the ``sat`` strategy,
 ``r2_last_lane`` among them. The target took 30 minutes of wall-clock time
-(13 minutes of process time) on a heavily shared machine. It has more
-partitions than it had when the loop sat in ``ibs_read_beats``, because every
-bit of the popped entry is now an output of the module instead of an input of
-the blackboxed sums. As a check of the setup, the same configuration run by
+(13 minutes of process time) on a heavily shared machine. Of the
+partitions, 3,584 are bits of the per-ID table and its two-stage read and
+1,536 are bits of the three beat data outputs. The same proof had 1,754
+partitions when the loop sat in ``ibs_read_beats``, and the cause of the
+difference has not been looked into. As a check of the setup, the same configuration run by
 hand on a copy whose loop stops one lane short (``j < 3``) failed on the
 ``r2_last_lane`` partition alone and proved the other 6,172, in 14 minutes
 of wall-clock time.
