@@ -124,7 +124,7 @@ module ibs_forecast_formal #(
       if (raise_valid) begin
         assume (!busy);
         assume (!owed[raise_run] || (pick_valid && pick_run == raise_run) ||
-                (u_dut.move_take && u_dut.w1_move_run == raise_run));
+                (u_dut.u_core.move_take && u_dut.u_core.w1_move_run == raise_run));
       end
     end
   end
@@ -154,16 +154,16 @@ module ibs_forecast_formal #(
     for (int r = 0; r < RUNS; r++) begin
       dry_entries[r] = '0;
       for (int i = 0; i < RUNS; i++) begin
-        dry_entries[r] += count_t'(32'(run_t'(i - u_dut.u_take.u_dry_queue.rd_ptr)) <
-            32'(u_dut.u_take.u_dry_queue.ram_count) &&
-            32'(u_dut.u_take.u_dry_queue.u_ram.g_model.mem[i]) == r);
+        dry_entries[r] += count_t'(32'(run_t'(i - u_dut.u_core.u_take.u_dry_queue.rd_ptr)) <
+            32'(u_dut.u_core.u_take.u_dry_queue.ram_count) &&
+            32'(u_dut.u_core.u_take.u_dry_queue.u_ram.g_model.mem[i]) == r);
       end
-      dry_entries[r] += count_t'(u_dut.u_take.u_dry_queue.fetch_q &&
-                                 32'(u_dut.u_take.u_dry_queue.ram_rdata) == r);
+      dry_entries[r] += count_t'(u_dut.u_core.u_take.u_dry_queue.fetch_q &&
+                                 32'(u_dut.u_core.u_take.u_dry_queue.ram_rdata) == r);
       for (int i = 0; i < 2; i++) begin
-        dry_entries[r] += count_t'(32'(1'(i - u_dut.u_take.u_dry_queue.u_ahead.rd_ptr)) <
-            32'(u_dut.u_take.u_dry_queue.u_ahead.count) &&
-            32'(u_dut.u_take.u_dry_queue.u_ahead.mem[i]) == r);
+        dry_entries[r] += count_t'(32'(1'(i - u_dut.u_core.u_take.u_dry_queue.u_ahead.rd_ptr)) <
+            32'(u_dut.u_core.u_take.u_dry_queue.u_ahead.count) &&
+            32'(u_dut.u_core.u_take.u_dry_queue.u_ahead.mem[i]) == r);
       end
     end
   end
@@ -172,22 +172,22 @@ module ibs_forecast_formal #(
     for (int g = 0; g < GROUPS; g++) begin
       pick_entries[g] = '0;
       for (int i = 0; i < 16; i++) begin
-        pick_entries[g] += count_t'(32'(4'(i - u_dut.u_pick_queue.rd_ptr)) <
-            32'(u_dut.u_pick_queue.count) && 32'(u_dut.u_pick_queue.mem[i]) == g);
+        pick_entries[g] += count_t'(32'(4'(i - u_dut.u_core.u_pick_queue.rd_ptr)) <
+            32'(u_dut.u_core.u_pick_queue.count) && 32'(u_dut.u_core.u_pick_queue.mem[i]) == g);
       end
 
       move_entries[g] = '0;
       for (int i = 0; i < RUNS; i++) begin
-        move_entries[g] += count_t'(32'(run_t'(i - u_dut.u_move_queue.rd_ptr)) <
-            32'(u_dut.u_move_queue.ram_count) &&
-            32'(u_dut.u_move_queue.u_ram.g_model.mem[i]) == g);
+        move_entries[g] += count_t'(32'(run_t'(i - u_dut.u_core.u_move_queue.rd_ptr)) <
+            32'(u_dut.u_core.u_move_queue.ram_count) &&
+            32'(u_dut.u_core.u_move_queue.u_ram.g_model.mem[i]) == g);
       end
-      move_entries[g] += count_t'(u_dut.u_move_queue.fetch_q &&
-                                  32'(u_dut.u_move_queue.ram_rdata) == g);
+      move_entries[g] += count_t'(u_dut.u_core.u_move_queue.fetch_q &&
+                                  32'(u_dut.u_core.u_move_queue.ram_rdata) == g);
       for (int i = 0; i < 2; i++) begin
-        move_entries[g] += count_t'(32'(1'(i - u_dut.u_move_queue.u_ahead.rd_ptr)) <
-            32'(u_dut.u_move_queue.u_ahead.count) &&
-            32'(u_dut.u_move_queue.u_ahead.mem[i]) == g);
+        move_entries[g] += count_t'(32'(1'(i - u_dut.u_core.u_move_queue.u_ahead.rd_ptr)) <
+            32'(u_dut.u_core.u_move_queue.u_ahead.count) &&
+            32'(u_dut.u_core.u_move_queue.u_ahead.mem[i]) == g);
       end
     end
   end
@@ -197,27 +197,27 @@ module ibs_forecast_formal #(
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       clears[g] = pick_entries[g] + move_entries[g];
-      clears[g] += count_t'(u_dut.pick_q_valid && !u_dut.pick_q_queue &&
-                            32'(u_dut.pick_q_run) == g);
-      clears[g] += count_t'(u_dut.w1_pick_valid && !u_dut.w1_pick_queue &&
-                            32'(u_dut.w1_pick_run) == g);
-      clears[g] += count_t'(u_dut.move_q_valid && !u_dut.move_q_dry && 32'(u_dut.move_q_run) == g);
-      clears[g] += count_t'(u_dut.u_take.w1_move_valid && !u_dut.u_take.w1_move_dry &&
-                            32'(u_dut.w1_move_run) == g);
-      clears[g] += count_t'(u_dut.entry_q_valid && u_dut.entry_q_release &&
-                            32'(u_dut.entry_q_run) == g);
-      clears[g] += count_t'(u_dut.e_valid && u_dut.e_release && 32'(u_dut.e_run) == g);
-      clears[g] += count_t'(u_dut.release_valid[0] && 32'(u_dut.release_group[0]) == g);
-      clears[g] += count_t'(u_dut.release_valid[1] && 32'(u_dut.release_group[1]) == g);
+      clears[g] += count_t'(u_dut.u_core.pick_q_valid && !u_dut.u_core.pick_q_queue &&
+                            32'(u_dut.u_core.pick_q_run) == g);
+      clears[g] += count_t'(u_dut.u_core.w1_pick_valid && !u_dut.u_core.w1_pick_queue &&
+                            32'(u_dut.u_core.w1_pick_run) == g);
+      clears[g] += count_t'(u_dut.u_core.move_q_valid && !u_dut.u_core.move_q_dry && 32'(u_dut.u_core.move_q_run) == g);
+      clears[g] += count_t'(u_dut.u_core.u_take.w1_move_valid && !u_dut.u_core.u_take.w1_move_dry &&
+                            32'(u_dut.u_core.w1_move_run) == g);
+      clears[g] += count_t'(u_dut.u_core.entry_q_valid && u_dut.u_core.entry_q_release &&
+                            32'(u_dut.u_core.entry_q_run) == g);
+      clears[g] += count_t'(u_dut.u_core.e_valid && u_dut.u_core.e_release && 32'(u_dut.u_core.e_run) == g);
+      clears[g] += count_t'(u_dut.u_core.release_valid[0] && 32'(u_dut.u_core.release_group[0]) == g);
+      clears[g] += count_t'(u_dut.u_core.release_valid[1] && 32'(u_dut.u_core.release_group[1]) == g);
 
       replays[g] = pick_entries[g] + move_entries[g];
-      replays[g] += count_t'(u_dut.entry_q_valid && u_dut.entry_q_release &&
-                             32'(u_dut.entry_q_run) == g);
-      replays[g] += count_t'(u_dut.e_valid && u_dut.e_release && 32'(u_dut.e_run) == g);
+      replays[g] += count_t'(u_dut.u_core.entry_q_valid && u_dut.u_core.entry_q_release &&
+                             32'(u_dut.u_core.entry_q_run) == g);
+      replays[g] += count_t'(u_dut.u_core.e_valid && u_dut.u_core.e_release && 32'(u_dut.u_core.e_run) == g);
 
       picks[g] = pick_entries[g];
-      picks[g] += count_t'(u_dut.pick_q_valid && 32'(u_dut.pick_q_run) == g);
-      picks[g] += count_t'(u_dut.w1_pick_valid && 32'(u_dut.w1_pick_run) == g);
+      picks[g] += count_t'(u_dut.u_core.pick_q_valid && 32'(u_dut.u_core.pick_q_run) == g);
+      picks[g] += count_t'(u_dut.u_core.w1_pick_valid && 32'(u_dut.u_core.w1_pick_run) == g);
     end
   end
 
@@ -245,19 +245,19 @@ module ibs_forecast_formal #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int r = 0; r < RUNS; r++) begin
-        assert (!u_dut.waiting[r] || owed[r]);
-        assert (!owed[r] || u_dut.waiting[r] ||
-                (u_dut.raise_q_valid && 32'(u_dut.raise_q_run) == r) ||
+        assert (!u_dut.u_core.waiting[r] || owed[r]);
+        assert (!owed[r] || u_dut.u_core.waiting[r] ||
+                (u_dut.u_core.raise_q_valid && 32'(u_dut.u_core.raise_q_run) == r) ||
                 (pick_valid && 32'(pick_run) == r));
-        assert (!(u_dut.raise_q_valid && 32'(u_dut.raise_q_run) == r && u_dut.waiting[r]));
-        assert (!u_dut.dry[r] || u_dut.waiting[r]);
-        assert (!u_dut.dry[r] || marked[r]);
-        assert (!marked[r] || u_dut.dry[r] || (pick_valid && 32'(pick_run) == r));
-        assert (!(u_dut.waiting[r] && u_dut.dry[r]) || u_dut.queued[r]);
+        assert (!(u_dut.u_core.raise_q_valid && 32'(u_dut.u_core.raise_q_run) == r && u_dut.u_core.waiting[r]));
+        assert (!u_dut.u_core.dry[r] || u_dut.u_core.waiting[r]);
+        assert (!u_dut.u_core.dry[r] || marked[r]);
+        assert (!marked[r] || u_dut.u_core.dry[r] || (pick_valid && 32'(pick_run) == r));
+        assert (!(u_dut.u_core.waiting[r] && u_dut.u_core.dry[r]) || u_dut.u_core.queued[r]);
         assert (32'(dry_entries[r]) +
-                32'(u_dut.pick_q_valid && u_dut.pick_q_queue && 32'(u_dut.pick_q_run) == r) +
-                32'(u_dut.w1_pick_valid && u_dut.w1_pick_queue && 32'(u_dut.w1_pick_run) == r) ==
-                32'(u_dut.queued[r]));
+                32'(u_dut.u_core.pick_q_valid && u_dut.u_core.pick_q_queue && 32'(u_dut.u_core.pick_q_run) == r) +
+                32'(u_dut.u_core.w1_pick_valid && u_dut.u_core.w1_pick_queue && 32'(u_dut.u_core.w1_pick_run) == r) ==
+                32'(u_dut.u_core.queued[r]));
       end
     end
   end
@@ -267,14 +267,14 @@ module ibs_forecast_formal #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int g = 0; g < GROUPS; g++) begin
-        assert (32'(u_dut.hold[g]) == 32'(clears[g]));
+        assert (32'(u_dut.u_core.hold[g]) == 32'(clears[g]));
         assert (picks[g] <= 1);
         if (g < RUNS) begin
-          assert (!u_dut.root_valid[g] || 32'(u_dut.root_pair[g][LEVELS-1:0]) == g);
-          assert (!u_dut.root_valid[g] || u_dut.held[g] || u_dut.waiting[g]);
-          assert (!u_dut.root_valid[g] || u_dut.waiting[g] || replays[g] != 0);
+          assert (!u_dut.u_core.root_valid[g] || 32'(u_dut.u_core.root_pair[g][LEVELS-1:0]) == g);
+          assert (!u_dut.u_core.root_valid[g] || u_dut.u_core.held[g] || u_dut.u_core.waiting[g]);
+          assert (!u_dut.u_core.root_valid[g] || u_dut.u_core.waiting[g] || replays[g] != 0);
         end else begin
-          assert (!u_dut.root_valid[g]);
+          assert (!u_dut.u_core.root_valid[g]);
         end
       end
     end
@@ -283,33 +283,33 @@ module ibs_forecast_formal #(
   // FIFO pointers and counts agree
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (32'(u_dut.u_take.u_dry_queue.total) ==
-              32'(u_dut.u_take.u_dry_queue.ram_count) + 32'(u_dut.u_take.u_dry_queue.fetch_q) +
-              32'(u_dut.u_take.u_dry_queue.u_ahead.count));
-      assert (32'(u_dut.u_take.u_dry_queue.ram_count) <= RUNS);
-      assert (32'(u_dut.u_take.u_dry_queue.total) <= RUNS);
-      assert (run_t'(u_dut.u_take.u_dry_queue.wr_ptr - u_dut.u_take.u_dry_queue.rd_ptr) ==
-              run_t'(u_dut.u_take.u_dry_queue.ram_count));
-      assert (32'(u_dut.u_take.u_dry_queue.u_ahead.count) +
-              32'(u_dut.u_take.u_dry_queue.fetch_q) <= 2);
-      assert ((u_dut.u_take.u_dry_queue.u_ahead.wr_ptr ^
-               u_dut.u_take.u_dry_queue.u_ahead.rd_ptr) ==
-              1'(u_dut.u_take.u_dry_queue.u_ahead.count));
+      assert (32'(u_dut.u_core.u_take.u_dry_queue.total) ==
+              32'(u_dut.u_core.u_take.u_dry_queue.ram_count) + 32'(u_dut.u_core.u_take.u_dry_queue.fetch_q) +
+              32'(u_dut.u_core.u_take.u_dry_queue.u_ahead.count));
+      assert (32'(u_dut.u_core.u_take.u_dry_queue.ram_count) <= RUNS);
+      assert (32'(u_dut.u_core.u_take.u_dry_queue.total) <= RUNS);
+      assert (run_t'(u_dut.u_core.u_take.u_dry_queue.wr_ptr - u_dut.u_core.u_take.u_dry_queue.rd_ptr) ==
+              run_t'(u_dut.u_core.u_take.u_dry_queue.ram_count));
+      assert (32'(u_dut.u_core.u_take.u_dry_queue.u_ahead.count) +
+              32'(u_dut.u_core.u_take.u_dry_queue.fetch_q) <= 2);
+      assert ((u_dut.u_core.u_take.u_dry_queue.u_ahead.wr_ptr ^
+               u_dut.u_core.u_take.u_dry_queue.u_ahead.rd_ptr) ==
+              1'(u_dut.u_core.u_take.u_dry_queue.u_ahead.count));
 
-      assert (32'(u_dut.u_move_queue.total) ==
-              32'(u_dut.u_move_queue.ram_count) + 32'(u_dut.u_move_queue.fetch_q) +
-              32'(u_dut.u_move_queue.u_ahead.count));
-      assert (32'(u_dut.u_move_queue.ram_count) <= RUNS);
-      assert (32'(u_dut.u_move_queue.total) <= RUNS);
-      assert (run_t'(u_dut.u_move_queue.wr_ptr - u_dut.u_move_queue.rd_ptr) ==
-              run_t'(u_dut.u_move_queue.ram_count));
-      assert (32'(u_dut.u_move_queue.u_ahead.count) + 32'(u_dut.u_move_queue.fetch_q) <= 2);
-      assert (1'(u_dut.u_move_queue.u_ahead.wr_ptr - u_dut.u_move_queue.u_ahead.rd_ptr) ==
-              1'(u_dut.u_move_queue.u_ahead.count));
+      assert (32'(u_dut.u_core.u_move_queue.total) ==
+              32'(u_dut.u_core.u_move_queue.ram_count) + 32'(u_dut.u_core.u_move_queue.fetch_q) +
+              32'(u_dut.u_core.u_move_queue.u_ahead.count));
+      assert (32'(u_dut.u_core.u_move_queue.ram_count) <= RUNS);
+      assert (32'(u_dut.u_core.u_move_queue.total) <= RUNS);
+      assert (run_t'(u_dut.u_core.u_move_queue.wr_ptr - u_dut.u_core.u_move_queue.rd_ptr) ==
+              run_t'(u_dut.u_core.u_move_queue.ram_count));
+      assert (32'(u_dut.u_core.u_move_queue.u_ahead.count) + 32'(u_dut.u_core.u_move_queue.fetch_q) <= 2);
+      assert (1'(u_dut.u_core.u_move_queue.u_ahead.wr_ptr - u_dut.u_core.u_move_queue.u_ahead.rd_ptr) ==
+              1'(u_dut.u_core.u_move_queue.u_ahead.count));
 
-      assert (32'(u_dut.u_pick_queue.count) <= 16);
-      assert (4'(u_dut.u_pick_queue.wr_ptr - u_dut.u_pick_queue.rd_ptr) ==
-              4'(u_dut.u_pick_queue.count));
+      assert (32'(u_dut.u_core.u_pick_queue.count) <= 16);
+      assert (4'(u_dut.u_core.u_pick_queue.wr_ptr - u_dut.u_core.u_pick_queue.rd_ptr) ==
+              4'(u_dut.u_core.u_pick_queue.count));
     end
   end
 
@@ -317,7 +317,7 @@ module ibs_forecast_formal #(
   // size, so the proof rules its overflow out. The bound checker asserts it at every size.
   always @(posedge clk) begin
     if (rst_n) begin
-      assume (!(u_dut.move_take && u_dut.move_full));
+      assume (!(u_dut.u_core.move_take && u_dut.u_core.move_full));
     end
   end
 `endif
