@@ -1,0 +1,134 @@
+# Gate-level checks unit by unit
+
+.PHONY: gate-units gate-synth-units gate-reset-units gate-merge-units
+
+# Smallest first
+GATE_UNITS ?= ckpt_lane csr read_ar read_timer read_ids read_report read_issue stall_predictor \
+  job_engine tree_cell_1 tree_cell_8 staging_half ckpt_queue out_fifo rf_gab out_write_mgr key_norm
+
+# Units whose top is the RTL module itself, with plain ports
+GATE_MERGE_UNITS ?= ckpt_lane stall_predictor read_ids tree_cell_8 rf_gab key_norm
+
+GATE_UNIT_DIR = $(BUILD)/gate_units
+GATE_SEQ_CELLS = $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GATE_UNIT_TOOL = $(PYTHON) syn/check/gate_unit.py
+
+# A netlist of the unit's own layout run is taken first, then the unit synthesis.
+# GATE_NETLIST_<unit> names another one.
+gate_unit_synth_dir = $(SYN_BUILD)/synth-unit-$(1)
+gate_unit_netlist = $(or $(GATE_NETLIST_$(1)),$(wildcard $(SYN_BUILD)/pnr-$(1)/results/asap7/$($(1)_TOP)/base/1_2_yosys.v),$(call gate_unit_synth_dir,$(1))/results/asap7/$($(1)_TOP)/base/1_2_yosys.v)
+
+# Exceptions to the naming rule of syn/check/gate_unit.py. <unit>_GATE_QUALIFIED
+# gives attributes that are checked only while their VALID is high, as
+# VALID:name+name. <unit>_GATE_CONTROL, _GATE_DATA and _GATE_STROBE add
+# control outputs, data outputs and strobe inputs by name.
+
+# The queued AR carries its kind beside valid_q
+read_ar_GATE_QUALIFIED := valid_q:retry_q+ctrl_q
+
+# The open and stale flags are state of every ID
+read_ids_GATE_CONTROL := r_open stale
+read_ids_GATE_QUALIFIED := cand_valid:cand r_open:is_ctrl
+
+# The sweep row is a counter
+read_timer_GATE_CONTROL := sweep_row
+read_timer_GATE_QUALIFIED := hit_bank:hit_id pending:pending_tag
+
+# The error record has no VALID of its own
+read_report_GATE_CONTROL := err
+
+# Synthesize the unit unless a netlist is there
+define gate_unit_synth
+	@if [ -f $(call gate_unit_netlist,$(1)) ]; then echo "== unit $(1): netlist $(call gate_unit_netlist,$(1))"; \
+	else echo "== unit $(1): make synth of $($(1)_TOP) ($($(1)_PARAMS))"; \
+	  $(MAKE) --no-print-directory synth SYN_TOP=$($(1)_TOP) SYN_PARAMS="$($(1)_PARAMS)" SYN_EXTRA="$($(1)_EXTRA)" \
+	    SYN_DIR=$(call gate_unit_synth_dir,$(1)) >$(GATE_UNIT_DIR)/$(1)/synth.log 2>&1 \
+	  || { echo "FAIL synth of unit $(1), see $(GATE_UNIT_DIR)/$(1)/synth.log"; echo $(1) >>$(GATE_UNIT_DIR)/synth-failed.txt; }; fi
+
+endef
+
+# Port list of the netlist top, read by Yosys
+define gate_unit_ports
+	$(YOSYS) -q -p 'read_verilog $(call gate_unit_netlist,$(1)); hierarchy -top $($(1)_TOP); write_json $(GATE_UNIT_DIR)/$(1)/netlist.json'
+endef
+
+define gate_unit_reset
+	@echo "== unit $(1): reset from X"
+	@mkdir -p $(GATE_UNIT_DIR)/$(1)
+	@rm -f $(GATE_UNIT_DIR)/$(1)/reset.log $(GATE_UNIT_DIR)/$(1)/tb
+	@{ test -f $(call gate_unit_netlist,$(1)) || { echo "FAIL gate-reset $(1): no netlist at $(call gate_unit_netlist,$(1))"; false; }; } && \
+	  $(call gate_unit_ports,$(1)) && \
+	  $(GATE_UNIT_TOOL) bench --json $(GATE_UNIT_DIR)/$(1)/netlist.json --top $($(1)_TOP) --unit $(1) \
+	    --control "$($(1)_GATE_CONTROL)" --data "$($(1)_GATE_DATA)" --strobe "$($(1)_GATE_STROBE)" --qualified "$($(1)_GATE_QUALIFIED)" \
+	    --out $(GATE_UNIT_DIR)/$(1)/tb_gate_unit.sv && \
+	  iverilog -g2012 -o $(GATE_UNIT_DIR)/$(1)/tb -s tb_gate_unit $(GATE_UNIT_DIR)/$(1)/tb_gate_unit.sv \
+	    $(call gate_unit_netlist,$(1)) $(GATE_CELLS) $(GATE_SEQ_CELLS) syn/models/ibs_fake_macros.sv \
+	    >$(GATE_UNIT_DIR)/$(1)/iverilog.log 2>&1 && \
+	  vvp -n $(GATE_UNIT_DIR)/$(1)/tb >$(GATE_UNIT_DIR)/$(1)/reset.log 2>&1; \
+	  cat $(GATE_UNIT_DIR)/$(1)/reset.log 2>/dev/null; \
+	  grep -q '^PASS gate-reset $(1)$$' $(GATE_UNIT_DIR)/$(1)/reset.log 2>/dev/null \
+	  || { echo "FAIL gate-reset $(1)"; echo $(1) >>$(GATE_UNIT_DIR)/reset-failed.txt; }
+
+endef
+
+gate-synth-units:
+	@mkdir -p $(foreach unit,$(GATE_UNITS),$(GATE_UNIT_DIR)/$(unit))
+	@rm -f $(GATE_UNIT_DIR)/synth-failed.txt
+	$(foreach unit,$(GATE_UNITS),$(call gate_unit_synth,$(unit)))
+	@if [ -f $(GATE_UNIT_DIR)/synth-failed.txt ]; then \
+	  echo "FAIL gate-synth-units: $$(tr '\n' ' ' <$(GATE_UNIT_DIR)/synth-failed.txt)"; exit 1; fi
+	@echo "PASS gate-synth-units: $(words $(GATE_UNITS)) units"
+
+gate-reset-units:
+	@mkdir -p $(foreach unit,$(GATE_UNITS),$(GATE_UNIT_DIR)/$(unit))
+	@rm -f $(GATE_UNIT_DIR)/reset-failed.txt
+	$(foreach unit,$(GATE_UNITS),$(call gate_unit_synth,$(unit))$(call gate_unit_reset,$(unit)))
+	@if [ -f $(GATE_UNIT_DIR)/reset-failed.txt ]; then \
+	  echo "FAIL gate-reset-units: $$(tr '\n' ' ' <$(GATE_UNIT_DIR)/reset-failed.txt)"; exit 1; fi
+	@echo "PASS gate-reset-units: $(words $(GATE_UNITS)) units"
+
+# The top-level bench on the RTL with one unit's netlist in place of every
+# instance whose parameters are the unit's. The netlist modules are renamed
+# with a gate_ prefix, and an adapter with the RTL module's name and ports
+# picks the netlist or a renamed copy of the RTL by the instance parameters.
+gate_unit_rtl = $(firstword $(wildcard rtl/*/$($(1)_TOP).sv))
+GATE_MERGE_RTL = +define+IBS_ASAP7 rtl/common/ibs_ram_tile.sv syn/models/ibs_fake_macros.sv
+
+define gate_unit_merge
+	@echo "== unit $(1): merge case $(GATE_CASE) with the netlist in place of $($(1)_TOP)"
+	@mkdir -p $(GATE_UNIT_DIR)/$(1)/merge
+	@rm -f $(GATE_UNIT_DIR)/$(1)/merge/run.log $(GATE_UNIT_DIR)/$(1)/merge/obj/tb
+	@{ test -f $(call gate_unit_netlist,$(1)) || { echo "FAIL gate-merge $(1): no netlist at $(call gate_unit_netlist,$(1))"; false; }; } && \
+	  { test -n "$(call gate_unit_rtl,$(1))" || { echo "FAIL gate-merge $(1): no RTL file of $($(1)_TOP)"; false; }; } && \
+	  $(call gate_unit_ports,$(1)) && \
+	  $(GATE_UNIT_TOOL) rename --json $(GATE_UNIT_DIR)/$(1)/netlist.json --top $($(1)_TOP) --out $(GATE_UNIT_DIR)/$(1)/merge/rename.ys && \
+	  $(YOSYS) -q -p 'read_verilog $(call gate_unit_netlist,$(1)); hierarchy -top $($(1)_TOP); script $(GATE_UNIT_DIR)/$(1)/merge/rename.ys; write_verilog -noattr $(GATE_UNIT_DIR)/$(1)/merge/netlist.v' && \
+	  $(GATE_UNIT_TOOL) adapter --rtl $(call gate_unit_rtl,$(1)) --module $($(1)_TOP) --unit $(1) --params "$($(1)_PARAMS)" \
+	    --netlist-top $($(1)_TOP) --out $(GATE_UNIT_DIR)/$(1)/merge/adapter.sv --rtl-out $(GATE_UNIT_DIR)/$(1)/merge/$($(1)_TOP)_rtl.sv && \
+	  syn/flist.sh . rtl/ibs.f | grep -v '/$($(1)_TOP)\.sv$$' >$(GATE_UNIT_DIR)/$(1)/merge/rtl.f && \
+	  echo "== Verilator build, log in $(GATE_UNIT_DIR)/$(1)/merge/build.log" && \
+	  $(VERILATOR_SIM) $(GATE_UNIT_DIR)/$(1)/merge/obj -f $(GATE_UNIT_DIR)/$(1)/merge/rtl.f $(GATE_MERGE_RTL) \
+	    $(GATE_UNIT_DIR)/$(1)/merge/$($(1)_TOP)_rtl.sv $(GATE_UNIT_DIR)/$(1)/merge/adapter.sv $(GATE_UNIT_DIR)/$(1)/merge/netlist.v \
+	    $(GATE_CELLS) syn/models/ibs_asap7_flops.v $(GATE_TB) -Wno-SPECIFYIGN $(GATE_TB_FLAGS) -o tb \
+	    >$(GATE_UNIT_DIR)/$(1)/merge/build.log 2>&1 && \
+	  echo "== merge case $(GATE_CASE)" && \
+	  $(GATE_UNIT_DIR)/$(1)/merge/obj/tb $(GATE_RUN) >$(GATE_UNIT_DIR)/$(1)/merge/run.log 2>&1; \
+	  grep -E '^(GATE|PASS|FAIL|ERROR)' $(GATE_UNIT_DIR)/$(1)/merge/run.log 2>/dev/null | head -20; \
+	  if grep -q '^PASS' $(GATE_UNIT_DIR)/$(1)/merge/run.log 2>/dev/null && grep -q '^GATE ' $(GATE_UNIT_DIR)/$(1)/merge/run.log; then \
+	    echo "PASS gate-merge $(1): $$(grep -c '^GATE ' $(GATE_UNIT_DIR)/$(1)/merge/run.log) instances"; \
+	  else echo "FAIL gate-merge $(1)"; echo $(1) >>$(GATE_UNIT_DIR)/merge-failed.txt; fi
+
+endef
+
+# Counters in a netlist say nothing about the RTL
+gate-merge-units: override COVERAGE = 0
+
+gate-merge-units:
+	@mkdir -p $(foreach unit,$(GATE_MERGE_UNITS),$(GATE_UNIT_DIR)/$(unit))
+	@rm -f $(GATE_UNIT_DIR)/merge-failed.txt
+	$(foreach unit,$(GATE_MERGE_UNITS),$(call gate_unit_synth,$(unit))$(call gate_unit_merge,$(unit)))
+	@if [ -f $(GATE_UNIT_DIR)/merge-failed.txt ]; then \
+	  echo "FAIL gate-merge-units: $$(tr '\n' ' ' <$(GATE_UNIT_DIR)/merge-failed.txt)"; exit 1; fi
+	@echo "PASS gate-merge-units: $(words $(GATE_MERGE_UNITS)) units"
+
+gate-units: gate-reset-units gate-merge-units
