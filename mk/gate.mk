@@ -23,6 +23,9 @@ gate_unit_netlist = $(or $(GATE_NETLIST_$(1)),$(wildcard $(SYN_BUILD)/pnr-$(1)/r
 # VALID:name+name. <unit>_GATE_CONTROL, _GATE_DATA and _GATE_STROBE add
 # control outputs, data outputs and strobe inputs by name.
 
+# The wrapper folds the register outputs, enable, abort and preempt among them
+csr_GATE_CONTROL := control_fold ring_base_fold
+
 # The queued AR carries its kind beside valid_q
 read_ar_GATE_QUALIFIED := valid_q:retry_q+ctrl_q
 
@@ -34,8 +37,15 @@ read_ids_GATE_QUALIFIED := cand_valid:cand r_open:is_ctrl
 read_timer_GATE_CONTROL := sweep_row
 read_timer_GATE_QUALIFIED := hit_bank:hit_id pending:pending_tag
 
+# A take carries its line count, and a burst its kind and predecessor
+read_issue_GATE_QUALIFIED := alloc_take:alloc_take_count burst_valid:burst_urgent+burst_prev_valid
+
 # The error record has no VALID of its own
 read_report_GATE_CONTROL := err
+
+# The first key and the freed half of a run are read with their VALID
+staging_half_GATE_QUALIFIED := first_valid:first_half+first_count+first_last \
+  free_valid:free_half+free_last+free_left+free_credited
 
 # Synthesize the unit unless a netlist is there
 define gate_unit_synth
