@@ -26,6 +26,9 @@ gate_unit_netlist = $(or $(GATE_NETLIST_$(1)),$(wildcard $(SYN_BUILD)/pnr-$(1)/r
 # The wrapper folds the register outputs, enable, abort and preempt among them
 csr_GATE_CONTROL := control_fold ring_base_fold
 
+# The commit queue owes the count tables a number of writes
+ckpt_queue_GATE_CONTROL := owed
+
 # The queued AR carries its kind beside valid_q
 read_ar_GATE_QUALIFIED := valid_q:retry_q+ctrl_q
 

@@ -10,8 +10,8 @@ import sys
 # wider output whose name ends in a control word.
 CONTROL_SUFFIXES = (
     "valid", "vld", "ready", "rdy", "take", "req", "request", "ack", "grant",
-    "err", "error", "errors", "fault", "corrected", "uncorrectable", "irq",
-    "busy", "idle", "done", "full", "empty", "hold", "stall", "count", "credits", "state", "evt",
+    "err", "error", "errors", "fault", "corr", "corrected", "uncorrectable", "irq",
+    "busy", "idle", "done", "full", "empty", "hold", "stall", "count", "credits", "state", "evt", "_we",
 )
 STROBE_SUFFIXES = ("valid", "vld")
 STROBE_WORDS = {"we", "re", "req", "push", "pop", "start", "send"}
@@ -60,8 +60,6 @@ def classify(ports, control_extra, data_extra, strobe_extra, qualified):
             sys.exit(f"FAIL: override names {name}, which is no port")
     clock = next((name for name in CLOCK_NAMES if name in names), None)
     reset = next((name for name in RESET_NAMES if name in names), None)
-    if reset is None:
-        sys.exit("FAIL: no active-low reset port (" + ", ".join(RESET_NAMES) + ")")
     control, strobes, others, outputs = [], [], [], []
     for name, direction, width in ports:
         if name in (clock, reset):
@@ -109,7 +107,9 @@ def write_bench(args):
              f"  localparam int IDLE_CYCLES = {args.idle_cycles};",
              f"  localparam int CONTROL_COUNT = {len(control)};", ""]
     lines.append(f"  logic {clock or 'clk'};")
-    lines.append(f"  logic {reset};")
+    # A unit without a reset port gets the same sequence with only its strobes held low
+    reset_name = reset or "reset_unused"
+    lines.append(f"  logic {reset_name};")
     for name, width in strobes + others:
         lines.append(f"  logic {vector(width)}{name};")
     for name, width in outputs:
@@ -168,8 +168,8 @@ def write_bench(args):
     lines += ["  endtask", ""]
 
     lines += ["  initial begin",
-              f"    $display(\"[cycle %0d] {args.unit}: start from X with reset asserted\", cycle);",
-              f"    {reset} = 1'b0;",
+              f"    $display(\"[cycle %0d] {args.unit}: start from X with {'reset asserted' if reset else 'the strobes low'}\", cycle);",
+              f"    {reset_name} = 1'b0;",
               "    drive_reset_inputs();",
               f"    repeat (RESET_CYCLES) @(negedge {clock_name});",
               "    note_unknown();",
@@ -177,8 +177,8 @@ def write_bench(args):
               "    // Check the state at the end of reset with known inputs, before any edge",
               "    drive_idle_inputs();",
               "    #0.1 check_known();",
-              "    $display(\"[cycle %0d] reset released\", cycle);",
-              f"    {reset} = 1'b1;",
+              f"    $display(\"[cycle %0d] {'reset released' if reset else 'inputs known'}\", cycle);",
+              f"    {reset_name} = 1'b1;",
               "    repeat (IDLE_CYCLES) begin",
               f"      @(negedge {clock_name});",
               "      check_known();",
@@ -195,7 +195,7 @@ def write_bench(args):
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines))
 
-    print(f"== {args.unit}: clock {clock or 'none'}, reset {reset}")
+    print(f"== {args.unit}: clock {clock or 'none'}, reset {reset or 'none, strobes held low instead'}")
     print(f"== {args.unit}: control outputs " + " ".join(name for name, valid in control if valid is None))
     if qualified:
         print(f"== {args.unit}: checked while their VALID is high " + " ".join(f"{name} ({valid})" for name, valid in qualified.items()))
