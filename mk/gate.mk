@@ -25,12 +25,19 @@ gate_unit_netlist = $(or $(GATE_NETLIST_$(1)),$(wildcard $(SYN_BUILD)/pnr-$(1)/r
 
 # The wrapper folds the register outputs, enable, abort and preempt among them
 csr_GATE_CONTROL := control_fold ring_base_fold
+csr_GATE_QUALIFIED := s_axil_bvalid:s_axil_bresp s_axil_rvalid:s_axil_rresp
 
 # The commit queue owes the count tables a number of writes
 ckpt_queue_GATE_CONTROL := owed
 
-# The queued AR carries its kind beside valid_q
-read_ar_GATE_QUALIFIED := valid_q:retry_q+ctrl_q
+# The write port attributes count while their VALID is high, as in make gate-reset
+out_write_mgr_GATE_CONTROL := err_out
+out_write_mgr_GATE_QUALIFIED := m_axi_wr_wvalid:m_axi_wr_wlast+m_axi_wr_wstrb \
+  m_axi_wr_awvalid:m_axi_wr_awid+m_axi_wr_awaddr+m_axi_wr_awlen+m_axi_wr_awsize+m_axi_wr_awburst+m_axi_wr_awcache+m_axi_wr_awprot
+
+# The queued AR carries its kind beside valid_q, and the AR port its attributes
+read_ar_GATE_QUALIFIED := valid_q:retry_q+ctrl_q \
+  m_axi_rd_arvalid:m_axi_rd_arid+m_axi_rd_araddr+m_axi_rd_arlen+m_axi_rd_arsize+m_axi_rd_arburst+m_axi_rd_arcache+m_axi_rd_arprot
 
 # The open and stale flags are state of every ID
 read_ids_GATE_CONTROL := r_open stale
