@@ -202,16 +202,22 @@ def write_bench(args):
     print(f"== {args.unit}: strobes held low in reset " + (" ".join(name for name, _ in strobes) or "none"))
 
 
-# Rename every module that the netlist defines, so that none clashes with the RTL
+# Rename every module that the netlist defines, so that none clashes with the RTL.
+# Kept submodules carry their instance path in their name, which is made plain.
 def write_rename(args):
     _, modules = load_ports(args.json, args.top)
     script = []
+    taken = set()
     for name, module in modules.items():
         if module.get("attributes", {}).get("blackbox"):
             continue
-        if not re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*", name):
-            sys.exit(f"FAIL: netlist module {name} has no plain name")
-        script.append(f"rename {name} {args.prefix}{name}")
+        if re.search(r"\s", name):
+            sys.exit(f"FAIL: netlist module '{name}' has white space in its name")
+        plain = args.prefix + re.sub(r"\W", "_", name)
+        if plain in taken:
+            sys.exit(f"FAIL: two netlist modules become {plain}")
+        taken.add(plain)
+        script.append(f"rename {name} {plain}")
     with open(args.out, "w") as handle:
         handle.write("\n".join(script) + "\n")
     print(f"== {len(script)} netlist modules renamed with the prefix {args.prefix}")
