@@ -217,7 +217,9 @@ def write_rename(args):
         if plain in taken:
             sys.exit(f"FAIL: two netlist modules become {plain}")
         taken.add(plain)
+        # Rename the module, then point its instances at the new name
         script.append(f"rename {name} {plain}")
+        script.append(f"chtype -map {name} {plain}")
     with open(args.out, "w") as handle:
         handle.write("\n".join(script) + "\n")
     print(f"== {len(script)} netlist modules renamed with the prefix {args.prefix}")
