@@ -37,6 +37,10 @@ csr_GATE_QUALIFIED := s_axil_bvalid:s_axil_bresp s_axil_rvalid:s_axil_rresp
 # The commit queue owes the count tables a number of writes
 ckpt_queue_GATE_CONTROL := owed
 
+# A line and a payload request carry their marks beside their VALID
+out_asm_GATE_CONTROL := err_out
+out_asm_GATE_QUALIFIED := line_valid:line_count+line_last+line_eot+line_eos+line_bad pay_req_valid:pay_req_free
+
 # The write port attributes count while their VALID is high, as in make gate-reset
 out_write_mgr_GATE_CONTROL := err_out
 out_write_mgr_GATE_QUALIFIED := m_axi_wr_wvalid:m_axi_wr_wlast+m_axi_wr_wstrb \

@@ -222,7 +222,7 @@ def write_rename(args):
         script.append(f"chtype -map {name} {plain}")
     with open(args.out, "w") as handle:
         handle.write("\n".join(script) + "\n")
-    print(f"== {len(script)} netlist modules renamed with the prefix {args.prefix}")
+    print(f"== {len(taken)} netlist modules renamed with the prefix {args.prefix}")
 
 
 def module_header(text, module):
