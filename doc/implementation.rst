@@ -445,6 +445,15 @@ an error record at ``LEVELS=8`` (``two_jobs`` fails for that reason).
    * - ``make gate-canon``
      - Yosys
      - writes ``build/gate_canon/ibs_top.v`` from ``GATE_RTLIL``
+   * - ``make gate-reset-units``
+     - Icarus
+     - the netlist of each unit in ``GATE_UNITS`` with the same models as ``gate-reset``
+   * - ``make gate-merge-units``
+     - Verilator
+     - the RTL at ``LEVELS=8`` with the macro tiling, and the netlist of one unit of ``GATE_MERGE_UNITS`` at a time in place of its RTL
+   * - ``make gate-units``
+     - both
+     - ``gate-reset-units`` and then ``gate-merge-units``
 
 ``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make synth SYN_LEVELS=8`` by
 default, and ``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. ``GATE_ARGS``
@@ -465,6 +474,106 @@ RTL does, so it does not replace the check of the netlist. To run the checks on 
 
    make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
    make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
+
+Unit checks
+~~~~~~~~~~~
+
+The builds of the whole 256-way netlist need more than 12 GB in both
+simulators, so the block is also checked on the netlists of its layout units
+(``syn/units.mk``), which are synthesized from the same ``syn/config.mk`` and
+``syn/ibs.sdc``. Both unit targets take the netlist of a unit from
+``build/syn/pnr-<unit>`` when a layout run of the unit has written one, and
+otherwise run ``make synth`` with the unit's top, parameters and wrapper into
+``build/syn/synth-unit-<unit>``. ``GATE_NETLIST_<unit>`` names any other
+netlist. Every unit writes its files to ``build/gate_units/<unit>``. A unit
+that fails does not stop the list, but the target fails at the end and names
+it. For example::
+
+   make gate-reset-units GATE_UNITS="csr read_ids" JOBS=2
+   make gate-merge-units GATE_MERGE_UNITS=stall_predictor JOBS=2
+
+``make gate-reset-units`` reads the port list of the unit's netlist with
+Yosys, and ``syn/check/gate_unit.py`` writes a bench for it into
+``tb_gate_unit.sv``. The bench holds ``rst_n`` low for 16 cycles with the
+strobe inputs low and every other input at X. It then sets every input to
+zero, with reset still asserted, and the control outputs must be known
+before the next clock edge and at every falling edge of the 64 idle cycles
+after reset is released. A unit without ``rst_n`` (``rf_gab``) runs the same
+sequence with only its strobes held low. A control output that is unknown
+while the inputs are X, but known once they are zero, is printed as a note
+and does not fail the unit, because in the block the output of another
+unit, which is reset, drives that input. The log gives the first and last
+cycle in which each output was unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Rule
+   * - Control output
+     - Every output of one bit, and every wider output whose name ends in ``valid``, ``vld``, ``ready``, ``rdy``, ``take``, ``req``, ``request``, ``ack``, ``grant``, ``err``, ``error``, ``errors``, ``fault``, ``corr``, ``corrected``, ``uncorrectable``, ``irq``, ``busy``, ``idle``, ``done``, ``full``, ``empty``, ``hold``, ``stall``, ``count``, ``credits``, ``state``, ``evt`` or ``_we``
+   * - Attribute
+     - An output named in ``<unit>_GATE_QUALIFIED`` with its VALID. It is checked only where its VALID is high, bit by bit for a VALID vector of its own width.
+   * - Strobe input
+     - An input of one bit whose name ends in ``valid`` or ``vld``, or whose last word is ``we``, ``re``, ``req``, ``push``, ``pop``, ``start`` or ``send``. It is low during reset.
+   * - Other input
+     - X during reset and zero after it
+
+``mk/gate.mk`` adds outputs to the control outputs (``<unit>_GATE_CONTROL``)
+and names the attributes, each with its reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Added control outputs
+     - Attributes and their VALID
+   * - ``csr``
+     - ``control_fold``, ``ring_base_fold`` (the wrapper folds the register outputs, ``enable``, ``abort`` and ``preempt`` among them)
+     - ``s_axil_bresp`` (``s_axil_bvalid``), ``s_axil_rresp`` (``s_axil_rvalid``)
+   * - ``ckpt_queue``
+     - ``owed``
+     -
+   * - ``read_ids``
+     - ``r_open``, ``stale``
+     - ``cand`` (``cand_valid``), ``is_ctrl`` (``r_open``, bit by bit)
+   * - ``read_ar``
+     -
+     - ``retry_q``, ``ctrl_q`` (``valid_q``), the AR attributes (``m_axi_rd_arvalid``)
+   * - ``read_timer``
+     - ``sweep_row``
+     - ``hit_id`` (``hit_bank``), ``pending_tag`` (``pending``)
+   * - ``read_issue``
+     -
+     - ``alloc_take_count`` (``alloc_take``), ``burst_urgent`` and ``burst_prev_valid`` (``burst_valid``)
+   * - ``read_report``
+     - ``err``
+     -
+   * - ``staging_half``
+     -
+     - ``first_half``, ``first_count``, ``first_last`` (``first_valid``), ``free_half``, ``free_last``, ``free_left``, ``free_credited`` (``free_valid``)
+   * - ``out_write_mgr``
+     - ``err_out``
+     - WLAST and WSTRB (``m_axi_wr_wvalid``), the AW attributes (``m_axi_wr_awvalid``)
+
+``make gate-merge-units`` runs ``GATE_CASE`` on the top-level bench with the
+RTL of the block, where the netlist of one unit stands in for every instance
+whose parameters are the unit's. Yosys renames each module of the netlist
+with a ``gate_`` prefix. ``syn/check/gate_unit.py`` renames the unit's RTL
+module to ``<module>_rtl`` in a copy of its file and writes an adapter with
+the RTL module's own name, parameters and ports, which instantiates the
+netlist where the parameters match those in ``syn/units.mk`` and the renamed
+RTL elsewhere. Each netlist instance prints a ``GATE`` line when the
+simulation starts, and a run without any such line fails. The rest of the
+block is built as in ``make gate-merge-rtl GATE_ASAP7=1``, with the macro
+tiling and models. Only units whose top is the RTL module itself with plain
+ports can be placed this way, because the adapter connects the netlist by
+port name.
+
+Unit results
+~~~~~~~~~~~~
+
+RESULTS_TABLE
 
 Results
 -------
