@@ -142,7 +142,7 @@ define gate_unit_merge
 	  $(GATE_UNIT_TOOL) rename --json $(GATE_UNIT_DIR)/$(1)/netlist.json --top $($(1)_TOP) --out $(GATE_UNIT_DIR)/$(1)/merge/rename.ys && \
 	  $(YOSYS) -q -p 'read_verilog $(call gate_unit_netlist,$(1)); hierarchy -top $($(1)_TOP); script $(GATE_UNIT_DIR)/$(1)/merge/rename.ys; write_verilog -noattr $(GATE_UNIT_DIR)/$(1)/merge/netlist.v' && \
 	  $(GATE_UNIT_TOOL) adapter --rtl $(call gate_unit_rtl,$(1)) --module $($(1)_TOP) --unit $(1) --params "$($(1)_PARAMS)" \
-	    --netlist-top $($(1)_TOP) --out $(GATE_UNIT_DIR)/$(1)/merge/adapter.sv --rtl-out $(GATE_UNIT_DIR)/$(1)/merge/$($(1)_TOP)_rtl.sv && \
+	    --netlist-top $($(1)_TOP) --json $(GATE_UNIT_DIR)/$(1)/netlist.json --out $(GATE_UNIT_DIR)/$(1)/merge/adapter.sv --rtl-out $(GATE_UNIT_DIR)/$(1)/merge/$($(1)_TOP)_rtl.sv && \
 	  syn/flist.sh . rtl/ibs.f | grep -v '/$($(1)_TOP)\.sv$$' >$(GATE_UNIT_DIR)/$(1)/merge/rtl.f && \
 	  echo "== Verilator build, log in $(GATE_UNIT_DIR)/$(1)/merge/build.log" && \
 	  $(VERILATOR_SIM) $(GATE_UNIT_DIR)/$(1)/merge/obj -f $(GATE_UNIT_DIR)/$(1)/merge/rtl.f $(GATE_MERGE_RTL) \
@@ -152,9 +152,15 @@ define gate_unit_merge
 	  echo "== merge case $(GATE_CASE)" && \
 	  $(GATE_UNIT_DIR)/$(1)/merge/obj/tb $(GATE_RUN) >$(GATE_UNIT_DIR)/$(1)/merge/run.log 2>&1; \
 	  grep -E '^(GATE|PASS|FAIL|ERROR)' $(GATE_UNIT_DIR)/$(1)/merge/run.log 2>/dev/null | head -20; \
-	  if grep -q '^PASS' $(GATE_UNIT_DIR)/$(1)/merge/run.log 2>/dev/null && grep -q '^GATE ' $(GATE_UNIT_DIR)/$(1)/merge/run.log; then \
-	    echo "PASS gate-merge $(1): $$(grep -c '^GATE ' $(GATE_UNIT_DIR)/$(1)/merge/run.log) instances"; \
-	  else echo "FAIL gate-merge $(1)"; echo $(1) >>$(GATE_UNIT_DIR)/merge-failed.txt; fi
+	  instances=$$(grep -c 'is the netlist of unit' $(GATE_UNIT_DIR)/$(1)/merge/run.log 2>/dev/null); \
+	  changes=$$(sed -n 's/.*inputs changed in \([0-9]*\) cycles/\1/p' $(GATE_UNIT_DIR)/$(1)/merge/run.log 2>/dev/null | sort -n | tail -1); \
+	  if ! grep -q '^PASS' $(GATE_UNIT_DIR)/$(1)/merge/run.log 2>/dev/null; then \
+	    echo "FAIL gate-merge $(1)"; echo $(1) >>$(GATE_UNIT_DIR)/merge-failed.txt; \
+	  elif [ "$${instances:-0}" -eq 0 ]; then \
+	    echo "FAIL gate-merge $(1): no instance took the netlist"; echo $(1) >>$(GATE_UNIT_DIR)/merge-failed.txt; \
+	  elif [ "$${changes:-0}" -le 2 ]; then \
+	    echo "FAIL gate-merge $(1): the case leaves the netlist idle"; echo $(1) >>$(GATE_UNIT_DIR)/merge-failed.txt; \
+	  else echo "PASS gate-merge $(1): $$instances instances, inputs changed in up to $$changes cycles"; fi
 
 endef
 

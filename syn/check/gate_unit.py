@@ -274,12 +274,30 @@ def write_adapter(args):
 
     match = " && ".join(f"{name} == {value}" for name, value in pairs.items()) or "1"
     passed = ", ".join(f".{name}({name})" for name in names)
+
+    # Count the cycles in which the inputs of a netlist instance change, to show that the case uses it
+    ports, _ = load_ports(args.json, args.netlist_top)
+    clock = next((name for name, direction, _ in ports if name in CLOCK_NAMES), None)
+    inputs = [name for name, direction, _ in ports if direction == "input" and name != clock]
+    activity = []
+    if clock and inputs:
+        joined = ", ".join(inputs)
+        activity = ["",
+                    f"    logic [$bits({{{joined}}})-1:0] inputs_last;",
+                    "    int input_changes = 0;",
+                    "",
+                    f"    always @(posedge {clock}) begin",
+                    f"      if ({{{joined}}} != inputs_last) input_changes <= input_changes + 1;",
+                    f"      inputs_last <= {{{joined}}};",
+                    "    end",
+                    "",
+                    "    final $display(\"GATE %m: inputs changed in %0d cycles\", input_changes);"]
     lines = [f"// {args.module} with the netlist of unit {args.unit} in place of its matching instances",
              "// Written by syn/check/gate_unit.py", "", header, "",
              f"  if ({match}) begin : g_gate",
              f"    {args.prefix}{args.netlist_top} u_gate (.*);",
              "",
-             "    initial $display(\"GATE %m is the netlist of unit " + args.unit + "\");",
+             "    initial $display(\"GATE %m is the netlist of unit " + args.unit + "\");"] + activity + [
              "  end else begin : g_rtl",
              f"    {args.module}_rtl #({passed}) u_rtl (.*);",
              "  end", "", "endmodule", ""]
@@ -316,6 +334,7 @@ def main():
     adapter.add_argument("--unit", required=True)
     adapter.add_argument("--params", default="")
     adapter.add_argument("--netlist-top", required=True)
+    adapter.add_argument("--json", required=True)
     adapter.add_argument("--prefix", default="gate_")
     adapter.add_argument("--out", required=True)
     adapter.add_argument("--rtl-out", required=True)
