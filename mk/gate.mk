@@ -61,6 +61,9 @@ read_ar_GATE_QUALIFIED := valid_q:retry_q+ctrl_q \
 read_ids_GATE_CONTROL := r_open stale
 read_ids_GATE_QUALIFIED := cand_valid:cand r_open:is_ctrl
 
+# The open flags of the two tags of a swept row
+read_tag_fields_GATE_CONTROL := sweep_open
+
 # The sweep row is a counter
 read_timer_GATE_CONTROL := sweep_row
 read_timer_GATE_QUALIFIED := hit_bank:hit_id pending:pending_tag
