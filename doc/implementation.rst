@@ -573,7 +573,209 @@ port name.
 Unit results
 ~~~~~~~~~~~~
 
-RESULTS_TABLE
+The netlists are those of ``make synth`` runs of each unit into
+``build/syn/synth-unit-<unit>``, from the RTL of this tree. The merge builds
+were made with ``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``,
+which shortens the C++ compile of the whole block to a few minutes, and
+``merge_7runs`` then runs in seconds. Every merge run passes in 6,231 cycles,
+as the RTL does. The input changes are those of the busiest netlist
+instance, counted in clock cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reset from X
+     - Merge test
+     - Make targets
+   * - ``ckpt_lane``
+     - fails, ``corrected`` and ``uncorrectable`` unknown in cycles 16 to 80
+     - not run
+     - ``gate-reset-units``
+   * - ``csr``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``read_ar``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``read_timer``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``read_ids``
+     - passes
+     - passes, 1 instance, inputs changed in up to 6,122 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``read_report``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``read_issue``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``stall_predictor``
+     - passes
+     - passes, 1 instance, inputs changed in up to 473 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``job_engine``
+     - no netlist, synthesis fails
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``tree_cell_1``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_cell_8``
+     - passes
+     - passes, 1 instance, inputs changed in up to 555 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``staging_half``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``ckpt_queue``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``out_fifo``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_gab``
+     - fails, ``rd_corr`` and ``rd_uncorr`` unknown in cycles 16 to 80
+     - passes, 1 instance, inputs changed in up to 70 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``out_write_mgr``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``key_norm``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_cell_2``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_cell_3``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_cell_4``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_cell_5``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_cell_6``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_cell_7``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``read_tag_state``
+     - fails, ``done_orphan`` unknown in cycle 16
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_leaf_src``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``out_integrity_in``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``read_sums_acc``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``staging_pay_bank``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``out_asm``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``tree_store_1``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_store_2``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_store_5``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_store_6``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_store_7``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_sort_net_c``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_sort_net_a``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_sort_net_b``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``read_tag_fields``
+     - fails, ``sweep_open`` unknown in cycle 16
+     - not run
+     - ``gate-reset-units``
+   * - ``read_tag_chain``
+     - passes
+     - not run
+     - ``gate-reset-units``
+
+A unit that is not in the table was not run (``read_sums_0`` to
+``read_sums_3``, ``staging_keys``, ``tree_store_3_bank`` and
+``tree_store_4_bank``, whose outputs are data alone, and ``rf_sort_net_d``,
+whose synthesis had not finished). ``job_engine`` has no netlist, because
+``make synth SYN_TOP=ibs_job_lint SYN_PARAMS="LEVELS 8"
+SYN_EXTRA=dv/unit/job/ibs_job_lint.sv`` stops in the ``check -assert`` of the
+flow with 542 problems. Yosys finds two drivers on the ``csr`` and ``job``
+interface signals between ``u_seq`` and the other submodules of
+``ibs_job_engine`` (``ckpt_cycles``, ``ckpt_info``, ``cq_tail``, ``eq_tail``,
+``sq_head``, ``rf_tiles``, ``busy``, ``draining`` and ``job.seed`` among
+them). The checks of the whole netlist (``make gate-reset`` and ``make
+gate-merge``) were not tried again.
+
+The four failing units fall into two groups. In ``ckpt_lane`` and ``rf_gab``
+the error flags of the read port come from RAM words that have never been
+written, and they have no VALID of their own, so they stay unknown until a
+written word has been read. In ``read_tag_state`` and ``read_tag_fields``
+one output is unknown at the end of reset, with the inputs already at zero,
+and known one cycle later, which points to a register without reset that
+samples an input. In the block that input comes from another unit, which
+can hold it known during reset, so the unit check is stricter than the block
+needs there.
+
+The merge test catches a faulty netlist. A copy of the ``tree_cell_8``
+netlist with the compare result of the cell tied to 0 fails ``merge_7runs``
+with 38 errors, the first of them an ``EQ_TAIL`` mismatch in cycle 6,282. The
+copy was made in ``build/plant`` by replacing the ``.a_lt_b(a_lt_b)`` output
+connection of ``u_cmp`` with an open one and adding ``assign a_lt_b = 1'b0;``,
+and it was run with::
+
+   make gate-merge-units GATE_MERGE_UNITS=tree_cell_8 GATE_NETLIST_tree_cell_8=build/plant/tree_cell_8.v GATE_UNIT_DIR=build/gate_plant JOBS=2
 
 Results
 -------
