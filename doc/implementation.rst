@@ -487,7 +487,8 @@ otherwise run ``make synth`` with the unit's top, parameters and wrapper into
 ``build/syn/synth-unit-<unit>``. ``GATE_NETLIST_<unit>`` names any other
 netlist. Every unit writes its files to ``build/gate_units/<unit>``. A unit
 that fails does not stop the list, but the target fails at the end and names
-it. For example::
+it. You pick the units with ``GATE_UNITS`` and ``GATE_MERGE_UNITS``, for
+example::
 
    make gate-reset-units GATE_UNITS="csr read_ids" JOBS=2
    make gate-merge-units GATE_MERGE_UNITS=stall_predictor JOBS=2
@@ -501,9 +502,9 @@ before the next clock edge and at every falling edge of the 64 idle cycles
 after reset is released. A unit without ``rst_n`` (``rf_gab``) runs the same
 sequence with only its strobes held low. A control output that is unknown
 while the inputs are X, but known once they are zero, is printed as a note
-and does not fail the unit, because in the block the output of another
-unit, which is reset, drives that input. The log gives the first and last
-cycle in which each output was unknown.
+and does not fail the unit, because in the block another unit drives that
+input. The log gives the first and last cycle in which each output was
+unknown.
 
 .. list-table::
    :header-rows: 1
@@ -519,8 +520,10 @@ cycle in which each output was unknown.
    * - Other input
      - X during reset and zero after it
 
-``mk/gate.mk`` adds outputs to the control outputs (``<unit>_GATE_CONTROL``)
-and names the attributes, each with its reason:
+The exceptions to the rule are set in ``mk/gate.mk``. A wider output that
+holds control state is added to the control outputs
+(``<unit>_GATE_CONTROL``), and an output of one bit that describes a request,
+a line or a read result is made an attribute of that VALID:
 
 .. list-table::
    :header-rows: 1
@@ -549,9 +552,15 @@ and names the attributes, each with its reason:
    * - ``read_report``
      - ``err``
      -
+   * - ``read_tag_fields``
+     - ``sweep_open``
+     -
    * - ``staging_half``
      -
      - ``first_half``, ``first_count``, ``first_last`` (``first_valid``), ``free_half``, ``free_last``, ``free_left``, ``free_credited`` (``free_valid``)
+   * - ``out_asm``
+     - ``err_out``
+     - ``line_count``, ``line_last``, ``line_eot``, ``line_eos``, ``line_bad`` (``line_valid``), ``pay_req_free`` (``pay_req_valid``)
    * - ``out_write_mgr``
      - ``err_out``
      - WLAST and WSTRB (``m_axi_wr_wvalid``), the AW attributes (``m_axi_wr_awvalid``)
@@ -564,7 +573,10 @@ module to ``<module>_rtl`` in a copy of its file and writes an adapter with
 the RTL module's own name, parameters and ports, which instantiates the
 netlist where the parameters match those in ``syn/units.mk`` and the renamed
 RTL elsewhere. Each netlist instance prints a ``GATE`` line when the
-simulation starts, and a run without any such line fails. The rest of the
+simulation starts and counts the clock cycles in which its inputs change. A
+run fails when no instance took the netlist, or when no instance saw its
+inputs change in more than two cycles, because the case then leaves the unit
+idle and says nothing about it. The rest of the
 block is built as in ``make gate-merge-rtl GATE_ASAP7=1``, with the macro
 tiling and models. Only units whose top is the RTL module itself with plain
 ports can be placed this way, because the adapter connects the netlist by
