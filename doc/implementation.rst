@@ -748,6 +748,10 @@ instance, counted in clock cycles.
      - passes
      - not run
      - ``gate-reset-units``
+   * - ``rf_sort_net_d``
+     - passes
+     - not run
+     - ``gate-reset-units``
    * - ``read_tag_fields``
      - fails, ``sweep_open`` unknown in cycle 16
      - not run
@@ -757,10 +761,12 @@ instance, counted in clock cycles.
      - not run
      - ``gate-reset-units``
 
-A unit that is not in the table was not run (``read_sums_0`` to
-``read_sums_3``, ``staging_keys``, ``tree_store_3_bank`` and
-``tree_store_4_bank``, whose outputs are data alone, and ``rf_sort_net_d``,
-whose synthesis had not finished). ``job_engine`` has no netlist, because
+The reset check was not run on ``read_sums_0`` to ``read_sums_3``,
+``staging_keys``, ``tree_store_3_bank`` and ``tree_store_4_bank``, whose
+outputs are data alone. The merge test was not run, for lack of time, on the
+units marked so in the table and on those seven units, and the units with a
+wrapper as their top cannot take part in it.
+``job_engine`` has no netlist, because
 ``make synth SYN_TOP=ibs_job_lint SYN_PARAMS="LEVELS 8"
 SYN_EXTRA=dv/unit/job/ibs_job_lint.sv`` stops in the ``check -assert`` of the
 flow with 542 problems. Yosys finds two drivers on the ``csr`` and ``job``
