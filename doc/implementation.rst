@@ -778,8 +778,9 @@ gate-merge``) were not tried again.
 
 The four failing units fall into two groups. In ``ckpt_lane`` and ``rf_gab``
 the error flags of the read port come from RAM words that have never been
-written, and they have no VALID of their own, so they stay unknown until a
-written word has been read. In ``read_tag_state`` and ``read_tag_fields``
+written, and they have no VALID of their own, so they are unknown in every
+idle cycle. The parent must qualify them with its own read strobe, or the
+flags must be reset. In ``read_tag_state`` and ``read_tag_fields``
 one output is unknown at the end of reset, with the inputs already at zero,
 and known one cycle later, which points to a register without reset that
 samples an input. In the block that input comes from another unit, which
