@@ -590,8 +590,11 @@ The netlists are those of ``make synth`` runs of each unit into
 were made with ``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``,
 which shortens the C++ compile of the whole block to a few minutes, and
 ``merge_7runs`` then runs in seconds. Every merge run passes in 6,231 cycles,
-as the RTL does. The input changes are those of the busiest netlist
-instance, counted in clock cycles.
+the count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL (not run
+again here). The input changes are those of the busiest netlist instance,
+counted in clock cycles. The case is short and has no run formation, so
+units whose inputs change in fewer than 100 cycles (``ckpt_lane``,
+``rf_gab``, ``key_norm``) are exercised only lightly.
 
 .. list-table::
    :header-rows: 1
@@ -602,8 +605,8 @@ instance, counted in clock cycles.
      - Make targets
    * - ``ckpt_lane``
      - fails, ``corrected`` and ``uncorrectable`` unknown in cycles 16 to 80
-     - not run
-     - ``gate-reset-units``
+     - passes, 32 instances, inputs changed in up to 75 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``csr``
      - passes
      - not run, wrapper top
@@ -666,8 +669,8 @@ instance, counted in clock cycles.
      - ``gate-reset-units``
    * - ``key_norm``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 2 instances, inputs changed in up to 67 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_2``
      - passes
      - not run
