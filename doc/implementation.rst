@@ -451,6 +451,9 @@ an error record at ``LEVELS=8`` (``two_jobs`` fails for that reason).
    * - ``make gate-merge-units``
      - Verilator
      - the RTL at ``LEVELS=8`` with the macro tiling, and the netlist of one unit of ``GATE_MERGE_UNITS`` at a time in place of its RTL
+   * - ``make gate-synth-units``
+     - Yosys
+     - runs ``make synth`` for each unit in ``GATE_UNITS`` that has no netlist
    * - ``make gate-units``
      - both
      - ``gate-reset-units`` and then ``gate-merge-units``
@@ -593,8 +596,7 @@ which shortens the C++ compile of the whole block to a few minutes, and
 the count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL (not run
 again here). The input changes are those of the busiest netlist instance,
 counted in clock cycles. The case is short, so units whose inputs change in
-fewer than 100 cycles (``ckpt_lane``, ``rf_gab``, ``key_norm``) are exercised
-only lightly.
+fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm``) are exercised only lightly.
 
 .. list-table::
    :header-rows: 1
@@ -641,8 +643,8 @@ only lightly.
      - ``gate-reset-units``
    * - ``tree_cell_1``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 357 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_8``
      - passes
      - passes, 1 instance, inputs changed in up to 555 cycles
@@ -653,8 +655,8 @@ only lightly.
      - ``gate-reset-units``
    * - ``ckpt_queue``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 84 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_fifo``
      - passes
      - not run
