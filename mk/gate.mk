@@ -15,13 +15,15 @@ GATE_UNITS ?= ckpt_lane csr read_ar read_timer read_ids read_report read_issue s
 
 # Units whose top is the RTL module itself, with plain ports. The units with
 # a wrapper as their top (csr, job_engine, out_asm, out_integrity_in and
-# out_write_mgr) cannot stand in for their RTL this way.
+# out_write_mgr) cannot stand in for their RTL this way, and neither can
+# read_timer and read_tag_fields, whose RTL has unpacked array ports where the
+# netlist has vectors.
 GATE_MERGE_UNITS ?= ckpt_lane stall_predictor read_ids tree_cell_8 rf_gab key_norm tree_cell_1 \
-  ckpt_queue read_issue staging_half out_fifo read_ar read_timer read_report read_tag_state \
+  ckpt_queue read_issue staging_half out_fifo read_ar read_report read_tag_state \
   tree_leaf_src read_sums_acc staging_pay_bank tree_store_1 tree_cell_2 tree_cell_3 tree_cell_4 \
   tree_cell_5 tree_cell_6 tree_cell_7 tree_store_2 tree_store_5 tree_store_6 tree_store_7 \
   tree_store_3_bank tree_store_4_bank read_sums_0 read_sums_1 read_sums_2 read_sums_3 \
-  staging_keys read_tag_chain read_tag_fields rf_sort_net_a rf_sort_net_b rf_sort_net_c rf_sort_net_d
+  staging_keys read_tag_chain rf_sort_net_a rf_sort_net_b rf_sort_net_c rf_sort_net_d
 
 GATE_UNIT_DIR = $(BUILD)/gate_units
 GATE_SEQ_CELLS = $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
