@@ -615,11 +615,11 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``
    * - ``read_ar``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 2,683 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``read_timer``
      - passes
-     - not run
+     - not run, unpacked array ports
      - ``gate-reset-units``
    * - ``read_ids``
      - passes
@@ -627,12 +627,12 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``read_report``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 6,119 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``read_issue``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 219 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``stall_predictor``
      - passes
      - passes, 1 instance, inputs changed in up to 473 cycles
@@ -651,16 +651,16 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``staging_half``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 459 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``ckpt_queue``
      - passes
      - passes, 1 instance, inputs changed in up to 84 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_fifo``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 134 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``rf_gab``
      - fails, ``rd_corr`` and ``rd_uncorr`` unknown in cycles 16 to 80
      - passes, 1 instance, inputs changed in up to 70 cycles
@@ -699,12 +699,12 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``
    * - ``read_tag_state``
      - fails, ``done_orphan`` unknown in cycle 16
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 389 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_leaf_src``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 594 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_integrity_in``
      - passes
      - not run, wrapper top
@@ -759,7 +759,7 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``
    * - ``read_tag_fields``
      - fails, ``sweep_open`` unknown in cycle 16
-     - not run
+     - not run, unpacked array ports
      - ``gate-reset-units``
    * - ``read_tag_chain``
      - passes
@@ -769,8 +769,12 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
 The reset check was not run on ``read_sums_0`` to ``read_sums_3``,
 ``staging_keys``, ``tree_store_3_bank`` and ``tree_store_4_bank``, whose
 outputs are data alone. The merge test was not run, for lack of time, on the
-units marked so in the table and on those seven units, and the units with a
-wrapper as their top cannot take part in it.
+units marked so in the table and on those seven units. The units with a
+wrapper as their top cannot take part in it, and neither can ``read_timer``
+and ``read_tag_fields``, whose RTL modules have unpacked array ports
+(``sweep_id [2]`` in ``ibs_read_timer``), which the adapter cannot connect by
+name to the vectors of the netlist. Their Verilator build stops on that
+connection.
 ``job_engine`` has no netlist, because
 ``make synth SYN_TOP=ibs_job_lint SYN_PARAMS="LEVELS 8"
 SYN_EXTRA=dv/unit/job/ibs_job_lint.sv`` stops in the ``check -assert`` of the
