@@ -773,8 +773,8 @@ units marked so in the table and on those seven units. The units with a
 wrapper as their top cannot take part in it, and neither can ``read_timer``
 and ``read_tag_fields``, whose RTL modules have unpacked array ports
 (``sweep_id [2]`` in ``ibs_read_timer``), which the adapter cannot connect by
-name to the vectors of the netlist. Their Verilator build stops on that
-connection.
+name to the vectors of the netlist. The Verilator build of ``read_timer``
+stops on that connection.
 ``job_engine`` has no netlist, because
 ``make synth SYN_TOP=ibs_job_lint SYN_PARAMS="LEVELS 8"
 SYN_EXTRA=dv/unit/job/ibs_job_lint.sv`` stops in the ``check -assert`` of the
