@@ -596,7 +596,8 @@ which shortens the C++ compile of the whole block to a few minutes, and
 the count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL (not run
 again here). The input changes are those of the busiest netlist instance,
 counted in clock cycles. The case is short, so units whose inputs change in
-fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm``) are exercised only lightly.
+fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm``) are exercised
+only lightly.
 
 .. list-table::
    :header-rows: 1
@@ -675,24 +676,24 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_2``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 366 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_3``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 379 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_4``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 422 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_5``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 477 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_6``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 559 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_7``
      - passes
      - not run
@@ -711,20 +712,20 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``
    * - ``read_sums_acc``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 150 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``staging_pay_bank``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 8 instances, inputs changed in up to 203 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_asm``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
    * - ``tree_store_1``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 345 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_store_2``
      - passes
      - not run
@@ -763,8 +764,8 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm`
      - ``gate-reset-units``
    * - ``read_tag_chain``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 215 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
 
 The reset check was not run on ``read_sums_0`` to ``read_sums_3``,
 ``staging_keys``, ``tree_store_3_bank`` and ``tree_store_4_bank``, whose
@@ -773,8 +774,8 @@ units marked so in the table and on those seven units. The units with a
 wrapper as their top cannot take part in it, and neither can ``read_timer``
 and ``read_tag_fields``, whose RTL modules have unpacked array ports
 (``sweep_id [2]`` in ``ibs_read_timer``), which the adapter cannot connect by
-name to the vectors of the netlist. The Verilator build of ``read_timer``
-stops on that connection.
+name to the vectors of the netlist. The Verilator builds of both units stop
+on that connection.
 ``job_engine`` has no netlist, because
 ``make synth SYN_TOP=ibs_job_lint SYN_PARAMS="LEVELS 8"
 SYN_EXTRA=dv/unit/job/ibs_job_lint.sv`` stops in the ``check -assert`` of the
