@@ -596,8 +596,8 @@ which shortens the C++ compile of the whole block to a few minutes, and
 the count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL (not run
 again here). The input changes are those of the busiest netlist instance,
 counted in clock cycles. The case is short, so units whose inputs change in
-fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and ``key_norm``) are exercised
-only lightly.
+fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
+``key_norm``) are exercised only lightly.
 
 .. list-table::
    :header-rows: 1
