@@ -703,6 +703,18 @@ an error record at ``LEVELS=8`` (``two_jobs`` fails for that reason).
    * - ``make gate-canon``
      - Yosys
      - writes ``build/gate_canon/ibs_top.v`` from ``GATE_RTLIL``
+   * - ``make gate-reset-units``
+     - Icarus
+     - the netlist of each unit in ``GATE_UNITS`` with the same models as ``gate-reset``
+   * - ``make gate-merge-units``
+     - Verilator
+     - the RTL at ``LEVELS=8`` with the macro tiling, and the netlist of one unit of ``GATE_MERGE_UNITS`` at a time in place of its RTL
+   * - ``make gate-synth-units``
+     - Yosys
+     - runs ``make synth`` for each unit in ``GATE_UNITS`` that has no netlist
+   * - ``make gate-units``
+     - both
+     - ``gate-reset-units`` and then ``gate-merge-units``
 
 ``GATE_NETLIST`` is the ``1_2_yosys.v`` of ``make synth SYN_LEVELS=8`` by
 default, and ``GATE_CASE`` is ``dv/tests/cases/merge_7runs``. ``GATE_ARGS``
@@ -723,6 +735,334 @@ RTL does, so it does not replace the check of the netlist. To run the checks on 
 
    make gate-reset GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v
    make gate-merge GATE_NETLIST=<run>/results/asap7/ibs_top/base/1_2_yosys.v JOBS=2
+
+Unit checks
+~~~~~~~~~~~
+
+The builds of the whole 256-way netlist need more than 12 GB in both
+simulators, so the block is also checked on the netlists of its layout units
+(``syn/units.mk``), which are synthesized from the same ``syn/config.mk`` and
+``syn/ibs.sdc``. Both unit targets take the netlist of a unit from
+``build/syn/pnr-<unit>`` when a layout run of the unit has written one, and
+otherwise run ``make synth`` with the unit's top, parameters and wrapper into
+``build/syn/synth-unit-<unit>``. ``GATE_NETLIST_<unit>`` names any other
+netlist. Every unit writes its files to ``build/gate_units/<unit>``. A unit
+that fails does not stop the list, but the target fails at the end and names
+it. You pick the units with ``GATE_UNITS`` and ``GATE_MERGE_UNITS``, for
+example::
+
+   make gate-reset-units GATE_UNITS="csr read_ids" JOBS=2
+   make gate-merge-units GATE_MERGE_UNITS=stall_predictor JOBS=2
+
+``make gate-reset-units`` reads the port list of the unit's netlist with
+Yosys, and ``syn/check/gate_unit.py`` writes a bench for it into
+``tb_gate_unit.sv``. The bench holds ``rst_n`` low for 16 cycles with the
+strobe inputs low and every other input at X. It then sets every input to
+zero, with reset still asserted, and the control outputs must be known
+before the next clock edge and at every falling edge of the 64 idle cycles
+after reset is released. A unit without ``rst_n`` (``rf_gab``) runs the same
+sequence with only its strobes held low. A control output that is unknown
+while the inputs are X, but known once they are zero, is printed as a note
+and does not fail the unit, because in the block another unit drives that
+input. The log gives the first and last cycle in which each output was
+unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Rule
+   * - Control output
+     - Every output of one bit, and every wider output whose name ends in ``valid``, ``vld``, ``ready``, ``rdy``, ``take``, ``req``, ``request``, ``ack``, ``grant``, ``err``, ``error``, ``errors``, ``fault``, ``corr``, ``corrected``, ``uncorrectable``, ``irq``, ``busy``, ``idle``, ``done``, ``full``, ``empty``, ``hold``, ``stall``, ``count``, ``credits``, ``state``, ``evt`` or ``_we``
+   * - Attribute
+     - An output named in ``<unit>_GATE_QUALIFIED`` with its VALID. It is checked only where its VALID is high, bit by bit for a VALID vector of its own width.
+   * - Strobe input
+     - An input of one bit whose name ends in ``valid`` or ``vld``, or whose last word is ``we``, ``re``, ``req``, ``push``, ``pop``, ``start`` or ``send``. It is low during reset.
+   * - Other input
+     - X during reset and zero after it
+
+The exceptions to the rule are set in ``mk/gate.mk``. A wider output that
+holds control state is added to the control outputs
+(``<unit>_GATE_CONTROL``), and an output of one bit that describes a request,
+a line or a read result is made an attribute of that VALID:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Added control outputs
+     - Attributes and their VALID
+   * - ``csr``
+     - ``control_fold``, ``ring_base_fold`` (the wrapper folds the register outputs, ``enable``, ``abort`` and ``preempt`` among them)
+     - ``s_axil_bresp`` (``s_axil_bvalid``), ``s_axil_rresp`` (``s_axil_rvalid``)
+   * - ``ckpt_queue``
+     - ``owed``
+     -
+   * - ``read_ids``
+     - ``r_open``, ``stale``
+     - ``cand`` (``cand_valid``), ``is_ctrl`` (``r_open``, bit by bit)
+   * - ``read_ar``
+     -
+     - ``retry_q``, ``ctrl_q`` (``valid_q``), the AR attributes (``m_axi_rd_arvalid``)
+   * - ``read_timer``
+     - ``sweep_row``
+     - ``hit_id`` (``hit_bank``), ``pending_tag`` (``pending``)
+   * - ``read_issue``
+     -
+     - ``alloc_take_count`` (``alloc_take``), ``burst_urgent`` and ``burst_prev_valid`` (``burst_valid``)
+   * - ``read_report``
+     - ``err``
+     -
+   * - ``read_tag_fields``
+     - ``sweep_open``
+     -
+   * - ``staging_half``
+     -
+     - ``first_half``, ``first_count``, ``first_last`` (``first_valid``), ``free_half``, ``free_last``, ``free_left``, ``free_credited`` (``free_valid``)
+   * - ``out_asm``
+     - ``err_out``
+     - ``line_count``, ``line_last``, ``line_eot``, ``line_eos``, ``line_bad`` (``line_valid``), ``pay_req_free`` (``pay_req_valid``)
+   * - ``out_write_mgr``
+     - ``err_out``
+     - WLAST and WSTRB (``m_axi_wr_wvalid``), the AW attributes (``m_axi_wr_awvalid``)
+
+``make gate-merge-units`` runs ``GATE_CASE`` on the top-level bench with the
+RTL of the block, where the netlist of one unit stands in for every instance
+whose parameters are the unit's. Yosys renames each module of the netlist
+with a ``gate_`` prefix. ``syn/check/gate_unit.py`` renames the unit's RTL
+module to ``<module>_rtl`` in a copy of its file and writes an adapter with
+the RTL module's own name, parameters and ports, which instantiates the
+netlist where the parameters match those in ``syn/units.mk`` and the renamed
+RTL elsewhere. Each netlist instance prints a ``GATE`` line when the
+simulation starts and counts the clock cycles in which its inputs change. A
+run fails when no instance took the netlist, or when no instance saw its
+inputs change in more than two cycles, because the case then leaves the unit
+idle and says nothing about it. The rest of the
+block is built as in ``make gate-merge-rtl GATE_ASAP7=1``, with the macro
+tiling and models. Only units whose top is the RTL module itself with plain
+ports can be placed this way, because the adapter connects the netlist by
+port name.
+
+Unit results
+~~~~~~~~~~~~
+
+The netlists are those of ``make synth`` runs of each unit into
+``build/syn/synth-unit-<unit>``, from the RTL of this tree. The merge builds
+were made with ``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``,
+which shortens the C++ compile of the whole block to a few minutes, and
+``merge_7runs`` then runs in seconds. Every merge run passes in 6,231 cycles,
+the count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL (not run
+again here). The input changes are those of the busiest netlist instance,
+counted in clock cycles. The case is short, so units whose inputs change in
+fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
+``key_norm``) are exercised only lightly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reset from X
+     - Merge test
+     - Make targets
+   * - ``ckpt_lane``
+     - fails, ``corrected`` and ``uncorrectable`` unknown in cycles 16 to 80
+     - passes, 32 instances, inputs changed in up to 75 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``csr``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``read_ar``
+     - passes
+     - passes, 1 instance, inputs changed in up to 2,683 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``read_timer``
+     - passes
+     - not run, unpacked array ports
+     - ``gate-reset-units``
+   * - ``read_ids``
+     - passes
+     - passes, 1 instance, inputs changed in up to 6,122 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``read_report``
+     - passes
+     - passes, 1 instance, inputs changed in up to 6,119 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``read_issue``
+     - passes
+     - passes, 1 instance, inputs changed in up to 219 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``stall_predictor``
+     - passes
+     - passes, 1 instance, inputs changed in up to 473 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``job_engine``
+     - no netlist, synthesis fails
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``tree_cell_1``
+     - passes
+     - passes, 1 instance, inputs changed in up to 357 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_cell_8``
+     - passes
+     - passes, 1 instance, inputs changed in up to 555 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``staging_half``
+     - passes
+     - passes, 1 instance, inputs changed in up to 459 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``ckpt_queue``
+     - passes
+     - passes, 1 instance, inputs changed in up to 84 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``out_fifo``
+     - passes
+     - passes, 1 instance, inputs changed in up to 134 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``rf_gab``
+     - fails, ``rd_corr`` and ``rd_uncorr`` unknown in cycles 16 to 80
+     - passes, 1 instance, inputs changed in up to 70 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``out_write_mgr``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``key_norm``
+     - passes
+     - passes, 2 instances, inputs changed in up to 67 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_cell_2``
+     - passes
+     - passes, 1 instance, inputs changed in up to 366 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_cell_3``
+     - passes
+     - passes, 1 instance, inputs changed in up to 379 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_cell_4``
+     - passes
+     - passes, 1 instance, inputs changed in up to 422 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_cell_5``
+     - passes
+     - passes, 1 instance, inputs changed in up to 477 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_cell_6``
+     - passes
+     - passes, 1 instance, inputs changed in up to 559 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_cell_7``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``read_tag_state``
+     - fails, ``done_orphan`` unknown in cycle 16
+     - passes, 1 instance, inputs changed in up to 389 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_leaf_src``
+     - passes
+     - passes, 1 instance, inputs changed in up to 594 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``out_integrity_in``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``read_sums_acc``
+     - passes
+     - passes, 1 instance, inputs changed in up to 150 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``staging_pay_bank``
+     - passes
+     - passes, 8 instances, inputs changed in up to 203 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``out_asm``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``tree_store_1``
+     - passes
+     - passes, 1 instance, inputs changed in up to 345 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_store_2``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_store_5``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_store_6``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``tree_store_7``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_sort_net_c``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_sort_net_a``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_sort_net_b``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``rf_sort_net_d``
+     - passes
+     - not run
+     - ``gate-reset-units``
+   * - ``read_tag_fields``
+     - fails, ``sweep_open`` unknown in cycle 16
+     - not run, unpacked array ports
+     - ``gate-reset-units``
+   * - ``read_tag_chain``
+     - passes
+     - passes, 1 instance, inputs changed in up to 215 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+
+The reset check was not run on ``read_sums_0`` to ``read_sums_3``,
+``staging_keys``, ``tree_store_3_bank`` and ``tree_store_4_bank``, whose
+outputs are data alone. The merge test was not run, for lack of time, on the
+units marked so in the table and on those seven units. The units with a
+wrapper as their top cannot take part in it, and neither can ``read_timer``
+and ``read_tag_fields``, whose RTL modules have unpacked array ports
+(``sweep_id [2]`` in ``ibs_read_timer``), which the adapter cannot connect by
+name to the vectors of the netlist. The Verilator builds of both units stop
+on that connection.
+``job_engine`` has no netlist, because
+``make synth SYN_TOP=ibs_job_lint SYN_PARAMS="LEVELS 8"
+SYN_EXTRA=dv/unit/job/ibs_job_lint.sv`` stops in the ``check -assert`` of the
+flow with 542 problems. Yosys finds two drivers on the ``csr`` and ``job``
+interface signals between ``u_seq`` and the other submodules of
+``ibs_job_engine`` (``ckpt_cycles``, ``ckpt_info``, ``cq_tail``, ``eq_tail``,
+``sq_head``, ``rf_tiles``, ``busy``, ``draining`` and ``job.seed`` among
+them). The checks of the whole netlist (``make gate-reset`` and ``make
+gate-merge``) were not tried again.
+
+The four failing units fall into two groups. In ``ckpt_lane`` and ``rf_gab``
+the error flags of the read port come from RAM words that have never been
+written, and they have no VALID of their own, so they are unknown in every
+idle cycle. The parent must qualify them with its own read strobe, or the
+flags must be reset. In ``read_tag_state`` and ``read_tag_fields``
+one output is unknown at the end of reset, with the inputs already at zero,
+and known one cycle later, which points to a register without reset that
+samples an input. In the block that input comes from another unit, which
+can hold it known during reset, so the unit check is stricter than the block
+needs there.
+
+The merge test catches a faulty netlist. A copy of the ``tree_cell_8``
+netlist with the compare result of the cell tied to 0 fails ``merge_7runs``
+with 38 errors, the first of them an ``EQ_TAIL`` mismatch in cycle 6,282. The
+copy was made in ``build/plant`` by replacing the ``.a_lt_b(a_lt_b)`` output
+connection of ``u_cmp`` with an open one and adding ``assign a_lt_b = 1'b0;``,
+and it was run with::
+
+   make gate-merge-units GATE_MERGE_UNITS=tree_cell_8 GATE_NETLIST_tree_cell_8=build/plant/tree_cell_8.v GATE_UNIT_DIR=build/gate_plant JOBS=2
 
 Results
 -------
