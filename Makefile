@@ -17,6 +17,9 @@ COVERAGE_RUNS = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVERAGE_DIR))/runs)
 # Options for the C++ build of every simulator, such as OPT_FAST=-O0 for a quick build
 SIM_MAKEFLAGS ?=
 
+# Compiler processes of one simulator build
+SIM_JOBS ?= $(JOBS)
+
 # Compile through ccache when it is installed, so that a mutant row, built in a
 # copy of the tree, takes the objects of every file that its change leaves alone
 OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
@@ -29,7 +32,7 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 # by the job count, and a build with another JOBS would share no object.
 VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
   $(if $(SIM_MAKEFLAGS),-MAKEFLAGS "$(SIM_MAKEFLAGS)") --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(JOBS) --output-groups 0 \
+  -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --output-groups 0 \
   --Mdir
 RESULT = scripts/result.sh $(BUILD)/results
 
@@ -47,6 +50,9 @@ TEST_FIRST := test-top-rf_two_pass test-run-former test-top-rf-perf-64b test-top
 # Generated cases that make test writes beside the top-level bench build
 TEST_CASES = cases-large cases-future cases-runform cases-runform-large cases-pool $(POOL_LARGE_DONE)
 
+# Unit tests that the mutant rows name
+MUTANT_TESTS := $(shell awk -F'\t' '$$8 ~ /^test-/ { print $$8 }' dv/mutants/table.tsv | sort -u)
+
 include $(sort $(wildcard mk/*.mk))
 
 .PHONY: all lint test elab formal clean
@@ -55,15 +61,19 @@ all: lint test elab
 
 lint: $(LINT_TARGETS)
 
-# Build the top-level bench and write the generated cases before any test starts.
-# Make defers a goal whose prerequisites are still being made behind every goal
-# after it, so the long cases would otherwise start last.
+# Build the top-level bench and write the generated cases before any top-level test
+# starts. Make defers a goal whose prerequisites are still being made behind every
+# goal after it, so the long cases would otherwise start last.
+# The unit tests that mutant rows name run beside the bench build, so that the rows
+# find their verdicts early and never run a test again without a mutant. Every build
+# of this step takes two compiler processes, to bound the memory of the builds.
+test: EARLY = $(filter $(MUTANT_TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(filter $(MUTANT_TESTS),$(TEST_TARGETS)))
 test:
 	@rm -rf $(BUILD)/results $(COVERAGE_DIR)/runs
 	@mkdir -p $(BUILD)/results
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(TB_OK) $(TEST_CASES)
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(filter $(TEST_TARGETS),$(TEST_FIRST)) \
-	  $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) SIM_JOBS=2 $(TB_OK) $(TEST_CASES) $(EARLY)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(filter-out $(EARLY),$(filter $(TEST_TARGETS),$(TEST_FIRST))) \
+	  $(filter-out $(TEST_FIRST) $(EARLY),$(TEST_TARGETS))
 	@scripts/summary.sh $(BUILD)/results dv/known_issues.txt $(TEST_TARGETS)
 
 elab: $(ELAB_TARGETS)

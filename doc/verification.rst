@@ -2022,10 +2022,18 @@ prefix to the test that its rows run, and ``make mutants-all`` also runs the
 held-back rows.
 
 ``make mutants`` runs ``JOBS`` rows at a time, each with two build jobs, and a
-test run here without a mutant takes one of those places. A row starts as soon
-as its test has a verdict. Rows that have a proof in ``proofs.tsv`` go first,
-then the rows of the tests that took longest in ``build/results/``. The proof
-of a surviving row starts as soon as the row has survived, with ``JOBS`` jobs.
+test run here without a mutant takes one of those places. A row that has a
+proof in ``proofs.tsv`` starts at once with its proof, run with ``JOBS`` jobs,
+and is not simulated when the proof passes, because a row proved equivalent
+cannot fail its test. Only a row whose proof fails goes on to its test. Every
+other row starts as soon as its test has a verdict, the rows of the tests that
+took longest in ``build/results/`` first. The target prints the CPU time of
+each row and of all rows together.
+
+With ``MUTANTS_DEADLINE`` set, the target has that many wall-clock seconds in
+all. A row or proof still running at the deadline is stopped with its
+simulators, and a row not started by then is reported as ``out-of-time``. Both
+fail the target, as a time-out of a single row does.
 
 To run some rows only, you name them in ``MUTANTS_ROWS`` or give a path prefix
 in ``MUTANTS_ONLY``, for example ``make mutants MUTANTS_ROWS=M58,M60``. The
@@ -2084,17 +2092,29 @@ every step at once and sizes the jobs from ``nproc``:
      - ``nice`` 5
      - 6
      - 2
-   * - ``make mutants MUTANTS_WAIT=5400 MUTANTS_TIMEOUT=3600``
+   * - ``make mutants MUTANTS_WAIT=5400 MUTANTS_TIMEOUT=3600 MUTANTS_DEADLINE=6300``
      - ``nice`` 10
      - 4 rows of 2 build jobs
-     - 1 row of 2 build jobs
+     - 2 rows of 2 build jobs
 
 Every step runs even when another one failed, and the script fails when any
 of them did and names them. The proofs and the mutant rows run on the cores
 that the tests leave idle, which is why CI gives a proof 2,400 seconds rather
 than 600 and a row an hour rather than 30 minutes. A proof or a row that runs
-out of its time still fails. At the end the script prints the hit count of
-the compiler cache.
+out of its time still fails. On 2 cores the tests leave almost nothing idle,
+so most rows run after the tests, two at a time to keep both cores busy.
+
+CI stops at 7,200 seconds. To keep the verdicts within that limit, every step
+of ``.ci/run`` is stopped 6,600 seconds after the start and then fails, and
+``make mutants`` stops its own rows at 6,300 seconds, so that its report
+names every row that did not finish.
+
+At the end the script prints the hit count of the compiler cache and the CPU
+time of every step, user and system time of all its processes together, then
+the wall-clock and CPU time of the whole run. ``make test``, ``make formal``
+and the other summaries add up the CPU time of their targets, and every
+``build/results/<target>.time`` file holds the wall-clock, user and system
+time of one target.
 
 Shared builds
 ~~~~~~~~~~~~~
@@ -2109,6 +2129,11 @@ compiles only the generated files that its line changes and takes the rest
 from the cache. The Verilator run-time objects are shared by every bench in
 the same way.
 
+Targets that run the same bench build it once, in one folder and under a
+lock. The tree tests share one build for each of ``LEVELS`` 3 and 8 and 12
+and the 4-bit key build, and ``test-forecast`` and ``test-forecast-rate``
+share the ``LEVELS`` 8 and 12 builds of the forecast bench.
+
 The cache is keyed on the file contents and the compiler options, never on
 the results of a test, so a row still builds and runs its own mutated
 design. ccache rewrites absolute paths below the tree to relative ones
@@ -2119,13 +2144,17 @@ Order of the tests
 ~~~~~~~~~~~~~~~~~~
 
 ``make test`` first builds the top-level bench and writes the generated cases
-of ``TEST_CASES`` side by side. It then starts the targets of ``TEST_FIRST``
-in their order, longest first, and after them the rest of ``TEST_TARGETS``.
-Make puts a goal whose prerequisites are still being made behind every goal
-after it, so without the first step the long top-level cases would start
-last and end the run alone. If you add a long test, you add it to
-``TEST_FIRST`` as well as to ``TEST_TARGETS``, and a target that writes its
-cases to ``TEST_CASES``.
+of ``TEST_CASES``. The unit tests that the rows of
+``dv/mutants/table.tsv`` name run in the same step, so that ``make mutants``
+finds their verdicts early and never has to run one of them again without a
+mutant. Each build of this step compiles with two processes (``SIM_JOBS=2``),
+which keeps the memory of the parallel builds in bounds. A second step then
+starts the targets of ``TEST_FIRST`` in their order, longest first, and after
+them the rest of ``TEST_TARGETS``. Make puts a goal whose prerequisites are still
+being made behind every goal after it, so without the first step the long
+top-level cases would start last and end the run alone. If you add a long
+test, you add it to ``TEST_FIRST`` as well as to ``TEST_TARGETS``, and a
+target that writes its cases to ``TEST_CASES``.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~

@@ -20,11 +20,15 @@ lint-forecast:
 FORECAST_BENCH = -f $(COMMON_F) $(FORECAST_RTL) dv/unit/forecast/tb_forecast.sv --top-module tb_forecast -o tb
 FORECAST_TB = $(FORECAST_BENCH) dv/checkers/ibs_forecast_chk.sv
 
+# Build one bench under a lock, because test-forecast and the rate cases share it
+forecast_bench = mkdir -p $(BUILD)/forecast && flock $(BUILD)/forecast/l$(1).lock \
+  $(VERILATOR_SIM) $(BUILD)/forecast/l$(1) $(FORECAST_TB) -GLEVELS=$(1)
+
 test-forecast:
 	@$(RESULT) test-forecast sh -c 'echo "== forecast tree, LEVELS=8" && \
-	  $(VERILATOR_SIM) $(BUILD)/forecast/l8 $(FORECAST_TB) -GLEVELS=8 && $(BUILD)/forecast/l8/tb +seed=1 && \
+	  $(call forecast_bench,8) && $(BUILD)/forecast/l8/tb +seed=1 && \
 	  echo "== forecast tree, LEVELS=12" && \
-	  $(VERILATOR_SIM) $(BUILD)/forecast/l12 $(FORECAST_TB) -GLEVELS=12 && $(BUILD)/forecast/l12/tb +seed=2'
+	  $(call forecast_bench,12) && $(BUILD)/forecast/l12/tb +seed=2'
 
 # Planted faults break the invariants that the bound checker asserts, so this build leaves it out.
 test-forecast-parity:
@@ -36,11 +40,9 @@ test-forecast-parity:
 test-forecast-rate:
 	@$(RESULT) test-forecast-rate sh -c 'status=0; \
 	  echo "== forecast pick rate, LEVELS=12" && \
-	  $(VERILATOR_SIM) $(BUILD)/forecast/rate12 $(FORECAST_TB) -GLEVELS=12 && \
-	  $(BUILD)/forecast/rate12/tb +seed=4 +rate || status=1; \
+	  $(call forecast_bench,12) && $(BUILD)/forecast/l12/tb +seed=4 +rate || status=1; \
 	  echo "== forecast pick rate, LEVELS=8" && \
-	  $(VERILATOR_SIM) $(BUILD)/forecast/rate8 $(FORECAST_TB) -GLEVELS=8 && \
-	  $(BUILD)/forecast/rate8/tb +seed=5 +rate || status=1; \
+	  $(call forecast_bench,8) && $(BUILD)/forecast/l8/tb +seed=5 +rate || status=1; \
 	  exit $$status'
 
 FORMAL_TARGETS += formal-forecast-once formal-forecast-live

@@ -9,6 +9,9 @@ LINT_TARGETS += mutants-check
 MUTANTS_WAIT ?= 0
 MUTANTS_TIMEOUT ?= 1800
 
+# Wall-clock seconds for the whole target, 0 for none. A row not done by then fails.
+MUTANTS_DEADLINE ?= 0
+
 # Row selection: MUTANTS_ROWS=M58,M60 runs those rows, MUTANTS_ONLY=rtl/job/ the rows below a path
 MUTANTS_ROWS ?=
 MUTANTS_ONLY ?=
@@ -16,7 +19,7 @@ MUTANTS_SELECT = $(if $(MUTANTS_ROWS),--rows $(MUTANTS_ROWS)) $(if $(MUTANTS_ONL
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --results $(BUILD)/results --wait $(MUTANTS_WAIT) \
-	  --timeout $(MUTANTS_TIMEOUT) $(MUTANTS_SELECT)
+	  --timeout $(MUTANTS_TIMEOUT) --deadline $(MUTANTS_DEADLINE) $(MUTANTS_SELECT)
 
 mutants-all:
 	$(PYTHON) scripts/mutants.py run --all --jobs $(JOBS) --results $(BUILD)/results --timeout $(MUTANTS_TIMEOUT) \

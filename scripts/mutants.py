@@ -9,12 +9,15 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+RUNNING = set()
+CPU_SECONDS = threading.local()
 TABLE = ROOT / "dv/mutants/table.tsv"
 UNITS = ROOT / "dv/mutants/units.tsv"
 PROOFS = ROOT / "dv/mutants/proofs.tsv"
@@ -199,7 +202,45 @@ def mutate(row, target):
     return True
 
 
+def run_make(args, cwd, timeout):
+    """Run make in a process group of its own, so that a time-out stops the simulators below it too.
+    Bash times the make and its children, and the CPU seconds go to CPU_SECONDS of this thread."""
+    process = subprocess.Popen(
+        ["bash", "-c", 'TIMEFORMAT="cpu %U %S"; time make --no-print-directory "$@"', "make", *args],
+        cwd=cwd,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.PIPE,
+        text=True,
+        start_new_session=True,
+    )
+    RUNNING.add(process)
+    try:
+        stdout, stderr = process.communicate(timeout=None if timeout == float("inf") else timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        raise
+    finally:
+        RUNNING.discard(process)
+    last = stderr.strip().splitlines()[-1:] if stderr else []
+    if last and last[0].startswith("cpu "):
+        CPU_SECONDS.value = getattr(CPU_SECONDS, "value", 0.0) + sum(float(part) for part in last[0].split()[1:])
+    return subprocess.CompletedProcess(process.args, process.returncode, stdout, stderr)
+
+
+def stop_running(signum, frame):
+    """Stop every make still running when this script is stopped, then exit."""
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def run_one(row, timeout):
+    if timeout <= 0:
+        return row["id"], "out-of-time"
     work = ROOT / "build/mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -223,13 +264,7 @@ def run_one(row, timeout):
     if build.returncode != 0:
         return row["id"], "no-build"
     try:
-        subprocess.run(
-            ["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
-            cwd=work,
-            capture_output=True,
-            text=True,
-            timeout=timeout,
-        )
+        run_make([row["test"], "BUILD=build", "JOBS=2"], work, timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "wall-timeout"
     result = work / "build/results" / f"{row['test']}.result"
@@ -252,14 +287,15 @@ def read_proofs():
     return proofs
 
 
-def prove(target, jobs):
-    """Run the equivalence proof of a surviving row."""
-    result = subprocess.run(
-        ["make", "--no-print-directory", target, "BUILD=build", f"JOBS={jobs}"],
-        cwd=ROOT,
-        capture_output=True,
-        text=True,
-    )
+def prove(target, jobs, timeout):
+    """Run the equivalence proof of a row."""
+    if timeout <= 0:
+        return "out-of-time"
+    try:
+        result = run_make([target, "BUILD=build", f"JOBS={jobs}"], ROOT, timeout)
+    except subprocess.TimeoutExpired:
+        print(f"{target} stopped after {timeout:.0f} s", flush=True)
+        return "wall-timeout"
     print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else result.stderr.strip(), flush=True)
     return "proved" if result.returncode == 0 else "not-proved"
 
@@ -281,10 +317,11 @@ def fresh_result(results, test, since, wait):
 class Baseline:
     """Verdict of each test on the unmutated RTL, from a test run or run here once."""
 
-    def __init__(self, results, slots, wait):
+    def __init__(self, results, slots, wait, clock):
         self.results = results
         self.slots = slots
         self.wait = wait
+        self.clock = clock
         self.since = time.time()
         self.verdicts = {}
         self.locks = collections.defaultdict(threading.Lock)
@@ -292,18 +329,20 @@ class Baseline:
     def verdict(self, test):
         with self.locks[test]:
             if test not in self.verdicts:
-                result = fresh_result(self.results, test, self.since, self.wait)
-                if result is None:
+                wait = self.wait if self.clock.left() >= self.wait else max(self.clock.left(), 1)
+                result = fresh_result(self.results, test, self.since, wait)
+                if result is None and self.clock.left() > 0:
                     print(f"{test} has no verdict, running it without a mutant", flush=True)
                     with self.slots:
-                        subprocess.run(
-                            ["make", "--no-print-directory", test, "BUILD=build/mutants/baseline", "JOBS=2"],
-                            cwd=ROOT,
-                            capture_output=True,
-                            text=True,
-                        )
+                        try:
+                            run_make([test, "BUILD=build/mutants/baseline", "JOBS=2"], ROOT, self.clock.left())
+                        except subprocess.TimeoutExpired:
+                            print(f"{test} stopped at the deadline without a verdict", flush=True)
                     result = ROOT / "build/mutants/baseline/results" / f"{test}.result"
-                self.verdicts[test] = result.read_text().split()[0] if result.exists() else "MISSING"
+                if result is None:
+                    self.verdicts[test] = "out-of-time"
+                else:
+                    self.verdicts[test] = result.read_text().split()[0] if result.exists() else "MISSING"
                 print(f"{test} {self.verdicts[test]} without a mutant", flush=True)
             return self.verdicts[test]
 
@@ -317,6 +356,19 @@ def test_seconds(results, test):
         return float(path.read_text().split()[0])
     except (IndexError, ValueError):
         return 0.0
+
+
+class Clock:
+    """Seconds left before the deadline of the whole target, unbounded without one."""
+
+    def __init__(self, deadline):
+        self.end = time.time() + deadline if deadline else None
+
+    def left(self, limit=None):
+        if self.end is None:
+            return limit if limit is not None else float("inf")
+        left = self.end - time.time()
+        return min(left, limit) if limit is not None else left
 
 
 def known_rows():
@@ -336,15 +388,17 @@ def run(args):
         row for row in rows if row["file"].startswith(args.only) and (wanted is None or row["id"] in wanted)
     ]
     slots = threading.Semaphore(args.jobs)
-    base = Baseline(args.results, slots, args.wait)
+    clock = Clock(args.deadline)
+    base = Baseline(args.results, slots, args.wait, clock)
     proofs = read_proofs()
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
     print(f"{len(selected)} of {len(rows)} mutants selected, {args.jobs} at a time", flush=True)
 
-    # Start rows with a proof first, then the rows of the slowest tests
-    ready = []
-    waiting = {row["test"] for row in selected}
+    # Start rows with a proof at once, then the rows of the slowest tests as their verdicts come
+    ready = [(False, 0.0, number) for number, row in enumerate(selected) if row["id"] in proofs]
+    waiting = {row["test"] for row in selected if row["id"] not in proofs}
     outcome = {}
+    row_seconds = {}
     lock = threading.Condition()
 
     def wait_for(test):
@@ -356,12 +410,14 @@ def run(args):
         seconds = test_seconds(args.results, test)
         with lock:
             for number, row in enumerate(selected):
-                if row["test"] != test:
+                if row["test"] != test or row["id"] in proofs:
                     continue
-                if verdict != "PASS" and not args.all:
+                if verdict == "out-of-time":
+                    outcome[row["id"]] = verdict
+                elif verdict != "PASS" and not args.all:
                     outcome[row["id"]] = "held"
                 else:
-                    heapq.heappush(ready, (row["id"] not in proofs, -seconds, number))
+                    heapq.heappush(ready, (True, -seconds, number))
             waiting.discard(test)
             lock.notify_all()
 
@@ -374,22 +430,35 @@ def run(args):
                     return
                 row = selected[heapq.heappop(ready)[2]]
             ident = row["id"]
+            CPU_SECONDS.value = 0.0
             try:
-                with slots:
-                    print(f"{ident} started on {row['test']}", flush=True)
-                    verdict = run_one(row, args.timeout)[1]
-                print(f"{ident} {verdict}", flush=True)
+                verdict = None
 
-                # Prove a survivor at once rather than after the last row
-                if verdict == "survived" and ident in proofs:
+                # Prove a row with a proof before any simulation, because an equivalent
+                # row cannot fail its test. A row whose proof fails still runs its test.
+                if ident in proofs:
                     with slots:
-                        verdict = prove(proofs[ident], args.jobs)
+                        print(f"{ident} proof started", flush=True)
+                        verdict = prove(proofs[ident], args.jobs, clock.left(args.timeout))
                     print(f"{ident} {verdict} by equivalence proof", flush=True)
+                    if verdict != "proved":
+                        test_verdict = base.verdict(row["test"])
+                        if test_verdict == "out-of-time":
+                            verdict = test_verdict
+                        elif test_verdict != "PASS" and not args.all:
+                            verdict = "held"
+                if verdict not in ("proved", "held", "out-of-time"):
+                    with slots:
+                        print(f"{ident} started on {row['test']}", flush=True)
+                        verdict = run_one(row, clock.left(args.timeout))[1]
+                    print(f"{ident} {verdict}", flush=True)
             except (OSError, subprocess.SubprocessError) as error:
                 verdict = "crashed"
                 print(f"{ident} crashed: {error}", flush=True)
+            print(f"{ident} took {CPU_SECONDS.value:.0f} s of CPU", flush=True)
             with lock:
                 outcome[ident] = verdict
+                row_seconds[ident] = CPU_SECONDS.value
 
     threads = [threading.Thread(target=wait_for, args=(test,)) for test in sorted(waiting)]
     threads += [threading.Thread(target=worker) for _ in range(args.jobs)]
@@ -413,9 +482,11 @@ def run(args):
             print(f"{row['id']} {verdict}: the row must leave the table")
             failed += 1
         elif verdict not in ("killed", "proved"):
+            print(f"{row['id']} {verdict}")
             failed += 1
     killed = sum(1 for verdict in outcome.values() if verdict == "killed")
     proved = sum(1 for verdict in outcome.values() if verdict == "proved")
+    print(f"mutant rows took {sum(row_seconds.values()):.0f} s of CPU", flush=True)
     print(
         f"mutants: {killed} killed, {proved} proved equivalent, {failed} not killed, "
         f"{len(held)} held back by a failing test, {len(rows) - len(selected)} not selected"
@@ -486,6 +557,7 @@ def check(args):
 
 
 def main():
+    signal.signal(signal.SIGTERM, stop_running)
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
@@ -502,6 +574,9 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for one row")
     run_parser.add_argument(
         "--wait", type=int, default=0, help="seconds to wait for verdicts from a test run started beside this one"
+    )
+    run_parser.add_argument(
+        "--deadline", type=int, default=0, help="wall-clock seconds for the whole run, rows not done by then fail"
     )
     run_parser.add_argument("--only", default="", help="run only the rows of files below this path")
     run_parser.add_argument("--rows", default="", help="run only these comma-separated row ids")

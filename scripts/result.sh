@@ -10,7 +10,7 @@ mkdir -p "$dir"
 export IBS_TEST=$name
 
 echo "== running $name"
-TIMEFORMAT="%R s wall, %U s user"
+TIMEFORMAT="%R s wall, %U s user, %S s system"
 status=0
 { time "$@" >"$dir/$name.log" 2>&1 || status=$?; } 2>"$dir/$name.time"
 if [ "$status" -eq 0 ] && grep -q '^PASS' "$dir/$name.log"; then

@@ -21,6 +21,11 @@ for name in "$@"; do
   fi
 done
 grep -h '^MEASURE' "$dir"/*.log 2>/dev/null || true
+
+# Add up the CPU time of the named targets from their time files
+for name in "$@"; do
+  [ -e "$dir/$name.time" ] && tail -n 1 "$dir/$name.time"
+done | awk '$6 ~ /^user/ { cpu += $4 + $7 } END { printf "CPU time of the targets: %.0f s user and system\n", cpu }'
 echo "known issues failing: $known_failed"
 echo "$passed passed, $failed failed"
 [ "$passed" -gt 0 ] && [ "$failed" -eq 0 ]
