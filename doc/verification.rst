@@ -1961,16 +1961,21 @@ came to use its four-lane normalizer for every entry size.
 The row of the lane-write loop in ``rtl/ckpt/ibs_ckpt_queue.sv`` (M43, ``lt-to-le``)
 survives ``test-ckpt``. The loop then runs one pass for lane 16, whose writes
 fall outside the 16-lane registers. ``make prove-ckpt-lane-loop`` checks the
-mutant against the product with eqy (``dv/mutants/ckpt_lane_loop.eqy``). It
-blackboxes the count tables, the commit-queue FIFO, the SECDED coders and the
-beat FIFO, which are the same in both designs, and proves every one of the 6,040
-partitions of the remaining logic equal (``sat`` strategy of depth 5, with
-``sby`` as the fallback). The target fails unless eqy reports the designs
-equivalent. As a check of the setup, before the commit queue moved into its
-own module, the same run on a copy whose loop stops one lane short (``lane < LANES - 1``) reported the ``commit_we`` and
-``committed_waddr`` partitions not equivalent. ``dv/mutants/proofs.tsv`` names
-the proof, and ``make mutants`` runs it for the surviving row and counts the
-row as proved, not waived.
+mutated ``ibs_ckpt_queue`` against the product's with eqy
+(``dv/mutants/ckpt_lane_loop.eqy``), with the default parameters that
+``ibs_ckpt`` also gives it (``LEVELS`` 12, ``LANES`` 16, ``OWED_W`` 10). It
+blackboxes the commit-queue FIFO and the SECDED coders, which are the same in
+both designs, and proves every one of the 1,504 partitions of the remaining
+logic equal (``sat`` strategy of depth 5, with ``sby`` as the fallback). A
+module that is equal for every input leaves the checkpoint manager around it
+equal too. The target fails unless eqy reports the designs equivalent. As a
+check of the setup, the same run on a copy whose loop stops one lane short
+(``lane < LANES - 1``) reported the ``commit_we``, ``commit_line`` and
+``commit_offset`` partitions not equivalent. The proof took 104 seconds of CPU
+with ``JOBS=2``, where the earlier proof of the whole checkpoint manager, with
+6,040 partitions, took 590 seconds. ``dv/mutants/proofs.tsv`` names the
+proof, and ``make mutants`` runs it for the row and counts the row as proved,
+not waived.
 
 The row of the last-lane loop in ``rtl/read/ibs_read_beats.sv`` (M58,
 ``lt-to-le``) survives ``test-read``. Its extra pass has lane 4, which never
@@ -2092,7 +2097,7 @@ every step at once and sizes the jobs from ``nproc``:
      - ``nice`` 5
      - 6
      - 2
-   * - ``make mutants MUTANTS_WAIT=5400 MUTANTS_TIMEOUT=3600 MUTANTS_DEADLINE=6300``
+   * - ``make mutants MUTANTS_WAIT=5400 MUTANTS_TIMEOUT=3600 MUTANTS_DEADLINE=6800``
      - ``nice`` 10
      - 4 rows of 2 build jobs
      - 2 rows of 2 build jobs
@@ -2104,10 +2109,12 @@ than 600 and a row an hour rather than 30 minutes. A proof or a row that runs
 out of its time still fails. On 2 cores the tests leave almost nothing idle,
 so most rows run after the tests, two at a time to keep both cores busy.
 
-CI stops at 7,200 seconds. To keep the verdicts within that limit, every step
-of ``.ci/run`` is stopped 6,600 seconds after the start and then fails, and
-``make mutants`` stops its own rows at 6,300 seconds, so that its report
-names every row that did not finish.
+CI stops at 7,200 seconds. To keep the verdicts within that limit, lint,
+elaboration, the proofs and the mutant rows are stopped 6,900 seconds after
+the start and then fail, and ``make mutants`` stops its own rows at 6,800
+seconds, so that its report names every row that did not finish. The tests
+have no such limit, because the cycle watchdog of every bench ends a
+simulation that hangs.
 
 At the end the script prints the hit count of the compiler cache and the CPU
 time of every step, user and system time of all its processes together, then

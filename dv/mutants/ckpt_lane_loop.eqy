@@ -1,12 +1,12 @@
 [gold]
-read_slang --keep-hierarchy --top ibs_ckpt_lint -f rtl/common.f -f rtl/ckpt.f dv/unit/ckpt/ibs_ckpt_lint.sv
-blackbox ibs_ckpt_table* ibs_ram_fifo* ibs_secded_enc* ibs_secded_dec* ibs_fifo*
-prep -top ibs_ckpt_lint
+read_slang --keep-hierarchy --top ibs_ckpt_queue -f rtl/common.f rtl/ckpt/ibs_ckpt_queue.sv
+blackbox ibs_ram_fifo* ibs_secded_enc* ibs_secded_dec* ibs_fifo*
+prep -top ibs_ckpt_queue
 
 [gate]
-read_slang --keep-hierarchy --top ibs_ckpt_lint -f rtl/common.f rtl/ckpt/ibs_ckpt_lane.sv rtl/ckpt/ibs_ckpt_table.sv build/eqy/ckpt_lane_loop/ibs_ckpt_queue.sv rtl/ckpt/ibs_ckpt.sv dv/unit/ckpt/ibs_ckpt_lint.sv
-blackbox ibs_ckpt_table* ibs_ram_fifo* ibs_secded_enc* ibs_secded_dec* ibs_fifo*
-prep -top ibs_ckpt_lint
+read_slang --keep-hierarchy --top ibs_ckpt_queue -f rtl/common.f build/eqy/ckpt_lane_loop/ibs_ckpt_queue.sv
+blackbox ibs_ram_fifo* ibs_secded_enc* ibs_secded_dec* ibs_fifo*
+prep -top ibs_ckpt_queue
 
 [strategy sat]
 use sat
