@@ -31,7 +31,7 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 # Keep one object per generated file. Verilator would otherwise group the files
 # by the job count, and a build with another JOBS would share no object.
 VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
-  $(if $(SIM_MAKEFLAGS),-MAKEFLAGS "$(SIM_MAKEFLAGS)") --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  $(foreach flag,$(SIM_MAKEFLAGS),-MAKEFLAGS $(flag)) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --output-groups 0 \
   --Mdir
 RESULT = scripts/result.sh $(BUILD)/results

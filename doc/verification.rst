@@ -2137,13 +2137,16 @@ from the cache. The Verilator run-time objects are shared by every bench in
 the same way.
 
 Targets that run the same bench build it once, in one folder and under a
-lock. The tree tests share one build for each of ``LEVELS`` 3 and 8 and 12
-and the 4-bit key build, and ``test-forecast`` and ``test-forecast-rate``
+lock. The tree tests share one build for each of ``LEVELS`` 3, 8 and 12 and
+one for 4-bit keys, and ``test-forecast`` and ``test-forecast-rate``
 share the ``LEVELS`` 8 and 12 builds of the forecast bench.
 
-The cache is keyed on the file contents and the compiler options, never on
-the results of a test, so a row still builds and runs its own mutated
-design. ccache rewrites absolute paths below the tree to relative ones
+The cache is keyed on the file contents, the compiler options and the
+locale, never on the results of a test, so a row still builds and runs its own
+mutated design. With no locale set, Python sets ``LC_CTYPE`` for the processes
+that it starts, and the mutant rows would miss every object that their tests
+compiled. ``.ci/run`` therefore sets ``LC_ALL=C.UTF-8`` for every step.
+ccache rewrites absolute paths below the tree to relative ones
 (``CCACHE_BASEDIR``), because each copy lies at its own path. Without ccache
 installed, the Makefile compiles every object itself.
 
@@ -2166,109 +2169,108 @@ target that writes its cases to ``TEST_CASES``.
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
-``make test`` runs 157 targets. They make 21 distinct Verilator builds, the
-top-level bench and 20 unit benches, and run 128 top-level simulations on the
-top-level bench. ``make mutants`` runs 57 rows that name 14 tests, which
-build 18 distinct benches. The figures below were measured one build at a
-time with ``JOBS=2`` on the shared 8-core machine while other builds ran, so
-a simulation took about three times its CPU time in wall-clock time. The load
-column gives the load average from ``uptime`` before and after each run, and
-the CPU times are the better guide. One object per generated file saves CPU
-on the large top-level bench and costs about 5% on a small unit bench.
+``make test`` runs 207 targets. They make 26 distinct Verilator builds, the
+top-level bench and 25 unit benches, and run 170 top-level simulations on the
+top-level bench. ``make mutants`` proves 5 rows and simulates the other 61,
+which name 16 tests. The figures below give CPU time, user and system time of
+every process of the target together, measured with ``JOBS=2`` on a shared
+8-core machine with a load of 20 to 39. Wall-clock times on that machine were
+two to four times the CPU time and mean little. The rehearsal rows come from a
+whole run of ``.ci/run`` on two of those cores (``taskset -c 0,1``), which
+records the time of every target in ``build/results/<target>.time``.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Make target
-     - Measured
-     - Load
-   * - Top-level bench build with counters, two grouped files as before
-     - ``make tb-build``
-     - 1,037 s wall, 851 s CPU, 1.31 GB peak in one compiler process
-     - 1 to 23
-   * - Same build with one object per generated file, cold cache
-     - ``make tb-build``
-     - 552 s wall, 565 s CPU, 1.14 GB peak in one compiler process
-     - 19 to 20
-   * - Unit bench build and run with counters, two grouped files and no cache as before
-     - ``make test-keynorm``
-     - 178 s wall, 169 s CPU, 0.47 GB peak
-     - 21 to 23
-   * - Same with one object per generated file, cold cache
-     - ``make test-keynorm``
-     - 306 s wall, 177 s CPU, 0.34 GB peak
-     - 27
-   * - Unit bench build and run, cold cache
-     - ``make test-tree-l8`` (run by ``make mutants`` without a mutant), ``make test-tree-l12``
-     - 413 s wall and 215 s CPU, 426 s wall and 249 s CPU, of which 1 s and 11 s simulate, 0.62 GB peak
-     - 25 to 28
-   * - Verilator run-time objects of one bench, now taken from the cache by every later bench
-     - ``make test-keynorm``
-     - 18.6 s CPU
-     - 26
-   * - Longest top-level simulations
-     - ``make test-top-perf-64b``, ``test-top-rf-perf-64b``, ``test-top-runform-32tiles``
-     - 427 s wall and 139 s CPU, 374 s and 117 s, 363 s and 113 s
-     - 23 to 29
-   * - Checkpoint and pool simulations
-     - ``make test-top-ckpt_points_a``, ``test-top-pool_equal_64b``
-     - 263 s wall and 71 s CPU, 101 s and 32 s
-     - 26 to 28
+     - CPU seconds
+     - Source
+   * - Top-level bench build with counters, cold cache, two compiler processes
+     - ``make tb-build`` (``build-top``)
+     - 884
+     - rehearsal
+   * - Longest top-level simulation, 253,952 entries
+     - ``make test-top-perf-64b``
+     - 120
+     - measured
    * - Short top-level simulation
      - ``make test-top-merge_2runs``
-     - 7 s wall, 3.9 s CPU
-     - 23
-   * - Tree bench on its ``LEVELS`` 12 build, the first two with the same jobs
-     - ``make test-tree-deep``, ``test-tree-deep-rate``, ``test-tree-rate``
-     - 51 s, 49 s and 44 s CPU
-     - 23 to 32
-   * - Run former, three benches built and run one after another
-     - ``make test-run-former``
-     - 788 s wall, 348 s CPU
-     - 21 to 29
-   * - Case generators, one after another
-     - ``make cases-large cases-future cases-runform cases-runform-large cases-pool``, pool performance case
-     - 389 s wall, 100 s CPU
-     - 23 to 27
-   * - Model checks
-     - ``make test-model``
-     - 222 s wall, 33 s CPU
-     - 25 to 34
-   * - Coverage report on 160 counter files
-     - ``make coverage-report``
-     - 33 s wall, 8.2 s CPU
-     - 27
-   * - Lint, one target after another
-     - ``make lint``
-     - 256 s wall, 71 s CPU
-     - 20
+     - 4.0
+     - measured
+   * - Unit bench build and run, no compiler cache, of which 0.4 s simulate
+     - ``make test-ckpt``
+     - 87
+     - measured
+   * - Same with ``SIM_MAKEFLAGS=OPT_FAST=-O1``
+     - ``make test-ckpt``
+     - 76
+     - measured
+   * - Same without precompiled headers
+     - ``make test-ckpt SIM_MAKEFLAGS="VK_PCH_I_FAST= VK_PCH_I_SLOW="``
+     - 151
+     - measured
+   * - Unit tests with the compiler cache
+     - ``make test-ckpt``, ``test-run-former``, ``test-tree-l12``
+     - 75, 165, 582 (of which 1, 6 and 10 s simulate)
+     - rehearsal
+   * - Tree bench at ``LEVELS`` 8, cold cache
+     - ``make test-tree-l8``
+     - 488 (of which 1 s simulates)
+     - measured
+   * - Case generators, two at a time
+     - ``make cases-large cases-future cases-runform cases-runform-large cases-pool cases-errors cases-fcst cases-stress``, pool performance case
+     - 102
+     - measured
+   * - Lint and elaboration
+     - ``make lint``, ``make elab``
+     - 64, 84
+     - rehearsal
    * - Proofs
-     - ``make formal-tree-fifo``, ``make formal-pool``
-     - 371 s wall and 103 s CPU, 9 s wall and 2.2 s CPU
-     - 27 to 29
-   * - Equivalence proofs of M43 and of the three tree rows
-     - ``make prove-ckpt-lane-loop``, ``make prove-tree-table-forward-reset``, ``prove-tree-cell-table-loop``, ``prove-tree-store-loop``
-     - 1,370 s wall and 675 s CPU with ``JOBS=2``, 1 to 4 s each for the tree rows
-     - 21 to 23
-   * - Mutant row M16 as before: copy, build without counters or cache, run
-     - ``make mutants MUTANTS_ROWS=M16``
-     - 267 s wall, 176 s CPU
-     - 23 to 27
-   * - Mutant row M16 now, after ``test-keynorm``
-     - ``make mutants MUTANTS_ROWS=M16``
-     - 32 s wall, 16 s CPU, 30 of 33 compiles from the cache
-     - 26
-   * - Mutant row M01 now, after its test ran once without a mutant
-     - ``make mutants MUTANTS_ROWS=M01``
-     - 81 s wall and 27 s CPU for the row, 499 s wall and 257 s CPU for the target
-     - 25 to 26
+     - ``make formal-tree-sorted``, ``formal-tree-fifo``, ``formal-pool``
+     - 41, 96, 2.3
+     - rehearsal
+   * - Mutant row after its test, objects in the cache
+     - ``make mutants MUTANTS_ROWS=M44`` (M39 and M40 alike)
+     - 9 to 11
+     - measured
+   * - Same rows with no locale set, as CI had it before ``LC_ALL`` was fixed
+     - ``make mutants MUTANTS_ROWS=M39,M40`` under ``env -i``
+     - 87 and 91
+     - measured
+   * - Rows of the run former, the checkpoint manager and the ``LEVELS`` 12 tree, first rows of each test with no locale set
+     - ``make mutants``
+     - 45 to 121, 72, 503 and 506
+     - rehearsal
+   * - The same rows after the first ones
+     - ``make mutants``
+     - 25 to 32, 8 to 12, 59 and 70
+     - rehearsal
+   * - Equivalence proof of M43, whole checkpoint manager and commit queue alone
+     - ``make prove-ckpt-lane-loop``
+     - 590 and 104
+     - measured
+   * - Equivalence proof of M58
+     - ``make prove-read-beats-lane-loop``
+     - 663
+     - rehearsal
+   * - Equivalence proofs of M46, M48 and M50
+     - ``make prove-tree-table-forward-reset``, ``prove-tree-cell-table-loop``, ``prove-tree-store-loop``
+     - 0 to 2 each
+     - rehearsal
+
+With ``LC_ALL`` set, a row of the checkpoint manager takes 9 seconds instead
+of 72, and a row of the ``LEVELS`` 12 tree about 60 instead of 500.
 
 Expected time
 ~~~~~~~~~~~~~
 
-The work of one ``.ci/run`` adds up to about 12,700 CPU seconds, estimated
-from the figures above:
+The work of one ``.ci/run`` adds up to about 12,800 CPU seconds (213
+core-minutes), estimated from the figures above. The estimate is rough, since
+every figure was taken on a loaded machine, where the same work takes more
+CPU time than on an idle one. The top-level bench build (``make tb-build``),
+for example, took 884 seconds in the rehearsal and 565 seconds in an earlier
+measurement on a less loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -2277,75 +2279,52 @@ from the figures above:
      - CPU seconds
      - Basis
    * - Top-level bench build
-     - 570
+     - 880
      - measured
-   * - 20 unit benches, built and run
-     - 3,500
-     - 7 measured at 4 to 250 s each, the others taken at 190 s, with the run-time objects shared
-   * - 128 top-level simulations
-     - 4,400
-     - scaled from the 6 measured cases by their cycle limits
-   * - Tree bench simulations, case generators, model checks
-     - 500
-     - measured in part
+   * - Case generators
+     - 100
+     - measured
+   * - 37 unit and model targets
+     - 3,400
+     - 3 measured, the other 24 benches taken at 100 s each, tree simulations and model checks at 400 s
+   * - 170 top-level simulations
+     - 4,600
+     - 7 long cases at about 115 s, 4 checkpoint cases at 70 s, 90 cases of 4,096 runs at 35 s and 69 small cases at 5 s, from ``test-top-perf-64b`` and ``test-top-merge_2runs`` measured and the earlier figures of the others
    * - Lint, elaboration, coverage report
-     - 250
-     - measured, elaboration from ``make elab-full``
+     - 160
+     - measured
    * - Proofs
-     - 450
-     - ``formal-tree-fifo`` and ``formal-pool`` measured, the others from the last ``make formal``
-   * - 58 mutant rows
-     - 2,000
-     - 16 to 27 s for a row that fails early, 39 s for the row of ``test-run-former`` that fails in its first bench (M31)
-   * - Equivalence proofs of the 5 surviving rows
-     - 950
-     - ``prove-ckpt-lane-loop`` and the three ``prove-tree-*`` targets measured, ``prove-read-beats-lane-loop`` from its last run
+     - 1,300
+     - 3 measured, 4 from earlier runs at 600 s together, and ``formal-forecast-once`` at 700 s. That proof stops after 900 seconds of wall-clock time, so its CPU time grows with the cores it finds idle, up to 1,800 s for its two engines.
+   * - Equivalence proofs of the 5 proved rows
+     - 770
+     - measured
+   * - 61 simulated mutant rows
+     - 1,600
+     - measured rows at 9 to 70 s, taken at 25 s each, and the waived rows M03 and M28 at their whole tests
 
-On 8 cores that is about 26 minutes with every core busy. The tests keep
-the cores busy until their last long case ends, and the mutant rows and their
-proofs then finish at the lower priority, so ``.ci/run`` is expected to take
-about 30 minutes on 8 cores that no other job shares. The same work on 2
-cores takes close to two hours, which is at the limit of CI. Before these
-changes the mutant rows alone took about 10,000 CPU seconds (58 rows of about
-176 s), and the tests built every bench with its own copy of the run-time
-objects.
+Before these changes the same work carried about 2,300 CPU seconds more:
+every first row of a test compiled its bench again (about 1,500 s), the five
+proved rows first ran their tests (about 200 s), the proof of M43 took 490 s
+more, and ``test-forecast-rate`` compiled two benches that ``test-forecast``
+also builds.
 
-The latest whole run of ``.ci/run`` took 5,864 seconds (98 minutes) on 8
-cores in a fresh clone with no ``HOME`` and ``CI=true``. It shared the
-machine for its whole length with the layouts of two units at the lowest
-priority (one of which the kernel stopped at 14.7 GB in detailed routing).
-``make test`` ran 208 targets with the coverage counters, and the four listed
-known issues ``test-forecast-rate``, ``test-tree-local-rate``,
-``test-top-fcst_equal_64b`` and ``test-top-fcst_presorted_64b`` failed.
-``coverage-report`` failed, because an exclusion still named the job
-engine's state machine at ``ibs_job_engine.sv`` after it had moved to
-``ibs_job_seq.sv``. With the exclusion moved, ``make coverage-report`` on the
-same counters passes with 98.40% of lines, 97.82% of branches and 169 of 170
-cover points, the one exclusion being ``UNSUPPORTED``. Lint and elaboration
-passed, the seven proofs passed and ``formal-forecast-once`` was undecided
-after its 900 seconds, as listed. The 66 mutant rows gave 59 killed and 5
-proved by eqy, with M03 and M28 waived and none surviving. Its time is above
-the half hour that CI aims at, and no run has been timed on a machine of its
-own.
+On 8 cores the estimate is about 27 minutes with every core busy. On 2 cores
+it is about 107 minutes, below the 120 minutes of CI but with little margin,
+so the next savings should come from the longest parts: the tree benches
+(582 s at ``LEVELS`` 12 and 488 s at ``LEVELS`` 8, nearly all of it compiling),
+the proof of M58 (663 s), ``formal-forecast-once`` while it stays undecided, and
+the 16- and 32-byte rate cases, whose 253,952 entries each exceed the 200,000
+output entries over which the rate is stated.
 
-The run before it took 3,997 seconds (67 minutes) beside a full-size
-synthesis and a unit layout and passed with 192 targets.
-
-An earlier run took 2,167 seconds (36 minutes), beside ten minutes of the
-detailed routing of a unit layout and fifteen minutes of mutant rows run by
-hand. ``make test`` then ran 179 targets in 33 minutes.
-
-The run before these changes took 3,509 seconds
-(58 minutes) on 8 cores with an empty ``HOME`` and ``CI=true``, while a
-layout run and a full-size synthesis shared the machine. Lint and elaboration
-ended after about 4 minutes and the six proofs passed beside them. ``make
-test`` ran 157 targets with the coverage counters and ended after 37 minutes
-(154 passed, the 3 listed known issues failed), and the mutant rows ended
-last (51 killed, 5 proved by eqy, M03 and M28 waived). The run failed in
-``coverage-report`` on one exclusion line whose statement had moved. With the
-line corrected, ``make coverage-report`` on the same coverage data passed with
-98.27% of lines, 98.08% of branches and 169 of 170 cover points, the other one
-excluded.
+The last whole run of ``.ci/run`` before these changes, in a fresh clone with
+an empty ``HOME`` and ``CI=true`` alone on 8 cores, passed in 1,868 seconds.
+``make test`` passed 203 targets, and the four listed known issues failed.
+Coverage reached 98.40% of lines and 97.82% of branches. Seven proofs passed
+and ``formal-forecast-once`` was undecided after its 900 seconds, as listed.
+Of the mutant rows 59 were killed and 5 proved, with M03 and M28 waived. The
+load stayed near 8 for most of the run, so it used about 250 core-minutes,
+which is more than 2 cores give in the 120 minutes of CI.
 
 Payload pool cases
 ------------------
