@@ -2175,9 +2175,10 @@ top-level bench. ``make mutants`` proves 5 rows and simulates the other 61,
 which name 16 tests. The figures below give CPU time, user and system time of
 every process of the target together, measured with ``JOBS=2`` on a shared
 8-core machine with a load of 20 to 39. Wall-clock times on that machine were
-two to four times the CPU time and mean little. The rehearsal rows come from a
-whole run of ``.ci/run`` on two of those cores (``taskset -c 0,1``), which
-records the time of every target in ``build/results/<target>.time``.
+two to four times the CPU time and mean little. The rows marked rehearsal
+come from a run of ``.ci/run`` in a fresh clone on two of those cores
+(``taskset -c 0,1``), which records the time of every target in
+``build/results/<target>.time``.
 
 .. list-table::
    :header-rows: 1
@@ -2214,6 +2215,10 @@ records the time of every target in ``build/results/<target>.time``.
      - ``make test-ckpt``, ``test-run-former``, ``test-tree-l12``
      - 75, 165, 582 (of which 1, 6 and 10 s simulate)
      - rehearsal
+   * - Unit tests with the compiler cache
+     - ``make test-csr``, ``test-forecast-parity``, ``test-forecast``, ``test-job``, ``test-out-asm``, ``test-read``
+     - 59, 42, 96, 82, 55, 134
+     - rehearsal
    * - Tree bench at ``LEVELS`` 8, cold cache
      - ``make test-tree-l8``
      - 488 (of which 1 s simulates)
@@ -2227,8 +2232,8 @@ records the time of every target in ``build/results/<target>.time``.
      - 64, 84
      - rehearsal
    * - Proofs
-     - ``make formal-tree-sorted``, ``formal-tree-fifo``, ``formal-pool``
-     - 41, 96, 2.3
+     - ``make formal-tree-sorted``, ``formal-tree-fifo``, ``formal-pool``, all eight with ``make formal``
+     - 41, 96, 2.3, 447
      - rehearsal
    * - Mutant row after its test, objects in the cache
      - ``make mutants MUTANTS_ROWS=M44`` (M39 and M40 alike)
@@ -2265,7 +2270,7 @@ of 72, and a row of the ``LEVELS`` 12 tree about 60 instead of 500.
 Expected time
 ~~~~~~~~~~~~~
 
-The work of one ``.ci/run`` adds up to about 12,800 CPU seconds (213
+The work of one ``.ci/run`` adds up to about 12,200 CPU seconds (204
 core-minutes), estimated from the figures above. The estimate is rough, since
 every figure was taken on a loaded machine, where the same work takes more
 CPU time than on an idle one. The top-level bench build (``make tb-build``),
@@ -2285,17 +2290,17 @@ measurement on a less loaded machine.
      - 100
      - measured
    * - 37 unit and model targets
-     - 3,400
-     - 3 measured, the other 24 benches taken at 100 s each, tree simulations and model checks at 400 s
+     - 3,000
+     - 9 measured in the rehearsal at 42 to 582 s (1,290 s together) and ``test-tree-l8`` at 488 s, the other 12 benches taken at 70 s each, tree simulations and model checks at 350 s
    * - 170 top-level simulations
      - 4,600
      - 7 long cases at about 115 s, 4 checkpoint cases at 70 s, 90 cases of 4,096 runs at 35 s and 69 small cases at 5 s, from ``test-top-perf-64b`` and ``test-top-merge_2runs`` measured and the earlier figures of the others
    * - Lint, elaboration, coverage report
      - 160
-     - measured
+     - lint and elaboration measured, the report taken at 10 s
    * - Proofs
-     - 1,300
-     - 3 measured, 4 from earlier runs at 600 s together, and ``formal-forecast-once`` at 700 s. That proof stops after 900 seconds of wall-clock time, so its CPU time grows with the cores it finds idle, up to 1,800 s for its two engines.
+     - 1,100
+     - ``make formal`` took 447 s in the rehearsal, where ``formal-forecast-once`` found little idle CPU. That proof stops after 900 seconds of wall-clock time, so its CPU time grows with the cores it finds idle, up to 1,800 s for its two engines, here taken at 700 s.
    * - Equivalence proofs of the 5 proved rows
      - 770
      - measured
@@ -2309,8 +2314,8 @@ proved rows first ran their tests (about 200 s), the proof of M43 took 490 s
 more, and ``test-forecast-rate`` compiled two benches that ``test-forecast``
 also builds.
 
-On 8 cores the estimate is about 27 minutes with every core busy. On 2 cores
-it is about 107 minutes, below the 120 minutes of CI but with little margin,
+On 8 cores the estimate is about 25 minutes with every core busy. On 2 cores
+it is about 102 minutes, below the 120 minutes of CI but with little margin,
 so the next savings should come from the longest parts: the tree benches
 (582 s at ``LEVELS`` 12 and 488 s at ``LEVELS`` 8, nearly all of it compiling),
 the proof of M58 (663 s), ``formal-forecast-once`` while it stays undecided, and
