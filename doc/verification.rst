@@ -2219,6 +2219,10 @@ come from a run of ``.ci/run`` in a fresh clone on two of those cores
      - ``make test-csr``, ``test-forecast-parity``, ``test-forecast``, ``test-job``, ``test-out-asm``, ``test-read``
      - 59, 42, 96, 82, 55, 134
      - rehearsal
+   * - Unit tests with the compiler cache, of which 1.2, 0.3 and 0.2 s simulate
+     - ``make test-staging``, ``test-write-mgr``, ``test-keynorm``
+     - 386, 312, 114
+     - rehearsal
    * - Tree bench at ``LEVELS`` 8, cold cache
      - ``make test-tree-l8``
      - 488 (of which 1 s simulates)
@@ -2270,12 +2274,13 @@ of 72, and a row of the ``LEVELS`` 12 tree about 60 instead of 500.
 Expected time
 ~~~~~~~~~~~~~
 
-The work of one ``.ci/run`` adds up to about 12,200 CPU seconds (204
-core-minutes), estimated from the figures above. The estimate is rough, since
-every figure was taken on a loaded machine, where the same work takes more
-CPU time than on an idle one. The top-level bench build (``make tb-build``),
-for example, took 884 seconds in the rehearsal and 565 seconds in an earlier
-measurement on a less loaded machine.
+The work of one ``.ci/run`` adds up to about 13,300 CPU seconds (222
+core-minutes), estimated from the figures above. The estimate is rough, and
+high, since every figure was taken on a loaded machine, where the same work
+takes more CPU time than on an idle one. The top-level bench build (``make
+tb-build``), for example, took 884 seconds in the rehearsal and 565 seconds in
+an earlier measurement on a less loaded machine. The whole run has not been
+timed alone.
 
 .. list-table::
    :header-rows: 1
@@ -2290,8 +2295,8 @@ measurement on a less loaded machine.
      - 100
      - measured
    * - 37 unit and model targets
-     - 3,000
-     - 9 measured in the rehearsal at 42 to 582 s (1,290 s together) and ``test-tree-l8`` at 488 s, the other 12 benches taken at 70 s each, tree simulations and model checks at 350 s
+     - 4,100
+     - 12 measured in the rehearsal at 42 to 582 s (2,100 s together) and ``test-tree-l8`` at 488 s, the other 8 benches taken at 150 s each, tree simulations and model checks at 350 s
    * - 170 top-level simulations
      - 4,600
      - 7 long cases at about 115 s, 4 checkpoint cases at 70 s, 90 cases of 4,096 runs at 35 s and 69 small cases at 5 s, from ``test-top-perf-64b`` and ``test-top-merge_2runs`` measured and the earlier figures of the others
@@ -2314,11 +2319,12 @@ proved rows first ran their tests (about 200 s), the proof of M43 took 490 s
 more, and ``test-forecast-rate`` compiled two benches that ``test-forecast``
 also builds.
 
-On 8 cores the estimate is about 25 minutes with every core busy. On 2 cores
-it is about 102 minutes, below the 120 minutes of CI but with little margin,
-so the next savings should come from the longest parts: the tree benches
-(582 s at ``LEVELS`` 12 and 488 s at ``LEVELS`` 8, nearly all of it compiling),
-the proof of M58 (663 s), ``formal-forecast-once`` while it stays undecided, and
+On 8 cores the estimate is about 28 minutes with every core busy. On 2 cores
+it is about 111 minutes, below the 120 minutes of CI but with little margin,
+so the next savings should come from the longest parts: the unit bench builds
+(582 s and 488 s for the tree at ``LEVELS`` 12 and 8, 386 s for the staging
+buffer and 312 s for the write manager, nearly all of it compiling), the proof
+of M58 (663 s), ``formal-forecast-once`` while it stays undecided, and
 the 16- and 32-byte rate cases, whose 253,952 entries each exceed the 200,000
 output entries over which the rate is stated.
 
