@@ -1073,14 +1073,19 @@ placement have no wire load and no buffering of high-fanout nets.
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The latest full-size run (``make synth JOBS=2``), the second attempt at
-closing timing in the RTL, was made on the RTL before the timing changes
-listed under Unit syntheses. It shared the machine with test builds, unit
-syntheses, a CI run and a unit layout, took 2 hours 27 minutes with a peak of
-7.2 GB, and holds 2,229,868 cells, 327,592 flip-flops and 3,105 macros. The
-worst register path is -574.6 ps and the total negative slack -82,424.5 ps,
-over 295 failing endpoints, all load-bound. The first attempt, on older RTL,
-failed by 10,673.9 ps.
+The latest full-size run (``make synth JOBS=2``) is the third attempt at
+closing timing in the RTL. It was made on the RTL with the tree's leaf
+arrival registers and channel copies and with the job sequence and read
+completion on plain ports, which the flow's ``check -assert`` needs (two
+kept modules drove the same interface fields before). It shared the machine
+with two unit layouts and test builds, took 1 hour 13 minutes with a peak of
+6.5 GB, and holds 1,767,814 cells, 247,429 flip-flops and 3,327 macros.
+One endpoint fails. The worst register path is -28.9 ps, from ``q_chan`` of
+the level-12 cell through a buffer of 640.5 ps in the level-11 store, which
+also carries the store's macro read address, to the wake match of the
+level-11 cell. The path is load-bound, so buffering in placement is expected
+to remove it, but it has not been laid out. The second attempt failed by
+574.6 ps over 295 endpoints and the first by 10,673.9 ps.
 
 .. list-table:: ``make synth``, ``LEVELS=12``, by unit
    :header-rows: 1
@@ -1092,70 +1097,107 @@ failed by 10,673.9 ps.
      - Worst register path, ps
      - Failing endpoints
    * - ``u_staging``
-     - 546,291
+     - 542,435
      - 50,438
      - 1,930
-     - 36.3
+     - 35.0
      - 0
    * - ``u_read_sched``
-     - 244,887
-     - 29,395
+     - 245,903
+     - 29,533
      - 158
-     - 467.6
-     - 0
-   * - ``u_tree`` levels 10, 11 and 12
-     - 202,051, 96,479 and 173,964
-     - 33,985, 14,069 and 27,439
-     - 68, 208 and 288
-     - 679.0, 356.4 and -411.6
-     - 38 at level 12
-   * - ``u_tree`` levels 5, 7 and 8
-     - 19,968, 35,478 and 39,009
-     - 1,895, 3,858 and 5,259
-     - 32, 24 and 12
-     - -374.8, -220.0 and -574.6
-     - 40, 28 and 45
-   * - ``u_tree`` levels 1 to 4, 6 and 9, links and glue
-     - 434,072
-     - 74,333
-     - 48
-     - 269.6 to 1,283.1
+     - 349.7
      - 0
    * - ``u_run_former``
-     - 158,440
-     - 48,616
+     - 165,142
+     - 50,346
      - 31
-     - -387.4
-     - 144
+     - 28.1
+     - 0
+   * - ``u_tree`` level 4
+     - 132,633
+     - 24,449
+     - 0
+     - 815.8
+     - 0
    * - ``u_integrity``
-     - 117,111
+     - 116,230
      - 13,043
      - 119
      - 51.2
      - 0
+   * - ``u_tree`` levels 1 to 3
+     - 166,490
+     - 29,742
+     - 0
+     - 979.7 to 1,182.5
+     - 0
+   * - ``u_tree`` levels 5 to 10
+     - 164,448
+     - 16,939
+     - 262
+     - 491.1 to 850.3
+     - 0
+   * - ``u_tree`` level 11
+     - 24,516
+     - 1,892
+     - 256
+     - -28.9
+     - 1
+   * - ``u_tree`` level 12
+     - 29,455
+     - 3,079
+     - 384
+     - 69.0
+     - 0
+   * - ``u_tree`` links, control and glue
+     - 5,489
+     - 365
+     - 0
+     - 1,039.1 to 1,746.5
+     - 0
    * - ``u_ckpt``
-     - 65,868
-     - 8,911
+     - 66,824
+     - 8,929
      - 112
-     - 116.7
+     - 79.2
      - 0
-   * - ``u_job_engine``, ``u_write_mgr``, ``u_out_asm``, ``u_csr`` and the top
-     - 96,250
-     - 16,351
-     - 75
-     - 114.8 to 1,601.3
+   * - ``u_write_mgr``
+     - 40,421
+     - 6,751
+     - 18
+     - 325.7
+     - 0
+   * - ``u_job_engine``
+     - 36,761
+     - 5,521
+     - 5
+     - 680.2
+     - 0
+   * - ``u_out_asm``
+     - 20,998
+     - 4,763
+     - 52
+     - 183.7
+     - 0
+   * - ``u_csr`` and the top
+     - 10,069
+     - 1,639
+     - 0
+     - 1,605.4
      - 0
 
-The failing paths were all nets from one register to many pins: the store
-bank addresses of tree levels 5 and 7, the stall predictor into the level-8
-store, the leaf pop table of level 12 into its write registers, and
-``rf.key_run`` of the staging into the group assembly buffer of the run
-former. The unit syntheses below address each of them. The full-size run
-has not been repeated since.
-
-``make synth SYN_LEVELS=8``, on the RTL before the packed free-line list and
-the tree channel copies, took 1 hour 44 minutes with a peak of 5.3 GB and
-gave 1,731,833 cells and a worst register path of -640.4 ps.
+``make syn-units`` also counts the cells of the five largest units by kind.
+In ``u_staging`` the forecast tree (21,954 flip-flops and 260 macros), the
+payload banks (19,599 flip-flops and 240 macros) and the key slots (768
+macros) dominate, and the normalizer holds 2,683 flip-flops. In
+``u_read_sched`` the beat path holds 61,019 XOR gates, which are the CRC-64
+sums of the four beat lanes, and the burst tags 11,800 flip-flops. In
+``u_run_former`` the sorting network holds 44,054 of the 50,346 flip-flops, its
+pipeline registers of ten layers of 16 keys. Level 4 of the tree is nearly all
+its store (22,984 flip-flops), whose 16-word banks stay in flip-flops. In
+``u_integrity`` the normalizer and the CRC trees of the three entry sizes
+(21,176 XOR gates) dominate.
 
 Unit syntheses
 ~~~~~~~~~~~~~~
@@ -1292,13 +1334,10 @@ BC, all 2,728 nets routed and no DRC violation.
 Known limitations
 -----------------
 
-Full-size timing is not closed after two attempts (see Full-size synthesis).
-The unit syntheses show the failing paths of tree levels 5, 8, 11 and 12
-fixed, and the full-size run has not been repeated on the new RTL. Levels 11
-and 12 keep only 41.3 and 65.1 ps, each through a gate of over 1,000 ps on a
-heavily loaded net. The run former's buffer now registers its write in the macro
-tiles, which has not been timed at full size, and the staging's own load on
-``rf.key_run`` may still fail there.
+Full-size timing is not closed after three attempts (see Full-size
+synthesis). One load-bound endpoint of tree level 11 fails by 28.9 ps
+before placement. Levels 11 and 12 keep only 41.3 and 65.1 ps in their unit
+runs, each through a gate of over 1,000 ps on a heavily loaded net.
 
 Most layout units have not been laid out (see Layouts). A small unit takes
 30 to 80 minutes on a shared machine. Hold at BC after detailed routing
