@@ -41,8 +41,11 @@ so you can keep editing the RTL while a run goes on.
      - Lists the units with their top modules and parameters
      - standard output
    * - ``make gate-merge``, ``gate-merge-rtl``, ``gate-reset``, ``gate-canon``
-     - Gate-level checks of a ``LEVELS=8`` netlist (see below)
+     - Gate-level checks of a ``LEVELS=8`` netlist of the whole block (see below)
      - ``build/gate_*``
+   * - ``make gate-reset-units``, ``gate-merge-units``, ``gate-units``
+     - The same checks on the netlist of each layout unit (see below)
+     - standard output
    * - ``make test-ram-tile``
      - Checks the macro tiling against a reference model
      - ``build/results/test-ram-tile.log``
@@ -1255,12 +1258,60 @@ Layouts
 ~~~~~~~
 
 Each layout below was read with ``make pnr-report PNR_UNITS=<unit>``. Slack
-is given at WC and BC in picoseconds after the furthest stage. The runs were
-made on a shared machine beside unit syntheses and test builds, and the tree
-cells and stores two at a time (``JOBS=4`` or ``JOBS=6`` each). Every run was
-made on the RTL before the tree's registered channel copies and leaf
-registers, the macro mapping of deep memories and the unit splits, so the
-tree cell and store layouts must be repeated on the current RTL.
+is given at WC and BC in picoseconds after the furthest stage. Every run
+shared the machine with a full-size synthesis, a second layout and test
+builds, and ran with ``JOBS=3``. The first table holds the runs on the
+current RTL.
+
+.. list-table:: Unit layouts of the 256-way build on the current RTL
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Furthest stage
+     - Setup slack
+     - Hold slack
+     - Result
+   * - ``tree_cell_8``
+     - 15,625
+     - final report
+     - 34.6, 275.3
+     - 69.1, 4.2
+     - every release criterion met, all 16,937 nets routed, no DRC violation, every port constrained
+   * - ``tree_ctrl``
+     - 143
+     - final report
+     - 279.2, 434.4
+     - 76.0, 10.8
+     - every release criterion met, all 304 nets routed, no DRC violation
+   * - ``rf_fetch``
+     - 2,374
+     - final report
+     - -49.8, 270.1
+     - 68.3, 8.3
+     - all 2,822 nets routed, no DRC violation. WC setup is missed on the path from the input ``tiles_out`` through the issue decision to the output ``alloc_valid``, which carries both the input and the output delay of the SDC. In the block the input comes from a register of ``ibs_run_former``.
+   * - ``ckpt_queue``
+     - 18,222 with 48 macros
+     - global routing
+     - none
+     - none
+     - global routing stopped on congestion (``GRT-0116``). The unit needs a lower placement density or a larger core.
+   * - ``out_fifo``
+     - 16,699
+     - detailed routing
+     - none
+     - none
+     - killed by the kernel at 7.6 GB in detailed routing while other jobs shared the machine
+   * - ``out_integrity_in``
+     - 11,223
+     - detailed routing
+     - 654.8, 978.4 after global routing
+     - 61.2, 8.4 after global routing
+     - killed by the kernel at 7.3 GB at 70% of the first detailed routing iteration, 409 violations left
+
+The second table holds the runs on older RTL, before the tree's registered
+channel copies and leaf registers, the macro mapping of deep memories and the
+unit splits.
 
 .. list-table:: Unit layouts of the 256-way build
    :header-rows: 1
@@ -1339,21 +1390,16 @@ synthesis). One load-bound endpoint of tree level 11 fails by 28.9 ps
 before placement. Levels 11 and 12 keep only 41.3 and 65.1 ps in their unit
 runs, each through a gate of over 1,000 ps on a heavily loaded net.
 
-Most layout units have not been laid out (see Layouts). A small unit takes
-30 to 80 minutes on a shared machine. Hold at BC after detailed routing
-missed by under 1 ps in the first runs of the first two tree cells, before
-the 10 ps hold margin was set, and ``tree_cell_2`` has not been run again. ``staging_keys`` has not passed clock tree synthesis with
-its hold repair. The glue of the split units and the modules with interface
-ports are not laid out at all.
+Most layout units have not been laid out on the current RTL (see Layouts).
+A small unit takes 30 to 80 minutes on a shared machine, and two layouts
+beside a full-size synthesis exceed the machine's memory in detailed routing.
+``staging_keys`` has not passed clock tree synthesis with its hold repair,
+and ``ckpt_queue`` needs a lower density. The glue of the split units is
+timed only by ``make synth``.
 
-The gate-level checks have not run on a netlist of ``ibs_top``. The builds of
-``make gate-reset`` and ``make gate-merge`` on the 1,731,833-cell netlist of
-``make synth SYN_LEVELS=8`` stopped at a 12 GB cap (12.6 GB after 9 minutes
-48 seconds in Icarus, 12.5 GB after 2 minutes 41 seconds in Verilator), and
-they have not been tried with more memory on a machine of their own. The same
-models compile with the 20,143-cell netlist of ``ibs_staging_keys``. On the
-RTL, ``make gate-merge-rtl GATE_ASAP7=1 JOBS=2`` passes ``merge_7runs`` in
-6,231 cycles.
+The gate-level checks ran unit by unit (see Gate-level checks), on the RTL
+before the tree's leaf registers and the plain ports of the job sequence.
+They have not run on a netlist of the whole ``ibs_top``.
 
 The checkpoint count tables take their write ports straight from the
 checkpoint manager's multiplexer, with the ``+ 1`` of the committed count and
