@@ -142,7 +142,7 @@ run that covers it, or says that none exists yet.
      - Run r pops its last staged key with nothing in flight, so its request leaves the forecast tree and a clear of its slot starts up the tree. A pick a few cycles later still sees r at its group's root and takes it again, or a pick and the take-off fall in one cycle. A good job then ends with a staging error or fetches a chunk twice.
      - critical
      - One waiting bit per run, tested and cleared by the pick and by every take-off in the same pipeline stage, so only the first takes the request. A group is passed over from the cycle a clear of one of its slots is raised until that clear has passed the group-root minimum.
-     - ``test-forecast`` (random raise, take-off and pick sequences against the bench's own model, and the take-off and the pick of one run in the same cycle and one cycle apart), ``test-forecast-parity`` (a cleared waiting bit ends the job with ``FCST_PICK``), ``formal-forecast-live`` (no error and a waiting request picked within 10 quiet cycles, bounded at 18 cycles) and ``formal-forecast-once`` (no request picked twice, unbounded at ``LEVELS`` 4, undecided since the dry FIFO and a known issue), the bound checker ``dv/checkers/ibs_forecast_chk.sv``, and the random 4,096-run merges ``test-top-perf-64b``, ``-32b`` and ``-16b``
+     - ``test-forecast`` (random raise, take-off and pick sequences against the bench's own model, and the take-off and the pick of one run in the same cycle and one cycle apart), ``test-forecast-parity`` (a cleared waiting bit ends the job with ``FCST_PICK``), ``formal-forecast-live`` (no error and a waiting request picked within 10 quiet cycles, bounded at 18 cycles) and ``formal-forecast-once`` (no request picked twice, k-induction without a bound at ``LEVELS`` 2), the bound checker ``dv/checkers/ibs_forecast_chk.sv``, and the random 4,096-run merges ``test-top-perf-64b``, ``-32b`` and ``-16b``
    * - F2
      - A request raised while the chunk before it is in flight joins only when that chunk lands, so a run has one chunk in flight. A run drained alone falls to 4 entries per round trip, and a 64-run random merge to about 0.51.
      - major

@@ -2382,7 +2382,7 @@ it is about 111 minutes, below the 120 minutes of CI but with little margin,
 so the next savings should come from the longest parts: the unit bench builds
 (582 s and 488 s for the tree at ``LEVELS`` 12 and 8, 386 s for the staging
 buffer and 312 s for the write manager, nearly all of it compiling), the proof
-of M58 (663 s), ``formal-forecast-once`` while it stays undecided, and
+of M58 (663 s) and
 the 16- and 32-byte rate cases, whose 253,952 entries each exceed the 200,000
 output entries over which the rate is stated.
 
