@@ -142,6 +142,8 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, tree levels 11 and 12 alone, inputs from registers | 450 MHz (2,222 ps) | 41.3 and 65.1 ps | `make synth SYN_TOP=ibs_tree_level_syn` (`doc/implementation.rst`) |
 | Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on older RTL, not rerun | `make synth SYN_LEVELS=8` |
 | Layout of `tree_cell_8` (256-way build, leaf cell) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 34.6 and 275.3 ps, hold 69.1 and 4.2 ps, all 16,937 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_cell_8`, `make pnr-report` |
+| Layout of `tree_cell_5` | same | setup 19.5 and 290.3 ps, hold 63.2 and 8.9 ps, all 13,260 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_cell_5` |
+| Layout of `ckpt_lane` | same | setup 726.9 and 1,021.6 ps, hold 78.2 and 12.8 ps, all 4,180 nets routed, no DRC violation, met | `make pnr PNR_UNITS=ckpt_lane` |
 | Layout of `tree_ctrl` | same | setup 279.2 and 434.4 ps, hold 76.0 and 10.8 ps, all 304 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_ctrl` |
 | Layout of `rf_fetch` | same | setup -49.8 and 270.1 ps, hold 68.3 and 8.3 ps, all 2,822 nets routed, no DRC violation (WC setup missed on the input-to-output path `tiles_out` to `alloc_valid`) | `make pnr PNR_UNITS=rf_fetch` |
 | Layout of `ckpt_queue` | same | stopped in global routing on congestion (GRT-0116) | `make pnr PNR_UNITS=ckpt_queue` |
@@ -166,7 +168,8 @@ with the reasons given there and do not fail the run.
   build, each under 50,000 cells, and every module that holds logic of its
   own is a unit or part of one, apart from the glue of split parents, which
   only `make synth` times (`doc/implementation.rst`). On the current RTL
-  `tree_cell_8` and `tree_ctrl` meet every release criterion. `rf_fetch`
+  `tree_cell_8`, `tree_cell_5`, `tree_ctrl` and `ckpt_lane` meet every release
+  criterion. `rf_fetch`
   misses WC setup by 49.8 ps on a path from an input straight to an output,
   which carries both port delays of the SDC. `ckpt_queue` stopped in global
   routing on congestion, and `out_fifo` and `out_integrity_in` were killed
