@@ -268,7 +268,8 @@ def run_one(row, timeout):
     except subprocess.TimeoutExpired:
         return row["id"], "wall-timeout"
     result = work / "build/results" / f"{row['test']}.result"
-    verdict = result.read_text().split()[0] if result.exists() else "MISSING"
+    words = result.read_text().split() if result.exists() else []
+    verdict = words[0] if words else "MISSING"
     if verdict == "PASS":
         return row["id"], "survived"
     if verdict == "FAIL":
