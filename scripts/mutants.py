@@ -343,7 +343,8 @@ class Baseline:
                 if result is None:
                     self.verdicts[test] = "out-of-time"
                 else:
-                    self.verdicts[test] = result.read_text().split()[0] if result.exists() else "MISSING"
+                    words = result.read_text().split() if result.exists() else []
+                    self.verdicts[test] = words[0] if words else "MISSING"
                 print(f"{test} {self.verdicts[test]} without a mutant", flush=True)
             return self.verdicts[test]
 
