@@ -95,10 +95,15 @@ the ASAP7 flow (`doc/implementation.rst`).
 `.ci/run` needs `ccache` besides the tools above and installs it from Debian
 when it is missing. It starts lint, elaboration, the proofs and the mutant rows
 beside the tests, and the rows take the compiled objects of the tests from the
-cache. The latest whole run, in a fresh clone with `CI=true` and no `HOME`,
-took 5,864 seconds (98 minutes) on 8 cores, sharing the machine with two
-unit layouts for its whole length (`doc/verification.rst`). It has not been
-timed on a machine of its own.
+cache. At its end it prints the wall and CPU time of every step and of the
+whole run. The latest whole run, in a fresh clone with `CI=true` and no `HOME`
+on 8 cores, took 3,191 seconds (53 minutes) and 13,423 CPU seconds (223
+core-minutes). It shared the machine with two unit layouts for its first 33
+minutes, and the disk filled up during it, so three tree tests failed to
+compile and the mutant step stopped on an empty result file. The three tests
+and the mutant step were rerun in the same clone afterwards
+(`doc/verification.rst`). A rehearsal on two cores (`taskset -c 0,1`) was
+stopped after two hours on a loaded machine, so no two-core time is known.
 
 ## Results
 
