@@ -454,7 +454,7 @@ def run(args):
                         print(f"{ident} started on {row['test']}", flush=True)
                         verdict = run_one(row, clock.left(args.timeout))[1]
                     print(f"{ident} {verdict}", flush=True)
-            except Exception as error:  # noqa: BLE001, a lost row must still get a verdict
+            except Exception as error:
                 verdict = "crashed"
                 print(f"{ident} crashed: {error}", flush=True)
             print(f"{ident} took {CPU_SECONDS.value:.0f} s of CPU", flush=True)
