@@ -140,7 +140,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,464 (`CKPT_CYCLES` 1,466) | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 822 (`CKPT_CYCLES` 824) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
-| RTL lines and branches hit by the tests, merged | 90% each | 98.40% and 97.82% | `make coverage` |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.30% and 97.68% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 59 killed and 5 proved of 66, M03 and M28 waived | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -28.9 ps, 1 failing endpoint (load-bound, tree level 12 to level 11), third attempt | `make synth` |
