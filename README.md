@@ -155,7 +155,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Layouts of `rf_gab`, `tree_cell_1` and `tree_cell_3`, on older RTL | same | met (`doc/implementation.rst`) | `make pnr PNR_UNITS=rf_gab` and so on |
 | Layouts of the other units | same | see the known issues | `make pnr` |
 | Unit netlists of `syn/units.mk` leave reset from X with every control output known, in Icarus | every unit | 34 of 39 units checked, 4 fail (`dv/known_issues.txt`), on older RTL | `make gate-reset-units` |
-| Top-level merge test with one unit's netlist in place of its RTL | passes | 24 units pass, in 6,231 cycles as on the RTL | `make gate-merge-units` |
+| Top-level merge test with one unit's netlist in place of its RTL | passes | 24 units pass, in 6,231 cycles as on the RTL, on older RTL | `make gate-merge-units` |
 | Error and recovery: each of `PAY_ECC`, `KEY_ECC`, `FREE_ECC`, `FCST_PARITY`, `TREE_PARITY` and `TREE_TABLE` planted mid-merge at 64 and 16 bytes, then a clean job without reset | record, committed output and the next job exactly as the model gives | 12 of 12 cases pass | `make test` (`test-top-err_*`) |
 
 `make test` runs 208 targets. Those listed in `dv/known_issues.txt` fail
