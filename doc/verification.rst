@@ -2393,8 +2393,8 @@ layouts for its first 33 minutes. The disk filled up while it ran, so
 ``test-tree-l8``, ``test-tree-local`` and ``test-tree-table`` stopped in their
 C++ compiles with "No space left on device", and ``make mutants`` stopped when
 a row's result file was left empty. The other 201 targets of ``make test``
-passed and the listed known issues ``test-top-fcst_equal_64b`` and
-``test-top-fcst_presorted_64b`` failed. Lint, elaboration and all eight proofs
+passed and the listed known issues ``test-top-fcst_equal_64b``,
+``test-top-fcst_presorted_64b`` and ``test-tree-local-rate`` failed. Lint, elaboration and all eight proofs
 passed. ``scripts/mutants.py`` now reads an empty result file as no result, and
 a row whose worker fails for any other reason is counted as crashed. After
 disk space was freed, the three tree targets were rerun in the same clone with
