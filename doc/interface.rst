@@ -1048,7 +1048,7 @@ output beat and are not counted.
 
    * - Target
      - Value
-   * - Steady-state merge rate, random 8-byte keys, 4,096 runs, 64-byte entries, at least 200,000 output entries
+   * - Steady-state merge rate, random 8-byte keys, 4,096 runs, 64-byte entries, a steady-state window of at least 200,000 entries (a job of at least 250,000)
      - at least 0.99 entries per cycle
    * - Job start to first output write
      - at most 24,000 cycles

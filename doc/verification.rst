@@ -2383,8 +2383,7 @@ so the next savings should come from the longest parts: the unit bench builds
 (582 s and 488 s for the tree at ``LEVELS`` 12 and 8, 386 s for the staging
 buffer and 312 s for the write manager, nearly all of it compiling), the proof
 of M58 (663 s) and
-the 16- and 32-byte rate cases, whose 253,952 entries each exceed the 200,000
-output entries over which the rate is stated.
+the 16- and 32-byte rate cases of 253,952 entries each.
 
 The latest whole run of ``.ci/run``, in a fresh clone with an empty ``HOME``
 and ``CI=true`` on 8 cores, took 3,191 seconds and 13,423 CPU seconds (223
