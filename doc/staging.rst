@@ -478,8 +478,7 @@ The limit is 8 entries per 543 cycles, 0.014733 entries per cycle.
 ``dv/model/gen_fcst_cases.py`` computes it from the counts above, and
 ``test-top-fcst_equal_64b`` and ``test-top-fcst_presorted_64b`` take it as
 their floor. Both measure 0.0147 over the last 576 entries and fail
-(``dv/known_issues.txt``). The earlier figure of 0.016 took the read latency
-alone as the round trip.
+(``dv/known_issues.txt``).
 
 Every stage with a count takes that count except the key slot write. The
 read scheduler sends the chunk event 10 cycles after the chunk's last beat

@@ -2435,8 +2435,8 @@ job with ``LINE_LOST``.
    * - ``pool_equal_16b``, ``_32b``, ``_64b``
      - Every key equal across 4,096 runs. Runs 0 to 4,087 hold 1 to 4 entries,
        the last 8 runs 48 entries each.
-     - Output and records from the model. Rate over the last 384 entries
-       against the limit for a run drained alone (``MEASURE ..._tail_rate``).
+     - Output and records from the model. Rate over the last 384 entries,
+       the last eight runs (``MEASURE ..._tail_rate``).
    * - ``pool_presorted_16b``, ``_32b``, ``_64b``
      - Disjoint presorted runs, with the same lengths
      - As for ``pool_equal``
@@ -2500,8 +2500,9 @@ job with ``LINE_LOST``.
        record (``late_window``), and counted in ``RD_STRAY``.
 
 The drain cases give a verdict only below 0.012 entries per cycle, which lies
-between the stated limit of about 8 entries per read round trip (0.016 at 500
-cycles) and the 0.008 of a run that is refilled only once it has run dry.
+between the limit of 8 entries per round trip that ``doc/staging.rst`` derives
+(0.014733 at 64 bytes) and the 0.008 of a run that is refilled only once it
+has run dry.
 
 ``test-top-perf-32b`` runs the 32-byte rate case (4,096 runs of 62 random
 8-byte keys, 253,952 entries) against 0.99 in the same way as
@@ -2630,13 +2631,11 @@ forecast tree and the pick-ahead of four.
      - Passes. 0.2812 over the window, 0.2827 over the whole output.
      - Passes. 0.2735 over the window, 0.2749 over the whole output.
    * - ``test-top-fcst_equal_64b``
-     - Fails. 0.0152 over the last 576 entries against 0.016 (known issue).
-     - Fails. 0.0145 against 0.016. Against the derived 0.014733 on the
-       current design, 0.0147 (known issue).
+     - 0.0152 over the last 576 entries.
+     - Fails. 0.0147 against the derived 0.014733 (known issue).
    * - ``test-top-fcst_presorted_64b``
-     - Fails. 0.0152 against 0.016 (known issue).
-     - Fails. 0.0145 against 0.016. Against the derived 0.014733 on the
-       current design, 0.0147 (known issue).
+     - 0.0152 over the last 576 entries.
+     - Fails. 0.0147 against the derived 0.014733 (known issue).
    * - ``test-top-fcst_abort_fill``, ``_preempt_fill``, ``_reset_fill``
      - Pass. The command came in cycle 10,563 with 128 reads outstanding and
        no output written.
