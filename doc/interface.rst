@@ -921,8 +921,9 @@ Checkpoint area
 ---------------
 
 A job writes its checkpoint to ``ckpt_addr`` after an abort, a preempt or a
-fatal fault once the descriptor and run table have been checked. The area
-holds a 256-byte header, the committed counts and the arrived counts.
+fatal fault once it has started, which is before its first chunk read. Record
+flag [0] shows whether it did. The area holds a 256-byte header, the committed
+counts and the arrived counts.
 
 .. list-table::
    :header-rows: 1
