@@ -501,7 +501,7 @@ A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
      - Key column descriptors, see below. Columns at or beyond ``num_cols`` must be 0.
    * - 0x30
      - ``num_entries`` (u64)
-     - Run formation: entries in the input array, at most 4,096 x 8,192 (33,554,432), because the checkpoint's count tables hold one count per tile. A larger value fails the descriptor with ``DESC_BAD``. Otherwise 0.
+     - Run formation: entries in the input array, at most ``2**(2 x LEVELS + 1)`` (33,554,432 in the product), because the checkpoint's count tables hold one count per tile. A larger value fails the descriptor with ``DESC_BAD``. Otherwise 0.
    * - 0x38
      - ``table_out_addr`` (u64)
      - Run formation: where the formed run table is written. Otherwise 0.
@@ -563,11 +563,12 @@ entries (64, 128 or 256 bytes for 16-, 32- or 64-byte entries), as a run-table
 entry's base is, because the input is read in bursts of four entries that must
 not cross a 4 KiB boundary. Its ``table_out_addr`` must be 256-byte aligned.
 
-A run-formation job writes run t of its ``ceil(num_entries / 8,192)`` runs at
-``out_addr + t x 8,192 x entry size``, so the runs form one output stream.
-After the last output burst has been acknowledged it writes one run-table
-entry per run (base, length, reserved 0) at ``table_out_addr``, and no bytes
-past the last entry. A good run-formation job has ``out_count`` and
+A run-formation job sorts its input in tiles of T = ``2**(LEVELS + 1)``
+entries (8,192 in the product). It writes run t of its
+``ceil(num_entries / T)`` runs at ``out_addr + t x T x entry size``, so the
+runs form one output stream. After the last output burst has been
+acknowledged it writes one run-table entry per run (base, length, reserved 0)
+at ``table_out_addr``, and no bytes past the last entry. A good run-formation job has ``out_count`` and
 ``in_count`` equal to ``num_entries``, and both sums cover those entries. The
 run table is not counted. A job with ``num_entries`` 0 completes good and
 writes no output and no run table. A job type that this build does
@@ -988,11 +989,11 @@ descriptor copy, the magic and flag [0] are kept.
 A run-formation checkpoint records the last fully committed tile boundary in
 ``tiles_done``, with the input and output totals at that boundary. Tiles below
 ``tiles_done`` have ``committed[t]`` and ``arrived[t]`` equal to their length,
-and later tiles have 0. ``out_count`` and ``in_count`` equal ``tiles_done x
-8,192``, and the last pair is the last entry of tile ``tiles_done - 1``, with
-``last_run`` equal to ``tiles_done - 1``. A resume forms the next tile again
-from its start, and its input, output and run table continue exactly as in the
-uninterrupted job.
+and later tiles have 0. ``out_count`` and ``in_count`` equal
+``tiles_done x 2**(LEVELS + 1)``, and the last pair is the last entry of tile
+``tiles_done - 1``, with ``last_run`` equal to ``tiles_done - 1``. A resume
+forms the next tile again from its start, and its input, output and run table
+continue exactly as in the uninterrupted job.
 
 The header is checked first, then the run-table entries (``RUN_BAD``), then
 the counts against the run lengths (``CKPT_BAD``). A resume also fails with
