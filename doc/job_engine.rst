@@ -227,7 +227,8 @@ Records
 
 Records follow the layout of the interface specification. ``flags`` [0] is
 set when the job wrote a checkpoint that the checkpoint manager reported as
-written, and [1] is 0 because this build has no resume job. The totals come from ``job.in_*``
+written, and [1] is set for a resume as ``doc/checkpoint.rst`` gives under
+Loading a checkpoint. The totals come from ``job.in_*``
 and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
 counts from the descriptor read request to the cycle in which the record is
 presented.

@@ -470,7 +470,6 @@ job start the four totals are loaded from the seed.
 
 ``test-job`` checks these outputs on ``ibs_job_runform`` alone for a job
 resumed at tile 2 of 5 with a short last tile, with the input a tile ahead of
-the output. These outputs are not yet connected to the checkpoint manager. A stopped
-run-formation job therefore still gets the same per-run checkpoint as a merge
-job, not the tile-boundary checkpoint that the interface specification asks
-for, and a run-formation job cannot be resumed.
+the output. The checkpoint manager writes them into the checkpoint of a
+stopped run-formation job, and a resume continues from that tile boundary
+(``doc/checkpoint.rst``, Run formation).
