@@ -294,11 +294,12 @@ starts at tile ``tiles_done``, the write manager continues the output after
 the boundary, the read scheduler and ``ibs_job_runform`` continue the totals
 from the header, and the run table is written whole at the end.
 
-A preempt or abort after the last output burst has been acknowledged is
-ignored, so it cannot stop the run-table write. A run-table burst that fails
-ends the job with ``WR_RESP`` once every tile is committed, and the job still
-writes its checkpoint, with ``tiles_done`` equal to the tile count. A resume
-of it forms no tile and writes the whole run table again.
+A preempt or abort whose ``CTRL`` write completes two or more cycles after
+the last output B is ignored, so it cannot stop the run-table write. A
+run-table burst that fails ends the job with ``WR_RESP`` once every tile is
+committed, and the job still writes its checkpoint, with ``tiles_done``
+equal to the tile count. A resume of it forms no tile and writes the whole run
+table again.
 
 Layout
 ------

@@ -417,8 +417,8 @@ Where requests meet
      - Both take effect. A waiting completion sees the freed slot one cycle later.
    * - Write to ``CTRL.ABORT`` or ``CTRL.PREEMPT`` while idle
      - Ignored.
-   * - ``ABORT`` or ``PREEMPT`` after the job's last output burst has been acknowledged
-     - Ignored. The job completes with its own status.
+   * - ``ABORT`` or ``PREEMPT`` whose ``CTRL`` write completes (AW and W handshakes both done) two or more cycles after the job's last output B
+     - Ignored. The job completes with its own status. Up to one cycle after that B the stop is taken, and the checkpoint holds every entry, so a resume from it writes no further output.
    * - ``ABORT`` and ``PREEMPT`` in the same write
      - Treated as ``ABORT``.
    * - ``ABORT`` during a job
