@@ -1929,49 +1929,8 @@ with what each depth reaches and what each proof leaves out. The
 ``formal-forecast-once`` harness holds only up to ``LEVELS`` 4, and it
 assumes that the move queue never overflows, which can happen at its size.
 
-The last ``make formal`` ran the five proofs side by side on the current RTL
-while the machine carried a load of 40 to 60 on 8 cores from other builds,
-so its wall-clock times are several times what a machine of its own gives.
-The CPU times are the better guide.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Verdict
-     - Wall clock
-     - CPU
-   * - ``formal-tree-sorted``
-     - fails at step 26 (known issue)
-     - 674 s
-     - 30 s
-   * - ``formal-tree-conserve``
-     - fails at step 26 (known issue)
-     - 1,110 s
-     - 37 s
-   * - ``formal-tree-fifo``
-     - pass
-     - 708 s
-     - 138 s
-   * - ``formal-tree-latency``
-     - pass
-     - 708 s
-     - 125 s
-   * - ``formal-read``
-     - time-out at 1,800 s (``FORMAL_TIMEOUT=1800``) in step 22 of 24
-     - 1,800 s
-     - not reported
-
-Both tree failures come from the harness. The tree now takes an entry's tag
-from its key slot word and carries the slot position in a field of its own,
-while ``ibs_tree_formal.sv`` still writes a zero tag and reads the position
-from ``out_tag``. ``dv/known_issues.txt`` lists both. An earlier run on the
-RTL before that change, on a lightly loaded machine, passed
-``formal-tree-sorted`` in 36 seconds, ``formal-tree-conserve`` in 259 seconds
-(171 seconds of CPU) and ``formal-read`` in 157 seconds (148 seconds of CPU).
-On the RTL with the commit and retry queues in ``ibs_read_fifo``,
-``make formal-read`` run alone passed all 24 steps in 185 seconds (107
-seconds of CPU).
+The latest whole run of ``.ci/run`` passed all eight proofs with
+``FORMAL_TIMEOUT=2400`` (see Continuous integration).
 
 The forecast and pool proofs were last run on their own, each through the
 verdict target that ``make formal`` uses, with ``FORMAL_TIMEOUT=2400`` and a
