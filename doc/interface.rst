@@ -389,7 +389,7 @@ a write to either half clears both.
      - R beats accepted
    * - 0x1A0
      - ``FIRST_WRITE``
-     - Cycles from the last job's start to its first output AW handshake (not cleared by a job start)
+     - Cycles from the cycle in which the last job starts its units, once its descriptor (for a resume also its checkpoint) has passed its check and every unit is idle, to its first output AW handshake (not cleared by a job start). This start comes later than the job start of the performance targets, so ``FIRST_WRITE`` is lower than the figure judged against the 24,000-cycle target.
    * - 0x1A4
      - ``TREE_DEFER``
      - Requests deferred by any tree cell
@@ -1044,6 +1044,10 @@ all output data beats of a job of 32 full tiles, divided by the cycles from
 the handshake of its first output data beat to that of its last, both
 counted. The loading and sorting of the first tile come before its first
 output beat and are not counted.
+
+Job start is the ``SQ_TAIL`` write that makes the descriptor visible to an
+idle block, and the first output write is the job's first output AW
+handshake.
 
 .. list-table::
    :header-rows: 1

@@ -117,7 +117,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries (a window of 203,161) | 0.99 entries/cycle over a steady-state window of at least 200,000 entries (a job of at least 250,000) | 0.9942 | `make test` (`test-top-perf-64b`) |
 | Same run, whole output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
 | Refills asked for with their leaf already dry, same run | no target | 13.5% | `make test` (`test-top-perf-64b`) |
-| Job start to first output write, same run | 24,000 cycles | 21,992 | `make test` (`test-top-perf-64b`) |
+| Job start (the `SQ_TAIL` write) to first output AW handshake, same run | 24,000 cycles | 21,992 | `make test` (`test-top-perf-64b`) |
 | AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 512.1 cycles | `make test` (`test-top-perf-64b`) |
 | Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9980 | `make test` (`test-top-perf-32b`) |
 | Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9981 | `make test` (`test-top-perf-16b`) |
