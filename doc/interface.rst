@@ -626,10 +626,10 @@ The completion record and the error record have the same 64-byte layout.
      - 0 good, 1 failed, 2 aborted, 3 preempted
    * - 0x04
      - ``unit`` (u8)
-     - Unit of the first fatal fault, 0 when none
+     - Unit of the first fatal fault or of the stop (1 for ``ABORTED`` or ``PREEMPTED``), 0 for a good job
    * - 0x05
      - ``code`` (u8)
-     - Error code of that fault, 0 when none
+     - Error code of that fault or stop, 0 for a good job
    * - 0x06
      - ``flags`` (u8)
      - [0] a checkpoint was written by this job, [1] the previous checkpoint still stands
