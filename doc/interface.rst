@@ -209,7 +209,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``BUSY`` (a job is active), [1] ``DRAINING``, [2] ``CQ_FULL_WAIT``, [3] ``WR_IDS_RETIRED`` (every write ID is retired, no job starts until reset), [15:8] opcode of the active job, [31:16] its tag
+     - [0] ``BUSY`` (a job is active), [1] ``DRAINING``, [2] ``CQ_FULL_WAIT``, [3] ``WR_IDS_RETIRED`` (every write ID is retired, no job starts until reset), [15:8] opcode of the active job, 3 while a resume runs, [31:16] its tag
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -281,12 +281,12 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - 0
      - See the counter table
 
-``RC`` counters are 32 bits and wrap. A write of any value with a nonzero
-``WSTRB`` clears the whole counter, and a write with ``WSTRB`` 0 is ignored.
-When a clear and an event fall in the same cycle, the clear wins and the event
-is not counted. The 64-bit counters are read as ``_LO`` then ``_HI``. Reading
-``_LO`` copies the upper half into a holding register that ``_HI`` returns, and
-a write to either half clears both.
+``RC`` counters are cleared by a write, never by a read. They are 32 bits and
+wrap. A write of any value with a nonzero ``WSTRB`` clears the whole counter,
+and a write with ``WSTRB`` 0 is ignored. When a clear and an event fall in the
+same cycle, the clear wins and the event is not counted. The 64-bit counters
+are read as ``_LO`` then ``_HI``. Reading ``_LO`` copies the upper half into a
+holding register that ``_HI`` returns, and a write to either half clears both.
 
 .. list-table::
    :header-rows: 1
@@ -386,7 +386,7 @@ a write to either half clears both.
      - Cycles in which the stall predictor held a request
    * - 0x19C
      - ``RD_BEATS``
-     - R beats accepted
+     - R handshakes, stray beats included
    * - 0x1A0
      - ``FIRST_WRITE``
      - Cycles from the cycle in which the last job starts its units, once its descriptor (for a resume also its checkpoint) has passed its check and every unit is idle, to its first output AW handshake (not cleared by a job start). This start comes later than the job start of the performance targets, so ``FIRST_WRITE`` is lower than the figure judged against the 24,000-cycle target.
