@@ -480,7 +480,7 @@ A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
      - Copied into the completion and error records
    * - 0x04
      - ``num_runs`` (u16)
-     - Merge: runs in the run table, 1 to ``2**LEVELS``
+     - Merge: runs in the run table, 1 to ``2**LEVELS``. Otherwise 0.
    * - 0x06
      - ``num_cols`` (u8)
      - Key columns, 1 to 4
@@ -555,13 +555,14 @@ stated or has bits set above bit 47, a column at or beyond ``num_cols`` is not
 ``null_en`` 0 must have ``nulls_last``, ``null_offset`` and ``null_bit`` 0.
 Because each column adds one null-rank bit, a key never exceeds 132 bits.
 
-The descriptor check comes before any job-type decision. ``num_runs`` is
-checked only for merge. A resume descriptor is checked for its opcode and for
-``src_addr`` and ``ckpt_addr`` being 256-byte aligned, and its other fields
-must be 0. A run-formation descriptor needs ``src_addr`` aligned to four
-entries (64, 128 or 256 bytes for 16-, 32- or 64-byte entries), as a run-table
-entry's base is, because the input is read in bursts of four entries that must
-not cross a 4 KiB boundary. Its ``table_out_addr`` must be 256-byte aligned.
+The descriptor check comes before any job-type decision. The range of
+``num_runs`` is checked only for merge. A resume descriptor is checked for its
+opcode and for ``src_addr`` and ``ckpt_addr`` being 256-byte aligned, and its
+other fields must be 0. A run-formation descriptor needs ``src_addr`` aligned
+to four entries (64, 128 or 256 bytes for 16-, 32- or 64-byte entries), as a
+run-table entry's base is, because the input is read in bursts of four entries
+that must not cross a 4 KiB boundary. Its ``table_out_addr`` must be 256-byte
+aligned.
 
 A run-formation job sorts its input in tiles of T = ``2**(LEVELS + 1)``
 entries (8,192 in the product). It writes run t of its

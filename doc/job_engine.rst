@@ -159,10 +159,11 @@ moves.
      - ``num_runs`` 1 to ``2**LEVELS``, ``src_addr`` 256-byte aligned and
        below 2\ :sup:`48`, ``num_entries`` and ``table_out_addr`` 0
    * - run formation
-     - ``src_addr`` aligned to four entries, ``table_out_addr`` 256-byte
-       aligned, both below 2\ :sup:`48`, ``num_entries`` at most
-       2\ :sup:`2 x LEVELS + 1` (4,096 tiles of 8,192 entries in the product),
-       the tiles the checkpoint's count tables can hold
+     - ``num_runs`` 0, ``src_addr`` aligned to four entries,
+       ``table_out_addr`` 256-byte aligned, both below 2\ :sup:`48`,
+       ``num_entries`` at most 2\ :sup:`2 x LEVELS + 1` (4,096 tiles of 8,192
+       entries in the product), the tiles the checkpoint's count tables can
+       hold
    * - resume
      - ``src_addr`` and ``ckpt_addr`` 256-byte aligned and below 2\ :sup:`48`
 
