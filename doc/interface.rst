@@ -609,6 +609,8 @@ Records
 -------
 
 The completion record and the error record have the same 64-byte layout.
+The error record holds the same fields as the completion record that follows
+it, apart from ``cycles``.
 
 .. list-table::
    :header-rows: 1
