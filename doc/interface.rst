@@ -803,6 +803,9 @@ read (descriptor, run table or checkpoint), ``run`` is 0 and ``offset`` is 0.
 ``STATE_ECC`` names the run with ``offset`` 0, because the fetch state and
 the ID table belong to the run rather than to one chunk.
 
+An entry below both its run's predecessor and the output's last pair reports
+``IN_ORDER``.
+
 Normalized key
 --------------
 
