@@ -1033,7 +1033,8 @@ Performance targets
 -------------------
 
 The targets are measured by ``make test`` with a memory model of 500-cycle
-read latency and full bandwidth.
+read latency and full bandwidth. B responses return in order 50 cycles after
+each burst's last W beat.
 
 The steady-state merge rate is taken over the middle 80% of the job's output
 W beats. The window starts at output beat ``n / 10`` and ends at beat
@@ -1053,7 +1054,7 @@ output beat and are not counted.
 
 Job start is the ``SQ_TAIL`` write that makes the descriptor visible to an
 idle block, and the first output write is the job's first output AW
-handshake.
+handshake. Idle means ``STATUS.BUSY`` clear.
 
 .. list-table::
    :header-rows: 1
