@@ -224,7 +224,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``TIMEOUT``
      - RW
      - 0x0010_0000
-     - Read and write response timeout in cycles. 0 disables the timeout.
+     - Read and write response timeout in cycles. 0 disables the timeout. A job's reads and writes, its descriptor read included, use the value of the moment its descriptor read is issued.
    * - 0x020
      - ``SQ_BASE_LO``
      - RW
