@@ -264,7 +264,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``CKPT_INFO``
      - RO
      - 0
-     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. [2] ``LOADING``: a resume job is loading and checking its checkpoint. It is set from the first checkpoint read until the check passes or the job stops. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] clear when the next descriptor fetch starts, so they stay readable while the block is idle.
+     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. A resume whose own descriptor fails ``DESC_BAD`` does not set it. [2] ``LOADING``: a resume job is loading and checking its checkpoint. It is set from the first checkpoint read until the check passes or the job stops. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] clear when the next descriptor fetch starts, so they stay readable while the block is idle.
    * - 0x084
      - ``RF_STATUS``
      - RO
@@ -1015,7 +1015,8 @@ resume descriptor's ``tag`` and ``opcode``, and every other field equals that
 of the uninterrupted job.
 
 A job stopped before its loaded checkpoint has passed its check writes no new
-checkpoint, and its records set flag [1].
+checkpoint, and its records set flag [1]. A resume whose own descriptor fails
+``DESC_BAD`` sets neither flag [1] nor ``CKPT_INFO.STANDS``.
 
 A stopped job writes its checkpoint when it was started and no run-table
 entry failed its check, also when it stopped while the run table was still
