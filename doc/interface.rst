@@ -209,7 +209,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``BUSY`` (a job is active), [1] ``DRAINING``, [2] ``CQ_FULL_WAIT``, [3] ``WR_IDS_RETIRED`` (every write ID is retired, no job starts until reset), [15:8] opcode of the active job, [31:16] its tag
+     - [0] ``BUSY`` (a job is active), [1] ``DRAINING``, [2] ``CQ_FULL_WAIT``, [3] ``WR_IDS_RETIRED`` (every write ID is retired, no job starts until reset), [15:8] opcode of the active job, 3 while a resume runs, [31:16] its tag
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -224,7 +224,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``TIMEOUT``
      - RW
      - 0x0010_0000
-     - Read and write response timeout in cycles. 0 disables the timeout.
+     - Read and write response timeout in cycles. 0 disables the timeout. A job's reads and writes, its descriptor read included, use the value of the moment its descriptor read is issued.
    * - 0x020
      - ``SQ_BASE_LO``
      - RW
@@ -264,7 +264,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``CKPT_INFO``
      - RO
      - 0
-     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. [2] ``LOADING``: a resume job is loading and checking its checkpoint. It is set from the first checkpoint read until the check passes or the job stops. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] clear when the next descriptor fetch starts, so they stay readable while the block is idle.
+     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. A resume whose own descriptor fails ``DESC_BAD`` does not set it. [2] ``LOADING``: a resume job is loading and checking its checkpoint. It is set from the first checkpoint read until the check passes or the job stops. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] clear when the next descriptor fetch starts, so they stay readable while the block is idle.
    * - 0x084
      - ``RF_STATUS``
      - RO
@@ -281,12 +281,12 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - 0
      - See the counter table
 
-``RC`` counters are 32 bits and wrap. A write of any value with a nonzero
-``WSTRB`` clears the whole counter, and a write with ``WSTRB`` 0 is ignored.
-When a clear and an event fall in the same cycle, the clear wins and the event
-is not counted. The 64-bit counters are read as ``_LO`` then ``_HI``. Reading
-``_LO`` copies the upper half into a holding register that ``_HI`` returns, and
-a write to either half clears both.
+``RC`` counters are cleared by a write, never by a read. They are 32 bits and
+wrap. A write of any value with a nonzero ``WSTRB`` clears the whole counter,
+and a write with ``WSTRB`` 0 is ignored. When a clear and an event fall in the
+same cycle, the clear wins and the event is not counted. The 64-bit counters
+are read as ``_LO`` then ``_HI``. Reading ``_LO`` copies the upper half into a
+holding register that ``_HI`` returns, and a write to either half clears both.
 
 .. list-table::
    :header-rows: 1
@@ -386,10 +386,10 @@ a write to either half clears both.
      - Cycles in which the stall predictor held a request
    * - 0x19C
      - ``RD_BEATS``
-     - R beats accepted
+     - R handshakes, stray beats included
    * - 0x1A0
      - ``FIRST_WRITE``
-     - Cycles from the last job's start to its first output AW handshake (not cleared by a job start)
+     - Cycles from the cycle in which the last job starts its units, once its descriptor (for a resume also its checkpoint) has passed its check and every unit is idle, to its first output AW handshake (not cleared by a job start). This start comes later than the job start of the performance targets, so ``FIRST_WRITE`` is lower than the figure judged against the 24,000-cycle target.
    * - 0x1A4
      - ``TREE_DEFER``
      - Requests deferred by any tree cell
@@ -417,8 +417,8 @@ Where requests meet
      - Both take effect. A waiting completion sees the freed slot one cycle later.
    * - Write to ``CTRL.ABORT`` or ``CTRL.PREEMPT`` while idle
      - Ignored.
-   * - ``ABORT`` or ``PREEMPT`` after the job's last output burst has been acknowledged
-     - Ignored. The job completes with its own status.
+   * - ``ABORT`` or ``PREEMPT`` whose ``CTRL`` write completes (AW and W handshakes both done) two or more cycles after the job's last output B
+     - Ignored. The job completes with its own status. Up to one cycle after that B the stop is taken, and the checkpoint holds every entry, so a resume from it writes no further output.
    * - ``ABORT`` and ``PREEMPT`` in the same write
      - Treated as ``ABORT``.
    * - ``ABORT`` during a job
@@ -480,7 +480,7 @@ A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
      - Copied into the completion and error records
    * - 0x04
      - ``num_runs`` (u16)
-     - Merge: runs in the run table, 1 to ``2**LEVELS``
+     - Merge: runs in the run table, 1 to ``2**LEVELS``. Otherwise 0.
    * - 0x06
      - ``num_cols`` (u8)
      - Key columns, 1 to 4
@@ -501,7 +501,7 @@ A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
      - Key column descriptors, see below. Columns at or beyond ``num_cols`` must be 0.
    * - 0x30
      - ``num_entries`` (u64)
-     - Run formation: entries in the input array, at most 4,096 x 8,192 (33,554,432), because the checkpoint's count tables hold one count per tile. A larger value fails the descriptor with ``DESC_BAD``. Otherwise 0.
+     - Run formation: entries in the input array, at most ``2**(2 x LEVELS + 1)`` (33,554,432 in the product), because the checkpoint's count tables hold one count per tile. A larger value fails the descriptor with ``DESC_BAD``. Otherwise 0.
    * - 0x38
      - ``table_out_addr`` (u64)
      - Run formation: where the formed run table is written. Otherwise 0.
@@ -555,19 +555,21 @@ stated or has bits set above bit 47, a column at or beyond ``num_cols`` is not
 ``null_en`` 0 must have ``nulls_last``, ``null_offset`` and ``null_bit`` 0.
 Because each column adds one null-rank bit, a key never exceeds 132 bits.
 
-The descriptor check comes before any job-type decision. ``num_runs`` is
-checked only for merge. A resume descriptor is checked for its opcode and for
-``src_addr`` and ``ckpt_addr`` being 256-byte aligned, and its other fields
-must be 0. A run-formation descriptor needs ``src_addr`` aligned to four
-entries (64, 128 or 256 bytes for 16-, 32- or 64-byte entries), as a run-table
-entry's base is, because the input is read in bursts of four entries that must
-not cross a 4 KiB boundary. Its ``table_out_addr`` must be 256-byte aligned.
+The descriptor check comes before any job-type decision. The range of
+``num_runs`` is checked only for merge. A resume descriptor is checked for its
+opcode and for ``src_addr`` and ``ckpt_addr`` being 256-byte aligned, and its
+other fields must be 0. A run-formation descriptor needs ``src_addr`` aligned
+to four entries (64, 128 or 256 bytes for 16-, 32- or 64-byte entries), as a
+run-table entry's base is, because the input is read in bursts of four entries
+that must not cross a 4 KiB boundary. Its ``table_out_addr`` must be 256-byte
+aligned.
 
-A run-formation job writes run t of its ``ceil(num_entries / 8,192)`` runs at
-``out_addr + t x 8,192 x entry size``, so the runs form one output stream.
-After the last output burst has been acknowledged it writes one run-table
-entry per run (base, length, reserved 0) at ``table_out_addr``, and no bytes
-past the last entry. A good run-formation job has ``out_count`` and
+A run-formation job sorts its input in tiles of T = ``2**(LEVELS + 1)``
+entries (8,192 in the product). It writes run t of its
+``ceil(num_entries / T)`` runs at ``out_addr + t x T x entry size``, so the
+runs form one output stream. After the last output burst has been
+acknowledged it writes one run-table entry per run (base, length, reserved 0)
+at ``table_out_addr``, and no bytes past the last entry. A good run-formation job has ``out_count`` and
 ``in_count`` equal to ``num_entries``, and both sums cover those entries. The
 run table is not counted. A job with ``num_entries`` 0 completes good and
 writes no output and no run table. A job type that this build does
@@ -607,6 +609,8 @@ Records
 -------
 
 The completion record and the error record have the same 64-byte layout.
+The error record holds the same fields as the completion record that follows
+it, apart from ``cycles``.
 
 .. list-table::
    :header-rows: 1
@@ -625,10 +629,10 @@ The completion record and the error record have the same 64-byte layout.
      - 0 good, 1 failed, 2 aborted, 3 preempted
    * - 0x04
      - ``unit`` (u8)
-     - Unit of the first fatal fault, 0 when none
+     - Unit of the first fatal fault or of the stop (1 for ``ABORTED`` or ``PREEMPTED``), 0 for a good job
    * - 0x05
      - ``code`` (u8)
-     - Error code of that fault, 0 when none
+     - Error code of that fault or stop, 0 for a good job
    * - 0x06
      - ``flags`` (u8)
      - [0] a checkpoint was written by this job, [1] the previous checkpoint still stands
@@ -799,6 +803,9 @@ read (descriptor, run table or checkpoint), ``run`` is 0 and ``offset`` is 0.
 ``STATE_ECC`` names the run with ``offset`` 0, because the fetch state and
 the ID table belong to the run rather than to one chunk.
 
+An entry below both its run's predecessor and the output's last pair reports
+``IN_ORDER``.
+
 Normalized key
 --------------
 
@@ -921,8 +928,9 @@ Checkpoint area
 ---------------
 
 A job writes its checkpoint to ``ckpt_addr`` after an abort, a preempt or a
-fatal fault once the descriptor and run table have been checked. The area
-holds a 256-byte header, the committed counts and the arrived counts.
+fatal fault once it has started, which is before its first chunk read. Record
+flag [0] shows whether it did. The area holds a 256-byte header, the committed
+counts and the arrived counts.
 
 .. list-table::
    :header-rows: 1
@@ -987,11 +995,11 @@ descriptor copy, the magic and flag [0] are kept.
 A run-formation checkpoint records the last fully committed tile boundary in
 ``tiles_done``, with the input and output totals at that boundary. Tiles below
 ``tiles_done`` have ``committed[t]`` and ``arrived[t]`` equal to their length,
-and later tiles have 0. ``out_count`` and ``in_count`` equal ``tiles_done x
-8,192``, and the last pair is the last entry of tile ``tiles_done - 1``, with
-``last_run`` equal to ``tiles_done - 1``. A resume forms the next tile again
-from its start, and its input, output and run table continue exactly as in the
-uninterrupted job.
+and later tiles have 0. ``out_count`` and ``in_count`` equal
+``tiles_done x 2**(LEVELS + 1)``, and the last pair is the last entry of tile
+``tiles_done - 1``, with ``last_run`` equal to ``tiles_done - 1``. A resume
+forms the next tile again from its start, and its input, output and run table
+continue exactly as in the uninterrupted job.
 
 The header is checked first, then the run-table entries (``RUN_BAD``), then
 the counts against the run lengths (``CKPT_BAD``). A resume also fails with
@@ -1007,7 +1015,8 @@ resume descriptor's ``tag`` and ``opcode``, and every other field equals that
 of the uninterrupted job.
 
 A job stopped before its loaded checkpoint has passed its check writes no new
-checkpoint, and its records set flag [1].
+checkpoint, and its records set flag [1]. A resume whose own descriptor fails
+``DESC_BAD`` sets neither flag [1] nor ``CKPT_INFO.STANDS``.
 
 A stopped job writes its checkpoint when it was started and no run-table
 entry failed its check, also when it stopped while the run table was still
@@ -1025,7 +1034,8 @@ Performance targets
 -------------------
 
 The targets are measured by ``make test`` with a memory model of 500-cycle
-read latency and full bandwidth.
+read latency and full bandwidth. B responses return in order 50 cycles after
+each burst's last W beat.
 
 The steady-state merge rate is taken over the middle 80% of the job's output
 W beats. The window starts at output beat ``n / 10`` and ends at beat
@@ -1043,12 +1053,16 @@ the handshake of its first output data beat to that of its last, both
 counted. The loading and sorting of the first tile come before its first
 output beat and are not counted.
 
+Job start is the ``SQ_TAIL`` write that makes the descriptor visible to an
+idle block, and the first output write is the job's first output AW
+handshake. Idle means ``STATUS.BUSY`` clear.
+
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Value
-   * - Steady-state merge rate, random 8-byte keys, 4,096 runs, 64-byte entries, at least 200,000 output entries
+   * - Steady-state merge rate, random 8-byte keys, 4,096 runs, 64-byte entries, a steady-state window of at least 200,000 entries (a job of at least 250,000)
      - at least 0.99 entries per cycle
    * - Job start to first output write
      - at most 24,000 cycles

@@ -62,8 +62,8 @@ their tables after reset and after every flush, one entry per cycle (about
 the first run-table reads overlap these sweeps. Every step that starts a unit
 or hands it data waits until all units report idle. In the 4,096-run case
 with 64-byte entries the descriptor AR is issued 6 cycles after the
-doorbell and the first output write 23,578 cycles after it
-(``make test-top-perf-64b``), against the 24,000-cycle requirement.
+doorbell (``make test-top-perf-64b``). ``README.md`` gives the first output
+write of that case, counted from the doorbell.
 
 1. The descriptor is registered and checked over two cycles.
 2. A merge descriptor fills ``job.cfg`` (``timeout`` comes from
@@ -159,10 +159,11 @@ moves.
      - ``num_runs`` 1 to ``2**LEVELS``, ``src_addr`` 256-byte aligned and
        below 2\ :sup:`48`, ``num_entries`` and ``table_out_addr`` 0
    * - run formation
-     - ``src_addr`` aligned to four entries, ``table_out_addr`` 256-byte
-       aligned, both below 2\ :sup:`48`, ``num_entries`` at most
-       2\ :sup:`2 x LEVELS + 1` (4,096 tiles of 8,192 entries in the product),
-       the tiles the checkpoint's count tables can hold
+     - ``num_runs`` 0, ``src_addr`` aligned to four entries,
+       ``table_out_addr`` 256-byte aligned, both below 2\ :sup:`48`,
+       ``num_entries`` at most 2\ :sup:`2 x LEVELS + 1` (4,096 tiles of 8,192
+       entries in the product), the tiles the checkpoint's count tables can
+       hold
    * - resume
      - ``src_addr`` and ``ckpt_addr`` 256-byte aligned and below 2\ :sup:`48`
 
@@ -227,7 +228,8 @@ Records
 
 Records follow the layout of the interface specification. ``flags`` [0] is
 set when the job wrote a checkpoint that the checkpoint manager reported as
-written, and [1] is 0 because this build has no resume job. The totals come from ``job.in_*``
+written, and [1] is set for a resume as ``doc/checkpoint.rst`` gives under
+Loading a checkpoint. The totals come from ``job.in_*``
 and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
 counts from the descriptor read request to the cycle in which the record is
 presented.

@@ -1929,49 +1929,8 @@ with what each depth reaches and what each proof leaves out. The
 ``formal-forecast-once`` harness holds only up to ``LEVELS`` 4, and it
 assumes that the move queue never overflows, which can happen at its size.
 
-The last ``make formal`` ran the five proofs side by side on the current RTL
-while the machine carried a load of 40 to 60 on 8 cores from other builds,
-so its wall-clock times are several times what a machine of its own gives.
-The CPU times are the better guide.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Verdict
-     - Wall clock
-     - CPU
-   * - ``formal-tree-sorted``
-     - fails at step 26 (known issue)
-     - 674 s
-     - 30 s
-   * - ``formal-tree-conserve``
-     - fails at step 26 (known issue)
-     - 1,110 s
-     - 37 s
-   * - ``formal-tree-fifo``
-     - pass
-     - 708 s
-     - 138 s
-   * - ``formal-tree-latency``
-     - pass
-     - 708 s
-     - 125 s
-   * - ``formal-read``
-     - time-out at 1,800 s (``FORMAL_TIMEOUT=1800``) in step 22 of 24
-     - 1,800 s
-     - not reported
-
-Both tree failures come from the harness. The tree now takes an entry's tag
-from its key slot word and carries the slot position in a field of its own,
-while ``ibs_tree_formal.sv`` still writes a zero tag and reads the position
-from ``out_tag``. ``dv/known_issues.txt`` lists both. An earlier run on the
-RTL before that change, on a lightly loaded machine, passed
-``formal-tree-sorted`` in 36 seconds, ``formal-tree-conserve`` in 259 seconds
-(171 seconds of CPU) and ``formal-read`` in 157 seconds (148 seconds of CPU).
-On the RTL with the commit and retry queues in ``ibs_read_fifo``,
-``make formal-read`` run alone passed all 24 steps in 185 seconds (107
-seconds of CPU).
+The latest whole run of ``.ci/run`` passed all eight proofs with
+``FORMAL_TIMEOUT=2400`` (see Continuous integration).
 
 The forecast and pool proofs were last run on their own, each through the
 verdict target that ``make formal`` uses, with ``FORMAL_TIMEOUT=2400`` and a
@@ -2383,8 +2342,7 @@ so the next savings should come from the longest parts: the unit bench builds
 (582 s and 488 s for the tree at ``LEVELS`` 12 and 8, 386 s for the staging
 buffer and 312 s for the write manager, nearly all of it compiling), the proof
 of M58 (663 s) and
-the 16- and 32-byte rate cases, whose 253,952 entries each exceed the 200,000
-output entries over which the rate is stated.
+the 16- and 32-byte rate cases of 253,952 entries each.
 
 The latest whole run of ``.ci/run``, in a fresh clone with an empty ``HOME``
 and ``CI=true`` on 8 cores, took 3,191 seconds and 13,423 CPU seconds (223
@@ -2436,8 +2394,8 @@ job with ``LINE_LOST``.
    * - ``pool_equal_16b``, ``_32b``, ``_64b``
      - Every key equal across 4,096 runs. Runs 0 to 4,087 hold 1 to 4 entries,
        the last 8 runs 48 entries each.
-     - Output and records from the model. Rate over the last 384 entries
-       against the limit for a run drained alone (``MEASURE ..._tail_rate``).
+     - Output and records from the model. Rate over the last 384 entries,
+       the last eight runs (``MEASURE ..._tail_rate``).
    * - ``pool_presorted_16b``, ``_32b``, ``_64b``
      - Disjoint presorted runs, with the same lengths
      - As for ``pool_equal``
@@ -2501,8 +2459,9 @@ job with ``LINE_LOST``.
        record (``late_window``), and counted in ``RD_STRAY``.
 
 The drain cases give a verdict only below 0.012 entries per cycle, which lies
-between the stated limit of about 8 entries per read round trip (0.016 at 500
-cycles) and the 0.008 of a run that is refilled only once it has run dry.
+between the limit of 8 entries per round trip that ``doc/staging.rst`` derives
+(0.014733 at 64 bytes) and the 0.008 of a run that is refilled only once it
+has run dry.
 
 ``test-top-perf-32b`` runs the 32-byte rate case (4,096 runs of 62 random
 8-byte keys, 253,952 entries) against 0.99 in the same way as
@@ -2631,13 +2590,11 @@ forecast tree and the pick-ahead of four.
      - Passes. 0.2812 over the window, 0.2827 over the whole output.
      - Passes. 0.2735 over the window, 0.2749 over the whole output.
    * - ``test-top-fcst_equal_64b``
-     - Fails. 0.0152 over the last 576 entries against 0.016 (known issue).
-     - Fails. 0.0145 against 0.016. Against the derived 0.014733 on the
-       current design, 0.0147 (known issue).
+     - 0.0152 over the last 576 entries.
+     - Fails. 0.0147 against the derived 0.014733 (known issue).
    * - ``test-top-fcst_presorted_64b``
-     - Fails. 0.0152 against 0.016 (known issue).
-     - Fails. 0.0145 against 0.016. Against the derived 0.014733 on the
-       current design, 0.0147 (known issue).
+     - 0.0152 over the last 576 entries.
+     - Fails. 0.0147 against the derived 0.014733 (known issue).
    * - ``test-top-fcst_abort_fill``, ``_preempt_fill``, ``_reset_fill``
      - Pass. The command came in cycle 10,563 with 128 reads outstanding and
        no output written.
