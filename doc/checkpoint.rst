@@ -84,8 +84,13 @@ Writing the checkpoint
 
 The job engine asks for a checkpoint after a drain, once every unit is idle,
 for a job that started and whose run table had no bad entry. It asks for a
-cleared checkpoint when the end-of-job count or checksum check fails. The
-manager then works through these steps:
+cleared checkpoint when the end-of-job count or checksum check fails, and
+for a merge that fails after its run-table read has begun but before its
+start (job engine page, Job sequence). Such a merge has committed nothing,
+and its totals, pair and counts are those of a merge stopped right after its
+start. Its drain waits for this manager's own 256-cycle sweep but not for the
+longer sweeps of the other units. The manager then works through these
+steps:
 
 1. It drains the commit queue until every committed burst has reached the
    committed-count table.
@@ -144,6 +149,12 @@ which its burst timed out.
      - about 560
    * - Total
      - about 3,600
+
+The table sweeps that follow a flush are not in the budget. A job that
+fails before its start does not wait for them. It drains once its control
+reads have returned and the read scheduler, the write manager and the
+checkpoint manager are idle. Its commit queue is empty, so only the rows
+after the first apply.
 
 ``make test-top-ckpt_budget_preempt`` preempts a job of 16-byte entries while
 128 output bursts await their B responses and 128 read bursts their ``RLAST``.

@@ -982,7 +982,9 @@ bytes and final records equal those of an uninterrupted job.
 A job whose end-of-job count or checksum check fails writes a checkpoint with
 every ``committed[r]``, every ``arrived[r]``, every count and sum and the last
 pair cleared, so a resume recounts every input entry from the start. The
-descriptor copy, the magic and flag [0] are kept.
+descriptor copy, the magic and flag [0] are kept. A merge that fails after
+its run-table read has begun but before it starts writes the same cleared
+checkpoint, and its records carry totals of 0.
 
 A run-formation checkpoint records the last fully committed tile boundary in
 ``tiles_done``, with the input and output totals at that boundary. Tiles below

@@ -67,9 +67,9 @@ doorbell and the first output write 23,578 cycles after it
 
 1. The descriptor is registered and checked over two cycles.
 2. A merge descriptor fills ``job.cfg`` (``timeout`` comes from
-   ``TIMEOUT``) and the run-table read begins (step 3). When every unit is
-   idle, ``job.start`` pulses together with the ``job_start`` event for the
-   CSR block.
+   ``TIMEOUT``) and the run-table read begins (step 3). When the start rule
+   below holds, ``job.start`` pulses together with the ``job_start`` event
+   for the CSR block.
 3. The run table is read in bursts of up to four beats (256 bytes) with up
    to 16 reads outstanding. Each beat holds four entries, which are checked
    on arrival and placed in a 64-beat buffer. Entries leave the buffer in run
@@ -81,14 +81,49 @@ doorbell and the first output write 23,578 cycles after it
    ``out_count`` and ``in_sum`` with ``out_sum``.
 5. The records are written and ``job.flush`` pulses.
 
-A descriptor that fails its check, a failed descriptor read and an abort or
-preempt before ``job.start`` all lead to the drain state without a start.
-The drain waits for every unit to report idle before the records are
-written. A fault in a run-table read that returns before ``job.start`` does
-not end the job at once. The engine still waits for the units, pulses
-``job.start`` and stops the job in the next cycle, so the record and the
-checkpoint are the same whether the fault arrived before or after the start.
-A run-formation descriptor starts the run former only at ``job.start``.
+In ``S_START`` the engine pulses ``job.start`` in the cycle after one in
+which both of these hold:
+
+* ``all_idle`` is set. It is registered from the units' idle flags, which
+  are registered in the units, so it shows the read scheduler two cycles
+  late.
+* No control read is counted. The engine counts a control read from the
+  cycle in which it raises ``req_valid`` to its ``rsp_last``.
+
+Before the start, control reads are the only work that reaches the read
+scheduler from inside the block, and nothing reaches the other units, so
+every unit reports idle in the cycle of ``job.start``. An R beat whose ARID
+is not outstanding or is stale is dropped in the read scheduler's first beat
+stage and changes no job state, so it does not hold ``rd_idle`` low, and a
+start can coincide with such a beat. The bound checkers hold the rule as
+``start_when_idle`` in ``ibs_job_chk`` (read scheduler, staging, tree, output
+assembler and write manager idle, ``STATUS.BUSY`` set, no stop) and in
+``ibs_ckpt_chk`` (checkpoint manager idle).
+
+A descriptor that fails its check, a failed descriptor read, an abort or
+preempt before ``job.start`` and a fault of a merge before ``job.start`` all
+lead to the drain state without a start. A job that started leaves the drain
+once every unit reports idle. A job that never started waits only for the
+read scheduler, the write manager and the checkpoint manager, because no
+other unit has worked for it. Its records are therefore written while the
+other units may still sweep their tables, and the flush that follows
+restarts those sweeps.
+
+A merge that fails in ``S_START`` after its run-table read has begun (a
+failed or timed-out run-table read, or a report on an ``err_*`` port) writes
+a cleared checkpoint after the drain. The records carry the fault, flag [0]
+when the checkpoint was written, and totals of 0. A bad run-table entry
+still writes no checkpoint. A cleared checkpoint holds the descriptor copy,
+the magic and flag [0], with every total, pair and count 0. A merge stopped
+in the cycle after its start writes the same image, so the record and the
+checkpoint of such a job do not depend on how long the sweeps took.
+
+A resume that fails in ``S_START`` after its check has passed is still
+started once the start rule holds and stopped in the next cycle, so its
+checkpoint carries the loaded counts. Its units finished their sweeps before
+the checkpoint load, so this wait ends once the control reads in flight have
+returned. An abort or preempt in ``S_START`` writes no checkpoint. A
+run-formation descriptor starts the run former only at ``job.start``.
 
 Run-table fetch
 ---------------
@@ -190,7 +225,9 @@ preempt, and an abort also pulses ``enable_clr`` so the CSR block clears
 
 After a stop the engine raises ``job.stop``, stops issuing run-table reads
 and loads, waits for every control read in flight to return its ``rsp_last``
-and for a pending load to complete, and waits until every unit reports idle.
+and for a pending load to complete, and waits until every unit reports idle
+(only the read scheduler, the write manager and the checkpoint manager for a
+job that never started).
 Responses that arrive after the stop are counted and otherwise ignored, so
 a failed run-table read fails the job with the read scheduler's report while
 the reads behind it still return. The wait lasts at least
@@ -201,7 +238,8 @@ still recorded. ``STATUS.DRAINING`` is set during this wait.
 A job that was started and had no bad run-table entry then pulses
 ``ckpt_write_req`` and waits for ``ckpt_write_done`` with
 ``CKPT_INFO.WRITING`` set. A job whose end-of-job count or checksum check
-fails asks for a cleared checkpoint (``ckpt_write_clear``) in the same way.
+fails and a merge that fails in ``S_START`` (see Job sequence) ask for a
+cleared checkpoint (``ckpt_write_clear``) in the same way.
 During the checkpoint the record port carries the checkpoint manager's
 bursts and their ``done`` and ``err`` go to it alone. The records follow.
 ``CKPT_CYCLES`` takes the cycles from the job's last R or B handshake at the
@@ -314,7 +352,13 @@ the top-level testbench.
        descriptors, both unsupported job
        types, five kinds of bad run entry, a fault on each ``err_*`` port,
        same-cycle faults, a failed descriptor read, a failed run-table
-       read with and without reads in flight behind it, abort, preempt, both at
+       read ahead of the start with and without reads in flight behind it
+       (no start, a cleared checkpoint), the same fault during a 4,100-cycle
+       table sweep at a 500-cycle read latency with the records written
+       before the sweep ends (``MEASURE job_early_fault_idle_cycles``, from
+       the failed response to idle), a doorbell at each of 80 cycle offsets
+       after a flush so that the first run-table read meets the end of the
+       table sweep, abort, preempt, both at
        once, abort after ``out_done``, abort during the descriptor fetch, no
        fetch while disabled, count and checksum mismatch, full completion
        ring, full error ring, failed record write, three descriptors behind
@@ -332,7 +376,10 @@ Every record is checked field by field against a record that the testbench
 builds from the descriptor, the planned totals and the expected outcome. The
 testbench stand-in for the read scheduler accepts control reads with random
 ``req_ready``, checks their tags and returns each read whole and in request
-order after a random latency of 40 to 70 cycles. The checkpoint manager
+order after a random latency of 40 to 70 cycles. Its ``rd_idle`` is low from
+the second cycle after it accepts a control read to the second cycle after
+the read's last beat, as in ``ibs_read_sched``, so ``start_when_idle`` is
+checked against the run-table reads. The checkpoint manager
 stand-in keeps the count lines that a resume loads and answers each count
 lookup two cycles later. The other stand-ins accept
 loads and records with random

@@ -513,7 +513,8 @@ A control read already on the bus completes, and a ``SLVERR`` on it is not
 retried. An AR already on the
 bus stays until ``ARREADY``. ``rd_idle`` rises once no non-stale burst is
 outstanding and nothing is queued. A chunk parked behind a failed
-predecessor does not hold ``rd_idle`` low.
+predecessor does not hold ``rd_idle`` low, and neither does an R beat that
+is dropped as stray, because it changes no job state.
 
 ``job.flush`` drops all job state. You should raise it only while
 ``rd_idle`` is high. Any burst still on the bus at that point becomes stale.

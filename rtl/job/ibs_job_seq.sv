@@ -81,6 +81,8 @@ module ibs_job_seq
   logic [RING_IDX_W-1:0] sq_mask;
   logic sq_pending;
   logic fetch_idle;
+  logic bus_idle;
+  logic early_fault;
   logic [3:0] drain_age;
   logic [AXI_ADDR_W-1:0] resume_ckpt_addr;
 
@@ -92,8 +94,13 @@ module ibs_job_seq
   assign desc_fetch = state == S_IDLE && csr_enable && sq_pending && fetch_idle
       && !job_wr_ids_retired;
 
-  // Leave the drain once every unit is idle
-  assign drain_exit = state == S_DRAIN && drain_age[3] && all_idle && ctrl_idle && !load_pending;
+  // Leave the drain once every unit is idle. A job that never started has used only the read
+  // scheduler, the write manager and the checkpoint manager, so it does not wait for the sweeps.
+  assign drain_exit = state == S_DRAIN && drain_age[3] && (started ? all_idle : bus_idle)
+      && ctrl_idle && !load_pending;
+
+  // A merge that fails after its run-table read began but before its start
+  assign early_fault = !started && table_begun && !command_stop && !resume_job;
 
   // Main sequence
   always_ff @(posedge clk) begin
@@ -103,6 +110,7 @@ module ibs_job_seq
       started <= 1'b0;
       all_idle <= 1'b0;
       fetch_idle <= 1'b0;
+      bus_idle <= 1'b0;
       drain_age <= '0;
       ckpt_written <= 1'b0;
       ckpt_stands <= 1'b0;
@@ -134,6 +142,7 @@ module ibs_job_seq
       all_idle <= job_rd_idle && job_stg_idle && job_tree_idle && job_out_idle && job_wr_idle
           && job_ckpt_idle && job_rf_idle;
       fetch_idle <= job_rd_idle && job_wr_idle;
+      bus_idle <= job_rd_idle && job_wr_idle && job_ckpt_idle;
       drain_age <= state == S_DRAIN ? {drain_age[2:0], 1'b1} : '0;
 
       if (capture && capture_abort) begin
@@ -232,15 +241,16 @@ module ibs_job_seq
           end
         end
 
-        // A fault in the run-table reads ahead of the start still starts the job and then stops
-        // it, so its record and checkpoint do not depend on how long the sweeps took.
+        // all_idle shows the read scheduler two cycles late, so the start also waits until no
+        // control read is counted from its raise on. A merge that fails here drains without a
+        // start. A resume is still started and stopped, so its checkpoint keeps the loaded counts.
         S_START: begin
           if (table_start) begin
             table_begun <= 1'b1;
           end
-          if (stop_pending && (!table_begun || command_stop)) begin
+          if (stop_pending && (!table_begun || command_stop || !resume_job)) begin
             state <= S_DRAIN;
-          end else if (all_idle && !capture) begin
+          end else if (all_idle && ctrl_idle && !capture) begin
             job_start <= 1'b1;
             csr_job_start <= 1'b1;
             started <= 1'b1;
@@ -266,6 +276,11 @@ module ibs_job_seq
             if (started && !table_failed) begin
               ckpt_write_req <= 1'b1;
               ckpt_write_clear <= 1'b0;
+              state <= S_CKPT;
+            end else if (early_fault && !table_failed) begin
+              // A cleared checkpoint is the image of a merge stopped at its start
+              ckpt_write_req <= 1'b1;
+              ckpt_write_clear <= 1'b1;
               state <= S_CKPT;
             end else begin
               state <= S_RECORD;

@@ -122,6 +122,7 @@ module ibs_read_route
   logic [TAG_IDX_W-1:0] r0_tag;
   logic r0_open;
   logic r0_stale;
+  logic r0_live;
   logic r0_ctrl;
   logic [1:0] r0_beat;
   logic r0_slverr;
@@ -248,6 +249,7 @@ module ibs_read_route
   end
 
   assign stray = r0_valid && (!r0_open || r0_stale);
+  assign r0_live = r0_valid && r0_open && !r0_stale;
   assign end_valid = r0_valid && r0_open && r0_last;
   assign end_tag = r0_tag;
   assign end_stale = r0_stale;
@@ -308,7 +310,7 @@ module ibs_read_route
       r1_valid <= 1'b0;
       r2_valid <= 1'b0;
     end else begin
-      r1_valid <= r0_valid && r0_open && !r0_stale;
+      r1_valid <= r0_live;
       r2_valid <= r1_valid;
     end
   end
@@ -454,6 +456,7 @@ module ibs_read_route
 
   assign bad_run = r2_valid && r2_uncorr ? r2_run : sum_run;
 
-  assign idle = !r0_valid && !r1_valid && !r2_valid && fifo_empty && sums_idle;
+  // A stray or stale beat is dropped at r0 and changes no state, so it does not count as busy
+  assign idle = !r0_live && !r1_valid && !r2_valid && fifo_empty && sums_idle;
 
 endmodule

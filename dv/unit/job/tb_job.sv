@@ -47,6 +47,7 @@ module tb_job;
     bit error_record;
     bit eq_drop;
     bit cq_wait;
+    bit cleared_ckpt;
   } expect_t;
 
   logic clk = 1'b0;
@@ -314,6 +315,24 @@ module tb_job;
     end
   end
 
+  // The read scheduler reports busy from the cycle after it takes a control read until the
+  // cycle after its last beat, and registers rd_idle once more
+  logic rd_unit_idle;
+  logic ctrl_idle_q;
+  logic rd_ctrl_idle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_idle_q  <= 1'b1;
+      rd_ctrl_idle <= 1'b1;
+    end else begin
+      ctrl_idle_q  <= ctrl_outstanding == 0;
+      rd_ctrl_idle <= ctrl_idle_q;
+    end
+  end
+
+  assign job_bus.rd_idle = rd_unit_idle && rd_ctrl_idle;
+
   // Return each read whole once it is due, beats back to back
   initial begin
     forever begin
@@ -467,7 +486,7 @@ module tb_job;
     table_sweep_count = 0;
     stopping = 1'b0;
     finishing = 1'b0;
-    {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '1;
+    {rd_unit_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '1;
     job_bus.out_done = 1'b0;
     job_bus.wr_ids_retired = 1'b0;
     job_bus.in_count = '0;
@@ -493,7 +512,7 @@ module tb_job;
       end
       // Units register start, so idle drops in the following cycle
       if (in_job && since_start == 0) begin
-        {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '0;
+        {rd_unit_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle, job_bus.wr_idle} = '0;
       end
       if (job_bus.start) begin
         in_job = 1'b1;
@@ -525,7 +544,7 @@ module tb_job;
       if (stopping && stop_count != 0) begin
         stop_count--;
         if (stop_count == 0) begin
-          {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle,
+          {rd_unit_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle,
            job_bus.wr_idle} = '1;
         end
       end
@@ -539,7 +558,7 @@ module tb_job;
         done_count--;
         if (done_count == 0) begin
           job_bus.out_done = 1'b1;
-          {job_bus.rd_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle,
+          {rd_unit_idle, job_bus.stg_idle, job_bus.tree_idle, job_bus.out_idle,
            job_bus.wr_idle} = '1;
         end
       end
@@ -554,7 +573,7 @@ module tb_job;
         stopping = 1'b0;
         finishing = 1'b0;
         job_bus.out_done = 1'b0;
-        job_bus.rd_idle = 1'b0;
+        rd_unit_idle = 1'b0;
         sweep_count = sweep_cycles;
         job_bus.out_idle = 1'b0;
         table_sweep_count = table_sweep_cycles;
@@ -562,7 +581,7 @@ module tb_job;
       end
       if (sweep_count != 0) begin
         sweep_count--;
-        if (sweep_count == 0) job_bus.rd_idle = 1'b1;
+        if (sweep_count == 0) rd_unit_idle = 1'b1;
       end
 
       // The output assembler clears its table after reset and after every flush
@@ -709,7 +728,7 @@ module tb_job;
     line[31:24] = e.status;
     line[39:32] = e.unit;
     line[47:40] = e.code;
-    line[48] = e.starts && e.status != ST_GOOD && !(e.unit == UNIT_JOB && e.code == ERR_RUN_BAD);
+    line[48] = expects_ckpt(e);
     line[49] = e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD;
     line[95:64] = e.run;
     line[127:96] = e.offset;
@@ -722,19 +741,26 @@ module tb_job;
     return line;
   endfunction
 
+  // A checkpoint follows every failed or stopped start without a bad entry, and a fault ahead
+  // of the start of a merge whose table read has begun
+  function automatic bit expects_ckpt(input expect_t e);
+    return (e.starts && e.status != ST_GOOD && !(e.unit == UNIT_JOB && e.code == ERR_RUN_BAD))
+        || e.cleared_ckpt;
+  endfunction
+
   function automatic expect_t expect_good(input int runs);
-    return '{ST_GOOD, 8'd0, 8'd0, 32'd0, 32'd0, 1'b1, runs, 1'b0, 1'b0, 1'b0};
+    return '{ST_GOOD, 8'd0, 8'd0, 32'd0, 32'd0, 1'b1, runs, 1'b0, 1'b0, 1'b0, 1'b0};
   endfunction
 
   function automatic expect_t expect_fail(
       input logic [7:0] unit, input logic [7:0] code, input bit starts, input int loads = -1,
       input logic [31:0] run = 0, input logic [31:0] offset = 0);
-    return '{ST_FAILED, unit, code, run, offset, starts, loads, 1'b1, 1'b0, 1'b0};
+    return '{ST_FAILED, unit, code, run, offset, starts, loads, 1'b1, 1'b0, 1'b0, 1'b0};
   endfunction
 
   function automatic expect_t expect_stopped(input logic [7:0] status, input logic [7:0] code,
                                              input bit starts);
-    return '{status, UNIT_JOB, code, 32'd0, 32'd0, starts, -1, 1'b0, 1'b0, 1'b0};
+    return '{status, UNIT_JOB, code, 32'd0, 32'd0, starts, -1, 1'b0, 1'b0, 1'b0, 1'b0};
   endfunction
 
   // Reset the stand-ins between jobs
@@ -820,11 +846,11 @@ module tb_job;
 
     check_eq($sformatf("%s sq_head", name), 64'(csr_bus.sq_head), 64'(csr_bus.sq_tail));
     check_eq($sformatf("%s starts", name), 64'(start_pulses - starts), 64'(e.starts));
-    check_eq(
-        $sformatf("%s checkpoint requests", name), 64'(ckpt_requests - ckpt_asked),
-        64'(e.starts && e.status != ST_GOOD && !(e.unit == UNIT_JOB && e.code == ERR_RUN_BAD)));
+    check_eq($sformatf("%s checkpoint requests", name), 64'(ckpt_requests - ckpt_asked),
+             64'(expects_ckpt(e)));
     check_eq($sformatf("%s cleared checkpoints", name), 64'(ckpt_clears - ckpt_cleared),
-             64'(e.unit == UNIT_INTEGRITY && (e.code == ERR_COUNT || e.code == ERR_CHECKSUM)));
+             64'(e.cleared_ckpt
+                 || (e.unit == UNIT_INTEGRITY && (e.code == ERR_COUNT || e.code == ERR_CHECKSUM))));
     check_eq($sformatf("%s good pulse", name), 64'(good_pulses - goods), 64'(e.status == ST_GOOD));
     check_eq($sformatf("%s failed pulse", name), 64'(failed_pulses - fails),
              64'(e.status != ST_GOOD));
@@ -1607,12 +1633,13 @@ module tb_job;
     d = good_merge(64, 16'h513);
     run_job("descriptor read fault", d, expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b0, 0), 1'b1);
 
-    // Read fault on a run-table burst
+    // Read fault on a run-table burst ahead of the start
     clear_plan();
     build_table(64, 2);
     ctrl_err_at = ctrl_requests + 3;
     d = good_merge(64, 16'h512);
-    e = expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b1);
+    e = expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b0, 0);
+    e.cleared_ckpt = 1'b1;
     run_job("run-table read fault", d, e);
 
     // Read fault with many table reads in flight behind it
@@ -1624,6 +1651,75 @@ module tb_job;
     run_job("run-table read fault in flight", d, e);
     check("reads in flight behind the fault", ctrl_outstanding_max > 8);
     check("no load past the failed read", loads_seen.size() <= 8 * 16);
+  endtask
+
+  // A run-table read that fails while the units still sweep their tables ends the job without
+  // a start and without waiting for the sweeps
+  task automatic test_early_fault();
+    desc_t d;
+    expect_t e;
+    longint unsigned failed_at;
+    longint unsigned idle_at;
+    bit sweep_ended;
+    $display("checking a run-table read fault during the table sweeps");
+    clear_plan();
+    build_table(8, 2);
+    table_sweep_cycles = 4100;
+    d = good_merge(8, 16'h518);
+    run_job("merge ahead of a long sweep", d, expect_good(8));
+
+    clear_plan();
+    build_table(8, 2);
+    ctrl_latency = TABLE_LATENCY;
+    ctrl_jitter = 0;
+    ctrl_err_at = ctrl_requests + 2;
+    failed_at = 0;
+    idle_at = 0;
+    sweep_ended = 1'b0;
+    fork
+      begin
+        while (!(ctrl_bus.rsp_valid && ctrl_bus.rsp_err)) @(negedge clk);
+        failed_at = cycle;
+        sweep_ended = !table_sweep_on;
+        while (!job_bus.flush) begin
+          if (!table_sweep_on) sweep_ended = 1'b1;
+          @(negedge clk);
+        end
+        while (csr_bus.busy) @(negedge clk);
+        idle_at = cycle;
+      end
+    join_none
+    d = good_merge(8, 16'h519);
+    e = expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b0, 0);
+    e.cleared_ckpt = 1'b1;
+    run_job("run-table read fault during the sweeps", d, e);
+    $display("MEASURE job_early_fault_idle_cycles %0d cycles (target <= 4096)",
+             idle_at - failed_at);
+    check("fault seen before idle", failed_at != 0 && idle_at > failed_at);
+    check("records written while the tables are swept", !sweep_ended);
+    check("idle within the fault budget", idle_at - failed_at <= 4096);
+    ctrl_latency = 40;
+    ctrl_jitter = 30;
+    table_sweep_cycles = 300;
+  endtask
+
+  // Ring the doorbell at every cycle offset that puts the first run-table read next to the end
+  // of the output table sweep, where all_idle rises
+  task automatic test_start_window();
+    desc_t d;
+    $display("checking starts next to the end of a table sweep");
+    ctrl_latency = 40;
+    ctrl_jitter = 0;
+    ctrl_ready_pct = 100;
+    for (int delay = 200; delay < 280; delay++) begin
+      clear_plan();
+      build_table(4, 2);
+      repeat (delay) @(negedge clk);
+      d = good_merge(4, 16'(16'hA00 + delay), 2);
+      run_job($sformatf("doorbell %0d cycles after the flush", delay), d, expect_good(4));
+    end
+    ctrl_jitter = 30;
+    ctrl_ready_pct = 70;
   endtask
 
   task automatic test_commands();
@@ -1873,6 +1969,8 @@ module tb_job;
     test_merge_resume();
     test_bad_runs();
     test_unit_errors();
+    test_early_fault();
+    test_start_window();
     test_stop_timing();
     test_table_error();
     test_commands();
