@@ -150,17 +150,17 @@ which its burst timed out.
    * - Total
      - about 3,600
 
-The table sweeps that follow a flush are not in the budget. A job that
-fails before its start does not wait for them. It drains once its control
-reads have returned and the read scheduler, the write manager and the
-checkpoint manager are idle. Its commit queue is empty, so only the rows
-after the first apply.
+The table has no row for the table sweeps that follow a flush (about 4,100
+cycles), because a job that fails before its start does not wait for them. It
+drains once its control reads have returned and the read scheduler, the write
+manager and the checkpoint manager are idle. Its commit queue is empty, so
+only the rows after the first apply.
 
 ``make test-top-ckpt_budget_preempt`` preempts a job of 16-byte entries while
 128 output bursts await their B responses and 128 read bursts their ``RLAST``.
 The testbench releases the held B responses with the preempt, and the 2,048
 entries of those bursts are committed within 128 cycles. The measured figure
-is 822 cycles (``CKPT_CYCLES`` 824) on the current design and was 1,076 cycles
+is 823 cycles (``CKPT_CYCLES`` 825) on the current design and was 1,076 cycles
 (``CKPT_CYCLES`` 1,078) on the design at commit c661d0d. The target prints the
 phases below at the write port. The c661d0d column comes from the same target
 on that design, with the testbench's phase printing added. Every figure is
@@ -175,25 +175,25 @@ designs is the last ``RLAST``.
      - Current design
    * - ``CTRL`` write of the preempt
      - -503
-     - -504
+     - -503
    * - 128 output B responses
      - -499 to -372
-     - -500 to -373
+     - -499 to -372
    * - Last ``RLAST``
      - 0
      - 0
    * - Header AW, W, B
      - 193, 195 to 198, 248
-     - 192, 194 to 197, 247
+     - 193, 195 to 198, 248
    * - 64 committed-count bursts, AW and W
      - 199 to 577, 201 to 582
-     - 199 to 451, 201 to 456
+     - 200 to 452, 202 to 457
    * - 64 arrived-count bursts, AW and W, last B
      - 583 to 961, 585 to 966, 1,016
-     - 455 to 707, 457 to 712, 762
+     - 456 to 708, 458 to 713, 763
    * - Completion record AW, W, B
      - 1,024, 1,026, 1,076
-     - 770, 772, 822
+     - 771, 773, 823
 
 In both designs the header AW comes 696 cycles after the preempt and 565
 cycles after the last output B. That distance holds the commit-queue drain of
