@@ -788,7 +788,7 @@ the value is used.
    * - A control read that never answers
      - One ``ERR_RD_TIMEOUT`` within the bound, later control reads and a job with ``TIMEOUT`` set correct
    * - Stray beats, reset in mid-traffic, a beat and a control read in the first cycle after reset
-     - Strays counted, control read good at the reset ``TIMEOUT``, next job correct
+     - Strays counted and ``rd_idle`` kept high while idle, control read good at the reset ``TIMEOUT``, next job correct
    * - Single and double flips in the fetch state
      - Corrected and counted, or ``ERR_STATE_ECC`` with the run
    * - Double flip planted right after the load of a resumed run with a seed-only read

@@ -701,13 +701,17 @@ module tb_read;
     hang_release = 0;
     job.cfg.timeout <= 0;
 
-    // Stray beats
+    // Stray beats, which leave rd_idle high
     $display("[%0d] stray beats", cycle);
+    wait_idle();
     mark = n_stray;
     stray_ids.push_back(3);
     stray_ids.push_back(100);
     stray_ids.push_back(127);
-    tick(50);
+    for (int i = 0; i < 50; i++) begin
+      tick();
+      if (!job.rd_idle) fail($sformatf("rd_idle low %0d cycles into the stray beats", i));
+    end
     if (n_stray != mark + 3) fail("stray beats not counted");
 
     // Single and double flips in the fetch state
