@@ -62,7 +62,7 @@ their tables after reset and after every flush, one entry per cycle (about
 the first run-table reads overlap these sweeps. Every step that starts a unit
 or hands it data waits until all units report idle. In the 4,096-run case
 with 64-byte entries the descriptor AR is issued 6 cycles after the
-doorbell and the first output write 23,578 cycles after it
+doorbell and the first output write 21,993 cycles after it
 (``make test-top-perf-64b``), against the 24,000-cycle requirement.
 
 1. The descriptor is registered and checked over two cycles.
