@@ -513,7 +513,8 @@ A control read already on the bus completes, and a ``SLVERR`` on it is not
 retried. An AR already on the
 bus stays until ``ARREADY``. ``rd_idle`` rises once no non-stale burst is
 outstanding and nothing is queued. A chunk parked behind a failed
-predecessor does not hold ``rd_idle`` low.
+predecessor does not hold ``rd_idle`` low, and neither does an R beat that
+is dropped as stray, because it changes no job state.
 
 ``job.flush`` drops all job state. You should raise it only while
 ``rd_idle`` is high. Any burst still on the bus at that point becomes stale.
@@ -787,7 +788,7 @@ the value is used.
    * - A control read that never answers
      - One ``ERR_RD_TIMEOUT`` within the bound, later control reads and a job with ``TIMEOUT`` set correct
    * - Stray beats, reset in mid-traffic, a beat and a control read in the first cycle after reset
-     - Strays counted, control read good at the reset ``TIMEOUT``, next job correct
+     - Strays counted and ``rd_idle`` kept high while idle, control read good at the reset ``TIMEOUT``, next job correct
    * - Single and double flips in the fetch state
      - Corrected and counted, or ``ERR_STATE_ECC`` with the run
    * - Double flip planted right after the load of a resumed run with a seed-only read
