@@ -493,7 +493,10 @@ cycles from ``keys.avail`` to the free in the same trace and have no count on
 the merge tree page. The run being drained therefore gets 8 entries per 589
 cycles (0.0136). The rate over the last 576 entries is higher, because each
 of the six runs starts its turn with two chunks that were fetched while the
-run before it was drained.
+run before it was drained. A run that is drained alone from the start of its
+turn (``test-top-fcst_lone_64b`` and ``test-top-fcst_lone_16b``: 4,095 runs
+of 4 entries and one of 584 or 392, every key equal) measures 0.0137 and
+0.0142 over its last 576 or 384 entries. Both cases fail below 0.012.
 
 The pool drain cases (``test-top-pool_equal_*`` and
 ``test-top-pool_presorted_*``) keep their floor of 0.012, which lies between

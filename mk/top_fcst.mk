@@ -4,7 +4,7 @@ FCST_GEN := $(MODEL_DIR)/gen_fcst_cases.py
 FCST_DIR := $(BUILD)/cases-fcst
 FCST_DONE := $(FCST_DIR)/.generated
 
-FCST_CASES := fcst_random_200 fcst_random_64 fcst_equal_64b fcst_presorted_64b \
+FCST_CASES := fcst_random_200 fcst_random_64 fcst_equal_64b fcst_presorted_64b fcst_lone_64b fcst_lone_16b \
   fcst_slverr_x1 fcst_slverr_x2
 FCST_CASES += $(foreach kind,abort preempt reset,fcst_$(kind)_fill fcst_$(kind)_steady)
 FCST_CASES += fcst_node_parity

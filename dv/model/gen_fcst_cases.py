@@ -25,6 +25,14 @@ DRAIN_LIMIT = 8 / DRAIN_ROUND_TRIP
 DRAIN_RUNS = 6
 DRAIN_LENGTH = 96
 
+# A lone run also waits for the pops of its chunk's four keys before the free, which
+# doc/staging.rst gives as 27 cycles, so it gets 8 entries per 589 cycles. Its floor is that
+# of the pool drain cases.
+LONE_ROUND_TRIP = 589
+LONE_LIMIT = 8 / LONE_ROUND_TRIP
+LONE_FLOOR = 0.012
+ENTRY_16B = 0
+
 # Stops wait until this many read beats have landed and every ARID is taken. The fill
 # reads 1,024 run-table beats and then the first chunks of 4,096 runs.
 FILL_BEATS = 6000
@@ -87,6 +95,20 @@ def case_presorted(name, seed):
     case.notes.append("presorted disjoint runs of 64-byte entries, every key of run r above "
                       "every key of run r-1, the last %d runs hold %d entries each"
                       % (DRAIN_RUNS, DRAIN_LENGTH))
+    return case
+
+
+def case_lone(name, seed, entry_size, length, tail):
+    case = Case(name, seed)
+    lengths = [4] * 4095 + [length]
+    runs = [tagged_run(case.rng, run, count, entry_size, 0x0FED_CBA9_8765_4321)
+            for run, count in enumerate(lengths)]
+    case.add_merge(runs, entry_size, u64_key())
+    case.settings.update(rd_latency=500)
+    case.checks.append("measure_tail_rate %d %.6f %.6f" % (tail, LONE_LIMIT, LONE_FLOOR))
+    case.notes.append("every key equal, 4095 runs of 4 %d-byte entries and then one run of %d "
+                      "that is drained alone, tail rate over its last %d entries"
+                      % (ENTRY_BYTES[entry_size], length, tail))
     return case
 
 
@@ -162,6 +184,8 @@ SMALL = {
     "fcst_random_64": lambda name: case_random(name, 64, 1000, 802),
     "fcst_equal_64b": lambda name: case_equal(name, 803),
     "fcst_presorted_64b": lambda name: case_presorted(name, 804),
+    "fcst_lone_64b": lambda name: case_lone(name, 807, ENTRY_64B, 584, 576),
+    "fcst_lone_16b": lambda name: case_lone(name, 808, ENTRY_16B, 392, 384),
     "fcst_slverr_x1": lambda name: case_slverr(name, 805, 1),
     "fcst_slverr_x2": lambda name: case_slverr(name, 806, 2),
 }

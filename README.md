@@ -122,8 +122,9 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9980 | `make test` (`test-top-perf-32b`) |
 | Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9981 | `make test` (`test-top-perf-16b`) |
 | Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,541 and 21,515 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
-| Tail rate of the last eight runs of 48 entries (384 entries), each starting its turn with two chunks already staged, every key equal across 4,096 runs, 16-byte entries. One run drained alone has not been measured by a make target. | no target, the case fails below 0.012 | 0.0165 | `make test` (`test-top-pool_equal_16b`) |
+| Tail rate of the last eight runs of 48 entries (384 entries), each starting its turn with two chunks already staged, every key equal across 4,096 runs, 16-byte entries | no target, the case fails below 0.012 | 0.0165 | `make test` (`test-top-pool_equal_16b`) |
 | Tail rate of the last six runs of 96 entries (576 entries), each starting its turn with two chunks already staged, every key equal or presorted disjoint runs across 4,096 runs, 64-byte entries | limit derived from the stated pipeline, 8 entries per 543-cycle round trip (0.014733) | 0.0147 (missed) | `make test` (`test-top-fcst_equal_64b`, `test-top-fcst_presorted_64b`) |
+| Tail rate of one run drained alone, every key equal, 4,095 runs of 4 entries and then one of 584 (64-byte) or 392 (16-byte), over its last 576 or 384 entries | no target (the cases fail below 0.012). `doc/staging.rst` derives 8 entries per 589 cycles (0.0136) | 0.0137 (64-byte) and 0.0142 (16-byte) | `make test` (`test-top-fcst_lone_64b`, `test-top-fcst_lone_16b`) |
 | Merge rate, 200 and 64 runs of random keys, 64-byte entries, steady-state window | no target | 0.759 and 0.274 | `make test` (`test-top-fcst_random_200`, `test-top-fcst_random_64`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.020 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.251 | `make test` (`test-top-merge_few_keys`) |
