@@ -97,6 +97,10 @@ Leaves that no tile of the job reaches get an announcement with count 0,
 first group is sorted. With these rules every leaf is finished once its last
 tile has left the root, so the tree ends the job after the last tile.
 
+A resumed job whose checkpoint has every tile done, as a failed run-table
+write leaves it, forms no tile. It issues no load, even when the last tile is
+short, and every leaf gets the empty announcement.
+
 Group assembly
 --------------
 
@@ -301,7 +305,7 @@ these cases:
    * - Steady state
      - 8 tiles with an always-ready memory and root, rate printed as ``rf_unit_rate``
    * - Resume
-     - Starting at tile 2 of 5 tiles + 3 entries, and at tile 3 of 4 tiles
+     - Starting at tile 2 of 5 tiles + 3 entries, and at tile 3 of 4 tiles. Starting with every tile done, as after a failed run-table write, for 2 tiles + 50 entries and for 3 full tiles (no load, every leaf announced empty)
    * - Stop
      - A stop in mid-tile, drain to ``rf_idle``, flush, then a clean job
    * - Reset
@@ -470,7 +474,8 @@ job start the four totals are loaded from the seed.
 
 ``test-job`` checks these outputs on ``ibs_job_runform`` alone for a job
 resumed at tile 2 of 5 with a short last tile, with the input a tile ahead of
-the output. These outputs are not yet connected to the checkpoint manager. A stopped
+the output, and then for a resume of the same job with every tile done, whose
+boundary counts must equal ``num_entries``. These outputs are not yet connected to the checkpoint manager. A stopped
 run-formation job therefore still gets the same per-run checkpoint as a merge
 job, not the tile-boundary checkpoint that the interface specification asks
 for, and a run-formation job cannot be resumed.

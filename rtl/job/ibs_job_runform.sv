@@ -137,7 +137,14 @@ module ibs_job_runform
     end
   end
 
-  // Totals at the last committed boundary, from the seed until the first commit
+  // Totals at the last committed boundary, from the seed until the first commit. A seed with
+  // every tile done ends at num_entries, short of the whole tiles it counts.
+  logic [CNT_W-1:0] seed_boundary;
+  logic [CNT_W-1:0] seed_end;
+
+  assign seed_boundary = CNT_W'(seed_tiles) << TILE_LOG;
+  assign seed_end = seed_boundary > CNT_W'(num_entries) ? CNT_W'(num_entries) : seed_boundary;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       boundary_out_count <= '0;
@@ -145,9 +152,9 @@ module ibs_job_runform
       boundary_in_count <= '0;
       boundary_in_sum <= '0;
     end else if (start) begin
-      boundary_out_count <= CNT_W'(seed_tiles) << TILE_LOG;
+      boundary_out_count <= seed_end;
       boundary_out_sum <= seed_out_sum;
-      boundary_in_count <= CNT_W'(seed_tiles) << TILE_LOG;
+      boundary_in_count <= seed_end;
       boundary_in_sum <= seed_in_sum;
     end else if (commit) begin
       boundary_out_count <= out_end;

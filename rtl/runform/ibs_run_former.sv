@@ -63,10 +63,11 @@ module ibs_run_former #(
     last_entries <= job.cfg.num_entries[TILE_LOG-1:0] == '0 ? (TILE_LOG + 1)'(2 ** TILE_LOG) :
         (TILE_LOG + 1)'(job.cfg.num_entries[TILE_LOG-1:0]);
 
-    // Tiles left to form from the resume point
+    // Tiles left to form from the resume point. A resume of a job whose run-table write failed
+    // has none left, and its first position lies past a short last tile, so it loads nothing.
     if (setup[0]) begin
       tiles <= tiles_total > tiles_done ? tiles_total - tiles_done : '0;
-      entries <= job.cfg.num_entries - first_pos;
+      entries <= tiles_total > tiles_done ? job.cfg.num_entries - first_pos : '0;
       last_lanes <= (LANE_W + 1)'((last_entries + (TILE_LOG + 1)'(3)) >> 2);
       last_group <= GRP_W'((last_entries - 1'b1) >> 4);
     end

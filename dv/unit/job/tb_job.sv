@@ -1259,6 +1259,24 @@ module tb_job;
     end
     check_eq("tile commits", 64'(commits), 64'(tiles));
     check_eq("last boundary count", bnd_out_count_q, 64'(total));
+
+    // Start again from a seed with every tile done, whose last tile is short
+    $display("checking tile-boundary totals of a resume with every tile done");
+    @(negedge clk);
+    bnd_seed_tiles = 32'(seed + tiles);
+    bnd_seed_in_sum = running;
+    bnd_seed_out_sum = running;
+    bnd_start = 1'b1;
+    @(negedge clk);
+    bnd_start = 1'b0;
+    repeat (8) begin
+      @(negedge clk);
+      check("no commit with every tile done", !bnd_commit);
+    end
+    check_eq("tiles done with every tile done", 64'(bnd_tiles_done), 64'(seed + tiles));
+    check_eq("boundary out count with every tile done", bnd_out_count_q, 64'(total));
+    check_eq("boundary in count with every tile done", bnd_in_count_q, 64'(total));
+    check_eq("boundary in sum with every tile done", bnd_in_sum_q, running);
   endtask
 
   task automatic test_unsupported();

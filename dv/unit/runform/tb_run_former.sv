@@ -112,6 +112,7 @@ module tb_run_former #(
   bit leaf_done[];
   int placed[];
   int tiles_checked;
+  int leaves_finished;
   int root_tiles;
   longint root_due;
   int corrections;
@@ -129,6 +130,12 @@ module tb_run_former #(
     int low = (tiles_done + k) * TILE;
     if (k < 0 || k >= ktiles) return 0;
     return n_entries - low < int'(TILE) ? n_entries - low : TILE;
+  endfunction
+
+  // Count the entries from the job's first tile to the end of the input
+  function automatic int formed_entries();
+    int left = n_entries - tiles_done * int'(TILE);
+    return left > 0 ? left : 0;
   endfunction
 
   function automatic int beats_of(int size);
@@ -234,6 +241,7 @@ module tb_run_former #(
       if (!rf.avail_last || rf.avail_eot) fail($sformatf("empty leaf %0d without last", leaf));
       if (tile_entries(half) > 4 * lane) fail($sformatf("leaf %0d is used but was finished", leaf));
       leaf_done[leaf] = 1;
+      leaves_finished++;
       return;
     end
     k = half + 2 * leaf_chunks[leaf];
@@ -262,6 +270,7 @@ module tb_run_former #(
     end
     leaf_chunks[leaf]++;
     leaf_done[leaf] = rf.avail_last;
+    leaves_finished += int'(rf.avail_last);
     placed[k] += expect_count;
     if (placed[k] == tile_entries(k)) begin
       check_tile(k);
@@ -295,6 +304,7 @@ module tb_run_former #(
     beats.delete();
     chunk_events.delete();
     tiles_checked = 0;
+    leaves_finished = 0;
     tags_checked = 0;
     lines_returned = 0;
     root_tiles = 0;
@@ -333,7 +343,9 @@ module tb_run_former #(
              ));
         running = 0;
       end
-      if (expect_complete && tiles_checked == ktiles && root_tiles == ktiles) begin
+      // End a job with no tile left once the sweep has finished every leaf
+      if (expect_complete && tiles_checked == ktiles && root_tiles == ktiles &&
+          (ktiles > 0 || leaves_finished == int'(RUNS))) begin
         running = 0;
       end
       if (stopping && pending.size() == 0 && beats.size() == 0 && chunk_events.size() == 0 &&
@@ -345,9 +357,8 @@ module tb_run_former #(
       for (int r = 0; r < RUNS; r++) begin
         if (!leaf_done[r]) fail($sformatf("leaf %0d never finished", r));
       end
-      if (tags_checked != n_entries - tiles_done * int'(TILE)) begin
-        fail($sformatf("%0d tags checked for %0d entries", tags_checked,
-                       n_entries - tiles_done * int'(TILE)));
+      if (tags_checked != formed_entries()) begin
+        fail($sformatf("%0d tags checked for %0d entries", tags_checked, formed_entries()));
       end
       $display("job: %0d keys with their payload tags checked, %0d line returns", tags_checked,
                lines_returned);
@@ -399,6 +410,7 @@ module tb_run_former #(
                next_pos
                ));
         end
+        if (next_pos >= n_entries) fail($sformatf("load at position %0d past the input", next_pos));
         if (k >= 2 && root_tiles < k - 1) fail($sformatf("tile %0d loaded too early", k));
         if (stopping) fail("load after stop");
         chunk.pos = next_pos;
@@ -586,6 +598,10 @@ module tb_run_former #(
     set_models(80, 300, 100, 0);
     run_job(5 * TILE + 3, 1, 2, 1);
     run_job(4 * TILE, 0, 3, 0);
+
+    $display("== resume with every tile done, as after a failed run-table write");
+    run_job(2 * TILE + 50, 1, 3, 1);
+    run_job(3 * TILE, 2, 3, 0);
   endtask
 
   task automatic test_stop();
