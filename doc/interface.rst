@@ -798,6 +798,11 @@ the chunk's first entry. ``RF_ECC`` follows its own rule in the table. For a con
 read (descriptor, run table or checkpoint), ``run`` is 0 and ``offset`` is 0.
 ``STATE_ECC`` names the run with ``offset`` 0, because the fetch state and
 the ID table belong to the run rather than to one chunk.
+For a ``WR_RESP`` or ``WR_TIMEOUT`` of an output burst, ``run`` and ``offset``
+name the first entry of the failed burst. In run formation they are the leaf
+and the offset (0 to 3) that the output assembler gives that entry. A record,
+run-table or checkpoint burst holds no entry, so a fault of such a burst
+reports ``run`` 0 and ``offset`` 0.
 
 Normalized key
 --------------

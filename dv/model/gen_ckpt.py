@@ -155,6 +155,10 @@ class CkptCase:
     def first_of_line(self, line):
         return self.entry_at(line * 64 // self.entry_bytes)
 
+    def first_of_burst(self, addr):
+        """Run and offset of the first entry of the output burst at an address."""
+        return self.entry_at((addr - self.desc.out_addr) // self.entry_bytes)
+
     def add(self, attempt):
         self.attempts.append(attempt)
 
@@ -525,7 +529,8 @@ def case_codes_resumed(name):
     last = lengths[51] - 1
     plan.add(Attempt(failed(UNIT_INTEGRITY, IN_ORDER, 51, last),
                      arms=[Arm("rd_corrupt", addr, (last - offset) * plan.entry_bytes)]))
-    plan.add(Attempt(failed(UNIT_WRITE, WR_RESP), arms=[Arm("wr_bresp", plan.final_burst(), 2)]))
+    plan.add(Attempt(failed(UNIT_WRITE, WR_RESP, *plan.first_of_burst(plan.final_burst())),
+                     arms=[Arm("wr_bresp", plan.final_burst(), 2)]))
 
     # Set the reserved word of run 30's run-table entry for one resume
     plan.add(Attempt(failed(UNIT_JOB, RUN_BAD, 30, flags=RECORD_CKPT_STANDS),
@@ -546,8 +551,8 @@ def case_wr_timeout(name):
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.5))]))
 
     # Withhold the B of the final output burst in a resumed job
-    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), arms=[Arm("wr_nob", plan.final_burst())],
-                     budget=True))
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT, *plan.first_of_burst(plan.final_burst())),
+                     arms=[Arm("wr_nob", plan.final_burst())], budget=True))
 
     # The timed-out ID stays retired while its burst is owed a B, so the next
     # resume writes on the next ID and completes. The reset then frees the ID.
@@ -701,7 +706,7 @@ def case_wr_late(name, seed, when):
 
     # Hold the B of the final output burst past the time-out, then let it arrive
     release = {"drain": 0, "next": 1}[when]
-    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT),
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT, *plan.first_of_burst(plan.final_burst())),
                      arms=[Arm("wr_late", plan.final_burst(), release)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.counters = {"WR_TIMEOUT": 1, "WR_STRAY": 1}
@@ -806,7 +811,8 @@ def case_wr_late_mid(name, seed):
     # Hold the B of an output burst a third of the way in. The bursts issued after it
     # on the same ID wait behind it, so their B responses are late as well.
     held = plan.desc.out_addr + plan.out_at(0.3)
-    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT), arms=[Arm("wr_late", held, 0)]))
+    plan.add(Attempt(failed(UNIT_WRITE, WR_TIMEOUT, *plan.first_of_burst(held)),
+                     arms=[Arm("wr_late", held, 0)]))
     plan.add(Attempt(GOOD_RECORD))
     plan.counters = {"WR_TIMEOUT": 1}
     plan.case.checks.append("check_write_ids 1")

@@ -403,13 +403,15 @@ def merge_job(memory, desc, faults, options):
             "timing dependent and not compared" % (fatal.note, fatal.run, fatal.offset))
         return result
 
-    # Output burst faults name no run, and every input entry has arrived by then
+    # An output burst fault names the run and entry offset of the burst's first entry, and
+    # every input entry has arrived by then
     if out_fault.kind == "wr_bresp":
         record.unit, record.code = UNIT_WRITE, WR_RESP
         result.counters["WR_ERR"] = 1
     else:
         record.unit, record.code = UNIT_WRITE, WR_TIMEOUT
         result.counters["WR_TIMEOUT"] = 1
+    record.run, record.offset = result.order[burst * OUT_BURST // entry_bytes]
     record.in_count, record.in_sum = total, total_sum
     last_burst = burst == -(-len(stream) // OUT_BURST) - 1
     if last_burst:

@@ -18,7 +18,7 @@ module ibs_wr_track #(
     output logic                 retire_valid,
     output logic                 retire_okay,
     output logic                 retire_lost,
-    output logic [PAYLOAD_W-1:0] retire_payload,
+    output logic [PAYLOAD_W-1:0] head_payload,
     output logic                 timed_out,
     output logic                 timed_out_record,
     output logic                 flushing,
@@ -116,7 +116,7 @@ module ibs_wr_track #(
     age_record <= stamp.record;
   end
 
-  // Payload of the retiring burst
+  // Retire the oldest burst
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_valid <= 1'b0;
@@ -130,6 +130,9 @@ module ibs_wr_track #(
     retire_lost <= give_up;
   end
 
+  // Read the oldest burst in every cycle. The word is that of the retiring burst while
+  // retire_valid is high, and that of the expiring burst while timed_out is high, because
+  // a burst times out only after it has been the oldest for two cycles.
   ibs_ram_1r1w #(
       .WIDTH(PAYLOAD_W),
       .DEPTH(DEPTH)
@@ -138,9 +141,9 @@ module ibs_wr_track #(
       .we   (push),
       .waddr(tail[IDX_W-1:0]),
       .wdata(push_payload),
-      .re   (pop),
+      .re   (1'b1),
       .raddr(head[IDX_W-1:0]),
-      .rdata(retire_payload)
+      .rdata(head_payload)
   );
 
 endmodule

@@ -62,16 +62,21 @@ module ibs_write_mgr (
     logic [SUM_LOW_W-1:0]  low;
   } part_sum_t;
 
+  // Bursts keep the run and offset of their first entry for a fault report
   typedef struct packed {
     logic [1:0] len;
     logic [4:0] count;
-    part_sum_t  sum;
+    part_sum_t sum;
+    logic [MAX_RUN_W-1:0] run;
+    logic [RUN_LEN_W-1:0] offset;
   } burst_t;
 
   typedef struct packed {
     logic record;
     logic [4:0] count;
     part_sum_t sum;
+    logic [MAX_RUN_W-1:0] run;
+    logic [RUN_LEN_W-1:0] offset;
   } commit_t;
 
   // Job state
@@ -92,6 +97,8 @@ module ibs_write_mgr (
   logic [1:0] acc_lines;
   logic [4:0] acc_count;
   part_sum_t acc_sum;
+  logic [MAX_RUN_W-1:0] acc_run;
+  logic [RUN_LEN_W-1:0] acc_offset;
   part_sum_t line_sum;
   logic [SUM_HALF_W-1:0] stream_high;
   logic [SUM_HALF_W-1:0] stream_low;
@@ -153,7 +160,8 @@ module ibs_write_mgr (
   logic retire;
   logic retire_okay;
   logic retire_lost;
-  commit_t retire_payload;
+  commit_t aw_payload;
+  commit_t head_payload;
   logic out_retire;
   logic out_okay;
   logic rec_retire;
@@ -230,9 +238,11 @@ module ibs_write_mgr (
   assign line_sum.low = acc_sum.low + SUM_LOW_W'(stream_low);
 
   always_comb begin
-    closed.len   = acc_lines;
+    closed.len = acc_lines;
     closed.count = acc_count;
-    closed.sum   = acc_sum;
+    closed.sum = acc_sum;
+    closed.run = acc_lines == '0 ? stream.runs[0] : acc_run;
+    closed.offset = acc_lines == '0 ? stream.offsets[0] : acc_offset;
     if (line_keep) begin
       closed.count = acc_count + 5'(stream.count);
       closed.sum   = line_sum;
@@ -254,6 +264,14 @@ module ibs_write_mgr (
       acc_lines <= acc_lines + 1'b1;
       acc_count <= acc_count + 5'(stream.count);
       acc_sum   <= line_sum;
+    end
+  end
+
+  // Keep the first entry of the open burst
+  always_ff @(posedge clk) begin
+    if (line_keep && acc_lines == '0) begin
+      acc_run <= stream.runs[0];
+      acc_offset <= stream.offsets[0];
     end
   end
 
@@ -364,6 +382,15 @@ module ibs_write_mgr (
     end
   end
 
+  // Hand the tracker what it returns at the B, with no entry for a record
+  always_comb begin
+    aw_payload.record = aw_record;
+    aw_payload.count = aw_burst.count;
+    aw_payload.sum = aw_burst.sum;
+    aw_payload.run = aw_burst.run;
+    aw_payload.offset = aw_burst.offset;
+  end
+
   // Send W beats in AW order
   ibs_wr_beats #(
       .ORDER_DEPTH(ORDER_DEPTH)
@@ -441,34 +468,34 @@ module ibs_write_mgr (
   ibs_wr_response #(
       .PAYLOAD_W($bits(commit_t))
   ) u_response (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .now           (now),
-      .timeout       (timeout),
-      .aw_fire       (aw_fire),
-      .aw_pending    (m_axi_wr_awvalid),
-      .aw_id         (m_axi_wr_awid),
-      .aw_record     (aw_record),
-      .aw_payload    ({aw_record, aw_burst.count, aw_burst.sum}),
-      .bid           (m_axi_wr_bid),
-      .bresp         (m_axi_wr_bresp),
-      .bvalid        (m_axi_wr_bvalid),
-      .cur_id        (cur_id),
-      .sink          (sink),
-      .retire        (retire),
-      .retire_okay   (retire_okay),
-      .retire_lost   (retire_lost),
-      .retire_payload(retire_payload),
-      .expire        (expire),
-      .expire_record (expire_record),
-      .flushing      (flushing),
-      .outstanding   (outstanding),
-      .b_stray       (b_stray)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .timeout      (timeout),
+      .aw_fire      (aw_fire),
+      .aw_pending   (m_axi_wr_awvalid),
+      .aw_id        (m_axi_wr_awid),
+      .aw_record    (aw_record),
+      .aw_payload   (aw_payload),
+      .bid          (m_axi_wr_bid),
+      .bresp        (m_axi_wr_bresp),
+      .bvalid       (m_axi_wr_bvalid),
+      .cur_id       (cur_id),
+      .sink         (sink),
+      .retire       (retire),
+      .retire_okay  (retire_okay),
+      .retire_lost  (retire_lost),
+      .head_payload (head_payload),
+      .expire       (expire),
+      .expire_record(expire_record),
+      .flushing     (flushing),
+      .outstanding  (outstanding),
+      .b_stray      (b_stray)
   );
 
-  assign out_retire = retire && !retire_payload.record;
+  assign out_retire = retire && !head_payload.record;
   assign out_okay = retire_okay;
-  assign rec_retire = retire && retire_payload.record;
+  assign rec_retire = retire && head_payload.record;
   assign job.wr_ids_retired = sink;
 
   // Feed the checkpoint commit queue
@@ -483,7 +510,7 @@ module ibs_write_mgr (
   logic owed_carry;
   logic [SUM_HALF_W-1:0] high_next;
 
-  assign retire_sum = retire_payload.sum;
+  assign retire_sum = head_payload.sum;
   assign high_next  = job.out_sum[CRC_W-1:SUM_HALF_W] + owed_high + SUM_HALF_W'(owed_carry);
 
   // The high word of out_sum lands a cycle after the low word. out_done and
@@ -503,7 +530,7 @@ module ibs_write_mgr (
       owed_high  <= '0;
       owed_carry <= 1'b0;
       if (ckpt_commit) begin
-        job.out_count <= job.out_count + CNT_W'(retire_payload.count);
+        job.out_count <= job.out_count + CNT_W'(head_payload.count);
         {owed_carry, job.out_sum[SUM_HALF_W-1:0]} <= job.out_sum[SUM_HALF_W-1:0]
             + (SUM_HALF_W + 1)'(retire_sum.low[SUM_HALF_W-1:0]);
         owed_high <= retire_sum.high + SUM_HALF_W'(retire_sum.low[SUM_LOW_W-1:SUM_HALF_W]);
@@ -552,13 +579,17 @@ module ibs_write_mgr (
     end else begin
       err.err <= '0;
       if (out_retire && !out_okay && !retire_lost && active) begin
-        err.err.valid <= 1'b1;
-        err.err.unit  <= UNIT_WRITE;
-        err.err.code  <= ERR_WR_RESP;
+        err.err.valid  <= 1'b1;
+        err.err.unit   <= UNIT_WRITE;
+        err.err.code   <= ERR_WR_RESP;
+        err.err.run    <= 32'(head_payload.run);
+        err.err.offset <= 32'(head_payload.offset);
       end else if (expire && !expire_record && active) begin
-        err.err.valid <= 1'b1;
-        err.err.unit  <= UNIT_WRITE;
-        err.err.code  <= ERR_WR_TIMEOUT;
+        err.err.valid  <= 1'b1;
+        err.err.unit   <= UNIT_WRITE;
+        err.err.code   <= ERR_WR_TIMEOUT;
+        err.err.run    <= 32'(head_payload.run);
+        err.err.offset <= 32'(head_payload.offset);
       end else if (ecc_report) begin
         err.err.valid  <= 1'b1;
         err.err.unit   <= UNIT_WRITE;

@@ -114,6 +114,7 @@ module tb_write_mgr;
   int b_min = 2;
   int b_max = 40;
   int fail_burst = -1;
+  logic [1:0] fail_resp = RESP_SLVERR;
   int fail_record = -1;
   int hold_burst = -1;
   int hold_record = -1;
@@ -234,7 +235,7 @@ module tb_write_mgr;
             p.resp = RESP_OKAY;
             if ((index == 0 && aw_q[0].serial == fail_burst)
                 || (index == 1 && aw_q[0].serial == fail_record)) begin
-              p.resp = RESP_SLVERR;
+              p.resp = index == 0 ? fail_resp : RESP_SLVERR;
             end
             p.held = (index == 0 && aw_q[0].serial == hold_burst)
                 || (index == 1 && aw_q[0].serial == hold_record);
@@ -504,6 +505,25 @@ module tb_write_mgr;
     end
   endtask
 
+  // Check a burst fault against the run and offset of the burst's first line
+  task automatic expect_first_entry(input int burst);
+    int seen_bursts;
+    int first;
+    seen_bursts = 0;
+    first = -1;
+    foreach (lines[i]) begin
+      if (seen_bursts == burst && first < 0) first = i;
+      if (lines[i].last) seen_bursts++;
+    end
+    if (first < 0) begin
+      $display("ERROR burst %0d is not among the lines sent", burst);
+      errors++;
+      return;
+    end
+    expect_equal("fault run", last_err.run, 32'(lines[first].run));
+    expect_equal("fault offset", last_err.offset, 32'(lines[first].offset));
+  endtask
+
   // Records driven on their own interface
   int   rec_sent;
 
@@ -758,6 +778,34 @@ module tb_write_mgr;
     end
   end
 
+  // Fail the B of one output burst, optionally a final burst that only eos closes
+  task automatic burst_fault_job(input int bursts, input int final_lines, input int burst,
+                                 input logic [1:0] resp, input logic close_by_eos);
+    logic [CNT_W-1:0] count;
+    logic [CRC_W-1:0] sum;
+    mem.delete();
+    clear_counts();
+    make_lines(bursts, final_lines, -1);
+    if (close_by_eos) lines[lines.size()-1].last = 1'b0;
+    fail_burst = serial[0] + burst;
+    fail_resp = resp;
+    start_job(OUT_BASE, 0);
+    send_lines(1'b1);
+    repeat (300) @(posedge clk);
+    totals(burst, count, sum);
+    expect_equal("out_count", longint'(job.out_count), longint'(count));
+    expect_equal("wr_err events", n_err, 1);
+    expect_equal("faults", n_fault, 1);
+    expect_equal("fault unit", last_err.unit, UNIT_WRITE);
+    expect_equal("fault code", last_err.code, ERR_WR_RESP);
+    expect_first_entry(burst);
+    job.stop <= 1'b1;
+    wait_for("wr_idle", 1, 2000);
+    end_job();
+    fail_burst = -1;
+    fail_resp  = RESP_SLVERR;
+  endtask
+
   // An output B times out mid-job. Its late B and those queued behind it on the same ID come
   // back while the checkpoint records are in flight and must not answer them.
   task automatic late_in_drain();
@@ -785,6 +833,7 @@ module tb_write_mgr;
       id = 0;
     end
     expect_equal("fault code", last_err.code, ERR_WR_TIMEOUT);
+    expect_first_entry(12);
     job.stop <= 1'b1;
     wait_for("wr_idle after the time-out", 1, 400);
     totals(12, count, sum);
@@ -1074,6 +1123,7 @@ module tb_write_mgr;
     expect_equal("wr_err events", n_err, 1);
     expect_equal("fault unit", last_err.unit, UNIT_WRITE);
     expect_equal("fault code", last_err.code, ERR_WR_RESP);
+    expect_first_entry(12);
     if (job.out_done) begin
       $display("ERROR out_done after a failed burst");
       errors++;
@@ -1082,6 +1132,13 @@ module tb_write_mgr;
     wait_for("wr_idle", 1, 2000);
     end_job();
     fail_burst = -1;
+
+    $display("checking DECERR on a final burst of one line");
+    burst_fault_job(6, 1, 5, RESP_DECERR, 1'b0);
+    $display("checking DECERR on a final burst closed by eos");
+    burst_fault_job(9, 3, 8, RESP_DECERR, 1'b1);
+    $display("checking SLVERR on the first burst");
+    burst_fault_job(9, 2, 0, RESP_SLVERR, 1'b0);
 
     $display("checking a bad line");
     mem.delete();
@@ -1119,6 +1176,7 @@ module tb_write_mgr;
     expect_equal("wr_timeout events", n_timeout, 1);
     expect_equal("fault unit", last_err.unit, UNIT_WRITE);
     expect_equal("fault code", last_err.code, ERR_WR_TIMEOUT);
+    expect_first_entry(9);
     job.stop <= 1'b1;
     wait_for("wr_idle with a stale burst", 1, 100);
     end_job();
