@@ -1369,7 +1369,7 @@ CI run above.
    * - ``test-top-ckpt_table_ecc``
      - Both count-table errors give a checkpoint with flag [0] clear, record flag [0] clear and ``CKPT_UNCORR`` counting them. The rerun of the merge is good.
    * - ``test-top-ckpt_wr_timeout``
-     - ``WR_TIMEOUT`` (unit 6, run 0, offset 0) in the resumed job, whose drain writes on ID 1. The next resume is good on ID 1, and the resume after the reset is good on ID 0. The record B follows the time-out by 958 cycles at the ports (target 4,096) and ``CKPT_CYCLES`` reads 957. Passes with ``check_write_ids``.
+     - ``WR_TIMEOUT`` (unit 6, run 21, offset 37, the first entry of the held burst) in the resumed job, whose drain writes on ID 1. The next resume is good on ID 1, and the resume after the reset is good on ID 0. The record B follows the time-out by 705 cycles at the ports (target 4,096) and ``CKPT_CYCLES`` reads 704. Passes with ``check_write_ids``.
    * - ``test-top-ckpt_unit_faults``
      - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 28, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
    * - ``test-top-ckpt_codes_out``
