@@ -420,7 +420,11 @@ is an output burst. Detection lags the exact age by up to four cycles.
 
 A ``WR_RESP`` or ``WR_TIMEOUT`` fault carries the run and offset of the failed
 burst's first entry, which the tracker returns with the burst. A record or
-checkpoint burst holds no entry and keeps 0 in both fields.
+checkpoint burst holds no entry and keeps 0 in both fields. Note that a B
+carries only its ID. If the subordinate never answers one burst but answers
+the later bursts on the same ID, each of those B responses retires the oldest
+burst, and the time-out falls on the last burst issued on the ID, whose first
+entry ``WR_TIMEOUT`` then names.
 
 **Commit.** An output burst's entry count and sum are added to
 ``out_count`` and ``out_sum`` at its ``OKAY`` B. After the first ``WR_RESP``
