@@ -56,6 +56,13 @@ is retired, it reads the 64-byte slot at ``sq_base + 64 * SQ_HEAD`` as one
 control read and advances ``SQ_HEAD`` when the beat returns. ``STATUS.BUSY``
 is set from that read until the job has flushed.
 
+When the engine raises the descriptor read, it loads ``job.cfg.timeout``
+from ``TIMEOUT``. The value holds until the next descriptor read, and every
+read and write of the job, the descriptor read and the records included, is
+timed with it. A write to ``TIMEOUT`` during a job takes effect with the next
+job. Reset clears ``job.cfg`` and sets ``timeout`` to the reset value of
+``TIMEOUT``.
+
 The staging, tree, output assembler, checkpoint manager and run former clear
 their tables after reset and after every flush, one entry per cycle (about
 4,100 cycles for the 4,096-entry tables). The descriptor read, its check and
@@ -66,8 +73,8 @@ doorbell and the first output write 23,578 cycles after it
 (``make test-top-perf-64b``), against the 24,000-cycle requirement.
 
 1. The descriptor is registered and checked over two cycles.
-2. A merge descriptor fills ``job.cfg`` (``timeout`` comes from
-   ``TIMEOUT``) and the run-table read begins (step 3). When every unit is
+2. A merge descriptor fills the other fields of ``job.cfg`` and the
+   run-table read begins (step 3). When every unit is
    idle, ``job.start`` pulses together with the ``job_start`` event for the
    CSR block.
 3. The run table is read in bursts of up to four beats (256 bytes) with up

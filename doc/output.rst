@@ -412,8 +412,10 @@ The owed counts and retired flags are cleared only by reset, not by
 never taken as the response of another burst.
 
 **Timeout.** The tracker stores the issue cycle of every burst in a RAM
-wrapper and ages the oldest burst against the timeout that was loaded at
-``job.start`` (0 turns the check off). A burst whose age reaches the timeout
+wrapper and ages the oldest burst against ``job.cfg.timeout``, registered
+once (0 turns the check off). The engine loads that value when it raises the
+job's descriptor read, while no write is live, so the records of a job that
+never started are timed with its own value too. A burst whose age reaches the timeout
 pulses ``wr_timeout``, retires the current ID and reports ``WR_TIMEOUT`` if it
 is an output burst. Detection lags the exact age by up to four cycles.
 

@@ -464,9 +464,11 @@ that reads an even and an odd tag every cycle and passes over all 256 tags in
 handshake. A tag whose timeout has been reported is marked, and the sweep
 passes over it until its next AR, so every attempt is reported at most once.
 Control reads have their own sweep over the 16 slots and are reported within
-``TIMEOUT + 20`` cycles. A burst is timed only between its AR
-handshake and its ``RLAST``, so the time it waits for ``ARREADY`` or an ARID
-never counts. A ``TIMEOUT`` of 0 turns the check off.
+``TIMEOUT + 20`` cycles. The descriptor read is timed like every other
+control read, because the job engine loads ``cfg.timeout`` from ``TIMEOUT``
+when it raises that read and keeps it to the end of the job. A burst is timed
+only between its AR handshake and its ``RLAST``, so the time it waits for
+``ARREADY`` or an ARID never counts. A ``TIMEOUT`` of 0 turns the check off.
 
 Once a fault has been reported, no further chunk is committed until the next
 ``start`` or ``flush``. A chunk issued after its predecessor has failed for

@@ -180,18 +180,6 @@ module ibs_job_seq
         end
 
         S_DECIDE: begin
-          job_cfg.opcode <= desc.opcode;
-          job_cfg.esz <= desc.entry_size[1:0];
-          job_cfg.tag <= desc.tag;
-          job_cfg.num_runs <= desc.opcode == OP_RUNFORM ? 13'(2 ** LEVELS) : desc.num_runs[12:0];
-          job_cfg.num_cols <= desc.num_cols[2:0];
-          job_cfg.cols <= desc.cols;
-          job_cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
-          job_cfg.out_addr <= desc.out_addr[AXI_ADDR_W-1:0];
-          job_cfg.ckpt_addr <= resume_loaded ? resume_ckpt_addr : desc.ckpt_addr[AXI_ADDR_W-1:0];
-          job_cfg.num_entries <= desc.num_entries[39:0];
-          job_cfg.table_out_addr <= desc.table_out_addr[AXI_ADDR_W-1:0];
-          job_cfg.timeout <= csr_timeout;
           if (stop_pending || capture) begin
             state <= S_DRAIN;
           end else if (resume_loaded) begin
@@ -328,6 +316,32 @@ module ibs_job_seq
 
       if (state != S_IDLE) begin
         cycles <= cycles + 64'd1;
+      end
+    end
+  end
+
+  // Load the job configuration. The timeout is taken when the descriptor read is raised,
+  // because that read is already timed with it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_cfg <= '0;
+      job_cfg.timeout <= TIMEOUT_RESET;
+    end else begin
+      if (desc_fetch) begin
+        job_cfg.timeout <= csr_timeout;
+      end
+      if (state == S_DECIDE) begin
+        job_cfg.opcode <= desc.opcode;
+        job_cfg.esz <= desc.entry_size[1:0];
+        job_cfg.tag <= desc.tag;
+        job_cfg.num_runs <= desc.opcode == OP_RUNFORM ? 13'(2 ** LEVELS) : desc.num_runs[12:0];
+        job_cfg.num_cols <= desc.num_cols[2:0];
+        job_cfg.cols <= desc.cols;
+        job_cfg.src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
+        job_cfg.out_addr <= desc.out_addr[AXI_ADDR_W-1:0];
+        job_cfg.ckpt_addr <= resume_loaded ? resume_ckpt_addr : desc.ckpt_addr[AXI_ADDR_W-1:0];
+        job_cfg.num_entries <= desc.num_entries[39:0];
+        job_cfg.table_out_addr <= desc.table_out_addr[AXI_ADDR_W-1:0];
       end
     end
   end

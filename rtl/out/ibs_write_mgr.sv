@@ -205,11 +205,11 @@ module ibs_write_mgr (
     end
   end
 
-  // Keep the timeout across a flush so late records still age out
+  // Follow the job's timeout, which changes only at a descriptor fetch while no write is live
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timeout <= TIMEOUT_RESET;
-    end else if (job.start) begin
+    end else begin
       timeout <= job.cfg.timeout;
     end
   end
