@@ -211,9 +211,11 @@ The descriptor copy is then checked as a new descriptor. The magic, flag [0],
 the copy and the committed sum are judged together (``CKPT_BAD``). The run
 table is walked once without loading any run, so a bad entry gives
 ``RUN_BAD``, and each run's counts are read from the tables and compared with
-its length. Only when this walk passes does the job start. The run table is
-then walked again, and each run load carries ``first = committed[r]`` and
-``arrived = arrived[r]``.
+its length. The loads of this walk end at the count lookup. When the job
+stops during the walk, the load that waits for its counts is dropped, so no
+chunk of the job is read. Only when this walk passes does the job start. The
+run table is then walked again, and each run load carries
+``first = committed[r]`` and ``arrived = arrived[r]``.
 
 Counts are looked up one table line at a time. The read data of both tables
 is held while the next runs fall in the same line, so a line costs one read of

@@ -137,6 +137,11 @@ tables, so it must not overlap their sweep), the engine records its ``tag``,
    * - ``S_VERIFY``
      - The run table is walked and every run's counts are compared with its length, with no load sent to the read scheduler. A run-formation checkpoint has no run table, so ``S_VERIFY`` ends at once and the tile counts judged during the load decide.
 
+Until ``S_VERIFY`` has passed, the run loads of the walk go only to the count
+lookup. A load that the walk still holds when the job stops (a command, a
+fault report or ``RUN_BAD``) is dropped in the drain, so the read scheduler
+reads no chunk for a resume that has not passed its check.
+
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
 ``CKPT_INFO.STANDS`` are set when the job ends before ``S_VERIFY`` has passed,
 and ``CKPT_INFO.LOADING`` is set in the three states above. ``job.seed`` holds
@@ -197,7 +202,8 @@ preempt, and an abort also pulses ``enable_clr`` so the CSR block clears
 
 After a stop the engine raises ``job.stop``, stops issuing run-table reads
 and loads, waits for every control read in flight to return its ``rsp_last``
-and for a pending load to complete, and waits until every unit reports idle.
+and for a pending load to complete or, in a resume's check walk, to be
+dropped, and waits until every unit reports idle.
 Responses that arrive after the stop are counted and otherwise ignored, so
 a failed run-table read fails the job with the read scheduler's report while
 the reads behind it still return. The wait lasts at least

@@ -211,6 +211,7 @@ module ibs_job_engine
       .load_data(count_load_data),
       .lookup_active(lookup_active),
       .check_bounds(state == S_VERIFY),
+      .check_open(resume_job && !ckpt_passed),
       .runform(runform),
       .table_load(merge_load),
       .rf_load(rf_load),

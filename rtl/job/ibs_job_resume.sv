@@ -37,6 +37,7 @@ module ibs_job_resume
     // Run loads, each merge load with its counts while a resume looks them up
     input logic lookup_active,
     input logic check_bounds,
+    input logic check_open,
     input logic runform,
     ibs_run_load_if.rd table_load,
     ibs_run_load_if.rd rf_load,
@@ -275,9 +276,10 @@ module ibs_job_resume
   assign count_ready = lookup_active && run_valid && hit;
 
   // The run former issues the loads of a run-formation job. A resumed merge holds each load
-  // until its counts are read, and the check pass consumes the loads itself.
+  // until its counts are read. Until a resume has passed its check, the check walk consumes
+  // the loads, and a load it still holds when it stops is dropped rather than passed on.
   assign resume_hold = lookup_active && !count_ready;
-  assign load.valid = runform ? rf_load.valid : table_load.valid && !resume_hold && !check_bounds;
+  assign load.valid = runform ? rf_load.valid : table_load.valid && !resume_hold && !check_open;
   assign load.run = runform ? rf_load.run : table_load.run;
   assign load.base = runform ? rf_load.base : table_load.base;
   assign load.length = runform ? rf_load.length : table_load.length;
@@ -285,7 +287,8 @@ module ibs_job_resume
       : lookup_active ? RUN_LEN_W'(lane_committed) : table_load.first;
   assign load.arrived = runform ? rf_load.arrived
       : lookup_active ? RUN_LEN_W'(lane_arrived) : table_load.arrived;
-  assign table_load.ready = check_bounds ? count_ready : load.ready && !runform && !resume_hold;
+  assign table_load.ready = check_open ? count_ready || !check_bounds
+      : load.ready && !runform && !resume_hold;
   assign rf_load.ready = load.ready && runform;
 
   // Check committed <= arrived <= length for every run of the table
