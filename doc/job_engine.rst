@@ -119,10 +119,11 @@ leaves. With a 500-cycle read latency, a 4,096-run table is loaded in about
 Resume sequence
 ---------------
 
-A resume descriptor that passes its own check is not started at once. Once
-every unit is idle (the checkpoint load writes the checkpoint manager's count
-tables, so it must not overlap their sweep), the engine records its ``tag``,
-``opcode`` and ``ckpt_addr`` and moves through three more states before
+A resume descriptor that passes its own check is not started at once. In the
+first ``S_DECIDE`` cycle the engine marks the job as a resume (``resume_job``)
+and records its ``tag``, ``opcode`` and ``ckpt_addr``. Once every unit is idle
+(the checkpoint load writes the checkpoint manager's count tables, so it must
+not overlap their sweep), it moves through three more states before
 ``job.start``.
 
 .. list-table::
@@ -143,8 +144,13 @@ fault report or ``RUN_BAD``) is dropped in the drain, so the read scheduler
 reads no chunk for a resume that has not passed its check.
 
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
-``CKPT_INFO.STANDS`` are set when the job ends before ``S_VERIFY`` has passed,
-and ``CKPT_INFO.LOADING`` is set in the three states above. ``job.seed`` holds
+``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends before
+``S_VERIFY`` has passed. The mark is decided from the returned descriptor, so
+this also holds for a resume stopped while its descriptor read was in flight
+or while it waited for the table sweeps. A resume descriptor that fails its
+own check is never marked, so neither bit is set, also when a command stopped
+the job before the check. ``CKPT_INFO.LOADING`` is set from the first
+``S_LOAD`` cycle until the check passes or the job stops. ``job.seed`` holds
 the header totals and last pair from ``S_VERIFY`` on and is 0 for every other
 job type.
 
@@ -240,8 +246,8 @@ Records
 
 Records follow the layout of the interface specification. ``flags`` [0] is
 set when the job wrote a checkpoint that the checkpoint manager reported as
-written, and [1] is 0 because this build has no resume job. The totals come from ``job.in_*``
-and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
+written, and [1] as described under Resume sequence. The totals come from
+``job.in_*`` and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
 counts from the descriptor read request to the cycle in which the record is
 presented.
 

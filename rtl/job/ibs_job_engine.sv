@@ -386,6 +386,7 @@ module ibs_job_engine
       .ctrl_rsp_err(ctrl.rsp_err),
       .ctrl_idle(ctrl_pending == '0),
       .desc(desc),
+      .desc_ok(desc_ok),
       .stop_pending(stop_pending),
       .capture(capture),
       .capture_abort(capture_abort),
@@ -431,8 +432,13 @@ module ibs_job_engine
   assign csr.draining = state == S_DRAIN;
   assign csr.cq_full_wait = cq_wait;
   assign csr.wr_ids_retired = job.wr_ids_retired;
-  assign csr.ckpt_info = {state == S_CKPT, resume_job && !ckpt_passed
-      && state inside {S_CHECK, S_DECIDE, S_LOAD, S_VERIFY}, ckpt_stands, ckpt_written};
+  assign csr.ckpt_info = {
+    state == S_CKPT,
+    resume_job && !ckpt_passed
+      && (state == S_LOAD || (resume_loaded && state inside {S_CHECK, S_DECIDE, S_VERIFY})),
+    ckpt_stands,
+    ckpt_written
+  };
   assign csr.sq_head = sq_head;
   // The tile count takes the seed of a resumed job on the edge after its start
   assign csr.rf_active = state == S_RUN && runform && !stop_pending && !job.start;

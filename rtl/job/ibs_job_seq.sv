@@ -38,6 +38,7 @@ module ibs_job_seq
     /* verilator lint_off UNUSEDSIGNAL */
     input desc_t desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic desc_ok,
     input logic stop_pending,
     input logic capture,
     input logic capture_abort,
@@ -179,17 +180,21 @@ module ibs_job_seq
           state <= S_DECIDE;
         end
 
+        // Mark a checked resume ahead of the stop test. A resume stopped during its fetch or
+        // while the units sweep their tables must still report that its checkpoint stands.
         S_DECIDE: begin
+          if (!resume_loaded && desc.opcode == OP_RESUME && desc_ok) begin
+            resume_job <= 1'b1;
+            resume_tag <= desc.tag;
+            resume_opcode <= desc.opcode;
+            resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
+          end
           if (stop_pending || capture) begin
             state <= S_DRAIN;
           end else if (resume_loaded) begin
             state <= S_VERIFY;
           end else if (desc.opcode == OP_RESUME) begin
             if (all_idle) begin
-              resume_job <= 1'b1;
-              resume_tag <= desc.tag;
-              resume_opcode <= desc.opcode;
-              resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
               state <= S_LOAD;
             end
           end else begin
