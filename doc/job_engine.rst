@@ -340,7 +340,15 @@ the top-level testbench.
        one doorbell and ring wrap, ``CKPT_INFO.LOADING`` set while a resume
        loads and never in a merge, ``CKPT_CYCLES`` counted from a read
        and from a write time-out, resumed merges of 37, 16 and 300 runs with
-       the counts of every load and the number of count-line reads, a run formation of 4,096 x 8,192 + 1
+       the counts of every load and the number of count-line reads, resumes
+       stopped during the descriptor read and during the table sweeps (flag
+       [1] and ``STANDS`` set, and clear for a bad resume descriptor),
+       a resume with a bad reserved word in run-table entry 1 and resumes
+       stopped at six points of the check walk (no run load, then a good
+       resume of the same checkpoint), ``job.cfg.timeout`` after reset and
+       taken at the descriptor fetch (every control read of a job timed
+       with it, also when ``TIMEOUT`` changes during the job or the
+       descriptor read fails), a run formation of 4,096 x 8,192 + 1
        entries (``DESC_BAD``), run-formation checkpoints with an input count
        one above the output count and with one input-sum bit changed
        (``CKPT_BAD``), ``RF_STATUS`` during a resumed run formation (``ACTIVE``,
@@ -348,7 +356,9 @@ the top-level testbench.
        while ``wr_ids_retired`` is high
 
 Every record is checked field by field against a record that the testbench
-builds from the descriptor, the planned totals and the expected outcome. The
+builds from the descriptor, the planned totals and the expected outcome, and
+``CKPT_INFO.STANDS`` against its flag [1]. A run load offered while no job
+is started fails the test. The
 testbench stand-in for the read scheduler accepts control reads with random
 ``req_ready``, checks their tags and returns each read whole and in request
 order after a random latency of 40 to 70 cycles. The checkpoint manager

@@ -180,6 +180,7 @@ module tb_job;
   int unsigned preempt_delay = 0;
   bit abort_after_done = 1'b0;
   int unsigned job_runs = 0;
+  bit plan_stands = 1'b0;
 
   // Observations
   typedef struct {
@@ -216,6 +217,8 @@ module tb_job;
   logic [31:0] ckpt_cycles_seen;
   int unsigned since_start = 0;
   bit in_job = 1'b0;
+  int unsigned loads_outside = 0;
+  logic [31:0] ctrl_timeouts[$];
 
   task automatic check(input string what, input logic ok);
     checks++;
@@ -298,6 +301,7 @@ module tb_job;
         if (read.due <= ctrl_last_due) read.due = ctrl_last_due + 1;
         ctrl_last_due = read.due;
         read.fail = ctrl_requests == ctrl_err_at;
+        ctrl_timeouts.push_back(job_bus.cfg.timeout);
         if (read.tag !== ctrl_expect_tag) begin
           $display("ERROR control read tag %0d, expected %0d", read.tag, ctrl_expect_tag);
           errors++;
@@ -363,6 +367,7 @@ module tb_job;
       @(negedge clk);
       load_bus.ready = rst_n && $urandom_range(99) < load_ready_pct;
       #0.5;
+      if (rst_n && load_bus.valid && !in_job) loads_outside++;
       if (load_bus.valid && load_bus.ready) begin
         loads_seen.push_back('{int'(load_bus.run), load_bus.base, load_bus.length});
         load_counts_seen.push_back('{load_bus.first, load_bus.arrived});
@@ -710,7 +715,7 @@ module tb_job;
     line[39:32] = e.unit;
     line[47:40] = e.code;
     line[48] = e.starts && e.status != ST_GOOD && !(e.unit == UNIT_JOB && e.code == ERR_RUN_BAD);
-    line[49] = e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD;
+    line[49] = (e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD) || plan_stands;
     line[95:64] = e.run;
     line[127:96] = e.offset;
     if (e.starts) begin
@@ -745,6 +750,7 @@ module tb_job;
     abort_after_done = 1'b0;
     ctrl_err_at = 0;
     rec_err_next = 1'b0;
+    plan_stands = 1'b0;
     plan_in_count = {$urandom, $urandom};
     plan_in_sum = {$urandom, $urandom};
     plan_out_count = plan_in_count;
@@ -795,7 +801,9 @@ module tb_job;
     desc_t expected_desc;
     int unsigned ckpt_asked;
     int unsigned ckpt_cleared;
+    int unsigned outside;
     $display("job %s at cycle %0d", name, cycle);
+    outside = loads_outside;
     ckpt_asked   = ckpt_requests;
     ckpt_cleared = ckpt_clears;
     loads_seen.delete();
@@ -878,6 +886,10 @@ module tb_job;
              cq_slot, csr_bus.cq_size)));
     check_eq($sformatf("%s cq_written", name), 64'(cq_written_pulses - cq_writes), 64'd1);
     check($sformatf("%s idle after flush", name), !csr_bus.busy);
+    check_eq($sformatf("%s CKPT_INFO.STANDS", name), 64'(csr_bus.ckpt_info[1]),
+             64'(expected_record(expected_desc, e)[49]));
+    check_eq($sformatf("%s cycles with a run load outside a started job", name),
+             64'(loads_outside - outside), 64'd0);
 
     // Software takes the records
     csr_bus.cq_head = csr_bus.cq_tail;
@@ -1495,6 +1507,175 @@ module tb_job;
     end
   endtask
 
+  // Resume descriptor of the checkpoint at area
+  function automatic desc_t good_resume(input logic [47:0] area, input logic [15:0] tag);
+    desc_t d;
+    d = good_merge(0, tag);
+    d.opcode = 8'd3;
+    d.src_addr = 64'(area);
+    d.entry_size = '0;
+    d.num_cols = '0;
+    d.out_addr = '0;
+    for (int c = 0; c < MAX_COLS; c++) d.cols[c] = '0;
+    return d;
+  endfunction
+
+  // Raise abort or preempt for one cycle, from just after a falling edge
+  task automatic command_now(input bit abort);
+    #0.5;
+    if (abort) csr_bus.abort = 1'b1;
+    else csr_bus.preempt = 1'b1;
+  endtask
+
+  // Resumes stopped before their checkpoint loads still report that it stands
+  task automatic test_resume_early_stops();
+    desc_t d;
+    expect_t e;
+    $display("checking resumes stopped during the fetch and the table sweeps");
+    for (int k = 0; k < 3; k++) begin
+      clear_plan();
+      ctrl_latency = 60;
+      d = good_resume(48'h0000_6400_0000, 16'(16'h0E00 + k));
+      if (k == 2) d.num_cols = 8'd1;
+      plan_stands = k != 2;
+      fork
+        begin
+          while (!(csr_bus.busy && !csr_bus.draining)) @(negedge clk);
+          repeat (5 + 20 * k) @(negedge clk);
+          command_now(k != 1);
+        end
+      join_none
+      e = k == 1 ? expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b0)
+          : expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0);
+      e.loads = 0;
+      loading_cycles = 0;
+      run_job($sformatf("resume stopped during its fetch, case %0d", k), d, e);
+      check_eq("CKPT_INFO.LOADING cycles of a resume stopped in its fetch",
+               64'(loading_cycles), 64'd0);
+      ctrl_latency = 40;
+      csr_bus.enable = 1'b1;
+    end
+
+    // Keep the output table sweeping after a merge, so the resume behind it waits in S_DECIDE
+    for (int k = 0; k < 2; k++) begin
+      clear_plan();
+      build_table(4, 2);
+      table_sweep_cycles = 1500;
+      run_job($sformatf("merge ahead of a resume, case %0d", k), good_merge(4, 16'(16'h0E10 + k)),
+              expect_good(4));
+      table_sweep_cycles = 300;
+      clear_plan();
+      d = good_resume(48'h0000_6400_0000, 16'(16'h0E20 + k));
+      plan_stands = 1'b1;
+      fork
+        begin
+          while (u_dut.state != ibs_job_pkg::S_DECIDE) @(negedge clk);
+          repeat (10) @(negedge clk);
+          check("resume waits for the table sweep", u_dut.state == ibs_job_pkg::S_DECIDE);
+          command_now(k == 0);
+        end
+      join_none
+      e = k == 0 ? expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0)
+          : expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b0);
+      e.loads = 0;
+      loading_cycles = 0;
+      run_job($sformatf("resume stopped during the table sweep, case %0d", k), d, e);
+      check_eq("CKPT_INFO.LOADING cycles of a resume stopped before its load",
+               64'(loading_cycles), 64'd0);
+      csr_bus.enable = 1'b1;
+    end
+  endtask
+
+  // The check walk of a resume hands no load to the read scheduler, also when it stops
+  task automatic test_resume_walk_stops();
+    localparam int unsigned RUNS = 37;
+    desc_t copy;
+    desc_t d;
+    expect_t e;
+    logic [47:0] area;
+    int unsigned reads;
+    $display("checking resumes stopped during their check walk");
+    area = 48'h0000_6600_0000;
+
+    // Bad reserved word in entry 1, while the load of run 0 waits for its counts
+    clear_plan();
+    build_table(RUNS, 1);
+    copy = good_merge(RUNS, 16'h0F00, 1);
+    build_merge_ckpt(area, copy);
+    write_bytes(TABLE_BASE + 48'(16 + 12), 128'h1, 4);
+    plan_stands = 1'b1;
+    d = good_resume(area, 16'h0F01);
+    run_job("resume with a bad reserved word in entry 1", d,
+            expect_fail(UNIT_JOB, ERR_RUN_BAD, 1'b0, 0, 32'd1, 32'd0), 1'b0, RUNS);
+    write_bytes(TABLE_BASE + 48'(16 + 12), 128'h0, 4);
+
+    // Stops at several points of the walk, with a load waiting or not
+    for (int k = 0; k < 6; k++) begin
+      clear_plan();
+      plan_stands = 1'b1;
+      d = good_resume(area, 16'(16'h0F10 + k));
+      reads = count_reads;
+      fork
+        begin
+          while (u_dut.state != ibs_job_pkg::S_VERIFY) @(negedge clk);
+          if (k > 0) begin
+            while (!u_dut.load_pending) @(negedge clk);
+            repeat (3 * (k - 1)) @(negedge clk);
+          end
+          check("stop during the check walk", u_dut.state == ibs_job_pkg::S_VERIFY);
+          command_now(k % 2 == 0);
+        end
+      join_none
+      e = k % 2 == 0 ? expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0)
+          : expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b0);
+      e.loads = 0;
+      run_job($sformatf("resume stopped in its check walk, case %0d", k), d, e, 1'b0, RUNS);
+      if (k > 0) check("check walk looked up counts before the stop", count_reads > reads);
+      csr_bus.enable = 1'b1;
+    end
+
+    // The checkpoint still resumes after the stops
+    clear_plan();
+    d = good_resume(area, 16'h0F20);
+    run_job("resume after the stopped walks", d, expect_good(RUNS), 1'b0, RUNS);
+  endtask
+
+  // A job runs with the TIMEOUT value of its descriptor fetch
+  task automatic test_timeout_load();
+    desc_t d;
+    int unsigned stale;
+    $display("checking the timeout taken at the descriptor fetch");
+    clear_plan();
+    build_table(64, 2);
+    csr_bus.timeout = 32'h0000_1234;
+    fork
+      begin
+        while (!csr_bus.busy) @(negedge clk);
+        repeat (3) @(negedge clk);
+        csr_bus.timeout = 32'h0000_5678;
+      end
+    join_none
+    ctrl_timeouts.delete();
+    run_job("merge with TIMEOUT written after its fetch", good_merge(64, 16'h0740),
+            expect_good(64));
+    stale = 0;
+    foreach (ctrl_timeouts[i]) if (ctrl_timeouts[i] !== 32'h0000_1234) stale++;
+    check_eq("control reads timed with another TIMEOUT", 64'(stale), 64'd0);
+    check_eq("control reads of the job", 64'(ctrl_timeouts.size()), 64'd5);
+    check_eq("job timeout after the job", 64'(job_bus.cfg.timeout), 64'h0000_1234);
+
+    clear_plan();
+    csr_bus.timeout = 32'h0000_9ABC;
+    ctrl_err_at = ctrl_requests + 1;
+    ctrl_timeouts.delete();
+    d = good_merge(8, 16'h0741);
+    run_job("descriptor read fault with a new TIMEOUT", d,
+            expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b0, 0), 1'b1);
+    check_eq("descriptor read timed with its own TIMEOUT", 64'(ctrl_timeouts[0]),
+             64'h0000_9ABC);
+    csr_bus.timeout = 32'h0000_4321;
+  endtask
+
   // A run-table write that fails still checkpoints the committed tiles
   task automatic test_table_error();
     desc_t d;
@@ -1630,6 +1811,7 @@ module tb_job;
     desc_t   d;
     expect_t e;
     $display("checking abort and preempt");
+    enable_clr_pulses = 0;
     clear_plan();
     build_table(300, 2);
     abort_delay = 40;
@@ -1863,6 +2045,9 @@ module tb_job;
     $display("tb_job: reset");
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
+    check_eq("job timeout after reset", 64'(job_bus.cfg.timeout), 64'(TIMEOUT_RESET));
+    check_eq("job opcode after reset", 64'(job_bus.cfg.opcode), 64'd0);
     csr_bus.enable = 1'b1;
     test_good_merge();
     test_bad_descriptors();
@@ -1871,6 +2056,9 @@ module tb_job;
     test_unsupported();
     test_runform_resume();
     test_merge_resume();
+    test_resume_early_stops();
+    test_resume_walk_stops();
+    test_timeout_load();
     test_bad_runs();
     test_unit_errors();
     test_stop_timing();
