@@ -56,6 +56,13 @@ is retired, it reads the 64-byte slot at ``sq_base + 64 * SQ_HEAD`` as one
 control read and advances ``SQ_HEAD`` when the beat returns. ``STATUS.BUSY``
 is set from that read until the job has flushed.
 
+When the engine raises the descriptor read, it loads ``job.cfg.timeout``
+from ``TIMEOUT``. The value holds until the next descriptor read, and every
+read and write of the job, the descriptor read and the records included, is
+timed with it. A write to ``TIMEOUT`` during a job takes effect with the next
+job. Reset clears ``job.cfg`` and sets ``timeout`` to the reset value of
+``TIMEOUT``.
+
 The staging, tree, output assembler, checkpoint manager and run former clear
 their tables after reset and after every flush, one entry per cycle (about
 4,100 cycles for the 4,096-entry tables). The descriptor read, its check and
@@ -66,10 +73,10 @@ doorbell (``make test-top-perf-64b``). ``README.md`` gives the first output
 write of that case, counted from the doorbell.
 
 1. The descriptor is registered and checked over two cycles.
-2. A merge descriptor fills ``job.cfg`` (``timeout`` comes from
-   ``TIMEOUT``) and the run-table read begins (step 3). When the start rule
-   below holds, ``job.start`` pulses together with the ``job_start`` event
-   for the CSR block.
+2. A merge descriptor fills the other fields of ``job.cfg`` and the
+   run-table read begins (step 3). When the start rule below holds,
+   ``job.start`` pulses together with the ``job_start`` event for the CSR
+   block.
 3. The run table is read in bursts of up to four beats (256 bytes) with up
    to 16 reads outstanding. Each beat holds four entries, which are checked
    on arrival and placed in a 64-beat buffer. Entries leave the buffer in run
@@ -147,10 +154,11 @@ leaves. With a 500-cycle read latency, a 4,096-run table is loaded in about
 Resume sequence
 ---------------
 
-A resume descriptor that passes its own check is not started at once. Once
-every unit is idle (the checkpoint load writes the checkpoint manager's count
-tables, so it must not overlap their sweep), the engine records its ``tag``,
-``opcode`` and ``ckpt_addr`` and moves through three more states before
+A resume descriptor that passes its own check is not started at once. In the
+first ``S_DECIDE`` cycle the engine marks the job as a resume (``resume_job``)
+and records its ``tag``, ``opcode`` and ``ckpt_addr``. Once every unit is idle
+(the checkpoint load writes the checkpoint manager's count tables, so it must
+not overlap their sweep), it moves through three more states before
 ``job.start``.
 
 .. list-table::
@@ -165,9 +173,19 @@ tables, so it must not overlap their sweep), the engine records its ``tag``,
    * - ``S_VERIFY``
      - The run table is walked and every run's counts are compared with its length, with no load sent to the read scheduler. A run-formation checkpoint has no run table, so ``S_VERIFY`` ends at once and the tile counts judged during the load decide.
 
+Until ``S_VERIFY`` has passed, the run loads of the walk go only to the count
+lookup. A load that the walk still holds when the job stops (a command, a
+fault report or ``RUN_BAD``) is dropped in the drain, so the read scheduler
+reads no chunk for a resume that has not passed its check.
+
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
-``CKPT_INFO.STANDS`` are set when the job ends before ``S_VERIFY`` has passed,
-and ``CKPT_INFO.LOADING`` is set in the three states above. ``job.seed`` holds
+``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends before
+``S_VERIFY`` has passed. The mark is decided from the returned descriptor, so
+this also holds for a resume stopped while its descriptor read was in flight
+or while it waited for the table sweeps. A resume descriptor that fails its
+own check is never marked, so neither bit is set, also when a command stopped
+the job before the check. ``CKPT_INFO.LOADING`` is set from the first
+``S_LOAD`` cycle until the check passes or the job stops. ``job.seed`` holds
 the header totals and last pair from ``S_VERIFY`` on and is 0 for every other
 job type.
 
@@ -226,9 +244,9 @@ preempt, and an abort also pulses ``enable_clr`` so the CSR block clears
 
 After a stop the engine raises ``job.stop``, stops issuing run-table reads
 and loads, waits for every control read in flight to return its ``rsp_last``
-and for a pending load to complete, and waits until every unit reports idle
-(only the read scheduler, the write manager and the checkpoint manager for a
-job that never started).
+and for a pending load to complete or, in a resume's check walk, to be
+dropped, and waits until every unit reports idle (only the read scheduler,
+the write manager and the checkpoint manager for a job that never started).
 Responses that arrive after the stop are counted and otherwise ignored, so
 a failed run-table read fails the job with the read scheduler's report while
 the reads behind it still return. The wait lasts at least
@@ -266,9 +284,9 @@ Records
 
 Records follow the layout of the interface specification. ``flags`` [0] is
 set when the job wrote a checkpoint that the checkpoint manager reported as
-written, and [1] is set for a resume as ``doc/checkpoint.rst`` gives under
-Loading a checkpoint. The totals come from ``job.in_*``
-and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
+written, and [1] is set for a resume as described under Resume sequence
+(see also ``doc/checkpoint.rst``, Loading a checkpoint). The totals come from
+``job.in_*`` and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
 counts from the descriptor read request to the cycle in which the record is
 presented.
 
@@ -367,7 +385,15 @@ the top-level testbench.
        one doorbell and ring wrap, ``CKPT_INFO.LOADING`` set while a resume
        loads and never in a merge, ``CKPT_CYCLES`` counted from a read
        and from a write time-out, resumed merges of 37, 16 and 300 runs with
-       the counts of every load and the number of count-line reads, a run formation of 4,096 x 8,192 + 1
+       the counts of every load and the number of count-line reads, resumes
+       stopped during the descriptor read and during the table sweeps (flag
+       [1] and ``STANDS`` set, and clear for a bad resume descriptor),
+       a resume with a bad reserved word in run-table entry 1 and resumes
+       stopped at six points of the check walk (no run load, then a good
+       resume of the same checkpoint), ``job.cfg.timeout`` after reset and
+       taken at the descriptor fetch (every control read of a job timed
+       with it, also when ``TIMEOUT`` changes during the job or the
+       descriptor read fails), a run formation of 4,096 x 8,192 + 1
        entries (``DESC_BAD``), run-formation checkpoints with an input count
        one above the output count and with one input-sum bit changed
        (``CKPT_BAD``), ``RF_STATUS`` during a resumed run formation (``ACTIVE``,
@@ -375,7 +401,9 @@ the top-level testbench.
        while ``wr_ids_retired`` is high
 
 Every record is checked field by field against a record that the testbench
-builds from the descriptor, the planned totals and the expected outcome. The
+builds from the descriptor, the planned totals and the expected outcome, and
+``CKPT_INFO.STANDS`` against its flag [1]. A run load offered while no job
+is started fails the test. The
 testbench stand-in for the read scheduler accepts control reads with random
 ``req_ready``, checks their tags and returns each read whole and in request
 order after a random latency of 40 to 70 cycles. Its ``rd_idle`` is low from
