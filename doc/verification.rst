@@ -955,6 +955,57 @@ Where the interface specification is silent, the plans take these readings.
    * - Offset in a ``TREE_PARITY`` record
      - The key slot position of the entry (entry offset modulo 8), as ``doc/tree.rst`` gives it
 
+Job sequences
+~~~~~~~~~~~~~
+
+A case whose ``job.txt`` has ``seq_jobs`` rings the doorbell at planned
+times instead of once. The jobs are the descriptors in slots 0 to
+``seq_jobs - 1``. A job with its own ``seq_doorbell`` line gets a doorbell
+that covers it and every later job without one, so several descriptors can
+stand behind one doorbell. Job 0 always gets a doorbell. The testbench follows
+each doorbell's last job to the B handshake of its completion record and
+checks every record, the output and the counters against ``expect.hex`` at the
+end, as for any case. The rings must hold every job without wrapping. The
+cases are written by ``dv/model/gen_seq_cases.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``seq_jobs <n>``
+     - Jobs in the sequence, equal to ``num_desc``
+   * - ``seq_doorbell <job> <gap>``
+     - The doorbell write that takes ``SQ_TAIL`` past the job is accepted ``gap`` cycles after the B handshake of the previous job's completion record, or later when the writes before it take longer. The log gives the gap as run.
+   * - ``seq_timeout <job> <value>``
+     - Writes ``TIMEOUT`` after the previous record and before the job's doorbell
+   * - ``seq_rd_timeout <job> <addr>``
+     - The read burst at ``addr`` must time out between ``TIMEOUT`` and ``TIMEOUT + 20`` cycles after its AR handshake, the bound of the read scheduler page for control reads, with ``TIMEOUT`` as written before the job's doorbell. From the AR handshake the testbench reads ``RD_TIMEOUT`` back to back until it steps. The step must not be seen before ``TIMEOUT`` cycles, and a read that still saw the old count must not have been accepted later than ``TIMEOUT + 28`` cycles, which allows 8 cycles for the report to reach the counter. The result is printed as ``MEASURE <case>_rd_timeout_job<job>``.
+   * - ``seq_budget <job>``
+     - After the job's completion record, ``STATUS`` is read back to back until ``BUSY`` clears. The time from the last ``RLAST`` or B handshake before the first AW into the job's checkpoint area to that read must be at most 4,096 cycles, and so must ``CKPT_CYCLES``. The job must be the last of its doorbell and must write its checkpoint. The result is printed as ``MEASURE <case>_idle_budget``.
+   * - ``rd_stray_every <n>``
+     - From the setup to the end of the last job, the read model sends a one-beat R burst with ``RLAST`` on an ID that is not outstanding in about one of ``n`` cycles, only between bursts. ``ARREADY`` is held low while such a beat waits, so the ID cannot become outstanding under it. Every stray taken is added to the expected ``RD_STRAY``.
+
+When the descriptor read itself fails, the model writes a record with tag 0,
+opcode 0, status failed, unit 2 and the read fault's code, with zero counts
+and no checkpoint, as the interface specification gives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``doorbell_sweep``
+     - Reads answered 20 cycles after AR and B 10 cycles after the last W. A merge of 4 runs of 8 entries of 16 bytes on one unsigned 8-byte key, then 151 more of the same runs, whose doorbells come 4,000 to 4,150 cycles after the previous completion record, around the end of the table sweeps after a flush at ``LEVELS`` 12
+   * - ``doorbell_strays``
+     - 64 such merges with random gaps of 0 to 4,500 cycles and a stray R beat in about one of 8 cycles
+   * - ``desc_timeout_reset_300``, ``desc_timeout_reset_1500``
+     - ``TIMEOUT`` of 300 or 1,500 written after reset, and the first descriptor read never answered. The job must end with ``RD_TIMEOUT``, tag 0 and opcode 0 within the bound, and ``STATUS.BUSY`` must clear.
+   * - ``desc_timeout_stale``
+     - A good merge with ``TIMEOUT`` 1,000, then ``TIMEOUT`` 2,000 and a second descriptor read that is never answered. Its time-out must come no earlier than 2,000 cycles after its AR handshake.
+   * - ``budget_table_decerr``, ``budget_chunk_decerr``
+     - Reads answered 500 cycles after AR and B 500 cycles after the last W. Two merges of 8 runs behind one doorbell. The first completes good, and the second gets ``DECERR`` on its run-table read or on the first chunk of run 0. The second must be idle with its checkpoint written within 4,096 cycles of the last response.
+
 Write IDs
 ~~~~~~~~~
 

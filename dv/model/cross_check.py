@@ -185,8 +185,8 @@ def check_job(mem, expect, cq_base, slot, desc_addr):
         return ["completion record header not compared"]
     status, unit, code = record[3], record[4], record[5]
 
-    # Leave alone jobs that never read run data
-    if opcode not in (1, 2, 3) or (status != 0 and unit == 1):
+    # Leave alone jobs that never read run data, a failed descriptor read among them
+    if opcode not in (1, 2, 3) or (status != 0 and (unit == 1 or record[2] == 0)):
         if opcode == 1 and entry_size in ENTRY_BYTES and 1 <= num_runs <= 4096:
             _, _, write = expected_bytes(expect, out_addr, 256)
             if write.any():

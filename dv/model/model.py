@@ -731,7 +731,48 @@ def add_fault_checkpoint(result, options):
     result.notes.append("the checkpoint is written, and its counts depend on timing")
 
 
+def descriptor_read_faults(slot_addr, faults):
+    """Return the counters and the fatal code of faults on a descriptor read."""
+    counters = {}
+    code = None
+    for fault in faults:
+        if fault.addr != slot_addr or not fault.kind.startswith("rd_"):
+            continue
+        if fault.kind == "rd_slverr":
+            attempts = min(fault.value, 3)
+            counters["RD_SLVERR"] = attempts
+            counters["RD_RETRY"] = min(attempts, 2)
+            if attempts == 3:
+                code = RD_SLVERR
+        elif fault.kind == "rd_decerr":
+            counters["RD_DECERR"] = 1
+            code = RD_DECERR
+        elif fault.kind == "rd_noresp":
+            counters["RD_TIMEOUT"] = 1
+            code = RD_TIMEOUT
+        else:
+            raise ValueError("unknown read fault " + fault.kind)
+    return counters, code
+
+
 def run_job(memory, slot_addr, faults, options):
+    read_counters, read_code = descriptor_read_faults(slot_addr, faults)
+
+    # A slot that never arrives completes with tag 0 and opcode 0
+    if read_code is not None:
+        record = Record(status=FAILED, unit=UNIT_READ, code=read_code)
+        result = JobResult(Descriptor(opcode=0, num_runs=0, num_cols=0), record,
+                           counters=dict(read_counters, JOBS_FAILED=1))
+        result.notes.append("the descriptor read at %012x fails with code 0x%02x"
+                            % (slot_addr, read_code))
+        return result
+    result = run_slot(memory, slot_addr, faults, options)
+    for name, value in read_counters.items():
+        result.counters[name] = result.counters.get(name, 0) + value
+    return result
+
+
+def run_slot(memory, slot_addr, faults, options):
     desc = Descriptor.unpack(memory.read(slot_addr, 64))
     problem = descriptor_problem(desc, options)
     if problem:
