@@ -11,6 +11,7 @@ import cross_check
 import gen_cases
 import gen_ckpt
 import gen_pool_cases
+import gen_seq_cases
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
@@ -34,8 +35,10 @@ def main():
                    check=True)
     subprocess.run([sys.executable, os.path.join(HERE, "gen_ckpt.py"), "--out", fresh],
                    check=True)
+    subprocess.run([sys.executable, os.path.join(HERE, "gen_seq_cases.py"), "--out", fresh],
+                   check=True)
     compared = [os.path.join("keynorm", "vectors.txt")]
-    for name in gen_cases.SMALL:
+    for name in list(gen_cases.SMALL) + list(gen_seq_cases.CASES):
         compared += [os.path.join(name, file) for file in ("mem.hex", "expect.hex", "job.txt")]
     for name in gen_ckpt.CKPT:
         compared += [os.path.join(name, file)
@@ -49,7 +52,8 @@ def main():
     print("check: %d committed files compared with a fresh run" % len(compared))
 
     # Cross-check the committed, large and future cases against NumPy
-    directories = [os.path.join(args.cases, name) for name in gen_cases.SMALL]
+    directories = [os.path.join(args.cases, name)
+                   for name in list(gen_cases.SMALL) + list(gen_seq_cases.CASES)]
     directories += [os.path.join(args.cases, name) for name in gen_ckpt.CKPT]
     directories += [os.path.join(args.pool, name) for name in gen_pool_cases.cases()]
     directories += [os.path.join(args.large, name)

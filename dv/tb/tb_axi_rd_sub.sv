@@ -49,6 +49,7 @@ module tb_axi_rd_sub (
   logic [6:0] stray_ids[$];
   int unsigned strays_sent = 0;
   bit stray_beat = 1'b0;
+  bit random_stray = 1'b0;
 
   // Beats of bursts answered past their time-out, as taken by the block
   int unsigned late_beats = 0;
@@ -119,6 +120,17 @@ module tb_axi_rd_sub (
     return ready_ids[$urandom_range(ready_ids.size()-1)];
   endfunction
 
+  // Pick an ID that is not outstanding for a stray beat, or -1
+  int stray_id;
+  function automatic int stray_pick();
+    int ids[$];
+    foreach (busy[i]) begin
+      if (!busy[i]) ids.push_back(i);
+    end
+    stray_id = (ids.size() == 0) ? -1 : ids[$urandom_range(ids.size()-1)];
+    return stray_id;
+  endfunction
+
   function automatic void retire(logic [6:0] id);
     busy[id] = 1'b0;
     foreach (issue_order[i]) begin
@@ -138,6 +150,7 @@ module tb_axi_rd_sub (
         end
       end
       stray_beat = 1'b0;
+      random_stray = 1'b0;
       foreach (busy[i]) busy[i] = 1'b0;
       issue_order.delete();
       attempt_count.delete();
@@ -157,7 +170,9 @@ module tb_axi_rd_sub (
       arready <= ($urandom_range(99) < ar_ready_pct);
 
       // Retire the beat just taken
-      if (rvalid && rready && stray_beat) begin
+      if (rvalid && rready && random_stray) begin
+        rd_strays_taken++;
+      end else if (rvalid && rready && stray_beat) begin
         strays_sent++;
         progress($sformatf("read model: late beat on id %0d taken after the reset", rid));
       end else if (rvalid && rready) begin
@@ -177,14 +192,25 @@ module tb_axi_rd_sub (
       // Present a late beat of a cut-off burst ahead of every other beat
       if (!hold && stray_ids.size() > 0) begin
         stray_beat = 1'b1;
+        random_stray = 1'b0;
         rvalid <= 1'b1;
         rid <= stray_ids.pop_front();
         rdata <= {16{32'hDEAD_BEEF}};
         rlast <= 1'b1;
         rresp <= RESP_OKAY;
+      end else if (!hold && current < 0 && rd_strays_on && $urandom_range(rd_stray_every - 1) == 0
+          && stray_pick() >= 0) begin
+        stray_beat = 1'b0;
+        random_stray = 1'b1;
+        rvalid <= 1'b1;
+        rid <= 7'(stray_id);
+        rdata <= {16{$urandom}};
+        rlast <= 1'b1;
+        rresp <= RESP_OKAY;
       end else if (!hold) begin
         int id;
         stray_beat = 1'b0;
+        random_stray = 1'b0;
         id = -1;
         if ($urandom_range(99) >= rd_gap_pct) id = pick_burst();
         if (id < 0) begin
@@ -213,12 +239,15 @@ module tb_axi_rd_sub (
           else rresp <= RESP_OKAY;
         end
       end
+
+      // Hold AR back while a stray beat waits, so that its ID cannot become outstanding under it
+      if (random_stray) arready <= 1'b0;
     end
   end
 
   // Answer only outstanding IDs
   r_id_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !stray_beat |-> busy[rid])
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !stray_beat && !random_stray |-> busy[rid])
   else error($sformatf("R beat on id %0d that is not outstanding", rid));
 
 endmodule

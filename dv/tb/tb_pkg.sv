@@ -33,6 +33,11 @@ package tb_pkg;
   // Add up to this many cycles to each burst's latency, so bursts complete out of order
   int unsigned rd_latency_jitter = 0;
 
+  // Send an R beat on an ID that is not outstanding, about once in this many cycles
+  int unsigned rd_stray_every = 0;
+  bit rd_strays_on = 1'b0;
+  int unsigned rd_strays_taken = 0;
+
   // Fault table, keyed by burst address
   int unsigned rd_slverr_attempts[addr_t];
   int unsigned rd_slverr_beat[addr_t];

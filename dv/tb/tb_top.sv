@@ -420,7 +420,7 @@ module tb_top #(
         default: fail_now($sformatf("job.txt: key '%s' is unknown or needs the design internals", key));
 `else
         default:
-        if (!ckpt_parse(tokens, line) && !fcst_parse(tokens, line))
+        if (!ckpt_parse(tokens, line) && !fcst_parse(tokens, line) && !seq_parse(tokens, line))
           fail_now($sformatf("job.txt: unknown key '%s'", key));
 `endif
       endcase
@@ -783,6 +783,9 @@ module tb_top #(
 `endif
   `include "tb_checks.svh"
   `include "tb_write_ids.svh"
+`ifndef IBS_GATE
+  `include "tb_seq.svh"
+`endif
 
   initial begin
     int  reset_at;
@@ -812,6 +815,16 @@ module tb_top #(
     if (ckpt_mode) begin
       ckpt_load_order();
       run_ckpt_plan();
+      write_ids_final();
+      if (errors != 0) fail_now($sformatf("%0d errors", errors));
+      $display("PASS %s", case_name);
+      $fflush();
+      $finish;
+    end
+
+    // Ring the doorbells of a job sequence at their planned times
+    if (seq_mode) begin
+      run_seq();
       write_ids_final();
       if (errors != 0) fail_now($sformatf("%0d errors", errors));
       $display("PASS %s", case_name);
