@@ -933,8 +933,9 @@ Checkpoint area
 ---------------
 
 A job writes its checkpoint to ``ckpt_addr`` after an abort, a preempt or a
-fatal fault once it has started, which is before its first chunk read. Record
-flag [0] shows whether it did. The area holds a 256-byte header, the committed
+fatal fault once it has started, which is before its first chunk read. A
+merge whose run-table read fails before it has started writes a cleared
+checkpoint (below). Record flag [0] shows whether a job wrote one. The area holds a 256-byte header, the committed
 counts and the arrived counts.
 
 .. list-table::
@@ -1027,8 +1028,13 @@ checkpoint, and its records set flag [1]. A resume whose own descriptor fails
 
 A stopped job writes its checkpoint when it was started and no run-table
 entry failed its check, also when it stopped while the run table was still
-being read, because a resume checks the whole table again. A job that fails
-with ``DESC_BAD``, ``RUN_BAD`` or a failed descriptor read writes none.
+being read, because a resume checks the whole table again. A merge whose
+run-table read fails, or whose unit reports a fault, after the read has begun
+and before the job has started writes a cleared checkpoint: the header with
+the descriptor copy, the magic and flag [0], and every total, pair and count
+0. This is the image of a merge stopped in the cycle after its start. A job
+that fails with ``DESC_BAD``, ``RUN_BAD`` or a failed descriptor read writes
+none.
 
 When a count-table word is uncorrectable while the checkpoint is written, the
 block writes the rest of the checkpoint and then rewrites header bytes 0x040
