@@ -1590,7 +1590,11 @@
       "ckpt_load": return load_ars >= stop.value;
       "ckpt_write": return ckpt_aws >= stop.value;
       "ids_full": return fcst_ids_full(stop.value);
-      default: fail_now($sformatf("job.txt: unknown trigger '%s'", stop.trigger));
+      default: begin
+        bit due;
+        if (!rules_trigger(stop, due)) fail_now($sformatf("job.txt: unknown trigger '%s'", stop.trigger));
+        return due;
+      end
     endcase
     return 1'b0;
   endfunction
@@ -1869,6 +1873,7 @@
       if (plan.scrub) scrub_output(attempt);
       if (plan.queue_flip != 0) b_hold_output = 1'b1;
       csr_write(REG_CTRL, 32'h1);
+      rules_open();
       u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
       doorbell_cycle = u_axil.write_accept_cycle;
       watch($sformatf("job %0d", attempt));
@@ -1999,7 +2004,10 @@
         end
 
         // Release held output B responses together once the command is in
-        if (stop.kind == "abort") begin
+        if (stop.kind != "reset" && rules_exact(stop)) begin
+          rules_stop_write(attempt, stop, (stop.kind == "abort") ? 32'h2 : 32'h5);
+          b_hold_output = 1'b0;
+        end else if (stop.kind == "abort") begin
           csr_write(REG_CTRL, 32'h2);
           b_hold_output = 1'b0;
         end else if (stop.kind == "preempt") begin
@@ -2039,6 +2047,8 @@
       record = read_record(record_addr);
       if (!plan.outcome.given)
         fail_now($sformatf("job %0d completed without its planned reset", attempt));
+      plan.outcome = rules_outcome(attempt, record, plan.outcome);
+      rules_check(attempt, record, plan.outcome);
       if (plan.tree_flip_given && tree_flip_run < 0)
         error($sformatf("job %0d: no leaf table read of run %0d to flip", attempt, plan.tree_flip_target));
       if (plan.parity_flip_given && parity_flip_run < 0)

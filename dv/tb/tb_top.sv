@@ -420,7 +420,7 @@ module tb_top #(
         default: fail_now($sformatf("job.txt: key '%s' is unknown or needs the design internals", key));
 `else
         default:
-        if (!ckpt_parse(tokens, line) && !fcst_parse(tokens, line))
+        if (!ckpt_parse(tokens, line) && !fcst_parse(tokens, line) && !rules_parse(tokens, line))
           fail_now($sformatf("job.txt: unknown key '%s'", key));
 `endif
       endcase
@@ -780,6 +780,7 @@ module tb_top #(
   `include "tb_ckpt_phases.svh"
   `include "tb_ckpt_faults.svh"
   `include "tb_fcst.svh"
+  `include "tb_job_rules.svh"
 `endif
   `include "tb_checks.svh"
   `include "tb_write_ids.svh"

@@ -1,0 +1,262 @@
+// Read-port rules, timed stops and per-job memory faults
+
+  localparam int unsigned STOP_AR_CYCLES = 2;
+  localparam int unsigned READ_QUIET_CYCLES = 300;
+  localparam int unsigned RULE_PRINT_MAX = 8;
+  localparam logic [7:0] RULE_SCRUB_BYTE = 8'h5A;
+  localparam int unsigned RUN_TABLE_ENTRY_BYTES = 16;
+
+  typedef struct {
+    int unsigned job;
+    addr_t lo;
+    addr_t hi;
+  } forbid_t;
+
+  typedef struct {
+    int unsigned job;
+    addr_t addr;
+    longint unsigned bytes;
+  } scrub_t;
+
+  // Settings from job.txt
+  bit read_rules_on = 1'b0;
+  int unsigned alt_flags[int];
+  forbid_t forbid_windows[$];
+  scrub_t scrubs[$];
+  int unsigned bresp_jobs[addr_t];
+
+  // Read-port state of the current attempt
+  longint desc_ar_cycle = -1;
+  longint table_rlast_cycle = -1;
+  bit table_burst[128];
+  bit reads_closed = 1'b0;
+  longint stop_rise_cycle = -1;
+  longint ar_presented = -1;
+  bit ar_waiting = 1'b0;
+  int unsigned data_ars = 0;
+  addr_t data_ar_addr[$];
+  longint data_ar_cycle[$];
+  longint data_ar_after_stop[$];
+  int unsigned closed_ars = 0;
+
+  // Job count of the static flow
+  int unsigned jobs_fetched = 0;
+  int unsigned records_seen = 0;
+  int unsigned forbidden_ars = 0;
+
+  function automatic bit in_range(addr_t addr, addr_t lo, longint unsigned bytes);
+    return addr >= lo && addr < lo + 48'(bytes);
+  endfunction
+
+  function automatic bit sq_read(addr_t addr);
+    return in_range(addr, sq_base, 64 << sq_size);
+  endfunction
+
+  function automatic bit record_write(addr_t addr);
+    return in_range(addr, cq_base, 64 << cq_size) || in_range(addr, eq_base, 64 << eq_size);
+  endfunction
+
+  function automatic bit table_read(addr_t addr);
+    addr_t table_addr = addr_t'(original_desc[127:64]);
+    return in_range(addr, table_addr, RUN_TABLE_ENTRY_BYTES * 64'(original_desc[47:32]));
+  endfunction
+
+  // A read that is neither a descriptor, the loaded checkpoint nor the run table reads run data
+  function automatic bit data_read(addr_t addr);
+    return !sq_read(addr) && !table_read(addr) && !(load_hi != load_lo && addr >= load_lo
+                                                    && addr < load_hi);
+  endfunction
+
+  // Take one rule key from job.txt, or return 0
+  function automatic bit rules_parse(token_q tokens, string line);
+    string key = tokens[0];
+    case (key)
+      "check_reads": begin
+        need_args(tokens, 1, line);
+        read_rules_on = parse_num(tokens[1], 1'b0, key) != 0;
+      end
+      "ckpt_flags_alt": begin
+        need_args(tokens, 2, line);
+        alt_flags[32'(parse_num(tokens[1], 1'b0, key))] = 32'(parse_num(tokens[2], 1'b0, key));
+      end
+      "forbid_ar": begin
+        forbid_t window;
+        need_args(tokens, 3, line);
+        window.job = 32'(parse_num(tokens[1], 1'b0, key));
+        window.lo  = 48'(parse_num(tokens[2], 1'b1, key));
+        window.hi  = 48'(parse_num(tokens[3], 1'b1, key));
+        forbid_windows.push_back(window);
+      end
+      "scrub_before": begin
+        scrub_t scrub;
+        need_args(tokens, 3, line);
+        scrub.job   = 32'(parse_num(tokens[1], 1'b0, key));
+        scrub.addr  = 48'(parse_num(tokens[2], 1'b1, key));
+        scrub.bytes = parse_num(tokens[3], 1'b0, key);
+        if (scrub.job == 0) fail_now("job.txt: 'scrub_before' names a job after the first");
+        scrubs.push_back(scrub);
+      end
+      "wr_bresp_jobs": begin
+        addr_t addr;
+        need_args(tokens, 3, line);
+        addr = 48'(parse_num(tokens[1], 1'b1, key));
+        wr_bresp_addr[addr] = 2'(parse_num(tokens[2], 1'b0, key));
+        bresp_jobs[addr] = 32'(parse_num(tokens[3], 1'b0, key));
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Fill lines in the memory model without recording a write
+  function automatic void scrub_lines(scrub_t scrub);
+    for (longint unsigned offset = 0; offset < scrub.bytes; offset += 64)
+      mem_lines[line_of(scrub.addr+48'(offset))] = {64{RULE_SCRUB_BYTE}};
+    progress($sformatf("%0d bytes at %h scrubbed before job %0d", scrub.bytes, scrub.addr,
+                       scrub.job));
+  endfunction
+
+  // Follow the read port for the plan's triggers and rules
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting = 1'b0;
+    end else begin
+      if (m_axi_rd_arvalid && !ar_waiting) ar_presented = longint'(cycle);
+      if (u_dut.job_link.stop && stop_rise_cycle < 0) stop_rise_cycle = longint'(cycle);
+      if (m_axi_rd_arvalid && m_axi_rd_arready) begin
+        table_burst[m_axi_rd_arid] = table_read(m_axi_rd_araddr);
+        if (sq_read(m_axi_rd_araddr) && desc_ar_cycle < 0) desc_ar_cycle = longint'(cycle);
+        if (ckpt_mode && data_read(m_axi_rd_araddr)) begin
+          data_ars++;
+          data_ar_addr.push_back(m_axi_rd_araddr);
+          data_ar_cycle.push_back(longint'(cycle));
+          data_ar_after_stop.push_back((stop_rise_cycle >= 0) ? ar_presented - stop_rise_cycle : -1);
+        end
+        if (read_rules_on && reads_closed) begin
+          closed_ars++;
+          if (closed_ars <= RULE_PRINT_MAX)
+            error($sformatf("AR at %h (id %0d, %0d beats) after the job's records, with no job active",
+                            m_axi_rd_araddr, m_axi_rd_arid, int'(m_axi_rd_arlen) + 1));
+        end
+      end
+      if (m_axi_rd_rvalid && m_axi_rd_rready && m_axi_rd_rlast && table_burst[m_axi_rd_rid]
+          && table_rlast_cycle < 0)
+        table_rlast_cycle = longint'(cycle);
+      if (m_axi_wr_awvalid && m_axi_wr_awready && u_dut.u_write_mgr.aw_record
+          && record_write(m_axi_wr_awaddr))
+        reads_closed = 1'b1;
+      ar_waiting = m_axi_rd_arvalid && !m_axi_rd_arready;
+    end
+  end
+
+  // Count jobs of the static flow by their descriptor reads and apply the per-job settings
+  always @(posedge clk) begin
+    if (rst_n && !ckpt_mode && m_axi_rd_arvalid && m_axi_rd_arready) begin
+      if (sq_read(m_axi_rd_araddr)) begin
+        jobs_fetched++;
+        foreach (scrubs[i]) if (scrubs[i].job + 1 == jobs_fetched) scrub_lines(scrubs[i]);
+      end
+      foreach (forbid_windows[i]) begin
+        if (forbid_windows[i].job + 1 == jobs_fetched && m_axi_rd_araddr >= forbid_windows[i].lo
+            && m_axi_rd_araddr < forbid_windows[i].hi) begin
+          forbidden_ars++;
+          if (forbidden_ars <= RULE_PRINT_MAX)
+            error($sformatf("job %0d: AR at %h inside %h to %h, which the job must not read",
+                            forbid_windows[i].job, m_axi_rd_araddr, forbid_windows[i].lo,
+                            forbid_windows[i].hi));
+        end
+      end
+    end
+    if (rst_n && !ckpt_mode && m_axi_wr_awvalid && m_axi_wr_awready
+        && in_range(m_axi_wr_awaddr, cq_base, 64 << cq_size)) begin
+      addr_t done[$];
+      done.delete();
+      records_seen++;
+      foreach (bresp_jobs[addr]) if (records_seen >= bresp_jobs[addr]) done.push_back(addr);
+      foreach (done[i]) begin
+        wr_bresp_addr.delete(done[i]);
+        bresp_jobs.delete(done[i]);
+        progress($sformatf("B responses at %h are OKAY from job %0d on", done[i], records_seen));
+      end
+    end
+  end
+
+  // Clear the attempt's read state before its doorbell
+  function automatic void rules_open();
+    desc_ar_cycle = -1;
+    table_rlast_cycle = -1;
+    stop_rise_cycle = -1;
+    reads_closed = 1'b0;
+    data_ars = 0;
+    data_ar_addr.delete();
+    data_ar_cycle.delete();
+    data_ar_after_stop.delete();
+    foreach (table_burst[i]) table_burst[i] = 1'b0;
+  endfunction
+
+  // Triggers counted from a read-port event of the attempt
+  function automatic bit rules_trigger(ckpt_stop_t stop, output bit due);
+    due = 1'b0;
+    case (stop.trigger)
+      "desc_ar": due = desc_ar_cycle >= 0 && longint'(cycle) - desc_ar_cycle >= longint'(stop.value);
+      "table_rlast":
+      due = table_rlast_cycle >= 0 && longint'(cycle) - table_rlast_cycle >= longint'(stop.value);
+      "data_ars": due = data_ars >= stop.value;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic bit rules_exact(ckpt_stop_t stop);
+    return stop.trigger == "desc_ar" || stop.trigger == "table_rlast";
+  endfunction
+
+  // Write CTRL with AW and W together, so the handshake lands in the planned cycle
+  task automatic rules_stop_write(int attempt, ckpt_stop_t stop, logic [31:0] value);
+    longint base = (stop.trigger == "desc_ar") ? desc_ar_cycle : table_rlast_cycle;
+    longint distance;
+    u_axil.write(REG_CTRL, value);
+    distance = longint'(u_axil.write_accept_cycle) - base;
+    if (distance != longint'(stop.value))
+      error($sformatf("job %0d: CTRL written %0d cycles after %s, planned %0d", attempt,
+                      distance, stop.trigger, stop.value));
+    progress($sformatf("job %0d: CTRL 0x%0h written %0d cycles after %s in cycle %0d", attempt,
+                       value, distance, stop.trigger, base));
+  endtask
+
+  // Accept the planned alternative flags when the record carries them
+  function automatic ckpt_expect_t rules_outcome(int attempt, record_t record,
+                                                 ckpt_expect_t outcome);
+    if (alt_flags.exists(attempt) && record.flags == 8'(alt_flags[attempt])) begin
+      progress($sformatf("job %0d: record flags %0d, the planned alternative", attempt,
+                         record.flags));
+      outcome.flags = alt_flags[attempt];
+    end
+    return outcome;
+  endfunction
+
+  // Judge the attempt's run-data reads once the port has been quiet after its records
+  task automatic rules_check(int attempt, record_t record, ckpt_expect_t outcome);
+    int unsigned bad = 0;
+    if (!read_rules_on) return;
+    repeat (READ_QUIET_CYCLES) @(negedge clk);
+    if (outcome.flags[1]) begin
+      foreach (data_ar_addr[i]) begin
+        bad++;
+        if (bad <= RULE_PRINT_MAX)
+          error($sformatf("job %0d: chunk read at %h in cycle %0d, before the checkpoint passed its check",
+                          attempt, data_ar_addr[i], data_ar_cycle[i]));
+      end
+    end else begin
+      foreach (data_ar_addr[i]) begin
+        if (data_ar_after_stop[i] < longint'(STOP_AR_CYCLES)) continue;
+        bad++;
+        if (bad <= RULE_PRINT_MAX)
+          error($sformatf("job %0d: chunk read at %h presented %0d cycles after job.stop rose",
+                          attempt, data_ar_addr[i], data_ar_after_stop[i]));
+      end
+    end
+    progress($sformatf(
+             "job %0d: %0d chunk reads, %0d against the rules, %0d reads after the records",
+             attempt, data_ar_addr.size(), bad, closed_ars));
+  endtask
