@@ -996,6 +996,65 @@ nothing from the held burst on. In a run of ``test-top-ckpt_wr_late_mid`` the
 job committed 464 entries, exactly up to the held burst, and ``WR_STRAY`` read
 128 (the late B and the 127 bursts that ID 0 had issued behind it).
 
+Read-port rules and timed stops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The keys below time a command from an event at the read port, check which
+reads a job may issue and change the memory model from one job to the next.
+``dv/tb/tb_job_rules.svh`` holds them, and ``dv/model/gen_job_fault_cases.py``
+writes the cases that use them (``make cases-job-faults``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``check_reads 1``
+     - In a plan, no AR may be accepted from the first record AW of a job until the next doorbell, and the testbench waits 300 cycles after each record to see one. A job whose record must carry flag [1] may read nothing but its descriptor slot, the checkpoint it loads and the run table. In any other job, no chunk read may be presented 2 or more cycles after ``job.stop`` rises.
+   * - ``ckpt_flags_alt <job> <flags>``
+     - The record may carry these flags instead of the planned ones, and is then judged as if they were planned
+   * - ``forbid_ar <job> <lo> <hi>``
+     - Outside a plan, no AR in ``lo`` to ``hi`` (hex, ``hi`` excluded) between the descriptor AR of the job in that submission order and the next descriptor AR
+   * - ``scrub_before <job> <addr> <bytes>``
+     - Outside a plan, fill the lines at ``addr`` with 0x5A at the job's descriptor AR without recording a write, so the final compare needs the job to write them again
+   * - ``wr_bresp_jobs <addr> <resp> <jobs>``
+     - As ``wr_bresp``, but only until that many completion records have been accepted
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trigger
+     - Fires when
+   * - ``desc_ar <n>``
+     - n cycles have passed since the AR handshake of the job's descriptor
+   * - ``table_rlast <n>``
+     - n cycles have passed since the ``RLAST`` of the job's first run-table read
+   * - ``data_ars <n>``
+     - n AR requests of the job outside its descriptor slot, the loaded checkpoint and the run table have been accepted
+
+With ``desc_ar`` and ``table_rlast`` the testbench raises AW and W of the
+``CTRL`` write together, and the handshake must come exactly n cycles after
+the event. Otherwise the job fails its check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``resume_desc_abort``, ``resume_desc_preempt``
+     - A merge of 6 runs is preempted at its first chunk reads. Reads answer 20 cycles after AR and B responses 10 cycles after the last W. Twenty resumes of its checkpoint take the command 1 to 20 cycles after their descriptor AR. Each must end with flag [1] and ``CKPT_INFO.STANDS``, and the last resume must give the uninterrupted output.
+   * - ``resume_run_bad_8``, ``resume_run_bad_12``
+     - A merge of 8 or 12 runs is preempted, and two resumes find a nonzero reserved word in run-table entry 1. Each must fail with ``RUN_BAD``, run 1 and flag [1], issue no chunk read and read nothing after its records.
+   * - ``resume_walk_abort``, ``resume_walk_preempt``
+     - A merge of 8 runs with one key throughout is preempted at its first chunk read. Reads answer 21 to 42 cycles after AR and B responses 25 cycles after the last W. Nine resumes take the command 4 to 12 cycles after the last R beat of their run-table walk. A resume stopped before its walk passed carries flag [1] and reads no run data, one that started carries flag [0] and presents no chunk read after ``job.stop``, and none reads after its records.
+   * - ``rf_table_slverr``
+     - A run formation of 2 x 8,192 + 50 entries of 32 bytes whose run-table burst answers ``SLVERR`` must fail with unit 6, ``WR_RESP``, run 0, offset 0 and flag [0], and write a checkpoint with ``tiles_done`` 3. Its resume must read nothing from the input region, write the whole run table again and complete good.
+   * - ``wr_fault_offsets``
+     - A merge of 16 runs of 32-byte entries meets ``SLVERR``, ``DECERR`` and a withheld B on one output burst each, in turn. Each job must end with ``WR_RESP`` or ``WR_TIMEOUT`` and the run and entry offset of the failed burst's first entry (``burst_first_entry()`` of the model).
+
+``make test-model-job-faults`` writes these cases again into the build folder,
+compares them with the committed files and cross-checks them with NumPy.
+
 Reset tests
 ~~~~~~~~~~~
 

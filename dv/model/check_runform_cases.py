@@ -58,18 +58,21 @@ def good_totals(expect, cq_base, slot, data, label):
 CKPT_BYTES = 0x100 + 8 * 4096
 
 
-def image_problems(mem, desc, image, tiles, label):
-    """Compare a run-formation checkpoint with the NumPy order at a tile boundary."""
+def image_problems(mem, desc, image, tiles, label, all_tiles=False):
+    """Compare a run-formation checkpoint with the NumPy order at a tile boundary.
+
+    Only a job whose run-table write fails checkpoints every tile.
+    """
     data, order, _, _ = cross_check.runform_input(mem, desc["raw"])
     total = data.shape[0]
     lengths = np.zeros(4096, dtype=np.int64)
     count = -(-total // cross_check.TILE_ENTRIES)
     lengths[:count] = np.minimum(total - np.arange(count) * cross_check.TILE_ENTRIES,
                                  cross_check.TILE_ENTRIES)
-    if tiles >= count:
+    if tiles > count or (tiles == count and not all_tiles):
         return ["%s: checkpoint boundary at tile %d of %d" % (label, tiles, count)]
     lengths[tiles:] = 0
-    boundary = tiles * cross_check.TILE_ENTRIES
+    boundary = min(tiles * cross_check.TILE_ENTRIES, total)
     done = int(cross_check.crc64_rows(data[order[:boundary]]).sum(dtype=np.uint64))
     header = struct.unpack_from("<IIQQQQII", image, 0x40)
     wanted = (0x4942_5343, 3 if tiles else 1, boundary, done, boundary, done,
@@ -133,8 +136,11 @@ def finished_tiles(mem, expect, desc, tiles, label):
 
 
 def fault_tile(job, desc):
-    """Tile 0 when a fatal read fault hits the first tile of the job, else None."""
+    """Tile 0 when a fatal read fault hits the first tile of the job, every tile when its
+    run-table write fails, else None."""
     entry_bytes = cross_check.ENTRY_BYTES[desc["entry_size"]]
+    if "wr_bresp_jobs" in job and int(job["wr_bresp_jobs"][0], 16) == desc["table_out_addr"]:
+        return -(-desc["num_entries"] // cross_check.TILE_ENTRIES)
     addr = int(job["rd_slverr"][0], 16) if "rd_slverr" in job else None
     if addr is not None and 0 <= addr - desc["src_addr"] < cross_check.TILE_ENTRIES * entry_bytes:
         return 0
@@ -146,7 +152,7 @@ def written_problems(expect, addr, length, label):
     return ["%s: may write at %012x" % (label, addr)] if write.any() else []
 
 
-def stopped_checkpoint(mem, expect, desc, original, tiles, label):
+def stopped_checkpoint(mem, expect, desc, original, tiles, label, all_tiles=False):
     """Check the checkpoint of a stopped job when the case compares it."""
     image, match, _ = expected_bytes(expect, desc["ckpt_addr"], CKPT_BYTES)
     if not match.any():
@@ -155,7 +161,7 @@ def stopped_checkpoint(mem, expect, desc, original, tiles, label):
         return ["%s: checkpoint only partly compared" % label]
     if tiles is None:
         return ["%s: checkpoint compared, but no stop fixes its tile boundary" % label]
-    return image_problems(mem, original, image, tiles, label)
+    return image_problems(mem, original, image, tiles, label, all_tiles)
 
 
 def check_case(case_dir):
@@ -193,7 +199,8 @@ def check_case(case_dir):
         if desc["opcode"] == 2 and status != 0:
             stopped[desc["ckpt_addr"]] = desc
             tiles = stop_tile(stop, desc, slot) if stop else fault_tile(job, desc)
-            problems += stopped_checkpoint(mem, expect, desc, desc, tiles, label)
+            all_tiles = stop is None and (unit, code) == (6, 0x40)
+            problems += stopped_checkpoint(mem, expect, desc, desc, tiles, label, all_tiles)
 
             # An abort clears CTRL.ENABLE, so the last job of a case may be an aborted one
             if status == 2 and slot == jobs - 1:

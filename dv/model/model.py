@@ -308,6 +308,16 @@ def write_fault(desc, total_bytes, faults):
     return None, None
 
 
+def burst_first_entry(result, burst):
+    """Run and entry offset of the first entry of one output burst of a merge."""
+    entry_bytes = ENTRY_BYTES[result.descriptor.entry_size]
+    position = burst * OUT_BURST // entry_bytes
+    if position >= len(result.merged):
+        raise ValueError("output burst %d is past the end of the output" % burst)
+    _, run, index, _ = result.merged[position]
+    return run, index
+
+
 def merge_job(memory, desc, faults, options):
     entry_bytes = ENTRY_BYTES[desc.entry_size]
     cols = desc.columns()

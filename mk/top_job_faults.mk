@@ -1,0 +1,27 @@
+# Resume, run-table and write fault cases at the top level
+
+JOB_FAULT_GEN := $(MODEL_DIR)/gen_job_fault_cases.py
+JOB_FAULT_CASES := resume_desc_abort resume_desc_preempt resume_run_bad_8 resume_run_bad_12 \
+  resume_walk_abort resume_walk_preempt rf_table_slverr wr_fault_offsets
+
+$(TB_OK): dv/tb/tb_job_rules.svh
+
+TEST_TARGETS += test-model-job-faults
+
+.PHONY: cases-job-faults test-model-job-faults
+
+# Write the committed cases again from the generator
+cases-job-faults:
+	$(PYTHON) $(JOB_FAULT_GEN) --out $(CASES_DIR)
+
+# Regenerate into the build folder, compare with the committed files and cross-check the order
+test-model-job-faults:
+	@$(RESULT) test-model-job-faults sh -c 'rm -rf $(BUILD)/model/job-faults && \
+	  $(PYTHON) $(JOB_FAULT_GEN) --out $(BUILD)/model/job-faults && \
+	  for name in $(JOB_FAULT_CASES); do for file in job.txt mem.hex expect.hex \
+	    $$(test -f $(BUILD)/model/job-faults/$$name/order.txt && echo order.txt); do \
+	    cmp -s $(CASES_DIR)/$$name/$$file $(BUILD)/model/job-faults/$$name/$$file \
+	    || { echo "FAIL test-model-job-faults: $$name/$$file differs from a fresh run"; exit 1; }; done; done && \
+	  $(PYTHON) $(MODEL_DIR)/cross_check.py $(addprefix $(CASES_DIR)/,$(filter-out rf_%,$(JOB_FAULT_CASES))) && \
+	  $(PYTHON) $(MODEL_DIR)/check_runform_cases.py $(addprefix $(CASES_DIR)/,$(filter rf_%,$(JOB_FAULT_CASES))) \
+	  && echo "PASS test-model-job-faults"'
