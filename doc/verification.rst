@@ -1050,7 +1050,7 @@ the event. Otherwise the job fails its check.
    * - ``rf_table_slverr``
      - A run formation of 2 x 8,192 + 50 entries of 32 bytes whose run-table burst answers ``SLVERR`` must fail with unit 6, ``WR_RESP``, run 0, offset 0 and flag [0], and write a checkpoint with ``tiles_done`` 3. Its resume must read nothing from the input region, write the whole run table again and complete good.
    * - ``wr_fault_offsets``
-     - A merge of 16 runs of 32-byte entries meets ``SLVERR``, ``DECERR`` and a withheld B on one output burst each, in turn. Each job must end with ``WR_RESP`` or ``WR_TIMEOUT`` and the run and entry offset of the failed burst's first entry (``burst_first_entry()`` of the model).
+     - A merge of 16 runs of 32-byte entries meets ``SLVERR``, ``DECERR`` and a B held past ``TIMEOUT`` (``wr_late``) on one output burst each, in turn. A withheld B (``wr_nob``) would not do for a burst before the last, because the memory model answers the later bursts of the ID without it, so the time-out falls on the final burst. Each job must end with ``WR_RESP`` or ``WR_TIMEOUT`` and the run and entry offset of the failed burst's first entry (``burst_first_entry()`` of the model).
 
 ``make test-model-job-faults`` writes these cases again into the build folder,
 compares them with the committed files and cross-checks them with NumPy.

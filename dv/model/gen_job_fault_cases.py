@@ -113,8 +113,13 @@ def case_out_bursts(name, seed):
     lengths = [plan.rng.randint(20, 60) for _ in range(16)]
     plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
     plan.case.timeout = 6_000
+    plan.case.checks.append("check_write_ids 1")
+    plan.counters = {"WR_TIMEOUT": 1}
+
+    # Hold the last B past TIMEOUT rather than withhold it. The memory model would answer
+    # the later bursts of the ID without it, and the time-out would then fall on the final burst.
     faults = [(0.3, "wr_bresp", RESP_SLVERR, WR_RESP), (0.55, "wr_bresp", RESP_DECERR, WR_RESP),
-              (0.8, "wr_nob", None, WR_TIMEOUT)]
+              (0.8, "wr_late", 0, WR_TIMEOUT)]
     for fraction, kind, value, code in faults:
         offset = plan.out_at(fraction)
         run, index = burst_first_entry(plan.result, offset // 256)
@@ -122,9 +127,9 @@ def case_out_bursts(name, seed):
             raise ValueError("pick a burst whose first entry is not entry 0 of run 0")
         plan.add(Attempt(failed(UNIT_WRITE, code, run, index),
                          arms=[Arm(kind, plan.desc.out_addr + offset, value)]))
+        fault = "B held past TIMEOUT" if kind == "wr_late" else "BRESP %d" % value
         plan.case.notes.append("%s on the output burst at offset %d, whose first entry is "
-                               "entry %d of run %d" % (kind if value is None else "BRESP %d" % value,
-                                                       offset, index, run))
+                               "entry %d of run %d" % (fault, offset, index, run))
     plan.add(Attempt(GOOD_RECORD))
     plan.case.notes.append("each fault ends its job with the run and entry offset of the "
                            "failed burst's first entry, and the last resume is good")
