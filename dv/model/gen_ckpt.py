@@ -13,7 +13,8 @@ from keynorm import BYTES, UNSIGNED, Column
 from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DESC_BAD, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
                    PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS, RUN_BAD,
                    RECORD_CKPT_WRITTEN, UNIT_INTEGRITY, UNIT_JOB, UNIT_READ, UNIT_WRITE,
-                   WR_RESP, WR_TIMEOUT, Options, checkpoint_bytes, merge_job)
+                   OUT_BURST, WR_RESP, WR_TIMEOUT, Options, burst_first_entry,
+                   checkpoint_bytes, merge_job)
 
 GENERATOR = "python3 dv/model/gen_ckpt.py"
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
@@ -157,7 +158,7 @@ class CkptCase:
 
     def first_of_burst(self, addr):
         """Run and offset of the first entry of the output burst at an address."""
-        return self.entry_at((addr - self.desc.out_addr) // self.entry_bytes)
+        return burst_first_entry(self.result, (addr - self.desc.out_addr) // OUT_BURST)
 
     def add(self, attempt):
         self.attempts.append(attempt)

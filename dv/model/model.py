@@ -421,7 +421,7 @@ def merge_job(memory, desc, faults, options):
     else:
         record.unit, record.code = UNIT_WRITE, WR_TIMEOUT
         result.counters["WR_TIMEOUT"] = 1
-    record.run, record.offset = result.order[burst * OUT_BURST // entry_bytes]
+    record.run, record.offset = burst_first_entry(result, burst)
     record.in_count, record.in_sum = total, total_sum
     last_burst = burst == -(-len(stream) // OUT_BURST) - 1
     if last_burst:
