@@ -1088,18 +1088,17 @@ placement have no wire load and no buffering of high-fanout nets.
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The latest full-size run (``make synth JOBS=2``) is the third attempt at
-closing timing in the RTL. It was made on the RTL with the tree's leaf
-arrival registers and channel copies and with the job sequence and read
-completion on plain ports, which the flow's ``check -assert`` needs (two
-kept modules drove the same interface fields before). It shared the machine
-with two unit layouts and test builds, took 1 hour 13 minutes with a peak of
-6.5 GB, and holds 1,767,814 cells, 247,429 flip-flops and 3,327 macros.
-One endpoint fails. The worst register path is -28.9 ps, from ``q_chan`` of
-the level-12 cell through a buffer of 640.5 ps in the level-11 store, which
-also carries the store's macro read address, to the wake match of the
-level-11 cell. The path is load-bound, so buffering in placement is expected
-to remove it, but it has not been laid out. The second attempt failed by
+The latest full-size run (``make synth JOBS=2``) is the fourth attempt at
+closing timing in the RTL. It was made on the RTL before the reset
+distribution and the job engine, run former and write manager mends, which
+change no tree path. It shared the machine with unit layouts and test builds,
+took 1 hour 3 minutes with a peak of 5.1 GB, and holds 1,768,955 cells,
+248,485 flip-flops and 3,327 macros. One endpoint fails. The worst register
+path is -20.6 ps, from ``q_chan`` of the level-12 cell through a buffer of
+640.4 ps in the level-11 store, which also carries the store's macro read
+address, to the wake match of the level-11 cell. The path is load-bound, so
+buffering in placement is expected to remove it, but it has not been laid
+out. The third attempt failed on the same endpoint by 28.9 ps, the second by
 574.6 ps over 295 endpoints and the first by 10,673.9 ps.
 
 .. list-table:: ``make synth``, ``LEVELS=12``, by unit
@@ -1112,82 +1111,82 @@ to remove it, but it has not been laid out. The second attempt failed by
      - Worst register path, ps
      - Failing endpoints
    * - ``u_staging``
-     - 542,435
-     - 50,438
+     - 538,069
+     - 51,494
      - 1,930
-     - 35.0
+     - 34.9
      - 0
    * - ``u_read_sched``
-     - 245,903
+     - 246,493
      - 29,533
      - 158
-     - 349.7
+     - 428.1
      - 0
    * - ``u_run_former``
-     - 165,142
+     - 165,185
      - 50,346
      - 31
      - 28.1
      - 0
    * - ``u_tree`` level 4
-     - 132,633
+     - 133,023
      - 24,449
      - 0
-     - 815.8
+     - 754.6
      - 0
    * - ``u_integrity``
-     - 116,230
+     - 118,121
      - 13,043
      - 119
      - 51.2
      - 0
    * - ``u_tree`` levels 1 to 3
-     - 166,490
+     - 167,477
      - 29,742
      - 0
-     - 979.7 to 1,182.5
+     - 1,001.9 to 1,158.3
      - 0
    * - ``u_tree`` levels 5 to 10
-     - 164,448
+     - 165,093
      - 16,939
      - 262
-     - 491.1 to 850.3
+     - 447.1 to 858.0
      - 0
    * - ``u_tree`` level 11
-     - 24,516
+     - 24,544
      - 1,892
      - 256
-     - -28.9
+     - -20.6
      - 1
    * - ``u_tree`` level 12
-     - 29,455
+     - 29,837
      - 3,079
      - 384
-     - 69.0
+     - 43.0
      - 0
    * - ``u_tree`` links, control and glue
-     - 5,489
+     - 5,624
      - 365
      - 0
-     - 1,039.1 to 1,746.5
+     - 1,080.2 to 1,719.0
      - 0
    * - ``u_ckpt``
-     - 66,824
+     - 67,177
      - 8,929
      - 112
-     - 79.2
+     - 125.0
      - 0
    * - ``u_write_mgr``
-     - 40,421
+     - 40,373
      - 6,751
      - 18
-     - 325.7
+     - 363.0
      - 0
    * - ``u_job_engine``
-     - 36,761
+     - 36,663
      - 5,521
      - 5
-     - 680.2
+     - 644.1
      - 0
    * - ``u_out_asm``
      - 20,998
@@ -1196,14 +1195,14 @@ to remove it, but it has not been laid out. The second attempt failed by
      - 183.7
      - 0
    * - ``u_csr`` and the top
-     - 10,069
+     - 10,278
      - 1,639
      - 0
      - 1,605.4
      - 0
 
 ``make syn-units`` also counts the cells of the five largest units by kind.
-In ``u_staging`` the forecast tree (21,954 flip-flops and 260 macros), the
+In ``u_staging`` the forecast tree (23,010 flip-flops and 260 macros), the
 payload banks (19,599 flip-flops and 240 macros) and the key slots (768
 macros) dominate, and the normalizer holds 2,683 flip-flops. In
 ``u_read_sched`` the beat path holds 61,019 XOR gates, which are the CRC-64
@@ -1397,8 +1396,8 @@ BC, all 2,728 nets routed and no DRC violation.
 Known limitations
 -----------------
 
-Full-size timing is not closed after three attempts (see Full-size
-synthesis). One load-bound endpoint of tree level 11 fails by 28.9 ps
+Full-size timing is not closed after four attempts (see Full-size
+synthesis). One load-bound endpoint of tree level 11 fails by 20.6 ps
 before placement. Levels 11 and 12 keep only 41.3 and 65.1 ps in their unit
 runs, each through a gate of over 1,000 ps on a heavily loaded net.
 
