@@ -7,7 +7,7 @@ TREE_F := rtl/tree.f
 TREE_WRAP := dv/formal/tree/ibs_tree_formal.sv
 TREE_SYN_WRAP := dv/unit/tree/ibs_tree_level_syn.sv
 TREE_BUILDS := 3,1,4 8,7,132 12,7,132
-TREE_PROOFS := sorted conserve fifo latency
+TREE_PROOFS := sorted conserve fifo shallow shallow_full settled latency
 
 lint-tree:
 	@for b in $(TREE_BUILDS); do \

@@ -248,6 +248,18 @@ module ibs_tree_formal #(
     for (int unsigned r = 0; r < NRUN; r++) begin
       assume (f_len[r] <= 4'd4);
     end
+`ifdef FULL_JOB
+    // Send four runs of four keys, one run per step after the start, so that a settled tree
+    // with keys left in the shallow cell comes within reach of a bounded proof
+    assume (f_runs == 4'(F_RUNS));
+    for (int unsigned r = 0; r < F_RUNS; r++) begin
+      assume (f_len[r] == 4'd4);
+    end
+    assume (avail_valid == (f_step > F_START && f_step <= F_START + 6'(F_RUNS)));
+    if (avail_valid) begin
+      assume (avail_run == LEVELS'(f_step - F_START - 6'd1));
+    end
+`endif
     for (int unsigned r = 0; r < F_RUNS; r++) begin
       for (int unsigned p = 0; p < 3; p++) begin
         assume (f_key[r][p] <= f_key[r][p+1]);
@@ -331,8 +343,7 @@ module ibs_tree_formal #(
   end
 `endif
 
-`ifdef PROOF_FIFO
-  // Mirror the leaf run state from arrivals and pops
+  // Mirror the leaf run state from arrivals and pops, which the FIFO and settled-tree proofs read
   logic [NRUN-1:0][3:0] f_avail;
   logic [NRUN-1:0] f_last;
 
@@ -353,6 +364,31 @@ module ibs_tree_formal #(
     end
   end
 
+`ifdef PROOF_FIFO
+  // Check FIFO bounds
+  for (genvar k = 1; k < LEVELS; k++) begin : g_f_fifo
+    localparam int unsigned DEPTH = k <= DEEP_LEVELS ? 8 : 2;
+    always @(posedge clk) begin
+      if (!f_first) begin
+        for (int unsigned i = 0; i < 2 ** ((k > 1 ? k - 1 : 1) + 1); i++) begin
+          assert (4'(u_tree.g_level[k].g_store.u_store.g_flop.count[i]) <= 4'(DEPTH));
+        end
+        if (u_tree.g_level[k].g_store.u_store.pop_valid) begin
+          assert (u_tree.g_level[k].g_store.u_store.g_flop.count[
+              u_tree.g_level[k].g_store.u_store.pop_idx] != '0);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!f_first && u_tree.g_level[LEVELS].g_leaf.u_src.pop_valid) begin
+      assert (f_avail[u_tree.g_level[LEVELS].g_leaf.u_src.pop_idx] != '0);
+    end
+  end
+`endif
+
+`ifdef PROOF_SHALLOW
   // Settle once every leaf is ready and nothing is owed or queued below the boundary
   logic f_leaf_ready;
   logic f_lower_quiet;
@@ -395,32 +431,29 @@ module ibs_tree_formal #(
     end
   end
 
-  // Check FIFO bounds and shallow deferrals once settled
-  for (genvar k = 1; k < LEVELS; k++) begin : g_f_fifo
-    localparam int unsigned DEPTH = k <= DEEP_LEVELS ? 8 : 2;
+  // Defer no request in a shallow cell once settled
+  for (genvar k = DEEP_LEVELS + 1; k < LEVELS; k++) begin : g_shallow
     always @(posedge clk) begin
-      if (!f_first) begin
-        for (int unsigned i = 0; i < 2 ** ((k > 1 ? k - 1 : 1) + 1); i++) begin
-          assert (4'(u_tree.g_level[k].g_store.u_store.g_flop.count[i]) <= 4'(DEPTH));
-        end
-        if (u_tree.g_level[k].g_store.u_store.pop_valid) begin
-          assert (u_tree.g_level[k].g_store.u_store.g_flop.count[
-              u_tree.g_level[k].g_store.u_store.pop_idx] != '0);
-        end
-      end
-    end
-    if (k > DEEP_LEVELS) begin : g_shallow
-      always @(posedge clk) begin
-        if (!f_first && f_settled_for >= 6'(SETTLE)) begin
-          assert (!(u_tree.g_level[k].u_cell.defer && !u_tree.g_level[k].u_cell.c2.retry));
-        end
+      if (!f_first && f_settled_for >= 6'(SETTLE)) begin
+        a_shallow :
+        assert (!(u_tree.g_level[k].u_cell.defer && !u_tree.g_level[k].u_cell.c2.retry));
       end
     end
   end
 
+  // Reach the settled tree and a request decided in the first shallow cell after it
+  logic f_settled;
+  logic f_shallow_req;
+
+  assign f_settled = f_settled_for >= 6'(SETTLE);
+  assign f_shallow_req = (u_tree.g_level[DEEP_LEVELS+1].u_cell.serve
+      || u_tree.g_level[DEEP_LEVELS+1].u_cell.defer)
+      && !u_tree.g_level[DEEP_LEVELS+1].u_cell.c2.retry;
+
   always @(posedge clk) begin
-    if (!f_first && u_tree.g_level[LEVELS].g_leaf.u_src.pop_valid) begin
-      assert (f_avail[u_tree.g_level[LEVELS].g_leaf.u_src.pop_idx] != '0);
+    if (!f_first) begin
+      c_settled : cover (f_settled);
+      c_shallow_req : cover (f_settled && f_shallow_req);
     end
   end
 `endif
