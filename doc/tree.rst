@@ -1176,8 +1176,8 @@ stops comparing its table model from the cycle in which a table word fails
 its parity until the next flush, because the job then ends and its state is
 no longer used.
 
-``make formal-tree`` runs four SymbiYosys proofs on ``LEVELS`` = 3,
-``DEEP_LEVELS`` = 1 and ``KEY_W`` = 4 through the wrapper
+``make formal-tree`` runs six SymbiYosys proofs and one cover run on
+``LEVELS`` = 3, ``DEEP_LEVELS`` = 1 and ``KEY_W`` = 4 through the wrapper
 ``dv/formal/tree/ibs_tree_formal.sv``. The environment starts one merge job of
 up to four runs with one chunk of up to four keys each, delivered in any order
 and at any time. The job starts in step 5, once the leaf has swept its four
@@ -1196,8 +1196,17 @@ table words after reset. Every proof is bounded model checking.
      - Every entry once with its own key, only granted entries, the finished entry after all of them
      - 31
    * - ``fifo``
-     - No FIFO overflow or empty pop, no shallow deferral once settled
+     - No FIFO overflow or empty pop
      - 29
+   * - ``shallow``
+     - No request deferred in a shallow cell once the tree is settled (``a_shallow``), not reached at this depth
+     - 48
+   * - ``shallow_full``
+     - ``a_shallow`` in a job of four runs of four keys, sent in steps 6 to 9
+     - 62
+   * - ``settled``
+     - Cover of the settled tree (``c_settled``) and of a request decided in the shallow cell after it (``c_shallow_req``), in the job of ``shallow_full``
+     - 62
    * - ``latency``
      - Root output latency of 3 cycles
      - 35
@@ -1205,15 +1214,40 @@ table words after reset. Every proof is bounded model checking.
 The ``sorted``, ``conserve`` and ``latency`` depths are those of the earlier
 flop-table build plus five steps, four for the later start and one for the
 longer leaf pipeline, so they cover the same part of a job: the fill and the
-first outputs. The ``fifo`` proof did not finish within 600 seconds at depth
-39 and runs to depth 29 instead (about 310 seconds). On the earlier build a
-settled tree was first reachable at step 28, which is step 33 on this one, so
-at depth 29 the settled part of the ``fifo`` proof is most likely vacuous and
-only its overflow and empty-pop checks carry weight. The step at which each
-event is first reachable has not been measured again on this build.
-Each proof uses ``abc bmc3`` and must finish within 600 seconds, or ``make
-formal-tree`` fails. On a machine loaded with other builds, the ``conserve``
-proof needed 204 seconds of solver time up to depth 31 and the ``fifo`` proof
-583 seconds of wall time, so both are close to the limit there. The wrapper
-ties the job opcode to merge, which lets synthesis remove the run-formation
-state that the proofs do not reach.
+first outputs. The ``fifo`` proof runs to depth 29.
+
+The ``shallow`` and ``shallow_full`` proofs check the rule of the stall
+predictor, that a shallow cell never serves from an empty FIFO. A request from
+the cell above must not be deferred in a shallow cell while the tree is
+settled, with settled defined as for the bound checker above (13 steps at this
+size, counted in ``f_settled_for``). A retry may still find an input empty.
+The assertion can fail only in a step in which cell 2 decides a request in a
+settled tree, which ``c_shallow_req`` covers. That step comes late, because
+cell 2 must first push the 8 entries that fill the root FIFO and still hold an
+unfinished input afterwards.
+
+In the free environment ``c_settled`` is first reached in step 35, with every
+run empty, and ``c_shallow_req`` written as an assertion held in every step up
+to 52 in a bounded run of its own. The first request in a settled tree
+therefore comes in step 53 or later, and the ``shallow`` proof, at depth 48,
+checks ``a_shallow`` on no request at all. It would need a depth of at least
+54. With a deeper bound, ``tree_shallow.sby`` had checked every step up to 52
+after 45 minutes on a machine with a load of about 20 on 8 cores, and each
+step cost more than the one before, so ``dv/known_issues.txt`` lists the
+proof.
+
+The ``shallow_full`` proof reaches the property for one job shape. Its
+environment (``FULL_JOB`` in the wrapper) sends four runs of four keys, one
+run per step after the start, and leaves the keys and the output requests
+free. The ``settled`` cover run, in the same job, reaches ``c_shallow_req`` in
+step 59, which is the first step in which ``a_shallow`` can fail there. The
+depth of 62 checks that step and the two after it. In a copy of the RTL whose
+stall predictor releases every request without looking at its window,
+``shallow_full`` fails in step 59 with a request deferred in cell 2.
+
+The proofs use ``abc bmc3`` and the cover run uses ``smtbmc`` with yices. Each
+must finish within 600 seconds, or ``make formal-tree`` fails. On a machine
+loaded with other builds, the ``conserve`` proof needed 204 seconds of solver
+time up to depth 31, so it is close to the limit there. The wrapper ties the
+job opcode to merge, which lets synthesis remove the run-formation state that
+the proofs do not reach.

@@ -1864,7 +1864,8 @@ Formal proofs
 with ``-j``, and prints one verdict per proof with its wall-clock and CPU
 time. Every proof but one is bounded model checking to the depth below.
 ``formal-forecast-once`` is a k-induction proof, which holds without a bound
-on the trace. A proof passes only when SymbiYosys reports ``PASS`` within
+on the trace. ``formal-tree-settled`` is a cover run, which passes only when
+every cover is reached. A proof passes only when SymbiYosys reports ``PASS`` within
 ``FORMAL_TIMEOUT`` (600 seconds unless you set it), so a counterexample, an
 undecided proof, a time-out and a crash all fail it. The verdicts and logs go
 to ``build/formal/results/``. ``make formal-tree`` and ``make formal-read``
@@ -1890,9 +1891,27 @@ still run the proofs alone.
      - 31
    * - ``formal-tree-fifo``
      - As above
-     - No FIFO overflow or empty pop, no shallow deferral once settled
+     - No FIFO overflow or empty pop
      - ``abc bmc3``
      - 29
+   * - ``formal-tree-shallow``
+     - As above
+     - No shallow deferral once settled, not reached. No request is decided
+       in a settled tree before step 53, so the proof would need a depth of at
+       least 54 (known issue).
+     - ``abc bmc3``
+     - 48
+   * - ``formal-tree-shallow_full``
+     - As above, with one job of four runs of four keys sent in steps 6 to 9
+     - No shallow deferral once settled, first reachable in step 59
+     - ``abc bmc3``
+     - 62
+   * - ``formal-tree-settled``
+     - As ``formal-tree-shallow_full``
+     - Cover of the settled tree and of a request decided in the shallow cell
+       after it, reached in step 59
+     - ``smtbmc yices``
+     - 62
    * - ``formal-tree-latency``
      - As above
      - Root output latency of 3 cycles
@@ -1997,6 +2016,34 @@ alone, and the other two ran side by side after it.
      - pass (12 steps)
      - 44 s
      - 17 s
+
+The ``fifo`` proof and the proofs and cover run of the settled tree were last
+run through their make targets with ``nice``, beside other builds at a load
+of 4 to 20 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Verdict
+     - Wall clock
+     - CPU
+   * - ``make formal-tree-fifo``
+     - pass (29 steps)
+     - 159 s
+     - 52 s
+   * - ``make formal-tree-shallow``
+     - pass (48 steps, property not reached)
+     - 233 s
+     - 166 s
+   * - ``make formal-tree-shallow_full``
+     - pass (62 steps)
+     - 203 s
+     - 200 s
+   * - ``make formal-tree-settled``
+     - pass (both covers in step 59)
+     - 94 s
+     - 92 s
 
 Mutants
 -------

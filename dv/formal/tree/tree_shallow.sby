@@ -1,7 +1,7 @@
-# Bounded at 48 steps, which is short of the property. The shallow cell first decides a request
-# in a settled tree after step 52 (c_shallow_req in tree_settled.sby), so a_shallow is not
-# checked on any request. Each step past 48 costs more than the one before, and step 52 took
-# 15 minutes of CPU alone.
+# Bounded at 48 steps, which is short of the property. No request is decided in the shallow
+# cell of a settled tree before step 53 (c_shallow_req held as an assertion up to step 52), so
+# a_shallow is checked on no request. The depth would have to be at least 54, and a run with a
+# deeper bound took 45 minutes on a loaded machine to check the steps up to 52.
 [options]
 mode bmc
 depth 48

@@ -1,7 +1,7 @@
 # Bounded at 62 steps with the job held to four runs of four keys, sent in steps 6 to 9
 # (FULL_JOB). In this job the shallow cell first decides a request in a settled tree in step 59
 # (c_shallow_req in tree_settled.sby), the first step in which a_shallow can fail, so the depth
-# checks that step and the two after it. Each further step costs about twice the one before.
+# checks that step and the two after it. Each further step costs two to three times the one before.
 [options]
 mode bmc
 depth 62

@@ -208,6 +208,11 @@ with the reasons given there and do not fail the run.
   `test-top-fcst_equal_64b` and `test-top-fcst_presorted_64b` measure 0.0147
   against the derived 0.014733 (`make trace-top-fcst_equal_64b` shows each
   stage).
+- The stall predictor's rule, no request deferred in a shallow cell once the
+  tree is settled, is proved in one job shape only (`formal-tree-shallow_full`,
+  four runs of four keys, 62 steps). In the free environment the first
+  request in a settled tree comes after step 52, and `formal-tree-shallow`
+  stops at 48 steps, so it does not reach its property (`doc/tree.rst`).
 - The forecast proof (`formal-forecast-once`) is an unbounded k-induction at
   `LEVELS` 2 and assumes that the move queue never overflows, which the bound
   checker asserts in simulation at every size. The pool proof
