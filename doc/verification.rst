@@ -1913,7 +1913,7 @@ still run the proofs alone.
      - ``smtbmc yices``
      - 62
    * - ``formal-tree-latency``
-     - As above
+     - As ``formal-tree-sorted``
      - Root output latency of 3 cycles
      - ``abc bmc3``
      - 35
