@@ -1229,7 +1229,8 @@ unfinished input afterwards.
 In the free environment ``c_settled`` is first reached in step 35, with every
 run empty, and ``c_shallow_req`` written as an assertion held in every step up
 to 52 in a bounded run of its own. The first request in a settled tree
-therefore comes in step 53 or later, and the ``shallow`` proof, at depth 48,
+therefore comes in step 53 or later (and by step 59, as the job of
+``shallow_full`` below shows), and the ``shallow`` proof, at depth 48,
 checks ``a_shallow`` on no request at all. It would need a depth of at least
 54. With a deeper bound, ``tree_shallow.sby`` had checked every step up to 52
 after 45 minutes on a machine with a load of about 20 on 8 cores, and each
