@@ -49,6 +49,9 @@ so you can keep editing the RTL while a run goes on.
    * - ``make test-ram-tile``
      - Checks the macro tiling against a reference model
      - ``build/results/test-ram-tile.log``
+   * - ``make sta-ports``
+     - Times the port budgets of the SDC on a stand-in netlist at WC and BC (see Timing constraints)
+     - standard output
 
 ``SYN_LEVELS``, ``PNR_TARGET`` (for example ``grt`` to stop after global
 routing), ``SYN_PATHS`` (paths listed per unit) and ``ELAB_UNITS_LEVELS`` can
@@ -590,33 +593,77 @@ libraries use picoseconds.
    * - Constraint
      - Value
    * - Clock ``core_clk``
-     - 2,222 ps (450 MHz), 50 ps uncertainty, 280 ps ideal latency until the clock tree is built
-   * - Virtual clock ``port_clk``
-     - 2,222 ps, 280 ps source latency, reference for the input delays
+     - 2,222 ps (450 MHz), 50 ps uncertainty
+   * - Reference of the port delays
+     - the clock pin of one flip-flop of the design, the first by name
    * - Input delay, maximum and minimum
      - 667 ps and 111 ps (30 % and 5 % of the period)
    * - Output delay, maximum and minimum
      - 667 ps and 44 ps (30 % and 2 % of the period)
+   * - Input-to-output budget
+     - 838.8 ps, the period less both maximum delays and the uncertainty
    * - Input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 2 fF
 
-The block that drives an input launches it from its own clock tree, which is
-about as deep as the tree of this block (280 ps at the WC corner after clock
-tree synthesis of ``ibs_key_norm``). Input delays are therefore referred to
-``port_clk``, which carries that insertion delay as source latency, so hold
-repair does not pad input paths. Before clock tree synthesis, ``core_clk``
-carries the same 280 ps as ideal latency. Output delays stay on ``core_clk``,
-because the tree is shorter at the BC corner (about 200 ps in
-``ibs_key_norm``) and a fixed latency on the capturing side would make hold
-repair pad every output path.
+The block on the other side of a port runs on a clock tree as deep as the
+tree of this block, at every corner. Every input and output delay is
+therefore given with ``-reference_pin``, counted from the arrival of
+``core_clk`` at a flip-flop of the design. Before clock tree synthesis that
+arrival is the ideal clock edge. Once the tree is propagated it is the
+insertion delay of the tree at the corner being timed, so a hold check at a
+port sees exactly the minimum delay against the same clock edge as the
+flip-flop behind it, and a path from an input to an output keeps 838.8 ps at
+WC and at BC. The skew between the reference flip-flop and the other
+flip-flops of a unit is not modelled and enters every port check as it is.
+
+``make sta-ports`` reads the SDC with OpenSTA on a stand-in netlist of
+ASAP7 cells (``syn/check/port_standin.v``: six ``BUFx4`` as the clock tree, a
+``DFFHQNx1`` from an input, an ``INVx1`` to an output and a ``BUFx2`` from an
+input to an output) with ``core_clk`` propagated, at the RVT SS and FF
+libraries, and fails when a figure below is more than 5 ps off its budget.
+The 5 ps cover the spread between the early and late clock arrival at the
+reference pin. The target is not part of ``make test``.
+
+.. list-table:: ``make sta-ports``, in ps
+   :header-rows: 1
+
+   * - Corner
+     - Clock at the flip-flop
+     - Input minimum delay seen, hold slack
+     - Output minimum delay seen, hold slack
+     - Input-to-output budget, slack through ``BUFx2``
+   * - WC
+     - 184.1
+     - 108.5, 42.0
+     - 47.0, 84.1
+     - 838.8, 805.8
+   * - BC
+     - 95.5
+     - 110.1, 50.6
+     - 45.5, 36.7
+     - 838.8, 823.7
 
 Every port other than ``clk`` carries a minimum and a maximum delay, and
 ``make pnr-report`` checks this on the constraints that the flow writes back
-for every unit. The synthesis timing report leaves out paths from ``rst_n``,
-because the reset net is unbuffered until placement. This false path, set in
-``syn/timing.tcl``, is the only timing exception. The period is set in a
-variable named ``clk_period``, because the flow reads the ABC delay target
-from a line of that form.
+for every unit. The period is set in a variable named ``clk_period``, because
+the flow reads the ABC delay target from a line of that form.
+
+Before clock tree synthesis the clock is ideal and reaches every flip-flop
+at the same time, so a unit run of ``make synth`` gives the budgets of the
+layout. ``make synth SYN_TOP=ibs_read_ctrl
+SYN_PARAMS="" SYN_LEVELS=8 JOBS=2`` again misses setup by 82.2 ps on 3
+endpoints, on the path from ``beat_slot`` to ``slverr``, ``decerr`` and
+``fail``, which needs 921.0 ps of the 838.8 ps. ``make synth
+SYN_TOP=ibs_rf_fetch_wrap SYN_PARAMS="LEVELS 8 GROUPS 64 TILE_W 32"
+SYN_EXTRA=dv/unit/runform/ibs_rf_fetch_wrap.sv SYN_LEVELS=8 JOBS=2`` keeps
+77.1 ps on its input-to-output path from ``tiles_out`` to ``alloc_valid``.
+Both paths keep the same 838.8 ps after clock tree synthesis, so
+``rf_fetch`` is expected to meet setup in layout and ``read_ctrl`` to miss it
+unless buffering shortens its slowest gate (see Layouts).
+
+The synthesis timing report leaves out paths from ``rst_n``, because the
+reset net is unbuffered until placement. This false path, set in
+``syn/timing.tcl``, is the only timing exception.
 
 Memory macros
 -------------

@@ -95,6 +95,14 @@ test-ram-tile:
 	  syn/models/ibs_fake_macros.sv syn/check/tb_ram_tile.sv --top-module tb_ram_tile -o tb && \
 	  $(BUILD)/ram_tile/tb +verilator+seed+1 +verilator+rand+reset+2'
 
+# Port budgets of the SDC on a stand-in netlist at both corners
+.PHONY: sta-ports
+
+sta-ports:
+	@echo "== OpenSTA on syn/check/port_standin.v with syn/ibs.sdc"
+	IBS_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM IBS_STANDIN=$(abspath syn/check/port_standin.v) \
+	  IBS_SDC=$(abspath syn/ibs.sdc) sta -no_init -no_splash -exit syn/check/port_timing.tcl
+
 # Summary of a layout run, failing on a missing or unreadable report
 PNR_REPORT_DIR ?= $(PNR_DIR)
 
