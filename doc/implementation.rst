@@ -661,9 +661,25 @@ Both paths keep the same 838.8 ps after clock tree synthesis, so
 ``rf_fetch`` is expected to meet setup in layout and ``read_ctrl`` to miss it
 unless buffering shortens its slowest gate (see Layouts).
 
-The synthesis timing report leaves out paths from ``rst_n``, because the
-reset net is unbuffered until placement. This false path, set in
-``syn/timing.tcl``, is the only timing exception.
+Reset
+~~~~~
+
+``ibs_reset_fanout`` registers ``rst_n`` once at the top and copies it into
+one register per unit instance, marked ``(* keep *)`` so that synthesis does
+not merge the copies. Every unit therefore takes its reset from a register
+of its own over one net, and the layout of each unit times its own reset
+tree from its ``rst_n`` port with the input delay of the SDC. ``make
+synth`` times the port register and the copies. It cuts the reset paths at
+the ``rst_n`` pins of the units (``set_false_path -through`` in
+``syn/timing.tcl``), because each of these nets reaches thousands of
+flip-flops and is buffered only at placement. This cut is the only timing
+exception, and it needs the kept hierarchy, so ``syn/timing.tcl`` stops with
+an error on a flat netlist of ``ibs_top``. A unit run of ``make synth`` cuts
+the paths from its ``rst_n`` port for the same reason.
+
+Inside a split unit, the reset reaches the laid-out children and the glue
+through the glue's own nets, which no layout holds. These nets are timed by
+no run after placement, like the rest of the glue (see Layout units).
 
 Memory macros
 -------------

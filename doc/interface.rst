@@ -110,13 +110,31 @@ Reset
 
 ``rst_n`` resets every control register, counter, queue, table valid bit and
 state machine. RAM contents are not reset, and no behavior depends on them.
-While ``rst_n`` is low, every VALID and READY output of the three AXI ports is
-low and ``irq`` is low. In the first cycle after ``rst_n`` rises, every port
-accepts a transfer: ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``
-and ``m_axi_rd_rready`` may be high, and an AXI4-Lite access issued in that
-cycle completes normally. Because ``rst_n`` is also ARESETn of the attached
-interconnect and memories, a reset discards every outstanding read and write.
-A response that still arrives after the reset carries an ID that is not
+The block registers ``rst_n`` and copies it into one register per unit, and
+its AXI outputs are registers of the units, so the ports follow ``rst_n``
+three clock edges late. Counting the rising edges of ``clk`` at which
+``rst_n`` is sampled low or high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port behavior
+     - Edges
+   * - Every VALID and READY output of the three AXI ports and ``irq`` are low
+     - from the fourth edge that samples ``rst_n`` low up to the third edge that samples it high
+   * - Every port accepts a transfer
+     - from the fourth edge that samples ``rst_n`` high
+
+``rst_n`` must be held low for at least three edges. At the fourth edge that
+samples ``rst_n`` high, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``m_axi_rd_rready`` and ``m_axi_wr_bready`` are high,
+so an AXI4-Lite access or a response presented earlier is taken at that edge
+and an AXI4-Lite access completes normally. No port accepts a transfer at an
+earlier edge, while the logic behind it is still in reset. At the first three
+edges of a reset the units still run, and a VALID output can still be high.
+The attached interconnect and memories take no transfer then, because
+``rst_n`` is also their ARESETn, and a reset discards every outstanding read
+and write. A response that still arrives after the reset carries an ID that is not
 outstanding, so it is dropped and counted (``RD_STRAY`` or ``WR_STRAY``).
 
 The block has one clock domain, so there is no partial reset.

@@ -253,8 +253,8 @@ separately, in either order or together, and the write takes effect in the
 cycle after both are held, when no B response is waiting. A read takes
 effect in the cycle after AR is held, when no R response is waiting. While
 B or R is held back, one more AW, W and AR can be accepted. The READY
-outputs are the inverse of the held flags gated with ``rst_n``, so they are
-low during reset and high in the first cycle after it.
+outputs are registers. They are low during reset and rise at the first clock
+edge after it, and each is low while its AW, W or AR is held.
 
 The following rules are not fixed by the interface specification. Your
 driver can rely on them in this build.

@@ -389,9 +389,9 @@ issued, and every record is taken from ``rec`` and ended with ``rec.err`` at
 its last beat. The job engine fetches no further descriptor, and
 ``STATUS.WR_IDS_RETIRED`` shows the state.
 
-**B.** ``BREADY`` follows ``rst_n`` directly, so it is low only during reset
-and a B in the first cycle after reset is taken. A B is sorted by its ID as
-follows.
+**B.** ``BREADY`` is ``rst_n`` registered, so it is low during reset and
+rises at the first clock edge after it. A B waiting then is taken at the next
+edge. A B is sorted by its ID as follows.
 
 .. list-table::
    :header-rows: 1

@@ -208,8 +208,8 @@ A beat of a stale ID never reaches staging, so it never writes a payload line
 that the next job may own.
 
 R beats are registered before the ID-table lookup, so ``RREADY`` depends only
-on the room left in a six-entry beat FIFO. ``RREADY`` is high in the first
-cycle after reset. The beat path reads and corrects the ID-table entry of the
+on the room left in a six-entry beat FIFO. ``RREADY`` is low during reset
+and rises at the first clock edge after it. The beat path reads and corrects the ID-table entry of the
 beat's tag and queues the beat for staging. The beat FIFO stalls only while
 staging holds ``beat.ready`` low. After a beat leaves on ``beat``, the
 CRC-64 of each counted entry is formed and added to the tag's partial sum.

@@ -35,9 +35,9 @@ Test plan
      - ``test-top-wr_bresp_err``, ``test-top-eq_full``
    * - A resume of a checkpoint area that holds no valid checkpoint
      - ``test-top-unsupported_resume``
-   * - Reset in mid-traffic and an access in the first cycle after reset
+   * - Reset in mid-traffic, and an access waiting as reset ends that the ports take at the first edge at which they accept and never earlier
      - ``test-top-reset-mid``, ``test-top-reset-first``, unit benches
-   * - Reset while the read port, the write port or the AXI-Lite port is busy, late responses on each AXI4 port in the first cycle after reset (``RD_STRAY``, ``WR_STRAY``), then a correct run
+   * - Reset while the read port, the write port or the AXI-Lite port is busy, late responses on each AXI4 port waiting as reset ends and taken at the first edge at which the ports accept (``RD_STRAY``, ``WR_STRAY``), then a correct run
      - ``test-top-reset-rd``, ``test-top-reset-wr``, ``test-top-reset-wr-nolate``, ``test-top-reset-axil``
    * - A B that times out and arrives late during the drain or during the next job, counted in ``WR_STRAY``, with the checkpoint and the next job checked, and a late B with later bursts of its ID waiting behind it
      - ``test-top-ckpt_wr_late_drain``, ``test-top-ckpt_wr_late_next``, ``test-top-ckpt_wr_late_mid``
@@ -123,7 +123,7 @@ Test plan
      - ``test-top-ckpt_codes_out``
    * - An uncorrectable group assembly buffer word (``RF_ECC``) in a run-formation job and in the resume of a job preempted in tile 1, each record naming the absolute tile and the entry offset, then a good resume
      - ``test-top-rf_gab_ecc2``, ``test-top-rf_gab_ecc2_resumed``
-   * - Reset during a checkpoint write and an access in the first cycle after it
+   * - Reset during a checkpoint write and an access taken at the first edge at which the ports accept
      - ``test-top-ckpt_reset_write``
    * - A double-bit error in a staging slot mid-job and another in the resumed job, then a good resume
      - ``test-top-ckpt_pay_ecc``

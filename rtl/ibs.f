@@ -8,4 +8,5 @@
 -f rtl/ckpt.f
 -f rtl/job.f
 -f rtl/csr.f
+rtl/top/ibs_reset_fanout.sv
 rtl/top/ibs_top.sv

@@ -34,9 +34,20 @@ read_verilog $netlist
 link_design $::env(IBS_TOP)
 read_sdc $::env(IBS_SDC)
 
-# The synchronous reset reaches every control register through one net that
-# is only buffered at placement, so its paths are left to the layout flow.
-set_false_path -from [get_ports rst_n]
+# Cut the reset paths inside the units. A unit's reset reaches thousands of
+# flip-flops on one net that is buffered only at placement, and the layout of
+# the unit times it from its rst_n port with the input delay of the SDC. In
+# ibs_top the port register and its copies in ibs_reset_fanout stay timed.
+if {$::env(IBS_TOP) eq "ibs_top"} {
+  set unit_resets [get_pins -quiet */rst_n]
+  if {[llength $unit_resets] == 0} {
+    error "no unit rst_n pin found, the cut needs the kept hierarchy"
+  }
+  puts "reset paths cut at [llength $unit_resets] unit pins: [lsort [get_full_name $unit_resets]]"
+  set_false_path -through $unit_resets
+} else {
+  set_false_path -from [get_ports rst_n]
+}
 
 set paths_per_unit $::env(IBS_PATHS)
 

@@ -38,6 +38,8 @@ module ibs_axi_chk (
 );
   import ibs_pkg::*;
 
+  localparam int unsigned RESET_LATENCY = 3;
+
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned RING = 512;
@@ -185,13 +187,16 @@ module ibs_axi_chk (
   assign b_expected = wr_done_q[m_axi_wr_bid] != '0 || wr_late_q[m_axi_wr_bid] != '0;
   assign ar_id_busy = rd_busy_q[m_axi_rd_arid];
 
-  // Reset behavior
+  // Reset behavior. The ports follow rst_n RESET_LATENCY cycles late, so they
+  // are quiet from that many cycles into a reset until as long after it.
   rd_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !m_axi_rd_arvalid);
+  assert property (@(posedge clk) !rst_n [* RESET_LATENCY] |=> !m_axi_rd_arvalid [* RESET_LATENCY]);
   wr_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !m_axi_wr_awvalid && !m_axi_wr_wvalid);
+  assert property (@(posedge clk) !rst_n [* RESET_LATENCY] |=>
+      (!m_axi_wr_awvalid && !m_axi_wr_wvalid) [* RESET_LATENCY]);
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> (!rst_n -> !m_axi_rd_rready && !m_axi_wr_bready));
+  assert property (@(posedge clk) !rst_n [* RESET_LATENCY] |=>
+      (!m_axi_rd_rready && !m_axi_wr_bready) [* RESET_LATENCY]);
 
   // AR channel
   ar_stable :

@@ -27,6 +27,7 @@ module ibs_axil_chk (
   import ibs_pkg::*;
 
   localparam int unsigned CNT_W = 32;
+  localparam int unsigned RESET_LATENCY = 3;
 
   // Accepted requests against responses given
   logic [CNT_W-1:0] aw_count_q;
@@ -51,13 +52,16 @@ module ibs_axil_chk (
     end
   end
 
-  // Reset behavior
+  // Reset behavior. The ports follow rst_n RESET_LATENCY cycles late, so they
+  // are quiet from that many cycles into a reset until as long after it.
   resp_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) !rst_n [* RESET_LATENCY] |=>
+      (!s_axil_bvalid && !s_axil_rvalid) [* RESET_LATENCY]);
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> (!rst_n -> !s_axil_awready && !s_axil_wready && !s_axil_arready));
+  assert property (@(posedge clk) !rst_n [* RESET_LATENCY] |=>
+      (!s_axil_awready && !s_axil_wready && !s_axil_arready) [* RESET_LATENCY]);
   irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> (!rst_n -> !irq));
+  assert property (@(posedge clk) !rst_n [* RESET_LATENCY] |=> !irq [* RESET_LATENCY]);
 
   // Manager side holds its requests
   aw_stable :

@@ -24,7 +24,7 @@ module ibs_csr_chk (
 
   // Reset
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  assert property (@(posedge clk) !rst_n |=> !s_axil_awready && !s_axil_wready && !s_axil_arready);
   resp_low_after_reset :
   assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid && !irq);
 

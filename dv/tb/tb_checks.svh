@@ -6,14 +6,27 @@
   string reset_port = "";
   bit reset_watch = 1'b0;
   bit reset_seen_low = 1'b0;
+  int unsigned edges_low = 0;
+  int unsigned edges_high = 0;
   longint unsigned release_at = 0;
   longint first_stray_cycle = -1;
   int unsigned reset_quiet_cycles = 0;
 
-  // Check every VALID and READY output in every reset cycle after the first
+  // Count the edges since rst_n last changed
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edges_low  <= edges_high > 0 ? 1 : edges_low + 1;
+      edges_high <= 0;
+    end else begin
+      edges_high <= edges_high + 1;
+    end
+  end
+
+  // Check every VALID and READY output from RESET_LATENCY edges into the reset
+  // until the ports accept again
   always @(negedge clk) begin
-    if (reset_watch && !rst_n && reset_seen_low) begin
-      check_outputs_quiet($sformatf("in reset cycle %0d", reset_quiet_cycles + 2));
+    if (reset_watch && edges_low >= RESET_LATENCY && edges_high < RESET_LATENCY) begin
+      check_outputs_quiet($sformatf("%0d edges into reset and %0d after it", edges_low, edges_high));
       reset_quiet_cycles++;
     end
   end
@@ -91,18 +104,18 @@
     reset_watch = 1'b0;
     u_rd_mem.strays_after_reset = 1'b0;
     u_wr_mem.strays_after_reset = 1'b0;
-    if (reset_quiet_cycles < RESET_CYCLES - 2)
-      error($sformatf("outputs checked in %0d reset cycles only", reset_quiet_cycles));
+    if (reset_quiet_cycles < RESET_CYCLES)
+      error($sformatf("outputs checked in %0d cycles around the reset only", reset_quiet_cycles));
 
     // Late responses go out in the first cycle and must be dropped and counted
     strays = (port == "rd") ? u_rd_mem.strays_sent : u_wr_mem.strays_sent;
     if (late && port != "axil") begin
       if (strays == 0) error($sformatf("no late response was taken on the %s port", port));
-      else if (first_stray_cycle != longint'(release_at))
+      else if (first_stray_cycle != longint'(release_at + RESET_LATENCY - 1))
         error($sformatf(
-              "first late response taken in cycle %0d, the first cycle after reset is %0d",
+              "first late response taken in cycle %0d, the ports first accept in cycle %0d",
               first_stray_cycle,
-              release_at
+              release_at + RESET_LATENCY - 1
               ));
       expect_more(port == "rd" ? REG_RD_STRAY : REG_WR_STRAY, strays);
       progress($sformatf(

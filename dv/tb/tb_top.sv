@@ -9,6 +9,9 @@ module tb_top #(
   import ibs_pkg::*;
 
   localparam int unsigned RESET_CYCLES = 16;
+
+  // The ports follow rst_n this many clock edges late
+  localparam int unsigned RESET_LATENCY = 3;
   localparam int unsigned POLL_GAP = 128;
   localparam int unsigned SETTLE_CYCLES = 256;
   localparam int unsigned REPORT_EVERY = 20_000;
@@ -515,45 +518,62 @@ module tb_top #(
     longint unsigned release_cycle;
     logic [31:0] id_value;
     logic [1:0] bresp_first;
+    longint unsigned accept_cycle;
     @(negedge clk);
     rst_n = 1'b0;
     u_axil.idle();
-    repeat (2) @(negedge clk);
-    check_outputs_quiet("in the second reset cycle");
-    repeat (RESET_CYCLES - 2) @(negedge clk);
+    repeat (RESET_LATENCY) @(negedge clk);
+    check_outputs_quiet($sformatf("%0d cycles into reset", RESET_LATENCY));
+    repeat (RESET_CYCLES - RESET_LATENCY) @(negedge clk);
     check_outputs_quiet("at the end of reset");
     rst_n = 1'b1;
     @(negedge clk);
     release_cycle = cycle;
+    accept_cycle = release_cycle + RESET_LATENCY - 1;
     if (!first_access) begin
       progress("reset released");
       return;
     end
 
-    // Issue a read and a write in the first cycle out of reset
-    progress("reset released with an AXI-Lite read and write in the first cycle");
-    if (!m_axi_rd_rready) error("RREADY low in the first cycle after reset");
+    // Present a read and a write as soon as reset ends. Counting the cycle after
+    // the first edge with rst_n high as 0, the ports take them in cycle
+    // RESET_LATENCY - 1 and never earlier.
+    progress("reset released with an AXI-Lite read and write waiting");
     u_axil.read_issue(REG_ID);
     u_axil.write_issue(REG_IRQ_ENABLE, 32'h7, 4'hF, 1'b1, 1'b1);
     fork
       u_axil.read_finish(REG_ID, id_value);
       u_axil.write_finish(REG_IRQ_ENABLE, 32'h7, 4'hF, ORDER_TOGETHER, bresp_first);
+      check_first_ready();
     join
-    if (u_axil.read_accept_cycle != release_cycle)
+    if (u_axil.read_accept_cycle != accept_cycle)
       error($sformatf(
-            "AR in the first cycle after reset accepted %0d cycles late",
-            u_axil.read_accept_cycle - release_cycle
+            "AR accepted in cycle %0d after reset, expected %0d",
+            u_axil.read_accept_cycle - release_cycle,
+            RESET_LATENCY - 1
             ));
-    if (u_axil.write_accept_cycle != release_cycle)
+    if (u_axil.write_accept_cycle != accept_cycle)
       error($sformatf(
-            "AW and W in the first cycle after reset accepted %0d cycles late",
-            u_axil.write_accept_cycle - release_cycle
+            "AW and W accepted in cycle %0d after reset, expected %0d",
+            u_axil.write_accept_cycle - release_cycle,
+            RESET_LATENCY - 1
             ));
     if (id_value !== REG_ID_VALUE)
       error($sformatf("ID read in the first cycle after reset gave 0x%08h", id_value));
     if (bresp_first !== RESP_OKAY) error($sformatf("first-cycle write got BRESP %0d", bresp_first));
     csr_expect(REG_IRQ_ENABLE, 32'h7, "IRQ_ENABLE after the first-cycle write");
     progress("first-cycle access checked");
+  endtask
+
+  // Check that RREADY and BREADY rise exactly when the ports first accept
+  task automatic check_first_ready();
+    for (int unsigned i = 0; i < RESET_LATENCY; i++) begin
+      bit open = (i == RESET_LATENCY - 1);
+      if (m_axi_rd_rready !== open || m_axi_wr_bready !== open)
+        error($sformatf(
+              "RREADY %b and BREADY %b in cycle %0d after reset", m_axi_rd_rready, m_axi_wr_bready, i));
+      if (!open) @(negedge clk);
+    end
   endtask
 
   // Program the rings and ring the doorbell

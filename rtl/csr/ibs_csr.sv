@@ -140,11 +140,6 @@ module ibs_csr #(
   logic unused_inputs;
   assign unused_inputs  = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
 
-  // Ready outputs are gated with rst_n so they are low during reset and high in the
-  // first cycle after it, which a reset-value register alone cannot do.
-  assign s_axil_awready = rst_n & ~aw_held;
-  assign s_axil_wready  = rst_n & ~w_held;
-  assign s_axil_arready = rst_n & ~ar_held;
   assign s_axil_bresp   = RESP_OKAY;
   assign s_axil_rresp   = RESP_OKAY;
 
@@ -153,18 +148,28 @@ module ibs_csr #(
     if (!rst_n) begin
       aw_held <= 1'b0;
       w_held <= 1'b0;
+      s_axil_awready <= 1'b0;
+      s_axil_wready <= 1'b0;
       s_axil_bvalid <= 1'b0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_held <= 1'b1;
+        s_axil_awready <= 1'b0;
       end else if (write_fire) begin
         aw_held <= 1'b0;
+        s_axil_awready <= 1'b1;
+      end else begin
+        s_axil_awready <= !aw_held;
       end
 
       if (s_axil_wvalid && s_axil_wready) begin
         w_held <= 1'b1;
+        s_axil_wready <= 1'b0;
       end else if (write_fire) begin
         w_held <= 1'b0;
+        s_axil_wready <= 1'b1;
+      end else begin
+        s_axil_wready <= !w_held;
       end
 
       if (write_fire) begin
@@ -194,12 +199,17 @@ module ibs_csr #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ar_held <= 1'b0;
+      s_axil_arready <= 1'b0;
       s_axil_rvalid <= 1'b0;
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
         ar_held <= 1'b1;
+        s_axil_arready <= 1'b0;
       end else if (read_fire) begin
         ar_held <= 1'b0;
+        s_axil_arready <= 1'b1;
+      end else begin
+        s_axil_arready <= !ar_held;
       end
 
       if (read_fire) begin

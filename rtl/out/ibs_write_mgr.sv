@@ -434,9 +434,9 @@ module ibs_write_mgr (
     end
   end
 
-  // Take every B outside reset. BREADY follows rst_n directly so that a B in the
-  // first cycle after reset is accepted and dropped as stray.
-  assign m_axi_wr_bready = rst_n;
+  // Take every B outside reset. BREADY is rst_n registered, so it stays low in the
+  // first cycle out of reset and the response unit counts only handshakes.
+  always_ff @(posedge clk) m_axi_wr_bready <= rst_n;
 
   ibs_wr_response #(
       .PAYLOAD_W($bits(commit_t))
@@ -452,7 +452,7 @@ module ibs_write_mgr (
       .aw_payload    ({aw_record, aw_burst.count, aw_burst.sum}),
       .bid           (m_axi_wr_bid),
       .bresp         (m_axi_wr_bresp),
-      .bvalid        (m_axi_wr_bvalid),
+      .bvalid        (m_axi_wr_bvalid && m_axi_wr_bready),
       .cur_id        (cur_id),
       .sink          (sink),
       .retire        (retire),

@@ -141,7 +141,7 @@ module ibs_read_ar
 
   // Drive the AR channel from flops
   assign tag_q = req_q.tag;
-  assign m_axi_rd_arvalid = valid_q && rst_n;
+  assign m_axi_rd_arvalid = valid_q;
   assign m_axi_rd_arid = id_q;
   assign m_axi_rd_araddr = {req_q.line, 6'd0};
   assign m_axi_rd_arlen = {6'd0, req_q.len};

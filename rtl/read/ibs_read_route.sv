@@ -183,7 +183,7 @@ module ibs_read_route
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rready_q <= 1'b1;
+      rready_q <= 1'b0;
       r0_valid <= 1'b0;
     end else begin
       rready_q <= 32'(fifo_count) + 32'(r0_valid) + 32'(r1_valid) + 32'(r2_valid) + 32'(take) <

@@ -428,7 +428,7 @@ module ibs_read_sched
       .idle(beats_idle)
   );
 
-  assign m_axi_rd_rready = rready && rst_n;
+  assign m_axi_rd_rready = rready;
   assign done_index = TAG_SEL_W'(done_tag);
   assign done_live = done_valid && !job.flush && !done_orphan;
 

@@ -70,6 +70,21 @@ module ibs_top
     output logic                  m_axi_wr_bready
 );
 
+  // Reset copies, one per unit
+  localparam int unsigned RESET_CSR = 0;
+  localparam int unsigned RESET_JOB = 1;
+  localparam int unsigned RESET_CKPT = 2;
+  localparam int unsigned RESET_READ = 3;
+  localparam int unsigned RESET_STAGING = 4;
+  localparam int unsigned RESET_TREE = 5;
+  localparam int unsigned RESET_RUNFORM = 6;
+  localparam int unsigned RESET_OUT = 7;
+  localparam int unsigned RESET_INTEGRITY = 8;
+  localparam int unsigned RESET_WRITE = 9;
+  localparam int unsigned RESET_COPIES = 10;
+
+  logic [RESET_COPIES-1:0] unit_rst_n;
+
   // Unit connections
   ibs_csr_if csr_link ();
   ibs_job_if job_link ();
@@ -163,6 +178,15 @@ module ibs_top
   assign all_evt = read_evt | staging_evt | tree_evt | out_evt | integrity_evt | write_evt
       | ckpt_evt | runform_evt | job_evt;
 
+  // Reset distribution
+  ibs_reset_fanout #(
+      .COPIES(RESET_COPIES)
+  ) u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit_rst_n(unit_rst_n)
+  );
+
   // Registers
   ibs_csr #(
       .LEVELS(LEVELS),
@@ -170,7 +194,7 @@ module ibs_top
       .KEY_W(KEY_W)
   ) u_csr (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_CSR]),
       .csr(csr_link.csr),
       .evt(all_evt),
       .irq(irq),
@@ -200,7 +224,7 @@ module ibs_top
       .LEVELS(LEVELS)
   ) u_job_engine (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_JOB]),
       .csr(csr_link.engine),
       .job(job_link.engine),
       .ctrl(ctrl_link.engine),
@@ -246,7 +270,7 @@ module ibs_top
       .LEVELS(LEVELS)
   ) u_ckpt (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_CKPT]),
       .job(job_link.ckpt),
       .arrive(arrive_link.ckpt),
       .line_push(ckpt_line),
@@ -290,7 +314,7 @@ module ibs_top
       .LEVELS(LEVELS)
   ) u_read_sched (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_READ]),
       .job(job_link.rd),
       .ctrl(ctrl_link.rd),
       .load(load_link.rd),
@@ -324,7 +348,7 @@ module ibs_top
       .DEEP_LEVELS(DEEP_LEVELS)
   ) u_staging (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_STAGING]),
       .job(job_link.stg),
       .beat(beat_link.stg),
       .chunk(chunk_link.stg),
@@ -347,7 +371,7 @@ module ibs_top
       .KEY_W(KEY_W)
   ) u_tree (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_TREE]),
       .job(job_link.tree),
       .keys(key_link.tree),
       .out(root_link.tree),
@@ -362,7 +386,7 @@ module ibs_top
       .KEY_W(KEY_W)
   ) u_run_former (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_RUNFORM]),
       .job(job_link.rf),
       .rf(rf_link.rf),
       .load(rf_load_link.engine),
@@ -377,7 +401,7 @@ module ibs_top
       .KEY_W(KEY_W)
   ) u_out_asm (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_OUT]),
       .job(job_link.out),
       .load(load_link.monitor),
       .tree(root_link.out),
@@ -392,7 +416,7 @@ module ibs_top
       .KEY_W(KEY_W)
   ) u_integrity (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_INTEGRITY]),
       .job(job_link.monitor),
       .in(packed_link.snk),
       .out(checked_link.src),
@@ -404,7 +428,7 @@ module ibs_top
 
   ibs_write_mgr u_write_mgr (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_WRITE]),
       .job(job_link.wr),
       .stream(checked_link.snk),
       .rec(record_link.wr),

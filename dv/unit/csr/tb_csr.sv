@@ -104,7 +104,7 @@ module tb_csr;
 
   always @(negedge clk) begin
     #0.5;
-    if (!rst_n && (awready || wready || arready)) begin
+    if (!rst_n && reset_applied && (awready || wready || arready)) begin
       $display("ERROR ready high during reset");
       errors++;
     end
@@ -827,7 +827,8 @@ module tb_csr;
     logic [31:0] value;
     $display("checking accesses around reset");
 
-    // An access in the first cycle after reset
+    // An access waiting as reset ends, taken in the first cycle after the first
+    // edge with rst_n high, because the READY outputs are registers
     @(negedge clk);
     rst_n = 1'b0;
     clear_inputs();
@@ -840,6 +841,11 @@ module tb_csr;
     wvalid  = 1'b1;
     araddr  = REG_ID;
     arvalid = 1'b1;
+    #0.5;
+    check("awready low before the first edge out of reset", !awready);
+    check("wready low before the first edge out of reset", !wready);
+    check("arready low before the first edge out of reset", !arready);
+    @(negedge clk);
     #0.5;
     check("awready in first cycle", awready);
     check("wready in first cycle", wready);
@@ -877,6 +883,11 @@ module tb_csr;
     wdata  = 32'h0000_0099;
     wstrb  = 4'hF;
     wvalid = 1'b1;
+    #0.5;
+    while (!wready) begin
+      @(negedge clk);
+      #0.5;
+    end
     @(negedge clk);
     wvalid = 1'b0;
     repeat (4) @(negedge clk);
