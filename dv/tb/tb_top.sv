@@ -804,6 +804,15 @@ module tb_top #(
   `include "tb_checks.svh"
   `include "tb_write_ids.svh"
 
+  // Hold the assertions off until the first reset has reached every unit. The
+  // reset registers start from random values, so a unit can run a cycle or two
+  // from a random state before it.
+  initial begin
+    $assertoff;
+    repeat (RESET_LATENCY) @(negedge clk);
+    $asserton;
+  end
+
   initial begin
     int  reset_at;
     bit  reset_first;

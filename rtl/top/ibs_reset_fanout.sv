@@ -15,14 +15,13 @@ module ibs_reset_fanout #(
     port_rst_n <= rst_n;
   end
 
-  // Copy it once per unit. Keep stops synthesis from merging the copies, so
-  // every unit takes its reset from a register of its own.
-  (* keep *) logic [COPIES-1:0] copies;
-
-  always_ff @(posedge clk) begin
-    copies <= {COPIES{port_rst_n}};
+  // Copy it once per unit. The keep attribute stops Yosys from merging the
+  // equal copies, so every unit takes its reset from a register of its own.
+  for (genvar i = 0; i < COPIES; i++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      unit_rst_n[i] <= port_rst_n;
+    end
   end
-
-  assign unit_rst_n = copies;
 
 endmodule
