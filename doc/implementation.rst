@@ -405,18 +405,6 @@ instance, so their counts were read from the flow's ``synth_stat.txt``.
      - 14,682
      - 3,461
      - 0
-   * - ``tree_cell_5``
-     - 11,583
-     - final report
-     - 19.5, 290.3
-     - 63.2, 8.9
-     - every release criterion met, all 13,260 nets routed, no DRC violation, every port constrained
-   * - ``ckpt_lane``
-     - 3,756
-     - final report
-     - 726.9, 1,021.6
-     - 78.2, 12.8
-     - every release criterion met, all 4,180 nets routed, no DRC violation
    * - ``tree_ctrl``
      - 143
      - 50

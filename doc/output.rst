@@ -659,7 +659,7 @@ AXI subordinate.
    * - ``test-integrity``
      - Both ``LEVELS`` 12 and 8: one flipped bit and two flipped bits in different groups of an output FIFO word (corrected, one ``out_corr`` per word), two bits in one group (``OUT_ECC`` with the line's run and offset, the line leaves ``bad``) and two bits in the group holding the offset (run and offset all ones), sums against the bench CRC, equal keys, swapped entries for output-order faults in both compare halves with their run and offset, the re-derived key of each line, lines already ``bad``, run-formation tiles of several sizes ended by ``eot`` (with faults inside tiles, and two sorted tiles without ``eot``), the committed pair of a resumed merge and run-formation job, input-order faults with their offsets (also on back-to-back pops of one run), seeds sent in the cycle of the run's first pop and a few pops ahead of it while pops stream, late seeds that all come in the cycle of their run's first pop with pops in every other cycle, so that the seed queue fills and ``seed.ready`` drops (also with a first pop below its seed), seeds sent twice with a bad first key as after a retry, a first pop below its seed, single and double bit flips planted in the last-key table (``ORDER_ECC`` with run and offset, ``order_corr`` for each corrected word that is read), the table cleared between jobs
    * - ``test-write-mgr``
-     - W rate with a ready subordinate, 32 back-to-back 4-beat records with a ready subordinate (one W beat per cycle), 32 records of 1 to 4 beats with random gaps in ``rec.valid`` and random ``WREADY``, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers in the first cycle after reset
+     - W rate with a ready subordinate, 32 back-to-back 4-beat records with a ready subordinate (one W beat per cycle), 32 records of 1 to 4 beats with random gaps in ``rec.valid`` and random ``WREADY``, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` on an output burst and on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers waiting as reset ends
 
 Measured results:
 

@@ -786,7 +786,7 @@ the value is used.
      - Timeout within the bound, late beats dropped as stray, no ARID reissued before its ``RLAST``, next job with ``TIMEOUT`` set correct
    * - A control read that never answers
      - One ``ERR_RD_TIMEOUT`` within the bound, later control reads and a job with ``TIMEOUT`` set correct
-   * - Stray beats, reset in mid-traffic, a beat and a control read in the first cycle after reset
+   * - Stray beats, reset in mid-traffic, a beat and a control read waiting as reset ends
      - Strays counted, control read good at the reset ``TIMEOUT``, next job correct
    * - Single and double flips in the fetch state
      - Corrected and counted, or ``ERR_STATE_ECC`` with the run

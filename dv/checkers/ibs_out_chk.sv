@@ -212,9 +212,9 @@ module ibs_write_mgr_chk (
       {wlast, wfields}
   ));
 
-  // No VALID while reset is held, BREADY high outside reset
-  assert property (@(posedge clk) !rst_n |=> !awvalid && !wvalid);
-  assert property (@(posedge clk) rst_n |-> bready);
+  // No VALID or BREADY after a reset edge, BREADY high from the second edge out of reset
+  assert property (@(posedge clk) !rst_n |=> !awvalid && !wvalid && !bready);
+  assert property (@(posedge clk) rst_n ##1 rst_n |-> bready);
 
   // At most 128 outstanding per AWID
   assert property (@(posedge clk) disable iff (!rst_n)

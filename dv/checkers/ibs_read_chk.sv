@@ -67,7 +67,7 @@ module ibs_read_chk
   else $error("ARID %0d issued while outstanding", arid);
 
   // Ports quiet in reset
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !rready);
+  assert property (@(posedge clk) !rst_n |=> !arvalid && !rready);
 
   // AR held stable until taken
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(

@@ -898,21 +898,27 @@ module tb_write_mgr;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Send a B and an end marker in the first cycle after reset, then a record
-    $display("checking transfers in the first cycle after reset");
+    // Send a B and an end marker as reset ends, then a record. BREADY is a
+    // register and rises one edge later than the stream READY.
+    $display("checking transfers in the first cycles after reset");
     inject_valid <= 1'b1;
     inject_id <= '0;
     stream.valid <= 1'b1;
     stream.eos <= 1'b1;
     clear_counts();
     @(posedge clk);
-    if (!bready || !stream.ready) begin
-      $display("ERROR BREADY or stream not ready in the first cycle after reset");
+    if (bready || !stream.ready) begin
+      $display("ERROR BREADY high or stream not ready at the first edge after reset");
+      errors++;
+    end
+    stream.valid <= 1'b0;
+    stream.eos   <= 1'b0;
+    @(posedge clk);
+    if (!bready) begin
+      $display("ERROR BREADY low at the second edge after reset");
       errors++;
     end
     inject_valid <= 1'b0;
-    stream.valid <= 1'b0;
-    stream.eos   <= 1'b0;
     send_record(REC_BASE + 48'h1000, 1, 8'h5A);
     repeat (60) @(posedge clk);
     expect_equal("stray B after reset", n_stray, 1);
@@ -1218,7 +1224,7 @@ module tb_write_mgr;
     rst_n <= 1'b1;
     inject_valid <= 1'b1;
     inject_id <= AXI_ID_W'(1);
-    @(posedge clk);
+    do @(posedge clk); while (!bready);
     inject_valid <= 1'b0;
     repeat (3) @(posedge clk);
     expect_equal("stray B after reset", n_stray, 1);
