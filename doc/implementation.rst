@@ -195,7 +195,10 @@ pin sites at its spacing of two tracks and asked for a die edge of 293.4 um.
 die of 92.8 um on which the same pin placement succeeds. ``tree_report`` has
 982 ports, which at about ten pin sites per micron would fill nearly every
 site of its die at 30 %, so it is laid out at ``CORE_UTILIZATION=15``. Its
-floorplan has not been run.
+floorplan has not been run. ``read_ctrl`` holds eight ``fakeregfile_64x64``
+macros, which take more area than its cells. At 30 % its global routing
+stopped with 451 overflows, 311 of them on M6, although only 17.5 % of the
+routing resources were used, so it is laid out at ``CORE_UTILIZATION=20``.
 
 The sizes below come from ``make synth`` runs of the parent module at
 ``LEVELS=8``, counted by instance, for example ``make synth
@@ -550,7 +553,7 @@ Flow settings
    * - Macro placement
      - ``MACRO_PLACE_HALO = 2 2``
    * - Floorplan
-     - ``CORE_UTILIZATION = 30`` (12 for ``rf_place`` and 15 for ``tree_report``), ``PLACE_DENSITY = 0.55``
+     - ``CORE_UTILIZATION = 30`` (12 for ``rf_place``, 15 for ``tree_report`` and 20 for ``read_ctrl``), ``PLACE_DENSITY = 0.55``
    * - Detailed placement
      - ``-max_displacement 2000`` in every stage that places cells, through ``syn/stage_hooks.tcl``
    * - Hold repair
@@ -1321,12 +1324,66 @@ Layouts
 ~~~~~~~
 
 Each layout below was read with ``make pnr-report PNR_UNITS=<unit>``. Slack
-is given at WC and BC in picoseconds after the furthest stage. Every run
-shared the machine with a full-size synthesis, a second layout and test
-builds, and ran with ``JOBS=3``. The first table holds the runs on the
-current RTL.
+is given at WC and BC in picoseconds after the furthest stage. The first
+table holds the runs on the current RTL and constraints. They ran with
+``JOBS=2`` under ``nice``, two at a time, beside test builds of other work
+on the same machine.
 
-.. list-table:: Unit layouts of the 256-way build on the current RTL
+.. list-table:: Unit layouts of the 256-way build on the current RTL and constraints
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Furthest stage
+     - Setup slack
+     - Hold slack
+     - Result
+   * - ``tree_ctrl``
+     - 143
+     - final report
+     - 558.7, 714.3
+     - 62.2, 7.5
+     - every release criterion met, all 304 nets routed, no DRC violation, every port constrained. 16 minutes, 1.1 GB.
+   * - ``ckpt_lane``
+     - 3,756
+     - final report
+     - 863.2, 1,204.2
+     - 78.1, 12.9
+     - every release criterion met, all 4,180 nets routed, no DRC violation, every port constrained. 53 minutes, 2.1 GB.
+   * - ``rf_fetch``
+     - 2,374
+     - final report
+     - 114.2, 503.8
+     - 70.3, 8.3
+     - every release criterion met, all 2,795 nets routed, no DRC violation, every port constrained. The worst WC path is the input-to-output path from ``tiles_out`` through the issue decision to ``alloc_valid``, launched 125.1 ps after the clock edge by the reference flip-flop. 33 minutes, 1.8 GB.
+   * - ``read_ctrl``
+     - 9,813 with 8 ``fakeregfile_64x64``
+     - global routing
+     - 32.7, 455.4 after global routing
+     - 74.4, 10.2 after global routing
+     - laid out at ``CORE_UTILIZATION=20``. Detailed routing had not finished when this table was written. The port path from ``beat_slot`` that misses by 82.2 ps before placement meets setup once repair has buffered it. The first run at 30 % kept 102.3 and 477.3 ps of setup and 67.3 and 10.3 ps of hold after clock tree synthesis, with the input-to-output path from ``timeout`` to ``fail`` as the worst WC path, and stopped in global routing on congestion (``GRT-0116``, 451 overflows).
+   * - ``tree_cell_8``
+     - 15,625
+     - global routing
+     - 176.9, 528.1 after global routing
+     - 72.8, 10.2 after global routing
+     - detailed routing had not finished when this table was written
+   * - ``tree_cell_5``
+     - 11,583
+     - final report
+     - 272.3, 558.5
+     - 68.3, 5.4
+     - every release criterion met, all 13,261 nets routed, no DRC violation, every port constrained. 25 minutes, 4.8 GB.
+
+The second table holds the runs on the same unit RTL with the earlier port
+constraints, which referred the inputs to a virtual clock with a fixed
+source latency of 280 ps and the outputs to ``core_clk``. Once the tree was
+propagated, a path from an input to an output kept only 558.8 ps of the
+838.8 ps budget, and the hold margins at the ports did not follow the
+corner. These runs shared the machine with a full-size synthesis, a second
+layout and test builds, and ran with ``JOBS=3``.
+
+.. list-table:: Unit layouts of the 256-way build with the earlier port constraints
    :header-rows: 1
 
    * - Unit
@@ -1341,18 +1398,6 @@ current RTL.
      - 34.6, 275.3
      - 69.1, 4.2
      - every release criterion met, all 16,937 nets routed, no DRC violation, every port constrained
-   * - ``tree_ctrl``
-     - 143
-     - final report
-     - 279.2, 434.4
-     - 76.0, 10.8
-     - every release criterion met, all 304 nets routed, no DRC violation
-   * - ``rf_fetch``
-     - 2,374
-     - final report
-     - -49.8, 270.1
-     - 68.3, 8.3
-     - all 2,822 nets routed, no DRC violation. WC setup is missed on the path from the input ``tiles_out`` through the issue decision to the output ``alloc_valid``, which carries both the input and the output delay of the SDC. In the block the input comes from a register of ``ibs_run_former``.
    * - ``ckpt_queue``
      - 18,222 with 48 macros
      - global routing
@@ -1372,7 +1417,7 @@ current RTL.
      - 61.2, 8.4 after global routing
      - killed by the kernel at 7.3 GB at 70% of the first detailed routing iteration, 409 violations left
 
-The second table holds the runs on older RTL, before the tree's registered
+The third table holds the runs on older RTL, before the tree's registered
 channel copies and leaf registers, the macro mapping of deep memories and the
 unit splits.
 

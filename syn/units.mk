@@ -91,6 +91,7 @@ read_route_PARAMS := LEVELS 8 ID_COUNT 128
 PNR_UNITS += read_ctrl
 read_ctrl_TOP := ibs_read_ctrl
 read_ctrl_PARAMS :=
+read_ctrl_FLOW := CORE_UTILIZATION=20
 
 # Staging
 PNR_UNITS += key_norm

@@ -138,10 +138,10 @@ module ibs_csr #(
 
   // Ignore prot and the byte offset of the address
   logic unused_inputs;
-  assign unused_inputs  = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
 
-  assign s_axil_bresp   = RESP_OKAY;
-  assign s_axil_rresp   = RESP_OKAY;
+  assign s_axil_bresp  = RESP_OKAY;
+  assign s_axil_rresp  = RESP_OKAY;
 
   // Hold AW and W until both are present
   always_ff @(posedge clk) begin

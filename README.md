@@ -146,11 +146,12 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -28.9 ps, 1 failing endpoint (load-bound, tree level 12 to level 11), third attempt | `make synth` |
 | Same, tree levels 11 and 12 alone, inputs from registers | 450 MHz (2,222 ps) | 41.3 and 65.1 ps | `make synth SYN_TOP=ibs_tree_level_syn` (`doc/implementation.rst`) |
 | Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on older RTL, not rerun | `make synth SYN_LEVELS=8` |
-| Layout of `tree_cell_8` (256-way build, leaf cell) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 34.6 and 275.3 ps, hold 69.1 and 4.2 ps, all 16,937 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_cell_8`, `make pnr-report` |
-| Layout of `tree_cell_5` | same | setup 19.5 and 290.3 ps, hold 63.2 and 8.9 ps, all 13,260 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_cell_5` |
-| Layout of `ckpt_lane` | same | setup 726.9 and 1,021.6 ps, hold 78.2 and 12.8 ps, all 4,180 nets routed, no DRC violation, met | `make pnr PNR_UNITS=ckpt_lane` |
-| Layout of `tree_ctrl` | same | setup 279.2 and 434.4 ps, hold 76.0 and 10.8 ps, all 304 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_ctrl` |
-| Layout of `rf_fetch` | same | setup -49.8 and 270.1 ps, hold 68.3 and 8.3 ps, all 2,822 nets routed, no DRC violation (WC setup missed on the input-to-output path `tiles_out` to `alloc_valid`) | `make pnr PNR_UNITS=rf_fetch` |
+| Layout of `tree_cell_8` (256-way build, leaf cell) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 34.6 and 275.3 ps, hold 69.1 and 4.2 ps, all 16,937 nets routed, no DRC violation, met with the earlier port constraints | `make pnr PNR_UNITS=tree_cell_8`, `make pnr-report` |
+| Layout of `tree_cell_5` | same | setup 272.3 and 558.5 ps, hold 68.3 and 5.4 ps, all 13,261 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_cell_5` |
+| Layout of `ckpt_lane` | same | setup 863.2 and 1,204.2 ps, hold 78.1 and 12.9 ps, all 4,180 nets routed, no DRC violation, met | `make pnr PNR_UNITS=ckpt_lane` |
+| Layout of `tree_ctrl` | same | setup 558.7 and 714.3 ps, hold 62.2 and 7.5 ps, all 304 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_ctrl` |
+| Layout of `rf_fetch` | same | setup 114.2 and 503.8 ps, hold 70.3 and 8.3 ps, all 2,795 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_fetch` |
+| Port budgets of `syn/ibs.sdc` on a stand-in netlist with a propagated clock, WC and BC | minimum input delay 111.1 ps, minimum output delay 44.4 ps, input to output 838.8 ps, each within 5 ps | 108.5 and 110.1 ps, 47.0 and 45.5 ps, 838.8 ps at both corners, met | `make sta-ports` |
 | Layout of `ckpt_queue` | same | stopped in global routing on congestion (GRT-0116) | `make pnr PNR_UNITS=ckpt_queue` |
 | Layouts of `rf_gab`, `tree_cell_1` and `tree_cell_3`, on older RTL | same | met (`doc/implementation.rst`) | `make pnr PNR_UNITS=rf_gab` and so on |
 | Layouts of the other units | same | see the known issues | `make pnr` |
@@ -173,10 +174,11 @@ with the reasons given there and do not fail the run.
   build, each under 50,000 cells, and every module that holds logic of its
   own is a unit or part of one, apart from the glue of split parents, which
   only `make synth` times (`doc/implementation.rst`). On the current RTL
-  `tree_cell_8`, `tree_cell_5`, `tree_ctrl` and `ckpt_lane` meet every release
-  criterion. `rf_fetch`
-  misses WC setup by 49.8 ps on a path from an input straight to an output,
-  which carries both port delays of the SDC. `ckpt_queue` stopped in global
+  and constraints `tree_cell_5`, `tree_ctrl`, `ckpt_lane` and `rf_fetch` meet
+  every release criterion. `read_ctrl` and `tree_cell_8` had passed global
+  routing without negative slack but not finished detailed routing when this
+  was written, and `tree_cell_8` met every criterion with the earlier port
+  constraints. `ckpt_queue` stopped in global
   routing on congestion, and `out_fifo` and `out_integrity_in` were killed
   by the kernel for memory in detailed routing while other jobs shared the
   machine. Each of these had one attempt. `rf_gab`, `tree_cell_1` and
