@@ -602,7 +602,11 @@ The plusargs are ``+case=<dir>`` (required), ``+reset_at=<cycles>``,
 ``+reset_first`` and ``+name=<label>``, which replaces the case name in the
 ``PASS``, ``FAIL`` and ``MEASURE`` lines. ``+verilator+rand+reset+2`` gives
 every register and RAM a random initial value from the seed, because the
-model is built with ``--x-initial unique``. Each target uses a fixed seed.
+model is built with ``--x-initial unique``. The reset registers of
+``ibs_reset_fanout`` start random too, so a unit can run from a random state
+for up to two cycles before the first reset reaches it. The bench therefore
+turns the assertions on only at the third falling clock edge of the first
+reset. Each target uses a fixed seed.
 Set ``TB_SEED`` to run the case targets with another seed, and ``TB_RTL_F`` to
 build the bench against another file list, for example a stand-in top level.
 
