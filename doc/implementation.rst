@@ -1373,6 +1373,24 @@ on the same machine.
      - 272.3, 558.5
      - 68.3, 5.4
      - every release criterion met, all 13,261 nets routed, no DRC violation, every port constrained. 25 minutes, 4.8 GB.
+   * - ``csr``
+     - 9,676
+     - final report
+     - 866.9, 1,207.8
+     - 67.8, 7.7
+     - every release criterion met, all 10,003 nets routed, no DRC violation, every port constrained. 24 minutes, 4.0 GB.
+   * - ``read_ar``
+     - 3,154
+     - final report
+     - 461.1, 662.6
+     - 77.0, 9.0
+     - every release criterion met, all 3,641 nets routed, no DRC violation, every port constrained. 9 minutes.
+   * - ``job_engine``
+     - 37,747 with 5 macros
+     - clock tree synthesis
+     - 79.9, 467.7 after clock tree synthesis
+     - 28.8, 10.0 after clock tree synthesis
+     - the first run at 30 % stopped in global routing on congestion (``GRT-0116``, 193 overflows, most on M5 and M7). It is being laid out again at ``CORE_UTILIZATION=20`` and ``PLACE_DENSITY=0.45``.
 
 The second table holds the runs on the same unit RTL with the earlier port
 constraints, which referred the inputs to a virtual clock with a fixed

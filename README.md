@@ -152,6 +152,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Layout of `ckpt_lane` | same | setup 863.2 and 1,204.2 ps, hold 78.1 and 12.9 ps, all 4,180 nets routed, no DRC violation, met | `make pnr PNR_UNITS=ckpt_lane` |
 | Layout of `tree_ctrl` | same | setup 558.7 and 714.3 ps, hold 62.2 and 7.5 ps, all 304 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_ctrl` |
 | Layout of `rf_fetch` | same | setup 114.2 and 503.8 ps, hold 70.3 and 8.3 ps, all 2,795 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_fetch` |
+| Layouts of `csr` and `read_ar` | same | setup 866.9 and 1,207.8 ps, hold 67.8 and 7.7 ps, all 10,003 nets routed (`csr`), setup 461.1 and 662.6 ps, hold 77.0 and 9.0 ps, all 3,641 nets routed (`read_ar`), no DRC violation, met | `make pnr PNR_UNITS="csr read_ar"` |
 | Port budgets of `syn/ibs.sdc` on a stand-in netlist with a propagated clock, WC and BC | minimum input delay 111.1 ps, minimum output delay 44.4 ps, input to output 838.8 ps, each within 5 ps | 108.5 and 110.1 ps, 47.0 and 45.5 ps, 838.8 ps at both corners, met | `make sta-ports` |
 | Layout of `ckpt_queue` | same | stopped in global routing on congestion (GRT-0116) | `make pnr PNR_UNITS=ckpt_queue` |
 | Layouts of `rf_gab`, `tree_cell_1` and `tree_cell_3`, on older RTL | same | met (`doc/implementation.rst`) | `make pnr PNR_UNITS=rf_gab` and so on |
@@ -177,8 +178,9 @@ with the reasons given there and do not fail the run.
   build, each under 50,000 cells, and every module that holds logic of its
   own is a unit or part of one, apart from the glue of split parents, which
   only `make synth` times (`doc/implementation.rst`). On the current RTL
-  and constraints `tree_cell_5`, `tree_ctrl`, `ckpt_lane` and `rf_fetch` meet
-  every release criterion. `read_ctrl` and `tree_cell_8` had passed global
+  and constraints `tree_cell_5`, `tree_ctrl`, `ckpt_lane`, `rf_fetch`, `csr`
+  and `read_ar` meet every release criterion. `job_engine` stopped in global
+  routing on congestion at 30 % utilization. `read_ctrl` and `tree_cell_8` had passed global
   routing without negative slack but not finished detailed routing when this
   was written, and `tree_cell_8` met every criterion with the earlier port
   constraints. `ckpt_queue` stopped in global
