@@ -62,21 +62,22 @@ module ibs_write_mgr (
     logic [SUM_LOW_W-1:0]  low;
   } part_sum_t;
 
-  // Bursts keep the run and offset of their first entry for a fault report
+  // Bursts keep the run and offset of their first entry for a fault report. These fields
+  // sit above the others, so the length, count and sum keep their bit positions.
   typedef struct packed {
+    logic [MAX_RUN_W-1:0] run;
+    logic [RUN_LEN_W-1:0] offset;
     logic [1:0] len;
     logic [4:0] count;
     part_sum_t sum;
-    logic [MAX_RUN_W-1:0] run;
-    logic [RUN_LEN_W-1:0] offset;
   } burst_t;
 
   typedef struct packed {
+    logic [MAX_RUN_W-1:0] run;
+    logic [RUN_LEN_W-1:0] offset;
     logic record;
     logic [4:0] count;
     part_sum_t sum;
-    logic [MAX_RUN_W-1:0] run;
-    logic [RUN_LEN_W-1:0] offset;
   } commit_t;
 
   // Job state
