@@ -306,7 +306,9 @@ refills that staging requests with their leaf already empty. A refill counts
 as requested when it joins the forecast tree. The figures below are from
 ``make test-top-perf-64b``, ``make test-top-perf-16b`` and
 ``make test-top-perf-32b`` with the pulled request path and dry runs served
-in forecast order.
+in forecast order, all from one earlier run of the three targets, so that
+the breakdown stays consistent. The README gives the rates and first writes
+of the latest run.
 
 .. list-table::
    :header-rows: 1
@@ -817,7 +819,7 @@ seeds 1 to 3 (``make test-read``).
    * - ``read_beat_rate_interleaved``
      - Beats per cycle, each beat from a random ready burst
      - at least 0.99
-     - 0.9914 to 0.9917
+     - 0.9902 to 0.9921
    * - ``read_ctrl_table_cycles``
      - Cycles for 1,024 beats of control reads
      - at most 10,000

@@ -117,11 +117,11 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries (a window of 203,161) | 0.99 entries/cycle over a steady-state window of at least 200,000 entries (a job of at least 250,000) | 0.9942 | `make test` (`test-top-perf-64b`) |
 | Same run, whole output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
 | Refills asked for with their leaf already dry, same run | no target | 13.5% | `make test` (`test-top-perf-64b`) |
-| Job start (the `SQ_TAIL` write) to first output AW handshake, same run | 24,000 cycles | 21,992 | `make test` (`test-top-perf-64b`) |
+| Job start (the `SQ_TAIL` write) to first output AW handshake, same run | 24,000 cycles | 21,993 | `make test` (`test-top-perf-64b`) |
 | AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 512.1 cycles | `make test` (`test-top-perf-64b`) |
 | Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9980 | `make test` (`test-top-perf-32b`) |
 | Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9981 | `make test` (`test-top-perf-16b`) |
-| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,541 and 21,515 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
+| Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,542 and 21,516 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
 | Tail rate of the last eight runs of 48 entries (384 entries), each starting its turn with two chunks already staged, every key equal across 4,096 runs, 16-byte entries | no target, the case fails below 0.012 | 0.0165 | `make test` (`test-top-pool_equal_16b`) |
 | Tail rate of the last six runs of 96 entries (576 entries), each starting its turn with two chunks already staged, every key equal or presorted disjoint runs across 4,096 runs, 64-byte entries | limit derived from the stated pipeline, 8 entries per 543-cycle round trip (0.014733) | 0.0147 (missed) | `make test` (`test-top-fcst_equal_64b`, `test-top-fcst_presorted_64b`) |
 | Tail rate of one run drained alone, every key equal, 4,095 runs of 4 entries and then one of 584 (64-byte) or 392 (16-byte), over its last 576 or 384 entries | no target (the cases fail below 0.012). `doc/staging.rst` derives 8 entries per 589 cycles (0.0136) | 0.0137 (64-byte) and 0.0142 (16-byte) | `make test` (`test-top-fcst_lone_64b`, `test-top-fcst_lone_16b`) |
@@ -135,12 +135,13 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
 | Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9899 (missed) | `make test` (`test-tree-local-rate`) |
 | Merge tree, every key under one channel of deep cell k, cells 1 to 7 | cycle model's depth-8 figure less 0.01 (0.3652 to 0.9900) | 1.0000 to 0.9951 for cells 1 to 5, 0.7155 and 0.3702 for cells 6 and 7, all met | `make test` (`test-tree-deep-rate`) |
-| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9914 to 0.9917 | `make test` (`test-read`) |
+| Read beats accepted per cycle under random R interleaving | 0.99 | 0.9902 to 0.9921 | `make test` (`test-read`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9350 | `make test` (`test-top-rf-perf-64b`) |
 | Same with 16-byte entries | 0.85 entries/cycle | 0.9485 | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,464 (`CKPT_CYCLES` 1,466) | `make test` (`test-top-ckpt_slverr_4095`) |
-| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 822 (`CKPT_CYCLES` 824) | `make test` (`test-top-ckpt_budget_preempt`) |
+| Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 823 (`CKPT_CYCLES` 825) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
+| Same, `DECERR` on the run-table read of a job fetched behind a completed job while the units still clear their tables, and on its first chunk read | 4,096 cycles | 2,062 and 3,577 to `STATUS.BUSY` clear (`CKPT_CYCLES` 2,058 and 3,573) | `make test` (`test-top-budget_table_decerr`, `test-top-budget_chunk_decerr`) |
 | RTL lines and branches hit by the tests, merged | 90% each | 98.30% and 97.68% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 59 killed and 5 proved of 66, M03 and M28 waived | `make mutants` |
