@@ -1388,9 +1388,9 @@ on the same machine.
    * - ``job_engine``
      - 37,747 with 5 macros
      - clock tree synthesis
-     - 79.9, 467.7 after clock tree synthesis
-     - 28.8, 10.0 after clock tree synthesis
-     - the first run at 30 % stopped in global routing on congestion (``GRT-0116``, 193 overflows, most on M5 and M7). It is being laid out again at ``CORE_UTILIZATION=20`` and ``PLACE_DENSITY=0.45``.
+     - 95.4, 498.5 after clock tree synthesis
+     - 36.1, 10.0 after clock tree synthesis
+     - global routing stopped on congestion (``GRT-0116``) in both attempts: 193 overflows at 30 % utilization (most on M5 and M7), and 65 at ``CORE_UTILIZATION=20`` and ``PLACE_DENSITY=0.45`` (``make pnr PNR_UNITS=job_engine job_engine_FLOW="CORE_UTILIZATION=20 PLACE_DENSITY=0.45"``), whose figures are given here. The miss is listed as a known issue.
 
 The second table holds the runs on the same unit RTL with the earlier port
 constraints, which referred the inputs to a virtual clock with a fixed

@@ -181,7 +181,9 @@ with the reasons given there and do not fail the run.
   only `make synth` times (`doc/implementation.rst`). On the current RTL
   and constraints `tree_cell_5`, `tree_ctrl`, `ckpt_lane`, `rf_fetch`, `csr`
   and `read_ar` meet every release criterion. `job_engine` stopped in global
-  routing on congestion at 30 % utilization. `read_ctrl` and `tree_cell_8` had passed global
+  routing on congestion in both attempts, with 193 overflows at 30 %
+  utilization and 65 at 20 %, after keeping 95.4 and 498.5 ps of setup and
+  36.1 and 10.0 ps of hold through clock tree synthesis. `read_ctrl` and `tree_cell_8` had passed global
   routing without negative slack but not finished detailed routing when this
   was written, and `tree_cell_8` met every criterion with the earlier port
   constraints. `ckpt_queue` stopped in global
