@@ -1360,13 +1360,13 @@ on the same machine.
      - global routing
      - 32.7, 455.4 after global routing
      - 74.4, 10.2 after global routing
-     - laid out at ``CORE_UTILIZATION=20``. Detailed routing had not finished when this table was written. The port path from ``beat_slot`` that misses by 82.2 ps before placement meets setup once repair has buffered it. The first run at 30 % kept 102.3 and 477.3 ps of setup and 67.3 and 10.3 ps of hold after clock tree synthesis, with the input-to-output path from ``timeout`` to ``fail`` as the worst WC path, and stopped in global routing on congestion (``GRT-0116``, 451 overflows).
+     - laid out at ``CORE_UTILIZATION=20``. Detailed routing was stopped at 40 % of its first iteration, with 2,177 violations left, when the shell that ran it ended. The port path from ``beat_slot`` that misses by 82.2 ps before placement meets setup once repair has buffered it. The first run at 30 % kept 102.3 and 477.3 ps of setup and 67.3 and 10.3 ps of hold after clock tree synthesis, with the input-to-output path from ``timeout`` to ``fail`` as the worst WC path, and stopped in global routing on congestion (``GRT-0116``, 451 overflows).
    * - ``tree_cell_8``
      - 15,625
      - global routing
      - 176.9, 528.1 after global routing
      - 72.8, 10.2 after global routing
-     - detailed routing had not finished when this table was written
+     - detailed routing was stopped at 90 % of its first iteration, with 787 violations left, when the shell that ran it ended. The unit met every release criterion with the earlier port constraints.
    * - ``tree_cell_5``
      - 11,583
      - final report
