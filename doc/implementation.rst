@@ -1385,6 +1385,18 @@ on the same machine.
      - 461.1, 662.6
      - 77.0, 9.0
      - every release criterion met, all 3,641 nets routed, no DRC violation, every port constrained. 9 minutes.
+   * - ``read_route``
+     - 34,696
+     - global routing
+     - 25.7, 434.1 after global routing
+     - 71.7, 10.0 after global routing
+     - detailed routing was stopped by hand at 50 % of its first iteration, with 1,250 violations left and 11.7 GB in use, to give the CI run the machine. One attempt.
+   * - ``out_write_mgr``
+     - 44,313
+     - global routing
+     - 203.0, 572.6 after global routing
+     - 29.6, 4.0 after global routing
+     - detailed routing was stopped by hand at 10 % of its first iteration, to give the CI run the machine. One attempt.
    * - ``job_engine``
      - 37,747 with 5 macros
      - clock tree synthesis

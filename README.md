@@ -183,9 +183,9 @@ with the reasons given there and do not fail the run.
   and `read_ar` meet every release criterion. `job_engine` stopped in global
   routing on congestion in both attempts, with 193 overflows at 30 %
   utilization and 65 at 20 %, after keeping 95.4 and 498.5 ps of setup and
-  36.1 and 10.0 ps of hold through clock tree synthesis. `read_ctrl` and `tree_cell_8` passed global
-  routing without negative slack, but their detailed routing was stopped
-  unfinished, and `tree_cell_8` met every criterion with the earlier port
+  36.1 and 10.0 ps of hold through clock tree synthesis. `read_ctrl`, `tree_cell_8`, `read_route` and
+  `out_write_mgr` passed global routing without negative slack, but their
+  detailed routing was stopped unfinished (one attempt each), and `tree_cell_8` met every criterion with the earlier port
   constraints. `ckpt_queue` stopped in global
   routing on congestion, and `out_fifo` and `out_integrity_in` were killed
   by the kernel for memory in detailed routing while other jobs shared the
