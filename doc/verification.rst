@@ -2506,25 +2506,18 @@ of M58 (663 s) and
 the 16- and 32-byte rate cases of 253,952 entries each.
 
 The latest whole run of ``.ci/run``, in a fresh clone with an empty ``HOME``
-and ``CI=true`` on 8 cores, took 3,191 seconds and 13,423 CPU seconds (223
-core-minutes), as the script printed. It shared the machine with two unit
-layouts for its first 33 minutes. The disk filled up while it ran, so
-``test-tree-l8``, ``test-tree-local`` and ``test-tree-table`` stopped in their
-C++ compiles with "No space left on device", and ``make mutants`` stopped when
-a row's result file was left empty. The other 201 targets of ``make test``
-passed and the listed known issues ``test-top-fcst_equal_64b``,
-``test-top-fcst_presorted_64b`` and ``test-tree-local-rate`` failed. Lint, elaboration and all eight proofs
-passed. ``scripts/mutants.py`` now reads an empty result file as no result, and
-a row whose worker fails for any other reason is counted as crashed. After
-disk space was freed, the three tree targets were rerun in the same clone with
-the coverage counters and passed, ``make coverage-report`` then gave 98.30% of
-lines, 97.68% of branches and 169 of 170 cover points, and ``make mutants`` was
-rerun there with the options of ``.ci/run``. The five rows with proofs were
-proved by eqy (M58 in 772 CPU seconds), and the other 61 rows, run with
-``MUTANTS_WAIT=0`` because their tests had already run, gave 59 killed and M03
-and M28 waived, none surviving, in 1,717 CPU seconds. The CPU time is
-above the 200 core-minutes that a 2-core machine gives in the 120 minutes of
-CI, so the run has not been shown to fit on 2 cores.
+and ``CI=true`` on 8 cores, passed in 2,279 seconds with 15,276 CPU seconds
+(254 core-minutes), as the script printed. It shared the machine with two unit
+layouts for its first 22 minutes, which were stopped then. ``make test`` ran
+225 targets: 222 passed and the listed known issues
+``test-top-fcst_equal_64b``, ``test-top-fcst_presorted_64b`` and
+``test-tree-local-rate`` failed. Lint, elaboration and all eleven proofs
+passed, ``make coverage-report`` gave 98.35% of lines, 97.75% of branches and
+169 of 170 cover points, and ``make mutants`` gave 59 rows killed and 5
+proved, with M03 and M28 waived. The CPU time is above the 200 core-minutes
+that a 2-core machine gives in the 120 minutes of CI, so the run has not been
+shown to fit on 2 cores. After this run only documents and
+``dv/known_issues.txt`` lines that name no target changed.
 
 The last whole run of ``.ci/run`` before these changes, in a fresh clone with
 an empty ``HOME`` and ``CI=true`` alone on 8 cores, passed in 1,868 seconds.

@@ -97,13 +97,11 @@ when it is missing. It starts lint, elaboration, the proofs and the mutant rows
 beside the tests, and the rows take the compiled objects of the tests from the
 cache. At its end it prints the wall and CPU time of every step and of the
 whole run. The latest whole run, in a fresh clone with `CI=true` and no `HOME`
-on 8 cores, took 3,191 seconds (53 minutes) and 13,423 CPU seconds (223
-core-minutes). It shared the machine with two unit layouts for its first 33
-minutes, and the disk filled up during it, so three tree tests failed to
-compile and the mutant step stopped on an empty result file. The three tests
-and the mutant step were rerun in the same clone afterwards
-(`doc/verification.rst`). A rehearsal on two cores (`taskset -c 0,1`) was
-stopped after two hours on a loaded machine, so no two-core time is known.
+on 8 cores, passed in 2,279 seconds (38 minutes) with 15,276 CPU seconds (254
+core-minutes). It shared the machine with two unit layouts for its first 22
+minutes (`doc/verification.rst`). That is more CPU time than a two-core
+machine gives in the 120 minutes of CI, so the run is not shown to fit on two
+cores, and no two-core run has finished.
 
 ## Results
 
@@ -142,7 +140,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 823 (`CKPT_CYCLES` 825) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
 | Same, `DECERR` on the run-table read of a job fetched behind a completed job while the units still clear their tables, and on its first chunk read | 4,096 cycles | 2,062 and 3,577 to `STATUS.BUSY` clear (`CKPT_CYCLES` 2,058 and 3,573) | `make test` (`test-top-budget_table_decerr`, `test-top-budget_chunk_decerr`) |
-| RTL lines and branches hit by the tests, merged | 90% each | 98.30% and 97.68% | `make coverage` |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.35% and 97.75% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 59 killed and 5 proved of 66, M03 and M28 waived | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path -20.6 ps, 1 failing endpoint (load-bound, tree level 12 to level 11), fourth attempt, on the RTL before the reset distribution and the job engine, run former and write manager mends | `make synth` |
@@ -162,7 +160,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Top-level merge test with one unit's netlist in place of its RTL | passes | 24 units pass, in 6,231 cycles as on the RTL, on older RTL | `make gate-merge-units` |
 | Error and recovery: each of `PAY_ECC`, `KEY_ECC`, `FREE_ECC`, `FCST_PARITY`, `TREE_PARITY` and `TREE_TABLE` planted mid-merge at 64 and 16 bytes, then a clean job without reset | record, committed output and the next job exactly as the model gives | 12 of 12 cases pass | `make test` (`test-top-err_*`) |
 
-`make test` runs 208 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 225 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
