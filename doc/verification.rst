@@ -2062,7 +2062,7 @@ with what each depth reaches and what each proof leaves out. The
 ``formal-forecast-once`` harness holds only up to ``LEVELS`` 4, and it
 assumes that the move queue never overflows, which can happen at its size.
 
-The latest whole run of ``.ci/run`` passed all eight proofs with
+The latest whole run of ``.ci/run`` passed all eleven proofs with
 ``FORMAL_TIMEOUT=2400`` (see Continuous integration).
 
 The forecast and pool proofs were last run on their own, each through the
