@@ -787,6 +787,15 @@ module tb_top #(
     if (rate < tail_floor) error($sformatf("tail rate %.4f below %.3f", rate, tail_floor));
   endfunction
 
+  // Give the verdict of the case and stop
+  task automatic finish_case();
+    write_ids_final();
+    if (errors != 0) fail_now($sformatf("%0d errors", errors));
+    $display("PASS %s", case_name);
+    $fflush();
+    $finish;
+  endtask
+
   function automatic string base_name(string path);
     int last = path.len() - 1;
     while (last > 0 && path.getc(last) == "/") last--;
@@ -846,21 +855,13 @@ module tb_top #(
     if (ckpt_mode) begin
       ckpt_load_order();
       run_ckpt_plan();
-      write_ids_final();
-      if (errors != 0) fail_now($sformatf("%0d errors", errors));
-      $display("PASS %s", case_name);
-      $fflush();
-      $finish;
+      finish_case();
     end
 
     // Ring the doorbells of a job sequence at their planned times
     if (seq_mode) begin
       run_seq();
-      write_ids_final();
-      if (errors != 0) fail_now($sformatf("%0d errors", errors));
-      $display("PASS %s", case_name);
-      $fflush();
-      $finish;
+      finish_case();
     end
 `endif
 
@@ -891,11 +892,7 @@ module tb_top #(
     check_registers();
     check_memory();
     report_measures();
-    write_ids_final();
-    if (errors != 0) fail_now($sformatf("%0d errors", errors));
-    $display("PASS %s", case_name);
-    $fflush();
-    $finish;
+    finish_case();
   end
 
 endmodule
