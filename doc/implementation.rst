@@ -200,6 +200,21 @@ macros, which take more area than its cells. At 30 % its global routing
 stopped with 451 overflows, 311 of them on M6, although only 17.5 % of the
 routing resources were used, so it is laid out at ``CORE_UTILIZATION=20``.
 
+``job_engine`` has 5,958 ports and the five ``fakeregfile_64x64`` macros of
+its beat buffer. In its layout at ``CORE_UTILIZATION=20`` and
+``PLACE_DENSITY=0.45`` (``make pnr PNR_UNITS=job_engine``) the ports filled
+the left and top die edges at one pin every two tracks, and the macro placer
+put the macros in a row in the top left corner, 2 um from both edges and 4 um apart. Every one of the 65 overflows of
+its global routing lay in the strip just below that row, where the nets of
+the edge pins above and beside the macros and of the macro pins in the 4 um
+channels come down on M3, M5 and M7. ``syn/job_engine_macros.tcl`` therefore
+places the macros in one row across the middle of the core, 16 um apart with
+their pins to the left, and the unit keeps 20 % and 0.45. The floorplan with
+this placement has been run (``make pnr PNR_UNITS=job_engine
+PNR_TARGET=floorplan``) and the layout has not. Note that
+``ROUTING_LAYER_ADJUSTMENT`` has no effect in this flow, because the
+platform's ``FASTROUTE_TCL`` sets an adjustment of 0.25 on M2 to M7.
+
 The sizes below come from ``make synth`` runs of the parent module at
 ``LEVELS=8``, counted by instance, for example ``make synth
 SYN_TOP=ibs_rf_sort_net SYN_PARAMS="KEY_W 132 META_W 14 DATA_W 17" JOBS=2``
@@ -551,9 +566,9 @@ Flow settings
    * - Macros
      - ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` for every macro the tiling can pick, ``GDS_ALLOW_EMPTY = fake.*``
    * - Macro placement
-     - ``MACRO_PLACE_HALO = 2 2``
+     - ``MACRO_PLACE_HALO = 2 2``, ``MACRO_PLACEMENT_TCL = syn/job_engine_macros.tcl`` for ``job_engine``
    * - Floorplan
-     - ``CORE_UTILIZATION = 30`` (12 for ``rf_place``, 15 for ``tree_report`` and 20 for ``read_ctrl``), ``PLACE_DENSITY = 0.55``
+     - ``CORE_UTILIZATION = 30`` (12 for ``rf_place``, 15 for ``tree_report`` and 20 for ``read_ctrl`` and ``job_engine``), ``PLACE_DENSITY = 0.55`` (0.45 for ``job_engine``)
    * - Detailed placement
      - ``-max_displacement 2000`` in every stage that places cells, through ``syn/stage_hooks.tcl``
    * - Hold repair
