@@ -43,7 +43,11 @@ if {$::env(IBS_TOP) eq "ibs_top"} {
   if {[llength $unit_resets] == 0} {
     error "no unit rst_n pin found, the cut needs the kept hierarchy"
   }
-  puts "reset paths cut at [llength $unit_resets] unit pins: [lsort [get_full_name $unit_resets]]"
+  set reset_names {}
+  foreach pin $unit_resets {
+    lappend reset_names [get_full_name $pin]
+  }
+  puts "reset paths cut at [llength $unit_resets] unit pins: [lsort $reset_names]"
   set_false_path -through $unit_resets
 } else {
   set_false_path -from [get_ports rst_n]
