@@ -20,8 +20,8 @@ GENERATOR = "python3 dv/model/gen_ckpt.py"
 FULL = Options(unsupported_runform=False, unsupported_resume=False)
 
 # Counters that the write-ID and output-buffer cases compare
-COUNTER_ADDR = {"WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "FREE_CORR": 0x154, "OUT_CORR": 0x15C,
-                "OFFSET_CORR": 0x160}
+COUNTER_ADDR = {"WR_ERR": 0x124, "WR_TIMEOUT": 0x128, "WR_STRAY": 0x12C, "FREE_CORR": 0x154,
+                "OUT_CORR": 0x15C, "OFFSET_CORR": 0x160, "JOBS_DONE": 0x180, "JOBS_FAILED": 0x184}
 
 # Second checkpoint area, so a resume never overwrites the checkpoint it loads
 AREA_B_OFFSET = 0x8_0000
@@ -62,8 +62,10 @@ class Attempt:
                  pokes=(), table_flip=None, fresh=False, queue_flip=0, tree_flip=None,
                  info=False, reset_after=False, key_flip=None, order_flip=None, out_flip=None,
                  state_flip=None, count_flip=None, parity_flip=None, out_ecc=None,
-                 offset_flip=None):
+                 offset_flip=None, lost=(), counts=None):
         self.expect = expect
+        self.lost = tuple(lost)
+        self.counts = counts
         self.offset_flip = offset_flip
         self.out_ecc = out_ecc
         self.parity_flip = parity_flip
@@ -181,11 +183,14 @@ class CkptCase:
             if attempt.reset:
                 sq = cq = eq = 0
                 continue
+            # A lost record leaves its ring's tail where it was
             expect.put(case.rings.cq_base + cq * LINE, bytes(LINE), match=False)
-            cq += 1
+            if "done" not in attempt.lost:
+                cq += 1
             if attempt.expect[0] == FAILED:
                 expect.put(case.rings.eq_base + eq * LINE, bytes(LINE), match=False)
-                eq += 1
+                if "error" not in attempt.lost:
+                    eq += 1
             if attempt.reset_after:
                 sq = cq = eq = 0
         expect.dump(os.path.join(out_dir, "expect.hex"))
@@ -258,6 +263,10 @@ class CkptCase:
                 lines.append("ckpt_offset_flip %d %d %d %d" % ((number,) + attempt.offset_flip))
             if attempt.info:
                 lines.append("ckpt_info %d" % number)
+            for kind in attempt.lost:
+                lines.append("ckpt_lost %d %s" % (number, kind))
+            if attempt.counts:
+                lines.append("ckpt_counts %d %d %d" % ((number,) + attempt.counts))
             if attempt.reset_after:
                 lines.append("ckpt_reset_after %d" % number)
             if not attempt.reset:

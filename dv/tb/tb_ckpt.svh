@@ -96,6 +96,12 @@
     bit fresh;
     bit scrub;
     bit write_stop_given;
+    bit lost_ckpt;
+    bit lost_error;
+    bit lost_done;
+    bit counts_given;
+    longint unsigned counts_out;
+    bit counts_in_all;
     longint unsigned write_stop_at;
     ckpt_stop_t stops[$];
     ckpt_flip_t flips[$];
@@ -156,13 +162,14 @@
   longint unsigned out_pending;
   addr_t out_aw_top;
   bit out_aw_seen;
-  addr_t record_aw_queue[$];
+  addr_t record_aw_queue[WR_IDS][$];
   bit record_b_queue[WR_IDS][$];
   addr_t ar_addr_of_id[128];
   pay_flip_t pay_flip;
   longint pay_flip_due = -1;
   longint last_data_resp = -1;
   longint record_b_cycle = -1;
+  longint record_aw_cycle = -1;
   longint withheld_aw_cycle = -1;
   int offset_flipped_run = -1;
 
@@ -175,6 +182,7 @@
     out_aw_seen = 1'b0;
     last_data_resp = -1;
     record_b_cycle = -1;
+    record_aw_cycle = -1;
     withheld_aw_cycle = -1;
     phase_clear();
   endfunction
@@ -182,8 +190,10 @@
   // Watch the AXI ports for triggers and the budget
   always @(posedge clk) begin
     if (!rst_n) begin
-      record_aw_queue.delete();
-      for (int i = 0; i < WR_IDS; i++) record_b_queue[i].delete();
+      for (int i = 0; i < WR_IDS; i++) begin
+        record_aw_queue[i].delete();
+        record_b_queue[i].delete();
+      end
       out_pending = 0;
     end else begin
       if (m_axi_rd_arvalid && m_axi_rd_arready && m_axi_rd_araddr >= load_lo
@@ -210,7 +220,11 @@
           if (!out_aw_seen || m_axi_wr_awaddr > out_aw_top) out_aw_top = m_axi_wr_awaddr;
           out_aw_seen = 1'b1;
         end else begin
-          record_aw_queue.push_back(m_axi_wr_awaddr);
+          // Keep record addresses per ID, so a late B on a retired ID pairs with its own record
+          if (!wr_nob_addr.exists(m_axi_wr_awaddr) && 32'(m_axi_wr_awid) < WR_IDS)
+            record_aw_queue[m_axi_wr_awid].push_back(m_axi_wr_awaddr);
+          if (m_axi_wr_awaddr == record_addr && record_aw_cycle < 0)
+            record_aw_cycle = longint'(cycle);
           if (m_axi_wr_awaddr >= write_lo && m_axi_wr_awaddr < write_hi) ckpt_aws++;
         end
       end
@@ -222,8 +236,9 @@
         if (!record_b) begin
           if (out_pending > 0) out_pending--;
           last_data_resp = longint'(cycle);
-        end else if (record_aw_queue.size() > 0) begin
-          if (record_aw_queue.pop_front() == record_addr) record_b_cycle = longint'(cycle);
+        end else if (record_aw_queue[m_axi_wr_bid].size() > 0) begin
+          if (record_aw_queue[m_axi_wr_bid].pop_front() == record_addr && record_aw_cycle >= 0)
+            record_b_cycle = longint'(cycle);
         end
       end
     end
@@ -1310,6 +1325,21 @@
         need_args(tokens, 1, line);
         ckpt_plan[number].budget = 1'b1;
       end
+      "ckpt_lost": begin
+        need_args(tokens, 2, line);
+        case (tokens[2])
+          "ckpt": ckpt_plan[number].lost_ckpt = 1'b1;
+          "error": ckpt_plan[number].lost_error = 1'b1;
+          "done": ckpt_plan[number].lost_done = 1'b1;
+          default: fail_now($sformatf("job.txt: unknown lost write '%s'", tokens[2]));
+        endcase
+      end
+      "ckpt_counts": begin
+        need_args(tokens, 3, line);
+        ckpt_plan[number].counts_given = 1'b1;
+        ckpt_plan[number].counts_out = parse_num(tokens[2], 1'b0, key);
+        ckpt_plan[number].counts_in_all = parse_num(tokens[3], 1'b0, key) != 0;
+      end
       "ckpt_expect": begin
         ckpt_expect_t outcome;
         need_args(tokens, 7, line);
@@ -1799,6 +1829,72 @@
             ));
   endtask
 
+  // Wait for a job whose completion record is lost, then check that CQ_TAIL stayed
+  localparam int unsigned LOST_RECORD_SETTLE = 128;
+
+  task automatic wait_record_lost(int attempt, int unsigned tail);
+    logic [31:0] status;
+    logic [31:0] value;
+    while (record_aw_cycle < 0) begin
+      for (int i = 0; i < POLL_GAP && !irq; i++) @(negedge clk);
+      if (irq) service_irq();
+    end
+    do begin
+      csr_read(REG_STATUS, status);
+      if (irq) service_irq();
+    end while (status[0]);
+
+    // Give the write ID follower its detection margin when the record B timed out, because
+    // no later AW moves the follower to the next ID
+    if (record_b_cycle < 0) repeat (LOST_RECORD_SETTLE) @(negedge clk);
+    csr_read(REG_CQ_TAIL, value);
+    if (value != tail)
+      error($sformatf("job %0d: CQ_TAIL %0d after a lost completion record, expected %0d", attempt,
+                      value, tail));
+    if (record_b_cycle < 0)
+      progress($sformatf("job %0d: idle with the completion record lost, CQ_TAIL %0d, no record B",
+                         attempt, value));
+    else
+      progress($sformatf("job %0d: idle with the completion record lost, CQ_TAIL %0d, B in cycle %0d",
+                         attempt, value, record_b_cycle));
+  endtask
+
+  // Sum the checksums of the first entries of the model's order
+  function automatic logic [63:0] prefix_sum(longint unsigned count);
+    logic [63:0] sum = '0;
+    for (longint unsigned n = 0; n < count; n++) sum += order_crc[n];
+    return sum;
+  endfunction
+
+  // Check the output totals of a record that no checkpoint backs
+  function automatic void check_prefix_totals(int attempt, record_t record);
+    if (record.out_count > total_out_count || record.in_count > total_in_count) begin
+      error($sformatf("job %0d: out_count %0d or in_count %0d above the job's %0d entries",
+                      attempt, record.out_count, record.in_count, total_out_count));
+      return;
+    end
+    if (record.out_sum !== prefix_sum(record.out_count))
+      error($sformatf("job %0d: out_sum %h is not the checksum of the first %0d entries",
+                      attempt, record.out_sum, record.out_count));
+  endfunction
+
+  // Check the record totals that the plan gives exactly
+  function automatic void check_counts(int attempt, record_t record, ckpt_attempt_t plan);
+    logic [63:0] sum;
+    if (plan.counts_out > total_out_count) fail_now("job.txt: 'ckpt_counts' past the output");
+    sum = prefix_sum(plan.counts_out);
+    if (record.out_count !== plan.counts_out || record.out_sum !== sum)
+      error($sformatf("job %0d: out %0d/%h, expected %0d/%h", attempt, record.out_count,
+                      record.out_sum, plan.counts_out, sum));
+    if (plan.counts_in_all && (record.in_count !== total_in_count
+        || record.in_sum !== total_in_sum))
+      error($sformatf("job %0d: in %0d/%h, expected every entry, %0d/%h", attempt,
+                      record.in_count, record.in_sum, total_in_count, total_in_sum));
+    if (!plan.counts_in_all && record.in_count > total_in_count)
+      error($sformatf("job %0d: in_count %0d above the job's %0d entries", attempt,
+                      record.in_count, total_in_count));
+  endfunction
+
   // Run every job of the plan, one after another
   task automatic run_ckpt_plan();
     addr_t area_a = addr_t'(original_desc[255:192]);
@@ -2041,9 +2137,13 @@
       end
 
       // Wait for the record and check it
-      wait_cq_tail((cq_index + 1) % (1 << cq_size));
-      do csr_read(REG_STATUS, status); while (status[0]);
-      while (record_b_cycle < 0) @(negedge clk);
+      if (plan.lost_done) begin
+        wait_record_lost(attempt, cq_index % (1 << cq_size));
+      end else begin
+        wait_cq_tail((cq_index + 1) % (1 << cq_size));
+        do csr_read(REG_STATUS, status); while (status[0]);
+        while (record_b_cycle < 0) @(negedge clk);
+      end
       record = read_record(record_addr);
       if (!plan.outcome.given)
         fail_now($sformatf("job %0d completed without its planned reset", attempt));
@@ -2093,8 +2193,12 @@
         error($sformatf("job %0d: the chunk for the key slot flip never landed", attempt));
       key_flip.given = 1'b0;
       check_record(attempt, fresh, record, plan.outcome);
+      if (plan.counts_given) check_counts(attempt, record, plan);
       last_flags = record.flags;
-      if (plan.outcome.status == 1) begin
+      if (plan.outcome.status == 1 && plan.lost_error) begin
+        progress($sformatf("job %0d: error record lost, EQ_TAIL stays at %0d", attempt,
+                           eq_index % (1 << eq_size)));
+      end else if (plan.outcome.status == 1) begin
         addr_t error_addr = eq_base + 48'(64 * (eq_index % (1 << eq_size)));
         line_t error_line = mem_read(error_addr);
         line_t done_line = mem_read(record_addr);
@@ -2107,6 +2211,8 @@
       if (info[1:0] !== record.flags[1:0])
         error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info, record.flags
               ));
+      if (plan.lost_ckpt && info[3:0] !== 4'd0)
+        error($sformatf("job %0d: CKPT_INFO 0x%h after a failed checkpoint write", attempt, info));
       if (plan.budget) report_budget(attempt);
 
       // A count-table error leaves a checkpoint that a resume must reject
@@ -2137,6 +2243,16 @@
         have_ckpt = 1'b1;
         written++;
         current_invalid = 1'b0;
+      end else if (plan.lost_ckpt) begin
+        // The previous checkpoint stays the one to resume from
+        if (ckpt_aws == 0) error($sformatf("job %0d: no checkpoint burst issued", attempt));
+        check_prefix_totals(attempt, record);
+        progress($sformatf(
+                 "job %0d: %0d checkpoint bursts issued, checkpoint not written, %s",
+                 attempt,
+                 ckpt_aws,
+                 have_ckpt ? $sformatf("next resume loads %h", current) : "none to resume from"
+                 ));
       end else if (ckpt_aws != 0) begin
         error($sformatf("job %0d: %0d checkpoint writes without record flag [0]", attempt, ckpt_aws
               ));
@@ -2154,7 +2270,7 @@
       arm_faults(plan, 1'b0);
       fresh = 1'b0;
       sq_index++;
-      cq_index++;
+      if (!plan.lost_done) cq_index++;
 
       // Reset between jobs with memory kept, which clears a withheld B
       if (plan.reset_after) begin
