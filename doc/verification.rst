@@ -856,6 +856,10 @@ the original merge from a freshly loaded memory.
      - Read ``CKPT_INFO`` before the doorbell (bits [1:0] equal the last record flags), throughout the checkpoint load of a resume (``LOADING`` alone) and after the first output AW (0)
    * - ``ckpt_reset_after <job>``
      - After the job's checks, reset the block with memory kept and program the rings again
+   * - ``ckpt_lost <job> <ckpt|error|done>``
+     - A write of the job is expected to fail. With ``ckpt`` at least one checkpoint burst must be issued, the record must carry flag [0] clear and an ``out_sum`` that is the checksum of the first ``out_count`` entries of the model's order, ``CKPT_INFO`` must read 0 once the job is idle, and the next resume loads the checkpoint before it. With ``error`` the error record is not compared and ``EQ_TAIL`` must not advance. With ``done`` the testbench waits for the completion record's AW and then for ``STATUS.BUSY`` to clear, ``CQ_TAIL`` must not advance, the record's W data is still checked, and the next job writes its record into the same slot.
+   * - ``ckpt_counts <job> <out_count> <in_all>``
+     - The record's ``out_count`` must equal the value, and its ``out_sum`` the checksum of that prefix of the model's order. With ``in_all`` 1 its ``in_count`` and ``in_sum`` must equal the totals of the whole job.
    * - ``rd_corrupt <addr> <byte>``
      - The first read of the burst at ``addr`` flips bit 0 of that byte and still answers ``OKAY``
    * - ``rf_gab_flip <tile> <group> <row> <slot>``
@@ -1106,6 +1110,12 @@ the event. Otherwise the job fails its check.
      - A run formation of 2 x 8,192 + 50 entries of 32 bytes whose run-table burst answers ``SLVERR`` must fail with unit 6, ``WR_RESP``, run 0, offset 0 and flag [0], and write a checkpoint with ``tiles_done`` 3. Its resume must read nothing from the input region, write the whole run table again and complete good.
    * - ``wr_fault_offsets``
      - A merge of 16 runs of 32-byte entries meets ``SLVERR``, ``DECERR`` and a B held past ``TIMEOUT`` (``wr_late``) on one output burst each, in turn. A withheld B (``wr_nob``) would not do for a burst before the last, because the memory model answers the later bursts of the ID without it, so the time-out falls on the final burst. Each job must end with ``WR_RESP`` or ``WR_TIMEOUT`` and the run and entry offset of the failed burst's first entry (``burst_first_entry()`` of the model).
+   * - ``rf_table_decerr``
+     - As ``rf_table_slverr``, with the run-table burst answered ``DECERR``.
+   * - ``wr_fault_ckpt``
+     - A merge of 16 runs of 32-byte entries is preempted four times, and the checkpoint write fails in three of them: the B of the header answers ``SLVERR`` in the original merge, and in two resumes the B of the first committed-count burst answers ``DECERR`` and the B of the last arrived-count burst is held past ``TIMEOUT`` (``TIMEOUT`` 6,000) and released in the next job. Each of these records must be preempted with unit 1, run 0, offset 0 and flags 0 (``ckpt_lost``), and the next resume loads the checkpoint before it. ``WR_ERR`` must read 2, ``WR_TIMEOUT`` and ``WR_STRAY`` 1, ``JOBS_DONE`` 1, ``JOBS_FAILED`` 4 and ``CKPT_WRITTEN`` 1.
+   * - ``wr_fault_records``
+     - The same merge shape with another seed. Two output bursts that begin with entry 0 of a run other than run 0 answer ``SLVERR`` and ``DECERR``, and the final burst, which holds 6 entries, answers ``DECERR``. Each job must fail with ``WR_RESP``, the run and offset that the model gives and an ``out_count`` of exactly the entries before the burst (``ckpt_counts``), and after the final burst ``in_count`` and ``in_sum`` of the whole job. The error record of the first job answers ``SLVERR``, so ``EQ_TAIL`` must not advance while its completion record carries every field. Two good resumes then lose their completion record, on ``DECERR`` and on a B held past ``TIMEOUT`` and released in the next job, so ``CQ_TAIL`` must stay, and a third resume writes its record into that slot. ``WR_ERR`` must read 5, ``WR_TIMEOUT`` and ``WR_STRAY`` 1, ``JOBS_DONE`` 3 and ``JOBS_FAILED`` 3.
 
 ``make test-model-job-faults`` writes these cases again into the build folder,
 compares them with the committed files and cross-checks them with NumPy.

@@ -7,17 +7,19 @@ import sys
 import time
 
 from gen_cases import DATA_STRIDE, random_runs, tagged_run, u64_key, unsorted_entries
-from gen_ckpt import GOOD_RECORD, Arm, Attempt, CkptCase, failed, stopped
+from gen_ckpt import AREA_B_OFFSET, FULL, GOOD_RECORD, Arm, Attempt, CkptCase, failed, stopped
 from gen_runform_cases import RunformCase
 from keynorm import UNSIGNED, Column
-from model import (CKPT_LAST_PAIR, CKPT_VALID, FAILED, MASK64, RECORD_CKPT_STANDS,
+from model import (CKPT_LAST_PAIR, CKPT_VALID, FAILED, MASK64, OUT_BURST, RECORD_CKPT_STANDS,
                    RECORD_CKPT_WRITTEN, RUN_BAD, RUN_ENTRY_BYTES, TILE_ENTRIES, UNIT_JOB,
-                   UNIT_WRITE, WR_RESP, WR_TIMEOUT, Checkpoint, burst_first_entry)
+                   UNIT_WRITE, WR_RESP, WR_TIMEOUT, Checkpoint, Fault, burst_first_entry,
+                   checkpoint_bytes, merge_job)
 
 GENERATOR = "python3 dv/model/gen_job_fault_cases.py"
 RESP_SLVERR = 2
 RESP_DECERR = 3
 RESERVED_WORD = 12
+CKPT_COUNTS = 0x100
 
 
 def generated_by(plan, out_dir):
@@ -136,9 +138,105 @@ def case_out_bursts(name, seed):
     return plan
 
 
+# Checkpoint bursts of a preempted merge that fail
+
+def case_ckpt_bursts(name, seed):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(20, 60) for _ in range(16)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.timeout = 6_000
+    plan.case.checks.append("check_write_ids 1")
+    unwritten = stopped("preempt", flags=0)
+    area = plan.desc.ckpt_addr
+    last_count = checkpoint_bytes(FULL.levels) - OUT_BURST
+
+    # Fail the header of the original merge, so it has no checkpoint at all
+    plan.add(Attempt(unwritten, stops=[("preempt", "out_at", plan.out_at(0.2))],
+                     arms=[Arm("wr_bresp", area, RESP_SLVERR)], lost=["ckpt"]))
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.3))],
+                     fresh=True))
+
+    # Resumes of that checkpoint write the other area and fail one count burst there
+    other = area + AREA_B_OFFSET
+    plan.add(Attempt(unwritten, stops=[("preempt", "out_at", plan.out_at(0.45))],
+                     arms=[Arm("wr_bresp", other + CKPT_COUNTS, RESP_DECERR)], lost=["ckpt"]))
+    plan.add(Attempt(unwritten, stops=[("preempt", "out_at", plan.out_at(0.6))],
+                     arms=[Arm("wr_late", other + last_count, 1)], lost=["ckpt"]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.counters = {"WR_ERR": 2, "WR_TIMEOUT": 1, "WR_STRAY": 1, "JOBS_DONE": 1,
+                     "JOBS_FAILED": 4}
+    plan.case.notes.append("a merge of 16 runs is preempted and the B of its checkpoint "
+                           "header answers SLVERR. It is submitted again and preempted, and "
+                           "two resumes of that checkpoint are preempted with the B of their "
+                           "first committed-count burst answered DECERR and the B of their "
+                           "last arrived-count burst held past TIMEOUT and released in the "
+                           "next job. Each failed checkpoint leaves the record preempted with "
+                           "unit 1, run 0, offset 0 and flags 0, CKPT_INFO 0, CKPT_WRITTEN "
+                           "uncounted, and the next resume loads the checkpoint before it")
+    return plan
+
+
+# Output bursts at run boundaries and record bursts that fail
+
+def case_record_bursts(name, seed):
+    plan = CkptCase(name, seed)
+    cols = [Column(0, UNSIGNED, 4)]
+    lengths = [plan.rng.randint(20, 60) for _ in range(16)]
+    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
+    plan.case.timeout = 6_000
+    plan.case.checks.append("check_write_ids 1")
+    rings = plan.case.rings
+    per_burst = OUT_BURST // plan.entry_bytes
+
+    # Pick two bursts that begin with entry 0 of a run other than run 0, and the final burst
+    bursts = -(-plan.stream_bytes // OUT_BURST)
+    starts = [burst for burst in range(1, bursts - 1)
+              if burst_first_entry(plan.result, burst)[0] != 0
+              and burst_first_entry(plan.result, burst)[1] == 0]
+    if len(starts) < 2:
+        raise ValueError("the merge needs two bursts that begin a run other than run 0")
+    picks = [(starts[0], RESP_SLVERR), (starts[1], RESP_DECERR), (bursts - 1, RESP_DECERR)]
+
+    # Take each record from the model with the fault in place. Every earlier burst shares
+    # the ID and is answered OKAY first, so out_count is exactly the entries before the burst.
+    for number, (burst, resp) in enumerate(picks):
+        addr = plan.desc.out_addr + burst * OUT_BURST
+        model = merge_job(plan.case.memory, plan.desc, [Fault("wr_bresp", addr, resp)], FULL)
+        record = model.record
+        arms = [Arm("wr_bresp", addr, resp)]
+        lost = []
+        if number == 0:
+            arms.append(Arm("wr_bresp", rings.eq_base, RESP_SLVERR))
+            lost.append("error")
+        final = burst == bursts - 1
+        plan.add(Attempt(failed(record.unit, record.code, record.run, record.offset),
+                         arms=arms, lost=lost, counts=(burst * per_burst, int(final))))
+        plan.case.notes.append("BRESP %d on output burst %d, whose first entry is entry %d "
+                               "of run %d%s" % (resp, burst, record.offset, record.run,
+                                                " (the final burst)" if final else ""))
+    plan.case.notes.append("the error record of the first failed job answers SLVERR, so "
+                           "EQ_TAIL stays and the completion record carries every field")
+
+    # Lose the completion record of two good resumes, once on DECERR and once on a time-out
+    slot = rings.cq_base + len(plan.attempts) * 64
+    plan.add(Attempt(GOOD_RECORD, arms=[Arm("wr_bresp", slot, RESP_DECERR)], lost=["done"]))
+    plan.add(Attempt(GOOD_RECORD, arms=[Arm("wr_late", slot, 1)], lost=["done"]))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.counters = {"WR_ERR": 5, "WR_TIMEOUT": 1, "WR_STRAY": 1, "JOBS_DONE": 3,
+                     "JOBS_FAILED": 3}
+    plan.case.notes.append("two good resumes lose their completion record, the first on "
+                           "DECERR and the second on a B held past TIMEOUT and released in "
+                           "the next job, so CQ_TAIL stays and the last resume writes its "
+                           "record into the same slot")
+    return plan
+
+
 # Run formation whose run-table burst fails
 
 class TableFaultCase(RunformCase):
+    resp_name = "SLVERR"
+
     def apply_stop(self, slot, result, memory, counters, unchecked):
         desc, kind, _, _, _ = self.stops[slot]
         if kind != "table":
@@ -163,27 +261,28 @@ class TableFaultCase(RunformCase):
                           committed=lengths, arrived=list(lengths))
         result.writes.append((desc.ckpt_addr, ckpt.pack(), True))
         memory.write(desc.ckpt_addr, ckpt.pack())
-        result.notes.append("the run-table burst answers SLVERR after every tile is "
+        result.notes.append("the run-table burst answers %s after every tile is "
                             "committed, so the job fails with WR_RESP and a checkpoint with "
-                            "tiles_done %d" % len(lengths))
+                            "tiles_done %d" % (self.resp_name, len(lengths)))
 
 
-def case_table_slverr(name, seed):
+def case_table_fault(name, seed, resp):
     case = TableFaultCase(name, seed)
+    case.resp_name = {RESP_SLVERR: "SLVERR", RESP_DECERR: "DECERR"}[resp]
     cols = [Column(0, UNSIGNED, 8)]
     count = 2 * TILE_ENTRIES + 50
     desc = case.add_runform(unsorted_entries(case.rng, count, 1, cols), 1, cols)
     case.stop_job(desc, "table", checkpoint_at=count)
     case.add_resume_of(desc)
     table_bytes = 16 * -(-count // TILE_ENTRIES)
-    case.checks.append("wr_bresp_jobs %012x %d 1" % (desc.table_out_addr, RESP_SLVERR))
+    case.checks.append("wr_bresp_jobs %012x %d 1" % (desc.table_out_addr, resp))
     case.checks.append("scrub_before 1 %012x %d" % (desc.table_out_addr, table_bytes))
     case.checks.append("forbid_ar 1 %012x %012x" % (desc.src_addr, desc.src_addr + DATA_STRIDE))
     case.notes.append("a run formation of %d entries of 32 bytes forms three tiles, and its "
-                      "run-table burst answers SLVERR. The resume of its checkpoint must read "
+                      "run-table burst answers %s. The resume of its checkpoint must read "
                       "nothing from the input region, which starts at %012x, and write the "
                       "whole run table again, which the testbench scrubs before the resume"
-                      % (count, desc.src_addr))
+                      % (count, case.resp_name, desc.src_addr))
     return case
 
 
@@ -194,8 +293,11 @@ CASES = {
     "resume_run_bad_12": lambda name: case_run_bad(name, 904, 12),
     "resume_walk_abort": lambda name: case_walk_stop(name, 905, "abort"),
     "resume_walk_preempt": lambda name: case_walk_stop(name, 906, "preempt"),
-    "rf_table_slverr": lambda name: case_table_slverr(name, 907),
+    "rf_table_slverr": lambda name: case_table_fault(name, 907, RESP_SLVERR),
+    "rf_table_decerr": lambda name: case_table_fault(name, 912, RESP_DECERR),
     "wr_fault_offsets": lambda name: case_out_bursts(name, 908),
+    "wr_fault_ckpt": lambda name: case_ckpt_bursts(name, 909),
+    "wr_fault_records": lambda name: case_record_bursts(name, 911),
 }
 
 
