@@ -2022,6 +2022,8 @@
           break;
         end
 
+        rules_command(u_axil.write_accept_cycle);
+
         // Plant the count-table error once the job has stopped
         if (plan.table_flip.given && !flip_done) begin
           flip_count_table(plan.table_flip);

@@ -1,6 +1,9 @@
 // Read-port rules, timed stops and per-job memory faults
 
-  localparam int unsigned STOP_AR_CYCLES = 2;
+  // ARVALID comes from a flop, so an AR loaded in the cycle before job.stop rises
+  // is presented in its first cycle. Any AR that first appears later was loaded with
+  // job.stop high.
+  localparam int unsigned STOP_AR_CYCLES = 1;
   localparam int unsigned READ_QUIET_CYCLES = 300;
   localparam int unsigned RULE_PRINT_MAX = 8;
   localparam logic [7:0] RULE_SCRUB_BYTE = 8'h5A;
@@ -20,6 +23,7 @@
 
   // Settings from job.txt
   bit read_rules_on = 1'b0;
+  bit stop_traffic_on = 1'b0;
   int unsigned alt_flags[int];
   forbid_t forbid_windows[$];
   scrub_t scrubs[$];
@@ -38,6 +42,14 @@
   longint data_ar_cycle[$];
   longint data_ar_after_stop[$];
   int unsigned closed_ars = 0;
+
+  // Port traffic around the attempt's stop and completion record
+  longint command_cycle = -1;
+  longint last_stop_ar = -1;
+  int unsigned stop_ars = 0;
+  int unsigned late_ars = 0;
+  bit writes_closed = 1'b0;
+  int unsigned closed_aws = 0;
 
   // Job count of the static flow
   int unsigned jobs_fetched = 0;
@@ -74,6 +86,10 @@
       "check_reads": begin
         need_args(tokens, 1, line);
         read_rules_on = parse_num(tokens[1], 1'b0, key) != 0;
+      end
+      "check_stop_traffic": begin
+        need_args(tokens, 1, line);
+        stop_traffic_on = parse_num(tokens[1], 1'b0, key) != 0;
       end
       "ckpt_flags_alt": begin
         need_args(tokens, 2, line);
@@ -139,6 +155,26 @@
                             m_axi_rd_araddr, m_axi_rd_arid, int'(m_axi_rd_arlen) + 1));
         end
       end
+      if (m_axi_rd_arvalid && m_axi_rd_arready && stop_rise_cycle >= 0) begin
+        stop_ars++;
+        last_stop_ar = ar_presented;
+        if (stop_traffic_on && ar_presented - stop_rise_cycle >= longint'(STOP_AR_CYCLES)) begin
+          late_ars++;
+          if (late_ars <= RULE_PRINT_MAX)
+            error($sformatf("AR at %h (id %0d) presented in cycle %0d, %0d cycles after job.stop rose",
+                            m_axi_rd_araddr, m_axi_rd_arid, ar_presented,
+                            ar_presented - stop_rise_cycle));
+        end
+      end
+      if (m_axi_wr_awvalid && m_axi_wr_awready && writes_closed && stop_traffic_on) begin
+        closed_aws++;
+        if (closed_aws <= RULE_PRINT_MAX)
+          error($sformatf("AW at %h (id %0d) after the job's completion record", m_axi_wr_awaddr,
+                          m_axi_wr_awid));
+      end
+      if (m_axi_wr_awvalid && m_axi_wr_awready && u_dut.u_write_mgr.aw_record
+          && in_range(m_axi_wr_awaddr, cq_base, 64 << cq_size))
+        writes_closed = 1'b1;
       if (m_axi_rd_rvalid && m_axi_rd_rready && m_axi_rd_rlast && table_burst[m_axi_rd_rid]
           && table_rlast_cycle < 0)
         table_rlast_cycle = longint'(cycle);
@@ -192,6 +228,17 @@
     data_ar_cycle.delete();
     data_ar_after_stop.delete();
     foreach (table_burst[i]) table_burst[i] = 1'b0;
+    command_cycle = -1;
+    last_stop_ar = -1;
+    stop_ars = 0;
+    late_ars = 0;
+    writes_closed = 1'b0;
+    closed_aws = 0;
+  endfunction
+
+  // Keep the cycle of the attempt's first command write
+  function automatic void rules_command(longint unsigned accept_cycle);
+    if (command_cycle < 0) command_cycle = longint'(accept_cycle);
   endfunction
 
   // Triggers counted from a read-port event of the attempt
@@ -202,18 +249,21 @@
       "table_rlast":
       due = table_rlast_cycle >= 0 && longint'(cycle) - table_rlast_cycle >= longint'(stop.value);
       "data_ars": due = data_ars >= stop.value;
+      "data_ar":
+      due = data_ar_cycle.size() > 0 && longint'(cycle) - data_ar_cycle[0] >= longint'(stop.value);
       default: return 1'b0;
     endcase
     return 1'b1;
   endfunction
 
   function automatic bit rules_exact(ckpt_stop_t stop);
-    return stop.trigger == "desc_ar" || stop.trigger == "table_rlast";
+    return stop.trigger == "desc_ar" || stop.trigger == "table_rlast" || stop.trigger == "data_ar";
   endfunction
 
   // Write CTRL with AW and W together, so the handshake lands in the planned cycle
   task automatic rules_stop_write(int attempt, ckpt_stop_t stop, logic [31:0] value);
-    longint base = (stop.trigger == "desc_ar") ? desc_ar_cycle : table_rlast_cycle;
+    longint base = (stop.trigger == "desc_ar") ? desc_ar_cycle :
+        (stop.trigger == "data_ar") ? data_ar_cycle[0] : table_rlast_cycle;
     longint distance;
     u_axil.write(REG_CTRL, value);
     distance = longint'(u_axil.write_accept_cycle) - base;
@@ -259,4 +309,18 @@
     progress($sformatf(
              "job %0d: %0d chunk reads, %0d against the rules, %0d reads after the records",
              attempt, data_ar_addr.size(), bad, closed_ars));
+    if (!stop_traffic_on || command_cycle < 0) return;
+
+    // Give the stop as the ports see it
+    if (stop_rise_cycle < 0) begin
+      error($sformatf("job %0d: job.stop never rose after the CTRL write in cycle %0d", attempt,
+                      command_cycle));
+      return;
+    end
+    progress($sformatf("job %0d: job.stop rose %0d cycles after the CTRL write, %0d AWs after the completion record",
+                       attempt, stop_rise_cycle - command_cycle, closed_aws));
+    if (stop_ars > 0)
+      progress($sformatf(
+               "job %0d: %0d ARs accepted once job.stop was high, the last presented %0d cycles after it rose, %0d too late",
+               attempt, stop_ars, last_stop_ar - stop_rise_cycle, late_ars));
   endtask
