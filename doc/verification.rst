@@ -1065,7 +1065,9 @@ writes the cases that use them (``make cases-job-faults``).
    * - Key
      - Meaning
    * - ``check_reads 1``
-     - In a plan, no AR may be accepted from the first record AW of a job until the next doorbell, and the testbench waits 300 cycles after each record to see one. A job whose record must carry flag [1] may read nothing but its descriptor slot, the checkpoint it loads and the run table. In any other job, no chunk read may be presented 2 or more cycles after ``job.stop`` rises.
+     - In a plan, no AR may be accepted from the first record AW of a job until the next doorbell, and the testbench waits 300 cycles after each record to see one. A job whose record must carry flag [1] may read nothing but its descriptor slot, the checkpoint it loads and the run table. In any other job, no chunk read may be presented 1 or more cycles after ``job.stop`` rises.
+   * - ``check_stop_traffic 1``
+     - In a plan, this rule of ``check_reads`` also holds for every other AR, because ``ARVALID`` comes from a flop and only an AR loaded before the stop can appear in the first cycle of ``job.stop``. No AW may be accepted from the completion record AW of a job until the next doorbell. After each stopped job the testbench prints the cycles from the ``CTRL`` write to ``job.stop`` and the ARs accepted after it.
    * - ``ckpt_flags_alt <job> <flags>``
      - The record may carry these flags instead of the planned ones, and is then judged as if they were planned
    * - ``forbid_ar <job> <lo> <hi>``
@@ -1086,8 +1088,10 @@ writes the cases that use them (``make cases-job-faults``).
      - n cycles have passed since the ``RLAST`` of the job's first run-table read
    * - ``data_ars <n>``
      - n AR requests of the job outside its descriptor slot, the loaded checkpoint and the run table have been accepted
+   * - ``data_ar <n>``
+     - n cycles have passed since the AR handshake of the job's first read outside its descriptor slot, the loaded checkpoint and the run table
 
-With ``desc_ar`` and ``table_rlast`` the testbench raises AW and W of the
+With ``desc_ar``, ``table_rlast`` and ``data_ar`` the testbench raises AW and W of the
 ``CTRL`` write together, and the handshake must come exactly n cycles after
 the event. Otherwise the job fails its check.
 
@@ -1102,6 +1106,8 @@ the event. Otherwise the job fails its check.
      - A merge of 8 or 12 runs is preempted, and two resumes find a nonzero reserved word in run-table entry 1. Each must fail with ``RUN_BAD``, run 1 and flag [1], issue no chunk read and read nothing after its records.
    * - ``resume_walk_abort``, ``resume_walk_preempt``
      - A merge of 8 runs with one key throughout is preempted at its first chunk read. Reads answer 21 to 42 cycles after AR and B responses 25 cycles after the last W. Nine resumes take the command 4 to 12 cycles after the last R beat of their run-table walk. A resume stopped before its walk passed carries flag [1] and reads no run data, one that started carries flag [0] and presents no chunk read after ``job.stop``, and none reads after its records.
+   * - ``resume_chunk_early_a``, ``resume_chunk_early_b``, ``resume_chunk_late``
+     - A merge of 200 runs of 8 to 24 entries of 16 bytes is preempted once a fifth of its output is written. Reads answer 20 to 40 cycles after AR, ``ARREADY`` is high 80% of the time and B responses come 10 cycles after the last W. Each resume loads the latest checkpoint, passes its check and takes ``ABORT`` and ``PREEMPT`` in turn, 1 to 20 (``_a``) or 21 to 40 (``_b``) cycles after the AR handshake of its first chunk read, or 50 to 350 cycles after it and once its output reaches 50, 65 and 80% of the stream (``_late``). Each must end aborted or preempted with flag [0] and a checkpoint that holds a prefix of the model's order, with the record totals equal to the checkpoint's. The ``check_stop_traffic`` rules apply, and the last resume must give the uninterrupted output.
    * - ``rf_table_slverr``
      - A run formation of 2 x 8,192 + 50 entries of 32 bytes whose run-table burst answers ``SLVERR`` must fail with unit 6, ``WR_RESP``, run 0, offset 0 and flag [0], and write a checkpoint with ``tiles_done`` 3. Its resume must read nothing from the input region, write the whole run table again and complete good.
    * - ``wr_fault_offsets``

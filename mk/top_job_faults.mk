@@ -2,7 +2,8 @@
 
 JOB_FAULT_GEN := $(MODEL_DIR)/gen_job_fault_cases.py
 JOB_FAULT_CASES := resume_desc_abort resume_desc_preempt resume_run_bad_8 resume_run_bad_12 \
-  resume_walk_abort resume_walk_preempt rf_table_slverr wr_fault_offsets
+  resume_walk_abort resume_walk_preempt resume_chunk_early_a resume_chunk_early_b resume_chunk_late \
+  rf_table_slverr wr_fault_offsets
 
 $(TB_OK): dv/tb/tb_job_rules.svh
 

@@ -105,6 +105,60 @@ def case_walk_stop(name, seed, kind):
     return plan
 
 
+# Resume stopped once it has started reading chunks
+
+def case_chunk_stop(name, seed, stops):
+    plan = CkptCase(name, seed)
+    cols = u64_key()
+    lengths = [plan.rng.randint(8, 24) for _ in range(200)]
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+    plan.case.settings.update(rd_latency=20, rd_latency_jitter=20, b_latency=10,
+                              ar_ready_pct=80)
+    plan.case.checks.append("check_reads 1")
+    plan.case.checks.append("check_stop_traffic 1")
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.2))]))
+
+    # Every resume passes its check and starts, so each one writes a checkpoint
+    for kind, trigger, value in stops:
+        if trigger == "out_at":
+            value = plan.out_at(value)
+        plan.add(Attempt(stopped(kind), stops=[(kind, trigger, value)]))
+    plan.add(Attempt(GOOD_RECORD))
+    return plan
+
+
+def chunk_stop_note(plan, moments):
+    plan.case.notes.append("a merge of 200 runs of 8 to 24 entries is preempted a fifth of the "
+                           "way through its output, then resumes of the latest checkpoint take "
+                           "CTRL ABORT and PREEMPT in turn %s. Each must end aborted or "
+                           "preempted with flag [0], present no AR once job.stop has been high "
+                           "for a cycle and no AR or AW after its completion record, and the "
+                           "last resume gives the uninterrupted output" % moments)
+
+
+def case_chunk_early(name, seed, first, last):
+    kinds = ("abort", "preempt")
+    stops = [(kinds[distance % 2], "data_ar", distance) for distance in range(first, last + 1)]
+    plan = case_chunk_stop(name, seed, stops)
+    chunk_stop_note(plan, "%d to %d cycles after the AR handshake of their first chunk read"
+                    % (first, last))
+    return plan
+
+
+def case_chunk_late(name, seed):
+    distances = (50, 75, 100, 130, 170, 220, 280, 350)
+    fractions = (0.5, 0.65, 0.8)
+    kinds = ("abort", "preempt")
+    stops = [(kinds[index % 2], "data_ar", distance) for index, distance in enumerate(distances)]
+    stops += [(kinds[index % 2], "out_at", fraction) for index, fraction in enumerate(fractions)]
+    plan = case_chunk_stop(name, seed, stops)
+    chunk_stop_note(plan, "%s cycles after the AR handshake of their first chunk read, then "
+                    "once their output reaches %s of the stream"
+                    % (", ".join(str(distance) for distance in distances),
+                       ", ".join("%d%%" % round(100 * fraction) for fraction in fractions)))
+    return plan
+
+
 # Output burst faults named by the burst's first entry
 
 def case_out_bursts(name, seed):
@@ -194,6 +248,9 @@ CASES = {
     "resume_run_bad_12": lambda name: case_run_bad(name, 904, 12),
     "resume_walk_abort": lambda name: case_walk_stop(name, 905, "abort"),
     "resume_walk_preempt": lambda name: case_walk_stop(name, 906, "preempt"),
+    "resume_chunk_early_a": lambda name: case_chunk_early(name, 909, 1, 20),
+    "resume_chunk_early_b": lambda name: case_chunk_early(name, 909, 21, 40),
+    "resume_chunk_late": lambda name: case_chunk_late(name, 910),
     "rf_table_slverr": lambda name: case_table_slverr(name, 907),
     "wr_fault_offsets": lambda name: case_out_bursts(name, 908),
 }
