@@ -1113,6 +1113,12 @@ the event. Otherwise the job fails its check.
    * - ``wr_fault_offsets``
      - A merge of 16 runs of 32-byte entries meets ``SLVERR``, ``DECERR`` and a B held past ``TIMEOUT`` (``wr_late``) on one output burst each, in turn. A withheld B (``wr_nob``) would not do for a burst before the last, because the memory model answers the later bursts of the ID without it, so the time-out falls on the final burst. Each job must end with ``WR_RESP`` or ``WR_TIMEOUT`` and the run and entry offset of the failed burst's first entry (``burst_first_entry()`` of the model).
 
+The resume cases of this table also run on a second build of the testbench
+at ``LEVELS`` 8, the layout build, which ``make tb-build-l8`` writes to
+``build/tb-l8``. ``make test-top-l8-<case>`` runs the case there once for
+each memory-model seed of ``TB_L8_SEEDS`` (1, 2 and 3) and passes only when
+every run passes.
+
 ``make test-model-job-faults`` writes these cases again into the build folder,
 compares them with the committed files and cross-checks them with NumPy.
 
