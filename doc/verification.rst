@@ -1069,7 +1069,9 @@ writes the cases that use them (``make cases-job-faults``).
    * - Key
      - Meaning
    * - ``check_reads 1``
-     - In a plan, no AR may be accepted from the first record AW of a job until the next doorbell, and the testbench waits 300 cycles after each record to see one. A job whose record must carry flag [1] may read nothing but its descriptor slot, the checkpoint it loads and the run table. In any other job, no chunk read may be presented 2 or more cycles after ``job.stop`` rises.
+     - In a plan, no AR may be accepted from the first record AW of a job until the next doorbell, and the testbench waits 300 cycles after each record to see one. A job whose record must carry flag [1] may read nothing but its descriptor slot, the checkpoint it loads and the run table. In any other job, no chunk read may be presented 1 or more cycles after ``job.stop`` rises.
+   * - ``check_stop_traffic 1``
+     - In a plan, this rule of ``check_reads`` also holds for every other AR, because ``ARVALID`` comes from a flop and only an AR loaded before the stop can appear in the first cycle of ``job.stop``. No AW may be accepted from the completion record AW of a job until the next doorbell. After each stopped job the testbench prints the cycles from the ``CTRL`` write to ``job.stop`` and the ARs accepted after it.
    * - ``ckpt_flags_alt <job> <flags>``
      - The record may carry these flags instead of the planned ones, and is then judged as if they were planned
    * - ``forbid_ar <job> <lo> <hi>``
@@ -1090,8 +1092,10 @@ writes the cases that use them (``make cases-job-faults``).
      - n cycles have passed since the ``RLAST`` of the job's first run-table read
    * - ``data_ars <n>``
      - n AR requests of the job outside its descriptor slot, the loaded checkpoint and the run table have been accepted
+   * - ``data_ar <n>``
+     - n cycles have passed since the AR handshake of the job's first read outside its descriptor slot, the loaded checkpoint and the run table
 
-With ``desc_ar`` and ``table_rlast`` the testbench raises AW and W of the
+With ``desc_ar``, ``table_rlast`` and ``data_ar`` the testbench raises AW and W of the
 ``CTRL`` write together, and the handshake must come exactly n cycles after
 the event. Otherwise the job fails its check.
 
@@ -1106,6 +1110,8 @@ the event. Otherwise the job fails its check.
      - A merge of 8 or 12 runs is preempted, and two resumes find a nonzero reserved word in run-table entry 1. Each must fail with ``RUN_BAD``, run 1 and flag [1], issue no chunk read and read nothing after its records.
    * - ``resume_walk_abort``, ``resume_walk_preempt``
      - A merge of 8 runs with one key throughout is preempted at its first chunk read. Reads answer 21 to 42 cycles after AR and B responses 25 cycles after the last W. Nine resumes take the command 4 to 12 cycles after the last R beat of their run-table walk. A resume stopped before its walk passed carries flag [1] and reads no run data, one that started carries flag [0] and presents no chunk read after ``job.stop``, and none reads after its records.
+   * - ``resume_chunk_early_a``, ``resume_chunk_early_b``, ``resume_chunk_late``
+     - A merge of 200 runs of 8 to 24 entries of 16 bytes is preempted once a fifth of its output is written. Reads answer 20 to 40 cycles after AR, ``ARREADY`` is high 80% of the time and B responses come 10 cycles after the last W. Each resume loads the latest checkpoint, passes its check and takes ``ABORT`` and ``PREEMPT`` in turn, 1 to 20 (``_a``) or 21 to 40 (``_b``) cycles after the AR handshake of its first chunk read, or 50 to 350 cycles after it and once its output reaches 50, 65 and 80% of the stream (``_late``). Each must end aborted or preempted with flag [0] and a checkpoint that holds a prefix of the model's order, with the record totals equal to the checkpoint's. The ``check_stop_traffic`` rules apply, and the last resume must give the uninterrupted output.
    * - ``rf_table_slverr``
      - A run formation of 2 x 8,192 + 50 entries of 32 bytes whose run-table burst answers ``SLVERR`` must fail with unit 6, ``WR_RESP``, run 0, offset 0 and flag [0], and write a checkpoint with ``tiles_done`` 3. Its resume must read nothing from the input region, write the whole run table again and complete good.
    * - ``wr_fault_offsets``
@@ -1116,6 +1122,12 @@ the event. Otherwise the job fails its check.
      - A merge of 16 runs of 32-byte entries is preempted four times, and the checkpoint write fails in three of them: the B of the header answers ``SLVERR`` in the original merge, and in two resumes the B of the first committed-count burst answers ``DECERR`` and the B of the last arrived-count burst is held past ``TIMEOUT`` (``TIMEOUT`` 6,000) and released in the next job. Each of these records must be preempted with unit 1, run 0, offset 0 and flags 0 (``ckpt_lost``), and the next resume loads the checkpoint before it. ``WR_ERR`` must read 2, ``WR_TIMEOUT`` and ``WR_STRAY`` 1, ``JOBS_DONE`` 1, ``JOBS_FAILED`` 4 and ``CKPT_WRITTEN`` 1.
    * - ``wr_fault_records``
      - The same merge shape with another seed. Two output bursts that begin with entry 0 of a run other than run 0 answer ``SLVERR`` and ``DECERR``, and the final burst, which holds 6 entries, answers ``DECERR``. Each job must fail with ``WR_RESP``, the run and offset that the model gives and an ``out_count`` of exactly the entries before the burst (``ckpt_counts``), and after the final burst ``in_count`` and ``in_sum`` of the whole job. The error record of the first job answers ``SLVERR``, so ``EQ_TAIL`` must not advance while its completion record carries every field. Two good resumes then lose their completion record, on ``DECERR`` and on a B held past ``TIMEOUT`` and released in the next job, so ``CQ_TAIL`` must stay, and a third resume writes its record into that slot. ``WR_ERR`` must read 5, ``WR_TIMEOUT`` and ``WR_STRAY`` 1, ``JOBS_DONE`` 3 and ``JOBS_FAILED`` 3.
+
+The resume cases of this table also run on a second build of the testbench
+at ``LEVELS`` 8, the layout build, which ``make tb-build-l8`` writes to
+``build/tb-l8``. ``make test-top-l8-<case>`` runs the case there once for
+each memory-model seed of ``TB_L8_SEEDS`` (1, 2 and 3) and passes only when
+every run passes.
 
 ``make test-model-job-faults`` writes these cases again into the build folder,
 compares them with the committed files and cross-checks them with NumPy.
