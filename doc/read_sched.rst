@@ -303,12 +303,9 @@ The bound checker ``dv/checkers/ibs_perf_chk.sv`` measures the loop at the
 top level over the steady-state window of every job of 50,000 entries or
 more, together with a count of the idle root cycles by cause and the share of
 refills that staging requests with their leaf already empty. A refill counts
-as requested when it joins the forecast tree. The figures below are from
-``make test-top-perf-64b``, ``make test-top-perf-16b`` and
-``make test-top-perf-32b`` with the pulled request path and dry runs served
-in forecast order, all from one earlier run of the three targets, so that
-the breakdown stays consistent. The README gives the rates and first writes
-of the latest run.
+as requested when it joins the forecast tree. The figures below were
+measured by ``make test-top-perf-64b``, ``make test-top-perf-16b`` and
+``make test-top-perf-32b``.
 
 .. list-table::
    :header-rows: 1
@@ -318,16 +315,16 @@ of the latest run.
      - 16-byte entries
      - 32-byte entries
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 512.1 cycles mean, 621 max
-     - 501.6 cycles mean, 1,305 max
-     - 502.6 cycles mean, 1,670 max
+     - 512.1 cycles mean, 549 max
+     - 501.7 cycles mean, 1,634 max
+     - 502.6 cycles mean, 960 max
    * - AR handshake to ``RLAST`` handshake
      - 511.0 cycles
      - 500.0 cycles
      - 501.0 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
      - 1.1 cycles
-     - 1.6 cycles
+     - 1.7 cycles
      - 1.6 cycles
    * - ARIDs between AR and ``RLAST``
      - 128.0 mean
@@ -335,43 +332,43 @@ of the latest run.
      - 127.8 mean
    * - Window cycles with every ARID taken
      - 99.2%
-     - 96.5%
-     - 96.1%
+     - 96.7%
+     - 96.4%
    * - Window cycles with an ARID free and no burst waiting for it
      - 0.6%
-     - 2.5%
-     - 2.8%
+     - 2.3%
+     - 2.6%
    * - Refills requested with the leaf already empty, whole job
-     - 12.9%
-     - 9.2%
-     - 9.2%
+     - 13.6%
+     - 9.5%
+     - 9.3%
    * - Root idle with no ARID free
-     - 0.47%
-     - 0.18%
-     - 0.18%
+     - 0.58%
+     - 0.20%
+     - 0.20%
    * - Root idle with a leaf's refill on the bus
      - 0.00%
      - 0.00%
      - 0.00%
    * - Merge rate over the steady-state window
-     - 0.9952
-     - 0.9983
-     - 0.9982
+     - 0.9942
+     - 0.9980
+     - 0.9980
    * - Merge rate over the whole output
-     - 0.9613
-     - 0.9646
-     - 0.9641
-   * - First output write
-     - cycle 21,992
-     - cycle 21,545
-     - cycle 21,515
+     - 0.9618
+     - 0.9650
+     - 0.9643
+   * - Job start (the ``SQ_TAIL`` write) to the first output write
+     - 21,993 cycles
+     - 21,542 cycles
+     - 21,516 cycles
 
 The ARID loop is within its 517-cycle budget at every entry size, and an
 ARID that returns is reused within two cycles on average. At 64 bytes the
 read side runs at its limit. Every ARID is taken in 99.2% of the window, and
 a burst takes 511.0 cycles from AR to ``RLAST`` against 503 without waiting.
-At 16 and 32 bytes an ARID is free with no burst waiting for it in 2.5% and
-2.8% of the window, because the loop from a credit to a burst in the AR queue
+At 16 and 32 bytes an ARID is free with no burst waiting for it in 2.3% and
+2.6% of the window, because the loop from a credit to a burst in the AR queue
 is long against four slots, and the ARIDs still carry more than the root
 takes. Because the chunks of dry runs are picked in forecast order like every
 other chunk, the ARIDs go to the runs that the merge needs first, and every

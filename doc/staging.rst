@@ -342,20 +342,14 @@ The RTL with dry runs in forecast order measures the following window rates.
      - Window rate
      - Make target
    * - 64 bytes
-     - 0.9952
+     - 0.9942
      - ``test-top-perf-64b``
    * - 32 bytes
-     - 0.9982
+     - 0.9980
      - ``test-top-perf-32b``
    * - 16 bytes
-     - 0.9983
+     - 0.9980
      - ``test-top-perf-16b``
-
-These rates were measured when dry runs were first kept in forecast order.
-On the current RTL, after later changes to several units,
-``test-top-perf-64b`` measures 0.9943, with and without the added trace
-points of ``dv/checkers/ibs_idle_trace.sv``. The 32- and 16-byte cases were
-not run again, and the cause of the change was not traced.
 
 Marks and take-offs reach the forecast tree through the request queue of
 ``ibs_staging_raise``, behind every raise made before them. A mark therefore

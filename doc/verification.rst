@@ -1495,7 +1495,7 @@ CI run above.
    * - ``test-top-rf_gab_ecc2``
      - ``RF_ECC`` (unit 9, run 1, offset 1,611) with a checkpoint and ``ECC_KEY_UNCORR`` 1 as expected. The resume then fails with ``CKPT_BAD`` (known issue).
 
-The read-port figures of the merge cases follow.
+The read-port figures of the merge cases follow, from the make targets named.
 
 .. list-table::
    :header-rows: 1
@@ -1507,47 +1507,50 @@ The read-port figures of the merge cases follow.
      - AR idle with an ID free
      - ``RVALID`` without ``RREADY``
    * - ``test-top-perf-64b``
-     - 0.951 (target 0.99), 0.973 over the middle 80%
-     - 516, 3,236 cycles
-     - 121.5
-     - 39,887 of 276,987 cycles (14%)
-     - 1
+     - 0.9942 over the middle 80% (target 0.99), 0.9618 whole
+     - 514, 3,568 cycles
+     - 121.7
+     - 19,334 of 276,220 cycles (7%)
+     - 0
+   * - ``test-top-perf-32b``
+     - 0.9980 over the middle 80% (target 0.99), 0.9643 whole
+     - 505, 3,541 cycles
+     - 121.0
+     - 22,336 of 272,613 cycles (8%)
+     - 0
    * - ``test-top-perf-16b``
-     - 0.937 (target 0.99), 1.000 over the middle 80%
-     - 511, 2,896 cycles
-     - 117.9
-     - 64,804 of 279,108 cycles (23%)
+     - 0.9980 over the middle 80% (target 0.99), 0.9650 whole
+     - 504, 3,541 cycles
+     - 119.9
+     - 26,108 of 274,318 cycles (10%)
      - 0
    * - ``test-top-merge_disjoint``
-     - 0.019 (no target)
-     - 973, 4,853 cycles
-     - 2.5
-     - 83,648 of 84,303 cycles (99%)
+     - 0.0202 (no target)
+     - 1,225, 3,540 cycles
+     - 2.3
+     - 83,746 of 84,134 cycles (99.5%)
      - 0
    * - ``test-top-merge_few_keys``
-     - 0.252 (no target)
-     - 502, 553 cycles
-     - 122.8
-     - 3,632 of 34,434 cycles (11%)
+     - 0.2502 (no target)
+     - 543, 5,697 cycles
+     - 106.3
+     - 18,140 of 39,776 cycles (46%)
      - 0
 
-In both merge-rate targets the read port is not short of IDs. About 11 to 14
-of the 128 IDs are free on average, and in 37% (64-byte entries) and 51%
-(16-byte entries) of the cycles no AR is offered while one is free, so the
-reads are limited by the refill requests that reach the read scheduler, not
-by the ID pool, the memory or staging back-pressure. This agrees with design
-review row P1, where a run's payload half is released only when its last
-entry has been output. The breakdown by cause inside the read scheduler is
-needed to confirm it.
+The read window runs from the first AR to the last ``RLAST``, so it contains
+the start and the end of the job. Inside the steady-state window the read
+scheduler's checker counts far fewer cycles with an ARID free and no burst
+waiting for it (``doc/read_sched.rst``), so most of the idle cycles with an ID
+free in the rate cases lie outside that window.
 
 With presorted disjoint runs only one run drains at a time, and a run holds
 at most eight entries between its read and its output. Every chunk after
 the first two therefore waits for a full read round trip, so the rate is
-about 24 entries per two round trips of about 600 cycles, and 2.5 IDs are in
+about 24 entries per two round trips of about 600 cycles, and 2.3 IDs are in
 use on average.
 
 With three distinct keys over 4,096 runs, the last read completes in cycle
-38,553 while the output runs from cycle 22,648 to cycle 120,369. The limit is
+39,866 while the output runs from cycle 21,590 to cycle 119,817. The limit is
 then inside the block and not at the read port. Entries of equal keys leave
 in run order, so successive winners come from neighbouring leaves under one
 channel below the depth boundary, which is the pattern in which
@@ -2621,11 +2624,8 @@ has run dry.
 8-byte keys, 253,952 entries) against 0.99 in the same way as
 ``test-top-perf-64b``.
 
-These cases were first run on the design with fixed payload halves, where
-every one but ``pool_free_ecc`` passed, and then on the pooled design. The
-rates below come from the pooled design, the ``test-top-perf-32b`` row from
-``make test-top-perf-32b`` with promotions and the other row from a run of
-``.ci/run``.
+The rates below were measured by ``make test-top-perf-32b`` and
+``make test-top-merge_disjoint``.
 
 .. list-table::
    :header-rows: 1
@@ -2633,9 +2633,9 @@ rates below come from the pooled design, the ``test-top-perf-32b`` row from
    * - Target
      - Rate (entries per cycle)
    * - ``test-top-perf-32b``
-     - 1.0000 over the steady-state window against 0.99, first write at 22,519 cycles
+     - 0.9980 over the steady-state window against 0.99, first write at 21,516 cycles
    * - ``test-top-merge_disjoint``
-     - 0.0210 over the output window
+     - 0.0202 over the output window
 
 The free-line list cases plant at ``u_staging.u_pool.u_list``, the path that
 ``doc/staging.rst`` gives. ``pool_free_ecc`` flips two bits of the word written

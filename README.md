@@ -114,18 +114,18 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | --- | --- | --- | --- |
 | Merge rate in the steady-state window, 4,096 runs of random 8-byte keys, 64-byte entries, 253,952 entries (a window of 203,161) | 0.99 entries/cycle over a steady-state window of at least 200,000 entries (a job of at least 250,000) | 0.9942 | `make test` (`test-top-perf-64b`) |
 | Same run, whole output | no target | 0.962 | `make test` (`test-top-perf-64b`) |
-| Refills asked for with their leaf already dry, same run | no target | 13.5% | `make test` (`test-top-perf-64b`) |
+| Refills asked for with their leaf already dry, same run | no target | 13.6% | `make test` (`test-top-perf-64b`) |
 | Job start (the `SQ_TAIL` write) to first output AW handshake, same run | 24,000 cycles | 21,993 | `make test` (`test-top-perf-64b`) |
 | AR handshake to the next AR of the same ID, mean, same run | 517 cycles budgeted | 512.1 cycles | `make test` (`test-top-perf-64b`) |
 | Merge rate in the steady-state window, 32-byte entries | 0.99 entries/cycle | 0.9980 | `make test` (`test-top-perf-32b`) |
-| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9981 | `make test` (`test-top-perf-16b`) |
+| Merge rate in the steady-state window, 16-byte entries | 0.99 entries/cycle | 0.9980 | `make test` (`test-top-perf-16b`) |
 | Job start to first output write, 16- and 32-byte runs | 24,000 cycles | 21,542 and 21,516 | `make test` (`test-top-perf-16b`, `test-top-perf-32b`) |
 | Tail rate of the last eight runs of 48 entries (384 entries), each starting its turn with two chunks already staged, every key equal across 4,096 runs, 16-byte entries | no target, the case fails below 0.012 | 0.0165 | `make test` (`test-top-pool_equal_16b`) |
 | Tail rate of the last six runs of 96 entries (576 entries), each starting its turn with two chunks already staged, every key equal or presorted disjoint runs across 4,096 runs, 64-byte entries | limit derived from the stated pipeline, 8 entries per 543-cycle round trip (0.014733) | 0.0147 (missed) | `make test` (`test-top-fcst_equal_64b`, `test-top-fcst_presorted_64b`) |
 | Tail rate of one run drained alone, every key equal, 4,095 runs of 4 entries and then one of 584 (64-byte) or 392 (16-byte), over its last 576 or 384 entries | no target (the cases fail below 0.012). `doc/staging.rst` derives 8 entries per 589 cycles (0.0136) | 0.0137 (64-byte) and 0.0142 (16-byte) | `make test` (`test-top-fcst_lone_64b`, `test-top-fcst_lone_16b`) |
 | Merge rate, 200 and 64 runs of random keys, 64-byte entries, steady-state window | no target | 0.759 and 0.274 | `make test` (`test-top-fcst_random_200`, `test-top-fcst_random_64`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.020 | `make test` (`test-top-merge_disjoint`) |
-| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.251 | `make test` (`test-top-merge_few_keys`) |
+| Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.250 | `make test` (`test-top-merge_few_keys`) |
 | Forecast tree picks per cycle, requests over 8 and 16 groups, `LEVELS` 12 and 8 | one every four cycles (0.25) from 8 groups | 0.323 and 0.520 at `LEVELS` 12, 0.474 and 0.527 at `LEVELS` 8 | `make test` (`test-forecast-rate`) |
 | Same, requests over 4 groups | no target | 0.163 at `LEVELS` 12, 0.248 at `LEVELS` 8 | `make test` (`test-forecast-rate`) |
 | Cycles at the payload pool's admission limit, 4,096 runs of 64-byte entries with split keys and W ready 25% of the time | reached (cover point) | 68,602 | `make test` (`test-top-pool_limit_64b`) |
