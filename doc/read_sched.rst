@@ -388,40 +388,44 @@ tiles of 64-byte entries.
    * - Figure
      - Run formation, 64-byte entries
    * - ARID loop, AR handshake to the next AR handshake of the same ID
-     - 804.5 cycles mean, 5,329 max
+     - 544.3 cycles mean, 1,049 max
    * - AR handshake to ``RLAST`` handshake
-     - 518.3 cycles
+     - 511.8 cycles
    * - ``RLAST`` handshake to the next AR handshake of the same ID
-     - 286.3 cycles
+     - 32.5 cycles
    * - ARIDs between AR and ``RLAST``
-     - 81.9 mean
+     - 120.6 mean
    * - Window cycles with every ARID taken
-     - 61.1%
+     - 88.5%
    * - Window cycles with an ARID free and no chunk burst waiting
-     - 38.0%
+     - 10.0%
    * - Load handshake to AR handshake
-     - 83.2 cycles mean, 298 max
+     - 454.6 cycles mean, 512 max
    * - Window cycles with a load offered and not taken
-     - 46.6%
+     - 18.3%
    * - Of these, cycles with the run's previous load not yet finished
      - 0
    * - Last chunk event of a leaf's load to the handshake of its next load
-     - 25,368 cycles mean, 25,151 min
-   * - Root idle with a leaf's load waiting for an ARID
-     - 33.9%
-   * - Run-formation rate
-     - 0.638 entries per cycle
+     - 16,461.6 cycles mean, 16,405 min
+   * - Root idle with no free ARID
+     - 0.0%
+   * - Root idle with a leaf empty and its load in flight
+     - 5.5%
+   * - Root idle on a predictor hold
+     - 0.4%
+   * - Run-formation rate over the whole output
+     - 0.9350 entries per cycle
 
 No rule of the read scheduler holds a reload back. While a tile is loaded,
 every ARID is taken and the load port backs up behind the AR stage, which is
-the ceiling of 128 bursts of four entries per loop of about 518 cycles. At
-that ceiling the 2,048 loads of a tile take about 8,300 cycles (16 loops),
+the ceiling of 128 bursts of four entries per loop of about 512 cycles. At
+that ceiling the 2,048 loads of a tile take about 8,200 cycles (16 loops),
 close to the 8,192 cycles that the root needs for a tile at one entry per
 cycle. In the rest of the window the ARIDs wait for loads, because a leaf is
-loaded again only after the tile two places back has left the root. Note that in
-run formation the cause "no free ARID" of the breakdown counts the empty
-leaves of the other tree half, whose tile is being loaded while the root
-drains the current one, so it does not show that the root waits for a read.
+loaded again only after the tile two places back has left the root. The
+root causes of this checker are those of a merge. In run formation the run
+former's own checker splits the idle root cycles into waits for the tile to
+be placed and waits for the tree (``doc/run_former.rst``).
 
 Errors
 ------

@@ -350,9 +350,6 @@ At the top level, three targets run cases from the reference model
      - 32 tiles of 16-byte entries, rate target 0.85 entries per cycle
      - output and records correct, rate 0.948 over the whole output
 
-The figures below were measured before the payload was pooled and the
-payload tags were carried through the former.
-
 Rate
 ~~~~
 

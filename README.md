@@ -135,7 +135,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Merge tree, every key under one channel of deep cell k, cells 1 to 7 | cycle model's depth-8 figure less 0.01 (0.3652 to 0.9900) | 1.0000 to 0.9951 for cells 1 to 5, 0.7155 and 0.3702 for cells 6 and 7, all met | `make test` (`test-tree-deep-rate`) |
 | Read beats accepted per cycle under random R interleaving | 0.99 | 0.9902 to 0.9921 | `make test` (`test-read`) |
 | Run formation over 32 tiles, 64-byte entries, 262,144 entries, whole output | 0.85 entries/cycle | 0.9350 | `make test` (`test-top-rf-perf-64b`) |
-| Same with 16-byte entries | 0.85 entries/cycle | 0.9485 | `make test` (`test-top-rf-perf-16b`) |
+| Same with 16-byte entries | 0.85 entries/cycle | 0.9484 | `make test` (`test-top-rf-perf-16b`) |
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,464 (`CKPT_CYCLES` 1,466) | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 823 (`CKPT_CYCLES` 825) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
