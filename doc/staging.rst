@@ -1479,10 +1479,10 @@ its ``RLAST`` and its ``keys.avail``. The wait of a request is therefore
 split into its time in the forecast tree (raise to pick) and in the
 pick-ahead (pick to AR). A late refill is one picked after its leaf ran dry.
 
-The figures below are from the current design and cover the middle 80% of
-the root entries. The trace's window rate of 0.9943 is taken over root
-entries, and the same simulation measured 0.9943 over the output W beats, as
-``test-top-perf-64b`` does without the trace.
+The figures below were measured by ``make trace-top-perf-64b`` and cover the
+middle 80% of the root entries. The trace's window rate of 0.9942 is taken
+over root entries, and the same simulation measured 0.9942 over the output W
+beats, as ``test-top-perf-64b`` does without the trace.
 
 .. list-table::
    :header-rows: 1
@@ -1490,28 +1490,28 @@ entries, and the same simulation measured 0.9943 over the output W beats, as
    * - Figure
      - ``trace-top-perf-64b``
    * - Idle root cycles in the window
-     - 1,155 (0.565%), each with a dry leaf
+     - 1,180 (0.577%), each with a dry leaf
    * - Idle, driest leaf's refill on the bus
-     - 0.370%
+     - 0.369%
    * - Idle, landed and not yet visible
-     - 0.196%
+     - 0.209%
    * - Idle, request in the forecast tree or in the pick-ahead
      - 0.000%
    * - Dry leaves, mean
-     - 44.7 (35.3 with the request in the forecast tree, 0.2 picked, 8.8 on the
+     - 45.2 (35.8 with the request in the forecast tree, 0.2 picked, 8.9 on the
        bus, 0.4 landed)
    * - Leaf cell and root slots lost per cycle
-     - 0.0049 and 0.0047
+     - 0.0050 and 0.0047
    * - Raise to pick, pick to AR, AR to ``RLAST``, ``RLAST`` to ``keys.avail``
-     - 9,523.5, 10.9, 511.0 and 19.0 cycles mean over the 51,072 refills that
+     - 9,535.9, 10.9, 511.0 and 19.0 cycles mean over the 51,080 refills that
        land in the window
    * - Late refills
-     - 6.3% (6.2% of the picks are dry)
+     - 6.3% (6.3% of the picks are dry)
    * - Refills of the leaves named at idle root cycles
-     - 1,036, 86.2% of them late and 85.4% picked dry, 19,087 cycles mean
+     - 1,054, 84.9% of them late and 84.7% picked dry, 19,403 cycles mean
        from raise to pick
    * - Admission count A in the window
-     - 31,191 to 32,145
+     - 31,178 to 32,142
    * - ARIDs in use, mean
      - 128.0
 
