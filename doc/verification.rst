@@ -1900,7 +1900,7 @@ the pool. The staging checker prints the number of cycles with the flag set
 at the end of every top-level run. ``test-top-pool_split_64b`` set it in
 19,680 cycles and ``test-top-pool_free_ecc`` in 91,174 on the design before
 the forecast order. On the current design ``test-top-pool_limit_64b`` sets it
-in 68,602 cycles and fails unless its own coverage file counts the bin (see
+in 68,649 cycles and fails unless its own coverage file counts the bin (see
 Stress cases).
 
 Results
@@ -2739,10 +2739,10 @@ forecast tree and the pick-ahead of four.
    * - ``test-top-fcst_random_200``
      - Passes. 0.7763 entries per cycle over the steady-state window, 0.7781
        over the whole output.
-     - Passes. 0.7581 over the window, 0.7599 over the whole output.
+     - Passes. 0.7587 over the window, 0.7608 over the whole output.
    * - ``test-top-fcst_random_64``
      - Passes. 0.2812 over the window, 0.2827 over the whole output.
-     - Passes. 0.2735 over the window, 0.2749 over the whole output.
+     - Passes. 0.2733 over the window, 0.2747 over the whole output.
    * - ``test-top-fcst_equal_64b``
      - 0.0152 over the last 576 entries.
      - Fails. 0.0147 against the derived 0.014733 (known issue).
@@ -2868,7 +2868,7 @@ time on seed 1 on the current design. All eleven simulations pass.
      - Figures
    * - ``test-top-pool_limit_64b``
      - 133 s
-     - Pool at its limit in 68,602 cycles, 14,999 picks, 1,969 dry. 54,159
+     - Pool at its limit in 68,649 cycles, 14,999 picks, 1,968 dry. 54,159
        entries, record at cycle 237,866.
    * - ``test-top-pool_limit_32b``, ``_16b``
      - 87 s, 47 s

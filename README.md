@@ -123,12 +123,12 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Tail rate of the last eight runs of 48 entries (384 entries), each starting its turn with two chunks already staged, every key equal across 4,096 runs, 16-byte entries | no target, the case fails below 0.012 | 0.0165 | `make test` (`test-top-pool_equal_16b`) |
 | Tail rate of the last six runs of 96 entries (576 entries), each starting its turn with two chunks already staged, every key equal or presorted disjoint runs across 4,096 runs, 64-byte entries | limit derived from the stated pipeline, 8 entries per 543-cycle round trip (0.014733) | 0.0147 (missed) | `make test` (`test-top-fcst_equal_64b`, `test-top-fcst_presorted_64b`) |
 | Tail rate of one run drained alone, every key equal, 4,095 runs of 4 entries and then one of 584 (64-byte) or 392 (16-byte), over its last 576 or 384 entries | no target (the cases fail below 0.012). `doc/staging.rst` derives 8 entries per 589 cycles (0.0136) | 0.0137 (64-byte) and 0.0142 (16-byte) | `make test` (`test-top-fcst_lone_64b`, `test-top-fcst_lone_16b`) |
-| Merge rate, 200 and 64 runs of random keys, 64-byte entries, steady-state window | no target | 0.759 and 0.274 | `make test` (`test-top-fcst_random_200`, `test-top-fcst_random_64`) |
+| Merge rate, 200 and 64 runs of random keys, 64-byte entries, steady-state window | no target | 0.759 and 0.273 | `make test` (`test-top-fcst_random_200`, `test-top-fcst_random_64`) |
 | Merge rate, 64 presorted disjoint runs of 24 64-byte entries | no target | 0.020 | `make test` (`test-top-merge_disjoint`) |
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.250 | `make test` (`test-top-merge_few_keys`) |
 | Forecast tree picks per cycle, requests over 8 and 16 groups, `LEVELS` 12 and 8 | one every four cycles (0.25) from 8 groups | 0.323 and 0.520 at `LEVELS` 12, 0.474 and 0.527 at `LEVELS` 8 | `make test` (`test-forecast-rate`) |
 | Same, requests over 4 groups | no target | 0.163 at `LEVELS` 12, 0.248 at `LEVELS` 8 | `make test` (`test-forecast-rate`) |
-| Cycles at the payload pool's admission limit, 4,096 runs of 64-byte entries with split keys and W ready 25% of the time | reached (cover point) | 68,602 | `make test` (`test-top-pool_limit_64b`) |
+| Cycles at the payload pool's admission limit, 4,096 runs of 64-byte entries with split keys and W ready 25% of the time | reached (cover point) | 68,649 | `make test` (`test-top-pool_limit_64b`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
 | Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9899 (missed) | `make test` (`test-tree-local-rate`) |
