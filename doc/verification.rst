@@ -1554,7 +1554,7 @@ With three distinct keys over 4,096 runs, the last read completes in cycle
 then inside the block and not at the read port. Entries of equal keys leave
 in run order, so successive winners come from neighbouring leaves under one
 channel below the depth boundary, which is the pattern in which
-``test-tree-deep`` measures cells 6 and 7 at 0.711 and 0.373. This cause has
+``test-tree-deep`` measures cells 6 and 7 at 0.7155 and 0.3702. This cause has
 not been confirmed by a probe.
 
 Merge tree testbench
@@ -1757,17 +1757,17 @@ Results on the current tree RTL, with the seeds in ``mk/tree_tb.mk``:
      - pass
      -
    * - ``test-tree-rate``
-     - fail
-     - ``tree_rate`` 0.9950, ``pred_hold_rate`` 0.00501
-   * - ``test-tree-deep``
-     - fail
-     - cells 1 to 7: 0.9950, 0.9850, 0.9364, 0.8375, 0.6570, 0.4751, 0.3298
+     - pass
+     - ``tree_rate`` 1.0000, ``pred_hold_rate`` 0.00000
+   * - ``test-tree-deep``, ``test-tree-deep-rate``
+     - pass
+     - cells 1 to 7: 1.0000, 1.0000, 0.9999, 0.9999, 0.9951, 0.7155, 0.3702
    * - ``test-tree-local-rate``
-     - fail
-     - ``tree_local_rate`` 0.6229, tiles 1 to 6 at 0.622 to 0.623, tile 7 at 1.000
+     - fail (known issue)
+     - ``tree_local_rate`` 0.9899, tiles 1 to 7 at 0.9993 to 0.9994
 
 In the deep test the tree records many deferrals although every leaf is
-refilled at once (30,500 for cell 7), so the loss comes from the tree and not
+refilled at once (30,035 for cell 7), so the loss comes from the tree and not
 from the leaves. Note that below cell 7 the traffic of one deep channel
 reaches only 2**(8-k) channels of cell 8, so the depth-2 levels and the stall
 predictor bound what cells 5 to 7 can sustain in this pattern.
