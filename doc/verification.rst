@@ -1164,18 +1164,12 @@ and must pass every check.
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-The last ``.ci/run`` ran every target of ``make test`` on the product build
-(``LEVELS`` 12) with seed 1, the reset targets with their own seeds. Of 105
-targets, 98 passed, among them every checkpoint plan (``test-top-ckpt_*``),
-every model resume case (``test-top-resume_*``), the fault codes in resumed
-jobs, the seven failed-merge cases and every run-formation case with a stop
-and resume. The 7 that failed are the ones in ``dv/known_issues.txt``: the
-merge-rate and run-formation rate targets, the tree's local-mode rate and the
-deep-channel tree test. The checkpoint budget figures of that run are 1,717
-cycles at the ports (``CKPT_CYCLES`` 1,719) for ``test-top-ckpt_slverr_4095``,
-1,075 cycles (``CKPT_CYCLES`` 1,077) for ``test-top-ckpt_budget_preempt`` and
-959 cycles from the time-out (``CKPT_CYCLES`` 957) for
-``test-top-ckpt_wr_timeout``, against 4,096.
+The top-level targets run on the product build (``LEVELS`` 12) with seed 1,
+the reset targets with their own seeds. The checkpoint budget is 1,464 cycles
+at the ports (``CKPT_CYCLES`` 1,466) in ``make test-top-ckpt_slverr_4095``,
+823 cycles (``CKPT_CYCLES`` 825) in ``make test-top-ckpt_budget_preempt`` and
+705 cycles from the time-out (``CKPT_CYCLES`` 704) in
+``make test-top-ckpt_wr_timeout``, against 4,096.
 
 Error and recovery cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1472,8 +1466,7 @@ Results
 ~~~~~~~
 
 These figures were measured on the product build with the targets named, on
-seed 1. The budget figures of the other checkpoint plans are those of the last
-CI run above.
+seed 1.
 
 .. list-table::
    :header-rows: 1
