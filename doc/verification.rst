@@ -1478,15 +1478,15 @@ seed 1.
    * - ``test-top-ckpt_wr_timeout``
      - ``WR_TIMEOUT`` (unit 6, run 21, offset 37, the first entry of the held burst) in the resumed job, whose drain writes on ID 1. The next resume is good on ID 1, and the resume after the reset is good on ID 0. The record B follows the time-out by 705 cycles at the ports (target 4,096) and ``CKPT_CYCLES`` reads 704. Passes with ``check_write_ids``.
    * - ``test-top-ckpt_unit_faults``
-     - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 28, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
+     - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 36, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
    * - ``test-top-ckpt_codes_out``
-     - ``OUT_ORDER`` (unit 7, run 60, offset 19), ``COUNT`` (unit 7, out 1,864 of 1,865 entries) with a cleared checkpoint, ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
+     - ``OUT_ORDER`` (unit 7, run 25, offset 25), ``COUNT`` (unit 7, out 1,864 of 1,865 entries) with a cleared checkpoint, ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
    * - ``test-top-ckpt_tree_parity``
-     - ``TREE_PARITY`` (unit 4, run 58, offset 7, the entry's tag) in the resumed job, then a good resume. Passes.
+     - ``TREE_PARITY`` (unit 4, run 45, offset 0) in the resumed job, then a good resume. Passes.
    * - ``test-top-ckpt_info``
      - ``LOADING`` set on all 1,376 reads during the load of 129 checkpoint bursts, ``CKPT_INFO`` 0 once each job runs, ``DESC_BAD`` with flags 0 for the bad resume descriptor. Passes. The load took about 14,000 cycles at 500 cycles of read latency, which has no target.
    * - ``test-top-rf_gab_ecc2``
-     - ``RF_ECC`` (unit 9, run 1, offset 1,611) with a checkpoint and ``ECC_KEY_UNCORR`` 1 as expected. The resume then fails with ``CKPT_BAD`` (known issue).
+     - ``RF_ECC`` (unit 9, run 1, offset 1,611) with a checkpoint and ``ECC_KEY_UNCORR`` 1 as expected, then a good resume. Passes.
 
 The read-port figures of the merge cases follow, from the make targets named.
 
