@@ -672,7 +672,7 @@ AXI subordinate.
    * - ``test-write-mgr``
      - W rate with a ready subordinate, 32 back-to-back 4-beat records with a ready subordinate (one W beat per cycle), 32 records of 1 to 4 beats with random gaps in ``rec.valid`` and random ``WREADY``, random ``AWREADY``, ``WREADY`` and B latency with records mixed in, records ahead of waiting output bursts, B responses interleaved across IDs, 128 outstanding bursts, ``SLVERR`` and ``DECERR`` on output bursts and a B that never answers (``WR_RESP`` and ``WR_TIMEOUT`` with the run and offset of the burst's first entry, also for a burst of one line), ``SLVERR`` on a record, a ``bad`` line, a B that never answers followed by its late B in the next job, the same for a record, an output B that times out mid-job and returns (with the B responses queued behind it) while four checkpoint bursts are outstanding on the next ID, four jobs that each retire the ID they used until ``wr_ids_retired`` rises and a record then fails without an AW, one flipped bit and two bits in different groups of a data FIFO word (corrected, counted), two bits in one group in the middle and at the start of a burst (``OUT_ECC`` with run and offset, earlier bursts committed, nothing written from the failing beat on) and two bits in group 0 (run and offset all ones), records after a stop, reset in mid-traffic and transfers waiting as reset ends
 
-Measured results:
+The results below were measured by the make targets named.
 
 .. list-table::
    :header-rows: 1
@@ -680,15 +680,20 @@ Measured results:
    * - Figure
      - Target
      - Measured
+     - Make target
    * - ``out_rate_16b``, ``out_rate_32b``, ``out_rate_64b``
      - at least 0.99 entries per cycle
      - 0.9999 for every size
+     - ``test-out-asm``
    * - ``wr_beat_rate``: W beats per cycle over 500 bursts with a ready subordinate
      - at least 0.99
      - 1.0000
-   * - ``wr_record_beat_cycles`` (``make test-write-mgr``): cycles from the first to the last W beat of 32 back-to-back 4-beat records with a ready subordinate
+     - ``test-write-mgr``
+   * - ``wr_record_beat_cycles``: cycles from the first to the last W beat of 32 back-to-back 4-beat records with a ready subordinate
      - 128, one beat per cycle
      - 128
+     - ``test-write-mgr``
    * - ``wr_drain_128``: cycles from a stop with 128 output bursts outstanding, whose B responses return together, to ``wr_idle``
      - at most 144 cycles
      - 132 cycles
+     - ``test-write-mgr``
