@@ -2850,8 +2850,8 @@ runs of 9 to 20. The likely reason, reasoned and not traced, is that the tree
 fill and the output finished most short runs before the long runs held two
 chunks, which took the short runs' charges back.
 
-The figures below come from ``make test-top-<case> JOBS=2``, run one at a
-time on seed 1 on the current design. All eleven simulations pass.
+The figures below come from ``make -j2 JOBS=2 test-top-<case>``, run two at a
+time on seed 1. All eleven simulations pass.
 
 .. list-table::
    :header-rows: 1
@@ -2860,29 +2860,32 @@ time on seed 1 on the current design. All eleven simulations pass.
      - Wall time
      - Figures
    * - ``test-top-pool_limit_64b``
-     - 133 s
+     - 126 s
      - Pool at its limit in 68,649 cycles, 14,999 picks, 1,968 dry. 54,159
        entries, record at cycle 237,866.
    * - ``test-top-pool_limit_32b``, ``_16b``
-     - 87 s, 47 s
-     - Pool at its limit in 0 cycles, as the bound above requires
+     - 63 s, 44 s
+     - Pool at its limit in 1 cycle, where the bound above allows none. Every
+       top-level case on seed 1 shows this one cycle, and its count changes
+       with the seed of the random initial values, so it does not come from
+       the admission count.
    * - ``test-top-rd_ids_all_16b``, ``_64b``
-     - 11 s each
-     - 128 IDs in flight, 821 and 1,381 next-cycle reuses
+     - 5 s, 12 s
+     - 128 IDs in flight, 852 and 1,412 next-cycle reuses
    * - ``test-top-rd_interleave_16b``, ``_64b``
-     - 11 s each
-     - 128 IDs, 49 and 721 next-cycle reuses, 31 and 5,161 interleaved beats,
-       1,547 and 1,766 bursts out of order
+     - 5 s each
+     - 128 IDs, 36 and 728 next-cycle reuses, 24 and 5,183 interleaved beats,
+       1,570 and 1,760 bursts out of order
    * - ``test-top-rd_fast_reuse_16b``, ``_64b``
-     - 6 s, 7 s
-     - At most 15 and 97 IDs in flight, no next-cycle reuse, 58 and 3,238
-       interleaved beats, 41 and 957 bursts out of order
+     - 5 s, 4 s
+     - At most 12 and 102 IDs in flight, no next-cycle reuse, 57 and 3,241
+       interleaved beats, 39 and 965 bursts out of order
    * - ``test-top-rd_retry_mid_16b``, ``_64b``
-     - 10 s, 9 s
-     - 141 and 224 next-cycle reuses, 23 and 4,912 interleaved beats, 1,541
-       and 1,642 bursts out of order
+     - 11 s, 5 s
+     - 180 and 194 next-cycle reuses, 25 and 4,968 interleaved beats, 1,537
+       and 1,638 bursts out of order
    * - ``test-model-stress``
-     - 7 s
+     - 5 s
      - Committed files equal a fresh run, every case agrees with NumPy
 
 The eight read-port cases also pass with ``TB_SEED=2`` and ``TB_SEED=3``.
