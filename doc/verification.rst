@@ -1244,13 +1244,13 @@ with seed 1. Every case passed.
      - 964 of 1,965, 912 of 1,876
      - 999, 955
    * - ``err_free_ecc_64b``, ``_16b``
-     - 16,632 of 40,904, 106,256 of 141,347
+     - 16,660 of 40,904, 106,288 of 141,347
      - none
    * - ``err_fcst_parity_64b``, ``_16b``
      - 20,396 of 66,258, 20,944 of 66,282
      - none
    * - ``err_tree_parity_64b``, ``_16b``
-     - 952 of 1,897, 944 of 1,892
+     - 948 of 1,897, 944 of 1,892
      - 965, 964
    * - ``err_tree_table_64b``, ``_16b``
      - 612 of 1,895, 592 of 1,870
