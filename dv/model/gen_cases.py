@@ -777,6 +777,24 @@ FUTURE = {
 }
 
 
+def write_cases(cases, write):
+    """Write each case named by --only, or every case, into its own folder under --out.
+
+    write(case, out_dir) returns the line to print before the case's time.
+    """
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="dv/tests/cases")
+    parser.add_argument("--only", action="append", help="case name, can repeat")
+    args = parser.parse_args()
+
+    for name in args.only or list(cases):
+        if name not in cases:
+            sys.exit("FAIL unknown case " + name)
+        start = time.time()
+        summary = write(cases[name](name), os.path.join(args.out, name))
+        print("cases: %s %.1f s" % (summary, time.time() - start))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="dv/tests/cases")

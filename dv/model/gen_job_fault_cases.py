@@ -1,12 +1,9 @@
 #!/usr/bin/env python3
 # Resume, run-table and write fault case generator
 
-import argparse
 import os
-import sys
-import time
 
-from gen_cases import DATA_STRIDE, random_runs, tagged_run, u64_key, unsorted_entries
+from gen_cases import DATA_STRIDE, random_runs, tagged_run, u64_key, unsorted_entries, write_cases
 from gen_ckpt import GOOD_RECORD, Arm, Attempt, CkptCase, failed, stopped
 from gen_runform_cases import RunformCase
 from keynorm import UNSIGNED, Column
@@ -199,20 +196,14 @@ CASES = {
 }
 
 
+def write_case(case, out_dir):
+    case.write(out_dir)
+    generated_by(case, out_dir)
+    return "%-22s" % os.path.basename(out_dir)
+
+
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="dv/tests/cases")
-    parser.add_argument("--only", action="append", help="case name, can repeat")
-    args = parser.parse_args()
-    for name in args.only or list(CASES):
-        if name not in CASES:
-            sys.exit("FAIL unknown case " + name)
-        start = time.time()
-        case = CASES[name](name)
-        out_dir = os.path.join(args.out, name)
-        case.write(out_dir)
-        generated_by(case, out_dir)
-        print("cases: %-22s %.1f s" % (name, time.time() - start))
+    write_cases(CASES, write_case)
 
 
 if __name__ == "__main__":

@@ -1,12 +1,7 @@
 #!/usr/bin/env python3
 # Job sequence case generator
 
-import argparse
-import os
-import sys
-import time
-
-from gen_cases import Case, random_runs, u64_key
+from gen_cases import Case, random_runs, u64_key, write_cases
 from model import Fault, Options
 
 GENERATOR = "python3 dv/model/gen_seq_cases.py"
@@ -134,21 +129,14 @@ CASES = {
 }
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="dv/tests/cases")
-    parser.add_argument("--only", action="append", help="case name, can repeat")
-    args = parser.parse_args()
+def write_case(case, out_dir):
+    results = case.write(out_dir, Options())
+    good = sum(result.good for result in results)
+    return "%-24s %3d jobs (%d good) " % (case.name, len(results), good)
 
-    for name in args.only or list(CASES):
-        if name not in CASES:
-            sys.exit("FAIL unknown case " + name)
-        start = time.time()
-        case = CASES[name](name)
-        results = case.write(os.path.join(args.out, name), Options())
-        good = sum(result.good for result in results)
-        print("cases: %-24s %3d jobs (%d good)  %.1f s" % (name, len(results), good,
-                                                          time.time() - start))
+
+def main():
+    write_cases(CASES, write_case)
 
 
 if __name__ == "__main__":
