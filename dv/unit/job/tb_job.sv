@@ -1571,10 +1571,42 @@ module tb_job;
     else csr_bus.preempt = 1'b1;
   endtask
 
+  // Points at which a resume is stopped before its checkpoint loads
+  typedef enum {
+    STOP_IN_FETCH,
+    STOP_IN_SWEEP
+  } stop_point_e;
+
+  // Stop a resume at a point before its load and check that its checkpoint still stands
+  task automatic stop_resume(input string name, input desc_t d, input stop_point_e point,
+                             input int unsigned delay, input bit abort);
+    expect_t e;
+    fork
+      begin
+        if (point == STOP_IN_SWEEP) begin
+          while (u_dut.state != ibs_job_pkg::S_DECIDE) @(negedge clk);
+        end else begin
+          while (!(csr_bus.busy && !csr_bus.draining)) @(negedge clk);
+        end
+        repeat (delay) @(negedge clk);
+        if (point == STOP_IN_SWEEP) begin
+          check("resume waits for the table sweep", u_dut.state == ibs_job_pkg::S_DECIDE);
+        end
+        command_now(abort);
+      end
+    join_none
+    e = abort ? expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0)
+        : expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b0);
+    e.loads = 0;
+    loading_cycles = 0;
+    run_job(name, d, e);
+    check_eq($sformatf("%s, CKPT_INFO.LOADING cycles", name), 64'(loading_cycles), 64'd0);
+    csr_bus.enable = 1'b1;
+  endtask
+
   // Resumes stopped before their checkpoint loads still report that it stands
   task automatic test_resume_early_stops();
     desc_t d;
-    expect_t e;
     $display("checking resumes stopped during the fetch and the table sweeps");
     for (int k = 0; k < 3; k++) begin
       clear_plan();
@@ -1582,22 +1614,9 @@ module tb_job;
       d = good_resume(48'h0000_6400_0000, 16'(16'h0E00 + k));
       if (k == 2) d.num_cols = 8'd1;
       plan_stands = k != 2;
-      fork
-        begin
-          while (!(csr_bus.busy && !csr_bus.draining)) @(negedge clk);
-          repeat (5 + 20 * k) @(negedge clk);
-          command_now(k != 1);
-        end
-      join_none
-      e = k == 1 ? expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b0)
-          : expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0);
-      e.loads = 0;
-      loading_cycles = 0;
-      run_job($sformatf("resume stopped during its fetch, case %0d", k), d, e);
-      check_eq("CKPT_INFO.LOADING cycles of a resume stopped in its fetch",
-               64'(loading_cycles), 64'd0);
+      stop_resume($sformatf("resume stopped during its fetch, case %0d", k), d, STOP_IN_FETCH,
+                  5 + 20 * k, k != 1);
       ctrl_latency = 40;
-      csr_bus.enable = 1'b1;
     end
 
     // Keep the output table sweeping after a merge, so the resume behind it waits in S_DECIDE
@@ -1611,22 +1630,8 @@ module tb_job;
       clear_plan();
       d = good_resume(48'h0000_6400_0000, 16'(16'h0E20 + k));
       plan_stands = 1'b1;
-      fork
-        begin
-          while (u_dut.state != ibs_job_pkg::S_DECIDE) @(negedge clk);
-          repeat (10) @(negedge clk);
-          check("resume waits for the table sweep", u_dut.state == ibs_job_pkg::S_DECIDE);
-          command_now(k == 0);
-        end
-      join_none
-      e = k == 0 ? expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b0)
-          : expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b0);
-      e.loads = 0;
-      loading_cycles = 0;
-      run_job($sformatf("resume stopped during the table sweep, case %0d", k), d, e);
-      check_eq("CKPT_INFO.LOADING cycles of a resume stopped before its load",
-               64'(loading_cycles), 64'd0);
-      csr_bus.enable = 1'b1;
+      stop_resume($sformatf("resume stopped during the table sweep, case %0d", k), d,
+                  STOP_IN_SWEEP, 10, k == 0);
     end
   endtask
 
