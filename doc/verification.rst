@@ -1186,18 +1186,12 @@ and must pass every check.
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-The last ``.ci/run`` ran every target of ``make test`` on the product build
-(``LEVELS`` 12) with seed 1, the reset targets with their own seeds. Of 105
-targets, 98 passed, among them every checkpoint plan (``test-top-ckpt_*``),
-every model resume case (``test-top-resume_*``), the fault codes in resumed
-jobs, the seven failed-merge cases and every run-formation case with a stop
-and resume. The 7 that failed are the ones in ``dv/known_issues.txt``: the
-merge-rate and run-formation rate targets, the tree's local-mode rate and the
-deep-channel tree test. The checkpoint budget figures of that run are 1,717
-cycles at the ports (``CKPT_CYCLES`` 1,719) for ``test-top-ckpt_slverr_4095``,
-1,075 cycles (``CKPT_CYCLES`` 1,077) for ``test-top-ckpt_budget_preempt`` and
-959 cycles from the time-out (``CKPT_CYCLES`` 957) for
-``test-top-ckpt_wr_timeout``, against 4,096.
+The top-level targets run on the product build (``LEVELS`` 12) with seed 1,
+the reset targets with their own seeds. The checkpoint budget is 1,464 cycles
+at the ports (``CKPT_CYCLES`` 1,466) in ``make test-top-ckpt_slverr_4095``,
+823 cycles (``CKPT_CYCLES`` 825) in ``make test-top-ckpt_budget_preempt`` and
+705 cycles from the time-out (``CKPT_CYCLES`` 704) in
+``make test-top-ckpt_wr_timeout``, against 4,096.
 
 Error and recovery cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1272,13 +1266,13 @@ with seed 1. Every case passed.
      - 964 of 1,965, 912 of 1,876
      - 999, 955
    * - ``err_free_ecc_64b``, ``_16b``
-     - 16,632 of 40,904, 106,256 of 141,347
+     - 16,660 of 40,904, 106,288 of 141,347
      - none
    * - ``err_fcst_parity_64b``, ``_16b``
      - 20,396 of 66,258, 20,944 of 66,282
      - none
    * - ``err_tree_parity_64b``, ``_16b``
-     - 952 of 1,897, 944 of 1,892
+     - 948 of 1,897, 944 of 1,892
      - 965, 964
    * - ``err_tree_table_64b``, ``_16b``
      - 612 of 1,895, 592 of 1,870
@@ -1494,8 +1488,7 @@ Results
 ~~~~~~~
 
 These figures were measured on the product build with the targets named, on
-seed 1. The budget figures of the other checkpoint plans are those of the last
-CI run above.
+seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1507,17 +1500,17 @@ CI run above.
    * - ``test-top-ckpt_wr_timeout``
      - ``WR_TIMEOUT`` (unit 6, run 21, offset 37, the first entry of the held burst) in the resumed job, whose drain writes on ID 1. The next resume is good on ID 1, and the resume after the reset is good on ID 0. The record B follows the time-out by 705 cycles at the ports (target 4,096) and ``CKPT_CYCLES`` reads 704. Passes with ``check_write_ids``.
    * - ``test-top-ckpt_unit_faults``
-     - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 28, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
+     - ``CKPT_ECC`` (unit 8, run 0) with a cleared checkpoint, ``STATE_ECC`` (unit 2, run 20, offset 0) and ``TREE_TABLE`` (unit 4, run 36, offset 12) in resumed jobs, each with a checked checkpoint, then a good resume. Passes.
    * - ``test-top-ckpt_codes_out``
-     - ``OUT_ORDER`` (unit 7, run 60, offset 19), ``COUNT`` (unit 7, out 1,864 of 1,865 entries) with a cleared checkpoint, ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
+     - ``OUT_ORDER`` (unit 7, run 25, offset 25), ``COUNT`` (unit 7, out 1,864 of 1,865 entries) with a cleared checkpoint, ``KEY_ECC`` (unit 4, run 12, offset 37) and ``ORDER_ECC`` (unit 7, run 40, offset 0) in resumed jobs, then a good resume. Passes.
    * - ``test-top-ckpt_tree_parity``
-     - ``TREE_PARITY`` (unit 4, run 58, offset 7, the entry's tag) in the resumed job, then a good resume. Passes.
+     - ``TREE_PARITY`` (unit 4, run 45, offset 0) in the resumed job, then a good resume. Passes.
    * - ``test-top-ckpt_info``
      - ``LOADING`` set on all 1,376 reads during the load of 129 checkpoint bursts, ``CKPT_INFO`` 0 once each job runs, ``DESC_BAD`` with flags 0 for the bad resume descriptor. Passes. The load took about 14,000 cycles at 500 cycles of read latency, which has no target.
    * - ``test-top-rf_gab_ecc2``
-     - ``RF_ECC`` (unit 9, run 1, offset 1,611) with a checkpoint and ``ECC_KEY_UNCORR`` 1 as expected. The resume then fails with ``CKPT_BAD`` (known issue).
+     - ``RF_ECC`` (unit 9, run 1, offset 1,611) with a checkpoint and ``ECC_KEY_UNCORR`` 1 as expected, then a good resume. Passes.
 
-The read-port figures of the merge cases follow.
+The read-port figures of the merge cases follow, from the make targets named.
 
 .. list-table::
    :header-rows: 1
@@ -1529,51 +1522,54 @@ The read-port figures of the merge cases follow.
      - AR idle with an ID free
      - ``RVALID`` without ``RREADY``
    * - ``test-top-perf-64b``
-     - 0.951 (target 0.99), 0.973 over the middle 80%
-     - 516, 3,236 cycles
-     - 121.5
-     - 39,887 of 276,987 cycles (14%)
-     - 1
+     - 0.9942 over the middle 80% (target 0.99), 0.9618 whole
+     - 514, 3,568 cycles
+     - 121.7
+     - 19,334 of 276,220 cycles (7%)
+     - 0
+   * - ``test-top-perf-32b``
+     - 0.9980 over the middle 80% (target 0.99), 0.9643 whole
+     - 505, 3,541 cycles
+     - 121.0
+     - 22,336 of 272,613 cycles (8%)
+     - 0
    * - ``test-top-perf-16b``
-     - 0.937 (target 0.99), 1.000 over the middle 80%
-     - 511, 2,896 cycles
-     - 117.9
-     - 64,804 of 279,108 cycles (23%)
+     - 0.9980 over the middle 80% (target 0.99), 0.9650 whole
+     - 504, 3,541 cycles
+     - 119.9
+     - 26,108 of 274,318 cycles (10%)
      - 0
    * - ``test-top-merge_disjoint``
-     - 0.019 (no target)
-     - 973, 4,853 cycles
-     - 2.5
-     - 83,648 of 84,303 cycles (99%)
+     - 0.0202 (no target)
+     - 1,225, 3,540 cycles
+     - 2.3
+     - 83,746 of 84,134 cycles (99.5%)
      - 0
    * - ``test-top-merge_few_keys``
-     - 0.252 (no target)
-     - 502, 553 cycles
-     - 122.8
-     - 3,632 of 34,434 cycles (11%)
+     - 0.2502 (no target)
+     - 543, 5,697 cycles
+     - 106.3
+     - 18,140 of 39,776 cycles (46%)
      - 0
 
-In both merge-rate targets the read port is not short of IDs. About 11 to 14
-of the 128 IDs are free on average, and in 37% (64-byte entries) and 51%
-(16-byte entries) of the cycles no AR is offered while one is free, so the
-reads are limited by the refill requests that reach the read scheduler, not
-by the ID pool, the memory or staging back-pressure. This agrees with design
-review row P1, where a run's payload half is released only when its last
-entry has been output. The breakdown by cause inside the read scheduler is
-needed to confirm it.
+The read window runs from the first AR to the last ``RLAST``, so it contains
+the start and the end of the job. Inside the steady-state window the read
+scheduler's checker counts far fewer cycles with an ARID free and no burst
+waiting for it (``doc/read_sched.rst``), so most of the idle cycles with an ID
+free in the rate cases lie outside that window.
 
 With presorted disjoint runs only one run drains at a time, and a run holds
 at most eight entries between its read and its output. Every chunk after
 the first two therefore waits for a full read round trip, so the rate is
-about 24 entries per two round trips of about 600 cycles, and 2.5 IDs are in
+about 24 entries per two round trips of about 600 cycles, and 2.3 IDs are in
 use on average.
 
 With three distinct keys over 4,096 runs, the last read completes in cycle
-38,553 while the output runs from cycle 22,648 to cycle 120,369. The limit is
+39,866 while the output runs from cycle 21,590 to cycle 119,817. The limit is
 then inside the block and not at the read port. Entries of equal keys leave
 in run order, so successive winners come from neighbouring leaves under one
 channel below the depth boundary, which is the pattern in which
-``test-tree-deep`` measures cells 6 and 7 at 0.711 and 0.373. This cause has
+``test-tree-deep`` measures cells 6 and 7 at 0.7155 and 0.3702. This cause has
 not been confirmed by a probe.
 
 Merge tree testbench
@@ -1776,17 +1772,17 @@ Results on the current tree RTL, with the seeds in ``mk/tree_tb.mk``:
      - pass
      -
    * - ``test-tree-rate``
-     - fail
-     - ``tree_rate`` 0.9950, ``pred_hold_rate`` 0.00501
-   * - ``test-tree-deep``
-     - fail
-     - cells 1 to 7: 0.9950, 0.9850, 0.9364, 0.8375, 0.6570, 0.4751, 0.3298
+     - pass
+     - ``tree_rate`` 1.0000, ``pred_hold_rate`` 0.00000
+   * - ``test-tree-deep``, ``test-tree-deep-rate``
+     - pass
+     - cells 1 to 7: 1.0000, 1.0000, 0.9999, 0.9999, 0.9951, 0.7155, 0.3702
    * - ``test-tree-local-rate``
-     - fail
-     - ``tree_local_rate`` 0.6229, tiles 1 to 6 at 0.622 to 0.623, tile 7 at 1.000
+     - fail (known issue)
+     - ``tree_local_rate`` 0.9899, tiles 1 to 7 at 0.9993 to 0.9994
 
 In the deep test the tree records many deferrals although every leaf is
-refilled at once (30,500 for cell 7), so the loss comes from the tree and not
+refilled at once (30,035 for cell 7), so the loss comes from the tree and not
 from the leaves. Note that below cell 7 the traffic of one deep channel
 reaches only 2**(8-k) channels of cell 8, so the depth-2 levels and the stall
 predictor bound what cells 5 to 7 can sustain in this pattern.
@@ -1919,7 +1915,7 @@ the pool. The staging checker prints the number of cycles with the flag set
 at the end of every top-level run. ``test-top-pool_split_64b`` set it in
 19,680 cycles and ``test-top-pool_free_ecc`` in 91,174 on the design before
 the forecast order. On the current design ``test-top-pool_limit_64b`` sets it
-in 68,602 cycles and fails unless its own coverage file counts the bin (see
+in 68,649 cycles and fails unless its own coverage file counts the bin (see
 Stress cases).
 
 Results
@@ -2643,11 +2639,8 @@ has run dry.
 8-byte keys, 253,952 entries) against 0.99 in the same way as
 ``test-top-perf-64b``.
 
-These cases were first run on the design with fixed payload halves, where
-every one but ``pool_free_ecc`` passed, and then on the pooled design. The
-rates below come from the pooled design, the ``test-top-perf-32b`` row from
-``make test-top-perf-32b`` with promotions and the other row from a run of
-``.ci/run``.
+The rates below were measured by ``make test-top-perf-32b`` and
+``make test-top-merge_disjoint``.
 
 .. list-table::
    :header-rows: 1
@@ -2655,9 +2648,9 @@ rates below come from the pooled design, the ``test-top-perf-32b`` row from
    * - Target
      - Rate (entries per cycle)
    * - ``test-top-perf-32b``
-     - 1.0000 over the steady-state window against 0.99, first write at 22,519 cycles
+     - 0.9980 over the steady-state window against 0.99, first write at 21,516 cycles
    * - ``test-top-merge_disjoint``
-     - 0.0210 over the output window
+     - 0.0202 over the output window
 
 The free-line list cases plant at ``u_staging.u_pool.u_list``, the path that
 ``doc/staging.rst`` gives. ``pool_free_ecc`` flips two bits of the word written
@@ -2761,10 +2754,10 @@ forecast tree and the pick-ahead of four.
    * - ``test-top-fcst_random_200``
      - Passes. 0.7763 entries per cycle over the steady-state window, 0.7781
        over the whole output.
-     - Passes. 0.7581 over the window, 0.7599 over the whole output.
+     - Passes. 0.7587 over the window, 0.7608 over the whole output.
    * - ``test-top-fcst_random_64``
      - Passes. 0.2812 over the window, 0.2827 over the whole output.
-     - Passes. 0.2735 over the window, 0.2749 over the whole output.
+     - Passes. 0.2733 over the window, 0.2747 over the whole output.
    * - ``test-top-fcst_equal_64b``
      - 0.0152 over the last 576 entries.
      - Fails. 0.0147 against the derived 0.014733 (known issue).
@@ -2879,8 +2872,8 @@ runs of 9 to 20. The likely reason, reasoned and not traced, is that the tree
 fill and the output finished most short runs before the long runs held two
 chunks, which took the short runs' charges back.
 
-The figures below come from ``make test-top-<case> JOBS=2``, run one at a
-time on seed 1 on the current design. All eleven simulations pass.
+The figures below come from ``make -j2 JOBS=2 test-top-<case>``, run two at a
+time on seed 1. All eleven simulations pass.
 
 .. list-table::
    :header-rows: 1
@@ -2889,29 +2882,32 @@ time on seed 1 on the current design. All eleven simulations pass.
      - Wall time
      - Figures
    * - ``test-top-pool_limit_64b``
-     - 133 s
-     - Pool at its limit in 68,602 cycles, 14,999 picks, 1,969 dry. 54,159
+     - 126 s
+     - Pool at its limit in 68,649 cycles, 14,999 picks, 1,968 dry. 54,159
        entries, record at cycle 237,866.
    * - ``test-top-pool_limit_32b``, ``_16b``
-     - 87 s, 47 s
-     - Pool at its limit in 0 cycles, as the bound above requires
+     - 63 s, 44 s
+     - Pool at its limit in 1 cycle, where the bound above allows none. Every
+       top-level case on seed 1 shows this one cycle, and its count changes
+       with the seed of the random initial values, so it does not come from
+       the admission count.
    * - ``test-top-rd_ids_all_16b``, ``_64b``
-     - 11 s each
-     - 128 IDs in flight, 821 and 1,381 next-cycle reuses
+     - 5 s, 12 s
+     - 128 IDs in flight, 852 and 1,412 next-cycle reuses
    * - ``test-top-rd_interleave_16b``, ``_64b``
-     - 11 s each
-     - 128 IDs, 49 and 721 next-cycle reuses, 31 and 5,161 interleaved beats,
-       1,547 and 1,766 bursts out of order
+     - 5 s each
+     - 128 IDs, 36 and 728 next-cycle reuses, 24 and 5,183 interleaved beats,
+       1,570 and 1,760 bursts out of order
    * - ``test-top-rd_fast_reuse_16b``, ``_64b``
-     - 6 s, 7 s
-     - At most 15 and 97 IDs in flight, no next-cycle reuse, 58 and 3,238
-       interleaved beats, 41 and 957 bursts out of order
+     - 5 s, 4 s
+     - At most 12 and 102 IDs in flight, no next-cycle reuse, 57 and 3,241
+       interleaved beats, 39 and 965 bursts out of order
    * - ``test-top-rd_retry_mid_16b``, ``_64b``
-     - 10 s, 9 s
-     - 141 and 224 next-cycle reuses, 23 and 4,912 interleaved beats, 1,541
-       and 1,642 bursts out of order
+     - 11 s, 5 s
+     - 180 and 194 next-cycle reuses, 25 and 4,968 interleaved beats, 1,537
+       and 1,638 bursts out of order
    * - ``test-model-stress``
-     - 7 s
+     - 5 s
      - Committed files equal a fresh run, every case agrees with NumPy
 
 The eight read-port cases also pass with ``TB_SEED=2`` and ``TB_SEED=3``.
