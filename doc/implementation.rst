@@ -1157,18 +1157,27 @@ placement have no wire load and no buffering of high-fanout nets.
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The latest full-size run (``make synth JOBS=2``) is the fourth attempt at
-closing timing in the RTL. It was made on the RTL before the reset
-distribution and the job engine, run former and write manager mends, which
-change no tree path. It shared the machine with unit layouts and test builds,
-took 1 hour 3 minutes with a peak of 5.1 GB, and holds 1,768,955 cells,
-248,485 flip-flops and 3,327 macros. One endpoint fails. The worst register
-path is -20.6 ps, from ``q_chan`` of the level-12 cell through a buffer of
-640.4 ps in the level-11 store, which also carries the store's macro read
-address, to the wake match of the level-11 cell. The path is load-bound, so
-buffering in placement is expected to remove it, but it has not been laid
-out. The third attempt failed on the same endpoint by 28.9 ps, the second by
-574.6 ps over 295 endpoints and the first by 10,673.9 ps.
+The latest full-size run (``make synth JOBS=2``) is the fifth attempt at
+closing timing in the RTL, on the current RTL with the reset distribution.
+It shared the machine with two unit layouts and test builds, took 1 hour 20
+minutes in Yosys with a peak of 5.1 GB and 7 minutes in OpenSTA, and holds
+1,781,116 cells, 249,257 flip-flops and 3,327 macros. No endpoint fails at
+the WC corner. The worst register path keeps 11.6 ps, from ``q_chan`` of the
+level-12 cell through a buffer of 641.1 ps in the level-11 store, which also
+carries the store's macro read address, to the wake match of the level-11
+cell. The path is load-bound, so the margin depends on how placement buffers
+that net. The fourth attempt, on the RTL before the reset distribution and the
+job engine, run former and write manager mends, failed on the same endpoint
+by 20.6 ps, the third by 28.9 ps, the second by 574.6 ps over 295 endpoints
+and the first by 10,673.9 ps.
+
+The reset paths inside the units are cut at the 43 kept ``rst_n`` pins of
+the units and their submodules, as ``syn/timing.tcl`` prints. The path from
+the ``rst_n`` port to the port register of ``ibs_reset_fanout`` keeps
+1,485.0 ps and the paths from it to the ten unit copies 2,038.9 ps. The net
+from each copy to its unit's pin and the unit's own reset tree are timed in
+the unit layouts, where ``rst_n`` is an input with the input delay of the
+SDC. Port paths keep 359.0 ps or more.
 
 .. list-table:: ``make synth``, ``LEVELS=12``, by unit
    :header-rows: 1
@@ -1180,107 +1189,107 @@ out. The third attempt failed on the same endpoint by 28.9 ps, the second by
      - Worst register path, ps
      - Failing endpoints
    * - ``u_staging``
-     - 538,069
+     - 543,986
      - 51,494
      - 1,930
-     - 34.9
+     - 44.0
      - 0
    * - ``u_read_sched``
-     - 246,493
+     - 246,652
      - 29,533
      - 158
-     - 428.1
+     - 235.9
      - 0
    * - ``u_run_former``
-     - 165,185
+     - 165,142
      - 50,346
      - 31
      - 28.1
      - 0
    * - ``u_tree`` level 4
-     - 133,023
+     - 133,079
      - 24,449
      - 0
-     - 754.6
+     - 812.0
      - 0
    * - ``u_integrity``
-     - 118,121
+     - 117,807
      - 13,043
      - 119
      - 51.2
      - 0
    * - ``u_tree`` levels 1 to 3
-     - 167,477
+     - 167,527
      - 29,742
      - 0
-     - 1,001.9 to 1,158.3
+     - 1,021.6 to 1,197.4
      - 0
    * - ``u_tree`` levels 5 to 10
-     - 165,093
+     - 165,115
      - 16,939
      - 262
-     - 447.1 to 858.0
+     - 490.0 to 803.9
      - 0
    * - ``u_tree`` level 11
-     - 24,544
+     - 24,469
      - 1,892
      - 256
-     - -20.6
-     - 1
+     - 11.6
+     - 0
    * - ``u_tree`` level 12
-     - 29,837
+     - 29,583
      - 3,079
      - 384
-     - 43.0
+     - 40.7
      - 0
    * - ``u_tree`` links, control and glue
-     - 5,624
+     - 5,782
      - 365
      - 0
-     - 1,080.2 to 1,719.0
+     - 1,065.0 to 1,716.4
      - 0
    * - ``u_ckpt``
-     - 67,177
+     - 68,997
      - 8,929
      - 112
-     - 125.0
+     - 50.8
      - 0
    * - ``u_write_mgr``
-     - 40,373
-     - 6,751
+     - 44,340
+     - 7,508
      - 18
-     - 363.0
+     - 361.8
      - 0
    * - ``u_job_engine``
-     - 36,663
-     - 5,521
+     - 37,242
+     - 5,522
      - 5
-     - 644.1
+     - 638.2
      - 0
    * - ``u_out_asm``
-     - 20,998
+     - 21,094
      - 4,763
      - 52
-     - 183.7
+     - 184.1
      - 0
-   * - ``u_csr`` and the top
-     - 10,278
-     - 1,639
+   * - ``u_csr``, ``u_reset`` and the top
+     - 10,301
+     - 1,653
      - 0
-     - 1,605.4
+     - 1,614.7
      - 0
 
 ``make syn-units`` also counts the cells of the five largest units by kind.
 In ``u_staging`` the forecast tree (23,010 flip-flops and 260 macros), the
 payload banks (19,599 flip-flops and 240 macros) and the key slots (768
 macros) dominate, and the normalizer holds 2,683 flip-flops. In
-``u_read_sched`` the beat path holds 61,019 XOR gates, which are the CRC-64
+``u_read_sched`` the beat path holds 61,104 XOR gates, which are the CRC-64
 sums of the four beat lanes, and the burst tags 11,800 flip-flops. In
 ``u_run_former`` the sorting network holds 44,054 of the 50,346 flip-flops, its
 pipeline registers of ten layers of 16 keys. Level 4 of the tree is nearly all
 its store (22,984 flip-flops), whose 16-word banks stay in flip-flops. In
 ``u_integrity`` the normalizer and the CRC trees of the three entry sizes
-(21,176 XOR gates) dominate.
+(21,980 XOR gates) dominate.
 
 Unit syntheses
 ~~~~~~~~~~~~~~
@@ -1537,9 +1546,9 @@ BC, all 2,728 nets routed and no DRC violation.
 Known limitations
 -----------------
 
-Full-size timing is not closed after four attempts (see Full-size
-synthesis). One load-bound endpoint of tree level 11 fails by 20.6 ps
-before placement. Levels 11 and 12 keep only 41.3 and 65.1 ps in their unit
+Full-size timing before placement is met with 11.6 ps on one load-bound
+endpoint of tree level 11 (see Full-size synthesis), and the block has not
+been placed whole. Levels 11 and 12 keep only 41.3 and 65.1 ps in their unit
 runs, each through a gate of over 1,000 ps on a heavily loaded net.
 
 Most layout units have not been laid out on the current RTL (see Layouts).
