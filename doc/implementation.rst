@@ -1381,10 +1381,10 @@ on the same machine.
      - every release criterion met, all 2,795 nets routed, no DRC violation, every port constrained. The worst WC path is the input-to-output path from ``tiles_out`` through the issue decision to ``alloc_valid``, launched 125.1 ps after the clock edge by the reference flip-flop. 33 minutes, 1.8 GB.
    * - ``read_ctrl``
      - 9,813 with 8 ``fakeregfile_64x64``
-     - global routing
-     - 32.7, 455.4 after global routing
-     - 74.4, 10.2 after global routing
-     - laid out at ``CORE_UTILIZATION=20``. Detailed routing was stopped at 40 % of its first iteration, with 2,177 violations left, when the shell that ran it ended. The port path from ``beat_slot`` that misses by 82.2 ps before placement meets setup once repair has buffered it. The first run at 30 % kept 102.3 and 477.3 ps of setup and 67.3 and 10.3 ps of hold after clock tree synthesis, with the input-to-output path from ``timeout`` to ``fail`` as the worst WC path, and stopped in global routing on congestion (``GRT-0116``, 451 overflows).
+     - final report
+     - 117.9, 506.3
+     - 69.8, 1.8
+     - every release criterion met, all 13,412 nets routed, no DRC violation, every port constrained. Laid out at ``CORE_UTILIZATION=20`` (``syn/units.mk``). The port path from ``beat_slot`` to the error outputs, which misses by 82.2 ps in the unit synthesis before placement, meets setup once repair has buffered it. 50 minutes, 6.4 GB. The first attempt at 30 % stopped in global routing on congestion (``GRT-0116``, 451 overflows), and the second was stopped in detailed routing when the shell that ran it ended.
    * - ``tree_cell_8``
      - 15,625
      - global routing

@@ -189,9 +189,6 @@ with the reasons given there and do not fail the run.
   `tree_cell_3` met every criterion on older RTL, `tree_cell_2` missed BC
   hold by 0.7 ps before the hold margin, and the other units have not been
   laid out on the current RTL.
-- The unit `read_ctrl` misses setup by 82.2 ps before placement on a path
-  from an input to its error outputs, in its unit synthesis alone
-  (`dv/known_issues.txt`).
 - The gate-level checks ran unit by unit on the RTL before this release's
   tree and job-engine changes. Four units (`ckpt_lane`, `rf_gab`,
   `read_tag_state`, `read_tag_fields`) leave reset with a control output
