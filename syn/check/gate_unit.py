@@ -76,6 +76,14 @@ def classify(ports, control_extra, data_extra, strobe_extra, qualified):
     return clock, reset, control, strobes, others, outputs
 
 
+# Names the bench declares beside the unit's ports
+BENCH_NAMES = {
+    "RESET_CYCLES", "IDLE_CYCLES", "CONTROL_COUNT", "reset_unused", "unknown_total", "cycle",
+    "first_unknown", "last_unknown", "unknown_count", "u_dut", "note_unknown", "check_known",
+    "report_unknown", "drive_reset_inputs", "drive_idle_inputs",
+}
+
+
 # An attribute counts only where its VALID is high, bit by bit for a vector VALID
 def unknown_test(name, mask):
     if mask is None:
@@ -89,6 +97,9 @@ def vector(width):
 
 def write_bench(args):
     ports, _ = load_ports(args.json, args.top)
+    clashes = sorted(BENCH_NAMES & {name for name, _, _ in ports})
+    if clashes:
+        sys.exit(f"FAIL: port {' '.join(clashes)} of {args.top} clashes with a name of the bench")
     qualified = parse_qualified(args.qualified)
     clock, reset, control, strobes, others, outputs = classify(
         ports, split_list(args.control), split_list(args.data) + list(qualified), split_list(args.strobe), qualified)
@@ -114,7 +125,7 @@ def write_bench(args):
         lines.append(f"  logic {vector(width)}{name};")
     for name, width in outputs:
         lines.append(f"  wire {vector(width)}{name};")
-    lines += ["", "  int errors = 0;", "  int cycle = 0;", "  int first_unknown[CONTROL_COUNT];",
+    lines += ["", "  int unknown_total = 0;", "  int cycle = 0;", "  int first_unknown[CONTROL_COUNT];",
               "  int last_unknown[CONTROL_COUNT];", "  int unknown_count[CONTROL_COUNT];", ""]
 
     connections = [name for name, _, _ in ports]
@@ -143,7 +154,7 @@ def write_bench(args):
                   "      end",
                   f"      last_unknown[{index}] = cycle;",
                   f"      unknown_count[{index}]++;",
-                  "      errors++;",
+                  "      unknown_total++;",
                   "    end"]
     lines += ["  endtask", ""]
 
@@ -185,8 +196,8 @@ def write_bench(args):
               "    end",
               f"    $display(\"[cycle %0d] {len(control)} control outputs checked for %0d idle cycles\", cycle, IDLE_CYCLES);",
               "    report_unknown();",
-              "    if (errors != 0) begin",
-              f"      $display(\"FAIL gate-reset {args.unit}: %0d unknown samples\", errors);",
+              "    if (unknown_total != 0) begin",
+              f"      $display(\"FAIL gate-reset {args.unit}: %0d unknown samples\", unknown_total);",
               "      $finish;",
               "    end",
               f"    $display(\"PASS gate-reset {args.unit}\");",
