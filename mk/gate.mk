@@ -79,6 +79,10 @@ read_issue_GATE_QUALIFIED := alloc_take:alloc_take_count burst_valid:burst_urgen
 # The error record has no VALID of its own
 read_report_GATE_CONTROL := err
 
+# A burst end, a control beat, a staging beat and a sums pop carry their marks beside their VALID
+read_route_GATE_QUALIFIED := end_valid:end_stale+end_ctrl ctrl_valid:ctrl_last \
+  beat_valid:beat_half+beat_seed+beat_seed_only+beat_line_valid pop:pop_last
+
 # The first key and the freed half of a run are read with their VALID
 staging_half_GATE_QUALIFIED := first_valid:first_half+first_count+first_last \
   free_valid:free_half+free_last+free_left+free_credited
