@@ -882,6 +882,9 @@ a line or a read result is made an attribute of that VALID:
    * - ``read_report``
      - ``err``
      -
+   * - ``read_route``
+     -
+     - ``end_stale``, ``end_ctrl`` (``end_valid``), ``ctrl_last`` (``ctrl_valid``), ``beat_half``, ``beat_seed``, ``beat_seed_only``, ``beat_line_valid`` (``beat_valid``), ``pop_last`` (``pop``)
    * - ``read_tag_fields``
      - ``sweep_open``
      -
@@ -916,13 +919,18 @@ Unit results
 ~~~~~~~~~~~~
 
 The netlists are those of ``make synth`` runs of each unit into
-``build/syn/synth-unit-<unit>``, from the RTL of this tree. The merge builds
-were made with ``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``,
-which shortens the C++ compile of the whole block to a few minutes, and
-``merge_7runs`` then runs in seconds. Every merge run passes in 6,231 cycles,
-the count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL (not run
-again here). The input changes are those of the busiest netlist instance,
-counted in clock cycles. The case is short, so units whose inputs change in
+``build/syn/synth-unit-<unit>``. The RTL column names the commit whose
+``rtl/`` was synthesized. The units whose RTL changed after commit
+``ddfef81`` were checked again on the RTL of commit ``140c00e``, with the
+port constraints of that commit. The rows at ``ddfef81`` were made with the
+constraints of that time, and the RTL of those units has not changed since.
+The merge builds were made with
+``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``, which shortens
+the C++ compile of the whole block to a few minutes, and ``merge_7runs`` then
+runs in seconds. Every merge run at ``ddfef81`` passes in 6,231 cycles, the
+count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL of that
+commit. The input changes are those of the busiest netlist instance, counted
+in clock cycles. The case is short, so units whose inputs change in
 fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
 ``key_norm``) are exercised only lightly.
 
@@ -930,190 +938,233 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Reset from X
      - Merge test
      - Make targets
    * - ``ckpt_lane``
+     - ``ddfef81``
      - fails, ``corrected`` and ``uncorrectable`` unknown in cycles 16 to 80
      - passes, 32 instances, inputs changed in up to 75 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``csr``
+     - ``140c00e``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
    * - ``read_ar``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 2,683 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``read_timer``
+     - ``ddfef81``
      - passes
      - not run, unpacked array ports
      - ``gate-reset-units``
    * - ``read_ids``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 6,122 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``read_report``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 6,119 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``read_issue``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 219 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``stall_predictor``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 473 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``job_engine``
-     - no netlist, synthesis fails
+     - ``140c00e``
+     - passes
      - not run, wrapper top
      - ``gate-reset-units``
    * - ``tree_cell_1``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 357 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``tree_cell_8``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 555 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``staging_half``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 459 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``ckpt_queue``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 84 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_fifo``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 134 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``rf_gab``
+     - ``ddfef81``
      - fails, ``rd_corr`` and ``rd_uncorr`` unknown in cycles 16 to 80
      - passes, 1 instance, inputs changed in up to 70 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_write_mgr``
+     - ``140c00e``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
    * - ``key_norm``
+     - ``ddfef81``
      - passes
      - passes, 2 instances, inputs changed in up to 67 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_2``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 366 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``tree_cell_3``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 379 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``tree_cell_4``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 422 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``tree_cell_5``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 477 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``tree_cell_6``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 559 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``tree_cell_7``
+     - ``140c00e``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``read_tag_state``
+     - ``ddfef81``
      - fails, ``done_orphan`` unknown in cycle 16
      - passes, 1 instance, inputs changed in up to 389 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_leaf_src``
+     - ``140c00e``
      - passes
-     - passes, 1 instance, inputs changed in up to 594 cycles
-     - ``gate-reset-units``, ``gate-merge-units``
+     - not run
+     - ``gate-reset-units``
    * - ``out_integrity_in``
+     - ``ddfef81``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
    * - ``read_sums_acc``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 150 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``staging_pay_bank``
+     - ``ddfef81``
      - passes
      - passes, 8 instances, inputs changed in up to 203 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_asm``
+     - ``ddfef81``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
    * - ``tree_store_1``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 345 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_store_2``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``tree_store_5``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``tree_store_6``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``tree_store_7``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``rf_sort_net_c``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``rf_sort_net_a``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``rf_sort_net_b``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``rf_sort_net_d``
+     - ``ddfef81``
      - passes
      - not run
      - ``gate-reset-units``
    * - ``read_tag_fields``
+     - ``ddfef81``
      - fails, ``sweep_open`` unknown in cycle 16
      - not run, unpacked array ports
      - ``gate-reset-units``
    * - ``read_tag_chain``
+     - ``ddfef81``
      - passes
      - passes, 1 instance, inputs changed in up to 215 cycles
      - ``gate-reset-units``, ``gate-merge-units``
+   * - ``read_route``
+     - ``140c00e``
+     - passes
+     - not run
+     - ``gate-reset-units``
 
 The reset check was not run on ``read_sums_0`` to ``read_sums_3``,
 ``staging_keys``, ``tree_store_3_bank`` and ``tree_store_4_bank``, whose
-outputs are data alone. The merge test was not run, for lack of time, on the
-units marked so in the table and on those seven units. The units with a
+outputs are data alone. At ``ddfef81`` the merge test was not run, for lack
+of time, on the units marked so in the table and on those seven units. The units with a
 wrapper as their top cannot take part in it, and neither can ``read_timer``
 and ``read_tag_fields``, whose RTL modules have unpacked array ports
 (``sweep_id [2]`` in ``ibs_read_timer``), which the adapter cannot connect by
 name to the vectors of the netlist. The Verilator builds of both units stop
 on that connection.
-``job_engine`` has no netlist, because
-``make synth SYN_TOP=ibs_job_lint SYN_PARAMS="LEVELS 8"
-SYN_EXTRA=dv/unit/job/ibs_job_lint.sv`` stops in the ``check -assert`` of the
-flow with 542 problems. Yosys finds two drivers on the ``csr`` and ``job``
-interface signals between ``u_seq`` and the other submodules of
-``ibs_job_engine`` (``ckpt_cycles``, ``ckpt_info``, ``cq_tail``, ``eq_tail``,
-``sq_head``, ``rf_tiles``, ``busy``, ``draining`` and ``job.seed`` among
-them). The checks of the whole netlist (``make gate-reset`` and ``make
+At ``140c00e`` the merge test was not run on ``read_ar``, ``read_route``,
+``tree_leaf_src`` and ``tree_cell_1`` to ``tree_cell_8``, because the build
+machine had too little free memory for a Verilator build of the whole block
+while the reset checks ran.
+The checks of the whole netlist (``make gate-reset`` and ``make
 gate-merge``) were not tried again.
 
-The four failing units fall into two groups. In ``ckpt_lane`` and ``rf_gab``
+The four failing units, all at ``ddfef81``, fall into two groups. In ``ckpt_lane`` and ``rf_gab``
 the error flags of the read port come from RAM words that have never been
 written, and they have no VALID of their own, so they are unknown in every
 idle cycle. The parent must qualify them with its own read strobe, or the
