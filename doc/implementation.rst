@@ -867,6 +867,9 @@ a line or a read result is made an attribute of that VALID:
    * - ``ckpt_queue``
      - ``owed``
      -
+   * - ``ckpt_ctrl``
+     -
+     - ``rec_last`` (``rec_valid``)
    * - ``read_ids``
      - ``r_open``, ``stale``
      - ``cand`` (``cand_valid``), ``is_ctrl`` (``r_open``, bit by bit)

@@ -49,6 +49,9 @@ csr_GATE_QUALIFIED := s_axil_bvalid:s_axil_bresp s_axil_rvalid:s_axil_rresp
 # The commit queue owes the count tables a number of writes
 ckpt_queue_GATE_CONTROL := owed
 
+# A checkpoint beat carries its LAST beside its VALID
+ckpt_ctrl_GATE_QUALIFIED := rec_valid:rec_last
+
 # A line and a payload request carry their marks beside their VALID
 out_asm_GATE_CONTROL := err_out
 out_asm_GATE_QUALIFIED := line_valid:line_count+line_last+line_eot+line_eos+line_bad pay_req_valid:pay_req_free
