@@ -882,6 +882,9 @@ a line or a read result is made an attribute of that VALID:
    * - ``read_issue``
      -
      - ``alloc_take_count`` (``alloc_take``), ``burst_urgent`` and ``burst_prev_valid`` (``burst_valid``)
+   * - ``read_commit``
+     -
+     - ``retry_hold_req`` (``retry_hold``), ``chunk_half``, ``chunk_count``, ``chunk_last`` (``chunk_valid``), ``arrive_count`` (``arrive_valid``)
    * - ``read_report``
      - ``err``
      -

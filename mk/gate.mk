@@ -79,6 +79,10 @@ read_timer_GATE_QUALIFIED := hit_bank:hit_id pending:pending_tag
 # A take carries its line count, and a burst its kind and predecessor
 read_issue_GATE_QUALIFIED := alloc_take:alloc_take_count burst_valid:burst_urgent+burst_prev_valid
 
+# A held retry carries its request, and a chunk or arrival event its fields, beside their VALID
+read_commit_GATE_QUALIFIED := retry_hold:retry_hold_req chunk_valid:chunk_half+chunk_count+chunk_last \
+  arrive_valid:arrive_count
+
 # The error record has no VALID of its own
 read_report_GATE_CONTROL := err
 
