@@ -900,6 +900,9 @@ a line or a read result is made an attribute of that VALID:
    * - ``out_asm``
      - ``err_out``
      - ``line_count``, ``line_last``, ``line_eot``, ``line_eos``, ``line_bad`` (``line_valid``), ``pay_req_free`` (``pay_req_valid``)
+   * - ``out_integrity_out``
+     -
+     - ``push_count``, ``push_last``, ``push_eot``, ``push_eos``, ``push_bad`` (``push``)
    * - ``out_write_mgr``
      - ``err_out``
      - WLAST and WSTRB (``m_axi_wr_wvalid``), the AW attributes (``m_axi_wr_awvalid``)

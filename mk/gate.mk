@@ -56,6 +56,9 @@ ckpt_ctrl_GATE_QUALIFIED := rec_valid:rec_last
 out_asm_GATE_CONTROL := err_out
 out_asm_GATE_QUALIFIED := line_valid:line_count+line_last+line_eot+line_eos+line_bad pay_req_valid:pay_req_free
 
+# A pushed line carries its marks beside the push
+out_integrity_out_GATE_QUALIFIED := push:push_count+push_last+push_eot+push_eos+push_bad
+
 # The write port attributes count while their VALID is high, as in make gate-reset
 out_write_mgr_GATE_CONTROL := err_out
 out_write_mgr_GATE_QUALIFIED := m_axi_wr_wvalid:m_axi_wr_wlast+m_axi_wr_wstrb \
