@@ -897,6 +897,12 @@ a line or a read result is made an attribute of that VALID:
    * - ``staging_half``
      -
      - ``first_half``, ``first_count``, ``first_last`` (``first_valid``), ``free_half``, ``free_last``, ``free_left``, ``free_credited`` (``free_valid``)
+   * - ``staging_admit``
+     -
+     - ``raise_half`` (``raise_push``)
+   * - ``rf_place``
+     -
+     - ``wr_half`` (``wr_valid``)
    * - ``out_asm``
      - ``err_out``
      - ``line_count``, ``line_last``, ``line_eot``, ``line_eos``, ``line_bad`` (``line_valid``), ``pay_req_free`` (``pay_req_valid``)

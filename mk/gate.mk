@@ -93,6 +93,10 @@ read_report_GATE_CONTROL := err
 read_route_GATE_QUALIFIED := end_valid:end_stale+end_ctrl ctrl_valid:ctrl_last \
   beat_valid:beat_half+beat_seed+beat_seed_only+beat_line_valid pop:pop_last
 
+# A raised run and a placed leaf write carry their half beside their VALID
+staging_admit_GATE_QUALIFIED := raise_push:raise_half
+rf_place_GATE_QUALIFIED := wr_valid:wr_half
+
 # The first key and the freed half of a run are read with their VALID
 staging_half_GATE_QUALIFIED := first_valid:first_half+first_count+first_last \
   free_valid:free_half+free_last+free_left+free_credited
