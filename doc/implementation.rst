@@ -897,6 +897,9 @@ a line or a read result is made an attribute of that VALID:
    * - ``staging_half``
      -
      - ``first_half``, ``first_count``, ``first_last`` (``first_valid``), ``free_half``, ``free_last``, ``free_left``, ``free_credited`` (``free_valid``)
+   * - ``staging_forecast_core``
+     -
+     - ``pick_dry`` (``pick_valid``)
    * - ``staging_admit``
      -
      - ``raise_half`` (``raise_push``)

@@ -93,6 +93,9 @@ read_report_GATE_CONTROL := err
 read_route_GATE_QUALIFIED := end_valid:end_stale+end_ctrl ctrl_valid:ctrl_last \
   beat_valid:beat_half+beat_seed+beat_seed_only+beat_line_valid pop:pop_last
 
+# A forecast pick carries its dry mark beside its VALID
+staging_forecast_core_GATE_QUALIFIED := pick_valid:pick_dry
+
 # A raised run and a placed leaf write carry their half beside their VALID
 staging_admit_GATE_QUALIFIED := raise_push:raise_half
 rf_place_GATE_QUALIFIED := wr_valid:wr_half
