@@ -3,9 +3,9 @@
 .PHONY: gate-units gate-synth-units gate-reset-units gate-merge-units
 
 # Every layout unit, the checked ones first, roughly smallest first. The lane
-# CRCs of the read sums, the two store banks (ibs_ram_1r1w) and staging_keys
-# are left out, because their outputs are data alone, so the check would have
-# nothing to look at.
+# CRCs of the read sums, the two store banks (ibs_ram_1r1w), staging_keys and
+# the two halves of the forecast compare matrix are left out, because their
+# outputs are data alone, so the check would have nothing to look at.
 GATE_UNIT_ORDER = ckpt_lane csr read_ar read_timer read_ids read_report read_issue stall_predictor \
   job_engine tree_cell_1 tree_cell_8 staging_half ckpt_queue out_fifo rf_gab out_write_mgr key_norm \
   tree_cell_2 tree_cell_3 tree_cell_4 tree_cell_5 tree_cell_6 tree_cell_7 \
@@ -13,7 +13,8 @@ GATE_UNIT_ORDER = ckpt_lane csr read_ar read_timer read_ids read_report read_iss
   read_sums_acc staging_pay_bank out_asm tree_store_1 tree_store_2 \
   tree_store_5 tree_store_6 tree_store_7 rf_sort_net_c rf_sort_net_a rf_sort_net_b read_tag_fields \
   read_tag_chain rf_sort_net_d
-GATE_DATA_UNITS = read_sums_0 read_sums_1 read_sums_2 read_sums_3 staging_keys tree_store_3_bank tree_store_4_bank
+GATE_DATA_UNITS = read_sums_0 read_sums_1 read_sums_2 read_sums_3 staging_keys tree_store_3_bank tree_store_4_bank \
+  staging_forecast_cmp_low staging_forecast_cmp_high
 GATE_UNITS ?= $(GATE_UNIT_ORDER) $(filter-out $(GATE_UNIT_ORDER) $(GATE_DATA_UNITS),$(PNR_UNITS))
 
 # Units whose top is the RTL module itself, with plain ports. The units with
