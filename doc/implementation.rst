@@ -879,6 +879,9 @@ a line or a read result is made an attribute of that VALID:
    * - ``read_timer``
      - ``sweep_row``
      - ``hit_id`` (``hit_bank``), ``pending_tag`` (``pending``)
+   * - ``read_ctrl``
+     -
+     - ``send_retry`` (``send``)
    * - ``read_issue``
      -
      - ``alloc_take_count`` (``alloc_take``), ``burst_urgent`` and ``burst_prev_valid`` (``burst_valid``)
@@ -939,18 +942,18 @@ Unit results
 The netlists are those of ``make synth`` runs of each unit into
 ``build/syn/synth-unit-<unit>``. The RTL column names the commit whose
 ``rtl/`` was synthesized. The units whose RTL changed after commit
-``ddfef81`` were checked again on the RTL of commit ``140c00e``, with the
-port constraints of that commit. The rows at ``ddfef81`` were made with the
-constraints of that time, and the RTL of those units has not changed since.
-The merge builds were made with
+``ddfef81``, and the units added since, were checked on the RTL of commit
+``140c00e`` with the port constraints of that commit. The rows at
+``ddfef81`` were made with the constraints of that time, and the RTL of those
+units has not changed since. The merge builds were made with
 ``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``, which shortens
 the C++ compile of the whole block to a few minutes, and ``merge_7runs`` then
-runs in seconds. Every merge run at ``ddfef81`` passes in 6,231 cycles, the
-count that ``make gate-merge-rtl GATE_ASAP7=1`` gave on the RTL of that
-commit. The input changes are those of the busiest netlist instance, counted
-in clock cycles. The case is short, so units whose inputs change in
-fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
-``key_norm``) are exercised only lightly.
+runs in seconds. Every merge run passes in the cycle count that ``make
+gate-merge-rtl GATE_ASAP7=1`` gives on the RTL of the same commit, 6,231
+cycles at ``ddfef81`` and 6,241 at ``140c00e``. The input changes are those
+of the busiest netlist instance, counted in clock cycles. The case is short,
+so units whose inputs change in fewer than 100 cycles (``ckpt_lane``,
+``ckpt_queue``, ``rf_gab`` and ``key_norm``) are exercised only lightly.
 
 .. list-table::
    :header-rows: 1
@@ -973,8 +976,8 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
    * - ``read_ar``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 2,676 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``read_timer``
      - ``ddfef81``
      - passes
@@ -1008,13 +1011,13 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
    * - ``tree_cell_1``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 389 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_8``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 569 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``staging_half``
      - ``ddfef81``
      - passes
@@ -1048,33 +1051,33 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
    * - ``tree_cell_2``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 417 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_3``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 408 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_4``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 453 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_5``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 511 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_6``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 607 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``tree_cell_7``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 630 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``read_tag_state``
      - ``ddfef81``
      - fails, ``done_orphan`` unknown in cycle 16
@@ -1083,8 +1086,8 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
    * - ``tree_leaf_src``
      - ``140c00e``
      - passes
-     - not run
-     - ``gate-reset-units``
+     - passes, 1 instance, inputs changed in up to 630 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
    * - ``out_integrity_in``
      - ``ddfef81``
      - passes
@@ -1163,29 +1166,102 @@ fewer than 100 cycles (``ckpt_lane``, ``ckpt_queue``, ``rf_gab`` and
    * - ``read_route``
      - ``140c00e``
      - passes
-     - not run
+     - passes, 1 instance, inputs changed in up to 271 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``ckpt_ctrl``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 122 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``read_commit``
+     - ``140c00e``
+     - passes
+     - not run, wrapper top
      - ``gate-reset-units``
+   * - ``read_ctrl``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 129 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``staging_admit``
+     - ``140c00e``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``staging_pool``
+     - ``140c00e``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``staging_raise``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 199 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``staging_forecast_core``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 247 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``staging_forecast_win``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 144 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``rf_fetch``
+     - ``140c00e``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``rf_place``
+     - ``140c00e``
+     - passes
+     - not run, wrapper top
+     - ``gate-reset-units``
+   * - ``tree_ctrl``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 612 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``tree_report``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 533 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``out_integrity_out``
+     - ``140c00e``
+     - passes
+     - passes, 1 instance, inputs changed in up to 186 cycles
+     - ``gate-reset-units``, ``gate-merge-units``
+   * - ``staging_forecast_cmp_low``
+     - ``140c00e``
+     - not run, data alone
+     - passes, 1 instance, inputs changed in up to 23 cycles
+     - ``gate-merge-units``
+   * - ``staging_forecast_cmp_high``
+     - ``140c00e``
+     - not run, data alone
+     - passes, 1 instance, inputs changed in up to 23 cycles
+     - ``gate-merge-units``
 
 The reset check was not run on ``read_sums_0`` to ``read_sums_3``,
-``staging_keys``, ``tree_store_3_bank`` and ``tree_store_4_bank``, whose
-outputs are data alone. At ``ddfef81`` the merge test was not run, for lack
-of time, on the units marked so in the table and on those seven units. The units with a
-wrapper as their top cannot take part in it, and neither can ``read_timer``
-and ``read_tag_fields``, whose RTL modules have unpacked array ports
-(``sweep_id [2]`` in ``ibs_read_timer``), which the adapter cannot connect by
-name to the vectors of the netlist. The Verilator builds of both units stop
-on that connection.
-At ``140c00e`` the merge test was not run on ``read_ar``, ``read_route``,
-``tree_leaf_src`` and ``tree_cell_1`` to ``tree_cell_8``, because the build
-machine had too little free memory for a Verilator build of the whole block
-while the reset checks ran.
-The checks of the whole netlist (``make gate-reset`` and ``make
-gate-merge``) were not tried again.
+``staging_keys``, ``tree_store_3_bank``, ``tree_store_4_bank``,
+``staging_forecast_cmp_low`` and ``staging_forecast_cmp_high``, whose outputs
+are data alone. At ``ddfef81`` the merge test was not run, for lack of time,
+on the units marked so in the table and on the first seven of those units.
+The units with a wrapper as their top cannot take part in it, and neither can
+``read_timer`` and ``read_tag_fields``, whose RTL modules have unpacked array
+ports (``sweep_id [2]`` in ``ibs_read_timer``), which the adapter cannot
+connect by name to the vectors of the netlist. The Verilator builds of both
+units stop on that connection. The inputs of the two forecast compare halves
+change in only 23 cycles of ``merge_7runs``, so their merge runs say little.
+The checks of the whole netlist (``make gate-reset`` and ``make gate-merge``)
+were not tried again.
 
-The four failing units, all at ``ddfef81``, fall into two groups. In ``ckpt_lane`` and ``rf_gab``
-the error flags of the read port come from RAM words that have never been
-written, and they have no VALID of their own, so they are unknown in every
-idle cycle. The parent must qualify them with its own read strobe, or the
+The four failing units, all at ``ddfef81``, fall into two groups. In
+``ckpt_lane`` and ``rf_gab`` the error flags of the read port come from RAM
+words that have never been written, and they have no VALID of their own, so
+they are unknown in every idle cycle. The parent must qualify them with its own read strobe, or the
 flags must be reset. In ``read_tag_state`` and ``read_tag_fields``
 one output is unknown at the end of reset, with the inputs already at zero,
 and known one cycle later, which points to a register without reset that
@@ -1193,10 +1269,10 @@ samples an input. In the block that input comes from another unit, which
 can hold it known during reset, so the unit check is stricter than the block
 needs there.
 
-The merge test catches a faulty netlist. A copy of the ``tree_cell_8``
-netlist with the compare result of the cell tied to 0 fails ``merge_7runs``
-with 38 errors, the first of them an ``EQ_TAIL`` mismatch in cycle 6,282. The
-copy was made in ``build/plant`` by replacing the ``.a_lt_b(a_lt_b)`` output
+The merge test catches a faulty netlist. At ``ddfef81`` a copy of the
+``tree_cell_8`` netlist with the compare result of the cell tied to 0 failed
+``merge_7runs`` with 38 errors, the first of them an ``EQ_TAIL`` mismatch in
+cycle 6,282. The copy was made in ``build/plant`` by replacing the ``.a_lt_b(a_lt_b)`` output
 connection of ``u_cmp`` with an open one and adding ``assign a_lt_b = 1'b0;``,
 and it was run with::
 

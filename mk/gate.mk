@@ -18,8 +18,9 @@ GATE_DATA_UNITS = read_sums_0 read_sums_1 read_sums_2 read_sums_3 staging_keys t
 GATE_UNITS ?= $(GATE_UNIT_ORDER) $(filter-out $(GATE_UNIT_ORDER) $(GATE_DATA_UNITS),$(PNR_UNITS))
 
 # Units whose top is the RTL module itself, with plain ports. The units with
-# a wrapper as their top (csr, job_engine, out_asm, out_integrity_in and
-# out_write_mgr) cannot stand in for their RTL this way, and neither can
+# a wrapper as their top (csr, job_engine, out_asm, out_integrity_in,
+# out_write_mgr, read_commit, rf_fetch, rf_place, staging_admit and
+# staging_pool) cannot stand in for their RTL this way, and neither can
 # read_timer and read_tag_fields, whose RTL has unpacked array ports where the
 # netlist has vectors.
 GATE_MERGE_UNITS ?= ckpt_lane stall_predictor read_ids tree_cell_8 rf_gab key_norm tree_cell_1 \
@@ -27,7 +28,9 @@ GATE_MERGE_UNITS ?= ckpt_lane stall_predictor read_ids tree_cell_8 rf_gab key_no
   tree_leaf_src read_sums_acc staging_pay_bank tree_store_1 tree_cell_2 tree_cell_3 tree_cell_4 \
   tree_cell_5 tree_cell_6 tree_cell_7 tree_store_2 tree_store_5 tree_store_6 tree_store_7 \
   tree_store_3_bank tree_store_4_bank read_sums_0 read_sums_1 read_sums_2 read_sums_3 \
-  staging_keys read_tag_chain rf_sort_net_a rf_sort_net_b rf_sort_net_c rf_sort_net_d
+  staging_keys read_tag_chain rf_sort_net_a rf_sort_net_b rf_sort_net_c rf_sort_net_d \
+  read_route ckpt_ctrl tree_ctrl tree_report out_integrity_out staging_forecast_core \
+  staging_forecast_win staging_forecast_cmp_low staging_forecast_cmp_high read_ctrl staging_raise
 
 GATE_UNIT_DIR = $(BUILD)/gate_units
 GATE_SEQ_CELLS = $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
@@ -79,6 +82,9 @@ read_tag_fields_GATE_CONTROL := sweep_open
 # The sweep row is a counter
 read_timer_GATE_CONTROL := sweep_row
 read_timer_GATE_QUALIFIED := hit_bank:hit_id pending:pending_tag
+
+# A control read sent to the AR stage carries its retry mark beside send
+read_ctrl_GATE_QUALIFIED := send:send_retry
 
 # A take carries its line count, and a burst its kind and predecessor
 read_issue_GATE_QUALIFIED := alloc_take:alloc_take_count burst_valid:burst_urgent+burst_prev_valid
