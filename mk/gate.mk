@@ -3,9 +3,9 @@
 .PHONY: gate-units gate-synth-units gate-reset-units gate-merge-units
 
 # Every layout unit, the checked ones first, roughly smallest first. The lane
-# CRCs of the read sums, the two store banks (ibs_ram_1r1w) and staging_keys
-# are left out, because their outputs are data alone, so the check would have
-# nothing to look at.
+# CRCs of the read sums, the two store banks (ibs_ram_1r1w), staging_keys and
+# the two halves of the forecast compare matrix are left out, because their
+# outputs are data alone, so the check would have nothing to look at.
 GATE_UNIT_ORDER = ckpt_lane csr read_ar read_timer read_ids read_report read_issue stall_predictor \
   job_engine tree_cell_1 tree_cell_8 staging_half ckpt_queue out_fifo rf_gab out_write_mgr key_norm \
   tree_cell_2 tree_cell_3 tree_cell_4 tree_cell_5 tree_cell_6 tree_cell_7 \
@@ -13,12 +13,14 @@ GATE_UNIT_ORDER = ckpt_lane csr read_ar read_timer read_ids read_report read_iss
   read_sums_acc staging_pay_bank out_asm tree_store_1 tree_store_2 \
   tree_store_5 tree_store_6 tree_store_7 rf_sort_net_c rf_sort_net_a rf_sort_net_b read_tag_fields \
   read_tag_chain rf_sort_net_d
-GATE_DATA_UNITS = read_sums_0 read_sums_1 read_sums_2 read_sums_3 staging_keys tree_store_3_bank tree_store_4_bank
+GATE_DATA_UNITS = read_sums_0 read_sums_1 read_sums_2 read_sums_3 staging_keys tree_store_3_bank tree_store_4_bank \
+  staging_forecast_cmp_low staging_forecast_cmp_high
 GATE_UNITS ?= $(GATE_UNIT_ORDER) $(filter-out $(GATE_UNIT_ORDER) $(GATE_DATA_UNITS),$(PNR_UNITS))
 
 # Units whose top is the RTL module itself, with plain ports. The units with
-# a wrapper as their top (csr, job_engine, out_asm, out_integrity_in and
-# out_write_mgr) cannot stand in for their RTL this way, and neither can
+# a wrapper as their top (csr, job_engine, out_asm, out_integrity_in,
+# out_write_mgr, read_commit, rf_fetch, rf_place, staging_admit and
+# staging_pool) cannot stand in for their RTL this way, and neither can
 # read_timer and read_tag_fields, whose RTL has unpacked array ports where the
 # netlist has vectors.
 GATE_MERGE_UNITS ?= ckpt_lane stall_predictor read_ids tree_cell_8 rf_gab key_norm tree_cell_1 \
@@ -26,7 +28,9 @@ GATE_MERGE_UNITS ?= ckpt_lane stall_predictor read_ids tree_cell_8 rf_gab key_no
   tree_leaf_src read_sums_acc staging_pay_bank tree_store_1 tree_cell_2 tree_cell_3 tree_cell_4 \
   tree_cell_5 tree_cell_6 tree_cell_7 tree_store_2 tree_store_5 tree_store_6 tree_store_7 \
   tree_store_3_bank tree_store_4_bank read_sums_0 read_sums_1 read_sums_2 read_sums_3 \
-  staging_keys read_tag_chain rf_sort_net_a rf_sort_net_b rf_sort_net_c rf_sort_net_d
+  staging_keys read_tag_chain rf_sort_net_a rf_sort_net_b rf_sort_net_c rf_sort_net_d \
+  read_route ckpt_ctrl tree_ctrl tree_report out_integrity_out staging_forecast_core \
+  staging_forecast_win staging_forecast_cmp_low staging_forecast_cmp_high read_ctrl staging_raise
 
 GATE_UNIT_DIR = $(BUILD)/gate_units
 GATE_SEQ_CELLS = $(IBS_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
@@ -49,9 +53,15 @@ csr_GATE_QUALIFIED := s_axil_bvalid:s_axil_bresp s_axil_rvalid:s_axil_rresp
 # The commit queue owes the count tables a number of writes
 ckpt_queue_GATE_CONTROL := owed
 
+# A checkpoint beat carries its LAST beside its VALID
+ckpt_ctrl_GATE_QUALIFIED := rec_valid:rec_last
+
 # A line and a payload request carry their marks beside their VALID
 out_asm_GATE_CONTROL := err_out
 out_asm_GATE_QUALIFIED := line_valid:line_count+line_last+line_eot+line_eos+line_bad pay_req_valid:pay_req_free
+
+# A pushed line carries its marks beside the push
+out_integrity_out_GATE_QUALIFIED := push:push_count+push_last+push_eot+push_eos+push_bad
 
 # The write port attributes count while their VALID is high, as in make gate-reset
 out_write_mgr_GATE_CONTROL := err_out
@@ -73,11 +83,29 @@ read_tag_fields_GATE_CONTROL := sweep_open
 read_timer_GATE_CONTROL := sweep_row
 read_timer_GATE_QUALIFIED := hit_bank:hit_id pending:pending_tag
 
+# A control read sent to the AR stage carries its retry mark beside send
+read_ctrl_GATE_QUALIFIED := send:send_retry
+
 # A take carries its line count, and a burst its kind and predecessor
 read_issue_GATE_QUALIFIED := alloc_take:alloc_take_count burst_valid:burst_urgent+burst_prev_valid
 
+# A held retry carries its request, and a chunk or arrival event its fields, beside their VALID
+read_commit_GATE_QUALIFIED := retry_hold:retry_hold_req chunk_valid:chunk_half+chunk_count+chunk_last \
+  arrive_valid:arrive_count
+
 # The error record has no VALID of its own
 read_report_GATE_CONTROL := err
+
+# A burst end, a control beat, a staging beat and a sums pop carry their marks beside their VALID
+read_route_GATE_QUALIFIED := end_valid:end_stale+end_ctrl ctrl_valid:ctrl_last \
+  beat_valid:beat_half+beat_seed+beat_seed_only+beat_line_valid pop:pop_last
+
+# A forecast pick carries its dry mark beside its VALID
+staging_forecast_core_GATE_QUALIFIED := pick_valid:pick_dry
+
+# A raised run and a placed leaf write carry their half beside their VALID
+staging_admit_GATE_QUALIFIED := raise_push:raise_half
+rf_place_GATE_QUALIFIED := wr_valid:wr_half
 
 # The first key and the freed half of a run are read with their VALID
 staging_half_GATE_QUALIFIED := first_valid:first_half+first_count+first_last \
