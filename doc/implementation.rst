@@ -1703,9 +1703,9 @@ beside a full-size synthesis exceed the machine's memory in detailed routing.
 and ``ckpt_queue`` needs a lower density. The glue of the split units is
 timed only by ``make synth``.
 
-The gate-level checks ran unit by unit (see Gate-level checks), on the RTL
-before the tree's leaf registers and the plain ports of the job sequence.
-They have not run on a netlist of the whole ``ibs_top``.
+The gate-level checks run unit by unit (see Gate-level checks). The units
+whose RTL has not changed since the older run were not checked again, and no
+check has run on a netlist of the whole ``ibs_top``.
 
 The checkpoint count tables take their write ports straight from the
 checkpoint manager's multiplexer, with the ``+ 1`` of the committed count and

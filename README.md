@@ -156,8 +156,8 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Layout of `ckpt_queue` | same | stopped in global routing on congestion (GRT-0116) | `make pnr PNR_UNITS=ckpt_queue` |
 | Layouts of `rf_gab`, `tree_cell_1` and `tree_cell_3`, on older RTL | same | met (`doc/implementation.rst`) | `make pnr PNR_UNITS=rf_gab` and so on |
 | Layouts of the other units | same | see the known issues | `make pnr` |
-| Unit netlists of `syn/units.mk` leave reset from X with every control output known, in Icarus | every unit | 34 of 39 units checked, 4 fail (`dv/known_issues.txt`), on older RTL | `make gate-reset-units` |
-| Top-level merge test with one unit's netlist in place of its RTL | passes | 24 units pass, in 6,231 cycles as on the RTL, on older RTL | `make gate-merge-units` |
+| Unit netlists of `syn/units.mk` leave reset from X with every control output known, in Icarus | every unit | the 26 units changed or added since the older run pass on the current RTL, 4 unchanged units fail on the older run (`dv/known_issues.txt`) | `make gate-reset-units` |
+| Top-level merge test with one unit's netlist in place of its RTL | passes | 21 changed or added units pass on the current RTL in 6,241 cycles, as on the RTL, and the other units passed on older RTL | `make gate-merge-units` |
 | Error and recovery: each of `PAY_ECC`, `KEY_ECC`, `FREE_ECC`, `FCST_PARITY`, `TREE_PARITY` and `TREE_TABLE` planted mid-merge at 64 and 16 bytes, then a clean job without reset | record, committed output and the next job exactly as the model gives | 12 of 12 cases pass | `make test` (`test-top-err_*`) |
 
 `make test` runs 225 targets. Those listed in `dv/known_issues.txt` fail
@@ -189,13 +189,12 @@ with the reasons given there and do not fail the run.
   `tree_cell_3` met every criterion on older RTL, `tree_cell_2` missed BC
   hold by 0.7 ps before the hold margin, and the other units have not been
   laid out on the current RTL.
-- The gate-level checks ran unit by unit on the RTL before this release's
-  tree and job-engine changes. Four units (`ckpt_lane`, `rf_gab`,
-  `read_tag_state`, `read_tag_fields`) leave reset with a control output
-  unknown, `job_engine` could not be synthesized on that RTL, and the merge
-  test has not run on the units whose top is a wrapper or whose RTL has
-  unpacked array ports. The whole 256-way netlist has not been simulated
-  (`doc/implementation.rst`).
+- The gate-level checks run unit by unit. The units changed or added since
+  the older run pass on the current RTL. Four unchanged units (`ckpt_lane`,
+  `rf_gab`, `read_tag_state`, `read_tag_fields`) leave reset with a control
+  output unknown in the older run, and the merge test does not run on the
+  units whose top is a wrapper or whose RTL has unpacked array ports. The
+  whole 256-way netlist has not been simulated (`doc/implementation.rst`).
 - In the read scheduler the RID lookup of the outstanding mask stays 128:1 so
   that an ARID returns in the cycle of its `RLAST` (`doc/read_sched.rst`).
 - The merge tree alone in local mode drains tiles 1 to 6 at 0.9899 against
