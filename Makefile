@@ -30,10 +30,15 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 
 # Keep one object per generated file. Verilator would otherwise group the files
 # by the job count, and a build with another JOBS would share no object.
+SIM_OPTIONS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --x-assign unique \
+  --x-initial unique -O2 -j $(SIM_JOBS) --output-groups 0
 VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
-  $(foreach flag,$(SIM_MAKEFLAGS),-MAKEFLAGS $(flag)) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -j $(SIM_JOBS) --output-groups 0 \
-  --Mdir
+  $(foreach flag,$(SIM_MAKEFLAGS),-MAKEFLAGS $(flag)) $(SIM_OPTIONS) --Mdir
+
+# Compile a bench at -O0 when it simulates for a few seconds at most, because
+# such a bench spends nearly all its CPU time in the C++ compiler
+VERILATOR_QUICK = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
+  -MAKEFLAGS OPT_FAST=-O0 $(foreach flag,$(SIM_MAKEFLAGS),-MAKEFLAGS $(flag)) $(SIM_OPTIONS) --Mdir
 RESULT = scripts/result.sh $(BUILD)/results
 
 LINT_TARGETS :=

@@ -2328,6 +2328,79 @@ ccache rewrites absolute paths below the tree to relative ones
 (``CCACHE_BASEDIR``), because each copy lies at its own path. Without ccache
 installed, the Makefile compiles every object itself.
 
+Compiler optimization
+~~~~~~~~~~~~~~~~~~~~~
+
+Most unit benches simulate for a second or less and spend nearly all their
+CPU time in the C++ compiler, largely on the initial process of the
+testbench, which Verilator emits as one function of up to 116,000 lines.
+These benches are built with ``VERILATOR_QUICK``, which compiles the generated
+code with ``-O0`` instead of the default ``-Os`` of ``VERILATOR_SIM``. The
+optimization level changes only the speed of the simulator. Every target
+below printed the same log at both levels, with the same verdicts, check
+counts and cycle counts. The figures are user and system time of the target
+as ``build/results/<target>.time`` gives it, build and run together, measured
+with ``make JOBS=2 SIM_JOBS=2 COVERAGE=1`` on the shared 8-core machine at a
+load of 9 to 15. Each build found the Verilator run-time objects in the cache
+and compiled its own objects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - CPU seconds with ``-Os``
+     - CPU seconds with ``-O0``
+     - Simulation, seconds with ``-Os`` and ``-O0``
+   * - ``test-write-mgr``
+     - 227.9
+     - 51.4
+     - 0.3 and 0.9
+   * - ``test-staging``
+     - 286.5
+     - 189.8
+     - 10.2 and 63.7
+   * - ``test-integrity``
+     - 153.3
+     - 86.7
+     - 5.7 and 30.8
+   * - ``test-keynorm``
+     - 88.0
+     - 32.4
+     - 0.2 and 0.8
+   * - ``test-ram-tile``
+     - 86.9
+     - 21.9
+     - 0.1 and 0.5
+   * - ``test-job``
+     - 83.5
+     - 37.1
+     - 0.3 and 1.8
+   * - ``test-ckpt``
+     - 50.2
+     - 18.8
+     - 0.3 and 1.3
+   * - ``test-run-former-macros``
+     - 50.1
+     - 23.7
+     - 1.3 and 3.4
+   * - ``test-csr``
+     - 44.7
+     - 16.5
+     - below 0.1
+   * - ``test-out-asm``
+     - 44.3
+     - 21.5
+     - 0.4 and 3.4
+   * - Together
+     - 1,115.4
+     - 499.8
+     -
+
+The top-level bench, the tree, read scheduler, run former and forecast
+benches keep ``-Os``, because their simulations run for tens to thousands of
+seconds. A new unit bench should use ``VERILATOR_QUICK`` when its simulation
+takes a few seconds at most.
+
 Order of the tests
 ~~~~~~~~~~~~~~~~~~
 

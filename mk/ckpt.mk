@@ -13,6 +13,6 @@ lint-ckpt:
 	$(SLANG) -q -f $(COMMON_F) -f $(CKPT_F) --top ibs_ckpt_ctrl
 
 test-ckpt:
-	@$(RESULT) test-ckpt sh -c '$(VERILATOR_SIM) $(BUILD)/ckpt/sim -f $(COMMON_F) \
+	@$(RESULT) test-ckpt sh -c '$(VERILATOR_QUICK) $(BUILD)/ckpt/sim -f $(COMMON_F) \
 	  -f $(CKPT_F) dv/checkers/ibs_fifo_chk.sv dv/checkers/ibs_ckpt_chk.sv dv/unit/ckpt/tb_ckpt.sv --top-module tb_ckpt -o tb \
 	  && $(BUILD)/ckpt/sim/tb +verilator+rand+reset+2'

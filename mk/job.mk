@@ -18,11 +18,11 @@ lint-csr:
 	$(SLANG) -q -f $(COMMON_F) -f $(CSR_F) dv/unit/csr/ibs_csr_lint.sv --top ibs_csr_lint
 
 test-job:
-	@$(RESULT) test-job sh -c '$(VERILATOR_SIM) $(BUILD)/job/sim -f $(COMMON_F) $(JOB_KEY_CHECK) \
+	@$(RESULT) test-job sh -c '$(VERILATOR_QUICK) $(BUILD)/job/sim -f $(COMMON_F) $(JOB_KEY_CHECK) \
 	  -f $(JOB_F) dv/checkers/ibs_job_chk.sv dv/unit/job/tb_job.sv --top-module tb_job -o tb \
 	  && $(BUILD)/job/sim/tb'
 
 test-csr:
-	@$(RESULT) test-csr sh -c '$(VERILATOR_SIM) $(BUILD)/csr/sim -f $(COMMON_F) -f $(CSR_F) \
+	@$(RESULT) test-csr sh -c '$(VERILATOR_QUICK) $(BUILD)/csr/sim -f $(COMMON_F) -f $(CSR_F) \
 	  dv/checkers/ibs_csr_chk.sv dv/unit/csr/tb_csr.sv --top-module tb_csr -o tb \
 	  && $(BUILD)/csr/sim/tb'

@@ -33,17 +33,17 @@ lint-out:
 	$(SLANG) -q -f $(COMMON_F) -f $(OUT_F) dv/unit/out/ibs_write_mgr_wrap.sv --top ibs_write_mgr_wrap
 
 test-out-asm:
-	@$(RESULT) test-out-asm sh -c '$(VERILATOR_SIM) $(BUILD)/out/asm -f $(COMMON_F) -f $(OUT_F) \
+	@$(RESULT) test-out-asm sh -c '$(VERILATOR_QUICK) $(BUILD)/out/asm -f $(COMMON_F) -f $(OUT_F) \
 	  $(OUT_CHK) dv/unit/out/tb_out_asm.sv --top-module tb_out_asm -o tb && $(BUILD)/out/asm/tb'
 
 test-integrity:
-	@$(RESULT) test-integrity sh -c '$(VERILATOR_SIM) $(BUILD)/out/integrity -f $(COMMON_F) \
+	@$(RESULT) test-integrity sh -c '$(VERILATOR_QUICK) $(BUILD)/out/integrity -f $(COMMON_F) \
 	  -f $(KEYNORM_F) -f $(OUT_F) $(OUT_CHK) dv/unit/out/tb_integrity.sv \
 	  --top-module tb_integrity -o tb && $(BUILD)/out/integrity/tb && \
-	  $(VERILATOR_SIM) $(BUILD)/out/integrity8 -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) \
+	  $(VERILATOR_QUICK) $(BUILD)/out/integrity8 -f $(COMMON_F) -f $(KEYNORM_F) -f $(OUT_F) \
 	  $(OUT_CHK) dv/unit/out/tb_integrity.sv --top-module tb_integrity -GLEVELS=8 -o tb && \
 	  $(BUILD)/out/integrity8/tb'
 
 test-write-mgr:
-	@$(RESULT) test-write-mgr sh -c '$(VERILATOR_SIM) $(BUILD)/out/write -f $(COMMON_F) -f $(OUT_F) \
+	@$(RESULT) test-write-mgr sh -c '$(VERILATOR_QUICK) $(BUILD)/out/write -f $(COMMON_F) -f $(OUT_F) \
 	  $(OUT_CHK) dv/unit/out/tb_write_mgr.sv --top-module tb_write_mgr -o tb && $(BUILD)/out/write/tb'

@@ -54,7 +54,7 @@ RUNFORM_MACROS := +define+IBS_ASAP7 rtl/common/ibs_ram_tile.sv syn/models/ibs_fa
 
 test-run-former-macros:
 	@$(RESULT) test-run-former-macros sh -c 'echo "== run former on macro models, LEVELS=8" && \
-	  $(VERILATOR_SIM) $(BUILD)/runform/macros $(RUNFORM_MACROS) $(RUNFORM_TB) -GLEVELS=8 && \
+	  $(VERILATOR_QUICK) $(BUILD)/runform/macros $(RUNFORM_MACROS) $(RUNFORM_TB) -GLEVELS=8 && \
 	  for test in sizes disorder rate resume stop reset; do \
 	    $(BUILD)/runform/macros/tb +seed=4 +test=$$test || exit 1; \
 	  done'

@@ -42,7 +42,7 @@ lint-staging:
 	$(SLANG) -q -f $(COMMON_F) -f $(STAGING_F) $(STAGING_POOL_WRAP) --top ibs_staging_pool_syn -G LINES=4096
 
 test-keynorm:
-	@$(RESULT) test-keynorm sh -c '$(VERILATOR_SIM) $(BUILD)/keynorm -f $(COMMON_F) -f $(KEYNORM_F) \
+	@$(RESULT) test-keynorm sh -c '$(VERILATOR_QUICK) $(BUILD)/keynorm -f $(COMMON_F) -f $(KEYNORM_F) \
 	  dv/unit/keynorm/ibs_keynorm_ref_pkg.sv dv/unit/keynorm/tb_keynorm.sv --top-module tb_keynorm -o tb && \
 	  $(BUILD)/keynorm/tb'
 
@@ -51,9 +51,9 @@ STAGING_TB = -f $(COMMON_F) -f $(KEYNORM_F) -f $(STAGING_F) dv/unit/keynorm/ibs_
 
 test-staging:
 	@$(RESULT) test-staging sh -c 'echo "== staging, LEVELS=8" && \
-	  $(VERILATOR_SIM) $(BUILD)/staging/l8 $(STAGING_TB) -GLEVELS=8 && $(BUILD)/staging/l8/tb && \
+	  $(VERILATOR_QUICK) $(BUILD)/staging/l8 $(STAGING_TB) -GLEVELS=8 && $(BUILD)/staging/l8/tb && \
 	  echo "== staging, LEVELS=12" && \
-	  $(VERILATOR_SIM) $(BUILD)/staging/l12 $(STAGING_TB) -GLEVELS=12 && $(BUILD)/staging/l12/tb'
+	  $(VERILATOR_QUICK) $(BUILD)/staging/l12 $(STAGING_TB) -GLEVELS=12 && $(BUILD)/staging/l12/tb'
 
 FORMAL_TARGETS += formal-pool
 POOL_FORMAL := dv/formal/staging/ibs_pool_formal.sv

@@ -90,7 +90,7 @@ endif
 TEST_TARGETS += test-ram-tile
 
 test-ram-tile:
-	@$(RESULT) test-ram-tile sh -c '$(VERILATOR_SIM) $(BUILD)/ram_tile +define+IBS_ASAP7 \
+	@$(RESULT) test-ram-tile sh -c '$(VERILATOR_QUICK) $(BUILD)/ram_tile +define+IBS_ASAP7 \
 	  rtl/common/ibs_ram_1r1w.sv rtl/common/ibs_ram_1rw.sv rtl/common/ibs_ram_tile.sv \
 	  syn/models/ibs_fake_macros.sv syn/check/tb_ram_tile.sv --top-module tb_ram_tile -o tb && \
 	  $(BUILD)/ram_tile/tb +verilator+seed+1 +verilator+rand+reset+2'
