@@ -39,6 +39,12 @@ VERILATOR_SIM = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scr
 # such a bench spends nearly all its CPU time in the C++ compiler
 VERILATOR_QUICK = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
   -MAKEFLAGS OPT_FAST=-O0 $(foreach flag,$(SIM_MAKEFLAGS),-MAKEFLAGS $(flag)) $(SIM_OPTIONS) --Mdir
+
+# Compile a bench at -O2 when its simulations take most of its CPU time, because
+# there -O2 runs faster than the default -Os and compiles no slower
+VERILATOR_LONG = env VERILATOR=$(VERILATOR) IBS_COVERAGE_DIR=$(COVERAGE_RUNS) scripts/verilate.sh \
+  -MAKEFLAGS OPT_FAST=-O2 $(foreach flag,$(SIM_MAKEFLAGS),-MAKEFLAGS $(flag)) $(SIM_OPTIONS) --Mdir
+
 RESULT = scripts/result.sh $(BUILD)/results
 
 LINT_TARGETS :=

@@ -2396,10 +2396,54 @@ and compiled its own objects.
      - 499.8
      -
 
-The top-level bench, the tree, read scheduler, run former and forecast
-benches keep ``-Os``, because their simulations run for tens to thousands of
-seconds. A new unit bench should use ``VERILATOR_QUICK`` when its simulation
-takes a few seconds at most.
+The top-level bench runs about 6,000 CPU seconds of simulations in ``make
+test``, so it is built with ``-O2`` (``VERILATOR_LONG``). It simulates about
+15% faster than with ``-Os`` and compiles faster as well. The eight cases
+below gave the same logs and the same coverage files at both levels. Each
+build started with an empty cache, and the cases ran one or two at a time on
+the same machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - CPU seconds with ``-Os``
+     - CPU seconds with ``-O2``
+   * - ``make tb-build`` (``build-top``)
+     - 904.6
+     - 617.3
+   * - ``test-top-types_64b``
+     - 47.4
+     - 40.6
+   * - ``test-top-types_16b``
+     - 45.6
+     - 37.6
+   * - ``test-top-ckpt_codes_out``
+     - 31.3
+     - 26.3
+   * - ``test-top-wr_bresp_err``
+     - 23.7
+     - 20.4
+   * - ``test-top-ckpt_edges``
+     - 21.5
+     - 18.4
+   * - ``test-top-resume_walk_abort``
+     - 18.6
+     - 16.0
+   * - ``test-top-merge_4096runs``
+     - 8.1
+     - 7.2
+   * - ``test-top-two_jobs``
+     - 7.1
+     - 6.2
+   * - The eight cases together
+     - 203.5
+     - 172.8
+
+The tree, read scheduler, run former and forecast benches keep ``-Os``. A new
+unit bench should use ``VERILATOR_QUICK`` when its simulation takes a few
+seconds at most, and ``VERILATOR_LONG`` only when you have measured that its
+runs take most of its time.
 
 Order of the tests
 ~~~~~~~~~~~~~~~~~~

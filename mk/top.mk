@@ -44,7 +44,7 @@ $(TB_OK): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
 	-@rm -f $@
 	@touch $(TB_DIR)/build.start
-	-@$(RESULT) build-top sh -c '$(VERILATOR_SIM) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
+	-@$(RESULT) build-top sh -c '$(VERILATOR_LONG) $(TB_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
 	  --timescale 1ns/1ps -Idv/tb $(TB_DEFINES) $(TB_STAGE_DEFINE) --top-module tb_top -o tb_top && touch -r $(TB_DIR)/build.start $(TB_OK) \
 	  && echo "PASS build-top"'
 
