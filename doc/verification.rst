@@ -2334,15 +2334,20 @@ Compiler optimization
 Most unit benches simulate for a second or less and spend nearly all their
 CPU time in the C++ compiler, largely on the initial process of the
 testbench, which Verilator emits as one function of up to 116,000 lines.
-These benches are built with ``VERILATOR_QUICK``, which compiles the generated
-code with ``-O0`` instead of the default ``-Os`` of ``VERILATOR_SIM``. The
-optimization level changes only the speed of the simulator. Every target
-below printed the same log at both levels, with the same verdicts, check
-counts and cycle counts. The figures are user and system time of the target
-as ``build/results/<target>.time`` gives it, build and run together, measured
+These benches, and the tree bench at ``LEVELS`` 3 and 8, are built with
+``VERILATOR_QUICK``, which compiles the generated code with ``-O0`` instead of
+the default ``-Os`` of ``VERILATOR_SIM``. The optimization level changes only
+the speed of the simulator. Every target below printed the same log and wrote
+the same coverage file at both levels, with the same verdicts, check counts
+and cycle counts.
+
+The figures are user and system time of the target as
+``build/results/<target>.time`` gives it, build and run together, measured
 with ``make JOBS=2 SIM_JOBS=2 COVERAGE=1`` on the shared 8-core machine at a
-load of 9 to 15. Each build found the Verilator run-time objects in the cache
-and compiled its own objects.
+load of 9 to 15. Each build found the Verilator run-time objects in the cache.
+The ``-O0`` builds also found there the slow objects, which are compiled
+without optimization at both levels, so their figures add the time of
+compiling those objects again without the cache.
 
 .. list-table::
    :header-rows: 1
@@ -2351,50 +2356,63 @@ and compiled its own objects.
      - CPU seconds with ``-Os``
      - CPU seconds with ``-O0``
      - Simulation, seconds with ``-Os`` and ``-O0``
-   * - ``test-write-mgr``
-     - 227.9
-     - 51.4
-     - 0.3 and 0.9
+   * - ``test-tree-l8``
+     - 360.7
+     - 65.9
+     - 0.6 and 4.0
    * - ``test-staging``
      - 286.5
-     - 189.8
+     - 236.5
      - 10.2 and 63.7
+   * - ``test-write-mgr``
+     - 227.9
+     - 63.9
+     - 0.3 and 0.9
+   * - ``test-tree-basic``
+     - 205.5
+     - 96.6
+     -
    * - ``test-integrity``
      - 153.3
-     - 86.7
+     - 120.9
      - 5.7 and 30.8
    * - ``test-keynorm``
      - 88.0
-     - 32.4
+     - 41.8
      - 0.2 and 0.8
    * - ``test-ram-tile``
      - 86.9
-     - 21.9
+     - 30.0
      - 0.1 and 0.5
    * - ``test-job``
      - 83.5
-     - 37.1
+     - 54.7
      - 0.3 and 1.8
    * - ``test-ckpt``
      - 50.2
-     - 18.8
+     - 32.3
      - 0.3 and 1.3
    * - ``test-run-former-macros``
      - 50.1
-     - 23.7
+     - 35.1
      - 1.3 and 3.4
    * - ``test-csr``
      - 44.7
-     - 16.5
+     - 24.7
      - below 0.1
    * - ``test-out-asm``
      - 44.3
-     - 21.5
+     - 36.1
      - 0.4 and 3.4
    * - Together
-     - 1,115.4
-     - 499.8
+     - 1,681.6
+     - 838.5
      -
+
+The other tree targets run the ``LEVELS`` 8 build too, and their runs on it
+(``table``, ``abort``, ``backpressure``, ``ecc`` and ``local``) took 6.1
+seconds of simulation at ``-Os`` and 38.8 seconds at ``-O0``. The ``LEVELS``
+12 build keeps ``-Os``.
 
 The top-level bench runs about 6,000 CPU seconds of simulations in ``make
 test``, so it is built with ``-O2`` (``VERILATOR_LONG``). It simulates about
@@ -2440,8 +2458,8 @@ the same machine.
      - 203.5
      - 172.8
 
-The tree, read scheduler, run former and forecast benches keep ``-Os``. A new
-unit bench should use ``VERILATOR_QUICK`` when its simulation takes a few
+The tree bench at ``LEVELS`` 12 and the read scheduler, run former and
+forecast benches keep ``-Os``. A new unit bench should use ``VERILATOR_QUICK`` when its simulation takes a few
 seconds at most, and ``VERILATOR_LONG`` only when you have measured that its
 runs take most of its time.
 
@@ -2633,8 +2651,34 @@ passed, ``make coverage-report`` gave 98.35% of lines, 97.75% of branches and
 169 of 170 cover points, and ``make mutants`` gave 59 rows killed and 5
 proved, with M03 and M28 waived. The CPU time is above the 200 core-minutes
 that a 2-core machine gives in the 120 minutes of CI, so the run has not been
-shown to fit on 2 cores. After this run only documents and
-``dv/known_issues.txt`` lines that name no target changed.
+shown to fit on 2 cores. After this run the C++ optimization levels of the
+benches changed (see Compiler optimization), and apart from that only
+documents and ``dv/known_issues.txt`` lines that name no target.
+
+The new levels save an estimated 2,100 CPU seconds of that run, scaled from
+the measurements of Compiler optimization. The ten unit targets now built at
+``-O0`` took 1,455 s in the run, and at the measured 61% they would take about
+880 s. ``test-tree-l8`` and ``test-tree-basic`` took 591 s, and at the measured
+29% they would take about 200 s with the longer runs of the other tree
+targets. The top-level bench build took 785 s and the 187 top-level
+simulations 6,076 s, which at ``-O2`` would be about 540 s and 5,160 s. That
+brings the run to about 13,150 CPU seconds (219 core-minutes). This is still
+too close to the 240 core-minutes that 2 cores give in the 120 minutes of CI
+to leave room for the installs and the serial start. No whole run has been
+made with the new levels.
+
+The mutant rows of the benches now built at ``-O0`` compile less and
+simulate longer. After ``make test-ckpt test-staging``, ``make mutants
+MUTANTS_ROWS=M39,M55`` took 8 and 20 CPU seconds with ``-Os`` and 10 and 27
+seconds with ``-O0``, and both rows were killed at both levels, so the 30 rows
+of the ten unit tests may take about 100 seconds more in all. The 14 rows of
+the tree tests at ``LEVELS`` 3 and 8 have not been timed at ``-O0``.
+
+The largest parts left are the top-level simulations (about 5,160 s), ``make
+mutants`` (3,224 s, of which 285 s for M01 of ``test-tree-l8`` and 466 s for
+M78 of ``test-tree-table``, and the proof of M58, which took 663 s in the
+rehearsal), the tree bench build at ``LEVELS`` 12 (about 550 s, nearly all
+compiling) and ``make formal`` (1,079 s).
 
 The last whole run of ``.ci/run`` before these changes, in a fresh clone with
 an empty ``HOME`` and ``CI=true`` alone on 8 cores, passed in 1,868 seconds.

@@ -7,9 +7,12 @@ TREE_TB_SRC := dv/unit/tree/tb_tree_pkg.sv dv/unit/tree/tb_tree_ref.sv \
 TREE_TB_CHK = $(wildcard dv/checkers/ibs_fifo_chk.sv dv/checkers/ibs_tree_chk.sv) \
   dv/unit/tree/tb_tree_copy_chk.sv
 
+# Only the LEVELS 12 build runs simulations of more than a few seconds
+tree_tb_verilator = $(if $(filter l12,$(1)),$(VERILATOR_SIM),$(VERILATOR_QUICK))
+
 # Build one bench configuration under a lock, because several tests share it
 tree_tb_run = mkdir -p $(TREE_TB_DIR) && \
-  flock $(TREE_TB_DIR)/$(1).lock $(VERILATOR_SIM) $(TREE_TB_DIR)/$(1) \
+  flock $(TREE_TB_DIR)/$(1).lock $(call tree_tb_verilator,$(1)) $(TREE_TB_DIR)/$(1) \
   -f rtl/common.f $(TREE_TB_RTL) $(TREE_TB_CHK) $(TREE_TB_SRC) \
   --top-module tb_tree $(2) -o tb && \
   $(TREE_TB_DIR)/$(1)/tb +verilator+seed+$(4) +seed=$(4) +test=$(3) $(5)
