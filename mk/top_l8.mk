@@ -21,7 +21,7 @@ $(TB_L8_OK): $(TB_DEPS) $(wildcard dv/tb/*.svh)
 	@mkdir -p $(TB_L8_DIR)
 	-@rm -f $@
 	@touch $(TB_L8_DIR)/build.start
-	-@$(RESULT) build-top-l8 sh -c '$(VERILATOR_SIM) $(TB_L8_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
+	-@$(RESULT) build-top-l8 sh -c '$(VERILATOR_LONG) $(TB_L8_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
 	  --timescale 1ns/1ps -Idv/tb $(TB_DEFINES) $(TB_STAGE_DEFINE) -GLEVELS=8 --top-module tb_top -o tb_top \
 	  && touch -r $(TB_L8_DIR)/build.start $(TB_L8_OK) && echo "PASS build-top-l8"'
 
