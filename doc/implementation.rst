@@ -209,9 +209,9 @@ its global routing lay in the strip just below that row, where the nets of
 the edge pins above and beside the macros and of the macro pins in the 4 um
 channels come down on M3, M5 and M7. ``syn/job_engine_macros.tcl`` therefore
 places the macros in one row across the middle of the core, 16 um apart with
-their pins to the left, and the unit keeps 20 % and 0.45. The floorplan with
-this placement has been run (``make pnr PNR_UNITS=job_engine
-PNR_TARGET=floorplan``) and the layout has not. Note that
+their pins to the left, and the unit keeps 20 % and 0.45. With this placement
+global routing finishes without overflow (``make pnr PNR_UNITS=job_engine
+PNR_TARGET=grt``), at 15.1 % of the routing resources. Note that
 ``ROUTING_LAYER_ADJUSTMENT`` has no effect in this flow, because the
 platform's ``FASTROUTE_TCL`` sets an adjustment of 0.25 on M2 to M7.
 
@@ -1568,10 +1568,10 @@ on the same machine.
      - detailed routing was stopped by hand at 10 % of its first iteration, to give the CI run the machine. One attempt.
    * - ``job_engine``
      - 37,747 with 5 macros
-     - clock tree synthesis
-     - 95.4, 498.5 after clock tree synthesis
-     - 36.1, 10.0 after clock tree synthesis
-     - global routing stopped on congestion (``GRT-0116``) in both attempts: 193 overflows at 30 % utilization (most on M5 and M7), and 65 at ``CORE_UTILIZATION=20`` and ``PLACE_DENSITY=0.45`` (``make pnr PNR_UNITS=job_engine job_engine_FLOW="CORE_UTILIZATION=20 PLACE_DENSITY=0.45"``), whose figures are given here. The miss is listed as a known issue.
+     - global routing
+     - 79.1, 500.1 after global routing
+     - 32.1, 10.0 after global routing
+     - the third attempt, with the macro row of ``syn/job_engine_macros.tcl``, finished global routing without overflow in 33 minutes at 1.7 GB (``make pnr PNR_UNITS=job_engine PNR_TARGET=grt``). Detailed routing was not run, because the machine's memory was held by the detailed routing of ``out_write_mgr``. The first two attempts, with the macros placed by the flow in a corner, stopped in global routing on congestion (``GRT-0116``): 193 overflows at 30 % utilization and 65 at 20 % with ``PLACE_DENSITY=0.45``. The miss is listed as a known issue.
 
 The second table holds the runs on the same unit RTL with the earlier port
 constraints, which referred the inputs to a virtual clock with a fixed
