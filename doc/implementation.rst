@@ -1556,10 +1556,10 @@ on the same machine.
      - every release criterion met, all 3,641 nets routed, no DRC violation, every port constrained. 9 minutes.
    * - ``read_route``
      - 34,696
-     - global routing
+     - detailed routing
      - 25.7, 434.1 after global routing
      - 71.7, 10.0 after global routing
-     - detailed routing was stopped by hand at 50 % of its first iteration, with 1,250 violations left and 11.7 GB in use, to give the CI run the machine. One attempt.
+     - not signed off after two attempts. The first was stopped by hand at 50 % of the first detailed routing iteration, with 1,250 violations left and 11.7 GB in use, to give the CI run the machine. The second took detailed routing up again from the same global routing (same RTL and flow). Its first iteration left 7,181 violations and its second 2,003 at 90 %, where the kernel killed it at 15.0 GB, when a second layout had started beside it. The miss is listed as a known issue.
    * - ``out_write_mgr``
      - 44,313
      - global routing
