@@ -1110,6 +1110,85 @@ the event. Otherwise the job fails its check.
 ``make test-model-job-faults`` writes these cases again into the build folder,
 compares them with the committed files and cross-checks them with NumPy.
 
+Random soak
+~~~~~~~~~~~
+
+The soak runs a drawn sequence of jobs through the top-level bench with every
+bound checker on. ``dv/model/gen_soak_cases.py`` draws the case from a seed
+and a ``LEVELS`` value, and the model gives every expected output, record
+total and fault record. The sequence holds 6 to 10 jobs at ``LEVELS`` 8 and
+3 to 5 at ``LEVELS`` 12, each a merge of 1 to 8 runs of up to 40 entries or
+a run formation of up to 500 entries, with 16-, 32- or 64-byte entries and
+one of four key layouts. Each job is submitted 2 to 4 times, interleaved with
+the others in a random order. The testbench submits the original descriptor
+while the job has no checkpoint and otherwise a resume of the last checkpoint
+that the job wrote, alternating between ``ckpt_addr`` and ``ckpt_addr +
+0x8_0000``.
+
+Each case draws its memory timing once and each attempt its own events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - Values
+   * - Read latency and jitter
+     - 1 to 500 cycles after AR, plus up to 120, with or without interleaved R beats and idle R cycles
+   * - B latency and jitter
+     - 1 to 500 cycles after the last W, plus up to 100. B responses still leave in issue order.
+   * - ``ARREADY``, ``AWREADY``, ``WREADY``
+     - High in 40 to 100 percent of cycles
+   * - Stray R beats
+     - None, or one in about 2, 8, 64 or 512 cycles (``rd_stray_every``)
+   * - Doorbell gap
+     - 0 to 30 cycles, within 120 cycles of the table sweep after a flush (``2**LEVELS + 8`` cycles), up to twice the sweep plus 500, or up to 8,000
+   * - Stop
+     - ``ABORT`` or ``PREEMPT`` in 80 percent of the attempts that are not a job's last, during the descriptor and table reads, around the end of the sweep, or anywhere in the job
+   * - Memory fault
+     - In 35 percent of the first attempts of a merge: ``DECERR`` or 1 to 3 ``SLVERR`` on the run-table read or a chunk read, or ``SLVERR`` or ``DECERR`` on an output burst
+   * - Descriptor read fault
+     - In about 6 percent of the positions an extra attempt whose descriptor read gets ``DECERR`` or no answer, the latter with ``TIMEOUT`` 300 to 1,500
+   * - ``TIMEOUT``
+     - Rewritten between jobs in a quarter of the attempts and after every short one, to 5,000 to 0x10_0000
+
+A stop is written only while the job's completion record has not yet been
+answered, so a stop that comes late lands after the job and is ignored. The
+testbench judges each record as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Attempt
+     - Accepted record
+   * - Planned fault or descriptor read fault
+     - Status, unit, code, run, offset and flags of the model (``run_slot()``), tag and opcode 0 for a failed descriptor read
+   * - Planned stop
+     - Good, or aborted or preempted with unit 1. Flags 1 with a checkpoint, 0 for an original job stopped before its start, or 2 for a resume stopped before its check passed. Totals are 0 unless a checkpoint was written.
+   * - Neither
+     - Good
+   * - Every good record
+     - Totals of the uninterrupted job from the model, flags 0
+   * - Every record with flag [0]
+     - A checkpoint AW, the checkpoint checked as under Checkpoint plans (a run formation by its header, which must hold no tile or the whole input), and the record totals equal to the checkpoint's
+
+Before each doorbell and at the end, ``CKPT_INFO`` [1:0] must equal the last
+record's flags, and the read-port rules of ``check_reads`` are judged without
+the 300-cycle wait. A job whose fatal fault wrote a checkpoint must leave
+``CKPT_CYCLES`` at most 4,096 when ``AWREADY`` and ``WREADY`` are always high, as in the memory model of the target. At the end, every job must have completed
+good in its last attempt, the ring indices, ``JOBS_DONE``, ``JOBS_FAILED``,
+``CKPT_WRITTEN``, ``RD_DECERR`` and ``RD_TIMEOUT`` must follow the records,
+``RD_STRAY`` must cover the stray beats, and memory must equal
+``expect.hex``, which allows writes only to the outputs, run tables,
+checkpoint areas and rings. The per-attempt watchdog is 150,000 cycles.
+
+You run the seeds of your choice with ``make soak-top SOAK_SEEDS="1 2 3"
+SOAK_LEVELS=8``, which is not part of ``make test``. It writes the cases to
+``build/soak`` and builds the ``LEVELS`` 8 bench in ``build/tb-l8`` (the
+``LEVELS`` 12 seeds use the usual bench). A seed is committed as
+``dv/tests/cases/soak_l<levels>_s<seed>`` and runs as
+``test-top-soak_l<levels>_s<seed>``. ``make test-model-soak`` writes the
+committed seeds again and compares them with the tree.
+
 Reset tests
 ~~~~~~~~~~~
 

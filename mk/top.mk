@@ -20,7 +20,7 @@ TB_DEFINES := $(if $(wildcard rtl/ckpt/ibs_ckpt.sv),+define+IBS_TB_CKPT_TABLES)
 # Follow the commit queue into its own module once the checkpoint manager has one
 TB_DEFINES += $(if $(wildcard rtl/ckpt/ibs_ckpt_queue.sv),+define+IBS_TB_CKPT_QUEUE_SPLIT)
 
-TOP_CASES := $(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt))
+TOP_CASES := $(filter-out soak_l8_%,$(patsubst dv/tests/cases/%/job.txt,%,$(wildcard dv/tests/cases/*/job.txt)))
 TOP_CASE_TARGETS := $(addprefix test-top-,$(TOP_CASES))
 PERF_64B_CASE ?= $(BUILD)/cases/perf_4096x64b
 PERF_16B_CASE ?= $(BUILD)/cases/perf_4096x16b

@@ -135,6 +135,7 @@ module tb_axi_wr_sub (
         b.record = aw.record;
         b.resp = wr_bresp_addr.exists(aw.addr) ? wr_bresp_addr[aw.addr] : RESP_OKAY;
         b.due  = cycle + ((b_latency > 0) ? b_latency - 1 : 0);
+        if (b_latency_jitter > 0) b.due += longint'($urandom_range(b_latency_jitter));
         b.addr = aw.addr;
         b.held = b_late_addr.exists(aw.addr);
         b.late = b.held;

@@ -123,6 +123,7 @@
 
   // Plan from job.txt and order.txt
   bit ckpt_mode = 1'b0;
+  bit soak_mode = 1'b0;
   int unsigned ckpt_attempt_count;
   ckpt_attempt_t ckpt_plan[int];
   logic [63:0] total_out_count;

@@ -126,7 +126,7 @@
       if (m_axi_rd_arvalid && m_axi_rd_arready) begin
         table_burst[m_axi_rd_arid] = table_read(m_axi_rd_araddr);
         if (sq_read(m_axi_rd_araddr) && desc_ar_cycle < 0) desc_ar_cycle = longint'(cycle);
-        if (ckpt_mode && data_read(m_axi_rd_araddr)) begin
+        if ((ckpt_mode || soak_mode) && data_read(m_axi_rd_araddr)) begin
           data_ars++;
           data_ar_addr.push_back(m_axi_rd_araddr);
           data_ar_cycle.push_back(longint'(cycle));
@@ -237,9 +237,15 @@
 
   // Judge the attempt's run-data reads once the port has been quiet after its records
   task automatic rules_check(int attempt, record_t record, ckpt_expect_t outcome);
-    int unsigned bad = 0;
     if (!read_rules_on) return;
     repeat (READ_QUIET_CYCLES) @(negedge clk);
+    rules_judge(attempt, outcome);
+  endtask
+
+  // Judge the run-data reads seen so far
+  function automatic void rules_judge(int attempt, ckpt_expect_t outcome);
+    int unsigned bad = 0;
+    if (!read_rules_on) return;
     if (outcome.flags[1]) begin
       foreach (data_ar_addr[i]) begin
         bad++;
@@ -259,4 +265,4 @@
     progress($sformatf(
              "job %0d: %0d chunk reads, %0d against the rules, %0d reads after the records",
              attempt, data_ar_addr.size(), bad, closed_ars));
-  endtask
+  endfunction

@@ -25,6 +25,9 @@ package tb_pkg;
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct = 100;
   int unsigned b_latency = 50;
+
+  // Add up to this many cycles to each B's latency. B responses still leave in issue order.
+  int unsigned b_latency_jitter = 0;
   bit b_hold_output = 1'b0;
 
   // A burst in rd_noresp_addr answers this many cycles after its AR when nonzero

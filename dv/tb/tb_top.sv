@@ -424,7 +424,7 @@ module tb_top #(
 `else
         default:
         if (!ckpt_parse(tokens, line) && !fcst_parse(tokens, line) && !seq_parse(tokens, line)
-            && !rules_parse(tokens, line))
+            && !rules_parse(tokens, line) && !soak_parse(tokens, line))
           fail_now($sformatf("job.txt: unknown key '%s'", key));
 `endif
       endcase
@@ -816,6 +816,7 @@ module tb_top #(
   `include "tb_write_ids.svh"
 `ifndef IBS_GATE
   `include "tb_seq.svh"
+  `include "tb_soak.svh"
 `endif
 
   // Hold the assertions off until the first reset has reached every unit. The
@@ -861,6 +862,12 @@ module tb_top #(
     // Ring the doorbells of a job sequence at their planned times
     if (seq_mode) begin
       run_seq();
+      finish_case();
+    end
+
+    // Run the soak's jobs with their gaps, stops and faults
+    if (soak_mode) begin
+      soak_run();
       finish_case();
     end
 `endif

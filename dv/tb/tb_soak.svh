@@ -1,0 +1,516 @@
+// Random job soak
+
+  localparam logic [11:0] REG_SOAK_RD_DECERR = 12'h118;
+  localparam logic [11:0] REG_SOAK_RD_TIMEOUT = 12'h11C;
+  localparam logic [11:0] REG_SOAK_JOBS_DONE = 12'h180;
+  localparam logic [11:0] REG_SOAK_JOBS_FAILED = 12'h184;
+  localparam int unsigned SOAK_FATAL_BUDGET = 4096;
+
+  // Keep this many completion records unread before CQ_HEAD is written, so that
+  // short doorbell gaps are not stretched by a register write after every job
+  localparam int unsigned SOAK_CQ_SLACK = 8;
+
+  typedef struct {
+    bit runform;
+    addr_t desc_addr;
+    logic [63:0] out_count;
+    logic [63:0] out_sum;
+    logic [63:0] in_count;
+    logic [63:0] in_sum;
+  } soak_chain_t;
+
+  typedef struct {
+    int unsigned chain;
+    longint unsigned gap;
+    bit timeout_given;
+    logic [31:0] timeout;
+    string desc_fault;
+    bit stop_given;
+    string stop_kind;
+    longint unsigned stop_at;
+    ckpt_expect_t outcome;
+  } soak_attempt_t;
+
+  int unsigned soak_levels;
+  int unsigned soak_count;
+  soak_chain_t soak_chains[int];
+  soak_attempt_t soak_plan[int];
+  ckpt_attempt_t soak_arms[int];
+  int soak_loaded = -1;
+
+  // Chain state: the checkpoint a resume would load, and whether the last attempt was good
+  bit soak_has_ckpt[int];
+  addr_t soak_current[int];
+  bit soak_good[int];
+
+  // Take one soak key from job.txt, or return 0
+  function automatic bit soak_parse(token_q tokens, string line);
+    string key = tokens[0];
+    int unsigned number;
+    case (key)
+      "soak_levels": begin
+        need_args(tokens, 1, line);
+        soak_levels = 32'(parse_num(tokens[1], 1'b0, key));
+        return 1'b1;
+      end
+      "soak_attempts": begin
+        need_args(tokens, 1, line);
+        soak_count = 32'(parse_num(tokens[1], 1'b0, key));
+        soak_mode  = 1'b1;
+        return 1'b1;
+      end
+      "b_latency_jitter": begin
+        need_args(tokens, 1, line);
+        b_latency_jitter = 32'(parse_num(tokens[1], 1'b0, key));
+        return 1'b1;
+      end
+      default: ;
+    endcase
+    if (key.len() < 6 || key.substr(0, 4) != "soak_") return 1'b0;
+    if (tokens.size() < 2) fail_now($sformatf("job.txt: '%s' needs a number", key));
+    number = 32'(parse_num(tokens[1], 1'b0, key));
+    case (key)
+      "soak_chain": begin
+        need_args(tokens, 3, line);
+        soak_chains[number].runform = tokens[2] == "runform";
+        if (tokens[2] != "runform" && tokens[2] != "merge")
+          fail_now($sformatf("job.txt: unknown job kind '%s'", tokens[2]));
+        soak_chains[number].desc_addr = 48'(parse_num(tokens[3], 1'b1, key));
+      end
+      "soak_totals": begin
+        need_args(tokens, 5, line);
+        soak_chains[number].out_count = parse_num(tokens[2], 1'b0, key);
+        soak_chains[number].out_sum = parse_num(tokens[3], 1'b1, key);
+        soak_chains[number].in_count = parse_num(tokens[4], 1'b0, key);
+        soak_chains[number].in_sum = parse_num(tokens[5], 1'b1, key);
+      end
+      "soak_plan": begin
+        need_args(tokens, 3, line);
+        soak_plan[number].chain = 32'(parse_num(tokens[2], 1'b0, key));
+        soak_plan[number].gap = parse_num(tokens[3], 1'b0, key);
+      end
+      "soak_timeout": begin
+        need_args(tokens, 2, line);
+        soak_plan[number].timeout_given = 1'b1;
+        soak_plan[number].timeout = 32'(parse_num(tokens[2], 1'b0, key));
+      end
+      "soak_desc_fault": begin
+        need_args(tokens, 2, line);
+        if (tokens[2] != "rd_decerr" && tokens[2] != "rd_noresp")
+          fail_now($sformatf("job.txt: unknown descriptor fault '%s'", tokens[2]));
+        soak_plan[number].desc_fault = tokens[2];
+      end
+      "soak_fault": begin
+        ckpt_arm_t arm;
+        need_args(tokens, 4, line);
+        arm.kind  = tokens[2];
+        arm.addr  = 48'(parse_num(tokens[3], 1'b1, key));
+        arm.value = 32'(parse_num(tokens[4], 1'b0, key));
+        arm.in_load = 1'b0;
+        soak_arms[number].arms.push_back(arm);
+      end
+      "soak_stop": begin
+        need_args(tokens, 3, line);
+        if (tokens[2] != "abort" && tokens[2] != "preempt")
+          fail_now($sformatf("job.txt: unknown stop '%s'", tokens[2]));
+        soak_plan[number].stop_given = 1'b1;
+        soak_plan[number].stop_kind = tokens[2];
+        soak_plan[number].stop_at = parse_num(tokens[3], 1'b0, key);
+      end
+      "soak_expect": begin
+        need_args(tokens, 7, line);
+        soak_plan[number].outcome.given = 1'b1;
+        soak_plan[number].outcome.status = 32'(parse_num(tokens[2], 1'b0, key));
+        soak_plan[number].outcome.unit = 32'(parse_num(tokens[3], 1'b0, key));
+        soak_plan[number].outcome.code = 32'(parse_num(tokens[4], 1'b0, key));
+        soak_plan[number].outcome.run = 32'(parse_num(tokens[5], 1'b0, key));
+        soak_plan[number].outcome.offset = 32'(parse_num(tokens[6], 1'b0, key));
+        soak_plan[number].outcome.flags = 32'(parse_num(tokens[7], 1'b0, key));
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Load one chain's descriptor, totals and output order into the checkpoint checker
+  function automatic void soak_activate(int unsigned chain);
+    string path = $sformatf("%s/order_%0d.txt", case_dir, chain);
+    string line;
+    int fd;
+    if (soak_loaded == int'(chain)) return;
+    soak_loaded = chain;
+    original_desc = mem_read(soak_chains[chain].desc_addr);
+    total_out_count = soak_chains[chain].out_count;
+    total_out_sum = soak_chains[chain].out_sum;
+    total_in_count = soak_chains[chain].in_count;
+    total_in_sum = soak_chains[chain].in_sum;
+    run_length.delete();
+    run_crc.delete();
+    order_run.delete();
+    order_crc.delete();
+    order_key.delete();
+    if (soak_chains[chain].runform) return;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) fail_now($sformatf("cannot open %s", path));
+    while ($fgets(
+        line, fd
+    )) begin
+      token_q tokens = split(line);
+      if (tokens.size() == 0) continue;
+      if (tokens[0] == "length" && tokens.size() == 3) begin
+        int unsigned run = 32'(parse_num(tokens[1], 1'b0, path));
+        run_length[run] = 32'(parse_num(tokens[2], 1'b0, path));
+        run_crc[run] = {};
+      end else if (tokens[0] == "entry" && tokens.size() == 5) begin
+        int unsigned run = 32'(parse_num(tokens[1], 1'b0, path));
+        int unsigned index = 32'(parse_num(tokens[2], 1'b0, path));
+        if (!run_length.exists(run) || index != run_crc[run].size())
+          fail_now($sformatf("%s: entry %0d of run %0d out of order", path, index, run));
+        run_crc[run].push_back(64'(parse_num(tokens[3], 1'b1, path)));
+        order_run.push_back(run);
+        order_crc.push_back(64'(parse_num(tokens[3], 1'b1, path)));
+        order_key.push_back(132'(parse_hex(tokens[4], path)));
+      end else begin
+        fail_now($sformatf("%s: bad line '%s'", path, line));
+      end
+    end
+    $fclose(fd);
+    if (64'(order_run.size()) != total_out_count)
+      fail_now($sformatf("%s holds %0d entries, soak_totals %0d", path, order_run.size(),
+                         total_out_count));
+  endfunction
+
+  // Check a run-formation checkpoint. Every input fits one tile, so it holds either nothing or all.
+  function automatic void soak_check_rf_ckpt(addr_t area, int attempt);
+    line_t copy = mem_read(area);
+    logic [31:0] magic = 32'(mem_field(area + 48'h40, 4));
+    logic [31:0] flags = 32'(mem_field(area + 48'h44, 4));
+    logic [63:0] out_count = mem_field(area + 48'h48, 8);
+    logic [63:0] out_sum = mem_field(area + 48'h50, 8);
+    logic [63:0] in_count = mem_field(area + 48'h58, 8);
+    logic [63:0] in_sum = mem_field(area + 48'h60, 8);
+    logic [31:0] tiles_done = 32'(mem_field(area + 48'h6C, 4));
+    string where = $sformatf("checkpoint of job %0d at %h", attempt, area);
+    if (copy !== original_desc) error($sformatf("%s: descriptor copy differs", where));
+    if (magic !== CKPT_MAGIC) error($sformatf("%s: magic 0x%08h", where, magic));
+    if (!flags[0]) error($sformatf("%s: flags 0x%h without valid", where, flags));
+    if (tiles_done > 1) error($sformatf("%s: tiles_done %0d of one tile", where, tiles_done));
+    if (tiles_done == 1 && (out_count !== total_out_count || out_sum !== total_out_sum))
+      error($sformatf("%s: tile done with out %0d/%h, the tile holds %0d/%h", where, out_count,
+                      out_sum, total_out_count, total_out_sum));
+    if (tiles_done == 0 && (out_count !== 0 || out_sum !== 0))
+      error($sformatf("%s: no tile done with out %0d/%h", where, out_count, out_sum));
+    if (in_count !== out_count || in_sum !== out_sum)
+      error($sformatf("%s: in %0d/%h differs from out %0d/%h", where, in_count, in_sum,
+                      out_count, out_sum));
+    progress($sformatf("%s: run formation, tiles_done %0d", where, tiles_done));
+  endfunction
+
+  // Judge one record against the plan and the chain's model totals
+  function automatic void soak_judge(int attempt, soak_attempt_t plan, bit fresh, addr_t store,
+                                     record_t record);
+    logic [15:0] tag = (plan.desc_fault != "") ? 16'h0 : fresh ? original_desc[31:16] : 16'h300 + 16'(attempt);
+    logic [7:0] opcode = (plan.desc_fault != "") ? 8'h0 : fresh ? original_desc[7:0] : 8'd3;
+    logic [7:0] stop_status = (plan.stop_kind == "abort") ? 8'd2 : 8'd3;
+    logic [7:0] stop_code = (plan.stop_kind == "abort") ? 8'h05 : 8'h06;
+    bit counts_zero = record.out_count == 0 && record.out_sum == 0 && record.in_count == 0
+        && record.in_sum == 0;
+    string where = $sformatf("job %0d (chain %0d, %s)", attempt, plan.chain,
+                             fresh ? "fresh" : "resume");
+
+    progress($sformatf("job %0d record: %s", attempt, record_text(record)));
+    if (record.tag !== tag || record.opcode !== opcode)
+      error($sformatf("%s: record tag 0x%04h opcode %0d, expected 0x%04h and %0d", where,
+                      record.tag, record.opcode, tag, opcode));
+
+    // A planned fault or a failed descriptor read has one outcome
+    if (plan.outcome.given) begin
+      if (record.status !== 8'(plan.outcome.status) || record.unit !== 8'(plan.outcome.unit)
+          || record.code !== 8'(plan.outcome.code) || record.run !== plan.outcome.run
+          || record.offset !== plan.outcome.offset || record.flags !== 8'(plan.outcome.flags))
+        error($sformatf(
+              "%s: status %0d unit %0d code 0x%02h run %0d offset %0d flags %0d, the model gives %0d, %0d, 0x%02h, %0d, %0d and %0d",
+              where, record.status, record.unit, record.code, record.run, record.offset,
+              record.flags, plan.outcome.status, plan.outcome.unit, plan.outcome.code,
+              plan.outcome.run, plan.outcome.offset, plan.outcome.flags));
+      if (plan.desc_fault != "" && !counts_zero)
+        error($sformatf("%s: failed descriptor read with nonzero totals", where));
+    end else if (record.status == 8'd0) begin
+      if (record.unit !== 0 || record.code !== 0 || record.run !== 0 || record.offset !== 0
+          || record.flags !== 0)
+        error($sformatf("%s: good record with unit, code, run, offset or flags set", where));
+    end else if (plan.stop_given && record.status == stop_status) begin
+      if (record.unit !== 8'd1 || record.code !== stop_code || record.run !== 0
+          || record.offset !== 0)
+        error($sformatf("%s: stopped with unit %0d code 0x%02h run %0d offset %0d", where,
+                        record.unit, record.code, record.run, record.offset));
+      if (record.flags == 8'd0 && !fresh)
+        error($sformatf("%s: resume stopped with neither a new checkpoint nor flag [1]", where));
+      if (record.flags == 8'd2 && fresh) error($sformatf("%s: fresh job with flag [1]", where));
+      if (record.flags > 8'd2) error($sformatf("%s: record flags %0d", where, record.flags));
+      if (!record.flags[0] && !counts_zero)
+        error($sformatf("%s: stopped before its start with nonzero totals", where));
+    end else begin
+      error($sformatf("%s: status %0d code 0x%02h, planned %s", where, record.status, record.code,
+                      plan.stop_given ? plan.stop_kind : "no stop and no fault"));
+    end
+
+    // Totals of a good job come from the model, those of a stopped or failed one from its checkpoint
+    if (record.status == 8'd0 && (record.out_count !== total_out_count
+        || record.out_sum !== total_out_sum || record.in_count !== total_in_count
+        || record.in_sum !== total_in_sum))
+      error($sformatf("%s: totals differ from the model (out %0d/%h in %0d/%h)", where,
+                      total_out_count, total_out_sum, total_in_count, total_in_sum));
+    if (record.flags[0]) begin
+      if (ckpt_aws == 0) error($sformatf("%s: flag [0] set and no checkpoint AW", where));
+      if (soak_chains[plan.chain].runform) soak_check_rf_ckpt(store, attempt);
+      else check_checkpoint(store, attempt, 1'b0);
+
+      // A run-formation checkpoint holds the totals of its last tile boundary, and the record those of the job
+      if (!soak_chains[plan.chain].runform) check_record_totals(attempt, record, store);
+      else if (record.out_count > total_out_count || record.in_count > total_in_count)
+        error($sformatf("%s: totals out %0d in %0d above the job's %0d", where, record.out_count,
+                        record.in_count, total_in_count));
+    end else if (ckpt_aws != 0) begin
+      error($sformatf("%s: %0d checkpoint writes without flag [0]", where, ckpt_aws));
+    end
+  endfunction
+
+  // Check CKPT_INFO against the last record once the block is idle. The bits are
+  // promised only from idle on, so a doorbell due before then skips the check.
+  task automatic soak_check_info(int attempt, ckpt_expect_t outcome, longint deadline,
+                                 inout int unsigned checks, inout int unsigned skips);
+    logic [31:0] status;
+    logic [31:0] info;
+    do begin
+      if (deadline >= 0 && longint'(cycle) >= deadline) begin
+        skips++;
+        return;
+      end
+      csr_read(REG_STATUS, status);
+    end while (status[0]);
+    csr_read(REG_CKPT_INFO, info);
+    checks++;
+    if (info[1:0] !== outcome.flags[1:0])
+      error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info,
+                      outcome.flags));
+  endtask
+
+  // Run every attempt of the plan with its doorbell gap, stop and faults
+  task automatic soak_run();
+    int unsigned ring = 1 << sq_size;
+    int unsigned cq_ring = 1 << cq_size;
+    int unsigned eq_ring = 1 << eq_size;
+    int unsigned sq_index = 0;
+    int unsigned cq_index = 0;
+    int unsigned eq_index = 0;
+    int unsigned cq_head = 0;
+    int unsigned jobs_done = 0;
+    int unsigned jobs_failed = 0;
+    int unsigned written = 0;
+    int unsigned decerrs = 0;
+    int unsigned timeouts = 0;
+    longint previous_b = -1;
+    int unsigned info_checks = 0;
+    int unsigned info_skips = 0;
+    bit enable_clear = 1'b0;
+    ckpt_expect_t last_outcome;
+    int last_attempt = -1;
+    logic [31:0] status;
+    counter_check_t check;
+
+    if (soak_levels != LEVELS)
+      fail_now($sformatf("job.txt: case for LEVELS %0d, bench built with LEVELS %0d", soak_levels,
+                         LEVELS));
+    foreach (expect_lines[i]) expect_data[expect_lines[i].addr] = expect_lines[i].data;
+    foreach (soak_chains[chain]) begin
+      soak_has_ckpt[chain] = 1'b0;
+      soak_good[chain] = 1'b0;
+    end
+
+    start_jobs_program();
+    rd_strays_on = rd_stray_every > 0;
+    read_rules_on = 1'b1;
+    for (int attempt = 0; attempt < int'(soak_count); attempt++) begin
+      soak_attempt_t plan;
+      ckpt_attempt_t arms;
+      int unsigned chain;
+      bit fresh;
+      addr_t area_a;
+      addr_t store;
+      addr_t slot_addr;
+      record_t record;
+
+      if (!soak_plan.exists(attempt)) fail_now($sformatf("job.txt: no soak_plan for job %0d", attempt));
+      plan = soak_plan[attempt];
+      if (soak_arms.exists(attempt)) arms = soak_arms[attempt];
+      chain = plan.chain;
+      if (!soak_chains.exists(chain)) fail_now($sformatf("job.txt: job %0d names no chain", attempt));
+
+      // Judge the reads of the last job and the checkpoint bits it left
+      if (last_attempt >= 0) begin
+        rules_judge(last_attempt, last_outcome);
+        soak_check_info(last_attempt, last_outcome, previous_b + longint'(plan.gap), info_checks,
+                        info_skips);
+      end
+
+      // Put the original job or a resume of the chain's checkpoint into the slot
+      soak_activate(chain);
+      fresh = !soak_has_ckpt[chain];
+      area_a = addr_t'(original_desc[255:192]);
+      slot_addr = sq_base + 48'(64 * (sq_index % ring));
+      if (fresh) begin
+        mem_lines[slot_addr] = original_desc;
+        store   = area_a;
+        load_lo = '0;
+        load_hi = '0;
+      end else begin
+        store = (soak_current[chain] == area_a) ? area_a + CKPT_AREA_B_OFFSET : area_a;
+        put_resume(attempt, sq_index % ring, soak_current[chain], store);
+        load_lo = soak_current[chain];
+        load_hi = soak_current[chain] + 48'(CKPT_BYTES);
+      end
+      write_lo = store;
+      write_hi = store + 48'(CKPT_BYTES);
+      record_addr = cq_base + 48'(64 * (cq_index % cq_ring));
+      if (plan.desc_fault == "rd_decerr") rd_decerr_addr[slot_addr] = 1'b1;
+      if (plan.desc_fault == "rd_noresp") rd_noresp_addr[slot_addr] = 1'b1;
+      if (arms.arms.size() > 0 && !fresh)
+        fail_now($sformatf("job.txt: job %0d has a memory fault but resumes a checkpoint", attempt));
+      arm_faults(arms, 1'b1);
+
+      // Set TIMEOUT, ENABLE and the completion ring head between jobs
+      if (plan.timeout_given) begin
+        csr_write(REG_TIMEOUT, plan.timeout);
+        timeout_default = 1'b0;
+        timeout_value = plan.timeout;
+      end
+      if (enable_clear) csr_write(REG_CTRL, 32'h1);
+      enable_clear = 1'b0;
+      if (cq_index - cq_head >= cq_ring - SOAK_CQ_SLACK) begin
+        csr_write(REG_CQ_HEAD, cq_index % cq_ring);
+        csr_write(REG_EQ_HEAD, eq_index % eq_ring);
+        cq_head = cq_index;
+      end
+
+      // Ring the doorbell the planned gap after the last record
+      if (previous_b >= 0) while (longint'(cycle) < previous_b + longint'(plan.gap)) @(negedge clk);
+      ckpt_clear_monitor();
+      rules_open();
+      u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
+      doorbell_cycle = u_axil.write_accept_cycle;
+      watch($sformatf("job %0d", attempt));
+      progress($sformatf("job %0d: chain %0d %s, doorbell %0d cycles after the last record%s%s",
+                         attempt, chain, fresh ? "fresh" : $sformatf(
+                         "resume of %h into %h", soak_current[chain], store),
+                         (previous_b < 0) ? 0 : longint'(doorbell_cycle) - previous_b,
+                         (plan.desc_fault != "") ? $sformatf(", descriptor read %s", plan.desc_fault) : "",
+                         plan.timeout_given ? $sformatf(", TIMEOUT %0d", plan.timeout) : ""));
+
+      // Write the stop once its cycle comes, unless the record is already out
+      if (plan.stop_given) begin
+        while (longint'(cycle) < longint'(doorbell_cycle + plan.stop_at) && record_b_cycle < 0)
+          @(negedge clk);
+        if (record_b_cycle < 0) begin
+          csr_write(REG_CTRL, (plan.stop_kind == "abort") ? 32'h2 : 32'h5);
+          enable_clear = plan.stop_kind == "abort";
+          progress($sformatf("job %0d: %s written %0d cycles after the doorbell", attempt,
+                             plan.stop_kind, u_axil.write_accept_cycle - doorbell_cycle));
+        end else begin
+          progress($sformatf("job %0d: record out before the %s", attempt, plan.stop_kind));
+        end
+      end
+
+      // Take the record and judge it
+      while (record_b_cycle < 0) @(negedge clk);
+      previous_b = record_b_cycle;
+      record = read_record(record_addr);
+      soak_judge(attempt, plan, fresh, store, record);
+      if (record.status == 8'd1) begin
+        line_t error_line = mem_read(eq_base + 48'(64 * (eq_index % eq_ring)));
+        line_t done_line = mem_read(record_addr);
+        if (error_line[383:0] !== done_line[383:0] || error_line[511:448] !== done_line[511:448])
+          error($sformatf("job %0d: error record differs from the completion record", attempt));
+        eq_index++;
+      end
+      // Judge the fatal-fault budget only where the write port takes every beat at once, as in
+      // the memory model of the target. Slower AW or W acceptance only prints the count.
+      if (record.status == 8'd1 && record.flags[0]) begin
+        logic [31:0] counted;
+        csr_read(REG_CKPT_CYCLES, counted);
+        if (aw_ready_pct < 100 || w_ready_pct < 100)
+          progress($sformatf("job %0d: CKPT_CYCLES %0d with AWREADY %0d%% and WREADY %0d%%, not judged",
+                             attempt, counted, aw_ready_pct, w_ready_pct));
+        else if (counted > SOAK_FATAL_BUDGET)
+          error($sformatf("job %0d: CKPT_CYCLES %0d above %0d after a fatal fault", attempt,
+                          counted, SOAK_FATAL_BUDGET));
+      end
+
+      // Follow the chain and the counters
+      if (record.status == 8'd0) jobs_done++;
+      else jobs_failed++;
+      if (record.flags[0]) written++;
+      if (record.code == 8'h11) decerrs++;
+      if (record.code == 8'h12) timeouts++;
+      if (plan.desc_fault == "") begin
+        if (record.flags[0]) begin
+          soak_has_ckpt[chain] = 1'b1;
+          soak_current[chain]  = store;
+        end else if (record.status == 8'd0) begin
+          soak_has_ckpt[chain] = 1'b0;
+        end
+        soak_good[chain] = record.status == 8'd0;
+      end
+      last_outcome.flags = record.flags;
+      last_attempt = attempt;
+      rd_decerr_addr.delete(slot_addr);
+      rd_noresp_addr.delete(slot_addr);
+      arm_faults(arms, 1'b0);
+      sq_index++;
+      cq_index++;
+    end
+
+    // Let the block go idle and the write model drain
+    watch("the final checks");
+    do csr_read(REG_STATUS, status); while (status[0]);
+    rules_judge(last_attempt, last_outcome);
+    soak_check_info(last_attempt, last_outcome, -1, info_checks, info_skips);
+    progress($sformatf("CKPT_INFO checked after %0d jobs, skipped after %0d whose next doorbell came before idle",
+                       info_checks, info_skips));
+    rd_strays_on = 1'b0;
+    while (wr_outstanding != 0) @(negedge clk);
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    if (rd_stray_every > 0) begin
+      progress($sformatf("%0d stray R beats taken", rd_strays_taken));
+      expect_more(REG_RD_STRAY, rd_strays_taken);
+    end
+    foreach (soak_good[chain])
+      if (!soak_good[chain]) error($sformatf("chain %0d ends without a good record", chain));
+
+    // Hold the rings and counters to what the records showed
+    if (expect_sq_head != sq_index % ring || expect_cq_tail != cq_index % cq_ring
+        || expect_eq_tail != eq_index % eq_ring)
+      error($sformatf("job.txt plans SQ_HEAD %0d, CQ_TAIL %0d and EQ_TAIL %0d, the records give %0d, %0d and %0d",
+                      expect_sq_head, expect_cq_tail, expect_eq_tail, sq_index % ring,
+                      cq_index % cq_ring, eq_index % eq_ring));
+    check.addr = REG_SOAK_JOBS_DONE;
+    check.value = jobs_done;
+    counter_checks.push_back(check);
+    check.addr = REG_SOAK_JOBS_FAILED;
+    check.value = jobs_failed;
+    counter_checks.push_back(check);
+    check.addr = REG_CKPT_WRITTEN;
+    check.value = written;
+    counter_checks.push_back(check);
+    check.addr = REG_SOAK_RD_DECERR;
+    check.value = decerrs;
+    counter_checks.push_back(check);
+    check.addr = REG_SOAK_RD_TIMEOUT;
+    check.value = timeouts;
+    counter_checks.push_back(check);
+    progress($sformatf("%0d jobs: %0d good, %0d not good, %0d checkpoints written", sq_index,
+                       jobs_done, jobs_failed, written));
+    check_registers();
+    check_memory();
+  endtask
