@@ -1147,7 +1147,7 @@ Each case draws its memory timing once and each attempt its own events.
    * - Memory fault
      - In 35 percent of the first attempts of a merge: ``DECERR`` or 1 to 3 ``SLVERR`` on the run-table read or a chunk read, or ``SLVERR`` or ``DECERR`` on an output burst
    * - Descriptor read fault
-     - In about 6 percent of the positions an extra attempt whose descriptor read gets ``DECERR`` or no answer, the latter with ``TIMEOUT`` 300 to 1,500
+     - In about 6 percent of the positions an extra attempt whose descriptor read gets ``DECERR`` or no answer, the latter with ``TIMEOUT`` 300 to 1,500 plus the largest B latency and 200 cycles, so that its records are not timed out
    * - ``TIMEOUT``
      - Rewritten between jobs in a quarter of the attempts and after every short one, to 5,000 to 0x10_0000
 
@@ -1169,16 +1169,20 @@ testbench judges each record as follows.
    * - Every good record
      - Totals of the uninterrupted job from the model, flags 0
    * - Every record with flag [0]
-     - A checkpoint AW, the checkpoint checked as under Checkpoint plans (a run formation by its header, which must hold no tile or the whole input), and the record totals equal to the checkpoint's
+     - A checkpoint AW and the checkpoint checked as under Checkpoint plans. A merge record carries the totals of its checkpoint. A run-formation checkpoint is checked by its header, which must hold no tile or the whole input, because it keeps the totals of the last tile boundary while the record counts every entry.
 
-Before each doorbell and at the end, ``CKPT_INFO`` [1:0] must equal the last
-record's flags, and the read-port rules of ``check_reads`` are judged without
-the 300-cycle wait. A job whose fatal fault wrote a checkpoint must leave
-``CKPT_CYCLES`` at most 4,096 when ``AWREADY`` and ``WREADY`` are always high, as in the memory model of the target. At the end, every job must have completed
-good in its last attempt, the ring indices, ``JOBS_DONE``, ``JOBS_FAILED``,
-``CKPT_WRITTEN``, ``RD_DECERR`` and ``RD_TIMEOUT`` must follow the records,
-``RD_STRAY`` must cover the stray beats, and memory must equal
-``expect.hex``, which allows writes only to the outputs, run tables,
+Once the block is idle after a record, ``CKPT_INFO`` [1:0] must equal the
+record's flags. The interface specification promises these bits only while
+the block is idle, so the check is left out when the next doorbell is due
+before ``STATUS.BUSY`` clears, and the log gives both counts. The read-port
+rules of ``check_reads`` are judged before each doorbell without the
+300-cycle wait. A job whose fatal fault wrote a checkpoint must leave
+``CKPT_CYCLES`` at most 4,096 when ``AWREADY`` and ``WREADY`` are always
+high, as in the memory model of the target. At the end, every job must have
+completed good in its last attempt, the ring indices, ``JOBS_DONE``,
+``JOBS_FAILED``, ``CKPT_WRITTEN``, ``RD_DECERR`` and ``RD_TIMEOUT`` must
+follow the records, ``RD_STRAY`` must cover the stray beats, and memory must
+equal ``expect.hex``, which allows writes only to the outputs, run tables,
 checkpoint areas and rings. The per-attempt watchdog is 150,000 cycles.
 
 You run the seeds of your choice with ``make soak-top SOAK_SEEDS="1 2 3"
@@ -1186,7 +1190,10 @@ SOAK_LEVELS=8``, which is not part of ``make test``. It writes the cases to
 ``build/soak`` and builds the ``LEVELS`` 8 bench in ``build/tb-l8`` (the
 ``LEVELS`` 12 seeds use the usual bench). A seed is committed as
 ``dv/tests/cases/soak_l<levels>_s<seed>`` and runs as
-``test-top-soak_l<levels>_s<seed>``. ``make test-model-soak`` writes the
+``test-top-soak_l<levels>_s<seed>``. ``make test`` runs the ``LEVELS`` 12
+seeds 1 and 2 (``test-top-soak_l12_s1``, ``test-top-soak_l12_s2``, about
+25 s of CPU each without coverage), because the ``LEVELS`` 8 bench would
+add a build of about 10 CPU minutes. ``make test-model-soak`` writes the
 committed seeds again and compares them with the tree.
 
 Reset tests

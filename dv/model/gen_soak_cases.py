@@ -209,8 +209,10 @@ class SoakCase:
                 extra = {"chain": chain_index, "gap": self.draw_gap(), "desc_fault": kind}
                 _, code = descriptor_read_faults(0, [Fault(kind, 0)])
                 extra["expect"] = (FAILED, 2, code, 0, 0, 0)
+                # Keep the short TIMEOUT above the B latency, so that the records still land
                 if kind == "rd_noresp":
-                    extra["timeout"] = rng.randint(300, 1_500)
+                    b_latency = self.settings["b_latency"] + self.settings["b_latency_jitter"]
+                    extra["timeout"] = rng.randint(300, 1_500) + b_latency + 200
                 self.attempts.append(extra)
                 previous_noresp = kind == "rd_noresp"
 
