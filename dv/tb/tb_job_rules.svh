@@ -31,6 +31,7 @@
   bit table_burst[128];
   bit reads_closed = 1'b0;
   longint stop_rise_cycle = -1;
+  bit stop_before = 1'b0;
   longint ar_presented = -1;
   bit ar_waiting = 1'b0;
   int unsigned data_ars = 0;
@@ -119,10 +120,15 @@
   // Follow the read port for the plan's triggers and rules
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_waiting = 1'b0;
+      ar_waiting  = 1'b0;
+      stop_before = 1'b0;
     end else begin
       if (m_axi_rd_arvalid && !ar_waiting) ar_presented = longint'(cycle);
-      if (u_dut.job_link.stop && stop_rise_cycle < 0) stop_rise_cycle = longint'(cycle);
+      // Take only a rise, because the last job's stop is still high until its flush, and a
+      // doorbell can come before that
+      if (u_dut.job_link.stop && !stop_before && stop_rise_cycle < 0)
+        stop_rise_cycle = longint'(cycle);
+      stop_before = u_dut.job_link.stop;
       if (m_axi_rd_arvalid && m_axi_rd_arready) begin
         table_burst[m_axi_rd_arid] = table_read(m_axi_rd_araddr);
         if (sq_read(m_axi_rd_araddr) && desc_ar_cycle < 0) desc_ar_cycle = longint'(cycle);

@@ -38,7 +38,7 @@
   ckpt_attempt_t soak_arms[int];
   int soak_loaded = -1;
 
-  // Chain state: the checkpoint a resume would load, and whether the last attempt was good
+  // Chain state, with the checkpoint a resume would load and the last verdict
   bit soak_has_ckpt[int];
   addr_t soak_current[int];
   bit soak_good[int];
