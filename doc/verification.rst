@@ -1196,6 +1196,22 @@ seeds 1 and 2 (``test-top-soak_l12_s1``, ``test-top-soak_l12_s2``, about
 add a build of about 10 CPU minutes. ``make test-model-soak`` writes the
 committed seeds again and compares them with the tree.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seeds
+     - Attempts
+     - Result
+   * - ``make soak-top SOAK_LEVELS=8``
+     - 1 to 400
+     - 9,867
+     - Every seed passes, 39 CPU minutes without coverage
+   * - ``make soak-top SOAK_LEVELS=12``
+     - 1 to 40
+     - 473
+     - Every seed passes, 17 CPU minutes without coverage
+
 Reset tests
 ~~~~~~~~~~~
 
