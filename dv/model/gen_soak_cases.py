@@ -7,11 +7,10 @@ import sys
 import time
 
 from gen_cases import Case, random_runs, unsorted_entries
-from image import LINE, Expect
+from image import Expect
 from keynorm import BINARY64, BYTES, SIGNED, UNSIGNED, Column
-from model import (COUNTERS, ENTRY_BYTES, FAILED, GOOD, MASK64, RD_DECERR, RD_TIMEOUT,
-                   TABLE_BURST, OUT_BURST, Fault, Options, Rings, checkpoint_bytes,
-                   descriptor_read_faults, merge_job, run_slot, runform_job)
+from model import (ENTRY_BYTES, FAILED, GOOD, OUT_BURST, TABLE_BURST, Fault, Options,
+                   checkpoint_bytes, descriptor_read_faults, merge_job, run_slot, runform_job)
 
 GENERATOR = "python3 dv/model/gen_soak_cases.py"
 
