@@ -35,6 +35,7 @@
   bit table_burst[128];
   bit reads_closed = 1'b0;
   longint stop_rise_cycle = -1;
+  bit stop_before = 1'b0;
   longint ar_presented = -1;
   bit ar_waiting = 1'b0;
   int unsigned data_ars = 0;
@@ -135,14 +136,19 @@
   // Follow the read port for the plan's triggers and rules
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_waiting = 1'b0;
+      ar_waiting  = 1'b0;
+      stop_before = 1'b0;
     end else begin
       if (m_axi_rd_arvalid && !ar_waiting) ar_presented = longint'(cycle);
-      if (u_dut.job_link.stop && stop_rise_cycle < 0) stop_rise_cycle = longint'(cycle);
+      // Take only a rise, because the last job's stop is still high until its flush, and a
+      // doorbell can come before that
+      if (u_dut.job_link.stop && !stop_before && stop_rise_cycle < 0)
+        stop_rise_cycle = longint'(cycle);
+      stop_before = u_dut.job_link.stop;
       if (m_axi_rd_arvalid && m_axi_rd_arready) begin
         table_burst[m_axi_rd_arid] = table_read(m_axi_rd_araddr);
         if (sq_read(m_axi_rd_araddr) && desc_ar_cycle < 0) desc_ar_cycle = longint'(cycle);
-        if (ckpt_mode && data_read(m_axi_rd_araddr)) begin
+        if ((ckpt_mode || soak_mode) && data_read(m_axi_rd_araddr)) begin
           data_ars++;
           data_ar_addr.push_back(m_axi_rd_araddr);
           data_ar_cycle.push_back(longint'(cycle));
@@ -287,9 +293,15 @@
 
   // Judge the attempt's run-data reads once the port has been quiet after its records
   task automatic rules_check(int attempt, record_t record, ckpt_expect_t outcome);
-    int unsigned bad = 0;
     if (!read_rules_on) return;
     repeat (READ_QUIET_CYCLES) @(negedge clk);
+    rules_judge(attempt, outcome);
+  endtask
+
+  // Judge the run-data reads seen so far
+  function automatic void rules_judge(int attempt, ckpt_expect_t outcome);
+    int unsigned bad = 0;
+    if (!read_rules_on) return;
     if (outcome.flags[1]) begin
       foreach (data_ar_addr[i]) begin
         bad++;
@@ -323,4 +335,4 @@
       progress($sformatf(
                "job %0d: %0d ARs accepted once job.stop was high, the last presented %0d cycles after it rose, %0d too late",
                attempt, stop_ars, last_stop_ar - stop_rise_cycle, late_ars));
-  endtask
+  endfunction
