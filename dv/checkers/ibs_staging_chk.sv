@@ -204,8 +204,13 @@ module ibs_staging_chk #(
   longint unsigned dry_picks = 0;
   longint unsigned moved = 0;
 
+  // Count from the first reset on. The unit copy of rst_n is a register, so
+  // at the first edges of a simulation it and the unit state are random.
+  bit reset_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (rst_n && reset_seen) begin
       limit_cycles += longint'(pool_at_limit);
       picks += longint'(pick_valid);
       dry_picks += longint'(pick_valid && pick_dry);
