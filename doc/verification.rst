@@ -2017,7 +2017,7 @@ the pool. The staging checker prints the number of cycles with the flag set
 at the end of every top-level run. ``test-top-pool_split_64b`` set it in
 19,680 cycles and ``test-top-pool_free_ecc`` in 91,174 on the design before
 the forecast order. On the current design ``test-top-pool_limit_64b`` sets it
-in 68,649 cycles and fails unless its own coverage file counts the bin (see
+in 68,648 cycles and fails unless its own coverage file counts the bin (see
 Stress cases).
 
 Results
@@ -3146,14 +3146,13 @@ time on seed 1. All eleven simulations pass.
      - Figures
    * - ``test-top-pool_limit_64b``
      - 126 s
-     - Pool at its limit in 68,649 cycles, 14,999 picks, 1,968 dry. 54,159
+     - Pool at its limit in 68,648 cycles, 14,999 picks, 1,968 dry. 54,159
        entries, record at cycle 237,866.
    * - ``test-top-pool_limit_32b``, ``_16b``
      - 63 s, 44 s
-     - Pool at its limit in 1 cycle, where the bound above allows none. Every
-       top-level case on seed 1 shows this one cycle, and its count changes
-       with the seed of the random initial values, so it does not come from
-       the admission count.
+     - Pool at its limit in no cycle, as the bound above allows. The checker
+       counts from the first reset on, because the units' reset is a
+       register whose value is random at the first edges of a simulation.
    * - ``test-top-rd_ids_all_16b``, ``_64b``
      - 5 s, 12 s
      - 128 IDs in flight, 852 and 1,412 next-cycle reuses

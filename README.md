@@ -128,7 +128,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Merge rate, 4,096 runs of six 16-byte entries over three distinct keys | no target | 0.250 | `make test` (`test-top-merge_few_keys`) |
 | Forecast tree picks per cycle, requests over 8 and 16 groups, `LEVELS` 12 and 8 | one every four cycles (0.25) from 8 groups | 0.323 and 0.520 at `LEVELS` 12, 0.474 and 0.527 at `LEVELS` 8 | `make test` (`test-forecast-rate`) |
 | Same, requests over 4 groups | no target | 0.163 at `LEVELS` 12, 0.248 at `LEVELS` 8 | `make test` (`test-forecast-rate`) |
-| Cycles at the payload pool's admission limit, 4,096 runs of 64-byte entries with split keys and W ready 25% of the time | reached (cover point) | 68,649 | `make test` (`test-top-pool_limit_64b`) |
+| Cycles at the payload pool's admission limit, 4,096 runs of 64-byte entries with split keys and W ready 25% of the time | reached (cover point) | 68,648 | `make test` (`test-top-pool_limit_64b`) |
 | Merge tree alone, 4,096 always-ready leaves | 0.99 entries/cycle | 1.000 | `make test` (`test-tree-rate`) |
 | Stall predictor hold rate | under 0.005 | 0 | `make test` (`test-tree-rate`) |
 | Merge tree alone in local mode, 8 tiles, always-ready leaves, tiles 1 to 6 | 0.99 entries/cycle | 0.9899 (missed) | `make test` (`test-tree-local-rate`) |
@@ -152,6 +152,9 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Layout of `tree_ctrl` | same | setup 558.7 and 714.3 ps, hold 62.2 and 7.5 ps, all 304 nets routed, no DRC violation, met | `make pnr PNR_UNITS=tree_ctrl` |
 | Layout of `rf_fetch` | same | setup 114.2 and 503.8 ps, hold 70.3 and 8.3 ps, all 2,795 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_fetch` |
 | Layouts of `csr` and `read_ar` | same | setup 866.9 and 1,207.8 ps, hold 67.8 and 7.7 ps, all 10,003 nets routed (`csr`), setup 461.1 and 662.6 ps, hold 77.0 and 9.0 ps, all 3,641 nets routed (`read_ar`), no DRC violation, met | `make pnr PNR_UNITS="csr read_ar"` |
+| Layout of `read_ctrl` | same | setup 117.9 and 506.3 ps, hold 69.8 and 1.8 ps, all 13,412 nets routed, no DRC violation, met | `make pnr PNR_UNITS=read_ctrl` |
+| Layout of `job_engine`, to global routing | same | no overflow, setup 79.1 and 500.1 ps, hold 32.1 and 10.0 ps after global routing, not detail-routed, third attempt | `make pnr PNR_UNITS=job_engine PNR_TARGET=grt` |
+| Layout of `read_route` | same | setup 25.7 and 434.1 ps, hold 71.7 and 10.0 ps after global routing, detailed routing not finished in two attempts (killed at 15.0 GB) | `make pnr PNR_UNITS=read_route` |
 | Port budgets of `syn/ibs.sdc` on a stand-in netlist with a propagated clock, WC and BC | minimum input delay 111.1 ps, minimum output delay 44.4 ps, input to output 838.8 ps, each within 5 ps | 108.5 and 110.1 ps, 47.0 and 45.5 ps, 838.8 ps at both corners, met | `make sta-ports` |
 | Layout of `ckpt_queue` | same | stopped in global routing on congestion (GRT-0116) | `make pnr PNR_UNITS=ckpt_queue` |
 | Layouts of `rf_gab`, `tree_cell_1` and `tree_cell_3`, on older RTL | same | met (`doc/implementation.rst`) | `make pnr PNR_UNITS=rf_gab` and so on |
@@ -175,20 +178,21 @@ with the reasons given there and do not fail the run.
   build, each under 50,000 cells, and every module that holds logic of its
   own is a unit or part of one, apart from the glue of split parents, which
   only `make synth` times (`doc/implementation.rst`). On the current RTL
-  and constraints `tree_cell_5`, `tree_ctrl`, `ckpt_lane`, `rf_fetch`, `csr`
-  and `read_ar` meet every release criterion. `job_engine` stopped in global
-  routing on congestion in both attempts, with 193 overflows at 30 %
-  utilization and 65 at 20 %, after keeping 95.4 and 498.5 ps of setup and
-  36.1 and 10.0 ps of hold through clock tree synthesis. `read_ctrl`, `tree_cell_8`, `read_route` and
-  `out_write_mgr` passed global routing without negative slack, but their
-  detailed routing was stopped unfinished (one attempt each), and `tree_cell_8` met every criterion with the earlier port
-  constraints. `ckpt_queue` stopped in global
-  routing on congestion, and `out_fifo` and `out_integrity_in` were killed
-  by the kernel for memory in detailed routing while other jobs shared the
-  machine. Each of these had one attempt. `rf_gab`, `tree_cell_1` and
-  `tree_cell_3` met every criterion on older RTL, `tree_cell_2` missed BC
-  hold by 0.7 ps before the hold margin, and the other units have not been
-  laid out on the current RTL.
+  and constraints `tree_cell_5`, `tree_ctrl`, `ckpt_lane`, `rf_fetch`,
+  `csr`, `read_ar` and `read_ctrl` meet every release criterion.
+  `job_engine` finished global routing without overflow at its third
+  attempt, with its macros placed in a row by `syn/job_engine_macros.tcl`,
+  and its detailed routing has not been run. `read_route` was not finished
+  in two attempts, because its detailed routing needs more than 15 GB.
+  `out_write_mgr` and `tree_cell_8` passed global routing without negative
+  slack and their detailed routing was not finished, and `tree_cell_8` met
+  every criterion with the earlier port constraints. `ckpt_queue` stopped in
+  global routing on congestion, and `out_fifo` and `out_integrity_in` were
+  killed by the kernel for memory in detailed routing while other jobs
+  shared the machine. Each of these had one attempt on its current RTL.
+  `rf_gab`, `tree_cell_1` and `tree_cell_3` met every criterion on older
+  RTL, `tree_cell_2` missed BC hold by 0.7 ps before the hold margin, and
+  the other units have not been laid out on the current RTL.
 - The gate-level checks run unit by unit. The units changed or added since
   the older run pass on the current RTL. Four unchanged units (`ckpt_lane`,
   `rf_gab`, `read_tag_state`, `read_tag_fields`) leave reset with a control
