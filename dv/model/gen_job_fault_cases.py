@@ -158,15 +158,22 @@ def case_chunk_late(name, seed):
     return plan
 
 
-# Output burst faults named by the burst's first entry
+# Merge of 16 short runs whose write IDs the bench follows
 
-def case_out_bursts(name, seed):
+def write_fault_plan(name, seed):
     plan = CkptCase(name, seed)
     cols = [Column(0, UNSIGNED, 4)]
     lengths = [plan.rng.randint(20, 60) for _ in range(16)]
     plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
     plan.case.timeout = 6_000
     plan.case.checks.append("check_write_ids 1")
+    return plan
+
+
+# Output burst faults named by the burst's first entry
+
+def case_out_bursts(name, seed):
+    plan = write_fault_plan(name, seed)
     plan.counters = {"WR_TIMEOUT": 1}
 
     # Hold the last B past TIMEOUT rather than withhold it. The memory model would answer
@@ -192,12 +199,7 @@ def case_out_bursts(name, seed):
 # Checkpoint bursts of a preempted merge that fail
 
 def case_ckpt_bursts(name, seed):
-    plan = CkptCase(name, seed)
-    cols = [Column(0, UNSIGNED, 4)]
-    lengths = [plan.rng.randint(20, 60) for _ in range(16)]
-    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
-    plan.case.timeout = 6_000
-    plan.case.checks.append("check_write_ids 1")
+    plan = write_fault_plan(name, seed)
     unwritten = stopped("preempt", flags=0)
     area = plan.desc.ckpt_addr
     last_count = checkpoint_bytes(FULL.levels) - OUT_BURST
@@ -231,12 +233,7 @@ def case_ckpt_bursts(name, seed):
 # Output bursts at run boundaries and record bursts that fail
 
 def case_record_bursts(name, seed):
-    plan = CkptCase(name, seed)
-    cols = [Column(0, UNSIGNED, 4)]
-    lengths = [plan.rng.randint(20, 60) for _ in range(16)]
-    plan.merge(random_runs(plan.rng, lengths, 1, cols), 1, cols)
-    plan.case.timeout = 6_000
-    plan.case.checks.append("check_write_ids 1")
+    plan = write_fault_plan(name, seed)
     rings = plan.case.rings
     per_burst = OUT_BURST // plan.entry_bytes
 
