@@ -5,35 +5,21 @@ SOAK_LEVELS ?= 8
 SOAK_SEEDS ?= 1 2 3 4
 SOAK_DIR := $(BUILD)/soak
 
-# Bench of the layout build, LEVELS 8
-TB8_DIR := $(BUILD)/tb-l8
-TB8_OK := $(TB8_DIR)/tb_top.ok
-
 # Committed seeds, named soak_l<levels>_s<seed>
 SOAK_CASES := $(patsubst $(CASES_DIR)/%/job.txt,%,$(wildcard $(CASES_DIR)/soak_l*_s*/job.txt))
 SOAK_L8_TARGETS := $(addprefix test-top-,$(filter soak_l8_%,$(SOAK_CASES)))
-SOAK_BENCH = $(if $(filter 8,$(SOAK_LEVELS)),$(TB8_OK),$(TB_OK))
+SOAK_BENCH = $(if $(filter 8,$(SOAK_LEVELS)),$(TB_L8_OK),$(TB_OK))
 
 TEST_TARGETS += test-model-soak
 
-.PHONY: tb8-build cases-soak test-model-soak soak-top $(SOAK_L8_TARGETS)
-
-tb8-build: $(TB8_OK)
-
-$(TB8_OK): $(TB_DEPS) dv/tb/tb_seq.svh dv/tb/tb_job_rules.svh dv/tb/tb_soak.svh
-	@mkdir -p $(TB8_DIR)
-	-@rm -f $@
-	@touch $(TB8_DIR)/build.start
-	-@$(RESULT) build-top-l8 sh -c '$(VERILATOR_SIM) $(TB8_DIR) -f $(TB_RTL_F) $(TB_SRCS) $(TB_CHECKERS) \
-	  --timescale 1ns/1ps -Idv/tb $(TB_DEFINES) $(TB_STAGE_DEFINE) --top-module tb_top -GLEVELS=8 -o tb_top \
-	  && touch -r $(TB8_DIR)/build.start $(TB8_OK) && echo "PASS build-top-l8"'
+.PHONY: cases-soak test-model-soak soak-top $(SOAK_L8_TARGETS)
 
 $(TB_OK): dv/tb/tb_soak.svh
 
-# Run the committed LEVELS 8 seeds on their own bench
-$(SOAK_L8_TARGETS): test-top-%: $(TB8_OK)
-	@$(RESULT) $@ sh -c 'test -f $(TB8_OK) || { echo "FAIL $@: testbench build failed, see build-top-l8.log"; exit 1; }; \
-	  $(TB8_DIR)/tb_top +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +case=$(CASES_DIR)/$* \
+# Run the committed LEVELS 8 seeds on the LEVELS 8 bench of mk/top_l8.mk
+$(SOAK_L8_TARGETS): test-top-%: $(TB_L8_OK)
+	@$(RESULT) $@ sh -c 'test -f $(TB_L8_OK) || { echo "FAIL $@: testbench build failed, see build-top-l8.log"; exit 1; }; \
+	  $(TB_L8_DIR)/tb_top +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +case=$(CASES_DIR)/$* \
 	  || { echo "FAIL $@: simulation exited with an error"; exit 1; }'
 
 # Write the committed seeds again
