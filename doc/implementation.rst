@@ -1559,13 +1559,13 @@ on the same machine.
      - detailed routing
      - 25.7, 434.1 after global routing
      - 71.7, 10.0 after global routing
-     - not signed off after two attempts. The first was stopped by hand at 50 % of the first detailed routing iteration, with 1,250 violations left and 11.7 GB in use, to give the CI run the machine. The second took detailed routing up again from the same global routing (same RTL and flow). Its first iteration left 7,181 violations and its second 2,003 at 90 %, where the kernel killed it at 15.0 GB, when a second layout had started beside it. The miss is listed as a known issue.
+     - not signed off after two attempts. The first was stopped at 50 % of the first detailed routing iteration, with 1,250 violations left and 11.7 GB in use, to give the CI run the machine. The second took detailed routing up again from the same global routing (same RTL and flow). Its first iteration left 7,181 violations and its second 2,003 at 90 %, where the kernel killed it at 15.0 GB, when a second layout had started beside it. The miss is listed as a known issue.
    * - ``out_write_mgr``
      - 44,313
      - global routing
      - 203.0, 572.6 after global routing
      - 29.6, 4.0 after global routing
-     - detailed routing was stopped by hand at 10 % of its first iteration, to give the CI run the machine. One attempt.
+     - detailed routing was stopped at 10 % of its first iteration, to give the CI run the machine. One attempt.
    * - ``job_engine``
      - 37,747 with 5 macros
      - global routing
@@ -1657,7 +1657,7 @@ unit splits.
      - global routing
      - 171.7, 350.9
      - 79.0, 11.6
-     - detailed routing was killed by the kernel's out-of-memory killer at 14.7 GB after 60 minutes, with 2,655 violations left at 90% of its first iteration, while ``tree_store_2`` was routed and the CI run went on beside it. ``tree_store_2`` (the same size) was stopped by hand in detailed routing.
+     - detailed routing was killed by the kernel's out-of-memory killer at 14.7 GB after 60 minutes, with 2,655 violations left at 90% of its first iteration, while ``tree_store_2`` was routed and the CI run went on beside it. ``tree_store_2`` (the same size) was stopped in detailed routing.
    * - ``staging_keys``
      - 20,191 with 48 ``fakeregfile_128x64``
      - clock tree synthesis
@@ -1681,7 +1681,7 @@ unit splits.
      - macro placement
      - none
      - none
-     - stopped by hand. The unit is now laid out as ``staging_pay_bank``.
+     - stopped. The unit is now laid out as ``staging_pay_bank``.
 
 The other units of ``syn/units.mk`` have not been laid out. A 32-bit,
 16-deep ``ibs_fifo`` (``make pnr PNR_TOP=ibs_fifo PNR_PARAMS="WIDTH 32 DEPTH
