@@ -1561,11 +1561,11 @@ on the same machine.
      - 71.7, 10.0 after global routing
      - not signed off after two attempts. The first was stopped at 50 % of the first detailed routing iteration, with 1,250 violations left and 11.7 GB in use, to give the CI run the machine. The second took detailed routing up again from the same global routing (same RTL and flow). Its first iteration left 7,181 violations and its second 2,003 at 90 %, where the kernel killed it at 15.0 GB, when a second layout had started beside it. The miss is listed as a known issue.
    * - ``out_write_mgr``
-     - 44,313
-     - global routing
-     - 203.0, 572.6 after global routing
-     - 29.6, 4.0 after global routing
-     - detailed routing was stopped at 10 % of its first iteration, to give the CI run the machine. One attempt.
+     - 44,305
+     - detailed routing
+     - 221.9, 566.9 after global routing
+     - 57.5, 10.6 after global routing
+     - not signed off after two attempts. The second, on the RTL with the run and offset of each burst, reached detailed routing after 44 minutes. Its first iteration left 9,961 violations at 16.6 GB (peak 17.3 GB), and it was stopped at 20 % of the second iteration to give the CI run the machine. The first attempt, on the RTL before that change, was stopped at 10 % of the first iteration for the same reason. The miss is listed as a known issue.
    * - ``job_engine``
      - 37,747 with 5 macros
      - global routing

@@ -155,6 +155,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Layout of `read_ctrl` | same | setup 117.9 and 506.3 ps, hold 69.8 and 1.8 ps, all 13,412 nets routed, no DRC violation, met | `make pnr PNR_UNITS=read_ctrl` |
 | Layout of `job_engine`, to global routing | same | no overflow, setup 79.1 and 500.1 ps, hold 32.1 and 10.0 ps after global routing, not detail-routed, third attempt | `make pnr PNR_UNITS=job_engine PNR_TARGET=grt` |
 | Layout of `read_route` | same | setup 25.7 and 434.1 ps, hold 71.7 and 10.0 ps after global routing, detailed routing not finished in two attempts (killed at 15.0 GB) | `make pnr PNR_UNITS=read_route` |
+| Layout of `out_write_mgr` | same | setup 221.9 and 566.9 ps, hold 57.5 and 10.6 ps after global routing, detailed routing not finished in two attempts (9,961 violations after the first iteration, 17.3 GB) | `make pnr PNR_UNITS=out_write_mgr` |
 | Port budgets of `syn/ibs.sdc` on a stand-in netlist with a propagated clock, WC and BC | minimum input delay 111.1 ps, minimum output delay 44.4 ps, input to output 838.8 ps, each within 5 ps | 108.5 and 110.1 ps, 47.0 and 45.5 ps, 838.8 ps at both corners, met | `make sta-ports` |
 | Layout of `ckpt_queue` | same | stopped in global routing on congestion (GRT-0116) | `make pnr PNR_UNITS=ckpt_queue` |
 | Layouts of `rf_gab`, `tree_cell_1` and `tree_cell_3`, on older RTL | same | met (`doc/implementation.rst`) | `make pnr PNR_UNITS=rf_gab` and so on |
@@ -183,10 +184,11 @@ with the reasons given there and do not fail the run.
   `job_engine` finished global routing without overflow at its third
   attempt, with its macros placed in a row by `syn/job_engine_macros.tcl`,
   and its detailed routing has not been run. `read_route` was not finished
-  in two attempts, because its detailed routing needs more than 15 GB.
-  `out_write_mgr` and `tree_cell_8` passed global routing without negative
-  slack and their detailed routing was not finished, and `tree_cell_8` met
-  every criterion with the earlier port constraints. `ckpt_queue` stopped in
+  in two attempts, because its detailed routing needs more than 15 GB, and
+  neither was `out_write_mgr`, whose detailed routing reached 17.3 GB and
+  was stopped in both attempts to give a CI run the machine. `tree_cell_8` passed global routing
+  without negative slack and its detailed routing was not finished, and it
+  met every criterion with the earlier port constraints. `ckpt_queue` stopped in
   global routing on congestion, and `out_fifo` and `out_integrity_in` were
   killed by the kernel for memory in detailed routing while other jobs
   shared the machine. Each of these had one attempt on its current RTL.
