@@ -1535,7 +1535,7 @@ on the same machine.
      - global routing
      - 176.9, 528.1 after global routing
      - 72.8, 10.2 after global routing
-     - detailed routing was stopped at 90 % of its first iteration, with 787 violations left, when the shell that ran it ended. The unit met every release criterion with the earlier port constraints.
+     - not signed off after two attempts on these constraints. The first was stopped at 90 % of the first detailed routing iteration, with 787 violations left, when the shell that ran it ended. The second stopped in clock tree synthesis when the disk of the machine filled. The unit met every release criterion with the earlier port constraints. The miss is listed as a known issue.
    * - ``tree_cell_5``
      - 11,583
      - final report

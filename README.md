@@ -187,8 +187,10 @@ with the reasons given there and do not fail the run.
   in two attempts, because its detailed routing needs more than 15 GB, and
   neither was `out_write_mgr`, whose detailed routing reached 17.3 GB and
   was stopped in both attempts to give a CI run the machine. `tree_cell_8` passed global routing
-  without negative slack and its detailed routing was not finished, and it
-  met every criterion with the earlier port constraints. `ckpt_queue` stopped in
+  without negative slack, and neither of its two attempts on the current
+  constraints finished (the shell that ran the first ended, and the disk
+  filled during the second). It met every criterion with the earlier port
+  constraints. `ckpt_queue` stopped in
   global routing on congestion, and `out_fifo` and `out_integrity_in` were
   killed by the kernel for memory in detailed routing while other jobs
   shared the machine. Each of these had one attempt on its current RTL.
