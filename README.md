@@ -97,11 +97,11 @@ when it is missing. It starts lint, elaboration, the proofs and the mutant rows
 beside the tests, and the rows take the compiled objects of the tests from the
 cache. At its end it prints the wall and CPU time of every step and of the
 whole run. The latest whole run, in a fresh clone with `CI=true` and no `HOME`
-on 8 cores, passed in 2,279 seconds (38 minutes) with 15,276 CPU seconds (254
-core-minutes). It shared the machine with two unit layouts for its first 22
-minutes (`doc/verification.rst`). That is more CPU time than a two-core
-machine gives in the 120 minutes of CI, so the run is not shown to fit on two
-cores, and no two-core run has finished.
+on 8 cores, passed in 1,887 seconds (31 minutes) with 13,477 CPU seconds (224
+core-minutes), and its build folder took 25 GB of disk, 17 GB of it the bench
+copies of the mutant rows (`doc/verification.rst`). That is more CPU time
+than a two-core machine gives in the 120 minutes of CI, so the run is not
+shown to fit on two cores, and no two-core run has finished.
 
 ## Results
 
@@ -164,7 +164,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Top-level merge test with one unit's netlist in place of its RTL | passes | 21 changed or added units pass on the current RTL in 6,241 cycles, as on the RTL, and the other units passed on older RTL | `make gate-merge-units` |
 | Error and recovery: each of `PAY_ECC`, `KEY_ECC`, `FREE_ECC`, `FCST_PARITY`, `TREE_PARITY` and `TREE_TABLE` planted mid-merge at 64 and 16 bytes, then a clean job without reset | record, committed output and the next job exactly as the model gives | 12 of 12 cases pass | `make test` (`test-top-err_*`) |
 
-`make test` runs 225 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 243 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
