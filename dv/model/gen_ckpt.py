@@ -1,13 +1,10 @@
 #!/usr/bin/env python3
 # Checkpoint and resume case generator
 
-import argparse
 import os
-import sys
-import time
 
 from crc64 import crc64_xz
-from gen_cases import Case, aborted_merge, random_runs, u64_key
+from gen_cases import Case, aborted_merge, random_runs, u64_key, write_cases
 from image import LINE, Expect
 from keynorm import BYTES, UNSIGNED, Column
 from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DESC_BAD, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
@@ -865,19 +862,14 @@ CKPT = {
 }
 
 
+def write_plan(plan, out_dir):
+    plan.write(out_dir)
+    return "%-22s %2d jobs %7d entries " % (
+        os.path.basename(out_dir), len(plan.attempts), len(plan.result.merged))
+
+
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="dv/tests/cases")
-    parser.add_argument("--only", action="append", help="case name, can repeat")
-    args = parser.parse_args()
-    for name in args.only or list(CKPT):
-        if name not in CKPT:
-            sys.exit("FAIL unknown case " + name)
-        start = time.time()
-        plan = CKPT[name](name)
-        plan.write(os.path.join(args.out, name))
-        print("cases: %-22s %2d jobs %7d entries  %.1f s" % (
-            name, len(plan.attempts), len(plan.result.merged), time.time() - start))
+    write_cases(CKPT, write_plan)
 
 
 if __name__ == "__main__":
