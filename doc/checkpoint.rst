@@ -233,7 +233,8 @@ is held while the next runs fall in the same line, so a line costs one read of
 two cycles and its 16 runs then pass at one per cycle.
 
 A job stopped before the check has passed has ``started`` clear, so it writes
-no checkpoint, and its records carry flag [1]. The same holds for a resume
+no checkpoint, and its records carry flag [1]. So does a resume stopped by a
+command after its check has passed but before ``job.start``. The same holds for a resume
 stopped before its checkpoint load began, during its descriptor read or
 while the units sweep their tables, as long as its descriptor passes its own
 check. The job engine page gives the exact rule. The flush sweep clears the

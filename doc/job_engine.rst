@@ -129,8 +129,10 @@ A resume that fails in ``S_START`` after its check has passed is still
 started once the start rule holds and stopped in the next cycle, so its
 checkpoint carries the loaded counts. Its units finished their sweeps before
 the checkpoint load, so this wait ends once the control reads in flight have
-returned. An abort or preempt in ``S_START`` writes no checkpoint. A
-run-formation descriptor starts the run former only at ``job.start``.
+returned. An abort or preempt in ``S_START`` writes no checkpoint; for a
+resume the records then carry flag [1] and ``CKPT_INFO.STANDS`` is set,
+because the loaded checkpoint is untouched. A run-formation descriptor starts
+the run former only at ``job.start``.
 
 Run-table fetch
 ---------------
@@ -179,8 +181,10 @@ fault report or ``RUN_BAD``) is dropped in the drain, so the read scheduler
 reads no chunk for a resume that has not passed its check.
 
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
-``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends before
-``S_VERIFY`` has passed. The mark is decided from the returned descriptor, so
+``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends without
+``job.start``: stopped or failed before ``S_VERIFY`` has passed, or ended
+in ``S_START`` before its start. A resume that ends without a start writes no
+checkpoint, so the loaded one stands. The mark is decided from the returned descriptor, so
 this also holds for a resume stopped while its descriptor read was in flight
 or while it waited for the table sweeps. A resume descriptor that fails its
 own check is never marked, so neither bit is set, also when a command stopped

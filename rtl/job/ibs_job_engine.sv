@@ -318,7 +318,7 @@ module ibs_job_engine
       .rec(record_rec.src),
       .request(state == S_RECORD),
       .reason(reason),
-      .flags({6'd0, resume_job && !ckpt_passed, ckpt_written}),
+      .flags({6'd0, resume_job && !started, ckpt_written}),
       .tag(resume_job ? resume_tag : desc.tag),
       .opcode(resume_job ? resume_opcode : desc.opcode),
       .cycles(cycles),

@@ -323,7 +323,7 @@ module ibs_job_seq
         end
 
         S_FLUSH: begin
-          ckpt_stands <= resume_job && !ckpt_passed;
+          ckpt_stands <= resume_job && !started;
           job_stop <= 1'b0;
           started <= 1'b0;
           csr_cur_opcode <= '0;
