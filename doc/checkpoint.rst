@@ -232,13 +232,11 @@ Counts are looked up one table line at a time. The read data of both tables
 is held while the next runs fall in the same line, so a line costs one read of
 two cycles and its 16 runs then pass at one per cycle.
 
-A job stopped before the check has passed has ``started`` clear, so it writes
-no checkpoint, and its records carry flag [1]. So does a resume stopped by a
-command after its check has passed but before ``job.start``. The same holds for a resume
-stopped before its checkpoint load began, during its descriptor read or
-while the units sweep their tables, as long as its descriptor passes its own
-check. The job engine page gives the exact rule. The flush sweep clears the
-loaded counts.
+A resume whose descriptor passes its own check and that ends before
+``job.start`` writes no checkpoint, and its records carry flag [1]. This also
+holds when it is stopped during its descriptor read or while the units sweep
+their tables. The job engine page (Resume sequence) gives the exact rule. The
+flush sweep clears the loaded counts.
 
 .. list-table::
    :header-rows: 1

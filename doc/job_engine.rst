@@ -125,14 +125,16 @@ the magic and flag [0], with every total, pair and count 0. A merge stopped
 in the cycle after its start writes the same image, so the record and the
 checkpoint of such a job do not depend on how long the sweeps took.
 
-A resume that fails in ``S_START`` after its check has passed is still
-started once the start rule holds and stopped in the next cycle, so its
-checkpoint carries the loaded counts. Its units finished their sweeps before
-the checkpoint load, so this wait ends once the control reads in flight have
-returned. An abort or preempt in ``S_START`` writes no checkpoint; for a
-resume the records then carry flag [1] and ``CKPT_INFO.STANDS`` is set,
-because the loaded checkpoint is untouched. A run-formation descriptor starts
-the run former only at ``job.start``.
+A resumed merge reads its run table again from its first ``S_START`` cycle.
+If it fails after that read has begun, it is still started once the start
+rule holds and stopped in the next cycle, so its checkpoint carries the
+loaded counts. Its units finished their sweeps before the checkpoint load, so
+this wait ends once the control reads in flight have returned. A resume that
+fails before that read has begun drains without a start and writes no
+checkpoint. A resumed run formation reads no run table in ``S_START``, so
+this holds for every fault it meets there. An abort or preempt in
+``S_START`` also ends a job of any type without a start or a checkpoint. A
+run-formation descriptor starts the run former only at ``job.start``.
 
 Run-table fetch
 ---------------
@@ -182,9 +184,10 @@ reads no chunk for a resume that has not passed its check.
 
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
 ``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends without
-``job.start``: stopped or failed before ``S_VERIFY`` has passed, or ended
-in ``S_START`` before its start. A resume that ends without a start writes no
-checkpoint, so the loaded one stands. The mark is decided from the returned descriptor, so
+``job.start``. Such a job writes no checkpoint, so the loaded one still
+stands. This covers every resume stopped or failed before ``S_VERIFY`` has
+passed and every resume that ``S_START`` sends to the drain without a start
+(see Job sequence). The mark is decided from the returned descriptor, so
 this also holds for a resume stopped while its descriptor read was in flight
 or while it waited for the table sweeps. A resume descriptor that fails its
 own check is never marked, so neither bit is set, also when a command stopped
