@@ -183,11 +183,14 @@ fault report or ``RUN_BAD``) is dropped in the drain, so the read scheduler
 reads no chunk for a resume that has not passed its check.
 
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
-``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends without
-``job.start``. Such a job writes no checkpoint, so the loaded one still
-stands. This covers every resume stopped or failed before ``S_VERIFY`` has
-passed and every resume that ``S_START`` sends to the drain without a start
-(see Job sequence). The mark is decided from the returned descriptor, so
+``CKPT_INFO.STANDS`` are set for a job marked as a resume that writes no
+checkpoint of its own, so the loaded one still stands. That is a resume that
+ends without ``job.start`` (every resume stopped or failed before
+``S_VERIFY`` has passed, and every resume that ``S_START`` sends to the drain
+without a start), and a started resume that fails ``RUN_BAD`` on its second
+walk of the run table, which can only happen when the table changed after
+the check. Such a record carries totals of 0. ``STANDS`` is set in the first
+``S_RECORD`` cycle, ahead of the records. The mark is decided from the returned descriptor, so
 this also holds for a resume stopped while its descriptor read was in flight
 or while it waited for the table sweeps. A resume descriptor that fails its
 own check is never marked, so neither bit is set, also when a command stopped

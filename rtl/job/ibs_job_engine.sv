@@ -99,6 +99,7 @@ module ibs_job_engine
   logic resume_loaded;
   logic ckpt_passed;
   logic ckpt_stands;
+  logic loaded_stands;
   logic verify_started;
   logic verify_end;
   logic [15:0] resume_tag;
@@ -318,11 +319,11 @@ module ibs_job_engine
       .rec(record_rec.src),
       .request(state == S_RECORD),
       .reason(reason),
-      .flags({6'd0, resume_job && !started, ckpt_written}),
+      .flags({6'd0, loaded_stands, ckpt_written}),
       .tag(resume_job ? resume_tag : desc.tag),
       .opcode(resume_job ? resume_opcode : desc.opcode),
       .cycles(cycles),
-      .started(started),
+      .started(started && !loaded_stands),
       .in_count(job.in_count),
       .in_sum(job.in_sum),
       .out_count(job.out_count),
@@ -419,6 +420,7 @@ module ibs_job_engine
       .table_begun(table_begun),
       .ckpt_passed(ckpt_passed),
       .ckpt_stands(ckpt_stands),
+      .loaded_stands(loaded_stands),
       .ckpt_written(ckpt_written),
       .ckpt_write_req(ckpt_write_req),
       .ckpt_write_clear(ckpt_write_clear),

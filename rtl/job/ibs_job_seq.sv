@@ -71,6 +71,7 @@ module ibs_job_seq
     output logic table_begun,
     output logic ckpt_passed,
     output logic ckpt_stands,
+    output logic loaded_stands,
     output logic ckpt_written,
     output logic ckpt_write_req,
     output logic ckpt_write_clear,
@@ -102,6 +103,10 @@ module ibs_job_seq
 
   // A merge that fails after its run-table read began but before its start
   assign early_fault = !started && table_begun && !command_stop && !resume_job;
+
+  // A resume leaves the loaded checkpoint untouched when it never started, or when a bad
+  // run-table entry on its second walk kept it from writing its own
+  assign loaded_stands = resume_job && (!started || table_failed);
 
   // Main sequence
   always_ff @(posedge clk) begin
@@ -314,6 +319,7 @@ module ibs_job_seq
         end
 
         S_RECORD: begin
+          ckpt_stands <= loaded_stands;
           if (records_done) begin
             csr_job_good <= !job_failed_end;
             csr_job_failed <= job_failed_end;
@@ -323,7 +329,6 @@ module ibs_job_seq
         end
 
         S_FLUSH: begin
-          ckpt_stands <= resume_job && !started;
           job_stop <= 1'b0;
           started <= 1'b0;
           csr_cur_opcode <= '0;
