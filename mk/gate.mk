@@ -50,6 +50,11 @@ gate_unit_netlist = $(or $(GATE_NETLIST_$(1)),$(wildcard $(SYN_BUILD)/pnr-$(1)/r
 csr_GATE_CONTROL := control_fold ring_base_fold
 csr_GATE_QUALIFIED := s_axil_bvalid:s_axil_bresp s_axil_rvalid:s_axil_rresp
 
+# The wrapper folds the job engine's register outputs, CKPT_INFO among them
+job_engine_GATE_CONTROL := ckpt_info status_fold event_fold
+job_engine_GATE_QUALIFIED := rec_valid:rec_data+rec_addr+rec_beats+rec_last \
+  ckpt_cycles_valid:ckpt_cycles
+
 # The commit queue owes the count tables a number of writes
 ckpt_queue_GATE_CONTROL := owed
 
