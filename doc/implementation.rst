@@ -959,8 +959,8 @@ The netlists are those of ``make synth`` runs of each unit into
 ``rtl/`` was synthesized. The units whose RTL changed after commit
 ``ddfef81``, and the units added since, were checked on the RTL of commit
 ``140c00e`` with the port constraints of that commit. ``job_engine`` was
-checked again on the RTL and constraints of commit ``571dde6``, which changed
-two terms of ``rtl/job/``. The rows at
+checked again on the RTL and constraints of commit ``1e3ccb8``, which changed
+how its record flags and ``CKPT_INFO.STANDS`` are set. The rows at
 ``ddfef81`` were made with the constraints of that time, and the RTL of those
 units has not changed since. The merge builds were made with
 ``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``, which shortens
@@ -1021,7 +1021,7 @@ so units whose inputs change in fewer than 100 cycles (``ckpt_lane``,
      - passes, 1 instance, inputs changed in up to 473 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``job_engine``
-     - ``571dde6``
+     - ``1e3ccb8``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
@@ -1275,11 +1275,12 @@ change in only 23 cycles of ``merge_7runs``, so their merge runs say little.
 The checks of the whole netlist (``make gate-reset`` and ``make gate-merge``)
 were not tried again.
 
-The naming rule takes the register outputs of the ``job_engine`` wrapper
-(``ckpt_info``, ``status_fold`` and ``event_fold``) as data, and the record
-beats (``rec_data``) are not qualified by ``rec_valid``. The reset check of
-that unit therefore does not look at ``CKPT_INFO.STANDS`` or at the record
-flags, which are the bits that ``571dde6`` changed.
+The naming rule would take the register outputs of the ``job_engine``
+wrapper (``ckpt_info``, ``status_fold`` and ``event_fold``) as data, so
+``mk/gate.mk`` names them as control outputs, and the record beats and
+``ckpt_cycles`` are checked while ``rec_valid`` and ``ckpt_cycles_valid``
+are high. With these, 27 control outputs of that unit are known through 64
+idle cycles (``make gate-reset-units GATE_UNITS=job_engine``).
 
 The four failing units, all at ``ddfef81``, fall into two groups. In
 ``ckpt_lane`` and ``rf_gab`` the error flags of the read port come from RAM
