@@ -125,14 +125,14 @@ the magic and flag [0], with every total, pair and count 0. A merge stopped
 in the cycle after its start writes the same image, so the record and the
 checkpoint of such a job do not depend on how long the sweeps took.
 
-A resume that fails in ``S_START`` after its check has passed is still
-started once the start rule holds and stopped in the next cycle, so its
-checkpoint carries the loaded counts. Its units finished their sweeps before
-the checkpoint load, so this wait ends once the control reads in flight have
-returned. An abort or preempt in ``S_START`` writes no checkpoint; for a
-resume the records then carry flag [1] and ``CKPT_INFO.STANDS`` is set,
-because the loaded checkpoint is untouched. A run-formation descriptor starts
-the run former only at ``job.start``.
+A resumed merge begins its run-table read in its first ``S_START`` cycle.
+A resume that fails in ``S_START`` before that read begins drains without a
+start. One that fails after it is still started once the start rule holds and
+stopped in the next cycle, so its checkpoint carries the loaded counts. Its
+units finished their sweeps before the checkpoint load, so this wait ends once
+the control reads in flight have returned. An abort or preempt in ``S_START``
+writes no checkpoint. A run-formation descriptor starts the run former only at
+``job.start``.
 
 Run-table fetch
 ---------------
@@ -180,18 +180,71 @@ lookup. A load that the walk still holds when the job stops (a command, a
 fault report or ``RUN_BAD``) is dropped in the drain, so the read scheduler
 reads no chunk for a resume that has not passed its check.
 
-The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
-``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends without
-``job.start``: stopped or failed before ``S_VERIFY`` has passed, or ended
-in ``S_START`` before its start. A resume that ends without a start writes no
-checkpoint, so the loaded one stands. The mark is decided from the returned descriptor, so
-this also holds for a resume stopped while its descriptor read was in flight
-or while it waited for the table sweeps. A resume descriptor that fails its
-own check is never marked, so neither bit is set, also when a command stopped
-the job before the check. ``CKPT_INFO.LOADING`` is set from the first
-``S_LOAD`` cycle until the check passes or the job stops. ``job.seed`` holds
-the header totals and last pair from ``S_VERIFY`` on and is 0 for every other
-job type.
+The records of a resume carry its own ``tag`` and ``opcode``. A job marked as
+a resume that ends without ``job.start`` writes no checkpoint and leaves the
+one it loaded in place. Its records carry flag [1], and ``CKPT_INFO.STANDS``
+is set after its flush. A resume that started never sets either bit. The mark
+is decided from the returned descriptor, so this also holds for a resume
+stopped while its descriptor read was in flight or while it waited for the
+table sweeps. A resume descriptor that fails its own check is never marked,
+so neither bit is set, also when a command stopped the job before the check.
+``CKPT_INFO.LOADING`` is set from the first ``S_LOAD`` cycle until the check
+passes or the job stops. ``job.seed`` holds the header totals and last pair
+from ``S_VERIFY`` on and is 0 for every other job type.
+
+The table gives the outcome of a marked resume for each way it can end.
+Stops in ``S_CHECK`` are taken in the ``S_DECIDE`` cycle that follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the resume ends
+     - ``job.start``
+     - Checkpoint written
+     - Record flags
+   * - Stop in ``S_DECIDE`` or ``S_LOAD``, or ``CKPT_BAD`` from the header
+     - no
+     - none
+     - [1]
+   * - Stop in ``S_VERIFY``, or ``RUN_BAD`` or ``CKPT_BAD`` from the walk
+     - no
+     - none
+     - [1]
+   * - Command or fault report in ``S_START`` before the run-table read begins
+     - no
+     - none
+     - [1]
+   * - Command in ``S_START`` after the run-table read has begun
+     - no
+     - none
+     - [1]
+   * - Fault report or failed read in ``S_START`` after the run-table read has begun
+     - yes
+     - loaded counts
+     - [0]
+   * - Stop in ``S_RUN``
+     - yes
+     - counts reached
+     - [0]
+   * - Count or checksum mismatch in ``S_VERDICT``
+     - yes
+     - cleared
+     - [0]
+   * - Failed run-table write of a resumed run formation
+     - yes
+     - committed tiles
+     - [0]
+   * - ``RUN_BAD`` in ``S_RUN``, when the run table changed after the walk
+     - yes
+     - none
+     - none
+   * - Good end
+     - yes
+     - none
+     - none
+
+On every started path, a checkpoint write that the checkpoint manager reports
+as failed clears flag [0], so that record carries no flag.
 
 Descriptor checks
 -----------------
@@ -352,7 +405,10 @@ Both build under Verilator with assertions on and end with a ``PASS`` or
 handshake rules (held VALID with stable fields, at most 16 control reads
 with tags in request order, one-beat records, start only while idle, stop
 held until flush) in both benches and in
-the top-level testbench.
+the top-level testbench. ``ibs_job_chk`` also holds the resume rule above.
+A record of a marked resume without ``job.start`` must carry flag [1], a
+record of a started job must not, and ``CKPT_INFO.STANDS`` after the flush
+must equal flag [1] of the last record.
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +450,15 @@ the top-level testbench.
        [1] and ``STANDS`` set, and clear for a bad resume descriptor),
        a resume with a bad reserved word in run-table entry 1 and resumes
        stopped at six points of the check walk (no run load, then a good
-       resume of the same checkpoint), ``job.cfg.timeout`` after reset and
+       resume of the same checkpoint), a 24-run resume stopped by abort and
+       by preempt at every cycle from four cycles before the last beat of
+       its check walk to four cycles after ``job.start``, once with every
+       unit idle (``S_START`` lasts one cycle) and once with the read
+       scheduler held busy into ``S_START``, staging faults raised at nine
+       cycles around the first ``S_START`` cycle and a failed first
+       run-table read (every record with flag [0] or flag [1], ``STANDS``
+       equal to flag [1], a started resume writing its checkpoint with the
+       loaded counts and seed, a resume not started writing none), ``job.cfg.timeout`` after reset and
        taken at the descriptor fetch (every control read of a job timed
        with it, also when ``TIMEOUT`` changes during the job or the
        descriptor read fails), a run formation of 4,096 x 8,192 + 1

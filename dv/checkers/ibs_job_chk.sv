@@ -36,7 +36,10 @@ module ibs_job_chk #(
     input logic wr_ids_retired,
     input logic status_ids_retired,
     input logic rf_opcode,
-    input logic [39:0] rf_entries
+    input logic [39:0] rf_entries,
+    input logic resume,
+    input logic [7:0] rec_flags,
+    input logic stands
 );
 
   localparam int unsigned PENDING_W = $clog2(ibs_pkg::CTRL_TAGS + 1);
@@ -135,6 +138,38 @@ module ibs_job_chk #(
   end_with_flush :
   assert property (@(posedge clk) disable iff (!rst_n) (job_good || job_failed) |-> flush);
 
+  // Track the start and the last record flags of the job
+  logic job_started;
+  logic record_beat;
+  logic last_stands;
+
+  assign record_beat = rec_valid && rec_ready && !ckpt_writing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_started <= 1'b0;
+      last_stands <= 1'b0;
+    end else begin
+      if (start) begin
+        job_started <= 1'b1;
+      end else if (flush) begin
+        job_started <= 1'b0;
+      end
+      if (record_beat) begin
+        last_stands <= rec_flags[1];
+      end
+    end
+  end
+
+  // Flag [1] marks a resume that never started, and STANDS repeats it after the flush
+  resume_unstarted_stands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_beat && resume && !job_started |-> rec_flags[1]);
+  started_not_stands :
+  assert property (@(posedge clk) disable iff (!rst_n) record_beat && job_started |-> !rec_flags[1]);
+  stands_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> stands == last_stands);
+
 endmodule
 
 bind ibs_job_engine ibs_job_chk #(
@@ -173,5 +208,8 @@ bind ibs_job_engine ibs_job_chk #(
     .wr_ids_retired(job.wr_ids_retired),
     .status_ids_retired(csr.wr_ids_retired),
     .rf_opcode(job.cfg.opcode == ibs_pkg::OP_RUNFORM),
-    .rf_entries(job.cfg.num_entries)
+    .rf_entries(job.cfg.num_entries),
+    .resume(resume_job),
+    .rec_flags(rec.data[55:48]),
+    .stands(csr.ckpt_info[1])
 );

@@ -182,6 +182,8 @@ module tb_job;
   bit abort_after_done = 1'b0;
   int unsigned job_runs = 0;
   bit plan_stands = 1'b0;
+  bit plan_resume = 1'b0;
+  bit ckpt_check_loaded = 1'b0;
 
   // Observations
   typedef struct {
@@ -324,6 +326,7 @@ module tb_job;
   logic rd_unit_idle;
   logic ctrl_idle_q;
   logic rd_ctrl_idle;
+  logic rd_hold = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -335,7 +338,7 @@ module tb_job;
     end
   end
 
-  assign job_bus.rd_idle = rd_unit_idle && rd_ctrl_idle;
+  assign job_bus.rd_idle = rd_unit_idle && rd_ctrl_idle && !rd_hold;
 
   // Return each read whole once it is due, beats back to back
   initial begin
@@ -411,6 +414,7 @@ module tb_job;
         ckpt_requests++;
         if (ckpt_write_clear) ckpt_clears++;
         check("checkpoint descriptor copy", ckpt_desc == 512'(u_dut.desc));
+        if (ckpt_check_loaded) check_loaded_counts();
         repeat (CKPT_WRITE_CYCLES) @(negedge clk);
         ckpt_write_ok   = 1'b1;
         ckpt_write_done = 1'b1;
@@ -734,7 +738,9 @@ module tb_job;
     line[39:32] = e.unit;
     line[47:40] = e.code;
     line[48] = expects_ckpt(e);
-    line[49] = (e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD) || plan_stands;
+    // A resume that ends without a start has not touched the checkpoint it loaded
+    line[49] = (e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD) || plan_stands
+        || (plan_resume && e.status != ST_GOOD && !e.starts);
     line[95:64] = e.run;
     line[127:96] = e.offset;
     if (e.starts) begin
@@ -777,6 +783,7 @@ module tb_job;
     ctrl_err_at = 0;
     rec_err_next = 1'b0;
     plan_stands = 1'b0;
+    plan_resume = 1'b0;
     plan_in_count = {$urandom, $urandom};
     plan_in_sum = {$urandom, $urandom};
     plan_out_count = plan_in_count;
@@ -1689,6 +1696,264 @@ module tb_job;
     run_job("resume after the stopped walks", d, expect_good(RUNS), 1'b0, RUNS);
   endtask
 
+  // Stops that the resume watcher raises
+  typedef enum {
+    STOP_NONE,
+    STOP_ABORT,
+    STOP_PREEMPT,
+    STOP_FAULT,
+    STOP_READ_ERROR
+  } stop_kind_e;
+
+  // Cycles of one resume counted from its first S_VERIFY cycle, and where its stop was taken
+  int watch_walk_end;
+  int watch_start_entry;
+  int watch_start;
+  ibs_job_pkg::state_e watch_stop_state;
+  bit watch_stop_begun;
+
+  // Follow a resume from its check walk to its flush, raise the stop at cycle stop_at and keep
+  // the read scheduler busy from hold_from to hold_to
+  task automatic watch_resume(input stop_kind_e kind, input int stop_at, input int hold_from,
+                              input int hold_to);
+    int unsigned flushes;
+    bit stop_seen;
+    int t;
+    flushes = flush_pulses;
+    watch_walk_end = -1;
+    watch_start_entry = -1;
+    watch_start = -1;
+    watch_stop_state = ibs_job_pkg::S_IDLE;
+    watch_stop_begun = 1'b0;
+    stop_seen = 1'b0;
+    while (u_dut.state != ibs_job_pkg::S_VERIFY && flush_pulses == flushes) @(negedge clk);
+    t = 0;
+    while (flush_pulses == flushes) begin
+      #0.5;
+
+      // Note the walk, the start and the state that takes the stop
+      if (u_dut.state == ibs_job_pkg::S_VERIFY && ctrl_bus.rsp_valid) watch_walk_end = t;
+      if (u_dut.state == ibs_job_pkg::S_START && watch_start_entry < 0) watch_start_entry = t;
+      if (job_bus.start) watch_start = t;
+      if (!stop_seen && (u_dut.capture || u_dut.stop_pending
+                         || (t == stop_at && kind inside {STOP_ABORT, STOP_PREEMPT}))) begin
+        stop_seen = 1'b1;
+        watch_stop_state = u_dut.state;
+        watch_stop_begun = u_dut.table_begun;
+      end
+
+      // Hold the read scheduler busy
+      rd_hold = t >= hold_from && t < hold_to;
+
+      // Raise the stop for one cycle
+      if (t == stop_at) begin
+        unique case (kind)
+          STOP_ABORT: csr_bus.abort = 1'b1;
+          STOP_PREEMPT: csr_bus.preempt = 1'b1;
+          STOP_FAULT: err_drive[PORT_STG] = '{1'b1, UNIT_STAGING, ERR_PAY_ECC, 32'd2, 32'd5};
+          STOP_READ_ERROR: ctrl_err_at = ctrl_requests + 1;
+          default: begin
+          end
+        endcase
+      end
+      @(negedge clk);
+      t++;
+    end
+    rd_hold = 1'b0;
+  endtask
+
+  // The count tables and the seed still hold the loaded checkpoint when it is written again
+  logic [511:0] loaded_header;
+
+  task automatic check_loaded_counts();
+    int unsigned wrong;
+    wrong = 0;
+    for (int r = 0; r < resume_committed.size(); r++) begin
+      if (count_committed[r/16][r%16] !== resume_committed[r]
+          || count_arrived[r/16][r%16] !== resume_arrived[r]) begin
+        wrong++;
+      end
+    end
+    check_eq("runs whose counts differ from the loaded checkpoint", 64'(wrong), 64'd0);
+    check_eq("seed out_count", job_bus.seed.out_count, loaded_header[127:64]);
+    check_eq("seed out_sum", job_bus.seed.out_sum, loaded_header[191:128]);
+    check_eq("seed in_count", job_bus.seed.in_count, loaded_header[255:192]);
+    check_eq("seed in_sum", job_bus.seed.in_sum, loaded_header[319:256]);
+  endtask
+
+  // A stopped resume reports the totals it loaded, because no unit moved any entry
+  task automatic plan_loaded_resume();
+    clear_plan();
+    plan_resume = 1'b1;
+    plan_out_count = loaded_header[127:64];
+    plan_out_sum = loaded_header[191:128];
+    plan_in_count = loaded_header[255:192];
+    plan_in_sum = loaded_header[319:256];
+  endtask
+
+  // Every record of a stopped or failed resume names a checkpoint that stands
+  task automatic check_resume_records(input string name);
+    foreach (records_seen[i]) begin
+      check($sformatf("%s record %0d carries flag [0] or flag [1]", name, i),
+            records_seen[i].data[48] || records_seen[i].data[49]);
+    end
+    if (records_seen.size() > 0) begin
+      check_eq($sformatf("%s CKPT_INFO.STANDS against the record", name),
+               64'(csr_bus.ckpt_info[1]), 64'(records_seen[records_seen.size()-1].data[49]));
+    end
+  endtask
+
+  // Tally the state in which a stop was taken
+  task automatic count_landing(input string name, inout int unsigned landed[4]);
+    unique case (watch_stop_state)
+      ibs_job_pkg::S_VERIFY: landed[0]++;
+      ibs_job_pkg::S_START: landed[watch_stop_begun ? 2 : 1]++;
+      ibs_job_pkg::S_RUN: landed[3]++;
+      default: check($sformatf("%s taken in %s", name, watch_stop_state.name()), 1'b0);
+    endcase
+  endtask
+
+  // Stop a resume at every cycle from the end of its check walk to just after its start. One
+  // that started writes its own checkpoint with the loaded counts, and one that did not keeps
+  // the loaded checkpoint standing.
+  task automatic test_resume_start_stops();
+    localparam int unsigned RUNS = 24;
+    desc_t copy;
+    desc_t d;
+    expect_t e;
+    logic [47:0] area;
+    int walk_end;
+    int start_entry;
+    int start_at;
+    int hold_from;
+    int hold_to;
+    string variant;
+    $display("checking resumes stopped around their start");
+    area = 48'h0000_6800_0000;
+    ctrl_jitter = 0;
+    ctrl_ready_pct = 100;
+    clear_plan();
+    build_table(RUNS, 2);
+    copy = good_merge(RUNS, 16'h1000, 2);
+    build_merge_ckpt(area, copy);
+    loaded_header = memory[(area + 48'd64) >> 6];
+    hold_from = -1;
+    hold_to = -1;
+
+    // Every unit is idle when the walk passes, so S_START lasts one cycle. With the read
+    // scheduler held busy into S_START, the run-table read goes out before the start.
+    for (int hold = 0; hold < 2; hold++) begin
+      int unsigned landed[2][4];
+      int unsigned fault_landed[4];
+      variant = hold == 0 ? "units idle" : "read scheduler busy";
+
+      // Time a good resume of the checkpoint
+      clear_plan();
+      fork
+        run_job($sformatf("resume timed for the stop sweep, %s", variant),
+                good_resume(area, 16'(16'h1001 + hold)), expect_good(RUNS), 1'b0, RUNS);
+        watch_resume(STOP_NONE, -1, hold_from, hold_to);
+      join
+      walk_end = watch_walk_end;
+      start_entry = watch_start_entry;
+      start_at = watch_start;
+      $display("resume of %0d runs, %s: last walk beat at cycle %0d, S_START at %0d, start at %0d",
+               RUNS, variant, walk_end, start_entry, start_at);
+      check("resume timing found",
+            walk_end >= 0 && start_entry > walk_end && start_at > start_entry);
+
+      // Sweep abort and preempt
+      landed = '{default: 0};
+      for (int command = 0; command < 2; command++) begin
+        string command_name;
+        command_name = command == 0 ? "abort" : "preempt";
+        for (int at = walk_end - 4; at <= start_at + 4; at++) begin
+          string name;
+          bit starts;
+          name = $sformatf("resume with %s at cycle %0d, %s", command_name, at, variant);
+          plan_loaded_resume();
+          starts = at >= start_at;
+          e = command == 0 ? expect_stopped(ST_ABORTED, ERR_ABORTED, starts)
+              : expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, starts);
+          e.loads = starts ? -1 : 0;
+          d = good_resume(area, 16'(16'h1100 + 16'h200 * hold + 16'h100 * command + at));
+          ckpt_check_loaded = 1'b1;
+          fork
+            run_job(name, d, e, 1'b0, RUNS);
+            watch_resume(command == 0 ? STOP_ABORT : STOP_PREEMPT, at, hold_from, hold_to);
+          join
+          ckpt_check_loaded = 1'b0;
+          check_resume_records(name);
+          if (at >= walk_end) begin
+            check_eq($sformatf("%s, last walk beat", name), 64'(watch_walk_end), 64'(walk_end));
+          end
+          count_landing(name, landed[command]);
+          csr_bus.enable = 1'b1;
+        end
+        $display("%s, %s: stops in S_VERIFY %0d, S_START before the table read %0d, after it %0d, S_RUN %0d",
+                 command_name, variant, landed[command][0], landed[command][1],
+                 landed[command][2], landed[command][3]);
+        check("stops in S_VERIFY", landed[command][0] > 0);
+        check("stops in S_START before the table read", landed[command][1] > 0);
+        check("stops in S_RUN", landed[command][3] > 0);
+        if (hold == 1) begin
+          check("stops in S_START after the table read began", landed[command][2] > 0);
+        end
+      end
+
+      // A report is taken two cycles after it is raised. A resume that fails before its
+      // run-table read begins is not started, and one that fails later is started and stopped.
+      fault_landed = '{default: 0};
+      for (int at = start_entry - 5; at <= start_entry + 3; at++) begin
+        string name;
+        bit starts;
+        name = $sformatf("resume with a staging fault at cycle %0d, %s", at, variant);
+        plan_loaded_resume();
+        starts = at + 2 > start_entry;
+        e = expect_fail(UNIT_STAGING, ERR_PAY_ECC, starts, starts ? -1 : 0, 32'd2, 32'd5);
+        d = good_resume(area, 16'(16'h1500 + 16'h100 * hold + at));
+        ckpt_check_loaded = 1'b1;
+        fork
+          run_job(name, d, e, 1'b0, RUNS);
+          watch_resume(STOP_FAULT, at, hold_from, hold_to);
+        join
+        ckpt_check_loaded = 1'b0;
+        check_resume_records(name);
+        count_landing(name, fault_landed);
+      end
+      $display("fault, %s: stops in S_VERIFY %0d, S_START before the table read %0d, after it %0d, S_RUN %0d",
+               variant, fault_landed[0], fault_landed[1], fault_landed[2], fault_landed[3]);
+      check("faults in S_START before the table read", fault_landed[1] > 0);
+      if (hold == 1) begin
+        check("faults in S_START after the table read began", fault_landed[2] > 0);
+      end
+
+      // Hold the read scheduler busy from the walk's end to ten cycles into S_START
+      hold_from = walk_end + 1;
+      hold_to = start_entry + 10;
+    end
+
+    // Fail the first run-table read after the walk, while S_START waits for it
+    plan_loaded_resume();
+    ckpt_check_loaded = 1'b1;
+    fork
+      run_job("resume whose first run-table read fails", good_resume(area, 16'h1800),
+              expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b1), 1'b0, RUNS);
+      watch_resume(STOP_READ_ERROR, start_entry, hold_from, hold_to);
+    join
+    ckpt_check_loaded = 1'b0;
+    check_resume_records("resume whose first run-table read fails");
+    check("read fault taken in S_START after the table read began",
+          watch_stop_state == ibs_job_pkg::S_START && watch_stop_begun);
+
+    // The checkpoint still resumes
+    clear_plan();
+    run_job("resume after the stops around the start", good_resume(area, 16'h1801),
+            expect_good(RUNS), 1'b0, RUNS);
+    ctrl_jitter = 30;
+    ctrl_ready_pct = 70;
+  endtask
+
   // A job runs with the TIMEOUT value of its descriptor fetch
   task automatic test_timeout_load();
     desc_t d;
@@ -2177,6 +2442,7 @@ module tb_job;
     test_merge_resume();
     test_resume_early_stops();
     test_resume_walk_stops();
+    test_resume_start_stops();
     test_timeout_load();
     test_bad_runs();
     test_unit_errors();
