@@ -411,9 +411,11 @@ handshake rules (held VALID with stable fields, at most 16 control reads
 with tags in request order, one-beat records, start only while idle, stop
 held until flush) in both benches and in
 the top-level testbench. ``ibs_job_chk`` also holds the resume rule above.
-A record of a marked resume without ``job.start`` must carry flag [1], a
-record of a started job must not, and ``CKPT_INFO.STANDS`` after the flush
-must equal flag [1] of the last record.
+A record of a marked resume without ``job.start`` must carry flag [1], and
+so must a failed one for which no checkpoint write was requested. A record
+of any other job, or of a job that requested a checkpoint write, must not.
+``CKPT_INFO.STANDS`` must equal flag [1] at every record beat and after the
+flush.
 
 .. list-table::
    :header-rows: 1
