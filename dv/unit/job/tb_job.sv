@@ -202,6 +202,7 @@ module tb_job;
   } load_counts_t;
   load_counts_t load_counts_seen[$];
   record_t records_seen[$];
+  logic stands_at_record[$];
   int unsigned start_pulses = 0;
   bit table_sweep_on = 1'b0;
   int unsigned fetches_in_sweep = 0;
@@ -464,7 +465,10 @@ module tb_job;
       #0.5;
       if (rec_bus.valid && rec_bus.ready) begin
         // Keep ring records only, run-table beats go elsewhere
-        if (rec_bus.addr < TABLE_BASE) records_seen.push_back('{rec_bus.addr, rec_bus.data});
+        if (rec_bus.addr < TABLE_BASE) begin
+          records_seen.push_back('{rec_bus.addr, rec_bus.data});
+          stands_at_record.push_back(csr_bus.ckpt_info[1]);
+        end
         @(negedge clk);
         rec_bus.ready = 1'b0;
         repeat (5 + $urandom_range(20)) @(negedge clk);
@@ -740,16 +744,23 @@ module tb_job;
     line[48] = expects_ckpt(e);
     // A resume that ends without a start has not touched the checkpoint it loaded
     line[49] = (e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD) || plan_stands
-        || (plan_resume && e.status != ST_GOOD && !e.starts);
+        || (plan_resume && e.status != ST_GOOD && !e.starts) || resume_check_failed(d, e);
     line[95:64] = e.run;
     line[127:96] = e.offset;
-    if (e.starts) begin
+    if (e.starts && !resume_check_failed(d, e)) begin
       line[191:128] = plan_out_count;
       line[255:192] = plan_out_sum;
       line[319:256] = plan_in_count;
       line[383:320] = plan_in_sum;
     end
     return line;
+  endfunction
+
+  // A resume whose checkpoint or run table fails its check reports no totals, also when the
+  // run table changed after the check walk and the job had started
+  function automatic bit resume_check_failed(input desc_t d, input expect_t e);
+    return d.opcode == OP_RESUME && e.unit == UNIT_JOB
+        && (e.code == ERR_CKPT_BAD || e.code == ERR_RUN_BAD);
   endfunction
 
   // A checkpoint follows every failed or stopped start without a bad entry, and a fault ahead
@@ -842,6 +853,7 @@ module tb_job;
     loads_seen.delete();
     load_counts_seen.delete();
     records_seen.delete();
+    stands_at_record.delete();
     job_runs = runs >= 0 ? runs : int'(d.num_runs);
     cycles_mask = ~({64'd0, 64'hFFFF_FFFF_FFFF_FFFF, 384'd0});
     starts = start_pulses;
@@ -921,6 +933,10 @@ module tb_job;
     check($sformatf("%s idle after flush", name), !csr_bus.busy);
     check_eq($sformatf("%s CKPT_INFO.STANDS", name), 64'(csr_bus.ckpt_info[1]),
              64'(expected_record(expected_desc, e)[49]));
+    foreach (stands_at_record[i]) begin
+      check_eq($sformatf("%s CKPT_INFO.STANDS at record beat %0d", name, i),
+               64'(stands_at_record[i]), 64'(expected_record(expected_desc, e)[49]));
+    end
     check_eq($sformatf("%s cycles with a run load outside a started job", name),
              64'(loads_outside - outside), 64'd0);
 
@@ -1954,6 +1970,111 @@ module tb_job;
     ctrl_ready_pct = 70;
   endtask
 
+  // Write a run-table entry once the check walk has passed, and note the state in which the
+  // second walk requests the line that holds it. With hold set, the read scheduler stays busy
+  // from the walk to ten cycles into S_START, so the second walk reads the whole table there.
+  ibs_job_pkg::state_e changed_read_state;
+
+  task automatic change_entry_after_walk(input int unsigned run, input logic [127:0] entry,
+                                         input bit hold);
+    int unsigned flushes;
+    logic [47:0] addr;
+    int in_start;
+    flushes = flush_pulses;
+    addr = TABLE_BASE + 48'(16 * run);
+    changed_read_state = ibs_job_pkg::S_IDLE;
+    in_start = -1;
+    while (u_dut.state != ibs_job_pkg::S_VERIFY && flush_pulses == flushes) @(negedge clk);
+    rd_hold = hold;
+    while (u_dut.state == ibs_job_pkg::S_VERIFY) @(negedge clk);
+    check("check walk passed before the table change", u_dut.state == ibs_job_pkg::S_START);
+
+    // Change the entry before any beat of the second walk returns
+    write_bytes(addr, entry, 16);
+    while (flush_pulses == flushes) begin
+      #0.5;
+      if (u_dut.state == ibs_job_pkg::S_START) in_start++;
+      if (in_start >= 10) rd_hold = 1'b0;
+      if (ctrl_bus.req_valid && ctrl_bus.req_ready && addr >= ctrl_bus.req_addr
+          && addr < ctrl_bus.req_addr + 48'(64 * ctrl_bus.req_beats)) begin
+        changed_read_state = u_dut.state;
+      end
+      @(negedge clk);
+    end
+    rd_hold = 1'b0;
+  endtask
+
+  // A started resume whose run table changed after its check walk fails RUN_BAD on its second
+  // walk. It writes no checkpoint and reports no totals, and the loaded checkpoint still stands.
+  task automatic test_resume_table_change();
+    localparam int unsigned RUNS = 24;
+    desc_t copy;
+    logic [47:0] area;
+    string kinds[3] = '{"reserved word", "length", "address"};
+    $display("checking resumes whose run table changes after the check walk");
+    area = 48'h0000_6A00_0000;
+    ctrl_jitter = 0;
+    ctrl_ready_pct = 100;
+    clear_plan();
+    build_table(RUNS, 2);
+    copy = good_merge(RUNS, 16'h1900, 2);
+    build_merge_ckpt(area, copy);
+
+    for (int hold = 0; hold < 2; hold++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        int unsigned bad_run;
+        logic [127:0] good_entry;
+        logic [127:0] bad_entry;
+        ibs_job_pkg::state_e read_state;
+        string name;
+        int unsigned mismatches;
+
+        // Spoil an entry of the second burst, or of the first with the table read in S_START
+        bad_run = hold == 1 ? 6 + kind : 17 + 2 * kind;
+        read_state = hold == 1 ? ibs_job_pkg::S_START : ibs_job_pkg::S_RUN;
+        good_entry = {32'd0, 2'd0, table_expected[bad_run].length, 16'd0,
+                      table_expected[bad_run].base};
+        bad_entry = good_entry;
+        unique case (kind)
+          0: bad_entry[127:96] = 32'h0000_0100;
+          1: bad_entry[64+30] = 1'b1;
+          default: bad_entry[7] = 1'b1;
+        endcase
+        name = $sformatf("resume with a bad %s in entry %0d after the walk, read in %s",
+                         kinds[kind], bad_run, read_state.name());
+
+        // Fail the resume on its second walk
+        clear_plan();
+        fork
+          run_job(name, good_resume(area, 16'(16'h1910 + 16'h10 * hold + kind)),
+                  expect_fail(UNIT_JOB, ERR_RUN_BAD, 1'b1, bad_run, bad_run), 1'b0, RUNS);
+          change_entry_after_walk(bad_run, bad_entry, hold == 1);
+        join
+        check_eq($sformatf("%s, state of the entry's read", name), 64'(changed_read_state),
+                 64'(read_state));
+        check_resume_records(name);
+
+        // Restore the entry and resume the same checkpoint to its end
+        write_bytes(TABLE_BASE + 48'(16 * bad_run), good_entry, 16);
+        clear_plan();
+        run_job($sformatf("resume after the bad %s in entry %0d", kinds[kind], bad_run),
+                good_resume(area, 16'(16'h1940 + 16'h10 * hold + kind)), expect_good(RUNS),
+                1'b0, RUNS);
+        mismatches = 0;
+        for (int i = 0; i < load_counts_seen.size() && i < RUNS; i++) begin
+          if (load_counts_seen[i].first !== RUN_LEN_W'(resume_committed[i])
+              || load_counts_seen[i].arrived !== RUN_LEN_W'(resume_arrived[i])) begin
+            mismatches++;
+          end
+        end
+        check_eq($sformatf("resume after the bad %s, loads with wrong counts", kinds[kind]),
+                 64'(mismatches), 64'd0);
+      end
+    end
+    ctrl_jitter = 30;
+    ctrl_ready_pct = 70;
+  endtask
+
   // A job runs with the TIMEOUT value of its descriptor fetch
   task automatic test_timeout_load();
     desc_t d;
@@ -2443,6 +2564,7 @@ module tb_job;
     test_resume_early_stops();
     test_resume_walk_stops();
     test_resume_start_stops();
+    test_resume_table_change();
     test_timeout_load();
     test_bad_runs();
     test_unit_errors();
