@@ -239,7 +239,7 @@ Stops in ``S_CHECK`` are taken in the ``S_DECIDE`` cycle that follows.
      - yes
      - committed tiles
      - [0]
-   * - ``RUN_BAD`` in ``S_RUN``, when the run table changed after the walk
+   * - ``RUN_BAD`` from the second walk, when the run table changed after the check (taken in ``S_RUN``, also for an entry read in ``S_START``)
      - yes
      - none
      - [1]
@@ -348,7 +348,8 @@ Records follow the layout of the interface specification. ``flags`` [0] is
 set when the job wrote a checkpoint that the checkpoint manager reported as
 written, and [1] is set for a resume as described under Resume sequence
 (see also ``doc/checkpoint.rst``, Loading a checkpoint). The totals come from
-``job.in_*`` and ``job.out_*`` when the job started and are 0 otherwise. ``cycles``
+``job.in_*`` and ``job.out_*`` when the job started. They are 0 for a job that
+did not start and for a resume that fails ``RUN_BAD``. ``cycles``
 counts from the descriptor read request to the cycle in which the record is
 presented.
 
@@ -465,7 +466,12 @@ flush.
        cycles around the first ``S_START`` cycle and a failed first
        run-table read (every record with flag [0] or flag [1], ``STANDS``
        equal to flag [1], a started resume writing its checkpoint with the
-       loaded counts and seed, a resume not started writing none), ``job.cfg.timeout`` after reset and
+       loaded counts and seed, a resume not started writing none), 24-run
+       resumes whose table gets a nonzero reserved word, a length of
+       2\ :sup:`30` or a misaligned base after the check walk, in an entry
+       read in ``S_START`` and in one read in ``S_RUN`` (``RUN_BAD`` with
+       flag [1], totals of 0 and no checkpoint, then a good resume of the
+       restored table), ``job.cfg.timeout`` after reset and
        taken at the descriptor fetch (every control read of a job timed
        with it, also when ``TIMEOUT`` changes during the job or the
        descriptor read fails), a run formation of 4,096 x 8,192 + 1
@@ -477,7 +483,8 @@ flush.
 
 Every record is checked field by field against a record that the testbench
 builds from the descriptor, the planned totals and the expected outcome, and
-``CKPT_INFO.STANDS`` against its flag [1]. A run load offered while no job
+``CKPT_INFO.STANDS`` against its flag [1] at every record beat and after the
+flush. A run load offered while no job
 is started fails the test. The
 testbench stand-in for the read scheduler accepts control reads with random
 ``req_ready``, checks their tags and returns each read whole and in request

@@ -1970,10 +1970,12 @@ module tb_job;
     ctrl_ready_pct = 70;
   endtask
 
-  // Write a run-table entry once the check walk has passed, and note the state in which the
-  // second walk requests the line that holds it. With hold set, the read scheduler stays busy
-  // from the walk to ten cycles into S_START, so the second walk reads the whole table there.
+  // Write a run-table entry once the check walk has passed, and note the states in which the
+  // second walk requests the line that holds it and the stop is taken. With hold set, the read
+  // scheduler stays busy from the walk to ten cycles into S_START, so the second walk reads the
+  // whole table there.
   ibs_job_pkg::state_e changed_read_state;
+  ibs_job_pkg::state_e changed_stop_state;
 
   task automatic change_entry_after_walk(input int unsigned run, input logic [127:0] entry,
                                          input bit hold);
@@ -1983,6 +1985,7 @@ module tb_job;
     flushes = flush_pulses;
     addr = TABLE_BASE + 48'(16 * run);
     changed_read_state = ibs_job_pkg::S_IDLE;
+    changed_stop_state = ibs_job_pkg::S_IDLE;
     in_start = -1;
     while (u_dut.state != ibs_job_pkg::S_VERIFY && flush_pulses == flushes) @(negedge clk);
     rd_hold = hold;
@@ -1998,6 +2001,9 @@ module tb_job;
       if (ctrl_bus.req_valid && ctrl_bus.req_ready && addr >= ctrl_bus.req_addr
           && addr < ctrl_bus.req_addr + 48'(64 * ctrl_bus.req_beats)) begin
         changed_read_state = u_dut.state;
+      end
+      if (u_dut.capture && changed_stop_state == ibs_job_pkg::S_IDLE) begin
+        changed_stop_state = u_dut.state;
       end
       @(negedge clk);
     end
@@ -2052,6 +2058,8 @@ module tb_job;
         join
         check_eq($sformatf("%s, state of the entry's read", name), 64'(changed_read_state),
                  64'(read_state));
+        check_eq($sformatf("%s, state taking the stop", name), 64'(changed_stop_state),
+                 64'(ibs_job_pkg::S_RUN));
         check_resume_records(name);
 
         // Restore the entry and resume the same checkpoint to its end
