@@ -1162,10 +1162,12 @@ Each case draws its memory timing once and each attempt its own events.
      - High in 40 to 100 percent of cycles
    * - Stray R beats
      - None, or one in about 2, 8, 64 or 512 cycles (``rd_stray_every``)
+   * - Fixed timing
+     - In 35 percent of the seeds, the drawn read and B latencies without jitter, idle R cycles, interleaving or stray beats, and ``ARREADY``, ``AWREADY`` and ``WREADY`` always high, so that a job shape starts at the same distance from its last control read in every attempt
    * - Doorbell gap
-     - 0 to 30 cycles, within 120 cycles of the table sweep after a flush (``2**LEVELS + 8`` cycles), up to twice the sweep plus 500, or up to 8,000
+     - 0 to 30 cycles, within 120 cycles of the table sweep after a flush (``2**LEVELS + 8`` cycles), up to twice the sweep plus 500, or up to 8,000. After a stopped attempt, half of the gaps are drawn from the sweep plus 200 to twice the sweep plus 800 instead, so that ``CKPT_INFO`` can be read while the block is idle.
    * - Stop
-     - ``ABORT`` or ``PREEMPT`` in 80 percent of the attempts that are not a job's last, during the descriptor and table reads, around the end of the sweep, or anywhere in the job
+     - ``ABORT`` or ``PREEMPT`` in 80 percent of the attempts that are not a job's last, placed as in the next table
    * - Memory fault
      - In 35 percent of the first attempts of a merge: ``DECERR`` or 1 to 3 ``SLVERR`` on the run-table read or a chunk read, or ``SLVERR`` or ``DECERR`` on an output burst
    * - Descriptor read fault
@@ -1173,9 +1175,47 @@ Each case draws its memory timing once and each attempt its own events.
    * - ``TIMEOUT``
      - Rewritten between jobs in a quarter of the attempts and after every short one, to 5,000 to 0x10_0000
 
-A stop is written only while the job's completion record has not yet been
-answered, so a stop that comes late lands after the job and is ignored. The
-testbench judges each record as follows.
+A stop is counted from the doorbell or from a read-port event of the
+attempt. The check walk is the attempt's control reads: its descriptor, for
+a resume the whole checkpoint image, and for a merge the run table once (one
+beat for every four runs). Its last R beat is the beat that completes this
+count. A resume passes its check and starts a few cycles after it. The first chunk AR is the first read outside the descriptor
+ring, the run table and the loaded checkpoint. Later attempts are mostly
+resumes, so they take more stops after the walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counted from
+     - First attempt
+     - Later attempts
+     - Distance in cycles
+   * - Last R beat of the check walk
+     - 35 %
+     - 45 %
+     - 1 to 30 or 1 to 60, each in half of the draws
+   * - First chunk AR
+     - 10 %
+     - 10 %
+     - 1 to 60
+   * - Descriptor AR
+     - 10 %
+     - 10 %
+     - 1 to 60
+   * - Doorbell
+     - 45 %
+     - 35 %
+     - During the descriptor and table reads (up to three read latencies and 60), around the end of the sweep, or anywhere in the job
+
+The testbench writes ``CTRL`` with AW and W together, so the handshake
+lands exactly the drawn distance after a read-port event, and the log gives
+that distance. A stop is written only while the job's completion record has
+not yet been answered, so a stop that comes late lands after the job and is
+ignored. A stop whose event never comes, such as the first chunk AR of a
+merge of empty runs, is not written. At the end the log counts the stops
+that landed after the walk's last beat and before the first chunk AR, and
+how many of them fell on a resume that read no chunk. The testbench judges
+each record as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1185,20 +1225,35 @@ testbench judges each record as follows.
    * - Planned fault or descriptor read fault
      - Status, unit, code, run, offset and flags of the model (``run_slot()``), tag and opcode 0 for a failed descriptor read
    * - Planned stop
-     - Good, or aborted or preempted with unit 1. Flags 1 with a checkpoint, 0 for an original job stopped before its start, or 2 for a resume stopped before its check passed. Totals are 0 unless a checkpoint was written.
+     - Good, or aborted or preempted with unit 1, run 0 and offset 0. Totals are 0 unless a checkpoint was written.
    * - Neither
      - Good
+   * - Every record
+     - Flags 0, 1 or 2, and flag [1] only on a resume
+   * - Every resume that is not good and whose descriptor was read
+     - Flag [0] or flag [1]. Flags 0 are accepted only when a checkpoint burst of the attempt was not answered ``OKAY``, because such a record clears flag [0] and the loaded checkpoint still stands (``ckpt-failed-burst`` in ``dv/known_issues.txt``).
    * - Every good record
      - Totals of the uninterrupted job from the model, flags 0
    * - Every record with flag [0]
-     - A checkpoint AW and the checkpoint checked as under Checkpoint plans. A merge record carries the totals of its checkpoint. A run-formation checkpoint is checked by its header, which must hold no tile or the whole input, because it keeps the totals of the last tile boundary while the record counts every entry.
+     - A checkpoint AW, every checkpoint burst answered ``OKAY``, and the checkpoint checked as under Checkpoint plans. A merge record carries the totals of its checkpoint. A run-formation checkpoint is checked by its header, which must hold no tile or the whole input, because it keeps the totals of the last tile boundary while the record counts every entry.
+   * - Every record with flag [1]
+     - No checkpoint AW and no chunk read
+
+The next attempt of a job resumes from the checkpoint that the record names:
+the one the attempt wrote for flag [0], and the loaded one for flag [1] or for
+flags 0 after a failed checkpoint write. A good record, or a fresh job
+stopped without a checkpoint, sends the job back to its original descriptor.
+The testbench keeps the image of each checkpoint when the record that
+announces it arrives, and before every resume the loaded area must still hold
+that image.
 
 Once the block is idle after a record, ``CKPT_INFO`` [1:0] must equal the
-record's flags. The interface specification promises these bits only while
-the block is idle, so the check is left out when the next doorbell is due
-before ``STATUS.BUSY`` clears, and the log gives both counts. The read-port
-rules of ``check_reads`` are judged before each doorbell without the
-300-cycle wait. A job whose fatal fault wrote a checkpoint must leave
+record's flags, so ``STANDS`` must equal flag [1]. The interface
+specification promises these bits only while the block is idle, so the check
+is left out when the next doorbell is due before ``STATUS.BUSY`` clears, and
+the log gives the number of checks, of checks with flag [1] and of skips. The
+read-port rules of ``check_reads`` are judged before each doorbell without
+the 300-cycle wait. A job whose fatal fault wrote a checkpoint must leave
 ``CKPT_CYCLES`` at most 4,096 when ``AWREADY`` and ``WREADY`` are always
 high, as in the memory model of the target. At the end, every job must have
 completed good in its last attempt, the ring indices, ``JOBS_DONE``,
@@ -1214,9 +1269,12 @@ SOAK_LEVELS=8``, which is not part of ``make test``. It writes the cases to
 ``dv/tests/cases/soak_l<levels>_s<seed>`` and runs as
 ``test-top-soak_l<levels>_s<seed>``. ``make test`` runs the ``LEVELS`` 12
 seeds 1 and 2 (``test-top-soak_l12_s1``, ``test-top-soak_l12_s2``, about
-25 s of CPU each without coverage), because the ``LEVELS`` 8 bench would
+35 s of CPU each without coverage), because the ``LEVELS`` 8 bench would
 add a build of about 10 CPU minutes. ``make test-model-soak`` writes the
 committed seeds again and compares them with the tree.
+
+The counts of stops and ``CKPT_INFO`` checks below are added up from the
+summary lines of the seeds' logs.
 
 .. list-table::
    :header-rows: 1
@@ -1226,13 +1284,13 @@ committed seeds again and compares them with the tree.
      - Attempts
      - Result
    * - ``make soak-top SOAK_LEVELS=8``
-     - 1 to 400
-     - 9,867
-     - Every seed passes, 39 CPU minutes without coverage
+     - 1 to 200
+     - 4,928
+     - Every seed passes, 28 CPU minutes without coverage. 723 of the 2,017 stops written land after the walk's last beat and before the first chunk AR, 284 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 4,777 records (338 with flag [1]) and skipped after 151.
    * - ``make soak-top SOAK_LEVELS=12``
-     - 1 to 40
-     - 473
-     - Every seed passes, 17 CPU minutes without coverage
+     - 1 to 24
+     - 287
+     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 leaves ``CKPT_CYCLES`` above the budget after a fatal fault (``soak_l12_s18`` in ``dv/known_issues.txt``). 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
 
 Reset tests
 ~~~~~~~~~~~

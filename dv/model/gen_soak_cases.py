@@ -35,6 +35,9 @@ WATCHDOG = 150_000
 TIMEOUT_MIN = 5_000
 TIMEOUT_MAX = 0x0010_0000
 
+# Stops counted from a read-port event are placed this many cycles after it at most
+EVENT_STOP_MAX = 60
+
 
 def sweep_cycles(levels):
     """Cycles the units take to clear their tables after a flush, one entry per cycle."""
@@ -64,6 +67,7 @@ class SoakCase:
         self.chains = []
         self.attempts = []
         self.settings = {}
+        self.fixed = False
         self.sweep = sweep_cycles(levels)
 
     @property
@@ -121,8 +125,21 @@ class SoakCase:
         if strays:
             self.settings["rd_stray_every"] = strays
 
-    def draw_gap(self):
+        # Give about a third of the seeds fixed latencies and ready signals, so that every
+        # attempt of a job shape puts its start at the same distance from its reads
+        self.fixed = rng.random() < 0.35
+        if self.fixed:
+            self.settings.update(rd_latency_jitter=0, rd_interleave=0, rd_gap_pct=0,
+                                 ar_ready_pct=100, aw_ready_pct=100, w_ready_pct=100,
+                                 b_latency_jitter=0)
+            self.settings.pop("rd_stray_every", None)
+
+    def draw_gap(self, after_stop=False):
         rng = self.rng
+
+        # Let the block go idle after half of the stopped jobs, so that CKPT_INFO can be read
+        if after_stop and rng.random() < 0.5:
+            return rng.randint(self.sweep + 200, 2 * self.sweep + 800)
         pick = rng.random()
         if pick < 0.25:
             return rng.randint(0, 30)
@@ -132,17 +149,30 @@ class SoakCase:
             return rng.randint(0, 2 * self.sweep + 500)
         return rng.randint(0, 8_000)
 
-    def draw_stop(self, chain):
+    def draw_stop(self, chain, first):
+        """A stop as kind, anchor and distance in cycles from the anchor."""
         rng = self.rng
+        kind = rng.choice(["abort", "preempt"])
         latency = self.settings["rd_latency"] + self.settings["rd_latency_jitter"]
+
+        # Place more stops of later attempts, which are mostly resumes, just after the
+        # last beat of the check walk, where a resume passes its check and starts
+        walk_share = 0.35 if first else 0.45
         pick = rng.random()
-        if pick < 0.3:
+        if pick < walk_share:
+            return kind, "walk_end", rng.randint(1, rng.choice([30, EVENT_STOP_MAX]))
+        if pick < walk_share + 0.1:
+            return kind, "chunk_ar", rng.randint(1, EVENT_STOP_MAX)
+        if pick < walk_share + 0.2:
+            return kind, "desc_ar", rng.randint(1, EVENT_STOP_MAX)
+        pick = rng.random()
+        if pick < 0.33:
             at = rng.randint(0, 3 * latency + 60)
-        elif pick < 0.55:
+        elif pick < 0.6:
             at = rng.randint(max(0, self.sweep - 60), self.sweep + 4 * latency + 200)
         else:
             at = rng.randint(0, self.job_cycles(chain))
-        return rng.choice(["abort", "preempt"]), at
+        return kind, "doorbell", at
 
     def draw_fault(self, chain):
         """A fault for the first attempt of a merge, with the model's record, or None."""
@@ -197,15 +227,17 @@ class SoakCase:
         left = list(counts)
         seen = set()
         previous_noresp = False
+        previous_stop = False
         for chain_index in order:
             chain = self.chains[chain_index]
             left[chain_index] -= 1
-            attempt = {"chain": chain_index, "gap": self.draw_gap()}
+            attempt = {"chain": chain_index, "gap": self.draw_gap(previous_stop)}
 
             # A lost or failed descriptor read now and then, ahead of the chain's own attempt
             if rng.random() < 0.06:
                 kind = rng.choice(["rd_decerr", "rd_noresp"])
-                extra = {"chain": chain_index, "gap": self.draw_gap(), "desc_fault": kind}
+                extra = {"chain": chain_index, "gap": self.draw_gap(previous_stop),
+                         "desc_fault": kind}
                 _, code = descriptor_read_faults(0, [Fault(kind, 0)])
                 extra["expect"] = (FAILED, 2, code, 0, 0, 0)
                 # Keep the short TIMEOUT above the B latency, so that the records still land
@@ -214,6 +246,7 @@ class SoakCase:
                     extra["timeout"] = rng.randint(300, 1_500) + b_latency + 200
                 self.attempts.append(extra)
                 previous_noresp = kind == "rd_noresp"
+                previous_stop = False
 
             # Put a normal TIMEOUT back after a short one, and rewrite it now and then
             if previous_noresp or rng.random() < 0.25:
@@ -228,9 +261,10 @@ class SoakCase:
                     attempt["expect"] = (record.status, record.unit, record.code, record.run,
                                          record.offset, record.flags)
                 elif rng.random() < 0.8:
-                    attempt["stop"] = self.draw_stop(chain)
+                    attempt["stop"] = self.draw_stop(chain, first)
             seen.add(chain_index)
             self.attempts.append(attempt)
+            previous_stop = "stop" in attempt
 
     # Output
 
@@ -298,20 +332,22 @@ class SoakCase:
                 lines.append("soak_fault %d %s %012x %d" % (number, fault.kind, fault.addr,
                                                             fault.value))
             if "stop" in attempt:
-                lines.append("soak_stop %d %s %d" % ((number,) + attempt["stop"]))
+                kind, anchor, at = attempt["stop"]
+                lines.append("soak_stop %d %s %d %s" % (number, kind, at, anchor))
             if "expect" in attempt:
                 lines.append("soak_expect %d %d %d %d %d %d %d" % ((number,) + attempt["expect"]))
-        stops = sum(1 for attempt in self.attempts if "stop" in attempt)
+        stops = [attempt["stop"][1] for attempt in self.attempts if "stop" in attempt]
         faults = sum(1 for attempt in self.attempts if "fault" in attempt)
         lines.append("notes %d jobs (%d merges, %d run formations) in %d attempts at LEVELS %d "
-                     "with %d stops, %d memory faults and %d descriptor read faults, drawn "
-                     "with seed %d" % (
+                     "with %d stops (%d after the check walk), %d memory faults and %d "
+                     "descriptor read faults, %s timing, drawn with seed %d" % (
                          len(self.chains),
                          sum(1 for chain in self.chains if chain["kind"] == "merge"),
                          sum(1 for chain in self.chains if chain["kind"] == "runform"),
-                         len(self.attempts), self.levels, stops, faults,
+                         len(self.attempts), self.levels, len(stops),
+                         stops.count("walk_end"), faults,
                          sum(1 for attempt in self.attempts if "desc_fault" in attempt),
-                         self.seed))
+                         "fixed" if self.fixed else "random", self.seed))
         with open(os.path.join(out_dir, "job.txt"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
 

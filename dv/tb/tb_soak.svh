@@ -27,6 +27,7 @@
     string desc_fault;
     bit stop_given;
     string stop_kind;
+    string stop_anchor;
     longint unsigned stop_at;
     ckpt_expect_t outcome;
   } soak_attempt_t;
@@ -42,6 +43,26 @@
   bit soak_has_ckpt[int];
   addr_t soak_current[int];
   bit soak_good[int];
+
+  // Image of every checkpoint that a record announced, by line address
+  line_t soak_images[addr_t];
+
+  // Control reads of the attempt, to find the last R beat of its check walk
+  longint unsigned soak_walk_beats;
+  longint unsigned soak_control_beats;
+  longint soak_walk_cycle = -1;
+  int unsigned soak_beats_left[128];
+  bit soak_control_id[128];
+
+  // Checkpoint bursts of the attempt and their B responses
+  bit soak_ckpt_burst[WR_IDS][$];
+  longint unsigned soak_ckpt_okay;
+
+  // Stops by where they landed
+  int unsigned soak_stops_written;
+  int unsigned soak_stops_late;
+  int unsigned soak_stops_walk;
+  int unsigned soak_stops_start;
 
   // Take one soak key from job.txt, or return 0
   function automatic bit soak_parse(token_q tokens, string line);
@@ -110,12 +131,16 @@
         soak_arms[number].arms.push_back(arm);
       end
       "soak_stop": begin
-        need_args(tokens, 3, line);
+        if (tokens.size() < 4) fail_now($sformatf("job.txt: bad soak_stop '%s'", line));
         if (tokens[2] != "abort" && tokens[2] != "preempt")
           fail_now($sformatf("job.txt: unknown stop '%s'", tokens[2]));
         soak_plan[number].stop_given = 1'b1;
         soak_plan[number].stop_kind = tokens[2];
         soak_plan[number].stop_at = parse_num(tokens[3], 1'b0, key);
+        soak_plan[number].stop_anchor = (tokens.size() > 4) ? tokens[4] : "doorbell";
+        if (tokens.size() > 5 || !(soak_plan[number].stop_anchor inside {"doorbell", "desc_ar",
+            "walk_end", "chunk_ar"}))
+          fail_now($sformatf("job.txt: bad soak_stop '%s'", line));
       end
       "soak_expect": begin
         need_args(tokens, 7, line);
@@ -130,6 +155,78 @@
       default: return 1'b0;
     endcase
     return 1'b1;
+  endfunction
+
+  // Count the control reads of the attempt and the responses to its checkpoint bursts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (soak_beats_left[i]) soak_beats_left[i] = 0;
+      for (int i = 0; i < WR_IDS; i++) soak_ckpt_burst[i].delete();
+    end else if (soak_mode) begin
+      if (m_axi_rd_arvalid && m_axi_rd_arready) begin
+        soak_beats_left[m_axi_rd_arid] = int'(m_axi_rd_arlen) + 1;
+        soak_control_id[m_axi_rd_arid] = sq_read(m_axi_rd_araddr) || table_read(m_axi_rd_araddr)
+            || (load_hi != load_lo && m_axi_rd_araddr >= load_lo && m_axi_rd_araddr < load_hi);
+      end
+
+      // A stray beat comes on an ID that is not outstanding, so it finds no beats left
+      if (m_axi_rd_rvalid && m_axi_rd_rready && soak_beats_left[m_axi_rd_rid] > 0) begin
+        soak_beats_left[m_axi_rd_rid]--;
+        if (soak_control_id[m_axi_rd_rid]) begin
+          soak_control_beats++;
+          if (soak_control_beats == soak_walk_beats && soak_walk_cycle < 0)
+            soak_walk_cycle = longint'(cycle);
+        end
+      end
+      if (m_axi_wr_awvalid && m_axi_wr_awready && 32'(m_axi_wr_awid) < WR_IDS
+          && !wr_nob_addr.exists(m_axi_wr_awaddr))
+        soak_ckpt_burst[m_axi_wr_awid].push_back(u_dut.u_write_mgr.aw_record
+                                                  && m_axi_wr_awaddr >= write_lo
+                                                  && m_axi_wr_awaddr < write_hi);
+      if (m_axi_wr_bvalid && m_axi_wr_bready && 32'(m_axi_wr_bid) < WR_IDS
+          && soak_ckpt_burst[m_axi_wr_bid].size() > 0) begin
+        if (soak_ckpt_burst[m_axi_wr_bid].pop_front() && m_axi_wr_bresp == RESP_OKAY)
+          soak_ckpt_okay++;
+      end
+    end
+  end
+
+  // Clear the attempt's read and write counts and set the length of its walk
+  function automatic void soak_open(bit fresh);
+    soak_walk_beats = 1;
+    if (!fresh) soak_walk_beats += CKPT_BYTES / 64;
+    if (original_desc[7:0] == 8'd1) soak_walk_beats += (64'(original_desc[47:32]) + 3) / 4;
+    soak_control_beats = 0;
+    soak_walk_cycle = -1;
+    soak_ckpt_okay = 0;
+  endfunction
+
+  // Cycle of the event a stop is counted from, or -1 while it has not come
+  function automatic longint soak_anchor(string anchor);
+    case (anchor)
+      "desc_ar": return desc_ar_cycle;
+      "walk_end": return soak_walk_cycle;
+      "chunk_ar": return (data_ar_cycle.size() > 0) ? data_ar_cycle[0] : -1;
+      default: return longint'(doorbell_cycle);
+    endcase
+  endfunction
+
+  // Keep the image of a checkpoint that a record announced
+  function automatic void soak_keep_image(addr_t area);
+    for (int unsigned offset = 0; offset < CKPT_BYTES; offset += 64)
+      soak_images[area+48'(offset)] = mem_read(area + 48'(offset));
+  endfunction
+
+  // Check that the checkpoint a resume loads still holds the announced image
+  function automatic void soak_check_image(int attempt, addr_t area);
+    int unsigned changed = 0;
+    for (int unsigned offset = 0; offset < CKPT_BYTES; offset += 64) begin
+      addr_t line = area + 48'(offset);
+      if (!soak_images.exists(line) || mem_read(line) !== soak_images[line]) changed++;
+    end
+    if (changed != 0)
+      error($sformatf("job %0d: %0d lines of the checkpoint at %h differ from the image its record announced",
+                      attempt, changed, area));
   endfunction
 
   // Load one chain's descriptor, totals and output order into the checkpoint checker
@@ -216,6 +313,7 @@
     logic [7:0] stop_code = (plan.stop_kind == "abort") ? 8'h05 : 8'h06;
     bit counts_zero = record.out_count == 0 && record.out_sum == 0 && record.in_count == 0
         && record.in_sum == 0;
+    bit ckpt_failed = ckpt_aws != 0 && soak_ckpt_okay != ckpt_aws;
     string where = $sformatf("job %0d (chain %0d, %s)", attempt, plan.chain,
                              fresh ? "fresh" : "resume");
 
@@ -245,16 +343,28 @@
           || record.offset !== 0)
         error($sformatf("%s: stopped with unit %0d code 0x%02h run %0d offset %0d", where,
                         record.unit, record.code, record.run, record.offset));
-      if (record.flags == 8'd0 && !fresh)
-        error($sformatf("%s: resume stopped with neither a new checkpoint nor flag [1]", where));
-      if (record.flags == 8'd2 && fresh) error($sformatf("%s: fresh job with flag [1]", where));
-      if (record.flags > 8'd2) error($sformatf("%s: record flags %0d", where, record.flags));
-      if (!record.flags[0] && !counts_zero)
+      if (!record.flags[0] && !ckpt_failed && !counts_zero)
         error($sformatf("%s: stopped before its start with nonzero totals", where));
     end else begin
       error($sformatf("%s: status %0d code 0x%02h, planned %s", where, record.status, record.code,
                       plan.stop_given ? plan.stop_kind : "no stop and no fault"));
     end
+
+    // Name a checkpoint that stands in every resume that ends early, unless its own write failed
+    if (record.flags > 8'd2) error($sformatf("%s: record flags %0d", where, record.flags));
+    if (fresh && record.flags[1]) error($sformatf("%s: fresh job with flag [1]", where));
+    if (!fresh && plan.desc_fault == "" && record.status != 8'd0 && record.flags == 8'd0) begin
+      if (ckpt_failed)
+        progress($sformatf("%s: checkpoint write failed (%0d bursts, %0d OKAY), the loaded checkpoint stands",
+                           where, ckpt_aws, soak_ckpt_okay));
+      else
+        error($sformatf("%s: resume ended with neither a new checkpoint nor flag [1]", where));
+    end
+    if (record.flags[0] && ckpt_failed)
+      error($sformatf("%s: flag [0] with %0d of %0d checkpoint bursts OKAY", where,
+                      soak_ckpt_okay, ckpt_aws));
+    if (record.flags[1] && ckpt_aws != 0)
+      error($sformatf("%s: flag [1] with %0d checkpoint writes", where, ckpt_aws));
 
     // Totals of a good job come from the model, those of a stopped or failed one from its checkpoint
     if (record.status == 8'd0 && (record.out_count !== total_out_count
@@ -272,7 +382,7 @@
       else if (record.out_count > total_out_count || record.in_count > total_in_count)
         error($sformatf("%s: totals out %0d in %0d above the job's %0d", where, record.out_count,
                         record.in_count, total_in_count));
-    end else if (ckpt_aws != 0) begin
+    end else if (ckpt_aws != 0 && !ckpt_failed && !record.flags[1]) begin
       error($sformatf("%s: %0d checkpoint writes without flag [0]", where, ckpt_aws));
     end
   endfunction
@@ -280,7 +390,8 @@
   // Check CKPT_INFO against the last record once the block is idle. The bits are
   // promised only from idle on, so a doorbell due before then skips the check.
   task automatic soak_check_info(int attempt, ckpt_expect_t outcome, longint deadline,
-                                 inout int unsigned checks, inout int unsigned skips);
+                                 inout int unsigned checks, inout int unsigned skips,
+                                 inout int unsigned stands);
     logic [31:0] status;
     logic [31:0] info;
     do begin
@@ -292,6 +403,7 @@
     end while (status[0]);
     csr_read(REG_CKPT_INFO, info);
     checks++;
+    if (outcome.flags[1]) stands++;
     if (info[1:0] !== outcome.flags[1:0])
       error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info,
                       outcome.flags));
@@ -314,6 +426,7 @@
     longint previous_b = -1;
     int unsigned info_checks = 0;
     int unsigned info_skips = 0;
+    int unsigned info_stands = 0;
     bit enable_clear = 1'b0;
     ckpt_expect_t last_outcome;
     int last_attempt = -1;
@@ -341,6 +454,7 @@
       addr_t store;
       addr_t slot_addr;
       record_t record;
+      longint stop_cycle;
 
       if (!soak_plan.exists(attempt)) fail_now($sformatf("job.txt: no soak_plan for job %0d", attempt));
       plan = soak_plan[attempt];
@@ -352,7 +466,7 @@
       if (last_attempt >= 0) begin
         rules_judge(last_attempt, last_outcome);
         soak_check_info(last_attempt, last_outcome, previous_b + longint'(plan.gap), info_checks,
-                        info_skips);
+                        info_skips, info_stands);
       end
 
       // Put the original job or a resume of the chain's checkpoint into the slot
@@ -396,8 +510,10 @@
 
       // Ring the doorbell the planned gap after the last record
       if (previous_b >= 0) while (longint'(cycle) < previous_b + longint'(plan.gap)) @(negedge clk);
+      if (!fresh) soak_check_image(attempt, soak_current[chain]);
       ckpt_clear_monitor();
       rules_open();
+      soak_open(fresh);
       u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
       doorbell_cycle = u_axil.write_accept_cycle;
       watch($sformatf("job %0d", attempt));
@@ -408,22 +524,44 @@
                          (plan.desc_fault != "") ? $sformatf(", descriptor read %s", plan.desc_fault) : "",
                          plan.timeout_given ? $sformatf(", TIMEOUT %0d", plan.timeout) : ""));
 
-      // Write the stop once its cycle comes, unless the record is already out
+      // Write the stop once its cycle comes, unless the record is already out. AW and W go
+      // together, so that the handshake lands exactly the planned distance after the event.
+      stop_cycle = -1;
       if (plan.stop_given) begin
-        while (longint'(cycle) < longint'(doorbell_cycle + plan.stop_at) && record_b_cycle < 0)
+        longint anchor_cycle;
+        do begin
+          anchor_cycle = soak_anchor(plan.stop_anchor);
+          if (anchor_cycle >= 0 && longint'(cycle) - anchor_cycle >= longint'(plan.stop_at)) break;
           @(negedge clk);
+        end while (record_b_cycle < 0);
         if (record_b_cycle < 0) begin
-          csr_write(REG_CTRL, (plan.stop_kind == "abort") ? 32'h2 : 32'h5);
+          u_axil.write(REG_CTRL, (plan.stop_kind == "abort") ? 32'h2 : 32'h5);
+          stop_cycle = longint'(u_axil.write_accept_cycle);
           enable_clear = plan.stop_kind == "abort";
-          progress($sformatf("job %0d: %s written %0d cycles after the doorbell", attempt,
-                             plan.stop_kind, u_axil.write_accept_cycle - doorbell_cycle));
+          soak_stops_written++;
+          progress($sformatf("job %0d: %s written %0d cycles after the %s (planned %0d)", attempt,
+                             plan.stop_kind, stop_cycle - anchor_cycle, plan.stop_anchor,
+                             plan.stop_at));
         end else begin
+          soak_stops_late++;
           progress($sformatf("job %0d: record out before the %s", attempt, plan.stop_kind));
         end
       end
 
       // Take the record and judge it
       while (record_b_cycle < 0) @(negedge clk);
+      if (stop_cycle >= 0 && soak_walk_cycle >= 0 && stop_cycle > soak_walk_cycle) begin
+        longint first_chunk = (data_ar_cycle.size() > 0) ? data_ar_cycle[0] : -1;
+        if (first_chunk < 0 || stop_cycle <= first_chunk) begin
+          soak_stops_walk++;
+          if (!fresh && data_ar_cycle.size() == 0) soak_stops_start++;
+          progress($sformatf("job %0d: stop %0d cycles after the walk's last beat in cycle %0d, %s",
+                             attempt, stop_cycle - soak_walk_cycle, soak_walk_cycle,
+                             (first_chunk < 0) ? "no chunk AR" : $sformatf(
+                             "first chunk AR %0d cycles after the beat",
+                             first_chunk - soak_walk_cycle)));
+        end
+      end
       previous_b = record_b_cycle;
       record = read_record(record_addr);
       soak_judge(attempt, plan, fresh, store, record);
@@ -453,14 +591,20 @@
       if (record.flags[0]) written++;
       if (record.code == 8'h11) decerrs++;
       if (record.code == 8'h12) timeouts++;
+      // Resume next from the checkpoint that the flags name
       if (plan.desc_fault == "") begin
         if (record.flags[0]) begin
           soak_has_ckpt[chain] = 1'b1;
           soak_current[chain]  = store;
+          soak_keep_image(store);
         end else if (record.status == 8'd0) begin
           soak_has_ckpt[chain] = 1'b0;
         end
         soak_good[chain] = record.status == 8'd0;
+        if (record.status != 8'd0)
+          progress($sformatf("job %0d: chain %0d resumes next from %s", attempt, chain,
+                             soak_has_ckpt[chain] ? $sformatf("%h", soak_current[chain]) :
+                             "its original descriptor"));
       end
       last_outcome.flags = record.flags;
       last_attempt = attempt;
@@ -475,9 +619,11 @@
     watch("the final checks");
     do csr_read(REG_STATUS, status); while (status[0]);
     rules_judge(last_attempt, last_outcome);
-    soak_check_info(last_attempt, last_outcome, -1, info_checks, info_skips);
-    progress($sformatf("CKPT_INFO checked after %0d jobs, skipped after %0d whose next doorbell came before idle",
-                       info_checks, info_skips));
+    soak_check_info(last_attempt, last_outcome, -1, info_checks, info_skips, info_stands);
+    progress($sformatf("CKPT_INFO checked after %0d jobs (%0d with flag [1]), skipped after %0d whose next doorbell came before idle",
+                       info_checks, info_stands, info_skips));
+    progress($sformatf("%0d stops written, %0d after the walk's last beat and before the first chunk AR, %0d of these on a resume that read no chunk, %0d too late for the record",
+                       soak_stops_written, soak_stops_walk, soak_stops_start, soak_stops_late));
     rd_strays_on = 1'b0;
     while (wr_outstanding != 0) @(negedge clk);
     repeat (SETTLE_CYCLES) @(negedge clk);
