@@ -71,6 +71,8 @@ Test plan
      - ``test-top-rf_*``, ``test-model-runform``
    * - Run-formation stops during the first tile, while a resume loads, and in a resumed job, each checkpoint compared, corrupt tile-boundary checkpoints, ``src_addr`` not aligned to four entries (S2)
      - ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed``, ``test-top-rf_ckpt_bad``, ``test-top-rf_desc_align``
+   * - Resumes with a good checkpoint that end between their check walk and their first chunk read, by a command, both commands, a read fault or a read without a response, alone or together, at several read and B latencies, for merges of 2, 3, 4 and 16 runs and a run formation
+     - ``test-top-l8-resume_end_*``, ``test-top-resume_end_l12``, ``test-model-resume-end``, ``probe-resume-end``
    * - Read-port figures, presorted disjoint runs, few distinct keys
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
    * - Random merges of 200 and 64 runs with their window rates, runs drained alone against the limit derived from the stated round trip, all keys equal and presorted (F2, F3)
@@ -806,7 +808,7 @@ the original merge from a freshly loaded memory.
      - Totals of the uninterrupted job, sums in hex
    * - ``ckpt_start <addr>``
      - Job 0 resumes the checkpoint at ``addr``, which the testbench checks first
-   * - ``ckpt_stop <job> <abort|preempt|reset> <trigger> <value>``
+   * - ``ckpt_stop <job> <abort|preempt|both|reset> <trigger> <value>``
      - A command issued when the trigger below fires. A job can have several, taken in order.
    * - ``ckpt_expect <job> <status> <unit> <code> <run> <offset> <flags>``
      - Expected record fields
@@ -949,7 +951,7 @@ Where the interface specification is silent, the plans take these readings.
    * - A reset during a checkpoint write
      - The half-written checkpoint is not resumed. The job runs again from the start.
    * - ``ABORT`` with ``ENABLE``
-     - The testbench writes ``CTRL`` as 2 for an abort and 5 for a preempt, and sets ``ENABLE`` again before each doorbell
+     - The testbench writes ``CTRL`` as 2 for an abort, 5 for a preempt and 6 for both, and sets ``ENABLE`` again before each doorbell
    * - ``CKPT_WRITTEN`` after a count-table error
      - Not compared, because a checkpoint with flag [0] clear may or may not count as written
    * - Descriptor copy in a checkpoint that a resume writes
@@ -1131,6 +1133,186 @@ every run passes.
 
 ``make test-model-job-faults`` writes these cases again into the build folder,
 compares them with the committed files and cross-checks them with NumPy.
+
+Resumes that end near their start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A resume with a good checkpoint can end between the end of its check walk
+and its first chunk read in many ways: a command, a read fault, a read
+without a response, or a command and a fault close together. Whatever ends
+it, the loaded checkpoint is untouched, so the record must name a checkpoint
+that stands. The cases of ``dv/model/gen_resume_end_cases.py`` hold every
+such record to this rule.
+
+* The record carries flag [0] (the job wrote its own checkpoint) or flag [1]
+  (the loaded checkpoint still stands).
+* ``CKPT_INFO.STANDS``, read once the block is idle, equals flag [1].
+* The checkpoint that stands (the new one with flag [0], the loaded one with
+  flag [1]) resumes to the model's uninterrupted output. The next resume of
+  the plan loads it, and a good resume at the end of the plan, and in the
+  fault cases after each group of faults, gives the whole output.
+
+Each merge case is a checkpoint plan in which a merge of 16-byte entries is
+preempted at its first chunk read, so its checkpoint commits nothing. Every
+later job resumes the checkpoint that stands and meets one step of a sweep.
+The keys below extend the plan and the read-port rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key or trigger
+     - Meaning
+   * - ``ckpt_stop <job> both <trigger> <value>``
+     - Write ``ABORT`` and ``PREEMPT`` in one ``CTRL`` write, which the block takes as an abort
+   * - ``walk_rlast <n>`` (trigger)
+     - n cycles have passed since the first ``OKAY`` ``RLAST`` of the run-table burst that holds the table's last entry, which ends the check walk of a resume. The ``CTRL`` write is timed exactly, as for ``table_rlast``.
+   * - ``ckpt_expect_alt <job> <status> <unit> <code> <run> <offset> <flags>``
+     - A record the job may write instead of the one of ``ckpt_expect``. The record must match one of them in every field. The generator plans the failed outcome where there is one, so ``expect.hex`` leaves room for its error record, and the testbench lowers the final ``EQ_TAIL`` when a stopped alternative is taken.
+   * - ``rewalk_fault <job> <rd_decerr|rd_slverr|rd_noresp> <addr> <value>``
+     - Once the check walk has passed (``walk_rlast``), the next read of the burst at ``addr`` is answered ``DECERR``, ``SLVERR`` for ``value`` attempts, or not at all. This reaches the run-table read that a resume issues after its start, which reads the same bursts as the walk.
+
+A job stopped before its start carries flag [1] and one stopped after it
+flag [0]. The specification does not fix the cycle of the start, so a
+command timed from ``walk_rlast`` may give either record, while one timed
+from ``data_ar`` must give flag [0]. A read fault before the walk has passed
+must fail the job with flag [1], and one after it with flag [0] and a
+checkpoint that holds the loaded counts. Every planned fault record names
+run 0 and offset 0, as the interface specification gives for a control read
+and for chunk 0 of run 0. ``check_reads`` holds in every case.
+
+The first cycle at which a ``CTRL`` write finds the resume started is a
+fixed distance after ``walk_rlast``. It depends on the number of runs and
+not on the read or B latency, at ``LEVELS`` 8 and 12 alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs of the merge
+     - First ``walk_rlast`` distance that gives flag [0]
+   * - 2
+     - 14
+   * - 3
+     - 15
+   * - 4
+     - 16
+   * - 16
+     - 28
+
+These distances come from ``make probe-resume-end`` and
+``make test-top-resume_end_l12``, and the committed sweeps are centred on
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``resume_end_cmd_2``
+     - A merge of 2 runs, reads answered 5 cycles after AR and B 1 cycle after the last W. Resumes take ``PREEMPT`` 1 to 24 and both commands 8 to 20 cycles after ``walk_rlast``, and ``ABORT`` 1 to 3 cycles after the first chunk AR (``data_ar``).
+   * - ``resume_end_cmd_3``
+     - A merge of 3 runs, reads answered after 57 cycles and B after 60. ``ABORT`` 6 to 26 and ``PREEMPT`` 30 to 140 in steps of 10 cycles after ``walk_rlast``, and both commands 1 to 3 cycles after ``data_ar``.
+   * - ``resume_end_cmd_4``
+     - A merge of 4 runs, reads after 20 cycles and B after 10. ``PREEMPT`` 1 to 40, ``ABORT`` and both commands 10 to 22 cycles after ``walk_rlast``, and ``PREEMPT`` 1 to 4 cycles after ``data_ar``.
+   * - ``resume_end_cmd_16``
+     - A merge of 16 runs, reads after 200 cycles and B after 10. ``PREEMPT`` and ``ABORT`` 20 to 36, both commands 24 to 32 and ``PREEMPT`` 40 to 440 in steps of 40 cycles after ``walk_rlast``, which spans the start and the run-table read after it, and ``ABORT`` 1 to 3 cycles after ``data_ar``.
+   * - ``resume_end_faults_4``
+     - A merge of 4 runs, reads after 20 cycles, B after 10 and ``TIMEOUT`` 680. On the run-table burst during the check walk: ``DECERR`` alone and with ``PREEMPT`` 1 to 8 cycles after its ``RLAST``, one ``SLVERR`` with ``ABORT`` and two with both commands 12 to 20 cycles after ``walk_rlast``, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` 14 to 58 in steps of 2, two ``SLVERR`` with ``ABORT`` 16 to 112 in steps of 8 cycles after ``walk_rlast``, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with both commands 14 to 27 cycles after ``data_ar``, two ``SLVERR`` with ``PREEMPT`` 1 to 49 in steps of 4, and no response. Faults during the walk must end the job with unit 2, code ``RD_DECERR``, ``RD_SLVERR`` or ``RD_TIMEOUT`` and flag [1], later faults with the same codes and flag [0], and a command that comes first with its own record.
+   * - ``resume_end_faults_16``
+     - The steps of ``resume_end_faults_4`` for a merge of 16 runs, reads after 57 cycles, B after 60 and ``TIMEOUT`` 828, with the sweeps centred on distance 28
+   * - ``resume_end_l12``
+     - A merge of 4 runs, reads after 20 cycles, B after 10 and ``TIMEOUT`` 680. ``PREEMPT`` 12 to 20 and both commands 14 to 18 cycles after ``walk_rlast``, ``DECERR`` on the walk with ``ABORT`` 2 to 5 cycles after its ``RLAST``, ``DECERR`` on the run-table read after the start, no response on chunk 0 of run 0 and ``ABORT`` 1 and 2 cycles after ``data_ar``. This case also runs at ``LEVELS`` 12.
+   * - ``resume_end_rf``
+     - A run formation of 400 entries, reads after 20 cycles and B after 10, is preempted once it has started. 54 resumes of its checkpoint take ``PREEMPT``, then ``ABORT``, then ``PREEMPT`` again 98 to 115 cycles after their doorbell, which rings 600 cycles after the last record, so the table sweeps have ended. The case uses the soak format, whose ``CTRL`` write is not timed exactly. A write to ``TIMEOUT`` before the first ``ABORT`` step and before every step of the third pass turns the AXI-Lite channel order, so the writes land at every distance from 98 to 116 except 111 and 114, among them 106 (flag [1]) and 107 (the first that gives flag [0]).
+
+``make test-top-l8-resume_end_<case>`` runs a case once on the ``LEVELS`` 8
+bench, and ``make test-top-resume_end_l12`` runs ``resume_end_l12`` on the
+``LEVELS`` 12 bench. ``make test-model-resume-end`` writes the cases again,
+compares them with the committed files and cross-checks the merges with
+NumPy. The times below were measured one target at a time with the benches
+already built, on a machine of 8 cores that ran three other simulations and
+the builds of other worktrees at the same time, so the wall times are about
+twice the CPU times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Jobs
+     - Wall seconds
+     - CPU seconds
+   * - ``test-model-resume-end``
+     - none
+     - 1.9
+     - 0.8
+   * - ``test-top-l8-resume_end_cmd_2``
+     - 42
+     - 10.3
+     - 3.7
+   * - ``test-top-l8-resume_end_cmd_3``
+     - 38
+     - 10.3
+     - 5.1
+   * - ``test-top-l8-resume_end_cmd_4``
+     - 72
+     - 13.3
+     - 6.9
+   * - ``test-top-l8-resume_end_cmd_16``
+     - 59
+     - 20.9
+     - 11.5
+   * - ``test-top-l8-resume_end_faults_4``
+     - 101
+     - 23.6
+     - 10.5
+   * - ``test-top-l8-resume_end_faults_16``
+     - 152
+     - 49.4
+     - 22.2
+   * - ``test-top-l8-resume_end_l12``
+     - 24
+     - 5.0
+     - 2.7
+   * - ``test-top-l8-resume_end_rf``
+     - 56
+     - 15.4
+     - 8.0
+   * - ``test-top-resume_end_l12``
+     - 24
+     - 116.3
+     - 47.7
+   * - The ten targets together
+     - 568
+     - 266.4
+     - 119.1
+
+The whole probe
+^^^^^^^^^^^^^^^
+
+``make probe-resume-end`` writes a larger sweep of the same steps into
+``build/resume-end-probe`` and runs it on the ``LEVELS`` 8 bench,
+``PROBE_JOBS`` cases at a time (2 by default). It is not part of
+``make test``. It holds 176 cases with 21,876 merge jobs and 1,136
+run-formation jobs, and a good resume follows every step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep
+     - Steps
+   * - Commands, for merges of 2, 3, 4 and 16 runs at read latencies of 5, 20, 57 and 200 cycles and B latencies of 1, 10 and 60 cycles
+     - ``PREEMPT``, ``ABORT`` and both commands at every ``walk_rlast`` distance from 1 to 40, ``PREEMPT`` with B after 10 cycles on to twice the read latency plus 40, and each command 1 to 6 cycles after ``data_ar``
+   * - Faults, for the same merges and read latencies, B after 10 cycles and ``TIMEOUT`` at four times the read latency plus 600
+     - On the check walk: ``DECERR`` alone and with ``PREEMPT`` or both 1 to 12 cycles after its ``RLAST``, one ``SLVERR`` with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two with ``ABORT`` at 1 to 40, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two ``SLVERR`` with ``ABORT`` at 1 to three times the read latency plus 60, one with ``PREEMPT`` at ``data_ar`` 1 to 7, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with ``PREEMPT`` or both at ``data_ar`` 1 to 12, two ``SLVERR`` with ``ABORT`` at 1 to twice the read latency plus 10, and no response.
+   * - The job's own checkpoint, for the same merges and read latencies
+     - ``SLVERR`` on the B of the header of the checkpoint that a started resume writes, with ``PREEMPT`` at the 8 ``walk_rlast`` distances from the first that gives flag [0] and ``ABORT`` at ``data_ar`` 1 to 4
+   * - Run formation of 400 entries at read latencies of 5, 20, 57 and 200 cycles, B after 10 cycles
+     - ``PREEMPT`` and ``ABORT`` at 140 doorbell distances from twice the read latency plus 20, with the limit of ``resume-end-rf-timing``
+
+A resume whose own checkpoint write fails is left open by the interface
+specification (``ckpt-failed-burst`` in ``dv/known_issues.txt``). The
+probe plans its record with flags 0 and ``ckpt_lost``, as the other cases of
+failed checkpoint writes do, so these steps show what the block does rather
+than the rule of this section.
 
 Random soak
 ~~~~~~~~~~~

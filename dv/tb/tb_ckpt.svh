@@ -1164,7 +1164,8 @@
         stop.kind = tokens[2];
         stop.trigger = tokens[3];
         stop.value = parse_num(tokens[4], 1'b0, key);
-        if (stop.kind != "abort" && stop.kind != "preempt" && stop.kind != "reset")
+        if (stop.kind != "abort" && stop.kind != "preempt" && stop.kind != "both"
+            && stop.kind != "reset")
           fail_now($sformatf("job.txt: unknown stop '%s'", stop.kind));
         ckpt_plan[number].stops.push_back(stop);
       end
@@ -2102,13 +2103,17 @@
 
         // Release held output B responses together once the command is in
         if (stop.kind != "reset" && rules_exact(stop)) begin
-          rules_stop_write(attempt, stop, (stop.kind == "abort") ? 32'h2 : 32'h5);
+          rules_stop_write(attempt, stop, (stop.kind == "abort") ? 32'h2 :
+                           (stop.kind == "both") ? 32'h6 : 32'h5);
           b_hold_output = 1'b0;
         end else if (stop.kind == "abort") begin
           csr_write(REG_CTRL, 32'h2);
           b_hold_output = 1'b0;
         end else if (stop.kind == "preempt") begin
           csr_write(REG_CTRL, 32'h5);
+          b_hold_output = 1'b0;
+        end else if (stop.kind == "both") begin
+          csr_write(REG_CTRL, 32'h6);
           b_hold_output = 1'b0;
         end else begin
           apply_reset(1'b1);

@@ -21,6 +21,12 @@
     longint unsigned bytes;
   } scrub_t;
 
+  typedef struct {
+    string kind;
+    addr_t addr;
+    int unsigned value;
+  } rewalk_fault_t;
+
   // Settings from job.txt
   bit read_rules_on = 1'b0;
   bit stop_traffic_on = 1'b0;
@@ -28,11 +34,16 @@
   forbid_t forbid_windows[$];
   scrub_t scrubs[$];
   int unsigned bresp_jobs[addr_t];
+  ckpt_expect_t alt_outcomes[int][$];
+  rewalk_fault_t rewalk_faults[int][$];
 
   // Read-port state of the current attempt
   longint desc_ar_cycle = -1;
   longint table_rlast_cycle = -1;
+  longint walk_rlast_cycle = -1;
   bit table_burst[128];
+  bit table_end_burst[128];
+  int rules_attempt = -1;
   bit reads_closed = 1'b0;
   longint stop_rise_cycle = -1;
   bit stop_before = 1'b0;
@@ -74,6 +85,13 @@
     return in_range(addr, table_addr, RUN_TABLE_ENTRY_BYTES * 64'(original_desc[47:32]));
   endfunction
 
+  // A run-table burst that holds the last entry of the table
+  function automatic bit table_end_read(addr_t addr, logic [7:0] len);
+    addr_t last = addr_t'(original_desc[127:64])
+        + 48'(RUN_TABLE_ENTRY_BYTES * (64'(original_desc[47:32]) - 1));
+    return table_read(addr) && in_range(last, addr, 64 * (longint'(len) + 1));
+  endfunction
+
   // A read that is neither a descriptor, the loaded checkpoint nor the run table reads run data
   function automatic bit data_read(addr_t addr);
     return !sq_read(addr) && !table_read(addr) && !(load_hi != load_lo && addr >= load_lo
@@ -113,6 +131,28 @@
         if (scrub.job == 0) fail_now("job.txt: 'scrub_before' names a job after the first");
         scrubs.push_back(scrub);
       end
+      "ckpt_expect_alt": begin
+        ckpt_expect_t outcome;
+        need_args(tokens, 7, line);
+        outcome.given = 1'b1;
+        outcome.status = 32'(parse_num(tokens[2], 1'b0, key));
+        outcome.unit = 32'(parse_num(tokens[3], 1'b0, key));
+        outcome.code = 32'(parse_num(tokens[4], 1'b0, key));
+        outcome.run = 32'(parse_num(tokens[5], 1'b0, key));
+        outcome.offset = 32'(parse_num(tokens[6], 1'b0, key));
+        outcome.flags = 32'(parse_num(tokens[7], 1'b0, key));
+        alt_outcomes[32'(parse_num(tokens[1], 1'b0, key))].push_back(outcome);
+      end
+      "rewalk_fault": begin
+        rewalk_fault_t fault;
+        need_args(tokens, 4, line);
+        fault.kind  = tokens[2];
+        fault.addr  = 48'(parse_num(tokens[3], 1'b1, key));
+        fault.value = 32'(parse_num(tokens[4], 1'b0, key));
+        if (fault.kind != "rd_decerr" && fault.kind != "rd_slverr" && fault.kind != "rd_noresp")
+          fail_now($sformatf("job.txt: unknown run-table fault '%s'", fault.kind));
+        rewalk_faults[32'(parse_num(tokens[1], 1'b0, key))].push_back(fault);
+      end
       "wr_bresp_jobs": begin
         addr_t addr;
         need_args(tokens, 3, line);
@@ -147,6 +187,7 @@
       stop_before = u_dut.job_link.stop;
       if (m_axi_rd_arvalid && m_axi_rd_arready) begin
         table_burst[m_axi_rd_arid] = table_read(m_axi_rd_araddr);
+        table_end_burst[m_axi_rd_arid] = table_end_read(m_axi_rd_araddr, m_axi_rd_arlen);
         if (sq_read(m_axi_rd_araddr) && desc_ar_cycle < 0) desc_ar_cycle = longint'(cycle);
         if ((ckpt_mode || soak_mode) && data_read(m_axi_rd_araddr)) begin
           data_ars++;
@@ -184,6 +225,11 @@
       if (m_axi_rd_rvalid && m_axi_rd_rready && m_axi_rd_rlast && table_burst[m_axi_rd_rid]
           && table_rlast_cycle < 0)
         table_rlast_cycle = longint'(cycle);
+      if (m_axi_rd_rvalid && m_axi_rd_rready && m_axi_rd_rlast && table_end_burst[m_axi_rd_rid]
+          && m_axi_rd_rresp == RESP_OKAY && walk_rlast_cycle < 0) begin
+        walk_rlast_cycle = longint'(cycle);
+        rewalk_arm();
+      end
       if (m_axi_wr_awvalid && m_axi_wr_awready && u_dut.u_write_mgr.aw_record
           && record_write(m_axi_wr_awaddr))
         reads_closed = 1'b1;
@@ -223,10 +269,42 @@
     end
   end
 
+  // Arm the attempt's run-table faults for the walk after the start. The
+  // read model counts attempts per address, so the count is cleared to make
+  // the next read of the address its first.
+  function automatic void rewalk_arm();
+    if (!rewalk_faults.exists(rules_attempt)) return;
+    foreach (rewalk_faults[rules_attempt][i]) begin
+      rewalk_fault_t fault = rewalk_faults[rules_attempt][i];
+      u_rd_mem.attempt_count.delete(fault.addr);
+      case (fault.kind)
+        "rd_decerr": rd_decerr_addr[fault.addr] = 1'b1;
+        "rd_slverr": rd_slverr_attempts[fault.addr] = fault.value;
+        default: rd_noresp_addr[fault.addr] = 1'b1;
+      endcase
+      progress($sformatf("job %0d: %s armed at %h once the check walk has passed", rules_attempt,
+                         fault.kind, fault.addr));
+    end
+  endfunction
+
+  function automatic void rewalk_disarm();
+    if (!rewalk_faults.exists(rules_attempt)) return;
+    foreach (rewalk_faults[rules_attempt][i]) begin
+      addr_t addr = rewalk_faults[rules_attempt][i].addr;
+      rd_decerr_addr.delete(addr);
+      rd_slverr_attempts.delete(addr);
+      rd_noresp_addr.delete(addr);
+      u_rd_mem.attempt_count.delete(addr);
+    end
+  endfunction
+
   // Clear the attempt's read state before its doorbell
   function automatic void rules_open();
+    rewalk_disarm();
+    rules_attempt++;
     desc_ar_cycle = -1;
     table_rlast_cycle = -1;
+    walk_rlast_cycle = -1;
     stop_rise_cycle = -1;
     reads_closed = 1'b0;
     data_ars = 0;
@@ -254,6 +332,8 @@
       "desc_ar": due = desc_ar_cycle >= 0 && longint'(cycle) - desc_ar_cycle >= longint'(stop.value);
       "table_rlast":
       due = table_rlast_cycle >= 0 && longint'(cycle) - table_rlast_cycle >= longint'(stop.value);
+      "walk_rlast":
+      due = walk_rlast_cycle >= 0 && longint'(cycle) - walk_rlast_cycle >= longint'(stop.value);
       "data_ars": due = data_ars >= stop.value;
       "data_ar":
       due = data_ar_cycle.size() > 0 && longint'(cycle) - data_ar_cycle[0] >= longint'(stop.value);
@@ -263,13 +343,15 @@
   endfunction
 
   function automatic bit rules_exact(ckpt_stop_t stop);
-    return stop.trigger == "desc_ar" || stop.trigger == "table_rlast" || stop.trigger == "data_ar";
+    return stop.trigger == "desc_ar" || stop.trigger == "table_rlast" || stop.trigger == "data_ar"
+        || stop.trigger == "walk_rlast";
   endfunction
 
   // Write CTRL with AW and W together, so the handshake lands in the planned cycle
   task automatic rules_stop_write(int attempt, ckpt_stop_t stop, logic [31:0] value);
     longint base = (stop.trigger == "desc_ar") ? desc_ar_cycle :
-        (stop.trigger == "data_ar") ? data_ar_cycle[0] : table_rlast_cycle;
+        (stop.trigger == "data_ar") ? data_ar_cycle[0] :
+        (stop.trigger == "walk_rlast") ? walk_rlast_cycle : table_rlast_cycle;
     longint distance;
     u_axil.write(REG_CTRL, value);
     distance = longint'(u_axil.write_accept_cycle) - base;
@@ -287,6 +369,21 @@
       progress($sformatf("job %0d: record flags %0d, the planned alternative", attempt,
                          record.flags));
       outcome.flags = alt_flags[attempt];
+    end
+    if (alt_outcomes.exists(attempt)) begin
+      foreach (alt_outcomes[attempt][i]) begin
+        ckpt_expect_t alt = alt_outcomes[attempt][i];
+        if (record.status == 8'(alt.status) && record.unit == 8'(alt.unit)
+            && record.code == 8'(alt.code) && record.run == alt.run
+            && record.offset == alt.offset && record.flags == 8'(alt.flags)) begin
+          progress($sformatf("job %0d: record is the planned alternative %0d", attempt, i));
+
+          // Take the error record of a planned failure off the final EQ_TAIL
+          if (outcome.status == 1 && alt.status != 1)
+            expect_eq_tail = (expect_eq_tail + (1 << eq_size) - 1) % (1 << eq_size);
+          return alt;
+        end
+      end
     end
     return outcome;
   endfunction
