@@ -1216,7 +1216,7 @@ them.
    * - ``resume_end_cmd_16``
      - A merge of 16 runs, reads after 200 cycles and B after 10. ``PREEMPT`` and ``ABORT`` 20 to 36, both commands 24 to 32 and ``PREEMPT`` 40 to 440 in steps of 40 cycles after ``walk_rlast``, which spans the start and the run-table read after it, and ``ABORT`` 1 to 3 cycles after ``data_ar``.
    * - ``resume_end_faults_4``
-     - A merge of 4 runs, reads after 20 cycles, B after 10 and ``TIMEOUT`` 680. On the run-table burst during the check walk: ``DECERR`` alone and with ``PREEMPT`` 1 to 8 cycles after its ``RLAST``, one ``SLVERR`` with ``ABORT`` and two with both commands 12 to 20 cycles after ``walk_rlast``, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` 14 to 58 in steps of 2, two ``SLVERR`` with ``ABORT`` 16 to 112 in steps of 8 cycles after ``walk_rlast``, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with both commands 14 to 27 cycles after ``data_ar``, two ``SLVERR`` with ``PREEMPT`` 1 to 49 in steps of 4, and no response. Faults during the walk must end the job with unit 2, code ``RD_DECERR``, ``RD_SLVERR`` or ``RD_TIMEOUT`` and flag [1], later faults with the same codes and flag [0], and a command that comes first with its own record.
+     - A merge of 4 runs, reads after 20 cycles, B after 10 and ``TIMEOUT`` 680. On the run-table burst during the check walk: ``DECERR`` alone and with ``PREEMPT`` 1 to 8 cycles after its ``RLAST``, one ``SLVERR`` with ``ABORT`` and two with both commands 12 to 20 cycles after ``walk_rlast``, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` 14 to 58 in steps of 2, two ``SLVERR`` with ``ABORT`` 16 to 112 in steps of 8 cycles after ``walk_rlast``, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with both commands 24 to 37 cycles after ``data_ar``, two ``SLVERR`` with ``PREEMPT`` 1 to 49 in steps of 4, and no response. Faults during the walk must end the job with unit 2, code ``RD_DECERR``, ``RD_SLVERR`` or ``RD_TIMEOUT`` and flag [1], later faults with the same codes and flag [0], and a command that comes first with its own record.
    * - ``resume_end_faults_16``
      - The steps of ``resume_end_faults_4`` for a merge of 16 runs, reads after 57 cycles, B after 60 and ``TIMEOUT`` 828, with the sweeps centred on distance 28
    * - ``resume_end_l12``
@@ -1291,7 +1291,7 @@ The whole probe
 ``make probe-resume-end`` writes a larger sweep of the same steps into
 ``build/resume-end-probe`` and runs it on the ``LEVELS`` 8 bench,
 ``PROBE_JOBS`` cases at a time (2 by default). It is not part of
-``make test``. It holds 176 cases with 21,876 merge jobs and 1,136
+``make test``. It holds 192 cases with 24,440 merge jobs and 1,136
 run-formation jobs, and a good resume follows every step.
 
 .. list-table::
@@ -1302,7 +1302,7 @@ run-formation jobs, and a good resume follows every step.
    * - Commands, for merges of 2, 3, 4 and 16 runs at read latencies of 5, 20, 57 and 200 cycles and B latencies of 1, 10 and 60 cycles
      - ``PREEMPT``, ``ABORT`` and both commands at every ``walk_rlast`` distance from 1 to 40, ``PREEMPT`` with B after 10 cycles on to twice the read latency plus 40, and each command 1 to 6 cycles after ``data_ar``
    * - Faults, for the same merges and read latencies, B after 10 cycles and ``TIMEOUT`` at four times the read latency plus 600
-     - On the check walk: ``DECERR`` alone and with ``PREEMPT`` or both 1 to 12 cycles after its ``RLAST``, one ``SLVERR`` with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two with ``ABORT`` at 1 to 40, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two ``SLVERR`` with ``ABORT`` at 1 to three times the read latency plus 60, one with ``PREEMPT`` at ``data_ar`` 1 to 7, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with ``PREEMPT`` or both at ``data_ar`` 1 to 12, two ``SLVERR`` with ``ABORT`` at 1 to twice the read latency plus 10, and no response.
+     - On the check walk: ``DECERR`` alone and with ``PREEMPT`` or both 1 to 12 cycles after its ``RLAST``, one ``SLVERR`` with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two with ``ABORT`` at 1 to 40, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two ``SLVERR`` with ``ABORT`` at 1 to three times the read latency plus 60, one with ``PREEMPT`` at ``data_ar`` 1 to 7, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with ``PREEMPT`` or both at ``data_ar`` 1 to the read latency plus 20, two ``SLVERR`` with ``ABORT`` at 1 to twice the read latency plus 10, and no response.
    * - The job's own checkpoint, for the same merges and read latencies
      - ``SLVERR`` on the B of the header of the checkpoint that a started resume writes, with ``PREEMPT`` at the 8 ``walk_rlast`` distances from the first that gives flag [0] and ``ABORT`` at ``data_ar`` 1 to 4
    * - Run formation of 400 entries at read latencies of 5, 20, 57 and 200 cycles, B after 10 cycles

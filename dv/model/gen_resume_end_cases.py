@@ -300,8 +300,6 @@ def fault_steps(rd_latency):
         (7, lambda plan: plan.rewalk_fault("rd_slverr", 1, "preempt", range(1, 8), "data_ar")),
         (2, lambda plan: (plan.rewalk_fault("rd_slverr", 3), plan.rewalk_fault("rd_noresp"))),
         (1, lambda plan: plan.chunk_fault("rd_decerr")),
-        (24, lambda plan: (plan.chunk_fault("rd_decerr", 0, "preempt", range(1, 13)),
-                           plan.chunk_fault("rd_decerr", 0, "both", range(1, 13)))),
         (1, lambda plan: plan.chunk_fault("rd_noresp")),
         (12, lambda plan: (plan.ckpt_fault("preempt", range(start[plan.runs],
                                                             start[plan.runs] + 8)),
@@ -320,6 +318,10 @@ def fault_steps(rd_latency):
     for part in pieces(chunk):
         steps.append((len(part), lambda plan, part=part:
                       plan.chunk_fault("rd_slverr", 2, "abort", part)))
+    for part in pieces(range(1, rd_latency + 21), 50):
+        steps.append((2 * len(part), lambda plan, part=part: (
+            plan.chunk_fault("rd_decerr", 0, "preempt", part),
+            plan.chunk_fault("rd_decerr", 0, "both", part))))
     return steps
 
 
@@ -379,7 +381,7 @@ def faults(name, seed, runs, rd_latency, b_latency):
     plan.rewalk_fault("rd_noresp")
     plan.good()
     plan.chunk_fault("rd_decerr")
-    plan.chunk_fault("rd_decerr", 0, "both", range(max(1, rd_latency - 6), rd_latency + 8))
+    plan.chunk_fault("rd_decerr", 0, "both", range(rd_latency + 4, rd_latency + 18))
     plan.chunk_fault("rd_slverr", 2, "preempt", range(1, 2 * rd_latency + 11, 4))
     plan.chunk_fault("rd_noresp")
     return plan.finish()
