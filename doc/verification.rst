@@ -1229,9 +1229,8 @@ bench, and ``make test-top-resume_end_l12`` runs ``resume_end_l12`` on the
 ``LEVELS`` 12 bench. ``make test-model-resume-end`` writes the cases again,
 compares them with the committed files and cross-checks the merges with
 NumPy. The times below were measured one target at a time with the benches
-already built, on a machine of 8 cores that ran three other simulations and
-the builds of other worktrees at the same time, so the wall times are about
-twice the CPU times.
+already built, on a machine of 8 cores shared with other simulations and
+builds, so the wall times are up to about twice the CPU times.
 
 .. list-table::
    :header-rows: 1
@@ -1262,12 +1261,12 @@ twice the CPU times.
      - 11.5
    * - ``test-top-l8-resume_end_faults_4``
      - 101
-     - 23.6
-     - 10.5
+     - 11.9
+     - 11.9
    * - ``test-top-l8-resume_end_faults_16``
      - 152
-     - 49.4
-     - 22.2
+     - 25.1
+     - 25.0
    * - ``test-top-l8-resume_end_l12``
      - 24
      - 5.0
@@ -1282,8 +1281,8 @@ twice the CPU times.
      - 47.7
    * - The ten targets together
      - 568
-     - 266.4
-     - 119.1
+     - 230.4
+     - 123.3
 
 The whole probe
 ^^^^^^^^^^^^^^^
@@ -1291,7 +1290,7 @@ The whole probe
 ``make probe-resume-end`` writes a larger sweep of the same steps into
 ``build/resume-end-probe`` and runs it on the ``LEVELS`` 8 bench,
 ``PROBE_JOBS`` cases at a time (2 by default). It is not part of
-``make test``. It holds 192 cases with 24,440 merge jobs and 1,136
+``make test``. It holds 176 cases with 21,876 merge jobs and 1,136
 run-formation jobs, and a good resume follows every step.
 
 .. list-table::
@@ -1302,11 +1301,24 @@ run-formation jobs, and a good resume follows every step.
    * - Commands, for merges of 2, 3, 4 and 16 runs at read latencies of 5, 20, 57 and 200 cycles and B latencies of 1, 10 and 60 cycles
      - ``PREEMPT``, ``ABORT`` and both commands at every ``walk_rlast`` distance from 1 to 40, ``PREEMPT`` with B after 10 cycles on to twice the read latency plus 40, and each command 1 to 6 cycles after ``data_ar``
    * - Faults, for the same merges and read latencies, B after 10 cycles and ``TIMEOUT`` at four times the read latency plus 600
-     - On the check walk: ``DECERR`` alone and with ``PREEMPT`` or both 1 to 12 cycles after its ``RLAST``, one ``SLVERR`` with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two with ``ABORT`` at 1 to 40, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two ``SLVERR`` with ``ABORT`` at 1 to three times the read latency plus 60, one with ``PREEMPT`` at ``data_ar`` 1 to 7, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with ``PREEMPT`` or both at ``data_ar`` 1 to the read latency plus 20, two ``SLVERR`` with ``ABORT`` at 1 to twice the read latency plus 10, and no response.
+     - On the check walk: ``DECERR`` alone and with ``PREEMPT`` or both 1 to 12 cycles after its ``RLAST``, one ``SLVERR`` with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two with ``ABORT`` at 1 to 40, three ``SLVERR`` and no response. On the run-table read after the start: ``DECERR`` alone and with ``PREEMPT`` at ``walk_rlast`` 1 to the read latency plus 40, two ``SLVERR`` with ``ABORT`` at 1 to three times the read latency plus 60, one with ``PREEMPT`` at ``data_ar`` 1 to 7, three ``SLVERR`` and no response. On chunk 0 of run 0: ``DECERR`` alone and with ``PREEMPT`` or both at ``data_ar`` 1 to 12, two ``SLVERR`` with ``ABORT`` at 1 to twice the read latency plus 10, and no response.
    * - The job's own checkpoint, for the same merges and read latencies
      - ``SLVERR`` on the B of the header of the checkpoint that a started resume writes, with ``PREEMPT`` at the 8 ``walk_rlast`` distances from the first that gives flag [0] and ``ABORT`` at ``data_ar`` 1 to 4
    * - Run formation of 400 entries at read latencies of 5, 20, 57 and 200 cycles, B after 10 cycles
      - ``PREEMPT`` and ``ABORT`` at 140 doorbell distances from twice the read latency plus 20, with the limit of ``resume-end-rf-timing``
+
+In a run of ``make probe-resume-end`` every case passed. Every record
+outside the steps of the job's own checkpoint named a checkpoint that
+stands, and each command sweep gave flag [1] below the
+distance in the table above and flag [0] from it on, at every read and B
+latency. A ``DECERR`` on the check walk lost to a command written
+1 to 3 cycles after its ``RLAST`` and won from 4 cycles on. A ``DECERR`` on
+the run-table read after the start won over a ``PREEMPT`` from 10 cycles
+after the start plus the read latency for merges of 2 to 4 runs. Within 1 to
+12 cycles of ``data_ar`` a command always came before a ``DECERR`` on the
+first chunk, so the fault cases reach that race further on. The fault wins
+from ``data_ar`` 32 at a read latency of 20 cycles and from 69 at 57
+(``make test-top-l8-resume_end_faults_4`` and ``_faults_16``).
 
 A resume whose own checkpoint write fails is left open by the interface
 specification (``ckpt-failed-burst`` in ``dv/known_issues.txt``). The

@@ -300,6 +300,8 @@ def fault_steps(rd_latency):
         (7, lambda plan: plan.rewalk_fault("rd_slverr", 1, "preempt", range(1, 8), "data_ar")),
         (2, lambda plan: (plan.rewalk_fault("rd_slverr", 3), plan.rewalk_fault("rd_noresp"))),
         (1, lambda plan: plan.chunk_fault("rd_decerr")),
+        (24, lambda plan: (plan.chunk_fault("rd_decerr", 0, "preempt", range(1, 13)),
+                           plan.chunk_fault("rd_decerr", 0, "both", range(1, 13)))),
         (1, lambda plan: plan.chunk_fault("rd_noresp")),
         (12, lambda plan: (plan.ckpt_fault("preempt", range(start[plan.runs],
                                                             start[plan.runs] + 8)),
@@ -318,10 +320,6 @@ def fault_steps(rd_latency):
     for part in pieces(chunk):
         steps.append((len(part), lambda plan, part=part:
                       plan.chunk_fault("rd_slverr", 2, "abort", part)))
-    for part in pieces(range(1, rd_latency + 21), 50):
-        steps.append((2 * len(part), lambda plan, part=part: (
-            plan.chunk_fault("rd_decerr", 0, "preempt", part),
-            plan.chunk_fault("rd_decerr", 0, "both", part))))
     return steps
 
 
