@@ -1312,7 +1312,11 @@ Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
 The latest full-size run (``make synth JOBS=2``) is the fifth attempt at
-closing timing in the RTL, on the current RTL with the reset distribution.
+closing timing in the RTL, on the RTL of commit ``d3a6f90`` with the reset
+distribution. The RTL has changed since only in how the job engine sets its
+record flags and ``CKPT_INFO.STANDS`` (a few gates inside ``job_engine``,
+which was synthesized and laid out again on its own), and the full-size
+run was not repeated.
 It shared the machine with two unit layouts and test builds, took 1 hour 20
 minutes in Yosys with a peak of 5.1 GB and 7 minutes in OpenSTA, and holds
 1,781,116 cells, 249,257 flip-flops and 3,327 macros. No endpoint fails at
