@@ -1072,8 +1072,12 @@ writes the cases that use them (``make cases-job-faults``).
      - In a plan, no AR may be accepted from the first record AW of a job until the next doorbell, and the testbench waits 300 cycles after each record to see one. A job whose record must carry flag [1] may read nothing but its descriptor slot, the checkpoint it loads and the run table. In any other job, no chunk read may be presented 1 or more cycles after ``job.stop`` rises.
    * - ``check_stop_traffic 1``
      - In a plan, this rule of ``check_reads`` also holds for every other AR, because ``ARVALID`` comes from a flop and only an AR loaded before the stop can appear in the first cycle of ``job.stop``. No AW may be accepted from the completion record AW of a job until the next doorbell. After each stopped job the testbench prints the cycles from the ``CTRL`` write to ``job.stop`` and the ARs accepted after it.
+   * - ``check_resume_flags 1``
+     - In a plan, the record of every resume that is stopped or fails must carry flag [0] or flag [1], unless its own descriptor failed ``DESC_BAD``. ``CKPT_INFO.STANDS``, read once the block is idle and before the next doorbell, must equal record flag [1].
    * - ``ckpt_flags_alt <job> <flags>``
      - The record may carry these flags instead of the planned ones, and is then judged as if they were planned
+   * - ``ckpt_chunk_read <job>``
+     - The job must issue at least one chunk read, which shows that a sweep of stops reaches past the job's first chunk read
    * - ``forbid_ar <job> <lo> <hi>``
      - Outside a plan, no AR in ``lo`` to ``hi`` (hex, ``hi`` excluded) between the descriptor AR of the job in that submission order and the next descriptor AR
    * - ``scrub_before <job> <addr> <bytes>``
@@ -1088,6 +1092,8 @@ writes the cases that use them (``make cases-job-faults``).
      - Fires when
    * - ``desc_ar <n>``
      - n cycles have passed since the AR handshake of the job's descriptor
+   * - ``table_ar <n>``
+     - n cycles have passed since the AR handshake of the job's first run-table read
    * - ``table_rlast <n>``
      - n cycles have passed since the ``RLAST`` of the job's first run-table read
    * - ``data_ars <n>``
@@ -1095,7 +1101,7 @@ writes the cases that use them (``make cases-job-faults``).
    * - ``data_ar <n>``
      - n cycles have passed since the AR handshake of the job's first read outside its descriptor slot, the loaded checkpoint and the run table
 
-With ``desc_ar``, ``table_rlast`` and ``data_ar`` the testbench raises AW and W of the
+With ``desc_ar``, ``table_ar``, ``table_rlast`` and ``data_ar`` the testbench raises AW and W of the
 ``CTRL`` write together, and the handshake must come exactly n cycles after
 the event. Otherwise the job fails its check.
 
@@ -1110,6 +1116,10 @@ the event. Otherwise the job fails its check.
      - A merge of 8 or 12 runs is preempted, and two resumes find a nonzero reserved word in run-table entry 1. Each must fail with ``RUN_BAD``, run 1 and flag [1], issue no chunk read and read nothing after its records.
    * - ``resume_walk_abort``, ``resume_walk_preempt``
      - A merge of 8 runs with one key throughout is preempted at its first chunk read. Reads answer 21 to 42 cycles after AR and B responses 25 cycles after the last W. Nine resumes take the command 4 to 12 cycles after the last R beat of their run-table walk. A resume stopped before its walk passed carries flag [1] and reads no run data, one that started carries flag [0] and presents no chunk read after ``job.stop``, and none reads after its records.
+   * - ``resume_start_abort_4``, ``resume_start_preempt_4``
+     - A merge of 4 runs of 130 entries of 16 bytes in total, with an unsigned 4-byte and a 2-byte key column, is preempted once its first 4 chunk reads are accepted. Reads answer 20 cycles after AR with one beat per cycle, and B responses come 10 cycles after the last W. The run table fits one beat, so its ``RLAST`` comes 20 cycles after its AR. Eighty-six resumes of the latest checkpoint follow, each stopped by ``ABORT`` (``_abort_``) or ``PREEMPT`` (``_preempt_``) one cycle later than the one before: 15 to 20 cycles after the AR of the run-table walk, then 1 to 80 cycles after its ``RLAST``. A resume stopped before its walk has passed must carry flag [1] and read no run data. Every later one must carry flag [0] or flag [1], with ``CKPT_INFO.STANDS`` equal to flag [1] (``check_resume_flags``), and must present no chunk read after ``job.stop``. When flag [0] is set, the next resume loads the checkpoint that the job wrote. The last stopped resume must have issued a chunk read (``ckpt_chunk_read``), and the last resume must give the uninterrupted output. The ``check_stop_traffic`` rules are not applied, because ``job.stop`` does not rise for a resume that ends without ``job.start``. In ``make test-top-resume_start_abort_4`` and ``make test-top-l8-resume_start_abort_4`` a command 16 or more cycles after the ``RLAST`` finds the job started, and the first chunk AR comes 64 cycles after the ``RLAST``.
+   * - ``resume_start_abort_3``, ``resume_start_preempt_3``
+     - As ``resume_start_abort_4``, with a merge of 3 runs of 130 entries in total, preempted once its first 3 chunk reads are accepted. In ``make test-top-resume_start_abort_3`` and ``make test-top-l8-resume_start_abort_3`` the job is started for a command 15 or more cycles after the ``RLAST``, and the first chunk AR comes 63 cycles after it.
    * - ``resume_chunk_early_a``, ``resume_chunk_early_b``, ``resume_chunk_late``
      - A merge of 200 runs of 8 to 24 entries of 16 bytes is preempted once a fifth of its output is written. Reads answer 20 to 40 cycles after AR, ``ARREADY`` is high 80% of the time and B responses come 10 cycles after the last W. Each resume loads the latest checkpoint, passes its check and takes ``ABORT`` and ``PREEMPT`` in turn, 1 to 20 (``_a``) or 21 to 40 (``_b``) cycles after the AR handshake of its first chunk read, or 50 to 350 cycles after it and once its output reaches 50, 65 and 80% of the stream (``_late``). Each must end aborted or preempted with flag [0] and a checkpoint that holds a prefix of the model's order, with the record totals equal to the checkpoint's. The ``check_stop_traffic`` rules apply, and the last resume must give the uninterrupted output.
    * - ``rf_table_slverr``

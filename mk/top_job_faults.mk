@@ -2,12 +2,17 @@
 
 JOB_FAULT_GEN := $(MODEL_DIR)/gen_job_fault_cases.py
 JOB_FAULT_CASES := resume_desc_abort resume_desc_preempt resume_run_bad_8 resume_run_bad_12 \
-  resume_walk_abort resume_walk_preempt resume_chunk_early_a resume_chunk_early_b resume_chunk_late \
+  resume_walk_abort resume_walk_preempt resume_start_abort_4 resume_start_preempt_4 resume_start_abort_3 \
+  resume_start_preempt_3 resume_chunk_early_a resume_chunk_early_b resume_chunk_late \
   rf_table_slverr rf_table_decerr wr_fault_offsets wr_fault_ckpt wr_fault_records
 
 $(TB_OK): dv/tb/tb_job_rules.svh
 
 TEST_TARGETS += test-model-job-faults
+
+# Each stop sweep at LEVELS 12 loads the full checkpoint 86 times and takes about three minutes
+TEST_FIRST += test-top-resume_start_preempt_3 test-top-resume_start_abort_3 \
+  test-top-resume_start_preempt_4 test-top-resume_start_abort_4
 
 .PHONY: cases-job-faults test-model-job-faults
 

@@ -4,7 +4,8 @@ TB_L8_DIR := $(BUILD)/tb-l8
 TB_L8_BIN := $(TB_L8_DIR)/tb_top
 TB_L8_OK := $(TB_L8_DIR)/tb_top.ok
 TB_L8_CASES := resume_chunk_early_a resume_chunk_early_b resume_chunk_late resume_walk_abort \
-  resume_walk_preempt resume_run_bad_8 resume_run_bad_12 resume_desc_abort resume_desc_preempt
+  resume_walk_preempt resume_run_bad_8 resume_run_bad_12 resume_desc_abort resume_desc_preempt \
+  resume_start_abort_4 resume_start_preempt_4 resume_start_abort_3 resume_start_preempt_3
 TB_L8_TARGETS := $(addprefix test-top-l8-,$(TB_L8_CASES))
 
 # A run at LEVELS 8 takes a few seconds, so every case runs with several seeds of the memory model

@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 # Resume, run-table and write fault case generator
 
+import dataclasses
 import os
 
 from gen_cases import DATA_STRIDE, random_runs, tagged_run, u64_key, unsorted_entries, write_cases
 from gen_ckpt import AREA_B_OFFSET, FULL, GOOD_RECORD, Arm, Attempt, CkptCase, failed, stopped
 from gen_runform_cases import RunformCase
-from keynorm import UNSIGNED, Column
+from keynorm import BYTES, UNSIGNED, Column
 from model import (CKPT_LAST_PAIR, CKPT_VALID, FAILED, MASK64, OUT_BURST, RECORD_CKPT_STANDS,
                    RECORD_CKPT_WRITTEN, RUN_BAD, RUN_ENTRY_BYTES, TILE_ENTRIES, UNIT_JOB,
                    UNIT_WRITE, WR_RESP, WR_TIMEOUT, Checkpoint, Fault, burst_first_entry,
@@ -101,6 +102,54 @@ def case_walk_stop(name, seed, kind):
                            "42 cycles after AR. A resume stopped before its walk passed must "
                            "read no run data, one stopped after its start no chunk presented "
                            "after job.stop, and none may read after its records" % kind.upper())
+    return plan
+
+
+# Resume stopped around the end of its check and its start
+
+SWEEP_ENTRIES = 130
+SWEEP_LATENCY = 20
+SWEEP_BEFORE = range(15, SWEEP_LATENCY + 1)
+SWEEP_AFTER = range(1, 81)
+
+
+def case_start_stop(name, seed, kind, runs):
+    plan = CkptCase(name, seed)
+
+    # Give every resume its own submission and completion slot
+    plan.case.rings = dataclasses.replace(plan.case.rings, sq_size=7, cq_size=7)
+    cols = [Column(0, UNSIGNED, 4), Column(4, BYTES, 2)]
+    lengths = [SWEEP_ENTRIES // runs + plan.rng.randint(-8, 8) for _ in range(runs - 1)]
+    lengths.append(SWEEP_ENTRIES - sum(lengths))
+    plan.merge(random_runs(plan.rng, lengths, 0, cols), 0, cols)
+    plan.case.settings.update(rd_latency=SWEEP_LATENCY, b_latency=10)
+    plan.case.checks += ["check_reads 1", "check_resume_flags 1"]
+    plan.add(Attempt(stopped("preempt"), stops=[("preempt", "data_ars", runs)]))
+
+    # The run table fits one beat, so its RLAST comes 20 cycles after its AR. A CTRL write
+    # lands at least one cycle after the RLAST it waits for, so the beat's own cycle is
+    # taken from the AR.
+    for distance in SWEEP_BEFORE:
+        plan.add(Attempt(stopped(kind, RECORD_CKPT_STANDS), stops=[(kind, "table_ar", distance)]))
+    for distance in SWEEP_AFTER:
+        plan.case.checks.append("ckpt_flags_alt %d %d" % (len(plan.attempts),
+                                                         RECORD_CKPT_WRITTEN))
+        plan.add(Attempt(stopped(kind, RECORD_CKPT_STANDS),
+                         stops=[(kind, "table_rlast", distance)]))
+    plan.case.checks.append("ckpt_chunk_read %d" % (len(plan.attempts) - 1))
+    plan.add(Attempt(GOOD_RECORD))
+    plan.case.notes.append("a merge of %d runs of %s entries of 16 bytes with two key columns is "
+                           "preempted at its first chunk reads, then %d resumes of the latest "
+                           "checkpoint take CTRL %s %d to %d cycles after the AR of their "
+                           "run-table walk and %d to %d cycles after its last R beat, with reads "
+                           "answered %d cycles after AR and B 10 cycles after the last W. Each "
+                           "record must carry flag [0] or flag [1], CKPT_INFO.STANDS must equal "
+                           "flag [1], the last stopped resume must have issued a chunk read, and "
+                           "the last resume gives the uninterrupted output"
+                           % (runs, "+".join(str(length) for length in lengths),
+                              len(SWEEP_BEFORE) + len(SWEEP_AFTER), kind.upper(),
+                              SWEEP_BEFORE[0], SWEEP_BEFORE[-1], SWEEP_AFTER[0],
+                              SWEEP_AFTER[-1], SWEEP_LATENCY))
     return plan
 
 
@@ -341,6 +390,10 @@ CASES = {
     "resume_run_bad_12": lambda name: case_run_bad(name, 904, 12),
     "resume_walk_abort": lambda name: case_walk_stop(name, 905, "abort"),
     "resume_walk_preempt": lambda name: case_walk_stop(name, 906, "preempt"),
+    "resume_start_abort_4": lambda name: case_start_stop(name, 913, "abort", 4),
+    "resume_start_preempt_4": lambda name: case_start_stop(name, 914, "preempt", 4),
+    "resume_start_abort_3": lambda name: case_start_stop(name, 915, "abort", 3),
+    "resume_start_preempt_3": lambda name: case_start_stop(name, 916, "preempt", 3),
     "resume_chunk_early_a": lambda name: case_chunk_early(name, 909, 1, 20),
     "resume_chunk_early_b": lambda name: case_chunk_early(name, 909, 21, 40),
     "resume_chunk_late": lambda name: case_chunk_late(name, 910),

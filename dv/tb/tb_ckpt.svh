@@ -2211,6 +2211,7 @@
       end
       csr_expect(REG_EQ_TAIL, eq_index % (1 << eq_size), "EQ_TAIL");
       csr_read(REG_CKPT_INFO, info);
+      rules_resume_flags(attempt, fresh, record, info);
       if (info[1:0] !== record.flags[1:0])
         error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info, record.flags
               ));

@@ -24,13 +24,16 @@
   // Settings from job.txt
   bit read_rules_on = 1'b0;
   bit stop_traffic_on = 1'b0;
+  bit resume_flags_on = 1'b0;
   int unsigned alt_flags[int];
+  bit chunk_read_jobs[int];
   forbid_t forbid_windows[$];
   scrub_t scrubs[$];
   int unsigned bresp_jobs[addr_t];
 
   // Read-port state of the current attempt
   longint desc_ar_cycle = -1;
+  longint table_ar_cycle = -1;
   longint table_rlast_cycle = -1;
   bit table_burst[128];
   bit reads_closed = 1'b0;
@@ -92,9 +95,17 @@
         need_args(tokens, 1, line);
         stop_traffic_on = parse_num(tokens[1], 1'b0, key) != 0;
       end
+      "check_resume_flags": begin
+        need_args(tokens, 1, line);
+        resume_flags_on = parse_num(tokens[1], 1'b0, key) != 0;
+      end
       "ckpt_flags_alt": begin
         need_args(tokens, 2, line);
         alt_flags[32'(parse_num(tokens[1], 1'b0, key))] = 32'(parse_num(tokens[2], 1'b0, key));
+      end
+      "ckpt_chunk_read": begin
+        need_args(tokens, 1, line);
+        chunk_read_jobs[32'(parse_num(tokens[1], 1'b0, key))] = 1'b1;
       end
       "forbid_ar": begin
         forbid_t window;
@@ -148,6 +159,7 @@
       if (m_axi_rd_arvalid && m_axi_rd_arready) begin
         table_burst[m_axi_rd_arid] = table_read(m_axi_rd_araddr);
         if (sq_read(m_axi_rd_araddr) && desc_ar_cycle < 0) desc_ar_cycle = longint'(cycle);
+        if (table_read(m_axi_rd_araddr) && table_ar_cycle < 0) table_ar_cycle = longint'(cycle);
         if ((ckpt_mode || soak_mode) && data_read(m_axi_rd_araddr)) begin
           data_ars++;
           data_ar_addr.push_back(m_axi_rd_araddr);
@@ -226,6 +238,7 @@
   // Clear the attempt's read state before its doorbell
   function automatic void rules_open();
     desc_ar_cycle = -1;
+    table_ar_cycle = -1;
     table_rlast_cycle = -1;
     stop_rise_cycle = -1;
     reads_closed = 1'b0;
@@ -252,6 +265,7 @@
     due = 1'b0;
     case (stop.trigger)
       "desc_ar": due = desc_ar_cycle >= 0 && longint'(cycle) - desc_ar_cycle >= longint'(stop.value);
+      "table_ar": due = table_ar_cycle >= 0 && longint'(cycle) - table_ar_cycle >= longint'(stop.value);
       "table_rlast":
       due = table_rlast_cycle >= 0 && longint'(cycle) - table_rlast_cycle >= longint'(stop.value);
       "data_ars": due = data_ars >= stop.value;
@@ -263,13 +277,15 @@
   endfunction
 
   function automatic bit rules_exact(ckpt_stop_t stop);
-    return stop.trigger == "desc_ar" || stop.trigger == "table_rlast" || stop.trigger == "data_ar";
+    return stop.trigger == "desc_ar" || stop.trigger == "table_ar" || stop.trigger == "table_rlast"
+        || stop.trigger == "data_ar";
   endfunction
 
   // Write CTRL with AW and W together, so the handshake lands in the planned cycle
   task automatic rules_stop_write(int attempt, ckpt_stop_t stop, logic [31:0] value);
     longint base = (stop.trigger == "desc_ar") ? desc_ar_cycle :
-        (stop.trigger == "data_ar") ? data_ar_cycle[0] : table_rlast_cycle;
+        (stop.trigger == "data_ar") ? data_ar_cycle[0] :
+        (stop.trigger == "table_ar") ? table_ar_cycle : table_rlast_cycle;
     longint distance;
     u_axil.write(REG_CTRL, value);
     distance = longint'(u_axil.write_accept_cycle) - base;
@@ -289,6 +305,23 @@
       outcome.flags = alt_flags[attempt];
     end
     return outcome;
+  endfunction
+
+  // Check that a stopped or failed resume leaves a checkpoint that stands
+  function automatic void rules_resume_flags(int attempt, bit fresh, record_t record,
+                                             logic [31:0] info);
+    if (!resume_flags_on || fresh || record.status == 8'd0) return;
+
+    // Skip a resume whose own descriptor failed, because it is never marked as one
+    if (record.status == 8'd1 && record.unit == 8'd1 && record.code == 8'h01) return;
+    if (record.flags[1:0] == 2'b00)
+      error($sformatf("job %0d: resume record flags %0d, neither flag [0] nor flag [1] set",
+                      attempt, record.flags));
+    if (info[1] !== record.flags[1])
+      error($sformatf("job %0d: CKPT_INFO.STANDS %0d with record flag [1] %0d", attempt, info[1],
+                      record.flags[1]));
+    progress($sformatf("job %0d: resume record flags %0d, CKPT_INFO.STANDS %0d", attempt,
+                       record.flags, info[1]));
   endfunction
 
   // Judge the attempt's run-data reads once the port has been quiet after its records
@@ -321,6 +354,16 @@
     progress($sformatf(
              "job %0d: %0d chunk reads, %0d against the rules, %0d reads after the records",
              attempt, data_ar_addr.size(), bad, closed_ars));
+    if (chunk_read_jobs.exists(attempt) && data_ar_addr.size() == 0)
+      error($sformatf("job %0d: no chunk read, so the stops end before the job's first chunk read",
+                      attempt));
+
+    // Give the walk's timing at the read port
+    if (table_ar_cycle >= 0 && table_rlast_cycle >= 0)
+      progress($sformatf("job %0d: run-table RLAST %0d cycles after its AR, first chunk AR %s",
+                         attempt, table_rlast_cycle - table_ar_cycle, (data_ar_cycle.size() > 0) ?
+                         $sformatf("%0d cycles after the RLAST", data_ar_cycle[0] - table_rlast_cycle) :
+                         "not seen"));
     if (!stop_traffic_on || command_cycle < 0) return;
 
     // Give the stop as the ports see it
