@@ -30,7 +30,9 @@
   // Settings from job.txt
   bit read_rules_on = 1'b0;
   bit stop_traffic_on = 1'b0;
+  bit resume_flags_on = 1'b0;
   int unsigned alt_flags[int];
+  bit chunk_read_jobs[int];
   forbid_t forbid_windows[$];
   scrub_t scrubs[$];
   int unsigned bresp_jobs[addr_t];
@@ -39,6 +41,7 @@
 
   // Read-port state of the current attempt
   longint desc_ar_cycle = -1;
+  longint table_ar_cycle = -1;
   longint table_rlast_cycle = -1;
   longint walk_rlast_cycle = -1;
   bit table_burst[128];
@@ -110,9 +113,17 @@
         need_args(tokens, 1, line);
         stop_traffic_on = parse_num(tokens[1], 1'b0, key) != 0;
       end
+      "check_resume_flags": begin
+        need_args(tokens, 1, line);
+        resume_flags_on = parse_num(tokens[1], 1'b0, key) != 0;
+      end
       "ckpt_flags_alt": begin
         need_args(tokens, 2, line);
         alt_flags[32'(parse_num(tokens[1], 1'b0, key))] = 32'(parse_num(tokens[2], 1'b0, key));
+      end
+      "ckpt_chunk_read": begin
+        need_args(tokens, 1, line);
+        chunk_read_jobs[32'(parse_num(tokens[1], 1'b0, key))] = 1'b1;
       end
       "forbid_ar": begin
         forbid_t window;
@@ -189,6 +200,7 @@
         table_burst[m_axi_rd_arid] = table_read(m_axi_rd_araddr);
         table_end_burst[m_axi_rd_arid] = table_end_read(m_axi_rd_araddr, m_axi_rd_arlen);
         if (sq_read(m_axi_rd_araddr) && desc_ar_cycle < 0) desc_ar_cycle = longint'(cycle);
+        if (table_read(m_axi_rd_araddr) && table_ar_cycle < 0) table_ar_cycle = longint'(cycle);
         if ((ckpt_mode || soak_mode) && data_read(m_axi_rd_araddr)) begin
           data_ars++;
           data_ar_addr.push_back(m_axi_rd_araddr);
@@ -303,6 +315,7 @@
     rewalk_disarm();
     rules_attempt++;
     desc_ar_cycle = -1;
+    table_ar_cycle = -1;
     table_rlast_cycle = -1;
     walk_rlast_cycle = -1;
     stop_rise_cycle = -1;
@@ -330,6 +343,7 @@
     due = 1'b0;
     case (stop.trigger)
       "desc_ar": due = desc_ar_cycle >= 0 && longint'(cycle) - desc_ar_cycle >= longint'(stop.value);
+      "table_ar": due = table_ar_cycle >= 0 && longint'(cycle) - table_ar_cycle >= longint'(stop.value);
       "table_rlast":
       due = table_rlast_cycle >= 0 && longint'(cycle) - table_rlast_cycle >= longint'(stop.value);
       "walk_rlast":
@@ -343,15 +357,16 @@
   endfunction
 
   function automatic bit rules_exact(ckpt_stop_t stop);
-    return stop.trigger == "desc_ar" || stop.trigger == "table_rlast" || stop.trigger == "data_ar"
-        || stop.trigger == "walk_rlast";
+    return stop.trigger == "desc_ar" || stop.trigger == "table_ar" || stop.trigger == "table_rlast"
+        || stop.trigger == "data_ar" || stop.trigger == "walk_rlast";
   endfunction
 
   // Write CTRL with AW and W together, so the handshake lands in the planned cycle
   task automatic rules_stop_write(int attempt, ckpt_stop_t stop, logic [31:0] value);
     longint base = (stop.trigger == "desc_ar") ? desc_ar_cycle :
         (stop.trigger == "data_ar") ? data_ar_cycle[0] :
-        (stop.trigger == "walk_rlast") ? walk_rlast_cycle : table_rlast_cycle;
+        (stop.trigger == "walk_rlast") ? walk_rlast_cycle :
+        (stop.trigger == "table_ar") ? table_ar_cycle : table_rlast_cycle;
     longint distance;
     u_axil.write(REG_CTRL, value);
     distance = longint'(u_axil.write_accept_cycle) - base;
@@ -388,6 +403,23 @@
     return outcome;
   endfunction
 
+  // Check that a stopped or failed resume leaves a checkpoint that stands
+  function automatic void rules_resume_flags(int attempt, bit fresh, record_t record,
+                                             logic [31:0] info);
+    if (!resume_flags_on || fresh || record.status == 8'd0) return;
+
+    // Skip a resume whose own descriptor failed, because it is never marked as one
+    if (record.status == 8'd1 && record.unit == 8'd1 && record.code == 8'h01) return;
+    if (record.flags[1:0] == 2'b00)
+      error($sformatf("job %0d: resume record flags %0d, neither flag [0] nor flag [1] set",
+                      attempt, record.flags));
+    if (info[1] !== record.flags[1])
+      error($sformatf("job %0d: CKPT_INFO.STANDS %0d with record flag [1] %0d", attempt, info[1],
+                      record.flags[1]));
+    progress($sformatf("job %0d: resume record flags %0d, CKPT_INFO.STANDS %0d", attempt,
+                       record.flags, info[1]));
+  endfunction
+
   // Judge the attempt's run-data reads once the port has been quiet after its records
   task automatic rules_check(int attempt, record_t record, ckpt_expect_t outcome);
     if (!read_rules_on) return;
@@ -418,6 +450,16 @@
     progress($sformatf(
              "job %0d: %0d chunk reads, %0d against the rules, %0d reads after the records",
              attempt, data_ar_addr.size(), bad, closed_ars));
+    if (chunk_read_jobs.exists(attempt) && data_ar_addr.size() == 0)
+      error($sformatf("job %0d: no chunk read, so the stops end before the job's first chunk read",
+                      attempt));
+
+    // Give the walk's timing at the read port
+    if (table_ar_cycle >= 0 && table_rlast_cycle >= 0)
+      progress($sformatf("job %0d: run-table RLAST %0d cycles after its AR, first chunk AR %s",
+                         attempt, table_rlast_cycle - table_ar_cycle, (data_ar_cycle.size() > 0) ?
+                         $sformatf("%0d cycles after the RLAST", data_ar_cycle[0] - table_rlast_cycle) :
+                         "not seen"));
     if (!stop_traffic_on || command_cycle < 0) return;
 
     // Give the stop as the ports see it
