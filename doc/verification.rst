@@ -1290,7 +1290,7 @@ summary lines of the seeds' logs.
    * - ``make soak-top SOAK_LEVELS=12``
      - 1 to 24
      - 287
-     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 leaves ``CKPT_CYCLES`` above the budget after a fatal fault (``soak_l12_s18`` in ``dv/known_issues.txt``). 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
+     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 fails on ``CKPT_CYCLES`` 4,912 after a fatal fault, because the soak reads the register before the job engine has written the count of the judged job and so judges the preempted run formation before it. ``soak_l12_s18`` and ``rf-stop-sweep`` in ``dv/known_issues.txt`` give the cycles. 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
 
 Reset tests
 ~~~~~~~~~~~
