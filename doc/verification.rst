@@ -1459,7 +1459,9 @@ the log gives the number of checks, of checks with flag [1] and of skips. The
 read-port rules of ``check_reads`` are judged before each doorbell without
 the 300-cycle wait. A job whose fatal fault wrote a checkpoint must leave
 ``CKPT_CYCLES`` at most 4,096 when ``AWREADY`` and ``WREADY`` are always
-high, as in the memory model of the target. At the end, every job must have
+high, as in the memory model of the target. The register is read once
+``STATUS.BUSY`` has cleared, because the job engine writes the count a few
+cycles after the completion record's B. At the end, every job must have
 completed good in its last attempt, the ring indices, ``JOBS_DONE``,
 ``JOBS_FAILED``, ``CKPT_WRITTEN``, ``RD_DECERR`` and ``RD_TIMEOUT`` must
 follow the records, ``RD_STRAY`` must cover the stray beats, and memory must
@@ -1494,7 +1496,7 @@ summary lines of the seeds' logs.
    * - ``make soak-top SOAK_LEVELS=12``
      - 1 to 24
      - 287
-     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 fails on ``CKPT_CYCLES`` 4,912 after a fatal fault, because the soak reads the register before the job engine has written the count of the judged job and so judges the preempted run formation before it. ``soak_l12_s18`` and ``rf-stop-sweep`` in ``dv/known_issues.txt`` give the cycles. 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
+     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 failed on ``CKPT_CYCLES`` 4,912 after a fatal fault, because the soak then read the register right after the completion record's B, before the job engine had written the count of the judged job, and so judged the preempted run formation before it (``rf-stop-sweep`` in ``dv/known_issues.txt``). With the read moved after ``STATUS.BUSY`` clears, seeds 18, 1 and 2 pass (``make soak-top SOAK_LEVELS=12 SOAK_SEEDS="18 1 2"``), and the judged job counts 1,153 cycles. The other seeds were not run again. 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
 
 Reset tests
 ~~~~~~~~~~~

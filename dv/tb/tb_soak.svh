@@ -576,6 +576,10 @@
       // the memory model of the target. Slower AW or W acceptance only prints the count.
       if (record.status == 8'd1 && record.flags[0]) begin
         logic [31:0] counted;
+        logic [31:0] busy_status;
+
+        // Wait for idle, because the job's count is written a few cycles after its record's B
+        do csr_read(REG_STATUS, busy_status); while (busy_status[0]);
         csr_read(REG_CKPT_CYCLES, counted);
         if (aw_ready_pct < 100 || w_ready_pct < 100)
           progress($sformatf("job %0d: CKPT_CYCLES %0d with AWREADY %0d%% and WREADY %0d%%, not judged",
