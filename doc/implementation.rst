@@ -572,7 +572,7 @@ Flow settings
    * - Detailed placement
      - ``-max_displacement 2000`` in every stage that places cells, through ``syn/stage_hooks.tcl``
    * - Hold repair
-     - ``HOLD_SLACK_MARGIN = 10``, no limit on the share of hold buffers (``syn/stage_hooks.tcl``)
+     - ``HOLD_SLACK_MARGIN = 10`` (40 for ``job_engine``), no limit on the share of hold buffers (``syn/stage_hooks.tcl``)
 
 Repair and clock tree synthesis put repeaters and clock buffers on the
 straight line of a net, and between tightly packed macros the nearest free
@@ -1580,11 +1580,11 @@ on the same machine.
      - 57.5, 10.6 after global routing
      - not signed off after two attempts. The second, on the RTL with the run and offset of each burst, reached detailed routing after 44 minutes. Its first iteration left 9,961 violations at 16.6 GB (peak 17.3 GB), and it was stopped at 20 % of the second iteration to give the CI run the machine. The first attempt, on the RTL before that change, was stopped at 10 % of the first iteration for the same reason. The miss is listed as a known issue.
    * - ``job_engine``
-     - 37,747 with 5 macros
-     - global routing
-     - 79.1, 500.1 after global routing
-     - 32.1, 10.0 after global routing
-     - the third attempt, with the macro row of ``syn/job_engine_macros.tcl``, finished global routing without overflow in 33 minutes at 1.7 GB (``make pnr PNR_UNITS=job_engine PNR_TARGET=grt``). Detailed routing was not run, because the machine's memory was held by the detailed routing of ``out_write_mgr``. The first two attempts, with the macros placed by the flow in a corner, stopped in global routing on congestion (``GRT-0116``): 193 overflows at 30 % utilization and 65 at 20 % with ``PLACE_DENSITY=0.45``. The miss is listed as a known issue.
+     - 37,672 with 5 macros
+     - final report
+     - 114.7, 530.3
+     - 40.1, 6.4
+     - every release criterion met, all 56,281 nets routed, no DRC violation, every port constrained, on the RTL of commit ``1e3ccb8``. The first run on that RTL (``make pnr PNR_UNITS=job_engine`` with the 10 ps hold margin) routed every net without a DRC violation but missed BC hold by 19.3 ps on 25 endpoints, the write-address and data pins of the beat buffer macros, whose clock arrives 34 ps later after detailed routing of its net along the macro row. The run that met took that run's clock tree and ran global routing, repair and detailed routing again with ``HOLD_SLACK_MARGIN=40`` (2,792 hold buffers, 34 minutes), which ``syn/units.mk`` now sets for the unit. A whole ``make pnr PNR_UNITS=job_engine`` applies the 40 ps margin at clock tree synthesis too, and has not been run. Detailed routing took 60 minutes and 19.8 GB. Earlier attempts on older RTL stopped in global routing on congestion, with the macros placed by the flow in a corner, which ``syn/job_engine_macros.tcl`` replaced by a row across the core.
 
 The second table holds the runs on the same unit RTL with the earlier port
 constraints, which referred the inputs to a virtual clock with a fixed

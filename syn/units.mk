@@ -15,8 +15,10 @@ PNR_UNITS += job_engine
 job_engine_TOP := ibs_job_lint
 job_engine_PARAMS := LEVELS 8
 job_engine_EXTRA := dv/unit/job/ibs_job_lint.sv
-# 5,958 ports fill about 80 % of the die edge at 20 % utilization
-job_engine_FLOW := CORE_UTILIZATION=20 PLACE_DENSITY=0.45 \
+# 5,958 ports fill about 80 % of the die edge at 20 % utilization. Detailed
+# routing of the macro row's clock net takes up to 30 ps of BC hold, so hold
+# repair keeps a margin of 40 ps.
+job_engine_FLOW := CORE_UTILIZATION=20 PLACE_DENSITY=0.45 HOLD_SLACK_MARGIN=40 \
   MACRO_PLACEMENT_TCL=$(abspath syn/job_engine_macros.tcl)
 
 # The checkpoint manager is laid out as its commit queue, one lane of a count
