@@ -66,8 +66,8 @@ run that covers it, or says that none exists yet.
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
-     - No checkpoint is written before the loaded one has passed its check, and the records say the previous one stands.
-     - ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts), and ``test-top-ckpt_info`` (``CKPT_INFO.LOADING`` read throughout a load, ``WRITTEN`` kept until the next fetch and clear once the next job runs). ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]).
+     - No checkpoint is written before the loaded one has passed its check. Every resume that ends without writing a checkpoint of its own, also one stopped after its check and before its start, sets record flag [1] and ``CKPT_INFO.STANDS``.
+     - ``test-top-resume_start_abort_4``, ``_preempt_4``, ``_abort_3`` and ``_preempt_3`` (a stop at every cycle over the end of the check walk and the start), the ``test-top-l8-resume_end_*`` cases (commands and faults in that window), ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts), and ``test-top-ckpt_info`` (``CKPT_INFO.LOADING`` read throughout a load, ``WRITTEN`` kept until the next fetch and clear once the next job runs). ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major
