@@ -1658,6 +1658,18 @@ module tb_job;
     end
   endtask
 
+  // A merge of runs runs with two key columns and its checkpoint in area, with the control
+  // port taking every access at once
+  task automatic stand_merge_ckpt(input logic [47:0] area, input int unsigned runs,
+                                  input logic [15:0] tag, output desc_t copy);
+    ctrl_jitter = 0;
+    ctrl_ready_pct = 100;
+    clear_plan();
+    build_table(runs, 2);
+    copy = good_merge(runs, tag, 2);
+    build_merge_ckpt(area, copy);
+  endtask
+
   // The check walk of a resume hands no load to the read scheduler, also when it stops
   task automatic test_resume_walk_stops();
     localparam int unsigned RUNS = 37;
@@ -1846,12 +1858,7 @@ module tb_job;
     string variant;
     $display("checking resumes stopped around their start");
     area = 48'h0000_6800_0000;
-    ctrl_jitter = 0;
-    ctrl_ready_pct = 100;
-    clear_plan();
-    build_table(RUNS, 2);
-    copy = good_merge(RUNS, 16'h1000, 2);
-    build_merge_ckpt(area, copy);
+    stand_merge_ckpt(area, RUNS, 16'h1000, copy);
     loaded_header = memory[(area + 48'd64) >> 6];
     hold_from = -1;
     hold_to = -1;
@@ -2019,12 +2026,7 @@ module tb_job;
     string kinds[3] = '{"reserved word", "length", "address"};
     $display("checking resumes whose run table changes after the check walk");
     area = 48'h0000_6A00_0000;
-    ctrl_jitter = 0;
-    ctrl_ready_pct = 100;
-    clear_plan();
-    build_table(RUNS, 2);
-    copy = good_merge(RUNS, 16'h1900, 2);
-    build_merge_ckpt(area, copy);
+    stand_merge_ckpt(area, RUNS, 16'h1900, copy);
 
     for (int hold = 0; hold < 2; hold++) begin
       for (int kind = 0; kind < 3; kind++) begin
