@@ -1312,19 +1312,18 @@ Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
 The latest full-size run (``make synth JOBS=2``) is the fifth attempt at
-closing timing in the RTL, on the RTL of commit ``d3a6f90`` with the reset
-distribution. The RTL has changed since only in how the job engine sets its
-record flags and ``CKPT_INFO.STANDS`` (a few gates inside ``job_engine``,
-which was synthesized and laid out again on its own), and the full-size
-run was not repeated.
-It shared the machine with two unit layouts and test builds, took 1 hour 20
-minutes in Yosys with a peak of 5.1 GB and 7 minutes in OpenSTA, and holds
-1,781,116 cells, 249,257 flip-flops and 3,327 macros. No endpoint fails at
+closing timing in the RTL. It ran on commit ``9a9ebd2``, whose RTL and
+constraints are those of ``993c4d6``, shared the machine with two runs of
+``.ci/run``, took 1 hour 3 minutes in Yosys with a peak of 5.0 GB and 10
+minutes in OpenSTA, and holds
+1,780,943 cells, 249,257 flip-flops and 3,327 macros. No endpoint fails at
 the WC corner. The worst register path keeps 11.6 ps, from ``q_chan`` of the
 level-12 cell through a buffer of 641.1 ps in the level-11 store, which also
 carries the store's macro read address, to the wake match of the level-11
 cell. The path is load-bound, so the margin depends on how placement buffers
-that net. The fourth attempt, on the RTL before the reset distribution and the
+that net. The first run of this attempt, on the RTL of commit ``d3a6f90``
+before the job engine's record-flag change, gave 1,781,116 cells and the same
+worst path. The fourth attempt, on the RTL before the reset distribution and the
 job engine, run former and write manager mends, failed on the same endpoint
 by 20.6 ps, the third by 28.9 ps, the second by 574.6 ps over 295 endpoints
 and the first by 10,673.9 ps.
@@ -1404,7 +1403,7 @@ SDC. Port paths keep 359.0 ps or more.
      - 5,782
      - 365
      - 0
-     - 1,065.0 to 1,716.4
+     - 1,065.0 to 1,719.3
      - 0
    * - ``u_ckpt``
      - 68,997
@@ -1419,10 +1418,10 @@ SDC. Port paths keep 359.0 ps or more.
      - 361.8
      - 0
    * - ``u_job_engine``
-     - 37,242
+     - 37,101
      - 5,522
      - 5
-     - 638.2
+     - 634.9
      - 0
    * - ``u_out_asm``
      - 21,094
@@ -1431,7 +1430,7 @@ SDC. Port paths keep 359.0 ps or more.
      - 184.1
      - 0
    * - ``u_csr``, ``u_reset`` and the top
-     - 10,301
+     - 10,317
      - 1,653
      - 0
      - 1,614.7
