@@ -3024,32 +3024,34 @@ buffer and 312 s for the write manager, nearly all of it compiling), the proof
 of M58 (663 s) and
 the 16- and 32-byte rate cases of 253,952 entries each.
 
-The latest whole run of ``.ci/run``, in a fresh clone with an empty ``HOME``
-and ``CI=true`` on 8 cores, passed in 1,887 seconds with 13,477 CPU seconds
-(224 core-minutes), as the script printed, with the C++ optimization levels
-below. ``make test`` ran 243 targets: 240 passed and the listed known issues
-``test-top-fcst_equal_64b``, ``test-top-fcst_presorted_64b`` and
-``test-tree-local-rate`` failed. Lint, elaboration and all eleven proofs
-passed, ``make coverage-report`` gave 98.35% of lines, 97.75% of branches and
-169 of 170 cover points, and ``make mutants`` gave 59 rows killed and 5
-proved, with M03 and M28 waived. The build folder took 25 GB of disk, of which
-17 GB are the bench copies of the mutant rows, which stay after their
-verdicts. The CPU time is above the 200 core-minutes that a 2-core machine
-gives in the 120 minutes of CI, so the run has not been shown to fit on 2
-cores. An earlier whole run at 254 core-minutes used the ``-Os`` builds and
-had 18 fewer targets.
+The latest whole run of ``.ci/run``, in a fresh clone of commit ``993c4d6``
+with an empty ``HOME`` and ``CI=true`` on 8 cores, passed in 2,125 seconds
+with 15,437 CPU seconds (257 core-minutes), as the script printed, with the
+C++ optimization levels below. Its first 12 minutes shared the machine with
+the last part of a full-size synthesis. ``make test`` ran 261 targets: 258
+passed and the listed known issues ``test-top-fcst_equal_64b``,
+``test-top-fcst_presorted_64b`` and ``test-tree-local-rate`` failed. Lint,
+elaboration and all eleven proofs passed, ``make coverage-report`` gave 98.39%
+of lines, 97.80% of branches and 169 of 170 cover points, and ``make mutants``
+gave 59 rows killed and 5 proved, with M03 and M28 waived. The build folder
+took 26 GB of disk, of which 17 GB are the bench copies of the mutant rows,
+which stay after their verdicts. The CPU time is above the 240 core-minutes
+that a 2-core machine gives in the 120 minutes of CI, so the run has not been
+shown to fit on 2 cores. Earlier whole runs took 224 core-minutes with 243
+targets and 254 core-minutes with the ``-Os`` builds and 225 targets.
 
-Before that run, the new levels were estimated to save 2,100 CPU seconds of
-the earlier run, scaled from the measurements of Compiler optimization. The ten unit targets now built at
-``-O0`` took 1,455 s in the run, and at the measured 61% they would take about
-880 s. ``test-tree-l8`` and ``test-tree-basic`` took 591 s, and at the measured
-29% they would take about 200 s with the longer runs of the other tree
-targets. The top-level bench build took 785 s and the 187 top-level
-simulations 6,076 s, which at ``-O2`` would be about 540 s and 5,160 s. That
-brings the run to about 13,150 CPU seconds (219 core-minutes). This is still
-too close to the 240 core-minutes that 2 cores give in the 120 minutes of CI
-to leave room for the installs and the serial start. The whole run above,
-with 18 more targets and a second top-level bench, took 224 core-minutes.
+Before the run of 224 core-minutes, the new levels were estimated to save
+2,100 CPU seconds of the earlier run, scaled from the measurements of Compiler
+optimization. The ten unit targets now built at ``-O0`` took 1,455 s in the
+run, and at the measured 61% they would take about 880 s. ``test-tree-l8`` and
+``test-tree-basic`` took 591 s, and at the measured 29% they would take about
+200 s with the longer runs of the other tree targets. The top-level bench
+build took 785 s and the 187 top-level simulations 6,076 s, which at ``-O2``
+would be about 540 s and 5,160 s. That brings the run to about 13,150 CPU
+seconds (219 core-minutes). This is still too close to the 240 core-minutes
+that 2 cores give in the 120 minutes of CI to leave room for the installs and
+the serial start. That whole run, with 18 more targets and a second top-level
+bench, took 224 core-minutes.
 
 The mutant rows of the benches now built at ``-O0`` compile less and
 simulate longer. After ``make test-ckpt test-staging``, ``make mutants

@@ -93,15 +93,16 @@ forecast tree's k-induction). `make synth` and `make pnr` run
 the ASAP7 flow (`doc/implementation.rst`).
 
 `.ci/run` needs `ccache` besides the tools above and installs it from Debian
-when it is missing. It starts lint, elaboration, the proofs and the mutant rows
-beside the tests, and the rows take the compiled objects of the tests from the
-cache. At its end it prints the wall and CPU time of every step and of the
-whole run. The latest whole run, in a fresh clone with `CI=true` and no `HOME`
-on 8 cores, passed in 1,887 seconds (31 minutes) with 13,477 CPU seconds (224
-core-minutes), and its build folder took 25 GB of disk, 17 GB of it the bench
-copies of the mutant rows (`doc/verification.rst`). That is more CPU time
-than a two-core machine gives in the 120 minutes of CI, so the run is not
-shown to fit on two cores, and no two-core run has finished.
+when it is missing. It starts lint, elaboration, the proofs and the mutant
+rows beside the tests, and the rows take the compiled objects of the tests
+from the cache. At its end it prints the wall and CPU time of every step and
+of the whole run. The latest whole run, in a fresh clone of commit `993c4d6`
+with `CI=true` and no `HOME` on 8 cores, passed in 2,125 seconds (35 minutes)
+with 15,437 CPU seconds (257 core-minutes), and its build folder took 26 GB of
+disk, 17 GB of it the bench copies of the mutant rows
+(`doc/verification.rst`). That is more than the 240 core-minutes a two-core
+machine gives in the 120 minutes of CI, so the run is not shown to fit on two
+cores, and no two-core run has finished.
 
 ## Results
 
@@ -140,7 +141,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 823 (`CKPT_CYCLES` 825) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
 | Same, `DECERR` on the run-table read of a job fetched behind a completed job while the units still clear their tables, and on its first chunk read | 4,096 cycles | 2,062 and 3,577 to `STATUS.BUSY` clear (`CKPT_CYCLES` 2,058 and 3,573) | `make test` (`test-top-budget_table_decerr`, `test-top-budget_chunk_decerr`) |
-| RTL lines and branches hit by the tests, merged | 90% each | 98.35% and 97.75% | `make coverage` |
+| RTL lines and branches hit by the tests, merged | 90% each | 98.39% and 97.80% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 59 killed and 5 proved of 66, M03 and M28 waived | `make mutants` |
 | Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path 11.6 ps, no failing endpoint (load-bound, tree level 12 to level 11), fifth attempt, met, on the RTL of commit `993c4d6` | `make synth` |
@@ -164,7 +165,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Top-level merge test with one unit's netlist in place of its RTL | passes | 21 changed or added units pass on the current RTL in 6,241 cycles, as on the RTL, and the other units passed on older RTL | `make gate-merge-units` |
 | Error and recovery: each of `PAY_ECC`, `KEY_ECC`, `FREE_ECC`, `FCST_PARITY`, `TREE_PARITY` and `TREE_TABLE` planted mid-merge at 64 and 16 bytes, then a clean job without reset | record, committed output and the next job exactly as the model gives | 12 of 12 cases pass | `make test` (`test-top-err_*`) |
 
-`make test` runs 243 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 261 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
