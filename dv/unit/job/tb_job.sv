@@ -1658,8 +1658,8 @@ module tb_job;
     end
   endtask
 
-  // A merge of runs runs with two key columns and its checkpoint in area, with the control
-  // port taking every access at once
+  // Set up a merge of the given number of runs with two key columns and its checkpoint in
+  // area, with the control port taking every access at once
   task automatic stand_merge_ckpt(input logic [47:0] area, input int unsigned runs,
                                   input logic [15:0] tag, output desc_t copy);
     ctrl_jitter = 0;
