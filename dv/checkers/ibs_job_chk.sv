@@ -179,7 +179,7 @@ module ibs_job_chk #(
       record_beat && resume && !ckpt_requested && rec_status != 8'(ibs_pkg::ST_GOOD) |-> rec_flags[1]);
   written_not_stands :
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_beat && (ckpt_requested || !resume) |-> !rec_flags[1]);
+      record_beat && (rec_flags[0] || !resume) |-> !rec_flags[1]);
   stands_with_record :
   assert property (@(posedge clk) disable iff (!rst_n) record_beat |-> stands == rec_flags[1]);
   stands_after_flush :

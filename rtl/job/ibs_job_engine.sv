@@ -312,7 +312,8 @@ module ibs_job_engine
       .verdict_bad(verdict_bad)
   );
 
-  // Completion and error records
+  // Completion and error records. A started resume that a bad run-table entry ended reports no
+  // totals, like a resume that never started.
   ibs_job_record u_record (
       .clk(clk),
       .rst_n(rst_n),
@@ -323,7 +324,7 @@ module ibs_job_engine
       .tag(resume_job ? resume_tag : desc.tag),
       .opcode(resume_job ? resume_opcode : desc.opcode),
       .cycles(cycles),
-      .started(started && !loaded_stands),
+      .started(started && !(resume_job && table_failed)),
       .in_count(job.in_count),
       .in_sum(job.in_sum),
       .out_count(job.out_count),

@@ -87,6 +87,9 @@ module ibs_job_seq
   logic early_fault;
   logic [3:0] drain_age;
   logic [AXI_ADDR_W-1:0] resume_ckpt_addr;
+  logic [AXI_ADDR_W-1:0] resume_src_addr;
+  logic ckpt_apart;
+  logic counts_asked;
 
   // Ring masks and occupancy
   assign sq_mask = RING_IDX_W'((17'd1 << csr_sq_size) - 17'd1);
@@ -104,9 +107,19 @@ module ibs_job_seq
   // A merge that fails after its run-table read began but before its start
   assign early_fault = !started && table_begun && !command_stop && !resume_job;
 
-  // A resume leaves the loaded checkpoint untouched when it never started, or when a bad
-  // run-table entry on its second walk kept it from writing its own
-  assign loaded_stands = resume_job && (!started || table_failed);
+  // A resume leaves the loaded checkpoint standing when it writes no checkpoint of its own and
+  // nothing to the loaded area: it never started, a bad run-table entry on its second walk kept
+  // it from writing, or the write of its counts failed in an area apart from the loaded one
+  assign loaded_stands = resume_job
+      && (!started || table_failed || (counts_asked && !ckpt_written && ckpt_apart));
+
+  // A resume's own area lies apart from the loaded one when neither overlaps the other
+  localparam logic [AXI_ADDR_W:0] CkptAreaBytes = (AXI_ADDR_W + 1)'(256 + 8 * 2 ** LEVELS);
+
+  always_ff @(posedge clk) begin
+    ckpt_apart <= ({1'b0, resume_ckpt_addr} + CkptAreaBytes <= {1'b0, resume_src_addr})
+        || ({1'b0, resume_src_addr} + CkptAreaBytes <= {1'b0, resume_ckpt_addr});
+  end
 
   // Main sequence
   always_ff @(posedge clk) begin
@@ -120,6 +133,7 @@ module ibs_job_seq
       drain_age <= '0;
       ckpt_written <= 1'b0;
       ckpt_stands <= 1'b0;
+      counts_asked <= 1'b0;
       resume_job <= 1'b0;
       resume_loaded <= 1'b0;
       ckpt_passed <= 1'b0;
@@ -159,6 +173,7 @@ module ibs_job_seq
           if (desc_fetch) begin
             ckpt_written <= 1'b0;
             ckpt_stands <= 1'b0;
+            counts_asked <= 1'b0;
             resume_job <= 1'b0;
             resume_loaded <= 1'b0;
             ckpt_passed <= 1'b0;
@@ -202,6 +217,7 @@ module ibs_job_seq
             resume_tag <= desc.tag;
             resume_opcode <= desc.opcode;
             resume_ckpt_addr <= desc.ckpt_addr[AXI_ADDR_W-1:0];
+            resume_src_addr <= desc.src_addr[AXI_ADDR_W-1:0];
           end
           if (stop_pending || capture) begin
             state <= S_DRAIN;
@@ -274,6 +290,7 @@ module ibs_job_seq
             if (started && !table_failed) begin
               ckpt_write_req <= 1'b1;
               ckpt_write_clear <= 1'b0;
+              counts_asked <= 1'b1;
               state <= S_CKPT;
             end else if (early_fault && !table_failed) begin
               // A cleared checkpoint is the image of a merge stopped at its start
@@ -305,6 +322,7 @@ module ibs_job_seq
           if (table_done_rf && table_err) begin
             ckpt_write_req <= 1'b1;
             ckpt_write_clear <= 1'b0;
+            counts_asked <= 1'b1;
             state <= S_CKPT;
           end else if (table_done_rf) begin
             state <= S_RECORD;
