@@ -11,6 +11,7 @@ module ibs_rf_place #(
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic stop,
 
     // Leaves that no tile reaches, per tree half
     input  logic                 sweep_go,
@@ -100,7 +101,7 @@ module ibs_rf_place #(
     wr_last  <= in_last_all || (in_next_short && {1'b0, lane} >= short_lanes);
   end
 
-  // Sweep the leaves that no tile reaches
+  // Sweep the leaves that no tile reaches, until the job stops
   logic sweep_half;
   logic [LANE_W:0] sweep_lane;
   logic sweep_emit;
@@ -112,6 +113,8 @@ module ibs_rf_place #(
       sweeping   <= 1'b0;
       sweep_half <= 1'b0;
       sweep_lane <= '0;
+    end else if (stop) begin
+      sweeping <= 1'b0;
     end else if (sweep_go) begin
       sweeping   <= 1'b1;
       sweep_half <= 1'b0;

@@ -409,6 +409,7 @@ module ibs_run_former #(
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (job.flush),
+      .stop         (job.stop),
       .sweep_go     (go),
       .used_lanes   (used_lanes),
       .sweeping     (sweeping),
