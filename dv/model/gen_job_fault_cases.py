@@ -250,11 +250,13 @@ def case_ckpt_bursts(name, seed):
     plan.add(Attempt(stopped("preempt"), stops=[("preempt", "out_at", plan.out_at(0.3))],
                      fresh=True))
 
-    # Resumes of that checkpoint write the other area and fail one count burst there
+    # Resumes of that checkpoint write the other area and fail one count burst there, so the
+    # loaded checkpoint still stands
     other = area + AREA_B_OFFSET
-    plan.add(Attempt(unwritten, stops=[("preempt", "out_at", plan.out_at(0.45))],
+    standing = stopped("preempt", flags=RECORD_CKPT_STANDS)
+    plan.add(Attempt(standing, stops=[("preempt", "out_at", plan.out_at(0.45))],
                      arms=[Arm("wr_bresp", other + CKPT_COUNTS, RESP_DECERR)], lost=["ckpt"]))
-    plan.add(Attempt(unwritten, stops=[("preempt", "out_at", plan.out_at(0.6))],
+    plan.add(Attempt(standing, stops=[("preempt", "out_at", plan.out_at(0.6))],
                      arms=[Arm("wr_late", other + last_count, 1)], lost=["ckpt"]))
     plan.add(Attempt(GOOD_RECORD))
     plan.counters = {"WR_ERR": 2, "WR_TIMEOUT": 1, "WR_STRAY": 1, "JOBS_DONE": 1,
@@ -265,8 +267,10 @@ def case_ckpt_bursts(name, seed):
                            "first committed-count burst answered DECERR and the B of their "
                            "last arrived-count burst held past TIMEOUT and released in the "
                            "next job. Each failed checkpoint leaves the record preempted with "
-                           "unit 1, run 0, offset 0 and flags 0, CKPT_INFO 0, CKPT_WRITTEN "
-                           "uncounted, and the next resume loads the checkpoint before it")
+                           "unit 1, run 0, offset 0 and CKPT_WRITTEN uncounted, with flags 0 "
+                           "and CKPT_INFO 0 for the merge and flag [1] and CKPT_INFO.STANDS "
+                           "for the resumes, whose loaded checkpoint still stands, and the "
+                           "next resume loads the checkpoint before it")
     return plan
 
 

@@ -2220,7 +2220,7 @@
       if (info[1:0] !== record.flags[1:0])
         error($sformatf("job %0d: CKPT_INFO 0x%h with record flags %0d", attempt, info, record.flags
               ));
-      if (plan.lost_ckpt && info[3:0] !== 4'd0)
+      if (plan.lost_ckpt && (info[0] !== 1'b0 || info[3:2] !== 2'd0))
         error($sformatf("job %0d: CKPT_INFO 0x%h after a failed checkpoint write", attempt, info));
       if (plan.budget) report_budget(attempt);
 
