@@ -154,56 +154,50 @@ The table has no row for the table sweeps that follow a flush (about 4,100
 cycles), because a job that fails before its start does not wait for them. It
 drains once its control reads have returned and the read scheduler, the write
 manager and the checkpoint manager are idle. Its commit queue is empty, so
-only the rows after the first apply.
+only the rows after the first apply. A job that started did so only after
+these sweeps had ended.
+
+A run formation also starts a sweep at ``job.start``, in which the run former
+announces the leaves that no tile reaches, one lane per cycle over both tree
+halves (4,096 lanes at ``LEVELS`` 12). ``job.stop`` ends that sweep, so the
+drain of a stopped run formation does not wait for it either.
 
 ``make test-top-ckpt_budget_preempt`` preempts a job of 16-byte entries while
 128 output bursts await their B responses and 128 read bursts their ``RLAST``.
 The testbench releases the held B responses with the preempt, and the 2,048
-entries of those bursts are committed within 128 cycles. The measured figure
-is 823 cycles (``CKPT_CYCLES`` 825) on the current design and was 1,076 cycles
-(``CKPT_CYCLES`` 1,078) on the design at commit c661d0d. The target prints the
-phases below at the write port. The c661d0d column comes from the same target
-on that design, with the testbench's phase printing added. Every figure is
-counted in cycles from the response the budget starts at, which in both
-designs is the last ``RLAST``.
+entries of those bursts are committed within 128 cycles. The target measures
+823 cycles (``CKPT_CYCLES`` 825) and prints the phases below at the write
+port, each counted from the response the budget starts at, which is the last
+``RLAST``.
 
 .. list-table::
    :header-rows: 1
 
    * - Phase at the ports
-     - c661d0d
-     - Current design
+     - Cycles
    * - ``CTRL`` write of the preempt
-     - -503
      - -503
    * - 128 output B responses
      - -499 to -372
-     - -499 to -372
    * - Last ``RLAST``
-     - 0
      - 0
    * - Header AW, W, B
      - 193, 195 to 198, 248
-     - 193, 195 to 198, 248
    * - 64 committed-count bursts, AW and W
-     - 199 to 577, 201 to 582
      - 200 to 452, 202 to 457
    * - 64 arrived-count bursts, AW and W, last B
-     - 583 to 961, 585 to 966, 1,016
      - 456 to 708, 458 to 713, 763
    * - Completion record AW, W, B
-     - 1,024, 1,026, 1,076
      - 771, 773, 823
 
-In both designs the header AW comes 696 cycles after the preempt and 565
-cycles after the last output B. That distance holds the commit-queue drain of
-the 2,048 committed entries. The 512 count beats now go out in 512
-consecutive cycles, one 4-beat burst every 4 cycles, because the write manager
-loads the AW of the next record while the beats of the one before are still
-waiting for W. On c661d0d each count burst took 6 cycles. No error record is
-written, because a preempted job is not failed. ``CKPT_INFO.WRITING`` was not
-sampled, so the ports do not show where the drain ends and the header write
-begins.
+The header AW comes 696 cycles after the preempt and 565 cycles after the
+last output B. That distance holds the commit-queue drain of the 2,048
+committed entries. The 512 count beats go out in 512 consecutive cycles, one
+4-beat burst every 4 cycles, because the write manager loads the AW of the
+next record while the beats of the one before are still waiting for W. No
+error record is written, because a preempted job is not failed.
+``CKPT_INFO.WRITING`` is not sampled, so the ports do not show where the drain
+ends and the header write begins.
 
 Loading a checkpoint
 --------------------

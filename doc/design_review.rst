@@ -66,8 +66,8 @@ run that covers it, or says that none exists yet.
    * - R9
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
-     - No checkpoint is written before the loaded one has passed its check. Every resume that ends without writing a checkpoint of its own, also one stopped after its check and before its start, sets record flag [1] and ``CKPT_INFO.STANDS``.
-     - ``test-top-resume_start_abort_4``, ``_preempt_4``, ``_abort_3`` and ``_preempt_3`` (a stop at every cycle over the end of the check walk and the start), the ``test-top-l8-resume_end_*`` cases (commands and faults in that window), ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts), and ``test-top-ckpt_info`` (``CKPT_INFO.LOADING`` read throughout a load, ``WRITTEN`` kept until the next fetch and clear once the next job runs). ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]).
+     - No checkpoint is written before the loaded one has passed its check. Every resume that ends without a checkpoint of its own and without writing to the area it loaded sets record flag [1] and ``CKPT_INFO.STANDS``. This includes a resume stopped after its check and before its start, and a started one whose checkpoint write fails in an area apart from the loaded one. A checkpoint area equal to or overlapping the loaded one is treated as the loaded one.
+     - ``test-top-resume_start_abort_4``, ``_preempt_4``, ``_abort_3`` and ``_preempt_3`` (a stop at every cycle over the end of the check walk and the start), the ``test-top-l8-resume_end_*`` cases (commands and faults in that window), ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts), and ``test-top-ckpt_info`` (``CKPT_INFO.LOADING`` read throughout a load, ``WRITTEN`` kept until the next fetch and clear once the next job runs). ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]). No test yet refuses a burst of a started resume's own checkpoint, in an area apart from the loaded one or in the loaded one.
    * - R10
      - A descending binary64 column sorts NaN first.
      - major
@@ -82,7 +82,7 @@ run that covers it, or says that none exists yet.
      - The checkpoint budget left out draining a full commit queue of 16-byte entries after the last B response.
      - minor
      - The commit queue drains at two entries per cycle or more.
-     - ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate) and ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, 1,077 cycles against 4,096). ``test-top-ckpt_wr_timeout`` measures the budget after an output B that never comes.
+     - ``test-write-mgr`` (``wr_drain_128``), ``test-ckpt`` (drain rate) and ``test-top-ckpt_budget_preempt`` (preempt with 128 output bursts of 16-byte entries awaiting B, whose held responses then return together, 823 cycles against 4,096). ``test-top-ckpt_wr_timeout`` measures the budget after an output B that never comes.
    * - S1
      - A bit flip in the unprotected per-run fetch state moves the read of run 6 into run 7. Counts and checksums are taken from what arrived, so the job is marked good with entries lost and duplicated.
      - critical
@@ -107,7 +107,7 @@ run that covers it, or says that none exists yet.
      - The arrived counts have no table that can be written at one beat per cycle, so the checkpoint takes over 5,000 cycles.
      - major
      - A second 256 x 512-bit table holds the arrived counts with a write enable per 32-bit lane, updated when a chunk is added to the input totals.
-     - ``test-top-ckpt_slverr_4095`` (1,464 cycles), ``test-top-ckpt_budget_preempt`` (822 cycles) and ``test-top-ckpt_wr_timeout`` (705 cycles from the time-out) measure the budget at the ports and read ``CKPT_CYCLES``. Every checkpoint plan checks the arrived counts against the input totals. ``test-ckpt`` writes both tables at one beat per cycle, and ``test-read`` checks the arrived-count pulses that feed them.
+     - ``test-top-ckpt_slverr_4095`` (1,464 cycles), ``test-top-ckpt_budget_preempt`` (823 cycles) and ``test-top-ckpt_wr_timeout`` (705 cycles from the time-out) measure the budget at the ports and read ``CKPT_CYCLES``. Every checkpoint plan checks the arrived counts against the input totals. ``test-ckpt`` writes both tables at one beat per cycle, and ``test-read`` checks the arrived-count pulses that feed them.
    * - P1
      - 4,096 runs of random keys at 64 or 16 bytes. The root is idle in about 3.8% of the steady-state window. In 3.2% (3.3% at 16 bytes) a leaf is empty while its refill is on the bus or not yet visible, and in 0.6% (0.3%) its refill waits for a free ARID. No idle cycle has a leaf whose refill has not been requested. 18% of the refills are requested only when the leaf is already empty, because a half is released only after its last entry has been output, and such a refill takes about 530 cycles to land. The 128 ARIDs are all taken in about half of the window, but each returns to the AR channel one cycle after its ``RLAST``, and the loop of 535 cycles holds 21 cycles in which the ARID waits for a request. The merge rate stays near 0.96.
      - major

@@ -282,7 +282,7 @@ reads zero and writes nothing. Every access completes with ``OKAY``.
      - ``CKPT_INFO``
      - RO
      - 0
-     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume stopped or failed before its checkpoint passed its check, so the previous checkpoint still stands. A resume whose own descriptor fails ``DESC_BAD`` does not set it. [2] ``LOADING``: a resume job is loading and checking its checkpoint. It is set from the first checkpoint read until the check passes or the job stops. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] clear when the next descriptor fetch starts, so they stay readable while the block is idle.
+     - [0] ``WRITTEN``: the last job wrote a checkpoint. [1] ``STANDS``: the last job was a resume that ended without a checkpoint of its own and wrote nothing to the area at its ``src_addr``, so the checkpoint there still stands. A resume whose own descriptor fails ``DESC_BAD``, or whose end-of-job count or checksum check fails, does not set it. The Checkpoint area section lists the ends that do. [2] ``LOADING``: a resume job is loading and checking its checkpoint. It is set from the first checkpoint read until the check passes or the job stops. [3] ``WRITING``: a checkpoint is being written. Bits [1:0] clear when the next descriptor fetch starts, so they stay readable while the block is idle.
    * - 0x084
      - ``RF_STATUS``
      - RO
@@ -513,7 +513,7 @@ A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
      - Output area address, 256-byte aligned
    * - 0x18
      - ``ckpt_addr`` (u64)
-     - Checkpoint area that this job writes, 256-byte aligned
+     - Checkpoint area that this job writes, 256-byte aligned. A resume whose area equals or overlaps the area it loads at ``src_addr`` is taken to write the loaded area.
    * - 0x20
      - ``col[0..3]`` (u32 each)
      - Key column descriptors, see below. Columns at or beyond ``num_cols`` must be 0.
@@ -653,7 +653,7 @@ it, apart from ``cycles``.
      - Error code of that fault or stop, 0 for a good job
    * - 0x06
      - ``flags`` (u8)
-     - [0] a checkpoint was written by this job, [1] the previous checkpoint still stands
+     - [0] this job wrote a checkpoint, [1] the checkpoint that this resume loaded still stands (as ``CKPT_INFO.STANDS``)
    * - 0x07
      - reserved (u8)
      - 0
@@ -953,8 +953,9 @@ Checkpoint area
 A job writes its checkpoint to ``ckpt_addr`` after an abort, a preempt or a
 fatal fault once it has started, which is before its first chunk read. A
 merge whose run-table read fails before it has started writes a cleared
-checkpoint (below). Record flag [0] shows whether a job wrote one. The area holds a 256-byte header, the committed
-counts and the arrived counts.
+checkpoint (below). Record flag [0] shows whether a job wrote one. The area
+holds a 256-byte header, the committed counts and the arrived counts, which is
+256 + 8 x ``2**LEVELS`` bytes (33,024 in the product).
 
 .. list-table::
    :header-rows: 1
@@ -1035,14 +1036,29 @@ not a valid merge or run-formation descriptor, a count for a run at or beyond
 its finished tiles. A run-formation checkpoint also fails when its
 ``in_count`` differs from its ``out_count`` or its ``in_sum`` from its
 ``out_sum``, because every entry below the boundary has been read and written
-exactly once. A resume that fails ``CKPT_BAD`` or ``RUN_BAD`` sets record
-flag [1], and its counts and sums are 0. A resumed job's records carry the
-resume descriptor's ``tag`` and ``opcode``, and every other field equals that
-of the uninterrupted job.
+exactly once. A resumed job's records carry the resume descriptor's ``tag``
+and ``opcode``, and every other field equals that of the uninterrupted job.
 
-A job stopped before its loaded checkpoint has passed its check writes no new
-checkpoint, and its records set flag [1]. A resume whose own descriptor fails
-``DESC_BAD`` sets neither flag [1] nor ``CKPT_INFO.STANDS``.
+No checkpoint is written before the loaded one has passed its check. A resume
+whose descriptor passes its own check sets record flag [1] and
+``CKPT_INFO.STANDS`` when it ends in one of these ways:
+
+* It ends before its start, which includes every stop before its loaded
+  checkpoint has passed its check and every ``CKPT_BAD`` or ``RUN_BAD`` that
+  the check finds. It writes no checkpoint, and its totals are 0.
+* A run-table entry fails ``RUN_BAD`` after its start. It writes no
+  checkpoint, and its totals are 0.
+* It writes the counts that it reached after a stop, after a fatal fault
+  following its start, or after a failed run-table write of a run formation,
+  and that write fails in an area that does not overlap the loaded one. Its
+  totals are the counts that it reached.
+
+A failed checkpoint write into the loaded area, or into an area that overlaps
+it, sets neither flag, because the write may already have changed the loaded
+checkpoint. A resume whose end-of-job count or checksum check fails and whose
+cleared checkpoint then fails to write sets neither flag either. A resume
+whose own descriptor fails ``DESC_BAD`` sets neither flag [1] nor
+``CKPT_INFO.STANDS``.
 
 A stopped job writes its checkpoint when it was started and no run-table
 entry failed its check, also when it stopped while the run table was still

@@ -160,10 +160,10 @@ Resume sequence
 
 A resume descriptor that passes its own check is not started at once. In the
 first ``S_DECIDE`` cycle the engine marks the job as a resume (``resume_job``)
-and records its ``tag``, ``opcode`` and ``ckpt_addr``. Once every unit is idle
-(the checkpoint load writes the checkpoint manager's count tables, so it must
-not overlap their sweep), it moves through three more states before
-``job.start``.
+and records its ``tag``, ``opcode``, ``src_addr`` and ``ckpt_addr``. Once
+every unit is idle (the checkpoint load writes the checkpoint manager's count
+tables, so it must not overlap their sweep), it moves through three more
+states before ``job.start``.
 
 .. list-table::
    :header-rows: 1
@@ -183,14 +183,27 @@ fault report or ``RUN_BAD``) is dropped in the drain, so the read scheduler
 reads no chunk for a resume that has not passed its check.
 
 The records of a resume carry its own ``tag`` and ``opcode``. Flag [1] and
-``CKPT_INFO.STANDS`` are set for a job marked as a resume that ends without
-a checkpoint write of its own, because the loaded checkpoint then still
-stands. The table below lists these ends. A started resume can only end so
-when its second run-table walk meets a bad entry, which needs the table to
-change after the check. Such a record carries totals of 0. ``STANDS`` is set
-in the first ``S_RECORD`` cycle, ahead of the records. The mark is decided from the returned descriptor, so
-this also holds for a resume stopped while its descriptor read was in flight
-or while it waited for the table sweeps. A resume descriptor that fails its
+``CKPT_INFO.STANDS`` follow ``loaded_stands`` in ``ibs_job_seq``, which is set
+for a job marked as a resume in these cases, because the loaded checkpoint
+then still stands:
+
+* The job never started.
+* It started, and its second run-table walk met a bad entry
+  (``table_failed``). This needs the table to change after the check, and no
+  checkpoint is written.
+* It asked for a checkpoint of its counts (``counts_asked``), the checkpoint
+  manager reported that write as failed, and the area at the resume's
+  ``ckpt_addr`` lies apart from the one at its ``src_addr`` (``ckpt_apart``).
+
+``ckpt_apart`` is set when either area, taken at the checkpoint size
+(``CkptAreaBytes``), ends at or below the start of the other. An equal or
+overlapping area is treated as the loaded one, so a failed write there sets
+no flag. The cleared checkpoint that the engine asks for after a failed
+end-of-job check (``ckpt_write_clear``) is not a write of counts, so its
+failure sets no flag either. ``STANDS`` is set in the first ``S_RECORD`` cycle, ahead of
+the records. The mark is decided from the returned descriptor, so this also
+holds for a resume stopped while its descriptor read was in flight or while
+it waited for the table sweeps. A resume descriptor that fails its
 own check is never marked, so neither bit is set, also when a command stopped
 the job before the check. ``CKPT_INFO.LOADING`` is set from the first
 ``S_LOAD`` cycle until the check passes or the job stops. ``job.seed`` holds
@@ -198,7 +211,10 @@ the header totals and last pair from ``S_VERIFY`` on and is 0 for every other
 job type.
 
 The table gives the outcome of a marked resume for each way it can end.
-Stops in ``S_CHECK`` are taken in the ``S_DECIDE`` cycle that follows.
+Stops in ``S_CHECK`` are taken in the ``S_DECIDE`` cycle that follows. The
+flags of a row that writes a checkpoint hold when the checkpoint manager
+reports it as written, and the last three rows give the records when it
+reports the write as failed.
 
 .. list-table::
    :header-rows: 1
@@ -207,49 +223,72 @@ Stops in ``S_CHECK`` are taken in the ``S_DECIDE`` cycle that follows.
      - ``job.start``
      - Checkpoint written
      - Record flags
+     - Record totals
    * - Stop in ``S_DECIDE`` or ``S_LOAD``, or ``CKPT_BAD`` from the header
      - no
      - none
      - [1]
+     - 0
    * - Stop in ``S_VERIFY``, or ``RUN_BAD`` or ``CKPT_BAD`` from the walk
      - no
      - none
      - [1]
+     - 0
    * - Command or fault report in ``S_START`` before the run-table read begins
      - no
      - none
      - [1]
+     - 0
    * - Command in ``S_START`` after the run-table read has begun
      - no
      - none
      - [1]
+     - 0
    * - Fault report or failed read in ``S_START`` after the run-table read has begun
      - yes
      - loaded counts
      - [0]
+     - counts reached
    * - Stop in ``S_RUN``
      - yes
      - counts reached
      - [0]
+     - counts reached
    * - Count or checksum mismatch in ``S_VERDICT``
      - yes
      - cleared
      - [0]
+     - counts reached
    * - Failed run-table write of a resumed run formation
      - yes
      - committed tiles
      - [0]
+     - counts reached
    * - ``RUN_BAD`` from the second walk, when the run table changed after the check (taken in ``S_RUN``, also for an entry read in ``S_START``)
      - yes
      - none
      - [1]
+     - 0
    * - Good end
      - yes
      - none
      - none
-
-On every started path, a checkpoint write that the checkpoint manager reports
-as failed clears flag [0], so that record carries no flag.
+     - final
+   * - Write of loaded counts, counts reached or committed tiles reported failed, with the ``ckpt_addr`` area apart from the loaded one
+     - yes
+     - none
+     - [1]
+     - counts reached
+   * - The same failure, with the ``ckpt_addr`` area equal to or overlapping the loaded one
+     - yes
+     - none
+     - none
+     - counts reached
+   * - Cleared checkpoint after a mismatch in ``S_VERDICT`` reported failed
+     - yes
+     - none
+     - none
+     - counts reached
 
 Descriptor checks
 -----------------
@@ -349,7 +388,9 @@ set when the job wrote a checkpoint that the checkpoint manager reported as
 written, and [1] is set for a resume as described under Resume sequence
 (see also ``doc/checkpoint.rst``, Loading a checkpoint). The totals come from
 ``job.in_*`` and ``job.out_*`` when the job started. They are 0 for a job that
-did not start and for a resume that fails ``RUN_BAD``. ``cycles``
+did not start and for a started resume that a bad run-table entry ended
+(``table_failed``). Flag [1] alone does not clear them, so a started resume
+whose checkpoint write failed reports the counts it reached. ``cycles``
 counts from the descriptor read request to the cycle in which the record is
 presented.
 
@@ -413,8 +454,9 @@ with tags in request order, one-beat records, start only while idle, stop
 held until flush) in both benches and in
 the top-level testbench. ``ibs_job_chk`` also holds the resume rule above.
 A record of a marked resume without ``job.start`` must carry flag [1], and
-so must a failed one for which no checkpoint write was requested. A record
-of any other job, or of a job that requested a checkpoint write, must not.
+so must one that is not good and for which no checkpoint write was
+requested. A record of any other job, or one that carries flag [0], must not
+carry flag [1].
 ``CKPT_INFO.STANDS`` must equal flag [1] at every record beat and after the
 flush.
 
