@@ -1336,6 +1336,57 @@ probe plans its record with flags 0 and ``ckpt_lost``, as the other cases of
 failed checkpoint writes do, so these steps show what the block does rather
 than the rule of this section.
 
+Resumes whose own checkpoint write fails
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A resume that has started writes the counts it reached to its own area at
+``ckpt_addr`` when it is stopped or meets a fatal fault. When a B of that
+write is refused and the own area shares no byte with the loaded area at
+``src_addr``, the loaded checkpoint still stands. The record must then carry
+flag [1] with flag [0] clear, ``CKPT_INFO.STANDS`` must be set, and the
+totals are those the job reached. An own area that equals or overlaps the
+loaded one counts as the loaded area, so its record carries neither flag.
+``started_resume_flags()`` in ``dv/model/model.py`` gives this rule, and
+``dv/model/gen_resume_own_cases.py`` writes the cases (``make
+cases-resume-own``).
+
+The testbench writes each resume's ``ckpt_addr`` as the other of its two
+areas and judges checkpoint AWs there only. These cases move the own area
+with ``ckpt_poke`` lines on the resume's submission slot, so the refused
+write falls outside that judgement and the record and ``CKPT_INFO`` carry
+the verdict. ``WR_ERR`` must equal the number of refused bursts, which
+shows that each refused burst was issued. Every merge has 8 runs and 303
+entries of 32 bytes with one 8-byte key column. Reads answer 20 to 40
+cycles after AR (40 to 60 in the ``_totals_`` and ``_part_chunk_`` cases),
+and B responses 12 cycles after the last W. Commands are written at an
+exact ``data_ar`` distance, and ``check_stop_traffic`` holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``resume_own_abort``, ``resume_own_preempt``
+     - The merge is preempted once its 8 first chunk reads are accepted. Five resumes of its checkpoint write their own area 0x9_0000 above it and take ``ABORT`` or ``PREEMPT`` 10 to 90 cycles after their first chunk AR, with the B of the burst at offset 0x000, 0x100, 0x400, 0x700 or 0x800 of their own area answered ``DECERR`` or ``SLVERR``. Each must carry flag [1] alone, and a last resume of the same checkpoint gives the uninterrupted output and record.
+   * - ``resume_own_fault``
+     - As above, with resumes ended by ``DECERR`` or three ``SLVERR`` on chunk 0 of runs 3, 5 and 7. Each must fail with the read fault of the model and flag [1] alone.
+   * - ``resume_own_same``
+     - Resumes write their own area at the loaded address, 0x100 above it and 0x100 below it, and meet ``ABORT``, ``PREEMPT`` or a chunk ``DECERR`` with one refused burst. Each must carry neither flag with ``CKPT_INFO`` 0, and the merge runs again from its start after each. A fourth resume into an area apart from the loaded one must carry flag [1].
+   * - ``resume_own_totals_l8``, ``resume_own_totals_l12``
+     - The model writes the loaded checkpoint with about half the output committed and every entry counted on input. Resumes into areas far away and right against the loaded one on either side are stopped 5 to 25 cycles after their first chunk AR, before any chunk returns, or meet a read fault on the chunk that opens the rest of a run whose committed count ends on a chunk boundary. One burst of the header, the committed counts or the arrived counts is refused. Each record must carry flag [1] alone and exactly the loaded totals (``ckpt_counts``), and the loaded area must keep its image without a byte written.
+   * - ``resume_own_edge_l8``, ``resume_own_edge_l12``
+     - Own areas that share the last or the first 256-byte line with the loaded area must carry neither flag, and the area right above it must carry flag [1].
+   * - ``resume_part_chunk_l8``, ``resume_part_chunk_l12``
+     - The model's checkpoint as in ``_totals_``. Two resumes meet ``DECERR`` or three ``SLVERR`` on the chunk that holds both the seed entry and the next entry of a run, and write their checkpoint. The record must name the run and the first entry of the failed chunk.
+
+The ``_l8`` cases hold area sizes or images of ``LEVELS`` 8 and run only on
+the ``LEVELS`` 8 bench, and the ``_l12`` cases only on the ``LEVELS`` 12
+bench. The other cases run on both. ``make test-model-resume-own`` writes
+the cases again into the build folder, compares them with the committed
+files and cross-checks them with NumPy, except ``resume_own_totals_l8`` and
+``resume_part_chunk_l8``, whose starting checkpoint ``cross_check.py`` cannot
+read at ``LEVELS`` 8.
+
 Random soak
 ~~~~~~~~~~~
 

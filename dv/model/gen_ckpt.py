@@ -5,7 +5,7 @@ import os
 
 from crc64 import crc64_xz
 from gen_cases import Case, aborted_merge, random_runs, u64_key, write_cases
-from image import LINE, Expect
+from image import FULL_MASK, LINE, Expect
 from keynorm import BYTES, UNSIGNED, Column
 from model import (ABORTED, CHECKSUM, CKPT_BAD, COUNT, DESC_BAD, ENTRY_BYTES, FAILED, GOOD, IN_ORDER,
                    PREEMPTED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS, RUN_BAD,
@@ -113,6 +113,8 @@ class CkptCase:
         self.desc = None
         self.table = None
         self.counters = {}
+        self.areas = []
+        self.held = []
 
     @property
     def rng(self):
@@ -174,6 +176,13 @@ class CkptCase:
         size = checkpoint_bytes(FULL.levels)
         expect.put(self.desc.ckpt_addr, bytes(size), match=False)
         expect.put(self.desc.ckpt_addr + AREA_B_OFFSET, bytes(size), match=False)
+
+        # Other areas that a job may write, and lines that must keep their image unwritten
+        for addr, length in self.areas:
+            expect.put(addr, bytes(length), match=False)
+        for addr, image in self.held:
+            for offset in range(0, len(image), LINE):
+                expect.put_line(addr + offset, image[offset : offset + LINE], FULL_MASK, 0)
         sq = cq = eq = 0
         for attempt in self.attempts:
             sq += 1

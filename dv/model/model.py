@@ -490,6 +490,33 @@ def checkpoint_bytes(levels):
     return CKPT_HEADER + 8 * (1 << levels)
 
 
+def areas_overlap(first, second, levels):
+    """Two checkpoint areas of one build share a byte."""
+    return abs(first - second) < checkpoint_bytes(levels)
+
+
+def own_area_fault(desc, faults, levels):
+    """Return the first refused or withheld B in the job's own checkpoint area, or None."""
+    for fault in faults:
+        if fault.kind in ("wr_bresp", "wr_nob") and \
+                0 <= fault.addr - desc.ckpt_addr < checkpoint_bytes(levels):
+            return fault
+    return None
+
+
+def started_resume_flags(src_addr, ckpt_addr, write_ok, levels):
+    """Record flags of a started resume that wrote the counts it reached.
+
+    A failed write in an area apart from the loaded one leaves the loaded checkpoint
+    standing. An own area that overlaps the loaded one counts as the loaded area.
+    """
+    if write_ok:
+        return RECORD_CKPT_WRITTEN
+    if areas_overlap(src_addr, ckpt_addr, levels):
+        return 0
+    return RECORD_CKPT_STANDS
+
+
 @dataclass
 class Checkpoint:
     descriptor: Descriptor
@@ -666,7 +693,7 @@ def resume_job(memory, desc, faults, options):
     original = ckpt.descriptor
     entry_bytes = ENTRY_BYTES[original.entry_size]
     if not full.good:
-        return failed_resume(result, full, ckpt, entry_bytes, options)
+        return failed_resume(result, full, ckpt, entry_bytes, options, faults)
 
     # Take every entry past the committed prefix of its run or tile
     kept = [place for place, (_, run, index, _) in enumerate(full.merged)
@@ -705,7 +732,7 @@ def resume_job(memory, desc, faults, options):
     return result
 
 
-def failed_resume(result, full, ckpt, entry_bytes, options):
+def failed_resume(result, full, ckpt, entry_bytes, options, faults=()):
     """Records of a resume whose continued job meets a fatal fault past the committed point."""
     record = result.record
     fault = full.record
@@ -729,6 +756,14 @@ def failed_resume(result, full, ckpt, entry_bytes, options):
                         "so its totals and output are timing dependent" % (
                             record.unit, record.code, record.run, record.offset))
     add_fault_checkpoint(result, options)
+
+    # A refused burst of its own checkpoint leaves the record without flag [0]
+    desc = result.descriptor
+    if own_area_fault(desc, faults, options.levels):
+        record.flags = started_resume_flags(desc.src_addr, desc.ckpt_addr, False,
+                                            options.levels)
+        result.notes.append("a burst of the checkpoint at %012x is refused, so the record "
+                            "carries flags %d" % (desc.ckpt_addr, record.flags))
     return result
 
 
