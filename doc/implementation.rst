@@ -958,9 +958,11 @@ The netlists are those of ``make synth`` runs of each unit into
 ``build/syn/synth-unit-<unit>``. The RTL column names the commit whose
 ``rtl/`` was synthesized. The units whose RTL changed after commit
 ``ddfef81``, and the units added since, were checked on the RTL of commit
-``140c00e`` with the port constraints of that commit. ``job_engine`` was
-checked again on the RTL and constraints of commit ``1e3ccb8``, which changed
-how its record flags and ``CKPT_INFO.STANDS`` are set. The rows at
+``140c00e`` with the port constraints of that commit. ``job_engine`` and
+``rf_place`` were checked again on the RTL and constraints of commit
+``e7ff5c4``, with the synthesis netlist of their layout runs
+(``build/syn/pnr-<unit>``, which ``make gate-reset-units`` takes when it
+exists). The rows at
 ``ddfef81`` were made with the constraints of that time, and the RTL of those
 units has not changed since. The merge builds were made with
 ``SIM_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"``, which shortens
@@ -1021,7 +1023,7 @@ so units whose inputs change in fewer than 100 cycles (``ckpt_lane``,
      - passes, 1 instance, inputs changed in up to 473 cycles
      - ``gate-reset-units``, ``gate-merge-units``
    * - ``job_engine``
-     - ``1e3ccb8``
+     - ``e7ff5c4``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
@@ -1231,7 +1233,7 @@ so units whose inputs change in fewer than 100 cycles (``ckpt_lane``,
      - not run, wrapper top
      - ``gate-reset-units``
    * - ``rf_place``
-     - ``140c00e``
+     - ``e7ff5c4``
      - passes
      - not run, wrapper top
      - ``gate-reset-units``
@@ -1505,9 +1507,9 @@ Layouts
 
 Each layout below was read with ``make pnr-report PNR_UNITS=<unit>``. Slack
 is given at WC and BC in picoseconds after the furthest stage. The first
-table holds the runs on the current RTL and constraints. They ran with
-``JOBS=2`` under ``nice``, two at a time, beside test builds of other work
-on the same machine.
+table holds the runs on the current RTL and constraints. Unless a row says
+otherwise, they ran with ``JOBS=2`` under ``nice``, two at a time, beside
+test builds of other work on the same machine.
 
 .. list-table:: Unit layouts of the 256-way build on the current RTL and constraints
    :header-rows: 1
@@ -1536,6 +1538,12 @@ on the same machine.
      - 114.2, 503.8
      - 70.3, 8.3
      - every release criterion met, all 2,795 nets routed, no DRC violation, every port constrained. The worst WC path is the input-to-output path from ``tiles_out`` through the issue decision to ``alloc_valid``, launched 125.1 ps after the clock edge by the reference flip-flop. 33 minutes, 1.8 GB.
+   * - ``rf_place``
+     - 7,648
+     - final report
+     - 873.0, 1,213.7
+     - 47.6, 9.8
+     - every release criterion met, all 12,696 nets routed, no DRC violation, every port constrained, on the RTL of commit ``e7ff5c4``. Laid out at ``CORE_UTILIZATION=12`` (``syn/units.mk``) for its 3,056 ports. 37 minutes, 6.1 GB.
    * - ``read_ctrl``
      - 9,813 with 8 ``fakeregfile_64x64``
      - final report
@@ -1579,11 +1587,11 @@ on the same machine.
      - 57.5, 10.6 after global routing
      - not signed off after two attempts. The second, on the RTL with the run and offset of each burst, reached detailed routing after 44 minutes. Its first iteration left 9,961 violations at 16.6 GB (peak 17.3 GB), and it was stopped at 20 % of the second iteration to give the CI run the machine. The first attempt, on the RTL before that change, was stopped at 10 % of the first iteration for the same reason. The miss is listed as a known issue.
    * - ``job_engine``
-     - 37,672 with 5 macros
+     - 38,654 with 5 macros
      - final report
-     - 114.7, 530.3
-     - 40.1, 6.4
-     - every release criterion met, all 56,281 nets routed, no DRC violation, every port constrained, on the RTL of commit ``1e3ccb8``. The first run on that RTL (``make pnr PNR_UNITS=job_engine`` with the 10 ps hold margin) routed every net without a DRC violation but missed BC hold by 19.3 ps on 25 endpoints, the write-address and data pins of the beat buffer macros, whose clock arrives 34 ps later after detailed routing of its net along the macro row. The run that met took that run's clock tree and ran global routing, repair and detailed routing again with ``HOLD_SLACK_MARGIN=40`` (2,792 hold buffers, 34 minutes), which ``syn/units.mk`` now sets for the unit. A whole ``make pnr PNR_UNITS=job_engine`` applies the 40 ps margin at clock tree synthesis too, and has not been run. Detailed routing took 60 minutes and 19.8 GB. Earlier attempts on older RTL stopped in global routing on congestion, with the macros placed by the flow in a corner, which ``syn/job_engine_macros.tcl`` replaced by a row across the core.
+     - 95.9, 534.9
+     - 32.3, 2.9
+     - every release criterion met, all 58,334 nets routed, no DRC violation, every port constrained, on the RTL of commit ``e7ff5c4``. One whole ``make pnr PNR_UNITS=job_engine`` with the unit's settings of ``syn/units.mk`` (``CORE_UTILIZATION=20``, ``PLACE_DENSITY=0.45``, the macro row of ``syn/job_engine_macros.tcl`` and ``HOLD_SLACK_MARGIN=40``), run with ``JOBS=6``, 1 hour 20 minutes. Clock tree synthesis and global routing inserted 5,363 hold buffers. Detailed routing took 34 minutes and peaked at 22.4 GB, so the unit needs the machine to itself. Earlier attempts on older RTL stopped in global routing on congestion, with the macros placed by the flow in a corner, which ``syn/job_engine_macros.tcl`` replaced by a row across the core.
 
 The second table holds the runs on the same unit RTL with the earlier port
 constraints, which referred the inputs to a virtual clock with a fixed

@@ -1131,7 +1131,7 @@ the event. Otherwise the job fails its check.
    * - ``rf_table_decerr``
      - As ``rf_table_slverr``, with the run-table burst answered ``DECERR``.
    * - ``wr_fault_ckpt``
-     - A merge of 16 runs of 32-byte entries is preempted four times, and the checkpoint write fails in three of them: the B of the header answers ``SLVERR`` in the original merge, and in two resumes the B of the first committed-count burst answers ``DECERR`` and the B of the last arrived-count burst is held past ``TIMEOUT`` (``TIMEOUT`` 6,000) and released in the next job. Each of these records must be preempted with unit 1, run 0, offset 0 and flags 0 (``ckpt_lost``), and the next resume loads the checkpoint before it. ``WR_ERR`` must read 2, ``WR_TIMEOUT`` and ``WR_STRAY`` 1, ``JOBS_DONE`` 1, ``JOBS_FAILED`` 4 and ``CKPT_WRITTEN`` 1.
+     - A merge of 16 runs of 32-byte entries is preempted four times, and the checkpoint write fails in three of them: the B of the header answers ``SLVERR`` in the original merge, and in two resumes the B of the first committed-count burst answers ``DECERR`` and the B of the last arrived-count burst is held past ``TIMEOUT`` (``TIMEOUT`` 6,000) and released in the next job. Each of these records must be preempted with unit 1, run 0, offset 0 and flag [0] clear (``ckpt_lost``). The merge's record carries no flag, and each resume's record carries flag [1] with ``CKPT_INFO.STANDS``, because a resume writes the other area and the checkpoint it loaded still stands. The next resume loads the checkpoint before it. ``WR_ERR`` must read 2, ``WR_TIMEOUT`` and ``WR_STRAY`` 1, ``JOBS_DONE`` 1, ``JOBS_FAILED`` 4 and ``CKPT_WRITTEN`` 1.
    * - ``wr_fault_records``
      - The same merge shape with another seed. Two output bursts that begin with entry 0 of a run other than run 0 answer ``SLVERR`` and ``DECERR``, and the final burst, which holds 6 entries, answers ``DECERR``. Each job must fail with ``WR_RESP``, the run and offset that the model gives and an ``out_count`` of exactly the entries before the burst (``ckpt_counts``), and after the final burst ``in_count`` and ``in_sum`` of the whole job. The error record of the first job answers ``SLVERR``, so ``EQ_TAIL`` must not advance while its completion record carries every field. Two good resumes then lose their completion record, on ``DECERR`` and on a B held past ``TIMEOUT`` and released in the next job, so ``CQ_TAIL`` must stay, and a third resume writes its record into that slot. ``WR_ERR`` must read 5, ``WR_TIMEOUT`` and ``WR_STRAY`` 1, ``JOBS_DONE`` 3 and ``JOBS_FAILED`` 3.
 
@@ -1330,11 +1330,9 @@ first chunk, so the fault cases reach that race further on. The fault wins
 from ``data_ar`` 32 at a read latency of 20 cycles and from 69 at 57
 (``make test-top-l8-resume_end_faults_4`` and ``_faults_16``).
 
-A resume whose own checkpoint write fails is left open by the interface
-specification (``ckpt-failed-burst`` in ``dv/known_issues.txt``). The
-probe plans its record with flags 0 and ``ckpt_lost``, as the other cases of
-failed checkpoint writes do, so these steps show what the block does rather
-than the rule of this section.
+In the steps of the job's own checkpoint, the started resume writes the
+other area, apart from the loaded one, so its record must carry flag [1] with
+``ckpt_lost``, as the next section sets out.
 
 Resumes whose own checkpoint write fails
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1547,7 +1545,7 @@ summary lines of the seeds' logs.
    * - ``make soak-top SOAK_LEVELS=12``
      - 1 to 24
      - 287
-     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 failed on ``CKPT_CYCLES`` 4,912 after a fatal fault, because the soak then read the register right after the completion record's B, before the job engine had written the count of the judged job, and so judged the preempted run formation before it (``rf-stop-sweep`` in ``dv/known_issues.txt``). With the read moved after ``STATUS.BUSY`` clears, seeds 18, 1 and 2 pass (``make soak-top SOAK_LEVELS=12 SOAK_SEEDS="18 1 2"``), and the judged job counts 1,153 cycles. The other seeds were not run again. 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
+     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 failed on ``CKPT_CYCLES`` 4,912 after a fatal fault, because the soak then read the register right after the completion record's B, before the job engine had written the count of the judged job, and so judged the preempted run formation before it. With the read moved after ``STATUS.BUSY`` clears, seeds 18, 1 and 2 pass (``make soak-top SOAK_LEVELS=12 SOAK_SEEDS="18 1 2"``), and the judged job counts 1,153 cycles. The other seeds were not run again. 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
 
 Reset tests
 ~~~~~~~~~~~

@@ -148,12 +148,12 @@ class ResumeEndCase(CkptCase):
                            % (fault_text(fault, value), kind.upper(), span(distances)))
 
     def ckpt_fault(self, kind, distances, trigger="walk_rlast"):
-        """A started resume whose own checkpoint header answers SLVERR. The plan takes
-        flags 0, as for the other failed checkpoints, because the specification is silent."""
+        """A started resume whose own checkpoint header answers SLVERR. Its own area lies
+        apart from the loaded one, so the loaded checkpoint still stands."""
         areas = (self.desc.ckpt_addr, self.desc.ckpt_addr + AREA_B_OFFSET)
         arms = [Arm("wr_bresp", area, RESP_SLVERR) for area in areas]
         for distance in distances:
-            self.add(Attempt(stop_record(kind, 0), stops=[(kind, trigger, distance)], arms=arms,
+            self.add(Attempt(stop_record(kind, STANDS), stops=[(kind, trigger, distance)], arms=arms,
                              lost=["ckpt"]))
         self.sweeps.append("SLVERR on the B of the own checkpoint header, CTRL %s at %s %s"
                            % (kind.upper(), trigger, span(distances)))

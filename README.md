@@ -154,7 +154,8 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Layout of `rf_fetch` | same | setup 114.2 and 503.8 ps, hold 70.3 and 8.3 ps, all 2,795 nets routed, no DRC violation, met | `make pnr PNR_UNITS=rf_fetch` |
 | Layouts of `csr` and `read_ar` | same | setup 866.9 and 1,207.8 ps, hold 67.8 and 7.7 ps, all 10,003 nets routed (`csr`), setup 461.1 and 662.6 ps, hold 77.0 and 9.0 ps, all 3,641 nets routed (`read_ar`), no DRC violation, met | `make pnr PNR_UNITS="csr read_ar"` |
 | Layout of `read_ctrl` | same | setup 117.9 and 506.3 ps, hold 69.8 and 1.8 ps, all 13,412 nets routed, no DRC violation, met | `make pnr PNR_UNITS=read_ctrl` |
-| Layout of `job_engine` | same | setup 114.7 and 530.3 ps, hold 40.1 and 6.4 ps, all 56,281 nets routed, no DRC violation, met (global routing onward rerun with a 40 ps hold margin from the clock tree of the first run, which missed BC hold by 19.3 ps) | `make pnr PNR_UNITS=job_engine`, `make pnr-report` |
+| Layout of `job_engine` | same | setup 95.9 and 534.9 ps, hold 32.3 and 2.9 ps, all 58,334 nets routed, no DRC violation, met, on the RTL of commit `e7ff5c4` | `make pnr PNR_UNITS=job_engine`, `make pnr-report` |
+| Layout of `rf_place` | same | setup 873.0 and 1,213.7 ps, hold 47.6 and 9.8 ps, all 12,696 nets routed, no DRC violation, met, on the RTL of commit `e7ff5c4` | `make pnr PNR_UNITS=rf_place`, `make pnr-report` |
 | Layout of `read_route` | same | setup 25.7 and 434.1 ps, hold 71.7 and 10.0 ps after global routing, detailed routing not finished in two attempts (killed at 15.0 GB) | `make pnr PNR_UNITS=read_route` |
 | Layout of `out_write_mgr` | same | setup 221.9 and 566.9 ps, hold 57.5 and 10.6 ps after global routing, detailed routing not finished in two attempts (9,961 violations after the first iteration, 17.3 GB) | `make pnr PNR_UNITS=out_write_mgr` |
 | Port budgets of `syn/ibs.sdc` on a stand-in netlist with a propagated clock, WC and BC | minimum input delay 111.1 ps, minimum output delay 44.4 ps, input to output 838.8 ps, each within 5 ps | 108.5 and 110.1 ps, 47.0 and 45.5 ps, 838.8 ps at both corners, met | `make sta-ports` |
@@ -181,11 +182,9 @@ with the reasons given there and do not fail the run.
   own is a unit or part of one, apart from the glue of split parents, which
   only `make synth` times (`doc/implementation.rst`). On the current RTL
   and constraints `tree_cell_5`, `tree_ctrl`, `ckpt_lane`, `rf_fetch`,
-  `csr`, `read_ar`, `read_ctrl` and `job_engine` meet every release
-  criterion. The `job_engine` run that met took the clock tree of a run with
-  the 10 ps hold margin and repeated global and detailed routing with the 40
-  ps margin that `syn/units.mk` now sets, so a whole `make pnr
-  PNR_UNITS=job_engine` has not been run with that setting. `read_route` was not finished
+  `rf_place`, `csr`, `read_ar`, `read_ctrl` and `job_engine` meet every
+  release criterion. `job_engine` needs the machine to itself, because its
+  detailed routing peaks at 22.4 GB. `read_route` was not finished
   in two attempts, because its detailed routing needs more than 15 GB, and
   neither was `out_write_mgr`, whose detailed routing reached 17.3 GB and
   was stopped in both attempts to give a CI run the machine. `tree_cell_8` passed global routing
