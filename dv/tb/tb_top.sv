@@ -424,7 +424,8 @@ module tb_top #(
 `else
         default:
         if (!ckpt_parse(tokens, line) && !fcst_parse(tokens, line) && !seq_parse(tokens, line)
-            && !rules_parse(tokens, line) && !soak_parse(tokens, line))
+            && !rules_parse(tokens, line) && !soak_parse(tokens, line)
+            && !idle_budget_parse(tokens, line))
           fail_now($sformatf("job.txt: unknown key '%s'", key));
 `endif
       endcase
@@ -790,6 +791,9 @@ module tb_top #(
   // Give the verdict of the case and stop
   task automatic finish_case();
     write_ids_final();
+`ifndef IBS_GATE
+    idle_budget_final();
+`endif
     if (errors != 0) fail_now($sformatf("%0d errors", errors));
     $display("PASS %s", case_name);
     $fflush();
@@ -817,6 +821,7 @@ module tb_top #(
 `ifndef IBS_GATE
   `include "tb_seq.svh"
   `include "tb_soak.svh"
+  `include "tb_idle_budget.svh"
 `endif
 
   // Hold the assertions off until the first reset has reached every unit. The
