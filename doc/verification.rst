@@ -73,6 +73,8 @@ Test plan
      - ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed``, ``test-top-rf_ckpt_bad``, ``test-top-rf_desc_align``
    * - Resumes with a good checkpoint that end between their check walk and their first chunk read, by a command, both commands, a read fault or a read without a response, alone or together, at several read and B latencies, for merges of 2, 3, 4 and 16 runs and a run formation
      - ``test-top-l8-resume_end_*``, ``test-top-resume_end_l12``, ``test-model-resume-end``, ``probe-resume-end``
+   * - Run formations of 2, 16 and 62 entries at ``LEVELS`` 12 with the memory model of the targets, failed by ``DECERR`` on an early chunk or stopped by ``PREEMPT`` or ``ABORT`` after the first input AR, idle with checkpoint and records within 4,096 cycles of the last response, then resumed
+     - ``test-top-rf_budget_*``, ``test-model-rf-budget``, ``probe-rf-budget``
    * - Read-port figures, presorted disjoint runs, few distinct keys
      - ``test-top-perf-64b``, ``test-top-perf-16b``, ``test-top-merge_disjoint``, ``test-top-merge_few_keys``
    * - Random merges of 200 and 64 runs with their window rates, runs drained alone against the limit derived from the stated round trip, all keys equal and presorted (F2, F3)
@@ -1497,6 +1499,107 @@ summary lines of the seeds' logs.
      - 1 to 24
      - 287
      - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 failed on ``CKPT_CYCLES`` 4,912 after a fatal fault, because the soak then read the register right after the completion record's B, before the job engine had written the count of the judged job, and so judged the preempted run formation before it (``rf-stop-sweep`` in ``dv/known_issues.txt``). With the read moved after ``STATUS.BUSY`` clears, seeds 18, 1 and 2 pass (``make soak-top SOAK_LEVELS=12 SOAK_SEEDS="18 1 2"``), and the judged job counts 1,153 cycles. The other seeds were not run again. 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
+
+Idle budget of short run formations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run formation of a few entries reaches few leaves, so at ``LEVELS`` 12 the
+run former announces most of the 4,096 leaves as empty when the job starts.
+A job that stops during that time must still be idle, with its checkpoint
+and records written, within 4,096 cycles of its last AXI response.
+``dv/model/gen_rf_budget_cases.py`` writes these cases in the soak format at
+``LEVELS`` 12. Reads are answered 500 cycles after AR at full bandwidth and B
+50 cycles after the last W beat, as in the performance targets. Each case
+submits one run formation of 32-byte entries, which is stopped once and then
+resumed. The resume must complete good with the output, run table and record
+totals of the uninterrupted job. The record of a ``DECERR`` names the leaf
+of the failed chunk as its run, which is the chunk's index in the first tile
+(interface specification, Errors, and ``doc/run_former.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Entries
+     - Stop of the first job
+   * - ``rf_budget_decerr_2``
+     - 2
+     - ``DECERR`` on the chunk of entries 0 and 1 (run 0)
+   * - ``rf_budget_decerr_16``
+     - 16
+     - ``DECERR`` on the chunk of entries 12 to 15 (run 3)
+   * - ``rf_budget_decerr_62``
+     - 62
+     - ``DECERR`` on the chunk of entries 4 to 7 (run 1)
+   * - ``rf_budget_preempt_2``, ``_16``, ``_62``
+     - 2, 16, 62
+     - ``PREEMPT`` 100, 300 and 600 cycles after the first input AR
+   * - ``rf_budget_abort_16``
+     - 16
+     - ``ABORT`` 200 cycles after the first input AR
+
+The key ``idle_budget <job>`` judges the job of that doorbell count (from 0)
+at the ports. It can be given in checkpoint plans and soak cases. The
+testbench (``dv/tb/tb_idle_budget.svh``) takes the last ``RLAST`` or B
+handshake before the job's first AW into its checkpoint area and the first
+``STATUS`` read issued after the completion record's B that returns ``BUSY``
+clear. The distance between the two must be at most 4,096 cycles. The job
+must write its checkpoint, and a planned job that is never judged fails the
+case. The figure is printed as ``MEASURE <case>_idle_budget_job<job>`` with
+the first checkpoint AW and the record B relative to the last response. The
+soak flow reads ``STATUS`` right after every record, so the read that finds
+``BUSY`` clear comes a few cycles after it clears. For the ``DECERR`` cases the
+soak also holds ``CKPT_CYCLES`` to 4,096.
+
+``make test-model-rf-budget`` writes the cases again and compares them with
+the tree. ``make probe-rf-budget``, which is not part of ``make test``,
+writes 12 cases into ``build/rf-budget-probe`` and runs them on the
+``LEVELS`` 12 bench, ``RF_BUDGET_PROBE_JOBS`` at a time (2 by default). Each
+case holds run formations of one size (2, 3, 5, 8, 15, 16, 17, 31, 32, 33,
+48 or 62 entries, with 16-, 32- and 64-byte entries in turn), each stopped
+0 to 600 cycles after its first input AR in steps of 50 and resumed.
+``PREEMPT`` and ``ABORT`` alternate over the steps. A stop planned at 0 cycles
+is written 1 cycle after the AR. The summary gives the worst figure and fails
+on any case without ``PASS``.
+
+The figures below were measured with seed 1. The column before the mend is
+the same testbench on the RTL of commit c10064e, before the run former ended
+its sweep of unreached leaves when the job stops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Before the mend (c10064e)
+     - Current design
+   * - ``rf_budget_decerr_2``
+     - 4,289 cycles (``CKPT_CYCLES`` 4,285), fails
+     - 2,236 cycles, passes
+   * - ``rf_budget_decerr_16``
+     - 4,280 cycles (``CKPT_CYCLES`` 4,276), fails
+     - 2,230 cycles, passes
+   * - ``rf_budget_decerr_62``
+     - 4,244 cycles (``CKPT_CYCLES`` 4,240), fails
+     - 2,206 cycles, passes
+   * - ``rf_budget_preempt_2``
+     - 4,233 cycles, fails
+     - 2,180 cycles, passes
+   * - ``rf_budget_preempt_16``
+     - 4,224 cycles, fails
+     - 2,174 cycles, passes
+   * - ``rf_budget_preempt_62``
+     - 4,188 cycles, fails
+     - 2,150 cycles, passes
+   * - ``rf_budget_abort_16``
+     - 4,224 cycles, fails
+     - 2,174 cycles, passes
+   * - ``make probe-rf-budget``, 156 stopped jobs
+     - not run
+     - 2,118 to 2,181 cycles, every case passes
+
+On the current design the first checkpoint AW comes 1,482 to 1,545 cycles
+after the last response over the cases and the probe. Before the mend it came
+3,552 to 3,597 cycles after it in the cases.
 
 Reset tests
 ~~~~~~~~~~~
