@@ -20,6 +20,7 @@ module ibs_job_chk #(
     input logic ctrl_rsp_valid,
     input logic ctrl_rsp_last,
     input logic [ibs_pkg::CTRL_TAG_W-1:0] ctrl_rsp_tag,
+    input logic [ibs_pkg::AXI_DATA_W-1:0] ctrl_rsp_data,
     input logic load_valid,
     input logic load_ready,
     input logic [ibs_pkg::AXI_ADDR_W-1:0] load_base,
@@ -41,6 +42,9 @@ module ibs_job_chk #(
     input logic [7:0] rec_status,
     input logic [7:0] rec_flags,
     input logic ckpt_request,
+    input logic ckpt_clear,
+    input logic ckpt_done,
+    input logic ckpt_ok,
     input logic stands
 );
 
@@ -185,6 +189,74 @@ module ibs_job_chk #(
   stands_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> stands == last_stands);
 
+  // Track the descriptor's checkpoint areas and the job's checkpoint write
+  localparam logic [63:0] CkptAreaBytes = 64'(256 + 8 * 2 ** LEVELS);
+
+  logic desc_armed;
+  logic desc_waiting;
+  logic [ibs_pkg::CTRL_TAG_W-1:0] desc_tag;
+  logic [63:0] desc_src_addr;
+  logic [63:0] desc_ckpt_addr;
+  logic counts_requested;
+  logic cleared_requested;
+  logic ckpt_refused;
+  logic areas_apart;
+  logic counts_refused;
+
+  // Take src_addr and ckpt_addr from the response to the descriptor read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_armed <= 1'b0;
+      desc_waiting <= 1'b0;
+      counts_requested <= 1'b0;
+      cleared_requested <= 1'b0;
+      ckpt_refused <= 1'b0;
+    end else begin
+      if (desc_fetch) begin
+        desc_armed <= 1'b1;
+      end else if (desc_armed && ctrl_take) begin
+        desc_armed <= 1'b0;
+        desc_waiting <= 1'b1;
+        desc_tag <= ctrl_req_tag;
+      end
+      if (desc_waiting && ctrl_rsp_valid && ctrl_rsp_tag == desc_tag) begin
+        desc_waiting <= 1'b0;
+        desc_src_addr <= ctrl_rsp_data[127:64];
+        desc_ckpt_addr <= ctrl_rsp_data[255:192];
+      end
+      if (ckpt_request) begin
+        counts_requested <= !ckpt_clear;
+        cleared_requested <= ckpt_clear;
+      end else if (flush) begin
+        counts_requested <= 1'b0;
+        cleared_requested <= 1'b0;
+      end
+      if (ckpt_done && !ckpt_ok) begin
+        ckpt_refused <= 1'b1;
+      end else if (flush) begin
+        ckpt_refused <= 1'b0;
+      end
+    end
+  end
+
+  // Two areas of equal size are apart when their bases differ by at least that size
+  assign areas_apart = desc_ckpt_addr >= desc_src_addr
+      ? desc_ckpt_addr - desc_src_addr >= CkptAreaBytes
+      : desc_src_addr - desc_ckpt_addr >= CkptAreaBytes;
+  assign counts_refused = resume && job_started && counts_requested && ckpt_refused;
+
+  // A started resume whose counts write failed leaves the loaded checkpoint standing only
+  // when its own area lies apart from the loaded one. A failed cleared write sets no flag.
+  resume_refused_apart_stands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_beat && counts_refused && areas_apart |-> rec_flags[1:0] == 2'b10);
+  resume_refused_shared_neither :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_beat && counts_refused && !areas_apart |-> rec_flags[1:0] == 2'b00);
+  cleared_refused_neither :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_beat && cleared_requested && ckpt_refused |-> rec_flags[1:0] == 2'b00);
+
 endmodule
 
 bind ibs_job_engine ibs_job_chk #(
@@ -207,6 +279,7 @@ bind ibs_job_engine ibs_job_chk #(
     .ctrl_rsp_valid(ctrl.rsp_valid),
     .ctrl_rsp_last(ctrl.rsp_last),
     .ctrl_rsp_tag(ctrl.rsp_tag),
+    .ctrl_rsp_data(ctrl.rsp_data),
     .load_valid(load.valid),
     .load_ready(load.ready),
     .load_base(load.base),
@@ -228,5 +301,8 @@ bind ibs_job_engine ibs_job_chk #(
     .rec_status(rec.data[31:24]),
     .rec_flags(rec.data[55:48]),
     .ckpt_request(ckpt_write_req),
+    .ckpt_clear(ckpt_write_clear),
+    .ckpt_done(ckpt_write_done),
+    .ckpt_ok(ckpt_write_ok),
     .stands(csr.ckpt_info[1])
 );

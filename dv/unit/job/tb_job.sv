@@ -28,6 +28,7 @@ module tb_job;
   localparam int unsigned CKPT_WRITE_CYCLES = 40;
   localparam int unsigned COUNT_LINE_W = LEVELS - 4;
   localparam int unsigned COUNT_LINES = 2 ** COUNT_LINE_W;
+  localparam longint unsigned CKPT_AREA_BYTES = 256 + 2 * 4 * 2 ** LEVELS;
 
   typedef struct {
     int unsigned port;
@@ -184,6 +185,7 @@ module tb_job;
   bit plan_stands = 1'b0;
   bit plan_resume = 1'b0;
   bit ckpt_check_loaded = 1'b0;
+  bit ckpt_refuse = 1'b0;
 
   // Observations
   typedef struct {
@@ -417,7 +419,7 @@ module tb_job;
         check("checkpoint descriptor copy", ckpt_desc == 512'(u_dut.desc));
         if (ckpt_check_loaded) check_loaded_counts();
         repeat (CKPT_WRITE_CYCLES) @(negedge clk);
-        ckpt_write_ok   = 1'b1;
+        ckpt_write_ok   = !ckpt_refuse;
         ckpt_write_done = 1'b1;
         @(negedge clk);
         ckpt_write_done = 1'b0;
@@ -741,10 +743,11 @@ module tb_job;
     line[31:24] = e.status;
     line[39:32] = e.unit;
     line[47:40] = e.code;
-    line[48] = expects_ckpt(e);
+    line[48] = expects_ckpt(e) && !ckpt_refuse;
     // A resume that ends without a start has not touched the checkpoint it loaded
     line[49] = (e.unit == UNIT_JOB && e.code == ERR_CKPT_BAD) || plan_stands
-        || (plan_resume && e.status != ST_GOOD && !e.starts) || resume_check_failed(d, e);
+        || (plan_resume && e.status != ST_GOOD && !e.starts) || resume_check_failed(d, e)
+        || refused_apart(d, e);
     line[95:64] = e.run;
     line[127:96] = e.offset;
     if (e.starts && !resume_check_failed(d, e)) begin
@@ -770,6 +773,24 @@ module tb_job;
         || e.cleared_ckpt;
   endfunction
 
+  // A cleared checkpoint follows a merge fault ahead of the start and a failed end-of-job check
+  function automatic bit expects_cleared(input expect_t e);
+    return e.cleared_ckpt
+        || (e.unit == UNIT_INTEGRITY && (e.code == ERR_COUNT || e.code == ERR_CHECKSUM));
+  endfunction
+
+  // Checkpoint areas overlap when each one begins below the end of the other
+  function automatic bit areas_apart(input logic [63:0] first, input logic [63:0] second);
+    return !(first < second + 64'(CKPT_AREA_BYTES) && second < first + 64'(CKPT_AREA_BYTES));
+  endfunction
+
+  // A started resume whose counts write fails outside the area it loaded leaves that
+  // checkpoint standing. A write into that area, or a cleared one, leaves no checkpoint.
+  function automatic bit refused_apart(input desc_t d, input expect_t e);
+    return ckpt_refuse && d.opcode == OP_RESUME && expects_ckpt(e) && !expects_cleared(e)
+        && areas_apart(d.src_addr, d.ckpt_addr);
+  endfunction
+
   function automatic expect_t expect_good(input int runs);
     return '{ST_GOOD, 8'd0, 8'd0, 32'd0, 32'd0, 1'b1, runs, 1'b0, 1'b0, 1'b0, 1'b0};
   endfunction
@@ -793,6 +814,7 @@ module tb_job;
     abort_after_done = 1'b0;
     ctrl_err_at = 0;
     rec_err_next = 1'b0;
+    ckpt_refuse = 1'b0;
     plan_stands = 1'b0;
     plan_resume = 1'b0;
     plan_in_count = {$urandom, $urandom};
@@ -876,8 +898,7 @@ module tb_job;
     check_eq($sformatf("%s checkpoint requests", name), 64'(ckpt_requests - ckpt_asked),
              64'(expects_ckpt(e)));
     check_eq($sformatf("%s cleared checkpoints", name), 64'(ckpt_clears - ckpt_cleared),
-             64'(e.cleared_ckpt
-                 || (e.unit == UNIT_INTEGRITY && (e.code == ERR_COUNT || e.code == ERR_CHECKSUM))));
+             64'(expects_cleared(e)));
     check_eq($sformatf("%s good pulse", name), 64'(good_pulses - goods), 64'(e.status == ST_GOOD));
     check_eq($sformatf("%s failed pulse", name), 64'(failed_pulses - fails),
              64'(e.status != ST_GOOD));
@@ -931,6 +952,8 @@ module tb_job;
              cq_slot, csr_bus.cq_size)));
     check_eq($sformatf("%s cq_written", name), 64'(cq_written_pulses - cq_writes), 64'd1);
     check($sformatf("%s idle after flush", name), !csr_bus.busy);
+    check_eq($sformatf("%s CKPT_INFO.WRITTEN", name), 64'(csr_bus.ckpt_info[0]),
+             64'(expected_record(expected_desc, e)[48]));
     check_eq($sformatf("%s CKPT_INFO.STANDS", name), 64'(csr_bus.ckpt_info[1]),
              64'(expected_record(expected_desc, e)[49]));
     foreach (stands_at_record[i]) begin
@@ -2085,6 +2108,199 @@ module tb_job;
     ctrl_ready_pct = 70;
   endtask
 
+  // Own checkpoint areas of a resume around the loaded area at base, and whether each lies
+  // apart from it
+  typedef struct {
+    string name;
+    logic [63:0] addr;
+    bit apart;
+  } placement_t;
+
+  function automatic void own_areas(input logic [47:0] base, output placement_t places[6]);
+    logic [63:0] area;
+    logic [63:0] size;
+    area = 64'(base);
+    size = 64'(CKPT_AREA_BYTES);
+    places[0] = '{"apart", area + 64'h10_0000, 1'b1};
+    places[1] = '{"equal", area, 1'b0};
+    places[2] = '{"overlapping its last block", area + size - 64'h100, 1'b0};
+    places[3] = '{"overlapping its first block", area - size + 64'h100, 1'b0};
+    places[4] = '{"touching its end", area + size, 1'b1};
+    places[5] = '{"touching its start", area - size, 1'b1};
+  endfunction
+
+  // Count the loads of the last job whose counts differ from the loaded checkpoint
+  function automatic int unsigned loads_off_checkpoint(input int unsigned runs);
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int i = 0; i < load_counts_seen.size() && i < runs; i++) begin
+      if (load_counts_seen[i].first !== RUN_LEN_W'(resume_committed[i])
+          || load_counts_seen[i].arrived !== RUN_LEN_W'(resume_arrived[i])) begin
+        mismatches++;
+      end
+    end
+    return mismatches;
+  endfunction
+
+  // A started resume whose own checkpoint write the checkpoint manager refuses leaves the loaded
+  // checkpoint standing when its own area lies apart from the loaded one, and sets no flag when
+  // the two share a byte. A refused cleared checkpoint sets no flag either.
+  task automatic test_resume_ckpt_refused();
+    localparam int unsigned RUNS = 24;
+    desc_t copy;
+    desc_t d;
+    desc_t rf_copy;
+    expect_t e;
+    placement_t places[6];
+    logic [47:0] area;
+    logic [47:0] rf_area;
+    int walk_end;
+    int start_entry;
+    int hold_from;
+    int hold_to;
+    string name;
+    $display("checking started resumes whose own checkpoint write is refused");
+    area = 48'h0000_6C00_0000;
+    stand_merge_ckpt(area, RUNS, 16'h1A00, copy);
+    own_areas(area, places);
+
+    // Preempt in S_RUN, for every placement of the own area
+    foreach (places[k]) begin
+      clear_plan();
+      ckpt_refuse = 1'b1;
+      preempt_delay = 20;
+      d = good_resume(area, 16'(16'h1A10 + k));
+      d.ckpt_addr = places[k].addr;
+      name = $sformatf("preempted resume, own area %s, write refused", places[k].name);
+      run_job(name, d, expect_stopped(ST_PREEMPTED, ERR_PREEMPTED, 1'b1), 1'b0, RUNS);
+      check_eq($sformatf("%s, flag [1]", name), 64'(records_seen[records_seen.size()-1].data[49]),
+               64'(places[k].apart));
+    end
+
+    // Abort and a staging fault in S_RUN, own area apart and equal
+    for (int k = 0; k < 2; k++) begin
+      clear_plan();
+      ckpt_refuse = 1'b1;
+      abort_delay = 25;
+      d = good_resume(area, 16'(16'h1A20 + k));
+      d.ckpt_addr = places[k].addr;
+      run_job($sformatf("aborted resume, own area %s, write refused", places[k].name), d,
+              expect_stopped(ST_ABORTED, ERR_ABORTED, 1'b1), 1'b0, RUNS);
+      csr_bus.enable = 1'b1;
+
+      clear_plan();
+      ckpt_refuse = 1'b1;
+      faults.push_back('{PORT_STG, 30, '{1'b1, UNIT_STAGING, ERR_PAY_ECC, 32'd4, 32'd9}});
+      d = good_resume(area, 16'(16'h1A30 + k));
+      d.ckpt_addr = places[k].addr;
+      run_job($sformatf("resume with a staging fault, own area %s, write refused",
+                        places[k].name), d,
+              expect_fail(UNIT_STAGING, ERR_PAY_ECC, 1'b1, -1, 32'd4, 32'd9), 1'b0, RUNS);
+    end
+
+    // Time the resume with the units idle, then with the read scheduler held busy from the
+    // end of the walk to ten cycles into S_START
+    clear_plan();
+    fork
+      run_job("resume timed with the units idle", good_resume(area, 16'h1A40), expect_good(RUNS),
+              1'b0, RUNS);
+      watch_resume(STOP_NONE, -1, -1, -1);
+    join
+    hold_from = watch_walk_end + 1;
+    hold_to = watch_start_entry + 10;
+    clear_plan();
+    fork
+      run_job("resume timed with the read scheduler busy", good_resume(area, 16'h1A41),
+              expect_good(RUNS), 1'b0, RUNS);
+      watch_resume(STOP_NONE, -1, hold_from, hold_to);
+    join
+    walk_end = watch_walk_end;
+    start_entry = watch_start_entry;
+    $display("resume of %0d runs, read scheduler busy: last walk beat at cycle %0d, S_START at %0d",
+             RUNS, walk_end, start_entry);
+    check("resume timing found with the read scheduler busy", start_entry > walk_end);
+
+    // A fault or a failed run-table read taken in S_START once the table read has begun still
+    // starts the resume, which then stops
+    for (int k = 0; k < 2; k++) begin
+      for (int at = start_entry; at <= start_entry + 2; at++) begin
+        clear_plan();
+        ckpt_refuse = 1'b1;
+        d = good_resume(area, 16'(16'h1A50 + 16'h10 * k + at));
+        d.ckpt_addr = places[k].addr;
+        name = $sformatf("resume with a staging fault at cycle %0d in S_START, own area %s, write refused",
+                         at, places[k].name);
+        fork
+          run_job(name, d, expect_fail(UNIT_STAGING, ERR_PAY_ECC, 1'b1, -1, 32'd2, 32'd5), 1'b0,
+                  RUNS);
+          watch_resume(STOP_FAULT, at, hold_from, hold_to);
+        join
+        check($sformatf("%s, taken in S_START after the table read began", name),
+              watch_stop_state == ibs_job_pkg::S_START && watch_stop_begun);
+      end
+      clear_plan();
+      ckpt_refuse = 1'b1;
+      d = good_resume(area, 16'(16'h1A70 + k));
+      d.ckpt_addr = places[k].addr;
+      name = $sformatf("resume whose first run-table read fails, own area %s, write refused",
+                       places[k].name);
+      fork
+        run_job(name, d, expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b1), 1'b0, RUNS);
+        watch_resume(STOP_READ_ERROR, start_entry, hold_from, hold_to);
+      join
+      check($sformatf("%s, taken in S_START after the table read began", name),
+            watch_stop_state == ibs_job_pkg::S_START && watch_stop_begun);
+    end
+
+    // A refused cleared checkpoint after a failed end-of-job count, own area apart
+    clear_plan();
+    ckpt_refuse = 1'b1;
+    plan_out_count = plan_in_count + 1;
+    d = good_resume(area, 16'h1A80);
+    d.ckpt_addr = places[0].addr;
+    run_job("resume with a count mismatch, cleared write refused", d,
+            expect_fail(UNIT_INTEGRITY, ERR_COUNT, 1'b1, RUNS), 1'b0, RUNS);
+
+    // The loaded checkpoint still resumes to the end
+    clear_plan();
+    run_job("resume after the refused writes", good_resume(area, 16'h1A81), expect_good(RUNS),
+            1'b0, RUNS);
+    check_eq("resume after the refused writes, loads with wrong counts",
+             64'(loads_off_checkpoint(RUNS)), 64'd0);
+
+    // A refused cleared checkpoint of a merge whose run-table read fails ahead of its start
+    clear_plan();
+    ckpt_refuse = 1'b1;
+    build_table(64, 2);
+    ctrl_err_at = ctrl_requests + 3;
+    e = expect_fail(UNIT_READ, ERR_RD_DECERR, 1'b0, 0);
+    e.cleared_ckpt = 1'b1;
+    run_job("merge with a run-table read fault, cleared write refused", good_merge(64, 16'h1A82),
+            e);
+
+    // A run-formation resume whose run-table write fails checkpoints its tiles, and that write
+    // is refused
+    rf_area = 48'h0000_6E00_0000;
+    rf_copy = good_runform(0, 16'h1A90);
+    rf_copy.num_entries = 64'(3 * 8192 + 100);
+    build_tile_ckpt(rf_area, rf_copy, 2, 4096, 0);
+    own_areas(rf_area, places);
+    for (int k = 0; k < 2; k++) begin
+      clear_plan();
+      ckpt_refuse = 1'b1;
+      rec_err_next = 1'b1;
+      d = good_resume(rf_area, 16'(16'h1A91 + k));
+      d.ckpt_addr = places[k].addr;
+      run_job($sformatf("run-formation resume whose run-table write fails, own area %s, write refused",
+                        places[k].name), d, expect_fail(UNIT_WRITE, ERR_WR_RESP, 1'b1, 0));
+    end
+    clear_plan();
+    run_job("run-formation resume after the refused writes", good_resume(rf_area, 16'h1A93),
+            expect_good(0));
+    ctrl_jitter = 30;
+    ctrl_ready_pct = 70;
+  endtask
+
   // A job runs with the TIMEOUT value of its descriptor fetch
   task automatic test_timeout_load();
     desc_t d;
@@ -2588,6 +2804,7 @@ module tb_job;
     test_rings();
     test_ids_retired();
     test_sweep_overlap();
+    test_resume_ckpt_refused();
     repeat (10) @(negedge clk);
     if (errors == 0 && checks > 0) begin
       $display("PASS tb_job: %0d checks", checks);
