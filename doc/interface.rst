@@ -513,7 +513,7 @@ A descriptor is one 64-byte slot. Multi-byte fields are little-endian.
      - Output area address, 256-byte aligned
    * - 0x18
      - ``ckpt_addr`` (u64)
-     - Checkpoint area that this job writes, 256-byte aligned. A resume whose area equals or overlaps the area it loads at ``src_addr`` is taken to write the loaded area.
+     - Checkpoint area that this job writes, 256-byte aligned. A resume whose area equals or overlaps the area it loads at ``src_addr`` is taken to write the loaded area. Every checkpoint area, the one that a resume loads included, must end at or below address ``2**48``, because the block compares areas without wrapping.
    * - 0x20
      - ``col[0..3]`` (u32 each)
      - Key column descriptors, see below. Columns at or beyond ``num_cols`` must be 0.
