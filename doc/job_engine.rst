@@ -456,7 +456,11 @@ the top-level testbench. ``ibs_job_chk`` also holds the resume rule above.
 A record of a marked resume without ``job.start`` must carry flag [1], and
 so must one that is not good and for which no checkpoint write was
 requested. A record of any other job, or one that carries flag [0], must not
-carry flag [1].
+carry flag [1]. A started resume whose write of its counts is reported failed
+must carry flag [1] alone when its own area lies apart from the loaded one,
+and neither flag when the two areas share a byte. A failed cleared write
+carries neither flag. The checker takes both addresses from the descriptor
+read.
 ``CKPT_INFO.STANDS`` must equal flag [1] at every record beat and after the
 flush.
 
