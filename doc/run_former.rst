@@ -92,10 +92,14 @@ follows the key write by one cycle and has these fields:
    * - ``avail_last``
      - 1 when no later tile reaches this leaf
 
-Leaves that no tile of the job reaches get an announcement with count 0,
-``last`` set and ``eot`` clear when the job starts, one per cycle, before the
-first group is sorted. With these rules every leaf is finished once its last
-tile has left the root, so the tree ends the job after the last tile.
+Leaves that no tile of the job reaches are finished by a sweep in
+``ibs_rf_place``, which starts three cycles after ``job.start``. It announces
+each of them with count 0, ``last`` set and ``eot`` clear, one per cycle:
+first the lanes of the left half past those that the half's first tile
+reaches, then those of the right half. No group is sorted until the sweep has
+ended, which takes at most ``2 x 2**(LEVELS-1) + 2`` cycles (4,098 in the
+product). With these rules every leaf is finished once its last tile has left
+the root, so the tree ends the job after the last tile.
 
 A resumed job whose checkpoint has every tile done, as a failed run-table
 write leaves it, forms no tile. It issues no load, even when the last tile is
@@ -175,10 +179,20 @@ in one cycle, so a 64-byte entry, which has a line of its own, always has
 Stop, flush and reset
 ---------------------
 
-With ``job.stop`` high the former issues no new load and starts no new group.
-Groups already in the network are placed. ``rf_idle`` rises once no load is
-waiting and the network and the placement are empty. ``job.flush`` clears the
-group table, the tile counters and every pipeline valid bit in one cycle.
+With ``job.stop`` high the former issues no new load, starts no new group and
+ends the sweep of unreached leaves. Groups already in the network are placed.
+After the first cycle of the stop at most one empty announcement follows (the
+one already registered), and a sweep that is due while the stop is high does
+not start. The remaining leaves of a stopped job therefore stay unannounced.
+No unit waits for them, and the flush clears the tree's leaf table, so the
+next job, a resume included, sweeps its own leaves in full.
+
+``rf_idle`` rises once no load is waiting and the network and the placement
+are empty. This must happen within 40 cycles of the first cycle of
+``job.stop``, because a group read just before the stop still passes the
+buffer rows, the 20-cycle network and the placement. During the sweep no group
+is in flight, so ``rf_idle`` must rise within 4 cycles. ``job.flush`` clears
+the group table, the tile counters and every pipeline valid bit in one cycle.
 ``rst_n`` does the same, and from the first cycle of reset ``load.valid``,
 ``rf.wr_valid``, ``rf.avail_valid`` and ``err`` are low.
 
@@ -270,8 +284,8 @@ full-size synthesis has not been run since.
 Verification
 ------------
 
-``make test-run-former`` runs two testbenches under Verilator, with the bound
-checker ``dv/checkers/ibs_runform_chk.sv``.
+``make test-run-former`` runs three testbenches under Verilator. The bound
+checker ``dv/checkers/ibs_runform_chk.sv`` runs in ``tb_run_former``.
 
 ``tb_rf_sort_net`` drives every one of the 65,536 patterns of 0 and 1 keys
 into the network back to back, which by the 0-1 principle covers every order
@@ -281,12 +295,29 @@ key has a random 17-bit payload location beside it. Each output is compared
 with a stable selection sort in the testbench, and each location must leave
 with its key.
 
+``tb_rf_place`` runs ``ibs_rf_place`` through its layout wrapper
+``ibs_rf_place_wrap`` at ``LEVELS`` 8 and 12. It sweeps after the edge lane
+counts (0 and the whole half in each half) and after random ones, and compares
+the empty announcements with the unreached leaves of both halves in order and
+one per cycle within a half. It then stops 40 sweeps, the first one cycle
+before ``sweep_go``, the next two with it and one cycle after it, and the rest
+at random points up to the end of the sweep. After every stop ``sweeping``
+must be low one cycle later and ``busy`` two cycles later, no more than one
+empty announcement may follow, a ``sweep_go`` during the stop must start
+nothing, and after the flush a new sweep must announce every unreached leaf.
+Groups of 16, 5 and 1 entries sent during a stop must still be written and
+announced.
+
 ``tb_run_former`` runs at ``LEVELS`` 8 and 12 with models of the read
 scheduler and staging (random load back-pressure, chunks completing in random
 order after up to 2,000 cycles, retried bursts whose first keys are garbage)
 and of the tree (key slots, leaf announcements and ``root_eot`` after a random
 delay). For every tile it checks each leaf announcement against the rules
 above and compares the keys of every group with a stable sort of the input.
+For every complete job it counts the empty announcements of each half against
+the leaves that the half's first tile does not reach. For every stopped job it
+checks the ``rf_idle`` bound and the empty announcements after the stop given
+under Stop, flush and reset.
 The staging model gives every beat its own line and sends each key's tag. The
 bench computes the expected tag of every placed key from its own sort, with
 ``last`` set on the key of each line that no later key of the group in that
@@ -308,6 +339,8 @@ these cases:
      - Starting at tile 2 of 5 tiles + 3 entries, and at tile 3 of 4 tiles. Starting with every tile done, as after a failed run-table write, for 2 tiles + 50 entries and for 3 full tiles (no load, every leaf announced empty)
    * - Stop
      - A stop in mid-tile, drain to ``rf_idle``, flush, then a clean job
+   * - Sweep stop
+     - Stops 40 cycles after the start of a 5-entry job (left half of the sweep), ``2**(LEVELS-2) x 3`` cycles after the start of a 62-entry job (right half), one cycle after the start of a 16-entry job (before the sweep) and 60 cycles after the start of a job resumed at tile 2 of 2 tiles + 50 entries, each followed by a flush and a complete job
    * - Reset
      - A reset in mid-tile, then a clean job
    * - Faults

@@ -10,6 +10,8 @@ RUNFORM_FETCH_WRAP := dv/unit/runform/ibs_rf_fetch_wrap.sv
 RUNFORM_PLACE_WRAP := dv/unit/runform/ibs_rf_place_wrap.sv
 RUNFORM_TB = -f $(COMMON_F) -f $(RUNFORM_F) dv/checkers/ibs_runform_chk.sv \
   dv/unit/runform/tb_run_former.sv --top-module tb_run_former -o tb
+RUNFORM_PLACE_TB = -f $(COMMON_F) -f $(RUNFORM_F) $(RUNFORM_PLACE_WRAP) dv/unit/runform/tb_rf_place.sv \
+  --top-module tb_rf_place -o tb
 
 lint-runform:
 	@for l in 12 8; do \
@@ -40,6 +42,11 @@ test-run-former:
 	  $(VERILATOR_SIM) $(BUILD)/runform/net -f $(COMMON_F) -f $(RUNFORM_F) \
 	    dv/unit/runform/tb_rf_sort_net.sv --top-module tb_rf_sort_net -o tb && \
 	  $(BUILD)/runform/net/tb +seed=1 && \
+	  for l in 8 12; do \
+	    echo "== leaf placement, LEVELS=$$l" && \
+	    $(VERILATOR_QUICK) $(BUILD)/runform/place_l$$l $(RUNFORM_PLACE_TB) -GLEVELS=$$l && \
+	    $(BUILD)/runform/place_l$$l/tb +seed=$$l || exit 1; \
+	  done && \
 	  echo "== run former, LEVELS=8" && \
 	  $(VERILATOR_SIM) $(BUILD)/runform/l8 $(RUNFORM_TB) -GLEVELS=8 && \
 	  $(BUILD)/runform/l8/tb +seed=1 && $(BUILD)/runform/l8/tb +seed=2 && \
@@ -55,7 +62,7 @@ RUNFORM_MACROS := +define+IBS_ASAP7 rtl/common/ibs_ram_tile.sv syn/models/ibs_fa
 test-run-former-macros:
 	@$(RESULT) test-run-former-macros sh -c 'echo "== run former on macro models, LEVELS=8" && \
 	  $(VERILATOR_QUICK) $(BUILD)/runform/macros $(RUNFORM_MACROS) $(RUNFORM_TB) -GLEVELS=8 && \
-	  for test in sizes disorder rate resume stop reset; do \
+	  for test in sizes disorder rate resume stop sweep_stop reset; do \
 	    $(BUILD)/runform/macros/tb +seed=4 +test=$$test || exit 1; \
 	  done'
 

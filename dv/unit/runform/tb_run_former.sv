@@ -14,6 +14,8 @@ module tb_run_former #(
   localparam int unsigned LOC_W = PTAG_LINE_W + PTAG_POS_W;
   localparam int unsigned CW_W = KEY_W + LOC_W + ibs_secded_pkg::chk_bits(KEY_W + LOC_W);
   localparam int unsigned STALL_LIMIT = 40000;
+  localparam int unsigned IDLE_BOUND = 40;
+  localparam int unsigned SWEEP_IDLE_BOUND = 4;
   localparam logic [AXI_ADDR_W-1:0] SRC = 48'h0000_1234_5000;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -120,6 +122,13 @@ module tb_run_former #(
   int tags_checked;
   int lines_returned;
   err_t fault;
+
+  // Sweep and stop state
+  int empty_leaves[2];
+  longint stop_at;
+  longint idle_since;
+  int empties_after_stop;
+  int idle_bound;
 
   function automatic void fail(string text);
     errors++;
@@ -240,6 +249,8 @@ module tb_run_former #(
     if (rf.avail_count == 0) begin
       if (!rf.avail_last || rf.avail_eot) fail($sformatf("empty leaf %0d without last", leaf));
       if (tile_entries(half) > 4 * lane) fail($sformatf("leaf %0d is used but was finished", leaf));
+      if (stop_at >= 0 && now > stop_at) empties_after_stop++;
+      empty_leaves[half]++;
       leaf_done[leaf] = 1;
       leaves_finished++;
       return;
@@ -312,6 +323,11 @@ module tb_run_former #(
     corrections = 0;
     faults = 0;
     stopping = 0;
+    empty_leaves = '{0, 0};
+    stop_at = -1;
+    idle_since = -1;
+    empties_after_stop = 0;
+    idle_bound = IDLE_BOUND;
     $display("job: %0d entries, entry size %0d, tiles done %0d, key mode %0d, %0d tiles to form",
              entries, 16 << size, done, mode, ktiles);
 
@@ -348,8 +364,10 @@ module tb_run_former #(
           (ktiles > 0 || leaves_finished == int'(RUNS))) begin
         running = 0;
       end
+      // Trust rf_idle only from the fifth cycle of the stop on, as the job engine does, because
+      // it still shows the cycles before the start
       if (stopping && pending.size() == 0 && beats.size() == 0 && chunk_events.size() == 0 &&
-          job.rf_idle) begin
+          stop_at >= 0 && now - stop_at > 4 && job.rf_idle) begin
         running = 0;
       end
     end
@@ -362,8 +380,10 @@ module tb_run_former #(
       end
       $display("job: %0d keys with their payload tags checked, %0d line returns", tags_checked,
                lines_returned);
+      check_sweep();
     end
     repeat (30) @(posedge clk);
+    if (stopping) check_stop();
     if (expect_complete && (rf.avail_valid || load.valid)) fail("activity after the job");
     job.stop  <= 1'b0;
     job.flush <= 1'b1;
@@ -378,6 +398,48 @@ module tb_run_former #(
     finish_job(1);
   endtask
 
+  // Stop a job in its sweep a number of cycles after its start and wait for the former to go idle
+  task automatic stop_job(int entries, int size, int done, int mode, int delay);
+    start_job(entries, size, done, mode);
+    idle_bound = SWEEP_IDLE_BOUND;
+    repeat (delay) @(posedge clk);
+    job.stop <= 1'b1;
+    stopping = 1;
+    finish_job(0);
+  endtask
+
+  // Every leaf of a half past those that its first tile reaches must be announced empty
+  function automatic void check_sweep();
+    int expect_empty[2];
+    for (int h = 0; h < 2; h++) begin
+      int lanes = (tile_entries(h) + 3) / 4;
+      expect_empty[h] = int'(HALF_LEAVES) - (lanes < int'(HALF_LEAVES) ? lanes : HALF_LEAVES);
+      if (empty_leaves[h] != expect_empty[h]) begin
+        fail($sformatf("%0d empty leaves in half %0d, expected %0d", empty_leaves[h], h,
+                       expect_empty[h]));
+      end
+    end
+    $display("job: %0d and %0d empty leaves in halves 0 and 1", empty_leaves[0], empty_leaves[1]);
+  endfunction
+
+  // The former must be idle within the bound of the stop and stay so, and the sweep must end
+  // with at most the one announcement already in flight
+  function automatic void check_stop();
+    if (stop_at < 0 || idle_since < 0) begin
+      fail("no stop seen or not idle after it");
+      return;
+    end
+    if (idle_since - stop_at > longint'(idle_bound)) begin
+      fail($sformatf("rf_idle %0d cycles after the stop, more than %0d", idle_since - stop_at,
+                     idle_bound));
+    end
+    if (empties_after_stop > 1) begin
+      fail($sformatf("%0d empty leaves announced after the stop", empties_after_stop));
+    end
+    $display("job: stopped in cycle %0d, rf_idle %0d cycles later, %0d empty leaves after the stop",
+             stop_at, idle_since > stop_at ? idle_since - stop_at : 0, empties_after_stop);
+  endfunction
+
   // Memory, staging and tree models
   always @(posedge clk) begin
     now <= now + 1;
@@ -385,6 +447,11 @@ module tb_run_former #(
     rf.key_valid <= 1'b0;
     rf.chunk_valid <= 1'b0;
     was_reset <= !rst_n;
+
+    // Note the first cycle of the stop and the cycle from which rf_idle stays high
+    if (job.stop && stop_at < 0) stop_at = now;
+    if (!job.rf_idle) idle_since = -1;
+    else if (idle_since < 0) idle_since = now;
 
     if (!rst_n) begin
       load.ready <= 1'b0;
@@ -615,6 +682,20 @@ module tb_run_former #(
     run_job(TILE + 40, 0, 0, 1);
   endtask
 
+  // The stops come in each half of the sweep, before it starts, and in a resumed job
+  task automatic test_sweep_stop();
+    $display("== stops during the sweep of unreached leaves, each followed by a job of its own");
+    set_models(100, 300, 100, 0);
+    stop_job(5, 0, 0, 0, 40);
+    run_job(5, 0, 0, 0);
+    stop_job(62, 1, 0, 1, HALF_LEAVES + HALF_LEAVES / 2);
+    run_job(TILE + 40, 1, 0, 1);
+    stop_job(16, 2, 0, 2, 0);
+    run_job(62, 2, 0, 2);
+    stop_job(2 * TILE + 50, 1, 2, 0, 60);
+    run_job(2 * TILE + 50, 1, 2, 0);
+  endtask
+
   task automatic test_reset();
     $display("== reset in mid-tile, then a clean job");
     set_models(80, 300, 100, 0);
@@ -719,6 +800,7 @@ module tb_run_former #(
     if (name == "all" || name == "rate") test_rate();
     if (name == "all" || name == "resume") test_resume();
     if (name == "all" || name == "stop") test_stop();
+    if (name == "all" || name == "sweep_stop") test_sweep_stop();
     if (name == "all" || name == "reset") test_reset();
     if (name == "all" || name == "ecc") test_ecc();
 
