@@ -1336,6 +1336,39 @@ probe plans its record with flags 0 and ``ckpt_lost``, as the other cases of
 failed checkpoint writes do, so these steps show what the block does rather
 than the rule of this section.
 
+Own checkpoint of a run-formation resume
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/gen_resume_own_rf_cases.py`` writes four cases in the soak format
+for a resume that has started and whose own checkpoint write fails. In each
+case a run formation of 400 entries of 16 bytes, with reads after 20 cycles
+and B responses after 10, is preempted once it has started and writes its
+checkpoint to area A. Every resume then loads A and writes its own checkpoint
+to area B (``ckpt_addr + 0x8_0000``), and the doorbell waits for the table
+sweeps. The last resume of A must form the whole tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Resumes before the last
+   * - ``resume_own_rf_stop``
+     - Three resumes stopped 20 cycles after their first input read, by ``PREEMPT``, ``ABORT`` and ``PREEMPT``, with the B of checkpoint burst B + 0x700 answered ``SLVERR``, of the header burst ``DECERR`` and of the first arrived-count burst ``DECERR``
+   * - ``resume_own_rf_table``
+     - Two resumes whose run-table burst is answered ``SLVERR``, so that each fails with unit 6 and ``WR_RESP``, with the B of checkpoint burst B + 0x300 answered ``DECERR`` and of the header burst ``SLVERR``
+   * - ``resume_own_rf_stop_l12``, ``resume_own_rf_table_l12``
+     - The same steps at ``LEVELS`` 12, with the first arrived-count burst at B + 0x4100
+
+Each of these resumes must end with record flags 2 (``soak_expect_flags``)
+and ``CKPT_INFO.STANDS`` set, with totals at least those of A and at most
+those of the job, and A must still hold the image that its record announced
+when the next resume loads it. The first job must end with flag [0]. You run
+the ``LEVELS`` 8 cases with ``make test-top-l8-resume_own_rf_stop`` and
+``make test-top-l8-resume_own_rf_table``, and the ``LEVELS`` 12 cases with
+``make test-top-resume_own_rf_stop_l12`` and
+``make test-top-resume_own_rf_table_l12``. ``make test-model-resume-own-rf``
+writes the cases again and compares them with the committed files.
+
 Random soak
 ~~~~~~~~~~~
 
@@ -1347,9 +1380,10 @@ total and fault record. The sequence holds 6 to 10 jobs at ``LEVELS`` 8 and
 a run formation of up to 500 entries, with 16-, 32- or 64-byte entries and
 one of four key layouts. Each job is submitted 2 to 4 times, interleaved with
 the others in a random order. The testbench submits the original descriptor
-while the job has no checkpoint and otherwise a resume of the last checkpoint
-that the job wrote, alternating between ``ckpt_addr`` and ``ckpt_addr +
-0x8_0000``.
+while the job has no checkpoint and otherwise a resume of the checkpoint that
+the last record named. A fresh job writes its checkpoint to ``ckpt_addr``
+(area A). A resume writes its own at a 256-byte step of area A or of area B
+(``ckpt_addr + 0x8_0000``), as drawn against the area it loads.
 
 Each case draws its memory timing once and each attempt its own events.
 
@@ -1373,7 +1407,11 @@ Each case draws its memory timing once and each attempt its own events.
    * - Stop
      - ``ABORT`` or ``PREEMPT`` in 80 percent of the attempts that are not a job's last, placed as in the next table
    * - Memory fault
-     - In 35 percent of the first attempts of a merge: ``DECERR`` or 1 to 3 ``SLVERR`` on the run-table read or a chunk read, or ``SLVERR`` or ``DECERR`` on an output burst
+     - In 35 percent of the first attempts of a merge: ``DECERR`` or 1 to 3 ``SLVERR`` on the run-table read or a chunk read, or ``SLVERR`` or ``DECERR`` on an output burst. In 20 percent of the later attempts of a merge with data that are not its last: ``DECERR`` or 1 to 3 ``SLVERR`` on a chunk read, which a resume reaches only after its start and does not reach when the chunk lies in the committed prefix.
+   * - Own checkpoint area
+     - For every later attempt: in the other family at a random step or its base (50 percent), equal to the loaded area (25 percent), or at another step of the loaded area's family, so that it overlaps the loaded area without being equal to it (25 percent)
+   * - Refused checkpoint burst
+     - In 60 percent of the later attempts with a stop or a memory fault, and 10 percent of the first ones, the B of one burst of the attempt's own checkpoint (the header burst or a count burst) is answered ``SLVERR`` or ``DECERR``
    * - Descriptor read fault
      - In about 6 percent of the positions an extra attempt whose descriptor read gets ``DECERR`` or no answer, the latter with ``TIMEOUT`` 300 to 1,500 plus the largest B latency and 200 cycles, so that its records are not timed out
    * - ``TIMEOUT``
@@ -1427,7 +1465,7 @@ each record as follows.
    * - Attempt
      - Accepted record
    * - Planned fault or descriptor read fault
-     - Status, unit, code, run, offset and flags of the model (``run_slot()``), tag and opcode 0 for a failed descriptor read
+     - Status, unit, code, run, offset and flags of the model (``run_slot()``), tag and opcode 0 for a failed descriptor read. A resume is held to the model's status, unit, code, run and offset only, takes its flags from the rows below, and may complete good instead when its fault is on a chunk.
    * - Planned stop
      - Good, or aborted or preempted with unit 1, run 0 and offset 0. Totals are 0 unless a checkpoint was written.
    * - Neither
@@ -1435,18 +1473,19 @@ each record as follows.
    * - Every record
      - Flags 0, 1 or 2, and flag [1] only on a resume
    * - Every resume that is not good and whose descriptor was read
-     - Flag [0] or flag [1]. Flags 0 are accepted only when a checkpoint burst of the attempt was not answered ``OKAY``, because such a record clears flag [0] and the loaded checkpoint still stands (``ckpt-failed-burst`` in ``dv/known_issues.txt``).
+     - Flag [0] or flag [1]
+   * - Every attempt with a checkpoint burst not answered ``OKAY``
+     - Flag [1] alone for a resume whose own area shares no byte with the loaded area, and no flag for a fresh job, for a resume whose own area is equal to or overlaps the loaded area, and for a failed end-of-job check
    * - Every good record
      - Totals of the uninterrupted job from the model, flags 0
    * - Every record with flag [0]
      - A checkpoint AW, every checkpoint burst answered ``OKAY``, and the checkpoint checked as under Checkpoint plans. A merge record carries the totals of its checkpoint. A run-formation checkpoint is checked by its header, which must hold no tile or the whole input, because it keeps the totals of the last tile boundary while the record counts every entry.
    * - Every record with flag [1]
-     - No checkpoint AW and no chunk read
+     - No checkpoint AW and no chunk read, unless the own checkpoint write failed. Then the totals must lie between those of the loaded checkpoint and those of the job, and a merge's ``out_sum`` must be the checksum of the first ``out_count`` entries of the model's order.
 
 The next attempt of a job resumes from the checkpoint that the record names:
-the one the attempt wrote for flag [0], and the loaded one for flag [1] or for
-flags 0 after a failed checkpoint write. A good record, or a fresh job
-stopped without a checkpoint, sends the job back to its original descriptor.
+the one the attempt wrote for flag [0], and the loaded one for flag [1]. A
+record with neither flag sends the job back to its original descriptor.
 The testbench keeps the image of each checkpoint when the record that
 announces it arrives, and before every resume the loaded area must still hold
 that image.

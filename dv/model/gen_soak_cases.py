@@ -12,6 +12,9 @@ from keynorm import BINARY64, BYTES, SIGNED, UNSIGNED, Column
 from model import (ENTRY_BYTES, FAILED, GOOD, OUT_BURST, TABLE_BURST, Fault, Options,
                    checkpoint_bytes, descriptor_read_faults, merge_job, run_slot, runform_job)
 
+# A resume output burst does not keep the fresh job's addresses, so resumes take chunk faults only
+CHUNK_FAULTS = ("chunk_decerr", "chunk_slverr")
+
 GENERATOR = "python3 dv/model/gen_soak_cases.py"
 
 # Original descriptors are kept here, and the testbench copies them into the ring
@@ -37,6 +40,12 @@ TIMEOUT_MAX = 0x0010_0000
 
 # Stops counted from a read-port event are placed this many cycles after it at most
 EVENT_STOP_MAX = 60
+
+# Shares of the own checkpoint area of a later attempt, which is mostly a resume
+OWN_AREAS = (("apart", 0.5), ("equal", 0.25), ("overlap", 0.25))
+REFUSE_SHARE = 0.6
+REFUSE_FRESH_SHARE = 0.1
+RESUME_FAULT_SHARE = 0.2
 
 
 def sweep_cycles(levels):
@@ -174,8 +183,30 @@ class SoakCase:
             at = rng.randint(0, self.job_cycles(chain))
         return kind, "doorbell", at
 
-    def draw_fault(self, chain):
-        """A fault for the first attempt of a merge, with the model's record, or None."""
+    def area_steps(self):
+        return checkpoint_bytes(self.levels) // 256
+
+    def draw_own(self):
+        """Where a resume puts its own checkpoint against the area it loads."""
+        rng = self.rng
+        pick = rng.random()
+        for kind, share in OWN_AREAS:
+            if pick < share:
+                break
+            pick -= share
+        if kind == "equal":
+            return kind, 0
+        if kind == "overlap":
+            return kind, rng.randint(1, self.area_steps() - 1)
+        return kind, rng.choice([0, rng.randrange(self.area_steps())])
+
+    def draw_refuse(self):
+        """One refused burst of the attempt's own checkpoint, header burst included."""
+        rng = self.rng
+        return rng.randrange(self.area_steps()), rng.choice([RESP_SLVERR, RESP_DECERR])
+
+    def draw_fault(self, chain, allowed=None):
+        """A fault for an attempt of a merge, with the model's record of a fresh job."""
         rng = self.rng
         desc = chain["desc"]
         result = chain["result"]
@@ -188,6 +219,8 @@ class SoakCase:
             kinds += ["chunk_decerr", "chunk_slverr", "chunk_slverr"]
         if bursts:
             kinds += ["out_bresp", "out_bresp"]
+        if allowed is not None:
+            kinds = [kind for kind in kinds if kind in allowed]
         kind = rng.choice(kinds)
         table_bursts = -(-desc.num_runs * 16 // TABLE_BURST)
         if kind.startswith("table"):
@@ -253,15 +286,29 @@ class SoakCase:
                 attempt["timeout"] = rng.randint(TIMEOUT_MIN, TIMEOUT_MAX)
             previous_noresp = False
 
+            first = chain_index not in seen
+            if not first:
+                attempt["own"] = self.draw_own()
             if left[chain_index] > 0:
-                first = chain_index not in seen
+                has_chunks = chain["kind"] == "merge" and any(
+                    length for _, length, _ in chain["table"])
                 if first and chain["kind"] == "merge" and rng.random() < 0.35:
                     fault, record = self.draw_fault(chain)
                     attempt["fault"] = fault
                     attempt["expect"] = (record.status, record.unit, record.code, record.run,
                                          record.offset, record.flags)
+                elif not first and has_chunks and rng.random() < RESUME_FAULT_SHARE:
+                    # A resume may never read the chunk, so a good record is accepted too
+                    fault, record = self.draw_fault(chain, CHUNK_FAULTS)
+                    attempt["fault"] = fault
+                    attempt["expect"] = (record.status, record.unit, record.code, record.run,
+                                         record.offset, record.flags)
+                    attempt["may_pass"] = True
                 elif rng.random() < 0.8:
                     attempt["stop"] = self.draw_stop(chain, first)
+                busy = "stop" in attempt or "fault" in attempt
+                if busy and rng.random() < (REFUSE_FRESH_SHARE if first else REFUSE_SHARE):
+                    attempt["refuse"] = self.draw_refuse()
             seen.add(chain_index)
             self.attempts.append(attempt)
             previous_stop = "stop" in attempt
@@ -284,8 +331,10 @@ class SoakCase:
             expect.put(desc.out_addr, result.stream)
             for addr, data, match in result.writes:
                 expect.put(addr, data, match=match)
-            expect.put(desc.ckpt_addr, bytes(size), match=False)
-            expect.put(desc.ckpt_addr + AREA_B_OFFSET, bytes(size), match=False)
+            # A resume can place its own area at any 256-byte step of either family
+            family = size + (self.area_steps() - 1) * 256
+            expect.put(desc.ckpt_addr, bytes(family), match=False)
+            expect.put(desc.ckpt_addr + AREA_B_OFFSET, bytes(family), match=False)
         ring = 64 << RING_SIZE
         expect.put(CQ_BASE, bytes(ring), match=False)
         expect.put(EQ_BASE, bytes(ring), match=False)
@@ -336,16 +385,28 @@ class SoakCase:
                 lines.append("soak_stop %d %s %d %s" % (number, kind, at, anchor))
             if "expect" in attempt:
                 lines.append("soak_expect %d %d %d %d %d %d %d" % ((number,) + attempt["expect"]))
+            if attempt.get("may_pass"):
+                lines.append("soak_may_pass %d" % number)
+            if "own" in attempt:
+                lines.append("soak_own %d %s %d" % ((number,) + attempt["own"]))
+            if "refuse" in attempt:
+                lines.append("soak_refuse %d %d %d" % ((number,) + attempt["refuse"]))
         stops = [attempt["stop"][1] for attempt in self.attempts if "stop" in attempt]
         faults = sum(1 for attempt in self.attempts if "fault" in attempt)
+        resume_faults = sum(1 for attempt in self.attempts if attempt.get("may_pass"))
+        refusals = sum(1 for attempt in self.attempts if "refuse" in attempt)
+        owns = [attempt["own"][0] for attempt in self.attempts if "own" in attempt]
         lines.append("notes %d jobs (%d merges, %d run formations) in %d attempts at LEVELS %d "
-                     "with %d stops (%d after the check walk), %d memory faults and %d "
+                     "with %d stops (%d after the check walk), %d memory faults (%d on later "
+                     "attempts), %d refused checkpoint bursts, own areas %d apart, %d equal and "
+                     "%d overlapping, and %d "
                      "descriptor read faults, %s timing, drawn with seed %d" % (
                          len(self.chains),
                          sum(1 for chain in self.chains if chain["kind"] == "merge"),
                          sum(1 for chain in self.chains if chain["kind"] == "runform"),
                          len(self.attempts), self.levels, len(stops),
-                         stops.count("walk_end"), faults,
+                         stops.count("walk_end"), faults, resume_faults, refusals,
+                         owns.count("apart"), owns.count("equal"), owns.count("overlap"),
                          sum(1 for attempt in self.attempts if "desc_fault" in attempt),
                          "fixed" if self.fixed else "random", self.seed))
         with open(os.path.join(out_dir, "job.txt"), "w") as handle:

@@ -66,6 +66,10 @@
   bit writes_closed = 1'b0;
   int unsigned closed_aws = 0;
 
+  // Checkpoint bursts of the attempt and their B responses
+  bit own_ckpt_burst[WR_IDS][$];
+  longint unsigned own_ckpt_okay = 0;
+
   // Job count of the static flow
   int unsigned jobs_fetched = 0;
   int unsigned records_seen = 0;
@@ -249,6 +253,24 @@
     end
   end
 
+  // Pair each checkpoint burst with its B response, leaving out a B the memory model withholds
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WR_IDS; i++) own_ckpt_burst[i].delete();
+    end else begin
+      if (m_axi_wr_awvalid && m_axi_wr_awready && 32'(m_axi_wr_awid) < WR_IDS
+          && !wr_nob_addr.exists(m_axi_wr_awaddr))
+        own_ckpt_burst[m_axi_wr_awid].push_back(u_dut.u_write_mgr.aw_record
+                                                 && m_axi_wr_awaddr >= write_lo
+                                                 && m_axi_wr_awaddr < write_hi);
+      if (m_axi_wr_bvalid && m_axi_wr_bready && 32'(m_axi_wr_bid) < WR_IDS
+          && own_ckpt_burst[m_axi_wr_bid].size() > 0) begin
+        if (own_ckpt_burst[m_axi_wr_bid].pop_front() && m_axi_wr_bresp == RESP_OKAY)
+          own_ckpt_okay++;
+      end
+    end
+  end
+
   // Count jobs of the static flow by their descriptor reads and apply the per-job settings
   always @(posedge clk) begin
     if (rst_n && !ckpt_mode && m_axi_rd_arvalid && m_axi_rd_arready) begin
@@ -331,6 +353,7 @@
     late_ars = 0;
     writes_closed = 1'b0;
     closed_aws = 0;
+    own_ckpt_okay = 0;
   endfunction
 
   // Keep the cycle of the attempt's first command write
@@ -403,16 +426,41 @@
     return outcome;
   endfunction
 
-  // Check that a stopped or failed resume leaves a checkpoint that stands
+  // A checkpoint burst of the attempt was not answered OKAY
+  function automatic bit own_write_failed();
+    return ckpt_aws != 0 && own_ckpt_okay != ckpt_aws;
+  endfunction
+
+  // The attempt's own checkpoint area shares no byte with the area it loaded
+  function automatic bit own_area_apart();
+    return write_hi <= load_lo || load_hi <= write_lo;
+  endfunction
+
+  // Flags of a resume whose own checkpoint write failed. The loaded checkpoint still stands
+  // only when the failed write lay apart from it, and a cleared checkpoint names none.
+  function automatic logic [1:0] failed_write_flags(record_t record);
+    bit cleared = record.status == 8'd1 && record.unit == 8'd7
+        && (record.code == 8'h52 || record.code == 8'h53);
+    return (own_area_apart() && !cleared) ? 2'b10 : 2'b00;
+  endfunction
+
+  // Check that a stopped or failed resume names the checkpoint that stands
   function automatic void rules_resume_flags(int attempt, bit fresh, record_t record,
                                              logic [31:0] info);
     if (!resume_flags_on || fresh || record.status == 8'd0) return;
 
     // Skip a resume whose own descriptor failed, because it is never marked as one
     if (record.status == 8'd1 && record.unit == 8'd1 && record.code == 8'h01) return;
-    if (record.flags[1:0] == 2'b00)
+    if (own_write_failed()) begin
+      if (record.flags[1:0] !== failed_write_flags(record))
+        error($sformatf("job %0d: resume record flags %0d after %0d of %0d checkpoint bursts OKAY in an area %s the loaded one, expected %0d",
+                        attempt, record.flags, own_ckpt_okay, ckpt_aws,
+                        own_area_apart() ? "apart from" : "overlapping",
+                        failed_write_flags(record)));
+    end else if (record.flags[1:0] == 2'b00) begin
       error($sformatf("job %0d: resume record flags %0d, neither flag [0] nor flag [1] set",
                       attempt, record.flags));
+    end
     if (info[1] !== record.flags[1])
       error($sformatf("job %0d: CKPT_INFO.STANDS %0d with record flag [1] %0d", attempt, info[1],
                       record.flags[1]));
@@ -431,7 +479,9 @@
   function automatic void rules_judge(int attempt, ckpt_expect_t outcome);
     int unsigned bad = 0;
     if (!read_rules_on) return;
-    if (outcome.flags[1]) begin
+
+    // A resume that wrote a checkpoint of its own had started, also when that write failed
+    if (outcome.flags[1] && ckpt_aws == 0) begin
       foreach (data_ar_addr[i]) begin
         bad++;
         if (bad <= RULE_PRINT_MAX)

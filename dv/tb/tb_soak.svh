@@ -6,6 +6,9 @@
   localparam logic [11:0] REG_SOAK_JOBS_FAILED = 12'h184;
   localparam int unsigned SOAK_FATAL_BUDGET = 4096;
 
+  // A resume places its own checkpoint at one of these 256-byte steps of the area family
+  localparam int unsigned SOAK_AREA_STEPS = CKPT_BYTES / 256;
+
   // Keep this many completion records unread before CQ_HEAD is written, so that
   // short doorbell gaps are not stretched by a register write after every job
   localparam int unsigned SOAK_CQ_SLACK = 8;
@@ -30,6 +33,14 @@
     string stop_anchor;
     longint unsigned stop_at;
     ckpt_expect_t outcome;
+    bit may_pass;
+    string own_kind;
+    int unsigned own_step;
+    bit refuse_given;
+    int unsigned refuse_burst;
+    logic [1:0] refuse_resp;
+    bit flags_given;
+    logic [7:0] flags;
   } soak_attempt_t;
 
   int unsigned soak_levels;
@@ -54,15 +65,19 @@
   int unsigned soak_beats_left[128];
   bit soak_control_id[128];
 
-  // Checkpoint bursts of the attempt and their B responses
-  bit soak_ckpt_burst[WR_IDS][$];
-  longint unsigned soak_ckpt_okay;
-
   // Stops by where they landed
   int unsigned soak_stops_written;
   int unsigned soak_stops_late;
   int unsigned soak_stops_walk;
   int unsigned soak_stops_start;
+
+  // Refused checkpoint writes and resume faults by outcome
+  int unsigned soak_refused_apart;
+  int unsigned soak_refused_overlap;
+  int unsigned soak_refused_fresh;
+  int unsigned soak_refused_unwritten;
+  int unsigned soak_resume_faults;
+  int unsigned soak_resume_faults_missed;
 
   // Take one soak key from job.txt, or return 0
   function automatic bit soak_parse(token_q tokens, string line);
@@ -142,6 +157,29 @@
             "walk_end", "chunk_ar"}))
           fail_now($sformatf("job.txt: bad soak_stop '%s'", line));
       end
+      "soak_may_pass": soak_plan[number].may_pass = 1'b1;
+      "soak_own": begin
+        need_args(tokens, 3, line);
+        if (!(tokens[2] inside {"apart", "equal", "overlap"}))
+          fail_now($sformatf("job.txt: unknown own area '%s'", tokens[2]));
+        soak_plan[number].own_kind = tokens[2];
+        soak_plan[number].own_step = 32'(parse_num(tokens[3], 1'b0, key));
+        if (tokens[2] == "overlap" && soak_plan[number].own_step % SOAK_AREA_STEPS == 0)
+          fail_now($sformatf("job.txt: overlap step %0d lands on the loaded area", soak_plan[number].own_step));
+      end
+      "soak_refuse": begin
+        need_args(tokens, 3, line);
+        soak_plan[number].refuse_given = 1'b1;
+        soak_plan[number].refuse_burst = 32'(parse_num(tokens[2], 1'b0, key));
+        soak_plan[number].refuse_resp = 2'(parse_num(tokens[3], 1'b0, key));
+        if (soak_plan[number].refuse_burst >= SOAK_AREA_STEPS || soak_plan[number].refuse_resp < 2)
+          fail_now($sformatf("job.txt: bad soak_refuse '%s'", line));
+      end
+      "soak_expect_flags": begin
+        need_args(tokens, 2, line);
+        soak_plan[number].flags_given = 1'b1;
+        soak_plan[number].flags = 8'(parse_num(tokens[2], 1'b0, key));
+      end
       "soak_expect": begin
         need_args(tokens, 7, line);
         soak_plan[number].outcome.given = 1'b1;
@@ -157,11 +195,10 @@
     return 1'b1;
   endfunction
 
-  // Count the control reads of the attempt and the responses to its checkpoint bursts
+  // Count the control reads of the attempt
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (soak_beats_left[i]) soak_beats_left[i] = 0;
-      for (int i = 0; i < WR_IDS; i++) soak_ckpt_burst[i].delete();
     end else if (soak_mode) begin
       if (m_axi_rd_arvalid && m_axi_rd_arready) begin
         soak_beats_left[m_axi_rd_arid] = int'(m_axi_rd_arlen) + 1;
@@ -178,16 +215,6 @@
             soak_walk_cycle = longint'(cycle);
         end
       end
-      if (m_axi_wr_awvalid && m_axi_wr_awready && 32'(m_axi_wr_awid) < WR_IDS
-          && !wr_nob_addr.exists(m_axi_wr_awaddr))
-        soak_ckpt_burst[m_axi_wr_awid].push_back(u_dut.u_write_mgr.aw_record
-                                                  && m_axi_wr_awaddr >= write_lo
-                                                  && m_axi_wr_awaddr < write_hi);
-      if (m_axi_wr_bvalid && m_axi_wr_bready && 32'(m_axi_wr_bid) < WR_IDS
-          && soak_ckpt_burst[m_axi_wr_bid].size() > 0) begin
-        if (soak_ckpt_burst[m_axi_wr_bid].pop_front() && m_axi_wr_bresp == RESP_OKAY)
-          soak_ckpt_okay++;
-      end
     end
   end
 
@@ -198,7 +225,43 @@
     if (original_desc[7:0] == 8'd1) soak_walk_beats += (64'(original_desc[47:32]) + 3) / 4;
     soak_control_beats = 0;
     soak_walk_cycle = -1;
-    soak_ckpt_okay = 0;
+  endfunction
+
+  // Place the own checkpoint of a resume beside, on or across the area it loads. Area A
+  // is the original ckpt_addr and area B lies CKPT_AREA_B_OFFSET above it.
+  function automatic addr_t soak_own_area(soak_attempt_t plan, addr_t area_a, addr_t loaded);
+    addr_t family = (loaded >= area_a + CKPT_AREA_B_OFFSET) ? area_a + CKPT_AREA_B_OFFSET : area_a;
+    addr_t other = (family == area_a) ? area_a + CKPT_AREA_B_OFFSET : area_a;
+    int unsigned index = 32'((loaded - family) / 256);
+    case (plan.own_kind)
+      "equal": return loaded;
+      "overlap": return family + 48'(256 * ((index + plan.own_step) % SOAK_AREA_STEPS));
+      default: return other + 48'(256 * (plan.own_step % SOAK_AREA_STEPS));
+    endcase
+  endfunction
+
+  // Read a u64 field of a checkpoint image that a record announced
+  function automatic logic [63:0] soak_image_field(addr_t area, int unsigned offset);
+    addr_t line = area + 48'(offset / 64 * 64);
+    if (!soak_images.exists(line)) return '0;
+    return soak_images[line][8*(offset%64)+:64];
+  endfunction
+
+  // Check the totals of a started resume whose own checkpoint write failed. They are
+  // the counts it reached, at least those of the checkpoint it loaded.
+  function automatic void soak_check_reached(int attempt, string where, addr_t loaded,
+                                             record_t record);
+    logic [63:0] loaded_out = soak_image_field(loaded, 'h48);
+    logic [63:0] loaded_in = soak_image_field(loaded, 'h58);
+    if (record.out_count < loaded_out || record.in_count < loaded_in)
+      error($sformatf("%s: totals out %0d in %0d below those of the loaded checkpoint, %0d and %0d",
+                      where, record.out_count, record.in_count, loaded_out, loaded_in));
+    if (record.out_count > total_out_count || record.in_count > total_in_count)
+      error($sformatf("%s: totals out %0d in %0d above the job's %0d", where, record.out_count,
+                      record.in_count, total_in_count));
+    else if (order_crc.size() > 0) check_prefix_totals(attempt, record);
+    progress($sformatf("%s: reached out %0d in %0d from the loaded out %0d in %0d", where,
+                       record.out_count, record.in_count, loaded_out, loaded_in));
   endfunction
 
   // Cycle of the event a stop is counted from, or -1 while it has not come
@@ -305,15 +368,16 @@
   endfunction
 
   // Judge one record against the plan and the chain's model totals
-  function automatic void soak_judge(int attempt, soak_attempt_t plan, bit fresh, addr_t store,
-                                     record_t record);
+  function automatic void soak_judge(int attempt, soak_attempt_t plan, bit fresh, addr_t loaded,
+                                     addr_t store, record_t record);
     logic [15:0] tag = (plan.desc_fault != "") ? 16'h0 : fresh ? original_desc[31:16] : 16'h300 + 16'(attempt);
     logic [7:0] opcode = (plan.desc_fault != "") ? 8'h0 : fresh ? original_desc[7:0] : 8'd3;
     logic [7:0] stop_status = (plan.stop_kind == "abort") ? 8'd2 : 8'd3;
     logic [7:0] stop_code = (plan.stop_kind == "abort") ? 8'h05 : 8'h06;
     bit counts_zero = record.out_count == 0 && record.out_sum == 0 && record.in_count == 0
         && record.in_sum == 0;
-    bit ckpt_failed = ckpt_aws != 0 && soak_ckpt_okay != ckpt_aws;
+    bit ckpt_failed = own_write_failed();
+    bit exact = plan.outcome.given && (fresh || plan.desc_fault != "");
     string where = $sformatf("job %0d (chain %0d, %s)", attempt, plan.chain,
                              fresh ? "fresh" : "resume");
 
@@ -322,16 +386,27 @@
       error($sformatf("%s: record tag 0x%04h opcode %0d, expected 0x%04h and %0d", where,
                       record.tag, record.opcode, tag, opcode));
 
-    // A planned fault or a failed descriptor read has one outcome
-    if (plan.outcome.given) begin
+    // A planned fault has the model's outcome. A resume, and a job whose checkpoint write
+    // failed, take their flags from the rules below. A resume whose fault lies in the
+    // committed prefix can complete good.
+    if (plan.outcome.given && !exact && plan.may_pass && record.status == 8'd0) begin
+      soak_resume_faults_missed++;
+      if (plan.outcome.status == 1)
+        expect_eq_tail = (expect_eq_tail + (1 << eq_size) - 1) % (1 << eq_size);
+      progress($sformatf("%s: completed good, so the fault lay in the committed prefix", where));
+    end
+    if (plan.outcome.given && !(plan.may_pass && !exact && record.status == 8'd0)) begin
+      if (!exact) soak_resume_faults++;
       if (record.status !== 8'(plan.outcome.status) || record.unit !== 8'(plan.outcome.unit)
           || record.code !== 8'(plan.outcome.code) || record.run !== plan.outcome.run
-          || record.offset !== plan.outcome.offset || record.flags !== 8'(plan.outcome.flags))
+          || record.offset !== plan.outcome.offset
+          || (exact && !ckpt_failed && record.flags !== 8'(plan.outcome.flags)))
         error($sformatf(
-              "%s: status %0d unit %0d code 0x%02h run %0d offset %0d flags %0d, the model gives %0d, %0d, 0x%02h, %0d, %0d and %0d",
+              "%s: status %0d unit %0d code 0x%02h run %0d offset %0d flags %0d, the model gives %0d, %0d, 0x%02h, %0d, %0d and %0d%s",
               where, record.status, record.unit, record.code, record.run, record.offset,
               record.flags, plan.outcome.status, plan.outcome.unit, plan.outcome.code,
-              plan.outcome.run, plan.outcome.offset, plan.outcome.flags));
+              plan.outcome.run, plan.outcome.offset, plan.outcome.flags,
+              exact ? "" : " (flags of a fresh job)"));
       if (plan.desc_fault != "" && !counts_zero)
         error($sformatf("%s: failed descriptor read with nonzero totals", where));
     end else if (record.status == 8'd0) begin
@@ -343,28 +418,39 @@
           || record.offset !== 0)
         error($sformatf("%s: stopped with unit %0d code 0x%02h run %0d offset %0d", where,
                         record.unit, record.code, record.run, record.offset));
-      if (!record.flags[0] && !ckpt_failed && !counts_zero)
+      if (!record.flags[0] && ckpt_aws == 0 && !counts_zero)
         error($sformatf("%s: stopped before its start with nonzero totals", where));
     end else begin
       error($sformatf("%s: status %0d code 0x%02h, planned %s", where, record.status, record.code,
                       plan.stop_given ? plan.stop_kind : "no stop and no fault"));
     end
+    if (plan.flags_given && record.flags !== plan.flags)
+      error($sformatf("%s: record flags %0d, the plan gives %0d", where, record.flags, plan.flags));
 
-    // Name a checkpoint that stands in every resume that ends early, unless its own write failed
+    // Name the checkpoint that stands. After a failed write of its own checkpoint, a resume
+    // names the loaded one only when the failed area lay apart from it.
     if (record.flags > 8'd2) error($sformatf("%s: record flags %0d", where, record.flags));
     if (fresh && record.flags[1]) error($sformatf("%s: fresh job with flag [1]", where));
-    if (!fresh && plan.desc_fault == "" && record.status != 8'd0 && record.flags == 8'd0) begin
-      if (ckpt_failed)
-        progress($sformatf("%s: checkpoint write failed (%0d bursts, %0d OKAY), the loaded checkpoint stands",
-                           where, ckpt_aws, soak_ckpt_okay));
+    if (ckpt_failed) begin
+      logic [1:0] expected = fresh ? 2'b00 : failed_write_flags(record);
+      string relation = fresh ? "of a fresh job" : own_area_apart() ? "apart from the loaded one" :
+          (store == loaded) ? "on the loaded one" : "across the loaded one";
+      if (record.flags[1:0] !== expected)
+        error($sformatf("%s: flags %0d after %0d of %0d checkpoint bursts OKAY in an area %s, expected %0d",
+                        where, record.flags, own_ckpt_okay, ckpt_aws, relation, expected));
       else
-        error($sformatf("%s: resume ended with neither a new checkpoint nor flag [1]", where));
+        progress($sformatf("%s: checkpoint write at %h failed (%0d bursts, %0d OKAY) in an area %s, flags %0d",
+                           where, store, ckpt_aws, own_ckpt_okay, relation, record.flags));
+      if (fresh) soak_refused_fresh++;
+      else if (own_area_apart()) soak_refused_apart++;
+      else soak_refused_overlap++;
+    end else if (!fresh && plan.desc_fault == "" && record.status != 8'd0
+                 && record.flags == 8'd0) begin
+      error($sformatf("%s: resume ended with neither a new checkpoint nor flag [1]", where));
     end
-    if (record.flags[0] && ckpt_failed)
-      error($sformatf("%s: flag [0] with %0d of %0d checkpoint bursts OKAY", where,
-                      soak_ckpt_okay, ckpt_aws));
-    if (record.flags[1] && ckpt_aws != 0)
-      error($sformatf("%s: flag [1] with %0d checkpoint writes", where, ckpt_aws));
+    if (plan.refuse_given && ckpt_aws == 0) soak_refused_unwritten++;
+    if (record.flags[1] && ckpt_aws != 0 && !ckpt_failed)
+      error($sformatf("%s: flag [1] with %0d checkpoint writes, all OKAY", where, ckpt_aws));
 
     // Totals of a good job come from the model, those of a stopped or failed one from its checkpoint
     if (record.status == 8'd0 && (record.out_count !== total_out_count
@@ -382,7 +468,9 @@
       else if (record.out_count > total_out_count || record.in_count > total_in_count)
         error($sformatf("%s: totals out %0d in %0d above the job's %0d", where, record.out_count,
                         record.in_count, total_in_count));
-    end else if (ckpt_aws != 0 && !ckpt_failed && !record.flags[1]) begin
+    end else if (record.flags[1] && ckpt_aws != 0) begin
+      soak_check_reached(attempt, where, loaded, record);
+    end else if (ckpt_aws != 0 && !ckpt_failed) begin
       error($sformatf("%s: %0d checkpoint writes without flag [0]", where, ckpt_aws));
     end
   endfunction
@@ -451,7 +539,9 @@
       int unsigned chain;
       bit fresh;
       addr_t area_a;
+      addr_t loaded;
       addr_t store;
+      addr_t refused;
       addr_t slot_addr;
       record_t record;
       longint stop_cycle;
@@ -476,23 +566,27 @@
       slot_addr = sq_base + 48'(64 * (sq_index % ring));
       if (fresh) begin
         mem_lines[slot_addr] = original_desc;
+        loaded  = '0;
         store   = area_a;
         load_lo = '0;
         load_hi = '0;
       end else begin
-        store = (soak_current[chain] == area_a) ? area_a + CKPT_AREA_B_OFFSET : area_a;
-        put_resume(attempt, sq_index % ring, soak_current[chain], store);
-        load_lo = soak_current[chain];
-        load_hi = soak_current[chain] + 48'(CKPT_BYTES);
+        loaded = soak_current[chain];
+        store  = soak_own_area(plan, area_a, loaded);
+        put_resume(attempt, sq_index % ring, loaded, store);
+        load_lo = loaded;
+        load_hi = loaded + 48'(CKPT_BYTES);
       end
       write_lo = store;
       write_hi = store + 48'(CKPT_BYTES);
       record_addr = cq_base + 48'(64 * (cq_index % cq_ring));
       if (plan.desc_fault == "rd_decerr") rd_decerr_addr[slot_addr] = 1'b1;
       if (plan.desc_fault == "rd_noresp") rd_noresp_addr[slot_addr] = 1'b1;
-      if (arms.arms.size() > 0 && !fresh)
-        fail_now($sformatf("job.txt: job %0d has a memory fault but resumes a checkpoint", attempt));
       arm_faults(arms, 1'b1);
+
+      // Refuse one burst of the attempt's own checkpoint
+      refused = store + 48'(256 * plan.refuse_burst);
+      if (plan.refuse_given) wr_bresp_addr[refused] = plan.refuse_resp;
 
       // Set TIMEOUT, ENABLE and the completion ring head between jobs
       if (plan.timeout_given) begin
@@ -517,12 +611,15 @@
       u_axil.write(REG_SQ_TAIL, (sq_index + 1) % ring);
       doorbell_cycle = u_axil.write_accept_cycle;
       watch($sformatf("job %0d", attempt));
-      progress($sformatf("job %0d: chain %0d %s, doorbell %0d cycles after the last record%s%s",
+      progress($sformatf("job %0d: chain %0d %s, doorbell %0d cycles after the last record%s%s%s",
                          attempt, chain, fresh ? "fresh" : $sformatf(
-                         "resume of %h into %h", soak_current[chain], store),
+                         "resume of %h into %h (%s)", loaded, store, (store == loaded) ? "equal" :
+                         own_area_apart() ? "apart" : "overlapping"),
                          (previous_b < 0) ? 0 : longint'(doorbell_cycle) - previous_b,
                          (plan.desc_fault != "") ? $sformatf(", descriptor read %s", plan.desc_fault) : "",
-                         plan.timeout_given ? $sformatf(", TIMEOUT %0d", plan.timeout) : ""));
+                         plan.timeout_given ? $sformatf(", TIMEOUT %0d", plan.timeout) : "",
+                         plan.refuse_given ? $sformatf(", checkpoint burst at %h answered %0d",
+                                                       refused, plan.refuse_resp) : ""));
 
       // Write the stop once its cycle comes, unless the record is already out. AW and W go
       // together, so that the handshake lands exactly the planned distance after the event.
@@ -564,7 +661,7 @@
       end
       previous_b = record_b_cycle;
       record = read_record(record_addr);
-      soak_judge(attempt, plan, fresh, store, record);
+      soak_judge(attempt, plan, fresh, loaded, store, record);
       if (record.status == 8'd1) begin
         line_t error_line = mem_read(eq_base + 48'(64 * (eq_index % eq_ring)));
         line_t done_line = mem_read(record_addr);
@@ -595,13 +692,13 @@
       if (record.flags[0]) written++;
       if (record.code == 8'h11) decerrs++;
       if (record.code == 8'h12) timeouts++;
-      // Resume next from the checkpoint that the flags name
+      // Resume next from the checkpoint that the flags name, or start again without one
       if (plan.desc_fault == "") begin
         if (record.flags[0]) begin
           soak_has_ckpt[chain] = 1'b1;
           soak_current[chain]  = store;
           soak_keep_image(store);
-        end else if (record.status == 8'd0) begin
+        end else if (!record.flags[1]) begin
           soak_has_ckpt[chain] = 1'b0;
         end
         soak_good[chain] = record.status == 8'd0;
@@ -615,6 +712,7 @@
       rd_decerr_addr.delete(slot_addr);
       rd_noresp_addr.delete(slot_addr);
       arm_faults(arms, 1'b0);
+      if (plan.refuse_given) wr_bresp_addr.delete(refused);
       sq_index++;
       cq_index++;
     end
@@ -628,6 +726,12 @@
                        info_checks, info_stands, info_skips));
     progress($sformatf("%0d stops written, %0d after the walk's last beat and before the first chunk AR, %0d of these on a resume that read no chunk, %0d too late for the record",
                        soak_stops_written, soak_stops_walk, soak_stops_start, soak_stops_late));
+    progress($sformatf("%0d failed checkpoint writes: %0d of resumes apart from the loaded area, %0d on or across it, %0d of fresh jobs, %0d refusals not reached",
+                       soak_refused_apart + soak_refused_overlap + soak_refused_fresh,
+                       soak_refused_apart, soak_refused_overlap, soak_refused_fresh,
+                       soak_refused_unwritten));
+    progress($sformatf("%0d resume faults reached, %0d in the committed prefix", soak_resume_faults,
+                       soak_resume_faults_missed));
     rd_strays_on = 1'b0;
     while (wr_outstanding != 0) @(negedge clk);
     repeat (SETTLE_CYCLES) @(negedge clk);
