@@ -1529,13 +1529,13 @@ summary lines of the seeds' logs.
      - Attempts
      - Result
    * - ``make soak-top SOAK_LEVELS=8``
-     - 1 to 200
-     - 4,928
-     - Every seed passes, 28 CPU minutes without coverage. 723 of the 2,017 stops written land after the walk's last beat and before the first chunk AR, 284 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 4,777 records (338 with flag [1]) and skipped after 151.
+     - 1 to 100
+     - 2,487
+     - Every seed but 95 passes. In seed 95, job 18 resumes a merge checkpoint with 16 entries committed and meets ``DECERR`` on the first chunk of run 4, and its record names offset 2 where the model gives 0, the first entry of the chunk. 334 of the 968 stops written land after the walk's last beat and before the first chunk AR, 112 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 2,402 records (137 with flag [1]) and skipped after 85. Checkpoint writes fail in 45 resumes whose own area lies apart from the loaded one, 50 whose own area is on or across it and 178 fresh jobs, and 24 of the 52 chunk faults on later attempts are reached.
    * - ``make soak-top SOAK_LEVELS=12``
-     - 1 to 24
-     - 287
-     - Every seed but 18 passes, 11 CPU minutes without coverage. Seed 18 failed on ``CKPT_CYCLES`` 4,912 after a fatal fault, because the soak then read the register right after the completion record's B, before the job engine had written the count of the judged job, and so judged the preempted run formation before it (``rf-stop-sweep`` in ``dv/known_issues.txt``). With the read moved after ``STATUS.BUSY`` clears, seeds 18, 1 and 2 pass (``make soak-top SOAK_LEVELS=12 SOAK_SEEDS="18 1 2"``), and the judged job counts 1,153 cycles. The other seeds were not run again. 36 of the 105 stops written land after the walk's last beat and before the first chunk AR, 15 of them on a resume that read no chunk. ``CKPT_INFO`` is checked after 276 records (17 with flag [1]) and skipped after 11.
+     - 1 to 12
+     - 142
+     - Every seed passes. 27 of the 55 stops written land after the walk's last beat and before the first chunk AR. ``CKPT_INFO`` is checked after 137 records (9 with flag [1]) and skipped after 5. Checkpoint writes fail in one resume apart from the loaded area, two on or across it and five fresh jobs.
 
 Reset tests
 ~~~~~~~~~~~
