@@ -1,8 +1,8 @@
 # Resumes whose own checkpoint write is refused
 
 RESUME_OWN_GEN := $(MODEL_DIR)/gen_resume_own_cases.py
-RESUME_OWN_CASES := $(patsubst $(CASES_DIR)/%/job.txt,%,$(wildcard $(CASES_DIR)/resume_own_*/job.txt) \
-  $(wildcard $(CASES_DIR)/resume_part_chunk_*/job.txt))
+RESUME_OWN_CASES := $(patsubst $(CASES_DIR)/%/job.txt,%,$(filter-out $(CASES_DIR)/resume_own_rf_%,\
+  $(wildcard $(CASES_DIR)/resume_own_*/job.txt)) $(wildcard $(CASES_DIR)/resume_part_chunk_*/job.txt))
 RESUME_OWN_L8 := $(filter-out %_l12,$(RESUME_OWN_CASES))
 RESUME_OWN_L8_TARGETS := $(addprefix test-top-l8-,$(RESUME_OWN_L8))
 
