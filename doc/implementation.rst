@@ -1314,18 +1314,16 @@ Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
 The latest full-size run (``make synth JOBS=2``) is the fifth attempt at
-closing timing in the RTL. It ran on commit ``9a9ebd2``, whose RTL and
-constraints are those of ``993c4d6``, shared the machine with two runs of
-``.ci/run``, took 1 hour 3 minutes in Yosys with a peak of 5.0 GB and 10
-minutes in OpenSTA, and holds
-1,780,943 cells, 249,257 flip-flops and 3,327 macros. No endpoint fails at
+closing timing in the RTL. It ran on the RTL and constraints of commit
+``e7ff5c4``, shared the machine with a unit layout and test builds, took 53
+minutes in Yosys with a peak of 5.1 GB and 5 minutes in OpenSTA, and holds
+1,775,763 cells, 249,307 flip-flops and 3,327 macros. No endpoint fails at
 the WC corner. The worst register path keeps 11.6 ps, from ``q_chan`` of the
 level-12 cell through a buffer of 641.1 ps in the level-11 store, which also
 carries the store's macro read address, to the wake match of the level-11
 cell. The path is load-bound, so the margin depends on how placement buffers
-that net. The first run of this attempt, on the RTL of commit ``d3a6f90``
-before the job engine's record-flag change, gave 1,781,116 cells and the same
-worst path. The fourth attempt, on the RTL before the reset distribution and the
+that net. Earlier runs of this attempt on older RTL gave the same worst path.
+The fourth attempt, on the RTL before the reset distribution and the
 job engine, run former and write manager mends, failed on the same endpoint
 by 20.6 ps, the third by 28.9 ps, the second by 574.6 ps over 295 endpoints
 and the first by 10,673.9 ps.
@@ -1336,7 +1334,7 @@ the ``rst_n`` port to the port register of ``ibs_reset_fanout`` keeps
 1,485.0 ps and the paths from it to the ten unit copies 2,038.9 ps. The net
 from each copy to its unit's pin and the unit's own reset tree are timed in
 the unit layouts, where ``rst_n`` is an input with the input delay of the
-SDC. Port paths keep 359.0 ps or more.
+SDC. Port paths keep 375.0 ps or more.
 
 .. list-table:: ``make synth``, ``LEVELS=12``, by unit
    :header-rows: 1
@@ -1348,31 +1346,31 @@ SDC. Port paths keep 359.0 ps or more.
      - Worst register path, ps
      - Failing endpoints
    * - ``u_staging``
-     - 543,986
+     - 539,312
      - 51,494
      - 1,930
-     - 44.0
+     - 43.9
      - 0
    * - ``u_read_sched``
-     - 246,652
+     - 246,343
      - 29,533
      - 158
      - 235.9
      - 0
    * - ``u_run_former``
-     - 165,142
+     - 165,151
      - 50,346
      - 31
      - 28.1
      - 0
    * - ``u_tree`` level 4
-     - 133,079
+     - 133,035
      - 24,449
      - 0
-     - 812.0
+     - 803.4
      - 0
    * - ``u_integrity``
-     - 117,807
+     - 117,765
      - 13,043
      - 119
      - 51.2
@@ -1384,10 +1382,10 @@ SDC. Port paths keep 359.0 ps or more.
      - 1,021.6 to 1,197.4
      - 0
    * - ``u_tree`` levels 5 to 10
-     - 165,115
+     - 165,188
      - 16,939
      - 262
-     - 490.0 to 803.9
+     - 575.4 to 803.9
      - 0
    * - ``u_tree`` level 11
      - 24,469
@@ -1396,7 +1394,7 @@ SDC. Port paths keep 359.0 ps or more.
      - 11.6
      - 0
    * - ``u_tree`` level 12
-     - 29,583
+     - 29,589
      - 3,079
      - 384
      - 40.7
@@ -1405,25 +1403,25 @@ SDC. Port paths keep 359.0 ps or more.
      - 5,782
      - 365
      - 0
-     - 1,065.0 to 1,719.3
+     - 1,065.0 to 1,716.6
      - 0
    * - ``u_ckpt``
-     - 68,997
+     - 67,689
      - 8,929
      - 112
      - 50.8
      - 0
    * - ``u_write_mgr``
-     - 44,340
+     - 44,431
      - 7,508
      - 18
      - 361.8
      - 0
    * - ``u_job_engine``
-     - 37,101
-     - 5,522
+     - 38,079
+     - 5,572
      - 5
-     - 634.9
+     - 702.5
      - 0
    * - ``u_out_asm``
      - 21,094
@@ -1432,7 +1430,7 @@ SDC. Port paths keep 359.0 ps or more.
      - 184.1
      - 0
    * - ``u_csr``, ``u_reset`` and the top
-     - 10,317
+     - 10,309
      - 1,653
      - 0
      - 1,614.7

@@ -144,7 +144,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | RTL lines and branches hit by the tests, merged | 90% each | 98.39% and 97.80% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
 | Mutant rows killed or proved equivalent | every row, at most two waived | 59 killed and 5 proved of 66, M03 and M28 waived | `make mutants` |
-| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path 11.6 ps, no failing endpoint (load-bound, tree level 12 to level 11), fifth attempt, met, on the RTL of commit `993c4d6` | `make synth` |
+| Clock, ASAP7 slow corner, whole block before placement | 450 MHz (2,222 ps) | worst register path 11.6 ps, no failing endpoint (load-bound, tree level 12 to level 11), fifth attempt, met, on the RTL of commit `e7ff5c4` | `make synth` |
 | Same, tree levels 11 and 12 alone, inputs from registers | 450 MHz (2,222 ps) | 41.3 and 65.1 ps | `make synth SYN_TOP=ibs_tree_level_syn` (`doc/implementation.rst`) |
 | Same, 256-way build (the layout configuration) | 450 MHz (2,222 ps) | worst register path -640.4 ps, on older RTL, not rerun | `make synth SYN_LEVELS=8` |
 | Layout of `tree_cell_8` (256-way build, leaf cell) at 450 MHz, WC and BC | no negative slack, every net routed, no DRC violation | setup 34.6 and 275.3 ps, hold 69.1 and 4.2 ps, all 16,937 nets routed, no DRC violation, met with the earlier port constraints | `make pnr PNR_UNITS=tree_cell_8`, `make pnr-report` |
@@ -172,7 +172,7 @@ with the reasons given there and do not fail the run.
 ## Known issues
 
 - Full-size timing before placement is met at the fifth attempt with 11.6
-  ps to spare (`make synth`, on the RTL of commit `993c4d6`). The worst
+  ps to spare (`make synth`, on the RTL of commit `e7ff5c4`). The worst
   path runs from `q_chan` of the level-12 cell through a buffer of the
   level-11 store, which also drives the store's macro read address, to the
   wake match of the level-11 cell, so its margin depends on how placement
