@@ -332,7 +332,8 @@ class SoakCase:
             for addr, data, match in result.writes:
                 expect.put(addr, data, match=match)
             # A resume can place its own area at any 256-byte step of either family
-            family = size + (self.area_steps() - 1) * 256
+            moved = any("own" in attempt for attempt in self.attempts)
+            family = size + (self.area_steps() - 1) * 256 * moved
             expect.put(desc.ckpt_addr, bytes(family), match=False)
             expect.put(desc.ckpt_addr + AREA_B_OFFSET, bytes(family), match=False)
         ring = 64 << RING_SIZE
