@@ -67,7 +67,7 @@ run that covers it, or says that none exists yet.
      - A resume preempted while its checkpoint is half loaded writes a checkpoint from the half-loaded table and destroys the good one.
      - major
      - No checkpoint is written before the loaded one has passed its check. Every resume that ends without a checkpoint of its own and without writing to the area it loaded sets record flag [1] and ``CKPT_INFO.STANDS``. This includes a resume stopped after its check and before its start, and a started one whose checkpoint write fails in an area apart from the loaded one. A checkpoint area equal to or overlapping the loaded one is treated as the loaded one.
-     - ``test-top-resume_start_abort_4``, ``_preempt_4``, ``_abort_3`` and ``_preempt_3`` (a stop at every cycle over the end of the check walk and the start), the ``test-top-l8-resume_end_*`` cases (commands and faults in that window), ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts), and ``test-top-ckpt_info`` (``CKPT_INFO.LOADING`` read throughout a load, ``WRITTEN`` kept until the next fetch and clear once the next job runs). ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]). No test yet refuses a burst of a started resume's own checkpoint, in an area apart from the loaded one or in the loaded one.
+     - ``test-top-resume_start_abort_4``, ``_preempt_4``, ``_abort_3`` and ``_preempt_3`` (a stop at every cycle over the end of the check walk and the start), the ``test-top-l8-resume_end_*`` cases (commands and faults in that window), ``test-top-ckpt_edges`` (preempt and ``DECERR`` while the checkpoint loads, then resume from the original), ``test-top-ckpt_bad`` and ``test-top-resume_ckpt_bad`` (``CKPT_BAD`` for bad header fields, sums and counts), and ``test-top-ckpt_info`` (``CKPT_INFO.LOADING`` read throughout a load, ``WRITTEN`` kept until the next fetch and clear once the next job runs). ``test-job`` covers the resume of an empty checkpoint area (``CKPT_BAD``, flag [1]). ``test-top-resume_own_abort``, ``_preempt``, ``_fault``, ``_same``, ``_totals_l12`` and ``_edge_l12``, their ``test-top-l8-`` forms with ``_totals_l8`` and ``_edge_l8``, and ``test-top-l8-resume_own_rf_stop``, ``_rf_table`` with ``test-top-resume_own_rf_stop_l12`` and ``_rf_table_l12`` refuse a burst of a started resume's own checkpoint in an area apart from, equal to or across the loaded one. ``test-job`` covers the same ends in the unit bench, and the soak draws them (``make soak-top``).
    * - R10
      - A descending binary64 column sorts NaN first.
      - major

@@ -73,6 +73,8 @@ Test plan
      - ``test-top-rf_fill_stops``, ``test-top-rf_preempt_resumed``, ``test-top-rf_ckpt_bad``, ``test-top-rf_desc_align``
    * - Resumes with a good checkpoint that end between their check walk and their first chunk read, by a command, both commands, a read fault or a read without a response, alone or together, at several read and B latencies, for merges of 2, 3, 4 and 16 runs and a run formation
      - ``test-top-l8-resume_end_*``, ``test-top-resume_end_l12``, ``test-model-resume-end``, ``probe-resume-end``
+   * - Started resumes stopped or failed with one burst of their own checkpoint refused, in an area apart from, equal to or across the loaded one, then a resume of the checkpoint that stands, for merges and run formations at ``LEVELS`` 8 and 12
+     - ``test-top-resume_own_*``, ``test-top-l8-resume_own_*``, ``test-top-resume_part_chunk_l12``, ``test-top-l8-resume_part_chunk_l8``, ``test-model-resume-own``, ``test-model-resume-own-rf``, ``test-job``
    * - Run formations of 2, 16 and 62 entries at ``LEVELS`` 12 with the memory model of the targets, failed by ``DECERR`` on an early chunk or stopped by ``PREEMPT`` or ``ABORT`` after the first input AR, idle with checkpoint and records within 4,096 cycles of the last response, then resumed
      - ``test-top-rf_budget_*``, ``test-model-rf-budget``, ``probe-rf-budget``
    * - Read-port figures, presorted disjoint runs, few distinct keys
@@ -3216,21 +3218,23 @@ buffer and 312 s for the write manager, nearly all of it compiling), the proof
 of M58 (663 s) and
 the 16- and 32-byte rate cases of 253,952 entries each.
 
-The latest whole run of ``.ci/run``, in a fresh clone of commit ``993c4d6``
-with an empty ``HOME`` and ``CI=true`` on 8 cores, passed in 2,125 seconds
-with 15,437 CPU seconds (257 core-minutes), as the script printed, with the
-C++ optimization levels below. Its first 12 minutes shared the machine with
-the last part of a full-size synthesis. ``make test`` ran 261 targets: 258
-passed and the listed known issues ``test-top-fcst_equal_64b``,
-``test-top-fcst_presorted_64b`` and ``test-tree-local-rate`` failed. Lint,
-elaboration and all eleven proofs passed, ``make coverage-report`` gave 98.39%
-of lines, 97.80% of branches and 169 of 170 cover points, and ``make mutants``
-gave 59 rows killed and 5 proved, with M03 and M28 waived. The build folder
-took 26 GB of disk, of which 17 GB are the bench copies of the mutant rows,
-which stay after their verdicts. The CPU time is above the 240 core-minutes
-that a 2-core machine gives in the 120 minutes of CI, so the run has not been
-shown to fit on 2 cores. Earlier whole runs took 224 core-minutes with 243
-targets and 254 core-minutes with the ``-Os`` builds and 225 targets.
+The latest whole run of ``.ci/run``, in a fresh clone of commit ``3f686c9``
+with an empty ``HOME`` and ``CI=true`` on 8 cores, alone on the machine,
+passed in 2,034 seconds with 15,159 CPU seconds (252 core-minutes), as the
+script printed, with the C++ optimization levels below. ``make test`` ran 289
+targets: 284 passed and the listed known issues
+``test-top-fcst_equal_64b``, ``test-top-fcst_presorted_64b``,
+``test-tree-local-rate``, ``test-top-resume_part_chunk_l12`` and
+``test-top-l8-resume_part_chunk_l8`` failed. Lint, elaboration and all eleven
+proofs passed, ``make coverage-report`` gave 98.39% of lines, 97.80% of
+branches and 169 of 170 cover points, and ``make mutants`` gave 59 rows
+killed and 5 proved, with M03 and M28 waived. The build folder took 26 GB of
+disk, of which about 17 GB are the bench copies of the mutant rows, which
+stay after their verdicts. The CPU time is above the 240 core-minutes that a
+2-core machine gives in the 120 minutes of CI, so the run has not been shown
+to fit on 2 cores. Earlier whole runs took 257 core-minutes with 261 targets,
+224 core-minutes with 243 targets and 254 core-minutes with the ``-Os``
+builds and 225 targets.
 
 Before the run of 224 core-minutes, the new levels were estimated to save
 2,100 CPU seconds of the earlier run, scaled from the measurements of Compiler

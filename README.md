@@ -96,10 +96,10 @@ the ASAP7 flow (`doc/implementation.rst`).
 when it is missing. It starts lint, elaboration, the proofs and the mutant
 rows beside the tests, and the rows take the compiled objects of the tests
 from the cache. At its end it prints the wall and CPU time of every step and
-of the whole run. The latest whole run, in a fresh clone of commit `993c4d6`
-with `CI=true` and no `HOME` on 8 cores, passed in 2,125 seconds (35 minutes)
-with 15,437 CPU seconds (257 core-minutes), and its build folder took 26 GB of
-disk, 17 GB of it the bench copies of the mutant rows
+of the whole run. The latest whole run, in a fresh clone of commit `3f686c9`
+with `CI=true` and no `HOME` on 8 cores, passed in 2,034 seconds (34 minutes)
+with 15,159 CPU seconds (252 core-minutes), and its build folder took 26 GB of
+disk, about 17 GB of it the bench copies of the mutant rows
 (`doc/verification.rst`). That is more than the 240 core-minutes a two-core
 machine gives in the 120 minutes of CI, so the run is not shown to fit on two
 cores, and no two-core run has finished.
@@ -140,6 +140,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Last AXI response to idle with checkpoint, 4,096 runs, third `SLVERR` on run 4095 | 4,096 cycles | 1,464 (`CKPT_CYCLES` 1,466) | `make test` (`test-top-ckpt_slverr_4095`) |
 | Same, preempt with 128 output bursts of 16-byte entries awaiting B | 4,096 cycles | 823 (`CKPT_CYCLES` 825) | `make test` (`test-top-ckpt_budget_preempt`) |
 | Same, resumed job whose final output B never comes, from its time-out | 4,096 cycles | 705 (`CKPT_CYCLES` 704) | `make test` (`test-top-ckpt_wr_timeout`) |
+| Same, run formation of 2, 16 or 62 entries of 32 bytes, `DECERR` on an early chunk, or `PREEMPT` or `ABORT` 100 to 600 cycles after its first input AR, 50-cycle B, to `STATUS.BUSY` clear | 4,096 cycles | 2,150 to 2,236 | `make test` (`test-top-rf_budget_*`) |
 | Same, `DECERR` on the run-table read of a job fetched behind a completed job while the units still clear their tables, and on its first chunk read | 4,096 cycles | 2,062 and 3,577 to `STATUS.BUSY` clear (`CKPT_CYCLES` 2,058 and 3,573) | `make test` (`test-top-budget_table_decerr`, `test-top-budget_chunk_decerr`) |
 | RTL lines and branches hit by the tests, merged | 90% each | 98.39% and 97.80% | `make coverage` |
 | Cover points hit | all 170 | 169, with `UNSUPPORTED` (which this build cannot produce) excluded with its reason | `make coverage` |
@@ -166,7 +167,7 @@ latency and full bandwidth. The steady-state window of a merge is the middle
 | Top-level merge test with one unit's netlist in place of its RTL | passes | 21 changed or added units pass on the current RTL in 6,241 cycles, as on the RTL, and the other units passed on older RTL | `make gate-merge-units` |
 | Error and recovery: each of `PAY_ECC`, `KEY_ECC`, `FREE_ECC`, `FCST_PARITY`, `TREE_PARITY` and `TREE_TABLE` planted mid-merge at 64 and 16 bytes, then a clean job without reset | record, committed output and the next job exactly as the model gives | 12 of 12 cases pass | `make test` (`test-top-err_*`) |
 
-`make test` runs 261 targets. Those listed in `dv/known_issues.txt` fail
+`make test` runs 289 targets. Those listed in `dv/known_issues.txt` fail
 with the reasons given there and do not fail the run.
 
 ## Known issues
@@ -229,6 +230,16 @@ with the reasons given there and do not fail the run.
   checker asserts in simulation at every size. The pool proof
   (`formal-pool`) is bounded at 12 cycles with 8 lines and leaves out the
   forecast tree (`doc/staging.rst`).
+- A resume whose read fault falls on the chunk that holds a run's seed entry
+  (`committed[r] - 1`) reports an offset past the chunk's first entry (for
+  example 19 for the chunk of entries 16 to 19 with 19 committed), where the
+  interface specification names the chunk's first entry
+  (`test-top-resume_part_chunk_l12`, `test-top-l8-resume_part_chunk_l8`).
+  The specification does not say whether a resumed run's first chunk counts
+  from its first slot, so either the design or that sentence is to change.
+  Seed 95 of `make soak-top SOAK_LEVELS=8` gives offset 2 where the model
+  gives 0 on a resumed run's first chunk, which has not been traced to the
+  same cause.
 - After an uncorrectable count word the run's later entries carry offsets
   counted on from the bad word, but their lines are never issued. A burst
   whose write-manager data word is uncorrectable has already issued its AW,
