@@ -2058,7 +2058,6 @@ module tb_job;
         logic [127:0] bad_entry;
         ibs_job_pkg::state_e read_state;
         string name;
-        int unsigned mismatches;
 
         // Spoil an entry of the second burst, or of the first with the table read in S_START
         bad_run = hold == 1 ? 6 + kind : 17 + 2 * kind;
@@ -2093,15 +2092,8 @@ module tb_job;
         run_job($sformatf("resume after the bad %s in entry %0d", kinds[kind], bad_run),
                 good_resume(area, 16'(16'h1940 + 16'h10 * hold + kind)), expect_good(RUNS),
                 1'b0, RUNS);
-        mismatches = 0;
-        for (int i = 0; i < load_counts_seen.size() && i < RUNS; i++) begin
-          if (load_counts_seen[i].first !== RUN_LEN_W'(resume_committed[i])
-              || load_counts_seen[i].arrived !== RUN_LEN_W'(resume_arrived[i])) begin
-            mismatches++;
-          end
-        end
         check_eq($sformatf("resume after the bad %s, loads with wrong counts", kinds[kind]),
-                 64'(mismatches), 64'd0);
+                 64'(loads_off_checkpoint(RUNS)), 64'd0);
       end
     end
     ctrl_jitter = 30;
