@@ -1321,11 +1321,14 @@ run-formation jobs, and a good resume follows every step.
    * - Run formation of 400 entries at read latencies of 5, 20, 57 and 200 cycles, B after 10 cycles
      - ``PREEMPT`` and ``ABORT`` at 140 doorbell distances from twice the read latency plus 20, with the limit of ``resume-end-rf-timing``
 
-In a run of ``make probe-resume-end`` every case passed. Every record
-outside the steps of the job's own checkpoint named a checkpoint that
-stands, and each command sweep gave flag [1] below the
-distance in the table above and flag [0] from it on, at every read and B
-latency. A ``DECERR`` on the check walk lost to a command written
+In a run of ``make probe-resume-end PROBE_JOBS=7`` on commit ``3f686c9``
+(9 minutes) every case passed, so every record named a checkpoint that
+stands, the 16 cases with steps of the job's own checkpoint included. The
+figures that follow come from an earlier run of the probe, on the RTL before
+a started resume whose own write fails reported flag [1], whose records
+outside those steps were the same. In it each command sweep gave flag [1]
+below the distance in the table above and flag [0] from it on, at every read
+and B latency. A ``DECERR`` on the check walk lost to a command written
 1 to 3 cycles after its ``RLAST`` and won from 4 cycles on. A ``DECERR`` on
 the run-table read after the start won over a ``PREEMPT`` from 10 cycles
 after the start plus the read latency for merges of 2 to 4 runs. Within 1 to
