@@ -1324,9 +1324,8 @@ run-formation jobs, and a good resume follows every step.
 In a run of ``make probe-resume-end PROBE_JOBS=7`` on commit ``3f686c9``
 (9 minutes) every case passed, so every record named a checkpoint that
 stands, the 16 cases with steps of the job's own checkpoint included. The
-figures that follow come from an earlier run of the probe, on the RTL before
-a started resume whose own write fails reported flag [1], whose records
-outside those steps were the same. In it each command sweep gave flag [1]
+figures that follow come from an earlier run of the probe on older RTL,
+which this run did not measure again. In it each command sweep gave flag [1]
 below the distance in the table above and flag [0] from it on, at every read
 and B latency. A ``DECERR`` on the check walk lost to a command written
 1 to 3 cycles after its ``RLAST`` and won from 4 cycles on. A ``DECERR`` on
