@@ -3,11 +3,11 @@
 
 import os
 
-from gen_cases import Case, name_generator, random_runs, u64_key, unsorted_entries, write_cases
+from gen_cases import Case, name_generator, random_runs, u64_key, write_cases
 from gen_ckpt import AREA_B_OFFSET, GOOD_RECORD, Arm, Attempt, CkptCase, failed, stopped
-from gen_soak_cases import SoakCase
+from gen_soak_cases import SoakCase, fixed_timing
 from model import (FAILED, RD_DECERR, RD_SLVERR, RD_TIMEOUT, RECORD_CKPT_STANDS,
-                   RECORD_CKPT_WRITTEN, UNIT_READ, runform_job)
+                   RECORD_CKPT_WRITTEN, UNIT_READ)
 
 GENERATOR = "python3 dv/model/gen_resume_end_cases.py"
 WRITTEN = RECORD_CKPT_WRITTEN
@@ -198,14 +198,8 @@ class RunformEndCase(SoakCase):
         super().__init__(8, seed)
         self.name = name
         self.case.name = name
-        self.settings = {"rd_latency": rd_latency, "rd_latency_jitter": 0, "rd_interleave": 0,
-                         "rd_gap_pct": 0, "ar_ready_pct": 100, "aw_ready_pct": 100,
-                         "w_ready_pct": 100, "b_latency": b_latency, "b_latency_jitter": 0}
-        cols = u64_key()
-        desc = self.case.add_runform(unsorted_entries(self.rng, RUNFORM_ENTRIES, 0, cols), 0,
-                                     cols)
-        result = runform_job(self.case.memory, desc, self.options)
-        self.chains.append({"kind": "runform", "desc": desc, "table": None, "result": result})
+        self.settings = fixed_timing(rd_latency, b_latency)
+        _, desc = self.append_runform(RUNFORM_ENTRIES, 0, u64_key())
 
         # Stop the first job once it has started after the sweeps that follow reset. Every
         # later doorbell waits for the sweeps, so each resume has the same timing.

@@ -3,10 +3,10 @@
 
 import os
 
-from gen_cases import name_generator, u64_key, unsorted_entries, write_cases
-from gen_soak_cases import AREA_B_OFFSET, RESP_DECERR, RESP_SLVERR, SoakCase
-from model import (FAILED, RECORD_CKPT_WRITTEN, UNIT_WRITE, WR_RESP, Fault, checkpoint_bytes,
-                   runform_job)
+from gen_cases import name_generator, u64_key, write_cases
+from gen_soak_cases import AREA_B_OFFSET, RESP_DECERR, RESP_SLVERR, SoakCase, fixed_timing
+from model import (FAILED, RECORD_CKPT_WRITTEN, UNIT_WRITE, WR_RESP, Fault,
+                   checkpoint_bytes)
 
 GENERATOR = "python3 dv/model/gen_resume_own_rf_cases.py"
 
@@ -26,15 +26,8 @@ class ResumeOwnCase(SoakCase):
         super().__init__(levels, seed)
         self.name = name
         self.case.name = name
-        self.settings = {"rd_latency": RD_LATENCY, "rd_latency_jitter": 0, "rd_interleave": 0,
-                         "rd_gap_pct": 0, "ar_ready_pct": 100, "aw_ready_pct": 100,
-                         "w_ready_pct": 100, "b_latency": B_LATENCY, "b_latency_jitter": 0}
-        cols = u64_key()
-        self.desc = self.case.add_runform(unsorted_entries(self.rng, RUNFORM_ENTRIES, 0, cols),
-                                          0, cols)
-        result = runform_job(self.case.memory, self.desc, self.options)
-        self.chains.append({"kind": "runform", "desc": self.desc, "table": None,
-                            "result": result})
+        self.settings = fixed_timing(RD_LATENCY, B_LATENCY)
+        _, self.desc = self.append_runform(RUNFORM_ENTRIES, 0, u64_key())
         self.gap = self.sweep + 400
         self.story = []
 

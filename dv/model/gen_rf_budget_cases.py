@@ -3,18 +3,16 @@
 
 import os
 
-from gen_cases import name_generator, u64_key, unsorted_entries, write_cases
-from gen_soak_cases import SoakCase
+from gen_cases import name_generator, u64_key, write_cases
+from gen_soak_cases import SoakCase, fixed_timing
 from model import (ABORTED, ENTRY_BYTES, FAILED, PREEMPTED, RD_DECERR, RECORD_CKPT_WRITTEN,
-                   UNIT_JOB, UNIT_READ, Fault, runform_job)
+                   UNIT_JOB, UNIT_READ, Fault)
 
 GENERATOR = "python3 dv/model/gen_rf_budget_cases.py"
 LEVELS = 12
 
 # Memory model of the performance targets
-TARGET_SETTINGS = {"rd_latency": 500, "rd_latency_jitter": 0, "rd_interleave": 0,
-                   "rd_gap_pct": 0, "ar_ready_pct": 100, "aw_ready_pct": 100,
-                   "w_ready_pct": 100, "b_latency": 50, "b_latency_jitter": 0}
+TARGET_SETTINGS = fixed_timing(500, 50)
 
 # Doorbell of each resume after the record of the job before it
 RESUME_GAP = 600
@@ -42,12 +40,7 @@ class BudgetCase(SoakCase):
         self.stories = []
 
     def add_chain(self, count, entry_size):
-        cols = u64_key()
-        desc = self.case.add_runform(unsorted_entries(self.rng, count, entry_size, cols),
-                                     entry_size, cols)
-        result = runform_job(self.case.memory, desc, self.options)
-        self.chains.append({"kind": "runform", "desc": desc, "table": None, "result": result})
-        return len(self.chains) - 1, desc
+        return self.append_runform(count, entry_size, u64_key())
 
     def judge_next(self):
         self.judged.append(len(self.attempts))

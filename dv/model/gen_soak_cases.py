@@ -48,6 +48,13 @@ REFUSE_FRESH_SHARE = 0.1
 RESUME_FAULT_SHARE = 0.2
 
 
+def fixed_timing(rd_latency, b_latency):
+    """Memory model settings without jitter, interleaving or back-pressure."""
+    return {"rd_latency": rd_latency, "rd_latency_jitter": 0, "rd_interleave": 0,
+            "rd_gap_pct": 0, "ar_ready_pct": 100, "aw_ready_pct": 100, "w_ready_pct": 100,
+            "b_latency": b_latency, "b_latency_jitter": 0}
+
+
 def sweep_cycles(levels):
     """Cycles the units take to clear their tables after a flush, one entry per cycle."""
     return (1 << levels) + 8
@@ -101,11 +108,15 @@ class SoakCase:
         rng = self.rng
         entry_size = rng.choice([0, 1, 2])
         cols = random_cols(rng, entry_size)
-        count = rng.randint(1, RUNFORM_MAX)
-        desc = self.case.add_runform(unsorted_entries(rng, count, entry_size, cols), entry_size,
-                                     cols)
+        self.append_runform(rng.randint(1, RUNFORM_MAX), entry_size, cols)
+
+    def append_runform(self, count, entry_size, cols):
+        """Add a run formation of drawn entries as a chain and return its index and descriptor."""
+        desc = self.case.add_runform(unsorted_entries(self.rng, count, entry_size, cols),
+                                     entry_size, cols)
         result = runform_job(self.case.memory, desc, self.options)
         self.chains.append({"kind": "runform", "desc": desc, "table": None, "result": result})
+        return len(self.chains) - 1, desc
 
     def job_cycles(self, chain):
         """A rough length of one attempt, to spread the stops over it."""
